@@ -1,0 +1,1211 @@
+Albufeira-PCU interface specification
+=====================================
+
+alb_pcu is the power control unit of one tensor cluster. It runs on the
+shared 400 MHz reference clock ``i_clk`` (2.5 ns) and has one synchronous
+active-low reset ``i_rst_n``. It turns margin codes, activity counts,
+temperature, a budget and register settings into a P-state command, and
+drives the regulator, the FLL, the cluster clock gate and the retention
+control so that the command is reached safely.
+
+This document is what a verifier works from. Widths and types are in
+``alb_pkg``, register offsets and codes in ``sw/include/alb_pcu_regs.h``.
+
+Conventions
+-----------
+
+We number clock cycles. A value "in cycle c" is what a port or register
+shows during cycle c. An input presented in cycle c is sampled at the
+rising edge that ends cycle c. A register loaded from it shows the new value
+in cycle c+1. Every output is driven from a register unless stated
+otherwise, so the latencies below are exact.
+
+P-states are 4-bit numbers, P0 to P15. A higher number is a higher
+operating point. "min" and "max" on P-states compare the numbers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 12 52
+
+   * - Port
+     - Dir
+     - Width
+     - Reset value
+     - Meaning
+   * - i_clk
+     - in
+     - 1
+     -
+     - 400 MHz reference clock
+   * - i_rst_n
+     - in
+     - 1
+     -
+     - synchronous active-low reset
+   * - i_gtime
+     - in
+     - 64
+     -
+     - global time, one count per cycle, same in every instance
+   * - i_gsync
+     - in
+     - 1
+     -
+     - global sync pulse, one cycle, synchronous to i_clk
+   * - i_instance_id
+     - in
+     - 8
+     -
+     - strap, read in INSTANCE and telemetry
+   * - i_psel, i_penable, i_pwrite
+     - in
+     - 1
+     -
+     - APB4 slave control
+   * - i_paddr
+     - in
+     - 12
+     -
+     - byte address, bits 1:0 ignored
+   * - i_pwdata, o_prdata
+     - in/out
+     - 32
+     - o_prdata 0
+     - APB4 data
+   * - i_pstrb
+     - in
+     - 4
+     -
+     - byte strobes of a write
+   * - i_pprot
+     - in
+     - 3
+     -
+     - accepted and ignored
+   * - o_pready
+     - out
+     - 1
+     - 0
+     - APB4 ready
+   * - o_pslverr
+     - out
+     - 1
+     - 0
+     - APB4 error, valid with o_pready
+   * - o_irq
+     - out
+     - 1
+     - 0
+     - OR of STATUS bits enabled in IRQ_EN
+   * - i_margin_code
+     - in
+     - 4 x 32
+     -
+     - thermometer codes of the four timing-margin monitors, every cycle
+   * - i_event_inc
+     - in
+     - 32 x 4
+     -
+     - activity events this cycle, 0 to 15 per counter
+   * - o_therm_req
+     - out
+     - 1
+     - 0
+     - one-cycle temperature sample request
+   * - i_therm_ack
+     - in
+     - 1
+     -
+     - one-cycle sample acknowledge
+   * - i_therm_temp
+     - in
+     - 12
+     -
+     - temperature with i_therm_ack, 1/16 degC per count
+   * - o_reg_req
+     - out
+     - 1
+     - 0
+     - one-cycle regulator request strobe
+   * - o_reg_vid
+     - out
+     - 8
+     - 0
+     - requested VID, held between requests
+   * - o_reg_tag
+     - out
+     - 4
+     - 0
+     - tag of the latest regulator request
+   * - i_reg_ack, i_reg_ack_tag
+     - in
+     - 1, 4
+     -
+     - one-cycle settle acknowledge echoing the request tag
+   * - i_reg_ilim
+     - in
+     - 1
+     -
+     - regulator current-limit alert, level, synchronous
+   * - o_fll_req
+     - out
+     - 1
+     - 0
+     - one-cycle FLL request strobe
+   * - o_fll_ratio
+     - out
+     - 10
+     - ratio of default P0 (50)
+     - requested FLL ratio, held between requests
+   * - o_fll_tag
+     - out
+     - 4
+     - 0
+     - tag of the latest FLL request
+   * - i_fll_lock, i_fll_lock_tag
+     - in
+     - 1, 4
+     -
+     - one-cycle lock indication echoing the request tag
+   * - o_clk_gate
+     - out
+     - 1
+     - 1
+     - cluster clock gated
+   * - o_retain
+     - out
+     - 1
+     - 1
+     - cluster state retention asserted
+   * - o_droop_stretch
+     - out
+     - 1
+     - 0
+     - droop level 1 or above: clock stretch request
+   * - o_droop_throttle
+     - out
+     - 1
+     - 0
+     - droop level 2 or above: tensor-issue throttle
+   * - o_issue_throttle
+     - out
+     - 2
+     - 0
+     - issue throttle level from the policy
+   * - i_pwr_brake
+     - in
+     - 1
+     -
+     - board power brake, asynchronous, active high
+   * - i_work_pend
+     - in
+     - 1
+     -
+     - work pending, from the cluster's ungated logic, synchronous
+   * - i_budget_valid, i_budget
+     - in
+     - 1, 20
+     -
+     - budget mailbox, milliwatts
+   * - o_budget_ready
+     - out
+     - 1
+     - 0
+     - budget mailbox ready
+   * - o_tel_valid
+     - out
+     - 1
+     - 0
+     - telemetry record valid
+   * - i_tel_ready
+     - in
+     - 1
+     -
+     - telemetry taken when valid and ready
+   * - o_tel_data
+     - out
+     - tel_rec_t
+     - 0
+     - telemetry record
+   * - o_cmd_valid
+     - out
+     - 1
+     - 0
+     - a decision issued or a limit lowered the command this cycle
+   * - o_cmd_pstate
+     - out
+     - 4
+     - 2
+     - command register
+   * - o_cmd_reason
+     - out
+     - 4
+     - 4 (BOOT)
+     - reason code of the command
+   * - o_cmd_emerg
+     - out
+     - 1
+     - 0
+     - the command was lowered by a limit this cycle
+   * - o_settled_pstate
+     - out
+     - 4
+     - 0
+     - P-state the sequencer last completed
+
+Reset
+-----
+
+There is one clock domain and one reset. While ``i_rst_n`` is low every
+register takes its reset value. In the first cycle after ``i_rst_n`` rises,
+``o_pready`` and ``o_budget_ready`` are still low. From the second cycle on
+APB accesses complete with the wait states given below and the budget
+mailbox is always ready. No port accepts a transfer while ``i_rst_n`` is
+low or in the first cycle after. An APB access whose setup phase falls in
+the first cycle after reset completes one cycle late with its normal result.
+Request outputs (``o_therm_req``, ``o_reg_req``, ``o_fll_req``,
+``o_tel_valid``, ``o_cmd_valid``) are low during reset.
+
+After reset the sequencer boots as described under "Sequencer", the
+command register holds P2 with reason BOOT, the scheduler waits for the
+first ``i_gsync``, and every configuration register holds its reset value in
+both its shadow and its active copy. The power brake synchronizer is reset
+too, so a brake held through reset takes effect as stated under "Limits".
+
+Timebase and decision schedule
+------------------------------
+
+Time is laid on a grid of 1,000 cycles (2.5 us). Until the scheduler is
+aligned there are no grid steps, no windows and no decisions.
+
+* Alignment: the first cycle in which ``i_gsync`` is high after reset is
+  cycle S0. It is a grid step, a period boundary and a cap tick. Writing
+  CTRL.FREE_START while not aligned makes the cycle after the write's access
+  cycle S0 instead. FREE_START is ignored once aligned.
+* Grid steps are at S + 1000k, where S is the latest restart (S0 or a
+  restarting sync, below).
+* A period boundary is every PERIOD-th grid step from S. A cap tick is every
+  4th grid step from S (10 us). A decision boundary B is a grid step that is
+  a period boundary, a cap tick or both.
+* PERIOD is 1 to 64 grid steps (2.5 to 160 us). The PERIOD register is a
+  shadow that becomes active at every ``i_gsync`` cycle, including S0, and
+  counts from that cycle.
+* A later ``i_gsync`` in a cycle that is a grid step, a period boundary and a
+  cap tick at once changes nothing but PERIOD. A sync in any other cycle S'
+  restarts: S' becomes a grid step, period boundary and cap tick, a RESYNC
+  event is stamped S'+1 and STATUS.RESYNC is set. If S' falls in B+1 to
+  B+15 of an earlier boundary B, that decision is abandoned: no command is
+  loaded for it, no telemetry record is sent, and the quantizer bins, the
+  proposal and the cap state stay as they were before B.
+* Estimator windows are 400 cycles from S0 (S0 + 400k). A restarting sync
+  never moves them.
+
+Each decision boundary B runs this fixed schedule. No APB, patch, budget or
+telemetry traffic can move it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - B
+     - commit of the shadow configuration (period boundaries with
+       CTRL.COMMIT_REQ set), commit of the pending budget (every decision
+       boundary), snapshot of the measurements listed below
+   * - B+1 to B+15
+     - quantizer and policy (period boundaries), cap controller (cap
+       ticks), decision value
+   * - B+15
+     - command register loads; the decision and the ceilings of B+15 meet
+   * - B+16
+     - ``o_cmd_valid`` high, ``o_cmd_pstate`` and ``o_cmd_reason`` show the
+       new command, ``o_issue_throttle`` updates
+   * - B+17
+     - telemetry record visible
+
+The snapshot in cycle B takes the values visible in cycle B of the 10 us
+utilization, the 100 us power, the latest temperature, the settled P-state
+and ``i_work_pend``, and the budget and configuration as committed at B.
+A write that completes in cycle B (APB access phase or budget transfer in
+cycle B) is not part of the commit at B.
+
+Configuration and commit
+------------------------
+
+Every configuration register has a shadow copy that APB reads and writes and
+an active copy that the units use. Control, status, data-port and clear
+registers act at once and have no shadow.
+
+* The shadowed registers (offsets 0x080 to 0x24F) are committed together at
+  the first period boundary B at which CTRL.COMMIT_REQ is set, that is, set
+  by an access completed in cycle B-1 or earlier. The active copy shows the
+  new values from B+1. CTRL.COMMIT_REQ reads 0 from B+1.
+* A commit is refused whole if the shadow P-state table breaks the order
+  rule: VID and ratio must be non-decreasing from P0 to P15. A refused
+  commit clears COMMIT_REQ, sets STATUS.CFG_ERR and logs CFG_ERR. A good one
+  logs CFG_COMMIT. Both are stamped B+1.
+* PERIOD becomes active at syncs only (see above) and ignores COMMIT_REQ.
+* A write to PERIOD outside 1 to 64 gives PSLVERR and changes nothing.
+
+P-state table
+~~~~~~~~~~~~~
+
+The table has 16 entries of VID (8 bits), FLL ratio (10 bits), V squared
+factor and voltage leakage factor (16 bits each, UQ1.15, 0x8000 is 1.0). P0
+is state-retentive, P1 clock-gated idle, P2 to P15 are active. The mode of
+an entry follows from its number. The reset table is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - VID
+     - Ratio
+     - V2
+     - Vleak
+   * - 0
+     - 80
+     - 50
+     - 6473
+     - 2877
+   * - 1
+     - 100
+     - 100
+     - 10114
+     - 5619
+   * - 2
+     - 110
+     - 150
+     - 12237
+     - 7478
+   * - 3
+     - 115
+     - 200
+     - 13375
+     - 8545
+   * - 4
+     - 120
+     - 250
+     - 14564
+     - 9709
+   * - 5
+     - 125
+     - 300
+     - 15802
+     - 10974
+   * - 6
+     - 130
+     - 350
+     - 17092
+     - 12344
+   * - 7
+     - 135
+     - 400
+     - 18432
+     - 13824
+   * - 8
+     - 140
+     - 450
+     - 19823
+     - 15418
+   * - 9
+     - 145
+     - 500
+     - 21264
+     - 17129
+   * - 10
+     - 150
+     - 550
+     - 22756
+     - 18963
+   * - 11
+     - 155
+     - 600
+     - 24298
+     - 20923
+   * - 12
+     - 160
+     - 650
+     - 25891
+     - 23014
+   * - 13
+     - 165
+     - 700
+     - 27534
+     - 25240
+   * - 14
+     - 170
+     - 750
+     - 29228
+     - 27604
+   * - 15
+     - 180
+     - 800
+     - 32768
+     - 32768
+
+For the plant models a VID step is 5 mV (VID 180 is 0.9 V) and an FLL ratio
+step is 2 MHz. ``maxratio(v)`` is the ratio of the highest P-state whose VID
+is at most v, or the ratio of P0 if there is none.
+
+Droop responder
+---------------
+
+The margin of monitor s in cycle c is the number of ones in
+``i_margin_code[s]`` in cycle c (0 to 32), so a bubble in the code cannot
+hide a crossing. Each monitor has thresholds TH[s][1..3] and a guard set
+GTH[s][1..3]. The sensor level is 3 if margin < TH3, else 2 if margin < TH2,
+else 1 if margin < TH1, else 0. The raw level of cycle c is the largest
+sensor level. The guard set is used for a code presented in cycle c when the
+sequencer's voltage-transition flag is high in cycle c+1 (see
+"Sequencer").
+
+The droop level L is a register. With raw level R of cycle c, L in cycle
+c+2 is:
+
+* R if R > L(c+1), and the hold counter is cleared;
+* otherwise, if L(c+1) > 0 and every monitor's margin in cycle c is at
+  least its threshold for level L(c+1) plus HYST (in the selected set), the
+  hold counter counts the code; when it reaches max(HOLD, 1) consecutive
+  codes, L steps down by one and the counter is cleared;
+* otherwise L holds and the counter is cleared.
+
+``o_droop_stretch`` in cycle c is (L(c) >= 1). ``o_droop_throttle`` in cycle
+c is (L(c-1) >= 2). So a crossing in cycle C raises the stretch in cycle C+2
+and the throttle in cycle C+3, whatever the rest of the block does. Level 3
+is the DROOP limit. Every change of L logs DROOP with data L, stamped in the
+first cycle the new L is visible, and a rise from 0 sets STATUS.DROOP.
+
+Estimator
+---------
+
+Window k covers the events presented in cycles S0+400k to S0+400k+399.
+Each of the 32 counters adds ``i_event_inc[i]`` every cycle (16 bits; it
+cannot overflow). For window k let cnt[i] be the counts, p the settled
+P-state and T the latest temperature, both as visible in cycle S0+400k+399.
+All arithmetic below is exact unsigned integer arithmetic unless stated, and
+``/`` is division with the result rounded down.
+
+* D = sum over i of cnt[i] x W[i]
+* s = min(D / 2^12, 2^32-1)
+* dyn = min(s x V2[p] / 2^15, 2^20-1)
+* seg = T[11:8], off = T[7:0]
+* lt = min(BASE[seg] + SLOPE[seg] x off / 2^8, 65535)
+* leak = lt x VLEAK[p] / 2^15
+* P1us = min(dyn + leak, 2^20-1), milliwatts
+* A = min((sum over i of cnt[i]) / 4, 65535)
+
+The EWMAs keep 12 fraction bits. For an input x and shift k the state y
+(unsigned, 32 bits for power, 28 for utilization) becomes
+y + floor((x x 2^12 - y) / 2^k), computed in signed arithmetic with the
+division rounded toward minus infinity. The outputs are y / 2^12.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Input
+     - Shift (EST_K field)
+     - Reset shift
+   * - P10 (10 us power)
+     - P1us
+     - k_p10
+     - 3
+   * - P100 (100 us power)
+     - P1us
+     - k_p100
+     - 7
+   * - P1ms (1 ms power)
+     - P1us
+     - k_p1ms
+     - 10
+   * - U10 (10 us utilization)
+     - A
+     - k_util
+     - 3
+
+The results of window k (P1us, P10, P100, P1ms, U10) are visible from cycle
+S0+400(k+1)+64 and hold until the next window's results. All are 0 after
+reset. The EWMA states keep their values across a resync.
+
+Quantizer
+---------
+
+At each period boundary the quantizer forms a 12-bit policy index from the
+snapshot. Utilization (U10, 16 bits) and temperature (12 bits) have 8 bins
+with 7 edges each, headroom H = budget - P100 (21 bits signed) has 4 bins
+with 3 edges (signed), and the P-state is its own 16 bins. For a dimension
+with value v, edges e[j] and hysteresis h, and current bin b:
+
+* up = number of edges with v > e[j] + h
+* dn = number of edges with v + h >= e[j]
+* the new bin is up if up > b, else dn if dn < b, else b
+
+The comparisons are exact (no wrap). The bins reset to 0 and change only at
+period boundaries. The index is {ubin[2:0], tbin[2:0], hbin[1:0], p[3:0]}
+with p the snapshot settled P-state.
+
+Policy
+------
+
+The ROM has 4,096 entries of {parity, throttle[1:0], delta[2:0]}, delta in
+two's complement. An entry is faulty if the XOR of its six bits is 1 or its
+delta is -4. The ROM is generated by ``scripts/gen_policy_rom.py`` from this
+rule, for index fields u, t, h, p, taking the first line that matches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - delta
+   * - t = 7
+     - -3
+   * - h = 0
+     - -2
+   * - h = 1
+     - -1
+   * - t = 6
+     - 0
+   * - u >= 6 and h = 3
+     - +2
+   * - u >= 4
+     - +1
+   * - u <= 1 and p >= 3
+     - -1
+   * - otherwise
+     - 0
+
+The throttle is 2 if t = 7, else 1 if t = 6 or h = 0, else 0. The parity bit
+makes the XOR of the six bits 0.
+
+At each period boundary the policy reads the entry at the index. When a
+patch bank is active and its entry at the index has bit 7 (valid) set, the
+patch entry's bits 5:0 replace the ROM entry. Then:
+
+* a faulty entry gives proposal SAFE_PSTATE, throttle SAFE_THROTTLE and
+  reason SAFE, logs PARITY with data = index (stamped B+9) and sets
+  STATUS.PARITY_ERR;
+* in fallback (after a CRC failure, below) the proposal is SAFE_PSTATE,
+  throttle SAFE_THROTTLE, reason SAFE;
+* otherwise the proposal is min(max(p + delta, POLICY_MIN), 15), with the
+  entry's throttle and reason POLICY;
+* if ``i_work_pend`` was high in cycle B, the proposal is raised to at least
+  P2; the reason is unchanged.
+
+Proposal, throttle and reason hold until the next period boundary. After
+reset they are P2, 0 and POLICY.
+
+Patch table
+~~~~~~~~~~~
+
+Two banks of 4,096 8-bit entries are kept as 256 words of 128 bits. Entry i
+is byte i[3:0] of word i[11:4]. Software loads the inactive bank through
+PATCH_ADDR and PATCH_DATA: four writes to PATCH_DATA fill bits 31:0, 63:32,
+95:64 and 127:96 of the word at PATCH_ADDR; the fourth writes the word and
+increments PATCH_ADDR (wrapping at 256). Writing PATCH_ADDR sets the word
+address and restarts at bits 31:0. After reset the ROM is in use, bank 1 is
+marked active and loads go to bank 0.
+
+Writing PATCH_CTRL.ARM starts a check of the inactive bank. The check
+computes CRC-32 (IEEE 802.3: reflected, polynomial 0xEDB88320, initial value
+and final XOR 0xFFFFFFFF) over the 4,096 entry bytes in index order. Its
+result is visible in PATCH_STATUS and PATCH_CRC_CALC exactly 264 cycles
+after the ARM write's access cycle A, in cycle A+264.
+
+* On a match with PATCH_CRC the bank switches at the first period boundary
+  B >= A+265. The lookup of B uses the new bank, fallback is cleared,
+  PATCH_SWITCH (data = new bank) is stamped B+1 and STATUS.PATCH_SWITCH is
+  set.
+* On a mismatch the switch is refused, fallback is set, CRC_FAIL (data =
+  CRC[15:0]) is stamped A+264 and STATUS.CRC_ERR is set.
+* PATCH_CTRL.REVERT returns to the ROM at the next period boundary (lookup
+  of that boundary uses the ROM), clears fallback and logs PATCH_REVERT
+  stamped B+1.
+* PATCH_CTRL.CANCEL drops a check or a switch that has not happened yet.
+* From the ARM write until the switch, refusal or cancel, PATCH_DATA and
+  PATCH_ADDR writes and a second ARM give PSLVERR and change nothing. A
+  PATCH_DATA write with i_pstrb other than 0xF gives PSLVERR.
+
+The lookup reads only the active bank and loads and checks touch only the
+inactive one, so they never meet.
+
+Cap controller
+--------------
+
+The cap steps at every cap tick, from the snapshot of B. With e = budget -
+P100 (signed), es = e shifted right arithmetically by ESHIFT, and e16 = es
+saturated to [-32768, 32767]:
+
+* pterm = KP x e16, iterm = KI x e16 (signed 16 x 16)
+* block_up = sat_hi or (the command's reason in cycle B is a limit code)
+* block_dn = sat_lo or (the command's reason in cycle B is FLOOR)
+* I = integrator + iterm unless (iterm > 0 and block_up) or (iterm < 0 and
+  block_dn), then clamped to [0, 0xFFFFF]; the integrator becomes I
+* u = I + pterm; sat_hi becomes (u >= 0xF0000), sat_lo becomes (u <= 0)
+* c = clamp(u, 0, 0xFFFFF) / 2^8 (Q4.8 P-state)
+* s = dither + c[7:0]; the ceiling becomes min(c[11:8] + s[8], 15) and
+  dither becomes s[7:0]
+
+The integrator resets to 0xF0000, dither, sat_hi and sat_lo to 0, and the
+ceiling to 15. With CAP_CFG.EN clear the ceiling is 15 and the state holds.
+The ceiling holds between cap ticks.
+
+Decision value
+--------------
+
+At every decision boundary the decision is formed from the proposal and the
+cap ceiling as they stand after this boundary's updates:
+
+* capped = min(proposal, ceiling), reason CAP if the ceiling is below the
+  proposal, else the proposal's reason
+* decision = max(capped, QOS_FLOOR), reason FLOOR if QOS_FLOOR > capped
+
+Limits
+------
+
+Each limit has an active flag and a ceiling, both registers. An inactive
+limit's ceiling is 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Limit
+     - Active
+     - Ceiling
+   * - BRAKE
+     - synchronized ``i_pwr_brake``: pin high in cycle c shows active in
+       cycle c+3
+     - BRAKE_PSTATE
+   * - TRIP
+     - set by an accepted temperature >= TRIP_TEMP, cleared by one below
+       TRIP_TEMP - THERM_HYST (floor 0); visible the cycle after the ack
+     - TRIP_PSTATE
+   * - DROOP
+     - droop level 3 in cycle c shows active in cycle c+1
+     - DROOP_PSTATE
+   * - ILIM
+     - ``i_reg_ilim`` high in cycle c, or the hold counter non-zero in
+       cycle c, shows active in c+1; the counter loads ILIM_HOLD while the
+       alert is high and counts down to 0 otherwise
+     - ILIM_PSTATE
+   * - THROTTLE
+     - as TRIP with THROT_TEMP
+     - THROT_PSTATE
+   * - PEAK
+     - at each estimator result, P1us > PEAK_POWER; visible the cycle after
+       the result and held until the next result
+     - PEAK_PSTATE
+   * - VMAX
+     - ceiling below 15; updates the cycle after a commit
+     - highest P-state whose VID <= VMAX, or 0
+   * - STALE
+     - at a period boundary with no accepted temperature since the previous
+       one, a counter increments; active while it is >= STALE_PERIODS
+       (0 disables); an accepted temperature clears it; visible next cycle
+     - STALE_PSTATE
+
+An acknowledge in cycle c counts toward the period boundary at c+1 or later.
+Every limit that becomes active sets its sticky bit in STATUS[23:16] and
+STATUS.EMERG is set when it lowers the command. One LIMIT_ON event per
+cycle carries data[7:0] = the limits that became active in that cycle and
+data[15:8] = all active limits, stamped in the cycle they first show active.
+
+Thermal sensor. A one-cycle ``o_therm_req`` leaves in cycle S0+400k+1 for
+every window k. An ``i_therm_ack`` in a later cycle while the request is
+outstanding is accepted: ``i_therm_temp`` becomes the latest temperature,
+visible the next cycle, and the request is answered. An acknowledge with no
+request outstanding is ignored. A request still outstanding at the next
+request sets STATUS.THERM_LOST and is replaced. The latest temperature
+resets to 0.
+
+Command register
+----------------
+
+The command register has one writer. With load(c) true in cycle B+15 of a
+decision that was not abandoned, and base(c) = decision if load(c) else
+cmd(c):
+
+* cmd(c+1) = min(base(c), every limit ceiling in cycle c)
+* reason(c+1) = the code of the limit with the smallest ceiling below
+  base(c), ties broken BRAKE, TRIP, DROOP, ILIM, THROTTLE, PEAK, VMAX,
+  STALE; if no ceiling is below base(c), the decision's reason on a load,
+  else reason(c)
+* emerg(c+1) = a limit binds and cmd(c+1) < cmd(c)
+* ``o_cmd_valid``(c+1) = load(c) or emerg(c+1)
+
+So the command never exceeds the ceilings of the cycle before, a limit that
+lands in cycle B+15 still wins over the load, a limit landing in B+16 lowers
+the command in B+17, and the command rises only at B+16.
+
+Sequencer
+---------
+
+The sequencer moves the regulator, FLL, clock gate and retention from the
+settled state toward the command. It keeps its own copy of the P-state table
+and latches the target's VID, ratio and mode.
+
+Steps. A transition to target T with entry (V, R, mode) takes the first
+applicable step of this list, one at a time:
+
+1. the requested ratio is above R: request R and wait for lock;
+2. T is P0 or P1 and the clock is not gated: gate;
+3. T is P0 and retention is off: assert retention;
+4. the requested VID or the settled VID differs from V: request V and wait
+   for settle;
+5. T is not P0 and retention is on: release retention;
+6. the requested ratio is below R: request R, when allowed, and wait for
+   lock;
+7. T is active and the clock is gated: ungate;
+8. otherwise the transition is done: the settled P-state becomes T (logs
+   DVFS_DONE with data T).
+
+This raises voltage before frequency, lowers frequency before voltage,
+gates before the voltage moves when entering P1, and gates, then retains,
+then lowers the voltage when entering P0. Leaving reverses the order.
+
+Handshakes. A request pulses ``o_reg_req`` or ``o_fll_req`` for one cycle
+with a new tag (incremented per port, 4 bits) and holds VID or ratio. Only
+an acknowledge or lock carrying the current tag counts. The settle wait
+ends on an acknowledge or on a timeout of |V - V0| x SLEW_CPS +
+SETTLE_MARGIN cycles, where V0 is the settled VID for a raise and the
+previous requested VID for a lowering. A lock wait that reaches LOCK_TIMEOUT
+cycles logs LOCK_TMO, sets STATUS.LOCK_TMO and re-issues the same ratio
+with a new tag.
+
+Settled VID. The settled VID is a lower bound on the rail. Every VID request
+sets it to min(settled VID, V). It becomes V only on the settle acknowledge
+with the current tag or on the timeout. Step 6 is allowed only when
+maxratio(settled VID) >= R, the droop level is 0, and the arbiter's next
+command is not below T. In every cycle the requested ratio is at most
+maxratio(settled VID) in the sequencer's table. The voltage-transition flag
+is high from the cycle of a VID request until the cycle of its acknowledge
+or timeout.
+
+Targets. The sequencer is busy from the start of a transition to its step 8.
+When idle and the command differs from the settled P-state, it starts a
+transition to the command. While busy:
+
+* a command below T redirects the transition to the command at once
+  (REDIRECT, data {old T, new T}); a lock wait goes on only if the new ratio
+  is not below the requested one, and a settle wait only if the new VID
+  equals the requested one; otherwise a lower ratio is requested at once and
+  the steps continue from the top;
+* a command above T waits; when the transition completes, the sequencer
+  starts a transition to the command as it is then, so only the newest
+  decision is kept;
+* a raise held at step 6 by droop, or by a next command below T, is
+  redirected to the command when the command differs from T.
+
+Brake fast path. In a cycle in which the synchronized brake is high and the
+requested ratio is above the ratio of BRAKE_PSTATE, the FLL request register
+loads that ratio with a new tag. The request shows in cycle c+3 for a pin
+high in cycle c. The sequencer then waits for its lock. The command and
+sequencer redirect follow one cycle later.
+
+Table adoption. A committed table that differs from the sequencer's copy is
+adopted only while idle: first the ratio drops to what the new table allows
+at the settled VID, under the old table, and its lock is awaited; then the
+new table is copied (TABLE_ADOPT); then a transition to the command starts.
+
+Boot. Out of reset the clock is gated, retention is on, the requested ratio
+is P0's (50) and the settled VID and P-state are 0. The sequencer runs a
+transition to P2. Its VID request waits the full range, 255 x SLEW_CPS +
+SETTLE_MARGIN cycles, and ignores acknowledges. Then it releases retention,
+sets the ratio, waits for lock and ungates.
+
+Budget and telemetry
+--------------------
+
+A budget transfer (``i_budget_valid`` and ``o_budget_ready`` high in cycle
+c) sets the pending budget, visible in c+1. At every decision boundary B the
+pending budget visible in B becomes active. Both reset to 0xFFFFF.
+
+A telemetry record is loaded at the end of B+16 for every issued decision
+and shows from B+17. It holds until taken (``o_tel_valid`` and
+``i_tel_ready`` high in one cycle). If a record is still valid and not taken
+in cycle B+16, the new one replaces it, the drop counter increments
+(saturating at 255), STATUS.TEL_DROP is set and TEL_DROP (data = drop count)
+is stamped B+17. The port never stalls the schedule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - instance_id
+     - ``i_instance_id``
+   * - ts
+     - ``i_gtime[39:0]`` in cycle B
+   * - period_bnd, cap_tick
+     - kind of boundary
+   * - emerg, reason, cmd
+     - command register in cycle B+16
+   * - settled
+     - settled P-state in cycle B+16
+   * - cap_ceil
+     - cap ceiling after this boundary
+   * - temp, p100, budget
+     - snapshot of cycle B
+   * - drops
+     - drop counter including this record's drop, if any
+
+Event log
+---------
+
+Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
+``i_gtime[39:0]`` of the stamped cycle. Each of the seven sources (in order
+SCHED, DROOP, ARB, DVFS, POLICY, REGS, BTPORT) raises at most one event a
+cycle into its own two-entry pending queue. One record a cycle is written to
+a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
+order, oldest first. An event that meets a full pending queue is dropped and
+counted; while the FIFO is full the queues hold. When room returns after
+drops, an OVERFLOW record (data = drops since the last one, saturating) is
+written. An EPOCH record (ts = {16'b0, i_gtime[63:40]}, data 0) is written
+after reset and whenever ``i_gtime[63:40]`` changes. STATUS.EVT_OVF is set on
+the first drop.
+
+Reading EVT_LO pops the oldest record, returns bits 31:0 and latches bits
+63:32 for EVT_HI. An empty FIFO reads 0 and pops nothing. A pop and a write
+in one cycle both take place. A pop may take one wait state.
+
+Residency histograms
+--------------------
+
+Every cycle out of reset, unless CTRL.HIST_FREEZE is set, the bins of the
+settled P-state, the droop level and ``o_issue_throttle`` each count one.
+Counters are 48 bits, saturate, and set a sticky overflow bit (HIST_HI bit
+31) and STATUS.HIST_OVF. CTRL.HIST_CLEAR zeroes every counter and overflow
+bit in the next cycle; a clear and an increment in the same cycle leave 0.
+
+Registers
+---------
+
+APB4 accesses complete with no wait state, except EVT_LO as stated and the
+first cycle after reset. PSLVERR is returned for an unmapped address, a
+write to a read-only register, PERIOD out of range, and the patch port
+cases above; such writes change nothing. Reads of write-only registers
+return 0. Byte strobes apply to every writable register except PATCH_DATA.
+W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
+the same cycle leave the bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x414C4250
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - INSTANCE
+     - RO
+     - strap
+     - [7:0] i_instance_id
+   * - 0x00C
+     - CTRL
+     - RW
+     - 0
+     - [0] COMMIT_REQ (W1S, cleared at commit), [1] FREE_START (W1S, reads
+       0), [2] HIST_FREEZE (RW), [3] HIST_CLEAR (W1S, reads 0)
+   * - 0x010
+     - STATUS
+     - W1C
+     - 0
+     - [0] CFG_ERR, [1] PARITY_ERR, [2] CRC_ERR, [3] LOCK_TMO, [5]
+       EVT_OVF, [6] HIST_OVF, [7] TEL_DROP, [8] RESYNC, [9] THERM_LOST,
+       [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [23:16] limit sticky bits
+   * - 0x014
+     - IRQ_EN
+     - RW
+     - 0
+     - same layout as STATUS
+   * - 0x018
+     - LIVE
+     - RO
+     -
+     - [3:0] command, [7:4] reason, [11:8] settled P-state, [13:12] droop
+       level, [14] sequencer busy, [15] policy fallback, [16] aligned,
+       [23:20] cap ceiling, [31:24] active limits
+   * - 0x01C
+     - TEMP
+     - RO
+     - 0
+     - [11:0] latest temperature
+   * - 0x020
+     - PERIOD
+     - RW
+     - 4
+     - [6:0] grid steps, 1 to 64, active at the next sync
+   * - 0x024
+     - PERIOD_ACT
+     - RO
+     - 4
+     - [6:0]
+   * - 0x028
+     - BUDGET_ACT
+     - RO
+     - 0xFFFFF
+     - [19:0] active budget, mW
+   * - 0x02C to 0x038
+     - POWER_1US, POWER_10US, POWER_100US, POWER_1MS
+     - RO
+     - 0
+     - [19:0] P1us, P10, P100, P1ms
+   * - 0x03C
+     - UTIL
+     - RO
+     - 0
+     - [15:0] U10
+   * - 0x040
+     - TEL_DROPS
+     - RO
+     - 0
+     - [7:0] telemetry drop counter
+   * - 0x080
+     - POLICY_CFG
+     - RW shadow
+     - 0x021
+     - [3:0] POLICY_MIN (1), [7:4] SAFE_PSTATE (2), [9:8] SAFE_THROTTLE (0)
+   * - 0x084
+     - QOS_FLOOR
+     - RW shadow
+     - 0
+     - [3:0]
+   * - 0x088
+     - CAP_CFG
+     - RW shadow
+     - 0x41
+     - [0] EN (1), [7:4] ESHIFT (4)
+   * - 0x08C
+     - CAP_GAIN
+     - RW shadow
+     - 0x00200080
+     - [15:0] KP (128), [31:16] KI (32), both signed
+   * - 0x090
+     - THERM_TEMP
+     - RW shadow
+     - 0x069005F0
+     - [11:0] THROT_TEMP (1520, 95 degC), [27:16] TRIP_TEMP (1680, 105
+       degC)
+   * - 0x094
+     - THERM_CFG
+     - RW shadow
+     - 0x43280020
+     - [11:0] THERM_HYST (32), [19:16] THROT_PSTATE (8), [23:20]
+       TRIP_PSTATE (2), [27:24] STALE_PERIODS (3), [31:28] STALE_PSTATE (4)
+   * - 0x098
+     - ILIM_CFG
+     - RW shadow
+     - 0x0FA00006
+     - [3:0] ILIM_PSTATE (6), [31:16] ILIM_HOLD (4000)
+   * - 0x09C
+     - PEAK_CFG
+     - RW shadow
+     - 0x0A00EA60
+     - [19:0] PEAK_POWER (60000 mW), [27:24] PEAK_PSTATE (10)
+   * - 0x0A0
+     - LIMIT_CFG
+     - RW shadow
+     - 0x52FF
+     - [7:0] VMAX (255), [11:8] BRAKE_PSTATE (2), [15:12] DROOP_PSTATE (5)
+   * - 0x0A4
+     - DVFS_CFG
+     - RW shadow
+     - 0x00280004
+     - [7:0] SLEW_CPS (4), [31:16] SETTLE_MARGIN (40)
+   * - 0x0A8
+     - DVFS_LOCK
+     - RW shadow
+     - 0x07D0
+     - [15:0] LOCK_TIMEOUT (2000)
+   * - 0x0AC
+     - EST_K
+     - RW shadow
+     - 0x3A73
+     - [3:0] k_p10 (3), [7:4] k_p100 (7), [11:8] k_p1ms (10), [15:12]
+       k_util (3)
+   * - 0x0B0
+     - DROOP_REL
+     - RW shadow
+     - 0x00400002
+     - [5:0] HYST (2), [31:16] HOLD (64)
+   * - 0x0C0 + 4s
+     - DROOP_TH
+     - RW shadow
+     - 0x000C1014
+     - [5:0] TH1 (20), [13:8] TH2 (16), [21:16] TH3 (12)
+   * - 0x0D0 + 4s
+     - DROOP_GTH
+     - RW shadow
+     - 0x000E1216
+     - [5:0] GTH1 (22), [13:8] GTH2 (18), [21:16] GTH3 (14)
+   * - 0x100 + 8n
+     - PST_A
+     - RW shadow
+     - table
+     - [7:0] VID, [25:16] ratio
+   * - 0x104 + 8n
+     - PST_B
+     - RW shadow
+     - table
+     - [15:0] V2, [31:16] VLEAK
+   * - 0x180 + 4j
+     - EST_W
+     - RW shadow
+     - 0x04000400
+     - [15:0] W[2j], [31:16] W[2j+1] (1024 each)
+   * - 0x1C0 + 4g
+     - LEAK
+     - RW shadow
+     - base 1000 + 300g, slope 300
+     - [15:0] BASE[g], [31:16] SLOPE[g]
+   * - 0x200 + 4j
+     - UTIL_EDGE
+     - RW shadow
+     - 6000 (j+1)
+     - [15:0], j = 0 to 6
+   * - 0x21C
+     - UTIL_HYST
+     - RW shadow
+     - 500
+     - [15:0]
+   * - 0x220 + 4j
+     - TEMP_EDGE
+     - RW shadow
+     - 640 + 160j
+     - [11:0], j = 0 to 6
+   * - 0x23C
+     - TEMP_HYST
+     - RW shadow
+     - 16
+     - [11:0]
+   * - 0x240 + 4j
+     - HEAD_EDGE
+     - RW shadow
+     - -2000, 0, 2000
+     - [20:0] signed, j = 0 to 2
+   * - 0x24C
+     - HEAD_HYST
+     - RW shadow
+     - 200
+     - [19:0]
+   * - 0x300
+     - PATCH_CTRL
+     - W1S
+     - 0
+     - [0] ARM, [1] REVERT, [2] CANCEL, [3] ADDR_RST; reads 0
+   * - 0x304
+     - PATCH_STATUS
+     - RO
+     - 0x8
+     - [1:0] state (0 idle, 1 checking, 2 switch pending, 3 revert
+       pending), [2] patch active, [3] active bank, [4] fallback, [5] last
+       check passed, [6] last check failed
+   * - 0x308
+     - PATCH_ADDR
+     - RW
+     - 0
+     - [7:0] word address, [9:8] next lane (RO)
+   * - 0x30C
+     - PATCH_DATA
+     - WO
+     -
+     - data port
+   * - 0x310
+     - PATCH_CRC
+     - RW
+     - 0
+     - expected CRC-32
+   * - 0x314
+     - PATCH_CRC_CALC
+     - RO
+     - 0
+     - CRC-32 of the last check
+   * - 0x400
+     - EVT_COUNT
+     - RO
+     - 0
+     - [7:0] records in the FIFO, [31:16] dropped events (saturating)
+   * - 0x404
+     - EVT_LO
+     - RO, pops
+     - 0
+     - record bits 31:0
+   * - 0x408
+     - EVT_HI
+     - RO
+     - 0
+     - record bits 63:32 of the last pop
+   * - 0x500 + 8b
+     - HIST_LO
+     - RO
+     - 0
+     - bin b bits 31:0; b = P-state 0 to 15, droop level 16 to 19, issue
+       throttle 20 to 23
+   * - 0x504 + 8b
+     - HIST_HI
+     - RO
+     - 0
+     - [15:0] bin bits 47:32, [31] overflow
+
+CTRL.COMMIT_REQ, FREE_START and HIST_CLEAR act at once. STATUS bit 4 and
+other gaps read 0.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - APB write to a shadow register in cycle B
+     - not in the commit at B; committed at a later commit
+   * - COMMIT_REQ written in cycle B of a period boundary
+     - committed at the next period boundary
+   * - budget transfer in cycle B
+     - active at the next decision boundary
+   * - PATCH_CTRL.ARM written in a boundary cycle B
+     - check result at B+264; switch at the first period boundary at or
+       after B+265
+   * - sync on a boundary that is grid step, period boundary and cap tick
+     - no change except PERIOD
+   * - sync in any other cycle
+     - restart at that cycle; a decision in B+1 to B+15 is abandoned
+   * - limit ceiling visible in B+15
+     - bounds the command loaded for B+16
+   * - limit ceiling visible in B+16
+     - command issues at B+16, lowered in B+17 with o_cmd_emerg
+   * - brake during any sequencer step
+     - FLL ratio at most the brake ratio 3 cycles after the pin; the
+       sequencer redirects to the command
+   * - event written and EVT_LO popped in one cycle
+     - both happen, order kept
+   * - STATUS W1C and a hardware set of the same bit in one cycle
+     - bit stays set
+   * - HIST_CLEAR and an increment in one cycle
+     - the counter is 0
+   * - APB access whose setup phase is the first cycle after reset
+     - one wait state, then the normal result
+   * - two limits active in one cycle with the same ceiling
+     - reason by tie priority
+   * - thermal acknowledge in the cycle of a new request
+     - answers the old request if one is outstanding, else ignored; the new
+       request is then outstanding

@@ -1,0 +1,147 @@
+Albufeira-PCU microarchitecture
+===============================
+
+The block is split into ten units under ``alb_pcu``. We keep three kinds of
+work apart so that none can delay another. The fast path (droop responder,
+limit ceilings, command register, brake path of the sequencer) runs every
+cycle at fixed latency. The decision path runs on fixed slots after each
+decision boundary. Background work (estimator windows, registers, event
+log, histograms, patch loading, telemetry) has no way to move a slot.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Module
+     - Job
+   * - Timebase and scheduler
+     - alb_sched
+     - sync alignment, grid, period and cap-tick counters, slot chain,
+       estimator window grid
+   * - Droop responder
+     - alb_droop
+     - margin popcount, level logic, stretch and throttle outputs
+   * - Activity power estimator
+     - alb_est
+     - window counters, snapshot bank, one pipelined 16x16 MAC, leakage
+       PWL, EWMAs
+   * - State quantizer
+     - alb_quant
+     - bins with hysteresis, policy index
+   * - Policy engine
+     - alb_policy
+     - ROM, two patch banks in RAM, loader, CRC-32 check, proposal
+   * - Cap controller
+     - alb_cap
+     - PI loop with anti-windup and dithered ceiling
+   * - Limit arbiter
+     - alb_arb
+     - thermal monitor, limit ceilings, decision value, command register
+   * - DVFS sequencer
+     - alb_dvfs
+     - ordered V, F, gate and retention steps, brake fast path
+   * - Budget and telemetry port
+     - alb_btport
+     - budget mailbox, telemetry record
+   * - Registers and event log
+     - alb_regs
+     - APB4 slave, shadow and active configuration, status, event FIFO,
+       residency histograms
+
+Shared pieces are ``alb_pkg`` (types, widths, configuration structs, codes),
+``alb_sync`` (two-flop synchronizer), ``alb_ram_sp`` (one-port RAM wrapper
+that maps 256 x 128 and 128 x 64 arrays to the ASAP7 fakeram macros) and the
+generated policy ROM table.
+
+Slot chain
+----------
+
+``alb_sched`` drives ``o_slot[17:0]``. Bit k is high in cycle B+k of a
+decision boundary B. Bit 0 is combinational from ``i_gsync`` in a sync
+cycle and registered otherwise. ``o_slot_period`` and ``o_slot_cap`` give
+the kind of the latest boundary, valid from cycle B until the next
+boundary. On a restarting sync in cycle S', bits 1 to 15 are masked in S'
+and cleared, so the units never see the rest of an abandoned schedule.
+Bits 16 and 17 of an earlier boundary still fire.
+
+Every unit acts only on slot bits, so its pipeline restarts cleanly on a
+new boundary. The slots are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Slot
+     - Action
+   * - 0
+     - registers commit (period boundary with COMMIT_REQ); budget commit;
+       each consumer latches its measurement inputs at the end of the cycle
+   * - 1 to 3
+     - quantizer; index valid from B+4
+   * - 1 to 9
+     - cap controller; ceiling for this decision valid from B+10
+   * - 4 to 8
+     - policy ROM and patch read; proposal valid from B+9; PARITY event in
+       B+9
+   * - 10 to 14
+     - arbiter: cap bound, QoS floor, decision value
+   * - 15
+     - command register load; quantizer, policy and cap write back their
+       state
+   * - 16
+     - command visible; telemetry load
+   * - 17
+     - telemetry record visible
+
+Configuration and budget that a unit uses during a schedule are read from
+the active copies in B+1 or later, because they commit at the end of B.
+Measurements are latched in B. State that must survive to the next
+boundary (bins, proposal, integrator, dither, ceiling) is written back only
+at slot 15, so an abandoned decision leaves it untouched. Between a unit's
+result slot and slot 15 the unit shows the new value on its output; outside
+its schedule it shows the written-back value.
+
+Fast path
+---------
+
+The droop responder has three registers on the stretch path: input
+register, compare and level logic into the level register, whose decode is
+``o_droop_stretch``. The throttle output has one more register. The guard
+set select is the sequencer's registered voltage-transition flag, so no
+controller state adds logic to this path.
+
+The arbiter registers every limit ceiling each cycle and feeds them to the
+one writer of the command register. ``o_cmd_next`` is the combinational
+next value of that register. The sequencer uses it to withhold a frequency
+raise in the cycle in which a limit lands.
+
+The brake input passes ``alb_sync``. Its output feeds both the arbiter's
+brake ceiling and the sequencer's FLL request register, which loads the
+brake ratio (precomputed every cycle from the sequencer's table copy)
+directly.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Implementation
+   * - policy ROM
+     - 4,096 x 6
+     - generated constant table
+   * - patch banks
+     - 2 x 256 x 128
+     - two alb_ram_sp, fakeram_256x128
+   * - event FIFO
+     - 128 x 64
+     - alb_ram_sp, fakeram7_128x64
+   * - window counters and snapshot bank
+     - 2 x 32 x 16
+     - flops

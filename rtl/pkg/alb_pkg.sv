@@ -1,0 +1,358 @@
+// Shared widths, types and configuration structs of the power control unit.
+package alb_pkg;
+
+  // CLOCK AND TIMEBASE
+  localparam int unsigned GTIME_W = 64;
+  localparam int unsigned TS_W = 40;  // event timestamp
+  localparam int unsigned EPOCH_W = GTIME_W - TS_W;
+  localparam int unsigned GRID_CYCLES = 1000;  // 2.5 us
+  localparam int unsigned WINDOW_CYCLES = 400;  // 1 us
+  localparam int unsigned CAP_TICK_STEPS = 4;  // 10 us
+  localparam int unsigned PERIOD_W = 7;
+  localparam int unsigned PERIOD_MIN = 1;
+  localparam int unsigned PERIOD_MAX = 64;
+  localparam int unsigned PERIOD_DEFAULT = 4;
+  localparam int unsigned SLOT_CMD = 16;  // command leaves at B+16
+  localparam int unsigned SLOT_W = 5;
+  localparam int unsigned EST_LATENCY = 64;  // window end to estimator results
+
+  // P-STATES
+  localparam int unsigned N_PSTATE = 16;
+  localparam int unsigned PSTATE_W = 4;
+  localparam int unsigned VID_W = 8;
+  localparam int unsigned RATIO_W = 10;
+  localparam int unsigned FACTOR_W = 16;  // UQ1.15
+  localparam int unsigned TAG_W = 4;
+  localparam int unsigned PSTATE_RET = 0;  // state-retentive
+  localparam int unsigned PSTATE_IDLE = 1;  // clock-gated idle
+  localparam int unsigned PSTATE_ACTIVE_MIN = 2;
+  localparam int unsigned BOOT_PSTATE_DEFAULT = 2;
+
+  typedef logic [PSTATE_W-1:0] pstate_t;
+  typedef logic [VID_W-1:0] vid_t;
+  typedef logic [RATIO_W-1:0] ratio_t;
+  typedef logic [FACTOR_W-1:0] factor_t;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  typedef enum logic [1:0] {
+    MODE_ACTIVE = 2'd0,
+    MODE_IDLE   = 2'd1,
+    MODE_RET    = 2'd2
+  } pmode_e;
+
+  typedef struct packed {
+    factor_t vleak;  // voltage leakage factor
+    factor_t v2;  // V squared factor
+    ratio_t  ratio;
+    vid_t    vid;
+  } pstate_entry_t;
+
+  typedef pstate_entry_t [N_PSTATE-1:0] pstate_table_t;
+
+  // DROOP
+  localparam int unsigned N_MARGIN = 4;
+  localparam int unsigned MARGIN_CODE_W = 32;
+  localparam int unsigned MARGIN_W = 6;  // 0 to 32 ones
+  localparam int unsigned N_DROOP_LEVEL = 3;
+  localparam int unsigned DROOP_LEVEL_W = 2;
+  localparam int unsigned DROOP_HOLD_W = 16;
+
+  typedef logic [MARGIN_W-1:0] margin_t;
+  typedef logic [DROOP_LEVEL_W-1:0] droop_level_t;
+  typedef logic [N_MARGIN-1:0][MARGIN_CODE_W-1:0] margin_codes_t;
+
+  // ESTIMATOR
+  localparam int unsigned N_EVENT = 32;
+  localparam int unsigned EVENT_INC_W = 4;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned WEIGHT_W = 16;
+  localparam int unsigned N_LEAK_SEG = 16;
+  localparam int unsigned TEMP_W = 12;
+  localparam int unsigned POWER_W = 20;  // milliwatts
+  localparam int unsigned UTIL_W = 16;
+  localparam int unsigned EWMA_FRAC_W = 12;
+  localparam int unsigned EWMA_SHIFT_W = 4;
+  localparam int unsigned DYN_SHIFT = 12;
+  localparam int unsigned UTIL_SHIFT = 2;
+
+  typedef logic [N_EVENT-1:0][EVENT_INC_W-1:0] event_incs_t;
+  typedef logic [TEMP_W-1:0] temp_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic [UTIL_W-1:0] util_t;
+
+  // QUANTIZER AND POLICY
+  localparam int unsigned N_UTIL_EDGE = 7;
+  localparam int unsigned N_TEMP_EDGE = 7;
+  localparam int unsigned N_HEAD_EDGE = 3;
+  localparam int unsigned HEAD_W = POWER_W + 1;  // signed headroom
+  localparam int unsigned POLICY_IDX_W = 12;
+  localparam int unsigned POLICY_DEPTH = 4096;
+  localparam int unsigned ROM_ENTRY_W = 6;
+  localparam int unsigned PATCH_ENTRY_W = 8;
+  localparam int unsigned PATCH_WORD_W = 128;
+  localparam int unsigned PATCH_WORDS = 256;
+  localparam int unsigned PATCH_ADDR_W = 8;
+  localparam int unsigned PATCH_LANES = PATCH_WORD_W / PATCH_ENTRY_W;
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned CRC_CHECK_CYCLES = 264;  // ARM write to check result
+  localparam int unsigned THROTTLE_W = 2;
+
+  typedef logic signed [HEAD_W-1:0] head_t;
+  typedef logic [POLICY_IDX_W-1:0] policy_idx_t;
+
+  typedef struct packed {
+    logic                  parity;  // even parity over the six bits
+    logic [THROTTLE_W-1:0] throttle;
+    logic [2:0]            delta;  // two's complement, -4 invalid
+  } policy_entry_t;
+
+  typedef struct packed {
+    logic          patch_valid;  // 0: ROM entry applies
+    logic          reserved;
+    policy_entry_t entry;
+  } patch_entry_t;
+
+  // CAP CONTROLLER
+  localparam int unsigned ERR_W = 16;
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned INTEG_W = 32;  // Q16.16 P-state
+  localparam int unsigned CEIL_FRAC_W = 8;
+
+  // LIMITS AND REASONS
+  localparam int unsigned REASON_W = 4;
+  localparam int unsigned N_LIMIT = 8;
+
+  typedef enum logic [REASON_W-1:0] {
+    RSN_POLICY   = 4'd0,
+    RSN_CAP      = 4'd1,
+    RSN_FLOOR    = 4'd2,
+    RSN_SAFE     = 4'd3,
+    RSN_BOOT     = 4'd4,
+    RSN_BRAKE    = 4'd8,
+    RSN_TRIP     = 4'd9,
+    RSN_DROOP    = 4'd10,
+    RSN_ILIM     = 4'd11,
+    RSN_THROTTLE = 4'd12,
+    RSN_PEAK     = 4'd13,
+    RSN_VMAX     = 4'd14,
+    RSN_STALE    = 4'd15
+  } reason_e;
+
+  // Limit bit positions, highest tie priority first
+  localparam int unsigned LIM_BRAKE = 0;
+  localparam int unsigned LIM_TRIP = 1;
+  localparam int unsigned LIM_DROOP = 2;
+  localparam int unsigned LIM_ILIM = 3;
+  localparam int unsigned LIM_THROTTLE = 4;
+  localparam int unsigned LIM_PEAK = 5;
+  localparam int unsigned LIM_VMAX = 6;
+  localparam int unsigned LIM_STALE = 7;
+
+  // EVENTS
+  localparam int unsigned EVT_CODE_W = 8;
+  localparam int unsigned EVT_DATA_W = 16;
+  localparam int unsigned EVT_REC_W = TS_W + EVT_CODE_W + EVT_DATA_W;
+  localparam int unsigned EVT_DEPTH = 128;
+  localparam int unsigned EVT_PTR_W = 7;
+  localparam int unsigned EVT_PEND_DEPTH = 2;
+  localparam int unsigned N_EVT_SRC = 7;
+
+  typedef enum logic [EVT_CODE_W-1:0] {
+    EVT_NONE          = 8'h00,
+    EVT_EPOCH         = 8'h01,
+    EVT_OVERFLOW      = 8'h02,
+    EVT_RESYNC        = 8'h03,
+    EVT_CFG_COMMIT    = 8'h04,
+    EVT_CFG_ERR       = 8'h05,
+    EVT_DROOP         = 8'h10,
+    EVT_LIMIT_ON      = 8'h21,
+    EVT_PARITY        = 8'h30,
+    EVT_CRC_FAIL      = 8'h31,
+    EVT_PATCH_SWITCH  = 8'h32,
+    EVT_PATCH_REVERT  = 8'h33,
+    EVT_DVFS_DONE     = 8'h40,
+    EVT_LOCK_TMO      = 8'h42,
+    EVT_REDIRECT      = 8'h43,
+    EVT_TABLE_ADOPT   = 8'h44,
+    EVT_TEL_DROP      = 8'h50
+  } evt_code_e;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [EVT_CODE_W-1:0] code;
+    logic [EVT_DATA_W-1:0] data;
+  } evt_t;
+
+  typedef struct packed {
+    logic [TS_W-1:0]       ts;
+    logic [EVT_CODE_W-1:0] code;
+    logic [EVT_DATA_W-1:0] data;
+  } evt_rec_t;
+
+  // Event source order in the log
+  localparam int unsigned SRC_SCHED = 0;
+  localparam int unsigned SRC_DROOP = 1;
+  localparam int unsigned SRC_ARB = 2;
+  localparam int unsigned SRC_DVFS = 3;
+  localparam int unsigned SRC_POLICY = 4;
+  localparam int unsigned SRC_REGS = 5;
+  localparam int unsigned SRC_BTPORT = 6;
+
+  // STATUS BITS
+  localparam int unsigned STATUS_W = 32;
+  localparam int unsigned STS_CFG_ERR = 0;
+  localparam int unsigned STS_PARITY_ERR = 1;
+  localparam int unsigned STS_CRC_ERR = 2;
+  localparam int unsigned STS_LOCK_TMO = 3;
+  localparam int unsigned STS_EVT_OVF = 5;
+  localparam int unsigned STS_HIST_OVF = 6;
+  localparam int unsigned STS_TEL_DROP = 7;
+  localparam int unsigned STS_RESYNC = 8;
+  localparam int unsigned STS_THERM_LOST = 9;
+  localparam int unsigned STS_EMERG = 10;
+  localparam int unsigned STS_PATCH_SWITCH = 11;
+  localparam int unsigned STS_DROOP = 12;
+  localparam int unsigned STS_LIMIT_LSB = 16;
+
+  // PATCH PORT STATE
+  typedef enum logic [1:0] {
+    PATCH_IDLE   = 2'd0,
+    PATCH_CHECK  = 2'd1,
+    PATCH_ARMED  = 2'd2,
+    PATCH_REVERT = 2'd3
+  } patch_state_e;
+
+  typedef struct packed {
+    logic         check_fail;
+    logic         check_ok;
+    logic         fallback;
+    logic         bank;
+    logic         active;
+    patch_state_e state;
+  } patch_status_t;
+
+  // HISTOGRAMS
+  localparam int unsigned HIST_W = 48;
+  localparam int unsigned N_HIST_BIN = N_PSTATE + 4 + 4;
+
+  // APB
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+
+  // BUDGET AND TELEMETRY
+  localparam int unsigned INSTANCE_ID_W = 8;
+  localparam int unsigned TEL_DROP_W = 8;
+
+  typedef struct packed {
+    logic [INSTANCE_ID_W-1:0] instance_id;
+    logic [TS_W-1:0]          ts;  // global time of boundary B
+    logic                     period_bnd;
+    logic                     cap_tick;
+    logic                     emerg;
+    logic [REASON_W-1:0]      reason;
+    pstate_t                  cmd;
+    pstate_t                  settled;
+    pstate_t                  cap_ceil;
+    temp_t                    temp;
+    power_t                   p100;
+    power_t                   budget;
+    logic [TEL_DROP_W-1:0]    drops;
+    logic [1:0]               reserved;
+  } tel_rec_t;
+
+  localparam int unsigned TEL_W = $bits(tel_rec_t);
+
+  // PER-UNIT ACTIVE CONFIGURATION
+  typedef struct packed {
+    logic [N_MARGIN-1:0][N_DROOP_LEVEL-1:0][MARGIN_W-1:0] th;  // [sensor][level-1]
+    logic [N_MARGIN-1:0][N_DROOP_LEVEL-1:0][MARGIN_W-1:0] gth;  // guard set
+    margin_t                                              hyst;
+    logic [DROOP_HOLD_W-1:0]                              hold;
+  } droop_cfg_t;
+
+  typedef struct packed {
+    logic [N_EVENT-1:0][WEIGHT_W-1:0]    weight;
+    logic [N_LEAK_SEG-1:0][15:0]         leak_base;
+    logic [N_LEAK_SEG-1:0][15:0]         leak_slope;
+    logic [EWMA_SHIFT_W-1:0]             k_p10;
+    logic [EWMA_SHIFT_W-1:0]             k_p100;
+    logic [EWMA_SHIFT_W-1:0]             k_p1ms;
+    logic [EWMA_SHIFT_W-1:0]             k_util;
+  } est_cfg_t;
+
+  typedef struct packed {
+    logic [N_UTIL_EDGE-1:0][UTIL_W-1:0] util_edge;
+    util_t                              util_hyst;
+    logic [N_TEMP_EDGE-1:0][TEMP_W-1:0] temp_edge;
+    temp_t                              temp_hyst;
+    logic [N_HEAD_EDGE-1:0][HEAD_W-1:0] head_edge;  // signed
+    logic [HEAD_W-2:0]                  head_hyst;
+  } quant_cfg_t;
+
+  typedef struct packed {
+    pstate_t               policy_min;
+    pstate_t               safe_pstate;
+    logic [THROTTLE_W-1:0] safe_throttle;
+  } policy_cfg_t;
+
+  typedef struct packed {
+    logic                    en;
+    logic signed [GAIN_W-1:0] kp;
+    logic signed [GAIN_W-1:0] ki;
+    logic [3:0]              eshift;
+  } cap_cfg_t;
+
+  typedef struct packed {
+    pstate_t         qos_floor;
+    temp_t           throt_temp;
+    temp_t           trip_temp;
+    temp_t           therm_hyst;
+    pstate_t         throt_pstate;
+    pstate_t         trip_pstate;
+    pstate_t         ilim_pstate;
+    logic [15:0]     ilim_hold;
+    power_t          peak_power;
+    pstate_t         peak_pstate;
+    vid_t            vmax;
+    logic [3:0]      stale_periods;
+    pstate_t         stale_pstate;
+    pstate_t         brake_pstate;
+    pstate_t         droop_pstate;
+  } arb_cfg_t;
+
+  typedef struct packed {
+    logic [7:0]  slew_cps;  // cycles per VID step
+    logic [15:0] settle_margin;
+    logic [15:0] lock_timeout;
+  } dvfs_cfg_t;
+
+  // DEFAULT P-STATE TABLE
+  function automatic pstate_table_t default_pstate_table();
+    pstate_table_t t;
+    t[0]  = '{vleak: 16'd2877, v2: 16'd6473, ratio: 10'd50, vid: 8'd80};
+    t[1]  = '{vleak: 16'd5619, v2: 16'd10114, ratio: 10'd100, vid: 8'd100};
+    t[2]  = '{vleak: 16'd7478, v2: 16'd12237, ratio: 10'd150, vid: 8'd110};
+    t[3]  = '{vleak: 16'd8545, v2: 16'd13375, ratio: 10'd200, vid: 8'd115};
+    t[4]  = '{vleak: 16'd9709, v2: 16'd14564, ratio: 10'd250, vid: 8'd120};
+    t[5]  = '{vleak: 16'd10974, v2: 16'd15802, ratio: 10'd300, vid: 8'd125};
+    t[6]  = '{vleak: 16'd12344, v2: 16'd17092, ratio: 10'd350, vid: 8'd130};
+    t[7]  = '{vleak: 16'd13824, v2: 16'd18432, ratio: 10'd400, vid: 8'd135};
+    t[8]  = '{vleak: 16'd15418, v2: 16'd19823, ratio: 10'd450, vid: 8'd140};
+    t[9]  = '{vleak: 16'd17129, v2: 16'd21264, ratio: 10'd500, vid: 8'd145};
+    t[10] = '{vleak: 16'd18963, v2: 16'd22756, ratio: 10'd550, vid: 8'd150};
+    t[11] = '{vleak: 16'd20923, v2: 16'd24298, ratio: 10'd600, vid: 8'd155};
+    t[12] = '{vleak: 16'd23014, v2: 16'd25891, ratio: 10'd650, vid: 8'd160};
+    t[13] = '{vleak: 16'd25240, v2: 16'd27534, ratio: 10'd700, vid: 8'd165};
+    t[14] = '{vleak: 16'd27604, v2: 16'd29228, ratio: 10'd750, vid: 8'd170};
+    t[15] = '{vleak: 16'd32768, v2: 16'd32768, ratio: 10'd800, vid: 8'd180};
+    return t;
+  endfunction
+
+  function automatic pmode_e pstate_mode(pstate_t p);
+    if (p == pstate_t'(PSTATE_RET)) return MODE_RET;
+    if (p == pstate_t'(PSTATE_IDLE)) return MODE_IDLE;
+    return MODE_ACTIVE;
+  endfunction
+
+endpackage

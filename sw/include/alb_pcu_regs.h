@@ -1,0 +1,163 @@
+/* Register map of the Albufeira-PCU power control unit. */
+#ifndef ALB_PCU_REGS_H
+#define ALB_PCU_REGS_H
+
+/* IDENTIFICATION */
+#define ALB_ID                0x000u
+#define ALB_VERSION           0x004u
+#define ALB_INSTANCE          0x008u
+#define ALB_ID_VALUE          0x414C4250u
+#define ALB_VERSION_VALUE     0x00010000u
+
+/* CONTROL AND STATUS (act at once) */
+#define ALB_CTRL              0x00Cu
+#define ALB_CTRL_COMMIT_REQ   (1u << 0)
+#define ALB_CTRL_FREE_START   (1u << 1)
+#define ALB_CTRL_HIST_FREEZE  (1u << 2)
+#define ALB_CTRL_HIST_CLEAR   (1u << 3)
+
+#define ALB_STATUS            0x010u
+#define ALB_IRQ_EN            0x014u
+#define ALB_ST_CFG_ERR        (1u << 0)
+#define ALB_ST_PARITY_ERR     (1u << 1)
+#define ALB_ST_CRC_ERR        (1u << 2)
+#define ALB_ST_LOCK_TMO       (1u << 3)
+#define ALB_ST_EVT_OVF        (1u << 5)
+#define ALB_ST_HIST_OVF       (1u << 6)
+#define ALB_ST_TEL_DROP       (1u << 7)
+#define ALB_ST_RESYNC         (1u << 8)
+#define ALB_ST_THERM_LOST     (1u << 9)
+#define ALB_ST_EMERG          (1u << 10)
+#define ALB_ST_PATCH_SWITCH   (1u << 11)
+#define ALB_ST_DROOP          (1u << 12)
+#define ALB_ST_LIMIT_SHIFT    16u
+#define ALB_ST_LIMIT_MASK     (0xFFu << 16)
+
+#define ALB_LIVE              0x018u
+#define ALB_LIVE_CMD_SHIFT        0u
+#define ALB_LIVE_REASON_SHIFT     4u
+#define ALB_LIVE_SETTLED_SHIFT    8u
+#define ALB_LIVE_DROOP_SHIFT      12u
+#define ALB_LIVE_IN_FLIGHT        (1u << 14)
+#define ALB_LIVE_FALLBACK         (1u << 15)
+#define ALB_LIVE_ALIGNED          (1u << 16)
+#define ALB_LIVE_CAP_CEIL_SHIFT   20u
+#define ALB_LIVE_LIMIT_SHIFT      24u
+
+#define ALB_TEMP              0x01Cu
+#define ALB_PERIOD            0x020u
+#define ALB_PERIOD_ACT        0x024u
+#define ALB_BUDGET_ACT        0x028u
+#define ALB_POWER_1US         0x02Cu
+#define ALB_POWER_10US        0x030u
+#define ALB_POWER_100US       0x034u
+#define ALB_POWER_1MS         0x038u
+#define ALB_UTIL              0x03Cu
+#define ALB_TEL_DROPS         0x040u
+
+/* SHADOWED CONFIGURATION (committed at a period boundary) */
+#define ALB_POLICY_CFG        0x080u
+#define ALB_QOS_FLOOR         0x084u
+#define ALB_CAP_CFG           0x088u
+#define ALB_CAP_GAIN          0x08Cu
+#define ALB_THERM_TEMP        0x090u
+#define ALB_THERM_CFG         0x094u
+#define ALB_ILIM_CFG          0x098u
+#define ALB_PEAK_CFG          0x09Cu
+#define ALB_LIMIT_CFG         0x0A0u
+#define ALB_DVFS_CFG          0x0A4u
+#define ALB_DVFS_LOCK         0x0A8u
+#define ALB_EST_K             0x0ACu
+#define ALB_DROOP_REL         0x0B0u
+#define ALB_DROOP_TH(s)       (0x0C0u + 4u * (unsigned)(s))
+#define ALB_DROOP_GTH(s)      (0x0D0u + 4u * (unsigned)(s))
+#define ALB_PST_A(n)          (0x100u + 8u * (unsigned)(n))
+#define ALB_PST_B(n)          (0x104u + 8u * (unsigned)(n))
+#define ALB_EST_W(j)          (0x180u + 4u * (unsigned)(j))
+#define ALB_LEAK(seg)         (0x1C0u + 4u * (unsigned)(seg))
+#define ALB_UTIL_EDGE(j)      (0x200u + 4u * (unsigned)(j))
+#define ALB_UTIL_HYST         0x21Cu
+#define ALB_TEMP_EDGE(j)      (0x220u + 4u * (unsigned)(j))
+#define ALB_TEMP_HYST         0x23Cu
+#define ALB_HEAD_EDGE(j)      (0x240u + 4u * (unsigned)(j))
+#define ALB_HEAD_HYST         0x24Cu
+
+/* POLICY PATCH TABLE */
+#define ALB_PATCH_CTRL        0x300u
+#define ALB_PATCH_ARM         (1u << 0)
+#define ALB_PATCH_REVERT      (1u << 1)
+#define ALB_PATCH_CANCEL      (1u << 2)
+#define ALB_PATCH_ADDR_RST    (1u << 3)
+#define ALB_PATCH_STATUS      0x304u
+#define ALB_PATCH_ST_STATE_MASK   0x3u
+#define ALB_PATCH_ST_IDLE         0u
+#define ALB_PATCH_ST_CHECK        1u
+#define ALB_PATCH_ST_ARMED        2u
+#define ALB_PATCH_ST_REVERT       3u
+#define ALB_PATCH_ST_ACTIVE       (1u << 2)
+#define ALB_PATCH_ST_BANK         (1u << 3)
+#define ALB_PATCH_ST_FALLBACK     (1u << 4)
+#define ALB_PATCH_ST_CHECK_OK     (1u << 5)
+#define ALB_PATCH_ST_CHECK_FAIL   (1u << 6)
+#define ALB_PATCH_ADDR        0x308u
+#define ALB_PATCH_DATA        0x30Cu
+#define ALB_PATCH_CRC         0x310u
+#define ALB_PATCH_CRC_CALC    0x314u
+
+/* EVENT LOG */
+#define ALB_EVT_COUNT         0x400u
+#define ALB_EVT_LO            0x404u
+#define ALB_EVT_HI            0x408u
+
+/* RESIDENCY HISTOGRAMS */
+#define ALB_HIST_LO(bin)      (0x500u + 8u * (unsigned)(bin))
+#define ALB_HIST_HI(bin)      (0x504u + 8u * (unsigned)(bin))
+#define ALB_HIST_PSTATE(p)    (p)
+#define ALB_HIST_DROOP(l)     (16u + (l))
+#define ALB_HIST_THROTTLE(l)  (20u + (l))
+#define ALB_HIST_OVF          (1u << 31)
+
+/* REASON CODES */
+#define ALB_RSN_POLICY    0u
+#define ALB_RSN_CAP       1u
+#define ALB_RSN_FLOOR     2u
+#define ALB_RSN_SAFE      3u
+#define ALB_RSN_BOOT      4u
+#define ALB_RSN_BRAKE     8u
+#define ALB_RSN_TRIP      9u
+#define ALB_RSN_DROOP     10u
+#define ALB_RSN_ILIM      11u
+#define ALB_RSN_THROTTLE  12u
+#define ALB_RSN_PEAK      13u
+#define ALB_RSN_VMAX      14u
+#define ALB_RSN_STALE     15u
+
+/* LIMIT BITS (tie priority: lowest bit first) */
+#define ALB_LIM_BRAKE     0u
+#define ALB_LIM_TRIP      1u
+#define ALB_LIM_DROOP     2u
+#define ALB_LIM_ILIM      3u
+#define ALB_LIM_THROTTLE  4u
+#define ALB_LIM_PEAK      5u
+#define ALB_LIM_VMAX      6u
+#define ALB_LIM_STALE     7u
+
+/* EVENT CODES */
+#define ALB_EVT_EPOCH         0x01u
+#define ALB_EVT_OVERFLOW      0x02u
+#define ALB_EVT_RESYNC        0x03u
+#define ALB_EVT_CFG_COMMIT    0x04u
+#define ALB_EVT_CFG_ERR       0x05u
+#define ALB_EVT_DROOP         0x10u
+#define ALB_EVT_LIMIT_ON      0x21u
+#define ALB_EVT_PARITY        0x30u
+#define ALB_EVT_CRC_FAIL      0x31u
+#define ALB_EVT_PATCH_SWITCH  0x32u
+#define ALB_EVT_PATCH_REVERT  0x33u
+#define ALB_EVT_DVFS_DONE     0x40u
+#define ALB_EVT_LOCK_TMO      0x42u
+#define ALB_EVT_REDIRECT      0x43u
+#define ALB_EVT_TABLE_ADOPT   0x44u
+#define ALB_EVT_TEL_DROP      0x50u
+
+#endif
