@@ -1,0 +1,31 @@
+# Team tool commands: simulation, elaboration check, synthesis and equivalence.
+
+POPPY    ?= poppy
+GATESYN  ?= gatesyn
+LAYPNR   ?= /usr/local/bin/laypnr
+EQCHECK  ?= eqcheck
+
+TEST_SIMS ?= poppy,verilator
+
+# test: every manifest under both simulators
+define tool_test
+	python3 tools/run_tests.py --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)')
+endef
+
+# elab: no latch, combinational loop, undriven or multiply driven net
+define tool_elab
+	mkdir -p build/elab
+	$(GATESYN) lint --top alb_pcu --rules chip --no-latches \
+	  --ours syn/alb_macros_bb.sv --empty-blackboxes \
+	  --lists build/elab/ -f $(RTL_SYN_FILES) > build/elab/elab.log 2>&1; \
+	  status=$$?; cat build/elab/elab.log; exit $$status
+endef
+
+# synth: full-size netlist at the slow corner
+define tool_synth
+	bash tools/synth.sh
+endef
+
+define tool_pnr
+	@echo "pnr: not set up in this release"; exit 1
+endef
