@@ -1,0 +1,31 @@
+# Albufeira-PCU build: lint, test and elab run in CI; synth and pnr run by hand.
+
+RTL_SIM_FILES := rtl/alb_pcu_sim.f
+RTL_SYN_FILES := rtl/alb_pcu_syn.f
+TOP           := alb_pcu
+
+include tools/tools.mk
+
+.PHONY: all lint test elab synth pnr clean
+
+all: lint test elab
+
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_SIM_FILES)
+	slang --top $(TOP) -f $(RTL_SIM_FILES) --error-limit=0 -Weverything \
+	  -Wno-unused-but-set-variable -Wno-implicit-conv
+
+test:
+	$(tool_test)
+
+elab:
+	$(tool_elab)
+
+synth:
+	$(tool_synth)
+
+pnr:
+	$(tool_pnr)
+
+clean:
+	rm -rf build

@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed against the requirements by working concrete cases
+through it. Each row gives the failing case, its severity, the fix now in
+the specification and the test or run that covers it. Tests are named as
+``manifest test`` and run by ``make test`` unless another target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With a 160 us period the cap decides at most twice before 300 us and
+       each 100 us window holds one P-state, 8 to 17% off budget.
+     - High
+     - 2.5 us grid, PERIOD of 1 to 64 grid steps, a fixed 10 us cap tick,
+       decision boundary at a period boundary or cap tick, dithered
+       fractional ceiling.
+     - harness cap_step_p4, cap_step_p64
+   * - DR-2
+     - A budget written just before boundary B is read by the snapshot at B
+       before it commits, so the first decision to use it is one boundary
+       late.
+     - Medium
+     - The decision of B uses what is committed at B, budget included.
+     - tb_top dr2_budget_edge
+   * - DR-3
+     - A trip sampled at B+14 or B+15 and the scheduled load both write the
+       command register; if the load wins, a command above the trip ceiling
+       issues.
+     - High
+     - One writer: every cycle the command register loads the minimum of
+       the decision (at the load) or itself and every registered ceiling.
+     - tb_top dr3_limit_sweep; assertion in alb_arb
+   * - DR-4
+     - A settle acknowledge and a trip one cycle apart let the frequency
+       raise leave after the trip, then reverse.
+     - High
+     - A frequency raise is withheld in any cycle in which the arbiter's
+       next command is below the raise's target.
+     - dvfs trip_sweep; harness corner_trip_before_fraise
+   * - DR-5
+     - P5 settled, raise to P10 in flight, current limit caps to P8: the
+       VID is retargeted down, the settled VID jumps, the timeout is zero
+       and the ratio rises while the rail is short.
+     - High
+     - The settled VID is a lower bound, lowered on every VID request and
+       raised only by a matching acknowledge or a timeout counted from the
+       bound; redirects are classified against the requested ratio.
+     - dvfs emerg_every_phase; invariant assertion in alb_dvfs
+   * - DR-6
+     - Reset during P0 with the rail at retention VID: the boot drives ratio
+       and VID together and the FLL locks while the rail still climbs.
+     - High
+     - Reset values clock gated, retention on, lowest ratio; the boot is a
+       P0 exit with a full-range slew wait that ignores acknowledges.
+     - tb_top reset_midtraffic; harness corner_reset_midslew; dvfs
+       reset_midslew
+   * - DR-7
+     - A commit changes the settled entry of the table: the settled point
+       is above what the new table allows, and an in-flight transition
+       mixes entries.
+     - High
+     - The sequencer keeps its own table copy, latches each target's entry
+       and adopts a new table only when idle, ratio first.
+     - dvfs table_commit
+   * - DR-8
+     - Syncs at every boundary of a 1,000-cycle period cut a window to 200
+       cycles and the estimate reads 17% low.
+     - High
+     - The window grid is set by the first sync and never moved; the
+       snapshot bank is never reloaded while the operation list reads it.
+     - est window_grid; tb_top resync; assertions in alb_sched and alb_est
+   * - DR-9
+     - A PERIOD write lands before a boundary in one instance and after it
+       in another, and their decisions drift apart.
+     - Medium-high
+     - Timebase fields commit only on a sync pulse.
+     - harness dr9_period_skew
+   * - DR-10
+     - Brake pin to FLL request through two synchronizer flops, the arbiter
+       and the sequencer takes more than 4 cycles.
+     - Medium
+     - Brake fast path: the FLL request register loads the brake ratio
+       directly from the synchronizer output.
+     - dvfs brake_every_step
+   * - DR-11
+     - Arbiter and droop events in one cycle and another arbiter event: a
+       one-deep pending register loses one uncounted and stamps another
+       late.
+     - Medium
+     - Stamp at the strobe, two-entry pending queues per source, every drop
+       counted and logged.
+     - tb_top evt_burst
+   * - DR-12
+     - 40-bit timestamps wrap after 45.8 minutes; 40-bit residency
+       counters wrap in under an hour.
+     - Low
+     - Epoch record with time bits 63:40; 48-bit saturating histograms with
+       an overflow bit.
+     - tb_top evt_burst (epoch)
+   * - DR-13
+     - A stuck droop level 1 blocks later lowerings; an emergency into P1 or
+       P0 skips gating; 2-bit tags alias.
+     - Medium
+     - A droop-held raise can be redirected; redirects into P1 and P0 take
+       the gate and retention steps; 4-bit tags.
+     - dvfs droop_hold, redirect_idle, old_tag
+   * - R2-1
+     - A normal lowering during a raise becomes pending while the frequency
+       step is withheld because the command is below the target, so the
+       sequencer never finishes and never lowers.
+     - High
+     - A command below the in-flight target redirects the transition at
+       once, whatever lowered it.
+     - dvfs lower_during_raise
+   * - R2-2
+     - An emergency redirect classified against the settled state keeps a
+       ratio above what the new VID allows, or raises the ratio on a rail
+       that is going down.
+     - High
+     - Redirects compare the new ratio with the requested ratio; a lower
+       ratio is requested first, a higher one only at step 6.
+     - dvfs redirect_ratio
+   * - R2-3
+     - A trip whose ceiling is above an already lowered command raises no
+       emergency, and the sequencer keeps a high frequency during a raise.
+     - High
+     - The earlier lowering already redirected the transition (R2-1), so
+       the frequency is at or below the command's ratio.
+     - dvfs trip_no_change
+   * - R2-4
+     - A clock-gated cluster produces no events, so utilization stays zero
+       and the policy never leaves P1 when work arrives.
+     - Medium
+     - New input ``i_work_pend``: while it is high at B the proposal is at
+       least P2, still under the cap and every limit.
+     - tb_top e2e (work pending phase)
+   * - R2-5
+     - A patch bank written after its CRC check and before the switch goes
+       live unchecked.
+     - High
+     - Patch data and address writes get PSLVERR from ARM until the switch,
+       refusal or cancel.
+     - policy lock_window; tb_top parity_fallback
+   * - R2-6
+     - The shadow configuration commits at every boundary, so a half-written
+       table goes live or raises a false error.
+     - High
+     - Commit only at a period boundary with CTRL.COMMIT_REQ set by
+       software after its last write.
+     - tb_top dr2_budget_edge
