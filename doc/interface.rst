@@ -284,7 +284,8 @@ aligned there are no grid steps, no windows and no decisions.
 * Alignment: the first cycle in which ``i_gsync`` is high after reset is
   cycle S0. It is a grid step, a period boundary and a cap tick. Writing
   CTRL.FREE_START while not aligned makes the cycle after the write's access
-  cycle S0 instead. FREE_START is ignored once aligned.
+  cycle S0 instead. FREE_START is ignored once aligned. After a FREE_START
+  alignment PERIOD_ACT keeps its value until the next ``i_gsync``.
 * Grid steps are at S + 1000k, where S is the latest restart (S0 or a
   restarting sync, below).
 * A period boundary is every PERIOD-th grid step from S. A cap tick is every
@@ -474,6 +475,10 @@ c+2 is:
   codes, L steps down by one and the counter is cleared;
 * otherwise L holds and the counter is cleared.
 
+A code presented in a cycle in which ``i_rst_n`` is low is ignored. The
+thresholds, HYST and HOLD applied to a code presented in cycle c are those
+active in cycle c+1.
+
 ``o_droop_stretch`` in cycle c is (L(c) >= 1). ``o_droop_throttle`` in cycle
 c is (L(c-1) >= 2). So a crossing in cycle C raises the stretch in cycle C+2
 and the throttle in cycle C+3, whatever the rest of the block does. Level 3
@@ -487,7 +492,9 @@ Window k covers the events presented in cycles S0+400k to S0+400k+399.
 Each of the 32 counters adds ``i_event_inc[i]`` every cycle (16 bits; it
 cannot overflow). For window k let cnt[i] be the counts, p the settled
 P-state and T the latest temperature, both as visible in cycle S0+400k+399.
-All arithmetic below is exact unsigned integer arithmetic unless stated, and
+The weights W, BASE, SLOPE, the EST_K shifts and the table entries V2[p]
+and VLEAK[p] used for window k are those visible in cycle S0+400(k+1). All
+arithmetic below is exact unsigned integer arithmetic unless stated, and
 ``/`` is division with the result rounded down.
 
 * D = sum over i of cnt[i] x W[i]
@@ -652,6 +659,8 @@ saturated to [-32768, 32767]:
 
 The integrator resets to 0xF0000, dither, sat_hi and sat_lo to 0, and the
 ceiling to 15. With CAP_CFG.EN clear the ceiling is 15 and the state holds.
+When EN is set again, the held ceiling shows until B+10 of the next cap
+tick.
 The ceiling holds between cap ticks.
 
 Decision value
@@ -701,7 +710,7 @@ limit's ceiling is 15.
        the result and held until the next result
      - PEAK_PSTATE
    * - VMAX
-     - ceiling below 15; updates the cycle after a commit
+     - ceiling below 15; for a commit at B, visible from B+2
      - highest P-state whose VID <= VMAX, or 0
    * - STALE
      - at a period boundary with no accepted temperature since the previous
@@ -709,7 +718,11 @@ limit's ceiling is 15.
        (0 disables); an accepted temperature clears it; visible next cycle
      - STALE_PSTATE
 
-An acknowledge in cycle c counts toward the period boundary at c+1 or later.
+A limit's ceiling follows a change of its P-state field with the same
+delay as VMAX. An acknowledge in cycle c counts toward the period boundary
+at c+1 or later. An acknowledge accepted in a period boundary cycle clears
+the STALE counter, and that boundary does not increment it. The counter
+saturates at 15.
 Every limit that becomes active sets its sticky bit in STATUS[23:16] and
 STATUS.EMERG is set when it lowers the command. One LIMIT_ON event per
 cycle carries data[7:0] = the limits that became active in that cycle and
@@ -720,7 +733,8 @@ every window k. An ``i_therm_ack`` in a later cycle while the request is
 outstanding is accepted: ``i_therm_temp`` becomes the latest temperature,
 visible the next cycle, and the request is answered. An acknowledge with no
 request outstanding is ignored. A request still outstanding at the next
-request sets STATUS.THERM_LOST and is replaced. The latest temperature
+request is replaced, and STATUS.THERM_LOST is set in the cycle after the
+replacing request. The latest temperature
 resets to 0.
 
 Command register

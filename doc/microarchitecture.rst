@@ -145,3 +145,6 @@ Storage
    * - window counters and snapshot bank
      - 2 x 32 x 16
      - flops
+   * - estimator configuration snapshot
+     - 32 x 16 + 72
+     - flops

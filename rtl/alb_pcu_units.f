@@ -1,12 +1,19 @@
 rtl/sched/alb_sched.sv
 rtl/droop/alb_droop.sv
+rtl/est/alb_est_counters.sv
+rtl/est/alb_est_mac.sv
 rtl/est/alb_est.sv
 rtl/quant/alb_quant.sv
 rtl/policy/alb_policy_rom.sv
+rtl/policy/alb_policy_crc.sv
+rtl/policy/alb_policy_patch.sv
 rtl/policy/alb_policy.sv
 rtl/cap/alb_cap.sv
 rtl/arb/alb_arb.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
+rtl/regs/alb_regs_cfg.sv
+rtl/regs/alb_regs_evlog.sv
+rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs.sv
 rtl/top/alb_pcu.sv

@@ -13,7 +13,6 @@ package alb_pkg;
   localparam int unsigned PERIOD_MAX = 64;
   localparam int unsigned PERIOD_DEFAULT = 4;
   localparam int unsigned SLOT_CMD = 16;  // command leaves at B+16
-  localparam int unsigned SLOT_W = 5;
   localparam int unsigned EST_LATENCY = 64;  // window end to estimator results
 
   // P-STATES
@@ -115,7 +114,6 @@ package alb_pkg;
   // CAP CONTROLLER
   localparam int unsigned ERR_W = 16;
   localparam int unsigned GAIN_W = 16;
-  localparam int unsigned INTEG_W = 32;  // Q16.16 P-state
   localparam int unsigned CEIL_FRAC_W = 8;
 
   // LIMITS AND REASONS
@@ -261,7 +259,6 @@ package alb_pkg;
     logic [1:0]               reserved;
   } tel_rec_t;
 
-  localparam int unsigned TEL_W = $bits(tel_rec_t);
 
   // PER-UNIT ACTIVE CONFIGURATION
   typedef struct packed {
