@@ -1,0 +1,232 @@
+// Power cap PI loop with anti-windup and a dithered P-state ceiling.
+module alb_cap
+  import alb_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The schedule ends at the write-back slot; slots 16 and 17 are not used here.
+    input  logic     [SLOT_CMD+1:0] i_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_slot_cap,
+    input  cap_cfg_t                i_cfg,
+    input  power_t                  i_budget,
+    input  power_t                  i_p100,
+    input  logic     [REASON_W-1:0] i_cmd_reason,
+    output pstate_t                 o_ceil
+);
+
+  localparam int unsigned INTEG_FRAC_W = 16;
+  localparam int unsigned Q_W = PSTATE_W + INTEG_FRAC_W;  // integrator and loop output, Q4.16
+  localparam int unsigned DIFF_W = POWER_W + 1;
+  localparam int unsigned PROD_W = 2 * ERR_W;
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned CEIL_Q_W = PSTATE_W + CEIL_FRAC_W;  // Q4.8 P-state
+
+  localparam logic [Q_W-1:0] INTEG_RESET = Q_W'('hF0000);
+  localparam logic signed [SUM_W-1:0] Q_MAX = SUM_W'({Q_W{1'b1}});
+  localparam logic signed [SUM_W-1:0] SAT_HI_LEVEL = SUM_W'(INTEG_RESET);
+  localparam logic signed [ERR_W-1:0] E16_MAX = $signed({1'b0, {(ERR_W - 1) {1'b1}}});
+  localparam logic signed [ERR_W-1:0] E16_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
+  localparam pstate_t CEIL_MAX = '1;
+
+  // Pipeline slots of a cap tick
+  localparam int unsigned S_ERR = 1;
+  localparam int unsigned S_SHIFT = 2;
+  localparam int unsigned S_PMUL = 3;
+  localparam int unsigned S_IMUL = 4;
+  localparam int unsigned S_IADD = 5;
+  localparam int unsigned S_ICLAMP = 6;
+  localparam int unsigned S_UADD = 7;
+  localparam int unsigned S_QUANT = 8;
+  localparam int unsigned S_DITHER = 9;
+  localparam int unsigned S_SHOW = 10;
+  localparam int unsigned S_WRITE = 15;
+
+  // LOOP STATE
+  logic        [        Q_W-1:0] integ_r;
+  logic        [CEIL_FRAC_W-1:0] dither_r;
+  logic                          sat_hi_r;
+  logic                          sat_lo_r;
+  pstate_t                       ceil_r;
+
+  // BOUNDARY SNAPSHOT
+  power_t                        p100_r;
+  logic                          block_up_r;
+  logic                          block_dn_r;
+
+  // PIPELINE
+  logic signed [     DIFF_W-1:0] err_r;
+  logic signed [      ERR_W-1:0] e16_r;
+  logic signed [     GAIN_W-1:0] gain_r;
+  logic signed [     PROD_W-1:0] pterm_r;
+  logic signed [     PROD_W-1:0] iterm_r;
+  logic signed [      SUM_W-1:0] isum_r;
+  logic                          hold_r;
+  logic signed [      SUM_W-1:0] integ_new_r;
+  logic signed [      SUM_W-1:0] u_r;
+  logic        [   CEIL_Q_W-1:0] c_r;
+  logic                          sat_hi_new_r;
+  logic                          sat_lo_new_r;
+  logic        [CEIL_FRAC_W-1:0] dither_new_r;
+  pstate_t                       ceil_new_r;
+
+  logic                          step;
+  logic signed [     DIFF_W-1:0] err_shift;
+  logic signed [     PROD_W-1:0] mul_out;
+  logic signed [      SUM_W-1:0] integ_ext;
+  logic        [  CEIL_FRAC_W:0] dither_sum;
+  logic        [     PSTATE_W:0] ceil_sum;
+  logic                          show_new;
+
+  assign step = i_slot_cap && i_cfg.en;
+
+  // ERROR SCALING
+  assign err_shift = err_r >>> i_cfg.eshift;
+
+  // SHARED MULTIPLIER
+  // The gain operand is registered one slot ahead so that no select sits in front of the
+  // multiplier.
+  assign mul_out = gain_r * e16_r;
+
+  assign integ_ext = $signed(SUM_W'(integ_r));
+
+  // DITHER
+  assign dither_sum = {1'b0, dither_r} + {1'b0, c_r[CEIL_FRAC_W-1:0]};
+  assign ceil_sum = {1'b0, c_r[CEIL_Q_W-1:CEIL_FRAC_W]} + (PSTATE_W + 1)'(dither_sum[CEIL_FRAC_W]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p100_r     <= '0;
+      block_up_r <= 1'b0;
+      block_dn_r <= 1'b0;
+    end else if (i_slot[0] && i_slot_cap) begin
+      p100_r     <= i_p100;
+      block_up_r <= i_cmd_reason >= RSN_BRAKE;
+      block_dn_r <= i_cmd_reason == RSN_FLOOR;
+    end
+  end
+
+  // Datapath registers carry no reset. Each is written on its own slot before any later
+  // slot of the same tick reads it.
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      if (i_slot[S_ERR]) begin
+        err_r <= $signed({1'b0, i_budget}) - $signed({1'b0, p100_r});
+      end
+
+      if (i_slot[S_SHIFT]) begin
+        if (err_shift > DIFF_W'(E16_MAX)) begin
+          e16_r <= E16_MAX;
+        end else if (err_shift < DIFF_W'(E16_MIN)) begin
+          e16_r <= E16_MIN;
+        end else begin
+          e16_r <= ERR_W'(err_shift);
+        end
+        gain_r <= i_cfg.kp;
+      end
+      if (i_slot[S_PMUL]) begin
+        gain_r  <= i_cfg.ki;
+        pterm_r <= mul_out;
+      end
+      if (i_slot[S_IMUL]) begin
+        iterm_r <= mul_out;
+      end
+
+      if (i_slot[S_IADD]) begin
+        isum_r <= integ_ext + SUM_W'(iterm_r);
+        hold_r <= (iterm_r > 0 && (sat_hi_r || block_up_r))
+               || (iterm_r < 0 && (sat_lo_r || block_dn_r));
+      end
+
+      if (i_slot[S_ICLAMP]) begin
+        if (hold_r) begin
+          integ_new_r <= integ_ext;
+        end else if (isum_r < 0) begin
+          integ_new_r <= '0;
+        end else if (isum_r > Q_MAX) begin
+          integ_new_r <= Q_MAX;
+        end else begin
+          integ_new_r <= isum_r;
+        end
+      end
+
+      if (i_slot[S_UADD]) begin
+        u_r <= integ_new_r + SUM_W'(pterm_r);
+      end
+
+      if (i_slot[S_QUANT]) begin
+        sat_hi_new_r <= u_r >= SAT_HI_LEVEL;
+        sat_lo_new_r <= u_r <= 0;
+        if (u_r < 0) begin
+          c_r <= '0;
+        end else if (u_r > Q_MAX) begin
+          c_r <= '1;
+        end else begin
+          c_r <= u_r[Q_W-1:Q_W-CEIL_Q_W];
+        end
+      end
+
+      if (i_slot[S_DITHER]) begin
+        dither_new_r <= dither_sum[CEIL_FRAC_W-1:0];
+        ceil_new_r   <= ceil_sum[PSTATE_W] ? CEIL_MAX : ceil_sum[PSTATE_W-1:0];
+      end
+    end
+  end
+
+  // WRITE-BACK
+  // State moves only at the write-back slot, so a schedule abandoned by a resync leaves
+  // the loop exactly as it was before the boundary.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      integ_r  <= INTEG_RESET;
+      dither_r <= '0;
+      sat_hi_r <= 1'b0;
+      sat_lo_r <= 1'b0;
+      ceil_r   <= CEIL_MAX;
+    end else if (step && i_slot[S_WRITE]) begin
+      integ_r  <= integ_new_r[Q_W-1:0];
+      dither_r <= dither_new_r;
+      sat_hi_r <= sat_hi_new_r;
+      sat_lo_r <= sat_lo_new_r;
+      ceil_r   <= ceil_new_r;
+    end
+  end
+
+  // CEILING OUTPUT
+  assign show_new = step && (|i_slot[S_WRITE:S_SHOW]);
+
+  always_comb begin
+    if (!i_cfg.en) begin
+      o_ceil = CEIL_MAX;
+    end else if (show_new) begin
+      o_ceil = ceil_new_r;
+    end else begin
+      o_ceil = ceil_r;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  pstate_t ceil_q;
+  logic    en_q;
+  logic    in_window_q;
+
+  always_ff @(posedge i_clk) begin
+    ceil_q      <= o_ceil;
+    en_q        <= i_cfg.en;
+    in_window_q <= i_slot_cap && (|i_slot[S_WRITE:S_SHOW]);
+  end
+
+  a_ceil_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ceil != ceil_q |-> (i_slot_cap && i_slot[S_SHOW]) || in_window_q || i_cfg.en != en_q)
+  else $error("cap ceiling changed outside its schedule");
+
+  a_integ_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step && i_slot[S_WRITE] |-> integ_new_r >= 0 && integ_new_r <= Q_MAX)
+  else $error("integrator outside 0 to 0xFFFFF at write-back");
+`endif
+
+endmodule
