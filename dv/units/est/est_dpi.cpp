@@ -1,0 +1,77 @@
+#include "est_ref.h"
+
+namespace {
+
+est_ref::Config config;
+est_ref::Window window;
+est_ref::Fixed fixed_model;
+est_ref::Real real_model;
+est_ref::Result fixed_result;
+est_ref::RealResult real_result;
+
+}  // namespace
+
+extern "C" {
+
+void est_dpi_reset() {
+  fixed_model.reset();
+  real_model.reset();
+  fixed_result = {};
+  real_result = {};
+}
+
+void est_dpi_set_weight(int index, int weight) {
+  config.weight[index & 31] = static_cast<uint16_t>(weight);
+}
+
+void est_dpi_set_leak(int segment, int base, int slope) {
+  config.leak_base[segment & 15] = static_cast<uint16_t>(base);
+  config.leak_slope[segment & 15] = static_cast<uint16_t>(slope);
+}
+
+void est_dpi_set_pstate(int pstate, int v2, int vleak) {
+  config.v2[pstate & 15] = static_cast<uint16_t>(v2);
+  config.vleak[pstate & 15] = static_cast<uint16_t>(vleak);
+}
+
+void est_dpi_set_shifts(int k_p10, int k_p100, int k_p1ms, int k_util) {
+  config.k_p10 = static_cast<unsigned>(k_p10) & 15;
+  config.k_p100 = static_cast<unsigned>(k_p100) & 15;
+  config.k_p1ms = static_cast<unsigned>(k_p1ms) & 15;
+  config.k_util = static_cast<unsigned>(k_util) & 15;
+}
+
+void est_dpi_set_count(int index, int count) {
+  window.count[index & 31] = static_cast<uint16_t>(count);
+}
+
+// Runs both models on the window set up above.
+void est_dpi_window(int pstate, int temp) {
+  window.pstate = static_cast<unsigned>(pstate) & 15;
+  window.temp = static_cast<unsigned>(temp) & 0xFFF;
+  fixed_result = fixed_model.window(window, config);
+  real_result = real_model.window(window, config);
+}
+
+// which: 0 P1us, 1 P10, 2 P100, 3 P1ms, 4 U10
+int est_dpi_fixed(int which) {
+  switch (which) {
+    case 0: return static_cast<int>(fixed_result.p1us);
+    case 1: return static_cast<int>(fixed_result.p10);
+    case 2: return static_cast<int>(fixed_result.p100);
+    case 3: return static_cast<int>(fixed_result.p1ms);
+    default: return static_cast<int>(fixed_result.util);
+  }
+}
+
+double est_dpi_real(int which) {
+  switch (which) {
+    case 0: return real_result.p1us;
+    case 1: return real_result.p10;
+    case 2: return real_result.p100;
+    case 3: return real_result.p1ms;
+    default: return real_result.util;
+  }
+}
+
+}  // extern "C"

@@ -1,0 +1,113 @@
+#include "est_ref.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace est_ref {
+
+namespace {
+
+int64_t floor_div_pow2(int64_t value, unsigned k) {
+  const int64_t divisor = int64_t{1} << k;
+  if (value >= 0) return value / divisor;
+  return -((-value + divisor - 1) / divisor);
+}
+
+}  // namespace
+
+uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k) {
+  const int64_t target = int64_t{x} << kEwmaFracBits;
+  const int64_t next = int64_t{y} + floor_div_pow2(target - int64_t{y}, k);
+  return static_cast<uint32_t>(next);
+}
+
+// FIXED POINT
+
+void Fixed::reset() {
+  y_p10_ = 0;
+  y_p100_ = 0;
+  y_p1ms_ = 0;
+  y_util_ = 0;
+}
+
+Result Fixed::window(const Window &w, const Config &c) {
+  const unsigned p = w.pstate & 0xF;
+  const unsigned seg = (w.temp >> 8) & 0xF;
+  const unsigned off = w.temp & 0xFF;
+
+  // dynamic power
+  uint64_t d = 0;
+  uint64_t events = 0;
+  for (int i = 0; i < kEvents; i++) {
+    d += uint64_t{w.count[i]} * c.weight[i];
+    events += w.count[i];
+  }
+  const uint64_t s = std::min<uint64_t>(d >> 12, 0xFFFFFFFFull);
+  const uint64_t dyn = std::min<uint64_t>((s * c.v2[p]) >> 15, kPowerMax);
+
+  // leakage
+  const uint64_t lt =
+      std::min<uint64_t>(c.leak_base[seg] + ((uint64_t{c.leak_slope[seg]} * off) >> 8), 65535);
+  const uint64_t leak = (lt * c.vleak[p]) >> 15;
+
+  Result r;
+  r.p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, kPowerMax));
+  const uint32_t activity = static_cast<uint32_t>(std::min<uint64_t>(events / 4, kUtilMax));
+
+  // averages
+  y_p10_ = ewma_step(y_p10_, r.p1us, c.k_p10);
+  y_p100_ = ewma_step(y_p100_, r.p1us, c.k_p100);
+  y_p1ms_ = ewma_step(y_p1ms_, r.p1us, c.k_p1ms);
+  y_util_ = ewma_step(y_util_, activity, c.k_util);
+
+  r.p10 = y_p10_ >> kEwmaFracBits;
+  r.p100 = y_p100_ >> kEwmaFracBits;
+  r.p1ms = y_p1ms_ >> kEwmaFracBits;
+  r.util = y_util_ >> kEwmaFracBits;
+  return r;
+}
+
+// DOUBLE PRECISION
+
+void Real::reset() {
+  y_p10_ = 0.0;
+  y_p100_ = 0.0;
+  y_p1ms_ = 0.0;
+  y_util_ = 0.0;
+}
+
+RealResult Real::window(const Window &w, const Config &c) {
+  const unsigned p = w.pstate & 0xF;
+  const unsigned seg = (w.temp >> 8) & 0xF;
+  const double off = static_cast<double>(w.temp & 0xFF);
+  const double v2 = c.v2[p] / 32768.0;
+  const double vleak = c.vleak[p] / 32768.0;
+
+  double d = 0.0;
+  double events = 0.0;
+  for (int i = 0; i < kEvents; i++) {
+    d += static_cast<double>(w.count[i]) * c.weight[i];
+    events += w.count[i];
+  }
+  const double s = std::min(d / 4096.0, 4294967295.0);
+  const double dyn = std::min(s * v2, static_cast<double>(kPowerMax));
+  const double lt = std::min(c.leak_base[seg] + c.leak_slope[seg] * off / 256.0, 65535.0);
+  const double leak = lt * vleak;
+
+  RealResult r;
+  r.p1us = std::min(dyn + leak, static_cast<double>(kPowerMax));
+  const double activity = std::min(events / 4.0, static_cast<double>(kUtilMax));
+
+  y_p10_ += (r.p1us - y_p10_) / std::ldexp(1.0, static_cast<int>(c.k_p10));
+  y_p100_ += (r.p1us - y_p100_) / std::ldexp(1.0, static_cast<int>(c.k_p100));
+  y_p1ms_ += (r.p1us - y_p1ms_) / std::ldexp(1.0, static_cast<int>(c.k_p1ms));
+  y_util_ += (activity - y_util_) / std::ldexp(1.0, static_cast<int>(c.k_util));
+
+  r.p10 = y_p10_;
+  r.p100 = y_p100_;
+  r.p1ms = y_p1ms_;
+  r.util = y_util_;
+  return r;
+}
+
+}  // namespace est_ref

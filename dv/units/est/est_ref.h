@@ -1,0 +1,90 @@
+#ifndef EST_REF_H
+#define EST_REF_H
+
+#include <cstdint>
+
+namespace est_ref {
+
+constexpr int kEvents = 32;
+constexpr int kLeakSegments = 16;
+constexpr int kPStates = 16;
+constexpr int kEwmaFracBits = 12;
+constexpr uint32_t kPowerMax = (1u << 20) - 1;
+constexpr uint32_t kUtilMax = 65535;
+
+// Configuration in force for one window.
+struct Config {
+  uint16_t weight[kEvents];
+  uint16_t leak_base[kLeakSegments];
+  uint16_t leak_slope[kLeakSegments];
+  uint16_t v2[kPStates];
+  uint16_t vleak[kPStates];
+  unsigned k_p10;
+  unsigned k_p100;
+  unsigned k_p1ms;
+  unsigned k_util;
+};
+
+// Counts of one window with the P-state and temperature of its last cycle.
+struct Window {
+  uint16_t count[kEvents];
+  unsigned pstate;
+  unsigned temp;
+};
+
+struct Result {
+  uint32_t p1us;
+  uint32_t p10;
+  uint32_t p100;
+  uint32_t p1ms;
+  uint32_t util;
+};
+
+struct RealResult {
+  double p1us;
+  double p10;
+  double p100;
+  double p1ms;
+  double util;
+};
+
+// Bit-exact model of the fixed-point arithmetic.
+class Fixed {
+ public:
+  Fixed() { reset(); }
+  void reset();
+  Result window(const Window &w, const Config &c);
+
+  // EWMA states with 12 fraction bits
+  uint32_t y_p10() const { return y_p10_; }
+  uint32_t y_p100() const { return y_p100_; }
+  uint32_t y_p1ms() const { return y_p1ms_; }
+  uint32_t y_util() const { return y_util_; }
+
+ private:
+  uint32_t y_p10_;
+  uint32_t y_p100_;
+  uint32_t y_p1ms_;
+  uint32_t y_util_;
+};
+
+// The same estimate in double precision, without truncation.
+class Real {
+ public:
+  Real() { reset(); }
+  void reset();
+  RealResult window(const Window &w, const Config &c);
+
+ private:
+  double y_p10_;
+  double y_p100_;
+  double y_p1ms_;
+  double y_util_;
+};
+
+// One EWMA step on a state with 12 fraction bits: y + floor((x * 2^12 - y) / 2^k).
+uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k);
+
+}  // namespace est_ref
+
+#endif

@@ -1,0 +1,502 @@
+module tb_est;
+  import alb_pkg::*;
+
+  // REFERENCE MODELS
+  import "DPI-C" function void est_dpi_reset();
+  import "DPI-C" function void est_dpi_set_weight(
+    input int index,
+    input int weight
+  );
+  import "DPI-C" function void est_dpi_set_leak(
+    input int segment,
+    input int base,
+    input int slope
+  );
+  import "DPI-C" function void est_dpi_set_pstate(
+    input int pstate,
+    input int v2,
+    input int vleak
+  );
+  import "DPI-C" function void est_dpi_set_shifts(
+    input int k_p10,
+    input int k_p100,
+    input int k_p1ms,
+    input int k_util
+  );
+  import "DPI-C" function void est_dpi_set_count(
+    input int index,
+    input int count
+  );
+  import "DPI-C" function void est_dpi_window(
+    input int pstate,
+    input int temp
+  );
+  import "DPI-C" function int est_dpi_fixed(input int which);
+  import "DPI-C" function real est_dpi_real(input int which);
+
+  localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
+  localparam int OUT_P1US = 0;
+  localparam int OUT_UTIL = 4;
+  localparam int CLK_HALF = 5;
+  localparam int N_SEGMENT = 4;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int MAX_ERRORS = 20;
+  localparam real REL_TOL = 0.005;
+  localparam real REL_MARGIN = 1.0 / REL_TOL;
+
+  typedef enum int {
+    PH_IDLE,
+    PH_BURST,
+    PH_STEADY,
+    PH_DRAIN,
+    PH_RANDOM,
+    PH_FULL
+  } phase_e;
+
+  // DUT
+  logic          clk;
+  logic          rst_n;
+  event_incs_t   event_inc;
+  logic          win_start;
+  est_cfg_t      cfg;
+  pstate_table_t ptable;
+  pstate_t       settled;
+  temp_t         temp;
+  power_t        p1us;
+  power_t        p10;
+  power_t        p100;
+  power_t        p1ms;
+  util_t         util;
+  logic          result;
+
+  alb_est dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_event_inc(event_inc),
+      .i_win_start(win_start),
+      .i_cfg      (cfg),
+      .i_table    (ptable),
+      .i_settled  (settled),
+      .i_temp     (temp),
+      .o_p1us     (p1us),
+      .o_p10      (p10),
+      .o_p100     (p100),
+      .o_p1ms     (p1ms),
+      .o_util     (util),
+      .o_result   (result)
+  );
+
+  initial clk = 1'b0;
+  always #CLK_HALF clk = ~clk;
+
+  initial begin
+    #(longint'(WATCHDOG_CYCLES) * 2 * CLK_HALF);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // TESTBENCH STATE
+  int          cycle;
+  bit          rst_prev;
+  bit          aligned;
+  int unsigned window_count                                        [N_EVENT];
+  int          prev_settled;
+  int          prev_temp;
+
+  bit          pending;
+  int          due_cycle;
+  int          expect_fixed                                        [  N_OUT];
+  real         expect_real                                         [  N_OUT];
+  int          held                                                [  N_OUT];
+  int          shift_max                                           [  N_OUT];
+
+  phase_e      phase;
+  int          phase_left;
+  int          level16;  // activity level in 1/16 events per cycle
+  int          steady_level                                        [N_EVENT];
+
+  int          errors;
+  int          windows_checked;
+  int          exact_checks;
+  int          hold_checks;
+  int          reset_checks;
+  int          rel_checks;
+  int          abs_checks;
+  int          lists_cut;
+  real         worst_rel;
+
+  function automatic int observed(int which);
+    case (which)
+      0: return int'(p1us);
+      1: return int'(p10);
+      2: return int'(p100);
+      3: return int'(p1ms);
+      default: return int'(util);
+    endcase
+  endfunction
+
+  function automatic string out_name(int which);
+    case (which)
+      0: return "P1us";
+      1: return "P10";
+      2: return "P100";
+      3: return "P1ms";
+      default: return "U10";
+    endcase
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) $fatal(1, "too many errors");
+  endtask
+
+  // CONFIGURATION DRAWS
+  task automatic draw_weights();
+    int kind = $urandom_range(3);
+    for (int i = 0; i < N_EVENT; i++) begin
+      case (kind)
+        0: cfg.weight[i] = 16'd1024;
+        1: cfg.weight[i] = 16'($urandom_range(4095));
+        2: cfg.weight[i] = 16'($urandom);
+        default: cfg.weight[i] = ($urandom_range(3) == 0) ? 16'($urandom) : 16'd0;
+      endcase
+    end
+  endtask
+
+  task automatic draw_leak();
+    int kind = $urandom_range(2);
+    for (int g = 0; g < N_LEAK_SEG; g++) begin
+      case (kind)
+        0: begin
+          cfg.leak_base[g]  = 16'(1000 + 300 * g);
+          cfg.leak_slope[g] = 16'd300;
+        end
+        1: begin
+          cfg.leak_base[g]  = 16'($urandom_range(8000));
+          cfg.leak_slope[g] = 16'($urandom_range(4000));
+        end
+        default: begin
+          cfg.leak_base[g]  = 16'($urandom);
+          cfg.leak_slope[g] = 16'($urandom);
+        end
+      endcase
+    end
+  endtask
+
+  task automatic draw_table();
+    if ($urandom_range(1) == 0) begin
+      ptable = default_pstate_table();
+    end else begin
+      for (int p = 0; p < N_PSTATE; p++) begin
+        ptable[p].vid   = vid_t'($urandom);
+        ptable[p].ratio = ratio_t'($urandom);
+        ptable[p].v2    = factor_t'($urandom);
+        ptable[p].vleak = factor_t'($urandom);
+      end
+    end
+  endtask
+
+  task automatic draw_shifts();
+    int kind = $urandom_range(9);
+    if (kind < 2) begin
+      cfg.k_p10  = 4'd3;
+      cfg.k_p100 = 4'd7;
+      cfg.k_p1ms = 4'd10;
+      cfg.k_util = 4'd3;
+    end else if (kind < 8) begin
+      cfg.k_p10  = 4'($urandom_range(12));
+      cfg.k_p100 = 4'($urandom_range(12));
+      cfg.k_p1ms = 4'($urandom_range(12));
+      cfg.k_util = 4'($urandom_range(12));
+    end else begin
+      cfg.k_p10  = 4'($urandom);
+      cfg.k_p100 = 4'($urandom);
+      cfg.k_p1ms = 4'($urandom);
+      cfg.k_util = 4'($urandom);
+    end
+  endtask
+
+  task automatic draw_config_part();
+    case ($urandom_range(
+        3
+    ))
+      0: draw_weights();
+      1: draw_leak();
+      2: draw_table();
+      default: draw_shifts();
+    endcase
+  endtask
+
+  task automatic draw_state();
+    if ($urandom_range(1) == 0) settled = pstate_t'($urandom);
+    else temp = temp_t'($urandom);
+  endtask
+
+  // ACTIVITY PHASES
+  task automatic next_phase();
+    phase      = phase_e'($urandom_range(int'(PH_FULL)));
+    phase_left = $urandom_range(2000, 50);
+    for (int i = 0; i < N_EVENT; i++) steady_level[i] = $urandom_range(15);
+  endtask
+
+  function automatic int clip_inc(int value);
+    if (value < 0) return 0;
+    if (value > 15) return 15;
+    return value;
+  endfunction
+
+  task automatic drive_activity();
+    if (phase_left == 0) next_phase();
+    phase_left--;
+    case (phase)
+      PH_BURST: level16 = (level16 + 8 > 240) ? 240 : level16 + 8;
+      PH_DRAIN: level16 = (level16 < 4) ? 0 : level16 - 4;
+      default:  ;
+    endcase
+    for (int i = 0; i < N_EVENT; i++) begin
+      case (phase)
+        PH_IDLE: event_inc[i] = ($urandom_range(63) == 0) ? 4'd1 : 4'd0;
+        PH_BURST, PH_DRAIN: event_inc[i] = 4'(clip_inc(level16 / 16 + int'($urandom_range(2)) - 1));
+        PH_STEADY: event_inc[i] = 4'(clip_inc(steady_level[i] + int'($urandom_range(2)) - 1));
+        PH_FULL: event_inc[i] = 4'd15;
+        default: event_inc[i] = 4'($urandom);
+      endcase
+    end
+  endtask
+
+  // SCOREBOARD
+  task automatic push_config();
+    for (int i = 0; i < N_EVENT; i++) est_dpi_set_weight(i, int'(cfg.weight[i]));
+    for (int g = 0; g < N_LEAK_SEG; g++) begin
+      est_dpi_set_leak(g, int'(cfg.leak_base[g]), int'(cfg.leak_slope[g]));
+    end
+    for (int p = 0; p < N_PSTATE; p++) begin
+      est_dpi_set_pstate(p, int'(ptable[p].v2), int'(ptable[p].vleak));
+    end
+    est_dpi_set_shifts(int'(cfg.k_p10), int'(cfg.k_p100), int'(cfg.k_p1ms), int'(cfg.k_util));
+  endtask
+
+  // The configuration of the boundary cycle applies, with the counts, P-state
+  // and temperature of the window's last cycle.
+  task automatic finish_window();
+    int shifts[N_OUT];
+    if (pending) fail("window ended while a result was still pending");
+    for (int i = 0; i < N_EVENT; i++) est_dpi_set_count(i, int'(window_count[i]));
+    push_config();
+    est_dpi_window(prev_settled, prev_temp);
+    for (int j = 0; j < N_OUT; j++) begin
+      expect_fixed[j] = est_dpi_fixed(j);
+      expect_real[j]  = est_dpi_real(j);
+    end
+    shifts = '{0, int'(cfg.k_p10), int'(cfg.k_p100), int'(cfg.k_p1ms), int'(cfg.k_util)};
+    for (int j = 0; j < N_OUT; j++) if (shifts[j] > shift_max[j]) shift_max[j] = shifts[j];
+    pending   = 1'b1;
+    due_cycle = cycle + int'(EST_LATENCY);
+  endtask
+
+  // Worst-case gap between the fixed-point and the real model. P1us loses
+  // under 6 mW to four truncations (V2 and VLEAK may be up to 2.0). An EWMA
+  // adds 2^(k-12) for its floor rounding and 1 for the output truncation.
+  function automatic real error_bound(int which);
+    real input_bound = (which == OUT_UTIL) ? 1.0 : 6.0;
+    if (which == OUT_P1US) return input_bound;
+    return input_bound + 1.0 + 2.0 ** (shift_max[which] - 12);
+  endfunction
+
+  task automatic check_real();
+    for (int j = 0; j < N_OUT; j++) begin
+      real bound = error_bound(j);
+      real diff = expect_real[j] - real'(expect_fixed[j]);
+      if (diff < 0.0) diff = -diff;
+      if (expect_real[j] >= REL_MARGIN * bound) begin
+        rel_checks++;
+        if (diff / expect_real[j] > worst_rel) worst_rel = diff / expect_real[j];
+        if (diff > REL_TOL * expect_real[j]) begin
+          fail($sformatf(
+               "%s %0d is %f from the real model's %f",
+               out_name(
+                   j
+               ),
+               expect_fixed[j],
+               diff,
+               expect_real[j]
+               ));
+        end
+      end else begin
+        abs_checks++;
+        if (diff > bound) begin
+          fail($sformatf(
+               "%s %0d is %f from the real model's %f (bound %f)",
+               out_name(
+                   j
+               ),
+               expect_fixed[j],
+               diff,
+               expect_real[j],
+               bound
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_outputs();
+    if (!rst_prev) begin
+      reset_checks++;
+      if (result) fail("o_result high in reset");
+      for (int j = 0; j < N_OUT; j++) begin
+        if (observed(j) != 0) fail($sformatf("%s not 0 after reset", out_name(j)));
+        held[j] = 0;
+      end
+      if (pending) lists_cut++;
+      pending = 1'b0;
+    end else if (pending && cycle == due_cycle) begin
+      windows_checked++;
+      if (!result) fail("o_result missing in the result cycle");
+      for (int j = 0; j < N_OUT; j++) begin
+        exact_checks++;
+        if (observed(j) != expect_fixed[j]) begin
+          fail($sformatf(
+               "%s is %0d, fixed-point model %0d", out_name(j), observed(j), expect_fixed[j]));
+        end
+        held[j] = expect_fixed[j];
+      end
+      check_real();
+      pending = 1'b0;
+    end else begin
+      hold_checks++;
+      if (result) fail("o_result outside the result cycle");
+      for (int j = 0; j < N_OUT; j++) begin
+        if (observed(j) != held[j]) begin
+          fail($sformatf("%s changed to %0d outside the result cycle", out_name(j), observed(j)));
+        end
+      end
+    end
+  endtask
+
+  task automatic account();
+    if (!rst_n) begin
+      aligned = 1'b0;
+      est_dpi_reset();
+      for (int j = 0; j < N_OUT; j++) shift_max[j] = 0;
+    end else if (win_start) begin
+      if (aligned) finish_window();
+      aligned = 1'b1;
+      for (int i = 0; i < N_EVENT; i++) window_count[i] = int'(event_inc[i]);
+    end else if (aligned) begin
+      for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
+    end
+    prev_settled = int'(settled);
+    prev_temp    = int'(temp);
+  endtask
+
+  // One cycle: check what the DUT shows, then drive the cycle's inputs. A
+  // change of configuration or state may be forced in this cycle.
+  task automatic tick(bit reset, bit start, bit force_config, bit force_state);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n     = !reset;
+    win_start = start;
+    drive_activity();
+    if (force_config || $urandom_range(1999) == 0) draw_config_part();
+    if (force_state || $urandom_range(99) == 0) draw_state();
+    account();
+    rst_prev = rst_n;
+  endtask
+
+  // SEQUENCE
+  // Windows of 400 cycles from a first start that comes a random time after
+  // reset (or in the first cycle after it). Every segment but the last ends
+  // with a reset inside a window, often while the operation list runs.
+  task automatic run_windows(int windows, int cut);
+    int config_pos;
+    int state_pos;
+    for (int w = 0; w <= windows; w++) begin
+      config_pos = pick_position();
+      state_pos  = pick_position();
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
+        if (w == windows && pos == cut) return;
+        tick(1'b0, pos == 0, pos == config_pos, pos == state_pos);
+      end
+    end
+  endtask
+
+  function automatic int pick_position();
+    case ($urandom_range(
+        5
+    ))
+      0: return int'(WINDOW_CYCLES) - 1;
+      1: return 0;
+      2: return $urandom_range(int'(EST_LATENCY), 1);
+      3: return $urandom_range(int'(WINDOW_CYCLES) - 1);
+      default: return -1;
+    endcase
+  endfunction
+
+  initial begin
+    int total_windows;
+    int windows;
+    int pre_cycles;
+    int cut;
+
+    if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
+
+    cycle     = 0;
+    errors    = 0;
+    rst_n     = 1'b0;
+    rst_prev  = 1'b0;
+    win_start = 1'b0;
+    event_inc = '0;
+    settled   = '0;
+    temp      = '0;
+    level16   = 0;
+    pending   = 1'b0;
+    aligned   = 1'b0;
+    for (int j = 0; j < N_OUT; j++) held[j] = 0;
+    draw_weights();
+    draw_leak();
+    draw_table();
+    draw_shifts();
+    next_phase();
+    est_dpi_reset();
+
+    for (int segment = 0; segment < N_SEGMENT; segment++) begin
+      repeat ($urandom_range(
+          6, 2
+      )) begin
+        tick(1'b1, $urandom_range(3) == 0, 1'b0, 1'b0);
+      end
+
+      // The second segment starts its windows in the first cycle after reset.
+      pre_cycles = (segment == 1) ? 0 : $urandom_range(900);
+      repeat (pre_cycles) tick(1'b0, 1'b0, 1'b0, 1'b0);
+
+      windows = total_windows / N_SEGMENT;
+      if (segment == N_SEGMENT - 1) begin
+        cut = int'(EST_LATENCY) + 8;
+      end else if ($urandom_range(2) != 0) begin
+        cut = $urandom_range(int'(EST_LATENCY), 1);
+      end else begin
+        cut = $urandom_range(int'(WINDOW_CYCLES) - 1, 1);
+      end
+      run_windows(windows, cut);
+    end
+
+    $display(
+        "tb_est: %0d windows checked bit for bit (%0d values, %0d hold cycles, %0d reset cycles)",
+        windows_checked, exact_checks, hold_checks, reset_checks);
+    $display("tb_est: %0d lists cut by reset", lists_cut);
+    $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
+             rel_checks, worst_rel * 100.0, abs_checks);
+    $display(
+        "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k-12) mW, U10 2 + 2^(k-12))");
+    if (errors == 0 && windows_checked > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+  end
+
+endmodule

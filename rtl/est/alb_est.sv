@@ -1,0 +1,99 @@
+// Activity power estimator: 1 us window counts to power, activity and their EWMAs.
+module alb_est
+  import alb_pkg::*;
+(
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  event_incs_t   i_event_inc,
+    input  logic          i_win_start,
+    input  est_cfg_t      i_cfg,
+    input  pstate_table_t i_table,
+    input  pstate_t       i_settled,
+    input  temp_t         i_temp,
+    output power_t        o_p1us,
+    output power_t        o_p10,
+    output power_t        o_p100,
+    output power_t        o_p1ms,
+    output util_t         o_util,
+    output logic          o_result
+);
+
+  localparam int unsigned OFFSET_W = TEMP_W - unsigned'($clog2(N_LEAK_SEG));
+
+  logic                                     window_end;
+  logic                                     list_busy;
+  logic    [     N_EVENT-1:0][ COUNT_W-1:0] snap_count;
+  logic    [     N_EVENT-1:0][WEIGHT_W-1:0] snap_weight;
+  logic    [            15:0]               snap_base;
+  logic    [            15:0]               snap_slope;
+  logic    [    OFFSET_W-1:0]               snap_offset;
+  factor_t                                  snap_v2;
+  factor_t                                  snap_vleak;
+  logic    [EWMA_SHIFT_W-1:0]               snap_k_p10;
+  logic    [EWMA_SHIFT_W-1:0]               snap_k_p100;
+  logic    [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
+  logic    [EWMA_SHIFT_W-1:0]               snap_k_util;
+
+  // COUNTERS AND SNAPSHOT
+  alb_est_counters u_counters (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event_inc  (i_event_inc),
+      .i_win_start  (i_win_start),
+      .i_cfg        (i_cfg),
+      .i_table      (i_table),
+      .i_settled    (i_settled),
+      .i_temp       (i_temp),
+      .o_window_end (window_end),
+      .o_count      (snap_count),
+      .o_weight     (snap_weight),
+      .o_leak_base  (snap_base),
+      .o_leak_slope (snap_slope),
+      .o_temp_offset(snap_offset),
+      .o_v2         (snap_v2),
+      .o_vleak      (snap_vleak),
+      .o_k_p10      (snap_k_p10),
+      .o_k_p100     (snap_k_p100),
+      .o_k_p1ms     (snap_k_p1ms),
+      .o_k_util     (snap_k_util)
+  );
+
+  // OPERATION LIST
+  alb_est_mac u_mac (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (window_end),
+      .i_count      (snap_count),
+      .i_weight     (snap_weight),
+      .i_leak_base  (snap_base),
+      .i_leak_slope (snap_slope),
+      .i_temp_offset(snap_offset),
+      .i_v2         (snap_v2),
+      .i_vleak      (snap_vleak),
+      .i_k_p10      (snap_k_p10),
+      .i_k_p100     (snap_k_p100),
+      .i_k_p1ms     (snap_k_p1ms),
+      .i_k_util     (snap_k_util),
+      .o_busy       (list_busy),
+      .o_p1us       (o_p1us),
+      .o_p10        (o_p10),
+      .o_p100       (o_p100),
+      .o_p1ms       (o_p1ms),
+      .o_util       (o_util),
+      .o_result     (o_result)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_bank_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_end |-> !list_busy)
+  else $error("estimator snapshot bank reloaded while the operation list reads it");
+
+  a_result_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result |=> !o_result);
+
+  a_result_only_after_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result |-> !list_busy);
+`endif
+
+endmodule

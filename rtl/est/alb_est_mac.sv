@@ -1,0 +1,333 @@
+// Estimator operation list on one pipelined 16x16 multiplier, with P1us and the EWMAs.
+module alb_est_mac
+  import alb_pkg::*;
+(
+    input  logic                                                             i_clk,
+    input  logic                                                             i_rst_n,
+    input  logic                                                             i_start,
+    input  logic    [                             N_EVENT-1:0][ COUNT_W-1:0] i_count,
+    input  logic    [                             N_EVENT-1:0][WEIGHT_W-1:0] i_weight,
+    input  logic    [                                    15:0]               i_leak_base,
+    input  logic    [                                    15:0]               i_leak_slope,
+    input  logic    [TEMP_W-unsigned'($clog2(N_LEAK_SEG))-1:0]               i_temp_offset,
+    input  factor_t                                                          i_v2,
+    input  factor_t                                                          i_vleak,
+    input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_p10,
+    input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_p100,
+    input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_p1ms,
+    input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_util,
+    output logic                                                             o_busy,
+    output power_t                                                           o_p1us,
+    output power_t                                                           o_p10,
+    output power_t                                                           o_p100,
+    output power_t                                                           o_p1ms,
+    output util_t                                                            o_util,
+    output logic                                                             o_result
+);
+
+  // WIDTHS
+  localparam int unsigned MUL_W = 16;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned INDEX_W = $clog2(N_EVENT);
+  localparam int unsigned D_W = COUNT_W + WEIGHT_W + INDEX_W;  // exact weighted sum
+  localparam int unsigned S_W = D_W - DYN_SHIFT;
+  localparam int unsigned ACC_W = S_W + FACTOR_W;
+  localparam int unsigned SUM_W = COUNT_W + INDEX_W;
+  localparam int unsigned FACTOR_FRAC_W = FACTOR_W - 1;
+  localparam int unsigned LT_W = 16;
+  localparam int unsigned LT_FRAC_W = 8;
+  localparam int unsigned LEAK_W = LT_W + FACTOR_W - FACTOR_FRAC_W;
+  localparam int unsigned Y_W = POWER_W + EWMA_FRAC_W;  // power state; utilization uses the low bits
+  localparam int unsigned UTIL_Y_W = UTIL_W + EWMA_FRAC_W;
+  localparam int unsigned DIFF_W = Y_W + 1;
+  localparam int unsigned STEP_W = $clog2(EST_LATENCY);
+
+  // OPERATION LIST
+  // S_W is at most 32, so the clamp of s at 2^32-1 can never bind and s is
+  // a plain slice of the accumulator.
+  localparam int unsigned STEP_SLOPE = N_EVENT;
+  localparam int unsigned STEP_V2_LO = N_EVENT + 2;  // D settles in the accumulator
+  localparam int unsigned STEP_V2_HI = STEP_V2_LO + 1;
+  localparam int unsigned STEP_LEAK = STEP_V2_HI + 1;
+  localparam int unsigned STEP_DYN = STEP_V2_HI + 3;
+  localparam int unsigned STEP_P1US = STEP_DYN + 1;
+  localparam int unsigned STEP_EWMA = STEP_P1US + 1;
+  localparam int unsigned N_EWMA = 4;
+  localparam int unsigned STEP_COMMIT = EST_LATENCY - 2;
+
+  typedef enum logic [2:0] {
+    DEST_NONE,
+    DEST_ACC_LOAD,
+    DEST_ACC_ADD,
+    DEST_ACC_ADD_HI,
+    DEST_LT,
+    DEST_LEAK
+  } dest_e;
+
+  typedef enum logic [1:0] {
+    EWMA_P10,
+    EWMA_P100,
+    EWMA_P1MS,
+    EWMA_UTIL
+  } ewma_e;
+
+  // SEQUENCER
+  logic                           busy_r;
+  logic        [      STEP_W-1:0] step_r;
+  logic        [     INDEX_W-1:0] index;
+  logic                           in_products;
+
+  // MULTIPLIER AND ACCUMULATOR
+  logic        [       MUL_W-1:0] op_a;
+  logic        [       MUL_W-1:0] op_b;
+  dest_e                          op_dest;
+  logic        [       MUL_W-1:0] mul_a_r;
+  logic        [       MUL_W-1:0] mul_b_r;
+  dest_e                          mul_dest_r;
+  logic        [      PROD_W-1:0] prod_r;
+  dest_e                          prod_dest_r;
+  logic        [       ACC_W-1:0] acc_r;
+  logic        [       SUM_W-1:0] sum_r;
+
+  // POWER TERMS
+  logic        [          LT_W:0] lt_full;
+  logic        [        LT_W-1:0] lt_r;
+  logic        [      LEAK_W-1:0] leak_r;
+  power_t                         dyn_r;
+  power_t                         p1us_r;
+  util_t                          activity_r;
+  logic        [       POWER_W:0] p1us_full;
+
+  // EWMA
+  logic                           ewma_issue;
+  ewma_e                          ewma_sel;
+  logic        [         Y_W-1:0] ewma_x;
+  logic        [         Y_W-1:0] ewma_y;
+  logic        [EWMA_SHIFT_W-1:0] ewma_k;
+  logic signed [      DIFF_W-1:0] ewma_diff;
+  logic        [         Y_W-1:0] diff_r;  // mod 2^32 is enough, the sum is in range
+  logic                           diff_valid_r;
+  ewma_e                          diff_sel_r;
+  logic        [         Y_W-1:0] ewma_sum;
+  logic        [         Y_W-1:0] y_p10_r;
+  logic        [         Y_W-1:0] y_p100_r;
+  logic        [         Y_W-1:0] y_p1ms_r;
+  logic        [    UTIL_Y_W-1:0] y_util_r;
+
+  // OUTPUTS
+  power_t                         out_p1us_r;
+  power_t                         out_p10_r;
+  power_t                         out_p100_r;
+  power_t                         out_p1ms_r;
+  util_t                          out_util_r;
+  logic                           result_r;
+
+  // STEP COUNTER
+  // The list is padded to a fixed length so that the results always land
+  // EST_LATENCY cycles after the window end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      step_r <= '0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      step_r <= '0;
+    end else if (busy_r) begin
+      busy_r <= (step_r != STEP_W'(STEP_COMMIT));
+      step_r <= step_r + 1'b1;
+    end
+  end
+
+  assign index       = step_r[INDEX_W-1:0];
+  assign in_products = busy_r && (step_r < STEP_W'(N_EVENT));
+
+  // OPERAND SELECT
+  always_comb begin
+    op_a    = '0;
+    op_b    = '0;
+    op_dest = DEST_NONE;
+    if (in_products) begin
+      op_a    = i_count[index];
+      op_b    = i_weight[index];
+      op_dest = (step_r == '0) ? DEST_ACC_LOAD : DEST_ACC_ADD;
+    end else if (busy_r) begin
+      case (step_r)
+        STEP_W'(STEP_SLOPE): begin
+          op_a    = i_leak_slope;
+          op_b    = MUL_W'(i_temp_offset);
+          op_dest = DEST_LT;
+        end
+        STEP_W'(STEP_V2_LO): begin
+          op_a    = acc_r[DYN_SHIFT+:MUL_W];
+          op_b    = i_v2;
+          op_dest = DEST_ACC_LOAD;
+        end
+        STEP_W'(STEP_V2_HI): begin
+          op_a    = MUL_W'(acc_r[DYN_SHIFT+MUL_W+:S_W-MUL_W]);
+          op_b    = i_v2;
+          op_dest = DEST_ACC_ADD_HI;
+        end
+        STEP_W'(STEP_LEAK): begin
+          op_a    = lt_r;
+          op_b    = i_vleak;
+          op_dest = DEST_LEAK;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // MULTIPLY STAGE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_dest_r  <= DEST_NONE;
+      prod_dest_r <= DEST_NONE;
+    end else begin
+      mul_dest_r  <= op_dest;
+      prod_dest_r <= mul_dest_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_a_r <= op_a;
+    mul_b_r <= op_b;
+    prod_r  <= mul_a_r * mul_b_r;
+  end
+
+  // ACCUMULATE STAGE
+  assign lt_full = (LT_W + 1)'(i_leak_base) + (LT_W + 1)'(prod_r >> LT_FRAC_W);
+
+  always_ff @(posedge i_clk) begin
+    case (prod_dest_r)
+      DEST_ACC_LOAD:   acc_r <= ACC_W'(prod_r);
+      DEST_ACC_ADD:    acc_r <= acc_r + ACC_W'(prod_r);
+      DEST_ACC_ADD_HI: acc_r <= acc_r + (ACC_W'(prod_r) << MUL_W);
+      DEST_LT:         lt_r <= lt_full[LT_W] ? '1 : lt_full[LT_W-1:0];
+      DEST_LEAK:       leak_r <= prod_r[FACTOR_FRAC_W+:LEAK_W];
+      DEST_NONE:       ;
+      default:         ;
+    endcase
+  end
+
+  // ACTIVITY SUM
+  always_ff @(posedge i_clk) begin
+    if (in_products) begin
+      sum_r <= ((step_r == '0) ? '0 : sum_r) + SUM_W'(op_a);
+    end
+  end
+
+  // DYNAMIC POWER, P1US AND ACTIVITY
+  assign p1us_full = (POWER_W + 1)'(dyn_r) + (POWER_W + 1)'(leak_r);
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && step_r == STEP_W'(STEP_DYN)) begin
+      dyn_r <= (|acc_r[ACC_W-1:FACTOR_FRAC_W+POWER_W]) ? '1 : acc_r[FACTOR_FRAC_W+:POWER_W];
+    end
+    if (busy_r && step_r == STEP_W'(STEP_P1US)) begin
+      p1us_r     <= p1us_full[POWER_W] ? '1 : p1us_full[POWER_W-1:0];
+      activity_r <= (|sum_r[SUM_W-1:UTIL_SHIFT+UTIL_W]) ? '1 : sum_r[UTIL_SHIFT+:UTIL_W];
+    end
+  end
+
+  // EWMA DIFFERENCE STAGE
+  // The four updates share one subtract-and-shift stage and one add stage.
+  // The arithmetic shift rounds the signed difference toward minus infinity.
+  assign ewma_issue = busy_r && (step_r >= STEP_W'(STEP_EWMA))
+      && (step_r < STEP_W'(STEP_EWMA + N_EWMA));
+  assign ewma_sel = ewma_e'(step_r[1:0] - 2'(STEP_EWMA));
+
+  always_comb begin
+    ewma_x = {p1us_r, EWMA_FRAC_W'(0)};
+    ewma_y = y_p10_r;
+    ewma_k = i_k_p10;
+    if (ewma_sel == EWMA_P100) begin
+      ewma_y = y_p100_r;
+      ewma_k = i_k_p100;
+    end else if (ewma_sel == EWMA_P1MS) begin
+      ewma_y = y_p1ms_r;
+      ewma_k = i_k_p1ms;
+    end else if (ewma_sel == EWMA_UTIL) begin
+      ewma_x = Y_W'({activity_r, EWMA_FRAC_W'(0)});
+      ewma_y = Y_W'(y_util_r);
+      ewma_k = i_k_util;
+    end
+  end
+
+  assign ewma_diff = $signed({1'b0, ewma_x}) - $signed({1'b0, ewma_y});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diff_valid_r <= 1'b0;
+      diff_sel_r   <= EWMA_P10;
+    end else begin
+      diff_valid_r <= ewma_issue;
+      diff_sel_r   <= ewma_sel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ewma_issue) diff_r <= Y_W'(unsigned'(ewma_diff >>> ewma_k));
+  end
+
+  // EWMA STATE UPDATE
+  always_comb begin
+    ewma_sum = y_p10_r + diff_r;
+    if (diff_sel_r == EWMA_P100) ewma_sum = y_p100_r + diff_r;
+    else if (diff_sel_r == EWMA_P1MS) ewma_sum = y_p1ms_r + diff_r;
+    else if (diff_sel_r == EWMA_UTIL) ewma_sum = Y_W'(y_util_r) + diff_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      y_p10_r  <= '0;
+      y_p100_r <= '0;
+      y_p1ms_r <= '0;
+      y_util_r <= '0;
+    end else if (diff_valid_r) begin
+      if (diff_sel_r == EWMA_P10) y_p10_r <= ewma_sum;
+      else if (diff_sel_r == EWMA_P100) y_p100_r <= ewma_sum;
+      else if (diff_sel_r == EWMA_P1MS) y_p1ms_r <= ewma_sum;
+      else y_util_r <= ewma_sum[UTIL_Y_W-1:0];
+    end
+  end
+
+  // RESULT REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_p1us_r <= '0;
+      out_p10_r  <= '0;
+      out_p100_r <= '0;
+      out_p1ms_r <= '0;
+      out_util_r <= '0;
+      result_r   <= 1'b0;
+    end else begin
+      result_r <= busy_r && (step_r == STEP_W'(STEP_COMMIT));
+      if (busy_r && (step_r == STEP_W'(STEP_COMMIT))) begin
+        out_p1us_r <= p1us_r;
+        out_p10_r  <= y_p10_r[EWMA_FRAC_W+:POWER_W];
+        out_p100_r <= y_p100_r[EWMA_FRAC_W+:POWER_W];
+        out_p1ms_r <= y_p1ms_r[EWMA_FRAC_W+:POWER_W];
+        out_util_r <= y_util_r[EWMA_FRAC_W+:UTIL_W];
+      end
+    end
+  end
+
+  assign o_busy   = busy_r;
+  assign o_p1us   = out_p1us_r;
+  assign o_p10    = out_p10_r;
+  assign o_p100   = out_p100_r;
+  assign o_p1ms   = out_p1ms_r;
+  assign o_util   = out_util_r;
+  assign o_result = result_r;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  if (STEP_EWMA + N_EWMA >= STEP_COMMIT || ACC_W < D_W || S_W > 32) begin : g_list_check
+    $fatal(1, "estimator operation list does not fit its widths or EST_LATENCY");
+  end
+
+  a_issue_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (op_dest != DEST_NONE) |-> busy_r);
+`endif
+
+endmodule
