@@ -633,6 +633,7 @@ after the ARM write's access cycle A, in cycle A+264.
   of that boundary uses the ROM), clears fallback and logs PATCH_REVERT
   stamped B+1.
 * PATCH_CTRL.CANCEL drops a check or a switch that has not happened yet.
+* ARM clears PATCH_STATUS bits 5 and 6 until the new result.
 * From the ARM write until the switch, refusal or cancel, PATCH_DATA and
   PATCH_ADDR writes and a second ARM give PSLVERR and change nothing. A
   PATCH_DATA write with i_pstrb other than 0xF gives PSLVERR.
@@ -722,7 +723,7 @@ A limit's ceiling follows a change of its P-state field with the same
 delay as VMAX. An acknowledge in cycle c counts toward the period boundary
 at c+1 or later. An acknowledge accepted in a period boundary cycle clears
 the STALE counter, and that boundary does not increment it. The counter
-saturates at 15.
+saturates at 15. At S0 the counter counts the time since reset as a period.
 Every limit that becomes active sets its sticky bit in STATUS[23:16] and
 STATUS.EMERG is set when it lowers the command. One LIMIT_ON event per
 cycle carries data[7:0] = the limits that became active in that cycle and
@@ -791,6 +792,14 @@ previous requested VID for a lowering. A lock wait that reaches LOCK_TIMEOUT
 cycles logs LOCK_TMO, sets STATUS.LOCK_TMO and re-issues the same ratio
 with a new tag.
 
+Timing details. With a request in cycle r, a settle timeout of N cycles
+ends in cycle r+N and a lock timeout in cycle r+LOCK_TIMEOUT; LOCK_TMO and
+the retry show in the next cycle. A VID request never falls in the cycle in
+which the previous settle wait ends. A brake request may follow another FLL
+request in the next cycle, each with its own tag. The brake ratio is taken
+from the table copy and BRAKE_PSTATE of the previous cycle. A command change
+during a table adoption waits until the adoption is done.
+
 Settled VID. The settled VID is a lower bound on the rail. Every VID request
 sets it to min(settled VID, V). It becomes V only on the settle acknowledge
 with the current tag or on the timeout. Step 6 is allowed only when
@@ -828,8 +837,9 @@ new table is copied (TABLE_ADOPT); then a transition to the command starts.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
 is P0's (50) and the settled VID and P-state are 0. The sequencer runs a
-transition to P2. Its VID request waits the full range, 255 x SLEW_CPS +
-SETTLE_MARGIN cycles, and ignores acknowledges. Then it releases retention,
+transition to BOOT_PSTATE (P2). Until its first settle wait ends, every VID
+wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN cycles, and
+acknowledges are ignored. Then it releases retention,
 sets the ratio, waits for lock and ungates.
 
 Budget and telemetry
@@ -876,8 +886,8 @@ Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
 SCHED, DROOP, ARB, DVFS, POLICY, REGS, BTPORT) raises at most one event a
 cycle into its own two-entry pending queue. One record a cycle is written to
 a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
-order, oldest first. An event that meets a full pending queue is dropped and
-counted; while the FIFO is full the queues hold. When room returns after
+order, oldest first. An event that meets a full pending queue (two entries at the start of
+the cycle) is dropped and counted; while the FIFO is full the queues hold. When room returns after
 drops, an OVERFLOW record (data = drops since the last one, saturating) is
 written. An EPOCH record (ts = {16'b0, i_gtime[63:40]}, data 0) is written
 after reset and whenever ``i_gtime[63:40]`` changes. STATUS.EVT_OVF is set on
@@ -895,12 +905,19 @@ settled P-state, the droop level and ``o_issue_throttle`` each count one.
 Counters are 48 bits, saturate, and set a sticky overflow bit (HIST_HI bit
 31) and STATUS.HIST_OVF. CTRL.HIST_CLEAR zeroes every counter and overflow
 bit in the next cycle; a clear and an increment in the same cycle leave 0.
+A count read in cycle c includes every cycle before c. HIST_LO and HIST_HI
+are read live, so software sets HIST_FREEZE to read a coherent 48-bit
+value.
 
 Registers
 ---------
 
 APB4 accesses complete with no wait state, except EVT_LO as stated and the
-first cycle after reset. PSLVERR is returned for an unmapped address, a
+first cycle after reset. A read returns the values visible in the cycle in
+which it completes, and a write is visible from the next cycle. The patch
+lock is judged in the completing cycle. ``o_prdata``, ``o_pslverr`` and
+``o_irq`` are driven from registers through logic, not straight from a
+register. PSLVERR is returned for an unmapped address, a
 write to a read-only register, PERIOD out of range, and the patch port
 cases above; such writes change nothing. Reads of write-only registers
 return 0. Byte strobes apply to every writable register except PATCH_DATA.

@@ -12,8 +12,8 @@ rtl/cap/alb_cap.sv
 rtl/arb/alb_arb.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
+rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv
-rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs.sv
 rtl/top/alb_pcu.sv

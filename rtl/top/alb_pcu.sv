@@ -378,6 +378,9 @@ module alb_pcu
     sts_set[STS_LIMIT_LSB+:N_LIMIT]           = limit_rise;
   end
 
+  // The registers raise their own commit events inside alb_regs
+  assign evt[SRC_REGS] = '0;
+
   // LIVE STATUS
   always_comb begin
     live        = '0;
