@@ -1,0 +1,491 @@
+// APB4 register file with shadowed configuration, status, event log and residency histograms.
+module alb_regs
+  import alb_pkg::*;
+(
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    // APB4
+    input  logic                              i_psel,
+    input  logic                              i_penable,
+    input  logic                              i_pwrite,
+    input  logic          [   APB_ADDR_W-1:0] i_paddr,
+    input  logic          [   APB_DATA_W-1:0] i_pwdata,
+    input  logic          [   APB_STRB_W-1:0] i_pstrb,
+    input  logic          [              2:0] i_pprot,
+    output logic          [   APB_DATA_W-1:0] o_prdata,
+    output logic                              o_pready,
+    output logic                              o_pslverr,
+    output logic                              o_irq,
+    // TIMEBASE
+    input  logic          [      GTIME_W-1:0] i_gtime,
+    input  logic          [INSTANCE_ID_W-1:0] i_instance_id,
+    input  logic          [     SLOT_CMD+1:0] i_slot,
+    input  logic                              i_slot_period,
+    input  logic          [     PERIOD_W-1:0] i_period_act,
+    output logic          [     PERIOD_W-1:0] o_period_shadow,
+    output logic                              o_free_start,
+    // ACTIVE CONFIGURATION
+    output droop_cfg_t                        o_droop_cfg,
+    output est_cfg_t                          o_est_cfg,
+    output quant_cfg_t                        o_quant_cfg,
+    output policy_cfg_t                       o_policy_cfg,
+    output cap_cfg_t                          o_cap_cfg,
+    output arb_cfg_t                          o_arb_cfg,
+    output dvfs_cfg_t                         o_dvfs_cfg,
+    output pstate_table_t                     o_pstate_table,
+    output logic                              o_cfg_committed,
+    // PATCH PORT
+    output logic                              o_patch_data_we,
+    output logic          [   APB_DATA_W-1:0] o_patch_wdata,
+    output logic                              o_patch_addr_we,
+    output logic          [ PATCH_ADDR_W-1:0] o_patch_addr,
+    output logic                              o_patch_arm,
+    output logic                              o_patch_revert,
+    output logic                              o_patch_cancel,
+    output logic                              o_patch_addr_rst,
+    output logic          [        CRC_W-1:0] o_patch_crc_exp,
+    input  logic                              i_patch_locked,
+    input  patch_status_t                     i_patch_status,
+    input  logic          [ PATCH_ADDR_W+1:0] i_patch_addr,
+    input  logic          [        CRC_W-1:0] i_patch_crc_calc,
+    // EVENTS, STATUS AND MEASUREMENTS
+    input  evt_t          [    N_EVT_SRC-1:0] i_evt,
+    input  logic          [     STATUS_W-1:0] i_sts_set,
+    input  logic          [   APB_DATA_W-1:0] i_live,
+    input  temp_t                             i_temp,
+    input  power_t                            i_budget_act,
+    input  power_t                            i_p1us,
+    input  power_t                            i_p10,
+    input  power_t                            i_p100,
+    input  power_t                            i_p1ms,
+    input  util_t                             i_util,
+    input  logic          [   TEL_DROP_W-1:0] i_tel_drops,
+    // HISTOGRAM INPUTS
+    input  pstate_t                           i_settled,
+    input  droop_level_t                      i_droop_level,
+    input  logic          [   THROTTLE_W-1:0] i_issue_throttle
+);
+
+  localparam int unsigned IDX_W = APB_ADDR_W - 2;
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  localparam word_t ID_VALUE = 32'h414C_4250;
+  localparam word_t VERSION_VALUE = 32'h0001_0000;
+  localparam word_t STATUS_MASK = 32'h00FF_1FEF;
+
+  // WORD INDICES
+  localparam idx_t IdxId = idx_t'('h000 >> 2);
+  localparam idx_t IdxVersion = idx_t'('h004 >> 2);
+  localparam idx_t IdxInstance = idx_t'('h008 >> 2);
+  localparam idx_t IdxCtrl = idx_t'('h00C >> 2);
+  localparam idx_t IdxStatus = idx_t'('h010 >> 2);
+  localparam idx_t IdxIrqEn = idx_t'('h014 >> 2);
+  localparam idx_t IdxLive = idx_t'('h018 >> 2);
+  localparam idx_t IdxTemp = idx_t'('h01C >> 2);
+  localparam idx_t IdxPeriod = idx_t'('h020 >> 2);
+  localparam idx_t IdxPeriodAct = idx_t'('h024 >> 2);
+  localparam idx_t IdxBudgetAct = idx_t'('h028 >> 2);
+  localparam idx_t IdxPower1us = idx_t'('h02C >> 2);
+  localparam idx_t IdxPower10us = idx_t'('h030 >> 2);
+  localparam idx_t IdxPower100us = idx_t'('h034 >> 2);
+  localparam idx_t IdxPower1ms = idx_t'('h038 >> 2);
+  localparam idx_t IdxUtil = idx_t'('h03C >> 2);
+  localparam idx_t IdxTelDrops = idx_t'('h040 >> 2);
+  localparam idx_t IdxPatchCtrl = idx_t'('h300 >> 2);
+  localparam idx_t IdxPatchStatus = idx_t'('h304 >> 2);
+  localparam idx_t IdxPatchAddr = idx_t'('h308 >> 2);
+  localparam idx_t IdxPatchData = idx_t'('h30C >> 2);
+  localparam idx_t IdxPatchCrc = idx_t'('h310 >> 2);
+  localparam idx_t IdxPatchCrcCalc = idx_t'('h314 >> 2);
+  localparam idx_t IdxEvtCount = idx_t'('h400 >> 2);
+  localparam idx_t IdxEvtLo = idx_t'('h404 >> 2);
+  localparam idx_t IdxEvtHi = idx_t'('h408 >> 2);
+  localparam idx_t IdxHist = idx_t'('h500 >> 2);
+  localparam idx_t IdxHistEnd = IdxHist + idx_t'(2 * N_HIST_BIN);
+
+  // CTRL BITS
+  localparam int unsigned CTRL_COMMIT_REQ = 0;
+  localparam int unsigned CTRL_FREE_START = 1;
+  localparam int unsigned CTRL_HIST_FREEZE = 2;
+  localparam int unsigned CTRL_HIST_CLEAR = 3;
+
+  // PATCH_CTRL BITS
+  localparam int unsigned PCTRL_ARM = 0;
+  localparam int unsigned PCTRL_REVERT = 1;
+  localparam int unsigned PCTRL_CANCEL = 2;
+  localparam int unsigned PCTRL_ADDR_RST = 3;
+
+  // APB PIPELINE
+  logic                             enable_r;  // low in the first cycle after reset
+  logic                             busy_r;
+  logic                             pready_r;
+  logic                             pready_nxt;
+  logic                             decode;
+  idx_t                             dec_index;
+  logic                             dec_mapped;
+  logic                             dec_writable;
+  logic                             dec_error;
+  logic                             dec_evt_lo;
+  idx_t                             index_r;
+  logic                             write_r;
+  word_t                            wdata_r;
+  logic  [          APB_STRB_W-1:0] strb_r;
+  logic                             error_r;
+  logic                             cfg_sel_r;
+  logic                             access;
+  logic                             lock_error;
+  logic                             access_error;
+  logic                             wr_en;
+  logic                             rd_en;
+  word_t                            wmask;
+  word_t                            rdata;
+
+  // CONTROL REGISTERS
+  logic                             commit_req_r;
+  logic                             commit_fire;
+  logic                             hist_freeze_r;
+  logic                             hist_clear;
+  logic                             free_start_r;
+  word_t                            status_r;
+  word_t                            status_set;
+  word_t                            status_clr;
+  word_t                            irq_en_r;
+  logic  [            PERIOD_W-1:0] period_r;
+  logic  [               CRC_W-1:0] patch_crc_r;
+  logic                             patch_data_we_r;
+  word_t                            patch_wdata_r;
+  logic                             patch_addr_we_r;
+  logic  [        PATCH_ADDR_W-1:0] patch_addr_r;
+  logic                             patch_arm_r;
+  logic                             patch_revert_r;
+  logic                             patch_cancel_r;
+  logic                             patch_addr_rst_r;
+  logic  [EVT_REC_W-APB_DATA_W-1:0] evt_hi_r;
+
+  // SUBUNIT SIGNALS
+  logic                             cfg_dec_hit;
+  word_t                            cfg_rdata;
+  logic                             cfg_err;
+  evt_t                             cfg_evt;
+  evt_t  [           N_EVT_SRC-1:0] evt_all;
+  logic  [           EVT_REC_W-1:0] evt_head;
+  logic  [             EVT_PTR_W:0] evt_count;
+  logic  [          EVT_DATA_W-1:0] evt_drops;
+  logic                             evt_ready_nxt;
+  logic                             evt_pop_req;
+  logic                             evt_ovf;
+  word_t                            hist_rdata;
+  logic                             hist_ovf;
+  logic  [                     5:0] hist_offset;
+
+  // Protection attributes and byte lanes of the address are ignored, the later slot bits belong to other units, and the REGS
+  // event source is generated here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             unused;
+  assign unused = ^{i_pprot, i_paddr[1:0], i_slot[SLOT_CMD+1:1], i_evt[SRC_REGS]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ADDRESS DECODE
+  function automatic logic in_range(idx_t index, idx_t first, idx_t last);
+    return (index >= first) && (index <= last);
+  endfunction
+
+  assign dec_index = i_paddr[APB_ADDR_W-1:2];
+  assign dec_mapped = in_range(
+      dec_index, IdxId, IdxTelDrops
+  ) || cfg_dec_hit || in_range(
+      dec_index, IdxPatchCtrl, IdxPatchCrcCalc
+  ) || in_range(
+      dec_index, IdxEvtCount, IdxEvtHi
+  ) || (dec_index >= IdxHist && dec_index < IdxHistEnd);
+  assign dec_writable = cfg_dec_hit || (dec_index == IdxCtrl) || (dec_index == IdxStatus) ||
+      (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
+      (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc);
+
+  always_comb begin
+    dec_error = !dec_mapped || (i_pwrite && !dec_writable);
+    if (i_pwrite && dec_index == IdxPeriod && i_pstrb[0]) begin
+      if (i_pwdata[PERIOD_W-1:0] < PERIOD_W'(PERIOD_MIN) ||
+          i_pwdata[PERIOD_W-1:0] > PERIOD_W'(PERIOD_MAX))
+        dec_error = 1'b1;
+    end
+    if (i_pwrite && dec_index == IdxPatchData && i_pstrb != '1) dec_error = 1'b1;
+  end
+
+  // HANDSHAKE
+  // Every access spends its setup cycle in decode and completes in the next cycle. The one
+  // exception is an EVT_LO read whose head record is still being fetched from the FIFO RAM,
+  // which waits in decode until the head is known to be there in the next cycle.
+  assign decode = i_psel && enable_r && !busy_r;
+  assign dec_evt_lo = !i_pwrite && (dec_index == IdxEvtLo);
+
+  always_comb begin
+    pready_nxt = 1'b0;
+    if (decode) pready_nxt = !dec_evt_lo || evt_ready_nxt;
+    else if (busy_r && !pready_r) pready_nxt = evt_ready_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r  <= 1'b0;
+      busy_r    <= 1'b0;
+      pready_r  <= 1'b0;
+      index_r   <= '0;
+      write_r   <= 1'b0;
+      wdata_r   <= '0;
+      strb_r    <= '0;
+      error_r   <= 1'b0;
+      cfg_sel_r <= 1'b0;
+    end else begin
+      enable_r <= 1'b1;
+      busy_r   <= decode || (busy_r && !pready_r);
+      pready_r <= pready_nxt;
+      if (decode) begin
+        index_r   <= dec_index;
+        write_r   <= i_pwrite;
+        wdata_r   <= i_pwdata;
+        strb_r    <= i_pstrb;
+        error_r   <= dec_error;
+        cfg_sel_r <= cfg_dec_hit;
+      end
+    end
+  end
+
+  // ACCESS PHASE
+  // The patch lock is checked in the completing cycle, so a lock that drops or rises between
+  // setup and access is judged as it stands when the access completes.
+  assign access = pready_r && i_psel && i_penable;
+  assign lock_error = write_r && i_patch_locked && ((index_r == IdxPatchData) ||
+      (index_r == IdxPatchAddr) || (index_r == IdxPatchCtrl && strb_r[0] && wdata_r[PCTRL_ARM]));
+  assign access_error = error_r || lock_error;
+  assign wr_en = access && write_r && !access_error;
+  assign rd_en = access && !write_r && !access_error;
+
+  for (genvar b = 0; b < APB_STRB_W; b++) begin : g_wmask
+    assign wmask[8*b+:8] = {8{strb_r[b]}};
+  end
+
+  // CONTROL AND STATUS
+  assign commit_fire = i_slot[0] && i_slot_period && commit_req_r;
+  assign hist_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_HIST_CLEAR];
+  assign evt_pop_req = rd_en && (index_r == IdxEvtLo);
+
+  always_comb begin
+    status_set               = i_sts_set;
+    status_set[STS_CFG_ERR]  = cfg_err;
+    status_set[STS_EVT_OVF]  = evt_ovf;
+    status_set[STS_HIST_OVF] = hist_ovf;
+    status_clr               = '0;
+    if (wr_en && index_r == IdxStatus) status_clr = wdata_r & wmask;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_req_r     <= 1'b0;
+      hist_freeze_r    <= 1'b0;
+      free_start_r     <= 1'b0;
+      status_r         <= '0;
+      irq_en_r         <= '0;
+      period_r         <= PERIOD_W'(PERIOD_DEFAULT);
+      patch_crc_r      <= '0;
+      patch_data_we_r  <= 1'b0;
+      patch_wdata_r    <= '0;
+      patch_addr_we_r  <= 1'b0;
+      patch_addr_r     <= '0;
+      patch_arm_r      <= 1'b0;
+      patch_revert_r   <= 1'b0;
+      patch_cancel_r   <= 1'b0;
+      patch_addr_rst_r <= 1'b0;
+      evt_hi_r         <= '0;
+    end else begin
+      // A COMMIT_REQ written in the commit cycle asks for the next boundary, so the set wins.
+      if (wr_en && index_r == IdxCtrl && strb_r[0] && wdata_r[CTRL_COMMIT_REQ]) begin
+        commit_req_r <= 1'b1;
+      end else if (commit_fire) begin
+        commit_req_r <= 1'b0;
+      end
+      if (wr_en && index_r == IdxCtrl && strb_r[0]) begin
+        hist_freeze_r <= wdata_r[CTRL_HIST_FREEZE];
+      end
+      free_start_r <= wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_FREE_START];
+
+      status_r <= ((status_r & ~status_clr) | status_set) & STATUS_MASK;
+      if (wr_en && index_r == IdxIrqEn) begin
+        irq_en_r <= ((irq_en_r & ~wmask) | (wdata_r & wmask)) & STATUS_MASK;
+      end
+      if (wr_en && index_r == IdxPeriod && strb_r[0]) period_r <= wdata_r[PERIOD_W-1:0];
+
+      // PATCH PORT
+      if (wr_en && index_r == IdxPatchCrc) begin
+        patch_crc_r <= (patch_crc_r & ~wmask) | (wdata_r & wmask);
+      end
+      patch_data_we_r <= wr_en && (index_r == IdxPatchData);
+      if (wr_en && index_r == IdxPatchData) patch_wdata_r <= wdata_r;
+      patch_addr_we_r <= wr_en && (index_r == IdxPatchAddr) && strb_r[0];
+      if (wr_en && index_r == IdxPatchAddr && strb_r[0]) begin
+        patch_addr_r <= wdata_r[PATCH_ADDR_W-1:0];
+      end
+      patch_arm_r <= wr_en && (index_r == IdxPatchCtrl) && strb_r[0] && wdata_r[PCTRL_ARM];
+      patch_revert_r <= wr_en && (index_r == IdxPatchCtrl) && strb_r[0] && wdata_r[PCTRL_REVERT];
+      patch_cancel_r <= wr_en && (index_r == IdxPatchCtrl) && strb_r[0] && wdata_r[PCTRL_CANCEL];
+      patch_addr_rst_r <= wr_en && (index_r == IdxPatchCtrl) && strb_r[0] &&
+          wdata_r[PCTRL_ADDR_RST];
+
+      // EVENT LOG READ
+      if (evt_pop_req && evt_count != '0) evt_hi_r <= evt_head[EVT_REC_W-1:APB_DATA_W];
+    end
+  end
+
+  // READ MUX
+  // Read data is taken in the completing cycle from registers only, so a read returns the
+  // values visible in that cycle and no input reaches o_prdata without a register.
+  assign hist_offset = 6'(index_r - IdxHist);
+
+  always_comb begin
+    rdata = '0;
+    case (index_r)
+      IdxId:           rdata = ID_VALUE;
+      IdxVersion:      rdata = VERSION_VALUE;
+      IdxInstance:     rdata[INSTANCE_ID_W-1:0] = i_instance_id;
+      IdxCtrl: begin
+        rdata[CTRL_COMMIT_REQ]  = commit_req_r;
+        rdata[CTRL_HIST_FREEZE] = hist_freeze_r;
+      end
+      IdxStatus:       rdata = status_r;
+      IdxIrqEn:        rdata = irq_en_r;
+      IdxLive:         rdata = i_live;
+      IdxTemp:         rdata[TEMP_W-1:0] = i_temp;
+      IdxPeriod:       rdata[PERIOD_W-1:0] = period_r;
+      IdxPeriodAct:    rdata[PERIOD_W-1:0] = i_period_act;
+      IdxBudgetAct:    rdata[POWER_W-1:0] = i_budget_act;
+      IdxPower1us:     rdata[POWER_W-1:0] = i_p1us;
+      IdxPower10us:    rdata[POWER_W-1:0] = i_p10;
+      IdxPower100us:   rdata[POWER_W-1:0] = i_p100;
+      IdxPower1ms:     rdata[POWER_W-1:0] = i_p1ms;
+      IdxUtil:         rdata[UTIL_W-1:0] = i_util;
+      IdxTelDrops:     rdata[TEL_DROP_W-1:0] = i_tel_drops;
+      IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
+      IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;
+      IdxPatchCrc:     rdata = patch_crc_r;
+      IdxPatchCrcCalc: rdata = i_patch_crc_calc;
+      IdxEvtCount: begin
+        rdata[EVT_PTR_W:0]               = evt_count;
+        rdata[APB_DATA_W-1:APB_DATA_W/2] = evt_drops;
+      end
+      IdxEvtLo:        rdata = (evt_count != '0) ? evt_head[APB_DATA_W-1:0] : '0;
+      IdxEvtHi:        rdata = evt_hi_r;
+      default: begin
+        if (cfg_sel_r) rdata = cfg_rdata;
+        else if (index_r >= IdxHist && index_r < IdxHistEnd) rdata = hist_rdata;
+      end
+    endcase
+  end
+
+  // OUTPUTS
+  assign o_prdata         = (pready_r && !write_r && !access_error) ? rdata : '0;
+  assign o_pready         = pready_r;
+  assign o_pslverr        = pready_r && access_error;
+  assign o_irq            = |(status_r & irq_en_r);
+  assign o_period_shadow  = period_r;
+  assign o_free_start     = free_start_r;
+  assign o_patch_data_we  = patch_data_we_r;
+  assign o_patch_wdata    = patch_wdata_r;
+  assign o_patch_addr_we  = patch_addr_we_r;
+  assign o_patch_addr     = patch_addr_r;
+  assign o_patch_arm      = patch_arm_r;
+  assign o_patch_revert   = patch_revert_r;
+  assign o_patch_cancel   = patch_cancel_r;
+  assign o_patch_addr_rst = patch_addr_rst_r;
+  assign o_patch_crc_exp  = patch_crc_r;
+
+  // CONFIGURATION
+  alb_regs_cfg u_cfg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dec_index   (dec_index),
+      .o_dec_hit     (cfg_dec_hit),
+      .i_index       (index_r),
+      .i_we          (wr_en && cfg_sel_r),
+      .i_wdata       (wdata_r),
+      .i_wmask       (wmask),
+      .o_rdata       (cfg_rdata),
+      .i_commit      (commit_fire),
+      .o_cfg_err     (cfg_err),
+      .o_committed   (o_cfg_committed),
+      .o_evt         (cfg_evt),
+      .o_droop_cfg   (o_droop_cfg),
+      .o_est_cfg     (o_est_cfg),
+      .o_quant_cfg   (o_quant_cfg),
+      .o_policy_cfg  (o_policy_cfg),
+      .o_cap_cfg     (o_cap_cfg),
+      .o_arb_cfg     (o_arb_cfg),
+      .o_dvfs_cfg    (o_dvfs_cfg),
+      .o_pstate_table(o_pstate_table)
+  );
+
+  // EVENT LOG
+  always_comb begin
+    evt_all           = i_evt;
+    evt_all[SRC_REGS] = cfg_evt;
+  end
+
+  alb_regs_evlog u_evlog (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_gtime         (i_gtime),
+      .i_evt           (evt_all),
+      .i_pop_req       (evt_pop_req),
+      .i_head_wanted   ((decode && dec_evt_lo) || (busy_r && !pready_r)),
+      .o_head          (evt_head),
+      .o_count         (evt_count),
+      .o_drops         (evt_drops),
+      .o_head_ready_nxt(evt_ready_nxt),
+      .o_sts_ovf       (evt_ovf)
+  );
+
+  // RESIDENCY HISTOGRAMS
+  alb_regs_hist u_hist (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_settled       (i_settled),
+      .i_droop_level   (i_droop_level),
+      .i_issue_throttle(i_issue_throttle),
+      .i_freeze        (hist_freeze_r),
+      .i_clear         (hist_clear),
+      .i_rd_bin        (hist_offset[5:1]),
+      .i_rd_hi         (hist_offset[0]),
+      .o_rd_data       (hist_rdata),
+      .o_sts_ovf       (hist_ovf)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_ready_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+
+  a_one_wait_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !pready_r |=> pready_r);
+
+  a_no_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready ##1 !o_pready);
+
+  a_prdata_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pready || write_r |-> o_prdata == '0);
+
+  a_pslverr_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_status_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (status_r & ~STATUS_MASK) == '0);
+
+  a_pulses_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_patch_arm || o_patch_data_we || o_free_start |=> !o_patch_arm && !o_patch_data_we &&
+      !o_free_start);
+`endif
+
+endmodule

@@ -1,0 +1,461 @@
+// Shadow and active configuration copies with the period-boundary commit.
+module alb_regs_cfg
+  import alb_pkg::*;
+#(
+    localparam int unsigned IDX_W = APB_ADDR_W - 2
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic          [     IDX_W-1:0] i_dec_index,
+    output logic                           o_dec_hit,
+    input  logic          [     IDX_W-1:0] i_index,
+    input  logic                           i_we,
+    input  logic          [APB_DATA_W-1:0] i_wdata,
+    input  logic          [APB_DATA_W-1:0] i_wmask,
+    output logic          [APB_DATA_W-1:0] o_rdata,
+    input  logic                           i_commit,
+    output logic                           o_cfg_err,
+    output logic                           o_committed,
+    output evt_t                           o_evt,
+    output droop_cfg_t                     o_droop_cfg,
+    output est_cfg_t                       o_est_cfg,
+    output quant_cfg_t                     o_quant_cfg,
+    output policy_cfg_t                    o_policy_cfg,
+    output cap_cfg_t                       o_cap_cfg,
+    output arb_cfg_t                       o_arb_cfg,
+    output dvfs_cfg_t                      o_dvfs_cfg,
+    output pstate_table_t                  o_pstate_table
+);
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  // WORD INDICES
+  localparam idx_t IdxPolicyCfg = idx_t'('h080 >> 2);
+  localparam idx_t IdxQosFloor = idx_t'('h084 >> 2);
+  localparam idx_t IdxCapCfg = idx_t'('h088 >> 2);
+  localparam idx_t IdxCapGain = idx_t'('h08C >> 2);
+  localparam idx_t IdxThermTemp = idx_t'('h090 >> 2);
+  localparam idx_t IdxThermCfg = idx_t'('h094 >> 2);
+  localparam idx_t IdxIlimCfg = idx_t'('h098 >> 2);
+  localparam idx_t IdxPeakCfg = idx_t'('h09C >> 2);
+  localparam idx_t IdxLimitCfg = idx_t'('h0A0 >> 2);
+  localparam idx_t IdxDvfsCfg = idx_t'('h0A4 >> 2);
+  localparam idx_t IdxDvfsLock = idx_t'('h0A8 >> 2);
+  localparam idx_t IdxEstK = idx_t'('h0AC >> 2);
+  localparam idx_t IdxDroopRel = idx_t'('h0B0 >> 2);
+  localparam idx_t IdxDroopTh = idx_t'('h0C0 >> 2);
+  localparam idx_t IdxDroopGth = idx_t'('h0D0 >> 2);
+  localparam idx_t IdxPst = idx_t'('h100 >> 2);
+  localparam idx_t IdxEstW = idx_t'('h180 >> 2);
+  localparam idx_t IdxLeak = idx_t'('h1C0 >> 2);
+  localparam idx_t IdxUtilEdge = idx_t'('h200 >> 2);
+  localparam idx_t IdxUtilHyst = idx_t'('h21C >> 2);
+  localparam idx_t IdxTempEdge = idx_t'('h220 >> 2);
+  localparam idx_t IdxTempHyst = idx_t'('h23C >> 2);
+  localparam idx_t IdxHeadEdge = idx_t'('h240 >> 2);
+  localparam idx_t IdxHeadHyst = idx_t'('h24C >> 2);
+
+  localparam int unsigned N_PST_WORDS = 2 * N_PSTATE;
+  localparam int unsigned N_EST_W_WORDS = N_EVENT / 2;
+
+  // RESET VALUES
+  function automatic droop_cfg_t droop_reset();
+    droop_cfg_t c;
+    for (int unsigned s = 0; s < N_MARGIN; s++) begin
+      c.th[s][0]  = margin_t'(20);
+      c.th[s][1]  = margin_t'(16);
+      c.th[s][2]  = margin_t'(12);
+      c.gth[s][0] = margin_t'(22);
+      c.gth[s][1] = margin_t'(18);
+      c.gth[s][2] = margin_t'(14);
+    end
+    c.hyst = margin_t'(2);
+    c.hold = DROOP_HOLD_W'(64);
+    return c;
+  endfunction
+
+  function automatic est_cfg_t est_reset();
+    est_cfg_t c;
+    for (int unsigned i = 0; i < N_EVENT; i++) c.weight[i] = WEIGHT_W'(1024);
+    for (int unsigned g = 0; g < N_LEAK_SEG; g++) begin
+      c.leak_base[g]  = 16'(1000 + 300 * g);
+      c.leak_slope[g] = 16'(300);
+    end
+    c.k_p10  = EWMA_SHIFT_W'(3);
+    c.k_p100 = EWMA_SHIFT_W'(7);
+    c.k_p1ms = EWMA_SHIFT_W'(10);
+    c.k_util = EWMA_SHIFT_W'(3);
+    return c;
+  endfunction
+
+  function automatic quant_cfg_t quant_reset();
+    quant_cfg_t c;
+    for (int unsigned j = 0; j < N_UTIL_EDGE; j++) c.util_edge[j] = UTIL_W'(6000 * (j + 1));
+    for (int unsigned j = 0; j < N_TEMP_EDGE; j++) c.temp_edge[j] = TEMP_W'(640 + 160 * j);
+    c.util_hyst    = UTIL_W'(500);
+    c.temp_hyst    = TEMP_W'(16);
+    c.head_edge[0] = -HEAD_W'(2000);
+    c.head_edge[1] = HEAD_W'(0);
+    c.head_edge[2] = HEAD_W'(2000);
+    c.head_hyst    = (HEAD_W - 1)'(200);
+    return c;
+  endfunction
+
+  localparam droop_cfg_t DROOP_RESET = droop_reset();
+  localparam est_cfg_t EST_RESET = est_reset();
+  localparam quant_cfg_t QUANT_RESET = quant_reset();
+  localparam policy_cfg_t POLICY_RESET = '{
+      policy_min: pstate_t'(1),
+      safe_pstate: pstate_t'(2),
+      safe_throttle: '0
+  };
+  localparam cap_cfg_t CAP_RESET = '{en: 1'b1, kp: GAIN_W'(128), ki: GAIN_W'(32), eshift: 4'd4};
+  localparam arb_cfg_t ARB_RESET = '{
+      qos_floor: pstate_t'(0),
+      throt_temp: temp_t'(1520),
+      trip_temp: temp_t'(1680),
+      therm_hyst: temp_t'(32),
+      throt_pstate: pstate_t'(8),
+      trip_pstate: pstate_t'(2),
+      ilim_pstate: pstate_t'(6),
+      ilim_hold: 16'd4000,
+      peak_power: power_t'(60000),
+      peak_pstate: pstate_t'(10),
+      vmax: vid_t'(255),
+      stale_periods: 4'd3,
+      stale_pstate: pstate_t'(4),
+      brake_pstate: pstate_t'(2),
+      droop_pstate: pstate_t'(5)
+  };
+  localparam dvfs_cfg_t DVFS_RESET = '{
+      slew_cps: 8'd4,
+      settle_margin: 16'd40,
+      lock_timeout: 16'd2000
+  };
+  localparam pstate_table_t TABLE_RESET = default_pstate_table();
+
+  // SHADOW AND ACTIVE COPIES
+  droop_cfg_t droop_sh_r, droop_sh_nxt, droop_act_r;
+  est_cfg_t est_sh_r, est_sh_nxt, est_act_r;
+  quant_cfg_t quant_sh_r, quant_sh_nxt, quant_act_r;
+  policy_cfg_t policy_sh_r, policy_sh_nxt, policy_act_r;
+  cap_cfg_t cap_sh_r, cap_sh_nxt, cap_act_r;
+  arb_cfg_t arb_sh_r, arb_sh_nxt, arb_act_r;
+  dvfs_cfg_t dvfs_sh_r, dvfs_sh_nxt, dvfs_act_r;
+  pstate_table_t table_sh_r, table_sh_nxt, table_act_r;
+
+  logic        order_ok;
+  logic        commit_ok;
+  logic        committed_r;
+  evt_t        evt_r;
+  word_t       image;
+  word_t       wword;
+  logic  [4:0] sub;
+
+  // ADDRESS MAP
+  function automatic logic in_block(idx_t index, idx_t base, int unsigned count);
+    return (index >= base) && (int'(index) < int'(base) + int'(count));
+  endfunction
+
+  function automatic logic cfg_hit(idx_t index);
+    return in_block(index, IdxPolicyCfg, 13) || in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
+        in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1);
+  endfunction
+
+  assign o_dec_hit = cfg_hit(i_dec_index);
+
+  // READ IMAGE
+  always_comb begin
+    image = '0;
+    sub   = '0;
+    case (i_index)
+      IdxPolicyCfg:
+      image[9:0] = {policy_sh_r.safe_throttle, policy_sh_r.safe_pstate, policy_sh_r.policy_min};
+      IdxQosFloor: image[3:0] = arb_sh_r.qos_floor;
+      IdxCapCfg: begin
+        image[0]   = cap_sh_r.en;
+        image[7:4] = cap_sh_r.eshift;
+      end
+      IdxCapGain: image = {cap_sh_r.ki, cap_sh_r.kp};
+      IdxThermTemp: begin
+        image[11:0]  = arb_sh_r.throt_temp;
+        image[27:16] = arb_sh_r.trip_temp;
+      end
+      IdxThermCfg: begin
+        image[11:0]  = arb_sh_r.therm_hyst;
+        image[19:16] = arb_sh_r.throt_pstate;
+        image[23:20] = arb_sh_r.trip_pstate;
+        image[27:24] = arb_sh_r.stale_periods;
+        image[31:28] = arb_sh_r.stale_pstate;
+      end
+      IdxIlimCfg: begin
+        image[3:0]   = arb_sh_r.ilim_pstate;
+        image[31:16] = arb_sh_r.ilim_hold;
+      end
+      IdxPeakCfg: begin
+        image[19:0]  = arb_sh_r.peak_power;
+        image[27:24] = arb_sh_r.peak_pstate;
+      end
+      IdxLimitCfg: image[15:0] = {arb_sh_r.droop_pstate, arb_sh_r.brake_pstate, arb_sh_r.vmax};
+      IdxDvfsCfg: begin
+        image[7:0]   = dvfs_sh_r.slew_cps;
+        image[31:16] = dvfs_sh_r.settle_margin;
+      end
+      IdxDvfsLock: image[15:0] = dvfs_sh_r.lock_timeout;
+      IdxEstK: begin
+        image[15:0] = {est_sh_r.k_util, est_sh_r.k_p1ms, est_sh_r.k_p100, est_sh_r.k_p10};
+      end
+      IdxDroopRel: begin
+        image[5:0]   = droop_sh_r.hyst;
+        image[31:16] = droop_sh_r.hold;
+      end
+      IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
+      IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
+      IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
+      default: begin
+        if (in_block(i_index, IdxDroopTh, N_MARGIN)) begin
+          sub          = 5'(i_index - IdxDroopTh);
+          image[5:0]   = droop_sh_r.th[sub[1:0]][0];
+          image[13:8]  = droop_sh_r.th[sub[1:0]][1];
+          image[21:16] = droop_sh_r.th[sub[1:0]][2];
+        end else if (in_block(i_index, IdxDroopGth, N_MARGIN)) begin
+          sub          = 5'(i_index - IdxDroopGth);
+          image[5:0]   = droop_sh_r.gth[sub[1:0]][0];
+          image[13:8]  = droop_sh_r.gth[sub[1:0]][1];
+          image[21:16] = droop_sh_r.gth[sub[1:0]][2];
+        end else if (in_block(i_index, IdxPst, N_PST_WORDS)) begin
+          sub = 5'(i_index - IdxPst);
+          if (sub[0]) begin
+            image = {table_sh_r[sub[4:1]].vleak, table_sh_r[sub[4:1]].v2};
+          end else begin
+            image[7:0]   = table_sh_r[sub[4:1]].vid;
+            image[25:16] = table_sh_r[sub[4:1]].ratio;
+          end
+        end else if (in_block(i_index, IdxEstW, N_EST_W_WORDS)) begin
+          sub   = 5'(i_index - IdxEstW);
+          image = {est_sh_r.weight[{sub[3:0], 1'b1}], est_sh_r.weight[{sub[3:0], 1'b0}]};
+        end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
+          sub   = 5'(i_index - IdxLeak);
+          image = {est_sh_r.leak_slope[sub[3:0]], est_sh_r.leak_base[sub[3:0]]};
+        end else begin
+          // Edge blocks are not a power of two long, so they are decoded entry by entry
+          for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
+            if (i_index == IdxUtilEdge + idx_t'(j)) image[UTIL_W-1:0] = quant_sh_r.util_edge[j];
+          end
+          for (int unsigned j = 0; j < N_TEMP_EDGE; j++) begin
+            if (i_index == IdxTempEdge + idx_t'(j)) image[TEMP_W-1:0] = quant_sh_r.temp_edge[j];
+          end
+          for (int unsigned j = 0; j < N_HEAD_EDGE; j++) begin
+            if (i_index == IdxHeadEdge + idx_t'(j)) image[HEAD_W-1:0] = quant_sh_r.head_edge[j];
+          end
+        end
+      end
+    endcase
+  end
+
+  assign o_rdata = image;
+
+  // SHADOW WRITE
+  assign wword   = (image & ~i_wmask) | (i_wdata & i_wmask);
+
+  always_comb begin
+    droop_sh_nxt  = droop_sh_r;
+    est_sh_nxt    = est_sh_r;
+    quant_sh_nxt  = quant_sh_r;
+    policy_sh_nxt = policy_sh_r;
+    cap_sh_nxt    = cap_sh_r;
+    arb_sh_nxt    = arb_sh_r;
+    dvfs_sh_nxt   = dvfs_sh_r;
+    table_sh_nxt  = table_sh_r;
+    if (i_we) begin
+      case (i_index)
+        IdxPolicyCfg: begin
+          policy_sh_nxt.policy_min    = wword[3:0];
+          policy_sh_nxt.safe_pstate   = wword[7:4];
+          policy_sh_nxt.safe_throttle = wword[9:8];
+        end
+        IdxQosFloor: arb_sh_nxt.qos_floor = wword[3:0];
+        IdxCapCfg: begin
+          cap_sh_nxt.en     = wword[0];
+          cap_sh_nxt.eshift = wword[7:4];
+        end
+        IdxCapGain: begin
+          cap_sh_nxt.kp = signed'(wword[15:0]);
+          cap_sh_nxt.ki = signed'(wword[31:16]);
+        end
+        IdxThermTemp: begin
+          arb_sh_nxt.throt_temp = wword[11:0];
+          arb_sh_nxt.trip_temp  = wword[27:16];
+        end
+        IdxThermCfg: begin
+          arb_sh_nxt.therm_hyst    = wword[11:0];
+          arb_sh_nxt.throt_pstate  = wword[19:16];
+          arb_sh_nxt.trip_pstate   = wword[23:20];
+          arb_sh_nxt.stale_periods = wword[27:24];
+          arb_sh_nxt.stale_pstate  = wword[31:28];
+        end
+        IdxIlimCfg: begin
+          arb_sh_nxt.ilim_pstate = wword[3:0];
+          arb_sh_nxt.ilim_hold   = wword[31:16];
+        end
+        IdxPeakCfg: begin
+          arb_sh_nxt.peak_power  = wword[19:0];
+          arb_sh_nxt.peak_pstate = wword[27:24];
+        end
+        IdxLimitCfg: begin
+          arb_sh_nxt.vmax         = wword[7:0];
+          arb_sh_nxt.brake_pstate = wword[11:8];
+          arb_sh_nxt.droop_pstate = wword[15:12];
+        end
+        IdxDvfsCfg: begin
+          dvfs_sh_nxt.slew_cps      = wword[7:0];
+          dvfs_sh_nxt.settle_margin = wword[31:16];
+        end
+        IdxDvfsLock: dvfs_sh_nxt.lock_timeout = wword[15:0];
+        IdxEstK: begin
+          est_sh_nxt.k_p10  = wword[3:0];
+          est_sh_nxt.k_p100 = wword[7:4];
+          est_sh_nxt.k_p1ms = wword[11:8];
+          est_sh_nxt.k_util = wword[15:12];
+        end
+        IdxDroopRel: begin
+          droop_sh_nxt.hyst = wword[5:0];
+          droop_sh_nxt.hold = wword[31:16];
+        end
+        IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
+        IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
+        IdxHeadHyst: quant_sh_nxt.head_hyst = wword[19:0];
+        default: begin
+          if (in_block(i_index, IdxDroopTh, N_MARGIN)) begin
+            droop_sh_nxt.th[sub[1:0]][0] = wword[5:0];
+            droop_sh_nxt.th[sub[1:0]][1] = wword[13:8];
+            droop_sh_nxt.th[sub[1:0]][2] = wword[21:16];
+          end else if (in_block(i_index, IdxDroopGth, N_MARGIN)) begin
+            droop_sh_nxt.gth[sub[1:0]][0] = wword[5:0];
+            droop_sh_nxt.gth[sub[1:0]][1] = wword[13:8];
+            droop_sh_nxt.gth[sub[1:0]][2] = wword[21:16];
+          end else if (in_block(i_index, IdxPst, N_PST_WORDS)) begin
+            if (sub[0]) begin
+              table_sh_nxt[sub[4:1]].v2    = wword[15:0];
+              table_sh_nxt[sub[4:1]].vleak = wword[31:16];
+            end else begin
+              table_sh_nxt[sub[4:1]].vid   = wword[7:0];
+              table_sh_nxt[sub[4:1]].ratio = wword[25:16];
+            end
+          end else if (in_block(i_index, IdxEstW, N_EST_W_WORDS)) begin
+            est_sh_nxt.weight[{sub[3:0], 1'b0}] = wword[15:0];
+            est_sh_nxt.weight[{sub[3:0], 1'b1}] = wword[31:16];
+          end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
+            est_sh_nxt.leak_base[sub[3:0]]  = wword[15:0];
+            est_sh_nxt.leak_slope[sub[3:0]] = wword[31:16];
+          end else begin
+            for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
+              if (i_index == IdxUtilEdge + idx_t'(j)) quant_sh_nxt.util_edge[j] = wword[UTIL_W-1:0];
+            end
+            for (int unsigned j = 0; j < N_TEMP_EDGE; j++) begin
+              if (i_index == IdxTempEdge + idx_t'(j)) quant_sh_nxt.temp_edge[j] = wword[TEMP_W-1:0];
+            end
+            for (int unsigned j = 0; j < N_HEAD_EDGE; j++) begin
+              if (i_index == IdxHeadEdge + idx_t'(j)) quant_sh_nxt.head_edge[j] = wword[HEAD_W-1:0];
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // TABLE ORDER CHECK
+  always_comb begin
+    order_ok = 1'b1;
+    for (int unsigned n = 1; n < N_PSTATE; n++) begin
+      if (table_sh_r[n].vid < table_sh_r[n-1].vid) order_ok = 1'b0;
+      if (table_sh_r[n].ratio < table_sh_r[n-1].ratio) order_ok = 1'b0;
+    end
+  end
+
+  assign commit_ok = i_commit && order_ok;
+  assign o_cfg_err = i_commit && !order_ok;
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      droop_sh_r   <= DROOP_RESET;
+      est_sh_r     <= EST_RESET;
+      quant_sh_r   <= QUANT_RESET;
+      policy_sh_r  <= POLICY_RESET;
+      cap_sh_r     <= CAP_RESET;
+      arb_sh_r     <= ARB_RESET;
+      dvfs_sh_r    <= DVFS_RESET;
+      table_sh_r   <= TABLE_RESET;
+      droop_act_r  <= DROOP_RESET;
+      est_act_r    <= EST_RESET;
+      quant_act_r  <= QUANT_RESET;
+      policy_act_r <= POLICY_RESET;
+      cap_act_r    <= CAP_RESET;
+      arb_act_r    <= ARB_RESET;
+      dvfs_act_r   <= DVFS_RESET;
+      table_act_r  <= TABLE_RESET;
+      committed_r  <= 1'b0;
+      evt_r        <= '0;
+    end else begin
+      droop_sh_r  <= droop_sh_nxt;
+      est_sh_r    <= est_sh_nxt;
+      quant_sh_r  <= quant_sh_nxt;
+      policy_sh_r <= policy_sh_nxt;
+      cap_sh_r    <= cap_sh_nxt;
+      arb_sh_r    <= arb_sh_nxt;
+      dvfs_sh_r   <= dvfs_sh_nxt;
+      table_sh_r  <= table_sh_nxt;
+
+      // The active copy takes the shadow as it stood in the commit cycle, so a write that
+      // completes in the same cycle goes to the next commit.
+      if (commit_ok) begin
+        droop_act_r  <= droop_sh_r;
+        est_act_r    <= est_sh_r;
+        quant_act_r  <= quant_sh_r;
+        policy_act_r <= policy_sh_r;
+        cap_act_r    <= cap_sh_r;
+        arb_act_r    <= arb_sh_r;
+        dvfs_act_r   <= dvfs_sh_r;
+        table_act_r  <= table_sh_r;
+      end
+
+      committed_r <= commit_ok;
+      evt_r.valid <= i_commit;
+      evt_r.code  <= order_ok ? EVT_CFG_COMMIT : EVT_CFG_ERR;
+      evt_r.data  <= '0;
+    end
+  end
+
+  // OUTPUTS
+  assign o_committed    = committed_r;
+  assign o_evt          = evt_r;
+  assign o_droop_cfg    = droop_act_r;
+  assign o_est_cfg      = est_act_r;
+  assign o_quant_cfg    = quant_act_r;
+  assign o_policy_cfg   = policy_act_r;
+  assign o_cap_cfg      = cap_act_r;
+  assign o_arb_cfg      = arb_act_r;
+  assign o_dvfs_cfg     = dvfs_act_r;
+  assign o_pstate_table = table_act_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_write_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> cfg_hit(i_index));
+
+  a_committed_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) committed_r |=> !committed_r);
+
+  a_active_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_ok |=> $stable(
+      table_act_r
+  ) && $stable(
+      arb_act_r
+  ) && $stable(
+      est_act_r
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,272 @@
+// Event log: per-source pending queues, epoch and overflow records, and the 128-record FIFO.
+module alb_regs_evlog
+  import alb_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic [   GTIME_W-1:0] i_gtime,
+    input  evt_t [ N_EVT_SRC-1:0] i_evt,
+    input  logic                  i_pop_req,
+    input  logic                  i_head_wanted,
+    output logic [ EVT_REC_W-1:0] o_head,
+    output logic [   EVT_PTR_W:0] o_count,
+    output logic [EVT_DATA_W-1:0] o_drops,
+    output logic                  o_head_ready_nxt,
+    output logic                  o_sts_ovf
+);
+
+  localparam int unsigned PEND_CNT_W = $clog2(EVT_PEND_DEPTH + 1);
+  localparam int unsigned SRC_W = $clog2(N_EVT_SRC);
+  localparam int unsigned DROP_SUM_W = $clog2(N_EVT_SRC + 1);
+
+  typedef logic [EVT_DATA_W-1:0] data_t;
+  typedef logic [EVT_PTR_W:0] count_t;
+
+  // PENDING QUEUES
+  evt_rec_t [ N_EVT_SRC-1:0][EVT_PEND_DEPTH-1:0] pend_r;
+  logic     [ N_EVT_SRC-1:0][    PEND_CNT_W-1:0] pend_cnt_r;
+  logic     [ N_EVT_SRC-1:0]                     pend_full;
+  logic     [ N_EVT_SRC-1:0]                     pend_pop;
+  logic     [ N_EVT_SRC-1:0]                     drop;
+  logic     [DROP_SUM_W-1:0]                     drop_sum;
+
+  // EPOCH AND OVERFLOW
+  logic     [   EPOCH_W-1:0]                     epoch_last_r;
+  logic                                          epoch_seen_r;
+  logic                                          epoch_change;
+  logic                                          epoch_pend_r;
+  logic     [   EPOCH_W-1:0]                     epoch_val_r;
+  data_t                                         ovf_cnt_r;  // drops since the last OVERFLOW record
+  data_t                                         ovf_cnt_nxt;
+  data_t                                         drops_r;  // drops since reset
+  logic     [  EVT_DATA_W:0]                     drops_sum;
+  logic     [  EVT_DATA_W:0]                     ovf_sum;
+
+  // WRITER
+  logic                                          take_epoch;
+  logic                                          take_ovf;
+  logic                                          take_pend;
+  logic     [     SRC_W-1:0]                     take_src;
+  evt_rec_t                                      wrec;
+  logic                                          wr_avail;
+  logic                                          wr_want;
+  logic                                          do_write;
+
+  // FIFO
+  logic     [ EVT_PTR_W-1:0]                     wr_ptr_r;
+  logic     [ EVT_PTR_W-1:0]                     rd_ptr_r;
+  count_t                                        count_r;
+  count_t                                        count_nxt;
+  logic                                          pop;
+  logic                                          read_needed;
+  logic                                          do_read;
+  logic                                          refill_late_r;  // refill lost the port to a write
+  logic                                          refill_late_nxt;
+  evt_rec_t                                      head_r;
+  logic                                          head_valid_r;
+  logic                                          head_valid_nxt;
+  logic                                          head_in_ram_r;
+  logic     [ EVT_REC_W-1:0]                     ram_rdata;
+
+  // QUEUE STATE
+  for (genvar s = 0; s < N_EVT_SRC; s++) begin : g_pend
+    evt_rec_t rec;
+
+    assign rec          = '{ts: i_gtime[TS_W-1:0], code: i_evt[s].code, data: i_evt[s].data};
+    assign pend_full[s] = (pend_cnt_r[s] == PEND_CNT_W'(EVT_PEND_DEPTH));
+    assign pend_pop[s]  = do_write && take_pend && (int'(take_src) == s);
+    assign drop[s]      = i_evt[s].valid && pend_full[s] && !pend_pop[s];
+
+    // Entry 0 is the oldest. A pop and a push in one cycle keep the count.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pend_r[s]     <= '0;
+        pend_cnt_r[s] <= '0;
+      end else begin
+        case ({
+          pend_pop[s], i_evt[s].valid && !drop[s]
+        })
+          2'b01: begin
+            pend_r[s][pend_cnt_r[s][0]] <= rec;
+            pend_cnt_r[s]               <= pend_cnt_r[s] + 1'b1;
+          end
+          2'b10: begin
+            pend_r[s][0]  <= pend_r[s][1];
+            pend_cnt_r[s] <= pend_cnt_r[s] - 1'b1;
+          end
+          2'b11: begin
+            if (pend_cnt_r[s] == PEND_CNT_W'(1'b1)) begin
+              pend_r[s][0] <= rec;
+            end else begin
+              pend_r[s][0] <= pend_r[s][1];
+              pend_r[s][1] <= rec;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // DROP COUNTERS
+  always_comb begin
+    drop_sum = '0;
+    for (int unsigned s = 0; s < N_EVT_SRC; s++) drop_sum = drop_sum + DROP_SUM_W'(drop[s]);
+  end
+
+  assign drops_sum = {1'b0, drops_r} + (EVT_DATA_W + 1)'(drop_sum);
+  assign ovf_sum = (take_ovf && do_write) ? (EVT_DATA_W + 1)'(drop_sum) :
+      {1'b0, ovf_cnt_r} + (EVT_DATA_W + 1)'(drop_sum);
+  assign ovf_cnt_nxt = ovf_sum[EVT_DATA_W] ? '1 : ovf_sum[EVT_DATA_W-1:0];
+
+  // EPOCH TRACKING
+  assign epoch_change = !epoch_seen_r || (i_gtime[GTIME_W-1:TS_W] != epoch_last_r);
+
+  // WRITER SELECT
+  always_comb begin
+    take_epoch = epoch_pend_r;
+    take_ovf   = !epoch_pend_r && (ovf_cnt_r != '0);
+    take_pend  = 1'b0;
+    take_src   = '0;
+    wrec       = pend_r[0][0];
+    for (int s = int'(N_EVT_SRC) - 1; s >= 0; s--) begin
+      if (pend_cnt_r[s] != '0) begin
+        take_pend = !take_epoch && !take_ovf;
+        take_src  = SRC_W'(unsigned'(s));
+        wrec      = pend_r[s][0];
+      end
+    end
+
+    if (take_epoch) begin
+      wrec.ts   = TS_W'(epoch_val_r);
+      wrec.code = EVT_EPOCH;
+      wrec.data = '0;
+    end else if (take_ovf) begin
+      wrec.ts   = i_gtime[TS_W-1:0];
+      wrec.code = EVT_OVERFLOW;
+      wrec.data = ovf_cnt_r;
+    end
+  end
+
+  assign wr_avail = take_epoch || take_ovf || take_pend;
+
+  // PORT ARBITRATION
+  // Records go in at one a cycle whenever there is room, and a head refill takes the RAM port
+  // only in a free cycle. A refill that has lost the port while an EVT_LO read waits for it wins
+  // the next cycle and the writer holds for that cycle, which bounds the read to one wait state.
+  assign pop = i_pop_req && (count_r != '0);
+  assign wr_want = wr_avail && ((count_r != count_t'(EVT_DEPTH)) || pop);
+  assign read_needed = !head_valid_r && (count_r != '0);
+  assign do_read = read_needed && (refill_late_r || !wr_want);
+  assign do_write = wr_want && !(read_needed && refill_late_r);
+  assign refill_late_nxt = read_needed && !do_read && i_head_wanted;
+  assign count_nxt = count_r + count_t'(do_write) - count_t'(pop);
+
+  always_comb begin
+    head_valid_nxt = head_valid_r;
+    if (pop) head_valid_nxt = (count_r == count_t'(1)) && do_write;
+    else if (do_read) head_valid_nxt = 1'b1;
+    else if (count_r == '0 && do_write) head_valid_nxt = 1'b1;
+  end
+
+  alb_ram_sp #(
+      .DEPTH(EVT_DEPTH),
+      .WIDTH(EVT_REC_W)
+  ) u_fifo_ram (
+      .i_clk  (i_clk),
+      .i_en   (do_read || do_write),
+      .i_we   (do_write),
+      .i_addr (do_write ? wr_ptr_r : rd_ptr_r),
+      .i_wdata(wrec),
+      .o_rdata(ram_rdata)
+  );
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_last_r  <= '0;
+      epoch_seen_r  <= 1'b0;
+      epoch_pend_r  <= 1'b0;
+      epoch_val_r   <= '0;
+      ovf_cnt_r     <= '0;
+      drops_r       <= '0;
+      wr_ptr_r      <= '0;
+      rd_ptr_r      <= '0;
+      count_r       <= '0;
+      refill_late_r <= 1'b0;
+      head_r        <= '0;
+      head_valid_r  <= 1'b0;
+      head_in_ram_r <= 1'b0;
+    end else begin
+      epoch_last_r <= i_gtime[GTIME_W-1:TS_W];
+      epoch_seen_r <= 1'b1;
+      if (epoch_change) begin
+        epoch_pend_r <= 1'b1;
+        epoch_val_r  <= i_gtime[GTIME_W-1:TS_W];
+      end else if (take_epoch && do_write) begin
+        epoch_pend_r <= 1'b0;
+      end
+
+      ovf_cnt_r <= ovf_cnt_nxt;
+      drops_r   <= drops_sum[EVT_DATA_W] ? '1 : drops_sum[EVT_DATA_W-1:0];
+
+      if (do_write) wr_ptr_r <= wr_ptr_r + 1'b1;
+      if (pop) rd_ptr_r <= rd_ptr_r + 1'b1;
+      count_r       <= count_nxt;
+      refill_late_r <= refill_late_nxt;
+
+      head_valid_r  <= head_valid_nxt;
+      if (pop || do_read) head_in_ram_r <= do_read;
+      if ((pop && count_r == count_t'(1) && do_write) || (count_r == '0 && do_write)) begin
+        head_r        <= wrec;
+        head_in_ram_r <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign o_head           = head_in_ram_r ? ram_rdata : head_r;
+  assign o_count          = count_r;
+  assign o_drops          = drops_r;
+  assign o_head_ready_nxt = head_valid_nxt || (count_nxt == '0);
+  assign o_sts_ovf        = |drop;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= count_t'(EVT_DEPTH));
+
+  a_no_write_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      do_write |-> count_r != count_t'(EVT_DEPTH) || pop);
+
+  a_no_pop_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0);
+
+  a_pop_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid_r);
+
+  a_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[EVT_PTR_W-1:0] == wr_ptr_r - rd_ptr_r);
+
+  a_refill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_late_r |-> do_read);
+
+  for (genvar s = 0; s < N_EVT_SRC; s++) begin : g_chk
+    a_pend_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pend_cnt_r[s] <= PEND_CNT_W'(EVT_PEND_DEPTH));
+
+    a_drop_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        drop[s] |=> drops_r == '1 || drops_r != $past(
+        drops_r
+    ));
+
+    a_drop_flagged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drop[s] |-> o_sts_ovf);
+  end
+`endif
+
+endmodule
