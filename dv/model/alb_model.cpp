@@ -1,0 +1,987 @@
+#include "alb_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+namespace alb {
+
+namespace {
+
+// RESET P-STATE TABLE
+const PstateEntry kResetTable[kNumPstate] = {
+    {80, 50, 6473, 2877},     {100, 100, 10114, 5619},  {110, 150, 12237, 7478},
+    {115, 200, 13375, 8545},  {120, 250, 14564, 9709},  {125, 300, 15802, 10974},
+    {130, 350, 17092, 12344}, {135, 400, 18432, 13824}, {140, 450, 19823, 15418},
+    {145, 500, 21264, 17129}, {150, 550, 22756, 18963}, {155, 600, 24298, 20923},
+    {160, 650, 25891, 23014}, {165, 700, 27534, 25240}, {170, 750, 29228, 27604},
+    {180, 800, 32768, 32768}};
+
+constexpr unsigned kShadowBase = 0x080;
+constexpr unsigned kShadowEnd = 0x250;
+
+unsigned word_index(unsigned addr) { return (addr - kShadowBase) >> 2; }
+
+// Writable bits of each shadowed register, 0 for a gap
+uint32_t shadow_mask(unsigned addr) {
+  if (addr >= 0x0C0 && addr < 0x0E0) return 0x003F3F3F;
+  if (addr >= 0x100 && addr < 0x180) return (addr & 4) ? 0xFFFFFFFF : 0x03FF00FF;
+  if (addr >= 0x180 && addr < 0x200) return 0xFFFFFFFF;
+  if (addr >= 0x200 && addr < 0x220) return 0xFFFF;
+  if (addr >= 0x220 && addr < 0x240) return 0xFFF;
+  if (addr >= 0x240 && addr < 0x24C) return 0x1FFFFF;
+  switch (addr) {
+    case ALB_POLICY_CFG: return 0x3FF;
+    case ALB_QOS_FLOOR: return 0xF;
+    case ALB_CAP_CFG: return 0xF1;
+    case ALB_CAP_GAIN: return 0xFFFFFFFF;
+    case ALB_THERM_TEMP: return 0x0FFF0FFF;
+    case ALB_THERM_CFG: return 0xFFFF0FFF;
+    case ALB_ILIM_CFG: return 0xFFFF000F;
+    case ALB_PEAK_CFG: return 0x0F0FFFFF;
+    case ALB_LIMIT_CFG: return 0xFFFF;
+    case ALB_DVFS_CFG: return 0xFFFF00FF;
+    case ALB_DVFS_LOCK: return 0xFFFF;
+    case ALB_EST_K: return 0xFFFF;
+    case ALB_DROOP_REL: return 0xFFFF003F;
+    case ALB_HEAD_HYST: return 0xFFFFF;
+    default: return 0;
+  }
+}
+
+int64_t sign21(uint32_t value) {
+  value &= 0x1FFFFF;
+  return (value & 0x100000) ? static_cast<int64_t>(value) - 0x200000 : value;
+}
+
+int sign16(uint32_t value) {
+  value &= 0xFFFF;
+  return (value & 0x8000) ? static_cast<int>(value) - 0x10000 : static_cast<int>(value);
+}
+
+uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, unsigned strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++)
+    if (strb & (1u << b)) mask |= 0xFFu << (8 * b);
+  return (old_value & ~mask) | (wdata & mask);
+}
+
+bool mapped(unsigned addr) {
+  if (addr <= 0x040) return true;
+  if (addr >= 0x080 && addr <= 0x0B0) return true;
+  if (addr >= 0x0C0 && addr < 0x0E0) return true;
+  if (addr >= 0x100 && addr < kShadowEnd) return true;
+  if (addr >= 0x300 && addr <= 0x314) return true;
+  if (addr >= 0x400 && addr <= 0x408) return true;
+  if (addr >= 0x500 && addr < 0x500 + 8 * 24) return true;
+  return false;
+}
+
+bool read_only(unsigned addr) {
+  switch (addr) {
+    case ALB_ID:
+    case ALB_VERSION:
+    case ALB_INSTANCE:
+    case ALB_LIVE:
+    case ALB_TEMP:
+    case ALB_PERIOD_ACT:
+    case ALB_BUDGET_ACT:
+    case ALB_POWER_1US:
+    case ALB_POWER_10US:
+    case ALB_POWER_100US:
+    case ALB_POWER_1MS:
+    case ALB_UTIL:
+    case ALB_TEL_DROPS:
+    case ALB_PATCH_STATUS:
+    case ALB_PATCH_CRC_CALC:
+    case ALB_EVT_COUNT:
+    case ALB_EVT_LO:
+    case ALB_EVT_HI:
+      return true;
+    default:
+      return addr >= 0x500;
+  }
+}
+
+}  // namespace
+
+// CRC AND POLICY RULE
+uint32_t crc32(const uint8_t *data, size_t length) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (size_t i = 0; i < length; i++) {
+    crc ^= data[i];
+    for (int b = 0; b < 8; b++) crc = (crc >> 1) ^ ((crc & 1) ? 0xEDB88320u : 0);
+  }
+  return crc ^ 0xFFFFFFFFu;
+}
+
+uint8_t policy_rom_entry(unsigned index) {
+  unsigned u = (index >> 9) & 7;
+  unsigned t = (index >> 6) & 7;
+  unsigned h = (index >> 4) & 3;
+  unsigned p = index & 15;
+  int delta;
+  if (t == 7) delta = -3;
+  else if (h == 0) delta = -2;
+  else if (h == 1) delta = -1;
+  else if (t == 6) delta = 0;
+  else if (u >= 6 && h == 3) delta = 2;
+  else if (u >= 4) delta = 1;
+  else if (u <= 1 && p >= 3) delta = -1;
+  else delta = 0;
+  unsigned throttle = (t == 7) ? 2 : ((t == 6 || h == 0) ? 1 : 0);
+  unsigned bits = (throttle << 3) | (static_cast<unsigned>(delta) & 7);
+  unsigned parity = __builtin_popcount(bits) & 1;
+  return static_cast<uint8_t>((parity << 5) | bits);
+}
+
+bool policy_entry_faulty(uint8_t entry) {
+  return (__builtin_popcount(entry & 0x3F) & 1) || ((entry & 7) == 4);
+}
+
+int policy_entry_delta(uint8_t entry) {
+  int delta = entry & 7;
+  return delta >= 4 ? delta - 8 : delta;
+}
+
+int policy_entry_throttle(uint8_t entry) { return (entry >> 3) & 3; }
+
+// ESTIMATOR
+EstResult est_window_fixed(const EstConfig &config, const EstWindow &window) {
+  uint64_t dynamic_sum = 0;
+  uint64_t total = 0;
+  for (int i = 0; i < kNumEvent; i++) {
+    dynamic_sum += static_cast<uint64_t>(window.count[i]) * config.weight[i];
+    total += window.count[i];
+  }
+  uint64_t scaled = std::min<uint64_t>(dynamic_sum >> 12, 0xFFFFFFFFull);
+  uint64_t dyn = std::min<uint64_t>((scaled * window.v2) >> 15, 0xFFFFF);
+  unsigned seg = (window.temp >> 8) & 15;
+  unsigned off = window.temp & 0xFF;
+  uint64_t lt = std::min<uint64_t>(config.leak_base[seg] + ((static_cast<uint64_t>(config.leak_slope[seg]) * off) >> 8), 65535);
+  uint64_t leak = (lt * window.vleak) >> 15;
+  EstResult result;
+  result.p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, 0xFFFFF));
+  result.activity = static_cast<uint32_t>(std::min<uint64_t>(total / 4, 65535));
+  return result;
+}
+
+uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned state_bits) {
+  int64_t diff = (static_cast<int64_t>(input) << 12) - static_cast<int64_t>(state);
+  int64_t step = diff >> shift;  // arithmetic shift rounds toward minus infinity
+  int64_t next = static_cast<int64_t>(state) + step;
+  uint64_t mask = (state_bits >= 64) ? ~0ull : ((1ull << state_bits) - 1);
+  return static_cast<uint32_t>(static_cast<uint64_t>(next) & mask);
+}
+
+double est_window_double(const EstConfig &config, const EstWindow &window) {
+  double dynamic_sum = 0;
+  for (int i = 0; i < kNumEvent; i++) dynamic_sum += double(window.count[i]) * config.weight[i];
+  double dyn = dynamic_sum / 4096.0 * window.v2 / 32768.0;
+  unsigned seg = (window.temp >> 8) & 15;
+  double lt = config.leak_base[seg] + config.leak_slope[seg] * double(window.temp & 0xFF) / 256.0;
+  double leak = lt * window.vleak / 32768.0;
+  return std::min(dyn + leak, 1048575.0);
+}
+
+// CAP CONTROLLER
+CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned reason) {
+  CapState next = state;
+  if (!config.enable) {
+    next.ceiling = 15;
+    return next;
+  }
+  int64_t es = static_cast<int64_t>(error) >> config.eshift;
+  int64_t e16 = std::clamp<int64_t>(es, -32768, 32767);
+  int64_t pterm = config.kp * e16;
+  int64_t iterm = config.ki * e16;
+  bool block_up = state.sat_hi || reason >= ALB_RSN_BRAKE;
+  bool block_dn = state.sat_lo || reason == ALB_RSN_FLOOR;
+  int64_t integ = state.integrator;
+  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
+  integ = std::clamp<int64_t>(integ, 0, 0xFFFFF);
+  next.integrator = static_cast<uint32_t>(integ);
+  int64_t u = integ + pterm;
+  next.sat_hi = u >= 0xF0000;
+  next.sat_lo = u <= 0;
+  unsigned c = static_cast<unsigned>(std::clamp<int64_t>(u, 0, 0xFFFFF) >> 8);
+  unsigned s = state.dither + (c & 0xFF);
+  next.ceiling = std::min<unsigned>(((c >> 8) & 15) + ((s >> 8) & 1), 15);
+  next.dither = s & 0xFF;
+  return next;
+}
+
+double cap_step_double(double &integrator, const CapConfig &config, double error) {
+  double scaled = error / double(1u << config.eshift);
+  integrator = std::clamp(integrator + config.ki * scaled, 0.0, double(0xFFFFF));
+  double u = integrator + config.kp * scaled;
+  return std::clamp(u, 0.0, double(0xFFFFF)) / 65536.0;
+}
+
+// QUANTIZER
+unsigned quant_bin(int64_t value, const int64_t *edges, int n_edges, int64_t hyst, unsigned bin) {
+  unsigned up = 0, dn = 0;
+  for (int j = 0; j < n_edges; j++) {
+    if (value > edges[j] + hyst) up++;
+    if (value + hyst >= edges[j]) dn++;
+  }
+  if (up > bin) return up;
+  if (dn < bin) return dn;
+  return bin;
+}
+
+bool TelRecord::operator==(const TelRecord &o) const {
+  return instance_id == o.instance_id && ts == o.ts && period_bnd == o.period_bnd &&
+         cap_tick == o.cap_tick && emerg == o.emerg && reason == o.reason && cmd == o.cmd &&
+         settled == o.settled && cap_ceil == o.cap_ceil && temp == o.temp && p100 == o.p100 &&
+         budget == o.budget && drops == o.drops;
+}
+
+// MODEL
+Model::Model() { reset(); }
+
+void Model::reset_config() {
+  shadow_.fill(0);
+  auto set = [this](unsigned addr, uint32_t value) { shadow_[word_index(addr)] = value; };
+  set(ALB_POLICY_CFG, 0x021);
+  set(ALB_QOS_FLOOR, 0);
+  set(ALB_CAP_CFG, 0x41);
+  set(ALB_CAP_GAIN, 0x00200080);
+  set(ALB_THERM_TEMP, 0x069005F0);
+  set(ALB_THERM_CFG, 0x43280020);
+  set(ALB_ILIM_CFG, 0x0FA00006);
+  set(ALB_PEAK_CFG, 0x0A00EA60);
+  set(ALB_LIMIT_CFG, 0x52FF);
+  set(ALB_DVFS_CFG, 0x00280004);
+  set(ALB_DVFS_LOCK, 0x07D0);
+  set(ALB_EST_K, 0x3A73);
+  set(ALB_DROOP_REL, 0x00400002);
+  for (unsigned s = 0; s < 4; s++) {
+    set(ALB_DROOP_TH(s), 0x000C1014);
+    set(ALB_DROOP_GTH(s), 0x000E1216);
+  }
+  for (unsigned n = 0; n < 16; n++) {
+    set(ALB_PST_A(n), kResetTable[n].vid | (kResetTable[n].ratio << 16));
+    set(ALB_PST_B(n), kResetTable[n].v2 | (kResetTable[n].vleak << 16));
+  }
+  for (unsigned j = 0; j < 16; j++) set(ALB_EST_W(j), 0x04000400);
+  for (unsigned g = 0; g < 16; g++) set(ALB_LEAK(g), (1000 + 300 * g) | (300u << 16));
+  for (unsigned j = 0; j < 7; j++) {
+    set(ALB_UTIL_EDGE(j), 6000 * (j + 1));
+    set(ALB_TEMP_EDGE(j), 640 + 160 * j);
+  }
+  set(ALB_UTIL_HYST, 500);
+  set(ALB_TEMP_HYST, 16);
+  set(ALB_HEAD_EDGE(0), static_cast<uint32_t>(-2000) & 0x1FFFFF);
+  set(ALB_HEAD_EDGE(1), 0);
+  set(ALB_HEAD_EDGE(2), 2000);
+  set(ALB_HEAD_HYST, 200);
+  active_ = shadow_;
+  decode_active();
+}
+
+void Model::decode_active() {
+  for (unsigned n = 0; n < 16; n++) table_[n] = active_entry(n);
+  for (unsigned j = 0; j < 16; j++) {
+    uint32_t w = active_word(ALB_EST_W(j));
+    est_cfg_.weight[2 * j] = w & 0xFFFF;
+    est_cfg_.weight[2 * j + 1] = w >> 16;
+    uint32_t l = active_word(ALB_LEAK(j));
+    est_cfg_.leak_base[j] = l & 0xFFFF;
+    est_cfg_.leak_slope[j] = l >> 16;
+  }
+  uint32_t k = active_word(ALB_EST_K);
+  est_cfg_.k_p10 = k & 15;
+  est_cfg_.k_p100 = (k >> 4) & 15;
+  est_cfg_.k_p1ms = (k >> 8) & 15;
+  est_cfg_.k_util = (k >> 12) & 15;
+}
+
+PstateEntry Model::active_entry(unsigned p) const {
+  uint32_t a = active_word(ALB_PST_A(p));
+  uint32_t b = active_word(ALB_PST_B(p));
+  return PstateEntry{a & 0xFF, (a >> 16) & 0x3FF, b & 0xFFFF, b >> 16};
+}
+
+uint32_t Model::active_word(unsigned addr) const { return active_[word_index(addr)]; }
+uint32_t Model::shadow_word(unsigned addr) const { return shadow_[word_index(addr)]; }
+
+bool Model::table_ordered(const uint32_t *words) const {
+  for (unsigned n = 1; n < 16; n++) {
+    uint32_t lo = words[word_index(ALB_PST_A(n - 1))];
+    uint32_t hi = words[word_index(ALB_PST_A(n))];
+    if ((hi & 0xFF) < (lo & 0xFF)) return false;
+    if (((hi >> 16) & 0x3FF) < ((lo >> 16) & 0x3FF)) return false;
+  }
+  return true;
+}
+
+unsigned Model::vmax_ceiling() const {
+  unsigned vmax = active_word(ALB_LIMIT_CFG) & 0xFF;
+  unsigned ceiling = 0;
+  for (unsigned p = 0; p < 16; p++)
+    if (table_[p].vid <= vmax) ceiling = p;
+  return ceiling;
+}
+
+void Model::reset() {
+  out_ = Outputs();
+  reset_config();
+  commit_req_ = false;
+  hist_freeze_ = false;
+  period_shadow_ = period_act_ = 4;
+  aligned_ = false;
+  free_start_pending_ = false;
+  s0_ = 0;
+  grid_pos_ = period_step_ = cap_step_ = window_pos_ = 0;
+  boundary_now_ = false;
+  bins_ = Bins();
+  prop_ = 2;
+  prop_reason_ = ALB_RSN_POLICY;
+  prop_throttle_ = 0;
+  cap_ = CapState();
+  decision_ = Decision();
+  decision_age_ = -1;
+  tel_pending_ = false;
+  budget_pending_ = budget_active_ = 0xFFFFF;
+  counts_.fill(0);
+  est_result_pending_ = false;
+  ewma_p10_ = ewma_p100_ = ewma_p1ms_ = ewma_util_ = 0;
+  p1us_ = p10_ = p100_ = p1ms_ = util_ = 0;
+  peak_update_ = false;
+  therm_outstanding_ = false;
+  temp_ = 0;
+  temp_since_boundary_ = false;
+  stale_count_ = 0;
+  trip_ = throttle_ = false;
+  limit_active_ = 0;
+  limit_ceiling_.fill(15);
+  brake_sync1_ = brake_sync2_ = false;
+  ilim_count_ = 0;
+  vmax_ceiling_ = vmax_ceiling();
+  peak_active_ = false;
+  code_reg_.fill(0xFFFFFFFF);
+  droop_level_ = droop_level_prev_ = droop_hold_ = 0;
+  vtrans_ = false;
+  vtrans_end_ = false;
+  vtrans_tag_ = 0;
+  settled_vid_ = 0;
+  requested_vid_ = 0;
+  boot_wait_ = true;
+  for (auto &b : bank_) b.fill(0);
+  patch_addr_ = patch_lane_ = 0;
+  patch_word_.fill(0);
+  patch_state_ = 0;
+  patch_active_ = false;
+  active_bank_ = 1;
+  fallback_ = check_ok_ = check_fail_ = false;
+  patch_crc_ = patch_crc_calc_ = 0;
+  tel_drops_ = 0;
+  next_cycle_events_.clear();
+  for (auto &q : pend_) q.clear();
+  fifo_count_ = 0;
+  drops_since_overflow_ = 0;
+  evt_drops = 0;
+  expected_events.clear();
+  epoch_pending_ = true;
+  epoch_valid_ = false;
+}
+
+void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts) {
+  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
+    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
+    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
+    return;
+  }
+  pend_[source].push_back(EventRecord{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF});
+}
+
+// APB
+ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb) const {
+  ReadResult r;
+  addr &= 0xFFC;
+  r.known = true;
+  if (!mapped(addr)) {
+    r.slverr = true;
+    return r;
+  }
+  bool patch_locked = patch_state_ == 1 || patch_state_ == 2;
+  if (write) {
+    if (read_only(addr)) r.slverr = true;
+    if (addr == ALB_PERIOD) {
+      uint32_t value = merge_strobes(period_shadow_, wdata, strb);
+      if (value < 1 || value > 64) r.slverr = true;
+    }
+    if (addr == ALB_PATCH_DATA && (strb != 0xF || patch_locked)) r.slverr = true;
+    if (addr == ALB_PATCH_ADDR && patch_locked) r.slverr = true;
+    if (addr == ALB_PATCH_CTRL && (strb & 1) && (wdata & ALB_PATCH_ARM) && patch_locked) r.slverr = true;
+    return r;
+  }
+  if (addr >= kShadowBase && addr < kShadowEnd) {
+    r.data = shadow_[word_index(addr)];
+    return r;
+  }
+  switch (addr) {
+    case ALB_ID: r.data = ALB_ID_VALUE; break;
+    case ALB_VERSION: r.data = ALB_VERSION_VALUE; break;
+    case ALB_CTRL: r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u); break;
+    case ALB_TEMP: r.data = temp_; break;
+    case ALB_PERIOD: r.data = period_shadow_; break;
+    case ALB_PERIOD_ACT: r.data = period_act_; break;
+    case ALB_BUDGET_ACT: r.data = budget_active_; break;
+    case ALB_POWER_1US: r.data = p1us_; break;
+    case ALB_POWER_10US: r.data = p10_; break;
+    case ALB_POWER_100US: r.data = p100_; break;
+    case ALB_POWER_1MS: r.data = p1ms_; break;
+    case ALB_UTIL: r.data = util_; break;
+    case ALB_TEL_DROPS: r.data = tel_drops_; break;
+    case ALB_PATCH_CTRL: r.data = 0; break;
+    case ALB_PATCH_DATA: r.data = 0; break;
+    case ALB_PATCH_ADDR: r.data = patch_addr_ | (patch_lane_ << 8); break;
+    case ALB_PATCH_CRC: r.data = patch_crc_; break;
+    case ALB_PATCH_CRC_CALC: r.data = patch_crc_calc_; break;
+    case ALB_PATCH_STATUS:
+      r.data = patch_state_ | (patch_active_ ? 4u : 0u) | (active_bank_ << 3) | (fallback_ ? 16u : 0u) |
+               (check_ok_ ? 32u : 0u) | (check_fail_ ? 64u : 0u);
+      // Whether a new check clears the last result at once is left open, so it is not predicted.
+      if (patch_state_ == 1) r.known = false;
+      break;
+    default: r.known = false; break;  // instance strap, live state, status, log, histograms
+  }
+  return r;
+}
+
+void Model::apb_write(const Inputs &in) {
+  unsigned addr = in.apb_addr & 0xFFC;
+  ReadResult check = apb_peek(addr, true, in.apb_wdata, in.apb_strb);
+  if (check.slverr) return;
+  uint32_t wdata = in.apb_wdata;
+  unsigned strb = in.apb_strb;
+  if (addr >= kShadowBase && addr < kShadowEnd) {
+    uint32_t mask = shadow_mask(addr);
+    if (mask == 0) return;
+    uint32_t &word = shadow_[word_index(addr)];
+    word = merge_strobes(word, wdata, strb) & mask;
+    return;
+  }
+  uint32_t bits = merge_strobes(0, wdata, strb);
+  switch (addr) {
+    case ALB_CTRL:
+      if (bits & ALB_CTRL_COMMIT_REQ) commit_req_ = true;
+      if ((bits & ALB_CTRL_FREE_START) && !aligned_) free_start_pending_ = true;
+      if (strb & 1) hist_freeze_ = (wdata & ALB_CTRL_HIST_FREEZE) != 0;
+      break;
+    case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
+    case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
+    case ALB_PATCH_ADDR:
+      if (strb & 1) {
+        patch_addr_ = wdata & 0xFF;
+        patch_lane_ = 0;
+      }
+      break;
+    case ALB_PATCH_DATA: {
+      patch_word_[patch_lane_] = wdata;
+      if (patch_lane_ == 3) {
+        auto &bank = bank_[active_bank_ ^ 1];
+        for (unsigned b = 0; b < 16; b++) bank[patch_addr_ * 16 + b] = (patch_word_[b / 4] >> (8 * (b % 4))) & 0xFF;
+        patch_addr_ = (patch_addr_ + 1) & 0xFF;
+        patch_lane_ = 0;
+      } else {
+        patch_lane_++;
+      }
+      break;
+    }
+    case ALB_PATCH_CTRL:
+      if (bits & ALB_PATCH_CANCEL) {
+        if (patch_state_ == 1 || patch_state_ == 2) patch_state_ = 0;
+      }
+      if (bits & ALB_PATCH_ARM) {
+        patch_state_ = 1;
+        arm_cycle_ = cycle_;
+      }
+      if (bits & ALB_PATCH_REVERT) patch_state_ = 3;
+      if (bits & ALB_PATCH_ADDR_RST) {
+        patch_addr_ = 0;
+        patch_lane_ = 0;
+      }
+      break;
+    default: break;
+  }
+}
+
+// DECISION START
+void Model::start_decision(const Inputs &in, bool period, bool cap) {
+  Decision d;
+  d.live = true;
+  d.boundary = cycle_;
+  d.period = period;
+  d.cap = cap;
+  d.ts = in.gtime & 0xFFFFFFFFFFull;
+  d.temp = temp_;
+  d.p100 = p100_;
+  d.budget = budget_active_;
+  d.bins = bins_;
+  d.prop = prop_;
+  d.prop_reason = prop_reason_;
+  d.prop_throttle = prop_throttle_;
+  d.cap_state = cap_;
+  unsigned settled = in.settled_pstate & 15;
+
+  if (period) {
+    int64_t util_edges[7], temp_edges[7], head_edges[3];
+    for (unsigned j = 0; j < 7; j++) {
+      util_edges[j] = active_word(ALB_UTIL_EDGE(j)) & 0xFFFF;
+      temp_edges[j] = active_word(ALB_TEMP_EDGE(j)) & 0xFFF;
+    }
+    for (unsigned j = 0; j < 3; j++) head_edges[j] = sign21(active_word(ALB_HEAD_EDGE(j)));
+    int64_t head = static_cast<int64_t>(budget_active_) - static_cast<int64_t>(p100_);
+    d.bins.util = quant_bin(util_, util_edges, 7, active_word(ALB_UTIL_HYST) & 0xFFFF, bins_.util);
+    d.bins.temp = quant_bin(temp_, temp_edges, 7, active_word(ALB_TEMP_HYST) & 0xFFF, bins_.temp);
+    d.bins.head = quant_bin(head, head_edges, 3, active_word(ALB_HEAD_HYST) & 0xFFFFF, bins_.head);
+    d.index = (d.bins.util << 9) | (d.bins.temp << 6) | (d.bins.head << 4) | settled;
+
+    uint32_t pcfg = active_word(ALB_POLICY_CFG);
+    unsigned policy_min = pcfg & 15, safe = (pcfg >> 4) & 15, safe_throttle = (pcfg >> 8) & 3;
+    uint8_t entry = policy_rom_entry(d.index);
+    if (patch_active_) {
+      uint8_t patch = bank_[active_bank_][d.index];
+      if (patch & 0x80) entry = patch & 0x3F;
+    }
+    if (policy_entry_faulty(entry)) {
+      d.prop = safe;
+      d.prop_throttle = safe_throttle;
+      d.prop_reason = ALB_RSN_SAFE;
+      d.parity_event = true;
+    } else if (fallback_) {
+      d.prop = safe;
+      d.prop_throttle = safe_throttle;
+      d.prop_reason = ALB_RSN_SAFE;
+    } else {
+      int value = static_cast<int>(settled) + policy_entry_delta(entry);
+      d.prop = static_cast<unsigned>(std::min(std::max(value, static_cast<int>(policy_min)), 15));
+      d.prop_throttle = policy_entry_throttle(entry);
+      d.prop_reason = ALB_RSN_POLICY;
+    }
+    if (in.work_pend) d.prop = std::max(d.prop, 2u);
+  }
+
+  CapConfig cap_config;
+  uint32_t cap_cfg = active_word(ALB_CAP_CFG);
+  uint32_t gain = active_word(ALB_CAP_GAIN);
+  cap_config.enable = cap_cfg & 1;
+  cap_config.eshift = (cap_cfg >> 4) & 15;
+  cap_config.kp = sign16(gain);
+  cap_config.ki = sign16(gain >> 16);
+  if (cap) {
+    int32_t error = static_cast<int32_t>(budget_active_) - static_cast<int32_t>(p100_);
+    d.cap_state = cap_step(cap_, cap_config, error, out_.cmd_reason);
+  }
+  d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
+
+  unsigned floor = active_word(ALB_QOS_FLOOR) & 15;
+  unsigned capped = std::min(d.prop, d.ceiling);
+  d.reason = d.ceiling < d.prop ? ALB_RSN_CAP : d.prop_reason;
+  d.value = capped;
+  if (floor > capped) {
+    d.value = floor;
+    d.reason = ALB_RSN_FLOOR;
+  }
+  decision_ = d;
+  decision_age_ = 0;
+}
+
+// CYCLE STEP
+void Model::step(const Inputs &in) {
+  if (!in.rst_n) {
+    reset();
+    cycle_++;
+    return;
+  }
+  const Outputs now = out_;
+  Outputs next = now;
+  next.cmd_valid = false;
+  next.cmd_emerg = false;
+  next.therm_req = false;
+  next.budget_ready = true;
+
+  // Events raised for this cycle by the previous one
+  for (auto &e : next_cycle_events_) raise_event(e[0], e[1], e[2], in.gtime);
+  next_cycle_events_.clear();
+
+  // TIMEBASE
+  bool grid = false, period = false, cap = false, restart = false;
+  if (!aligned_) {
+    if (in.gsync || free_start_pending_) {
+      aligned_ = true;
+      s0_ = cycle_;
+      grid = period = cap = true;
+      window_pos_ = 0;
+    }
+  } else {
+    grid = grid_pos_ == 0;
+    period = grid && period_step_ == 0;
+    cap = grid && cap_step_ == 0;
+    if (in.gsync && !(grid && period && cap)) {
+      restart = true;
+      grid = period = cap = true;
+    }
+  }
+  free_start_pending_ = false;
+  if (in.gsync) period_act_ = period_shadow_;
+  if (restart) {
+    if (decision_.live) decision_.live = false;
+    next_cycle_events_.push_back({kSrcSched, ALB_EVT_RESYNC, 0});
+  }
+  bool boundary = grid && (period || cap);
+  boundary_now_ = boundary;
+  if (grid) {
+    grid_pos_ = 1;
+    period_step_ = (period ? 0 : period_step_) + 1;
+    if (period_step_ >= period_act_) period_step_ = 0;
+    cap_step_ = ((cap ? 0 : cap_step_) + 1) % kCapTickSteps;
+  } else if (aligned_) {
+    grid_pos_ = (grid_pos_ + 1) % kGridCycles;
+  }
+
+  // COMMIT
+  // The new copy is applied at the end of the step, so that every other unit sees the old one in B.
+  bool commit_now = false;
+  std::array<uint32_t, 128> committed{};
+  if (period && commit_req_) {
+    commit_req_ = false;
+    if (table_ordered(shadow_.data())) {
+      commit_now = true;
+      committed = shadow_;
+      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_COMMIT, 0});
+    } else {
+      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_ERR, 0});
+    }
+  }
+
+  // Budget commit and patch bank switch at boundaries
+  if (boundary) budget_active_ = budget_pending_;
+  if (period) {
+    if (patch_state_ == 2 && cycle_ >= arm_cycle_ + kCrcCheckCycles + 1) {
+      active_bank_ ^= 1;
+      patch_active_ = true;
+      fallback_ = false;
+      patch_state_ = 0;
+      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_SWITCH, active_bank_});
+    } else if (patch_state_ == 3) {
+      patch_active_ = false;
+      fallback_ = false;
+      patch_state_ = 0;
+      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_REVERT, 0});
+    }
+  }
+
+  // STALE SENSOR COUNT
+  bool ack_accepted = in.therm_ack && therm_outstanding_;
+  if (period) {
+    if (!temp_since_boundary_) stale_count_ = std::min(stale_count_ + 1, 15u);
+    temp_since_boundary_ = false;
+  }
+  if (ack_accepted) {
+    stale_count_ = 0;
+    temp_since_boundary_ = true;
+  }
+
+  // DECISION SCHEDULE
+  bool load = false;
+  if (decision_.live) {
+    decision_age_++;
+    if (decision_age_ == 9 && decision_.parity_event)
+      raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime);
+    if (decision_age_ == 15) {
+      load = true;
+      bins_ = decision_.bins;
+      prop_ = decision_.prop;
+      prop_reason_ = decision_.prop_reason;
+      prop_throttle_ = decision_.prop_throttle;
+      cap_ = decision_.cap_state;
+      next.issue_throttle = prop_throttle_;
+      tel_decision_ = decision_;
+      tel_pending_ = true;
+      tel_due_ = cycle_ + 1;
+      decision_.live = false;
+      loads_++;
+    }
+  }
+  if (boundary) {
+    if (commit_now) std::swap(active_, committed);
+    start_decision(in, period, cap);
+    if (commit_now) std::swap(active_, committed);
+    last_boundary_ = cycle_;
+  }
+
+  // COMMAND REGISTER
+  unsigned base = load ? tel_decision_.value : now.cmd_pstate;
+  unsigned min_ceiling = 15;
+  int binding = -1;
+  for (int l = 0; l < 8; l++) {
+    if (limit_ceiling_[l] < base && (binding < 0 || limit_ceiling_[l] < min_ceiling)) {
+      binding = l;
+      min_ceiling = limit_ceiling_[l];
+    }
+  }
+  if (binding >= 0) {
+    next.cmd_pstate = min_ceiling;
+    next.cmd_reason = ALB_RSN_BRAKE + binding;
+    next.cmd_emerg = next.cmd_pstate < now.cmd_pstate;
+  } else {
+    next.cmd_pstate = base;
+    next.cmd_reason = load ? tel_decision_.reason : now.cmd_reason;
+  }
+  next.cmd_valid = load || next.cmd_emerg;
+
+  // TELEMETRY
+  if (now.tel_valid && in.tel_ready) next.tel_valid = false;
+  if (tel_pending_ && cycle_ == tel_due_) {
+    tel_pending_ = false;
+    if (now.tel_valid && !in.tel_ready) {
+      tel_drops_ = std::min(tel_drops_ + 1, 255u);
+      next_cycle_events_.push_back({kSrcBtport, ALB_EVT_TEL_DROP, tel_drops_});
+    }
+    TelRecord r;
+    r.instance_id = in.instance_id & 0xFF;
+    r.ts = tel_decision_.ts;
+    r.period_bnd = tel_decision_.period;
+    r.cap_tick = tel_decision_.cap;
+    r.emerg = now.cmd_emerg;
+    r.reason = now.cmd_reason;
+    r.cmd = now.cmd_pstate;
+    r.settled = in.settled_pstate & 15;
+    r.cap_ceil = tel_decision_.ceiling;
+    r.temp = tel_decision_.temp;
+    r.p100 = tel_decision_.p100;
+    r.budget = tel_decision_.budget;
+    r.drops = tel_drops_;
+    next.tel = r;
+    next.tel_valid = true;
+  }
+
+  // LIMITS
+  unsigned prev_active = limit_active_;
+  uint32_t therm_temp = active_word(ALB_THERM_TEMP);
+  uint32_t therm_cfg = active_word(ALB_THERM_CFG);
+  uint32_t limit_cfg = active_word(ALB_LIMIT_CFG);
+  uint32_t ilim_cfg = active_word(ALB_ILIM_CFG);
+  uint32_t peak_cfg = active_word(ALB_PEAK_CFG);
+  unsigned throt_temp = therm_temp & 0xFFF, trip_temp = (therm_temp >> 16) & 0xFFF;
+  unsigned hyst = therm_cfg & 0xFFF;
+  if (ack_accepted) {
+    unsigned t = in.therm_temp & 0xFFF;
+    if (t >= trip_temp) trip_ = true;
+    else if (static_cast<int>(t) < std::max(static_cast<int>(trip_temp) - static_cast<int>(hyst), 0)) trip_ = false;
+    if (t >= throt_temp) throttle_ = true;
+    else if (static_cast<int>(t) < std::max(static_cast<int>(throt_temp) - static_cast<int>(hyst), 0)) throttle_ = false;
+  }
+  bool ilim_active = in.reg_ilim || ilim_count_ != 0;
+  ilim_count_ = in.reg_ilim ? (ilim_cfg >> 16) : (ilim_count_ ? ilim_count_ - 1 : 0);
+  if (peak_update_) peak_active_ = p1us_ > (peak_cfg & 0xFFFFF);
+  peak_update_ = false;
+  vmax_ceiling_ = vmax_ceiling();
+  unsigned stale_periods = (therm_cfg >> 24) & 15;
+  bool stale_active = stale_periods != 0 && stale_count_ >= stale_periods;
+
+  bool active[8];
+  unsigned ceilings[8];
+  active[kLimBrake] = brake_sync2_;
+  ceilings[kLimBrake] = (limit_cfg >> 8) & 15;
+  active[kLimTrip] = trip_;
+  ceilings[kLimTrip] = (therm_cfg >> 20) & 15;
+  active[kLimDroop] = droop_level_ == 3;
+  ceilings[kLimDroop] = (limit_cfg >> 12) & 15;
+  active[kLimIlim] = ilim_active;
+  ceilings[kLimIlim] = ilim_cfg & 15;
+  active[kLimThrottle] = throttle_;
+  ceilings[kLimThrottle] = (therm_cfg >> 16) & 15;
+  active[kLimPeak] = peak_active_;
+  ceilings[kLimPeak] = (peak_cfg >> 24) & 15;
+  active[kLimVmax] = vmax_ceiling_ < 15;
+  ceilings[kLimVmax] = vmax_ceiling_;
+  active[kLimStale] = stale_active;
+  ceilings[kLimStale] = (therm_cfg >> 28) & 15;
+  limit_active_ = 0;
+  for (int l = 0; l < 8; l++) {
+    if (active[l]) limit_active_ |= 1u << l;
+    limit_ceiling_[l] = active[l] ? ceilings[l] : 15;
+  }
+  unsigned rose = limit_active_ & ~prev_active;
+  if (rose) next_cycle_events_.push_back({kSrcArb, ALB_EVT_LIMIT_ON, rose | (limit_active_ << 8)});
+  brake_sync2_ = brake_sync1_;
+  brake_sync1_ = in.pwr_brake;
+
+  // THERMAL SENSOR
+  bool request_now = now.therm_req;
+  therm_outstanding_ = request_now || (therm_outstanding_ && !in.therm_ack);
+
+  // ESTIMATOR
+  if (aligned_) {
+    if (window_pos_ == 0) next.therm_req = true;
+    for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
+    if (window_pos_ == kWindowCycles - 1) {
+      EstWindow window;
+      window.count = counts_;
+      window.temp = temp_;
+      PstateEntry entry = table_[in.settled_pstate & 15];
+      window.v2 = entry.v2;
+      window.vleak = entry.vleak;
+      est_next_ = est_window_fixed(est_cfg_, window);
+      est_result_pending_ = true;
+      est_result_age_ = 0;
+      counts_.fill(0);
+    }
+    window_pos_ = (window_pos_ + 1) % kWindowCycles;
+  }
+  if (ack_accepted) temp_ = in.therm_temp & 0xFFF;
+  if (est_result_pending_) {
+    est_result_age_++;
+    if (est_result_age_ == kEstLatency + 1) {
+      est_result_pending_ = false;
+      ewma_p10_ = ewma_step(ewma_p10_, est_next_.p1us, est_cfg_.k_p10, 32);
+      ewma_p100_ = ewma_step(ewma_p100_, est_next_.p1us, est_cfg_.k_p100, 32);
+      ewma_p1ms_ = ewma_step(ewma_p1ms_, est_next_.p1us, est_cfg_.k_p1ms, 32);
+      ewma_util_ = ewma_step(ewma_util_, est_next_.activity, est_cfg_.k_util, 28);
+      p1us_ = est_next_.p1us;
+      p10_ = ewma_p10_ >> 12;
+      p100_ = ewma_p100_ >> 12;
+      p1ms_ = ewma_p1ms_ >> 12;
+      util_ = ewma_util_ >> 12;
+      peak_update_ = true;
+    }
+  }
+
+  // VOLTAGE-TRANSITION FLAG (from the observed regulator handshake)
+  uint32_t dvfs_cfg = active_word(ALB_DVFS_CFG);
+  unsigned slew = dvfs_cfg & 0xFF, margin = dvfs_cfg >> 16;
+  bool vtrans_now = vtrans_ && !vtrans_end_;
+  if (vtrans_end_) {
+    settled_vid_ = requested_vid_;
+    boot_wait_ = false;
+  }
+  if (in.reg_req) {
+    unsigned v = in.reg_vid & 0xFF;
+    unsigned v0 = v > settled_vid_ ? settled_vid_ : requested_vid_;
+    uint64_t wait = boot_wait_ ? 255ull * slew + margin
+                               : static_cast<uint64_t>(std::abs(int(v) - int(v0))) * slew + margin;
+    settled_vid_ = std::min(settled_vid_, v);
+    requested_vid_ = v;
+    vtrans_tag_ = in.reg_tag & 15;
+    vtrans_deadline_ = cycle_ + wait;
+    vtrans_now = true;
+  }
+  vtrans_ = vtrans_now;
+  vtrans_end_ = vtrans_ && ((!boot_wait_ && in.reg_ack && (in.reg_ack_tag & 15) == vtrans_tag_) ||
+                            cycle_ >= vtrans_deadline_);
+
+  // DROOP
+  // The code of the previous cycle is compared with the set selected by this cycle's flag.
+  uint32_t rel = active_word(ALB_DROOP_REL);
+  unsigned droop_hyst = rel & 0x3F, hold = std::max(rel >> 16, 1u);
+  unsigned raw = 0;
+  unsigned margins[kNumMargin], th[kNumMargin][4];
+  for (int s = 0; s < kNumMargin; s++) {
+    margins[s] = __builtin_popcount(code_reg_[s]);
+    uint32_t word = active_word(vtrans_ ? ALB_DROOP_GTH(s) : ALB_DROOP_TH(s));
+    th[s][0] = 0;
+    for (int l = 1; l <= 3; l++) th[s][l] = (word >> (8 * (l - 1))) & 0x3F;
+    unsigned level = margins[s] < th[s][3] ? 3 : margins[s] < th[s][2] ? 2 : margins[s] < th[s][1] ? 1 : 0;
+    raw = std::max(raw, level);
+  }
+  unsigned level_next = droop_level_;
+  if (raw > droop_level_) {
+    level_next = raw;
+    droop_hold_ = 0;
+  } else {
+    bool clear = droop_level_ > 0;
+    for (int s = 0; s < kNumMargin && clear; s++)
+      if (margins[s] < th[s][droop_level_] + droop_hyst) clear = false;
+    if (clear) {
+      droop_hold_++;
+      if (droop_hold_ >= hold) {
+        level_next = droop_level_ - 1;
+        droop_hold_ = 0;
+      }
+    } else {
+      droop_hold_ = 0;
+    }
+  }
+  if (level_next != droop_level_) next_cycle_events_.push_back({kSrcDroop, ALB_EVT_DROOP, level_next});
+  droop_level_prev_ = droop_level_;
+  droop_level_ = level_next;
+  code_reg_ = in.margin_code;
+  next.droop_stretch = droop_level_ >= 1;
+  next.droop_throttle = droop_level_prev_ >= 2;
+
+  // BUDGET
+  if (in.budget_valid && now.budget_ready) budget_pending_ = in.budget & 0xFFFFF;
+
+  // APB
+  if (in.apb_access) {
+    unsigned addr = in.apb_addr & 0xFFC;
+    if (in.apb_write) apb_write(in);
+    else if (addr == ALB_EVT_LO && fifo_count_ > 0) fifo_count_--;
+  }
+
+  // PATCH CHECK
+  if (patch_state_ == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {
+    auto &bank = bank_[active_bank_ ^ 1];
+    patch_crc_calc_ = crc32(bank.data(), bank.size());
+    if (patch_crc_calc_ == patch_crc_) {
+      patch_state_ = 2;
+      check_ok_ = true;
+      check_fail_ = false;
+    } else {
+      patch_state_ = 0;
+      check_ok_ = false;
+      check_fail_ = true;
+      fallback_ = true;
+      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, patch_crc_calc_ & 0xFFFF});
+    }
+  }
+
+  // EVENT LOG
+  event_log_step(in);
+
+  if (commit_now) {
+    active_ = committed;
+    decode_active();
+  }
+  out_ = next;
+  cycle_++;
+}
+
+void Model::event_log_step(const Inputs &in) {
+  uint64_t epoch = in.gtime >> 40;
+  if (!epoch_valid_ || epoch != epoch_) epoch_pending_ = true;
+  epoch_ = epoch;
+  epoch_valid_ = true;
+
+  if (fifo_count_ >= kEvtDepth) return;
+  EventRecord record{};
+  bool write = false;
+  if (epoch_pending_) {
+    record = EventRecord{epoch_ & 0xFFFFFF, ALB_EVT_EPOCH, 0};
+    epoch_pending_ = false;
+    write = true;
+  } else if (drops_since_overflow_ > 0) {
+    record = EventRecord{in.gtime & 0xFFFFFFFFFFull, ALB_EVT_OVERFLOW, drops_since_overflow_};
+    drops_since_overflow_ = 0;
+    write = true;
+  } else {
+    for (int s = 0; s < kNumSource && !write; s++) {
+      if (!pend_[s].empty()) {
+        record = pend_[s].front();
+        pend_[s].pop_front();
+        write = true;
+      }
+    }
+  }
+  if (write) {
+    expected_events.push_back(record);
+    fifo_count_++;
+  }
+}
+
+}  // namespace alb

@@ -1,0 +1,320 @@
+#ifndef ALB_MODEL_H
+#define ALB_MODEL_H
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "alb_pcu_regs.h"
+
+namespace alb {
+
+// CONSTANTS
+constexpr int kGridCycles = 1000;
+constexpr int kWindowCycles = 400;
+constexpr int kCapTickSteps = 4;
+constexpr int kEstLatency = 64;
+constexpr int kCrcCheckCycles = 264;
+constexpr int kNumPstate = 16;
+constexpr int kNumEvent = 32;
+constexpr int kNumMargin = 4;
+constexpr int kNumSource = 7;
+constexpr int kEvtDepth = 128;
+constexpr int kPendDepth = 2;
+
+enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcPolicy, kSrcRegs, kSrcBtport };
+
+enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
+
+// PURE FUNCTIONS
+uint32_t crc32(const uint8_t *data, size_t length);
+uint8_t policy_rom_entry(unsigned index);  // {parity, throttle[1:0], delta[2:0]}
+bool policy_entry_faulty(uint8_t entry);
+int policy_entry_delta(uint8_t entry);
+int policy_entry_throttle(uint8_t entry);
+
+struct PstateEntry {
+  unsigned vid;
+  unsigned ratio;
+  unsigned v2;
+  unsigned vleak;
+};
+
+struct EstConfig {
+  std::array<unsigned, kNumEvent> weight;
+  std::array<unsigned, 16> leak_base;
+  std::array<unsigned, 16> leak_slope;
+  unsigned k_p10, k_p100, k_p1ms, k_util;
+};
+
+struct EstWindow {
+  std::array<unsigned, kNumEvent> count;
+  unsigned temp;
+  unsigned v2;
+  unsigned vleak;
+};
+
+struct EstResult {
+  uint32_t p1us;
+  uint32_t activity;
+};
+
+// Fixed-point window power, bit-exact to the specification
+EstResult est_window_fixed(const EstConfig &config, const EstWindow &window);
+uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned state_bits);
+
+// Double-precision references for bounds
+double est_window_double(const EstConfig &config, const EstWindow &window);
+
+struct CapConfig {
+  bool enable;
+  int kp, ki;
+  unsigned eshift;
+};
+
+struct CapState {
+  uint32_t integrator = 0xF0000;
+  unsigned dither = 0;
+  bool sat_hi = false;
+  bool sat_lo = false;
+  unsigned ceiling = 15;
+};
+
+// One PI step; reason is the command reason in cycle B
+CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned reason);
+// Unsaturated real-valued ceiling for bounds
+double cap_step_double(double &integrator, const CapConfig &config, double error);
+
+struct Bins {
+  unsigned util = 0, temp = 0, head = 0;
+};
+
+unsigned quant_bin(int64_t value, const int64_t *edges, int n_edges, int64_t hyst, unsigned bin);
+
+// CYCLE INPUTS
+struct Inputs {
+  bool rst_n = false;
+  uint64_t gtime = 0;
+  bool gsync = false;
+  unsigned instance_id = 0;
+  std::array<uint32_t, kNumMargin> margin_code{};
+  std::array<unsigned, kNumEvent> event_inc{};
+  bool therm_ack = false;
+  unsigned therm_temp = 0;
+  bool reg_ilim = false;
+  bool pwr_brake = false;  // pin, sampled synchronously by the testbench
+  bool work_pend = false;
+  bool budget_valid = false;
+  unsigned budget = 0;
+  bool tel_ready = false;
+  // APB access phase completing this cycle
+  bool apb_access = false;
+  bool apb_write = false;
+  unsigned apb_addr = 0;
+  uint32_t apb_wdata = 0;
+  unsigned apb_strb = 0xF;
+  // Sequencer ports taken as observed, since the plant sets their timing
+  unsigned settled_pstate = 0;
+  bool reg_req = false;
+  unsigned reg_vid = 0;
+  unsigned reg_tag = 0;
+  bool reg_ack = false;
+  unsigned reg_ack_tag = 0;
+};
+
+struct TelRecord {
+  unsigned instance_id = 0;
+  uint64_t ts = 0;
+  bool period_bnd = false, cap_tick = false, emerg = false;
+  unsigned reason = 0, cmd = 0, settled = 0, cap_ceil = 0, temp = 0;
+  uint32_t p100 = 0, budget = 0;
+  unsigned drops = 0;
+  bool operator==(const TelRecord &other) const;
+};
+
+struct Outputs {
+  bool cmd_valid = false;
+  unsigned cmd_pstate = 2;
+  unsigned cmd_reason = ALB_RSN_BOOT;
+  bool cmd_emerg = false;
+  bool droop_stretch = false;
+  bool droop_throttle = false;
+  unsigned issue_throttle = 0;
+  bool therm_req = false;
+  bool budget_ready = false;
+  bool tel_valid = false;
+  TelRecord tel;
+};
+
+struct ReadResult {
+  uint32_t data = 0;
+  bool slverr = false;
+  bool known = false;  // the value is fixed by the specification
+};
+
+struct EventRecord {
+  uint64_t ts;
+  unsigned code;
+  unsigned data;
+};
+
+struct Decision {
+  bool live = false;
+  uint64_t boundary = 0;
+  bool period = false, cap = false;
+  Bins bins;
+  unsigned prop = 2, prop_reason = ALB_RSN_POLICY, prop_throttle = 0;
+  CapState cap_state;
+  unsigned ceiling = 15;
+  unsigned value = 2, reason = 0;
+  uint64_t ts = 0;
+  unsigned temp = 0;
+  uint32_t p100 = 0, budget = 0;
+  bool parity_event = false;
+  unsigned index = 0;
+};
+
+class Model {
+ public:
+  Model();
+  void reset();
+
+  // Outputs shown in the current cycle
+  const Outputs &outputs() const { return out_; }
+  // Expected result of an APB access whose access phase is the current cycle
+  ReadResult apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb) const;
+  // Advance one cycle with the inputs presented in it
+  void step(const Inputs &in);
+
+  uint64_t cycle() const { return cycle_; }
+  bool aligned() const { return aligned_; }
+  unsigned droop_level() const { return droop_level_; }
+  unsigned limit_active() const { return limit_active_; }
+  unsigned limit_ceiling(int limit) const { return limit_ceiling_[limit]; }
+  bool decision_pending() const { return decision_.live; }
+  uint64_t last_boundary() const { return last_boundary_; }
+  bool boundary_now() const { return boundary_now_; }
+  unsigned boundaries_loaded() const { return loads_; }
+  PstateEntry active_entry(unsigned p) const;
+  uint32_t active_word(unsigned addr) const;
+  uint32_t shadow_word(unsigned addr) const;
+  unsigned period_act() const { return period_act_; }
+  uint64_t s0() const { return s0_; }
+
+  // Event log, in the order the FIFO holds it (sequencer events are not predicted)
+  std::deque<EventRecord> expected_events;
+  unsigned evt_drops = 0;
+
+ private:
+  // helpers
+  void reset_config();
+  void decode_active();
+  bool table_ordered(const uint32_t *words) const;
+  void raise_event(int source, unsigned code, unsigned data, uint64_t ts);
+  void start_decision(const Inputs &in, bool period, bool cap);
+  void apb_write(const Inputs &in);
+  void event_log_step(const Inputs &in);
+  unsigned vmax_ceiling() const;
+
+  Outputs out_;
+  uint64_t cycle_ = 0;
+
+  // configuration
+  std::array<uint32_t, 128> shadow_{};
+  std::array<uint32_t, 128> active_{};
+  std::array<PstateEntry, kNumPstate> table_{};
+  EstConfig est_cfg_{};
+  bool commit_req_ = false;
+  bool hist_freeze_ = false;
+  unsigned period_shadow_ = 4;
+  unsigned period_act_ = 4;
+
+  // timebase
+  bool aligned_ = false;
+  bool free_start_pending_ = false;
+  uint64_t s0_ = 0;
+  unsigned grid_pos_ = 0;
+  unsigned period_step_ = 0;
+  unsigned cap_step_ = 0;
+  unsigned window_pos_ = 0;
+  bool boundary_now_ = false;
+  uint64_t last_boundary_ = 0;
+  unsigned loads_ = 0;
+
+  // decision path
+  Bins bins_;
+  unsigned prop_ = 2, prop_reason_ = ALB_RSN_POLICY, prop_throttle_ = 0;
+  CapState cap_;
+  Decision decision_;
+  int decision_age_ = -1;
+  bool tel_pending_ = false;
+  uint64_t tel_due_ = 0;
+  Decision tel_decision_;
+
+  // budget
+  uint32_t budget_pending_ = 0xFFFFF;
+  uint32_t budget_active_ = 0xFFFFF;
+
+  // estimator
+  std::array<unsigned, kNumEvent> counts_{};
+  bool est_result_pending_ = false;
+  int est_result_age_ = 0;
+  EstResult est_next_{};
+  uint32_t ewma_p10_ = 0, ewma_p100_ = 0, ewma_p1ms_ = 0, ewma_util_ = 0;
+  uint32_t p1us_ = 0, p10_ = 0, p100_ = 0, p1ms_ = 0, util_ = 0;
+  bool peak_update_ = false;
+
+  // thermal
+  bool therm_outstanding_ = false;
+  unsigned temp_ = 0;
+  bool temp_since_boundary_ = false;
+  unsigned stale_count_ = 0;
+  bool trip_ = false, throttle_ = false;
+
+  // limits
+  unsigned limit_active_ = 0;
+  std::array<unsigned, 8> limit_ceiling_{};
+  bool brake_sync1_ = false, brake_sync2_ = false;
+  unsigned ilim_count_ = 0;
+  unsigned vmax_ceiling_ = 15;
+  bool peak_active_ = false;
+
+  // droop
+  std::array<uint32_t, kNumMargin> code_reg_{};
+  unsigned droop_level_ = 0, droop_level_prev_ = 0, droop_hold_ = 0;
+  bool vtrans_ = false;
+  bool vtrans_end_ = false;
+  unsigned vtrans_tag_ = 0;
+  uint64_t vtrans_deadline_ = 0;
+  unsigned settled_vid_ = 0;
+  unsigned requested_vid_ = 0;
+  bool boot_wait_ = true;
+
+  // patch
+  std::array<std::array<uint8_t, 4096>, 2> bank_{};
+  unsigned patch_addr_ = 0, patch_lane_ = 0;
+  std::array<uint32_t, 4> patch_word_{};
+  unsigned patch_state_ = 0;
+  bool patch_active_ = false;
+  unsigned active_bank_ = 1;
+  bool fallback_ = false;
+  bool check_ok_ = false, check_fail_ = false;
+  uint64_t arm_cycle_ = 0;
+  uint32_t patch_crc_ = 0, patch_crc_calc_ = 0;
+  unsigned tel_drops_ = 0;
+
+  // events
+  std::vector<std::array<unsigned, 3>> next_cycle_events_;  // source, code, data
+  std::array<std::deque<EventRecord>, kNumSource> pend_;
+  unsigned fifo_count_ = 0;
+  unsigned drops_since_overflow_ = 0;
+  bool epoch_pending_ = false;
+  uint64_t epoch_ = 0;
+  bool epoch_valid_ = false;
+};
+
+}  // namespace alb
+
+#endif

@@ -1,0 +1,201 @@
+#include <cstdint>
+#include <cstring>
+
+#include "alb_model.h"
+
+namespace {
+
+alb::Model model;
+alb::Inputs inputs;
+
+int check(int &failures, bool condition) {
+  if (!condition) failures++;
+  return condition;
+}
+
+}  // namespace
+
+extern "C" {
+
+// INPUTS OF ONE CYCLE
+void alb_model_set_misc(int rst_n, long long gtime, int gsync, int instance_id, int work_pend,
+                        int pwr_brake, int reg_ilim, int tel_ready) {
+  inputs.rst_n = rst_n != 0;
+  inputs.gtime = static_cast<uint64_t>(gtime);
+  inputs.gsync = gsync != 0;
+  inputs.instance_id = instance_id & 0xFF;
+  inputs.work_pend = work_pend != 0;
+  inputs.pwr_brake = pwr_brake != 0;
+  inputs.reg_ilim = reg_ilim != 0;
+  inputs.tel_ready = tel_ready != 0;
+}
+
+void alb_model_set_margin(int sensor, int code) { inputs.margin_code[sensor & 3] = static_cast<uint32_t>(code); }
+
+void alb_model_set_events(int word, int nibbles) {
+  for (int k = 0; k < 8; k++) inputs.event_inc[(word & 3) * 8 + k] = (static_cast<uint32_t>(nibbles) >> (4 * k)) & 15;
+}
+
+void alb_model_set_sensor(int therm_ack, int therm_temp, int budget_valid, int budget) {
+  inputs.therm_ack = therm_ack != 0;
+  inputs.therm_temp = therm_temp & 0xFFF;
+  inputs.budget_valid = budget_valid != 0;
+  inputs.budget = budget & 0xFFFFF;
+}
+
+void alb_model_set_apb(int access, int write, int addr, int wdata, int strb) {
+  inputs.apb_access = access != 0;
+  inputs.apb_write = write != 0;
+  inputs.apb_addr = addr & 0xFFF;
+  inputs.apb_wdata = static_cast<uint32_t>(wdata);
+  inputs.apb_strb = strb & 15;
+}
+
+void alb_model_set_seq(int settled, int reg_req, int reg_vid, int reg_tag, int reg_ack, int reg_ack_tag) {
+  inputs.settled_pstate = settled & 15;
+  inputs.reg_req = reg_req != 0;
+  inputs.reg_vid = reg_vid & 0xFF;
+  inputs.reg_tag = reg_tag & 15;
+  inputs.reg_ack = reg_ack != 0;
+  inputs.reg_ack_tag = reg_ack_tag & 15;
+}
+
+void alb_model_step() { model.step(inputs); }
+
+void alb_model_reset() {
+  model.reset();
+  inputs = alb::Inputs();
+}
+
+// PREDICTED OUTPUTS OF THE CURRENT CYCLE
+void alb_model_get_cmd(int *valid, int *pstate, int *reason, int *emerg) {
+  const alb::Outputs &o = model.outputs();
+  *valid = o.cmd_valid;
+  *pstate = static_cast<int>(o.cmd_pstate);
+  *reason = static_cast<int>(o.cmd_reason);
+  *emerg = o.cmd_emerg;
+}
+
+void alb_model_get_misc(int *stretch, int *throttle, int *issue, int *therm_req, int *budget_ready,
+                        int *tel_valid) {
+  const alb::Outputs &o = model.outputs();
+  *stretch = o.droop_stretch;
+  *throttle = o.droop_throttle;
+  *issue = static_cast<int>(o.issue_throttle);
+  *therm_req = o.therm_req;
+  *budget_ready = o.budget_ready;
+  *tel_valid = o.tel_valid;
+}
+
+void alb_model_get_tel(int *instance_id, long long *ts, int *kind, int *emerg, int *reason, int *cmd,
+                       int *settled, int *cap_ceil, int *temp, int *p100, int *budget, int *drops) {
+  const alb::TelRecord &r = model.outputs().tel;
+  *instance_id = static_cast<int>(r.instance_id);
+  *ts = static_cast<long long>(r.ts);
+  *kind = (r.period_bnd ? 2 : 0) | (r.cap_tick ? 1 : 0);
+  *emerg = r.emerg;
+  *reason = static_cast<int>(r.reason);
+  *cmd = static_cast<int>(r.cmd);
+  *settled = static_cast<int>(r.settled);
+  *cap_ceil = static_cast<int>(r.cap_ceil);
+  *temp = static_cast<int>(r.temp);
+  *p100 = static_cast<int>(r.p100);
+  *budget = static_cast<int>(r.budget);
+  *drops = static_cast<int>(r.drops);
+}
+
+int alb_model_apb(int addr, int write, int wdata, int strb, int *rdata, int *slverr) {
+  alb::ReadResult r = model.apb_peek(static_cast<unsigned>(addr), write != 0, static_cast<uint32_t>(wdata),
+                                     static_cast<unsigned>(strb));
+  *rdata = static_cast<int>(r.data);
+  *slverr = r.slverr;
+  return r.known;
+}
+
+int alb_model_evt_pop(long long *ts, int *code, int *data) {
+  if (model.expected_events.empty()) return 0;
+  alb::EventRecord e = model.expected_events.front();
+  model.expected_events.pop_front();
+  *ts = static_cast<long long>(e.ts);
+  *code = static_cast<int>(e.code);
+  *data = static_cast<int>(e.data);
+  return 1;
+}
+
+int alb_model_evt_pending() { return static_cast<int>(model.expected_events.size()); }
+int alb_model_evt_drops() { return static_cast<int>(model.evt_drops); }
+
+// STATE FOR THE TESTBENCH
+int alb_model_aligned() { return model.aligned(); }
+int alb_model_boundary() { return model.boundary_now(); }
+long long alb_model_last_boundary() { return static_cast<long long>(model.last_boundary()); }
+long long alb_model_cycle() { return static_cast<long long>(model.cycle()); }
+int alb_model_loads() { return static_cast<int>(model.boundaries_loaded()); }
+int alb_model_limit_ceiling(int limit) { return static_cast<int>(model.limit_ceiling(limit & 7)); }
+int alb_model_limit_active() { return static_cast<int>(model.limit_active()); }
+int alb_model_droop_level() { return static_cast<int>(model.droop_level()); }
+int alb_model_period_act() { return static_cast<int>(model.period_act()); }
+
+int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
+int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
+
+// SELF-TEST AGAINST HAND-COMPUTED VALUES
+int alb_model_selftest() {
+  int failures = 0;
+
+  // CRC-32 check value
+  const char *text = "123456789";
+  check(failures, alb::crc32(reinterpret_cast<const uint8_t *>(text), std::strlen(text)) == 0xCBF43926u);
+
+  // Policy rule entries
+  check(failures, alb::policy_rom_entry((7u << 9) | (0u << 6) | (3u << 4) | 5u) == 0x22);
+  check(failures, alb::policy_rom_entry((0u << 9) | (7u << 6) | (2u << 4) | 9u) == 0x35);
+  check(failures, alb::policy_rom_entry((3u << 9) | (2u << 6) | (0u << 4) | 4u) == 0x2E);
+  check(failures, alb::policy_rom_entry((1u << 9) | (2u << 6) | (2u << 4) | 3u) == 0x27);
+  check(failures, alb::policy_rom_entry((2u << 9) | (2u << 6) | (2u << 4) | 3u) == 0x00);
+  int faulty = 0;
+  for (unsigned i = 0; i < 4096; i++) faulty += alb::policy_entry_faulty(alb::policy_rom_entry(i));
+  check(failures, faulty == 0);
+  check(failures, alb::policy_entry_faulty(0x04));
+  check(failures, alb::policy_entry_faulty(0x01));
+
+  // One window at one event per cycle on every counter, P2, 80 degC
+  alb::EstConfig config{};
+  config.weight.fill(1024);
+  for (int g = 0; g < 16; g++) {
+    config.leak_base[g] = 1000 + 300 * g;
+    config.leak_slope[g] = 300;
+  }
+  alb::EstWindow window{};
+  window.count.fill(400);
+  window.temp = 0x500;
+  window.v2 = 12237;
+  window.vleak = 7478;
+  alb::EstResult result = alb::est_window_fixed(config, window);
+  check(failures, result.p1us == 1765);
+  check(failures, result.activity == 3200);
+  check(failures, alb::ewma_step(0, 1765, 3, 32) == 903680);
+  check(failures, alb::ewma_step(903680, 0, 3, 32) == 790720);
+  check(failures, alb::ewma_step(5, 0, 3, 32) == 4);
+  double real = alb::est_window_double(config, window);
+  check(failures, real > 1765.0 && real < 1766.5);
+
+  // Cap step from reset with 1000 mW headroom
+  alb::CapConfig cap{true, 128, 32, 4};
+  alb::CapState state = alb::cap_step(alb::CapState(), cap, 1000, ALB_RSN_POLICY);
+  check(failures, state.integrator == 985024);
+  check(failures, state.sat_hi && !state.sat_lo);
+  check(failures, state.ceiling == 15 && state.dither == 0x26);
+  alb::CapState low = alb::cap_step(alb::CapState(), cap, -200000, ALB_RSN_POLICY);
+  check(failures, low.integrator == 983040 - 32 * 12500);
+  check(failures, low.ceiling == 0 && low.sat_lo);
+
+  // Quantizer hysteresis
+  const int64_t edges[3] = {-2000, 0, 2000};
+  check(failures, alb::quant_bin(150, edges, 3, 200, 1) == 1);
+  check(failures, alb::quant_bin(201, edges, 3, 200, 1) == 2);
+  check(failures, alb::quant_bin(-150, edges, 3, 200, 2) == 2);
+  check(failures, alb::quant_bin(-201, edges, 3, 200, 2) == 1);
+  return failures;
+}
+}

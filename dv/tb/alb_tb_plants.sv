@@ -1,0 +1,138 @@
+// Behavioural regulator, FLL and thermal sensor for the top-level testbench.
+`timescale 1ns / 1ps
+
+// REGULATOR
+module alb_tb_regulator #(
+    parameter int unsigned SLEW_CYCLES = 4,  // cycles per VID step
+    parameter int unsigned SETTLE_MAX  = 12
+) (
+    input  logic       i_clk,
+    input  logic       i_req,
+    input  logic [7:0] i_vid,
+    input  logic [3:0] i_tag,
+    output logic       o_ack,
+    output logic [3:0] o_ack_tag,
+    output logic [7:0] o_rail      // actual rail VID
+);
+  logic [7:0] target;
+  logic [3:0] tag;
+  int         slew_count;
+  int         settle_count;
+  logic       pending;
+
+  initial begin
+    o_rail = 8'd80;
+    target = 8'd80;
+    tag = '0;
+    pending = 1'b0;
+    slew_count = 0;
+    settle_count = 0;
+    o_ack = 1'b0;
+    o_ack_tag = '0;
+  end
+
+  // The rail keeps its value across a reset of the block, as a real regulator does.
+  always @(posedge i_clk) begin
+    o_ack <= 1'b0;
+    if (i_req) begin
+      target <= i_vid;
+      tag <= i_tag;
+      pending <= 1'b1;
+      settle_count <= 2 + int'($urandom_range(SETTLE_MAX - 2));
+    end else if (pending) begin
+      if (o_rail != target) begin
+        if (slew_count + 1 >= SLEW_CYCLES) begin
+          slew_count <= 0;
+          o_rail <= (o_rail < target) ? o_rail + 8'd1 : o_rail - 8'd1;
+        end else begin
+          slew_count <= slew_count + 1;
+        end
+      end else if (settle_count > 0) begin
+        settle_count <= settle_count - 1;
+      end else begin
+        o_ack <= 1'b1;
+        o_ack_tag <= tag;
+        pending <= 1'b0;
+      end
+    end
+  end
+endmodule
+
+// FLL
+module alb_tb_fll (
+    input  logic       i_clk,
+    input  logic       i_req,
+    input  logic [9:0] i_ratio,
+    input  logic [3:0] i_tag,
+    output logic       o_lock,
+    output logic [3:0] o_lock_tag,
+    output logic [9:0] o_ratio      // ratio the cluster clock runs at
+);
+  int         lock_count;
+  logic       pending;
+  logic [3:0] tag;
+
+  initial begin
+    o_ratio = 10'd50;
+    pending = 1'b0;
+    lock_count = 0;
+    tag = '0;
+    o_lock = 1'b0;
+    o_lock_tag = '0;
+  end
+
+  // A new ratio takes effect at once, and lock follows after a random time.
+  always @(posedge i_clk) begin
+    o_lock <= 1'b0;
+    if (i_req) begin
+      o_ratio <= i_ratio;
+      tag <= i_tag;
+      pending <= 1'b1;
+      lock_count <= 16 + int'($urandom_range(48));
+    end else if (pending) begin
+      if (lock_count > 0) begin
+        lock_count <= lock_count - 1;
+      end else begin
+        o_lock <= 1'b1;
+        o_lock_tag <= tag;
+        pending <= 1'b0;
+      end
+    end
+  end
+endmodule
+
+// THERMAL SENSOR
+module alb_tb_thermal (
+    input  logic        i_clk,
+    input  logic        i_req,
+    input  logic        i_silent,
+    input  logic [11:0] i_temp,
+    output logic        o_ack,
+    output logic [11:0] o_temp
+);
+  int   delay;
+  logic pending;
+
+  initial begin
+    pending = 1'b0;
+    delay   = 0;
+    o_ack   = 1'b0;
+    o_temp  = '0;
+  end
+
+  always @(posedge i_clk) begin
+    o_ack <= 1'b0;
+    if (i_req && !i_silent) begin
+      pending <= 1'b1;
+      delay   <= 4 + int'($urandom_range(60));
+    end else if (pending) begin
+      if (delay > 0) begin
+        delay <= delay - 1;
+      end else begin
+        o_ack   <= 1'b1;
+        o_temp  <= i_temp;
+        pending <= 1'b0;
+      end
+    end
+  end
+endmodule

@@ -1,0 +1,8 @@
+-Isw/include
+-Idv/model
+-CFLAGS -I${PWD}/sw/include
+-f rtl/alb_pcu_sim.f
+dv/tb/alb_tb_plants.sv
+dv/tb/tb_top.sv
+dv/model/alb_model.cpp
+dv/model/alb_model_dpi.cpp

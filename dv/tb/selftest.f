@@ -1,0 +1,6 @@
+-Isw/include
+-Idv/model
+dv/tb/tb_model_selftest.sv
+dv/model/alb_model.cpp
+dv/model/alb_model_dpi.cpp
+-CFLAGS -I${PWD}/sw/include
