@@ -50,7 +50,7 @@ def run(command, log, timeout):
         handle.flush()
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
+                                    timeout=timeout, env=dict(os.environ, PWD=str(ROOT)))
             code = result.returncode
         except subprocess.TimeoutExpired:
             handle.write(f"\nTIMEOUT after {timeout} s\n")
