@@ -886,7 +886,9 @@ Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
 SCHED, DROOP, ARB, DVFS, POLICY, REGS, BTPORT) raises at most one event a
 cycle into its own two-entry pending queue. One record a cycle is written to
 a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
-order, oldest first. An event that meets a full pending queue (two entries at the start of
+order, oldest first. OVERFLOW waits while any pending queue is full, so that
+a source raising an event every cycle cannot turn every free slot into
+another drop. An event that meets a full pending queue (two entries at the start of
 the cycle) is dropped and counted; while the FIFO is full the queues hold. When room returns after
 drops, an OVERFLOW record (data = drops since the last one, saturating) is
 written. An EPOCH record (ts = {16'b0, i_gtime[63:40]}, data 0) is written

@@ -124,8 +124,10 @@ module alb_regs_evlog
 
   // WRITER SELECT
   always_comb begin
+    // An OVERFLOW record waits while a pending queue is full, so that a source raising an
+    // event every cycle cannot turn every free slot into another drop.
     take_epoch = epoch_pend_r;
-    take_ovf   = !epoch_pend_r && (ovf_cnt_r != '0);
+    take_ovf   = !epoch_pend_r && (ovf_cnt_r != '0) && (pend_full == '0);
     take_pend  = 1'b0;
     take_src   = '0;
     wrec       = pend_r[0][0];
