@@ -1,0 +1,59 @@
+#include "estimator.h"
+
+#include <algorithm>
+
+namespace harness {
+
+uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift) {
+  int64_t diff = (static_cast<int64_t>(input) << 12) - static_cast<int64_t>(state);
+  int64_t step = diff >> shift;  // arithmetic shift rounds toward minus infinity
+  return static_cast<uint32_t>(static_cast<int64_t>(state) + step);
+}
+
+void EstimatorModel::reset() {
+  y_p10_ = y_p100_ = y_p1ms_ = y_util_ = 0;
+  fixed_ = {0, 0, 0, 0, 0};
+  exact_ = {0, 0, 0, 0, 0};
+}
+
+void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEvents> &count,
+                            int pstate, int temp) {
+  const PstateEntry &entry = config.pstate[pstate];
+
+  // FIXED POINT
+  uint64_t dynamic_sum = 0, events = 0;
+  for (int i = 0; i < kEvents; i++) {
+    dynamic_sum += static_cast<uint64_t>(count[i]) * config.weight[i];
+    events += count[i];
+  }
+  uint64_t scaled = std::min<uint64_t>(dynamic_sum >> 12, 0xFFFFFFFFull);
+  uint64_t dyn = std::min<uint64_t>((scaled * entry.v2) >> 15, 0xFFFFFull);
+  int seg = (temp >> 8) & 15, off = temp & 255;
+  uint64_t leak_t =
+      std::min<uint64_t>(config.leak_base[seg] + ((static_cast<uint64_t>(config.leak_slope[seg]) * off) >> 8),
+                         65535);
+  uint64_t leak = (leak_t * entry.vleak) >> 15;
+  uint32_t p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, 0xFFFFFull));
+  uint32_t activity = static_cast<uint32_t>(std::min<uint64_t>(events / 4, 65535));
+
+  y_p10_ = ewma_fixed(y_p10_, p1us, config.k_p10);
+  y_p100_ = ewma_fixed(y_p100_, p1us, config.k_p100);
+  y_p1ms_ = ewma_fixed(y_p1ms_, p1us, config.k_p1ms);
+  y_util_ = ewma_fixed(y_util_, activity, config.k_util);
+  fixed_ = {p1us, y_p10_ >> 12, y_p100_ >> 12, y_p1ms_ >> 12, y_util_ >> 12};
+
+  // DOUBLE PRECISION
+  double dyn_exact = static_cast<double>(dynamic_sum) / 4096.0 * entry.v2 / 32768.0;
+  double leak_exact =
+      (config.leak_base[seg] + config.leak_slope[seg] * off / 256.0) * entry.vleak / 32768.0;
+  double p1us_exact = dyn_exact + leak_exact;
+  double activity_exact = events / 4.0;
+  auto ewma = [](double y, double x, int shift) { return y + (x - y) / (1 << shift); };
+  exact_.p1us = p1us_exact;
+  exact_.p10 = ewma(exact_.p10, p1us_exact, config.k_p10);
+  exact_.p100 = ewma(exact_.p100, p1us_exact, config.k_p100);
+  exact_.p1ms = ewma(exact_.p1ms, p1us_exact, config.k_p1ms);
+  exact_.util = ewma(exact_.util, activity_exact, config.k_util);
+}
+
+}  // namespace harness

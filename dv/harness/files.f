@@ -1,0 +1,13 @@
+-f rtl/alb_pcu_sim.f
+dv/harness/alb_quad.sv
+dv/harness/main.cpp
+dv/harness/lane.cpp
+dv/harness/spec.cpp
+dv/harness/estimator.cpp
+dv/harness/droop_model.cpp
+dv/harness/regulator.cpp
+dv/harness/fll.cpp
+dv/harness/thermal.cpp
+dv/harness/margin.cpp
+dv/harness/activity.cpp
+-CFLAGS -O2

@@ -1,0 +1,276 @@
+#ifndef ALB_HARNESS_LANE_H
+#define ALB_HARNESS_LANE_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "activity.h"
+#include "droop_model.h"
+#include "estimator.h"
+#include "fll.h"
+#include "margin.h"
+#include "regulator.h"
+#include "spec.h"
+#include "thermal.h"
+
+namespace harness {
+
+struct Outputs {
+  uint32_t prdata;
+  bool pready, pslverr, irq;
+  bool therm_req;
+  bool reg_req;
+  int reg_vid, reg_tag;
+  bool fll_req;
+  int fll_ratio, fll_tag;
+  bool clk_gate, retain, stretch, throttle;
+  int issue_throttle;
+  bool budget_ready, tel_valid;
+  uint32_t tel_words[5];
+  bool cmd_valid;
+  int cmd_pstate, cmd_reason;
+  bool cmd_emerg;
+  int settled;
+};
+
+struct Inputs {
+  bool rst_n = false;
+  bool psel = false, penable = false, pwrite = false;
+  uint32_t paddr = 0, pwdata = 0, pstrb = 0;
+  std::array<uint32_t, kMonitors> margin_code = {~0u, ~0u, ~0u, ~0u};
+  std::array<int, kEvents> event_inc = {};
+  bool therm_ack = false;
+  int therm_temp = 0;
+  bool reg_ack = false;
+  int reg_ack_tag = 0;
+  bool reg_ilim = false;
+  bool fll_lock = false;
+  int fll_lock_tag = 0;
+  bool brake = false, work_pend = false;
+  bool budget_valid = false;
+  uint32_t budget = 0;
+  bool tel_ready = true;
+};
+
+using ApbDone = std::function<void(uint32_t data, bool error, uint64_t cycle)>;
+
+struct ApbOp {
+  bool write;
+  uint32_t addr, data, strb;
+  ApbDone done;
+};
+
+class ApbDriver {
+ public:
+  void push(const ApbOp &op) { queue_.push_back(op); }
+  bool idle() const { return state_ == kIdle && queue_.empty(); }
+  size_t depth() const { return queue_.size(); }
+  void drive(Inputs &in, bool in_reset);
+  void sample(const Outputs &out, uint64_t cycle, bool in_reset);
+
+ private:
+  enum State { kIdle, kSetup, kAccess };
+  State state_ = kIdle;
+  ApbOp current_;
+  std::deque<ApbOp> queue_;
+};
+
+struct Boundary {
+  uint64_t cycle;
+  uint64_t gtime;
+  bool period, cap;
+  bool abandoned;
+  uint32_t budget, p100;  // snapshot of cycle B
+  int temp;
+  int cmd, reason, settled;  // command register in B+16
+  bool emerg;
+};
+
+struct EstResult {
+  uint64_t visible;
+  EstimateFixed fixed;
+  EstimateDouble exact;
+};
+
+struct DroopStats {
+  uint64_t crossings = 0;
+  uint64_t stretch_measured = 0, throttle_measured = 0;
+  int stretch_min = 1 << 30, stretch_max = -1;
+  int throttle_min = 1 << 30, throttle_max = -1;
+};
+
+class Lane {
+ public:
+  Lane(int id, uint64_t seed);
+
+  // CYCLE
+  void drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out, Inputs &in);
+  void check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out, const Inputs &in);
+
+  // STIMULUS
+  void write(uint32_t addr, uint32_t data, ApbDone done = nullptr);
+  void write_strb(uint32_t addr, uint32_t data, uint32_t strb, ApbDone done = nullptr);
+  void read(uint32_t addr, ApbDone done);
+  void write_cfg(uint32_t addr, uint32_t data);  // shadow register
+  void commit();
+  void send_budget(uint32_t milliwatts) { budgets_.push_back(milliwatts); }
+  void assert_reset(int cycles) { reset_left_ = cycles; }
+  void set_brake(bool level) { brake_ = level; }
+  void set_ilim(bool level) { ilim_ = level; }
+  void set_tel_ready_rate(double rate) { tel_ready_rate_ = rate; }
+  void enable_est_reads(bool enable) { est_reads_ = enable; }
+  void enable_background_apb(bool enable) { background_apb_ = enable; }
+  void enable_patch_loads(bool enable) { patch_loads_ = enable; }
+  void fail(uint64_t cycle, const std::string &message);
+
+  // STATE SEEN BY TESTS
+  int id() const { return id_; }
+  bool in_reset() const { return reset_left_ > 0 || !reset_released_; }
+  bool aligned() const { return aligned_; }
+  uint64_t restart() const { return restart_; }
+  int period_active() const { return period_act_; }
+  const Config &active() const { return active_; }
+  const Config &shadow() const { return shadow_; }
+  const std::deque<Boundary> &boundaries() const { return boundaries_; }
+  int errors() const { return errors_; }
+  const std::string &first_error() const { return first_error_; }
+  double power_mw() const { return power_mw_; }
+  double power_avg_100us() const;
+  int cmd() const { return cmd_; }
+  int reason() const { return reason_; }
+  int settled() const { return settled_; }
+  uint32_t budget_active() const { return budget_active_; }
+  int stale_count() const { return stale_count_; }
+  bool settle_in_flight() const { return settle_wait_; }
+  int requested_vid() const { return req_vid_; }
+  int settled_vid() const { return settled_vid_; }
+  uint64_t reset_release() const { return reset_release_cycle_; }
+  std::mt19937_64 &rng() { return rng_; }
+
+  // PLANTS
+  Regulator regulator;
+  Fll fll;
+  Thermal thermal;
+  MarginMonitors margins;
+  Activity activity;
+
+  // FIGURES
+  DroopStats droop;
+  uint64_t loads_checked = 0, loads_missed = 0, loads_unexpected = 0;
+  int load_latency_min = 1 << 30, load_latency_max = -1;
+  uint64_t tel_checked = 0;
+  uint64_t est_compared = 0, est_mismatch = 0;
+  double est_worst_rel = 0;
+  std::string est_worst_field;
+  uint64_t freq_checked = 0, limit_checked = 0;
+  uint64_t patch_switches = 0, apb_ops = 0, budgets_sent = 0;
+  int brake_latency_max = -1;
+  std::vector<std::pair<uint64_t, int>> cmd_trace;  // cycle, command on every change
+
+ private:
+  static constexpr int kPowerWindow = 40000;  // 100 us
+
+  void predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out);
+  void check_commands(uint64_t cycle, const Outputs &out);
+  void check_limits(uint64_t cycle, const Outputs &out, const Inputs &in);
+  void check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in);
+  void check_droop(uint64_t cycle, const Outputs &out, const Inputs &in);
+  void track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in);
+  void track_power(const Inputs &in);
+  void background(uint64_t cycle);
+  void start_patch_load();
+  void poll_patch();
+  void reset_state();
+  DroopModel::Flag transition_flag(uint64_t cycle) const;
+  const EstResult *est_visible(uint64_t cycle) const;
+
+  int id_;
+  std::mt19937_64 rng_;
+  ApbDriver apb_;
+  Config active_, shadow_;
+  bool commit_pending_ = false;
+  uint64_t commit_written_ = 0;
+
+  // Stimulus
+  int reset_left_ = 8;
+  bool reset_released_ = false;
+  bool in_reset_before_ = false;
+  uint64_t reset_release_cycle_ = 0;
+  bool brake_ = false, ilim_ = false;
+  std::deque<uint32_t> budgets_;
+  bool budget_busy_ = false;
+  uint32_t budget_value_ = 0;
+  double tel_ready_rate_ = 1.0;
+  bool est_reads_ = false, background_apb_ = false, patch_loads_ = false;
+  int patch_stage_ = 0;
+
+  // Timebase prediction
+  bool aligned_ = false;
+  uint64_t restart_ = 0, window_origin_ = 0;
+  int period_act_ = 4, period_shadow_ = 4;
+  std::deque<Boundary> boundaries_;
+
+  // Command and limits
+  int cmd_ = 2, settled_ = 0, reason_ = ALB_RSN_BOOT;
+  int ceiling_prev_ = 15;
+  int stale_ceiling_prev_[2] = {15, 15};
+  std::deque<bool> brake_pin_;
+  bool trip_ = false, throt_ = false;
+  int ilim_count_ = 0;
+  bool ilim_prev_ = false;
+  bool therm_outstanding_ = false;
+  int latest_temp_ = 0;           // visible this cycle
+  int latest_temp_next_ = 0;
+  bool accepted_since_boundary_ = false;
+  int stale_count_ = 0;
+  uint32_t budget_pending_ = 0xFFFFF, budget_active_ = 0xFFFFF;
+  uint32_t budget_pending_next_ = 0xFFFFF;
+
+  // Sequencer ports
+  int req_vid_ = 0, req_ratio_ = 50, settled_vid_ = 0;
+  bool settle_wait_ = false, boot_wait_ = false, boot_acked_ = false;
+  uint64_t settle_req_ = 0, settle_lo_ = 0, settle_hi_ = 0, settle_done_ = 0;
+  bool lock_wait_ = false;
+  uint64_t lock_req_ = 0;
+  bool prev_gate_ = true, prev_retain_ = true;
+  int prev_cmd_ = 2;
+  uint64_t brake_pin_high_since_ = 0;
+  bool brake_pin_level_ = false;
+
+  // Droop
+  DroopModel droop_model_;
+  std::array<int, kMonitors> margin_now_ = {32, 32, 32, 32};
+  int droop_level_prev_ = 0;
+  std::vector<uint64_t> stretch_pending_, throttle_pending_;
+  struct DroopTrace {
+    std::array<int, kMonitors> margin;
+    bool stretch, throttle;
+    int flag;
+  };
+  std::deque<DroopTrace> droop_history_;
+
+  // Estimator
+  EstimatorModel est_model_;
+  std::array<uint32_t, kEvents> counts_ = {};
+  std::deque<EstResult> est_results_;
+
+  // Plant power
+  std::vector<float> power_ring_;
+  double power_sum_ = 0;
+  int power_pos_ = 0, power_count_ = 0;
+  double power_mw_ = 0;
+  double thermal_energy_ = 0;
+  int thermal_cycles_ = 0;
+
+  int errors_ = 0;
+  std::string first_error_;
+};
+
+}  // namespace harness
+
+#endif

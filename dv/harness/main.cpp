@@ -1,0 +1,781 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Valb_quad.h"
+#include "lane.h"
+#include "verilated.h"
+
+using namespace harness;
+
+namespace {
+
+// BENCH
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Valb_quad> top;
+  std::vector<std::unique_ptr<Lane>> lanes;
+  Outputs out[kInstances];
+  Inputs in[kInstances];
+  uint64_t cycle = 0;
+  uint64_t gtime0 = 0;
+  uint64_t seed = 1;
+  int failures = 0;
+  std::string reason;
+
+  // Syncs
+  uint64_t first_sync = 300;
+  uint64_t sync_interval = 0;  // cycles, 0 for none after the first
+  std::vector<uint64_t> extra_syncs;
+
+  // Test hooks: before the lanes drive, and after (to override plant answers)
+  std::function<void(uint64_t)> before;
+  std::function<void(int, uint64_t, const Outputs &, Inputs &)> after;
+
+  Bench(int argc, char **argv, uint64_t seed_value) : seed(seed_value) {
+    context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    context->randReset(2);
+    context->randSeed(static_cast<int>(seed_value & 0x7FFFFFFF));
+    top = std::make_unique<Valb_quad>(context.get(), "quad");
+    for (int n = 0; n < kInstances; n++) lanes.push_back(std::make_unique<Lane>(n, seed_value));
+    std::memset(out, 0, sizeof(out));
+    top->i_clk = 0;
+    top->eval();
+    read_outputs();
+  }
+
+  bool gsync_at(uint64_t c) const {
+    if (c == first_sync) return true;
+    if (sync_interval && c > first_sync && (c - first_sync) % sync_interval == 0) return true;
+    return std::find(extra_syncs.begin(), extra_syncs.end(), c) != extra_syncs.end();
+  }
+
+  void read_outputs() {
+    for (int n = 0; n < kInstances; n++) {
+      Outputs &o = out[n];
+      o.prdata = top->o_prdata[n];
+      o.pready = top->o_pready[n];
+      o.pslverr = top->o_pslverr[n];
+      o.irq = top->o_irq[n];
+      o.therm_req = top->o_therm_req[n];
+      o.reg_req = top->o_reg_req[n];
+      o.reg_vid = top->o_reg_vid[n];
+      o.reg_tag = top->o_reg_tag[n];
+      o.fll_req = top->o_fll_req[n];
+      o.fll_ratio = top->o_fll_ratio[n];
+      o.fll_tag = top->o_fll_tag[n];
+      o.clk_gate = top->o_clk_gate[n];
+      o.retain = top->o_retain[n];
+      o.stretch = top->o_droop_stretch[n];
+      o.throttle = top->o_droop_throttle[n];
+      o.issue_throttle = top->o_issue_throttle[n];
+      o.budget_ready = top->o_budget_ready[n];
+      o.tel_valid = top->o_tel_valid[n];
+      for (int w = 0; w < 5; w++) o.tel_words[w] = top->o_tel_data[n][w];
+      o.cmd_valid = top->o_cmd_valid[n];
+      o.cmd_pstate = top->o_cmd_pstate[n];
+      o.cmd_reason = top->o_cmd_reason[n];
+      o.cmd_emerg = top->o_cmd_emerg[n];
+      o.settled = top->o_settled_pstate[n];
+    }
+  }
+
+  void write_inputs(uint64_t gtime, bool gsync) {
+    top->i_gtime = gtime;
+    top->i_gsync = gsync;
+    for (int n = 0; n < kInstances; n++) {
+      const Inputs &i = in[n];
+      top->i_rst_n[n] = i.rst_n;
+      top->i_psel[n] = i.psel;
+      top->i_penable[n] = i.penable;
+      top->i_pwrite[n] = i.pwrite;
+      top->i_paddr[n] = i.paddr;
+      top->i_pwdata[n] = i.pwdata;
+      top->i_pstrb[n] = i.pstrb;
+      top->i_pprot[n] = 0;
+      for (int s = 0; s < kMonitors; s++) top->i_margin_code[n][s] = i.margin_code[s];
+      for (int w = 0; w < 4; w++) {
+        uint32_t word = 0;
+        for (int k = 0; k < 8; k++) word |= static_cast<uint32_t>(i.event_inc[8 * w + k] & 15) << (4 * k);
+        top->i_event_inc[n][w] = word;
+      }
+      top->i_therm_ack[n] = i.therm_ack;
+      top->i_therm_temp[n] = i.therm_temp;
+      top->i_reg_ack[n] = i.reg_ack;
+      top->i_reg_ack_tag[n] = i.reg_ack_tag;
+      top->i_reg_ilim[n] = i.reg_ilim;
+      top->i_fll_lock[n] = i.fll_lock;
+      top->i_fll_lock_tag[n] = i.fll_lock_tag;
+      top->i_pwr_brake[n] = i.brake;
+      top->i_work_pend[n] = i.work_pend;
+      top->i_budget_valid[n] = i.budget_valid;
+      top->i_budget[n] = i.budget;
+      top->i_tel_ready[n] = i.tel_ready;
+    }
+  }
+
+  void step() {
+    uint64_t gtime = gtime0 + cycle;
+    bool gsync = gsync_at(cycle);
+    if (before) before(cycle);
+    for (int n = 0; n < kInstances; n++) {
+      lanes[n]->drive(cycle, gtime, gsync, out[n], in[n]);
+      if (after) after(n, cycle, out[n], in[n]);
+    }
+    write_inputs(gtime, gsync);
+    top->eval();
+    read_outputs();
+    for (int n = 0; n < kInstances; n++) lanes[n]->check(cycle, gtime, gsync, out[n], in[n]);
+    check_alignment();
+    top->i_clk = 1;
+    top->eval();
+    top->i_clk = 0;
+    top->eval();
+    read_outputs();
+    cycle++;
+  }
+
+  // Instances with the same timebase history must load commands in the same cycles
+  void check_alignment() {
+    for (int a = 0; a < kInstances; a++)
+      for (int b = a + 1; b < kInstances; b++) {
+        Lane &x = *lanes[a], &y = *lanes[b];
+        if (!x.aligned() || !y.aligned() || x.in_reset() || y.in_reset()) continue;
+        if (x.restart() != y.restart() || x.period_active() != y.period_active()) continue;
+        bool load_x = out[a].cmd_valid && !out[a].cmd_emerg;
+        bool load_y = out[b].cmd_valid && !out[b].cmd_emerg;
+        if (load_x != load_y) {
+          x.fail(cycle, "decision boundary differs from instance " + std::to_string(b));
+          alignment_errors++;
+        }
+      }
+  }
+  uint64_t alignment_errors = 0;
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) step();
+  }
+
+  template <typename Pred>
+  bool run_until(Pred done, uint64_t limit) {
+    for (uint64_t i = 0; i < limit; i++) {
+      if (done()) return true;
+      step();
+    }
+    return done();
+  }
+
+  void require(bool ok, const std::string &why) {
+    if (ok) return;
+    failures++;
+    if (reason.empty()) reason = why;
+    std::printf("CHECK FAILED: %s\n", why.c_str());
+  }
+
+  void metric(const char *name, double value, const char *unit, const std::string &target) {
+    std::printf("METRIC %s %.6g %s target %s\n", name, value, unit, target.c_str());
+  }
+
+  int finish() {
+    for (auto &lane : lanes)
+      if (lane->errors() && reason.empty()) reason = lane->first_error();
+    int errors = 0;
+    for (auto &lane : lanes) errors += lane->errors();
+    std::printf("harness: %llu cycles, %d check errors, %d target misses\n",
+                static_cast<unsigned long long>(cycle), errors, failures);
+    top->final();
+    if (errors == 0 && failures == 0) {
+      std::printf("TEST PASSED\n");
+      return 0;
+    }
+    std::printf("TEST FAILED: %s\n", reason.c_str());
+    return 1;
+  }
+
+  int errors() const {
+    int e = 0;
+    for (auto &lane : lanes) e += lane->errors();
+    return e;
+  }
+  Lane &lane(int n) { return *lanes[n]; }
+};
+
+std::string plusarg(int argc, char **argv, const char *name, const std::string &fallback) {
+  std::string key = std::string("+") + name + "=";
+  for (int i = 1; i < argc; i++)
+    if (std::strncmp(argv[i], key.c_str(), key.size()) == 0) return argv[i] + key.size();
+  return fallback;
+}
+
+// Full activity and a generous budget, so the policy keeps raising
+void busy_cluster(Lane &lane, double level) {
+  // The reset edges (6000 per bin) read a fully loaded cluster at P2 as bin 1, because the
+  // event rate follows the cluster clock, so the policy would never raise from there
+  for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 1000u * (j + 1));
+  lane.write_cfg(ALB_UTIL_HYST, 100);
+  lane.commit();
+  Activity::Settings settings;
+  settings.phases = false;
+  lane.activity.configure(settings);
+  lane.activity.set_level(level, 120);
+}
+
+void common_setup(Bench &bench) {
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    // An access whose setup phase is the first cycle after reset
+    lane.read(ALB_ID, [&lane](uint32_t data, bool error, uint64_t at) {
+      if (error || data != ALB_ID_VALUE) lane.fail(at, "ID read after reset wrong");
+    });
+  }
+}
+
+uint64_t us(double micro) { return static_cast<uint64_t>(micro * 400.0); }
+
+// TESTS
+
+int test_droop_latency(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_DROOP_REL, (static_cast<uint32_t>(6 + 4 * n) << 16) | 2u);
+    lane.commit();
+    lane.enable_background_apb(true);
+    lane.set_tel_ready_rate(0.7);
+    MarginMonitors::Settings margins;
+    margins.step_gain = 18.0;
+    lane.margins.configure(margins);
+    Activity::Settings activity;
+    activity.idle_min = 400;
+    activity.idle_max = 6000;
+    activity.compute_min_cycles = 2000;
+    activity.compute_max_cycles = 20000;
+    lane.activity.configure(activity);
+    lane.regulator.configure({4, 3, 12, false, 0.1});
+  }
+
+  // Directed droops on random monitors, brake and current-limit pulses
+  bench.before = [&bench](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      std::mt19937_64 &rng = lane.rng();
+      if (rng() % 97 == 0) {
+        int monitor = static_cast<int>(rng() % 4);
+        int margin = static_cast<int>(rng() % 26);
+        int length = 1 + static_cast<int>(rng() % 12);
+        lane.margins.force(monitor, margin, length);
+      }
+      if (cycle % 20000 == static_cast<uint64_t>(5000 * n)) lane.set_brake(true);
+      if (cycle % 20000 == static_cast<uint64_t>(5000 * n + 300)) lane.set_brake(false);
+      if (cycle % 30000 == static_cast<uint64_t>(7000 * n + 100)) lane.set_ilim(true);
+      if (cycle % 30000 == static_cast<uint64_t>(7000 * n + 140)) lane.set_ilim(false);
+      if (cycle % 6000 == static_cast<uint64_t>(1500 * n))
+        lane.send_budget(12000 + static_cast<uint32_t>(rng() % 25000));
+    }
+  };
+  bench.run(us(1500));
+
+  DroopStats total;
+  for (int n = 0; n < kInstances; n++) {
+    const DroopStats &d = bench.lane(n).droop;
+    total.crossings += d.crossings;
+    total.stretch_measured += d.stretch_measured;
+    total.throttle_measured += d.throttle_measured;
+    total.stretch_min = std::min(total.stretch_min, d.stretch_min);
+    total.stretch_max = std::max(total.stretch_max, d.stretch_max);
+    total.throttle_min = std::min(total.throttle_min, d.throttle_min);
+    total.throttle_max = std::max(total.throttle_max, d.throttle_max);
+  }
+  bench.metric("droop_crossings", static_cast<double>(total.crossings), "count", ">=1000");
+  bench.metric("droop_stretch_latency_min", total.stretch_min, "cycles", "2");
+  bench.metric("droop_stretch_latency_max", total.stretch_max, "cycles", "2");
+  bench.metric("droop_throttle_latency_min", total.throttle_min, "cycles", "3");
+  bench.metric("droop_throttle_latency_max", total.throttle_max, "cycles", "3");
+  bench.require(total.crossings >= 1000, "too few droop crossings");
+  bench.require(total.stretch_min == 2 && total.stretch_max == 2, "stretch latency not 2");
+  bench.require(total.throttle_measured == 0 || (total.throttle_min == 3 && total.throttle_max == 3),
+                "throttle latency not 3");
+  bench.require(total.throttle_measured > 100, "too few level-2 crossings");
+  return bench.finish();
+}
+
+int test_b16_shortest(Bench &bench) {
+  const uint64_t periods = 2000;
+  bench.sync_interval = 400 * kGridCycles;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_PERIOD, 1);
+    lane.enable_background_apb(true);
+    lane.enable_patch_loads(true);
+    lane.set_tel_ready_rate(n == 3 ? 0.3 : 1.0);
+  }
+  bench.run(bench.first_sync + kGridCycles * periods + 40);
+
+  uint64_t loads = 0, missed = 0, unexpected = 0, switches = 0, budgets = 0, ops = 0;
+  int latency_min = 1 << 30, latency_max = -1;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    loads += lane.loads_checked;
+    missed += lane.loads_missed;
+    unexpected += lane.loads_unexpected;
+    switches += lane.patch_switches;
+    budgets += lane.budgets_sent;
+    ops += lane.apb_ops;
+    latency_min = std::min(latency_min, lane.load_latency_min);
+    latency_max = std::max(latency_max, lane.load_latency_max);
+    bench.require(lane.period_active() == 1, "PERIOD 1 not active");
+  }
+  bench.metric("b16_commands", static_cast<double>(loads), "count", ">=8000");
+  bench.metric("b16_latency_min", latency_min, "cycles", "16");
+  bench.metric("b16_latency_max", latency_max, "cycles", "16");
+  bench.metric("b16_missed", static_cast<double>(missed + unexpected), "count", "0");
+  bench.metric("b16_patch_switches", static_cast<double>(switches), "count", ">=4");
+  bench.metric("b16_budget_updates", static_cast<double>(budgets), "count", ">=100");
+  bench.metric("b16_apb_ops", static_cast<double>(ops), "count", "info");
+  bench.require(loads >= periods * kInstances, "fewer than 2,000 periods per instance checked");
+  bench.require(latency_min == 16 && latency_max == 16, "command latency not exactly 16");
+  bench.require(missed + unexpected == 0, "missed or unexpected commands");
+  bench.require(switches >= 4, "too few patch switches under traffic");
+  bench.require(budgets >= 100, "too few budget updates");
+  return bench.finish();
+}
+
+// Budget tracking of the closed loop after load and budget steps
+int test_cap_step(Bench &bench, int period, int argc, char **argv) {
+  int kp = std::atoi(plusarg(argc, argv, "kp", "128").c_str());
+  int ki = std::atoi(plusarg(argc, argv, "ki", "32").c_str());
+  int eshift = std::atoi(plusarg(argc, argv, "eshift", "4").c_str());
+  const double settle_us = 300, step_us = 600;
+  const int steps = 3;
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+
+  struct Plan {
+    double level[steps];
+    uint32_t budget[steps];
+  };
+  const Plan plans[kInstances] = {
+      {{0.85, 1.0, 0.85}, {22000, 22000, 22000}},
+      {{1.0, 0.85, 1.0}, {24000, 24000, 24000}},
+      {{1.0, 1.0, 1.0}, {22000, 26000, 20000}},
+      {{0.9, 0.9, 0.9}, {26000, 19000, 23000}},
+  };
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_PERIOD, static_cast<uint32_t>(period));
+    if (kp != 128 || ki != 32 || eshift != 4) {
+      lane.write_cfg(ALB_CAP_GAIN, (static_cast<uint32_t>(ki & 0xFFFF) << 16) |
+                                       static_cast<uint32_t>(kp & 0xFFFF));
+      lane.write_cfg(ALB_CAP_CFG, (static_cast<uint32_t>(eshift) << 4) | 1u);
+      lane.commit();
+    }
+    busy_cluster(lane, plans[n].level[0]);
+    lane.send_budget(plans[n].budget[0]);
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+  }
+
+  uint64_t start = bench.first_sync + us(200);
+  double worst_error[kInstances] = {0, 0, 0, 0};
+  int worst_span[kInstances] = {0, 0, 0, 0};
+  double worst_all = 0;
+  int span_all = 0;
+  bench.run(start);
+  for (int s = 0; s < steps; s++) {
+    uint64_t step_at = bench.cycle;
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      if (s > 0) {
+        if (plans[n].level[s] != plans[n].level[s - 1]) lane.activity.set_level(plans[n].level[s], 120);
+        if (plans[n].budget[s] != plans[n].budget[s - 1]) lane.send_budget(plans[n].budget[s]);
+      }
+    }
+    bench.run(us(settle_us));
+
+    // From 300 us after the step to the next step, sampled every microsecond
+    std::vector<int> span_min(kInstances, 15), span_max(kInstances, 0);
+    uint64_t end = step_at + us(step_us);
+    uint64_t last_window = end - us(100);
+    while (bench.cycle < end) {
+      bench.run(kWindowCycles);
+      for (int n = 0; n < kInstances; n++) {
+        Lane &lane = bench.lane(n);
+        double budget = plans[n].budget[s];
+        double error = std::fabs(lane.power_avg_100us() - budget) / budget;
+        if (s > 0 || bench.cycle > step_at + us(settle_us)) worst_error[n] = std::max(worst_error[n], error);
+        if (bench.cycle >= last_window) {
+          span_min[n] = std::min(span_min[n], lane.cmd());
+          span_max[n] = std::max(span_max[n], lane.cmd());
+        }
+      }
+    }
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      // Commands of the last 100 us, not only the samples
+      for (const auto &change : lane.cmd_trace)
+        if (change.first >= last_window && change.first < end) {
+          span_min[n] = std::min(span_min[n], change.second);
+          span_max[n] = std::max(span_max[n], change.second);
+        }
+      int span = span_max[n] - span_min[n];
+      worst_span[n] = std::max(worst_span[n], span);
+      std::printf("step %d inst %d: level %.2f budget %u avg100 %.0f mW error %.2f%% P%d..P%d\n", s,
+                  n, plans[n].level[s], plans[n].budget[s], lane.power_avg_100us(),
+                  100.0 * worst_error[n], span_min[n], span_max[n]);
+    }
+  }
+  for (int n = 0; n < kInstances; n++) {
+    worst_all = std::max(worst_all, worst_error[n]);
+    span_all = std::max(span_all, worst_span[n]);
+  }
+  std::string name = "cap_step_p" + std::to_string(period);
+  bench.metric((name + "_power_error").c_str(), 100.0 * worst_all, "%", "<=3");
+  bench.metric((name + "_pstate_span").c_str(), span_all, "pstates", "<=1");
+  std::printf("cap gains KP %d KI %d ESHIFT %d\n", kp, ki, eshift);
+  bench.require(worst_all <= 0.03, "100 us average power outside 3% of budget");
+  bench.require(span_all <= 1, "sustained oscillation wider than one P-state");
+  return bench.finish();
+}
+
+int test_est_accuracy(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  bench.extra_syncs = {us(400) + 123, us(900) + 777};  // off-grid syncs never move windows
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.enable_est_reads(true);
+    if (n == 1) {
+      for (int j = 0; j < 16; j++)
+        lane.write_cfg(ALB_EST_W(j), (static_cast<uint32_t>(300 + 97 * j) << 16) |
+                                         static_cast<uint32_t>(2000 - 61 * j));
+      lane.write_cfg(ALB_EST_K, 0x2952);
+      lane.commit();
+    }
+    lane.thermal.set_junction(70 + 8 * n);
+    lane.thermal.set_sink(60 + 8 * n);
+  }
+  bench.run(us(1400));
+
+  uint64_t compared = 0, mismatch = 0;
+  double worst = 0;
+  for (int n = 0; n < kInstances; n++) {
+    compared += bench.lane(n).est_compared;
+    mismatch += bench.lane(n).est_mismatch;
+    worst = std::max(worst, bench.lane(n).est_worst_rel);
+  }
+  bench.metric("est_reads_compared", static_cast<double>(compared), "count", ">=2000");
+  bench.metric("est_fixed_mismatches", static_cast<double>(mismatch), "count", "0");
+  bench.metric("est_double_error", 100.0 * worst, "%", "<=0.5");
+  bench.require(compared >= 2000, "too few estimator reads");
+  bench.require(mismatch == 0, "estimator not bit-exact to the fixed-point model");
+  bench.require(worst <= 0.005, "estimator more than 0.5% from the double-precision model");
+  return bench.finish();
+}
+
+int test_corner_droop_vraise(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  int injected = 0, guard_only = 0;
+  std::vector<uint64_t> armed(kInstances, 0);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    busy_cluster(lane, 0.6);
+    lane.send_budget(60000);
+    MarginMonitors::Settings quiet;
+    quiet.step_gain = 0;
+    quiet.noise = 0;
+    lane.margins.configure(quiet);
+    lane.regulator.configure({4, 4, 12, n >= 2, 0});  // two instances settle by timeout
+  }
+  // Each VID raise gets one droop a few cycles in; margin 21 crosses only the guard set
+  std::vector<int> last_vid(kInstances, 0);
+  bench.after = [&](int n, uint64_t cycle, const Outputs &out, Inputs &) {
+    Lane &lane = bench.lane(n);
+    if (out.reg_req && out.reg_vid > lane.settled_vid() && lane.aligned()) armed[n] = cycle + 6 + lane.rng()() % 10;
+    if (armed[n] && cycle == armed[n]) {
+      armed[n] = 0;
+      bool guard = (injected % 2) == 0;
+      lane.margins.force(static_cast<int>(lane.rng()() % 4), guard ? 21 : 13, 3 + static_cast<int>(lane.rng()() % 30));
+      injected++;
+      if (guard) guard_only++;
+    }
+    if (cycle % us(150) == static_cast<uint64_t>(n) * 1000 && cycle > us(100)) {
+      // Drop the load so the policy lowers, then raise it again
+      lane.activity.set_level(lane.activity.intensity() > 0.3 ? 0.05 : 0.9, 100);
+    }
+  };
+  bench.run(us(1600));
+  bench.metric("vraise_droops", injected, "count", ">=40");
+  bench.metric("vraise_guard_only_droops", guard_only, "count", ">=20");
+  bench.require(injected >= 40, "too few droops during voltage raises");
+  return bench.finish();
+}
+
+int test_corner_trip_before_fraise(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  // Slow slew setting gives a long timeout, so the harness owns the settle acknowledge
+  struct Trial {
+    int offset = -3;
+    uint64_t ack_at = 0, trip_at = 0, clear_at = 0;
+    int tag = 0;
+    bool active = false;
+  };
+  std::vector<Trial> trials(kInstances);
+  int done = 0, overshoot = 0, raises_after_trip = 0;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_DVFS_CFG, (40u << 16) | 40u);
+    lane.commit();
+    busy_cluster(lane, 0.9);
+    lane.send_budget(60000);
+    lane.regulator.configure({4, 3, 12, true, 0});
+    trials[n].offset = -3 + n;
+  }
+  bench.after = [&](int n, uint64_t cycle, const Outputs &out, Inputs &in) {
+    Lane &lane = bench.lane(n);
+    Trial &t = trials[n];
+    int trip_ratio = lane.active().pstate[lane.active().trip_pstate].ratio;
+    if (!t.active && out.reg_req && out.reg_vid > lane.settled_vid() && lane.aligned() &&
+        lane.active().slew_cps == 40 && !lane.in_reset() && cycle > t.clear_at + us(20)) {
+      t.active = true;
+      t.tag = out.reg_tag;
+      t.ack_at = cycle + 60 + lane.rng()() % 40;
+      t.trip_at = t.ack_at + t.offset;
+      lane.thermal.set_silent(true);  // keeps a sample request outstanding for the forced trip
+    }
+    if (!t.active) return;
+    if (cycle == t.ack_at) {
+      in.reg_ack = true;
+      in.reg_ack_tag = t.tag;
+    }
+    if (cycle == t.trip_at) {
+      in.therm_ack = true;
+      in.therm_temp = 1760;
+    }
+    if (cycle >= t.trip_at + 2 && out.fll_ratio > trip_ratio && out.fll_req)
+      raises_after_trip++;
+    if (cycle == t.trip_at + 400) {
+      if (out.fll_ratio > trip_ratio) {
+        overshoot++;
+        lane.fail(cycle, "FLL ratio above the trip ratio 400 cycles after a trip");
+      }
+      in.therm_ack = true;
+      in.therm_temp = 900;
+      t.active = false;
+      lane.thermal.set_silent(false);
+      t.clear_at = cycle;
+      done++;
+      t.offset = t.offset >= 3 ? -3 : t.offset + 1;
+    }
+  };
+  bench.run_until([&] { return done >= 28; }, us(4000));
+  bench.metric("trip_trials", done, "count", ">=28");
+  bench.metric("trip_fraise_after_trip", raises_after_trip, "count", "0");
+  bench.metric("trip_overshoot", overshoot, "count", "0");
+  bench.require(done >= 28, "too few trip trials (each offset -3 to +3 four times)");
+  bench.require(raises_after_trip == 0, "frequency raised after a trip");
+  return bench.finish();
+}
+
+int test_corner_stale3(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  int onsets = 0, onset_ok = 0, clears_ok = 0, clears = 0;
+  struct Trial {
+    int stage = 0;
+    uint64_t third = 0, resume = 0;
+  };
+  std::vector<Trial> trials(kInstances);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    busy_cluster(lane, 0.9);
+    lane.send_budget(60000);
+    if (n >= 2) lane.write_cfg(ALB_PERIOD, n == 2 ? 1 : 7);
+  }
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      Trial &t = trials[n];
+      if (t.stage == 0 && cycle > us(300) + static_cast<uint64_t>(n) * 3331 && lane.cmd() > 6 &&
+          lane.aligned()) {
+        lane.thermal.set_silent(true);
+        t.stage = 1;
+      } else if (t.stage == 1 && lane.stale_count() >= lane.active().stale_periods) {
+        t.third = lane.boundaries().back().cycle;
+        t.stage = 2;
+      } else if (t.stage == 2 && cycle == t.third + 3) {
+        // lane.cmd() is the command of the cycle before, B+2
+        onsets++;
+        bool ok = lane.cmd() <= lane.active().stale_pstate && lane.reason() == ALB_RSN_STALE;
+        if (ok) onset_ok++;
+        else lane.fail(cycle, "STALE limit not binding 2 cycles after the third silent period");
+      } else if (t.stage == 2 && cycle == t.third + 3000) {
+        lane.thermal.set_silent(false);
+        t.stage = 3;
+      } else if (t.stage == 3 && lane.stale_count() == 0) {
+        t.resume = cycle;
+        t.stage = 4;
+      } else if (t.stage == 4 && lane.boundaries().back().cycle > t.resume &&
+                 cycle == lane.boundaries().back().cycle + kCmdSlot + 1) {
+        clears++;
+        bool ok = lane.reason() != ALB_RSN_STALE;
+        if (ok) clears_ok++;
+        else lane.fail(cycle, "command still held by STALE after a fresh sample");
+        t.stage = 0;
+      }
+    }
+  };
+  bench.run(us(900));
+  bench.metric("stale_onsets", onsets, "count", ">=8");
+  bench.metric("stale_onset_on_time", onset_ok, "count", std::to_string(onsets));
+  bench.metric("stale_cleared_next_sample", clears_ok, "count", std::to_string(clears));
+  bench.require(onsets >= 8 && onset_ok == onsets, "STALE onset not at the third silent boundary");
+  bench.require(clears >= 8 && clears_ok == clears, "STALE not cleared by the next sample");
+  return bench.finish();
+}
+
+int test_corner_reset_midslew(Bench &bench) {
+  bench.sync_interval = 16 * kGridCycles;
+  common_setup(bench);
+  int resets = 0, midslew = 0;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.regulator.start_mid_slew(n % 2 ? 170 : 95, n % 2 ? 90 : 180);
+    busy_cluster(lane, 0.8);
+    lane.send_budget(n % 2 ? 60000 : 9000);
+  }
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      if (lane.in_reset() || cycle < us(150)) continue;
+      if (cycle % us(40) == static_cast<uint64_t>(n) * 997)
+        lane.activity.set_level(lane.activity.intensity() > 0.3 ? 0.03 : 0.95, 100);
+      // Reset in mid-period while the rail is moving, 60 us or more after the last one
+      bool due = cycle > lane.reset_release() + us(60);
+      if (due && lane.regulator.slewing() && lane.rng()() % 8 == 0) {
+        int length = 1 + static_cast<int>(lane.rng()() % 40);
+        uint64_t phase = (cycle + length - bench.first_sync) % bench.sync_interval;
+        if (phase < 4 || phase + 4 > bench.sync_interval) length += 10;  // no sync at release
+        lane.assert_reset(length);
+        resets++;
+        midslew++;
+        lane.read(ALB_ID, [&lane](uint32_t data, bool error, uint64_t at) {
+          if (error || data != ALB_ID_VALUE) lane.fail(at, "ID read after reset wrong");
+        });
+        busy_cluster(lane, 0.95);
+        lane.send_budget(lane.rng()() % 2 ? 60000 : 9000);
+      }
+    }
+  };
+  bench.run(us(1600));
+  uint64_t freq_checks = 0;
+  for (int n = 0; n < kInstances; n++) freq_checks += bench.lane(n).freq_checked;
+  bench.metric("midslew_resets", midslew, "count", ">=8");
+  bench.metric("midslew_frequency_checks", static_cast<double>(freq_checks), "cycles", "info");
+  bench.metric("midslew_alignment_errors", static_cast<double>(bench.alignment_errors), "count", "0");
+  bench.require(midslew >= 8, "too few resets during a slew");
+  return bench.finish();
+}
+
+int test_dr9_period_skew(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) busy_cluster(bench.lane(n), 0.7);
+  // Second sync at first_sync + 64 grid steps; the writes land at different times before it
+  uint64_t next_sync = bench.first_sync + 2 * bench.sync_interval;
+  const uint64_t write_at[kInstances] = {bench.first_sync + bench.sync_interval + 10,
+                                         next_sync - 30000, next_sync - 200, next_sync - 40};
+  int checked_before = 0, checked_after = 0;
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      if (cycle == write_at[n]) {
+        if (n == 3) lane.write_cfg(ALB_PERIOD, 3);
+        lane.write_cfg(ALB_PERIOD, 2);
+      }
+      if (cycle == next_sync - 8)
+        lane.read(ALB_PERIOD_ACT, [&lane, &checked_before](uint32_t data, bool, uint64_t at) {
+          checked_before++;
+          if ((data & 0x7F) != 4) lane.fail(at, "PERIOD_ACT changed before the sync");
+        });
+      if (cycle == next_sync + 50)
+        lane.read(ALB_PERIOD_ACT, [&lane, &checked_after](uint32_t data, bool, uint64_t at) {
+          checked_after++;
+          if ((data & 0x7F) != 2) lane.fail(at, "PERIOD_ACT not 2 after the sync");
+        });
+    }
+  };
+  bench.run(next_sync + 40 * kGridCycles);
+  bool same = true;
+  for (int n = 1; n < kInstances; n++) {
+    const auto &a = bench.lane(0).boundaries(), &b = bench.lane(n).boundaries();
+    same = same && a.size() == b.size() && bench.lane(n).period_active() == 2;
+    for (size_t i = 0; same && i < a.size(); i++) same = a[i].cycle == b[i].cycle;
+  }
+  bench.metric("dr9_alignment_errors", static_cast<double>(bench.alignment_errors), "count", "0");
+  bench.metric("dr9_period_act_reads", checked_before + checked_after, "count", "8");
+  bench.require(same, "instances decide at different boundaries after the sync");
+  bench.require(checked_before + checked_after == 8, "PERIOD_ACT reads missing");
+  return bench.finish();
+}
+
+int test_soak(Bench &bench, uint64_t cycles) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.enable_background_apb(true);
+    lane.enable_est_reads(n == 0);
+    lane.set_tel_ready_rate(0.8);
+    lane.regulator.configure({4, 3, 12, n == 3, 0.2});
+    Fll::Settings fll;
+    fll.drop_lock_rate = n == 2 ? 0.05 : 0;
+    lane.fll.configure(fll);
+  }
+  bench.before = [&bench](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      if (lane.rng()() % 211 == 0) lane.margins.force(static_cast<int>(lane.rng()() % 4), static_cast<int>(lane.rng()() % 26), 1 + static_cast<int>(lane.rng()() % 20));
+      if (cycle % 50000 == static_cast<uint64_t>(n) * 9000) lane.set_brake(true);
+      if (cycle % 50000 == static_cast<uint64_t>(n) * 9000 + 500) lane.set_brake(false);
+    }
+  };
+  bench.run(cycles);
+  return bench.finish();
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string test = plusarg(argc, argv, "test", "");
+  uint64_t seed = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
+  Bench bench(argc, argv, seed);
+  bench.first_sync = 300 + seed % 700;
+  bench.gtime0 = (seed % 3 == 0) ? ((1ull << 40) - 200000) : seed * 1000003ull;
+  std::printf("harness: test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
+
+  if (test == "droop_latency") return test_droop_latency(bench);
+  if (test == "b16_shortest") return test_b16_shortest(bench);
+  if (test == "cap_step_p4") return test_cap_step(bench, 4, argc, argv);
+  if (test == "cap_step_p64") return test_cap_step(bench, 64, argc, argv);
+  if (test == "est_accuracy") return test_est_accuracy(bench);
+  if (test == "corner_droop_vraise") return test_corner_droop_vraise(bench);
+  if (test == "corner_trip_before_fraise") return test_corner_trip_before_fraise(bench);
+  if (test == "corner_stale3") return test_corner_stale3(bench);
+  if (test == "corner_reset_midslew") return test_corner_reset_midslew(bench);
+  if (test == "dr9_period_skew") return test_dr9_period_skew(bench);
+  if (test == "soak_random") return test_soak(bench, us(20000));
+  std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
+  return 2;
+}

@@ -1,0 +1,81 @@
+# Albufeira-PCU
+
+Albufeira-PCU is the power control unit of one tensor cluster of an
+inference accelerator. One instance runs per cluster on the shared 400 MHz
+reference clock. It answers rail droop at a fixed latency, decides a
+P-state on a fixed schedule from a policy table, a power cap and hard
+limits, and sequences the regulator, the FLL, the clock gate and retention
+so that frequency never runs ahead of voltage.
+
+```
+            i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
+                 |             |             |            |          |
+            +----v----+   +----v----+        |      +-----v----+ +---v-----+
+            | droop   |   | est     |        |      | btport   | | regs    |
+            | 2/3 cyc |   | MAC,PWL |        |      | mailbox, | | config, |
+            +--+---+--+   | EWMAs   |        |      | telemetry| | events, |
+   o_droop_*<--+   |      +----+----+        |      +-----+----+ | hist    |
+                   |           |             |            |      +----+----+
+   i_gtime,   +----v----+ +----v----+  +-----v----+       |           |
+   i_gsync -->| sched   | | quant   |->| policy   |       |   active config
+              | B..B+17 | +---------+  | ROM+patch|       |           |
+              +----+----+              +-----+----+       |           |
+                   | slots  +---------+      |            |           |
+                   +------->| cap PI  |------+            |           |
+                            +----+----+      |            |           |
+   i_pwr_brake -> sync --------->+-----------v------------v--+        |
+   i_reg_ilim ------------------>| arb: limits, command reg  |<-------+
+                                 +-------------+-------------+
+                                               | cmd, cmd_next
+                                        +------v------+
+                                        | dvfs        |--> o_reg_*, o_fll_*,
+                                        | V/F/gate/ret|    o_clk_gate, o_retain
+                                        +-------------+
+```
+
+## Features
+
+- Droop responder: four 32-bit margin codes, per-sensor thresholds for
+  three levels with a guard set during voltage transitions, clock-stretch
+  request exactly 2 cycles and issue throttle exactly 3 cycles after a
+  crossing, release by hysteresis and hold count one level at a time.
+- Decision schedule on a 2.5 us grid aligned to a global sync: PERIOD of
+  2.5 to 160 us, a fixed 10 us cap tick, every command exactly 16 cycles
+  after its boundary.
+- Activity power estimator: 32 window counters, one pipelined 16x16 MAC,
+  V squared scaling, a 16-segment leakage PWL, EWMAs at 10 us, 100 us and
+  1 ms.
+- Quantizer with hysteresis, 4,096-entry generated policy ROM with parity,
+  two APB-loaded patch banks with a CRC-32 check and a switch at a period
+  boundary, safe fallback.
+- PI cap controller with anti-windup and a dithered fractional ceiling.
+- Eight hard limits (brake, trip, droop level 3, current limit, thermal
+  throttle, peak power, Vmax, stale sensor) that always win, with reason
+  codes and a single-writer command register.
+- DVFS sequencer with a settled-VID lower bound, tags, redirect of a
+  transition in flight, table adoption, a brake fast path and a safe boot.
+- APB4 registers with shadowed configuration committed on request at a
+  period boundary, a 128-record timestamped event log and 48-bit residency
+  histograms.
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| rtl/ | SystemVerilog, one folder per unit; `alb_pcu_sim.f` (simulation, with macro models) and `alb_pcu_syn.f` (synthesis) |
+| sw/include/ | `alb_pcu_regs.h`, the register header |
+| doc/ | specification (`interface.rst`), microarchitecture, design review, verification plan, known issues |
+| dv/ | unit testbenches, the top-level testbench, the C++ model, the four-instance harness |
+| syn/ | constraints and layout settings |
+| scripts/ | the policy ROM generator and helper scripts |
+| tools/ | everything that names the team's tools; see `tools/README.rst` |
+
+## Building and testing
+
+The test command is `make test`. CI runs `bash .ci/run`, which installs
+what it needs and runs `make lint`, `make elab` and `make test`. A single
+test runs with `make test TESTS=e2e`.
+
+## Measured results
+
+Results are filled in from the runs named beside them.
