@@ -6,7 +6,7 @@ TOP           := alb_pcu
 
 include tools/tools.mk
 
-.PHONY: all lint test elab synth pnr clean
+.PHONY: all lint test elab formal coverage mutants synth pnr clean
 
 all: lint test elab
 
@@ -20,6 +20,9 @@ test:
 
 elab:
 	$(tool_elab)
+
+formal:
+	bash scripts/formal.sh
 
 synth:
 	$(tool_synth)

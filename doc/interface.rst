@@ -889,7 +889,8 @@ a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
 order, oldest first. OVERFLOW waits while any pending queue is full, so that
 a source raising an event every cycle cannot turn every free slot into
 another drop. An event that meets a full pending queue (two entries at the start of
-the cycle) is dropped and counted; while the FIFO is full the queues hold. When room returns after
+the cycle, none of which is written to the FIFO in that cycle) is dropped
+and counted; while the FIFO is full the queues hold. When room returns after
 drops, an OVERFLOW record (data = drops since the last one, saturating) is
 written. An EPOCH record (ts = {16'b0, i_gtime[63:40]}, data 0) is written
 after reset and whenever ``i_gtime[63:40]`` changes. STATUS.EVT_OVF is set on

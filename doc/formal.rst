@@ -1,0 +1,329 @@
+Formal proofs
+=============
+
+Five units carry properties that random simulation hits least often. They
+are the arbiter's command register, the event log, the DVFS sequencer, the
+slot chain of the scheduler and the droop responder. Each has its own proof job
+under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
+front end. ``bash scripts/formal.sh`` runs every job (this is the body of
+``make formal``), writes everything under ``build/formal/`` and prints one
+line per property group with its engine, mode and depth. It exits non-zero
+when a group fails, errors, times out or ends undecided.
+
+Structure
+---------
+
+Every job folder holds three files and the ``.sby`` script:
+
+* ``alb_<unit>_formal.sv`` is the harness. It instantiates the unit with
+  every input free, holds reset in the first cycle and states the input
+  assumptions listed below. Reset may be asserted again at any later cycle.
+* ``alb_<unit>_check.sv`` is the checker. It receives the unit's ports and
+  the internal registers it needs, keeps a small reference or history of its
+  own, and computes one flag per property.
+* ``alb_<unit>_bind.sv`` binds the checker into every instance of the unit.
+  The event log harness instantiates its checker instead, because its
+  tracked event is picked by free inputs of the harness.
+
+With ``FORMAL`` defined, the checker states each flag as an immediate
+assertion in a clocked ``always`` block, which is the form the proof flow
+accepts. Without it, the same flag is a concurrent assertion with an
+``$error`` message, so a simulation run checks the same properties. The
+units' own concurrent assertions sit behind ``SYNTHESIS``, which the proof
+jobs define.
+
+Names follow one pattern. ``f_`` is a property, ``h_`` is a helper
+invariant that ties the checker's state to the unit's own so that
+induction closes, and ``c_`` is a cover point. Helpers are proved like
+properties. Each job also has a cover task that reaches its cover points,
+so that no property passes only because its precondition never occurs.
+
+Results
+-------
+
+These are the figures of one run of the script on an 8-core machine that
+was busy with other jobs. The whole run took 100 s.
+"k-induction, depth k" means the base case is checked to depth k from reset
+and the induction step closes at k or below, so the property holds at any
+depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 24 10 30
+
+   * - Group
+     - Engine
+     - Mode, depth
+     - Time
+     - Result
+   * - arb_prove
+     - smtbmc yices
+     - k-induction, 4
+     - 2 s
+     - pass
+   * - arb_cover
+     - smtbmc yices
+     - cover, 6
+     - 2 s
+     - all 3 reached
+   * - evlog_prove
+     - smtbmc yices
+     - k-induction, 3
+     - 29 s
+     - pass
+   * - evlog_cover
+     - smtbmc yices
+     - cover, 10
+     - 9 s
+     - all 2 reached
+   * - evlog_drop_rule
+     - smtbmc yices
+     - bmc, 8
+     - 5 s
+     - counterexample at step 4, known issue
+   * - dvfs_prove
+     - smtbmc bitwuzla
+     - k-induction, 3
+     - 35 s
+     - pass
+   * - dvfs_cover
+     - smtbmc bitwuzla
+     - cover, 14
+     - 6 s
+     - all 2 reached
+   * - sched_prove
+     - smtbmc yices
+     - k-induction, 20
+     - 3 s
+     - pass
+   * - sched_cover
+     - smtbmc yices
+     - cover, 24
+     - 2 s
+     - all 2 reached
+   * - droop_prove
+     - smtbmc yices
+     - k-induction, 4
+     - 4 s
+     - pass
+   * - droop_cover
+     - smtbmc yices
+     - cover, 8
+     - 2 s
+     - all 2 reached
+
+No unit has a size parameter, so
+every proof runs at the shipped sizes (16 P-states, 7 event sources with
+two-entry queues, a 128-record FIFO, a 1,000-cycle grid and 400-cycle
+windows). The long counters of the scheduler are covered by helper
+invariants rather than by depth.
+
+Limit arbiter
+-------------
+
+The checker keeps the ceilings, command, reason, decision and slot-15 load
+of the previous cycle. From them it forms the command that the
+specification requires, which is the minimum of the base value and every
+ceiling, with the lower limit index winning a tie.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_cmd_ceiling``
+     - The command never exceeds any ceiling registered in the cycle before.
+   * - ``f_rise_on_load``
+     - The command rises only in the cycle after a slot-15 load.
+   * - ``f_cmd_next``
+     - ``o_cmd_next`` equals the command of the next cycle.
+   * - ``f_cmd_min``
+     - The command equals the reference minimum.
+   * - ``f_reason_limit`` and ``f_reason``
+     - Whenever a ceiling binds, the reason is the code of the binding limit, and otherwise it is the decision's reason on a load and unchanged between loads.
+   * - ``f_emerg``
+     - The emergency flag is set exactly when a limit binds and lowers the command.
+
+No input is constrained. The slot vector, the ceilings' sources and the
+configuration are free in every cycle, which covers a limit landing in any
+slot, and more than the scheduler can produce.
+
+Event log
+---------
+
+For every source the checker counts accepted events and the FIFO writes
+taken from that source's queue, modulo 8. One accepted event, chosen by
+free inputs, is then followed. Its sequence number within its source names
+the queue write that must carry it, and after that write the number of
+records ahead of it names the pop that must return it. Because the choice
+is free, the result holds for every event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_queue_conserve``
+     - Accepted minus written equals the queue fill for every source, so no queue loses or repeats an event.
+   * - ``f_drop_only_full`` and ``f_drops_counted``
+     - An event is dropped only when its queue holds two entries, and every drop is counted in ``o_drops`` (saturating).
+   * - ``f_track_content``
+     - The write due for the tracked event carries its timestamp, code and data, which proves order within a source and a single write.
+   * - ``f_pop_content``
+     - The pop due for the tracked record returns it unchanged.
+   * - ``f_count_range``, ``f_no_write_full``, ``f_no_pop_empty``, ``f_pop_head_valid``
+     - The FIFO count stays within 0 to 128, nothing is written when full without a pop in the same cycle, nothing is popped when empty, and a pop always finds a valid head.
+
+The helpers place the tracked event in its queue slot, in its RAM word
+(read through the macro model) or in the head register, and tie the count
+to the pointers. Global time, events, ``i_head_wanted`` and the pick are
+free. One assumption models the register file. A pop request comes only in
+a cycle after ``o_head_ready_nxt`` was high while the head was wanted,
+because an EVT_LO read completes only then.
+
+Known issue. The specification drops an event that meets a queue holding
+two entries at the start of the cycle. The unit keeps such an event when
+the queue is written to the FIFO in the same cycle. The ``drop_rule`` task
+states the specification's rule and fails at step 4. In the
+counterexample source 0 holds two entries, its oldest is written, and a new source-0 event in that cycle is
+queued instead of dropped. No event is lost either way. One of the two
+must change, and the task stays in the script as an expected failure until
+then.
+
+DVFS sequencer
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_ratio_bound``
+     - The requested FLL ratio never exceeds maxratio of the settled VID in the sequencer's table copy (the ratio of the highest P-state whose VID is at most the settled VID, or P0's ratio when there is none).
+   * - ``f_settled_rise``
+     - The settled VID rises only in the cycle after a settle wait ends on an acknowledge with the current tag (not during boot) or on its timeout, and then becomes the requested VID.
+   * - ``f_reg_pulse``, ``f_reg_tag``, ``f_fll_tag``
+     - A regulator request is one cycle long, and each request on either port comes with the next tag while the tag never moves without one.
+   * - ``f_no_step_in_wait``
+     - While a lock or settle wait is pending (a lock wait whose target ratio is not below the requested one, or a settle wait whose target VID is the requested one), the next cycle has no VID request, no gate or retention change and no ratio rise. The brake, a lowering redirect and a lock-timeout retry may still request a ratio that is not higher.
+
+The proof assumes that the committed table has VID and ratio
+non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the
+sequencer configuration change only in a cycle with ``i_table_commit``
+high or right after reset. Commands, next commands, droop level, brake,
+acknowledges, locks and tags are free. The helpers keep the table copy
+ordered, the target's VID and ratio equal to its entry in the copy, and the
+settled VID at or below the requested one.
+
+The table order has no simulation twin. The DVFS unit testbench commits
+tables that the register file would refuse, and the proof does not cover
+them.
+
+Scheduler
+---------
+
+The checker counts the cycles since the latest boundary (``o_slot[0]``),
+grid step and window start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_slot_onehot``
+     - At most one of slots 1 to 15 is high.
+   * - ``f_slot_chain``
+     - Slot k (1 to 15) is high exactly k cycles after the latest boundary. A restarting sync is a new boundary, so the chain of the abandoned one stops there.
+   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``, ``f_slot17_after_16``
+     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, fires only then or in the cycle of a restart at B+16, and slot 17 always follows slot 16.
+   * - ``f_bnd_spacing``
+     - Boundaries are at least 1,000 cycles apart unless ``i_gsync`` restarts the grid.
+   * - ``f_win_spacing``
+     - Window starts are exactly 400 cycles apart, whatever syncs arrive.
+
+``i_gsync`` and ``i_free_start`` are free, and PERIOD is assumed to be 1
+to 64 in every sync cycle. The helpers tie the grid and window counters to
+the checker's cycle counts, which is what lets induction prove 400- and
+1,000-cycle spacings at depth 20. ``abc pdr`` did not converge on this job
+within five minutes and is not used.
+
+Droop responder
+---------------
+
+The checker holds a reference of the droop level written from the
+specification's rule. The level rises at once to the raw level of the code
+sampled one cycle back and is released by one level after the hold count,
+with thresholds, guard select, hysteresis and hold taken in the compare
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_level_ref``
+     - The droop level equals the reference in every cycle.
+   * - ``f_stretch_two`` and ``f_stretch_no_early``
+     - A crossing raises the stretch exactly 2 cycles later, and the stretch never rises without one.
+   * - ``f_throttle_three`` and ``f_throttle_no_early``
+     - A level-2 crossing raises the throttle exactly 3 cycles later, and the throttle never rises without one.
+   * - ``f_stretch_level`` and ``f_throttle_level``
+     - Stretch is level 1 or above, and throttle is level 2 or above of the cycle before.
+   * - ``f_release_one``
+     - The level falls by one step at a time.
+
+Codes, thresholds, guard set, hysteresis, hold count and the guard select
+are free in every cycle.
+
+Checking the checkers
+---------------------
+
+Each job was run against copies of the RTL with one-line faults, 13 in all
+(for example a tie that binds at equal ceilings, an emergency flag without
+a lowering, a release to level 0, an unmasked restart, a 399-cycle window,
+a settled VID that jumps on request, a settle wait that does not hold the
+steps, a lost lowering step, a queue shift that loses order, a write into a
+full FIFO and a wrong head load). Every fault ended the proof without a
+pass.
+
+Simulation twins
+----------------
+
+The concurrent forms run in any testbench that compiles the checkers and
+their binds. The file lists are:
+
+* ``formal/sim_top.f`` adds all five checkers to the top-level testbench.
+* ``formal/sim_dvfs.f`` and ``formal/sim_droop.f`` add one checker to the
+  unit testbench of its unit.
+
+In simulation the event log tracks an event whenever ``i_gtime[3:0]`` is 5,
+from the source given by ``i_gtime[6:4]``. The RAM-word helper is off
+there, because the checker has no view of the macro's contents.
+
+With the checkers bound, all 20 DVFS and 4 droop unit tests passed in both
+simulators, and so did the top-level tests e2e (seeds 1 and 3),
+reset_midtraffic, evt_burst and resync. No checker message was raised in
+any of these runs.
+
+Not covered
+-----------
+
+* Liveness without a bound. A tracked event is proved to leave its queue in
+  order when it leaves, not that it leaves while the FIFO stays full, and
+  the OVERFLOW record after drops is not followed.
+* The EPOCH and OVERFLOW records' contents, the head refill wait state and
+  the APB side of the event log belong to the register file tests.
+* The sequencer's step order (voltage before frequency and the gate and
+  retention steps) and the single transition in flight rest on the unit's
+  own assertions and its testbench. The proof covers the invariants that
+  the order exists to protect.
+* Period-boundary and cap-tick placement within the grid, and the
+  PERIOD commit at a sync, are left to simulation. Only the spacing and the
+  slot chain are proved.
+* The four droop sensors are not reduced. The popcount of 128 bits is
+  cheap for the solvers.

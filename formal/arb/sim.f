@@ -1,0 +1,2 @@
+formal/arb/alb_arb_check.sv
+formal/arb/alb_arb_bind.sv

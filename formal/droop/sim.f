@@ -1,0 +1,2 @@
+formal/droop/alb_droop_check.sv
+formal/droop/alb_droop_bind.sv

@@ -1,0 +1,26 @@
+// Checker binding for every instance of the unit.
+bind alb_dvfs alb_dvfs_check u_dvfs_check (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_reg_ack    (i_reg_ack),
+    .i_reg_ack_tag(i_reg_ack_tag),
+    .o_reg_req    (o_reg_req),
+    .o_reg_tag    (o_reg_tag),
+    .o_fll_req    (o_fll_req),
+    .o_fll_ratio  (o_fll_ratio),
+    .o_fll_tag    (o_fll_tag),
+    .o_clk_gate   (o_clk_gate),
+    .o_retain     (o_retain),
+    .tab_vid_r    (tab_vid_r),
+    .tab_ratio_r  (tab_ratio_r),
+    .phase_r      (phase_r),
+    .tgt_r        (tgt_r),
+    .tgt_vid_r    (tgt_vid_r),
+    .tgt_ratio_r  (tgt_ratio_r),
+    .settled_vid_r(settled_vid_r),
+    .reg_vid_r    (reg_vid_r),
+    .vid_wait_r   (vid_wait_r),
+    .lock_wait_r  (lock_wait_r),
+    .boot_r       (boot_r),
+    .settle_cnt_r (settle_cnt_r)
+);

@@ -1,0 +1,181 @@
+// Ratio bound, request pulse, settle and wait checks of the sequencer, bound into alb_dvfs.
+module alb_dvfs_check
+  import alb_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_reg_ack,
+    input tag_t                   i_reg_ack_tag,
+    input logic                   o_reg_req,
+    input tag_t                   o_reg_tag,
+    input logic                   o_fll_req,
+    input ratio_t                 o_fll_ratio,
+    input tag_t                   o_fll_tag,
+    input logic                   o_clk_gate,
+    input logic                   o_retain,
+    input vid_t    [N_PSTATE-1:0] tab_vid_r,
+    input ratio_t  [N_PSTATE-1:0] tab_ratio_r,
+    input logic    [         1:0] phase_r,
+    input pstate_t                tgt_r,
+    input vid_t                   tgt_vid_r,
+    input ratio_t                 tgt_ratio_r,
+    input vid_t                   settled_vid_r,
+    input vid_t                   reg_vid_r,
+    input logic                   vid_wait_r,
+    input logic                   lock_wait_r,
+    input logic                   boot_r,
+    input logic    [   2*VID_W:0] settle_cnt_r
+);
+
+  localparam logic [1:0] PHASE_RUN = 2'd1;
+
+  // RATIO LIMIT OF THE SETTLED VID
+  // The highest P-state whose VID is at most the settled VID sets the limit, P0 when none is.
+  ratio_t limit_ratio;
+
+  always_comb begin
+    limit_ratio = tab_ratio_r[0];
+    for (int unsigned p = 1; p < N_PSTATE; p++) begin
+      if (tab_vid_r[p] <= settled_vid_r) limit_ratio = tab_ratio_r[p];
+    end
+  end
+
+  // WAIT IN FLIGHT
+  // A lock wait holds while the target ratio is not below the requested one, a settle wait
+  // while the target VID is the requested one.
+  logic waiting;
+  logic settle_end;
+
+  assign waiting = (phase_r == PHASE_RUN) &&
+      ((lock_wait_r && tgt_ratio_r >= o_fll_ratio) || (vid_wait_r && reg_vid_r == tgt_vid_r));
+
+  // Only an acknowledge with the current tag after boot, or the timeout, ends a settle wait.
+  assign settle_end = vid_wait_r &&
+      ((i_reg_ack && i_reg_ack_tag == o_reg_tag && !boot_r) || settle_cnt_r == '0);
+
+  // PREVIOUS CYCLE
+  logic   alive_r;
+  logic   reg_req_q;
+  tag_t   reg_tag_q;
+  tag_t   fll_tag_q;
+  ratio_t fll_ratio_q;
+  logic   gate_q;
+  logic   retain_q;
+  logic   waiting_q;
+  vid_t   settled_vid_q;
+  vid_t   reg_vid_q;
+  logic   settle_end_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alive_r <= 1'b0;
+    else alive_r <= 1'b1;
+    reg_req_q     <= o_reg_req;
+    reg_tag_q     <= o_reg_tag;
+    fll_tag_q     <= o_fll_tag;
+    fll_ratio_q   <= o_fll_ratio;
+    gate_q        <= o_clk_gate;
+    retain_q      <= o_retain;
+    waiting_q     <= waiting;
+    settled_vid_q <= settled_vid_r;
+    reg_vid_q     <= reg_vid_r;
+    settle_end_q  <= settle_end;
+  end
+
+  // PROPERTIES
+  // The first two, with the table order below, keep the target entry in step with the copy and
+  // the settled VID under the requested one. They let the ratio bound close by induction.
+  logic ok_target_entry;
+  logic ok_settled_bound;
+  logic ok_ratio_bound;
+  logic ok_reg_pulse;
+  logic ok_reg_tag;
+  logic ok_fll_tag;
+  logic ok_no_step_in_wait;
+  logic ok_settled_rise;
+
+  always_comb begin
+    ok_target_entry = tgt_vid_r == tab_vid_r[tgt_r] && tgt_ratio_r == tab_ratio_r[tgt_r];
+    ok_settled_bound = settled_vid_r <= reg_vid_r;
+    ok_ratio_bound = o_fll_ratio <= limit_ratio;
+    ok_reg_pulse = !alive_r || !(o_reg_req && reg_req_q);
+    ok_reg_tag = !alive_r || (o_reg_req ? o_reg_tag == reg_tag_q + 1'b1 : o_reg_tag == reg_tag_q);
+    ok_fll_tag = !alive_r || (o_fll_req ? o_fll_tag == fll_tag_q + 1'b1 : o_fll_tag == fll_tag_q);
+    ok_no_step_in_wait = !alive_r || !waiting_q || (!o_reg_req && o_clk_gate == gate_q &&
+                                                    o_retain == retain_q && o_fll_ratio <= fll_ratio_q);
+    ok_settled_rise = !alive_r || settled_vid_r <= settled_vid_q ||
+        (settle_end_q && settled_vid_r == reg_vid_q);
+  end
+
+`ifdef FORMAL
+  // TABLE ORDER
+  // An input rule that the register file enforces at commit. The proof assumes it, and a unit
+  // testbench may break it on purpose, so it has no simulation twin.
+  logic ok_tab_ordered;
+
+  always_comb begin
+    ok_tab_ordered = 1'b1;
+    for (int unsigned p = 1; p < N_PSTATE; p++) begin
+      if (tab_vid_r[p] < tab_vid_r[p-1] || tab_ratio_r[p] < tab_ratio_r[p-1]) begin
+        ok_tab_ordered = 1'b0;
+      end
+    end
+  end
+
+  // FORMAL FORM
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      h_tab_ordered : assert (ok_tab_ordered);
+      h_target_entry : assert (ok_target_entry);
+      h_settled_bound : assert (ok_settled_bound);
+      f_ratio_bound : assert (ok_ratio_bound);
+      f_reg_pulse : assert (ok_reg_pulse);
+      f_reg_tag : assert (ok_reg_tag);
+      f_fll_tag : assert (ok_fll_tag);
+      f_no_step_in_wait : assert (ok_no_step_in_wait);
+      f_settled_rise : assert (ok_settled_rise);
+    end
+  end
+
+  // REACHABILITY
+  always @(posedge i_clk) begin
+    if (i_rst_n && alive_r) begin
+      c_ratio_raise : cover (o_fll_ratio > fll_ratio_q);
+      c_wait : cover (waiting_q && o_fll_req);
+    end
+  end
+`else
+  // SIMULATION FORM
+  a_target_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_target_entry)
+  else $error("dvfs check: target VID or ratio differs from the table copy");
+
+  a_settled_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_settled_bound)
+  else $error("dvfs check: settled VID above the requested VID");
+
+  a_ratio_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_ratio_bound)
+  else $error("dvfs check: requested ratio above maxratio of the settled VID");
+
+  a_reg_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_reg_pulse)
+  else $error("dvfs check: regulator request longer than one cycle");
+
+  a_reg_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_reg_tag)
+  else $error("dvfs check: regulator tag does not step once per request");
+
+  a_fll_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_fll_tag)
+  else $error("dvfs check: FLL tag does not step once per request");
+
+  a_no_step_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_no_step_in_wait)
+  else $error("dvfs check: a step was taken while a wait was pending");
+
+  a_settled_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_settled_rise)
+  else $error("dvfs check: settled VID rose without a settle acknowledge or timeout");
+`endif
+
+endmodule

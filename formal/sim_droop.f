@@ -1,0 +1,2 @@
+-f dv/units/droop/files.f
+-f formal/droop/sim.f

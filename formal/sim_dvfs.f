@@ -1,0 +1,2 @@
+-f dv/units/dvfs/files.f
+-f formal/dvfs/sim.f

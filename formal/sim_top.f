@@ -1,0 +1,6 @@
+-f dv/tb/files.f
+-f formal/sched/sim.f
+-f formal/droop/sim.f
+-f formal/arb/sim.f
+-f formal/dvfs/sim.f
+-f formal/evlog/sim.f
