@@ -603,7 +603,9 @@ patch entry's bits 5:0 replace the ROM entry. Then:
 * if ``i_work_pend`` was high in cycle B, the proposal is raised to at least
   P2; the reason is unchanged.
 
-Proposal, throttle and reason hold until the next period boundary. After
+The lookup of boundary B uses the patch state (patch active, bank,
+fallback) as visible in cycle B+4. Proposal, throttle and reason hold until
+the next period boundary. After
 reset they are P2, 0 and POLICY.
 
 Patch table
@@ -634,6 +636,15 @@ after the ARM write's access cycle A, in cycle A+264.
   stamped B+1.
 * PATCH_CTRL.CANCEL drops a check or a switch that has not happened yet.
 * ARM clears PATCH_STATUS bits 5 and 6 until the new result.
+* Requests meet as follows, the newest winning: CANCEL drops a check, a
+  pending switch or a pending revert; REVERT drops a check or a pending
+  switch; ARM drops a pending revert. Bits written together act in the order
+  CANCEL, REVERT, ARM. A REVERT written in access cycle W takes effect at
+  the first period boundary B >= W+1. A CANCEL or REVERT written in A+262
+  drops the check and no result is shown. PATCH_REVERT carries data 0.
+  PATCH_CTRL.ADDR_RST is accepted while the port is locked.
+* The banks are not cleared at reset, so a table is loaded in full before
+  ARM.
 * From the ARM write until the switch, refusal or cancel, PATCH_DATA and
   PATCH_ADDR writes and a second ARM give PSLVERR and change nothing. A
   PATCH_DATA write with i_pstrb other than 0xF gives PSLVERR.
@@ -1240,6 +1251,9 @@ Where requests meet
      - one wait state, then the normal result
    * - two limits active in one cycle with the same ceiling
      - reason by tie priority
+   * - PARITY and CRC_FAIL due in one cycle
+     - PARITY is stamped B+9 and CRC_FAIL one cycle later; no other pair of
+       policy events can fall in one cycle
    * - thermal acknowledge in the cycle of a new request
      - answers the old request if one is outstanding, else ignored; the new
        request is then outstanding

@@ -1,0 +1,338 @@
+// Policy engine: ROM or patch lookup at period boundaries and the patch table port.
+module alb_policy
+  import alb_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // SCHEDULE
+    /* verilator lint_off UNUSEDSIGNAL */  // only the policy slots are used
+    input  logic          [    SLOT_CMD+1:0] i_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             i_slot_period,
+    input  policy_cfg_t                      i_cfg,
+    input  policy_idx_t                      i_index,
+    input  pstate_t                          i_settled,
+    input  logic                             i_work_pend,
+    // PATCH PORT
+    input  logic                             i_patch_data_we,
+    input  logic          [  APB_DATA_W-1:0] i_patch_wdata,
+    input  logic                             i_patch_addr_we,
+    input  logic          [PATCH_ADDR_W-1:0] i_patch_addr,
+    input  logic                             i_patch_arm,
+    input  logic                             i_patch_revert,
+    input  logic                             i_patch_cancel,
+    input  logic                             i_patch_addr_rst,
+    input  logic          [       CRC_W-1:0] i_patch_crc_exp,
+    output logic                             o_patch_locked,
+    output patch_status_t                    o_patch_status,
+    output logic          [PATCH_ADDR_W+1:0] o_patch_addr,
+    output logic          [       CRC_W-1:0] o_patch_crc_calc,
+    // PROPOSAL
+    output pstate_t                          o_prop,
+    output logic          [    REASON_W-1:0] o_prop_reason,
+    output logic          [  THROTTLE_W-1:0] o_prop_throttle,
+    output logic                             o_fallback,
+    // EVENTS AND STATUS
+    output evt_t                             o_evt,
+    output logic                             o_sts_parity,
+    output logic                             o_sts_crc,
+    output logic                             o_sts_switch
+);
+
+  localparam int unsigned SLOT_SNAP = 0;
+  localparam int unsigned SLOT_READ = 4;
+  localparam int unsigned SLOT_LANE = 5;
+  localparam int unsigned SLOT_CHECK = 6;
+  localparam int unsigned SLOT_CLAMP = 7;
+  localparam int unsigned SLOT_RESULT = 8;
+  localparam int unsigned SLOT_WRITEBACK = 15;
+  localparam int unsigned STEP_W = PSTATE_W + 2;
+  localparam logic [2:0] DELTA_INVALID = 3'b100;
+  localparam pstate_t PSTATE_TOP = pstate_t'(N_PSTATE - 1);
+  localparam pstate_t PSTATE_WORK = pstate_t'(PSTATE_ACTIVE_MIN);
+
+  // Event kinds, in output priority order
+  localparam int unsigned N_KIND = 4;
+  localparam int unsigned KIND_PARITY = 0;
+  localparam int unsigned KIND_CRC = 1;
+  localparam int unsigned KIND_SWITCH = 2;
+  localparam int unsigned KIND_REVERT = 3;
+
+  // SLOT STROBES
+  logic                                             snap_en;
+  logic                                             read_en;
+  logic                                             lane_en;
+  logic                                             check_en;
+  logic                                             clamp_en;
+  logic                                             result_en;
+  logic                                             writeback_en;
+
+  // LOOKUP PIPELINE
+  pstate_t                                          settled_r;
+  logic                                             work_pend_r;
+  policy_idx_t                                      index_r;
+  logic                                             use_patch_r;
+  logic                                             fallback_r;
+  logic          [ ROM_ENTRY_W-1:0]                 rom_entry;
+  policy_entry_t                                    rom_entry_r;
+  logic          [PATCH_WORD_W-1:0]                 lookup_word;
+  patch_entry_t  [ PATCH_LANES-1:0]                 lookup_entries;
+  logic                                             patch_valid_r;
+  policy_entry_t                                    patch_entry_r;
+  logic          [  THROTTLE_W-1:0]                 throttle_sel_r;
+  logic          [             2:0]                 delta_sel_r;
+  logic                                             faulty_r;
+  logic signed   [      STEP_W-1:0]                 stepped;
+  pstate_t                                          clamped_r;
+  logic                                             safe;
+  pstate_t                                          chosen;
+
+  // PROPOSAL
+  pstate_t                                          prop_r;
+  logic          [    REASON_W-1:0]                 reason_r;
+  logic          [  THROTTLE_W-1:0]                 throttle_r;
+  pstate_t                                          prop_wb_r;
+  logic          [    REASON_W-1:0]                 reason_wb_r;
+  logic          [  THROTTLE_W-1:0]                 throttle_wb_r;
+  logic                                             sts_parity_r;
+
+  // PATCH PORT
+  logic                                             patch_active;
+  logic                                             patch_fallback;
+  logic                                             crc_fail_now;
+  logic          [  EVT_DATA_W-1:0]                 crc_result;
+  logic                                             switch_now;
+  logic                                             switch_bank;
+  logic                                             revert_now;
+
+  // EVENTS
+  logic          [      N_KIND-1:0]                 arrive;
+  logic          [      N_KIND-1:0]                 pend_r;
+  logic          [      N_KIND-1:0]                 ready;
+  logic          [      N_KIND-1:0]                 pick;
+  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] arrive_data;
+  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] pend_data_r;
+  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] ready_data;
+  evt_t                                             evt_nxt;
+  evt_t                                             evt_r;
+
+  assign snap_en = i_slot[SLOT_SNAP] && i_slot_period;
+  assign read_en = i_slot[SLOT_READ] && i_slot_period;
+  assign lane_en = i_slot[SLOT_LANE] && i_slot_period;
+  assign check_en = i_slot[SLOT_CHECK] && i_slot_period;
+  assign clamp_en = i_slot[SLOT_CLAMP] && i_slot_period;
+  assign result_en = i_slot[SLOT_RESULT] && i_slot_period;
+  assign writeback_en = i_slot[SLOT_WRITEBACK] && i_slot_period;
+
+  // B: SNAPSHOT
+  always_ff @(posedge i_clk) begin
+    if (snap_en) begin
+      settled_r   <= i_settled;
+      work_pend_r <= i_work_pend;
+    end
+  end
+
+  // B+4: ROM AND BANK READ
+  alb_policy_rom u_rom (
+      .i_index(i_index),
+      .o_entry(rom_entry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (read_en) begin
+      index_r     <= i_index;
+      rom_entry_r <= rom_entry;
+      use_patch_r <= patch_active;
+      fallback_r  <= patch_fallback;
+    end
+  end
+
+  // B+5: ENTRY SELECT
+  assign lookup_entries = lookup_word;
+
+  always_ff @(posedge i_clk) begin
+    if (lane_en) begin
+      patch_valid_r <= lookup_entries[index_r[3:0]].patch_valid;
+      patch_entry_r <= lookup_entries[index_r[3:0]].entry;
+    end
+  end
+
+  // B+6: PATCH MERGE AND FAULT CHECK
+  always_ff @(posedge i_clk) begin
+    if (check_en) begin
+      if (use_patch_r && patch_valid_r) begin
+        throttle_sel_r <= patch_entry_r.throttle;
+        delta_sel_r    <= patch_entry_r.delta;
+        faulty_r       <= (^patch_entry_r) || (patch_entry_r.delta == DELTA_INVALID);
+      end else begin
+        throttle_sel_r <= rom_entry_r.throttle;
+        delta_sel_r    <= rom_entry_r.delta;
+        faulty_r       <= (^rom_entry_r) || (rom_entry_r.delta == DELTA_INVALID);
+      end
+    end
+  end
+
+  // B+7: STEP AND CLAMP
+  assign stepped = signed'({2'b00, settled_r}) + STEP_W'(signed'(delta_sel_r));
+
+  always_ff @(posedge i_clk) begin
+    if (clamp_en) begin
+      if (stepped < signed'({2'b00, i_cfg.policy_min})) begin
+        clamped_r <= i_cfg.policy_min;
+      end else if (stepped > signed'({2'b00, PSTATE_TOP})) begin
+        clamped_r <= PSTATE_TOP;
+      end else begin
+        clamped_r <= stepped[PSTATE_W-1:0];
+      end
+    end
+  end
+
+  // B+8: PROPOSAL
+  assign safe   = faulty_r || fallback_r;
+  assign chosen = safe ? i_cfg.safe_pstate : clamped_r;
+
+  // The result shows from B+9 to B+15 and is kept at slot 15. A restart inside that window skips
+  // slot 15, so every boundary first restores the kept value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prop_r        <= PSTATE_WORK;
+      reason_r      <= RSN_POLICY;
+      throttle_r    <= '0;
+      prop_wb_r     <= PSTATE_WORK;
+      reason_wb_r   <= RSN_POLICY;
+      throttle_wb_r <= '0;
+      sts_parity_r  <= 1'b0;
+    end else begin
+      sts_parity_r <= result_en && faulty_r;
+
+      if (i_slot[SLOT_SNAP]) begin
+        prop_r     <= prop_wb_r;
+        reason_r   <= reason_wb_r;
+        throttle_r <= throttle_wb_r;
+      end else if (result_en) begin
+        prop_r     <= (work_pend_r && (chosen < PSTATE_WORK)) ? PSTATE_WORK : chosen;
+        reason_r   <= safe ? RSN_SAFE : RSN_POLICY;
+        throttle_r <= safe ? i_cfg.safe_throttle : throttle_sel_r;
+      end
+
+      if (writeback_en) begin
+        prop_wb_r     <= prop_r;
+        reason_wb_r   <= reason_r;
+        throttle_wb_r <= throttle_r;
+      end
+    end
+  end
+
+  assign o_prop = prop_r;
+  assign o_prop_reason = reason_r;
+  assign o_prop_throttle = throttle_r;
+  assign o_sts_parity = sts_parity_r;
+
+  // PATCH TABLE
+  alb_policy_patch u_patch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_period_bnd    (snap_en),
+      .i_lookup_read   (read_en),
+      .i_lookup_addr   (i_index[POLICY_IDX_W-1:4]),
+      .o_lookup_word   (lookup_word),
+      .o_active        (patch_active),
+      .o_fallback      (patch_fallback),
+      .i_patch_data_we (i_patch_data_we),
+      .i_patch_wdata   (i_patch_wdata),
+      .i_patch_addr_we (i_patch_addr_we),
+      .i_patch_addr    (i_patch_addr),
+      .i_patch_arm     (i_patch_arm),
+      .i_patch_revert  (i_patch_revert),
+      .i_patch_cancel  (i_patch_cancel),
+      .i_patch_addr_rst(i_patch_addr_rst),
+      .i_patch_crc_exp (i_patch_crc_exp),
+      .o_patch_locked  (o_patch_locked),
+      .o_patch_status  (o_patch_status),
+      .o_patch_addr    (o_patch_addr),
+      .o_patch_crc_calc(o_patch_crc_calc),
+      .o_crc_fail_now  (crc_fail_now),
+      .o_crc_result    (crc_result),
+      .o_switch_now    (switch_now),
+      .o_switch_bank   (switch_bank),
+      .o_revert_now    (revert_now),
+      .o_sts_crc       (o_sts_crc),
+      .o_sts_switch    (o_sts_switch)
+  );
+
+  assign o_fallback = patch_fallback;
+
+  // EVENTS
+  // PARITY (B+9) and CRC_FAIL (A+264) can land in one cycle. The later kind in priority order
+  // waits one cycle in its own pending register, so nothing is dropped.
+  assign arrive[KIND_PARITY] = result_en && faulty_r;
+  assign arrive[KIND_CRC] = crc_fail_now;
+  assign arrive[KIND_SWITCH] = switch_now;
+  assign arrive[KIND_REVERT] = revert_now;
+  assign arrive_data[KIND_PARITY] = EVT_DATA_W'(index_r);
+  assign arrive_data[KIND_CRC] = crc_result;
+  assign arrive_data[KIND_SWITCH] = EVT_DATA_W'(switch_bank);
+  assign arrive_data[KIND_REVERT] = '0;
+
+  always_comb begin
+    ready = pend_r | arrive;
+    for (int kind = 0; kind < N_KIND; kind++) begin
+      ready_data[kind] = pend_r[kind] ? pend_data_r[kind] : arrive_data[kind];
+    end
+    pick = ready & ~(ready - 1'b1);
+    evt_nxt = '0;
+    if (pick[KIND_PARITY])
+      evt_nxt = '{valid: 1'b1, code: EVT_PARITY, data: ready_data[KIND_PARITY]};
+    if (pick[KIND_CRC]) evt_nxt = '{valid: 1'b1, code: EVT_CRC_FAIL, data: ready_data[KIND_CRC]};
+    if (pick[KIND_SWITCH]) begin
+      evt_nxt = '{valid: 1'b1, code: EVT_PATCH_SWITCH, data: ready_data[KIND_SWITCH]};
+    end
+    if (pick[KIND_REVERT]) begin
+      evt_nxt = '{valid: 1'b1, code: EVT_PATCH_REVERT, data: ready_data[KIND_REVERT]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+      evt_r  <= '0;
+    end else begin
+      pend_r <= ready & ~pick;
+      evt_r  <= evt_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int kind = 0; kind < N_KIND; kind++) begin
+      if (arrive[kind]) pend_data_r[kind] <= arrive_data[kind];
+    end
+  end
+
+  assign o_evt = evt_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_evt_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r & arrive) == '0)
+  else $error("policy: event arrived while one of its kind was pending");
+
+  // The proposal moves only after slot 8 of a period boundary or at a boundary's restore
+  logic    moved_r;
+  pstate_t prop_before_r;
+
+  always_ff @(posedge i_clk) begin
+    moved_r       <= !i_rst_n || result_en || i_slot[SLOT_SNAP];
+    prop_before_r <= prop_r;
+  end
+
+  a_prop_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !moved_r |-> prop_r == prop_before_r)
+  else $error("policy: proposal moved outside its slots");
+
+  a_prop_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_prop_reason == RSN_POLICY || o_prop_reason == RSN_SAFE)
+  else $error("policy: proposal reason out of range");
+`endif
+
+endmodule
