@@ -10,10 +10,14 @@ include tools/tools.mk
 
 all: lint test elab
 
+# slang waivers: unused-but-set-variable fires on assertion-only shadow registers, and
+# implicit-conv on the width-matched struct assignments of the configuration copies
 lint:
+	mkdir -p build/lint
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_SIM_FILES)
 	slang --top $(TOP) -f $(RTL_SIM_FILES) --error-limit=0 -Weverything \
-	  -Wno-unused-but-set-variable -Wno-implicit-conv
+	  -Wno-unused-but-set-variable -Wno-implicit-conv > build/lint/slang.log 2>&1; \
+	  status=$$?; cat build/lint/slang.log; test $$status -eq 0 && ! grep -q "warning:" build/lint/slang.log
 
 test:
 	$(tool_test)

@@ -96,13 +96,12 @@ package alb_pkg;
   localparam int unsigned CRC_CHECK_CYCLES = 264;  // ARM write to check result
   localparam int unsigned THROTTLE_W = 2;
 
-  typedef logic signed [HEAD_W-1:0] head_t;
   typedef logic [POLICY_IDX_W-1:0] policy_idx_t;
 
   typedef struct packed {
-    logic                  parity;  // even parity over the six bits
+    logic                  parity;    // even parity over the six bits
     logic [THROTTLE_W-1:0] throttle;
-    logic [2:0]            delta;  // two's complement, -4 invalid
+    logic [2:0]            delta;     // two's complement, -4 invalid
   } policy_entry_t;
 
   typedef struct packed {
@@ -156,23 +155,23 @@ package alb_pkg;
   localparam int unsigned N_EVT_SRC = 7;
 
   typedef enum logic [EVT_CODE_W-1:0] {
-    EVT_NONE          = 8'h00,
-    EVT_EPOCH         = 8'h01,
-    EVT_OVERFLOW      = 8'h02,
-    EVT_RESYNC        = 8'h03,
-    EVT_CFG_COMMIT    = 8'h04,
-    EVT_CFG_ERR       = 8'h05,
-    EVT_DROOP         = 8'h10,
-    EVT_LIMIT_ON      = 8'h21,
-    EVT_PARITY        = 8'h30,
-    EVT_CRC_FAIL      = 8'h31,
-    EVT_PATCH_SWITCH  = 8'h32,
-    EVT_PATCH_REVERT  = 8'h33,
-    EVT_DVFS_DONE     = 8'h40,
-    EVT_LOCK_TMO      = 8'h42,
-    EVT_REDIRECT      = 8'h43,
-    EVT_TABLE_ADOPT   = 8'h44,
-    EVT_TEL_DROP      = 8'h50
+    EVT_NONE         = 8'h00,
+    EVT_EPOCH        = 8'h01,
+    EVT_OVERFLOW     = 8'h02,
+    EVT_RESYNC       = 8'h03,
+    EVT_CFG_COMMIT   = 8'h04,
+    EVT_CFG_ERR      = 8'h05,
+    EVT_DROOP        = 8'h10,
+    EVT_LIMIT_ON     = 8'h21,
+    EVT_PARITY       = 8'h30,
+    EVT_CRC_FAIL     = 8'h31,
+    EVT_PATCH_SWITCH = 8'h32,
+    EVT_PATCH_REVERT = 8'h33,
+    EVT_DVFS_DONE    = 8'h40,
+    EVT_LOCK_TMO     = 8'h42,
+    EVT_REDIRECT     = 8'h43,
+    EVT_TABLE_ADOPT  = 8'h44,
+    EVT_TEL_DROP     = 8'h50
   } evt_code_e;
 
   typedef struct packed {
@@ -244,7 +243,7 @@ package alb_pkg;
 
   typedef struct packed {
     logic [INSTANCE_ID_W-1:0] instance_id;
-    logic [TS_W-1:0]          ts;  // global time of boundary B
+    logic [TS_W-1:0]          ts;           // global time of boundary B
     logic                     period_bnd;
     logic                     cap_tick;
     logic                     emerg;
@@ -262,20 +261,20 @@ package alb_pkg;
 
   // PER-UNIT ACTIVE CONFIGURATION
   typedef struct packed {
-    logic [N_MARGIN-1:0][N_DROOP_LEVEL-1:0][MARGIN_W-1:0] th;  // [sensor][level-1]
-    logic [N_MARGIN-1:0][N_DROOP_LEVEL-1:0][MARGIN_W-1:0] gth;  // guard set
+    logic [N_MARGIN-1:0][N_DROOP_LEVEL-1:0][MARGIN_W-1:0] th;    // [sensor][level-1]
+    logic [N_MARGIN-1:0][N_DROOP_LEVEL-1:0][MARGIN_W-1:0] gth;   // guard set
     margin_t                                              hyst;
     logic [DROOP_HOLD_W-1:0]                              hold;
   } droop_cfg_t;
 
   typedef struct packed {
-    logic [N_EVENT-1:0][WEIGHT_W-1:0]    weight;
-    logic [N_LEAK_SEG-1:0][15:0]         leak_base;
-    logic [N_LEAK_SEG-1:0][15:0]         leak_slope;
-    logic [EWMA_SHIFT_W-1:0]             k_p10;
-    logic [EWMA_SHIFT_W-1:0]             k_p100;
-    logic [EWMA_SHIFT_W-1:0]             k_p1ms;
-    logic [EWMA_SHIFT_W-1:0]             k_util;
+    logic [N_EVENT-1:0][WEIGHT_W-1:0] weight;
+    logic [N_LEAK_SEG-1:0][15:0]      leak_base;
+    logic [N_LEAK_SEG-1:0][15:0]      leak_slope;
+    logic [EWMA_SHIFT_W-1:0]          k_p10;
+    logic [EWMA_SHIFT_W-1:0]          k_p100;
+    logic [EWMA_SHIFT_W-1:0]          k_p1ms;
+    logic [EWMA_SHIFT_W-1:0]          k_util;
   } est_cfg_t;
 
   typedef struct packed {
@@ -294,32 +293,32 @@ package alb_pkg;
   } policy_cfg_t;
 
   typedef struct packed {
-    logic                    en;
+    logic                     en;
     logic signed [GAIN_W-1:0] kp;
     logic signed [GAIN_W-1:0] ki;
-    logic [3:0]              eshift;
+    logic [3:0]               eshift;
   } cap_cfg_t;
 
   typedef struct packed {
-    pstate_t         qos_floor;
-    temp_t           throt_temp;
-    temp_t           trip_temp;
-    temp_t           therm_hyst;
-    pstate_t         throt_pstate;
-    pstate_t         trip_pstate;
-    pstate_t         ilim_pstate;
-    logic [15:0]     ilim_hold;
-    power_t          peak_power;
-    pstate_t         peak_pstate;
-    vid_t            vmax;
-    logic [3:0]      stale_periods;
-    pstate_t         stale_pstate;
-    pstate_t         brake_pstate;
-    pstate_t         droop_pstate;
+    pstate_t     qos_floor;
+    temp_t       throt_temp;
+    temp_t       trip_temp;
+    temp_t       therm_hyst;
+    pstate_t     throt_pstate;
+    pstate_t     trip_pstate;
+    pstate_t     ilim_pstate;
+    logic [15:0] ilim_hold;
+    power_t      peak_power;
+    pstate_t     peak_pstate;
+    vid_t        vmax;
+    logic [3:0]  stale_periods;
+    pstate_t     stale_pstate;
+    pstate_t     brake_pstate;
+    pstate_t     droop_pstate;
   } arb_cfg_t;
 
   typedef struct packed {
-    logic [7:0]  slew_cps;  // cycles per VID step
+    logic [7:0] slew_cps;  // cycles per VID step
     logic [15:0] settle_margin;
     logic [15:0] lock_timeout;
   } dvfs_cfg_t;

@@ -59,62 +59,64 @@ module alb_policy
   localparam int unsigned KIND_REVERT = 3;
 
   // SLOT STROBES
-  logic                                             snap_en;
-  logic                                             read_en;
-  logic                                             lane_en;
-  logic                                             check_en;
-  logic                                             clamp_en;
-  logic                                             result_en;
-  logic                                             writeback_en;
+  logic                             snap_en;
+  logic                             read_en;
+  logic                             lane_en;
+  logic                             check_en;
+  logic                             clamp_en;
+  logic                             result_en;
+  logic                             writeback_en;
 
   // LOOKUP PIPELINE
-  pstate_t                                          settled_r;
-  logic                                             work_pend_r;
-  policy_idx_t                                      index_r;
-  logic                                             use_patch_r;
-  logic                                             fallback_r;
-  logic          [ ROM_ENTRY_W-1:0]                 rom_entry;
-  policy_entry_t                                    rom_entry_r;
-  logic          [PATCH_WORD_W-1:0]                 lookup_word;
-  patch_entry_t  [ PATCH_LANES-1:0]                 lookup_entries;
-  logic                                             patch_valid_r;
-  policy_entry_t                                    patch_entry_r;
-  logic          [  THROTTLE_W-1:0]                 throttle_sel_r;
-  logic          [             2:0]                 delta_sel_r;
-  logic                                             faulty_r;
-  logic signed   [      STEP_W-1:0]                 stepped;
-  pstate_t                                          clamped_r;
-  logic                                             safe;
-  pstate_t                                          chosen;
+  pstate_t                          settled_r;
+  logic                             work_pend_r;
+  policy_idx_t                      index_r;
+  logic                             use_patch_r;
+  logic                             fallback_r;
+  logic          [ ROM_ENTRY_W-1:0] rom_entry;
+  policy_entry_t                    rom_entry_r;
+  logic          [PATCH_WORD_W-1:0] lookup_word;
+  typedef patch_entry_t [PATCH_LANES-1:0] patch_lanes_t;
+
+  patch_lanes_t                                   lookup_entries;
+  logic                                           patch_valid_r;
+  policy_entry_t                                  patch_entry_r;
+  logic          [THROTTLE_W-1:0]                 throttle_sel_r;
+  logic          [           2:0]                 delta_sel_r;
+  logic                                           faulty_r;
+  logic signed   [    STEP_W-1:0]                 stepped;
+  pstate_t                                        clamped_r;
+  logic                                           safe;
+  pstate_t                                        chosen;
 
   // PROPOSAL
-  pstate_t                                          prop_r;
-  logic          [    REASON_W-1:0]                 reason_r;
-  logic          [  THROTTLE_W-1:0]                 throttle_r;
-  pstate_t                                          prop_wb_r;
-  logic          [    REASON_W-1:0]                 reason_wb_r;
-  logic          [  THROTTLE_W-1:0]                 throttle_wb_r;
-  logic                                             sts_parity_r;
+  pstate_t                                        prop_r;
+  logic          [  REASON_W-1:0]                 reason_r;
+  logic          [THROTTLE_W-1:0]                 throttle_r;
+  pstate_t                                        prop_wb_r;
+  logic          [  REASON_W-1:0]                 reason_wb_r;
+  logic          [THROTTLE_W-1:0]                 throttle_wb_r;
+  logic                                           sts_parity_r;
 
   // PATCH PORT
-  logic                                             patch_active;
-  logic                                             patch_fallback;
-  logic                                             crc_fail_now;
-  logic          [  EVT_DATA_W-1:0]                 crc_result;
-  logic                                             switch_now;
-  logic                                             switch_bank;
-  logic                                             revert_now;
+  logic                                           patch_active;
+  logic                                           patch_fallback;
+  logic                                           crc_fail_now;
+  logic          [EVT_DATA_W-1:0]                 crc_result;
+  logic                                           switch_now;
+  logic                                           switch_bank;
+  logic                                           revert_now;
 
   // EVENTS
-  logic          [      N_KIND-1:0]                 arrive;
-  logic          [      N_KIND-1:0]                 pend_r;
-  logic          [      N_KIND-1:0]                 ready;
-  logic          [      N_KIND-1:0]                 pick;
-  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] arrive_data;
-  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] pend_data_r;
-  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] ready_data;
-  evt_t                                             evt_nxt;
-  evt_t                                             evt_r;
+  logic          [    N_KIND-1:0]                 arrive;
+  logic          [    N_KIND-1:0]                 pend_r;
+  logic          [    N_KIND-1:0]                 ready;
+  logic          [    N_KIND-1:0]                 pick;
+  logic          [    N_KIND-1:0][EVT_DATA_W-1:0] arrive_data;
+  logic          [    N_KIND-1:0][EVT_DATA_W-1:0] pend_data_r;
+  logic          [    N_KIND-1:0][EVT_DATA_W-1:0] ready_data;
+  evt_t                                           evt_nxt;
+  evt_t                                           evt_r;
 
   assign snap_en = i_slot[SLOT_SNAP] && i_slot_period;
   assign read_en = i_slot[SLOT_READ] && i_slot_period;
@@ -148,7 +150,7 @@ module alb_policy
   end
 
   // B+5: ENTRY SELECT
-  assign lookup_entries = lookup_word;
+  assign lookup_entries = patch_lanes_t'(lookup_word);
 
   always_ff @(posedge i_clk) begin
     if (lane_en) begin
@@ -276,7 +278,7 @@ module alb_policy
 
   always_comb begin
     ready = pend_r | arrive;
-    for (int kind = 0; kind < N_KIND; kind++) begin
+    for (int unsigned kind = 0; kind < N_KIND; kind++) begin
       ready_data[kind] = pend_r[kind] ? pend_data_r[kind] : arrive_data[kind];
     end
     pick = ready & ~(ready - 1'b1);
@@ -303,7 +305,7 @@ module alb_policy
   end
 
   always_ff @(posedge i_clk) begin
-    for (int kind = 0; kind < N_KIND; kind++) begin
+    for (int unsigned kind = 0; kind < N_KIND; kind++) begin
       if (arrive[kind]) pend_data_r[kind] <= arrive_data[kind];
     end
   end

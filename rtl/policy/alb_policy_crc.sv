@@ -18,7 +18,7 @@ module alb_policy_crc
                                                logic [PATCH_WORD_W-1:0] word);
     logic [CRC_W-1:0] state;
     state = crc;
-    for (int i = 0; i < PATCH_WORD_W; i++) begin
+    for (int unsigned i = 0; i < PATCH_WORD_W; i++) begin
       state = (state >> 1) ^ (((state[0] ^ word[i]) == 1'b1) ? CRC_POLY : '0);
     end
     return state;
@@ -28,9 +28,9 @@ module alb_policy_crc
     logic [CRC_W-1:0][PATCH_WORD_W-1:0] masks;
     logic [CRC_W-1:0] column;
     masks = '0;
-    for (int i = 0; i < PATCH_WORD_W; i++) begin
-      column = advance('0, PATCH_WORD_W'(1) << i);
-      for (int j = 0; j < CRC_W; j++) masks[j][i] = column[j];
+    for (int unsigned i = 0; i < PATCH_WORD_W; i++) begin
+      column = advance('0, {{(PATCH_WORD_W - 1) {1'b0}}, 1'b1} << i);
+      for (int unsigned j = 0; j < CRC_W; j++) masks[j][i] = column[j];
     end
     return masks;
   endfunction
@@ -39,9 +39,9 @@ module alb_policy_crc
     logic [CRC_W-1:0][CRC_W-1:0] masks;
     logic [CRC_W-1:0] column;
     masks = '0;
-    for (int i = 0; i < CRC_W; i++) begin
-      column = advance(CRC_W'(1) << i, '0);
-      for (int j = 0; j < CRC_W; j++) masks[j][i] = column[j];
+    for (int unsigned i = 0; i < CRC_W; i++) begin
+      column = advance({{(CRC_W - 1) {1'b0}}, 1'b1} << i, '0);
+      for (int unsigned j = 0; j < CRC_W; j++) masks[j][i] = column[j];
     end
     return masks;
   endfunction
@@ -60,7 +60,7 @@ module alb_policy_crc
 
   // WORD SHARE
   always_comb begin
-    for (int j = 0; j < CRC_W; j++) word_share[j] = ^(i_word & WORD_MASK[j]);
+    for (int unsigned j = 0; j < CRC_W; j++) word_share[j] = ^(i_word & WORD_MASK[j]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -77,7 +77,8 @@ module alb_policy_crc
 
   // FEEDBACK
   always_comb begin
-    for (int j = 0; j < CRC_W; j++) crc_nxt[j] = ^(crc_r & STATE_MASK[j]) ^ word_share_r[j];
+    for (int unsigned j = 0; j < CRC_W; j++)
+    crc_nxt[j] = ^(crc_r & STATE_MASK[j]) ^ word_share_r[j];
   end
 
   always_ff @(posedge i_clk) begin

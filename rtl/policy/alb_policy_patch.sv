@@ -200,7 +200,7 @@ module alb_policy_patch
   end
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LOAD_LANES - 1; lane++) begin
+    for (int unsigned lane = 0; lane < LOAD_LANES - 1; lane++) begin
       if (i_patch_data_we && load_open && (lane_r == LANE_W'(lane))) word_r[lane] <= i_patch_wdata;
     end
   end
@@ -211,7 +211,7 @@ module alb_policy_patch
   // The lookup owns the active bank, the loader and the check share the other one.
   for (genvar b = 0; b < N_BANK; b++) begin : g_bank
     logic lookup_side;
-    assign lookup_side = (bank_r == 1'(b));
+    assign lookup_side = (bank_r == 1'(unsigned'(b)));
 
     always_comb begin
       if (lookup_side) begin
@@ -291,9 +291,9 @@ module alb_policy_patch
   end
 
   for (genvar b = 0; b < N_BANK; b++) begin : g_hit
-    assign lookup_hit[b] = lookup_read && (bank_r == 1'(b));
-    assign side_hit[b] = (load_write && (bank_r != 1'(b))) ||
-        (check_read && (check_bank_r == 1'(b)));
+    assign lookup_hit[b] = lookup_read && (bank_r == 1'(unsigned'(b)));
+    assign side_hit[b] = (load_write && (bank_r != 1'(unsigned'(b)))) ||
+        (check_read && (check_bank_r == 1'(unsigned'(b))));
   end
 
   a_bank_owner :
