@@ -88,10 +88,15 @@ def run_verilator(test, mdir, coverage):
     else:
         command = [str(mdir / "sim"), f"+verilator+seed+{test['seed']}",
                    "+verilator+rand+reset+2"] + test["plusargs"]
+    data = mdir / f"{test['name']}.dat"
     if coverage:
-        command.append(f"+verilator+coverage+file+{mdir}/{test['name']}.dat")
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     code, seconds = run(command, log, 900)
-    return verdict(test, code, log, seconds, "verilator")
+    result = verdict(test, code, log, seconds, "verilator")
+    if coverage:
+        result["data"] = data
+    return result
 
 
 def run_poppy(test):
@@ -109,6 +114,28 @@ def verdict(test, code, log, seconds, simulator):
     passed = code == 0 and PASS_LINE in text
     return {"test": test, "simulator": simulator, "passed": passed, "seconds": seconds,
             "log": str(Path(log).relative_to(ROOT))}
+
+
+def write_coverage_index(results, skipped, pattern):
+    """Lists every coverage run and its data file for scripts/coverage_report.py."""
+    lines = [f"# tests matching '{pattern}'"] if pattern != "." else []
+    lines += [f"# {note}" for note in skipped]
+    silent = []
+    for result in sorted(results, key=lambda r: r["test"]["name"]):
+        data = result.get("data")
+        if result["passed"] and data is not None and not data.exists() \
+                and result["test"]["top"] == "harness":
+            status = "nodata"
+            silent.append(result["test"]["name"])
+        elif result["passed"]:
+            status = "passed"
+        else:
+            status = "xfail" if result["test"]["xfail"] else "failed"
+        where = data.relative_to(ROOT) if data is not None else "-"
+        lines.append(f"{result['test']['name']} {status} {where}")
+    if silent:
+        print(f"note: the harness wrote no coverage data, {len(silent)} runs left out", flush=True)
+    (BUILD / "cov" / "runs.txt").write_text("\n".join(lines) + "\n")
 
 
 def main():
@@ -132,6 +159,7 @@ def main():
 
     sims = args.sims.split(",")
     results = []
+    skipped = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         if "verilator" in sims or args.coverage:
@@ -146,6 +174,14 @@ def main():
                 built[key] = (code, mdir)
             for test in tests:
                 code, mdir = built[build_key(test)]
+                # The harness is optional for coverage: if it does not build, measure without it
+                if code != 0 and args.coverage and test["top"] == "harness":
+                    if not skipped:
+                        skipped.append(f"harness did not build with coverage, see "
+                                       f"{(mdir / 'build.log').relative_to(ROOT)}; its tests "
+                                       f"are left out")
+                        print(f"note: {skipped[0]}", flush=True)
+                    continue
                 if code != 0:
                     results.append({"test": test, "simulator": "verilator", "passed": False,
                                     "seconds": 0, "log": str((mdir / "build.log").relative_to(ROOT))})
@@ -164,6 +200,9 @@ def main():
                 state = "XPASS" if result["passed"] else "XFAIL"
             print(f"{state:5} {result['simulator']:9} {test['name']:32} "
                   f"{result['seconds']:6.1f} s  {result['log']}", flush=True)
+
+    if args.coverage:
+        write_coverage_index(results, skipped, args.filter)
 
     failed = [r for r in results if not r["passed"] and not r["test"]["xfail"]]
     known = [r for r in results if not r["passed"] and r["test"]["xfail"]]
