@@ -52,6 +52,12 @@ struct Bench {
     read_outputs();
   }
 
+  ~Bench() {
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
+  }
+
   bool gsync_at(uint64_t c) const {
     if (c == first_sync) return true;
     if (sync_interval && c > first_sync && (c - first_sync) % sync_interval == 0) return true;
