@@ -745,8 +745,8 @@ every window k. An ``i_therm_ack`` in a later cycle while the request is
 outstanding is accepted: ``i_therm_temp`` becomes the latest temperature,
 visible the next cycle, and the request is answered. An acknowledge with no
 request outstanding is ignored. A request still outstanding at the next
-request is replaced, and STATUS.THERM_LOST is set in the cycle after the
-replacing request. The latest temperature
+request is replaced. STATUS.THERM_LOST reads 1 from cycle r+2 for a
+replacing request in cycle r. The latest temperature
 resets to 0.
 
 Command register
@@ -936,7 +936,10 @@ write to a read-only register, PERIOD out of range, and the patch port
 cases above; such writes change nothing. Reads of write-only registers
 return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
-the same cycle leave the bit set.
+the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
+after the cycle its event is stamped. The PERIOD range check applies to bits
+6:0 after byte strobes, and bits 31:7 are ignored. LIVE shows a cap tick's
+new ceiling from B+16.
 
 .. list-table::
    :header-rows: 1

@@ -187,10 +187,7 @@ double est_window_double(const EstConfig &config, const EstWindow &window) {
 // CAP CONTROLLER
 CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned reason) {
   CapState next = state;
-  if (!config.enable) {
-    next.ceiling = 15;
-    return next;
-  }
+  if (!config.enable) return next;  // the state holds, and the decision sees a ceiling of 15
   int64_t es = static_cast<int64_t>(error) >> config.eshift;
   int64_t e16 = std::clamp<int64_t>(es, -32768, 32767);
   int64_t pterm = config.kp * e16;
@@ -385,10 +382,42 @@ void Model::reset() {
   expected_events.clear();
   epoch_pending_ = true;
   epoch_valid_ = false;
+  log_exact_ = true;
+  window_closed_ = false;
+  est_due_ = 0;
+  status_ = status_set_ = status_clear_ = 0;
+  irq_en_ = 0;
+  hist_.fill(0);
+  hist_ovf_.fill(false);
+  hist_clear_ = false;
+  settled_seen_ = settled_prev_ = 0;
+  cap_tick_seen_ = false;
+  lock_wait_ = false;
+  lock_tmo_next_ = false;
+  therm_lost_next_ = false;
 }
 
-void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts) {
+void Model::log_sync() {
+  fifo_count_ = 0;
+  expected_events.clear();
+  log_exact_ = true;
+}
+
+uint32_t Model::live_word(uint32_t &mask) const {
+  uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled_seen_ & 15) << 8) |
+                  ((droop_level_ & 3) << 12) | (fallback_ ? 1u << 15 : 0u) | (aligned_ ? 1u << 16 : 0u) |
+                  (((active_word(ALB_CAP_CFG) & 1) ? cap_.ceiling & 15 : 15u) << 20) |
+                  ((limit_active_ & 0xFF) << 24);
+  mask = 0xFFFFFFFFu & ~ALB_LIVE_IN_FLIGHT;  // sequencer state is not modelled
+  // The ceiling register may move anywhere between B and the load at B+15.
+  if (cap_tick_seen_ && cycle_ - cap_tick_cycle_ <= 16) mask &= ~(0xFu << ALB_LIVE_CAP_CEIL_SHIFT);
+  return word;
+}
+
+void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits) {
+  status_set_ |= status_bits;
   if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
+    status_set_ |= ALB_ST_EVT_OVF;
     evt_drops = std::min(evt_drops + 1, 0xFFFFu);
     drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
     return;
@@ -409,7 +438,7 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
   if (write) {
     if (read_only(addr)) r.slverr = true;
     if (addr == ALB_PERIOD) {
-      uint32_t value = merge_strobes(period_shadow_, wdata, strb);
+      uint32_t value = merge_strobes(period_shadow_, wdata, strb) & 0x7F;
       if (value < 1 || value > 64) r.slverr = true;
     }
     if (addr == ALB_PATCH_DATA && (strb != 0xF || patch_locked)) r.slverr = true;
@@ -443,10 +472,24 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_PATCH_STATUS:
       r.data = patch_state_ | (patch_active_ ? 4u : 0u) | (active_bank_ << 3) | (fallback_ ? 16u : 0u) |
                (check_ok_ ? 32u : 0u) | (check_fail_ ? 64u : 0u);
-      // Whether a new check clears the last result at once is left open, so it is not predicted.
-      if (patch_state_ == 1) r.known = false;
       break;
-    default: r.known = false; break;  // instance strap, live state, status, log, histograms
+    case ALB_INSTANCE: r.data = instance_id_; break;
+    case ALB_STATUS: r.data = status_; break;
+    case ALB_IRQ_EN: r.data = irq_en_; break;
+    case ALB_LIVE: r.data = live_word(r.mask); break;
+    case ALB_EVT_COUNT:
+      r.data = (fifo_count_ & 0xFF) | (evt_drops << 16);
+      r.known = log_exact_;
+      break;
+    default:
+      if (addr >= 0x500) {
+        unsigned bin = (addr - 0x500) >> 3;
+        r.data = (addr & 4) ? static_cast<uint32_t>((hist_[bin] >> 32) & 0xFFFF) | (hist_ovf_[bin] ? ALB_HIST_OVF : 0u)
+                            : static_cast<uint32_t>(hist_[bin]);
+      } else {
+        r.known = false;  // event records are checked by the testbench
+      }
+      break;
   }
   return r;
 }
@@ -470,7 +513,10 @@ void Model::apb_write(const Inputs &in) {
       if (bits & ALB_CTRL_COMMIT_REQ) commit_req_ = true;
       if ((bits & ALB_CTRL_FREE_START) && !aligned_) free_start_pending_ = true;
       if (strb & 1) hist_freeze_ = (wdata & ALB_CTRL_HIST_FREEZE) != 0;
+      if (bits & ALB_CTRL_HIST_CLEAR) hist_clear_ = true;
       break;
+    case ALB_STATUS: status_clear_ |= bits; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FF1FEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
     case ALB_PATCH_ADDR:
@@ -498,6 +544,7 @@ void Model::apb_write(const Inputs &in) {
       if (bits & ALB_PATCH_ARM) {
         patch_state_ = 1;
         arm_cycle_ = cycle_;
+        check_ok_ = check_fail_ = false;
       }
       if (bits & ALB_PATCH_REVERT) patch_state_ = 3;
       if (bits & ALB_PATCH_ADDR_RST) {
@@ -599,13 +646,48 @@ void Model::step(const Inputs &in) {
   }
   const Outputs now = out_;
   Outputs next = now;
+  instance_id_ = in.instance_id & 0xFF;
+
+  // RESIDENCY HISTOGRAMS
+  if (!hist_freeze_) {
+    const unsigned bins[3] = {in.settled_pstate & 15, 16 + droop_level_, 20 + (now.issue_throttle & 3)};
+    for (unsigned bin : bins) {
+      if (hist_[bin] == kHistMax) {
+        hist_ovf_[bin] = true;
+        status_set_ |= ALB_ST_HIST_OVF;
+      } else {
+        hist_[bin]++;
+      }
+    }
+  }
+  if (now.cmd_emerg) status_set_ |= ALB_ST_EMERG;
+
+  // Sequencer records are not predicted, so FIFO counts are exact only while it is quiet.
+  if (in.reg_req || in.fll_req || (in.settled_pstate & 15) != settled_prev_) log_exact_ = false;
+  settled_prev_ = in.settled_pstate & 15;
+
+  // LOCK TIMEOUT
+  if (lock_tmo_next_) {
+    status_set_ |= ALB_ST_LOCK_TMO;
+    lock_tmo_next_ = false;
+  }
+  if (in.fll_req) {
+    lock_wait_ = true;
+    lock_tag_ = in.fll_tag & 15;
+    lock_deadline_ = cycle_ + (active_word(ALB_DVFS_LOCK) & 0xFFFF);
+  } else if (lock_wait_ && in.fll_lock && (in.fll_lock_tag & 15) == lock_tag_) {
+    lock_wait_ = false;
+  } else if (lock_wait_ && cycle_ >= lock_deadline_) {
+    lock_wait_ = false;
+    lock_tmo_next_ = true;
+  }
   next.cmd_valid = false;
   next.cmd_emerg = false;
   next.therm_req = false;
   next.budget_ready = true;
 
   // Events raised for this cycle by the previous one
-  for (auto &e : next_cycle_events_) raise_event(e[0], e[1], e[2], in.gtime);
+  for (auto &e : next_cycle_events_) raise_event(e[0], e[1], e[2], in.gtime, e[3]);
   next_cycle_events_.clear();
 
   // TIMEBASE
@@ -630,10 +712,14 @@ void Model::step(const Inputs &in) {
   if (in.gsync) period_act_ = period_shadow_;
   if (restart) {
     if (decision_.live) decision_.live = false;
-    next_cycle_events_.push_back({kSrcSched, ALB_EVT_RESYNC, 0});
+    next_cycle_events_.push_back({kSrcSched, ALB_EVT_RESYNC, 0, ALB_ST_RESYNC});
   }
   bool boundary = grid && (period || cap);
   boundary_now_ = boundary;
+  if (cap) {
+    cap_tick_seen_ = true;
+    cap_tick_cycle_ = cycle_;
+  }
   if (grid) {
     grid_pos_ = 1;
     period_step_ = (period ? 0 : period_step_) + 1;
@@ -652,9 +738,9 @@ void Model::step(const Inputs &in) {
     if (table_ordered(shadow_.data())) {
       commit_now = true;
       committed = shadow_;
-      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_COMMIT, 0});
+      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_COMMIT, 0, 0});
     } else {
-      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_ERR, 0});
+      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_ERR, 0, ALB_ST_CFG_ERR});
     }
   }
 
@@ -666,12 +752,12 @@ void Model::step(const Inputs &in) {
       patch_active_ = true;
       fallback_ = false;
       patch_state_ = 0;
-      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_SWITCH, active_bank_});
+      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_SWITCH, active_bank_, ALB_ST_PATCH_SWITCH});
     } else if (patch_state_ == 3) {
       patch_active_ = false;
       fallback_ = false;
       patch_state_ = 0;
-      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_REVERT, 0});
+      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_REVERT, 0, 0});
     }
   }
 
@@ -691,7 +777,7 @@ void Model::step(const Inputs &in) {
   if (decision_.live) {
     decision_age_++;
     if (decision_age_ == 9 && decision_.parity_event)
-      raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime);
+      raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
     if (decision_age_ == 15) {
       load = true;
       bins_ = decision_.bins;
@@ -740,7 +826,7 @@ void Model::step(const Inputs &in) {
     tel_pending_ = false;
     if (now.tel_valid && !in.tel_ready) {
       tel_drops_ = std::min(tel_drops_ + 1, 255u);
-      next_cycle_events_.push_back({kSrcBtport, ALB_EVT_TEL_DROP, tel_drops_});
+      next_cycle_events_.push_back({kSrcBtport, ALB_EVT_TEL_DROP, tel_drops_, ALB_ST_TEL_DROP});
     }
     TelRecord r;
     r.instance_id = in.instance_id & 0xFF;
@@ -808,41 +894,55 @@ void Model::step(const Inputs &in) {
     limit_ceiling_[l] = active[l] ? ceilings[l] : 15;
   }
   unsigned rose = limit_active_ & ~prev_active;
-  if (rose) next_cycle_events_.push_back({kSrcArb, ALB_EVT_LIMIT_ON, rose | (limit_active_ << 8)});
+  if (rose) next_cycle_events_.push_back({kSrcArb, ALB_EVT_LIMIT_ON, rose | (limit_active_ << 8), rose << ALB_ST_LIMIT_SHIFT});
   brake_sync2_ = brake_sync1_;
   brake_sync1_ = in.pwr_brake;
 
   // THERMAL SENSOR
   bool request_now = now.therm_req;
+  // The replacement is flagged in the cycle after the request, so the bit shows one cycle later.
+  if (therm_lost_next_) status_set_ |= ALB_ST_THERM_LOST;
+  therm_lost_next_ = request_now && therm_outstanding_ && !in.therm_ack;
   therm_outstanding_ = request_now || (therm_outstanding_ && !in.therm_ack);
 
   // ESTIMATOR
+  // Counts, P-state and temperature close in the last cycle of a window, and the weights,
+  // shifts and table entries are those of the next cycle, so a commit landing between them counts.
   if (aligned_) {
-    if (window_pos_ == 0) next.therm_req = true;
+    if (window_pos_ == 0) {
+      next.therm_req = true;
+      if (window_closed_) {
+        PstateEntry entry = table_[window_pstate_];
+        window_.v2 = entry.v2;
+        window_.vleak = entry.vleak;
+        est_next_ = est_window_fixed(est_cfg_, window_);
+        est_k_[0] = est_cfg_.k_p10;
+        est_k_[1] = est_cfg_.k_p100;
+        est_k_[2] = est_cfg_.k_p1ms;
+        est_k_[3] = est_cfg_.k_util;
+        est_result_pending_ = true;
+        est_due_ = cycle_ + kEstLatency - 1;
+        window_closed_ = false;
+      }
+    }
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
     if (window_pos_ == kWindowCycles - 1) {
-      EstWindow window;
-      window.count = counts_;
-      window.temp = temp_;
-      PstateEntry entry = table_[in.settled_pstate & 15];
-      window.v2 = entry.v2;
-      window.vleak = entry.vleak;
-      est_next_ = est_window_fixed(est_cfg_, window);
-      est_result_pending_ = true;
-      est_result_age_ = 0;
+      window_.count = counts_;
+      window_.temp = temp_;
+      window_pstate_ = in.settled_pstate & 15;
+      window_closed_ = true;
       counts_.fill(0);
     }
     window_pos_ = (window_pos_ + 1) % kWindowCycles;
   }
   if (ack_accepted) temp_ = in.therm_temp & 0xFFF;
   if (est_result_pending_) {
-    est_result_age_++;
-    if (est_result_age_ == kEstLatency + 1) {
+    if (cycle_ == est_due_) {
       est_result_pending_ = false;
-      ewma_p10_ = ewma_step(ewma_p10_, est_next_.p1us, est_cfg_.k_p10, 32);
-      ewma_p100_ = ewma_step(ewma_p100_, est_next_.p1us, est_cfg_.k_p100, 32);
-      ewma_p1ms_ = ewma_step(ewma_p1ms_, est_next_.p1us, est_cfg_.k_p1ms, 32);
-      ewma_util_ = ewma_step(ewma_util_, est_next_.activity, est_cfg_.k_util, 28);
+      ewma_p10_ = ewma_step(ewma_p10_, est_next_.p1us, est_k_[0], 32);
+      ewma_p100_ = ewma_step(ewma_p100_, est_next_.p1us, est_k_[1], 32);
+      ewma_p1ms_ = ewma_step(ewma_p1ms_, est_next_.p1us, est_k_[2], 32);
+      ewma_util_ = ewma_step(ewma_util_, est_next_.activity, est_k_[3], 28);
       p1us_ = est_next_.p1us;
       p10_ = ewma_p10_ >> 12;
       p100_ = ewma_p100_ >> 12;
@@ -907,7 +1007,8 @@ void Model::step(const Inputs &in) {
       droop_hold_ = 0;
     }
   }
-  if (level_next != droop_level_) next_cycle_events_.push_back({kSrcDroop, ALB_EVT_DROOP, level_next});
+  if (level_next != droop_level_)
+    next_cycle_events_.push_back({kSrcDroop, ALB_EVT_DROOP, level_next, droop_level_ == 0 ? ALB_ST_DROOP : 0u});
   droop_level_prev_ = droop_level_;
   droop_level_ = level_next;
   code_reg_ = in.margin_code;
@@ -937,7 +1038,7 @@ void Model::step(const Inputs &in) {
       check_ok_ = false;
       check_fail_ = true;
       fallback_ = true;
-      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, patch_crc_calc_ & 0xFFFF});
+      next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, patch_crc_calc_ & 0xFFFF, ALB_ST_CRC_ERR});
     }
   }
 
@@ -948,6 +1049,13 @@ void Model::step(const Inputs &in) {
     active_ = committed;
     decode_active();
   }
+  if (hist_clear_) {
+    hist_.fill(0);
+    hist_ovf_.fill(false);
+    hist_clear_ = false;
+  }
+  status_ = (status_ & ~status_clear_) | status_set_;
+  status_set_ = status_clear_ = 0;
   out_ = next;
   cycle_++;
 }
@@ -961,11 +1069,14 @@ void Model::event_log_step(const Inputs &in) {
   if (fifo_count_ >= kEvtDepth) return;
   EventRecord record{};
   bool write = false;
+  // OVERFLOW yields to a full queue, or a source raising every cycle would drop forever.
+  bool queue_full = false;
+  for (auto &q : pend_) queue_full = queue_full || static_cast<int>(q.size()) >= kPendDepth;
   if (epoch_pending_) {
     record = EventRecord{epoch_ & 0xFFFFFF, ALB_EVT_EPOCH, 0};
     epoch_pending_ = false;
     write = true;
-  } else if (drops_since_overflow_ > 0) {
+  } else if (drops_since_overflow_ > 0 && !queue_full) {
     record = EventRecord{in.gtime & 0xFFFFFFFFFFull, ALB_EVT_OVERFLOW, drops_since_overflow_};
     drops_since_overflow_ = 0;
     write = true;

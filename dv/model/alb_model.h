@@ -23,6 +23,8 @@ constexpr int kNumMargin = 4;
 constexpr int kNumSource = 7;
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
+constexpr int kHistBins = 24;
+constexpr uint64_t kHistMax = (1ull << 48) - 1;
 
 enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcPolicy, kSrcRegs, kSrcBtport };
 
@@ -122,6 +124,10 @@ struct Inputs {
   unsigned reg_tag = 0;
   bool reg_ack = false;
   unsigned reg_ack_tag = 0;
+  bool fll_req = false;
+  unsigned fll_tag = 0;
+  bool fll_lock = false;
+  unsigned fll_lock_tag = 0;
 };
 
 struct TelRecord {
@@ -152,6 +158,7 @@ struct ReadResult {
   uint32_t data = 0;
   bool slverr = false;
   bool known = false;  // the value is fixed by the specification
+  uint32_t mask = 0xFFFFFFFFu;  // bits of data the specification fixes in this cycle
 };
 
 struct EventRecord {
@@ -202,6 +209,22 @@ class Model {
   uint32_t shadow_word(unsigned addr) const;
   unsigned period_act() const { return period_act_; }
   uint64_t s0() const { return s0_; }
+  uint32_t status() const { return status_; }
+  uint32_t irq_en() const { return irq_en_; }
+  bool irq() const { return (status_ & irq_en_) != 0; }
+  uint64_t hist_count(unsigned bin) const { return hist_[bin % kHistBins]; }
+  unsigned fifo_count() const { return fifo_count_; }
+  bool log_exact() const { return log_exact_; }
+  // Voltage-transition flag of the latest stepped cycle, and whether its settle wait goes on
+  bool vtrans() const { return vtrans_; }
+  bool settle_pending() const { return vtrans_ && !vtrans_end_; }
+  // Declares the FIFO empty and every record accounted for, after the testbench drained it
+  void log_sync();
+  // Port values of the current cycle that registers read back
+  void observe(unsigned settled_pstate, unsigned instance_id) {
+    settled_seen_ = settled_pstate & 15;
+    instance_id_ = instance_id & 0xFF;
+  }
 
   // Event log, in the order the FIFO holds it (sequencer events are not predicted)
   std::deque<EventRecord> expected_events;
@@ -212,7 +235,8 @@ class Model {
   void reset_config();
   void decode_active();
   bool table_ordered(const uint32_t *words) const;
-  void raise_event(int source, unsigned code, unsigned data, uint64_t ts);
+  void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
+  uint32_t live_word(uint32_t &mask) const;
   void start_decision(const Inputs &in, bool period, bool cap);
   void apb_write(const Inputs &in);
   void event_log_step(const Inputs &in);
@@ -260,7 +284,6 @@ class Model {
   // estimator
   std::array<unsigned, kNumEvent> counts_{};
   bool est_result_pending_ = false;
-  int est_result_age_ = 0;
   EstResult est_next_{};
   uint32_t ewma_p10_ = 0, ewma_p100_ = 0, ewma_p1ms_ = 0, ewma_util_ = 0;
   uint32_t p1us_ = 0, p10_ = 0, p100_ = 0, p1ms_ = 0, util_ = 0;
@@ -306,13 +329,42 @@ class Model {
   unsigned tel_drops_ = 0;
 
   // events
-  std::vector<std::array<unsigned, 3>> next_cycle_events_;  // source, code, data
+  std::vector<std::array<unsigned, 4>> next_cycle_events_;  // source, code, data, status bits
   std::array<std::deque<EventRecord>, kNumSource> pend_;
   unsigned fifo_count_ = 0;
   unsigned drops_since_overflow_ = 0;
   bool epoch_pending_ = false;
   uint64_t epoch_ = 0;
   bool epoch_valid_ = false;
+  bool log_exact_ = true;  // no unpredicted sequencer record can be in the FIFO
+
+  // estimator window waiting for the configuration of its closing cycle
+  bool window_closed_ = false;
+  EstWindow window_{};
+  unsigned window_pstate_ = 0;
+  uint64_t est_due_ = 0;
+  unsigned est_k_[4] = {};
+
+  // status, interrupt and histograms
+  uint32_t status_ = 0;
+  uint32_t status_set_ = 0;
+  uint32_t status_clear_ = 0;
+  uint32_t irq_en_ = 0;
+  std::array<uint64_t, kHistBins> hist_{};
+  std::array<bool, kHistBins> hist_ovf_{};
+  bool hist_clear_ = false;
+  unsigned instance_id_ = 0;
+  unsigned settled_seen_ = 0;
+  unsigned settled_prev_ = 0;
+  uint64_t cap_tick_cycle_ = 0;
+  bool cap_tick_seen_ = false;
+
+  // lock timeout, from the observed FLL handshake
+  bool lock_wait_ = false;
+  unsigned lock_tag_ = 0;
+  uint64_t lock_deadline_ = 0;
+  bool lock_tmo_next_ = false;
+  bool therm_lost_next_ = false;
 };
 
 }  // namespace alb

@@ -60,6 +60,17 @@ void alb_model_set_seq(int settled, int reg_req, int reg_vid, int reg_tag, int r
   inputs.reg_ack_tag = reg_ack_tag & 15;
 }
 
+void alb_model_set_fll(int fll_req, int fll_tag, int fll_lock, int fll_lock_tag) {
+  inputs.fll_req = fll_req != 0;
+  inputs.fll_tag = fll_tag & 15;
+  inputs.fll_lock = fll_lock != 0;
+  inputs.fll_lock_tag = fll_lock_tag & 15;
+}
+
+void alb_model_observe(int settled, int instance_id) {
+  model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
+}
+
 void alb_model_step() { model.step(inputs); }
 
 void alb_model_reset() {
@@ -112,6 +123,15 @@ int alb_model_apb(int addr, int write, int wdata, int strb, int *rdata, int *slv
   return r.known;
 }
 
+int alb_model_apb_masked(int addr, int write, int wdata, int strb, int *rdata, int *slverr, int *mask) {
+  alb::ReadResult r = model.apb_peek(static_cast<unsigned>(addr), write != 0, static_cast<uint32_t>(wdata),
+                                     static_cast<unsigned>(strb));
+  *rdata = static_cast<int>(r.data);
+  *slverr = r.slverr;
+  *mask = static_cast<int>(r.mask);
+  return r.known;
+}
+
 int alb_model_evt_pop(long long *ts, int *code, int *data) {
   if (model.expected_events.empty()) return 0;
   alb::EventRecord e = model.expected_events.front();
@@ -124,11 +144,21 @@ int alb_model_evt_pop(long long *ts, int *code, int *data) {
 
 int alb_model_evt_pending() { return static_cast<int>(model.expected_events.size()); }
 int alb_model_evt_drops() { return static_cast<int>(model.evt_drops); }
+int alb_model_fifo_count() { return static_cast<int>(model.fifo_count()); }
+int alb_model_log_exact() { return model.log_exact(); }
+void alb_model_log_sync() { model.log_sync(); }
+int alb_model_vtrans() { return model.vtrans(); }
+int alb_model_settle_pending() { return model.settle_pending(); }
+int alb_model_status() { return static_cast<int>(model.status()); }
+int alb_model_irq() { return model.irq(); }
+long long alb_model_hist(int bin) { return static_cast<long long>(model.hist_count(static_cast<unsigned>(bin))); }
+
 
 // STATE FOR THE TESTBENCH
 int alb_model_aligned() { return model.aligned(); }
 int alb_model_boundary() { return model.boundary_now(); }
 long long alb_model_last_boundary() { return static_cast<long long>(model.last_boundary()); }
+long long alb_model_s0() { return static_cast<long long>(model.s0()); }
 long long alb_model_cycle() { return static_cast<long long>(model.cycle()); }
 int alb_model_loads() { return static_cast<int>(model.boundaries_loaded()); }
 int alb_model_limit_ceiling(int limit) { return static_cast<int>(model.limit_ceiling(limit & 7)); }
@@ -189,6 +219,9 @@ int alb_model_selftest() {
   alb::CapState low = alb::cap_step(alb::CapState(), cap, -200000, ALB_RSN_POLICY);
   check(failures, low.integrator == 983040 - 32 * 12500);
   check(failures, low.ceiling == 0 && low.sat_lo);
+  alb::CapConfig off{false, 128, 32, 4};
+  alb::CapState held = alb::cap_step(low, off, 100000, ALB_RSN_POLICY);
+  check(failures, held.ceiling == 0 && held.integrator == low.integrator);
 
   // Quantizer hysteresis
   const int64_t edges[3] = {-2000, 0, 2000};

@@ -3,45 +3,63 @@
 
 // REGULATOR
 module alb_tb_regulator #(
-    parameter int unsigned SLEW_CYCLES = 4,  // cycles per VID step
-    parameter int unsigned SETTLE_MAX  = 12
+    parameter int unsigned SETTLE_MAX = 12
 ) (
-    input  logic       i_clk,
-    input  logic       i_req,
-    input  logic [7:0] i_vid,
-    input  logic [3:0] i_tag,
-    output logic       o_ack,
+    input logic i_clk,
+    input logic i_req,
+    input logic [7:0] i_vid,
+    input logic [3:0] i_tag,
+    input int i_slew,  // cycles per VID step
+    input logic i_hold_ack,  // keep a settled request unanswered
+    input logic i_release,  // answer a held request now
+    input int i_late_ack,  // cycles after a superseding request to echo the old tag, 0 = never
+    output logic o_ack,
     output logic [3:0] o_ack_tag,
-    output logic [7:0] o_rail      // actual rail VID
+    output logic [7:0] o_rail,  // actual rail VID
+    output logic o_held  // settled and waiting for i_release
 );
   logic [7:0] target;
   logic [3:0] tag;
+  logic [3:0] old_tag;
   int         slew_count;
   int         settle_count;
+  int         late_count;
   logic       pending;
 
   initial begin
     o_rail = 8'd80;
     target = 8'd80;
     tag = '0;
+    old_tag = '0;
     pending = 1'b0;
     slew_count = 0;
     settle_count = 0;
+    late_count = 0;
     o_ack = 1'b0;
     o_ack_tag = '0;
+    o_held = 1'b0;
   end
 
   // The rail keeps its value across a reset of the block, as a real regulator does.
   always @(posedge i_clk) begin
-    o_ack <= 1'b0;
+    o_ack  <= 1'b0;
+    o_held <= 1'b0;
+    if (late_count > 0) late_count <= late_count - 1;
     if (i_req) begin
+      if (pending && i_late_ack > 0) begin
+        old_tag    <= tag;
+        late_count <= i_late_ack;
+      end
       target <= i_vid;
       tag <= i_tag;
       pending <= 1'b1;
       settle_count <= 2 + int'($urandom_range(SETTLE_MAX - 2));
+    end else if (late_count == 1) begin
+      o_ack     <= 1'b1;
+      o_ack_tag <= old_tag;
     end else if (pending) begin
       if (o_rail != target) begin
-        if (slew_count + 1 >= SLEW_CYCLES) begin
+        if (slew_count + 1 >= i_slew) begin
           slew_count <= 0;
           o_rail <= (o_rail < target) ? o_rail + 8'd1 : o_rail - 8'd1;
         end else begin
@@ -49,6 +67,8 @@ module alb_tb_regulator #(
         end
       end else if (settle_count > 0) begin
         settle_count <= settle_count - 1;
+      end else if (i_hold_ack && !i_release) begin
+        o_held <= 1'b1;
       end else begin
         o_ack <= 1'b1;
         o_ack_tag <= tag;
@@ -64,6 +84,7 @@ module alb_tb_fll (
     input  logic       i_req,
     input  logic [9:0] i_ratio,
     input  logic [3:0] i_tag,
+    input  logic       i_mute,      // never lock
     output logic       o_lock,
     output logic [3:0] o_lock_tag,
     output logic [9:0] o_ratio      // ratio the cluster clock runs at
@@ -89,7 +110,7 @@ module alb_tb_fll (
       tag <= i_tag;
       pending <= 1'b1;
       lock_count <= 16 + int'($urandom_range(48));
-    end else if (pending) begin
+    end else if (pending && !i_mute) begin
       if (lock_count > 0) begin
         lock_count <= lock_count - 1;
       end else begin
@@ -105,7 +126,8 @@ endmodule
 module alb_tb_thermal (
     input  logic        i_clk,
     input  logic        i_req,
-    input  logic        i_silent,
+    input  logic        i_silent,  // ignore requests
+    input  logic        i_hold,    // take requests but do not answer
     input  logic [11:0] i_temp,
     output logic        o_ack,
     output logic [11:0] o_temp
@@ -125,7 +147,7 @@ module alb_tb_thermal (
     if (i_req && !i_silent) begin
       pending <= 1'b1;
       delay   <= 4 + int'($urandom_range(60));
-    end else if (pending) begin
+    end else if (pending && !i_hold) begin
       if (delay > 0) begin
         delay <= delay - 1;
       end else begin
