@@ -939,7 +939,8 @@ W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
 after the cycle its event is stamped. The PERIOD range check applies to bits
 6:0 after byte strobes, and bits 31:7 are ignored. LIVE shows a cap tick's
-new ceiling from B+16.
+new ceiling from B+10, and the old one again from B+16 if the decision
+is abandoned.
 
 .. list-table::
    :header-rows: 1
