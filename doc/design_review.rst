@@ -2,8 +2,10 @@ Design review
 =============
 
 The plan was reviewed against the requirements by working concrete cases
-through it. Each row gives the failing case, its severity, the fix now in
-the specification and the test or run that covers it. Tests are named as
+through it. Rows DR-1 to DR-13 come from the first review, R2-1 to R2-6 from
+a second reading of the plan, and R3-1 from the design of the event log.
+Each row gives the failing case, its severity, the fix now in the
+specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
 
 .. list-table::
@@ -22,7 +24,8 @@ the specification and the test or run that covers it. Tests are named as
      - 2.5 us grid, PERIOD of 1 to 64 grid steps, a fixed 10 us cap tick,
        decision boundary at a period boundary or cap tick, dithered
        fractional ceiling.
-     - harness cap_step_p4, cap_step_p64
+     - harness cap_step_p4, cap_step_p64 (both missing the target, see the
+       known issues)
    * - DR-2
      - A budget written just before boundary B is read by the snapshot at B
        before it commits, so the first decision to use it is one boundary
@@ -37,14 +40,16 @@ the specification and the test or run that covers it. Tests are named as
      - High
      - One writer: every cycle the command register loads the minimum of
        the decision (at the load) or itself and every registered ceiling.
-     - tb_top dr3_limit_sweep; assertion in alb_arb
+     - tb_top dr3_limit_sweep; assertion a_cmd_below_ceiling in alb_arb;
+       ``make formal`` arb_prove
    * - DR-4
      - A settle acknowledge and a trip one cycle apart let the frequency
        raise leave after the trip, then reverse.
      - High
      - A frequency raise is withheld in any cycle in which the arbiter's
        next command is below the raise's target.
-     - dvfs trip_sweep; harness corner_trip_before_fraise
+     - tb_top dr4_trip_sweep; dvfs dvfs_trip_sweep; harness
+       corner_trip_before_fraise
    * - DR-5
      - P5 settled, raise to P10 in flight, current limit caps to P8: the
        VID is retargeted down, the settled VID jumps, the timeout is zero
@@ -53,15 +58,16 @@ the specification and the test or run that covers it. Tests are named as
      - The settled VID is a lower bound, lowered on every VID request and
        raised only by a matching acknowledge or a timeout counted from the
        bound; redirects are classified against the requested ratio.
-     - dvfs emerg_every_phase; invariant assertion in alb_dvfs
+     - tb_top dr5_emerg_raise; dvfs dvfs_emerg_phases, dvfs_emerg_noack,
+       dvfs_emerg_late; assertion a_ratio_bound; ``make formal`` dvfs_prove
    * - DR-6
      - Reset during P0 with the rail at retention VID: the boot drives ratio
        and VID together and the FLL locks while the rail still climbs.
      - High
      - Reset values clock gated, retention on, lowest ratio; the boot is a
        P0 exit with a full-range slew wait that ignores acknowledges.
-     - tb_top reset_midtraffic; harness corner_reset_midslew; dvfs
-       reset_midslew
+     - tb_top reset_midtraffic (three seeds); harness corner_reset_midslew;
+       dvfs dvfs_reset, dvfs_boot_rail_high
    * - DR-7
      - A commit changes the settled entry of the table: the settled point
        is above what the new table allows, and an in-flight transition
@@ -69,14 +75,15 @@ the specification and the test or run that covers it. Tests are named as
      - High
      - The sequencer keeps its own table copy, latches each target's entry
        and adopts a new table only when idle, ratio first.
-     - dvfs table_commit
+     - tb_top dr7_table_commit; dvfs dvfs_table
    * - DR-8
      - Syncs at every boundary of a 1,000-cycle period cut a window to 200
        cycles and the estimate reads 17% low.
      - High
      - The window grid is set by the first sync and never moved; the
        snapshot bank is never reloaded while the operation list reads it.
-     - est window_grid; tb_top resync; assertions in alb_sched and alb_est
+     - tb_top resync, resync_s2; est est_seed1 to est_seed3; assertion
+       a_win_spacing in alb_sched; ``make formal`` sched_prove
    * - DR-9
      - A PERIOD write lands before a boundary in one instance and after it
        in another, and their decisions drift apart.
@@ -89,7 +96,8 @@ the specification and the test or run that covers it. Tests are named as
      - Medium
      - Brake fast path: the FLL request register loads the brake ratio
        directly from the synchronizer output.
-     - dvfs brake_every_step
+     - tb_top dr10_brake (pin to FLL request measured at 3 cycles); dvfs
+       dvfs_brake
    * - DR-11
      - Arbiter and droop events in one cycle and another arbiter event: a
        one-deep pending register loses one uncounted and stamps another
@@ -97,21 +105,23 @@ the specification and the test or run that covers it. Tests are named as
      - Medium
      - Stamp at the strobe, two-entry pending queues per source, every drop
        counted and logged.
-     - tb_top evt_burst
+     - tb_top evt_burst; ``make formal`` evlog_prove
    * - DR-12
      - 40-bit timestamps wrap after 45.8 minutes; 40-bit residency
        counters wrap in under an hour.
      - Low
      - Epoch record with time bits 63:40; 48-bit saturating histograms with
        an overflow bit.
-     - tb_top evt_burst (epoch)
+     - tb_top evt_epoch; histogram saturation is not reached by any test
+       (known issue)
    * - DR-13
      - A stuck droop level 1 blocks later lowerings; an emergency into P1 or
        P0 skips gating; 2-bit tags alias.
      - Medium
      - A droop-held raise can be redirected; redirects into P1 and P0 take
        the gate and retention steps; 4-bit tags.
-     - dvfs droop_hold, redirect_idle, old_tag
+     - tb_top dr13_droop_hold; dvfs dvfs_droop, dvfs_idle_states,
+       dvfs_review_oldtag
    * - R2-1
      - A normal lowering during a raise becomes pending while the frequency
        step is withheld because the command is below the target, so the
@@ -119,7 +129,7 @@ the specification and the test or run that covers it. Tests are named as
      - High
      - A command below the in-flight target redirects the transition at
        once, whatever lowered it.
-     - dvfs lower_during_raise
+     - dvfs dvfs_review; tb_top dr5_emerg_raise
    * - R2-2
      - An emergency redirect classified against the settled state keeps a
        ratio above what the new VID allows, or raises the ratio on a rail
@@ -127,32 +137,39 @@ the specification and the test or run that covers it. Tests are named as
      - High
      - Redirects compare the new ratio with the requested ratio; a lower
        ratio is requested first, a higher one only at step 6.
-     - dvfs redirect_ratio
+     - dvfs dvfs_review; assertion a_vid_lower in alb_dvfs
    * - R2-3
      - A trip whose ceiling is above an already lowered command raises no
        emergency, and the sequencer keeps a high frequency during a raise.
      - High
      - The earlier lowering already redirected the transition (R2-1), so
        the frequency is at or below the command's ratio.
-     - dvfs trip_no_change
+     - dvfs dvfs_review; tb_top dr4_trip_sweep
    * - R2-4
      - A clock-gated cluster produces no events, so utilization stays zero
        and the policy never leaves P1 when work arrives.
      - Medium
      - New input ``i_work_pend``: while it is high at B the proposal is at
        least P2, still under the cap and every limit.
-     - tb_top e2e (work pending phase)
+     - tb_top work_pend
    * - R2-5
      - A patch bank written after its CRC check and before the switch goes
        live unchecked.
      - High
      - Patch data and address writes get PSLVERR from ARM until the switch,
        refusal or cancel.
-     - policy lock_window; tb_top parity_fallback
+     - policy policy_rand_s1 to policy_rand_s3; tb_top parity_fallback
    * - R2-6
      - The shadow configuration commits at every boundary, so a half-written
        table goes live or raises a false error.
      - High
      - Commit only at a period boundary with CTRL.COMMIT_REQ set by
        software after its last write.
-     - tb_top dr2_budget_edge
+     - tb_top dr2_budget_edge, dr7_table_commit
+   * - R3-1
+     - A source raising an event every cycle into a log that once dropped
+       an event turns every free slot into an OVERFLOW record, so every
+       later event is dropped.
+     - Medium
+     - OVERFLOW waits while any pending queue is full.
+     - tb_top evt_burst
