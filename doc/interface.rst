@@ -841,6 +841,10 @@ loads that ratio with a new tag. The request shows in cycle c+3 for a pin
 high in cycle c. The sequencer then waits for its lock. The command and
 sequencer redirect follow one cycle later.
 
+Events. The sequencer raises at most one event a cycle, by priority
+LOCK_TMO, REDIRECT, TABLE_ADOPT, DVFS_DONE. A lower one that falls in the
+same cycle is not logged.
+
 Table adoption. A committed table that differs from the sequencer's copy is
 adopted only while idle: first the ratio drops to what the new table allows
 at the settled VID, under the old table, and its lock is awaited; then the
