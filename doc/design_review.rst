@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed against the requirements by working concrete cases
 through it. Rows DR-1 to DR-13 come from the first review, R2-1 to R2-6 from
-a second reading of the plan, and R3-1 from the design of the event log.
+a second reading of the plan, and R3-1 and R3-2 from the design of the
+event log and from the harness measurements.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -173,3 +174,18 @@ specification and the test or run that covers it. Tests are named as
      - Medium
      - OVERFLOW waits while any pending queue is full.
      - tb_top evt_burst
+   * - R3-2
+     - The policy moved the P-state on headroom every period, so it acted as
+       a second integrating power controller on the lagged 100 us average
+       and fought the cap; the cap integrator wound up while the policy held
+       the command; at a 160 us period the proposal rose too slowly to give
+       the cap anything to bound. The 100 us average missed the budget by 36
+       to 58%.
+     - High
+     - Headroom moves no P-state in the ROM rule; a held raise is applied
+       again at every cap tick; the integrator rises only while the cap sets
+       the command and is kept within one P-state of a command the policy
+       holds; the ceiling dithers in a band of two P-states; P100 shift 6
+       and gains KP 256, KI 48. The proposal still only bounds from below
+       what the cap bounds from above, and limits still win.
+     - harness cap_step_p4, cap_step_p64

@@ -318,8 +318,9 @@ telemetry traffic can move it.
        CTRL.COMMIT_REQ set), commit of the pending budget (every decision
        boundary), snapshot of the measurements listed below
    * - B+1 to B+15
-     - quantizer and policy (period boundaries), cap controller (cap
-       ticks), decision value
+     - quantizer and policy lookup (period boundaries), policy raise
+       (other decision boundaries), cap controller (cap ticks), decision
+       value
    * - B+15
      - command register loads; the decision and the ceilings of B+15 meet
    * - B+16
@@ -525,7 +526,7 @@ division rounded toward minus infinity. The outputs are y / 2^12.
    * - P100 (100 us power)
      - P1us
      - k_p100
-     - 7
+     - 6
    * - P1ms (1 ms power)
      - P1us
      - k_p1ms
@@ -571,23 +572,21 @@ rule, for index fields u, t, h, p, taking the first line that matches:
      - delta
    * - t = 7
      - -3
-   * - h = 0
-     - -2
-   * - h = 1
-     - -1
    * - t = 6
      - 0
-   * - u >= 6 and h = 3
+   * - u <= 1 and p >= 3
+     - -1
+   * - u >= 6
      - +2
    * - u >= 4
      - +1
-   * - u <= 1 and p >= 3
-     - -1
    * - otherwise
      - 0
 
 The throttle is 2 if t = 7, else 1 if t = 6 or h = 0, else 0. The parity bit
-makes the XOR of the six bits 0.
+makes the XOR of the six bits 0. Headroom moves no P-state in the ROM
+table, because the cap controller holds power to the budget and the
+proposal only has to stay above its ceiling.
 
 At each period boundary the policy reads the entry at the index. When a
 patch bank is active and its entry at the index has bit 7 (valid) set, the
@@ -605,8 +604,14 @@ patch entry's bits 5:0 replace the ROM entry. Then:
 
 The lookup of boundary B uses the patch state (patch active, bank,
 fallback) as visible in cycle B+4. Proposal, throttle and reason hold until
-the next period boundary. After
-reset they are P2, 0 and POLICY.
+the next period boundary, with one exception. At a decision boundary that is
+not a period boundary, an entry of the last period boundary that was not
+faulty, outside fallback, with delta > 0 is applied again: the proposal
+becomes min(max(p + delta, POLICY_MIN), 15) with p the settled P-state
+snapshot of this boundary, raised to at least P2 if ``i_work_pend`` was high
+in its cycle B. Throttle and reason stay. So a raise follows the cap ceiling
+up at every cap tick, while a lowering acts once a period. After reset
+proposal, throttle and reason are P2, 0 and POLICY.
 
 Patch table
 ~~~~~~~~~~~
@@ -655,22 +660,35 @@ inactive one, so they never meet.
 Cap controller
 --------------
 
-The cap steps at every cap tick, from the snapshot of B. With e = budget -
+The cap steps at every cap tick, from the snapshot of B. The snapshot
+includes the command (cmd) and its reason in cycle B. With e = budget -
 P100 (signed), es = e shifted right arithmetically by ESHIFT, and e16 = es
 saturated to [-32768, 32767]:
 
 * pterm = KP x e16, iterm = KI x e16 (signed 16 x 16)
-* block_up = sat_hi or (the command's reason in cycle B is a limit code)
+* block_up = sat_hi or (the command's reason in cycle B is not CAP)
 * block_dn = sat_lo or (the command's reason in cycle B is FLOOR)
+* top = (cmd + 1) x 2^16 if the reason is POLICY, SAFE or BOOT and cmd is
+  below 15, else 0xFFFFF
 * I = integrator + iterm unless (iterm > 0 and block_up) or (iterm < 0 and
-  block_dn), then clamped to [0, 0xFFFFF]; the integrator becomes I
+  block_dn), then clamped to [0, top]; the integrator becomes I
 * u = I + pterm; sat_hi becomes (u >= 0xF0000), sat_lo becomes (u <= 0)
 * c = clamp(u, 0, 0xFFFFF) / 2^8 (Q4.8 P-state)
-* s = dither + c[7:0]; the ceiling becomes min(c[11:8] + s[8], 15) and
-  dither becomes s[7:0]
+* with b the base before this tick, if c < 256 b - 32 or c > 256 (b + 1) +
+  32 the base becomes c[11:8] and f = c[7:0]; otherwise the base stays and
+  f is 0 if c[11:8] < b, 256 if c[11:8] > b, else c[7:0]
+* s = dither + f; the ceiling becomes min(base + s[8], 15) and dither
+  becomes s[7:0]
+
+The integrator only rises while the ceiling sets the command, and while the
+policy holds the command lower the integrator is kept within one P-state of
+it. A raise of the proposal therefore meets a ceiling near the command, not
+one wound up during the ramp. The base band keeps the ceiling on two
+adjacent P-states while c moves less than 1/8 P-state across an integer.
 
 The integrator resets to 0xF0000, dither, sat_hi and sat_lo to 0, and the
-ceiling to 15. With CAP_CFG.EN clear the ceiling is 15 and the state holds.
+base and the ceiling to 15. With CAP_CFG.EN clear the ceiling is 15 and the
+state holds.
 When EN is set again, the held ceiling shows until B+10 of the next cap
 tick.
 The ceiling holds between cap ticks.
@@ -1048,8 +1066,8 @@ is abandoned.
    * - 0x08C
      - CAP_GAIN
      - RW shadow
-     - 0x00200080
-     - [15:0] KP (128), [31:16] KI (32), both signed
+     - 0x00300100
+     - [15:0] KP (256), [31:16] KI (48), both signed
    * - 0x090
      - THERM_TEMP
      - RW shadow
@@ -1090,8 +1108,8 @@ is abandoned.
    * - 0x0AC
      - EST_K
      - RW shadow
-     - 0x3A73
-     - [3:0] k_p10 (3), [7:4] k_p100 (7), [11:8] k_p1ms (10), [15:12]
+     - 0x3A63
+     - [3:0] k_p10 (3), [7:4] k_p100 (6), [11:8] k_p1ms (10), [15:12]
        k_util (3)
    * - 0x0B0
      - DROOP_REL
@@ -1131,12 +1149,12 @@ is abandoned.
    * - 0x200 + 4j
      - UTIL_EDGE
      - RW shadow
-     - 6000 (j+1)
+     - 1000 (j+1)
      - [15:0], j = 0 to 6
    * - 0x21C
      - UTIL_HYST
      - RW shadow
-     - 500
+     - 100
      - [15:0]
    * - 0x220 + 4j
      - TEMP_EDGE

@@ -85,8 +85,9 @@ new boundary. The slots are:
    * - 1 to 9
      - cap controller; ceiling for this decision valid from B+10
    * - 4 to 8
-     - policy ROM and patch read; proposal valid from B+9; PARITY event in
-       B+9
+     - policy ROM and patch read at period boundaries; at other decision
+       boundaries slots 7 and 8 apply a held raise again; proposal valid
+       from B+9; PARITY event in B+9
    * - 10 to 14
      - arbiter: cap bound, QoS floor, decision value
    * - 15
@@ -100,7 +101,7 @@ new boundary. The slots are:
 Configuration and budget that a unit uses during a schedule are read from
 the active copies in B+1 or later, because they commit at the end of B.
 Measurements are latched in B. State that must survive to the next
-boundary (bins, proposal, integrator, dither, ceiling) is written back only
+boundary (bins, proposal, integrator, dither, dither base, ceiling) is written back only
 at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.

@@ -16,18 +16,14 @@ def delta(index):
     util, temp, head, pstate = fields(index)
     if temp == 7:
         return -3
-    if head == 0:
-        return -2
-    if head == 1:
-        return -1
     if temp == 6:
         return 0
-    if util >= 6 and head == 3:
+    if util <= 1 and pstate >= 3:
+        return -1
+    if util >= 6:
         return 2
     if util >= 4:
         return 1
-    if util <= 1 and pstate >= 3:
-        return -1
     return 0
 
 

@@ -12,6 +12,7 @@ module alb_cap
     input  cap_cfg_t                i_cfg,
     input  power_t                  i_budget,
     input  power_t                  i_p100,
+    input  pstate_t                 i_cmd_pstate,
     input  logic     [REASON_W-1:0] i_cmd_reason,
     output pstate_t                 o_ceil
 );
@@ -29,6 +30,8 @@ module alb_cap
   localparam logic signed [ERR_W-1:0] E16_MAX = $signed({1'b0, {(ERR_W - 1) {1'b1}}});
   localparam logic signed [ERR_W-1:0] E16_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
   localparam pstate_t CEIL_MAX = '1;
+  localparam logic [CEIL_Q_W:0] BAND = (CEIL_Q_W + 1)'('h20);  // 1/8 P-state
+  localparam logic [CEIL_Q_W:0] BAND_ABOVE = (CEIL_Q_W + 1)'('h120);  // one P-state plus BAND
 
   // Pipeline slots of a cap tick
   localparam int unsigned S_ERR = 1;
@@ -46,6 +49,7 @@ module alb_cap
   // LOOP STATE
   logic        [        Q_W-1:0] integ_r;
   logic        [CEIL_FRAC_W-1:0] dither_r;
+  pstate_t                       base_r;
   logic                          sat_hi_r;
   logic                          sat_lo_r;
   pstate_t                       ceil_r;
@@ -54,6 +58,8 @@ module alb_cap
   power_t                        p100_r;
   logic                          block_up_r;
   logic                          block_dn_r;
+  logic                          track_r;
+  logic        [     PSTATE_W:0] track_top_r;  // command plus one, integer part of the limit
 
   // PIPELINE
   logic signed [     DIFF_W-1:0] err_r;
@@ -63,23 +69,34 @@ module alb_cap
   logic signed [     PROD_W-1:0] iterm_r;
   logic signed [      SUM_W-1:0] isum_r;
   logic                          hold_r;
+  logic signed [      SUM_W-1:0] integ_max_r;
+  logic signed [      SUM_W-1:0] integ_base;
   logic signed [      SUM_W-1:0] integ_new_r;
   logic signed [      SUM_W-1:0] u_r;
   logic        [   CEIL_Q_W-1:0] c_r;
   logic                          sat_hi_new_r;
   logic                          sat_lo_new_r;
   logic        [CEIL_FRAC_W-1:0] dither_new_r;
+  pstate_t                       base_new_r;
   pstate_t                       ceil_new_r;
 
   logic                          step;
   logic signed [     DIFF_W-1:0] err_shift;
   logic signed [     PROD_W-1:0] mul_out;
   logic signed [      SUM_W-1:0] integ_ext;
-  logic        [  CEIL_FRAC_W:0] dither_sum;
+  logic        [     CEIL_Q_W:0] band_lo;
+  logic        [     CEIL_Q_W:0] band_hi;
+  logic                          rebase;
+  pstate_t                       base_next;
+  logic        [  CEIL_FRAC_W:0] frac;
+  logic        [CEIL_FRAC_W+1:0] dither_sum;
   logic        [     PSTATE_W:0] ceil_sum;
   logic                          show_new;
+  logic                          held;
 
   assign step = i_slot_cap && i_cfg.en;
+  assign held = (i_cmd_reason == RSN_POLICY) || (i_cmd_reason == RSN_SAFE)
+             || (i_cmd_reason == RSN_BOOT);
 
   // ERROR SCALING
   assign err_shift = err_r >>> i_cfg.eshift;
@@ -91,19 +108,44 @@ module alb_cap
 
   assign integ_ext = $signed(SUM_W'(integ_r));
 
+  // INTEGRATOR HOLD
+  assign integ_base = hold_r ? integ_ext : isum_r;
+
   // DITHER
-  assign dither_sum = {1'b0, dither_r} + {1'b0, c_r[CEIL_FRAC_W-1:0]};
-  assign ceil_sum = {1'b0, c_r[CEIL_Q_W-1:CEIL_FRAC_W]} + (PSTATE_W + 1)'(dither_sum[CEIL_FRAC_W]);
+  // The ceiling dithers between base and base + 1. The base follows c only when c leaves
+  // [base - 1/8, base + 1 + 1/8], and inside that band c is clamped to [base, base + 1]. Without
+  // the band, noise on c around an integer n gives n - 1 and n + 1 in consecutive ticks.
+  assign band_lo = {1'b0, c_r} + BAND;
+  assign band_hi = {1'b0, base_r, {CEIL_FRAC_W{1'b0}}} + BAND_ABOVE;
+  assign rebase = (band_lo < {1'b0, base_r, {CEIL_FRAC_W{1'b0}}}) || ({1'b0, c_r} > band_hi);
+  assign base_next = rebase ? c_r[CEIL_Q_W-1:CEIL_FRAC_W] : base_r;
+
+  always_comb begin
+    if (!rebase && c_r[CEIL_Q_W-1:CEIL_FRAC_W] < base_r) begin
+      frac = '0;
+    end else if (!rebase && c_r[CEIL_Q_W-1:CEIL_FRAC_W] > base_r) begin
+      frac = (CEIL_FRAC_W + 1)'(1 << CEIL_FRAC_W);
+    end else begin
+      frac = {1'b0, c_r[CEIL_FRAC_W-1:0]};
+    end
+  end
+
+  assign dither_sum = {2'b00, dither_r} + {1'b0, frac};
+  assign ceil_sum   = {1'b0, base_next} + (PSTATE_W + 1)'(dither_sum[CEIL_FRAC_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p100_r     <= '0;
-      block_up_r <= 1'b0;
-      block_dn_r <= 1'b0;
+      p100_r      <= '0;
+      block_up_r  <= 1'b0;
+      block_dn_r  <= 1'b0;
+      track_r     <= 1'b0;
+      track_top_r <= '0;
     end else if (i_slot[0] && i_slot_cap) begin
-      p100_r     <= i_p100;
-      block_up_r <= i_cmd_reason >= RSN_BRAKE;
-      block_dn_r <= i_cmd_reason == RSN_FLOOR;
+      p100_r      <= i_p100;
+      block_up_r  <= i_cmd_reason != RSN_CAP;
+      block_dn_r  <= i_cmd_reason == RSN_FLOOR;
+      track_r     <= held;
+      track_top_r <= {1'b0, i_cmd_pstate} + 1'b1;
     end
   end
 
@@ -137,17 +179,23 @@ module alb_cap
         isum_r <= integ_ext + SUM_W'(iterm_r);
         hold_r <= (iterm_r > 0 && (sat_hi_r || block_up_r))
                || (iterm_r < 0 && (sat_lo_r || block_dn_r));
+        // While the policy holds the command at or below the ceiling, the integrator is kept
+        // within one P-state of the command. A later raise of the proposal then meets a ceiling
+        // near the command, not one wound up while the policy ramped.
+        if (track_r && !track_top_r[PSTATE_W]) begin
+          integ_max_r <= $signed(SUM_W'({track_top_r, {INTEG_FRAC_W{1'b0}}}));
+        end else begin
+          integ_max_r <= Q_MAX;
+        end
       end
 
       if (i_slot[S_ICLAMP]) begin
-        if (hold_r) begin
-          integ_new_r <= integ_ext;
-        end else if (isum_r < 0) begin
+        if (integ_base < 0) begin
           integ_new_r <= '0;
-        end else if (isum_r > Q_MAX) begin
-          integ_new_r <= Q_MAX;
+        end else if (integ_base > integ_max_r) begin
+          integ_new_r <= integ_max_r;
         end else begin
-          integ_new_r <= isum_r;
+          integ_new_r <= integ_base;
         end
       end
 
@@ -169,6 +217,7 @@ module alb_cap
 
       if (i_slot[S_DITHER]) begin
         dither_new_r <= dither_sum[CEIL_FRAC_W-1:0];
+        base_new_r   <= base_next;
         ceil_new_r   <= ceil_sum[PSTATE_W] ? CEIL_MAX : ceil_sum[PSTATE_W-1:0];
       end
     end
@@ -181,12 +230,14 @@ module alb_cap
     if (!i_rst_n) begin
       integ_r  <= INTEG_RESET;
       dither_r <= '0;
+      base_r   <= CEIL_MAX;
       sat_hi_r <= 1'b0;
       sat_lo_r <= 1'b0;
       ceil_r   <= CEIL_MAX;
     end else if (step && i_slot[S_WRITE]) begin
       integ_r  <= integ_new_r[Q_W-1:0];
       dither_r <= dither_new_r;
+      base_r   <= base_new_r;
       sat_hi_r <= sat_hi_new_r;
       sat_lo_r <= sat_lo_new_r;
       ceil_r   <= ceil_new_r;
@@ -222,6 +273,17 @@ module alb_cap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ceil != ceil_q |-> (i_slot_cap && i_slot[S_SHOW]) || in_window_q || i_cfg.en != en_q)
   else $error("cap ceiling changed outside its schedule");
+
+  a_ceil_on_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step && i_slot[S_WRITE] |-> ceil_new_r == base_new_r
+      || ceil_new_r == base_new_r + 1'b1)
+  else $error("cap ceiling neither its dither base nor the next P-state");
+
+  a_integ_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step && i_slot[S_WRITE] && track_r |-> integ_new_r <= integ_max_r)
+  else $error("integrator above the held command plus one at write-back");
 
   a_integ_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -66,6 +66,7 @@ module alb_policy
   logic                             clamp_en;
   logic                             result_en;
   logic                             writeback_en;
+  logic                             raise_en;
 
   // LOOKUP PIPELINE
   pstate_t                          settled_r;
@@ -122,13 +123,18 @@ module alb_policy
   assign read_en = i_slot[SLOT_READ] && i_slot_period;
   assign lane_en = i_slot[SLOT_LANE] && i_slot_period;
   assign check_en = i_slot[SLOT_CHECK] && i_slot_period;
-  assign clamp_en = i_slot[SLOT_CLAMP] && i_slot_period;
+  assign clamp_en = i_slot[SLOT_CLAMP];
   assign result_en = i_slot[SLOT_RESULT] && i_slot_period;
-  assign writeback_en = i_slot[SLOT_WRITEBACK] && i_slot_period;
+  assign writeback_en = i_slot[SLOT_WRITEBACK];
+
+  // A raise is re-applied to the settled P-state at every cap tick between period boundaries,
+  // so the command can follow the cap ceiling up at the cap's rate. Other entries hold.
+  assign raise_en = i_slot[SLOT_RESULT] && !i_slot_period && !safe && delta_sel_r != '0
+                 && !delta_sel_r[2];
 
   // B: SNAPSHOT
   always_ff @(posedge i_clk) begin
-    if (snap_en) begin
+    if (i_slot[SLOT_SNAP]) begin
       settled_r   <= i_settled;
       work_pend_r <= i_work_pend;
     end
@@ -211,7 +217,7 @@ module alb_policy
         prop_r     <= prop_wb_r;
         reason_r   <= reason_wb_r;
         throttle_r <= throttle_wb_r;
-      end else if (result_en) begin
+      end else if (result_en || raise_en) begin
         prop_r     <= (work_pend_r && (chosen < PSTATE_WORK)) ? PSTATE_WORK : chosen;
         reason_r   <= safe ? RSN_SAFE : RSN_POLICY;
         throttle_r <= safe ? i_cfg.safe_throttle : throttle_sel_r;
@@ -318,12 +324,12 @@ module alb_policy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r & arrive) == '0)
   else $error("policy: event arrived while one of its kind was pending");
 
-  // The proposal moves only after slot 8 of a period boundary or at a boundary's restore
+  // The proposal moves only after slot 8 of a boundary or at a boundary's restore
   logic    moved_r;
   pstate_t prop_before_r;
 
   always_ff @(posedge i_clk) begin
-    moved_r       <= !i_rst_n || result_en || i_slot[SLOT_SNAP];
+    moved_r       <= !i_rst_n || result_en || raise_en || i_slot[SLOT_SNAP];
     prop_before_r <= prop_r;
   end
 

@@ -83,7 +83,7 @@ module alb_regs_cfg
       c.leak_slope[g] = 16'(300);
     end
     c.k_p10  = EWMA_SHIFT_W'(3);
-    c.k_p100 = EWMA_SHIFT_W'(7);
+    c.k_p100 = EWMA_SHIFT_W'(6);
     c.k_p1ms = EWMA_SHIFT_W'(10);
     c.k_util = EWMA_SHIFT_W'(3);
     return c;
@@ -91,9 +91,9 @@ module alb_regs_cfg
 
   function automatic quant_cfg_t quant_reset();
     quant_cfg_t c;
-    for (int unsigned j = 0; j < N_UTIL_EDGE; j++) c.util_edge[j] = UTIL_W'(6000 * (j + 1));
+    for (int unsigned j = 0; j < N_UTIL_EDGE; j++) c.util_edge[j] = UTIL_W'(1000 * (j + 1));
     for (int unsigned j = 0; j < N_TEMP_EDGE; j++) c.temp_edge[j] = TEMP_W'(640 + 160 * j);
-    c.util_hyst    = UTIL_W'(500);
+    c.util_hyst    = UTIL_W'(100);
     c.temp_hyst    = TEMP_W'(16);
     c.head_edge[0] = -HEAD_W'(2000);
     c.head_edge[1] = HEAD_W'(0);
@@ -110,7 +110,7 @@ module alb_regs_cfg
       safe_pstate: pstate_t'(2),
       safe_throttle: '0
   };
-  localparam cap_cfg_t CAP_RESET = '{en: 1'b1, kp: GAIN_W'(128), ki: GAIN_W'(32), eshift: 4'd4};
+  localparam cap_cfg_t CAP_RESET = '{en: 1'b1, kp: GAIN_W'(256), ki: GAIN_W'(48), eshift: 4'd4};
   localparam arb_cfg_t ARB_RESET = '{
       qos_floor: pstate_t'(0),
       throt_temp: temp_t'(1520),

@@ -253,6 +253,7 @@ module alb_pcu
       .i_cfg       (cap_cfg),
       .i_budget    (budget_act),
       .i_p100      (p100),
+      .i_cmd_pstate(cmd),
       .i_cmd_reason(cmd_reason),
       .o_ceil      (cap_ceil)
   );
