@@ -28,6 +28,9 @@ elab:
 formal:
 	bash scripts/formal.sh
 
+mutants:
+	python3 scripts/mutants.py run --sims poppy
+
 coverage:
 	python3 tools/run_tests.py --coverage && python3 scripts/coverage_report.py
 

@@ -1,0 +1,30 @@
+[gold]
+read_slang --top alb_policy \
+  --blackboxed-module alb_policy_rom \
+  --blackboxed-module alb_policy_patch \
+  gold/rtl/pkg/alb_pkg.sv \
+  gold/rtl/common/alb_ram_sp.sv \
+  gold/rtl/common/macros/fakeram_256x128.sv \
+  gold/rtl/policy/alb_policy_rom.sv \
+  gold/rtl/policy/alb_policy_crc.sv \
+  gold/rtl/policy/alb_policy_patch.sv \
+  gold/rtl/policy/alb_policy.sv
+prep -top alb_policy
+
+[gate]
+read_slang --top alb_policy \
+  --blackboxed-module alb_policy_rom \
+  --blackboxed-module alb_policy_patch \
+  rtl/pkg/alb_pkg.sv \
+  rtl/common/alb_ram_sp.sv \
+  rtl/common/macros/fakeram_256x128.sv \
+  rtl/policy/alb_policy_rom.sv \
+  rtl/policy/alb_policy_crc.sv \
+  rtl/policy/alb_policy_patch.sv \
+  rtl/policy/alb_policy.sv
+prep -top alb_policy
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
