@@ -21,11 +21,16 @@ define tool_elab
 	  status=$$?; cat build/elab/elab.log; exit $$status
 endef
 
-# synth: full-size netlist at the slow corner
+# synth: full-size netlist at the slow corner, proved against the RTL
 define tool_synth
-	bash tools/synth.sh
+	bash tools/synth.sh alb_pcu build/synth
+	bash tools/eqcheck.sh alb_pcu build/synth build/synth/alb_pcu.v
 endef
 
+# pnr: unit by unit, then the full netlist at gate level
 define tool_pnr
-	@echo "pnr: not set up in this release"; exit 1
+	status=0; \
+	LAYPNR=$(LAYPNR) bash tools/pnr.sh || status=1; \
+	bash tools/synth.sh alb_pcu build/synth && bash tools/gls.sh || status=1; \
+	exit $$status
 endef

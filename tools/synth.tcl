@@ -1,0 +1,44 @@
+lassign $argv top out_dir file_list sdc_file threads
+set libs [lrange $argv 5 end]
+
+proc list_files {file_list} {
+  set files {}
+  set handle [open $file_list]
+  foreach word [regexp -all -inline {\S+} [read $handle]] {
+    if {$word eq "-f"} {
+      set nested 1
+    } elseif {[info exists nested]} {
+      unset nested
+      lappend files {*}[list_files $word]
+    } else {
+      lappend files $word
+    }
+  }
+  close $handle
+  return $files
+}
+
+# LIBRARIES AND SOURCES
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
+set_reset_inputs i_rst_n
+set_design_rules -same_polarity
+read_rtl -top $top {*}[list_files $file_list]
+link_design $top
+read_sdc $sdc_file
+
+# BUILD
+synthesize -stages $out_dir/stages
+
+# REPORTS
+report_cell_usage
+report_design_area
+report_wns -max
+report_wns -min
+report_tns -max
+report_checks -path_delay max -group_path_count 10 -format end
+report_checks -path_delay max -path_count 3
+report_checks -path_delay min -path_count 1
+report_estimate -path_count 4
+
+write_netlist $out_dir/$top.v
