@@ -1,0 +1,372 @@
+Albufeira-PCU implementation
+============================
+
+The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
+clock (2,500 ps). Synthesis of the full design gives 49,547 cells, which is
+over the 40,000 cells up to which a block is laid out whole. We therefore
+lay out alb_pcu unit by unit. All ten units go through the OpenROAD flow
+scripts from one configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``). The full-size design is synthesized and timed at
+the slow corner, proved equal to its RTL and simulated at gate level.
+
+The tools and the step that each one runs are listed in ``tools/README.rst``.
+
+Constraints
+-----------
+
+The same SDC constrains the full design and every unit. A unit's ports get
+the same budget as the ports of alb_pcu, which is pessimistic for the many
+unit ports that face a register of the neighbouring unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock ``clk``
+     - 2,500 ps
+     - ``i_clk``
+   * - Clock uncertainty
+     - 50 ps
+     - setup and hold
+   * - Input delay, maximum and minimum
+     - 750 ps and 20 ps
+     - every input except ``i_clk`` and ``i_pwr_brake``
+   * - Output delay, maximum and minimum
+     - 750 ps and 20 ps
+     - every output
+   * - Output load
+     - 2 fF
+     - every output
+   * - Driving cell
+     - BUFx2_ASAP7_75t_R
+     - every timed input
+   * - False path
+     - from ``i_pwr_brake``
+     - alb_pcu only
+
+The false path is the one timing exception. The power brake is
+asynchronous to ``i_clk`` and enters only through the two-flop synchronizer
+(alb_sync), so no timing relation to the clock exists at the pin.
+
+Layout settings
+---------------
+
+``syn/config.mk`` takes ``DESIGN_NAME`` from the command line and holds the
+following settings for every unit:
+
+* Corners WC (slow) and BC (fast), with setup and hold timed at both. WC
+  drives synthesis and placement.
+* Core utilization 45 %, aspect ratio 1, core margin 2 um and placement
+  density 0.60. alb_policy uses 30 %, because its two patch RAMs
+  (fakeram_256x128, 84 um tall) must fit side by side.
+* The RAM macros fakeram_256x128 and fakeram7_128x64 with their LEF and
+  Liberty views, a 2 um halo, and no GDS of their own.
+* Pins on every track of M4 and M5. alb_arb has 1,062 port bits and
+  would not get enough pin places at the default spacing of two tracks.
+* Hold repaired to 20 ps past zero. A post-CTS step (``syn/post_cts.tcl``)
+  repeats hold repair with a buffer cap of 60 % of the cells, because the
+  flow's own repair stops at 20 % and alb_est needs more for its wide
+  configuration input.
+
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes alb_pcu at the slow corner (RVT cells, SS
+libraries), writes the timing report to ``build/synth/synth.log`` and
+proves the netlist equal to the RTL. Synthesis also estimates the layout
+(wires, clock tree and port buffers), and by that estimate the clock is met
+with 9 ps to spare. The static timing report of the netlist, before any
+layout sizing, misses by up to 58.6 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Value
+     - Target
+   * - Cells (registers)
+     - 49,547 (11,266)
+     - ``make synth``
+   * - Cell area, macros included
+     - 10,131.1 um\ :sup:`2`
+     - ``make synth``
+   * - Macros
+     - 2 fakeram_256x128, 1 fakeram7_128x64
+     - ``make synth``
+   * - Worst setup slack, WC, timing report
+     - -58.6 ps
+     - ``make synth``
+   * - Total negative slack, WC, timing report
+     - -1,062.8 ps
+     - ``make synth``
+   * - Setup slack by the synthesis layout estimate
+     - +9 ps
+     - ``make synth``
+   * - Netlist against RTL
+     - equivalent
+     - ``make synth``
+
+Two groups of paths set the worst slack of the full-size report. Both
+close after layout sizing in their units (see below), but they are the
+paths with the least margin in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 10 38
+
+   * - Start
+     - End
+     - Slack
+     - Logic
+   * - ``i_psel`` (750 ps input delay)
+     - ``u_regs.u_evlog.ovf_cnt_r[8]`` and ``[12]``, then the other bits
+       of ``ovf_cnt_r`` at -40.8 ps
+     - -58.6 ps
+     - APB decode of the event FIFO pop, the pending-queue full and drop
+       decision for 7 sources, the drop popcount, the 17-bit add into the
+       overflow counter and its saturation (32 cells deep)
+   * - ``u_est.u_mac.prod_dest_r[1]``
+     - ``u_est.u_mac.acc_r[40]``, also ``acc_r[39]`` at -50.4 ps
+     - -51.7 ps
+     - decode of the product destination (fanout 28), then the accumulator
+       add ``acc_r + prod_r`` or ``acc_r + (prod_r << 16)``, built as a
+       ripple chain of about 40 full adders
+
+Layout
+------
+
+``make pnr`` synthesizes each unit, lays it out to a routed design with
+fill, times it at both corners on the extracted parasitics, and proves the
+routed netlist equal to the unit's RTL. It then synthesizes alb_pcu again
+and runs the gate-level tests. A unit passes when every net is routed, the
+router reports no DRC violation, no setup or hold slack is negative at WC
+or BC, and the equivalence check ends with a proof. Every unit passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 10 10 9 9 9 9 6 10 7
+
+   * - Unit
+     - Cells
+     - Synthesis area (um\ :sup:`2`)
+     - Layout area (um\ :sup:`2`)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Router DRC
+     - Nets, all routed
+     - Equal to RTL
+   * - alb_regs
+     - 29,355
+     - 4,486.0
+     - 6,656
+     - 31.3
+     - 36.9
+     - 734.3
+     - 17.5
+     - 0
+     - 54,568
+     - yes
+   * - alb_est
+     - 9,562
+     - 1,344.2
+     - 2,289
+     - 233.4
+     - 94.3
+     - 1,093.9
+     - 18.6
+     - 0
+     - 22,018
+     - yes
+   * - alb_dvfs
+     - 3,211
+     - 424.1
+     - 633
+     - 228.8
+     - 94.4
+     - 998.6
+     - 19.3
+     - 0
+     - 6,057
+     - yes
+   * - alb_policy
+     - 2,287
+     - 3,090.6
+     - 3,394
+     - 487.4
+     - 94.4
+     - 731.9
+     - 14.8
+     - 0
+     - 4,734
+     - yes
+   * - alb_cap
+     - 1,742
+     - 242.2
+     - 331
+     - 428.2
+     - 87.2
+     - 800.3
+     - 18.9
+     - 0
+     - 3,069
+     - yes
+   * - alb_quant
+     - 1,412
+     - 202.8
+     - 312
+     - 545.4
+     - 86.8
+     - 1,142.3
+     - 20.6
+     - 0
+     - 3,204
+     - yes
+   * - alb_arb
+     - 840
+     - 103.6
+     - 174
+     - 407.6
+     - 79.4
+     - 690.2
+     - 20.3
+     - 0
+     - 2,002
+     - yes
+   * - alb_btport
+     - 792
+     - 115.8
+     - 224
+     - 1,209.2
+     - 87.3
+     - 1,471.2
+     - 20.4
+     - 0
+     - 2,243
+     - yes
+   * - alb_droop
+     - 731
+     - 114.0
+     - 215
+     - 775.3
+     - 90.8
+     - 1,254.9
+     - 20.1
+     - 0
+     - 2,413
+     - yes
+   * - alb_sched
+     - 306
+     - 38.5
+     - 53
+     - 649.1
+     - 83.0
+     - 805.0
+     - 19.7
+     - 0
+     - 484
+     - yes
+
+Every figure in the table was measured by ``make pnr``. Cells and
+synthesis area are those of the unit's own synthesis. Layout area is the
+cell area after routing, hold buffers and macros included. The router's
+antenna check and the final report show no antenna, slew, capacitance or
+fanout violation in any unit.
+
+The worst setup path of alb_regs runs into the residency histogram
+(``u_hist.lo_r``) with 31.3 ps to spare at WC, and is the tightest in the
+layout. The two paths that miss in the full-size report meet in layout
+(alb_regs and alb_est, at least 31.3 ps and 233.4 ps).
+
+Hold sets most of the layout area. Every unit input has a 20 ps minimum
+delay against a clock tree of about 70 ps, and the 50 ps uncertainty also
+applies to hold. Hold repair therefore pads most register inputs, and the
+layout area of alb_est and alb_regs is 1.5 to 1.7 times their synthesis
+area.
+
+Gate-level simulation
+---------------------
+
+``make pnr`` runs the synthesized alb_pcu (the netlist of ``make synth``)
+in the simulator with the ASAP7 cell models and no timing checks. Every
+register starts unknown. ``dv/tb/netlist.f`` replaces the RTL in the
+top-level file list with the netlist and the behavioral RAM models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 14 16
+
+   * - Test
+     - Check
+     - Result
+     - Wall time
+   * - e2e (``tb_top``, seed 1)
+     - the top-level end-to-end test against the C++ reference model
+     - passed
+     - 12 s
+   * - reset_x (``tb_reset_x``)
+     - from unknown values, every control output is known after 4 reset
+       cycles, in 2 cycles of reset and 16 after it, and request and ready
+       outputs are low in reset
+     - passed
+     - 2 s
+
+The reset check covers ``o_pready``, ``o_pslverr``, ``o_irq``, every
+request, tag, VID and ratio output, the clock gate, retention, droop and
+throttle outputs, ``o_budget_ready``, ``o_tel_valid`` and the command
+outputs. It leaves out the data buses ``o_prdata`` and ``o_tel_data``,
+which are only read with ``o_pready`` and ``o_tel_valid``.
+
+Run times
+---------
+
+All times are wall times on 2 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Wall time
+     - Target
+   * - Full-size synthesis, timing report and equivalence
+     - 50 s (synthesis 12 s, equivalence 37 s)
+     - ``make synth``
+   * - Whole layout run, ten units and gate-level tests
+     - 21 min 21 s
+     - ``make pnr``
+   * - Layout of alb_regs
+     - 163 s
+     - ``make pnr``
+   * - Layout of alb_est
+     - 151 s
+     - ``make pnr``
+   * - Layout of each other unit
+     - 69 s to 116 s
+     - ``make pnr``
+   * - Equivalence of one routed unit
+     - 1 s (alb_sched) to 18 s (alb_regs)
+     - ``make pnr``
+   * - Gate-level tests
+     - 14 s
+     - ``make pnr``
+
+Not done
+--------
+
+* alb_pcu was not laid out whole, and no layout joins the units. Paths
+  between units are timed only against the port budgets of the SDC.
+* The routed design was not checked by a DRC deck beyond the router's own
+  check, and no LVS was run.
+* Hold at the unit ports rests on the 20 ps minimum port delay with an
+  ideal clock at the neighbouring register. In the joined design the
+  launching register sits on the same clock tree, so most of the hold
+  buffers at unit inputs would not be needed.
+* Only the synthesized netlist, not a routed one, was simulated at gate
+  level, and without delays.
+* Only one top-level test (e2e, seed 1) runs at gate level.
