@@ -223,8 +223,8 @@ std::string plusarg(int argc, char **argv, const char *name, const std::string &
 
 // Full activity and a generous budget, so the policy keeps raising
 void busy_cluster(Lane &lane, double level) {
-  // The reset edges (6000 per bin) read a fully loaded cluster at P2 as bin 1, because the
-  // event rate follows the cluster clock, so the policy would never raise from there
+  // Edges of 1000 per bin, as at reset, read a fully loaded cluster at P2 as a high bin. The
+  // event rate follows the cluster clock, so wider edges would keep the policy from raising.
   for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 1000u * (j + 1));
   lane.write_cfg(ALB_UTIL_HYST, 100);
   lane.commit();
@@ -358,8 +358,8 @@ int test_b16_shortest(Bench &bench) {
 
 // Budget tracking of the closed loop after load and budget steps
 int test_cap_step(Bench &bench, int period, int argc, char **argv) {
-  int kp = std::atoi(plusarg(argc, argv, "kp", "128").c_str());
-  int ki = std::atoi(plusarg(argc, argv, "ki", "32").c_str());
+  int kp = std::atoi(plusarg(argc, argv, "kp", "256").c_str());
+  int ki = std::atoi(plusarg(argc, argv, "ki", "48").c_str());
   int eshift = std::atoi(plusarg(argc, argv, "eshift", "4").c_str());
   const double settle_us = 300, step_us = 600;
   const int steps = 3;
@@ -379,7 +379,7 @@ int test_cap_step(Bench &bench, int period, int argc, char **argv) {
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
     lane.write_cfg(ALB_PERIOD, static_cast<uint32_t>(period));
-    if (kp != 128 || ki != 32 || eshift != 4) {
+    if (kp != 256 || ki != 48 || eshift != 4) {
       lane.write_cfg(ALB_CAP_GAIN, (static_cast<uint32_t>(ki & 0xFFFF) << 16) |
                                        static_cast<uint32_t>(kp & 0xFFFF));
       lane.write_cfg(ALB_CAP_CFG, (static_cast<uint32_t>(eshift) << 4) | 1u);

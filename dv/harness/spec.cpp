@@ -164,18 +164,14 @@ uint8_t policy_rom_entry(unsigned index) {
   int delta;
   if (t == 7)
     delta = -3;
-  else if (h == 0)
-    delta = -2;
-  else if (h == 1)
-    delta = -1;
   else if (t == 6)
     delta = 0;
-  else if (u >= 6 && h == 3)
+  else if (u <= 1 && p >= 3)
+    delta = -1;
+  else if (u >= 6)
     delta = 2;
   else if (u >= 4)
     delta = 1;
-  else if (u <= 1 && p >= 3)
-    delta = -1;
   else
     delta = 0;
   unsigned throttle = t == 7 ? 2 : (t == 6 || h == 0) ? 1 : 0;

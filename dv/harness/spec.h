@@ -36,14 +36,14 @@ struct Config {
   int policy_min = 1, safe_pstate = 2, safe_throttle = 0;
   int qos_floor = 0;
   bool cap_en = true;
-  int eshift = 4, kp = 128, ki = 32;
+  int eshift = 4, kp = 256, ki = 48;
   int throt_temp = 1520, trip_temp = 1680, therm_hyst = 32;
   int throt_pstate = 8, trip_pstate = 2, stale_periods = 3, stale_pstate = 4;
   int ilim_pstate = 6, ilim_hold = 4000;
   int peak_power = 60000, peak_pstate = 10;
   int vmax = 255, brake_pstate = 2, droop_pstate = 5;
   int slew_cps = 4, settle_margin = 40, lock_timeout = 2000;
-  int k_p10 = 3, k_p100 = 7, k_p1ms = 10, k_util = 3;
+  int k_p10 = 3, k_p100 = 6, k_p1ms = 10, k_util = 3;
   int droop_hyst = 2, droop_hold = 64;
   int th[kMonitors][3];   // level 1 to 3
   int gth[kMonitors][3];  // guard set

@@ -122,12 +122,10 @@ uint8_t policy_rom_entry(unsigned index) {
   unsigned p = index & 15;
   int delta;
   if (t == 7) delta = -3;
-  else if (h == 0) delta = -2;
-  else if (h == 1) delta = -1;
   else if (t == 6) delta = 0;
-  else if (u >= 6 && h == 3) delta = 2;
-  else if (u >= 4) delta = 1;
   else if (u <= 1 && p >= 3) delta = -1;
+  else if (u >= 6) delta = 2;
+  else if (u >= 4) delta = 1;
   else delta = 0;
   unsigned throttle = (t == 7) ? 2 : ((t == 6 || h == 0) ? 1 : 0);
   unsigned bits = (throttle << 3) | (static_cast<unsigned>(delta) & 7);
@@ -185,25 +183,45 @@ double est_window_double(const EstConfig &config, const EstWindow &window) {
 }
 
 // CAP CONTROLLER
-CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned reason) {
+CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned cmd,
+                  unsigned reason) {
   CapState next = state;
   if (!config.enable) return next;  // the state holds, and the decision sees a ceiling of 15
   int64_t es = static_cast<int64_t>(error) >> config.eshift;
   int64_t e16 = std::clamp<int64_t>(es, -32768, 32767);
   int64_t pterm = config.kp * e16;
   int64_t iterm = config.ki * e16;
-  bool block_up = state.sat_hi || reason >= ALB_RSN_BRAKE;
+  bool block_up = state.sat_hi || reason != ALB_RSN_CAP;
   bool block_dn = state.sat_lo || reason == ALB_RSN_FLOOR;
+  bool policy_held = reason == ALB_RSN_POLICY || reason == ALB_RSN_SAFE || reason == ALB_RSN_BOOT;
+  int64_t top = (policy_held && cmd < 15) ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
   int64_t integ = state.integrator;
   if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
-  integ = std::clamp<int64_t>(integ, 0, 0xFFFFF);
+  integ = std::clamp<int64_t>(integ, 0, top);
   next.integrator = static_cast<uint32_t>(integ);
   int64_t u = integ + pterm;
   next.sat_hi = u >= 0xF0000;
   next.sat_lo = u <= 0;
   unsigned c = static_cast<unsigned>(std::clamp<int64_t>(u, 0, 0xFFFFF) >> 8);
-  unsigned s = state.dither + (c & 0xFF);
-  next.ceiling = std::min<unsigned>(((c >> 8) & 15) + ((s >> 8) & 1), 15);
+
+  // Base band
+  unsigned whole = (c >> 8) & 15;
+  unsigned fraction;
+  int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 32;
+  int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 32;
+  if (c < band_lo || c > band_hi) {
+    next.base = whole;
+    fraction = c & 0xFF;
+  } else if (whole < state.base) {
+    fraction = 0;
+  } else if (whole > state.base) {
+    fraction = 256;
+  } else {
+    fraction = c & 0xFF;
+  }
+
+  unsigned s = state.dither + fraction;
+  next.ceiling = std::min<unsigned>(next.base + ((s >> 8) & 1), 15);
   next.dither = s & 0xFF;
   return next;
 }
@@ -243,7 +261,7 @@ void Model::reset_config() {
   set(ALB_POLICY_CFG, 0x021);
   set(ALB_QOS_FLOOR, 0);
   set(ALB_CAP_CFG, 0x41);
-  set(ALB_CAP_GAIN, 0x00200080);
+  set(ALB_CAP_GAIN, 0x00300100);
   set(ALB_THERM_TEMP, 0x069005F0);
   set(ALB_THERM_CFG, 0x43280020);
   set(ALB_ILIM_CFG, 0x0FA00006);
@@ -251,7 +269,7 @@ void Model::reset_config() {
   set(ALB_LIMIT_CFG, 0x52FF);
   set(ALB_DVFS_CFG, 0x00280004);
   set(ALB_DVFS_LOCK, 0x07D0);
-  set(ALB_EST_K, 0x3A73);
+  set(ALB_EST_K, 0x3A63);
   set(ALB_DROOP_REL, 0x00400002);
   for (unsigned s = 0; s < 4; s++) {
     set(ALB_DROOP_TH(s), 0x000C1014);
@@ -264,10 +282,10 @@ void Model::reset_config() {
   for (unsigned j = 0; j < 16; j++) set(ALB_EST_W(j), 0x04000400);
   for (unsigned g = 0; g < 16; g++) set(ALB_LEAK(g), (1000 + 300 * g) | (300u << 16));
   for (unsigned j = 0; j < 7; j++) {
-    set(ALB_UTIL_EDGE(j), 6000 * (j + 1));
+    set(ALB_UTIL_EDGE(j), 1000 * (j + 1));
     set(ALB_TEMP_EDGE(j), 640 + 160 * j);
   }
-  set(ALB_UTIL_HYST, 500);
+  set(ALB_UTIL_HYST, 100);
   set(ALB_TEMP_HYST, 16);
   set(ALB_HEAD_EDGE(0), static_cast<uint32_t>(-2000) & 0x1FFFFF);
   set(ALB_HEAD_EDGE(1), 0);
@@ -336,6 +354,7 @@ void Model::reset() {
   prop_ = 2;
   prop_reason_ = ALB_RSN_POLICY;
   prop_throttle_ = 0;
+  held_raise_ = 0;
   cap_ = CapState();
   decision_ = Decision();
   decision_age_ = -1;
@@ -571,9 +590,12 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   d.prop = prop_;
   d.prop_reason = prop_reason_;
   d.prop_throttle = prop_throttle_;
+  d.held_raise = held_raise_;
   d.cap_state = cap_;
   unsigned settled = in.settled_pstate & 15;
 
+  uint32_t pcfg = active_word(ALB_POLICY_CFG);
+  unsigned policy_min = pcfg & 15, safe = (pcfg >> 4) & 15, safe_throttle = (pcfg >> 8) & 3;
   if (period) {
     int64_t util_edges[7], temp_edges[7], head_edges[3];
     for (unsigned j = 0; j < 7; j++) {
@@ -587,13 +609,12 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
     d.bins.head = quant_bin(head, head_edges, 3, active_word(ALB_HEAD_HYST) & 0xFFFFF, bins_.head);
     d.index = (d.bins.util << 9) | (d.bins.temp << 6) | (d.bins.head << 4) | settled;
 
-    uint32_t pcfg = active_word(ALB_POLICY_CFG);
-    unsigned policy_min = pcfg & 15, safe = (pcfg >> 4) & 15, safe_throttle = (pcfg >> 8) & 3;
     uint8_t entry = policy_rom_entry(d.index);
     if (patch_active_) {
       uint8_t patch = bank_[active_bank_][d.index];
       if (patch & 0x80) entry = patch & 0x3F;
     }
+    d.held_raise = 0;
     if (policy_entry_faulty(entry)) {
       d.prop = safe;
       d.prop_throttle = safe_throttle;
@@ -608,7 +629,13 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
       d.prop = static_cast<unsigned>(std::min(std::max(value, static_cast<int>(policy_min)), 15));
       d.prop_throttle = policy_entry_throttle(entry);
       d.prop_reason = ALB_RSN_POLICY;
+      d.held_raise = std::max(policy_entry_delta(entry), 0);
     }
+    if (in.work_pend) d.prop = std::max(d.prop, 2u);
+  } else if (held_raise_ > 0) {
+    // A raise follows the ceiling up at every cap tick, a lowering waits for the period
+    int value = static_cast<int>(settled) + held_raise_;
+    d.prop = static_cast<unsigned>(std::min(std::max(value, static_cast<int>(policy_min)), 15));
     if (in.work_pend) d.prop = std::max(d.prop, 2u);
   }
 
@@ -621,7 +648,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.ki = sign16(gain >> 16);
   if (cap) {
     int32_t error = static_cast<int32_t>(budget_active_) - static_cast<int32_t>(p100_);
-    d.cap_state = cap_step(cap_, cap_config, error, out_.cmd_reason);
+    d.cap_state = cap_step(cap_, cap_config, error, out_.cmd_pstate, out_.cmd_reason);
   }
   d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
 
@@ -784,6 +811,7 @@ void Model::step(const Inputs &in) {
       prop_ = decision_.prop;
       prop_reason_ = decision_.prop_reason;
       prop_throttle_ = decision_.prop_throttle;
+      held_raise_ = decision_.held_raise;
       cap_ = decision_.cap_state;
       next.issue_throttle = prop_throttle_;
       tel_decision_ = decision_;

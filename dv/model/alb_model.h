@@ -81,11 +81,13 @@ struct CapState {
   unsigned dither = 0;
   bool sat_hi = false;
   bool sat_lo = false;
+  unsigned base = 15;
   unsigned ceiling = 15;
 };
 
-// One PI step; reason is the command reason in cycle B
-CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned reason);
+// One PI step from the command and its reason in cycle B
+CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned cmd,
+                  unsigned reason);
 // Unsaturated real-valued ceiling for bounds
 double cap_step_double(double &integrator, const CapConfig &config, double error);
 
@@ -173,6 +175,7 @@ struct Decision {
   bool period = false, cap = false;
   Bins bins;
   unsigned prop = 2, prop_reason = ALB_RSN_POLICY, prop_throttle = 0;
+  int held_raise = 0;  // delta of the last period entry, re-applied at other boundaries if > 0
   CapState cap_state;
   unsigned ceiling = 15;
   unsigned value = 2, reason = 0;
@@ -270,6 +273,7 @@ class Model {
   // decision path
   Bins bins_;
   unsigned prop_ = 2, prop_reason_ = ALB_RSN_POLICY, prop_throttle_ = 0;
+  int held_raise_ = 0;
   CapState cap_;
   Decision decision_;
   int decision_age_ = -1;

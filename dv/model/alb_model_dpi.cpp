@@ -180,8 +180,12 @@ int alb_model_selftest() {
   // Policy rule entries
   check(failures, alb::policy_rom_entry((7u << 9) | (0u << 6) | (3u << 4) | 5u) == 0x22);
   check(failures, alb::policy_rom_entry((0u << 9) | (7u << 6) | (2u << 4) | 9u) == 0x35);
-  check(failures, alb::policy_rom_entry((3u << 9) | (2u << 6) | (0u << 4) | 4u) == 0x2E);
+  check(failures, alb::policy_rom_entry((3u << 9) | (2u << 6) | (0u << 4) | 4u) == 0x28);
+  check(failures, alb::policy_rom_entry((6u << 9) | (2u << 6) | (0u << 4) | 4u) == 0x0A);
+  check(failures, alb::policy_rom_entry((5u << 9) | (1u << 6) | (1u << 4) | 4u) == 0x21);
+  check(failures, alb::policy_rom_entry((0u << 9) | (6u << 6) | (0u << 4) | 5u) == 0x28);
   check(failures, alb::policy_rom_entry((1u << 9) | (2u << 6) | (2u << 4) | 3u) == 0x27);
+  check(failures, alb::policy_rom_entry((1u << 9) | (2u << 6) | (2u << 4) | 2u) == 0x00);
   check(failures, alb::policy_rom_entry((2u << 9) | (2u << 6) | (2u << 4) | 3u) == 0x00);
   int faulty = 0;
   for (unsigned i = 0; i < 4096; i++) faulty += alb::policy_entry_faulty(alb::policy_rom_entry(i));
@@ -210,18 +214,49 @@ int alb_model_selftest() {
   double real = alb::est_window_double(config, window);
   check(failures, real > 1765.0 && real < 1766.5);
 
-  // Cap step from reset with 1000 mW headroom
-  alb::CapConfig cap{true, 128, 32, 4};
-  alb::CapState state = alb::cap_step(alb::CapState(), cap, 1000, ALB_RSN_POLICY);
-  check(failures, state.integrator == 985024);
-  check(failures, state.sat_hi && !state.sat_lo);
-  check(failures, state.ceiling == 15 && state.dither == 0x26);
-  alb::CapState low = alb::cap_step(alb::CapState(), cap, -200000, ALB_RSN_POLICY);
-  check(failures, low.integrator == 983040 - 32 * 12500);
-  check(failures, low.ceiling == 0 && low.sat_lo);
-  alb::CapConfig off{false, 128, 32, 4};
-  alb::CapState held = alb::cap_step(low, off, 100000, ALB_RSN_POLICY);
+  // Cap step from reset with 1000 mW headroom, policy holding P2
+  alb::CapConfig cap{true, 256, 48, 4};
+  alb::CapState state = alb::cap_step(alb::CapState(), cap, 1000, 2, ALB_RSN_BOOT);
+  check(failures, state.integrator == 3u << 16);
+  check(failures, !state.sat_hi && !state.sat_lo);
+  check(failures, state.base == 3 && state.ceiling == 3 && state.dither == 62);
+
+  // Same step with the cap setting the command
+  alb::CapState capped = alb::cap_step(alb::CapState(), cap, 1000, 9, ALB_RSN_CAP);
+  check(failures, capped.integrator == 983040 + 48 * 62);
+  check(failures, capped.sat_hi && !capped.sat_lo);
+  check(failures, capped.base == 15 && capped.ceiling == 15 && capped.dither == 73);
+  alb::CapState floored = alb::cap_step(alb::CapState(), cap, 1000, 9, ALB_RSN_FLOOR);
+  check(failures, floored.integrator == 983040);
+  alb::CapState top = alb::cap_step(alb::CapState(), cap, 1000, 15, ALB_RSN_POLICY);
+  check(failures, top.integrator == 983040);
+
+  // Large overshoot
+  alb::CapState low = alb::cap_step(alb::CapState(), cap, -200000, 9, ALB_RSN_CAP);
+  check(failures, low.integrator == 983040 - 48 * 12500);
+  check(failures, low.ceiling == 0 && low.base == 0 && low.sat_lo);
+  alb::CapState low_policy = alb::cap_step(alb::CapState(), cap, -200000, 2, ALB_RSN_POLICY);
+  check(failures, low_policy.integrator == 3u << 16 && low_policy.ceiling == 0);
+  alb::CapConfig off{false, 256, 48, 4};
+  alb::CapState held = alb::cap_step(low, off, 100000, 9, ALB_RSN_CAP);
   check(failures, held.ceiling == 0 && held.integrator == low.integrator);
+
+  // Base band around P5, zero error so that c follows the integrator
+  alb::CapState band;
+  band.base = 5;
+  band.dither = 200;
+  band.integrator = 1260u << 8;
+  alb::CapState below = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  check(failures, below.base == 5 && below.ceiling == 5 && below.dither == 200);
+  band.integrator = 1556u << 8;
+  alb::CapState above = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  check(failures, above.base == 5 && above.ceiling == 6 && above.dither == 200);
+  band.integrator = 1380u << 8;
+  alb::CapState inside = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  check(failures, inside.base == 5 && inside.ceiling == 6 && inside.dither == 44);
+  band.integrator = 1576u << 8;
+  alb::CapState moved = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  check(failures, moved.base == 6 && moved.ceiling == 6 && moved.dither == 240);
 
   // Quantizer hysteresis
   const int64_t edges[3] = {-2000, 0, 2000};

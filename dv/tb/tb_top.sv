@@ -1404,8 +1404,21 @@ module tb_top;
     end
   endtask
 
+  // Temperature edges below the plant give bin 7, where the policy lowers to POLICY_MIN (P1)
+  task automatic policy_to_p1();
+    for (int j = 0; j < 7; j++) apb_write(12'h220 + 12'(4 * j), 32'(100 + 100 * j));
+    commit();
+  endtask
+
+  // The cluster is held at P1 before every reset, because the FLL keeps its ratio across the
+  // reset and the boot lowers the rail without a ratio request. +BUSY leaves it at P2 and above.
   task automatic test_reset_midtraffic();
+    bit busy = $test$plusargs("BUSY");
     start_common(4);
+    if (!busy) begin
+      policy_to_p1();
+      wait_command(1, 10000);
+    end
     traffic = 1'b1;
     traffic_writes = 1'b1;
     budget_pct = 5;
@@ -1423,6 +1436,10 @@ module tb_top;
       wait_cycles(30);
       pulse_sync();
       wait_boot();
+      if (!busy) begin
+        policy_to_p1();
+        wait_command(1, 10000);
+      end
     end
   endtask
 
@@ -1495,9 +1512,9 @@ module tb_top;
     wait_cycles(3000);
   endtask
 
-  // Utilization sums per cycle around the first two edges (6,000 and 12,000, hysteresis 500)
+  // Utilization sums per cycle around the first two edges (1,000 and 2,000, hysteresis 100)
   task automatic test_quant_hyst();
-    int sums[] = '{64, 70, 58, 54, 64, 130, 118, 112, 126, 70};
+    int sums[] = '{10, 13, 10, 7, 10, 23, 20, 17, 22, 13};
     logic [31:0] data;
     start_common(1);
     budget_pct = 0;
@@ -1623,7 +1640,7 @@ module tb_top;
       'h080: return 32'h021;
       'h084: return 0;
       'h088: return 32'h41;
-      'h08C: return 32'h00200080;
+      'h08C: return 32'h00300100;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
       'h098: return 32'h0FA00006;
@@ -1631,7 +1648,7 @@ module tb_top;
       'h0A0: return 32'h52FF;
       'h0A4: return 32'h00280004;
       'h0A8: return 32'h07D0;
-      'h0AC: return 32'h3A73;
+      'h0AC: return 32'h3A63;
       'h0B0: return 32'h00400002;
       'h300, 'h308, 'h310, 'h314, 'h408: return 0;
       'h304: return 32'h8;
@@ -1641,8 +1658,8 @@ module tb_top;
         if (addr >= 'h180 && addr < 'h1C0) return 32'h04000400;
         if (addr >= 'h1C0 && addr < 'h200)
           return (32'd300 << 16) | (1000 + 300 * ((addr - 'h1C0) / 4));
-        if (addr >= 'h200 && addr < 'h21C) return 6000 * ((addr - 'h200) / 4 + 1);
-        if (addr == 'h21C) return 500;
+        if (addr >= 'h200 && addr < 'h21C) return 1000 * ((addr - 'h200) / 4 + 1);
+        if (addr == 'h21C) return 100;
         if (addr >= 'h220 && addr < 'h23C) return 640 + 160 * ((addr - 'h220) / 4);
         if (addr == 'h23C) return 16;
         if (addr == 'h240) return 32'h1FF830;  // -2000 in 21 bits
@@ -2038,6 +2055,8 @@ module tb_top;
   task automatic test_droop_hold();
     start_common(1);
     tel_ready_pct = 100;
+    // Light traffic keeps utilization in bin 1, so the proposal rests at P2 under the floor
+    activity_max  = 1;
     set_slow_regulator(16);
     apb_write(ALB_ILIM_CFG, 32'h0032_0008);
     // Droop level 1 holds a raise at its frequency step, then a lower decision redirects it
@@ -2282,7 +2301,7 @@ module tb_top;
     tel_ready_pct = 100;
     activity_max  = 0;
     apb_write(ALB_CAP_CFG, 32'h40);
-    commit();
+    policy_to_p1();
     budget <= 20'd0;
     budget_valid <= 1'b1;
     wait_cycles(1);

@@ -200,7 +200,7 @@ module tb_est;
     int kind = $urandom_range(9);
     if (kind < 2) begin
       cfg.k_p10  = 4'd3;
-      cfg.k_p100 = 4'd7;
+      cfg.k_p100 = 4'd6;
       cfg.k_p1ms = 4'd10;
       cfg.k_util = 4'd3;
     end else if (kind < 8) begin

@@ -139,6 +139,8 @@ module tb_policy;
   logic         [ 3:0] m_next_reason;
   logic         [ 1:0] m_next_throttle;
   bit                  m_next_faulty;
+  int                  m_next_raise;
+  int                  m_raise;
   policy_idx_t         m_next_index;
   bit                  m_sts_parity;
   bit                  m_sts_crc;
@@ -156,6 +158,7 @@ module tb_policy;
   int                  n_parity = 0;
   int                  n_safe = 0;
   int                  n_work_raise = 0;
+  int                  n_raise_again = 0;
   int                  n_switch = 0;
   int                  n_crc_fail = 0;
   int                  n_crc_pass = 0;
@@ -175,12 +178,10 @@ module tb_policy;
     int throttle;
     logic [4:0] low;
     if (temp == 7) delta = -3;
-    else if (head == 0) delta = -2;
-    else if (head == 1) delta = -1;
     else if (temp == 6) delta = 0;
-    else if (util >= 6 && head == 3) delta = 2;
-    else if (util >= 4) delta = 1;
     else if (util <= 1 && pstate >= 3) delta = -1;
+    else if (util >= 6) delta = 2;
+    else if (util >= 4) delta = 1;
     else delta = 0;
     if (temp == 7) throttle = 2;
     else if (temp == 6 || head == 0) throttle = 1;
@@ -221,7 +222,7 @@ module tb_policy;
   // Proposal of one lookup, from the index, the snapshot and the patch state visible in B+4
   function automatic void lookup(input policy_idx_t idx, output pstate_t result,
                                  output logic [3:0] reason, output logic [1:0] throttle,
-                                 output bit faulty);
+                                 output bit faulty, output int raise);
     logic [5:0] entry = rule_entry(idx);
     int         level;
     if (m_active && bank_mem[m_bank][idx][7]) begin
@@ -229,6 +230,7 @@ module tb_policy;
       n_patch_lookups++;
     end
     faulty = entry_faulty(entry);
+    raise  = 0;
     if (faulty || m_fallback) begin
       level = int'(cfg.safe_pstate);
       throttle = cfg.safe_throttle;
@@ -239,12 +241,22 @@ module tb_policy;
       if (level > N_PSTATE - 1) level = N_PSTATE - 1;
       throttle = entry[4:3];
       reason   = RSN_POLICY;
+      if (int'($signed(entry[2:0])) > 0) raise = int'($signed(entry[2:0]));
     end
     if (m_snap_work && level < PSTATE_ACTIVE_MIN) begin
       level = PSTATE_ACTIVE_MIN;
       n_work_raise++;
     end
     result = pstate_t'(level);
+  endfunction
+
+  // Held raise of the last period entry, applied again at a boundary that is not a period boundary
+  function automatic pstate_t raise_again();
+    int level = int'(m_snap_settled) + m_raise;
+    if (level < int'(cfg.policy_min)) level = int'(cfg.policy_min);
+    if (level > N_PSTATE - 1) level = N_PSTATE - 1;
+    if (m_snap_work && level < PSTATE_ACTIVE_MIN) level = PSTATE_ACTIVE_MIN;
+    return pstate_t'(level);
   endfunction
 
   function automatic void model_reset();
@@ -264,6 +276,7 @@ module tb_policy;
     m_prop_kept = m_prop;
     m_reason_kept = m_reason;
     m_throttle_kept = m_throttle;
+    m_raise = 0;
     m_sts_parity = 1'b0;
     m_sts_crc = 1'b0;
     m_sts_switch = 1'b0;
@@ -307,18 +320,19 @@ module tb_policy;
     m_sts_switch = 1'b0;
 
     // Lookup, with the patch state as it shows in this cycle
-    if (boundary) begin
+    if (slot[0]) begin
       m_snap_settled = settled;
       m_snap_work = work_pend;
     end
     if (slot[4] && slot_period) begin
-      lookup(index, m_next_prop, m_next_reason, m_next_throttle, m_next_faulty);
+      lookup(index, m_next_prop, m_next_reason, m_next_throttle, m_next_faulty, m_next_raise);
       m_next_index = index;
     end
-    if (slot[15] && slot_period) begin
+    if (slot[15]) begin
       m_prop_kept = m_prop;
       m_reason_kept = m_reason;
       m_throttle_kept = m_throttle;
+      if (slot_period) m_raise = m_next_raise;
     end
     if (slot[0]) begin
       m_prop = m_prop_kept;
@@ -334,6 +348,9 @@ module tb_policy;
         m_sts_parity = 1'b1;
         n_parity++;
       end
+    end else if (slot[8] && m_raise > 0) begin
+      m_prop = raise_again();
+      n_raise_again++;
     end
 
     // Loader
@@ -975,10 +992,11 @@ module tb_policy;
              cycle, n_boundaries, n_restarts, n_patch_lookups, n_safe, n_parity);
     $display("switches %0d, CRC pass %0d, fail %0d, reverts %0d, cancels %0d, refused %0d",
              n_switch, n_crc_pass, n_crc_fail, n_revert, n_cancel, n_refused_writes);
-    $display("event collisions %0d, work raises %0d, resets %0d", n_collisions, n_work_raise,
-             n_resets);
+    $display("event collisions %0d, work raises %0d, raises again %0d, resets %0d", n_collisions,
+             n_work_raise, n_raise_again, n_resets);
     if (n_switch == 0 || n_crc_fail == 0 || n_parity == 0 || n_revert == 0 || n_cancel == 0 ||
-        n_collisions == 0 || n_restarts == 0 || n_refused_writes == 0 || n_work_raise == 0) begin
+        n_collisions == 0 || n_restarts == 0 || n_refused_writes == 0 || n_work_raise == 0 ||
+        n_raise_again == 0) begin
       fail("a scenario did not happen");
     end
     if (errors == 0) $display("TEST PASSED");
