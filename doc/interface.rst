@@ -869,8 +869,10 @@ at the settled VID, under the old table, and its lock is awaited; then the
 new table is copied (TABLE_ADOPT); then a transition to the command starts.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
-is P0's (50) and the settled VID and P-state are 0. The sequencer runs a
-transition to BOOT_PSTATE (P2). Until its first settle wait ends, every VID
+is P0's (50) and the settled VID and P-state are 0. In the first cycle out of
+reset the sequencer requests P0's ratio with a new tag and waits for its
+lock, because the FLL may still run at the ratio it had before the reset.
+It then runs a transition to BOOT_PSTATE (P2). Until its first settle wait ends, every VID
 wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN cycles, and
 acknowledges are ignored. Then it releases retention,
 sets the ratio, waits for lock and ungates.

@@ -262,16 +262,20 @@ module alb_cap
   pstate_t ceil_q;
   logic    en_q;
   logic    in_window_q;
+  logic    rst_q;
 
   always_ff @(posedge i_clk) begin
     ceil_q      <= o_ceil;
     en_q        <= i_cfg.en;
     in_window_q <= i_slot_cap && (|i_slot[S_WRITE:S_SHOW]);
+    rst_q       <= !i_rst_n;
   end
 
+  // The ceiling returns to 15 in the first cycle after a reset.
   a_ceil_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ceil != ceil_q |-> (i_slot_cap && i_slot[S_SHOW]) || in_window_q || i_cfg.en != en_q)
+      o_ceil != ceil_q |-> (i_slot_cap && i_slot[S_SHOW]) || in_window_q || i_cfg.en != en_q
+      || rst_q)
   else $error("cap ceiling changed outside its schedule");
 
   a_ceil_on_base :

@@ -69,6 +69,7 @@ module alb_dvfs
   logic gate_r;
   logic retain_r;
   logic boot_r;  // acknowledges ignored until the first settle wait ends
+  logic boot_fll_r;  // first cycle out of reset
   logic adopt_pend_r;
   logic resync_r;  // brake moved the ratio while idle
   ratio_t brake_ratio_r;
@@ -229,7 +230,7 @@ module alb_dvfs
     fll_issue_ratio = fll_ratio_r;
 
     // Step list
-    if (phase_r == PH_RUN && !engine_wait && !brake_hit) begin
+    if (phase_r == PH_RUN && !engine_wait && !brake_hit && !boot_fll_r) begin
       if (step_ratio_down) engine_fll = 1'b1;
       else if (step_gate) gate_nxt = 1'b1;
       else if (step_retain) retain_nxt = 1'b1;
@@ -312,7 +313,10 @@ module alb_dvfs
     else if (adopt_fll) fll_issue_ratio = adopt_ratio;
   end
 
-  assign fll_issue = brake_hit || redirect_fll || engine_fll || adopt_fll || lock_expired;
+  // The FLL may still run at its ratio from before the reset, so the boot first requests P0's
+  // ratio and waits for its lock before the voltage moves.
+  assign fll_issue = brake_hit || redirect_fll || engine_fll || adopt_fll || lock_expired
+      || boot_fll_r;
 
   // FLL PORT
   always_comb begin
@@ -396,6 +400,7 @@ module alb_dvfs
       gate_r         <= 1'b1;
       retain_r       <= 1'b1;
       boot_r         <= 1'b1;
+      boot_fll_r     <= 1'b1;
       adopt_pend_r   <= 1'b0;
       resync_r       <= 1'b0;
       brake_ratio_r  <= DEFAULT_TABLE[PSTATE_RET].ratio;
@@ -423,6 +428,7 @@ module alb_dvfs
       gate_r         <= gate_nxt;
       retain_r       <= retain_nxt;
       boot_r         <= boot_nxt;
+      boot_fll_r     <= 1'b0;
       adopt_pend_r   <= adopt_pend_nxt;
       resync_r       <= resync_nxt;
       brake_ratio_r  <= tab_ratio_r[i_brake_pstate];

@@ -166,8 +166,13 @@ module alb_policy
   end
 
   // B+6: PATCH MERGE AND FAULT CHECK
+  // The checked entry is also the held raise of the next cap ticks, so it is reset.
   always_ff @(posedge i_clk) begin
-    if (check_en) begin
+    if (!i_rst_n) begin
+      throttle_sel_r <= '0;
+      delta_sel_r    <= '0;
+      faulty_r       <= 1'b0;
+    end else if (check_en) begin
       if (use_patch_r && patch_valid_r) begin
         throttle_sel_r <= patch_entry_r.throttle;
         delta_sel_r    <= patch_entry_r.delta;
