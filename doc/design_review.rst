@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed against the requirements by working concrete cases
 through it. Rows DR-1 to DR-13 come from the first review, R2-1 to R2-6 from
-a second reading of the plan, and R3-1 and R3-2 from the design of the
-event log and from the harness measurements.
+a second reading of the plan, and R3-1 to R3-4 from the design of the
+event log, the harness measurements and the top-level tests.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -189,3 +189,18 @@ specification and the test or run that covers it. Tests are named as
        and gains KP 256, KI 48. The proposal still only bounds from below
        what the cap bounds from above, and limits still win.
      - harness cap_step_p4, cap_step_p64
+   * - R3-3
+     - Reset in mid-traffic while the FLL runs at a high ratio: the FLL is
+       not reset with the block, the boot assumes the reset ratio and lowers
+       the rail to the boot VID while the cluster still runs fast.
+     - High
+     - In the first cycle out of reset the sequencer requests P0's ratio
+       with a new tag and waits for its lock before the first VID request.
+     - tb_top reset_busy, reset_midtraffic; harness corner_reset_midslew
+   * - R3-4
+     - The policy entry held for raises at cap ticks survived a reset, so
+       the first cap tick after reset raised the proposal from a stale
+       entry.
+     - Medium
+     - The held entry is reset with the rest of the control state.
+     - tb_top reset_midtraffic; policy policy_rand_s1 to policy_rand_s3
