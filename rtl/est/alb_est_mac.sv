@@ -87,6 +87,7 @@ module alb_est_mac
   logic        [      PROD_W-1:0] prod_r;
   dest_e                          prod_dest_r;
   logic        [       ACC_W-1:0] acc_r;
+  logic                           acc_carry_r;  // carry into bit 32 a cycle late
   logic        [       SUM_W-1:0] sum_r;
 
   // POWER TERMS
@@ -197,11 +198,15 @@ module alb_est_mac
   // ACCUMULATE STAGE
   assign lt_full = (LT_W + 1)'(i_leak_base) + (LT_W + 1)'(prod_r >> LT_FRAC_W);
 
+  // A product add stops its carry at bit 32 and adds it to the upper bits in the next cycle,
+  // because the full ripple chain does not fit. The upper bits are first read two cycles later.
   always_ff @(posedge i_clk) begin
+    acc_carry_r <= 1'b0;
+    if (acc_carry_r) acc_r[ACC_W-1:PROD_W] <= acc_r[ACC_W-1:PROD_W] + 1'b1;
     case (prod_dest_r)
       DEST_ACC_LOAD:   acc_r <= ACC_W'(prod_r);
-      DEST_ACC_ADD:    acc_r <= acc_r + ACC_W'(prod_r);
-      DEST_ACC_ADD_HI: acc_r <= acc_r + (ACC_W'(prod_r) << MUL_W);
+      DEST_ACC_ADD:    {acc_carry_r, acc_r[PROD_W-1:0]} <= acc_r[PROD_W-1:0] + prod_r;
+      DEST_ACC_ADD_HI: acc_r[ACC_W-1:MUL_W] <= acc_r[ACC_W-1:MUL_W] + (ACC_W - MUL_W)'(prod_r);
       DEST_LT:         lt_r <= lt_full[LT_W] ? '1 : lt_full[LT_W-1:0];
       DEST_LEAK:       leak_r <= prod_r[FACTOR_FRAC_W+:LEAK_W];
       DEST_NONE:       ;
@@ -328,6 +333,10 @@ module alb_est_mac
 
   a_issue_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (op_dest != DEST_NONE) |-> busy_r);
+
+  a_carry_before_high_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (prod_dest_r == DEST_ACC_ADD_HI) |-> !acc_carry_r);
 `endif
 
 endmodule

@@ -23,50 +23,49 @@ module alb_regs_evlog
   typedef logic [EVT_PTR_W:0] count_t;
 
   // PENDING QUEUES
-  evt_rec_t [ N_EVT_SRC-1:0][EVT_PEND_DEPTH-1:0] pend_r;
-  logic     [ N_EVT_SRC-1:0][    PEND_CNT_W-1:0] pend_cnt_r;
-  logic     [ N_EVT_SRC-1:0]                     pend_full;
-  logic     [ N_EVT_SRC-1:0]                     pend_pop;
-  logic     [ N_EVT_SRC-1:0]                     drop;
-  logic     [DROP_SUM_W-1:0]                     drop_sum;
+  evt_rec_t [N_EVT_SRC-1:0][EVT_PEND_DEPTH-1:0] pend_r;
+  logic     [N_EVT_SRC-1:0][    PEND_CNT_W-1:0] pend_cnt_r;
+  logic     [N_EVT_SRC-1:0]                     pend_full;
+  logic     [N_EVT_SRC-1:0]                     pend_pop;
+  logic     [N_EVT_SRC-1:0]                     drop;
+  logic     [          1:0][    DROP_SUM_W-1:0] drop_sum;  // without and with a write
 
   // EPOCH AND OVERFLOW
-  logic     [   EPOCH_W-1:0]                     epoch_last_r;
-  logic                                          epoch_seen_r;
-  logic                                          epoch_change;
-  logic                                          epoch_pend_r;
-  logic     [   EPOCH_W-1:0]                     epoch_val_r;
-  data_t                                         ovf_cnt_r;  // drops since the last OVERFLOW record
-  data_t                                         ovf_cnt_nxt;
-  data_t                                         drops_r;  // drops since reset
-  logic     [  EVT_DATA_W:0]                     drops_sum;
-  logic     [  EVT_DATA_W:0]                     ovf_sum;
+  logic     [  EPOCH_W-1:0]                     epoch_last_r;
+  logic                                         epoch_seen_r;
+  logic                                         epoch_change;
+  logic                                         epoch_pend_r;
+  logic     [  EPOCH_W-1:0]                     epoch_val_r;
+  data_t                                        ovf_cnt_r;  // drops since the last OVERFLOW record
+  data_t    [          1:0]                     ovf_cnt_nxt;  // without and with a write
+  data_t                                        drops_r;  // drops since reset
+  data_t    [          1:0]                     drops_nxt;  // without and with a write
 
   // WRITER
-  logic                                          take_epoch;
-  logic                                          take_ovf;
-  logic                                          take_pend;
-  logic     [     SRC_W-1:0]                     take_src;
-  evt_rec_t                                      wrec;
-  logic                                          wr_avail;
-  logic                                          wr_want;
-  logic                                          do_write;
+  logic                                         take_epoch;
+  logic                                         take_ovf;
+  logic                                         take_pend;
+  logic     [    SRC_W-1:0]                     take_src;
+  evt_rec_t                                     wrec;
+  logic                                         wr_avail;
+  logic                                         wr_want;
+  logic                                         do_write;
 
   // FIFO
-  logic     [ EVT_PTR_W-1:0]                     wr_ptr_r;
-  logic     [ EVT_PTR_W-1:0]                     rd_ptr_r;
-  count_t                                        count_r;
-  count_t                                        count_nxt;
-  logic                                          pop;
-  logic                                          read_needed;
-  logic                                          do_read;
-  logic                                          refill_late_r;  // refill lost the port to a write
-  logic                                          refill_late_nxt;
-  evt_rec_t                                      head_r;
-  logic                                          head_valid_r;
-  logic                                          head_valid_nxt;
-  logic                                          head_in_ram_r;
-  logic     [ EVT_REC_W-1:0]                     ram_rdata;
+  logic     [EVT_PTR_W-1:0]                     wr_ptr_r;
+  logic     [EVT_PTR_W-1:0]                     rd_ptr_r;
+  count_t                                       count_r;
+  count_t                                       count_nxt;
+  logic                                         pop;
+  logic                                         read_needed;
+  logic                                         do_read;
+  logic                                         refill_late_r;  // refill lost the port to a write
+  logic                                         refill_late_nxt;
+  evt_rec_t                                     head_r;
+  logic                                         head_valid_r;
+  logic                                         head_valid_nxt;
+  logic                                         head_in_ram_r;
+  logic     [EVT_REC_W-1:0]                     ram_rdata;
 
   // QUEUE STATE
   for (genvar s = 0; s < N_EVT_SRC; s++) begin : g_pend
@@ -109,15 +108,16 @@ module alb_regs_evlog
   end
 
   // DROP COUNTERS
+  // The drops are counted for both outcomes of the writer, and do_write picks one at the
+  // registers, to keep the late pop request off the adders.
   always_comb begin
     drop_sum = '0;
-    for (int unsigned s = 0; s < N_EVT_SRC; s++) drop_sum = drop_sum + DROP_SUM_W'(drop[s]);
+    for (int unsigned s = 0; s < N_EVT_SRC; s++) begin
+      drop_sum[0] = drop_sum[0] + DROP_SUM_W'(i_evt[s].valid && pend_full[s]);
+      drop_sum[1] = drop_sum[1] + DROP_SUM_W'(i_evt[s].valid && pend_full[s]
+          && !(take_pend && take_src == SRC_W'(s)));
+    end
   end
-
-  assign drops_sum = {1'b0, drops_r} + (EVT_DATA_W + 1)'(drop_sum);
-  assign ovf_sum = (take_ovf && do_write) ? (EVT_DATA_W + 1)'(drop_sum) :
-      {1'b0, ovf_cnt_r} + (EVT_DATA_W + 1)'(drop_sum);
-  assign ovf_cnt_nxt = ovf_sum[EVT_DATA_W] ? '1 : ovf_sum[EVT_DATA_W-1:0];
 
   // EPOCH TRACKING
   assign epoch_change = !epoch_seen_r || (i_gtime[GTIME_W-1:TS_W] != epoch_last_r);
@@ -209,8 +209,8 @@ module alb_regs_evlog
         epoch_pend_r <= 1'b0;
       end
 
-      ovf_cnt_r <= ovf_cnt_nxt;
-      drops_r   <= drops_sum[EVT_DATA_W] ? '1 : drops_sum[EVT_DATA_W-1:0];
+      ovf_cnt_r <= ovf_cnt_nxt[do_write];
+      drops_r   <= drops_nxt[do_write];
 
       if (do_write) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (pop) rd_ptr_r <= rd_ptr_r + 1'b1;
@@ -224,6 +224,18 @@ module alb_regs_evlog
         head_in_ram_r <= 1'b0;
       end
     end
+  end
+
+  // DROP SUMS
+  for (genvar w = 0; w < 2; w++) begin : g_drop_sum
+    logic [EVT_DATA_W:0] drops_sum;
+    logic [EVT_DATA_W:0] ovf_sum;
+
+    assign drops_sum = {1'b0, drops_r} + (EVT_DATA_W + 1)'(drop_sum[w]);
+    assign ovf_sum = (w == 1 && take_ovf) ? (EVT_DATA_W + 1)'(drop_sum[w]) :
+        {1'b0, ovf_cnt_r} + (EVT_DATA_W + 1)'(drop_sum[w]);
+    assign drops_nxt[w] = drops_sum[EVT_DATA_W] ? '1 : drops_sum[EVT_DATA_W-1:0];
+    assign ovf_cnt_nxt[w] = ovf_sum[EVT_DATA_W] ? '1 : ovf_sum[EVT_DATA_W-1:0];
   end
 
   // OUTPUTS
