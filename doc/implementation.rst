@@ -78,8 +78,10 @@ Full-size synthesis
 libraries), writes the timing report to ``build/synth/synth.log`` and
 proves the netlist equal to the RTL. Synthesis also estimates the layout
 (wires, clock tree and port buffers), and by that estimate the clock is met
-with 9 ps to spare. The static timing report of the netlist, before any
-layout sizing, misses by up to 58.6 ps.
+with 24 ps to spare. The static timing report of the netlist, before any
+layout sizing, misses by up to 15.5 ps. The figures below were measured
+before the two RTL timing fixes described after the tables, except where a
+row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -97,22 +99,34 @@ layout sizing, misses by up to 58.6 ps.
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64
      - ``make synth``
-   * - Worst setup slack, WC, timing report
+   * - Worst setup slack, WC, timing report, before the fixes
      - -58.6 ps
      - ``make synth``
-   * - Total negative slack, WC, timing report
+   * - Total negative slack, WC, timing report, before the fixes
      - -1,062.8 ps
      - ``make synth``
-   * - Setup slack by the synthesis layout estimate
-     - +9 ps
+   * - Worst setup slack, WC, timing report, after the fixes
+     - -15.5 ps (``u_dvfs.tgt_vid_r[2]``, then ``u_cap.iterm_r[30]`` and
+       ``u_cap.pterm_r[30]``)
+     - ``make synth``
+   * - Total negative slack, WC, timing report, after the fixes
+     - -45.1 ps
+     - ``make synth``
+   * - Setup slack by the synthesis layout estimate, after the fixes
+     - +24 ps
      - ``make synth``
    * - Netlist against RTL
      - equivalent
      - ``make synth``
 
-Two groups of paths set the worst slack of the full-size report. Both
-close after layout sizing in their units (see below), but they are the
-paths with the least margin in the design.
+Two groups of paths set the worst slack of the full-size report before the
+fixes. Both closed after layout sizing in their units (see below). They
+were then fixed in the RTL: the event log precomputes its drop counts for
+both outcomes of the FIFO writer, so the late pop request only selects
+between them (worst slack now +423 ps), and the estimator accumulator
+writes bits 31:0 and registers the carry into bits 40:32 for the next
+cycle (now +413 ps). The ports behave the same in every cycle. The units
+were not laid out again after these two fixes.
 
 .. list-table::
    :header-rows: 1
