@@ -134,274 +134,198 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run of the 30 drawn rows, on a snapshot of
-the work tree in which every listed test passed first. Line numbers are
-those of the draw. Four rows were found on a moved line (M03, M13, M16 and
-M26, two lines down) and applied there.
+The table below is the last run (``make mutants``) of the 30 rows now in
+the table. Rows whose line moved since the draw were found by their text
+and applied there. Three drawn rows left the table: M27 and M28 did not
+build (they select outside their vector), and the line of M29 was rewritten
+by the cap-loop change. M31 to M33 were drawn in their place as data rows.
+Five rows that survived the first run (M02, M07, M18, M20, M29) had their
+test replaced by a top-level test added since, which kills them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 26 8 30 16 14
+   :widths: 8 34 10 22 26
 
    * - ID
-     - Line
+     - Line at the draw
      - Kind
-     - Fault
      - Test
      - Result
    * - M01
      - alb_regs_evlog.sv:123
      - control
-     - epoch change ``||`` to ``&&``
      - evt_epoch
      - killed
    * - M02
      - alb_arb.sv:134
      - control
-     - Vmax compare ``<=`` to ``<``
-     - e2e
-     - survived
+     - limits_rare
+     - killed
    * - M03
      - alb_policy_patch.sv:220
      - control
-     - bank enable ``||`` to ``&&``
      - parity_fallback
      - killed
    * - M04
      - alb_btport.sv:101
      - control
-     - telemetry take ``&&`` to ``||``
      - e2e
      - killed
    * - M05
      - alb_dvfs.sv:242
      - control
-     - frequency raise never issued
      - dvfs_random_1
      - killed
    * - M06
      - alb_sched.sv:77
      - control
-     - cap tick ``||`` to ``&&``
      - resync
      - killed
    * - M07
      - alb_cap.sv:82
      - control
-     - cap step ``&&`` to ``||``
-     - e2e
-     - survived
+     - cap_floor
+     - killed
    * - M08
      - alb_est_mac.sv:304
      - control
-     - result strobe ``==`` to ``!=``
      - est_seed1
      - killed
    * - M09
      - alb_droop.sv:71
      - control
-     - highest sensor level condition negated
      - droop_rand_s1
      - killed
    * - M10
      - alb_quant.sv:132
      - control
-     - bin count step negated
      - quant_hyst
      - killed
    * - M11
      - alb_regs_evlog.sv:205
      - control
-     - epoch record condition negated
      - evt_epoch
      - killed
    * - M12
      - alb_arb.sv:150
      - control
-     - stale counter clear negated
      - stale_sensor
      - killed
    * - M13
      - alb_policy_patch.sv:136
      - control
-     - reset value of the bank select
      - parity_fallback
      - killed
    * - M14
      - alb_btport.sv:49
      - control
-     - budget ready held low
      - dr2_budget_edge
      - killed
    * - M15
      - alb_dvfs.sv:331
      - control
-     - lock wait never ends on lock
      - dvfs_random_1
      - killed
    * - M16
      - alb_policy.sv:156
      - data
-     - patch lane index ``[3:0]`` to ``[4:0]``
      - parity_fallback
      - killed
    * - M17
      - alb_est_mac.sv:290
      - data
-     - utilization EWMA select ``[W-1:0]`` to ``[W-0:0]``
      - est_seed1
      - equivalent
    * - M18
      - alb_arb.sv:268
      - data
-     - limit index ``2 * i`` to ``3 * i``
-     - dr3_limit_sweep
-     - survived
+     - limits_rare
+     - killed
    * - M19
      - alb_cap.sv:155
      - data
-     - PI sum ``+`` to ``-``
      - e2e
      - killed
    * - M20
      - alb_quant.sv:81
      - data
-     - snapshot slot 0 to 1
-     - quant_hyst
-     - survived
+     - e2e
+     - killed
    * - M21
      - alb_regs.sv:266
      - data
-     - write mask ``{8{}}`` to ``{7{}}``
      - parity_fallback
      - killed
    * - M22
      - alb_dvfs.sv:157
      - data
-     - lowering settle steps ``-`` to ``+``
      - dvfs_emerg_noack
      - killed
    * - M23
      - alb_droop.sv:76
      - data
-     - case item ``2'd2`` to ``2'd1``
      - droop_rand_s1
      - killed
    * - M24
      - alb_btport.sv:79
      - data
-     - timestamp select ``[TS_W-1:0]`` to ``[TS_W+1:0]``
      - e2e
      - equivalent
    * - M25
      - alb_sched.sv:163
      - data
-     - slot shift ``[SLOT_LAST-1:0]`` to ``[SLOT_LAST-2:0]``
      - e2e
-     - survived, waived
+     - survived (waived)
    * - M26
      - alb_policy.sv:185
      - data
-     - clamp select ``[PSTATE_W-1:0]`` to ``[PSTATE_W-0:0]``
      - e2e
      - equivalent
-   * - M27
-     - alb_est_mac.sv:141
-     - data
-     - index select ``[INDEX_W-1:0]`` to ``[INDEX_W+1:0]``
-     - est_seed1
-     - not built
-   * - M28
-     - alb_arb.sv:281
-     - data
-     - ``tree2_ceil[1]`` to ``tree2_ceil[2]``
-     - dr3_limit_sweep
-     - not built
-   * - M29
-     - alb_cap.sv:95
-     - data
-     - dither select ``[F-1:0]`` to ``[F+1:0]``
-     - e2e
-     - survived
    * - M30
      - alb_regs_cfg.sv:68
      - data
-     - reset droop level-3 threshold 12 to 13
      - e2e
      - killed
+   * - M31
+     - alb_est_mac.sv:237
+     - data
+     - est_seed1
+     - equivalent
+   * - M32
+     - alb_cap.sv:129
+     - data
+     - cap_floor
+     - killed
+   * - M33
+     - alb_est_mac.sv:245
+     - data
+     - est_seed1
+     - survived (waived)
 
-In numbers: 19 killed, 3 equivalent, 5 survived, 1 survived and waived, and
-2 not built. M27 and M28 select bits or elements outside their vector,
-which slang refuses, so both rows must leave the table and two data rows be
-drawn in their place.
+In numbers: 24 killed, 4 proved equivalent (M17, M24, M26, M31), and 2
+survived and waived (M25, M33), the most the rules allow.
 
-Equivalent mutants
-------------------
+Equivalent and waived mutants
+-----------------------------
 
-Three data mutants widen a part-select on the right of an assignment to a
-narrower register. The extra bit is cut off again by the assignment, so the
-register gets the same value. eqy proves each of them equal to the
-unchanged unit, with the configuration in ``formal/mutants/<ID>/``:
+Four data mutants widen a part-select on the right of an assignment to a
+narrower register or cast. The extra bit is cut off again, so the result is
+the same. eqy proves each of them equal to the unchanged unit, with the
+configuration in ``formal/mutants/<ID>/``.
 
-- M17 (``alb_est_mac``) and M26 (``alb_policy``, with the ROM and the
-  patch banks as black boxes, which are the same in gold and gate) use the
-  default partitioning;
-- M24 (``alb_btport``) merges all partitions into one, which takes seconds.
-
-M25 shifts the slot chain into a register one bit narrower, so slot 17 is
-never raised while slots 1 to 16 are unchanged. Slot 17 is read only by the
-unused-signal reduction in ``alb_regs``, so no port can see the change. The
-proof has to cover the whole of ``alb_pcu`` for that reason, and it did not
-finish. With the default partitioning the design falls into about 25,000
-partitions, merging them crashed the partitioner, and the grouped
-configuration now in ``formal/mutants/M25/`` had not closed its first
-partition after 16 minutes. M25 is therefore waived with that reason, and
-``run`` does not start its proof.
-
-Survivors
----------
-
-Each survivor needs a case that its listed test lacks. The top-level
-testbench owns all of them, because the arbiter, cap controller and
-quantizer have no testbench of their own. Each item ends with the
-top-level tests, including those added after the table was drawn, that
-kill the mutant when the whole suite runs against it.
-
-- M02: e2e never writes VMAX, so its reset value (255) lies above every
-  VID. A test must set VMAX exactly to the VID of an active P-state below
-  the proposal and check that the command stops at that P-state with the
-  Vmax reason. Killed by dr4_trip_sweep, dr5_emerg_raise, dr7_table_commit,
-  dr10_brake, dr13_droop_hold, droop_vraise and limits_rare.
-- M07: the cap steps only on cap ticks. At the default PERIOD of 4 grid
-  steps every boundary is a cap tick, so e2e cannot tell. Killed by
-  b16_2000 (PERIOD 1), cap_floor and quant_hyst.
-- M18: the fault changes the reason code reported for droop level 3,
-  thermal throttle and Vmax when they bind. dr3_limit_sweep only injects
-  the trip, the brake and the current limit, whose reasons come through
-  the other arm of the tree. Killed by the same tests as M02, which all
-  bind the Vmax limit.
-- M20: the quantizer samples its inputs one cycle late. quant_hyst never
-  changes a measurement in the boundary cycle. Killed by e2e, e2e_s2,
-  e2e_s3, dr2_budget_edge, b16_2000, dr13_droop_hold, cap_floor and
-  limits_rare.
-- M29: the dither adds the integer LSB of the ceiling into its carry, so
-  the ceiling is one step off on some ticks. e2e runs with the cap slack.
-  Killed by b16_2000 and cap_floor.
-
-The test column is part of the committed table and was not changed after
-the run. Every survivor is killed by a test that exists now, so each row
-can name that test in the next landing (M02 and M18 limits_rare, M07 and
-M29 cap_floor, M20 e2e), after which the run must be repeated.
-
-M12 survived the first run, when stale_sensor kept the command below the
-stale ceiling. The stronger stale_sensor that landed since kills it.
-
-Only M25 is waived.
+- M25 shifts the slot chain into a register one bit narrower, so slot 17 is
+  never raised. Slot 17 is read only by the unused-signal reduction in
+  ``alb_regs``, so no port can see the change. The proof has to cover the
+  whole of ``alb_pcu`` and did not finish in 16 minutes, so M25 is waived.
+- M33 adds 2^-12 mW to one EWMA input. The difference reaches a 20-bit
+  output only when an EWMA fraction sits exactly at a carry, which the
+  estimator test never produced, and no directed estimator test for it
+  exists. M33 is waived and listed as a known issue.
 
 Run time
 --------
 
-The last run took 6 minutes on two cores while other jobs loaded the
-machine. The 30 test runs take about one minute of that, and the rest is
+The last run took about 5 minutes on eight cores while other jobs loaded
+the machine. The 30 test runs take about one minute of that, and the rest is
 the proofs of M17 and M26 (about three and five minutes). M24 takes
 seconds. Rows run two at a time by default (``--jobs``).

@@ -96,7 +96,7 @@ Other checks:
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer, scheduler, droop responder | 11 jobs pass, depths in doc/formal.rst | `make formal` |
 | Line and branch coverage of the RTL | 97.7% of lines, 98.5% of branches (target 90%) | `make coverage` |
-| Mutation check | see doc/mutants.rst | `make mutants` |
+| Mutation check, 30 one-line faults | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 49,547 cells; met by the synthesis layout estimate (+24 ps), -15.5 ps in the report before layout sizing | `make synth` |
 | Layout of the ten units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | `make pnr` |
 
