@@ -1,7 +1,7 @@
 // One-port RAM with a registered read port, mapped to a macro when large.
 module alb_ram_sp #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 128,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 128,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,

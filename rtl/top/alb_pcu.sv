@@ -4,148 +4,148 @@ module alb_pcu
 #(
     parameter pstate_t BOOT_PSTATE = pstate_t'(BOOT_PSTATE_DEFAULT)
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // TIMEBASE
-    input  logic [       GTIME_W-1:0]     i_gtime,
-    input  logic                          i_gsync,
-    input  logic [ INSTANCE_ID_W-1:0]     i_instance_id,
+    input  logic          [      GTIME_W-1:0] i_gtime,
+    input  logic                              i_gsync,
+    input  logic          [INSTANCE_ID_W-1:0] i_instance_id,
     // APB4
-    input  logic                          i_psel,
-    input  logic                          i_penable,
-    input  logic                          i_pwrite,
-    input  logic [    APB_ADDR_W-1:0]     i_paddr,
-    input  logic [    APB_DATA_W-1:0]     i_pwdata,
-    input  logic [    APB_STRB_W-1:0]     i_pstrb,
-    input  logic [               2:0]     i_pprot,
-    output logic [    APB_DATA_W-1:0]     o_prdata,
-    output logic                          o_pready,
-    output logic                          o_pslverr,
-    output logic                          o_irq,
+    input  logic                              i_psel,
+    input  logic                              i_penable,
+    input  logic                              i_pwrite,
+    input  logic          [   APB_ADDR_W-1:0] i_paddr,
+    input  logic          [   APB_DATA_W-1:0] i_pwdata,
+    input  logic          [   APB_STRB_W-1:0] i_pstrb,
+    input  logic          [              2:0] i_pprot,
+    output logic          [   APB_DATA_W-1:0] o_prdata,
+    output logic                              o_pready,
+    output logic                              o_pslverr,
+    output logic                              o_irq,
     // SENSORS AND COUNTERS
-    input  margin_codes_t                 i_margin_code,
-    input  event_incs_t                   i_event_inc,
-    output logic                          o_therm_req,
-    input  logic                          i_therm_ack,
-    input  temp_t                         i_therm_temp,
+    input  margin_codes_t                     i_margin_code,
+    input  event_incs_t                       i_event_inc,
+    output logic                              o_therm_req,
+    input  logic                              i_therm_ack,
+    input  temp_t                             i_therm_temp,
     // REGULATOR
-    output logic                          o_reg_req,
-    output vid_t                          o_reg_vid,
-    output tag_t                          o_reg_tag,
-    input  logic                          i_reg_ack,
-    input  tag_t                          i_reg_ack_tag,
-    input  logic                          i_reg_ilim,
+    output logic                              o_reg_req,
+    output vid_t                              o_reg_vid,
+    output tag_t                              o_reg_tag,
+    input  logic                              i_reg_ack,
+    input  tag_t                              i_reg_ack_tag,
+    input  logic                              i_reg_ilim,
     // FLL
-    output logic                          o_fll_req,
-    output ratio_t                        o_fll_ratio,
-    output tag_t                          o_fll_tag,
-    input  logic                          i_fll_lock,
-    input  tag_t                          i_fll_lock_tag,
+    output logic                              o_fll_req,
+    output ratio_t                            o_fll_ratio,
+    output tag_t                              o_fll_tag,
+    input  logic                              i_fll_lock,
+    input  tag_t                              i_fll_lock_tag,
     // CLUSTER CONTROL
-    output logic                          o_clk_gate,
-    output logic                          o_retain,
-    output logic                          o_droop_stretch,
-    output logic                          o_droop_throttle,
-    output logic [    THROTTLE_W-1:0]     o_issue_throttle,
-    input  logic                          i_pwr_brake,
-    input  logic                          i_work_pend,
+    output logic                              o_clk_gate,
+    output logic                              o_retain,
+    output logic                              o_droop_stretch,
+    output logic                              o_droop_throttle,
+    output logic          [   THROTTLE_W-1:0] o_issue_throttle,
+    input  logic                              i_pwr_brake,
+    input  logic                              i_work_pend,
     // BUDGET AND TELEMETRY
-    input  logic                          i_budget_valid,
-    output logic                          o_budget_ready,
-    input  power_t                        i_budget,
-    output logic                          o_tel_valid,
-    input  logic                          i_tel_ready,
-    output tel_rec_t                      o_tel_data,
+    input  logic                              i_budget_valid,
+    output logic                              o_budget_ready,
+    input  power_t                            i_budget,
+    output logic                              o_tel_valid,
+    input  logic                              i_tel_ready,
+    output tel_rec_t                          o_tel_data,
     // COMMAND OBSERVATION
-    output logic                          o_cmd_valid,
-    output pstate_t                       o_cmd_pstate,
-    output logic [      REASON_W-1:0]     o_cmd_reason,
-    output logic                          o_cmd_emerg,
-    output pstate_t                       o_settled_pstate
+    output logic                              o_cmd_valid,
+    output pstate_t                           o_cmd_pstate,
+    output logic          [     REASON_W-1:0] o_cmd_reason,
+    output logic                              o_cmd_emerg,
+    output pstate_t                           o_settled_pstate
 );
 
   // SCHEDULE
-  logic                   aligned;
-  logic [   PERIOD_W-1:0] period_act;
-  logic [   PERIOD_W-1:0] period_shadow;
-  logic                   free_start;
-  logic [   SLOT_CMD+1:0] slot;
-  logic                   slot_period;
-  logic                   slot_cap;
-  logic                   win_start;
+  logic                             aligned;
+  logic          [    PERIOD_W-1:0] period_act;
+  logic          [    PERIOD_W-1:0] period_shadow;
+  logic                             free_start;
+  logic          [    SLOT_CMD+1:0] slot;
+  logic                             slot_period;
+  logic                             slot_cap;
+  logic                             win_start;
 
   // ACTIVE CONFIGURATION
-  droop_cfg_t             droop_cfg;
-  est_cfg_t               est_cfg;
-  quant_cfg_t             quant_cfg;
-  policy_cfg_t            policy_cfg;
-  cap_cfg_t               cap_cfg;
-  arb_cfg_t               arb_cfg;
-  dvfs_cfg_t              dvfs_cfg;
-  pstate_table_t          pstate_table;
-  logic                   cfg_committed;
+  droop_cfg_t                       droop_cfg;
+  est_cfg_t                         est_cfg;
+  quant_cfg_t                       quant_cfg;
+  policy_cfg_t                      policy_cfg;
+  cap_cfg_t                         cap_cfg;
+  arb_cfg_t                         arb_cfg;
+  dvfs_cfg_t                        dvfs_cfg;
+  pstate_table_t                    pstate_table;
+  logic                             cfg_committed;
 
   // MEASUREMENTS
-  power_t                 p1us;
-  power_t                 p10;
-  power_t                 p100;
-  power_t                 p1ms;
-  util_t                  util;
-  logic                   est_result;
-  temp_t                  temp;
-  power_t                 budget_act;
+  power_t                           p1us;
+  power_t                           p10;
+  power_t                           p100;
+  power_t                           p1ms;
+  util_t                            util;
+  logic                             est_result;
+  temp_t                            temp;
+  power_t                           budget_act;
 
   // DECISION PATH
-  policy_idx_t            policy_index;
-  pstate_t                prop;
-  logic [   REASON_W-1:0] prop_reason;
-  logic [ THROTTLE_W-1:0] prop_throttle;
-  logic                   fallback;
-  pstate_t                cap_ceil;
+  policy_idx_t                      policy_index;
+  pstate_t                          prop;
+  logic          [    REASON_W-1:0] prop_reason;
+  logic          [  THROTTLE_W-1:0] prop_throttle;
+  logic                             fallback;
+  pstate_t                          cap_ceil;
 
   // COMMAND AND ACTUATION
-  pstate_t                cmd;
-  pstate_t                cmd_next;
-  logic [   REASON_W-1:0] cmd_reason;
-  logic                   cmd_emerg;
-  logic                   cmd_valid;
-  logic [    N_LIMIT-1:0] limit_active;
-  logic [    N_LIMIT-1:0] limit_rise;
-  droop_level_t           droop_level;
-  logic                   brake_sync;
-  pstate_t                settled;
-  logic                   dvfs_busy;
-  logic                   vtrans;
+  pstate_t                          cmd;
+  pstate_t                          cmd_next;
+  logic          [    REASON_W-1:0] cmd_reason;
+  logic                             cmd_emerg;
+  logic                             cmd_valid;
+  logic          [     N_LIMIT-1:0] limit_active;
+  logic          [     N_LIMIT-1:0] limit_rise;
+  droop_level_t                     droop_level;
+  logic                             brake_sync;
+  pstate_t                          settled;
+  logic                             dvfs_busy;
+  logic                             vtrans;
 
   // PATCH PORT
-  logic                   patch_data_we;
-  logic [ APB_DATA_W-1:0] patch_wdata;
-  logic                   patch_addr_we;
-  logic [PATCH_ADDR_W-1:0] patch_addr_wdata;
-  logic                   patch_arm;
-  logic                   patch_revert;
-  logic                   patch_cancel;
-  logic                   patch_addr_rst;
-  logic [      CRC_W-1:0] patch_crc_exp;
-  logic [      CRC_W-1:0] patch_crc_calc;
-  logic                   patch_locked;
-  patch_status_t          patch_status;
-  logic [PATCH_ADDR_W+1:0] patch_addr;
+  logic                             patch_data_we;
+  logic          [  APB_DATA_W-1:0] patch_wdata;
+  logic                             patch_addr_we;
+  logic          [PATCH_ADDR_W-1:0] patch_addr_wdata;
+  logic                             patch_arm;
+  logic                             patch_revert;
+  logic                             patch_cancel;
+  logic                             patch_addr_rst;
+  logic          [       CRC_W-1:0] patch_crc_exp;
+  logic          [       CRC_W-1:0] patch_crc_calc;
+  logic                             patch_locked;
+  patch_status_t                    patch_status;
+  logic          [PATCH_ADDR_W+1:0] patch_addr;
 
   // EVENTS AND STATUS
-  evt_t [  N_EVT_SRC-1:0] evt;
-  logic                   sts_resync;
-  logic                   sts_droop;
-  logic                   sts_therm_lost;
-  logic                   sts_emerg;
-  logic                   sts_lock_tmo;
-  logic                   sts_parity;
-  logic                   sts_crc;
-  logic                   sts_switch;
-  logic                   sts_tel_drop;
-  logic [   STATUS_W-1:0] sts_set;
-  logic [ APB_DATA_W-1:0] live;
-  logic [ TEL_DROP_W-1:0] tel_drops;
+  evt_t          [   N_EVT_SRC-1:0] evt;
+  logic                             sts_resync;
+  logic                             sts_droop;
+  logic                             sts_therm_lost;
+  logic                             sts_emerg;
+  logic                             sts_lock_tmo;
+  logic                             sts_parity;
+  logic                             sts_crc;
+  logic                             sts_switch;
+  logic                             sts_tel_drop;
+  logic          [    STATUS_W-1:0] sts_set;
+  logic          [  APB_DATA_W-1:0] live;
+  logic          [  TEL_DROP_W-1:0] tel_drops;
 
   // TIMEBASE AND SCHEDULER
   alb_sched u_sched (
@@ -270,70 +270,70 @@ module alb_pcu
   alb_arb #(
       .BOOT_PSTATE(BOOT_PSTATE)
   ) u_arb (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_slot           (slot),
-      .i_slot_period    (slot_period),
-      .i_win_start      (win_start),
-      .i_cfg            (arb_cfg),
-      .i_table          (pstate_table),
-      .i_prop           (prop),
-      .i_prop_reason    (prop_reason),
-      .i_prop_throttle  (prop_throttle),
-      .i_cap_ceil       (cap_ceil),
-      .i_therm_ack      (i_therm_ack),
-      .i_therm_temp     (i_therm_temp),
-      .i_reg_ilim       (i_reg_ilim),
-      .i_brake          (brake_sync),
-      .i_droop_level    (droop_level),
-      .i_p1us           (p1us),
-      .i_est_result     (est_result),
-      .o_therm_req      (o_therm_req),
-      .o_temp           (temp),
-      .o_cmd            (cmd),
-      .o_cmd_next       (cmd_next),
-      .o_cmd_reason     (cmd_reason),
-      .o_cmd_emerg      (cmd_emerg),
-      .o_cmd_valid      (cmd_valid),
-      .o_issue_throttle (o_issue_throttle),
-      .o_limit_active   (limit_active),
-      .o_limit_rise     (limit_rise),
-      .o_evt            (evt[SRC_ARB]),
-      .o_sts_therm_lost (sts_therm_lost),
-      .o_sts_emerg      (sts_emerg)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot          (slot),
+      .i_slot_period   (slot_period),
+      .i_win_start     (win_start),
+      .i_cfg           (arb_cfg),
+      .i_table         (pstate_table),
+      .i_prop          (prop),
+      .i_prop_reason   (prop_reason),
+      .i_prop_throttle (prop_throttle),
+      .i_cap_ceil      (cap_ceil),
+      .i_therm_ack     (i_therm_ack),
+      .i_therm_temp    (i_therm_temp),
+      .i_reg_ilim      (i_reg_ilim),
+      .i_brake         (brake_sync),
+      .i_droop_level   (droop_level),
+      .i_p1us          (p1us),
+      .i_est_result    (est_result),
+      .o_therm_req     (o_therm_req),
+      .o_temp          (temp),
+      .o_cmd           (cmd),
+      .o_cmd_next      (cmd_next),
+      .o_cmd_reason    (cmd_reason),
+      .o_cmd_emerg     (cmd_emerg),
+      .o_cmd_valid     (cmd_valid),
+      .o_issue_throttle(o_issue_throttle),
+      .o_limit_active  (limit_active),
+      .o_limit_rise    (limit_rise),
+      .o_evt           (evt[SRC_ARB]),
+      .o_sts_therm_lost(sts_therm_lost),
+      .o_sts_emerg     (sts_emerg)
   );
 
   // DVFS SEQUENCER
   alb_dvfs #(
       .BOOT_PSTATE(BOOT_PSTATE)
   ) u_dvfs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_cfg          (dvfs_cfg),
-      .i_table        (pstate_table),
-      .i_table_commit (cfg_committed),
-      .i_brake_pstate (arb_cfg.brake_pstate),
-      .i_cmd          (cmd),
-      .i_cmd_next     (cmd_next),
-      .i_droop_level  (droop_level),
-      .i_brake        (brake_sync),
-      .o_reg_req      (o_reg_req),
-      .o_reg_vid      (o_reg_vid),
-      .o_reg_tag      (o_reg_tag),
-      .i_reg_ack      (i_reg_ack),
-      .i_reg_ack_tag  (i_reg_ack_tag),
-      .o_fll_req      (o_fll_req),
-      .o_fll_ratio    (o_fll_ratio),
-      .o_fll_tag      (o_fll_tag),
-      .i_fll_lock     (i_fll_lock),
-      .i_fll_lock_tag (i_fll_lock_tag),
-      .o_clk_gate     (o_clk_gate),
-      .o_retain       (o_retain),
-      .o_settled      (settled),
-      .o_busy         (dvfs_busy),
-      .o_vtrans       (vtrans),
-      .o_evt          (evt[SRC_DVFS]),
-      .o_sts_lock_tmo (sts_lock_tmo)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (dvfs_cfg),
+      .i_table       (pstate_table),
+      .i_table_commit(cfg_committed),
+      .i_brake_pstate(arb_cfg.brake_pstate),
+      .i_cmd         (cmd),
+      .i_cmd_next    (cmd_next),
+      .i_droop_level (droop_level),
+      .i_brake       (brake_sync),
+      .o_reg_req     (o_reg_req),
+      .o_reg_vid     (o_reg_vid),
+      .o_reg_tag     (o_reg_tag),
+      .i_reg_ack     (i_reg_ack),
+      .i_reg_ack_tag (i_reg_ack_tag),
+      .o_fll_req     (o_fll_req),
+      .o_fll_ratio   (o_fll_ratio),
+      .o_fll_tag     (o_fll_tag),
+      .i_fll_lock    (i_fll_lock),
+      .i_fll_lock_tag(i_fll_lock_tag),
+      .o_clk_gate    (o_clk_gate),
+      .o_retain      (o_retain),
+      .o_settled     (settled),
+      .o_busy        (dvfs_busy),
+      .o_vtrans      (vtrans),
+      .o_evt         (evt[SRC_DVFS]),
+      .o_sts_lock_tmo(sts_lock_tmo)
   );
 
   // BUDGET AND TELEMETRY PORT
@@ -366,17 +366,17 @@ module alb_pcu
 
   // STATUS SET PULSES
   always_comb begin
-    sts_set                                   = '0;
-    sts_set[STS_PARITY_ERR]                   = sts_parity;
-    sts_set[STS_CRC_ERR]                      = sts_crc;
-    sts_set[STS_LOCK_TMO]                     = sts_lock_tmo;
-    sts_set[STS_TEL_DROP]                     = sts_tel_drop;
-    sts_set[STS_RESYNC]                       = sts_resync;
-    sts_set[STS_THERM_LOST]                   = sts_therm_lost;
-    sts_set[STS_EMERG]                        = sts_emerg;
-    sts_set[STS_PATCH_SWITCH]                 = sts_switch;
-    sts_set[STS_DROOP]                        = sts_droop;
-    sts_set[STS_LIMIT_LSB+:N_LIMIT]           = limit_rise;
+    sts_set                         = '0;
+    sts_set[STS_PARITY_ERR]         = sts_parity;
+    sts_set[STS_CRC_ERR]            = sts_crc;
+    sts_set[STS_LOCK_TMO]           = sts_lock_tmo;
+    sts_set[STS_TEL_DROP]           = sts_tel_drop;
+    sts_set[STS_RESYNC]             = sts_resync;
+    sts_set[STS_THERM_LOST]         = sts_therm_lost;
+    sts_set[STS_EMERG]              = sts_emerg;
+    sts_set[STS_PATCH_SWITCH]       = sts_switch;
+    sts_set[STS_DROOP]              = sts_droop;
+    sts_set[STS_LIMIT_LSB+:N_LIMIT] = limit_rise;
   end
 
   // The registers raise their own commit events inside alb_regs
