@@ -8,7 +8,7 @@ temperature, a budget and register settings into a P-state command, and
 drives the regulator, the FLL, the cluster clock gate and the retention
 control so that the command is reached safely.
 
-This document is what a verifier works from. Widths and types are in
+The block is verified from this document. Widths and types are in
 ``alb_pkg``, register offsets and codes in ``sw/include/alb_pcu_regs.h``.
 
 Conventions

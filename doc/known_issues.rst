@@ -25,11 +25,12 @@ Verification
 ------------
 
 * The unit testbenches of the droop responder, estimator, policy engine and
-  sequencer were written by the designers of those units, from the
+  sequencer were written together with their units, from the
   specification. Their expected values come from references written in the
   testbenches, so a misreading shared by a unit and its testbench is not
   caught there. The top-level model, the top-level tests and the
-  four-instance harness were written without reading the RTL.
+  four-instance harness were written from the specification without
+  reading the RTL.
 * The top-level model takes the settled P-state and the regulator handshake
   from the design as observed inputs and does not predict the sequencer
   cycle by cycle. Sequencer events (codes 0x40 to 0x44) are not compared.
