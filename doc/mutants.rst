@@ -79,7 +79,7 @@ assignment target and the assignment operator are never changed.
      - ``<<`` to ``>>`` and back
 
 The first operator match on the line is changed. Line numbers are those of
-the draw. The test of each row was chosen by hand after the draw and before
+the draw. The test of each row was chosen after the draw and before
 the first run: the unit's own test where one exists (droop, estimator,
 sequencer), otherwise the top-level test that exercises the feature.
 
