@@ -1,4 +1,4 @@
-# Albufeira-PCU build: lint, test and elab run in CI; synth and pnr run by hand.
+# Albufeira-PCU build: lint, elab, formal, mutants, coverage and test run in CI; synth and pnr outside it.
 
 RTL_SIM_FILES := rtl/alb_pcu_sim.f
 RTL_SYN_FILES := rtl/alb_pcu_syn.f

@@ -24,7 +24,7 @@ COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 BANNER = ("# Every row is a deliberate test bug. scripts/mutants.py applies it to a copy of the "
           "RTL under build/mutants/, never to rtl/.")
 
-# Default test per unit, to be narrowed by hand before the first run
+# Default test per unit, to be narrowed before the first run
 UNIT_TESTS = {
     "droop": "droop_rand_s1",
     "dvfs": "dvfs_random_1",
