@@ -25,8 +25,8 @@ specification and the test or run that covers it. Tests are named as
      - 2.5 us grid, PERIOD of 1 to 64 grid steps, a fixed 10 us cap tick,
        decision boundary at a period boundary or cap tick, dithered
        fractional ceiling.
-     - harness cap_step_p4, cap_step_p64 (both missing the target, see the
-       known issues)
+     - harness cap_step_p4, cap_step_p64 (they met the target only after
+       the change of row R3-2)
    * - DR-2
      - A budget written just before boundary B is read by the snapshot at B
        before it commits, so the first decision to use it is one boundary

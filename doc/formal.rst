@@ -79,8 +79,8 @@ depth.
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 5 s
-     - counterexample at step 4, known issue
+     - 107 s
+     - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
@@ -183,14 +183,10 @@ free. One assumption models the register file. A pop request comes only in
 a cycle after ``o_head_ready_nxt`` was high while the head was wanted,
 because an EVT_LO read completes only then.
 
-Known issue. The specification drops an event that meets a queue holding
-two entries at the start of the cycle. The unit keeps such an event when
-the queue is written to the FIFO in the same cycle. The ``drop_rule`` task
-states the specification's rule and fails at step 4. In the
-counterexample source 0 holds two entries, its oldest is written, and a new source-0 event in that cycle is
-queued instead of dropped. No event is lost either way. One of the two
-must change, and the task stays in the script as an expected failure until
-then.
+Drop rule. An event meets a full queue only when the queue holds two
+entries at the start of the cycle and neither is written to the FIFO in
+that cycle, as the specification states. The ``drop_rule`` task proves that
+the unit drops exactly those events, by BMC to depth 8.
 
 DVFS sequencer
 --------------
