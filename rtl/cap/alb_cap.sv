@@ -21,6 +21,9 @@ module alb_cap
   localparam int unsigned Q_W = PSTATE_W + INTEG_FRAC_W;  // integrator and loop output, Q4.16
   localparam int unsigned DIFF_W = POWER_W + 1;
   localparam int unsigned PROD_W = 2 * ERR_W;
+  localparam int unsigned SPLIT_W = ERR_W / 2;  // low byte of e16, multiplied as unsigned
+  localparam int unsigned PART_LO_W = GAIN_W + SPLIT_W + 1;
+  localparam int unsigned PART_HI_W = GAIN_W + ERR_W - SPLIT_W;
   localparam int unsigned SUM_W = PROD_W + 2;
   localparam int unsigned CEIL_Q_W = PSTATE_W + CEIL_FRAC_W;  // Q4.8 P-state
 
@@ -36,8 +39,10 @@ module alb_cap
   // Pipeline slots of a cap tick
   localparam int unsigned S_ERR = 1;
   localparam int unsigned S_SHIFT = 2;
-  localparam int unsigned S_PMUL = 3;
+  localparam int unsigned S_IPART = 3;
+  localparam int unsigned S_PPART = 4;
   localparam int unsigned S_IMUL = 4;
+  localparam int unsigned S_PMUL = 5;
   localparam int unsigned S_IADD = 5;
   localparam int unsigned S_ICLAMP = 6;
   localparam int unsigned S_UADD = 7;
@@ -65,6 +70,8 @@ module alb_cap
   logic signed [     DIFF_W-1:0] err_r;
   logic signed [      ERR_W-1:0] e16_r;
   logic signed [     GAIN_W-1:0] gain_r;
+  logic signed [  PART_LO_W-1:0] part_lo_r;
+  logic signed [  PART_HI_W-1:0] part_hi_r;
   logic signed [     PROD_W-1:0] pterm_r;
   logic signed [     PROD_W-1:0] iterm_r;
   logic signed [      SUM_W-1:0] isum_r;
@@ -82,6 +89,8 @@ module alb_cap
 
   logic                          step;
   logic signed [     DIFF_W-1:0] err_shift;
+  logic signed [  PART_LO_W-1:0] part_lo;
+  logic signed [  PART_HI_W-1:0] part_hi;
   logic signed [     PROD_W-1:0] mul_out;
   logic signed [      SUM_W-1:0] integ_ext;
   logic        [     CEIL_Q_W:0] band_lo;
@@ -103,8 +112,12 @@ module alb_cap
 
   // SHARED MULTIPLIER
   // The gain operand is registered one slot ahead so that no select sits in front of the
-  // multiplier.
-  assign mul_out = gain_r * e16_r;
+  // multiplier. Each product takes two slots, the byte products in the first and their sum in
+  // the second, because the whole 16x16 product misses the clock. KI goes first so that iterm
+  // is ready for the integrator add.
+  assign part_lo = gain_r * $signed({{(ERR_W - SPLIT_W) {1'b0}}, e16_r[SPLIT_W-1:0]});
+  assign part_hi = gain_r * $signed({{SPLIT_W{e16_r[ERR_W-1]}}, e16_r[ERR_W-1:SPLIT_W]});
+  assign mul_out = $signed({part_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(part_lo_r);
 
   assign integ_ext = $signed(SUM_W'(integ_r));
 
@@ -165,14 +178,20 @@ module alb_cap
         end else begin
           e16_r <= ERR_W'(err_shift);
         end
+        gain_r <= i_cfg.ki;
+      end
+      if (i_slot[S_IPART]) begin
         gain_r <= i_cfg.kp;
       end
-      if (i_slot[S_PMUL]) begin
-        gain_r  <= i_cfg.ki;
-        pterm_r <= mul_out;
+      if (i_slot[S_IPART] || i_slot[S_PPART]) begin
+        part_lo_r <= part_lo;
+        part_hi_r <= part_hi;
       end
       if (i_slot[S_IMUL]) begin
         iterm_r <= mul_out;
+      end
+      if (i_slot[S_PMUL]) begin
+        pterm_r <= mul_out;
       end
 
       if (i_slot[S_IADD]) begin
