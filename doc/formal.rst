@@ -234,8 +234,8 @@ grid step and window start.
      - At most one of slots 1 to 15 is high.
    * - ``f_slot_chain``
      - Slot k (1 to 15) is high exactly k cycles after the latest boundary. A restarting sync is a new boundary, so the chain of the abandoned one stops there.
-   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``, ``f_slot17_after_16``
-     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, fires only then or in the cycle of a restart at B+16, and slot 17 always follows slot 16.
+   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``
+     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, and fires only then or in the cycle of a restart at B+16.
    * - ``f_bnd_spacing``
      - Boundaries are at least 1,000 cycles apart unless ``i_gsync`` restarts the grid.
    * - ``f_win_spacing``

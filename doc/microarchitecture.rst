@@ -60,13 +60,13 @@ generated policy ROM table.
 Slot chain
 ----------
 
-``alb_sched`` drives ``o_slot[17:0]``. Bit k is high in cycle B+k of a
+``alb_sched`` drives ``o_slot[16:0]``. Bit k is high in cycle B+k of a
 decision boundary B. Bit 0 is combinational from ``i_gsync`` in a sync
 cycle and registered otherwise. ``o_slot_period`` and ``o_slot_cap`` give
 the kind of the latest boundary, valid from cycle B until the next
 boundary. On a restarting sync in cycle S', bits 1 to 15 are masked in S'
 and cleared, so the units never see the rest of an abandoned schedule.
-Bits 16 and 17 of an earlier boundary still fire.
+Bit 16 of an earlier boundary still fires.
 
 Every unit acts only on slot bits, so its pipeline restarts cleanly on a
 new boundary. The slots are:
@@ -94,9 +94,7 @@ new boundary. The slots are:
      - command register load; quantizer, policy and cap write back their
        state
    * - 16
-     - command visible; telemetry load
-   * - 17
-     - telemetry record visible
+     - command visible; telemetry load, record visible from B+17
 
 Configuration and budget that a unit uses during a schedule are read from
 the active copies in B+1 or later, because they commit at the end of B.

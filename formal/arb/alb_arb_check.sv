@@ -4,7 +4,7 @@ module alb_arb_check
 (
     input logic                   i_clk,
     input logic                   i_rst_n,
-    input logic    [SLOT_CMD+1:0] i_slot,
+    input logic    [  SLOT_CMD:0] i_slot,
     input pstate_t                o_cmd,
     input pstate_t                o_cmd_next,
     input logic    [REASON_W-1:0] o_cmd_reason,

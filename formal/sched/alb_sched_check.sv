@@ -5,7 +5,7 @@ module alb_sched_check
     input logic                             i_clk,
     input logic                             i_rst_n,
     input logic                             i_gsync,
-    input logic [             SLOT_CMD+1:0] o_slot,
+    input logic [               SLOT_CMD:0] o_slot,
     input logic                             o_win_start,
     input logic                             aligned_r,
     input logic [  $clog2(GRID_CYCLES)-1:0] grid_cnt_r,
@@ -16,7 +16,6 @@ module alb_sched_check
 );
 
   localparam int unsigned AGE_W = 11;
-  localparam int unsigned SLOT_LAST = SLOT_CMD + 1;
 
   typedef logic [AGE_W-1:0] age_t;
 
@@ -29,7 +28,6 @@ module alb_sched_check
   age_t bnd_age_r;
   age_t grid_age_r;
   age_t win_age_r;
-  logic slot16_q;
   logic alive_r;
 
   always_ff @(posedge i_clk) begin
@@ -37,11 +35,9 @@ module alb_sched_check
       bnd_age_r  <= '1;
       grid_age_r <= '1;
       win_age_r  <= '1;
-      slot16_q   <= 1'b0;
       alive_r    <= 1'b0;
     end else begin
-      alive_r  <= 1'b1;
-      slot16_q <= o_slot[SLOT_CMD];
+      alive_r <= 1'b1;
       if (o_slot[0]) bnd_age_r <= age_t'(1);
       else if (bnd_age_r != '1) bnd_age_r <= bnd_age_r + 1'b1;
       if (grid_step_r || o_slot[0]) grid_age_r <= age_t'(1);
@@ -80,7 +76,6 @@ module alb_sched_check
   logic ok_slot_chain;
   logic ok_chain_reaches_16;
   logic ok_slot16_from_bnd;
-  logic ok_slot17_after_16;
   logic ok_bnd_spacing;
   logic ok_win_spacing;
 
@@ -102,7 +97,6 @@ module alb_sched_check
     ok_slot_chain = !alive_r || chain_follows;
     ok_chain_reaches_16 = !alive_r || bnd_age != CMD_AGE || o_slot[SLOT_CMD];
     ok_slot16_from_bnd = !alive_r || !o_slot[SLOT_CMD] || bnd_age == CMD_AGE || bnd_age == '0;
-    ok_slot17_after_16 = !alive_r || o_slot[SLOT_LAST] == slot16_q;
     ok_bnd_spacing = !o_slot[0] || bnd_age_r >= GRID_AGE || i_gsync;
     ok_win_spacing = win_age_r == '1 ||
         (o_win_start ? win_age_r == WINDOW_AGE : win_age_r < WINDOW_AGE);
@@ -125,7 +119,6 @@ module alb_sched_check
       f_slot_chain : assert (ok_slot_chain);
       f_chain_reaches_16 : assert (ok_chain_reaches_16);
       f_slot16_from_bnd : assert (ok_slot16_from_bnd);
-      f_slot17_after_16 : assert (ok_slot17_after_16);
       f_bnd_spacing : assert (ok_bnd_spacing);
       f_win_spacing : assert (ok_win_spacing);
     end
@@ -173,10 +166,6 @@ module alb_sched_check
   a_slot16_from_bnd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alive_r |-> ok_slot16_from_bnd)
   else $error("sched check: slot 16 without a boundary 16 cycles earlier");
-
-  a_slot17_after_16 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alive_r |-> ok_slot17_after_16)
-  else $error("sched check: slot 17 does not follow slot 16");
 
   a_bnd_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alive_r |-> ok_bnd_spacing)

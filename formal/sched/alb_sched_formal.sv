@@ -9,7 +9,7 @@ module alb_sched_formal
     input  logic [PERIOD_W-1:0] i_period_shadow,
     output logic                o_aligned,
     output logic [PERIOD_W-1:0] o_period_act,
-    output logic [SLOT_CMD+1:0] o_slot,
+    output logic [  SLOT_CMD:0] o_slot,
     output logic                o_slot_period,
     output logic                o_slot_cap,
     output logic                o_win_start,

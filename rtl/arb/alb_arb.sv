@@ -6,7 +6,7 @@ module alb_arb
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic          [  SLOT_CMD+1:0] i_slot,
+    input  logic          [    SLOT_CMD:0] i_slot,
     input  logic                           i_slot_period,
     input  logic                           i_win_start,
     input  arb_cfg_t                       i_cfg,

@@ -9,7 +9,7 @@ module alb_btport
     input  power_t                       i_budget,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the boundary and telemetry slots are used here.
-    input  logic     [     SLOT_CMD+1:0] i_slot,
+    input  logic     [       SLOT_CMD:0] i_slot,
     // The record carries the low timestamp bits; the event log places them with epochs.
     input  logic     [      GTIME_W-1:0] i_gtime,
     /* verilator lint_on UNUSEDSIGNAL */

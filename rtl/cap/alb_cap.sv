@@ -5,8 +5,8 @@ module alb_cap
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The schedule ends at the write-back slot; slots 16 and 17 are not used here.
-    input  logic     [SLOT_CMD+1:0] i_slot,
+    // The schedule ends at the write-back slot, so slot 16 is not used here.
+    input  logic     [  SLOT_CMD:0] i_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_slot_cap,
     input  cap_cfg_t                i_cfg,

@@ -6,7 +6,7 @@ module alb_policy
     input  logic                             i_rst_n,
     // SCHEDULE
     /* verilator lint_off UNUSEDSIGNAL */  // only the policy slots are used
-    input  logic          [    SLOT_CMD+1:0] i_slot,
+    input  logic          [      SLOT_CMD:0] i_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             i_slot_period,
     input  policy_cfg_t                      i_cfg,

@@ -2,17 +2,17 @@
 module alb_quant
   import alb_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic        [SLOT_CMD+1:0] i_slot,
-    input  logic                       i_slot_period,
-    input  quant_cfg_t                 i_cfg,
-    input  util_t                      i_util,
-    input  temp_t                      i_temp,
-    input  power_t                     i_p100,
-    input  power_t                     i_budget,
-    input  pstate_t                    i_settled,
-    output policy_idx_t                o_index
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic        [SLOT_CMD:0] i_slot,
+    input  logic                     i_slot_period,
+    input  quant_cfg_t               i_cfg,
+    input  util_t                    i_util,
+    input  temp_t                    i_temp,
+    input  power_t                   i_p100,
+    input  power_t                   i_budget,
+    input  pstate_t                  i_settled,
+    output policy_idx_t              o_index
 );
 
   localparam int unsigned UBIN_W = $clog2(N_UTIL_EDGE + 1);

@@ -19,7 +19,7 @@ module alb_regs
     // TIMEBASE
     input  logic          [      GTIME_W-1:0] i_gtime,
     input  logic          [INSTANCE_ID_W-1:0] i_instance_id,
-    input  logic          [     SLOT_CMD+1:0] i_slot,
+    input  logic          [       SLOT_CMD:0] i_slot,
     input  logic                              i_slot_period,
     input  logic          [     PERIOD_W-1:0] i_period_act,
     output logic          [     PERIOD_W-1:0] o_period_shadow,
@@ -183,7 +183,7 @@ module alb_regs
   // event source is generated here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             unused;
-  assign unused = ^{i_pprot, i_paddr[1:0], i_slot[SLOT_CMD+1:1], i_evt[SRC_REGS]};
+  assign unused = ^{i_pprot, i_paddr[1:0], i_slot[SLOT_CMD:1], i_evt[SRC_REGS]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADDRESS DECODE

@@ -9,7 +9,7 @@ module alb_sched
     input  logic [PERIOD_W-1:0] i_period_shadow,
     output logic                o_aligned,
     output logic [PERIOD_W-1:0] o_period_act,
-    output logic [SLOT_CMD+1:0] o_slot,
+    output logic [  SLOT_CMD:0] o_slot,
     output logic                o_slot_period,
     output logic                o_slot_cap,
     output logic                o_win_start,
@@ -20,7 +20,6 @@ module alb_sched
   localparam int unsigned GRID_CNT_W = $clog2(GRID_CYCLES);
   localparam int unsigned WIN_CNT_W = $clog2(WINDOW_CYCLES);
   localparam int unsigned CAP_CNT_W = $clog2(CAP_TICK_STEPS);
-  localparam int unsigned SLOT_LAST = SLOT_CMD + 1;
   localparam int unsigned SLOT_KEEP = SLOT_CMD;  // first bit that survives a restart
 
   localparam logic [GRID_CNT_W-1:0] GRID_RELOAD = GRID_CNT_W'(GRID_CYCLES - 2);
@@ -39,7 +38,7 @@ module alb_sched
   logic                  bnd_r;
   logic                  kind_period_r;
   logic                  kind_cap_r;
-  logic [   SLOT_LAST:1] slot_r;
+  logic [    SLOT_CMD:1] slot_r;
   logic [ WIN_CNT_W-1:0] win_cnt_r;
   logic                  win_start_r;
   logic                  resync_r;
@@ -148,19 +147,19 @@ module alb_sched
 
   // SLOT CHAIN
   // A restart masks the rest of an abandoned schedule in its own cycle and clears it. The
-  // command and telemetry slots of an earlier decision already loaded still run out.
+  // command slot of an earlier decision already loaded still runs out.
   always_comb begin
-    o_slot                      = '0;
-    o_slot[0]                   = bnd_now;
-    o_slot[SLOT_KEEP-1:1]       = restart ? '0 : slot_r[SLOT_KEEP-1:1];
-    o_slot[SLOT_LAST:SLOT_KEEP] = slot_r[SLOT_LAST:SLOT_KEEP];
+    o_slot                     = '0;
+    o_slot[0]                  = bnd_now;
+    o_slot[SLOT_KEEP-1:1]      = restart ? '0 : slot_r[SLOT_KEEP-1:1];
+    o_slot[SLOT_CMD:SLOT_KEEP] = slot_r[SLOT_CMD:SLOT_KEEP];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_r <= '0;
     end else begin
-      slot_r <= o_slot[SLOT_LAST-1:0];
+      slot_r <= o_slot[SLOT_CMD-1:0];
     end
   end
 

@@ -69,7 +69,7 @@ module alb_pcu
   logic          [    PERIOD_W-1:0] period_act;
   logic          [    PERIOD_W-1:0] period_shadow;
   logic                             free_start;
-  logic          [    SLOT_CMD+1:0] slot;
+  logic          [      SLOT_CMD:0] slot;
   logic                             slot_period;
   logic                             slot_cap;
   logic                             win_start;

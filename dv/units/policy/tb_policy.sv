@@ -4,7 +4,7 @@ module tb_policy;
 
   localparam longint MAX_CYCLES = 1_500_000;
   localparam int unsigned MAX_ERRORS = 20;
-  localparam int unsigned N_SLOT = SLOT_CMD + 2;
+  localparam int unsigned N_SLOT = SLOT_CMD + 1;
   localparam logic [31:0] POLY = 32'hEDB8_8320;
   localparam longint RESULT_AFTER_ARM = longint'(CRC_CHECK_CYCLES);  // from the access cycle A
   localparam longint SWITCH_AFTER_ARM = longint'(CRC_CHECK_CYCLES) + 1;
