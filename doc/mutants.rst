@@ -134,11 +134,14 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run (``make mutants``) of the 30 rows now in
+The table below is the last run (``make mutants``) of the 29 rows now in
 the table. Rows whose line moved since the draw were found by their text
 and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
+M25 left the table later, because its line was removed together with slot
+17 of the slot chain, which no unit used. No row has been drawn in its
+place yet.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them.
 
@@ -271,11 +274,6 @@ test replaced by a top-level test added since, which kills them.
      - data
      - e2e
      - equivalent
-   * - M25
-     - alb_sched.sv:163
-     - data
-     - e2e
-     - survived (waived)
    * - M26
      - alb_policy.sv:185
      - data
@@ -302,8 +300,8 @@ test replaced by a top-level test added since, which kills them.
      - est_seed1
      - survived (waived)
 
-In numbers: 24 killed, 4 proved equivalent (M17, M24, M26, M31), and 2
-survived and waived (M25, M33), the most the rules allow.
+In numbers: 24 killed, 4 proved equivalent (M17, M24, M26, M31), and 1
+survived and waived (M33).
 
 Equivalent and waived mutants
 -----------------------------
@@ -313,10 +311,6 @@ narrower register or cast. The extra bit is cut off again, so the result is
 the same. eqy proves each of them equal to the unchanged unit, with the
 configuration in ``formal/mutants/<ID>/``.
 
-- M25 shifts the slot chain into a register one bit narrower, so slot 17 is
-  never raised. Slot 17 is read only by the unused-signal reduction in
-  ``alb_regs``, so no port can see the change. The proof has to cover the
-  whole of ``alb_pcu`` and did not finish in 16 minutes, so M25 is waived.
 - M33 adds 2^-12 mW to one EWMA input. The difference reaches a 20-bit
   output only when an EWMA fraction sits exactly at a carry, which the
   estimator test never produced, and no directed estimator test for it
