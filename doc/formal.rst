@@ -205,6 +205,10 @@ DVFS sequencer
      - A regulator request is one cycle long, and each request on either port comes with the next tag while the tag never moves without one.
    * - ``f_no_step_in_wait``
      - While a lock or settle wait is pending (a lock wait whose target ratio is not below the requested one, or a settle wait whose target VID is the requested one), the next cycle has no VID request, no gate or retention change and no ratio rise. The brake, a lowering redirect and a lock-timeout retry may still request a ratio that is not higher.
+   * - ``f_limit_register``
+     - The registered ratio limit that the raise decision reads equals maxratio of the settled VID in the table copy in every cycle.
+   * - ``f_settle_in_run``
+     - A settle wait is pending only while a transition is in flight, so an adoption never meets one.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the

@@ -118,7 +118,12 @@ controller state adds logic to this path.
 The arbiter registers every limit ceiling each cycle and feeds them to the
 one writer of the command register. ``o_cmd_next`` is the combinational
 next value of that register. The sequencer uses it to withhold a frequency
-raise in the cycle in which a limit lands.
+raise in the cycle in which a limit lands. It reaches only the raise
+decision and the redirect of a held raise. A step already chosen is
+cancelled only by a command below the target, which comes from registers.
+The sequencer also keeps maxratio of its settled VID in a register, loaded
+from the same terms as the settled VID, so the table search is not in
+front of the raise decision.
 
 The brake input passes ``alb_sync``. Its output feeds both the arbiter's
 brake ceiling and the sequencer's FLL request register, which loads the

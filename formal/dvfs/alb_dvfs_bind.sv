@@ -18,6 +18,7 @@ bind alb_dvfs alb_dvfs_check u_dvfs_check (
     .tgt_vid_r    (tgt_vid_r),
     .tgt_ratio_r  (tgt_ratio_r),
     .settled_vid_r(settled_vid_r),
+    .limit_ratio_r(limit_ratio_r),
     .reg_vid_r    (reg_vid_r),
     .vid_wait_r   (vid_wait_r),
     .lock_wait_r  (lock_wait_r),

@@ -20,6 +20,7 @@ module alb_dvfs_check
     input vid_t                   tgt_vid_r,
     input ratio_t                 tgt_ratio_r,
     input vid_t                   settled_vid_r,
+    input ratio_t                 limit_ratio_r,
     input vid_t                   reg_vid_r,
     input logic                   vid_wait_r,
     input logic                   lock_wait_r,
@@ -92,6 +93,8 @@ module alb_dvfs_check
   logic ok_fll_tag;
   logic ok_no_step_in_wait;
   logic ok_settled_rise;
+  logic ok_limit_register;
+  logic ok_settle_in_run;
 
   always_comb begin
     ok_target_entry = tgt_vid_r == tab_vid_r[tgt_r] && tgt_ratio_r == tab_ratio_r[tgt_r];
@@ -104,6 +107,8 @@ module alb_dvfs_check
                                                     o_retain == retain_q && o_fll_ratio <= fll_ratio_q);
     ok_settled_rise = !alive_r || settled_vid_r <= settled_vid_q ||
         (settle_end_q && settled_vid_r == reg_vid_q);
+    ok_limit_register = limit_ratio_r == limit_ratio;
+    ok_settle_in_run = !vid_wait_r || phase_r == PHASE_RUN;
   end
 
 `ifdef FORMAL
@@ -133,6 +138,8 @@ module alb_dvfs_check
       f_fll_tag : assert (ok_fll_tag);
       f_no_step_in_wait : assert (ok_no_step_in_wait);
       f_settled_rise : assert (ok_settled_rise);
+      f_limit_register : assert (ok_limit_register);
+      f_settle_in_run : assert (ok_settle_in_run);
     end
   end
 
@@ -176,6 +183,14 @@ module alb_dvfs_check
   a_settled_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_settled_rise)
   else $error("dvfs check: settled VID rose without a settle acknowledge or timeout");
+
+  a_limit_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_limit_register)
+  else $error("dvfs check: registered ratio limit differs from the settled VID's entry");
+
+  a_settle_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_settle_in_run)
+  else $error("dvfs check: settle wait outside a transition");
 `endif
 
 endmodule

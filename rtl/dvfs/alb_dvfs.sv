@@ -57,6 +57,16 @@ module alb_dvfs
     return ratio;
   endfunction
 
+  function automatic ratio_t reset_max_ratio();
+    vid_column_t   vids;
+    ratio_column_t ratios;
+    for (int unsigned p = 0; p < N_PSTATE; p++) begin
+      vids[p]   = DEFAULT_TABLE[p].vid;
+      ratios[p] = DEFAULT_TABLE[p].ratio;
+    end
+    return max_ratio('0, vids, ratios);
+  endfunction
+
   // STATE
   vid_column_t tab_vid_r;
   ratio_column_t tab_ratio_r;
@@ -66,6 +76,7 @@ module alb_dvfs
   ratio_t tgt_ratio_r;
   pstate_t settled_r;
   vid_t settled_vid_r;
+  ratio_t limit_ratio_r;  // maxratio of the settled VID in the table copy
   logic gate_r;
   logic retain_r;
   logic boot_r;  // acknowledges ignored until the first settle wait ends
@@ -98,6 +109,7 @@ module alb_dvfs
   ratio_t tgt_ratio_nxt;
   pstate_t settled_nxt;
   vid_t settled_vid_nxt;
+  ratio_t limit_ratio_nxt;
   logic gate_nxt;
   logic retain_nxt;
   logic boot_nxt;
@@ -122,8 +134,9 @@ module alb_dvfs
   vid_column_t new_vid;
   ratio_column_t new_ratio;
   logic table_differs;
-  ratio_t settled_max_ratio;
   ratio_t adopt_ratio;
+  ratio_t tgt_max_ratio;
+  ratio_t reg_max_ratio;
   pmode_e tgt_mode;
 
   always_comb begin
@@ -133,10 +146,11 @@ module alb_dvfs
     end
   end
 
-  assign table_differs     = (new_vid != tab_vid_r) || (new_ratio != tab_ratio_r);
-  assign settled_max_ratio = max_ratio(settled_vid_r, tab_vid_r, tab_ratio_r);
-  assign adopt_ratio       = max_ratio(settled_vid_r, new_vid, new_ratio);
-  assign tgt_mode          = pstate_mode(tgt_r);
+  assign table_differs = (new_vid != tab_vid_r) || (new_ratio != tab_ratio_r);
+  assign adopt_ratio   = max_ratio(settled_vid_r, new_vid, new_ratio);
+  assign tgt_max_ratio = max_ratio(tgt_vid_r, tab_vid_r, tab_ratio_r);
+  assign reg_max_ratio = max_ratio(reg_vid_r, tab_vid_r, tab_ratio_r);
+  assign tgt_mode      = pstate_mode(tgt_r);
 
   // HANDSHAKES
   logic lock_hit;
@@ -172,6 +186,7 @@ module alb_dvfs
   logic step_ratio_up;
   logic step_ungate;
   logic raise_allowed;
+  logic cmd_below;
   logic brake_hit;
 
   // The engine sits on a lock only while the target ratio is not below the
@@ -187,8 +202,9 @@ module alb_dvfs
   assign step_release = (tgt_mode != MODE_RET) && retain_r;
   assign step_ratio_up = fll_ratio_r < tgt_ratio_r;
   assign step_ungate = (tgt_mode == MODE_ACTIVE) && gate_r;
-  assign raise_allowed   = (settled_max_ratio >= tgt_ratio_r) && (i_droop_level == '0) &&
+  assign raise_allowed   = (limit_ratio_r >= tgt_ratio_r) && (i_droop_level == '0) &&
       (i_cmd_next >= tgt_r);
+  assign cmd_below = i_cmd < tgt_r;
 
   assign brake_hit = i_brake && (fll_ratio_r > brake_ratio_r);
 
@@ -248,11 +264,12 @@ module alb_dvfs
 
     // Redirect
     if (phase_r == PH_RUN && !engine_done) begin
-      redirect = (i_cmd < tgt_r) || (engine_held && (i_cmd != tgt_r));
+      redirect = cmd_below || (engine_held && (i_cmd != tgt_r));
     end
 
-    // A redirect takes the cycle, so no step acts in it.
-    if (redirect) begin
+    // A redirect takes the cycle, so no step acts in it. A held raise has taken no step, so
+    // only a lower command cancels one, which keeps the late next command off the port paths.
+    if (cmd_below) begin
       engine_fll = 1'b0;
       engine_vid = 1'b0;
       gate_nxt   = gate_r;
@@ -363,6 +380,20 @@ module alb_dvfs
     end
   end
 
+  // Keep the ratio limit of the settled VID in a register, one cycle ahead of the bound it
+  // follows, because the table search is too slow in front of the raise decision. No settle is
+  // pending outside a transition, so the copy cycle of an adoption never moves the bound.
+  always_comb begin
+    limit_ratio_nxt = limit_ratio_r;
+    if (adopt_copy) begin
+      limit_ratio_nxt = adopt_ratio;
+    end else if (engine_vid) begin
+      if (tgt_vid_r < settled_vid_r) limit_ratio_nxt = tgt_max_ratio;
+    end else if (settle_done) begin
+      limit_ratio_nxt = reg_max_ratio;
+    end
+  end
+
   // EVENTS
   always_comb begin
     evt_nxt = '0;
@@ -397,6 +428,7 @@ module alb_dvfs
       tgt_ratio_r    <= DEFAULT_TABLE[BOOT_PSTATE].ratio;
       settled_r      <= pstate_t'(PSTATE_RET);
       settled_vid_r  <= '0;
+      limit_ratio_r  <= reset_max_ratio();
       gate_r         <= 1'b1;
       retain_r       <= 1'b1;
       boot_r         <= 1'b1;
@@ -425,6 +457,7 @@ module alb_dvfs
       tgt_ratio_r    <= tgt_ratio_nxt;
       settled_r      <= settled_nxt;
       settled_vid_r  <= settled_vid_nxt;
+      limit_ratio_r  <= limit_ratio_nxt;
       gate_r         <= gate_nxt;
       retain_r       <= retain_nxt;
       boot_r         <= boot_nxt;
@@ -465,8 +498,20 @@ module alb_dvfs
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_ratio_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fll_ratio_r <= settled_max_ratio)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fll_ratio_r <= max_ratio(
+      settled_vid_r, tab_vid_r, tab_ratio_r
+  ))
   else $error("dvfs: requested ratio above maxratio of the settled VID");
+
+  a_settled_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) limit_ratio_r == max_ratio(
+      settled_vid_r, tab_vid_r, tab_ratio_r
+  ))
+  else $error("dvfs: registered ratio limit differs from the settled VID's entry");
+
+  a_settle_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vid_wait_r |-> phase_r == PH_RUN)
+  else $error("dvfs: settle wait outside a transition");
 
   a_reg_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_req_r |=> !reg_req_r)
