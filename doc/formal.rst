@@ -113,7 +113,7 @@ depth.
      - all 2 reached
 
 No unit has a size parameter, so
-every proof runs at the shipped sizes (16 P-states, 7 event sources with
+every proof runs at the shipped sizes (16 P-states, 8 event sources with
 two-entry queues, a 128-record FIFO, a 1,000-cycle grid and 400-cycle
 windows). The long counters of the scheduler are covered by helper
 invariants rather than by depth.
@@ -209,6 +209,8 @@ DVFS sequencer
      - The registered ratio limit that the raise decision reads equals maxratio of the settled VID in the table copy in every cycle.
    * - ``f_settle_in_run``
      - A settle wait is pending only while a transition is in flight, so an adoption never meets one.
+   * - ``f_step_event_single``
+     - REDIRECT, TABLE_ADOPT and DVFS_DONE are never due in one cycle, so the step lane loses none of them.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the

@@ -859,9 +859,14 @@ loads that ratio with a new tag. The request shows in cycle c+3 for a pin
 high in cycle c. The sequencer then waits for its lock. The command and
 sequencer redirect follow one cycle later.
 
-Events. The sequencer raises at most one event a cycle, by priority
-LOCK_TMO, REDIRECT, TABLE_ADOPT, DVFS_DONE. A lower one that falls in the
-same cycle is not logged.
+Events. The sequencer has two event lanes, and each raises at most one
+event a cycle. The step lane carries REDIRECT, TABLE_ADOPT and DVFS_DONE,
+which never fall in one cycle. A redirect needs a transition in flight that
+does not complete in that cycle, and a table is copied only while no
+transition is in flight. The lock lane carries LOCK_TMO. A lock timeout can fall in the
+cycle of a REDIRECT, never in that of a DVFS_DONE or TABLE_ADOPT, because
+both need the lock wait to be over. Both lanes feed the event log as sources
+of their own, so every sequencer event is logged or counted as a drop.
 
 Table adoption. A committed table that differs from the sequencer's copy is
 adopted only while idle: first the ratio drops to what the new table allows
@@ -917,9 +922,10 @@ Event log
 ---------
 
 Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
-``i_gtime[39:0]`` of the stamped cycle. Each of the seven sources (in order
-SCHED, DROOP, ARB, DVFS, POLICY, REGS, BTPORT) raises at most one event a
-cycle into its own two-entry pending queue. One record a cycle is written to
+``i_gtime[39:0]`` of the stamped cycle. Each of the eight sources (in order
+SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT) raises at most one
+event a cycle into its own two-entry pending queue. DVFS and DVFS_LOCK are
+the sequencer's step and lock lanes. One record a cycle is written to
 a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
 order, oldest first. OVERFLOW waits while any pending queue is full, so that
 a source raising an event every cycle cannot turn every free slot into
@@ -1279,6 +1285,11 @@ Where requests meet
      - one wait state, then the normal result
    * - two limits active in one cycle with the same ceiling
      - reason by tie priority
+   * - LOCK_TMO and REDIRECT raised in one cycle
+     - two records with the same timestamp, REDIRECT (source DVFS) written
+       before LOCK_TMO (source DVFS_LOCK). An event that meets its full
+       queue is dropped and counted alone. One FLL request follows, with
+       the redirect's ratio if that is lower than the requested one.
    * - PARITY and CRC_FAIL due in one cycle
      - PARITY is stamped B+9 and CRC_FAIL one cycle later; no other pair of
        policy events can fall in one cycle

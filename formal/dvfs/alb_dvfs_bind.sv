@@ -23,5 +23,8 @@ bind alb_dvfs alb_dvfs_check u_dvfs_check (
     .vid_wait_r   (vid_wait_r),
     .lock_wait_r  (lock_wait_r),
     .boot_r       (boot_r),
-    .settle_cnt_r (settle_cnt_r)
+    .settle_cnt_r (settle_cnt_r),
+    .redirect     (redirect),
+    .adopt_copy   (adopt_copy),
+    .engine_done  (engine_done)
 );

@@ -25,7 +25,10 @@ module alb_dvfs_check
     input logic                   vid_wait_r,
     input logic                   lock_wait_r,
     input logic                   boot_r,
-    input logic    [   2*VID_W:0] settle_cnt_r
+    input logic    [   2*VID_W:0] settle_cnt_r,
+    input logic                   redirect,
+    input logic                   adopt_copy,
+    input logic                   engine_done
 );
 
   localparam logic [1:0] PHASE_RUN = 2'd1;
@@ -95,6 +98,7 @@ module alb_dvfs_check
   logic ok_settled_rise;
   logic ok_limit_register;
   logic ok_settle_in_run;
+  logic ok_step_event_single;
 
   always_comb begin
     ok_target_entry = tgt_vid_r == tab_vid_r[tgt_r] && tgt_ratio_r == tab_ratio_r[tgt_r];
@@ -109,6 +113,8 @@ module alb_dvfs_check
         (settle_end_q && settled_vid_r == reg_vid_q);
     ok_limit_register = limit_ratio_r == limit_ratio;
     ok_settle_in_run = !vid_wait_r || phase_r == PHASE_RUN;
+    ok_step_event_single = !(redirect && adopt_copy) && !(redirect && engine_done) &&
+        !(adopt_copy && engine_done);
   end
 
 `ifdef FORMAL
@@ -140,6 +146,7 @@ module alb_dvfs_check
       f_settled_rise : assert (ok_settled_rise);
       f_limit_register : assert (ok_limit_register);
       f_settle_in_run : assert (ok_settle_in_run);
+      f_step_event_single : assert (ok_step_event_single);
     end
   end
 
@@ -191,6 +198,10 @@ module alb_dvfs_check
   a_settle_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_settle_in_run)
   else $error("dvfs check: settle wait outside a transition");
+
+  a_step_event_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_step_event_single)
+  else $error("dvfs check: two step-lane events in one cycle");
 `endif
 
 endmodule

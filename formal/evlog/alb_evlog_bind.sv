@@ -9,7 +9,7 @@ bind alb_regs_evlog alb_evlog_check u_evlog_check (
     .i_evt       (i_evt),
     // Picking by global time bits spreads the tracked events over a run
     .i_pick      (i_gtime[3:0] == 4'd5),
-    .i_pick_src  (i_gtime[6:4]),
+    .i_pick_src  (i_gtime[EVT_SRC_W+3:4]),
     .pend_r      (pend_r),
     .pend_cnt_r  (pend_cnt_r),
     .drop        (drop),

@@ -8,13 +8,13 @@ module alb_evlog_check
     input logic [TS_W-1:0] i_ts,  // timestamp bits of global time
     input evt_t [N_EVT_SRC-1:0] i_evt,
     input logic i_pick,  // follow this cycle's event
-    input logic [2:0] i_pick_src,
+    input logic [EVT_SRC_W-1:0] i_pick_src,
     input evt_rec_t [N_EVT_SRC-1:0][EVT_PEND_DEPTH-1:0] pend_r,
     input logic [N_EVT_SRC-1:0][1:0] pend_cnt_r,
     input logic [N_EVT_SRC-1:0] drop,
     input logic do_write,
     input logic take_pend,
-    input logic [2:0] take_src,
+    input logic [EVT_SRC_W-1:0] take_src,
     input evt_rec_t wrec,
     input logic pop,
     input logic [EVT_PTR_W:0] o_count,
@@ -45,7 +45,7 @@ module alb_evlog_check
   always_comb begin
     for (int unsigned s = 0; s < N_EVT_SRC; s++) begin
       accepted[s] = i_evt[s].valid && !drop[s];
-      written[s]  = do_write && take_pend && (take_src == 3'(s));
+      written[s]  = do_write && take_pend && (take_src == EVT_SRC_W'(s));
     end
   end
 
@@ -80,16 +80,16 @@ module alb_evlog_check
   // TRACKED EVENT IN ITS QUEUE
   // The sequence number of the event within its source picks the queue write that must carry
   // it, so order within the source and a single write are checked together.
-  logic           track_r;
-  logic           fifo_track_r;
-  logic     [2:0] track_src_r;
-  seq_t           track_seq_r;
-  evt_rec_t       track_rec_r;
-  logic           track_start;
-  logic           track_write;
-  seq_t           track_ahead;  // queue writes still due before the tracked one
+  logic                     track_r;
+  logic                     fifo_track_r;
+  logic     [EVT_SRC_W-1:0] track_src_r;
+  seq_t                     track_seq_r;
+  evt_rec_t                 track_rec_r;
+  logic                     track_start;
+  logic                     track_write;
+  seq_t                     track_ahead;  // queue writes still due before the tracked one
 
-  assign track_start = !track_r && !fifo_track_r && i_pick && (i_pick_src < 3'(N_EVT_SRC)) &&
+  assign track_start = !track_r && !fifo_track_r && i_pick && (int'(i_pick_src) < N_EVT_SRC) &&
       accepted[i_pick_src];
   assign track_ahead = track_seq_r - wr_cnt_r[track_src_r];
   assign track_write = track_r && written[track_src_r] && (track_ahead == '0);
@@ -174,7 +174,7 @@ module alb_evlog_check
     ok_pointers = o_count[EVT_PTR_W-1:0] == wr_ptr_r - rd_ptr_r;
     ok_head_count = !head_valid_r || o_count != '0;
     ok_pend_range = pend_in_range;
-    ok_track_in_queue = !track_r || ((track_src_r < 3'(N_EVT_SRC)) &&
+    ok_track_in_queue = !track_r || ((int'(track_src_r) < N_EVT_SRC) &&
                                      (2'(track_ahead) < pend_cnt_r[track_src_r]) &&
                                      (track_ahead < seq_t'(EVT_PEND_DEPTH)) &&
                                      (pend_r[track_src_r][track_ahead[0]] == track_rec_r));

@@ -9,7 +9,7 @@ module alb_evlog_formal
     input  logic                  i_pop_req,
     input  logic                  i_head_wanted,
     input  logic                  i_pick,
-    input  logic [           2:0] i_pick_src,
+    input  logic [ EVT_SRC_W-1:0] i_pick_src,
     output logic [ EVT_REC_W-1:0] o_head,
     output logic [   EVT_PTR_W:0] o_count,
     output logic [EVT_DATA_W-1:0] o_drops,

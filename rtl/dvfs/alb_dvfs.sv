@@ -4,33 +4,33 @@ module alb_dvfs
 #(
     parameter pstate_t BOOT_PSTATE = pstate_t'(BOOT_PSTATE_DEFAULT)
 ) (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  dvfs_cfg_t     i_cfg,
-    input  pstate_table_t i_table,
-    input  logic          i_table_commit,
-    input  pstate_t       i_brake_pstate,
-    input  pstate_t       i_cmd,
-    input  pstate_t       i_cmd_next,
-    input  droop_level_t  i_droop_level,
-    input  logic          i_brake,
-    output logic          o_reg_req,
-    output vid_t          o_reg_vid,
-    output tag_t          o_reg_tag,
-    input  logic          i_reg_ack,
-    input  tag_t          i_reg_ack_tag,
-    output logic          o_fll_req,
-    output ratio_t        o_fll_ratio,
-    output tag_t          o_fll_tag,
-    input  logic          i_fll_lock,
-    input  tag_t          i_fll_lock_tag,
-    output logic          o_clk_gate,
-    output logic          o_retain,
-    output pstate_t       o_settled,
-    output logic          o_busy,
-    output logic          o_vtrans,
-    output evt_t          o_evt,
-    output logic          o_sts_lock_tmo
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  dvfs_cfg_t                      i_cfg,
+    input  pstate_table_t                  i_table,
+    input  logic                           i_table_commit,
+    input  pstate_t                        i_brake_pstate,
+    input  pstate_t                        i_cmd,
+    input  pstate_t                        i_cmd_next,
+    input  droop_level_t                   i_droop_level,
+    input  logic                           i_brake,
+    output logic                           o_reg_req,
+    output vid_t                           o_reg_vid,
+    output tag_t                           o_reg_tag,
+    input  logic                           i_reg_ack,
+    input  tag_t                           i_reg_ack_tag,
+    output logic                           o_fll_req,
+    output ratio_t                         o_fll_ratio,
+    output tag_t                           o_fll_tag,
+    input  logic                           i_fll_lock,
+    input  tag_t                           i_fll_lock_tag,
+    output logic                           o_clk_gate,
+    output logic                           o_retain,
+    output pstate_t                        o_settled,
+    output logic                           o_busy,
+    output logic                           o_vtrans,
+    output evt_t          [N_DVFS_EVT-1:0] o_evt,
+    output logic                           o_sts_lock_tmo
 );
 
   localparam pstate_table_t DEFAULT_TABLE = default_pstate_table();
@@ -97,7 +97,7 @@ module alb_dvfs
   logic lock_wait_r;
   logic [LOCK_CNT_W-1:0] lock_cnt_r;
 
-  evt_t evt_r;
+  evt_t [N_DVFS_EVT-1:0] evt_r;
   logic sts_lock_tmo_r;
 
   // NEXT STATE
@@ -128,7 +128,7 @@ module alb_dvfs
   logic lock_wait_nxt;
   logic [LOCK_CNT_W-1:0] lock_cnt_nxt;
 
-  evt_t evt_nxt;
+  evt_t [N_DVFS_EVT-1:0] evt_nxt;
 
   // TABLE LOOKUPS
   vid_column_t new_vid;
@@ -395,23 +395,27 @@ module alb_dvfs
   end
 
   // EVENTS
+  // A lock timeout can meet a redirect, so it has a lane of its own. The step lane's three
+  // events fall in different phases or steps and never meet.
   always_comb begin
     evt_nxt = '0;
-    if (lock_expired) begin
-      evt_nxt.valid = 1'b1;
-      evt_nxt.code  = EVT_LOCK_TMO;
-      evt_nxt.data  = EVT_DATA_W'(fll_tag_r);
-    end else if (redirect) begin
-      evt_nxt.valid = 1'b1;
-      evt_nxt.code  = EVT_REDIRECT;
-      evt_nxt.data  = EVT_DATA_W'({tgt_r, i_cmd});
+    if (redirect) begin
+      evt_nxt[DVFS_EVT_STEP].valid = 1'b1;
+      evt_nxt[DVFS_EVT_STEP].code  = EVT_REDIRECT;
+      evt_nxt[DVFS_EVT_STEP].data  = EVT_DATA_W'({tgt_r, i_cmd});
     end else if (adopt_copy) begin
-      evt_nxt.valid = 1'b1;
-      evt_nxt.code  = EVT_TABLE_ADOPT;
+      evt_nxt[DVFS_EVT_STEP].valid = 1'b1;
+      evt_nxt[DVFS_EVT_STEP].code  = EVT_TABLE_ADOPT;
     end else if (engine_done) begin
-      evt_nxt.valid = 1'b1;
-      evt_nxt.code  = EVT_DVFS_DONE;
-      evt_nxt.data  = EVT_DATA_W'(tgt_r);
+      evt_nxt[DVFS_EVT_STEP].valid = 1'b1;
+      evt_nxt[DVFS_EVT_STEP].code  = EVT_DVFS_DONE;
+      evt_nxt[DVFS_EVT_STEP].data  = EVT_DATA_W'(tgt_r);
+    end
+
+    if (lock_expired) begin
+      evt_nxt[DVFS_EVT_LOCK].valid = 1'b1;
+      evt_nxt[DVFS_EVT_LOCK].code  = EVT_LOCK_TMO;
+      evt_nxt[DVFS_EVT_LOCK].data  = EVT_DATA_W'(fll_tag_r);
     end
   end
 
@@ -556,6 +560,12 @@ module alb_dvfs
       reg_vid_r, tab_vid_r, tab_ratio_r
   ))
   else $error("dvfs: VID lowered below what the requested ratio needs");
+
+  a_step_event_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {redirect, adopt_copy, engine_done}
+  ))
+  else $error("dvfs: two step-lane events in one cycle");
 
   a_single_transition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r != PH_RUN)

@@ -152,7 +152,8 @@ package alb_pkg;
   localparam int unsigned EVT_DEPTH = 128;
   localparam int unsigned EVT_PTR_W = 7;
   localparam int unsigned EVT_PEND_DEPTH = 2;
-  localparam int unsigned N_EVT_SRC = 7;
+  localparam int unsigned N_EVT_SRC = 8;
+  localparam int unsigned EVT_SRC_W = $clog2(N_EVT_SRC);
 
   typedef enum logic [EVT_CODE_W-1:0] {
     EVT_NONE         = 8'h00,
@@ -191,9 +192,15 @@ package alb_pkg;
   localparam int unsigned SRC_DROOP = 1;
   localparam int unsigned SRC_ARB = 2;
   localparam int unsigned SRC_DVFS = 3;
-  localparam int unsigned SRC_POLICY = 4;
-  localparam int unsigned SRC_REGS = 5;
-  localparam int unsigned SRC_BTPORT = 6;
+  localparam int unsigned SRC_DVFS_LOCK = 4;
+  localparam int unsigned SRC_POLICY = 5;
+  localparam int unsigned SRC_REGS = 6;
+  localparam int unsigned SRC_BTPORT = 7;
+
+  // Sequencer event lanes
+  localparam int unsigned N_DVFS_EVT = 2;
+  localparam int unsigned DVFS_EVT_STEP = 0;  // REDIRECT, TABLE_ADOPT, DVFS_DONE
+  localparam int unsigned DVFS_EVT_LOCK = 1;  // LOCK_TMO
 
   // STATUS BITS
   localparam int unsigned STATUS_W = 32;

@@ -16,7 +16,6 @@ module alb_regs_evlog
 );
 
   localparam int unsigned PEND_CNT_W = $clog2(EVT_PEND_DEPTH + 1);
-  localparam int unsigned SRC_W = $clog2(N_EVT_SRC);
   localparam int unsigned DROP_SUM_W = $clog2(N_EVT_SRC + 1);
 
   typedef logic [EVT_DATA_W-1:0] data_t;
@@ -45,7 +44,7 @@ module alb_regs_evlog
   logic                                         take_epoch;
   logic                                         take_ovf;
   logic                                         take_pend;
-  logic     [    SRC_W-1:0]                     take_src;
+  logic     [EVT_SRC_W-1:0]                     take_src;
   evt_rec_t                                     wrec;
   logic                                         wr_avail;
   logic                                         wr_want;
@@ -115,7 +114,7 @@ module alb_regs_evlog
     for (int unsigned s = 0; s < N_EVT_SRC; s++) begin
       drop_sum[0] = drop_sum[0] + DROP_SUM_W'(i_evt[s].valid && pend_full[s]);
       drop_sum[1] = drop_sum[1] + DROP_SUM_W'(i_evt[s].valid && pend_full[s]
-          && !(take_pend && take_src == SRC_W'(s)));
+          && !(take_pend && take_src == EVT_SRC_W'(s)));
     end
   end
 
@@ -134,7 +133,7 @@ module alb_regs_evlog
     for (int s = int'(N_EVT_SRC) - 1; s >= 0; s--) begin
       if (pend_cnt_r[s] != '0) begin
         take_pend = !take_epoch && !take_ovf;
-        take_src  = SRC_W'(unsigned'(s));
+        take_src  = EVT_SRC_W'(unsigned'(s));
         wrec      = pend_r[s][0];
       end
     end

@@ -134,6 +134,7 @@ module alb_pcu
 
   // EVENTS AND STATUS
   evt_t          [   N_EVT_SRC-1:0] evt;
+  evt_t          [  N_DVFS_EVT-1:0] dvfs_evt;
   logic                             sts_resync;
   logic                             sts_droop;
   logic                             sts_therm_lost;
@@ -332,7 +333,7 @@ module alb_pcu
       .o_settled     (settled),
       .o_busy        (dvfs_busy),
       .o_vtrans      (vtrans),
-      .o_evt         (evt[SRC_DVFS]),
+      .o_evt         (dvfs_evt),
       .o_sts_lock_tmo(sts_lock_tmo)
   );
 
@@ -381,6 +382,10 @@ module alb_pcu
 
   // The registers raise their own commit events inside alb_regs
   assign evt[SRC_REGS] = '0;
+
+  // Sequencer lanes
+  assign evt[SRC_DVFS] = dvfs_evt[DVFS_EVT_STEP];
+  assign evt[SRC_DVFS_LOCK] = dvfs_evt[DVFS_EVT_LOCK];
 
   // LIVE STATUS
   always_comb begin

@@ -76,7 +76,7 @@ module tb_dvfs;
   pstate_t settled;
   logic busy;
   logic vtrans;
-  evt_t evt;
+  evt_t [N_DVFS_EVT-1:0] evt;
   logic sts_lock_tmo;
 
   alb_dvfs u_dut (
@@ -163,6 +163,7 @@ module tb_dvfs;
   int redirects;
   int dones;
   int lock_tmos;
+  int lock_redirects;  // lock timeout and redirect in one cycle
   int adopts;
   int brake_hits;
 
@@ -213,12 +214,14 @@ module tb_dvfs;
 
   // CHECKERS
   always @(posedge clk) begin
-    automatic bit evt_tmo = evt.valid && evt.code == EVT_LOCK_TMO;
-    automatic bit evt_redirect = evt.valid && evt.code == EVT_REDIRECT;
-    automatic bit evt_adopt = evt.valid && evt.code == EVT_TABLE_ADOPT;
-    automatic bit evt_done = evt.valid && evt.code == EVT_DVFS_DONE;
-    automatic bit raise;
-    automatic bit brake_hit;
+    automatic evt_t step = evt[DVFS_EVT_STEP];
+    automatic evt_t lock = evt[DVFS_EVT_LOCK];
+    automatic bit   evt_tmo = lock.valid && lock.code == EVT_LOCK_TMO;
+    automatic bit   evt_redirect = step.valid && step.code == EVT_REDIRECT;
+    automatic bit   evt_adopt = step.valid && step.code == EVT_TABLE_ADOPT;
+    automatic bit   evt_done = step.valid && step.code == EVT_DVFS_DONE;
+    automatic bit   raise;
+    automatic bit   brake_hit;
     if (!rst_n) begin
       sb_table        = default_pstate_table();
       sb_bound        = 0;
@@ -264,9 +267,14 @@ module tb_dvfs;
         sb_alive = 1'b1;
       end
 
+      // Event lanes
+      if (lock.valid && !evt_tmo) fail($sformatf("code %h on the lock lane", lock.code));
+      if (step.valid && !(evt_redirect || evt_adopt || evt_done))
+        fail($sformatf("code %h on the step lane", step.code));
+
       // Expected lock timeout and brake request from the previous cycle
       if (sb_expect_tmo) begin
-        if (!(evt_tmo && evt.data == 16'(sb_tmo_tag) && sts_lock_tmo && fll_req))
+        if (!(evt_tmo && lock.data == 16'(sb_tmo_tag) && sts_lock_tmo && fll_req))
           fail($sformatf("lock timeout of tag %0d not logged and retried", sb_tmo_tag));
         lock_tmos++;
       end else if (evt_tmo || sts_lock_tmo) begin
@@ -394,8 +402,8 @@ module tb_dvfs;
           fail("table adopted with the ratio above what it allows");
       end
       if (evt_redirect) begin
-        automatic int old_target = int'(evt.data[7:4]);
-        automatic int new_target = int'(evt.data[3:0]);
+        automatic int old_target = int'(step.data[7:4]);
+        automatic int new_target = int'(step.data[3:0]);
         if (!p_busy || p_adopting) fail("redirect while idle or adopting");
         if (old_target != p_target) fail("redirect from a target other than the current one");
         if (new_target != int'(p_cmd)) fail("redirect to a P-state other than the command");
@@ -409,14 +417,13 @@ module tb_dvfs;
         end
         sb_target = new_target;
         redirects++;
+        if (evt_tmo) lock_redirects++;
       end else if (p_busy && !p_adopting && int'(p_cmd) < p_target && !evt_done) begin
-        if (evt_tmo) sb_target = int'(p_cmd);
-        else fail($sformatf("command P%0d below target P%0d did not redirect", p_cmd, p_target));
+        fail($sformatf("command P%0d below target P%0d did not redirect", p_cmd, p_target));
       end
-      if (evt_redirect && evt_done) fail("two events in one cycle");
       if (evt_done) begin
-        if (int'(evt.data) != sb_target)
-          fail($sformatf("done P%0d, expected target P%0d", evt.data, sb_target));
+        if (int'(step.data) != sb_target)
+          fail($sformatf("done P%0d, expected target P%0d", step.data, sb_target));
         if (busy || int'(settled) != sb_target) fail("done without settled P-state and idle");
         if (int'(fll_ratio) != int'(sb_table[sb_target].ratio) ||
             int'(reg_vid) != int'(sb_table[sb_target].vid) ||
@@ -445,7 +452,7 @@ module tb_dvfs;
 
       if (trace)
         $display(
-            "%0d cmd %0d/%0d T %0d busy %0b set %0d | reg %0b %0d t%0d ack %0b t%0d vt %0b/%0b tm %0d bnd %0d rail %0d | fll %0b %0d t%0d lk %0b t%0d lw %0b | g %0b r %0b evt %0b %h %h",
+            "%0d cmd %0d/%0d T %0d busy %0b set %0d | reg %0b %0d t%0d ack %0b t%0d vt %0b/%0b tm %0d bnd %0d rail %0d | fll %0b %0d t%0d lk %0b t%0d lw %0b | g %0b r %0b evt %0b %h %h lock %0b %h",
             cycle,
             cmd,
             cmd_next,
@@ -470,9 +477,11 @@ module tb_dvfs;
             sb_lwait,
             clk_gate,
             retain,
-            evt.valid,
-            evt.code,
-            evt.data
+            step.valid,
+            step.code,
+            step.data,
+            lock.valid,
+            lock.data
         );
 
       // Settle completion takes effect from the next cycle
@@ -553,6 +562,16 @@ module tb_dvfs;
       if (reg_req) return;
     end
     fail("no regulator request");
+  endtask
+
+  // Returns in the cycle before a lock timeout, by the reference count, so that a next command
+  // set now is in the command register in the timeout cycle.
+  task automatic wait_lock_expiry(input int limit);
+    for (int i = 0; i < limit; i++) begin
+      tick(1);
+      if (sb_lwait && sb_lcnt == int'(cfg.lock_timeout) - 1) return;
+    end
+    fail("no lock wait reached its timeout");
   endtask
 
   task automatic wait_fll_ratio(input int ratio, input int limit);
@@ -854,6 +873,32 @@ module tb_dvfs;
     if (lock_tmos < 4) fail("lock timeouts not seen");
   endtask
 
+  // A command below the target lands in the cycle of a lock timeout, in the ratio step of a raise
+  // and in the first step of a lowering. Both events must show in the next cycle.
+  task automatic test_lock_redirect();
+    int start [4] = '{4, 4, 12, 9};
+    int target[4] = '{12, 12, 5, 14};
+    int lower [4] = '{6, 2, 2, 7};
+    for (int i = 0; i < 4; i++) begin
+      int seen;
+      go(start[i]);
+      seen = lock_redirects;
+      fll_mode = FLL_NOLOCK;
+      decision = pstate_t'(target[i]);
+      wait_lock_expiry(5000);
+      if (i % 2 == 0) emerg_ceil = pstate_t'(lower[i]);
+      else decision = pstate_t'(lower[i]);
+      tick(3);
+      if (lock_redirects != seen + 1)
+        fail($sformatf(
+             "P%0d to P%0d: no lock timeout and redirect in one cycle", start[i], target[i]));
+      tick(int'(cfg.lock_timeout) + 20);
+      fll_mode = FLL_NORMAL;
+      wait_settled(5000);
+      emerg_ceil = NO_CEIL;
+    end
+  endtask
+
   // Random decisions, limits, brake, droop, table commits and plant behaviour.
   task automatic test_random(input int actions);
     for (int i = 0; i < actions; i++) begin
@@ -895,6 +940,7 @@ module tb_dvfs;
     redirects = 0;
     dones = 0;
     lock_tmos = 0;
+    lock_redirects = 0;
     adopts = 0;
     brake_hits = 0;
     if (!$value$plusargs("test=%s", name)) name = "boot";
@@ -951,14 +997,15 @@ module tb_dvfs;
       "reset": test_reset();
       "late_ack": test_late_ack();
       "lock_timeout": test_lock_timeout();
+      "lock_redirect": test_lock_redirect();
       "random": test_random(1500);
       default: fail($sformatf("unknown test %s", name));
     endcase
     tick(10);
 
     $display(
-        "%s: %0d cycles, %0d done, %0d redirects, %0d lock timeouts, %0d adoptions, %0d brake requests",
-        name, cycle, dones, redirects, lock_tmos, adopts, brake_hits);
+        "%s: %0d cycles, %0d done, %0d redirects, %0d lock timeouts, %0d both in one cycle, %0d adoptions, %0d brake requests",
+        name, cycle, dones, redirects, lock_tmos, lock_redirects, adopts, brake_hits);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
