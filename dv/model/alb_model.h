@@ -20,13 +20,13 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 7;
+constexpr int kNumSource = 8;
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
 constexpr int kHistBins = 24;
 constexpr uint64_t kHistMax = (1ull << 48) - 1;
 
-enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcPolicy, kSrcRegs, kSrcBtport };
+enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcDvfsLock, kSrcPolicy, kSrcRegs, kSrcBtport };
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
 
