@@ -42,7 +42,7 @@ Results
 -------
 
 These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The whole run took 100 s.
+was busy with other jobs. The whole run took 249 s.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -59,47 +59,47 @@ depth.
    * - arb_prove
      - smtbmc yices
      - k-induction, 4
-     - 2 s
+     - 1 s
      - pass
    * - arb_cover
      - smtbmc yices
      - cover, 6
-     - 2 s
+     - 1 s
      - all 3 reached
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 29 s
+     - 18 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 9 s
+     - 2 s
      - all 2 reached
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 107 s
+     - 205 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 35 s
+     - 11 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 6 s
+     - 3 s
      - all 2 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 3 s
+     - 2 s
      - pass
    * - sched_cover
      - smtbmc yices
      - cover, 24
-     - 2 s
+     - 1 s
      - all 2 reached
    * - droop_prove
      - smtbmc yices
@@ -109,7 +109,7 @@ depth.
    * - droop_cover
      - smtbmc yices
      - cover, 8
-     - 2 s
+     - 1 s
      - all 2 reached
 
 No unit has a size parameter, so
@@ -285,12 +285,13 @@ are free in every cycle.
 Checking the checkers
 ---------------------
 
-Each job was run against copies of the RTL with one-line faults, 13 in all
+Each job was run against copies of the RTL with one-line faults, 14 in all
 (for example a tie that binds at equal ceilings, an emergency flag without
 a lowering, a release to level 0, an unmasked restart, a 399-cycle window,
 a settled VID that jumps on request, a settle wait that does not hold the
-steps, a lost lowering step, a queue shift that loses order, a write into a
-full FIFO and a wrong head load). Every fault ended the proof without a
+steps, a lost lowering step, a registered ratio limit that misses a table
+adoption, a queue shift that loses order, a write into a full FIFO and a
+wrong head load). Every fault ended the proof without a
 pass.
 
 Simulation twins
@@ -307,7 +308,7 @@ In simulation the event log tracks an event whenever ``i_gtime[3:0]`` is 5,
 from the source given by ``i_gtime[6:4]``. The RAM-word helper is off
 there, because the checker has no view of the macro's contents.
 
-With the checkers bound, all 20 DVFS and 4 droop unit tests passed in both
+With the checkers bound, all 21 DVFS and 4 droop unit tests passed in both
 simulators, and so did the top-level tests e2e (seeds 1 and 3),
 reset_midtraffic, evt_burst and resync. No checker message was raised in
 any of these runs.
@@ -320,6 +321,9 @@ Not covered
   the OVERFLOW record after drops is not followed.
 * The EPOCH and OVERFLOW records' contents, the head refill wait state and
   the APB side of the event log belong to the register file tests.
+* Order between sources is not proved. Two sequencer records of one cycle
+  (REDIRECT on DVFS, LOCK_TMO on DVFS_LOCK) leave in source order because
+  the writer takes the lowest non-empty queue.
 * The sequencer's step order (voltage before frequency and the gate and
   retention steps) and the single transition in flight rest on the unit's
   own assertions and its testbench. The proof covers the invariants that
