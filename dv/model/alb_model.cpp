@@ -18,6 +18,17 @@ const PstateEntry kResetTable[kNumPstate] = {
     {180, 800, 32768, 32768}};
 
 constexpr unsigned kShadowBase = 0x080;
+constexpr unsigned kBootPstate = 2;
+
+// The specification gives no latency for a sequencer step, so a step must show on the ports within
+// this many cycles of the cycle in which it becomes the first applicable one.
+constexpr uint64_t kSeqWindow = 4;
+
+// The specification does not say in which cycle after its stamp a record is counted in EVT_COUNT,
+// so the count is compared only this many cycles after the latest event.
+constexpr uint64_t kCountSettle = 3;
+
+bool sequencer_code(unsigned code) { return code >= ALB_EVT_DVFS_DONE && code <= ALB_EVT_TABLE_ADOPT; }
 constexpr unsigned kShadowEnd = 0x250;
 
 unsigned word_index(unsigned addr) { return (addr - kShadowBase) >> 2; }
@@ -414,6 +425,7 @@ void Model::reset() {
   lock_wait_ = false;
   lock_tmo_next_ = false;
   therm_lost_next_ = false;
+  seq_reset();
 }
 
 void Model::log_sync() {
@@ -423,11 +435,18 @@ void Model::log_sync() {
 }
 
 uint32_t Model::live_word(uint32_t &mask) const {
-  uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled_seen_ & 15) << 8) |
+  unsigned settled = seq_predict_ ? settled_p_ : settled_seen_;
+  uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled & 15) << 8) |
                   ((droop_level_ & 3) << 12) | (fallback_ ? 1u << 15 : 0u) | (aligned_ ? 1u << 16 : 0u) |
                   (((active_word(ALB_CAP_CFG) & 1) ? cap_.ceiling & 15 : 15u) << 20) |
                   ((limit_active_ & 0xFF) << 24);
-  mask = 0xFFFFFFFFu & ~ALB_LIVE_IN_FLIGHT;  // sequencer state is not modelled
+  mask = 0xFFFFFFFFu & ~ALB_LIVE_IN_FLIGHT;
+  if (seq_predict_) {
+    // The busy bit is fixed only while the sequencer is quiet, and the settled field only outside
+    // the window of a completion.
+    if (seq_quiet()) mask |= ALB_LIVE_IN_FLIGHT;
+    if (expect_.kind == kActDone) mask &= ~(0xFu << ALB_LIVE_SETTLED_SHIFT);
+  }
   // The ceiling register may move anywhere between B and the load at B+15.
   if (cap_tick_seen_ && cycle_ - cap_tick_cycle_ <= 16) mask &= ~(0xFu << ALB_LIVE_CAP_CEIL_SHIFT);
   return word;
@@ -435,13 +454,54 @@ uint32_t Model::live_word(uint32_t &mask) const {
 
 void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits) {
   status_set_ |= status_bits;
+  count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
   if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
     status_set_ |= ALB_ST_EVT_OVF;
     evt_drops = std::min(evt_drops + 1, 0xFFFFu);
     drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
     return;
   }
-  pend_[source].push_back(EventRecord{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF});
+  EventRecord record{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF};
+  record.ts_last = record.ts;
+  record.any_data = code == ALB_EVT_LOCK_TMO;  // the specification gives LOCK_TMO no data
+  pend_[source].push_back(record);
+}
+
+bool Model::pop_event(bool sequencer, unsigned code, unsigned data, unsigned ts_low, EventRecord &record) {
+  // A sequencer record stamped inside a window can take a FIFO slot a cycle earlier or later, so
+  // records of other sources stamped close to the oldest expected one may come out in either order.
+  constexpr uint64_t kReorder = 16;
+  auto fits = [&](const EventRecord &e) {
+    if (e.code != code) return false;
+    if (e.code == ALB_EVT_OVERFLOW) return true;
+    if (!e.any_data && e.data != (data & 0xFFFF)) return false;
+    for (uint64_t t = e.ts; t <= std::max(e.ts, e.ts_last); t++)
+      if ((t & 0xFF) == (ts_low & 0xFF)) return true;
+    return false;
+  };
+  auto first = expected_events.end();
+  for (auto it = expected_events.begin(); it != expected_events.end(); ++it) {
+    if (sequencer_code(it->code) != sequencer) continue;
+    if (first == expected_events.end()) first = it;
+    if (!sequencer && it->ts > first->ts + kReorder) break;
+    if (fits(*it)) {
+      record = *it;
+      expected_events.erase(it);
+      // Optional sequencer records ahead of the match were not logged
+      if (sequencer) {
+        for (auto o = expected_events.begin(); o != expected_events.end();) {
+          if (o->ts > record.ts_last) break;
+          if (sequencer_code(o->code) && o->optional) o = expected_events.erase(o);
+          else ++o;
+        }
+      }
+      return true;
+    }
+  }
+  if (first == expected_events.end()) return false;
+  record = *first;
+  expected_events.erase(first);
+  return true;
 }
 
 // APB
@@ -498,7 +558,8 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_LIVE: r.data = live_word(r.mask); break;
     case ALB_EVT_COUNT:
       r.data = (fifo_count_ & 0xFF) | (evt_drops << 16);
-      r.known = log_exact_;
+      if (drops_uncertain_) r.mask = 0xFF;
+      r.known = log_exact_ && cycle_ > count_uncertain_until_ && (!seq_predict_ || seq_quiet());
       break;
     default:
       if (addr >= 0x500) {
@@ -592,7 +653,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   d.prop_throttle = prop_throttle_;
   d.held_raise = held_raise_;
   d.cap_state = cap_;
-  unsigned settled = in.settled_pstate & 15;
+  unsigned settled = settled_visible_;
 
   uint32_t pcfg = active_word(ALB_POLICY_CFG);
   unsigned policy_min = pcfg & 15, safe = (pcfg >> 4) & 15, safe_throttle = (pcfg >> 8) & 3;
@@ -674,10 +735,20 @@ void Model::step(const Inputs &in) {
   const Outputs now = out_;
   Outputs next = now;
   instance_id_ = in.instance_id & 0xFF;
+  const unsigned level_now = droop_level_;
+  const bool brake_now = brake_sync2_;
+
+  // SEQUENCER PORTS OF THIS CYCLE
+  if (seq_predict_) {
+    seq_observe(in);
+    settled_visible_ = settled_p_;
+  } else {
+    settled_visible_ = in.settled_pstate & 15;
+  }
 
   // RESIDENCY HISTOGRAMS
   if (!hist_freeze_) {
-    const unsigned bins[3] = {in.settled_pstate & 15, 16 + droop_level_, 20 + (now.issue_throttle & 3)};
+    const unsigned bins[3] = {settled_visible_, 16 + droop_level_, 20 + (now.issue_throttle & 3)};
     for (unsigned bin : bins) {
       if (hist_[bin] == kHistMax) {
         hist_ovf_[bin] = true;
@@ -689,24 +760,25 @@ void Model::step(const Inputs &in) {
   }
   if (now.cmd_emerg) status_set_ |= ALB_ST_EMERG;
 
-  // Sequencer records are not predicted, so FIFO counts are exact only while it is quiet.
-  if (in.reg_req || in.fll_req || (in.settled_pstate & 15) != settled_prev_) log_exact_ = false;
-  settled_prev_ = in.settled_pstate & 15;
-
-  // LOCK TIMEOUT
-  if (lock_tmo_next_) {
-    status_set_ |= ALB_ST_LOCK_TMO;
-    lock_tmo_next_ = false;
-  }
-  if (in.fll_req) {
-    lock_wait_ = true;
-    lock_tag_ = in.fll_tag & 15;
-    lock_deadline_ = cycle_ + (active_word(ALB_DVFS_LOCK) & 0xFFFF);
-  } else if (lock_wait_ && in.fll_lock && (in.fll_lock_tag & 15) == lock_tag_) {
-    lock_wait_ = false;
-  } else if (lock_wait_ && cycle_ >= lock_deadline_) {
-    lock_wait_ = false;
-    lock_tmo_next_ = true;
+  // LOCK TIMEOUT (observed handshake, when the sequencer is not predicted)
+  if (!seq_predict_) {
+    // Sequencer records are not predicted, so FIFO counts are exact only while it is quiet.
+    if (in.reg_req || in.fll_req || (in.settled_pstate & 15) != settled_prev_) log_exact_ = false;
+    settled_prev_ = in.settled_pstate & 15;
+    if (lock_tmo_next_) {
+      status_set_ |= ALB_ST_LOCK_TMO;
+      lock_tmo_next_ = false;
+    }
+    if (in.fll_req) {
+      lock_wait_ = true;
+      lock_tag_ = in.fll_tag & 15;
+      lock_deadline_ = cycle_ + (active_word(ALB_DVFS_LOCK) & 0xFFFF);
+    } else if (lock_wait_ && in.fll_lock && (in.fll_lock_tag & 15) == lock_tag_) {
+      lock_wait_ = false;
+    } else if (lock_wait_ && cycle_ >= lock_deadline_) {
+      lock_wait_ = false;
+      lock_tmo_next_ = true;
+    }
   }
   next.cmd_valid = false;
   next.cmd_emerg = false;
@@ -864,7 +936,7 @@ void Model::step(const Inputs &in) {
     r.emerg = now.cmd_emerg;
     r.reason = now.cmd_reason;
     r.cmd = now.cmd_pstate;
-    r.settled = in.settled_pstate & 15;
+    r.settled = settled_visible_;
     r.cap_ceil = tel_decision_.ceiling;
     r.temp = tel_decision_.temp;
     r.p100 = tel_decision_.p100;
@@ -957,7 +1029,7 @@ void Model::step(const Inputs &in) {
     if (window_pos_ == kWindowCycles - 1) {
       window_.count = counts_;
       window_.temp = temp_;
-      window_pstate_ = in.settled_pstate & 15;
+      window_pstate_ = settled_visible_;
       window_closed_ = true;
       counts_.fill(0);
     }
@@ -1070,6 +1142,9 @@ void Model::step(const Inputs &in) {
     }
   }
 
+  // SEQUENCER DECISIONS OF THIS CYCLE
+  if (seq_predict_) seq_decide(in, next, level_now, brake_now);
+
   // EVENT LOG
   event_log_step(in);
 
@@ -1118,8 +1193,406 @@ void Model::event_log_step(const Inputs &in) {
     }
   }
   if (write) {
+    if (fifo_count_ + 1 == kEvtDepth && cycle_ <= seq_window_end_ + kCountSettle) drops_uncertain_ = true;
+    if (record.code == ALB_EVT_OVERFLOW && drops_uncertain_) record.any_data = true;
     expected_events.push_back(record);
     fifo_count_++;
+    count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
+  }
+}
+
+// SEQUENCER
+void Model::seq_reset() {
+  seq_table_ = table_;
+  brake_ratio_ = seq_table_[(active_word(ALB_LIMIT_CFG) >> 8) & 15].ratio;
+  req_ratio_ = seq_table_[0].ratio;
+  fll_tag_ = reg_tag_ = 0;
+  gate_ = retain_ = true;
+  settled_p_ = 0;
+  busy_ = false;
+  booting_ = true;
+  target_ = 0;
+  target_entry_ = seq_table_[0];
+  wait_ = kWaitNone;
+  adopt_ = 0;
+  held_ = false;
+  raise_allowed_ = false;
+  brake_due_ = retry_due_ = 0;
+  slack_ = 0;
+  count_uncertain_until_ = 0;
+  unseen_until_ = 0;
+  quiet_done_ = 0;
+  last_redirect_ = 0;
+  drops_uncertain_ = false;
+  seq_window_end_ = 0;
+  settled_visible_ = 0;
+  boot_redirect_from_ = 0;
+  // Boot ratio request in the first or the second cycle out of reset
+  expect_prev_ = SeqExpect();
+  expect_ = SeqExpect();
+  expect_.kind = kActFll;
+  expect_.value = req_ratio_;
+  expect_.earliest = cycle_ + 1;
+  expect_.latest = cycle_ + 2;
+}
+
+void Model::seq_report(int check, int64_t expected, int64_t seen) {
+  seq_mismatches.push_back(SeqMismatch{cycle_, check, expected, seen});
+  log_exact_ = false;
+}
+
+unsigned Model::seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, unsigned vid) const {
+  unsigned ratio = table[0].ratio;
+  for (unsigned p = 0; p < kNumPstate; p++)
+    if (table[p].vid <= vid) ratio = table[p].ratio;
+  return ratio;
+}
+
+// 1 for the expected step, 2 for the step expected before the latest redirect or hold, else 0
+int Model::seq_accepts(int kind, unsigned value) const {
+  auto fits = [&](const SeqExpect &e) {
+    return e.kind == kind && e.value == value && cycle_ >= e.earliest && cycle_ <= e.latest;
+  };
+  if (fits(expect_)) return 1;
+  if (fits(expect_prev_)) return 2;
+  return 0;
+}
+
+// A step taken for the target before a redirect is followed, and the expected step gets a new
+// window behind it.
+void Model::seq_after_stale() {
+  expect_prev_ = SeqExpect();
+  if (expect_.kind != kActNone) expect_.latest = std::max(expect_.latest, cycle_ + kSeqWindow);
+}
+
+bool Model::seq_quiet() const {
+  if (busy_ || booting_ || adopt_ != 0 || wait_ != kWaitNone || expect_.kind != kActNone) return false;
+  if (cycle_ <= count_uncertain_until_ || out_.cmd_pstate != settled_p_) return false;
+  for (unsigned p = 0; p < kNumPstate; p++)
+    if (seq_table_[p].vid != table_[p].vid || seq_table_[p].ratio != table_[p].ratio) return false;
+  return true;
+}
+
+void Model::seq_event(int source, unsigned code, unsigned data, uint64_t first, uint64_t last, bool any_data,
+                      bool optional) {
+  count_uncertain_until_ = std::max(count_uncertain_until_, last + kCountSettle);
+  if (optional) log_exact_ = false;
+  // Near a full FIFO the stamp inside its window decides which record takes the last slot, and so
+  // how many later events are dropped.
+  if (last > first && fifo_count_ + 2 >= kEvtDepth) drops_uncertain_ = true;
+  seq_window_end_ = std::max(seq_window_end_, last);
+  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
+    status_set_ |= ALB_ST_EVT_OVF;
+    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
+    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
+    return;
+  }
+  EventRecord record{first & 0xFFFFFFFFFFull, code, data & 0xFFFF};
+  record.ts_last = last & 0xFFFFFFFFFFull;
+  record.any_data = any_data;
+  record.optional = optional;
+  pend_[source].push_back(record);
+}
+
+void Model::seq_make_optional(unsigned code, uint64_t first) {
+  auto mark = [&](std::deque<EventRecord> &list) {
+    for (auto &e : list)
+      if (e.code == code && e.ts == (first & 0xFFFFFFFFFFull)) e.optional = true;
+  };
+  mark(pend_[kSrcDvfs]);
+  mark(expected_events);
+  log_exact_ = false;
+}
+
+unsigned Model::events_pending() const {
+  unsigned count = 0;
+  for (const auto &e : expected_events) count += e.optional ? 0 : 1;
+  return count;
+}
+
+void Model::seq_start(unsigned target) {
+  busy_ = true;
+  target_ = target & 15;
+  target_entry_ = seq_table_[target_];
+  held_ = false;
+  slack_ += kSeqWindow;
+  unseen_until_ = std::max(unseen_until_, cycle_ + slack_);
+}
+
+// Checks the sequencer ports of this cycle against the expected step and follows them.
+void Model::seq_observe(const Inputs &in) {
+  const unsigned lock_timeout = active_word(ALB_DVFS_LOCK) & 0xFFFF;
+
+  const bool gate_prev = gate_, retain_prev = retain_;
+  const unsigned settled_prev = settled_p_;
+
+  // FLL request
+  bool brake_seen = false, retry_seen = false;
+  if (in.fll_req) {
+    unsigned ratio = in.fll_ratio & 0x3FF;
+    unsigned tag = in.fll_tag & 15;
+    if (tag != ((fll_tag_ + 1) & 15)) seq_report(kChkFllTag, (fll_tag_ + 1) & 15, tag);
+    brake_seen = brake_due_ == cycle_ && ratio == brake_due_ratio_;
+    retry_seen = !brake_seen && retry_due_ == cycle_ && ratio == req_ratio_;
+    int match = brake_seen || retry_seen ? 0 : seq_accepts(kActFll, ratio);
+    if (match != 0 && ratio > req_ratio_ && !raise_allowed_) seq_report(kChkRaiseWithheld, req_ratio_, ratio);
+    if (!brake_seen && !retry_seen && match == 0)
+      seq_report(kChkFllUnexpected, expect_.kind == kActFll ? static_cast<int64_t>(expect_.value) : -1, ratio);
+    if (match == 2) seq_after_stale();
+    else if (!retry_seen) expect_ = expect_prev_ = SeqExpect();
+    if (match != 0 || brake_seen || retry_seen) seq_steps_++;
+    // An idle sequencer that takes a brake request waits for its lock as in a transition to the
+    // settled P-state, so the lower command then redirects it.
+    if (brake_seen && !busy_ && !booting_) {
+      busy_ = true;
+      target_ = settled_p_;
+      target_entry_ = seq_table_[target_];
+      held_ = false;
+    }
+    req_ratio_ = ratio;
+    fll_tag_ = tag;
+    lock_wait_ = true;
+    lock_tag_ = tag;
+    lock_deadline_ = cycle_ + lock_timeout;
+    wait_ = kWaitLock;
+    if (match == 2 && busy_ && target_entry_.ratio < ratio) wait_ = kWaitNone;
+    if (adopt_ == 2) adopt_ = 1;
+  }
+  if (brake_due_ == cycle_ && !brake_seen)
+    seq_report(kChkBrakeMissing, brake_due_ratio_, in.fll_req ? static_cast<int64_t>(in.fll_ratio) : -1);
+  if (retry_due_ == cycle_ && !retry_seen && !brake_seen)
+    seq_report(kChkRetryMissing, req_ratio_, in.fll_req ? static_cast<int64_t>(in.fll_ratio) : -1);
+
+  // Regulator request
+  if (in.reg_req) {
+    unsigned vid = in.reg_vid & 0xFF;
+    unsigned tag = in.reg_tag & 15;
+    if (tag != ((reg_tag_ + 1) & 15)) seq_report(kChkRegTag, (reg_tag_ + 1) & 15, tag);
+    bool open = vtrans_ && !vtrans_end_;
+    // An acknowledge of this cycle carries the superseded tag, so only a timeout can end the wait.
+    bool ends = open && cycle_ >= vtrans_deadline_;
+    if (ends) seq_report(kChkRegAtSettleEnd, requested_vid_, vid);
+    int match = seq_accepts(kActReg, vid);
+    if (match != 0) seq_steps_++;
+    if (match == 0)
+      seq_report(kChkRegUnexpected, expect_.kind == kActReg ? static_cast<int64_t>(expect_.value) : -1, vid);
+    if (match == 2) seq_after_stale();
+    else expect_ = expect_prev_ = SeqExpect();
+    reg_tag_ = tag;
+    wait_ = match == 2 && busy_ && target_entry_.vid != vid ? kWaitNone : kWaitSettle;
+  }
+
+  // Clock gate and retention
+  if (in.clk_gate != gate_) {
+    int match = seq_accepts(kActGate, in.clk_gate);
+    if (match != 0) seq_steps_++;
+    if (match == 0) seq_report(kChkGateUnexpected, gate_, in.clk_gate);
+    if (match == 2) seq_after_stale();
+    else expect_ = expect_prev_ = SeqExpect();
+    gate_ = in.clk_gate;
+  }
+  if (in.retain != retain_) {
+    int match = seq_accepts(kActRetain, in.retain);
+    if (match != 0) seq_steps_++;
+    if (match == 0) seq_report(kChkRetainUnexpected, retain_, in.retain);
+    if (match == 2) seq_after_stale();
+    else expect_ = expect_prev_ = SeqExpect();
+    retain_ = in.retain;
+  }
+
+  // Completion, stamped in the cycle before the new settled P-state shows or in that cycle
+  unsigned settled = in.settled_pstate & 15;
+  if (settled != settled_p_) {
+    int match = seq_accepts(kActDone, settled);
+    // A completion of the target before the redirect means the redirect was never taken
+    if (match == 2 && last_redirect_ != 0) seq_make_optional(ALB_EVT_REDIRECT, last_redirect_);
+    if (match != 0) {
+      seq_steps_++;
+      busy_ = false;
+      held_ = false;
+      seq_event(kSrcDvfs, ALB_EVT_DVFS_DONE, settled, cycle_ - 1, cycle_, false, false);
+    } else {
+      seq_report(kChkSettledUnexpected, expect_.kind == kActDone ? static_cast<int64_t>(expect_.value) : -1,
+                 settled);
+    }
+    expect_ = expect_prev_ = SeqExpect();
+    settled_p_ = settled;
+  }
+
+  if (in.fll_req || in.reg_req || in.clk_gate != gate_prev || in.retain != retain_prev || settled != settled_prev) {
+    unseen_until_ = 0;
+    quiet_done_ = 0;
+  }
+
+  // Held values, followed after a report so that one fault is reported once
+  if ((in.fll_ratio & 0x3FF) != req_ratio_) {
+    seq_report(kChkFllRatio, req_ratio_, in.fll_ratio & 0x3FF);
+    req_ratio_ = in.fll_ratio & 0x3FF;
+  }
+  if ((in.fll_tag & 15) != fll_tag_) {
+    seq_report(kChkFllTagHeld, fll_tag_, in.fll_tag & 15);
+    fll_tag_ = in.fll_tag & 15;
+  }
+  if ((in.reg_tag & 15) != reg_tag_) {
+    seq_report(kChkRegTagHeld, reg_tag_, in.reg_tag & 15);
+    reg_tag_ = in.reg_tag & 15;
+  }
+  if (!in.reg_req && (in.reg_vid & 0xFF) != requested_vid_) seq_report(kChkRegVid, requested_vid_, in.reg_vid & 0xFF);
+
+  if (expect_.kind != kActNone && !expect_.reported && cycle_ > expect_.latest) {
+    seq_report(kChkOverdue, expect_.kind * 1000 + static_cast<int64_t>(expect_.value), -1);
+    expect_.reported = true;
+  }
+}
+
+// Handshake ends, brake, table adoption, targets and the next step, from the state of this cycle.
+// Decisions on the command use the command of the next cycle, the earliest the sequencer can act on.
+void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now, bool brake_now) {
+  const uint64_t c = cycle_;
+  const unsigned cmd = next.cmd_pstate & 15;
+
+  // Lock and settle
+  if (lock_wait_ && !in.fll_req && in.fll_lock && (in.fll_lock_tag & 15) == lock_tag_) {
+    lock_wait_ = false;
+    if (wait_ == kWaitLock) wait_ = kWaitNone;
+  } else if (lock_wait_ && c >= lock_deadline_) {
+    // LOCK_TMO and the retry show in the next cycle
+    lock_wait_ = false;
+    retry_due_ = c + 1;
+    next_cycle_events_.push_back({kSrcDvfsLock, ALB_EVT_LOCK_TMO, 0, ALB_ST_LOCK_TMO});
+  }
+  const bool settle_open = vtrans_ && !vtrans_end_;
+  const unsigned settled_vid = vtrans_end_ ? requested_vid_ : settled_vid_;
+  if (wait_ == kWaitSettle && !settle_open) wait_ = kWaitNone;
+
+  // Brake fast path
+  if (brake_now && req_ratio_ > brake_ratio_) {
+    brake_due_ = c + 1;
+    brake_due_ratio_ = brake_ratio_;
+  }
+  brake_ratio_ = seq_table_[(active_word(ALB_LIMIT_CFG) >> 8) & 15].ratio;
+
+  // Boot lock, then the boot transition. Whether the boot lock wait already belongs to the
+  // transition is open, so a redirect from the boot target may be stamped from the cycle the
+  // command falls below it.
+  if (booting_ && cmd < kBootPstate && boot_redirect_from_ == 0) boot_redirect_from_ = c;
+  if (booting_) {
+    if (wait_ == kWaitNone && expect_.kind == kActNone && retry_due_ <= c) {
+      booting_ = false;
+      seq_start(kBootPstate);
+      unseen_until_ = 0;  // the boot target is fixed, so a redirect from it is certain
+    }
+  }
+
+  // Table adoption and transition start while idle
+  bool differs = false;
+  for (unsigned p = 0; p < kNumPstate; p++)
+    if (seq_table_[p].vid != table_[p].vid || seq_table_[p].ratio != table_[p].ratio) differs = true;
+  if (!booting_ && !busy_ && wait_ == kWaitNone && retry_due_ <= c) {
+    bool copy = false;
+    if (adopt_ == 1) {
+      copy = true;
+    } else if (differs) {
+      unsigned drop = seq_maxratio(table_, settled_vid);
+      if (req_ratio_ > drop) adopt_ = 2;
+      else copy = true;
+    } else if (cmd != settled_p_) {
+      // A completion that showed on no port may not have been reached before this command
+      if (quiet_done_ != 0 && c <= unseen_until_) seq_make_optional(ALB_EVT_DVFS_DONE, quiet_done_);
+      seq_start(cmd);
+    }
+    if (copy) {
+      seq_table_ = table_;
+      adopt_ = 0;
+      seq_event(kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, c, c + kSeqWindow + slack_, true, false);
+      slack_ += kSeqWindow;
+      seq_start(cmd);
+    }
+  }
+
+  // Redirect to a lower command, or from a raise held at step 6
+  if (busy_ && (cmd < target_ || (held_ && cmd != target_))) {
+    // A redirect inside the window of a step that showed on no port may not happen at all, because
+    // the sequencer may have taken that step after the command changed.
+    uint64_t first = boot_redirect_from_ != 0 ? std::min(boot_redirect_from_, c) : c;
+    seq_event(kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd, first, c + 2, false, c <= unseen_until_);
+    last_redirect_ = first;
+    target_ = cmd;
+    target_entry_ = seq_table_[cmd];
+    held_ = false;
+    if (wait_ == kWaitLock && target_entry_.ratio < req_ratio_) {
+      wait_ = kWaitNone;
+      lock_wait_ = false;
+    }
+    if (wait_ == kWaitSettle && target_entry_.vid != requested_vid_) wait_ = kWaitNone;
+    slack_ += kSeqWindow;
+  }
+
+  if (!booting_) boot_redirect_from_ = 0;
+
+  // First applicable step
+  int kind = kActNone;
+  unsigned value = 0;
+  const PstateEntry &entry = target_entry_;
+  const bool allowed = level_now == 0 && cmd >= target_ && seq_maxratio(seq_table_, settled_vid) >= entry.ratio;
+  raise_allowed_ = busy_ && allowed;
+  held_ = false;
+  if (adopt_ == 2 && wait_ == kWaitNone) {
+    kind = kActFll;
+    value = seq_maxratio(table_, settled_vid);
+  } else if (busy_ && wait_ == kWaitNone && retry_due_ <= c) {
+    if (req_ratio_ > entry.ratio) {
+      kind = kActFll;
+      value = entry.ratio;
+    } else if (target_ <= 1 && !gate_) {
+      kind = kActGate;
+      value = 1;
+    } else if (target_ == 0 && !retain_) {
+      kind = kActRetain;
+      value = 1;
+    } else if (requested_vid_ != entry.vid || (settled_vid != entry.vid && !settle_open)) {
+      kind = kActReg;
+      value = entry.vid;
+    } else if (settled_vid != entry.vid) {
+      wait_ = kWaitSettle;
+    } else if (target_ != 0 && retain_) {
+      kind = kActRetain;
+      value = 0;
+    } else if (req_ratio_ < entry.ratio) {
+      if (allowed) {
+        kind = kActFll;
+        value = entry.ratio;
+      } else {
+        held_ = true;
+      }
+    } else if (target_ >= 2 && gate_) {
+      kind = kActGate;
+      value = 0;
+    } else if (target_ != settled_p_) {
+      kind = kActDone;
+      value = target_;
+    } else {
+      // A completion that leaves the settled P-state as it was shows on no port.
+      busy_ = false;
+      seq_event(kSrcDvfs, ALB_EVT_DVFS_DONE, target_, c, c + kSeqWindow + slack_, false, false);
+      quiet_done_ = c;
+      unseen_until_ = std::max(unseen_until_, c + kSeqWindow + slack_);
+      slack_ = 0;
+    }
+  }
+  if (kind != kActNone) {
+    if (expect_.kind != kind || expect_.value != value) {
+      expect_prev_ = expect_;
+      expect_ = SeqExpect();
+      expect_.kind = kind;
+      expect_.value = value;
+      expect_.earliest = c + 1;
+      expect_.latest = c + kSeqWindow + slack_;
+    }
+    slack_ = 0;
+  } else if (expect_.kind != kActNone && !booting_) {
+    expect_prev_ = expect_;
+    expect_ = SeqExpect();
   }
 }
 

@@ -20,13 +20,13 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 7;
+constexpr int kNumSource = 8;
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
 constexpr int kHistBins = 24;
 constexpr uint64_t kHistMax = (1ull << 48) - 1;
 
-enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcPolicy, kSrcRegs, kSrcBtport };
+enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcDvfsLock, kSrcPolicy, kSrcRegs, kSrcBtport };
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
 
@@ -130,6 +130,10 @@ struct Inputs {
   unsigned fll_tag = 0;
   bool fll_lock = false;
   unsigned fll_lock_tag = 0;
+  // Held sequencer outputs, compared when the sequencer is predicted
+  unsigned fll_ratio = 50;
+  bool clk_gate = true;
+  bool retain = true;
 };
 
 struct TelRecord {
@@ -167,6 +171,51 @@ struct EventRecord {
   uint64_t ts;
   unsigned code;
   unsigned data;
+  uint64_t ts_last = 0;  // latest allowed stamp where the specification leaves a window
+  bool any_data = false;  // data not fixed by the specification
+  bool optional = false;  // logged or not, depending on a latency the specification leaves open
+};
+
+// Sequencer actions seen on the ports
+enum SeqAction { kActNone, kActFll, kActReg, kActGate, kActRetain, kActDone };
+
+struct SeqExpect {
+  int kind = kActNone;
+  unsigned value = 0;
+  uint64_t earliest = 0;
+  uint64_t latest = 0;
+  bool reported = false;
+};
+
+// Kinds of sequencer mismatch, named by the testbench
+enum SeqCheck {
+  kChkFllTag,
+  kChkFllUnexpected,
+  kChkBrakeMissing,
+  kChkRetryMissing,
+  kChkRegTag,
+  kChkRegUnexpected,
+  kChkRegAtSettleEnd,
+  kChkGateUnexpected,
+  kChkRetainUnexpected,
+  kChkSettledUnexpected,
+  kChkOverdue,
+  kChkRaiseWithheld,
+  kChkFllRatio,
+  kChkRegVid,
+  kChkFllTagHeld,
+  kChkRegTagHeld,
+  kChkGateHeld,
+  kChkRetainHeld,
+  kChkSettledHeld,
+  kChkEventOrder
+};
+
+struct SeqMismatch {
+  uint64_t cycle;
+  int check;
+  int64_t expected;
+  int64_t seen;
 };
 
 struct Decision {
@@ -223,15 +272,29 @@ class Model {
   bool settle_pending() const { return vtrans_ && !vtrans_end_; }
   // Declares the FIFO empty and every record accounted for, after the testbench drained it
   void log_sync();
+  // Predicts the sequencer from the command stream instead of taking its ports as observed
+  void set_sequencer_prediction(bool on) { seq_predict_ = on; }
+  bool sequencer_prediction() const { return seq_predict_; }
+  unsigned settled_pstate() const { return settled_p_; }
+  bool sequencer_busy() const { return busy_; }
+  // Sequencer port steps that matched the prediction
+  unsigned sequencer_steps() const { return seq_steps_; }
+  // Predicted records not yet read, leaving out optional ones
+  unsigned events_pending() const;
+  // Expected record of one class (sequencer or other) that a read record matches, else the oldest
+  // of that class, removed from the list
+  bool pop_event(bool sequencer, unsigned code, unsigned data, unsigned ts_low, EventRecord &record);
   // Port values of the current cycle that registers read back
   void observe(unsigned settled_pstate, unsigned instance_id) {
     settled_seen_ = settled_pstate & 15;
     instance_id_ = instance_id & 0xFF;
   }
 
-  // Event log, in the order the FIFO holds it (sequencer events are not predicted)
+  // Event log, in the order the FIFO holds it (sequencer events only when predicted)
   std::deque<EventRecord> expected_events;
   unsigned evt_drops = 0;
+  // Sequencer disagreements found in the latest steps, oldest first
+  std::deque<SeqMismatch> seq_mismatches;
 
  private:
   // helpers
@@ -244,6 +307,18 @@ class Model {
   void apb_write(const Inputs &in);
   void event_log_step(const Inputs &in);
   unsigned vmax_ceiling() const;
+  void seq_reset();
+  void seq_report(int check, int64_t expected, int64_t seen);
+  void seq_observe(const Inputs &in);
+  void seq_decide(const Inputs &in, const Outputs &next, unsigned level_now, bool brake_now);
+  void seq_start(unsigned target);
+  void seq_event(int source, unsigned code, unsigned data, uint64_t first, uint64_t last, bool any_data,
+                 bool optional);
+  void seq_make_optional(unsigned code, uint64_t first);
+  int seq_accepts(int kind, unsigned value) const;
+  void seq_after_stale();
+  unsigned seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, unsigned vid) const;
+  bool seq_quiet() const;
 
   Outputs out_;
   uint64_t cycle_ = 0;
@@ -369,6 +444,37 @@ class Model {
   uint64_t lock_deadline_ = 0;
   bool lock_tmo_next_ = false;
   bool therm_lost_next_ = false;
+
+  // sequencer prediction
+  bool seq_predict_ = false;
+  unsigned seq_steps_ = 0;  // kept across resets
+  std::array<PstateEntry, kNumPstate> seq_table_{};
+  unsigned brake_ratio_ = 50;  // from the table copy and BRAKE_PSTATE of the previous cycle
+  unsigned req_ratio_ = 50;
+  unsigned fll_tag_ = 0, reg_tag_ = 0;
+  bool gate_ = true, retain_ = true;
+  unsigned settled_p_ = 0;
+  bool busy_ = false;
+  bool booting_ = true;
+  unsigned target_ = 0;
+  PstateEntry target_entry_{};
+  enum Wait { kWaitNone, kWaitLock, kWaitSettle };
+  int wait_ = kWaitNone;
+  int adopt_ = 0;  // 1 while the ratio drop before a table copy waits for lock
+  bool held_ = false;  // a raise held at step 6
+  bool raise_allowed_ = false;  // step 6 allowed in the previous cycle
+  uint64_t brake_due_ = 0, retry_due_ = 0;
+  unsigned brake_due_ratio_ = 0;
+  unsigned slack_ = 0;
+  SeqExpect expect_, expect_prev_;
+  uint64_t count_uncertain_until_ = 0;
+  unsigned settled_visible_ = 0;  // settled P-state of the cycle being stepped
+  uint64_t boot_redirect_from_ = 0;
+  uint64_t unseen_until_ = 0;  // end of the window of the latest step that shows on no port
+  uint64_t quiet_done_ = 0;
+  uint64_t last_redirect_ = 0;  // first allowed stamp of the latest redirect
+  bool drops_uncertain_ = false;  // the drop count depends on a stamp inside a window
+  uint64_t seq_window_end_ = 0;  // stamp of a completion that left the settled P-state as it was  // first cycle of a command below the boot target during the boot lock
 };
 
 }  // namespace alb

@@ -1,4 +1,5 @@
 #include <cstdint>
+#include <algorithm>
 #include <cstring>
 
 #include "alb_model.h"
@@ -66,6 +67,14 @@ void alb_model_set_fll(int fll_req, int fll_tag, int fll_lock, int fll_lock_tag)
   inputs.fll_lock = fll_lock != 0;
   inputs.fll_lock_tag = fll_lock_tag & 15;
 }
+
+void alb_model_set_seq_out(int fll_ratio, int clk_gate, int retain) {
+  inputs.fll_ratio = static_cast<unsigned>(fll_ratio) & 0x3FF;
+  inputs.clk_gate = clk_gate != 0;
+  inputs.retain = retain != 0;
+}
+
+void alb_model_predict_seq(int on) { model.set_sequencer_prediction(on != 0); }
 
 void alb_model_observe(int settled, int instance_id) {
   model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
@@ -142,7 +151,36 @@ int alb_model_evt_pop(long long *ts, int *code, int *data) {
   return 1;
 }
 
-int alb_model_evt_pending() { return static_cast<int>(model.expected_events.size()); }
+// Expected record for a read one; the stamp may lie anywhere in ts..ts_last
+int alb_model_evt_pop_class(int sequencer, int seen_code, int seen_data, int seen_ts, long long *ts,
+                            long long *ts_last, int *code, int *data, int *any_data) {
+  alb::EventRecord e{};
+  if (!model.pop_event(sequencer != 0, static_cast<unsigned>(seen_code), static_cast<unsigned>(seen_data),
+                       static_cast<unsigned>(seen_ts), e))
+    return 0;
+  *ts = static_cast<long long>(e.ts);
+  *ts_last = static_cast<long long>(std::max(e.ts, e.ts_last));
+  *code = static_cast<int>(e.code);
+  *data = static_cast<int>(e.data);
+  *any_data = e.any_data;
+  return 1;
+}
+
+int alb_model_seq_mismatch(long long *cycle, int *check, long long *expected, long long *seen) {
+  if (model.seq_mismatches.empty()) return 0;
+  alb::SeqMismatch m = model.seq_mismatches.front();
+  model.seq_mismatches.pop_front();
+  *cycle = static_cast<long long>(m.cycle);
+  *check = m.check;
+  *expected = static_cast<long long>(m.expected);
+  *seen = static_cast<long long>(m.seen);
+  return 1;
+}
+
+int alb_model_settled() { return static_cast<int>(model.settled_pstate()); }
+int alb_model_seq_busy() { return model.sequencer_busy(); }
+int alb_model_seq_steps() { return static_cast<int>(model.sequencer_steps()); }
+int alb_model_evt_pending() { return static_cast<int>(model.events_pending()); }
 int alb_model_evt_drops() { return static_cast<int>(model.evt_drops); }
 int alb_model_fifo_count() { return static_cast<int>(model.fifo_count()); }
 int alb_model_log_exact() { return model.log_exact(); }

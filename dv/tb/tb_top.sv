@@ -112,6 +112,32 @@ module tb_top;
     int settled,
     int instance_id
   );
+  import "DPI-C" function void alb_model_set_seq_out(
+    int fll_ratio,
+    int clk_gate,
+    int retain
+  );
+  import "DPI-C" function void alb_model_predict_seq(int on);
+  import "DPI-C" function int alb_model_seq_mismatch(
+    output longint model_cycle,
+    output int check,
+    output longint expected,
+    output longint seen
+  );
+  import "DPI-C" function int alb_model_evt_pop_class(
+    int sequencer,
+    int seen_code,
+    int seen_data,
+    int seen_ts,
+    output longint ts,
+    output longint ts_last,
+    output int code,
+    output int data,
+    output int any_data
+  );
+  import "DPI-C" function int alb_model_settled();
+  import "DPI-C" function int alb_model_seq_busy();
+  import "DPI-C" function int alb_model_seq_steps();
   import "DPI-C" function void alb_model_get_cmd(
     output int valid,
     output int pstate,
@@ -778,6 +804,8 @@ module tb_top;
     logic done;
     longint age;
     int brake_ratio;
+    longint seq_cycle, seq_expected, seq_seen;
+    int seq_check;
 
     cycle <= cycle + 1;
     since_reset  = rst_n ? since_reset + 1 : 0;
@@ -1064,7 +1092,12 @@ module tb_top;
     alb_model_set_seq(int'(settled_pstate), int'(reg_req), int'(reg_vid), int'(reg_tag),
                       int'(reg_ack), int'(reg_ack_tag));
     alb_model_set_fll(int'(fll_req), int'(fll_tag), int'(fll_lock), int'(fll_lock_tag));
+    alb_model_set_seq_out(int'(fll_ratio), int'(clk_gate), int'(retain));
     alb_model_step();
+    while (alb_model_seq_mismatch(seq_cycle, seq_check, seq_expected, seq_seen) != 0)
+    if (check_enable && powered)
+      mismatch($sformatf("%s in model cycle %0d", seq_check_name(seq_check), seq_cycle),
+               seq_expected, seq_seen);
     if (!rst_n) seq_table_reset();
     if (cycle > max_cycles) begin
       $display("[%s] FAILED CASE: watchdog at %s", test_name, context_text());
@@ -1074,33 +1107,67 @@ module tb_top;
   end
 
 
-  // Records of the sequencer are not predicted and pass unchecked.
+  // Sequencer records are matched apart from the others, because the specification gives some
+  // of their stamps a window rather than a cycle.
   task automatic check_event_lo(input logic [31:0] lo);
-    longint ts;
-    int code, data;
+    longint ts, ts_last, stamp;
+    int code, data, any_data;
+    logic sequencer;
     last_evt_lo = lo;
+    evt_hi_expect = -1;
     if (lo[23:16] == 8'h00) return;
     cov_event = int'(lo[23:16]);
     cov_events.sample();
-    if (lo[23:16] >= 8'h40 && lo[23:16] <= 8'h44) begin
-      evt_hi_expect = -1;
-      return;
-    end
-    if (alb_model_evt_pop(ts, code, data) == 0) begin
+    sequencer = lo[23:16] >= 8'h40 && lo[23:16] <= 8'h44;
+    if (alb_model_evt_pop_class(
+            int'(sequencer), int'(lo[23:16]), int'(lo[15:0]), int'(lo[31:24]), ts, ts_last, code, data,
+            any_data
+        ) == 0) begin
       mismatch("event record (none expected)", 0, lo);
       return;
     end
     events_checked++;
+    if (verbose)
+      $display("[%s] cycle %0d event 0x%02h data 0x%04h ts[7:0] %0d, expected 0x%02h data 0x%04h ts %0d to %0d",
+               test_name, cycle, lo[23:16], lo[15:0], lo[31:24], code, data, ts, ts_last);
     if (lo[23:16] !== 8'(code)) mismatch("event code", code, lo[23:16]);
-    if (lo[15:0] !== 16'(data)) mismatch($sformatf("event 0x%02h data", code), data, lo[15:0]);
-    if (code != ALB_EVT_OVERFLOW) begin
-      if (lo[31:24] !== 8'(ts))
-        mismatch($sformatf("event 0x%02h ts[7:0]", code), ts & 255, lo[31:24]);
-      evt_hi_expect = (ts >> 8) & 64'hFFFF_FFFF;
-    end else begin
-      evt_hi_expect = -1;
+    if (lo[15:0] !== 16'(data) && any_data == 0)
+      mismatch($sformatf("event 0x%02h data", code), data, lo[15:0]);
+    if (code == ALB_EVT_OVERFLOW) return;
+    stamp = -1;
+    for (longint t = ts; t <= ts_last; t++) if (stamp < 0 && 8'(t) == lo[31:24]) stamp = t;
+    if (stamp < 0) begin
+      mismatch($sformatf("event 0x%02h ts[7:0] (allowed up to %0d later)", code, ts_last - ts),
+               ts & 255, lo[31:24]);
+      return;
     end
+    evt_hi_expect = (stamp >> 8) & 64'hFFFF_FFFF;
   endtask
+
+  function automatic string seq_check_name(int check);
+    case (check)
+      0: return "o_fll_tag of a request";
+      1: return "FLL request (ratio, -1 for none expected)";
+      2: return "brake FLL request 3 cycles after the pin (ratio)";
+      3: return "FLL retry after a lock timeout (ratio)";
+      4: return "o_reg_tag of a request";
+      5: return "regulator request (VID, -1 for none expected)";
+      6: return "VID request in the cycle the settle wait ends (requested VID)";
+      7: return "o_clk_gate change";
+      8: return "o_retain change";
+      9: return "o_settled_pstate change (target, -1 for none expected)";
+      10: return "sequencer step not seen in its window (kind*1000+value)";
+      11: return "ratio raise while step 6 is withheld (old ratio)";
+      12: return "o_fll_ratio held value";
+      13: return "o_reg_vid held value";
+      14: return "o_fll_tag held value";
+      15: return "o_reg_tag held value";
+      16: return "o_clk_gate held value";
+      17: return "o_retain held value";
+      18: return "o_settled_pstate held value";
+      default: return "sequencer check";
+    endcase
+  endfunction
 
   // SEQUENCE HELPERS
   task automatic do_reset(input int cycles);
@@ -1240,6 +1307,9 @@ module tb_top;
   task automatic final_checks();
     logic [31:0] data;
     traffic = 1'b0;
+    for (int k = 0; k < 3000 && alb_model_seq_busy() != 0; k++) @(negedge clk);
+    wait_cycles(20);
+    drain_log();
     wait_cycles(10);
     apb_read(ALB_STATUS, data);
     apb_read(ALB_IRQ_EN, data);
@@ -2348,6 +2418,7 @@ module tb_top;
     void'($value$plusargs("PERIOD=%d", period_steps));
     verbose = $test$plusargs("VERBOSE");
     if ($test$plusargs("EPOCH")) gtime = 64'h0000_00FF_FFFF_F000;
+    alb_model_predict_seq(1);
     alb_model_reset();
     seq_table_reset();
     case (test_name)
@@ -2390,8 +2461,9 @@ module tb_top;
     phase   = "final register sweep";
     final_checks();
     wait_cycles(200);
-    $display("[%s] cycles %0d, commands %0d, telemetry %0d, reads %0d, events %0d", test_name,
-             checked_cycles, commands_checked, tel_checked, reads_checked, events_checked);
+    $display("[%s] cycles %0d, commands %0d, telemetry %0d, reads %0d, events %0d, sequencer steps %0d",
+             test_name, checked_cycles, commands_checked, tel_checked, reads_checked, events_checked,
+             alb_model_seq_steps());
     if (test_name == "b16_2000")
       $display("[%s] boundaries checked at B+16: %0d", test_name, alb_model_loads());
     if (errors == 0 && mismatches == 0) $display("TEST PASSED");
