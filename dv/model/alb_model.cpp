@@ -1333,7 +1333,10 @@ void Model::seq_observe(const Inputs &in) {
     unsigned tag = in.fll_tag & 15;
     if (tag != ((fll_tag_ + 1) & 15)) seq_report(kChkFllTag, (fll_tag_ + 1) & 15, tag);
     brake_seen = brake_due_ == cycle_ && ratio == brake_due_ratio_;
-    retry_seen = !brake_seen && retry_due_ == cycle_ && ratio == req_ratio_;
+    // A redirect to a lower ratio in the cycle of a lock timeout replaces the retry
+    unsigned now_cmd = out_.cmd_pstate & 15;
+    bool redirect_ratio = busy_ && now_cmd < target_ && seq_table_[now_cmd].ratio == ratio && ratio < req_ratio_;
+    retry_seen = !brake_seen && retry_due_ == cycle_ && (ratio == req_ratio_ || redirect_ratio);
     int match = brake_seen || retry_seen ? 0 : seq_accepts(kActFll, ratio);
     if (match != 0 && ratio > req_ratio_ && !raise_allowed_) seq_report(kChkRaiseWithheld, req_ratio_, ratio);
     if (!brake_seen && !retry_seen && match == 0)
@@ -1360,7 +1363,7 @@ void Model::seq_observe(const Inputs &in) {
   }
   if (brake_due_ == cycle_ && !brake_seen)
     seq_report(kChkBrakeMissing, brake_due_ratio_, in.fll_req ? static_cast<int64_t>(in.fll_ratio) : -1);
-  if (retry_due_ == cycle_ && !retry_seen && !brake_seen)
+  if (retry_due_ == cycle_ && !retry_seen && !brake_seen && !(busy_ && (out_.cmd_pstate & 15) < target_))
     seq_report(kChkRetryMissing, req_ratio_, in.fll_req ? static_cast<int64_t>(in.fll_ratio) : -1);
 
   // Regulator request
@@ -1521,8 +1524,10 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
     target_entry_ = seq_table_[cmd];
     held_ = false;
     if (wait_ == kWaitLock && target_entry_.ratio < req_ratio_) {
+      // The lower ratio is requested in place of a retry that falls due now
       wait_ = kWaitNone;
       lock_wait_ = false;
+      retry_due_ = 0;
     }
     if (wait_ == kWaitSettle && target_entry_.vid != requested_vid_) wait_ = kWaitNone;
     slack_ += kSeqWindow;
@@ -1540,7 +1545,7 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
   if (adopt_ == 2 && wait_ == kWaitNone) {
     kind = kActFll;
     value = seq_maxratio(table_, settled_vid);
-  } else if (busy_ && wait_ == kWaitNone && retry_due_ <= c) {
+  } else if (busy_ && wait_ == kWaitNone) {
     if (req_ratio_ > entry.ratio) {
       kind = kActFll;
       value = entry.ratio;
