@@ -5,14 +5,26 @@ The top-level testbench ``dv/tb/tb_top.sv`` drives one ``alb_pcu`` with
 behavioural plants (regulator, FLL, thermal sensor) and compares it every
 cycle with the C++ transaction-level model in ``dv/model``, which is written
 from the interface specification alone. The model is stepped through DPI-C
-with the inputs of each cycle and predicts the outputs of the next one. The
-sequencer is the one unit it does not model: its regulator and FLL
-handshakes are taken as observed, and the testbench checks them against
-invariants instead.
+with the inputs of each cycle and predicts the outputs of the next one.
+
+The model also predicts the DVFS sequencer. From the command it predicts,
+the brake pin, the droop level, the committed P-state table and the
+sequencer configuration, and from the settle acknowledges and lock
+indications that the plants return, it works out the ordered list of steps:
+regulator requests (VID and tag), FLL requests (ratio and tag), clock gate
+and retention changes, settled P-state changes and the events DVFS_DONE,
+LOCK_TMO, REDIRECT and TABLE_ADOPT. The specification fixes the cycle of
+only some of these, so the model checks each step against a window and
+then follows the cycle in which the design took it (see "Sequencer timing"
+below). The settled P-state that the quantizer, the estimator, telemetry,
+LIVE and the histograms use is the model's own, which moves only on a
+completion the model expects.
 
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
-seeds. Every test ends with a sweep of the status, live, patch, telemetry
-drop and event count registers and all 24 histogram bins, so those reads are
+seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
+idle and draining the event log, so every record logged in the run is
+compared, and then with a sweep of the status, live, patch, telemetry drop
+and event count registers and all 24 histogram bins, so those reads are
 compared in every run.
 
 Checks
@@ -25,13 +37,22 @@ Each cycle the testbench compares with the model:
   ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``;
 - every field of a valid telemetry record;
 - ``o_pslverr`` of every access, and the read data of every register the
-  model predicts (all but the sequencer busy bit of LIVE, and the cap
-  ceiling field of LIVE from B to B+16 of a cap tick, where the
-  specification leaves its update cycle open);
-- EVT_COUNT, whenever no sequencer record can be in the FIFO;
+  model predicts (the sequencer busy bit of LIVE only while the sequencer is
+  idle with nothing pending, the settled field of LIVE outside the window of
+  a completion, and the cap ceiling field of LIVE outside B to B+16 of a cap
+  tick, where the specification leaves its update cycle open);
+- the sequencer ports: every ``o_reg_req`` and ``o_fll_req`` with its VID or
+  ratio and its tag (the previous tag plus one), every change of
+  ``o_clk_gate``, ``o_retain`` and ``o_settled_pstate``, and the held values
+  of ``o_reg_vid``, ``o_reg_tag``, ``o_fll_ratio`` and ``o_fll_tag``;
+- EVT_COUNT, while the sequencer is idle with nothing pending and no record
+  has been written in the last 3 cycles (the drop count field only while no
+  sequencer stamp window met a full FIFO);
 - each popped event record (code, data, low timestamp byte, and the high
   word in the following EVT_HI read). Sequencer records (0x40 to 0x44) are
-  not predicted and are skipped.
+  matched in their own order and the others in theirs, where two records
+  stamped within 16 cycles of each other may swap, because a sequencer
+  stamp inside its window can move a record of another source by a slot.
 
 The invariants, checked every cycle in every test, are:
 
@@ -220,6 +241,47 @@ coverage data (``--coverage-user``). They use plain coverpoints only.
        limits_rare (CFG_ERR, LOCK_TMO), dr7_table_commit (TABLE_ADOPT),
        tel_drop (TEL_DROP), e2e (DROOP, LIMIT_ON)
 
+Sequencer timing
+----------------
+
+These sequencer cycles are exact and checked as such:
+
+- the brake request 3 cycles after the pin, with the ratio of BRAKE_PSTATE
+  in the table copy of the cycle before;
+- the retry and LOCK_TMO in cycle r+LOCK_TIMEOUT+1 for a request in cycle r,
+  with STATUS.LOCK_TMO one cycle later;
+- a ratio raise only if, in the cycle before it shows, the droop level is 0,
+  the next command is not below the target and ``maxratio`` of the settled
+  VID reaches the target's ratio;
+- no VID request in the cycle in which a settle timeout ends.
+
+The specification gives no latency for the other steps. We allow these
+windows:
+
+- a step must show within 4 cycles of the cycle in which it becomes the
+  first applicable one (the end of a wait, a gate or retention change, or a
+  command change), plus 4 cycles for each step before it that shows on no
+  port (a transition start, a redirect, a table copy). A step that the model
+  predicted before a redirect is accepted in that window too, and the
+  redirect then continues from it;
+- the boot FLL request must show in the first or the second cycle after
+  reset;
+- DVFS_DONE is stamped in the cycle before the new settled P-state shows or
+  in that cycle, or inside the step window when the settled P-state does
+  not change;
+- REDIRECT is stamped from the cycle before the lower command shows to the
+  cycle after it. During the boot lock wait it may be stamped from the first
+  cycle the command is below P2, because the specification does not say
+  whether that wait belongs to the boot transition;
+- TABLE_ADOPT is stamped inside the step window after the adoption's lock.
+
+A completion that leaves the settled P-state as it was shows on no port. If
+the command changes inside its window, the model treats its DVFS_DONE, and a
+REDIRECT raised inside the window of a transition start, as optional,
+because the sequencer may have taken the start after the change. An
+optional record that is missing is not a failure, and the FIFO count is not
+compared again until the log is drained.
+
 Decisions where the specification is open
 -----------------------------------------
 
@@ -232,6 +294,23 @@ Decisions where the specification is open
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
 - The OVERFLOW record waits while any pending queue holds two entries after
   the cycle's new events are queued.
+- REDIRECT data is {old T, new T} with each P-state in four bits, (old T x
+  16) + new T. TABLE_ADOPT and LOCK_TMO data are not compared, because the
+  specification gives none.
+- After a table adoption a transition to the command always runs and ends
+  with DVFS_DONE, even when the command is the settled P-state.
+- A brake request taken while the sequencer is idle makes it wait for the
+  lock as in a transition to the settled P-state, so the lower command then
+  raises REDIRECT.
+- A settle acknowledge in the cycle of a new VID request carries the old
+  tag, so it does not count. Only a settle timeout ends a wait in that cycle.
+- A settle wait counts from the settled VID when the new VID is above it,
+  and from the previous requested VID otherwise.
+- The sequencer's table copy is compared with the committed table on VID
+  and ratio only.
+- An idle sequencer starts a transition, and a busy one redirects, on the
+  command of the next cycle at the earliest, and waits for a retry after a
+  lock timeout unless a redirect to a lower ratio replaces it.
 
 Coverage
 --------
