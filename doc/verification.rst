@@ -18,7 +18,10 @@ only some of these, so the model checks each step against a window and
 then follows the cycle in which the design took it (see "Sequencer timing"
 below). The settled P-state that the quantizer, the estimator, telemetry,
 LIVE and the histograms use is the model's own, which moves only on a
-completion the model expects.
+completion the model expects. The voltage-transition flag is high from the
+cycle of a checked VID request to the cycle of its acknowledge or timeout
+and selects the guard set in the model's droop responder, so it is compared
+through the droop outputs.
 
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go

@@ -1094,7 +1094,9 @@ module tb_top;
     alb_model_set_fll(int'(fll_req), int'(fll_tag), int'(fll_lock), int'(fll_lock_tag));
     alb_model_set_seq_out(int'(fll_ratio), int'(clk_gate), int'(retain));
     alb_model_step();
-    while (alb_model_seq_mismatch(seq_cycle, seq_check, seq_expected, seq_seen) != 0)
+    while (alb_model_seq_mismatch(
+        seq_cycle, seq_check, seq_expected, seq_seen
+    ) != 0)
     if (check_enable && powered)
       mismatch($sformatf("%s in model cycle %0d", seq_check_name(seq_check), seq_cycle),
                seq_expected, seq_seen);
@@ -1113,14 +1115,21 @@ module tb_top;
     longint ts, ts_last, stamp;
     int code, data, any_data;
     logic sequencer;
-    last_evt_lo = lo;
+    last_evt_lo   = lo;
     evt_hi_expect = -1;
     if (lo[23:16] == 8'h00) return;
     cov_event = int'(lo[23:16]);
     cov_events.sample();
     sequencer = lo[23:16] >= 8'h40 && lo[23:16] <= 8'h44;
     if (alb_model_evt_pop_class(
-            int'(sequencer), int'(lo[23:16]), int'(lo[15:0]), int'(lo[31:24]), ts, ts_last, code, data,
+            int'(sequencer),
+            int'(lo[23:16]),
+            int'(lo[15:0]),
+            int'(lo[31:24]),
+            ts,
+            ts_last,
+            code,
+            data,
             any_data
         ) == 0) begin
       mismatch("event record (none expected)", 0, lo);
@@ -1128,8 +1137,18 @@ module tb_top;
     end
     events_checked++;
     if (verbose)
-      $display("[%s] cycle %0d event 0x%02h data 0x%04h ts[7:0] %0d, expected 0x%02h data 0x%04h ts %0d to %0d",
-               test_name, cycle, lo[23:16], lo[15:0], lo[31:24], code, data, ts, ts_last);
+      $display(
+          "[%s] cycle %0d event 0x%02h data 0x%04h ts[7:0] %0d, expected 0x%02h data 0x%04h ts %0d to %0d",
+          test_name,
+          cycle,
+          lo[23:16],
+          lo[15:0],
+          lo[31:24],
+          code,
+          data,
+          ts,
+          ts_last
+      );
     if (lo[23:16] !== 8'(code)) mismatch("event code", code, lo[23:16]);
     if (lo[15:0] !== 16'(data) && any_data == 0)
       mismatch($sformatf("event 0x%02h data", code), data, lo[15:0]);
@@ -2461,9 +2480,10 @@ module tb_top;
     phase   = "final register sweep";
     final_checks();
     wait_cycles(200);
-    $display("[%s] cycles %0d, commands %0d, telemetry %0d, reads %0d, events %0d, sequencer steps %0d",
-             test_name, checked_cycles, commands_checked, tel_checked, reads_checked, events_checked,
-             alb_model_seq_steps());
+    $display(
+        "[%s] cycles %0d, commands %0d, telemetry %0d, reads %0d, events %0d, sequencer steps %0d",
+        test_name, checked_cycles, commands_checked, tel_checked, reads_checked, events_checked,
+        alb_model_seq_steps());
     if (test_name == "b16_2000")
       $display("[%s] boundaries checked at B+16: %0d", test_name, alb_model_loads());
     if (errors == 0 && mismatches == 0) $display("TEST PASSED");
