@@ -256,7 +256,9 @@ These sequencer cycles are exact and checked as such:
 - a ratio raise only if, in the cycle before it shows, the droop level is 0,
   the next command is not below the target and ``maxratio`` of the settled
   VID reaches the target's ratio;
-- no VID request in the cycle in which a settle timeout ends.
+- no VID request in the cycle in which a settle timeout ends;
+- the requested ratio at most ``maxratio`` of the settled VID in the
+  sequencer's table copy, in every cycle after the boot lock.
 
 The specification gives no latency for the other steps. We allow these
 windows:

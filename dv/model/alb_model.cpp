@@ -1466,6 +1466,8 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
   }
   const bool settle_open = vtrans_ && !vtrans_end_;
   const unsigned settled_vid = vtrans_end_ ? requested_vid_ : settled_vid_;
+  if (!booting_ && req_ratio_ > seq_maxratio(seq_table_, settled_vid_))
+    seq_report(kChkRatioBound, seq_maxratio(seq_table_, settled_vid_), req_ratio_);
   if (wait_ == kWaitSettle && !settle_open) wait_ = kWaitNone;
 
   // Brake fast path

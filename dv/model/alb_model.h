@@ -205,10 +205,7 @@ enum SeqCheck {
   kChkRegVid,
   kChkFllTagHeld,
   kChkRegTagHeld,
-  kChkGateHeld,
-  kChkRetainHeld,
-  kChkSettledHeld,
-  kChkEventOrder
+  kChkRatioBound
 };
 
 struct SeqMismatch {

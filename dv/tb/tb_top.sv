@@ -1181,9 +1181,7 @@ module tb_top;
       13: return "o_reg_vid held value";
       14: return "o_fll_tag held value";
       15: return "o_reg_tag held value";
-      16: return "o_clk_gate held value";
-      17: return "o_retain held value";
-      18: return "o_settled_pstate held value";
+      16: return "requested ratio above maxratio of the settled VID (maxratio)";
       default: return "sequencer check";
     endcase
   endfunction
