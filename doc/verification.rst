@@ -49,8 +49,8 @@ Each cycle the testbench compares with the model:
   ``o_clk_gate``, ``o_retain`` and ``o_settled_pstate``, and the held values
   of ``o_reg_vid``, ``o_reg_tag``, ``o_fll_ratio`` and ``o_fll_tag``;
 - EVT_COUNT, while the sequencer is idle with nothing pending and no record
-  has been written in the last 3 cycles (the drop count field only while no
-  sequencer stamp window met a full FIFO);
+  has been written in the last 3 cycles, because the specification does not
+  give the cycle in which a written record is first counted;
 - each popped event record (code, data, low timestamp byte, and the high
   word in the following EVT_HI read). Sequencer records (0x40 to 0x44) are
   matched in their own order and the others in theirs, where two records
@@ -286,6 +286,12 @@ REDIRECT raised inside the window of a transition start, as optional,
 because the sequencer may have taken the start after the change. An
 optional record that is missing is not a failure, and the FIFO count is not
 compared again until the log is drained.
+
+Near a full FIFO the stamp of a sequencer record inside its window decides
+which record takes the last slot, and so how many later events are dropped.
+Once a sequencer window has met a FIFO within two records of full, the drop
+count (EVT_COUNT bits 31:16 and the data of OVERFLOW records) is not compared
+until the next reset.
 
 Decisions where the specification is open
 -----------------------------------------
