@@ -10,4 +10,7 @@ dv/harness/fll.cpp
 dv/harness/thermal.cpp
 dv/harness/margin.cpp
 dv/harness/activity.cpp
+dv/harness/reference.cpp
+dv/model/alb_model.cpp
+-CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2

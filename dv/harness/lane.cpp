@@ -54,7 +54,8 @@ void ApbDriver::sample(const Outputs &out, uint64_t cycle, bool in_reset) {
 
 // LANE
 
-Lane::Lane(int id, uint64_t seed) : id_(id), rng_(seed * 7919u + static_cast<uint64_t>(id) * 104729u) {
+Lane::Lane(int id, uint64_t seed)
+    : id_(id), rng_(seed * 7919u + static_cast<uint64_t>(id) * 104729u), reference_(id) {
   power_ring_.assign(kPowerWindow, 0.0f);
   brake_pin_.assign(4, false);
 }
@@ -215,6 +216,7 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
                  const Inputs &in) {
   bool rst = !in.rst_n;
+  for (const std::string &error : reference_.cycle(cycle, gtime, gsync, in, out)) fail(cycle, error);
   apb_.sample(out, cycle, rst);
 
   if (rst) {

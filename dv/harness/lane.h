@@ -14,48 +14,13 @@
 #include "estimator.h"
 #include "fll.h"
 #include "margin.h"
+#include "ports.h"
+#include "reference.h"
 #include "regulator.h"
 #include "spec.h"
 #include "thermal.h"
 
 namespace harness {
-
-struct Outputs {
-  uint32_t prdata;
-  bool pready, pslverr, irq;
-  bool therm_req;
-  bool reg_req;
-  int reg_vid, reg_tag;
-  bool fll_req;
-  int fll_ratio, fll_tag;
-  bool clk_gate, retain, stretch, throttle;
-  int issue_throttle;
-  bool budget_ready, tel_valid;
-  uint32_t tel_words[5];
-  bool cmd_valid;
-  int cmd_pstate, cmd_reason;
-  bool cmd_emerg;
-  int settled;
-};
-
-struct Inputs {
-  bool rst_n = false;
-  bool psel = false, penable = false, pwrite = false;
-  uint32_t paddr = 0, pwdata = 0, pstrb = 0;
-  std::array<uint32_t, kMonitors> margin_code = {~0u, ~0u, ~0u, ~0u};
-  std::array<int, kEvents> event_inc = {};
-  bool therm_ack = false;
-  int therm_temp = 0;
-  bool reg_ack = false;
-  int reg_ack_tag = 0;
-  bool reg_ilim = false;
-  bool fll_lock = false;
-  int fll_lock_tag = 0;
-  bool brake = false, work_pend = false;
-  bool budget_valid = false;
-  uint32_t budget = 0;
-  bool tel_ready = true;
-};
 
 using ApbDone = std::function<void(uint32_t data, bool error, uint64_t cycle)>;
 
@@ -151,6 +116,7 @@ class Lane {
   int settled_vid() const { return settled_vid_; }
   uint64_t reset_release() const { return reset_release_cycle_; }
   std::mt19937_64 &rng() { return rng_; }
+  const CommandTally &model_tally() const { return reference_.tally(); }
 
   // PLANTS
   Regulator regulator;
@@ -191,6 +157,7 @@ class Lane {
 
   int id_;
   std::mt19937_64 rng_;
+  Reference reference_;
   ApbDriver apb_;
   Config active_, shadow_;
   bool commit_pending_ = false;

@@ -191,6 +191,25 @@ struct Bench {
   }
 
   int finish() {
+    CommandTally total;
+    for (auto &lane : lanes) {
+      const CommandTally &t = lane->model_tally();
+      total.cycles += t.cycles;
+      total.commands += t.commands;
+      total.scheduled += t.scheduled;
+      total.lowered += t.lowered;
+      total.mismatches += t.mismatches;
+    }
+    std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit) "
+                "over %llu instance cycles, %llu mismatches\n",
+                static_cast<unsigned long long>(total.commands),
+                static_cast<unsigned long long>(total.scheduled),
+                static_cast<unsigned long long>(total.lowered),
+                static_cast<unsigned long long>(total.cycles),
+                static_cast<unsigned long long>(total.mismatches));
+    metric("model_commands_compared", static_cast<double>(total.commands), "count", ">0");
+    metric("model_command_mismatches", static_cast<double>(total.mismatches), "count", "0");
+    require(total.scheduled > 0, "no command compared with the model");
     for (auto &lane : lanes)
       if (lane->errors() && reason.empty()) reason = lane->first_error();
     int errors = 0;

@@ -1,0 +1,50 @@
+#ifndef ALB_HARNESS_REFERENCE_H
+#define ALB_HARNESS_REFERENCE_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "../model/alb_model.h"
+#include "ports.h"
+
+namespace harness {
+
+struct CommandTally {
+  uint64_t cycles = 0;       // cycles in which the command register was compared
+  uint64_t commands = 0;     // cycles in which the model or the design issued a command
+  uint64_t scheduled = 0;    // loads of a decision, each at B+16
+  uint64_t lowered = 0;      // lowerings by a limit outside a load
+  uint64_t mismatches = 0;
+};
+
+// Transaction-level model of one instance, stepped with the port traffic of that instance
+class Reference {
+ public:
+  explicit Reference(int instance) : instance_(instance) {}
+
+  // Compares the command of this cycle, then steps the model with this cycle's inputs.
+  // Returns one line per disagreement.
+  std::vector<std::string> cycle(uint64_t cycle, uint64_t gtime, bool gsync, const Inputs &in,
+                                 const Outputs &out);
+
+  const CommandTally &tally() const { return tally_; }
+  const alb::Model &model() const { return model_; }
+
+ private:
+  void feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs &out);
+
+  int instance_;
+  alb::Model model_;
+  alb::Inputs inputs_;
+  bool reset_seen_ = false;
+  bool load_due_ = false;    // the model loads a decision for this cycle
+  uint64_t load_boundary_ = 0;
+  CommandTally tally_;
+};
+
+std::string reason_name(int reason);
+
+}  // namespace harness
+
+#endif
