@@ -116,7 +116,7 @@ class Lane {
   int settled_vid() const { return settled_vid_; }
   uint64_t reset_release() const { return reset_release_cycle_; }
   std::mt19937_64 &rng() { return rng_; }
-  const CommandTally &model_tally() const { return reference_.tally(); }
+  const ModelTally &model_tally() const { return reference_.tally(); }
 
   // PLANTS
   Regulator regulator;

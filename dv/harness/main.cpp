@@ -191,22 +191,28 @@ struct Bench {
   }
 
   int finish() {
-    CommandTally total;
+    ModelTally total;
     for (auto &lane : lanes) {
-      const CommandTally &t = lane->model_tally();
+      const ModelTally &t = lane->model_tally();
       total.cycles += t.cycles;
       total.commands += t.commands;
       total.scheduled += t.scheduled;
       total.lowered += t.lowered;
       total.mismatches += t.mismatches;
+      total.other_mismatches += t.other_mismatches;
+      total.telemetry += t.telemetry;
+      total.apb += t.apb;
+      total.apb_mismatches += t.apb_mismatches;
     }
-    std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit) "
-                "over %llu instance cycles, %llu mismatches\n",
-                static_cast<unsigned long long>(total.commands),
-                static_cast<unsigned long long>(total.scheduled),
-                static_cast<unsigned long long>(total.lowered),
-                static_cast<unsigned long long>(total.cycles),
-                static_cast<unsigned long long>(total.mismatches));
+    auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
+    std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit), "
+                "%llu mismatches\n",
+                count(total.commands), count(total.scheduled), count(total.lowered),
+                count(total.mismatches));
+    std::printf("model: %llu instance cycles of outputs, %llu telemetry records and %llu APB "
+                "accesses compared, %llu and %llu mismatches\n",
+                count(total.cycles), count(total.telemetry), count(total.apb),
+                count(total.other_mismatches), count(total.apb_mismatches));
     metric("model_commands_compared", static_cast<double>(total.commands), "count", ">0");
     metric("model_command_mismatches", static_cast<double>(total.mismatches), "count", "0");
     require(total.scheduled > 0, "no command compared with the model");

@@ -48,51 +48,142 @@ void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs
   m.fll_lock_tag = static_cast<unsigned>(in.fll_lock_tag) & 15;
 }
 
+void Reference::compare_command(uint64_t cycle, const Outputs &out,
+                                std::vector<std::string> &errors) {
+  const alb::Outputs &e = model_.outputs();
+  tally_.cycles++;
+  bool differs = out.cmd_valid != e.cmd_valid || out.cmd_pstate != static_cast<int>(e.cmd_pstate) ||
+                 out.cmd_reason != static_cast<int>(e.cmd_reason) || out.cmd_emerg != e.cmd_emerg;
+  if (e.cmd_valid || out.cmd_valid) tally_.commands++;
+  if (load_due_) {
+    tally_.scheduled++;
+    if (cycle != load_boundary_ + kCmdSlot) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "model loads the decision of boundary %llu at B+%lld",
+                    static_cast<unsigned long long>(load_boundary_),
+                    static_cast<long long>(cycle - load_boundary_));
+      errors.push_back(text);
+    }
+  } else if (e.cmd_valid) {
+    tally_.lowered++;
+  }
+  if (!differs) return;
+  tally_.mismatches++;
+  char text[320];
+  std::snprintf(text, sizeof(text),
+                "command differs from the model at B+%lld: expected valid %d P%u %s emerg %d, "
+                "seen valid %d P%d %s emerg %d (settled P%d, limits 0x%02x)",
+                static_cast<long long>(cycle - model_.last_boundary()), e.cmd_valid, e.cmd_pstate,
+                reason_name(static_cast<int>(e.cmd_reason)).c_str(), e.cmd_emerg, out.cmd_valid,
+                out.cmd_pstate, reason_name(out.cmd_reason).c_str(), out.cmd_emerg, out.settled,
+                model_.limit_active());
+  errors.push_back(text);
+}
+
+void Reference::compare_outputs(const Inputs &in, const Outputs &out,
+                                std::vector<std::string> &errors) {
+  const alb::Outputs &e = model_.outputs();
+  struct Pin {
+    const char *name;
+    int expected, seen;
+  };
+  const Pin pins[] = {
+      {"o_issue_throttle", static_cast<int>(e.issue_throttle), out.issue_throttle},
+      {"o_droop_stretch", e.droop_stretch, out.stretch},
+      {"o_droop_throttle", e.droop_throttle, out.throttle},
+      {"o_therm_req", e.therm_req, out.therm_req},
+      {"o_budget_ready", e.budget_ready, out.budget_ready},
+      {"o_tel_valid", e.tel_valid, out.tel_valid},
+  };
+  for (const Pin &pin : pins) {
+    if (pin.expected == pin.seen) continue;
+    tally_.other_mismatches++;
+    errors.push_back(std::string(pin.name) + " differs from the model: expected " +
+                     std::to_string(pin.expected) + ", seen " + std::to_string(pin.seen));
+  }
+
+  // Sequencer records are not predicted, so once one is in the log the FIFO may fill and
+  // overflow earlier than the model says. STATUS.EVT_OVF is then left open.
+  uint32_t open_bits = model_.log_exact() ? 0 : ALB_ST_EVT_OVF;
+  bool irq_known = (model_.status() & model_.irq_en() & ~open_bits) != 0 ||
+                   (model_.irq_en() & open_bits) == 0;
+  if (irq_known && out.irq != model_.irq()) {
+    tally_.other_mismatches++;
+    errors.push_back("o_irq differs from the model: expected " + std::to_string(model_.irq()) +
+                     ", seen " + std::to_string(out.irq));
+  }
+  bool held = tel_held_;
+  tel_held_ = out.tel_valid && !in.tel_ready;
+  if (!out.tel_valid || !e.tel_valid) return;
+
+  // Telemetry record, every field
+  Telemetry t = unpack_telemetry(out.tel_words);
+  if (!held || t.ts != tel_ts_) tally_.telemetry++;
+  tel_ts_ = t.ts;
+  const alb::TelRecord &r = e.tel;
+  const Pin fields[] = {
+      {"instance_id", static_cast<int>(r.instance_id), t.instance_id},
+      {"ts", static_cast<int>(r.ts & 0xFFFFFFFF), static_cast<int>(t.ts & 0xFFFFFFFF)},
+      {"ts_hi", static_cast<int>(r.ts >> 32), static_cast<int>(t.ts >> 32)},
+      {"period_bnd", r.period_bnd, t.period_bnd},
+      {"cap_tick", r.cap_tick, t.cap_tick},
+      {"emerg", r.emerg, t.emerg},
+      {"reason", static_cast<int>(r.reason), t.reason},
+      {"cmd", static_cast<int>(r.cmd), t.cmd},
+      {"settled", static_cast<int>(r.settled), t.settled},
+      {"cap_ceil", static_cast<int>(r.cap_ceil), t.cap_ceil},
+      {"temp", static_cast<int>(r.temp), t.temp},
+      {"p100", static_cast<int>(r.p100), static_cast<int>(t.p100)},
+      {"budget", static_cast<int>(r.budget), static_cast<int>(t.budget)},
+      {"drops", static_cast<int>(r.drops), t.drops},
+  };
+  for (const Pin &field : fields) {
+    if (field.expected == field.seen) continue;
+    tally_.other_mismatches++;
+    errors.push_back(std::string("telemetry ") + field.name + " differs from the model: expected " +
+                     std::to_string(field.expected) + ", seen " + std::to_string(field.seen));
+  }
+}
+
+void Reference::compare_apb(const Inputs &in, const Outputs &out,
+                            std::vector<std::string> &errors) {
+  if (!(in.psel && in.penable && out.pready)) return;
+  unsigned addr = in.paddr & 0xFFC;
+  alb::ReadResult r = model_.apb_peek(addr, in.pwrite, in.pwdata, in.pstrb & 15);
+  tally_.apb++;
+  char text[160];
+  if (out.pslverr != r.slverr) {
+    tally_.apb_mismatches++;
+    std::snprintf(text, sizeof(text), "PSLVERR of %s 0x%03x differs from the model: expected %d, seen %d",
+                  in.pwrite ? "write" : "read", addr, r.slverr, out.pslverr);
+    errors.push_back(text);
+  }
+  // Event records depend on the sequencer's own records, which the model does not predict
+  if (in.pwrite || !r.known || addr == ALB_EVT_LO || addr == ALB_EVT_HI) return;
+  if (addr == ALB_STATUS && !model_.log_exact()) r.mask &= ~ALB_ST_EVT_OVF;
+  if ((out.prdata & r.mask) == (r.data & r.mask)) return;
+  tally_.apb_mismatches++;
+  std::snprintf(text, sizeof(text), "read of 0x%03x differs from the model: expected 0x%08x, seen 0x%08x (mask 0x%08x)",
+                addr, r.data & r.mask, out.prdata & r.mask, r.mask);
+  errors.push_back(text);
+}
+
 std::vector<std::string> Reference::cycle(uint64_t cycle, uint64_t gtime, bool gsync,
                                           const Inputs &in, const Outputs &out) {
   std::vector<std::string> errors;
 
   // The design's outputs are defined from the cycle after its first reset cycle
   if (reset_seen_) {
-    const alb::Outputs &e = model_.outputs();
-    tally_.cycles++;
-    bool expected_valid = e.cmd_valid;
-    bool differs = out.cmd_valid != expected_valid ||
-                   out.cmd_pstate != static_cast<int>(e.cmd_pstate) ||
-                   out.cmd_reason != static_cast<int>(e.cmd_reason) ||
-                   out.cmd_emerg != e.cmd_emerg;
-    if (expected_valid || out.cmd_valid) tally_.commands++;
-    if (load_due_) {
-      tally_.scheduled++;
-      if (cycle != load_boundary_ + kCmdSlot) {
-        char text[160];
-        std::snprintf(text, sizeof(text), "model loads the decision of boundary %llu at B+%lld",
-                      static_cast<unsigned long long>(load_boundary_),
-                      static_cast<long long>(cycle - load_boundary_));
-        errors.push_back(text);
-      }
-    } else if (expected_valid) {
-      tally_.lowered++;
-    }
-    if (differs) {
-      tally_.mismatches++;
-      char text[320];
-      std::snprintf(text, sizeof(text),
-                    "command differs from the model at B+%lld: expected valid %d P%u %s emerg %d, "
-                    "seen valid %d P%d %s emerg %d (settled P%d, limits 0x%02x)",
-                    static_cast<long long>(cycle - model_.last_boundary()), expected_valid,
-                    e.cmd_pstate, reason_name(static_cast<int>(e.cmd_reason)).c_str(), e.cmd_emerg,
-                    out.cmd_valid, out.cmd_pstate, reason_name(out.cmd_reason).c_str(),
-                    out.cmd_emerg, out.settled, model_.limit_active());
-      errors.push_back(text);
-    }
+    compare_command(cycle, out, errors);
+    compare_outputs(in, out, errors);
+    model_.observe(static_cast<unsigned>(out.settled), static_cast<unsigned>(instance_));
+    compare_apb(in, out, errors);
   }
   if (!in.rst_n) reset_seen_ = true;
 
   // Step with the inputs of this cycle
   feed(gtime, gsync, in, out);
   unsigned loads_before = model_.boundaries_loaded();
-  model_.observe(inputs_.settled_pstate, inputs_.instance_id);
   model_.step(inputs_);
   load_due_ = in.rst_n && model_.boundaries_loaded() != loads_before;
   load_boundary_ = model_.last_boundary();

@@ -10,12 +10,16 @@
 
 namespace harness {
 
-struct CommandTally {
+struct ModelTally {
   uint64_t cycles = 0;       // cycles in which the command register was compared
   uint64_t commands = 0;     // cycles in which the model or the design issued a command
   uint64_t scheduled = 0;    // loads of a decision, each at B+16
   uint64_t lowered = 0;      // lowerings by a limit outside a load
   uint64_t mismatches = 0;
+  uint64_t other_mismatches = 0;  // droop, issue throttle, thermal request, mailbox, telemetry, IRQ
+  uint64_t telemetry = 0;         // records compared field by field, each once
+  uint64_t apb = 0;               // accesses whose PSLVERR, and read data where fixed, were compared
+  uint64_t apb_mismatches = 0;
 };
 
 // Transaction-level model of one instance, stepped with the port traffic of that instance
@@ -23,16 +27,19 @@ class Reference {
  public:
   explicit Reference(int instance) : instance_(instance) {}
 
-  // Compares the command of this cycle, then steps the model with this cycle's inputs.
+  // Compares the outputs of this cycle, then steps the model with its inputs.
   // Returns one line per disagreement.
   std::vector<std::string> cycle(uint64_t cycle, uint64_t gtime, bool gsync, const Inputs &in,
                                  const Outputs &out);
 
-  const CommandTally &tally() const { return tally_; }
+  const ModelTally &tally() const { return tally_; }
   const alb::Model &model() const { return model_; }
 
  private:
   void feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs &out);
+  void compare_command(uint64_t cycle, const Outputs &out, std::vector<std::string> &errors);
+  void compare_outputs(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
+  void compare_apb(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
 
   int instance_;
   alb::Model model_;
@@ -40,7 +47,9 @@ class Reference {
   bool reset_seen_ = false;
   bool load_due_ = false;    // the model loads a decision for this cycle
   uint64_t load_boundary_ = 0;
-  CommandTally tally_;
+  bool tel_held_ = false;  // the record of the cycle before was not taken
+  uint64_t tel_ts_ = 0;
+  ModelTally tally_;
 };
 
 std::string reason_name(int reason);
