@@ -233,6 +233,121 @@ Decisions where the specification is open
 - The OVERFLOW record waits while any pending queue holds two entries after
   the cycle's new events are queued.
 
+Four-instance harness
+---------------------
+
+The harness (``dv/harness``) is a Verilator model of ``alb_quad.sv``, four
+``alb_pcu`` instances on one clock, ``i_gtime`` and ``i_gsync``, driven from
+C++ plant models: a regulator with latency, slew and settle, an FLL with lock
+time, a thermal RC network, margin monitors driven by a current-step model,
+and an activity generator built from inference phases. Each instance has its
+own reset, APB driver, budget mailbox and plants. It runs only under
+Verilator, because it is a C++ program.
+
+Every instance has its own copy of the transaction-level model in
+``dv/model``, the one that ``tb_top`` steps through DPI-C. The harness feeds
+it in every cycle, as ``tb_top`` does, with the port traffic of its instance:
+reset, global time and sync, instance number, completed APB accesses, budget
+mailbox, telemetry ready, margin codes, event increments, thermal
+acknowledge and temperature, current-limit alert, brake pin, work pending,
+and the regulator and FLL handshakes with the settled P-state as observed on
+the ports. The plants answer the design, so the model sees exactly what the
+instance sees. A comparison starts in the cycle after the first reset cycle.
+
+Model comparison
+~~~~~~~~~~~~~~~~
+
+In every cycle of every harness test, and for each instance, we compare with
+the model:
+
+- ``o_cmd_valid``, ``o_cmd_pstate``, ``o_cmd_reason`` and ``o_cmd_emerg``,
+  so every command is checked for value, reason, emergency flag and cycle
+- for each decision the model loads, that it leaves exactly at B+16 of the
+  model's boundary
+- ``o_issue_throttle``, ``o_droop_stretch``, ``o_droop_throttle``,
+  ``o_therm_req``, ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``
+- every field of each telemetry record
+- ``o_pslverr`` of every APB access, and the read data of every register
+  whose value the model fixes in that cycle, under the model's mask
+
+A mismatch fails the test and prints the instance, the cycle, the offset from
+the last boundary, and the expected and seen values. Each test prints how
+many commands, telemetry records and APB accesses were compared, and fails
+if no decision was compared.
+
+The model does not predict the sequencer, so these are left open:
+
+- the regulator, FLL, clock gate and retention outputs and the settled
+  P-state, which are checked by the plant checks below
+- event records, EVT_COUNT and the sequencer busy bit of LIVE
+- STATUS.EVT_OVF once a sequencer record has been logged, because the
+  design's FIFO then holds records the model does not count and can overflow
+  first. ``o_irq`` is not compared in a cycle in which only that bit could
+  decide it.
+
+Plant and invariant checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness keeps checks of its own, written from the specification
+independently of the model:
+
+- every command at B+16 of a boundary predicted by the harness's own
+  timebase, and no rise outside B+16
+- the telemetry record against the harness's snapshot of B
+- the command against every limit ceiling of the cycle before, and the FLL
+  ratio at most the brake ratio 3 cycles after the pin
+- the requested and the plant FLL ratio at most ``maxratio`` of the plant's
+  rail in every cycle
+- no VID request during a lock wait, no frequency raise before the settle
+  acknowledge or timeout, above the command's ratio or with droop level 1 or
+  above, and no gate or retention change during a handshake
+- the droop outputs against a level model of the margin codes
+- estimator reads against the fixed-point and double-precision models
+- instances with the same sync history load their commands in the same
+  cycles.
+
+Harness tests
+~~~~~~~~~~~~~
+
+The tests are listed in ``dv/harness/tests.list``, one seed each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it covers
+   * - droop_latency
+     - 1,500 us of droops of 1 to 12 cycles on random monitors, with brake
+       and current-limit pulses, budget updates and background APB traffic.
+       Stretch and throttle latency of at least 1,000 crossings.
+   * - b16_shortest
+     - 2,000 consecutive periods at PERIOD 1 with background APB traffic,
+       patch loads and switches and budget updates; one instance takes
+       telemetry 30% of the time.
+   * - cap_step_p4, cap_step_p64
+     - Load and budget steps at PERIOD 4 and 64. The 100 us average power
+       must stay within 3% of budget from 300 us after each step, and the
+       command span within one P-state.
+   * - est_accuracy
+     - Estimator reads with different weights and shifts per instance and
+       two off-grid syncs.
+   * - corner_droop_vraise
+     - A droop a few cycles into every VID raise, half of them crossing only
+       the guard set. Two instances settle by timeout.
+   * - corner_trip_before_fraise
+     - A trip from 3 cycles before to 3 cycles after the settle acknowledge
+       that allows a frequency raise, four times at each offset.
+   * - corner_stale3
+     - A thermal sensor silent until STALE binds at the third silent
+       period boundary, then answering again, at PERIOD 4, 1 and 7.
+   * - corner_reset_midslew
+     - Resets of 1 to 40 cycles in mid-period while the regulator slews,
+       each followed by an APB read in the first cycle after reset.
+   * - dr9_period_skew
+     - PERIOD written at different times in each instance. The boundaries
+       must be the same in every instance after the next sync.
+
 Coverage
 --------
 
