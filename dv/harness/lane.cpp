@@ -80,8 +80,9 @@ void Lane::read(uint32_t addr, ApbDone done) {
   apb_ops++;
 }
 
-void Lane::write_cfg(uint32_t addr, uint32_t data) {
-  write(addr, data, [this, addr, data](uint32_t, bool error, uint64_t cycle) {
+void Lane::write_cfg(uint32_t addr, uint32_t data, ApbDone done) {
+  write(addr, data, [this, addr, data, done](uint32_t value, bool error, uint64_t cycle) {
+    if (done) done(value, error, cycle);
     if (error) {
       fail(cycle, "PSLVERR on a shadow register write");
       return;
@@ -113,6 +114,7 @@ void Lane::reset_state() {
   boundaries_.clear();
   active_ = Config();
   shadow_ = Config();
+  ceiling_config_ = Config();
   commit_pending_ = false;
   cmd_ = 2;
   prev_cmd_ = 2;
@@ -217,7 +219,6 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
                  const Inputs &in) {
   bool rst = !in.rst_n;
   for (const std::string &error : reference_.cycle(cycle, gtime, gsync, in, out)) fail(cycle, error);
-  apb_.sample(out, cycle, rst);
 
   if (rst) {
     // A synchronous reset shows from the cycle after its first edge
@@ -266,6 +267,9 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
     active_ = shadow_;
     commit_pending_ = false;
   }
+
+  // A write completing in B is not part of the commit or PERIOD change at B
+  apb_.sample(out, cycle, rst);
 }
 
 void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out) {
@@ -406,19 +410,21 @@ void Lane::check_limits(uint64_t cycle, const Outputs &out, const Inputs &in) {
     if (latency <= 16) brake_latency_max = std::max(brake_latency_max, latency);
   }
 
-  // Ceilings registered this cycle
+  // Ceilings registered this cycle, whose P-state fields follow a commit at B from B+2
+  const Config &fields = ceiling_config_;
   bool ilim_active = ilim_prev_ || ilim_count_ != 0;
   int ceiling = 15;
-  if (brake_active) ceiling = std::min(ceiling, active_.brake_pstate);
-  if (trip_) ceiling = std::min(ceiling, active_.trip_pstate);
-  if (throt_) ceiling = std::min(ceiling, active_.throt_pstate);
-  if (ilim_active) ceiling = std::min(ceiling, active_.ilim_pstate);
-  if (droop_level_prev_ == 3) ceiling = std::min(ceiling, active_.droop_pstate);
-  if (active_.vmax < 255) ceiling = std::min(ceiling, vid_pstate(active_, active_.vmax));
+  if (brake_active) ceiling = std::min(ceiling, fields.brake_pstate);
+  if (trip_) ceiling = std::min(ceiling, fields.trip_pstate);
+  if (throt_) ceiling = std::min(ceiling, fields.throt_pstate);
+  if (ilim_active) ceiling = std::min(ceiling, fields.ilim_pstate);
+  if (droop_level_prev_ == 3) ceiling = std::min(ceiling, fields.droop_pstate);
+  if (fields.vmax < 255) ceiling = std::min(ceiling, vid_pstate(fields, fields.vmax));
   ceiling_prev_ = ceiling;
   bool stale = active_.stale_periods != 0 && stale_count_ >= active_.stale_periods;
   stale_ceiling_prev_[1] = stale_ceiling_prev_[0];
-  stale_ceiling_prev_[0] = stale ? active_.stale_pstate : 15;
+  stale_ceiling_prev_[0] = stale ? fields.stale_pstate : 15;
+  ceiling_config_ = active_;
 
   // Current-limit hold counter
   ilim_count_ = in.reg_ilim ? active_.ilim_hold : std::max(0, ilim_count_ - 1);
@@ -712,11 +718,24 @@ void Lane::background(uint64_t cycle) {
 }
 
 void Lane::start_patch_load() {
-  // The patch repeats the ROM entry by entry, so the commands do not change
+  // Without variation the patch repeats the ROM entry by entry, so the commands do not change
   patch_stage_ = 1;
+  std::uniform_real_distribution<double> coin(0.0, 1.0);
   std::vector<uint8_t> bank(4096);
-  for (unsigned i = 0; i < 4096; i++) bank[i] = static_cast<uint8_t>(0x80u | policy_rom_entry(i));
+  for (unsigned i = 0; i < 4096; i++) {
+    uint8_t entry = policy_rom_entry(i);
+    if (patch_changed_ > 0 && coin(rng_) < patch_changed_) {
+      unsigned bits = static_cast<unsigned>(rng_() % 32);
+      if ((bits & 7) == 4) bits ^= 1;
+      entry = static_cast<uint8_t>(bits | ((__builtin_popcount(bits) & 1) << 5));
+    }
+    if (patch_faulty_ > 0 && coin(rng_) < patch_faulty_) entry ^= 0x20;
+    bool valid = patch_changed_ == 0 || coin(rng_) < 0.9;
+    bank[i] = static_cast<uint8_t>((valid ? 0x80u : 0u) | entry);
+  }
   uint32_t crc = crc32(bank.data(), bank.size());
+  patch_crc_wrong_ = patch_bad_crc_ > 0 && coin(rng_) < patch_bad_crc_;
+  if (patch_crc_wrong_) crc ^= 1;
   write(ALB_PATCH_ADDR, 0);
   for (unsigned w = 0; w < 256; w++)
     for (unsigned lane = 0; lane < 4; lane++) {
@@ -741,7 +760,7 @@ void Lane::poll_patch() {
       patch_switches++;
       patch_stage_ = 0;
     } else if (data & ALB_PATCH_ST_CHECK_FAIL) {
-      fail(at, "patch CRC check failed");
+      if (!patch_crc_wrong_) fail(at, "patch CRC check failed");
       patch_stage_ = 0;
     }
   });

@@ -81,7 +81,7 @@ class Lane {
   void write(uint32_t addr, uint32_t data, ApbDone done = nullptr);
   void write_strb(uint32_t addr, uint32_t data, uint32_t strb, ApbDone done = nullptr);
   void read(uint32_t addr, ApbDone done);
-  void write_cfg(uint32_t addr, uint32_t data);  // shadow register
+  void write_cfg(uint32_t addr, uint32_t data, ApbDone done = nullptr);  // shadow register
   void commit();
   void send_budget(uint32_t milliwatts) { budgets_.push_back(milliwatts); }
   void assert_reset(int cycles) { reset_left_ = cycles; }
@@ -91,6 +91,12 @@ class Lane {
   void enable_est_reads(bool enable) { est_reads_ = enable; }
   void enable_background_apb(bool enable) { background_apb_ = enable; }
   void enable_patch_loads(bool enable) { patch_loads_ = enable; }
+  // Share of patch entries changed or made faulty, and of loads armed with a wrong CRC
+  void set_patch_variation(double changed, double faulty, double bad_crc) {
+    patch_changed_ = changed;
+    patch_faulty_ = faulty;
+    patch_bad_crc_ = bad_crc;
+  }
   void fail(uint64_t cycle, const std::string &message);
 
   // STATE SEEN BY TESTS
@@ -160,6 +166,7 @@ class Lane {
   Reference reference_;
   ApbDriver apb_;
   Config active_, shadow_;
+  Config ceiling_config_;  // active copy of the cycle before
   bool commit_pending_ = false;
   uint64_t commit_written_ = 0;
 
@@ -175,6 +182,8 @@ class Lane {
   double tel_ready_rate_ = 1.0;
   bool est_reads_ = false, background_apb_ = false, patch_loads_ = false;
   int patch_stage_ = 0;
+  double patch_changed_ = 0, patch_faulty_ = 0, patch_bad_crc_ = 0;
+  bool patch_crc_wrong_ = false;
 
   // Timebase prediction
   bool aligned_ = false;
