@@ -203,6 +203,7 @@ struct Bench {
       total.telemetry += t.telemetry;
       total.apb += t.apb;
       total.apb_mismatches += t.apb_mismatches;
+      for (int r = 0; r < 16; r++) total.by_reason[r] += t.by_reason[r];
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit), "
@@ -213,6 +214,11 @@ struct Bench {
                 "accesses compared, %llu and %llu mismatches\n",
                 count(total.cycles), count(total.telemetry), count(total.apb),
                 count(total.other_mismatches), count(total.apb_mismatches));
+    std::string reasons;
+    for (int r = 0; r < 16; r++)
+      if (total.by_reason[r])
+        reasons += " " + reason_name(r) + " " + std::to_string(total.by_reason[r]);
+    std::printf("model: commands by reason:%s\n", reasons.c_str());
     metric("model_commands_compared", static_cast<double>(total.commands), "count", ">0");
     metric("model_command_mismatches", static_cast<double>(total.mismatches), "count", "0");
     require(total.scheduled > 0, "no command compared with the model");
@@ -761,6 +767,137 @@ int test_dr9_period_skew(Bench &bench) {
   return bench.finish();
 }
 
+// Limits, floors, policy settings and patches changed under traffic, for the model comparison
+int test_model_random(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  uint64_t restart = bench.first_sync + 400 * kGridCycles + 5;  // in B+5 of a cap tick
+  bench.extra_syncs = {restart, restart + 700 * kGridCycles + 16};  // B+16 after the restart
+  common_setup(bench);
+  const int periods[kInstances] = {1, 2, 4, 5};
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_PERIOD, static_cast<uint32_t>(periods[n]));
+    lane.enable_background_apb(true);
+    lane.enable_patch_loads(n % 2 == 0);
+    lane.set_patch_variation(0.3, 0.002, 0.25);
+    lane.set_tel_ready_rate(0.6);
+    lane.regulator.configure({4, 3, 12, n == 3, 0.1});
+    MarginMonitors::Settings margins;
+    margins.step_gain = 10.0;
+    lane.margins.configure(margins);
+    if (n < 2) busy_cluster(lane, 0.95);
+  }
+  int writes = 0;
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      std::mt19937_64 &rng = lane.rng();
+      auto pick = [&rng](int low, int high) {
+        return static_cast<uint32_t>(low + static_cast<int>(rng() % (high - low + 1)));
+      };
+      uint64_t phase = cycle + 6151 * static_cast<uint64_t>(n);
+      if (rng() % 131 == 0)
+        lane.margins.force(static_cast<int>(rng() % 4), static_cast<int>(rng() % 26), 1 + static_cast<int>(rng() % 12));
+      if (phase % 40000 == 1000) lane.set_brake(true);
+      if (phase % 40000 == 1000 + pick(2, 400)) lane.set_brake(false);
+      if (phase % 30000 == 17000) lane.set_ilim(true);
+      if (phase % 30000 == 17000 + pick(1, 60)) lane.set_ilim(false);
+      if (phase % 9000 == 0) lane.send_budget(pick(8000, n < 2 ? 60000 : 40000));
+      if (phase % 60000 == 20000) lane.thermal.force_reading(static_cast<int>(pick(900, 1800)));
+      if (phase % 60000 == 32000) lane.thermal.release_reading();
+      if (phase % 110000 == 50000) lane.thermal.set_silent(true);
+      if (phase % 110000 == 50000 + pick(2000, 16000)) lane.thermal.set_silent(false);
+      if (phase % 25000 != 3000 || lane.in_reset()) continue;
+
+      // One to three shadow registers, then a commit
+      int count = 1 + static_cast<int>(rng() % 3);
+      for (int k = 0; k < count; k++) {
+        uint32_t throt = pick(1000, 1500);
+        switch (rng() % 8) {
+          case 0: lane.write_cfg(ALB_QOS_FLOOR, rng() % 2 ? 0 : pick(1, 9)); break;
+          case 1: lane.write_cfg(ALB_POLICY_CFG, pick(0, 3) | pick(2, 6) << 4 | pick(0, 3) << 8); break;
+          case 2: lane.write_cfg(ALB_CAP_CFG, (rng() % 5 ? 1u : 0u) | pick(3, 5) << 4); break;
+          case 3: lane.write_cfg(ALB_THERM_TEMP, throt | (throt + pick(100, 300)) << 16); break;
+          case 4:
+            lane.write_cfg(ALB_THERM_CFG, pick(8, 64) | pick(5, 10) << 16 | pick(2, 4) << 20 |
+                                              pick(0, 4) << 24 | pick(3, 6) << 28);
+            break;
+          case 5: lane.write_cfg(ALB_ILIM_CFG, pick(4, 8) | pick(50, 4000) << 16); break;
+          case 6: lane.write_cfg(ALB_PEAK_CFG, pick(2000, 30000) | pick(6, 12) << 24); break;
+          default: lane.write_cfg(ALB_LIMIT_CFG, pick(130, 200) | 2u << 8 | pick(3, 6) << 12); break;
+        }
+        writes++;
+      }
+      lane.commit();
+    }
+  };
+  bench.run(us(2000));
+  bench.metric("model_random_config_writes", writes, "count", "info");
+  return bench.finish();
+}
+
+// Register reads and writes completing in a sync cycle and in a boundary cycle
+int test_sync_cycle_access(Bench &bench) {
+  bench.sync_interval = 8 * kGridCycles;
+  common_setup(bench);
+  const uint64_t s0 = bench.first_sync, s1 = s0 + bench.sync_interval;
+  const uint64_t s2 = s1 + bench.sync_interval;
+  const uint64_t restart = s2 + 3 * kGridCycles + 7;
+  int planned = 0, landed = 0;
+
+  // Each access is queued one cycle before it must complete, with the driver idle
+  auto access = [&](Lane &lane, bool write, uint32_t addr, uint32_t data, uint64_t at) {
+    planned++;
+    ApbDone done = [&lane, &landed, s0, write, at, addr](uint32_t value, bool, uint64_t cycle) {
+      if (cycle != at) {
+        lane.fail(cycle, "access to " + std::to_string(addr) + " missed its cycle");
+        return;
+      }
+      landed++;
+      std::printf("inst %d %s 0x%03x in cycle S%+lld: 0x%08x\n", lane.id(), write ? "write" : "read",
+                  addr, static_cast<long long>(cycle) - static_cast<long long>(s0), value);
+    };
+    if (write) lane.write_cfg(addr, data, done);
+    else lane.read(addr, done);
+  };
+  bench.before = [&](uint64_t cycle) {
+    Lane &a = bench.lane(0), &b = bench.lane(1), &c = bench.lane(2), &d = bench.lane(3);
+    if (cycle == 100) {
+      for (int n = 0; n < kInstances; n++) bench.lane(n).write_cfg(ALB_PERIOD, 2);
+      d.send_budget(12345);
+    }
+    if (cycle == s0 - 1) {
+      access(a, false, ALB_LIVE, 0, s0);
+      access(b, false, ALB_PERIOD_ACT, 0, s0);
+      access(c, false, ALB_BUDGET_ACT, 0, s0);
+      access(d, false, ALB_STATUS, 0, s0);
+    }
+    if (cycle == s0 + 1) access(c, false, ALB_LIVE, 0, s0 + 2);
+    if (cycle == s0 + 100) {
+      a.write_cfg(ALB_PERIOD, 4);
+      d.write_cfg(ALB_QOS_FLOOR, 3);
+      d.commit();
+    }
+    if (cycle == s1 - 1) {
+      access(a, false, ALB_PERIOD_ACT, 0, s1);
+      access(b, true, ALB_PERIOD, 1, s1);  // not active before the next sync
+      access(d, true, ALB_QOS_FLOOR, 6, s1);  // not part of the commit at s1
+    }
+    if (cycle == s1 + 1) access(a, false, ALB_PERIOD_ACT, 0, s1 + 2);
+    if (cycle == s2 - 1) access(b, false, ALB_PERIOD_ACT, 0, s2);
+    if (cycle == restart - 1) {
+      access(a, false, ALB_LIVE, 0, restart);
+      access(c, false, ALB_STATUS, 0, restart);
+    }
+    if (cycle == restart + 1) access(c, false, ALB_STATUS, 0, restart + 2);
+  };
+  bench.extra_syncs = {restart};
+  bench.run(restart + 20 * kGridCycles);
+  bench.metric("sync_cycle_accesses", landed, "count", std::to_string(planned));
+  bench.require(planned > 0 && landed == planned, "an access did not complete in its cycle");
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -806,6 +943,8 @@ int main(int argc, char **argv) {
   if (test == "corner_stale3") return test_corner_stale3(bench);
   if (test == "corner_reset_midslew") return test_corner_reset_midslew(bench);
   if (test == "dr9_period_skew") return test_dr9_period_skew(bench);
+  if (test == "model_random") return test_model_random(bench);
+  if (test == "sync_cycle_access") return test_sync_cycle_access(bench);
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;

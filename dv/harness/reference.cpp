@@ -55,6 +55,7 @@ void Reference::compare_command(uint64_t cycle, const Outputs &out,
   bool differs = out.cmd_valid != e.cmd_valid || out.cmd_pstate != static_cast<int>(e.cmd_pstate) ||
                  out.cmd_reason != static_cast<int>(e.cmd_reason) || out.cmd_emerg != e.cmd_emerg;
   if (e.cmd_valid || out.cmd_valid) tally_.commands++;
+  if (out.cmd_valid) tally_.by_reason[out.cmd_reason & 15]++;
   if (load_due_) {
     tally_.scheduled++;
     if (cycle != load_boundary_ + kCmdSlot) {

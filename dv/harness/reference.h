@@ -20,6 +20,7 @@ struct ModelTally {
   uint64_t telemetry = 0;         // records compared field by field, each once
   uint64_t apb = 0;               // accesses whose PSLVERR, and read data where fixed, were compared
   uint64_t apb_mismatches = 0;
+  uint64_t by_reason[16] = {};    // commands issued, by the design's reason code
 };
 
 // Transaction-level model of one instance, stepped with the port traffic of that instance
