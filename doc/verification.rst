@@ -304,7 +304,7 @@ independently of the model:
 - the droop outputs against a level model of the margin codes
 - estimator reads against the fixed-point and double-precision models
 - instances with the same sync history load their commands in the same
-  cycles.
+  cycles
 
 Harness tests
 ~~~~~~~~~~~~~
@@ -323,7 +323,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        Stretch and throttle latency of at least 1,000 crossings.
    * - b16_shortest
      - 2,000 consecutive periods at PERIOD 1 with background APB traffic,
-       patch loads and switches and budget updates; one instance takes
+       patch loads and switches and budget updates. One instance takes
        telemetry 30% of the time.
    * - cap_step_p4, cap_step_p64
      - Load and budget steps at PERIOD 4 and 64. The 100 us average power
@@ -347,6 +347,27 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - dr9_period_skew
      - PERIOD written at different times in each instance. The boundaries
        must be the same in every instance after the next sync.
+   * - model_random
+     - 2,000 us at PERIOD 1, 2, 4 and 5 with limit, floor, policy and cap
+       settings rewritten and committed every 62.5 us, forced temperatures,
+       silent sensor spells, brake and current-limit pulses, droops, patch
+       loads with changed and parity-faulty entries and some with a wrong
+       CRC, a restarting sync in B+5 of a cap tick, another in B+16, and a
+       sync on a full boundary.
+   * - sync_cycle_access
+     - Register reads and writes completing in S0, in later sync cycles, in
+       the cycle of a restarting sync and in a boundary with a commit.
+       Marked as a known failure (see below).
+
+Open point
+~~~~~~~~~~
+
+The specification does not say from which cycle LIVE.aligned reads 1. The
+model follows the conventions, in which a register loaded from an input of
+cycle c shows the new value in c+1, so a read completing in S0 returns 0,
+as PERIOD_ACT and BUDGET_ACT return their old values in a sync or boundary
+cycle. The design returns 1 in S0. sync_cycle_access is marked as a known
+failure until the specification settles the case.
 
 Coverage
 --------

@@ -769,9 +769,11 @@ int test_dr9_period_skew(Bench &bench) {
 
 // Limits, floors, policy settings and patches changed under traffic, for the model comparison
 int test_model_random(Bench &bench) {
-  bench.sync_interval = 64 * kGridCycles * 4;
-  uint64_t restart = bench.first_sync + 400 * kGridCycles + 5;  // in B+5 of a cap tick
-  bench.extra_syncs = {restart, restart + 700 * kGridCycles + 16};  // B+16 after the restart
+  // A restart in B+5 of a cap tick, one in B+16, then a sync on a full boundary that changes nothing
+  bench.sync_interval = 0;
+  uint64_t restart = bench.first_sync + 200 * kGridCycles + 5;
+  uint64_t late = restart + 300 * kGridCycles + 16;
+  bench.extra_syncs = {restart, late, late + 20 * kGridCycles};
   common_setup(bench);
   const int periods[kInstances] = {1, 2, 4, 5};
   for (int n = 0; n < kInstances; n++) {
