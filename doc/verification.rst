@@ -352,8 +352,10 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        settings rewritten and committed every 62.5 us, forced temperatures,
        silent sensor spells, brake and current-limit pulses, droops, patch
        loads with changed and parity-faulty entries and some with a wrong
-       CRC, a restarting sync in B+5 of a cap tick, another in B+16, and a
-       sync on a full boundary.
+       CRC, patch reverts and cancels, histogram freeze and clear, random
+       register reads, a restarting sync in B+5 of a cap tick, another in
+       B+16, and a sync on a full boundary. Register traffic starts after
+       S0, because a read in S0 is the open case below.
    * - sync_cycle_access
      - Register reads and writes completing in S0, in later sync cycles, in
        the cycle of a restarting sync and in a boundary with a commit.

@@ -762,6 +762,8 @@ void Lane::poll_patch() {
     } else if (data & ALB_PATCH_ST_CHECK_FAIL) {
       if (!patch_crc_wrong_) fail(at, "patch CRC check failed");
       patch_stage_ = 0;
+    } else if ((data & ALB_PATCH_ST_STATE_MASK) == ALB_PATCH_ST_IDLE) {
+      patch_stage_ = 0;  // cancelled or reverted before the switch
     }
   });
 }

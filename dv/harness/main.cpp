@@ -779,8 +779,6 @@ int test_model_random(Bench &bench) {
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
     lane.write_cfg(ALB_PERIOD, static_cast<uint32_t>(periods[n]));
-    lane.enable_background_apb(true);
-    lane.enable_patch_loads(n % 2 == 0);
     lane.set_patch_variation(0.3, 0.002, 0.25);
     lane.set_tel_ready_rate(0.6);
     lane.regulator.configure({4, 3, 12, n == 3, 0.1});
@@ -809,7 +807,24 @@ int test_model_random(Bench &bench) {
       if (phase % 60000 == 32000) lane.thermal.release_reading();
       if (phase % 110000 == 50000) lane.thermal.set_silent(true);
       if (phase % 110000 == 50000 + pick(2000, 16000)) lane.thermal.set_silent(false);
-      if (phase % 25000 != 3000 || lane.in_reset()) continue;
+      // Traffic starts after S0, whose reads are the open case of sync_cycle_access
+      if (cycle == bench.first_sync + 1) {
+        lane.enable_background_apb(true);
+        lane.enable_patch_loads(n % 2 == 0);
+      }
+      if (lane.in_reset() || cycle <= bench.first_sync) continue;
+
+      // Reads of live registers and histograms, freeze and clear, patch reverts and cancels
+      static const uint32_t kLive[] = {ALB_LIVE,       ALB_TEMP,     ALB_BUDGET_ACT, ALB_POWER_1US,
+                                       ALB_POWER_100US, ALB_UTIL,    ALB_TEL_DROPS,  ALB_PATCH_STATUS,
+                                       ALB_PATCH_CRC_CALC, ALB_CTRL, ALB_PERIOD_ACT, ALB_STATUS};
+      if (rng() % 500 == 0) lane.read(kLive[rng() % (sizeof(kLive) / sizeof(kLive[0]))], nullptr);
+      if (rng() % 700 == 0) lane.read(rng() % 2 ? ALB_HIST_LO(rng() % 24) : ALB_HIST_HI(rng() % 24), nullptr);
+      if (phase % 50000 == 7000) lane.write(ALB_CTRL, rng() % 3 ? ALB_CTRL_HIST_FREEZE : ALB_CTRL_HIST_CLEAR);
+      if (phase % 50000 == 7000 + pick(1, 3000)) lane.write(ALB_CTRL, 0);
+      if (phase % 70000 == 41000 && n % 2 == 0)
+        lane.write(ALB_PATCH_CTRL, rng() % 2 ? ALB_PATCH_REVERT : ALB_PATCH_CANCEL);
+      if (phase % 25000 != 3000) continue;
 
       // One to three shadow registers, then a commit
       int count = 1 + static_cast<int>(rng() % 3);
