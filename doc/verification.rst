@@ -356,6 +356,10 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        register reads, a restarting sync in B+5 of a cap tick, another in
        B+16, and a sync on a full boundary. Register traffic starts after
        S0, because a read in S0 is the open case below.
+   * - reset_sync_edges
+     - Three instances leave reset so that a sync falls in their last reset
+       cycle, in the first cycle after reset and in the second. The first
+       is ignored and the other two align.
    * - sync_cycle_access
      - Register reads and writes completing in S0, in later sync cycles, in
        the cycle of a restarting sync and in a boundary with a commit.

@@ -275,7 +275,7 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out) {
   (void)out;
   bool boundary = false, period = false, cap = false;
-  if (gsync && cycle != reset_release_cycle_) {
+  if (gsync) {
     if (!aligned_) {
       aligned_ = true;
       window_origin_ = cycle;

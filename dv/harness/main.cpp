@@ -915,6 +915,24 @@ int test_sync_cycle_access(Bench &bench) {
   return bench.finish();
 }
 
+// A sync in the last cycle of a reset, in the first cycle after it and in the second
+int test_reset_sync_edges(Bench &bench) {
+  bench.sync_interval = 8 * kGridCycles;
+  common_setup(bench);
+  const uint64_t sync = bench.first_sync + bench.sync_interval;
+  const uint64_t release[kInstances] = {0, sync, sync + 1, sync - 1};
+  for (int n = 1; n < kInstances; n++) busy_cluster(bench.lane(n), 0.8);
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 1; n < kInstances; n++)
+      if (cycle + 10 == release[n]) bench.lane(n).assert_reset(10);
+  };
+  bench.run(sync + 6 * bench.sync_interval);
+  bool released = true;
+  for (int n = 1; n < kInstances; n++) released = released && bench.lane(n).reset_release() == release[n];
+  bench.require(released, "a reset did not end in its cycle");
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -962,6 +980,7 @@ int main(int argc, char **argv) {
   if (test == "dr9_period_skew") return test_dr9_period_skew(bench);
   if (test == "model_random") return test_model_random(bench);
   if (test == "sync_cycle_access") return test_sync_cycle_access(bench);
+  if (test == "reset_sync_edges") return test_reset_sync_edges(bench);
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;
