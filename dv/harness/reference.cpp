@@ -5,9 +5,8 @@
 namespace harness {
 
 std::string reason_name(int reason) {
-  static const char *kNames[16] = {"POLICY", "CAP",   "FLOOR",    "SAFE", "BOOT", "5",
-                                   "6",      "7",     "BRAKE",    "TRIP", "DROOP", "ILIM",
-                                   "THROTTLE", "PEAK", "VMAX",    "STALE"};
+  static const char *kNames[16] = {"POLICY", "CAP",  "FLOOR", "SAFE", "BOOT",     "5",    "6",    "7",
+                                   "BRAKE",  "TRIP", "DROOP", "ILIM", "THROTTLE", "PEAK", "VMAX", "STALE"};
   return kNames[reason & 15];
 }
 
