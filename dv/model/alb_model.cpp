@@ -557,15 +557,14 @@ void Model::apb_write(const Inputs &in) {
       break;
     }
     case ALB_PATCH_CTRL:
-      if (bits & ALB_PATCH_CANCEL) {
-        if (patch_state_ == 1 || patch_state_ == 2) patch_state_ = 0;
-      }
+      // Bits written together act in the order CANCEL, REVERT, ARM, and the newest wins
+      if (bits & ALB_PATCH_CANCEL) patch_state_ = 0;
+      if (bits & ALB_PATCH_REVERT) patch_state_ = 3;
       if (bits & ALB_PATCH_ARM) {
         patch_state_ = 1;
         arm_cycle_ = cycle_;
         check_ok_ = check_fail_ = false;
       }
-      if (bits & ALB_PATCH_REVERT) patch_state_ = 3;
       if (bits & ALB_PATCH_ADDR_RST) {
         patch_addr_ = 0;
         patch_lane_ = 0;
