@@ -355,25 +355,41 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        CRC, patch reverts and cancels, histogram freeze and clear, random
        register reads, a restarting sync in B+5 of a cap tick, another in
        B+16, and a sync on a full boundary. Register traffic starts after
-       S0, because a read in S0 is the open case below.
+       S0, because a read in S0 is the open case of sync_cycle_access.
    * - reset_sync_edges
      - Three instances leave reset so that a sync falls in their last reset
        cycle, in the first cycle after reset and in the second. The first
        is ignored and the other two align.
+   * - patch_ctrl_apart
+     - PATCH_CTRL requests written one at a time so that they meet: a
+       revert cancelled before its boundary, a check cancelled or reverted,
+       a pending revert dropped by ARM, reverts and cancels with nothing
+       pending, and a revert out of fallback.
+   * - patch_ctrl_together
+     - ARM, REVERT and CANCEL written together in each combination, and
+       REVERT with ARM over a pending revert. Marked as a known failure
+       (see below).
    * - sync_cycle_access
      - Register reads and writes completing in S0, in later sync cycles, in
        the cycle of a restarting sync and in a boundary with a commit.
        Marked as a known failure (see below).
 
-Open point
-~~~~~~~~~~
+Known failures
+~~~~~~~~~~~~~~
 
-The specification does not say from which cycle LIVE.aligned reads 1. The
-model follows the conventions, in which a register loaded from an input of
-cycle c shows the new value in c+1, so a read completing in S0 returns 0,
-as PERIOD_ACT and BUDGET_ACT return their old values in a sync or boundary
-cycle. The design returns 1 in S0. sync_cycle_access is marked as a known
-failure until the specification settles the case.
+Two harness tests are marked as known failures in the manifest.
+
+- patch_ctrl_together. The specification has bits written together act in
+  the order CANCEL, REVERT, ARM, the newest winning, so ARM written with
+  REVERT or CANCEL starts a check, and REVERT written with CANCEL leaves a
+  pending revert. The design lets CANCEL win over both and REVERT over ARM.
+  The model follows the specification.
+- sync_cycle_access. The specification does not say from which cycle
+  LIVE.aligned reads 1. The model follows the conventions, in which a
+  register loaded from an input of cycle c shows the new value in c+1, so a
+  read completing in S0 returns 0, as PERIOD_ACT and BUDGET_ACT return
+  their old values in a sync or boundary cycle. The design returns 1 in S0.
+  The case stays open until the specification settles it.
 
 Coverage
 --------

@@ -933,6 +933,57 @@ int test_reset_sync_edges(Bench &bench) {
   return bench.finish();
 }
 
+// PATCH_CTRL requests meeting each other, written apart and together
+int test_patch_ctrl_meet(Bench &bench, const std::string &cases) {
+  bench.sync_interval = 64 * kGridCycles;
+  common_setup(bench);
+  struct Step {
+    int round, instance, offset;
+    uint32_t bits;
+  };
+  const uint32_t arm = ALB_PATCH_ARM, revert = ALB_PATCH_REVERT, cancel = ALB_PATCH_CANCEL;
+  std::vector<Step> plan;
+  if (cases == "together") {
+    plan = {{0, 0, 137, revert | arm},    {0, 1, 137, cancel | revert | arm}, {0, 2, 137, cancel | arm},
+            {0, 3, 137, cancel | revert}, {1, 0, 137, revert},                {1, 0, 300, revert | arm}};
+  } else {
+    plan = {{0, 0, 137, revert}, {0, 0, 300, cancel}, {0, 1, 137, arm},     {0, 1, 200, cancel},
+            {0, 2, 137, arm},    {0, 2, 250, revert}, {0, 3, 137, revert},  {0, 3, 200, arm},
+            {1, 0, 137, cancel}, {1, 1, 137, revert}, {1, 2, 137, cancel},  {1, 3, 137, arm},
+            {1, 3, 1000, revert}, {2, 0, 137, arm},   {2, 1, 137, arm},     {2, 1, 2900, cancel},
+            {2, 2, 137, revert}, {2, 3, 137, cancel}};
+  }
+  int reads = 0, planned = 0;
+  auto status = [&](Lane &lane) {
+    planned++;
+    lane.read(ALB_PATCH_STATUS, [&reads](uint32_t, bool, uint64_t) { reads++; });
+  };
+
+  // Rounds of 8 grid steps, each starting 2 steps off a period boundary
+  const uint64_t start = bench.first_sync + 2 * kGridCycles, round_cycles = 8 * kGridCycles;
+  bench.before = [&](uint64_t cycle) {
+    if (cycle < start) return;
+    int round = static_cast<int>((cycle - start) / round_cycles);
+    int offset = static_cast<int>((cycle - start) % round_cycles);
+    for (const Step &step : plan) {
+      if (step.round != round) continue;
+      Lane &lane = bench.lane(step.instance);
+      if (offset == step.offset) {
+        lane.write(ALB_PATCH_CRC, 0x0BADC0DEu + static_cast<uint32_t>(round));
+        lane.write(ALB_PATCH_CTRL, step.bits);
+        status(lane);
+      }
+      if (offset == step.offset + 400 || offset == step.offset + 2500) status(lane);
+    }
+  };
+  int rounds = 0;
+  for (const Step &step : plan) rounds = std::max(rounds, step.round + 1);
+  bench.run(start + rounds * round_cycles + kGridCycles);
+  bench.metric("patch_status_reads", reads, "count", std::to_string(planned));
+  bench.require(planned > 0 && reads == planned, "PATCH_STATUS reads missing");
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -981,6 +1032,7 @@ int main(int argc, char **argv) {
   if (test == "model_random") return test_model_random(bench);
   if (test == "sync_cycle_access") return test_sync_cycle_access(bench);
   if (test == "reset_sync_edges") return test_reset_sync_edges(bench);
+  if (test == "patch_ctrl_meet") return test_patch_ctrl_meet(bench, plusarg(argc, argv, "cases", "apart"));
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;
