@@ -113,7 +113,7 @@ depth.
      - all 2 reached
 
 No unit has a size parameter, so
-every proof runs at the shipped sizes (16 P-states, 7 event sources with
+every proof runs at the shipped sizes (16 P-states, 8 event sources with
 two-entry queues, a 128-record FIFO, a 1,000-cycle grid and 400-cycle
 windows). The long counters of the scheduler are covered by helper
 invariants rather than by depth.
@@ -205,6 +205,12 @@ DVFS sequencer
      - A regulator request is one cycle long, and each request on either port comes with the next tag while the tag never moves without one.
    * - ``f_no_step_in_wait``
      - While a lock or settle wait is pending (a lock wait whose target ratio is not below the requested one, or a settle wait whose target VID is the requested one), the next cycle has no VID request, no gate or retention change and no ratio rise. The brake, a lowering redirect and a lock-timeout retry may still request a ratio that is not higher.
+   * - ``f_limit_register``
+     - The registered ratio limit that the raise decision reads equals maxratio of the settled VID in the table copy in every cycle.
+   * - ``f_settle_in_run``
+     - A settle wait is pending only while a transition is in flight, so an adoption never meets one.
+   * - ``f_step_event_single``
+     - REDIRECT, TABLE_ADOPT and DVFS_DONE are never due in one cycle, so the step lane loses none of them.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the
@@ -234,8 +240,8 @@ grid step and window start.
      - At most one of slots 1 to 15 is high.
    * - ``f_slot_chain``
      - Slot k (1 to 15) is high exactly k cycles after the latest boundary. A restarting sync is a new boundary, so the chain of the abandoned one stops there.
-   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``, ``f_slot17_after_16``
-     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, fires only then or in the cycle of a restart at B+16, and slot 17 always follows slot 16.
+   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``
+     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, and fires only then or in the cycle of a restart at B+16.
    * - ``f_bnd_spacing``
      - Boundaries are at least 1,000 cycles apart unless ``i_gsync`` restarts the grid.
    * - ``f_win_spacing``
