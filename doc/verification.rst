@@ -374,6 +374,103 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        the cycle of a restarting sync and in a boundary with a commit.
        Marked as a known failure (see below).
 
+Results
+~~~~~~~
+
+The counts below are from the harness tests of ``make test``, summed over
+the four instances. A command is a cycle in which the model or the design
+raises ``o_cmd_valid``. There was no mismatch outside the two known
+failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Test
+     - Commands
+     - At B+16
+     - Lowered by a limit
+     - Telemetry records
+     - APB accesses
+   * - droop_latency
+     - 1,070
+     - 600
+     - 470
+     - 600
+     - 309,111
+   * - b16_shortest
+     - 8,004
+     - 8,004
+     - 0
+     - 8,004
+     - 3,076,770
+   * - cap_step_p4
+     - 800
+     - 800
+     - 0
+     - 800
+     - 44
+   * - cap_step_p64
+     - 800
+     - 800
+     - 0
+     - 800
+     - 44
+   * - est_accuracy
+     - 569
+     - 568
+     - 1
+     - 568
+     - 28,002
+   * - corner_droop_vraise
+     - 780
+     - 640
+     - 140
+     - 640
+     - 40
+   * - corner_trip_before_fraise
+     - 112
+     - 84
+     - 28
+     - 84
+     - 48
+   * - corner_stale3
+     - 729
+     - 668
+     - 61
+     - 668
+     - 42
+   * - corner_reset_midslew
+     - 540
+     - 540
+     - 0
+     - 540
+     - 790
+   * - dr9_period_skew
+     - 208
+     - 208
+     - 0
+     - 208
+     - 53
+   * - model_random
+     - 2,065
+     - 1,724
+     - 341
+     - 1,724
+     - 800,811
+   * - reset_sync_edges
+     - 54
+     - 54
+     - 0
+     - 54
+     - 31
+   * - patch_ctrl_apart
+     - 28
+     - 28
+     - 0
+     - 28
+     - 94
+
 Known failures
 ~~~~~~~~~~~~~~
 
