@@ -323,6 +323,261 @@ Decisions where the specification is open
   command of the next cycle at the earliest, and waits for a retry after a
   lock timeout unless a redirect to a lower ratio replaces it.
 
+Four-instance harness
+---------------------
+
+The harness (``dv/harness``) is a Verilator model of ``alb_quad.sv``, four
+``alb_pcu`` instances on one clock, ``i_gtime`` and ``i_gsync``, driven from
+C++ plant models: a regulator with latency, slew and settle, an FLL with lock
+time, a thermal RC network, margin monitors driven by a current-step model,
+and an activity generator built from inference phases. Each instance has its
+own reset, APB driver, budget mailbox and plants. It runs only under
+Verilator, because it is a C++ program.
+
+Every instance has its own copy of the transaction-level model in
+``dv/model``, the one that ``tb_top`` steps through DPI-C. The harness feeds
+it in every cycle, as ``tb_top`` does, with the port traffic of its instance:
+reset, global time and sync, instance number, completed APB accesses, budget
+mailbox, telemetry ready, margin codes, event increments, thermal
+acknowledge and temperature, current-limit alert, brake pin, work pending,
+and the regulator and FLL handshakes with the settled P-state as observed on
+the ports. The plants answer the design, so the model sees exactly what the
+instance sees. A comparison starts in the cycle after the first reset cycle.
+
+Model comparison
+~~~~~~~~~~~~~~~~
+
+In every cycle of every harness test, and for each instance, we compare with
+the model:
+
+- ``o_cmd_valid``, ``o_cmd_pstate``, ``o_cmd_reason`` and ``o_cmd_emerg``,
+  so every command is checked for value, reason, emergency flag and cycle
+- for each decision the model loads, that it leaves exactly at B+16 of the
+  model's boundary
+- ``o_issue_throttle``, ``o_droop_stretch``, ``o_droop_throttle``,
+  ``o_therm_req``, ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``
+- every field of each telemetry record
+- ``o_pslverr`` of every APB access, and the read data of every register
+  whose value the model fixes in that cycle, under the model's mask
+
+A mismatch fails the test and prints the instance, the cycle, the offset from
+the last boundary, and the expected and seen values. Each test prints how
+many commands, telemetry records and APB accesses were compared, and fails
+if no decision was compared.
+
+The model does not predict the sequencer, so these are left open:
+
+- the regulator, FLL, clock gate and retention outputs and the settled
+  P-state, which are checked by the plant checks below
+- event records, EVT_COUNT and the sequencer busy bit of LIVE
+- STATUS.EVT_OVF once a sequencer record has been logged, because the
+  design's FIFO then holds records the model does not count and can overflow
+  first. ``o_irq`` is not compared in a cycle in which only that bit could
+  decide it.
+
+Plant and invariant checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness keeps checks of its own, written from the specification
+independently of the model:
+
+- every command at B+16 of a boundary predicted by the harness's own
+  timebase, and no rise outside B+16
+- the telemetry record against the harness's snapshot of B
+- the command against every limit ceiling of the cycle before, and the FLL
+  ratio at most the brake ratio 3 cycles after the pin
+- the requested and the plant FLL ratio at most ``maxratio`` of the plant's
+  rail in every cycle
+- no VID request during a lock wait, no frequency raise before the settle
+  acknowledge or timeout, above the command's ratio or with droop level 1 or
+  above, and no gate or retention change during a handshake
+- the droop outputs against a level model of the margin codes
+- estimator reads against the fixed-point and double-precision models
+- instances with the same sync history load their commands in the same
+  cycles
+
+Harness tests
+~~~~~~~~~~~~~
+
+The tests are listed in ``dv/harness/tests.list``, one seed each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it covers
+   * - droop_latency
+     - 1,500 us of droops of 1 to 12 cycles on random monitors, with brake
+       and current-limit pulses, budget updates and background APB traffic.
+       Stretch and throttle latency of at least 1,000 crossings.
+   * - b16_shortest
+     - 2,000 consecutive periods at PERIOD 1 with background APB traffic,
+       patch loads and switches and budget updates. One instance takes
+       telemetry 30% of the time.
+   * - cap_step_p4, cap_step_p64
+     - Load and budget steps at PERIOD 4 and 64. The 100 us average power
+       must stay within 3% of budget from 300 us after each step, and the
+       command span within one P-state.
+   * - est_accuracy
+     - Estimator reads with different weights and shifts per instance and
+       two off-grid syncs.
+   * - corner_droop_vraise
+     - A droop a few cycles into every VID raise, half of them crossing only
+       the guard set. Two instances settle by timeout.
+   * - corner_trip_before_fraise
+     - A trip from 3 cycles before to 3 cycles after the settle acknowledge
+       that allows a frequency raise, four times at each offset.
+   * - corner_stale3
+     - A thermal sensor silent until STALE binds at the third silent
+       period boundary, then answering again, at PERIOD 4, 1 and 7.
+   * - corner_reset_midslew
+     - Resets of 1 to 40 cycles in mid-period while the regulator slews,
+       each followed by an APB read in the first cycle after reset.
+   * - dr9_period_skew
+     - PERIOD written at different times in each instance. The boundaries
+       must be the same in every instance after the next sync.
+   * - model_random
+     - 2,000 us at PERIOD 1, 2, 4 and 5 with limit, floor, policy and cap
+       settings rewritten and committed every 62.5 us, forced temperatures,
+       silent sensor spells, brake and current-limit pulses, droops, patch
+       loads with changed and parity-faulty entries and some with a wrong
+       CRC, patch reverts and cancels, histogram freeze and clear, random
+       register reads, a restarting sync in B+5 of a cap tick, another in
+       B+16, and a sync on a full boundary. Register traffic starts after
+       S0, because a read in S0 is the open case of sync_cycle_access.
+   * - reset_sync_edges
+     - Three instances leave reset so that a sync falls in their last reset
+       cycle, in the first cycle after reset and in the second. The first
+       is ignored and the other two align.
+   * - patch_ctrl_apart
+     - PATCH_CTRL requests written one at a time so that they meet: a
+       revert cancelled before its boundary, a check cancelled or reverted,
+       a pending revert dropped by ARM, reverts and cancels with nothing
+       pending, and a revert out of fallback.
+   * - patch_ctrl_together
+     - ARM, REVERT and CANCEL written together in each combination, and
+       REVERT with ARM over a pending revert. Marked as a known failure
+       (see below).
+   * - sync_cycle_access
+     - Register reads and writes completing in S0, in later sync cycles, in
+       the cycle of a restarting sync and in a boundary with a commit.
+       Marked as a known failure (see below).
+
+Results
+~~~~~~~
+
+The counts below are from the harness tests of ``make test``, summed over
+the four instances. A command is a cycle in which the model or the design
+raises ``o_cmd_valid``. There was no mismatch outside the two known
+failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Test
+     - Commands
+     - At B+16
+     - Lowered by a limit
+     - Telemetry records
+     - APB accesses
+   * - droop_latency
+     - 1,070
+     - 600
+     - 470
+     - 600
+     - 309,111
+   * - b16_shortest
+     - 8,004
+     - 8,004
+     - 0
+     - 8,004
+     - 3,076,770
+   * - cap_step_p4
+     - 800
+     - 800
+     - 0
+     - 800
+     - 44
+   * - cap_step_p64
+     - 800
+     - 800
+     - 0
+     - 800
+     - 44
+   * - est_accuracy
+     - 569
+     - 568
+     - 1
+     - 568
+     - 28,002
+   * - corner_droop_vraise
+     - 780
+     - 640
+     - 140
+     - 640
+     - 40
+   * - corner_trip_before_fraise
+     - 112
+     - 84
+     - 28
+     - 84
+     - 48
+   * - corner_stale3
+     - 729
+     - 668
+     - 61
+     - 668
+     - 42
+   * - corner_reset_midslew
+     - 540
+     - 540
+     - 0
+     - 540
+     - 790
+   * - dr9_period_skew
+     - 208
+     - 208
+     - 0
+     - 208
+     - 53
+   * - model_random
+     - 2,065
+     - 1,724
+     - 341
+     - 1,724
+     - 800,811
+   * - reset_sync_edges
+     - 54
+     - 54
+     - 0
+     - 54
+     - 31
+   * - patch_ctrl_apart
+     - 28
+     - 28
+     - 0
+     - 28
+     - 94
+
+Known failures
+~~~~~~~~~~~~~~
+
+Two harness tests are marked as known failures in the manifest.
+
+- patch_ctrl_together. The specification has bits written together act in
+  the order CANCEL, REVERT, ARM, the newest winning, so ARM written with
+  REVERT or CANCEL starts a check, and REVERT written with CANCEL leaves a
+  pending revert. The design lets CANCEL win over both and REVERT over ARM.
+  The model follows the specification.
+- sync_cycle_access. The specification does not say from which cycle
+  LIVE.aligned reads 1. The model follows the conventions, in which a
+  register loaded from an input of cycle c shows the new value in c+1, so a
+  read completing in S0 returns 0, as PERIOD_ACT and BUDGET_ACT return
+  their old values in a sync or boundary cycle. The design returns 1 in S0.
+  The case stays open until the specification settles it.
+
 Coverage
 --------
 
