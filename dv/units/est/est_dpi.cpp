@@ -64,6 +64,9 @@ int est_dpi_fixed(int which) {
   }
 }
 
+// which: 1 P10, 2 P100, 3 P1ms, 4 U10
+int est_dpi_at_carry(int which) { return fixed_model.at_carry(which) ? 1 : 0; }
+
 double est_dpi_real(int which) {
   switch (which) {
     case 0: return real_result.p1us;

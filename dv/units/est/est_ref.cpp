@@ -15,10 +15,13 @@ int64_t floor_div_pow2(int64_t value, unsigned k) {
 
 }  // namespace
 
-uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k) {
-  const int64_t target = int64_t{x} << kEwmaFracBits;
+uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k) {
   const int64_t next = int64_t{y} + floor_div_pow2(target - int64_t{y}, k);
   return static_cast<uint32_t>(next);
+}
+
+uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k) {
+  return ewma_step_scaled(y, int64_t{x} << kEwmaFracBits, k);
 }
 
 // FIXED POINT
@@ -28,6 +31,20 @@ void Fixed::reset() {
   y_p100_ = 0;
   y_p1ms_ = 0;
   y_util_ = 0;
+  for (int j = 0; j < 4; j++) {
+    before_[j] = 0;
+    input_[j] = 0;
+    shift_[j] = 0;
+  }
+}
+
+bool Fixed::at_carry(int which) const {
+  if (which < 1 || which > 4) return false;
+  const int j = which - 1;
+  const int64_t target = int64_t{input_[j]} << kEwmaFracBits;
+  const uint32_t exact = ewma_step_scaled(before_[j], target, shift_[j]);
+  const uint32_t above = ewma_step_scaled(before_[j], target + 1, shift_[j]);
+  return (exact >> kEwmaFracBits) != (above >> kEwmaFracBits);
 }
 
 Result Fixed::window(const Window &w, const Config &c) {
@@ -55,6 +72,14 @@ Result Fixed::window(const Window &w, const Config &c) {
   const uint32_t activity = static_cast<uint32_t>(std::min<uint64_t>(events / 4, kUtilMax));
 
   // averages
+  const uint32_t inputs[4] = {r.p1us, r.p1us, r.p1us, activity};
+  const uint32_t states[4] = {y_p10_, y_p100_, y_p1ms_, y_util_};
+  const unsigned shifts[4] = {c.k_p10, c.k_p100, c.k_p1ms, c.k_util};
+  for (int j = 0; j < 4; j++) {
+    before_[j] = states[j];
+    input_[j] = inputs[j];
+    shift_[j] = shifts[j];
+  }
   y_p10_ = ewma_step(y_p10_, r.p1us, c.k_p10);
   y_p100_ = ewma_step(y_p100_, r.p1us, c.k_p100);
   y_p1ms_ = ewma_step(y_p1ms_, r.p1us, c.k_p1ms);

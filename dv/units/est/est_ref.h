@@ -61,11 +61,20 @@ class Fixed {
   uint32_t y_p1ms() const { return y_p1ms_; }
   uint32_t y_util() const { return y_util_; }
 
+  // True when 2^-12 more on the input of the last update of an EWMA (1 P10,
+  // 2 P100, 3 P1ms, 4 U10) would have changed its output.
+  bool at_carry(int which) const;
+
  private:
   uint32_t y_p10_;
   uint32_t y_p100_;
   uint32_t y_p1ms_;
   uint32_t y_util_;
+
+  // last update of each EWMA
+  uint32_t before_[4];
+  uint32_t input_[4];
+  unsigned shift_[4];
 };
 
 // The same estimate in double precision, without truncation.
@@ -84,6 +93,9 @@ class Real {
 
 // One EWMA step on a state with 12 fraction bits: y + floor((x * 2^12 - y) / 2^k).
 uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k);
+
+// The same step towards a target that already carries 12 fraction bits.
+uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k);
 
 }  // namespace est_ref
 

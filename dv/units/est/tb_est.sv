@@ -32,6 +32,7 @@ module tb_est;
     input int temp
   );
   import "DPI-C" function int est_dpi_fixed(input int which);
+  import "DPI-C" function int est_dpi_at_carry(input int which);
   import "DPI-C" function real est_dpi_real(input int which);
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
@@ -43,6 +44,9 @@ module tb_est;
   localparam int MAX_ERRORS = 20;
   localparam real REL_TOL = 0.005;
   localparam real REL_MARGIN = 1.0 / REL_TOL;
+  localparam int CARRY_FULL_CYCLES = 273;  // 273 x 15 + 1 = 4096 events on counter 0
+  localparam int CARRY_PRESET_SHIFT = 12;
+  localparam int N_SHIFT = 16;
 
   typedef enum int {
     PH_IDLE,
@@ -405,6 +409,114 @@ module tb_est;
     rst_prev = rst_n;
   endtask
 
+  // EWMA CARRY CASES
+  // Counter 0 counts exactly 2^12 events, V2 is 1.0 and the leakage table is
+  // zero, so P1us equals W[0]. From a zero state, window A at shift 12 leaves
+  // the state at carry_first[k] (in 2^-12 mW). Window B at shift k then ends
+  // on a fraction of 0xFFF with a division remainder of 2^k - 1, so 2^-12 mW
+  // more input would carry into the 20-bit output. Shift 0 has no such case.
+  int carry_first[N_SHIFT] = '{
+      0,
+      20479,
+      21845,
+      21065,
+      20753,
+      21537,
+      20545,
+      20609,
+      20737,
+      20993,
+      21505,
+      18433,
+      16385,
+      16385,
+      16385,
+      16385
+  };
+  int carry_second[N_SHIFT] = '{
+      0,
+      20001,
+      20000,
+      20004,
+      20004,
+      20029,
+      20036,
+      20097,
+      20213,
+      20421,
+      20229,
+      21508,
+      20483,
+      24578,
+      32768,
+      32764
+  };
+
+  task automatic set_carry_config(int power, int shift);
+    cfg.weight[0] = WEIGHT_W'(power);
+    cfg.k_p10     = EWMA_SHIFT_W'(shift);
+    cfg.k_p100    = EWMA_SHIFT_W'(shift);
+    cfg.k_p1ms    = EWMA_SHIFT_W'(shift);
+  endtask
+
+  // The configuration for a window is set in its second cycle, so the
+  // previous window has already taken its own at the boundary.
+  task automatic carry_tick(bit reset, int pos, int power, int shift);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n     = !reset;
+    win_start = !reset && pos == 0;
+    event_inc = '0;
+    if (!reset && pos >= 0 && pos < CARRY_FULL_CYCLES) event_inc[0] = 4'd15;
+    else if (!reset && pos == CARRY_FULL_CYCLES) event_inc[0] = 4'd1;
+    if (pos == 1) set_carry_config(power, shift);
+    account();
+    rst_prev = rst_n;
+  endtask
+
+  task automatic run_carry();
+    int carries = 0;
+    int p1us_b;
+    settled = pstate_t'(N_PSTATE - 1);
+    temp    = '0;
+    ptable  = default_pstate_table();
+    for (int i = 0; i < N_EVENT; i++) cfg.weight[i] = '0;
+    for (int g = 0; g < N_LEAK_SEG; g++) begin
+      cfg.leak_base[g]  = '0;
+      cfg.leak_slope[g] = '0;
+    end
+    cfg.k_util = EWMA_SHIFT_W'(3);
+    if (ptable[N_PSTATE-1].v2 != factor_t'(16'h8000)) fail("V2 of P15 is not 1.0");
+
+    for (int k = 1; k < N_SHIFT; k++) begin
+      repeat (3) carry_tick(1'b1, -1, 0, 0);
+
+      // window A presets the state, window B lands on the carry
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
+        carry_tick(1'b0, pos, carry_first[k], CARRY_PRESET_SHIFT);
+      end
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
+        carry_tick(1'b0, pos, carry_second[k], k);
+      end
+      carry_tick(1'b0, 0, 0, 0);
+      p1us_b = est_dpi_fixed(OUT_P1US);
+      if (p1us_b != carry_second[k]) fail($sformatf("shift %0d: window B has P1us %0d", k, p1us_b));
+      for (int j = 1; j < OUT_UTIL; j++) begin
+        if (est_dpi_at_carry(j) != 0) carries++;
+        else fail($sformatf("shift %0d: %s of window B is not at a carry", k, out_name(j)));
+      end
+      $display("tb_est: shift %0d, P1us %0d then %0d, P10 P100 P1ms expected %0d", k,
+               carry_first[k], carry_second[k], est_dpi_fixed(1));
+
+      // result of window B, compared at its due cycle
+      for (int pos = 1; pos <= int'(EST_LATENCY) + 2; pos++) carry_tick(1'b0, pos, 0, 0);
+    end
+
+    $display("tb_est: %0d EWMA updates at a carry", carries);
+    if (carries != 3 * (N_SHIFT - 1)) fail("not every carry case was reached");
+  endtask
+
   // SEQUENCE
   // Windows of 400 cycles from a first start that comes a random time after
   // reset (or in the first cycle after it). Every segment but the last ends
@@ -461,26 +573,29 @@ module tb_est;
     next_phase();
     est_dpi_reset();
 
-    for (int segment = 0; segment < N_SEGMENT; segment++) begin
-      repeat ($urandom_range(
-          6, 2
-      )) begin
-        tick(1'b1, $urandom_range(3) == 0, 1'b0, 1'b0);
-      end
+    if ($test$plusargs("carry")) run_carry();
+    else begin
+      for (int segment = 0; segment < N_SEGMENT; segment++) begin
+        repeat ($urandom_range(
+            6, 2
+        )) begin
+          tick(1'b1, $urandom_range(3) == 0, 1'b0, 1'b0);
+        end
 
-      // The second segment starts its windows in the first cycle after reset.
-      pre_cycles = (segment == 1) ? 0 : $urandom_range(900);
-      repeat (pre_cycles) tick(1'b0, 1'b0, 1'b0, 1'b0);
+        // The second segment starts its windows in the first cycle after reset.
+        pre_cycles = (segment == 1) ? 0 : $urandom_range(900);
+        repeat (pre_cycles) tick(1'b0, 1'b0, 1'b0, 1'b0);
 
-      windows = total_windows / N_SEGMENT;
-      if (segment == N_SEGMENT - 1) begin
-        cut = int'(EST_LATENCY) + 8;
-      end else if ($urandom_range(2) != 0) begin
-        cut = $urandom_range(int'(EST_LATENCY), 1);
-      end else begin
-        cut = $urandom_range(int'(WINDOW_CYCLES) - 1, 1);
+        windows = total_windows / N_SEGMENT;
+        if (segment == N_SEGMENT - 1) begin
+          cut = int'(EST_LATENCY) + 8;
+        end else if ($urandom_range(2) != 0) begin
+          cut = $urandom_range(int'(EST_LATENCY), 1);
+        end else begin
+          cut = $urandom_range(int'(WINDOW_CYCLES) - 1, 1);
+        end
+        run_windows(windows, cut);
       end
-      run_windows(windows, cut);
     end
 
     $display(
