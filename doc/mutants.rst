@@ -140,7 +140,11 @@ and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
-test replaced by a top-level test added since, which kills them.
+test replaced by a top-level test added since, which kills them. M33
+survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The
+EWMA carry test" below). Its result comes from a run of that row alone
+(``scripts/mutants.py run --ids M33``) under both simulators, after the
+last run of the other rows.
 
 .. list-table::
    :header-rows: 1
@@ -299,11 +303,11 @@ test replaced by a top-level test added since, which kills them.
    * - M33
      - alb_est_mac.sv:245
      - data
-     - est_seed1
-     - survived (waived)
+     - est_ewma_carry
+     - killed
 
-In numbers: 24 killed, 4 proved equivalent (M17, M24, M26, M31), and 2
-survived and waived (M25, M33), the most the rules allow.
+In numbers: 25 killed, 4 proved equivalent (M17, M24, M26, M31), and 1
+survived and waived (M25).
 
 Equivalent and waived mutants
 -----------------------------
@@ -313,14 +317,26 @@ narrower register or cast. The extra bit is cut off again, so the result is
 the same. eqy proves each of them equal to the unchanged unit, with the
 configuration in ``formal/mutants/<ID>/``.
 
-- M25 shifts the slot chain into a register one bit narrower, so slot 17 is
-  never raised. Slot 17 is read only by the unused-signal reduction in
-  ``alb_regs``, so no port can see the change. The proof has to cover the
-  whole of ``alb_pcu`` and did not finish in 16 minutes, so M25 is waived.
-- M33 adds 2^-12 mW to one EWMA input. The difference reaches a 20-bit
-  output only when an EWMA fraction sits exactly at a carry, which the
-  estimator test never produced, and no directed estimator test for it
-  exists. M33 is waived and listed as a known issue.
+M25 shifts the slot chain into a register one bit narrower, so slot 17 is
+never raised. Slot 17 is read only by the unused-signal reduction in
+``alb_regs``, so no port can see the change. The proof has to cover the
+whole of ``alb_pcu`` and did not finish in 16 minutes, so M25 is waived.
+
+The EWMA carry test
+-------------------
+
+M33 adds 2^-12 mW to the P1us input of an EWMA update. The difference
+reaches a 20-bit output only when the update lands exactly on a carry,
+which the random estimator tests never produced. ``est_ewma_carry`` sets
+the state with one window at shift 12 and then runs, for each shift k from
+1 to 15, a window whose update ends on a fraction of 0xFFF with a division
+remainder of 2^k - 1. The P1us values of both windows are set exactly
+through one counter of 2^12 events, its weight, V2 of 1.0 and a zero
+leakage table. The testbench asks the fixed-point model whether each update
+of P10, P100 and P1ms sits at a carry, and fails if one does not. With M33
+applied, P10, P100 and P1ms read 10003 in the first case where the model
+gives 10002. Shift 0 is left out, because a single update at shift 0 lands
+on the input exactly and cannot carry.
 
 Run time
 --------
