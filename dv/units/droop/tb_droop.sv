@@ -43,6 +43,15 @@ module tb_droop;
     bit prev_valid;
     int last_raw;  // raw level of the code compared in the latest step, -1 if none
 
+    // stimulus coverage
+    int guard_only_rises;  // a rise that the normal set would not have made
+    int release_at_edge;  // a counted code with a margin exactly at threshold plus HYST
+    int blocked_at_edge;  // a code that stops the count with a margin one below it
+    int hold_broken;  // a count cleared before it reached HOLD
+    int steps_hold_zero;
+    int steps_hold_long;  // HOLD of 2 or more
+    int steps_guard;
+
     function void reset();
       level = 0;
       hold_count = 0;
@@ -86,15 +95,31 @@ module tb_droop;
         last_raw = raw;
         if (raw > level) begin
           new_level = raw;
+          if (guard && raw_level(c, 1'b0, prev_margin) <= level) guard_only_rises++;
         end else if (level > 0) begin
           bit clear = 1;
+          bit at_edge = 0;
+          bit below_edge = 0;
           for (int s = 0; s < N_MARGIN; s++) begin
-            if (prev_margin[s] < threshold(c, guard, s, level) + int'(c.hyst)) clear = 0;
+            int release_margin = threshold(c, guard, s, level) + int'(c.hyst);
+            if (prev_margin[s] < release_margin) clear = 0;
+            if (prev_margin[s] == release_margin) at_edge = 1;
+            if (prev_margin[s] == release_margin - 1) below_edge = 1;
           end
           if (clear) begin
             int limit = (c.hold == 0) ? 1 : int'(c.hold);
-            if (hold_count + 1 >= limit) new_level = level - 1;
-            else new_hold = hold_count + 1;
+            if (at_edge) release_at_edge++;
+            if (hold_count + 1 >= limit) begin
+              new_level = level - 1;
+              if (c.hold == 0) steps_hold_zero++;
+              if (c.hold >= 2) steps_hold_long++;
+              if (guard) steps_guard++;
+            end else begin
+              new_hold = hold_count + 1;
+            end
+          end else begin
+            if (below_edge) blocked_at_edge++;
+            if (hold_count > 0) hold_broken++;
           end
         end
       end
@@ -481,6 +506,17 @@ module tb_droop;
           end
         end
       end
+    end
+    $display("guard-only rises %0d, step-downs with HOLD 0 %0d, HOLD 2 or more %0d, guard set %0d",
+             model.guard_only_rises, model.steps_hold_zero, model.steps_hold_long,
+             model.steps_guard);
+    $display("release codes at the edge %0d, blocked one below %0d, hold counts broken %0d",
+             model.release_at_edge, model.blocked_at_edge, model.hold_broken);
+    if (model.guard_only_rises == 0 || model.steps_hold_zero == 0 || model.steps_hold_long == 0 ||
+        model.steps_guard == 0 || model.release_at_edge == 0 || model.blocked_at_edge == 0 ||
+        model.hold_broken == 0) begin
+      $error("a guard, hysteresis or hold case was not reached");
+      errors++;
     end
     for (int s = 0; s < N_MARGIN; s++) begin
       for (int l = 0; l < N_DROOP_LEVEL; l++) begin
