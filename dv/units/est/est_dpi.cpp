@@ -14,7 +14,7 @@ est_ref::RealResult real_result;
 extern "C" {
 
 void est_dpi_reset() {
-  fixed_model.reset();
+  fixed_model.reset();  // coverage is kept across resets
   real_model.reset();
   fixed_result = {};
   real_result = {};
@@ -66,6 +66,22 @@ int est_dpi_fixed(int which) {
 
 // which: 1 P10, 2 P100, 3 P1ms, 4 U10
 int est_dpi_at_carry(int which) { return fixed_model.at_carry(which) ? 1 : 0; }
+
+// item: 0 dyn clamp, 1 leakage clamp, 2 P1us clamp, 3 leakage segment,
+// 4 P-state, 5 EWMA rounded up, 6 EWMA rounded down, 7 shift of EWMA index/16
+int est_dpi_cover(int item, int index) {
+  const est_ref::Coverage &c = fixed_model.coverage();
+  switch (item) {
+    case 0: return static_cast<int>(c.dyn_clamp);
+    case 1: return static_cast<int>(c.leak_clamp);
+    case 2: return static_cast<int>(c.p1us_clamp);
+    case 3: return static_cast<int>(c.segment[index & 15]);
+    case 4: return static_cast<int>(c.pstate[index & 15]);
+    case 5: return static_cast<int>(c.rounded_up[index & 3]);
+    case 6: return static_cast<int>(c.rounded_down[index & 3]);
+    default: return static_cast<int>(c.shift[(index >> 4) & 3][index & 15]);
+  }
+}
 
 double est_dpi_real(int which) {
   switch (which) {

@@ -80,6 +80,22 @@ Result Fixed::window(const Window &w, const Config &c) {
     input_[j] = inputs[j];
     shift_[j] = shifts[j];
   }
+
+  // coverage
+  if ((s * c.v2[p]) >> 15 > kPowerMax) coverage_.dyn_clamp++;
+  if (c.leak_base[seg] + ((uint64_t{c.leak_slope[seg]} * off) >> 8) > 65535) coverage_.leak_clamp++;
+  if (dyn + leak > kPowerMax) coverage_.p1us_clamp++;
+  if (uint64_t{c.leak_slope[seg]} * off >= 256) coverage_.segment[seg]++;
+  if (d != 0) coverage_.pstate[p]++;
+  for (int j = 0; j < 4; j++) {
+    const int64_t step = (int64_t{inputs[j]} << kEwmaFracBits) - int64_t{states[j]};
+    const int64_t mask = (int64_t{1} << shifts[j]) - 1;
+    if ((step & mask) != 0) {
+      if (step > 0) coverage_.rounded_up[j]++;
+      else coverage_.rounded_down[j]++;
+    }
+    coverage_.shift[j][shifts[j] & 15]++;
+  }
   y_p10_ = ewma_step(y_p10_, r.p1us, c.k_p10);
   y_p100_ = ewma_step(y_p100_, r.p1us, c.k_p100);
   y_p1ms_ = ewma_step(y_p1ms_, r.p1us, c.k_p1ms);

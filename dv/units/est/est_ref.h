@@ -48,6 +48,18 @@ struct RealResult {
   double util;
 };
 
+// Windows that reached each case of the arithmetic
+struct Coverage {
+  uint32_t dyn_clamp;
+  uint32_t leak_clamp;
+  uint32_t p1us_clamp;
+  uint32_t segment[kLeakSegments];  // with a non-zero slope term
+  uint32_t pstate[kPStates];        // with a non-zero dynamic sum
+  uint32_t rounded_up[4];           // EWMA rising, division remainder non-zero
+  uint32_t rounded_down[4];         // EWMA falling, division remainder non-zero
+  uint32_t shift[4][16];
+};
+
 // Bit-exact model of the fixed-point arithmetic.
 class Fixed {
  public:
@@ -65,6 +77,9 @@ class Fixed {
   // 2 P100, 3 P1ms, 4 U10) would have changed its output.
   bool at_carry(int which) const;
 
+  const Coverage &coverage() const { return coverage_; }
+  void clear_coverage() { coverage_ = {}; }
+
  private:
   uint32_t y_p10_;
   uint32_t y_p100_;
@@ -75,6 +90,8 @@ class Fixed {
   uint32_t before_[4];
   uint32_t input_[4];
   unsigned shift_[4];
+
+  Coverage coverage_ = {};
 };
 
 // The same estimate in double precision, without truncation.

@@ -33,6 +33,10 @@ module tb_est;
   );
   import "DPI-C" function int est_dpi_fixed(input int which);
   import "DPI-C" function int est_dpi_at_carry(input int which);
+  import "DPI-C" function int est_dpi_cover(
+    input int item,
+    input int index
+  );
   import "DPI-C" function real est_dpi_real(input int which);
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
@@ -517,6 +521,36 @@ module tb_est;
     if (carries != 3 * (N_SHIFT - 1)) fail("not every carry case was reached");
   endtask
 
+  // STIMULUS COVERAGE
+  // Counted in the fixed-point model over every window of the run
+  task automatic report_coverage();
+    int segments = 0;
+    int pstates = 0;
+    int shifts[4];
+    string line;
+    for (int n = 0; n < N_LEAK_SEG; n++) if (est_dpi_cover(3, n) != 0) segments++;
+    for (int n = 0; n < N_PSTATE; n++) if (est_dpi_cover(4, n) != 0) pstates++;
+    $display("tb_est: clamped windows: dyn %0d, lt %0d, P1us %0d", est_dpi_cover(0, 0),
+             est_dpi_cover(1, 0), est_dpi_cover(2, 0));
+    $display("tb_est: %0d of 16 leakage segments with a slope term, %0d of 16 P-states", segments,
+             pstates);
+    if (segments != N_LEAK_SEG || pstates != N_PSTATE) fail("a segment or P-state was not reached");
+    for (int n = 0; n < 3; n++) if (est_dpi_cover(n, 0) == 0) fail("a clamp was not reached");
+    for (int j = 0; j < 4; j++) begin
+      shifts[j] = 0;
+      line = "";
+      for (int k = 0; k < N_SHIFT; k++) begin
+        if (est_dpi_cover(7, 16 * j + k) != 0) shifts[j]++;
+        line = {line, $sformatf(" %0d", est_dpi_cover(7, 16 * j + k))};
+      end
+      $display("tb_est: %s rounded up %0d, down %0d; updates per shift%s", out_name(j + 1),
+               est_dpi_cover(5, j), est_dpi_cover(6, j), line);
+      if (est_dpi_cover(5, j) == 0 || est_dpi_cover(6, j) == 0) begin
+        fail($sformatf("%s was not rounded both ways", out_name(j + 1)));
+      end
+    end
+  endtask
+
   // SEQUENCE
   // Windows of 400 cycles from a first start that comes a random time after
   // reset (or in the first cycle after it). Every segment but the last ends
@@ -596,6 +630,7 @@ module tb_est;
         end
         run_windows(windows, cut);
       end
+      report_coverage();
     end
 
     $display(
