@@ -170,6 +170,86 @@ Tests
      - Syncs on a full boundary, on a plain grid step, in B+1 to B+15, in
        B+16 and off the grid.
 
+Estimator and droop responder testbenches
+-----------------------------------------
+
+``dv/units/droop/tb_droop.sv`` and ``dv/units/est/tb_est.sv`` drive one
+unit each and compare every output in every cycle with a reference written
+in the testbench. Their tests are listed in the two ``tests.list`` files
+and run in both simulators.
+
+The droop reference is a class that takes the inputs of one cycle and
+returns the stretch, throttle, level, DROOP event and status strobe of the
+next, following the droop responder section of the interface
+specification. The testbench also measures the latency of every fresh
+crossing from the unit's outputs alone and fails unless every stretch comes
+at 2 cycles and every throttle at 3. At the end of a run it fails if any of
+these was not reached:
+
+- every rise between levels 0 to 3 and every step down by one level;
+- margins one below and at each threshold of each monitor, level and set;
+- a rise made only by the guard set;
+- a counted code with a margin exactly at threshold plus HYST, and a code
+  one below that stops the count;
+- a hold count broken before it reached HOLD, and step-downs with HOLD 0,
+  with HOLD of 2 or more and under the guard set.
+
+The estimator reference (``est_ref.cpp``) computes each window in the order
+of the specification, with the same clamps and rounding, and the testbench
+compares all five results bit for bit in the cycle they are due and checks
+that they hold otherwise. A double-precision version bounds the fixed-point
+one, within 0.5% for values above 200 times the truncation bound printed in
+the log and within that bound below. The random tests end with a report from
+the fixed-point reference and fail unless the dynamic, leakage and P1us
+clamps, all 16 leakage segments with a slope term, all 16 P-states and, for
+each EWMA, an update rounded up and one rounded down were reached. The
+clamps of s at 2^32-1 and of A at 65535 cannot be reached with 16-bit
+weights and at most 15 events a cycle, because D / 2^12 stays below 3.1
+million and A below 48,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - droop_rand_s1 to _s3, droop_long_s7
+     - A level-3 crossing in the first cycle after reset, a release with a
+       short hold, a guard-only case, then random margins near the
+       thresholds and release points with bubbles, random configurations,
+       the guard select held or toggled and resets of one to three cycles
+       in mid-traffic.
+   * - est_seed1 to est_seed3
+     - 800 windows of random activity phases in four segments, the first
+       three ended by a reset inside a window, configuration and state changes at the
+       window edges and during the operation list, and windows that start
+       in the first cycle after reset.
+   * - est_ewma_carry
+     - For each EWMA shift from 1 to 15, one window that sets the state
+       and one whose update ends exactly at a carry, so that 2^-12 mW more
+       input would change P10, P100 and P1ms. The testbench checks in the
+       fixed-point reference that every one of these 45 updates is at a
+       carry.
+
+The unit ports are not in the specification. The testbenches take
+``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as
+the sequencer's voltage-transition flag itself. At the block ports the
+top-level testbench compares the droop outputs with the model every cycle,
+and the estimator results through register reads and telemetry records.
+
+We read both references line by line against the droop responder and
+estimator sections of the interface specification, the P-state table and
+the reset values of the DROOP_TH, DROOP_GTH, DROOP_REL, EST_K, EST_W and
+LEAK registers. The RTL was not read. Every threshold, level rule, guard
+select, hold rule and output latency of the droop reference, and every
+width, clamp, rounding and step order of the estimator reference, agrees
+with the specification, so no expected value was changed. One point is
+open in the specification. When HOLD is lowered below a count already
+running, the reference steps down on the next counted code, reading
+"reaches" as "has reached". The stimulus was checked against the same
+sections, and the coverage checks above were added where a case was
+reached but not counted.
+
 Cover points
 ------------
 
