@@ -71,7 +71,7 @@ Result Fixed::window(const Window &w, const Config &c) {
   r.p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, kPowerMax));
   const uint32_t activity = static_cast<uint32_t>(std::min<uint64_t>(events / 4, kUtilMax));
 
-  // averages
+  // last update of each EWMA
   const uint32_t inputs[4] = {r.p1us, r.p1us, r.p1us, activity};
   const uint32_t states[4] = {y_p10_, y_p100_, y_p1ms_, y_util_};
   const unsigned shifts[4] = {c.k_p10, c.k_p100, c.k_p1ms, c.k_util};
@@ -83,7 +83,9 @@ Result Fixed::window(const Window &w, const Config &c) {
 
   // coverage
   if ((s * c.v2[p]) >> 15 > kPowerMax) coverage_.dyn_clamp++;
-  if (c.leak_base[seg] + ((uint64_t{c.leak_slope[seg]} * off) >> 8) > 65535) coverage_.leak_clamp++;
+  if (c.leak_base[seg] + ((uint64_t{c.leak_slope[seg]} * off) >> 8) > 65535) {
+    coverage_.leak_clamp++;
+  }
   if (dyn + leak > kPowerMax) coverage_.p1us_clamp++;
   if (uint64_t{c.leak_slope[seg]} * off >= 256) coverage_.segment[seg]++;
   if (d != 0) coverage_.pstate[p]++;
@@ -96,6 +98,8 @@ Result Fixed::window(const Window &w, const Config &c) {
     }
     coverage_.shift[j][shifts[j] & 15]++;
   }
+
+  // averages
   y_p10_ = ewma_step(y_p10_, r.p1us, c.k_p10);
   y_p100_ = ewma_step(y_p100_, r.p1us, c.k_p100);
   y_p1ms_ = ewma_step(y_p1ms_, r.p1us, c.k_p1ms);
