@@ -192,7 +192,9 @@ these was not reached:
 - a counted code with a margin exactly at threshold plus HYST, and a code
   one below that stops the count;
 - a hold count broken before it reached HOLD, and step-downs with HOLD 0,
-  with HOLD of 2 or more and under the guard set.
+  with HOLD of 2 or more and under the guard set;
+- release compares in which threshold plus HYST is above 63, so a sum
+  kept in the 6-bit width of the fields would be caught.
 
 The estimator reference (``est_ref.cpp``) computes each window in the order
 of the specification, with the same clamps and rounding, and the testbench
@@ -215,15 +217,15 @@ million and A below 48,000.
      - What it covers
    * - droop_rand_s1 to _s3, droop_long_s7
      - A level-3 crossing in the first cycle after reset, a release with a
-       short hold, a guard-only case, then random margins near the
-       thresholds and release points with bubbles, random configurations,
-       the guard select held or toggled and resets of one to three cycles
-       in mid-traffic.
+       short hold and one with HOLD 0, a guard-only case, then random
+       margins near the thresholds and release points with bubbles, random
+       configurations over the whole field widths, the guard select held or
+       toggled and resets of one to three cycles in mid-traffic.
    * - est_seed1 to est_seed3
      - 800 windows of random activity phases in four segments, the first
-       three ended by a reset inside a window, configuration and state changes at the
-       window edges and during the operation list, and windows that start
-       in the first cycle after reset.
+       three ended by a reset inside a window, configuration and state
+       changes at the window edges and during the operation list, and
+       windows that start in the first cycle after reset.
    * - est_ewma_carry
      - For each EWMA shift from 1 to 15, one window that sets the state
        and one whose update ends exactly at a carry, so that 2^-12 mW more

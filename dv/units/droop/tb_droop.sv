@@ -51,6 +51,7 @@ module tb_droop;
     int steps_hold_zero;
     int steps_hold_long;  // HOLD of 2 or more
     int steps_guard;
+    int wide_release;  // a code compared while threshold plus HYST is above 63
 
     function void reset();
       level = 0;
@@ -105,6 +106,7 @@ module tb_droop;
             if (prev_margin[s] < release_margin) clear = 0;
             if (prev_margin[s] == release_margin) at_edge = 1;
             if (prev_margin[s] == release_margin - 1) below_edge = 1;
+            if (release_margin > 63) wide_release++;
           end
           if (clear) begin
             int limit = (c.hold == 0) ? 1 : int'(c.hold);
@@ -186,8 +188,8 @@ module tb_droop;
     for (int s = 0; s < N_MARGIN; s++) begin
       if ($urandom_range(9) == 0) begin
         for (int l = 0; l < N_DROOP_LEVEL; l++) begin
-          c.th[s][l]  = margin_t'($urandom_range(36));
-          c.gth[s][l] = margin_t'($urandom_range(36));
+          c.th[s][l]  = margin_t'($urandom_range(63));
+          c.gth[s][l] = margin_t'($urandom_range(63));
         end
       end else begin
         t3 = 3 + $urandom_range(10);
@@ -201,7 +203,7 @@ module tb_droop;
         end
       end
     end
-    c.hyst = margin_t'($urandom_range(6));
+    c.hyst = margin_t'(($urandom_range(7) == 0) ? $urandom_range(63) : $urandom_range(6));
     case ($urandom_range(
         5
     ))
@@ -418,6 +420,14 @@ module tb_droop;
     run_cfg.hold = 16'd3;
     repeat (20) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
 
+    // Release from level 2 with HOLD 0, which counts as 1
+    run_cfg.hold = '0;
+    run_code = quiet_codes();
+    run_code[0] = thermometer(14);
+    cycle_step(1'b1, run_code, 1'b0, run_cfg);
+    repeat (8) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    run_cfg.hold = 16'd3;
+
     // Guard set alone: margin 21 is clear of TH1 and inside GTH1
     run_code = quiet_codes();
     run_code[1] = thermometer(21);
@@ -512,9 +522,10 @@ module tb_droop;
              model.steps_guard);
     $display("release codes at the edge %0d, blocked one below %0d, hold counts broken %0d",
              model.release_at_edge, model.blocked_at_edge, model.hold_broken);
+    $display("release compares with threshold plus HYST above 63: %0d", model.wide_release);
     if (model.guard_only_rises == 0 || model.steps_hold_zero == 0 || model.steps_hold_long == 0 ||
         model.steps_guard == 0 || model.release_at_edge == 0 || model.blocked_at_edge == 0 ||
-        model.hold_broken == 0) begin
+        model.hold_broken == 0 || model.wide_release == 0) begin
       $error("a guard, hysteresis or hold case was not reached");
       errors++;
     end
