@@ -219,8 +219,10 @@ million and A below 48,000.
      - A level-3 crossing in the first cycle after reset, a release with a
        short hold and one with HOLD 0, a guard-only case, then random
        margins near the thresholds and release points with bubbles, random
-       configurations over the whole field widths, the guard select held or
-       toggled and resets of one to three cycles in mid-traffic.
+       configurations with thresholds and HYST over their whole field
+       widths, the guard select held or toggled and resets of one to three
+       cycles in mid-traffic. The run ends with a hold of 65535 codes that
+       is first broken one code short of the count.
    * - est_seed1 to est_seed3
      - 800 windows of random activity phases in four segments, the first
        three ended by a reset inside a window, configuration and state

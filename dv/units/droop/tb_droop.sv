@@ -4,6 +4,7 @@ module tb_droop;
   localparam int HALF_PERIOD = 5;
   localparam int DEFAULT_CYCLES = 40000;
   localparam int MAX_LATENCY = 8;  // a crossing left unanswered this long is an error
+  localparam int HOLD_MAX = 65535;
 
   // DUT
   logic clk = 1'b0;
@@ -485,6 +486,26 @@ module tb_droop;
     end
     repeat (MAX_LATENCY + 2) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
 
+    // Largest HOLD: one code short of the count is broken, then the full count
+    run_cfg = reset_cfg();
+    run_cfg.hold = 16'(HOLD_MAX);
+    repeat (2) cycle_step(1'b0, quiet_codes(), 1'b0, run_cfg);
+    cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    run_code = quiet_codes();
+    run_code[3] = thermometer(18);
+    cycle_step(1'b1, run_code, 1'b0, run_cfg);
+    repeat (HOLD_MAX - 1) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    cycle_step(1'b1, run_code, 1'b0, run_cfg);
+    if (model.level != 1) begin
+      $error("level %0d before the hold of %0d codes ended", model.level, HOLD_MAX);
+      errors++;
+    end
+    repeat (HOLD_MAX + 4) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    if (model.level != 0) begin
+      $error("no release after a hold of %0d codes", HOLD_MAX);
+      errors++;
+    end
+
     // RESULTS
     $display("cycles %0d, checks %0d, resets %0d, guard-set compares %0d", cycle, checks, resets,
              guard_cycles);
@@ -549,7 +570,7 @@ module tb_droop;
   initial begin
     int limit;
     if (!$value$plusargs("cycles=%d", limit)) limit = DEFAULT_CYCLES;
-    repeat (limit + 1000) @(posedge clk);
+    repeat (limit + 3 * HOLD_MAX + 1000) @(posedge clk);
     $fatal(1, "watchdog: test did not finish");
   end
 
