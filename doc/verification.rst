@@ -202,12 +202,13 @@ compares all five results bit for bit in the cycle they are due and checks
 that they hold otherwise. A double-precision version bounds the fixed-point
 one, within 0.5% for values above 200 times the truncation bound printed in
 the log and within that bound below. The random tests end with a report from
-the fixed-point reference and fail unless the dynamic, leakage and P1us
-clamps, all 16 leakage segments with a slope term, all 16 P-states and, for
-each EWMA, an update rounded up and one rounded down were reached. The
-clamps of s at 2^32-1 and of A at 65535 cannot be reached with 16-bit
-weights and at most 15 events a cycle, because D / 2^12 stays below 3.1
-million and A below 48,000.
+the fixed-point reference and fail unless a D of 2^32 or more, an event sum
+of 2^16 or more, the dynamic, leakage and P1us clamps, all 16 leakage
+segments with a slope term, all 16 P-states and, for each EWMA, an update
+rounded up and one rounded down were reached. The report also counts the
+updates at each shift. The clamps of s at 2^32-1 and of A at 65535 cannot be
+reached with 16-bit weights and at most 15 events a cycle, because D / 2^12
+stays below 3.1 million and A below 48,000.
 
 .. list-table::
    :header-rows: 1

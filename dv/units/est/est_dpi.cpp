@@ -68,7 +68,8 @@ int est_dpi_fixed(int which) {
 int est_dpi_at_carry(int which) { return fixed_model.at_carry(which) ? 1 : 0; }
 
 // item: 0 dyn clamp, 1 leakage clamp, 2 P1us clamp, 3 leakage segment,
-// 4 P-state, 5 EWMA rounded up, 6 EWMA rounded down, 7 shift of EWMA index/16
+// 4 P-state, 5 EWMA rounded up, 6 EWMA rounded down, 7 shift of EWMA index/16,
+// 8 D of 2^32 or more, 9 event sum of 2^16 or more
 int est_dpi_cover(int item, int index) {
   const est_ref::Coverage &c = fixed_model.coverage();
   switch (item) {
@@ -79,7 +80,9 @@ int est_dpi_cover(int item, int index) {
     case 4: return static_cast<int>(c.pstate[index & 15]);
     case 5: return static_cast<int>(c.rounded_up[index & 3]);
     case 6: return static_cast<int>(c.rounded_down[index & 3]);
-    default: return static_cast<int>(c.shift[(index >> 4) & 3][index & 15]);
+    case 7: return static_cast<int>(c.shift[(index >> 4) & 3][index & 15]);
+    case 8: return static_cast<int>(c.d_wide);
+    default: return static_cast<int>(c.events_wide);
   }
 }
 

@@ -82,6 +82,8 @@ Result Fixed::window(const Window &w, const Config &c) {
   }
 
   // coverage
+  if (d >> 32 != 0) coverage_.d_wide++;
+  if (events >> 16 != 0) coverage_.events_wide++;
   if ((s * c.v2[p]) >> 15 > kPowerMax) coverage_.dyn_clamp++;
   if (c.leak_base[seg] + ((uint64_t{c.leak_slope[seg]} * off) >> 8) > 65535) {
     coverage_.leak_clamp++;

@@ -50,6 +50,8 @@ struct RealResult {
 
 // Windows that reached each case of the arithmetic
 struct Coverage {
+  uint32_t d_wide;       // D of 2^32 or more
+  uint32_t events_wide;  // event sum of 2^16 or more
   uint32_t dyn_clamp;
   uint32_t leak_clamp;
   uint32_t p1us_clamp;

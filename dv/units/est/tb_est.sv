@@ -527,11 +527,18 @@ module tb_est;
     int segments = 0;
     int pstates = 0;
     int shifts[4];
+    int wide_d;
+    int wide_events;
     string line;
     for (int n = 0; n < N_LEAK_SEG; n++) if (est_dpi_cover(3, n) != 0) segments++;
     for (int n = 0; n < N_PSTATE; n++) if (est_dpi_cover(4, n) != 0) pstates++;
     $display("tb_est: clamped windows: dyn %0d, lt %0d, P1us %0d", est_dpi_cover(0, 0),
              est_dpi_cover(1, 0), est_dpi_cover(2, 0));
+    wide_d      = est_dpi_cover(8, 0);
+    wide_events = est_dpi_cover(9, 0);
+    $display("tb_est: windows with D over 32 bits %0d, event sum over 16 bits %0d", wide_d,
+             wide_events);
+    if (wide_d == 0 || wide_events == 0) fail("a wide sum was not reached");
     $display("tb_est: %0d of 16 leakage segments with a slope term, %0d of 16 P-states", segments,
              pstates);
     if (segments != N_LEAK_SEG || pstates != N_PSTATE) fail("a segment or P-state was not reached");
@@ -543,8 +550,8 @@ module tb_est;
         if (est_dpi_cover(7, 16 * j + k) != 0) shifts[j]++;
         line = {line, $sformatf(" %0d", est_dpi_cover(7, 16 * j + k))};
       end
-      $display("tb_est: %s rounded up %0d, down %0d; updates per shift%s", out_name(j + 1),
-               est_dpi_cover(5, j), est_dpi_cover(6, j), line);
+      $display("tb_est: %s rounded up %0d, down %0d; %0d of 16 shifts, updates per shift%s",
+               out_name(j + 1), est_dpi_cover(5, j), est_dpi_cover(6, j), shifts[j], line);
       if (est_dpi_cover(5, j) == 0 || est_dpi_cover(6, j) == 0) begin
         fail($sformatf("%s was not rounded both ways", out_name(j + 1)));
       end
