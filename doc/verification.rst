@@ -193,8 +193,8 @@ these was not reached:
   one below that stops the count;
 - a hold count broken before it reached HOLD, and step-downs with HOLD 0,
   with HOLD of 2 or more and under the guard set;
-- release compares in which threshold plus HYST is above 63, so a sum
-  kept in the 6-bit width of the fields would be caught.
+- a margin that is below threshold plus HYST but would pass it if the sum
+  were cut to the 6-bit width of the fields.
 
 The estimator reference (``est_ref.cpp``) computes each window in the order
 of the specification, with the same clamps and rounding, and the testbench

@@ -52,7 +52,7 @@ module tb_droop;
     int steps_hold_zero;
     int steps_hold_long;  // HOLD of 2 or more
     int steps_guard;
-    int wide_release;  // a code compared while threshold plus HYST is above 63
+    int wide_release;  // a margin that would pass threshold plus HYST cut to 6 bits
 
     function void reset();
       level = 0;
@@ -107,7 +107,7 @@ module tb_droop;
             if (prev_margin[s] < release_margin) clear = 0;
             if (prev_margin[s] == release_margin) at_edge = 1;
             if (prev_margin[s] == release_margin - 1) below_edge = 1;
-            if (release_margin > 63) wide_release++;
+            if (release_margin > 63 && prev_margin[s] >= release_margin - 64) wide_release++;
           end
           if (clear) begin
             int limit = (c.hold == 0) ? 1 : int'(c.hold);
@@ -543,7 +543,8 @@ module tb_droop;
              model.steps_guard);
     $display("release codes at the edge %0d, blocked one below %0d, hold counts broken %0d",
              model.release_at_edge, model.blocked_at_edge, model.hold_broken);
-    $display("release compares with threshold plus HYST above 63: %0d", model.wide_release);
+    $display("margins that pass threshold plus HYST only if cut to 6 bits: %0d",
+             model.wide_release);
     if (model.guard_only_rises == 0 || model.steps_hold_zero == 0 || model.steps_hold_long == 0 ||
         model.steps_guard == 0 || model.release_at_edge == 0 || model.blocked_at_edge == 0 ||
         model.hold_broken == 0 || model.wide_release == 0) begin
