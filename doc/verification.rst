@@ -251,9 +251,12 @@ width, clamp, rounding and step order of the estimator reference, agrees
 with the specification, so no expected value was changed. One point is
 open in the specification. When HOLD is lowered below a count already
 running, the reference steps down on the next counted code, reading
-"reaches" as "has reached". The stimulus was checked against the same
-sections, and the coverage checks above were added where a case was
-reached but not counted.
+"reaches" as "has reached".
+
+We also checked the stimulus against the same sections. The coverage checks
+above were added, and the droop stimulus was widened to thresholds and HYST
+over their whole fields, a release with HOLD 0 and a release after a HOLD
+of 65535. The unit matched its reference in every added case.
 
 Cover points
 ------------
