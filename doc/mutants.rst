@@ -142,9 +142,7 @@ by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them. M33
 survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The
-EWMA carry test" below). Its result comes from a run of that row alone
-(``scripts/mutants.py run --ids M33``) under both simulators, after the
-last run of the other rows.
+EWMA carry test" below), which kills it in both simulators.
 
 .. list-table::
    :header-rows: 1
