@@ -4,6 +4,7 @@ module tb_droop;
   localparam int HALF_PERIOD = 5;
   localparam int DEFAULT_CYCLES = 40000;
   localparam int MAX_LATENCY = 8;  // a crossing left unanswered this long is an error
+  localparam int HOLD_MAX = 65535;
 
   // DUT
   logic clk = 1'b0;
@@ -42,6 +43,16 @@ module tb_droop;
     int prev_margin[N_MARGIN];
     bit prev_valid;
     int last_raw;  // raw level of the code compared in the latest step, -1 if none
+
+    // stimulus coverage
+    int guard_only_rises;  // a rise that the normal set would not have made
+    int release_at_edge;  // a counted code with a margin exactly at threshold plus HYST
+    int blocked_at_edge;  // a code that stops the count with a margin one below it
+    int hold_broken;  // a count cleared before it reached HOLD
+    int steps_hold_zero;
+    int steps_hold_long;  // HOLD of 2 or more
+    int steps_guard;
+    int wide_release;  // a margin that would pass threshold plus HYST cut to 6 bits
 
     function void reset();
       level = 0;
@@ -86,15 +97,32 @@ module tb_droop;
         last_raw = raw;
         if (raw > level) begin
           new_level = raw;
+          if (guard && raw_level(c, 1'b0, prev_margin) <= level) guard_only_rises++;
         end else if (level > 0) begin
           bit clear = 1;
+          bit at_edge = 0;
+          bit below_edge = 0;
           for (int s = 0; s < N_MARGIN; s++) begin
-            if (prev_margin[s] < threshold(c, guard, s, level) + int'(c.hyst)) clear = 0;
+            int release_margin = threshold(c, guard, s, level) + int'(c.hyst);
+            if (prev_margin[s] < release_margin) clear = 0;
+            if (prev_margin[s] == release_margin) at_edge = 1;
+            if (prev_margin[s] == release_margin - 1) below_edge = 1;
+            if (release_margin > 63 && prev_margin[s] >= release_margin - 64) wide_release++;
           end
           if (clear) begin
             int limit = (c.hold == 0) ? 1 : int'(c.hold);
-            if (hold_count + 1 >= limit) new_level = level - 1;
-            else new_hold = hold_count + 1;
+            if (at_edge) release_at_edge++;
+            if (hold_count + 1 >= limit) begin
+              new_level = level - 1;
+              if (c.hold == 0) steps_hold_zero++;
+              if (c.hold >= 2) steps_hold_long++;
+              if (guard) steps_guard++;
+            end else begin
+              new_hold = hold_count + 1;
+            end
+          end else begin
+            if (below_edge) blocked_at_edge++;
+            if (hold_count > 0) hold_broken++;
           end
         end
       end
@@ -161,8 +189,8 @@ module tb_droop;
     for (int s = 0; s < N_MARGIN; s++) begin
       if ($urandom_range(9) == 0) begin
         for (int l = 0; l < N_DROOP_LEVEL; l++) begin
-          c.th[s][l]  = margin_t'($urandom_range(36));
-          c.gth[s][l] = margin_t'($urandom_range(36));
+          c.th[s][l]  = margin_t'($urandom_range(63));
+          c.gth[s][l] = margin_t'($urandom_range(63));
         end
       end else begin
         t3 = 3 + $urandom_range(10);
@@ -176,7 +204,7 @@ module tb_droop;
         end
       end
     end
-    c.hyst = margin_t'($urandom_range(6));
+    c.hyst = margin_t'(($urandom_range(7) == 0) ? $urandom_range(63) : $urandom_range(6));
     case ($urandom_range(
         5
     ))
@@ -393,6 +421,14 @@ module tb_droop;
     run_cfg.hold = 16'd3;
     repeat (20) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
 
+    // Release from level 2 with HOLD 0, which counts as 1
+    run_cfg.hold = '0;
+    run_code = quiet_codes();
+    run_code[0] = thermometer(14);
+    cycle_step(1'b1, run_code, 1'b0, run_cfg);
+    repeat (8) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    run_cfg.hold = 16'd3;
+
     // Guard set alone: margin 21 is clear of TH1 and inside GTH1
     run_code = quiet_codes();
     run_code[1] = thermometer(21);
@@ -450,6 +486,26 @@ module tb_droop;
     end
     repeat (MAX_LATENCY + 2) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
 
+    // Largest HOLD: one code short of the count is broken, then the full count
+    run_cfg = reset_cfg();
+    run_cfg.hold = 16'(HOLD_MAX);
+    repeat (2) cycle_step(1'b0, quiet_codes(), 1'b0, run_cfg);
+    cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    run_code = quiet_codes();
+    run_code[3] = thermometer(18);
+    cycle_step(1'b1, run_code, 1'b0, run_cfg);
+    repeat (HOLD_MAX - 1) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    cycle_step(1'b1, run_code, 1'b0, run_cfg);
+    if (model.level != 1) begin
+      $error("level %0d before the hold of %0d codes ended", model.level, HOLD_MAX);
+      errors++;
+    end
+    repeat (HOLD_MAX + 4) cycle_step(1'b1, quiet_codes(), 1'b0, run_cfg);
+    if (model.level != 0) begin
+      $error("no release after a hold of %0d codes", HOLD_MAX);
+      errors++;
+    end
+
     // RESULTS
     $display("cycles %0d, checks %0d, resets %0d, guard-set compares %0d", cycle, checks, resets,
              guard_cycles);
@@ -482,6 +538,19 @@ module tb_droop;
         end
       end
     end
+    $display("guard-only rises %0d, step-downs with HOLD 0 %0d, HOLD 2 or more %0d, guard set %0d",
+             model.guard_only_rises, model.steps_hold_zero, model.steps_hold_long,
+             model.steps_guard);
+    $display("release codes at the edge %0d, blocked one below %0d, hold counts broken %0d",
+             model.release_at_edge, model.blocked_at_edge, model.hold_broken);
+    $display("margins that pass threshold plus HYST only if cut to 6 bits: %0d",
+             model.wide_release);
+    if (model.guard_only_rises == 0 || model.steps_hold_zero == 0 || model.steps_hold_long == 0 ||
+        model.steps_guard == 0 || model.release_at_edge == 0 || model.blocked_at_edge == 0 ||
+        model.hold_broken == 0 || model.wide_release == 0) begin
+      $error("a guard, hysteresis or hold case was not reached");
+      errors++;
+    end
     for (int s = 0; s < N_MARGIN; s++) begin
       for (int l = 0; l < N_DROOP_LEVEL; l++) begin
         for (int g = 0; g < 2; g++) begin
@@ -502,7 +571,7 @@ module tb_droop;
   initial begin
     int limit;
     if (!$value$plusargs("cycles=%d", limit)) limit = DEFAULT_CYCLES;
-    repeat (limit + 1000) @(posedge clk);
+    repeat (limit + 3 * HOLD_MAX + 1000) @(posedge clk);
     $fatal(1, "watchdog: test did not finish");
   end
 
