@@ -205,6 +205,11 @@ module tb_dvfs;
   pstate_t p_brake_pstate;  // the sequencer registers the brake ratio
   bit p_pend;
   bit p_table_commit;
+  tag_t p_reg_tag;
+  tag_t p_fll_tag;
+  pstate_table_t p_sb_table;  // table copy of the previous cycle
+  int sb_out_cycles;  // cycles since reset, counted to 2
+  int sb_hold_wait;  // cycles a held raise stays below a higher command
 
   task automatic fail(input string msg);
     errors++;
@@ -255,14 +260,32 @@ module tb_dvfs;
       p_brake_pstate  = brake_pstate;
       p_pend          = 1'b0;
       p_table_commit  = 1'b0;
+      p_reg_tag       = '0;
+      p_fll_tag       = '0;
+      p_sb_table      = sb_table;
+      sb_out_cycles   = 0;
+      sb_hold_wait    = 0;
     end else begin
       // Reset values in the first cycle
       if (!sb_alive) begin
         if (!(clk_gate && retain && fll_ratio == 10'd50 && reg_vid == '0 && settled == 0 &&
-              !reg_req && !fll_req))
+              !reg_req && !fll_req && reg_tag == '0 && fll_tag == '0))
           fail("outputs differ from their reset values after reset");
         sb_alive = 1'b1;
       end
+
+      // Boot lowers the FLL to P0's ratio before anything else
+      if (sb_out_cycles == 1 && !(fll_req && fll_ratio == sb_table[0].ratio && fll_tag == 4'd1))
+        fail("P0's ratio not requested with a new tag in the second cycle out of reset");
+      if (sb_out_cycles < 2) sb_out_cycles++;
+
+      // Tags count per port; VID and ratio hold between requests
+      if (reg_req ? reg_tag != p_reg_tag + 4'd1 : (reg_tag != p_reg_tag || reg_vid != p_vid))
+        fail($sformatf(
+             "regulator request VID %0d tag %0d after tag %0d", reg_vid, reg_tag, p_reg_tag));
+      if (fll_req ? fll_tag != p_fll_tag + 4'd1 : (fll_tag != p_fll_tag || fll_ratio != p_ratio))
+        fail($sformatf("FLL request ratio %0d tag %0d after tag %0d", fll_ratio, fll_tag, p_fll_tag
+             ));
 
       // Expected lock timeout and brake request from the previous cycle
       if (sb_expect_tmo) begin
@@ -287,15 +310,15 @@ module tb_dvfs;
         else if (v > sb_bound) steps = v - sb_bound;
         else steps = sb_last_vid - v;
         if (p_lwait) fail("VID request while an FLL request is unlocked");
+        if (sb_vwait && sb_vtimer == 0)
+          fail("VID request in the cycle its previous settle wait ends");
+        if (sb_vwait && v == int'(p_vid))
+          fail("settle wait restarted for the VID already requested");
         if (v < int'(p_vid) && int'(fll_ratio) > max_ratio(sb_table, v))
           fail("VID lowered below what the requested ratio needs");
         if (sb_adopting) fail("VID request during table adoption");
-        if ((pstate_mode(
-                pstate_t'(p_target)
-            ) != MODE_ACTIVE || pstate_mode(
-                p_settled
-            ) != MODE_ACTIVE) && !p_gate)
-          fail("voltage moved with the clock running in an idle or retentive state");
+        if (pstate_mode(pstate_t'(p_target)) != MODE_ACTIVE && !p_gate)
+          fail("voltage moved toward P1 or P0 with the clock running");
         if (p_target == 0 && !p_retain) fail("voltage moved into P0 without retention");
         if (v != int'(sb_table[p_target].vid)) fail("VID request is not the target's VID");
         if (v < sb_bound) sb_bound = v;
@@ -308,6 +331,7 @@ module tb_dvfs;
 
       // FLL requests and lock
       if (fll_req) begin
+        automatic int adopt_ratio = max_ratio(p_table_in, sb_bound);
         raise = fll_ratio > p_ratio;
         if (raise) begin
           if (p_lwait || p_vwait) fail("ratio raised with a request still outstanding");
@@ -316,6 +340,12 @@ module tb_dvfs;
           if (int'(fll_ratio) != int'(sb_table[p_target].ratio))
             fail("ratio raise is not the target's ratio");
           if (p_adopting) fail("ratio raised during table adoption");
+        end else if (sb_expect_tmo && fll_ratio != p_ratio) begin
+          fail("lock timeout retried with another ratio");
+        end else if (p_lwait && fll_ratio == p_ratio && !sb_expect_tmo) begin
+          fail("lock wait restarted for the ratio already requested");
+        end else if (sb_adopting && !p_brake_hit && int'(fll_ratio) != adopt_ratio) begin
+          fail($sformatf("adoption lowered the ratio to %0d, not %0d", fll_ratio, adopt_ratio));
         end
         sb_lwait = 1'b1;
         sb_lcnt  = 0;
@@ -384,6 +414,7 @@ module tb_dvfs;
       end
       if (evt_adopt) begin
         if (!sb_adopting) fail("table adopted outside an adoption");
+        if (p_lwait) fail("table adopted before the lock of its ratio drop");
         sb_table    = p_table_in;
         sb_adopting = 1'b0;
         sb_pend     = p_table_commit;
@@ -414,6 +445,18 @@ module tb_dvfs;
         else fail($sformatf("command P%0d below target P%0d did not redirect", p_cmd, p_target));
       end
       if (evt_redirect && evt_done) fail("two events in one cycle");
+
+      // A raise held at its ratio step goes to a higher command too
+      if (busy && !sb_adopting && !evt_redirect && sb_target >= 2 && int'(cmd) > sb_target &&
+          (droop != 0 || int'(cmd_next) < sb_target) && !sb_vwait && !sb_lwait && !retain &&
+          int'(reg_vid) == int'(sb_table[sb_target].vid) &&
+          sb_bound == int'(sb_table[sb_target].vid) &&
+          int'(fll_ratio) < int'(sb_table[sb_target].ratio)) begin
+        sb_hold_wait++;
+      end else begin
+        sb_hold_wait = 0;
+      end
+      if (sb_hold_wait > 3) fail("raise held at its ratio step not redirected to a higher command");
       if (evt_done) begin
         if (int'(evt.data) != sb_target)
           fail($sformatf("done P%0d, expected target P%0d", evt.data, sb_target));
@@ -439,8 +482,8 @@ module tb_dvfs;
       end
 
       // Brake fast path for the next cycle
-      brake_hit = brake && fll_ratio > sb_table[p_brake_pstate].ratio && !evt_adopt;
-      sb_brake_ratio = sb_table[p_brake_pstate].ratio;
+      brake_hit = brake && fll_ratio > p_sb_table[p_brake_pstate].ratio;
+      sb_brake_ratio = p_sb_table[p_brake_pstate].ratio;
       if (brake_hit && !busy) sb_resync = 1'b1;
 
       if (trace)
@@ -509,6 +552,9 @@ module tb_dvfs;
       p_brake_hit    = brake_hit;
       p_table_in     = table_act;
       p_brake_pstate = brake_pstate;
+      p_reg_tag      = reg_tag;
+      p_fll_tag      = fll_tag;
+      p_sb_table     = sb_table;
     end
   end
 
