@@ -244,3 +244,115 @@ points, 16 excluded) and 98.5% of branches (461 of 468), against a target
 of 90% on each. Every exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The report, with the hit count of every
 cover point above, is written to ``build/coverage/report.txt``.
+
+Unit testbenches of the policy engine and the sequencer
+-------------------------------------------------------
+
+``dv/units/policy/tb_policy.sv`` drives ``alb_policy`` with a stand-in for
+the slot chain and for the patch strobes of the register file. A cycle model
+in the testbench predicts every output, and each one is compared in every
+cycle: the proposal with its throttle and reason, the PATCH_STATUS fields,
+PATCH_ADDR with its next lane, PATCH_CRC_CALC, the fallback flag, the event
+and the three status pulses. The lock output is compared in the cycle of
+each strobe. A strobe reaches the unit in the cycle after its access cycle
+A. The model's CRC-32 is checked against the standard check value before
+the run.
+
+``dv/units/dvfs/tb_dvfs.sv`` drives ``alb_dvfs`` with an arbiter stand-in, a
+regulator model (slew, settle delay, no acknowledge, acknowledges with the
+previous tag or for a superseded request) and an FLL model (lock time, no
+lock, a stale lock before each real one). It does not predict the sequencer
+cycle by cycle. A scoreboard follows the settled VID bound, the settle and
+lock waits, the target and the sequencer's table copy, and checks in every
+cycle that the ports keep the rules of the sequencer section of the
+specification.
+
+Review against the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both testbenches were written together with their units. We read their
+reference code and checks line by line against the Policy, Patch table,
+Sequencer, Registers and "Where requests meet" sections of the interface
+specification, without reading the RTL, and changed the following.
+
+Policy engine:
+
+- PATCH_CTRL bits written together act one after the other in the order
+  CANCEL, REVERT, ARM, so the last one wins. The reference let CANCEL
+  override REVERT and ARM, and REVERT override ARM.
+- A status pulse is expected in the cycle its event is stamped. When PARITY
+  and CRC_FAIL fall due in one cycle, CRC_ERR now follows CRC_FAIL into the
+  next cycle.
+- All 4,096 ROM entries are looked up once from settled P-state 8, so that
+  no delta is clipped, and compared with the rule.
+- A faulty patch entry is looked up on purpose. PARITY used to come only
+  from the collision scenario.
+- The random mix writes one PATCH_CTRL request bit at a time, and ARM is
+  never combined with other bits while the port is locked, because the
+  register file refuses such a write whole. Bits written together are
+  driven in their own test.
+
+Sequencer:
+
+- Tags count up by one per request on each port, and VID, ratio and tag hold
+  between requests. Both tags are 0 in the first cycle after reset, and P0's
+  ratio is requested with tag 1 in the second.
+- No VID request falls in the cycle in which a settle wait ends by its
+  timeout. A VID that is already requested is not requested again while its
+  wait is open. A ratio that is already requested is not requested again
+  while its lock wait is open, except by the lock-timeout retry, which must
+  keep the ratio.
+- An adoption lowers the ratio to what the new table allows at the settled
+  VID, and TABLE_ADOPT comes only after that lock.
+- A raise held at step 6 by droop or by a lower next command must be
+  redirected to a higher command within three cycles.
+- The brake ratio is taken from the table copy of the previous cycle, and
+  the cycle of a TABLE_ADOPT is no longer left out of the brake check.
+- A VID request with the clock running is an error only when the target is
+  P0 or P1. The old check also refused it when the settled P-state was P0
+  or P1, which the steps allow once step 7 has ungated and a redirect
+  follows.
+
+Two checks were left as they were. LOCK_TMO is expected to carry the tag of
+the request that timed out, which the specification does not state. A
+lowering of the ratio is bounded by the maxratio checks and the step 8
+check, and is compared with the target's ratio only at a redirect.
+
+Where the specification is open, the testbenches take these readings:
+
+- A VID above the settled VID is a raise for the settle timeout, and any
+  other VID is a lowering counted from the previous requested VID.
+- A lock that arrives in the cycle in which the lock timeout is reached
+  counts, and no retry follows.
+- For the held raise at a cap tick, "outside fallback" is judged at the
+  lookup of the period boundary.
+- A committed table that differs from the copy only in V2 or VLEAK is not
+  adopted.
+- PATCH_CRC is not written during a check, because the specification does
+  not say which value the check compares.
+
+Results
+~~~~~~~
+
+Four tests fail on the design as it stands. They are marked ``xfail`` in
+their manifests and listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Failure
+   * - policy_ctrl_together
+     - CANCEL and REVERT written together from idle leave the port idle
+       instead of a pending revert, and ARM written with CANCEL or REVERT
+       starts no check.
+   * - policy_evt_collision
+     - The CRC_ERR pulse comes in the cycle of PARITY, one cycle before
+       CRC_FAIL is stamped.
+   * - dvfs_emerg_late, dvfs_random_3
+     - A VID request after a redirect lands in the cycle in which the
+       previous settle wait ends by its timeout. With that one check removed
+       in a local build, both runs passed every other check. dvfs_random_3
+       fails only under Verilator, because the other simulator draws a
+       different stimulus stream.
