@@ -170,6 +170,9 @@ module tb_policy;
   int                  n_collisions = 0;
   int                  n_resets = 0;
 
+  // Known-issue case run alone, from +probe
+  string               probe = "";
+
   // SPECIFICATION FUNCTIONS
   function automatic logic [5:0] rule_entry(policy_idx_t idx);
     int util = int'(idx[11:9]);
@@ -558,8 +561,9 @@ module tb_policy;
     index = (since < 4) ? policy_idx_t'($urandom) : index_hold;
   endtask
 
-  task automatic tick();
-    @(negedge clk);
+  // Drivers, checks and model run in their own processes, because a tick that inlines them at
+  // every call site makes the compiled testbench too large to build in reasonable time.
+  always @(negedge clk) begin
     check_outputs();
     rst_n = !hold_reset;
     patch_crc_exp = crc_exp_next;
@@ -574,10 +578,17 @@ module tb_policy;
     patch_addr_rst = req_addr_rst;
     #1;
     check_lock();
-    @(posedge clk);
+  end
+
+  always @(posedge clk) begin
     model_step();
     cycle++;
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+  task automatic tick();
+    longint now = cycle;
+    wait (cycle == now + 1);
     {req_data_we, req_addr_we, req_arm, req_revert, req_cancel, req_addr_rst} = '0;
   endtask
 
@@ -1007,8 +1018,7 @@ module tb_policy;
 
   // MAIN
   initial begin : main
-    int    soak_operations;
-    string probe;
+    int soak_operations;
     soak_operations = 60;
     void'($value$plusargs("soak=%d", soak_operations));
     if (!$value$plusargs("probe=%s", probe)) probe = "";
