@@ -348,6 +348,10 @@ module tb_dvfs;
           if (int'(fll_ratio) != int'(sb_table[p_target].ratio))
             fail("ratio raise is not the target's ratio");
           if (p_adopting) fail("ratio raised during table adoption");
+        end else if (sb_expect_tmo && evt_redirect && fll_ratio < p_ratio) begin
+          // A redirect in the timeout cycle lowers the one request that follows
+          if (int'(fll_ratio) != int'(sb_table[step.data[3:0]].ratio))
+            fail("lock timeout retry lowered to a ratio other than the redirect target's");
         end else if (sb_expect_tmo && fll_ratio != p_ratio) begin
           fail("lock timeout retried with another ratio");
         end else if (p_lwait && fll_ratio == p_ratio && !sb_expect_tmo) begin
