@@ -229,6 +229,14 @@ class Model {
     instance_id_ = instance_id & 0xFF;
   }
 
+  // Counter start values that a test deposits into the design, mirrored here
+  void deposit_hist(unsigned bin, uint64_t count) { hist_[bin % kHistBins] = count & kHistMax; }
+  void deposit_evt_drops(unsigned total, unsigned since_overflow) {
+    evt_drops = total & 0xFFFF;
+    drops_since_overflow_ = since_overflow & 0xFFFF;
+  }
+  void deposit_tel_drops(unsigned drops) { tel_drops_ = drops & 0xFF; }
+
   // Event log, in the order the FIFO holds it (sequencer events are not predicted)
   std::deque<EventRecord> expected_events;
   unsigned evt_drops = 0;

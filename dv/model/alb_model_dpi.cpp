@@ -154,6 +154,15 @@ int alb_model_irq() { return model.irq(); }
 long long alb_model_hist(int bin) { return static_cast<long long>(model.hist_count(static_cast<unsigned>(bin))); }
 
 
+// COUNTER DEPOSITS
+void alb_model_deposit_hist(int bin, long long count) {
+  model.deposit_hist(static_cast<unsigned>(bin), static_cast<uint64_t>(count));
+}
+void alb_model_deposit_evt_drops(int total, int since_overflow) {
+  model.deposit_evt_drops(static_cast<unsigned>(total), static_cast<unsigned>(since_overflow));
+}
+void alb_model_deposit_tel_drops(int drops) { model.deposit_tel_drops(static_cast<unsigned>(drops)); }
+
 // STATE FOR THE TESTBENCH
 int alb_model_aligned() { return model.aligned(); }
 int alb_model_boundary() { return model.boundary_now(); }
