@@ -1,5 +1,7 @@
 -Isw/include
 -Idv/model
+-Idv/tb
++define+TB_RTL_DEPOSIT
 -CFLAGS -I${PWD}/sw/include
 -f rtl/alb_pcu_sim.f
 dv/tb/alb_tb_plants.sv

@@ -1,5 +1,6 @@
 -Isw/include
 -Idv/model
+-Idv/tb
 -CFLAGS -I${PWD}/sw/include
 rtl/pkg/alb_pkg.sv
 rtl/common/macros/fakeram_256x128.sv

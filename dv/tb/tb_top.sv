@@ -2341,6 +2341,8 @@ module tb_top;
     work_pend = 1'b0;
   endtask
 
+  `include "tb_saturation.svh"
+
   initial begin
     foreach (margin_level[s]) margin_level[s] = 32;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "e2e";
@@ -2381,6 +2383,9 @@ module tb_top;
       "cap_floor": test_cap_floor();
       "est_commit": test_est_commit();
       "limits_rare": test_limits_rare();
+      "sat_hist": test_sat_hist();
+      "sat_evt_drops": test_sat_evt_drops();
+      "sat_tel_drops": test_sat_tel_drops();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
