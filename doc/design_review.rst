@@ -113,8 +113,10 @@ specification and the test or run that covers it. Tests are named as
      - Low
      - Epoch record with time bits 63:40; 48-bit saturating histograms with
        an overflow bit.
-     - tb_top evt_epoch; histogram saturation is not reached by any test
-       (known issue)
+     - tb_top evt_epoch; tb_top sat_hist, sat_evt_drops and
+       sat_tel_drops, which deposit start values below saturation into the
+       counter registers at the top level, because the register file has no
+       unit testbench (sat_hist_w1c is a known issue)
    * - DR-13
      - A stuck droop level 1 blocks later lowerings; an emergency into P1 or
        P0 skips gating; 2-bit tags alias.

@@ -144,6 +144,25 @@ Tests
    * - tel_drop
      - Telemetry never taken for 262 decisions (the counter saturates at
        255 and every TEL_DROP record is checked), then taken half the time.
+   * - sat_hist, sat_hist_w1c
+     - Start values just below 2^48 - 1 in the three bins that count at P8
+       and in one idle bin. The bins saturate and stay there, with HIST_HI
+       bit 31, STATUS.HIST_OVF and ``o_irq`` set. Then a W1C while frozen,
+       a clear while frozen, a clear while saturated bins count, a carry
+       into the high word and a reset. sat_hist_w1c adds a W1C of
+       HIST_OVF while saturated bins keep counting, a case the
+       specification leaves open (known issue).
+   * - sat_evt_drops
+     - The drop counter and the count of the next OVERFLOW record start
+       just below 0xFFFF while a burst holds the log full. Both saturate,
+       the OVERFLOW record carries 0xFFFF, and a second burst leaves the
+       total at 0xFFFF while its own OVERFLOW record counts from zero. A
+       reset clears the total.
+   * - sat_tel_drops
+     - The telemetry drop counter starts at 250 with telemetry never taken.
+       It stops at 255, the record and every TEL_DROP record carry 255, a
+       drop at saturation sets STATUS.TEL_DROP again after a W1C, and a
+       reset clears the counter.
    * - parity_fallback
      - A patch with parity faults switched on a boundary, a patch with a bad
        CRC (fallback), a revert, a cancelled check and a good patch, with
@@ -169,6 +188,18 @@ Tests
    * - resync
      - Syncs on a full boundary, on a plain grid step, in B+1 to B+15, in
        B+16 and off the grid.
+
+Counter deposits
+----------------
+
+Saturation at 2^48 - 1 or 0xFFFF cannot be reached by counting in a
+simulation, so the saturation tests write a start value into the counter
+register of the design with a nonblocking hierarchical assignment at a
+falling edge, and the same value into the model through DPI-C. Both then
+count on from one state and every later read is compared as usual. The
+file list ``dv/tb/files.f`` defines ``TB_RTL_DEPOSIT`` for these writes.
+Without it, as in a netlist run, a deposit fails the test. The design has
+no port, parameter or define for this.
 
 Cover points
 ------------
