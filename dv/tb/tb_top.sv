@@ -2342,6 +2342,7 @@ module tb_top;
   endtask
 
   `include "tb_saturation.svh"
+  `include "tb_seq_events.svh"
 
   initial begin
     foreach (margin_level[s]) margin_level[s] = 32;
@@ -2386,6 +2387,9 @@ module tb_top;
       "sat_hist": test_sat_hist();
       "sat_evt_drops": test_sat_evt_drops();
       "sat_tel_drops": test_sat_tel_drops();
+      "lock_tmo_redirect": test_lock_tmo_redirect();
+      "lock_at_timeout": test_lock_at_timeout();
+      "redirect_at_done": test_redirect_at_done();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
