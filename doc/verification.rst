@@ -163,6 +163,24 @@ Tests
        It stops at 255, the record and every TEL_DROP record carry 255, a
        drop at saturation sets STATUS.TEL_DROP again after a W1C, and a
        reset clears the counter.
+   * - lock_tmo_redirect
+     - A raise to P12 whose FLL stays silent, with a current-limit pin that
+       lowers the command so that REDIRECT falls from two cycles before to
+       two after the LOCK_TMO of the raise. Both records must be logged,
+       LOCK_TMO stamped one cycle after the timeout and REDIRECT one cycle
+       after the lowered command first shows. In the cycle where they meet,
+       REDIRECT must pop first. No drop may be counted.
+   * - lock_at_timeout
+     - A lock with the current tag one cycle before, in and after the cycle
+       in which its wait times out. Before, the raise completes with no
+       LOCK_TMO. After, LOCK_TMO is stamped and the late lock is ignored. In
+       the timeout cycle itself only the absence of drops and the source
+       order are checked.
+   * - redirect_at_done
+     - A current limit that lowers the command from two cycles before to
+       three after the cycle in which a raise completes. Every change of
+       ``o_settled_pstate`` must have its DVFS_DONE record with the new
+       P-state, and no drop may be counted.
    * - parity_fallback
      - A patch with parity faults switched on a boundary, a patch with a bad
        CRC (fallback), a revert, a cancelled check and a good patch, with
@@ -263,6 +281,15 @@ Decisions where the specification is open
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
 - The OVERFLOW record waits while any pending queue holds two entries after
   the cycle's new events are queued.
+- REDIRECT is taken to be stamped in the cycle after the lowered command
+  first shows, the same step as from a lock timeout to LOCK_TMO.
+  lock_tmo_redirect checks that cycle.
+- A lock with the current tag in the cycle in which its wait times out is
+  not given an outcome. lock_at_timeout checks only that nothing is lost in
+  that case.
+- Whether a saturated histogram bin that keeps counting sets
+  STATUS.HIST_OVF again after a W1C is not stated. The model sets it again
+  on the next count. sat_hist_w1c compares the design with the model there.
 
 Coverage
 --------
