@@ -176,6 +176,10 @@ Tests
        LOCK_TMO. After, LOCK_TMO is stamped and the late lock is ignored. In
        the timeout cycle itself only the absence of drops and the source
        order are checked.
+   * - adopt_at_timeout
+     - The lock of a table adoption's ratio drop one cycle before, in and
+       after the cycle in which its wait times out, with the same checks
+       as lock_at_timeout for LOCK_TMO and TABLE_ADOPT.
    * - redirect_at_done
      - A current limit that lowers the command from two cycles before to
        three after the cycle in which a raise completes. Every change of

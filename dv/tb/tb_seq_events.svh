@@ -115,6 +115,11 @@
     drain_log();
   endtask
 
+  task automatic wait_request(input int limit);
+    for (int k = 0; k < limit && seq_request_time < 0; k++) @(negedge clk);
+    require(seq_request_time >= 0, $sformatf("no FLL request for ratio %0d", seq_watch_ratio));
+  endtask
+
   // Starts a raise to P12 with the FLL silent and returns once its ratio request is seen.
   task automatic raise_silent();
     seq_request_time = -1;
@@ -124,7 +129,7 @@
     seq_watch = 1'b1;
     fll_mute = 1'b1;
     vmax_limit(255);
-    while (seq_request_time < 0) @(negedge clk);
+    wait_request(5000);
   endtask
 
   // The lowered command shows two cycles after the current-limit pin. A lock wait that times
@@ -334,4 +339,62 @@
               seq_settled_count
               ));
     end
+  endtask
+
+  // A table adoption whose ratio drop is locked one cycle before, in and after the cycle in which
+  // its wait times out. TABLE_ADOPT follows the lock, so it can meet LOCK_TMO only when a lock in
+  // the timeout cycle itself counts, an outcome the specification does not give.
+  task automatic test_adopt_at_timeout();
+    start_common(1);
+    tel_ready_pct = 100;
+    activity_max  = 0;
+    apb_write(ALB_DVFS_LOCK, SEQ_LOCK_TIMEOUT);
+    apb_write(ALB_QOS_FLOOR, SEQ_ILIM_PSTATE);
+    commit();
+    wait_cycles(1200);
+    wait_settled(20000);
+    for (int offset = -1; offset <= 1; offset++) begin
+      longint lock_time, timeout_time;
+      int lock_record, adopt_record;
+      phase = $sformatf("adoption lock at timeout%s", signed_text(offset));
+      drain_log();
+      seq_request_time = -1;
+      seq_command_drop_time = -1;
+      seq_settled_count = 0;
+      seq_watch_ratio = 420;
+      seq_watch = 1'b1;
+      fll_mute = 1'b1;
+      write_entry(SEQ_ILIM_PSTATE, 140, 420);
+      commit();
+      wait_request(3000);
+      timeout_time = seq_request_time + SEQ_LOCK_TIMEOUT + 1;
+      lock_time = seq_request_time + SEQ_LOCK_TIMEOUT + offset;
+      lock_in(lock_time, timeout_time + 10);
+      fll_mute  = 1'b0;
+      seq_watch = 1'b0;
+      wait_cycles(1500);
+      wait_settled(20000);
+      pop_records();
+      expect_no_drops();
+      expect_source_order();
+      lock_record  = find_record(EVT_LOCK_TMO, seq_request_time);
+      adopt_record = find_record(EVT_TABLE_ADOPT, seq_request_time);
+      $display("[%s] offset %0d: request %0d, lock %0d, LOCK_TMO %0d, TABLE_ADOPT %0d", test_name,
+               offset, seq_request_time, lock_time,
+               lock_record >= 0 ? seq_record_time[lock_record] : -1,
+               adopt_record >= 0 ? seq_record_time[adopt_record] : -1);
+      require(adopt_record >= 0, "no TABLE_ADOPT record");
+      if (offset < 0) require(lock_record < 0, "LOCK_TMO after a lock that came in time");
+      if (offset > 0) begin
+        require(lock_record >= 0 && seq_record_time[lock_record] == timeout_time, $sformatf(
+                "LOCK_TMO missing or not stamped %0d", timeout_time));
+        require(adopt_record < 0 || seq_record_time[adopt_record] > timeout_time,
+                "table adopted on a lock that came after the timeout");
+      end
+      write_entry(SEQ_ILIM_PSTATE, 140, 450);
+      commit();
+      wait_cycles(1200);
+      wait_settled(20000);
+    end
+    require(adoptions >= 6, $sformatf("%0d table adoptions seen, expected 6", adoptions));
   endtask

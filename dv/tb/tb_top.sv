@@ -2390,6 +2390,7 @@ module tb_top;
       "lock_tmo_redirect": test_lock_tmo_redirect();
       "lock_at_timeout": test_lock_at_timeout();
       "redirect_at_done": test_redirect_at_done();
+      "adopt_at_timeout": test_adopt_at_timeout();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
