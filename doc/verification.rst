@@ -166,10 +166,11 @@ Tests
    * - lock_tmo_redirect
      - A raise to P12 whose FLL stays silent, with a current-limit pin that
        lowers the command so that REDIRECT falls from two cycles before to
-       two after the LOCK_TMO of the raise. Both records must be logged,
-       LOCK_TMO stamped one cycle after the timeout and REDIRECT one cycle
-       after the lowered command first shows. In the cycle where they meet,
-       REDIRECT must pop first. No drop may be counted.
+       two after the LOCK_TMO of the raise. REDIRECT must be logged one
+       cycle after the lowered command first shows, and LOCK_TMO one cycle
+       after the timeout wherever the redirect does not end the wait first.
+       In the cycle where they meet, both must be logged and REDIRECT must
+       pop first. No drop may be counted.
    * - lock_at_timeout
      - A lock with the current tag one cycle before, in and after the cycle
        in which its wait times out. Before, the raise completes with no
