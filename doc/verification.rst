@@ -168,6 +168,48 @@ Tests
    * - tel_drop
      - Telemetry never taken for 262 decisions (the counter saturates at
        255 and every TEL_DROP record is checked), then taken half the time.
+   * - sat_hist, sat_hist_w1c
+     - Start values just below 2^48 - 1 in the three bins that count at P8
+       and in one idle bin. The bins saturate and stay there, with HIST_HI
+       bit 31, STATUS.HIST_OVF and ``o_irq`` set. Then a W1C while frozen,
+       a clear while frozen, a clear while saturated bins count, a carry
+       into the high word and a reset. sat_hist_w1c adds a W1C of
+       HIST_OVF while saturated bins keep counting, a case the
+       specification leaves open (known issue).
+   * - sat_evt_drops
+     - The drop counter and the count of the next OVERFLOW record start
+       just below 0xFFFF while a burst holds the log full. Both saturate,
+       the OVERFLOW record carries 0xFFFF, and a second burst leaves the
+       total at 0xFFFF while its own OVERFLOW record counts from zero. A
+       reset clears the total.
+   * - sat_tel_drops
+     - The telemetry drop counter starts at 250 with telemetry never taken.
+       It stops at 255, the record and every TEL_DROP record carry 255, a
+       drop at saturation sets STATUS.TEL_DROP again after a W1C, and a
+       reset clears the counter.
+   * - lock_tmo_redirect
+     - A raise to P12 whose FLL stays silent, with a current-limit pin that
+       lowers the command so that REDIRECT falls from two cycles before to
+       two after the LOCK_TMO of the raise. REDIRECT must be logged one
+       cycle after the lowered command first shows, and LOCK_TMO one cycle
+       after the timeout wherever the redirect does not end the wait first.
+       In the cycle where they meet, both must be logged and REDIRECT must
+       pop first. No drop may be counted.
+   * - lock_at_timeout
+     - A lock with the current tag one cycle before, in and after the cycle
+       in which its wait times out. Before, the raise completes with no
+       LOCK_TMO. After, LOCK_TMO is stamped and the late lock is ignored. In
+       the timeout cycle itself only the absence of drops and the source
+       order are checked.
+   * - adopt_at_timeout
+     - The lock of a table adoption's ratio drop one cycle before, in and
+       after the cycle in which its wait times out, with the same checks
+       as lock_at_timeout for LOCK_TMO and TABLE_ADOPT.
+   * - redirect_at_done
+     - A current limit that lowers the command from two cycles before to
+       three after the cycle in which a raise completes. Every change of
+       ``o_settled_pstate`` must have its DVFS_DONE record with the new
+       P-state, and no drop may be counted.
    * - parity_fallback
      - A patch with parity faults switched on a boundary, a patch with a bad
        CRC (fallback), a revert, a cancelled check and a good patch, with
@@ -281,6 +323,18 @@ We also checked the stimulus against the same sections. The coverage checks
 above were added, and the droop stimulus was widened to thresholds and HYST
 over their whole fields, a release with HOLD 0 and a release after a HOLD
 of 65535. The unit matched its reference in every added case.
+
+Counter deposits
+----------------
+
+Saturation at 2^48 - 1 or 0xFFFF cannot be reached by counting in a
+simulation, so the saturation tests write a start value into the counter
+register of the design with a nonblocking hierarchical assignment at a
+falling edge, and the same value into the model through DPI-C. Both then
+count on from one state and every later read is compared as usual. The
+file list ``dv/tb/files.f`` defines ``TB_RTL_DEPOSIT`` for these writes.
+Without it, as in a netlist run, a deposit fails the test. The design has
+no port, parameter or define for this.
 
 Cover points
 ------------
@@ -410,6 +464,15 @@ Decisions where the specification is open
 - An idle sequencer starts a transition, and a busy one redirects, on the
   command of the next cycle at the earliest, and waits for a retry after a
   lock timeout unless a redirect to a lower ratio replaces it.
+- REDIRECT is taken to be stamped in the cycle after the lowered command
+  first shows, the same step as from a lock timeout to LOCK_TMO.
+  lock_tmo_redirect checks that cycle.
+- A lock with the current tag in the cycle in which its wait times out is
+  not given an outcome. lock_at_timeout checks only that nothing is lost in
+  that case.
+- Whether a saturated histogram bin that keeps counting sets
+  STATUS.HIST_OVF again after a W1C is not stated. The model sets it again
+  on the next count. sat_hist_w1c compares the design with the model there.
 
 Four-instance harness
 ---------------------
