@@ -823,8 +823,10 @@ with a new tag.
 
 Timing details. With a request in cycle r, a settle timeout of N cycles
 ends in cycle r+N and a lock timeout in cycle r+LOCK_TIMEOUT; LOCK_TMO and
-the retry show in the next cycle. A VID request never falls in the cycle in
-which the previous settle wait ends. A brake request may follow another FLL
+the retry show in the next cycle. A lock with the current tag in cycle
+r+LOCK_TIMEOUT ends the wait, and no LOCK_TMO or retry follows. REDIRECT is
+stamped in the cycle after the lower command first shows. A VID request
+never falls in the cycle in which the previous settle wait ends. A brake request may follow another FLL
 request in the next cycle, each with its own tag. The brake ratio is taken
 from the table copy and BRAKE_PSTATE of the previous cycle. A command change
 during a table adoption waits until the adoption is done.
@@ -947,7 +949,9 @@ Residency histograms
 Every cycle out of reset, unless CTRL.HIST_FREEZE is set, the bins of the
 settled P-state, the droop level and ``o_issue_throttle`` each count one.
 Counters are 48 bits, saturate, and set a sticky overflow bit (HIST_HI bit
-31) and STATUS.HIST_OVF. CTRL.HIST_CLEAR zeroes every counter and overflow
+31) and STATUS.HIST_OVF. STATUS.HIST_OVF is set only when an overflow bit
+goes from 0 to 1, so after a W1C it stays clear while a saturated bin keeps
+counting, until another bin overflows or the bins are cleared. CTRL.HIST_CLEAR zeroes every counter and overflow
 bit in the next cycle; a clear and an increment in the same cycle leave 0.
 A count read in cycle c includes every cycle before c. HIST_LO and HIST_HI
 are read live, so software sets HIST_FREEZE to read a coherent 48-bit

@@ -750,8 +750,8 @@ void Model::step(const Inputs &in) {
     const unsigned bins[3] = {settled_visible_, 16 + droop_level_, 20 + (now.issue_throttle & 3)};
     for (unsigned bin : bins) {
       if (hist_[bin] == kHistMax) {
+        if (!hist_ovf_[bin]) status_set_ |= ALB_ST_HIST_OVF;
         hist_ovf_[bin] = true;
-        status_set_ |= ALB_ST_HIST_OVF;
       } else {
         hist_[bin]++;
       }
