@@ -42,7 +42,7 @@ Results
 -------
 
 These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The whole run took 100 s.
+was busy with other jobs. The whole run took 249 s.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -59,47 +59,47 @@ depth.
    * - arb_prove
      - smtbmc yices
      - k-induction, 4
-     - 2 s
+     - 1 s
      - pass
    * - arb_cover
      - smtbmc yices
      - cover, 6
-     - 2 s
+     - 1 s
      - all 3 reached
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 29 s
+     - 18 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 9 s
+     - 2 s
      - all 2 reached
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 107 s
+     - 205 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 35 s
+     - 11 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 6 s
+     - 3 s
      - all 2 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 3 s
+     - 2 s
      - pass
    * - sched_cover
      - smtbmc yices
      - cover, 24
-     - 2 s
+     - 1 s
      - all 2 reached
    * - droop_prove
      - smtbmc yices
@@ -109,11 +109,11 @@ depth.
    * - droop_cover
      - smtbmc yices
      - cover, 8
-     - 2 s
+     - 1 s
      - all 2 reached
 
 No unit has a size parameter, so
-every proof runs at the shipped sizes (16 P-states, 7 event sources with
+every proof runs at the shipped sizes (16 P-states, 8 event sources with
 two-entry queues, a 128-record FIFO, a 1,000-cycle grid and 400-cycle
 windows). The long counters of the scheduler are covered by helper
 invariants rather than by depth.
@@ -205,6 +205,12 @@ DVFS sequencer
      - A regulator request is one cycle long, and each request on either port comes with the next tag while the tag never moves without one.
    * - ``f_no_step_in_wait``
      - While a lock or settle wait is pending (a lock wait whose target ratio is not below the requested one, or a settle wait whose target VID is the requested one), the next cycle has no VID request, no gate or retention change and no ratio rise. The brake, a lowering redirect and a lock-timeout retry may still request a ratio that is not higher.
+   * - ``f_limit_register``
+     - The registered ratio limit that the raise decision reads equals maxratio of the settled VID in the table copy in every cycle.
+   * - ``f_settle_in_run``
+     - A settle wait is pending only while a transition is in flight, so an adoption never meets one.
+   * - ``f_step_event_single``
+     - REDIRECT, TABLE_ADOPT and DVFS_DONE are never due in one cycle, so the step lane loses none of them.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the
@@ -234,8 +240,8 @@ grid step and window start.
      - At most one of slots 1 to 15 is high.
    * - ``f_slot_chain``
      - Slot k (1 to 15) is high exactly k cycles after the latest boundary. A restarting sync is a new boundary, so the chain of the abandoned one stops there.
-   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``, ``f_slot17_after_16``
-     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, fires only then or in the cycle of a restart at B+16, and slot 17 always follows slot 16.
+   * - ``f_chain_reaches_16``, ``f_slot16_from_bnd``
+     - Slot 16 follows every boundary after 16 cycles unless a restart arrives first, and fires only then or in the cycle of a restart at B+16.
    * - ``f_bnd_spacing``
      - Boundaries are at least 1,000 cycles apart unless ``i_gsync`` restarts the grid.
    * - ``f_win_spacing``
@@ -279,12 +285,13 @@ are free in every cycle.
 Checking the checkers
 ---------------------
 
-Each job was run against copies of the RTL with one-line faults, 13 in all
+Each job was run against copies of the RTL with one-line faults, 14 in all
 (for example a tie that binds at equal ceilings, an emergency flag without
 a lowering, a release to level 0, an unmasked restart, a 399-cycle window,
 a settled VID that jumps on request, a settle wait that does not hold the
-steps, a lost lowering step, a queue shift that loses order, a write into a
-full FIFO and a wrong head load). Every fault ended the proof without a
+steps, a lost lowering step, a registered ratio limit that misses a table
+adoption, a queue shift that loses order, a write into a full FIFO and a
+wrong head load). Every fault ended the proof without a
 pass.
 
 Simulation twins
@@ -301,7 +308,7 @@ In simulation the event log tracks an event whenever ``i_gtime[3:0]`` is 5,
 from the source given by ``i_gtime[6:4]``. The RAM-word helper is off
 there, because the checker has no view of the macro's contents.
 
-With the checkers bound, all 20 DVFS and 4 droop unit tests passed in both
+With the checkers bound, all 21 DVFS and 4 droop unit tests passed in both
 simulators, and so did the top-level tests e2e (seeds 1 and 3),
 reset_midtraffic, evt_burst and resync. No checker message was raised in
 any of these runs.
@@ -314,6 +321,9 @@ Not covered
   the OVERFLOW record after drops is not followed.
 * The EPOCH and OVERFLOW records' contents, the head refill wait state and
   the APB side of the event log belong to the register file tests.
+* Order between sources is not proved. Two sequencer records of one cycle
+  (REDIRECT on DVFS, LOCK_TMO on DVFS_LOCK) leave in source order because
+  the writer takes the lowest non-empty queue.
 * The sequencer's step order (voltage before frequency and the gate and
   retention steps) and the single transition in flight rest on the unit's
   own assertions and its testbench. The proof covers the invariants that

@@ -5,14 +5,29 @@ The top-level testbench ``dv/tb/tb_top.sv`` drives one ``alb_pcu`` with
 behavioural plants (regulator, FLL, thermal sensor) and compares it every
 cycle with the C++ transaction-level model in ``dv/model``, which is written
 from the interface specification alone. The model is stepped through DPI-C
-with the inputs of each cycle and predicts the outputs of the next one. The
-sequencer is the one unit it does not model: its regulator and FLL
-handshakes are taken as observed, and the testbench checks them against
-invariants instead.
+with the inputs of each cycle and predicts the outputs of the next one.
+
+The model also predicts the DVFS sequencer. From the command it predicts,
+the brake pin, the droop level, the committed P-state table and the
+sequencer configuration, and from the settle acknowledges and lock
+indications that the plants return, it works out the ordered list of steps:
+regulator requests (VID and tag), FLL requests (ratio and tag), clock gate
+and retention changes, settled P-state changes and the events DVFS_DONE,
+LOCK_TMO, REDIRECT and TABLE_ADOPT. The specification fixes the cycle of
+only some of these, so the model checks each step against a window and
+then follows the cycle in which the design took it (see "Sequencer timing"
+below). The settled P-state that the quantizer, the estimator, telemetry,
+LIVE and the histograms use is the model's own, which moves only on a
+completion the model expects. The voltage-transition flag is high from the
+cycle of a checked VID request to the cycle of its acknowledge or timeout
+and selects the guard set in the model's droop responder, so it is compared
+through the droop outputs.
 
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
-seeds. Every test ends with a sweep of the status, live, patch, telemetry
-drop and event count registers and all 24 histogram bins, so those reads are
+seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
+idle and draining the event log, so every record logged in the run is
+compared, and then with a sweep of the status, live, patch, telemetry drop
+and event count registers and all 24 histogram bins, so those reads are
 compared in every run.
 
 Checks
@@ -25,13 +40,22 @@ Each cycle the testbench compares with the model:
   ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``;
 - every field of a valid telemetry record;
 - ``o_pslverr`` of every access, and the read data of every register the
-  model predicts (all but the sequencer busy bit of LIVE, and the cap
-  ceiling field of LIVE from B to B+16 of a cap tick, where the
-  specification leaves its update cycle open);
-- EVT_COUNT, whenever no sequencer record can be in the FIFO;
+  model predicts (the sequencer busy bit of LIVE only while the sequencer is
+  idle with nothing pending, the settled field of LIVE outside the window of
+  a completion, and the cap ceiling field of LIVE outside B to B+16 of a cap
+  tick, where the specification leaves its update cycle open);
+- the sequencer ports: every ``o_reg_req`` and ``o_fll_req`` with its VID or
+  ratio and its tag (the previous tag plus one), every change of
+  ``o_clk_gate``, ``o_retain`` and ``o_settled_pstate``, and the held values
+  of ``o_reg_vid``, ``o_reg_tag``, ``o_fll_ratio`` and ``o_fll_tag``;
+- EVT_COUNT, while the sequencer is idle with nothing pending and no record
+  has been written in the last 3 cycles, because the specification does not
+  give the cycle in which a written record is first counted;
 - each popped event record (code, data, low timestamp byte, and the high
   word in the following EVT_HI read). Sequencer records (0x40 to 0x44) are
-  not predicted and are skipped.
+  matched in their own order and the others in theirs, where two records
+  stamped within 16 cycles of each other may swap, because a sequencer
+  stamp inside its window can move a record of another source by a slot.
 
 The invariants, checked every cycle in every test, are:
 
@@ -170,6 +194,94 @@ Tests
      - Syncs on a full boundary, on a plain grid step, in B+1 to B+15, in
        B+16 and off the grid.
 
+Estimator and droop responder testbenches
+-----------------------------------------
+
+``dv/units/droop/tb_droop.sv`` and ``dv/units/est/tb_est.sv`` drive one
+unit each and compare every output in every cycle with a reference written
+in the testbench. Their tests are listed in the two ``tests.list`` files
+and run in both simulators.
+
+The droop reference is a class that takes the inputs of one cycle and
+returns the stretch, throttle, level, DROOP event and status strobe of the
+next, following the droop responder section of the interface
+specification. The testbench also measures the latency of every fresh
+crossing from the unit's outputs alone and fails unless every stretch comes
+at 2 cycles and every throttle at 3. At the end of a run it fails if any of
+these was not reached:
+
+- every rise between levels 0 to 3 and every step down by one level;
+- margins one below and at each threshold of each monitor, level and set;
+- a rise made only by the guard set;
+- a counted code with a margin exactly at threshold plus HYST, and a code
+  one below that stops the count;
+- a hold count broken before it reached HOLD, and step-downs with HOLD 0,
+  with HOLD of 2 or more and under the guard set;
+- a margin that is below threshold plus HYST but would pass it if the sum
+  were cut to the 6-bit width of the fields.
+
+The estimator reference (``est_ref.cpp``) computes each window in the order
+of the specification, with the same clamps and rounding, and the testbench
+compares all five results bit for bit in the cycle they are due and checks
+that they hold otherwise. A double-precision version bounds the fixed-point
+one, within 0.5% for values above 200 times the truncation bound printed in
+the log and within that bound below. The random tests end with a report from
+the fixed-point reference and fail unless a D of 2^32 or more, an event sum
+of 2^16 or more, the dynamic, leakage and P1us clamps, all 16 leakage
+segments with a slope term, all 16 P-states and, for each EWMA, an update
+rounded up and one rounded down were reached. The report also counts the
+updates at each shift. The clamps of s at 2^32-1 and of A at 65535 cannot be
+reached with 16-bit weights and at most 15 events a cycle, because D / 2^12
+stays below 3.1 million and A below 48,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - droop_rand_s1 to _s3, droop_long_s7
+     - A level-3 crossing in the first cycle after reset, a release with a
+       short hold and one with HOLD 0, a guard-only case, then random
+       margins near the thresholds and release points with bubbles, random
+       configurations with thresholds and HYST over their whole field
+       widths, the guard select held or toggled and resets of one to three
+       cycles in mid-traffic. The run ends with a hold of 65535 codes that
+       is first broken one code short of the count.
+   * - est_seed1 to est_seed3
+     - 800 windows of random activity phases in four segments, the first
+       three ended by a reset inside a window, configuration and state
+       changes at the window edges and during the operation list, and
+       windows that start in the first cycle after reset.
+   * - est_ewma_carry
+     - For each EWMA shift from 1 to 15, one window that sets the state
+       and one whose update ends exactly at a carry, so that 2^-12 mW more
+       input would change P10, P100 and P1ms. The testbench checks in the
+       fixed-point reference that every one of these 45 updates is at a
+       carry.
+
+The unit ports are not in the specification. The testbenches take
+``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as
+the sequencer's voltage-transition flag itself. At the block ports the
+top-level testbench compares the droop outputs with the model every cycle,
+and the estimator results through register reads and telemetry records.
+
+We read both references line by line against the droop responder and
+estimator sections of the interface specification, the P-state table and
+the reset values of the DROOP_TH, DROOP_GTH, DROOP_REL, EST_K, EST_W and
+LEAK registers. The RTL was not read. Every threshold, level rule, guard
+select, hold rule and output latency of the droop reference, and every
+width, clamp, rounding and step order of the estimator reference, agrees
+with the specification, so no expected value was changed. One point is
+open in the specification. When HOLD is lowered below a count already
+running, the reference steps down on the next counted code, reading
+"reaches" as "has reached".
+
+We also checked the stimulus against the same sections. The coverage checks
+above were added, and the droop stimulus was widened to thresholds and HYST
+over their whole fields, a release with HOLD 0 and a release after a HOLD
+of 65535. The unit matched its reference in every added case.
+
 Cover points
 ------------
 
@@ -220,6 +332,55 @@ coverage data (``--coverage-user``). They use plain coverpoints only.
        limits_rare (CFG_ERR, LOCK_TMO), dr7_table_commit (TABLE_ADOPT),
        tel_drop (TEL_DROP), e2e (DROOP, LIMIT_ON)
 
+Sequencer timing
+----------------
+
+These sequencer cycles are exact and checked as such:
+
+- the brake request 3 cycles after the pin, with the ratio of BRAKE_PSTATE
+  in the table copy of the cycle before;
+- the retry and LOCK_TMO in cycle r+LOCK_TIMEOUT+1 for a request in cycle r,
+  with STATUS.LOCK_TMO one cycle later;
+- a ratio raise only if, in the cycle before it shows, the droop level is 0,
+  the next command is not below the target and ``maxratio`` of the settled
+  VID reaches the target's ratio;
+- no VID request in the cycle in which a settle timeout ends;
+- the requested ratio at most ``maxratio`` of the settled VID in the
+  sequencer's table copy, in every cycle after the boot lock.
+
+The specification gives no latency for the other steps. We allow these
+windows:
+
+- a step must show within 4 cycles of the cycle in which it becomes the
+  first applicable one (the end of a wait, a gate or retention change, or a
+  command change), plus 4 cycles for each step before it that shows on no
+  port (a transition start, a redirect, a table copy). A step that the model
+  predicted before a redirect is accepted in that window too, and the
+  redirect then continues from it;
+- the boot FLL request must show in the first or the second cycle after
+  reset;
+- DVFS_DONE is stamped in the cycle before the new settled P-state shows or
+  in that cycle, or inside the step window when the settled P-state does
+  not change;
+- REDIRECT is stamped from the cycle before the lower command shows to the
+  cycle after it. During the boot lock wait it may be stamped from the first
+  cycle the command is below P2, because the specification does not say
+  whether that wait belongs to the boot transition;
+- TABLE_ADOPT is stamped inside the step window after the adoption's lock.
+
+A completion that leaves the settled P-state as it was shows on no port. If
+the command changes inside its window, the model treats its DVFS_DONE, and a
+REDIRECT raised inside the window of a transition start, as optional,
+because the sequencer may have taken the start after the change. An
+optional record that is missing is not a failure, and the FIFO count is not
+compared again until the log is drained.
+
+Near a full FIFO the stamp of a sequencer record inside its window decides
+which record takes the last slot, and so how many later events are dropped.
+Once a sequencer window has met a FIFO within two records of full, the drop
+count (EVT_COUNT bits 31:16 and the data of OVERFLOW records) is not compared
+until the next reset.
+
 Decisions where the specification is open
 -----------------------------------------
 
@@ -232,6 +393,278 @@ Decisions where the specification is open
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
 - The OVERFLOW record waits while any pending queue holds two entries after
   the cycle's new events are queued.
+- REDIRECT data is {old T, new T} with each P-state in four bits, (old T x
+  16) + new T. TABLE_ADOPT and LOCK_TMO data are not compared, because the
+  specification gives none.
+- After a table adoption a transition to the command always runs and ends
+  with DVFS_DONE, even when the command is the settled P-state.
+- A brake request taken while the sequencer is idle makes it wait for the
+  lock as in a transition to the settled P-state, so the lower command then
+  raises REDIRECT.
+- A settle acknowledge in the cycle of a new VID request carries the old
+  tag, so it does not count. Only a settle timeout ends a wait in that cycle.
+- A settle wait counts from the settled VID when the new VID is above it,
+  and from the previous requested VID otherwise.
+- The sequencer's table copy is compared with the committed table on VID
+  and ratio only.
+- An idle sequencer starts a transition, and a busy one redirects, on the
+  command of the next cycle at the earliest, and waits for a retry after a
+  lock timeout unless a redirect to a lower ratio replaces it.
+
+Four-instance harness
+---------------------
+
+The harness (``dv/harness``) is a Verilator model of ``alb_quad.sv``, four
+``alb_pcu`` instances on one clock, ``i_gtime`` and ``i_gsync``, driven from
+C++ plant models: a regulator with latency, slew and settle, an FLL with lock
+time, a thermal RC network, margin monitors driven by a current-step model,
+and an activity generator built from inference phases. Each instance has its
+own reset, APB driver, budget mailbox and plants. It runs only under
+Verilator, because it is a C++ program.
+
+Every instance has its own copy of the transaction-level model in
+``dv/model``, the one that ``tb_top`` steps through DPI-C. The harness feeds
+it in every cycle, as ``tb_top`` does, with the port traffic of its instance:
+reset, global time and sync, instance number, completed APB accesses, budget
+mailbox, telemetry ready, margin codes, event increments, thermal
+acknowledge and temperature, current-limit alert, brake pin, work pending,
+and the regulator and FLL handshakes with the settled P-state as observed on
+the ports. The plants answer the design, so the model sees exactly what the
+instance sees. A comparison starts in the cycle after the first reset cycle.
+
+Model comparison
+~~~~~~~~~~~~~~~~
+
+In every cycle of every harness test, and for each instance, we compare with
+the model:
+
+- ``o_cmd_valid``, ``o_cmd_pstate``, ``o_cmd_reason`` and ``o_cmd_emerg``,
+  so every command is checked for value, reason, emergency flag and cycle
+- for each decision the model loads, that it leaves exactly at B+16 of the
+  model's boundary
+- ``o_issue_throttle``, ``o_droop_stretch``, ``o_droop_throttle``,
+  ``o_therm_req``, ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``
+- every field of each telemetry record
+- ``o_pslverr`` of every APB access, and the read data of every register
+  whose value the model fixes in that cycle, under the model's mask
+
+A mismatch fails the test and prints the instance, the cycle, the offset from
+the last boundary, and the expected and seen values. Each test prints how
+many commands, telemetry records and APB accesses were compared, and fails
+if no decision was compared.
+
+The model does not predict the sequencer, so these are left open:
+
+- the regulator, FLL, clock gate and retention outputs and the settled
+  P-state, which are checked by the plant checks below
+- event records, EVT_COUNT and the sequencer busy bit of LIVE
+- STATUS.EVT_OVF once a sequencer record has been logged, because the
+  design's FIFO then holds records the model does not count and can overflow
+  first. ``o_irq`` is not compared in a cycle in which only that bit could
+  decide it.
+
+Plant and invariant checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness keeps checks of its own, written from the specification
+independently of the model:
+
+- every command at B+16 of a boundary predicted by the harness's own
+  timebase, and no rise outside B+16
+- the telemetry record against the harness's snapshot of B
+- the command against every limit ceiling of the cycle before, and the FLL
+  ratio at most the brake ratio 3 cycles after the pin
+- the requested and the plant FLL ratio at most ``maxratio`` of the plant's
+  rail in every cycle
+- no VID request during a lock wait, no frequency raise before the settle
+  acknowledge or timeout, above the command's ratio or with droop level 1 or
+  above, and no gate or retention change during a handshake
+- the droop outputs against a level model of the margin codes
+- estimator reads against the fixed-point and double-precision models
+- instances with the same sync history load their commands in the same
+  cycles
+
+Harness tests
+~~~~~~~~~~~~~
+
+The tests are listed in ``dv/harness/tests.list``, one seed each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it covers
+   * - droop_latency
+     - 1,500 us of droops of 1 to 12 cycles on random monitors, with brake
+       and current-limit pulses, budget updates and background APB traffic.
+       Stretch and throttle latency of at least 1,000 crossings.
+   * - b16_shortest
+     - 2,000 consecutive periods at PERIOD 1 with background APB traffic,
+       patch loads and switches and budget updates. One instance takes
+       telemetry 30% of the time.
+   * - cap_step_p4, cap_step_p64
+     - Load and budget steps at PERIOD 4 and 64. The 100 us average power
+       must stay within 3% of budget from 300 us after each step, and the
+       command span within one P-state.
+   * - est_accuracy
+     - Estimator reads with different weights and shifts per instance and
+       two off-grid syncs.
+   * - corner_droop_vraise
+     - A droop a few cycles into every VID raise, half of them crossing only
+       the guard set. Two instances settle by timeout.
+   * - corner_trip_before_fraise
+     - A trip from 3 cycles before to 3 cycles after the settle acknowledge
+       that allows a frequency raise, four times at each offset.
+   * - corner_stale3
+     - A thermal sensor silent until STALE binds at the third silent
+       period boundary, then answering again, at PERIOD 4, 1 and 7.
+   * - corner_reset_midslew
+     - Resets of 1 to 40 cycles in mid-period while the regulator slews,
+       each followed by an APB read in the first cycle after reset.
+   * - dr9_period_skew
+     - PERIOD written at different times in each instance. The boundaries
+       must be the same in every instance after the next sync.
+   * - model_random
+     - 2,000 us at PERIOD 1, 2, 4 and 5 with limit, floor, policy and cap
+       settings rewritten and committed every 62.5 us, forced temperatures,
+       silent sensor spells, brake and current-limit pulses, droops, patch
+       loads with changed and parity-faulty entries and some with a wrong
+       CRC, patch reverts and cancels, histogram freeze and clear, random
+       register reads, a restarting sync in B+5 of a cap tick, another in
+       B+16, and a sync on a full boundary. Register traffic starts after
+       S0, because a read in S0 is the open case of sync_cycle_access.
+   * - reset_sync_edges
+     - Three instances leave reset so that a sync falls in their last reset
+       cycle, in the first cycle after reset and in the second. The first
+       is ignored and the other two align.
+   * - patch_ctrl_apart
+     - PATCH_CTRL requests written one at a time so that they meet: a
+       revert cancelled before its boundary, a check cancelled or reverted,
+       a pending revert dropped by ARM, reverts and cancels with nothing
+       pending, and a revert out of fallback.
+   * - patch_ctrl_together
+     - ARM, REVERT and CANCEL written together in each combination, and
+       REVERT with ARM over a pending revert. Marked as a known failure
+       (see below).
+   * - sync_cycle_access
+     - Register reads and writes completing in S0, in later sync cycles, in
+       the cycle of a restarting sync and in a boundary with a commit.
+       Marked as a known failure (see below).
+
+Results
+~~~~~~~
+
+The counts below are from the harness tests of ``make test``, summed over
+the four instances. A command is a cycle in which the model or the design
+raises ``o_cmd_valid``. There was no mismatch outside the two known
+failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Test
+     - Commands
+     - At B+16
+     - Lowered by a limit
+     - Telemetry records
+     - APB accesses
+   * - droop_latency
+     - 1,070
+     - 600
+     - 470
+     - 600
+     - 309,111
+   * - b16_shortest
+     - 8,004
+     - 8,004
+     - 0
+     - 8,004
+     - 3,076,770
+   * - cap_step_p4
+     - 800
+     - 800
+     - 0
+     - 800
+     - 44
+   * - cap_step_p64
+     - 800
+     - 800
+     - 0
+     - 800
+     - 44
+   * - est_accuracy
+     - 569
+     - 568
+     - 1
+     - 568
+     - 28,002
+   * - corner_droop_vraise
+     - 780
+     - 640
+     - 140
+     - 640
+     - 40
+   * - corner_trip_before_fraise
+     - 112
+     - 84
+     - 28
+     - 84
+     - 48
+   * - corner_stale3
+     - 729
+     - 668
+     - 61
+     - 668
+     - 42
+   * - corner_reset_midslew
+     - 540
+     - 540
+     - 0
+     - 540
+     - 790
+   * - dr9_period_skew
+     - 208
+     - 208
+     - 0
+     - 208
+     - 53
+   * - model_random
+     - 2,065
+     - 1,724
+     - 341
+     - 1,724
+     - 800,811
+   * - reset_sync_edges
+     - 54
+     - 54
+     - 0
+     - 54
+     - 31
+   * - patch_ctrl_apart
+     - 28
+     - 28
+     - 0
+     - 28
+     - 94
+
+Known failures
+~~~~~~~~~~~~~~
+
+Two harness tests are marked as known failures in the manifest.
+
+- patch_ctrl_together. The specification has bits written together act in
+  the order CANCEL, REVERT, ARM, the newest winning, so ARM written with
+  REVERT or CANCEL starts a check, and REVERT written with CANCEL leaves a
+  pending revert. The design lets CANCEL win over both and REVERT over ARM.
+  The model follows the specification.
+- sync_cycle_access. The specification does not say from which cycle
+  LIVE.aligned reads 1. The model follows the conventions, in which a
+  register loaded from an input of cycle c shows the new value in c+1, so a
+  read completing in S0 returns 0, as PERIOD_ACT and BUDGET_ACT return
+  their old values in a sync or boundary cycle. The design returns 1 in S0.
+  The case stays open until the specification settles it.
 
 Coverage
 --------
@@ -300,8 +733,9 @@ Sequencer:
 - No VID request falls in the cycle in which a settle wait ends by its
   timeout. A VID that is already requested is not requested again while its
   wait is open. A ratio that is already requested is not requested again
-  while its lock wait is open, except by the lock-timeout retry, which must
-  keep the ratio.
+  while its lock wait is open, except by the lock-timeout retry. The retry
+  keeps the ratio, or takes the lower ratio of a REDIRECT raised in the same
+  cycle.
 - An adoption lowers the ratio to what the new table allows at the settled
   VID, and TABLE_ADOPT comes only after that lock.
 - A raise held at step 6 by droop or by a lower next command must be
@@ -346,7 +780,8 @@ their manifests and listed as known issues.
    * - policy_ctrl_together
      - CANCEL and REVERT written together from idle leave the port idle
        instead of a pending revert, and ARM written with CANCEL or REVERT
-       starts no check.
+       starts no check. The harness test patch_ctrl_together fails on the
+       same rule.
    * - policy_evt_collision
      - The CRC_ERR pulse comes in the cycle of PARITY, one cycle before
        CRC_FAIL is stamped.

@@ -14,48 +14,13 @@
 #include "estimator.h"
 #include "fll.h"
 #include "margin.h"
+#include "ports.h"
+#include "reference.h"
 #include "regulator.h"
 #include "spec.h"
 #include "thermal.h"
 
 namespace harness {
-
-struct Outputs {
-  uint32_t prdata;
-  bool pready, pslverr, irq;
-  bool therm_req;
-  bool reg_req;
-  int reg_vid, reg_tag;
-  bool fll_req;
-  int fll_ratio, fll_tag;
-  bool clk_gate, retain, stretch, throttle;
-  int issue_throttle;
-  bool budget_ready, tel_valid;
-  uint32_t tel_words[5];
-  bool cmd_valid;
-  int cmd_pstate, cmd_reason;
-  bool cmd_emerg;
-  int settled;
-};
-
-struct Inputs {
-  bool rst_n = false;
-  bool psel = false, penable = false, pwrite = false;
-  uint32_t paddr = 0, pwdata = 0, pstrb = 0;
-  std::array<uint32_t, kMonitors> margin_code = {~0u, ~0u, ~0u, ~0u};
-  std::array<int, kEvents> event_inc = {};
-  bool therm_ack = false;
-  int therm_temp = 0;
-  bool reg_ack = false;
-  int reg_ack_tag = 0;
-  bool reg_ilim = false;
-  bool fll_lock = false;
-  int fll_lock_tag = 0;
-  bool brake = false, work_pend = false;
-  bool budget_valid = false;
-  uint32_t budget = 0;
-  bool tel_ready = true;
-};
 
 using ApbDone = std::function<void(uint32_t data, bool error, uint64_t cycle)>;
 
@@ -116,7 +81,7 @@ class Lane {
   void write(uint32_t addr, uint32_t data, ApbDone done = nullptr);
   void write_strb(uint32_t addr, uint32_t data, uint32_t strb, ApbDone done = nullptr);
   void read(uint32_t addr, ApbDone done);
-  void write_cfg(uint32_t addr, uint32_t data);  // shadow register
+  void write_cfg(uint32_t addr, uint32_t data, ApbDone done = nullptr);  // shadow register
   void commit();
   void send_budget(uint32_t milliwatts) { budgets_.push_back(milliwatts); }
   void assert_reset(int cycles) { reset_left_ = cycles; }
@@ -126,6 +91,12 @@ class Lane {
   void enable_est_reads(bool enable) { est_reads_ = enable; }
   void enable_background_apb(bool enable) { background_apb_ = enable; }
   void enable_patch_loads(bool enable) { patch_loads_ = enable; }
+  // Share of patch entries changed or made faulty, and of loads armed with a wrong CRC
+  void set_patch_variation(double changed, double faulty, double bad_crc) {
+    patch_changed_ = changed;
+    patch_faulty_ = faulty;
+    patch_bad_crc_ = bad_crc;
+  }
   void fail(uint64_t cycle, const std::string &message);
 
   // STATE SEEN BY TESTS
@@ -151,6 +122,7 @@ class Lane {
   int settled_vid() const { return settled_vid_; }
   uint64_t reset_release() const { return reset_release_cycle_; }
   std::mt19937_64 &rng() { return rng_; }
+  const ModelTally &model_tally() const { return reference_.tally(); }
 
   // PLANTS
   Regulator regulator;
@@ -191,8 +163,10 @@ class Lane {
 
   int id_;
   std::mt19937_64 rng_;
+  Reference reference_;
   ApbDriver apb_;
   Config active_, shadow_;
+  Config ceiling_config_;  // active copy of the cycle before
   bool commit_pending_ = false;
   uint64_t commit_written_ = 0;
 
@@ -208,6 +182,8 @@ class Lane {
   double tel_ready_rate_ = 1.0;
   bool est_reads_ = false, background_apb_ = false, patch_loads_ = false;
   int patch_stage_ = 0;
+  double patch_changed_ = 0, patch_faulty_ = 0, patch_bad_crc_ = 0;
+  bool patch_crc_wrong_ = false;
 
   // Timebase prediction
   bool aligned_ = false;

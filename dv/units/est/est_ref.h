@@ -48,6 +48,20 @@ struct RealResult {
   double util;
 };
 
+// Windows that reached each case of the arithmetic
+struct Coverage {
+  uint32_t d_wide;       // D of 2^32 or more
+  uint32_t events_wide;  // event sum of 2^16 or more
+  uint32_t dyn_clamp;
+  uint32_t leak_clamp;
+  uint32_t p1us_clamp;
+  uint32_t segment[kLeakSegments];  // with a non-zero slope term
+  uint32_t pstate[kPStates];        // with a non-zero dynamic sum
+  uint32_t rounded_up[4];           // EWMA rising, division remainder non-zero
+  uint32_t rounded_down[4];         // EWMA falling, division remainder non-zero
+  uint32_t shift[4][16];
+};
+
 // Bit-exact model of the fixed-point arithmetic.
 class Fixed {
  public:
@@ -61,11 +75,25 @@ class Fixed {
   uint32_t y_p1ms() const { return y_p1ms_; }
   uint32_t y_util() const { return y_util_; }
 
+  // True when 2^-12 more on the input of the last update of an EWMA (1 P10,
+  // 2 P100, 3 P1ms, 4 U10) would have changed its output.
+  bool at_carry(int which) const;
+
+  const Coverage &coverage() const { return coverage_; }
+  void clear_coverage() { coverage_ = {}; }
+
  private:
   uint32_t y_p10_;
   uint32_t y_p100_;
   uint32_t y_p1ms_;
   uint32_t y_util_;
+
+  // last update of each EWMA
+  uint32_t before_[4];
+  uint32_t input_[4];
+  unsigned shift_[4];
+
+  Coverage coverage_ = {};
 };
 
 // The same estimate in double precision, without truncation.
@@ -84,6 +112,9 @@ class Real {
 
 // One EWMA step on a state with 12 fraction bits: y + floor((x * 2^12 - y) / 2^k).
 uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k);
+
+// The same step towards a target that already carries 12 fraction bits.
+uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k);
 
 }  // namespace est_ref
 
