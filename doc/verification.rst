@@ -781,9 +781,10 @@ TESTS='policy|dvfs'`` ran 56 runs in both simulators: 49 passed, and the
      - Failure
    * - policy_ctrl_together
      - CANCEL and REVERT written together from idle leave the port idle
-       instead of a pending revert, and ARM written with CANCEL or REVERT
-       starts no check. The harness test patch_ctrl_together fails on the
-       same rule.
+       instead of a pending revert. The test stops at this first case. In
+       a random mix run before the bits were split out, ARM written with
+       another bit also started no check. The harness test
+       patch_ctrl_together fails on the same rule.
    * - policy_evt_collision
      - The CRC_ERR pulse comes in the cycle of PARITY, one cycle before
        CRC_FAIL is stamped.
