@@ -348,9 +348,11 @@ module tb_dvfs;
           if (int'(fll_ratio) != int'(sb_table[p_target].ratio))
             fail("ratio raise is not the target's ratio");
           if (p_adopting) fail("ratio raised during table adoption");
-        end else if (sb_expect_tmo && fll_ratio != p_ratio &&
-                     !(evt_redirect && fll_ratio < p_ratio &&
-                       fll_ratio == sb_table[step.data[3:0]].ratio)) begin
+        end else if (sb_expect_tmo && evt_redirect && fll_ratio < p_ratio) begin
+          // A redirect in the timeout cycle lowers the one request that follows
+          if (int'(fll_ratio) != int'(sb_table[step.data[3:0]].ratio))
+            fail("lock timeout retry lowered to a ratio other than the redirect target's");
+        end else if (sb_expect_tmo && fll_ratio != p_ratio) begin
           fail("lock timeout retried with another ratio");
         end else if (p_lwait && fll_ratio == p_ratio && !sb_expect_tmo) begin
           fail("lock wait restarted for the ratio already requested");
@@ -454,6 +456,7 @@ module tb_dvfs;
       end else if (p_busy && !p_adopting && int'(p_cmd) < p_target && !evt_done) begin
         fail($sformatf("command P%0d below target P%0d did not redirect", p_cmd, p_target));
       end
+      if (evt_redirect && evt_done) fail("two events in one cycle");
 
       // A raise held at its ratio step goes to a higher command too
       if (busy && !sb_adopting && !evt_redirect && sb_target >= 2 && int'(cmd) > sb_target &&
