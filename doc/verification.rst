@@ -796,8 +796,9 @@ Sequencer:
 - No VID request falls in the cycle in which a settle wait ends by its
   timeout. A VID that is already requested is not requested again while its
   wait is open. A ratio that is already requested is not requested again
-  while its lock wait is open, except by the lock-timeout retry, which must
-  keep the ratio.
+  while its lock wait is open, except by the lock-timeout retry. The retry
+  keeps the ratio, or takes the lower ratio of a REDIRECT raised in the same
+  cycle.
 - An adoption lowers the ratio to what the new table allows at the settled
   VID, and TABLE_ADOPT comes only after that lock.
 - A raise held at step 6 by droop or by a lower next command must be
@@ -831,7 +832,9 @@ Results
 ~~~~~~~
 
 Four tests fail on the design as it stands. They are marked ``xfail`` in
-their manifests and listed as known issues.
+their manifests and listed as known issues. The last ``make test
+TESTS='policy|dvfs'`` ran 56 runs in both simulators: 49 passed, and the
+7 failing runs were all of these known failures.
 
 .. list-table::
    :header-rows: 1
@@ -841,8 +844,10 @@ their manifests and listed as known issues.
      - Failure
    * - policy_ctrl_together
      - CANCEL and REVERT written together from idle leave the port idle
-       instead of a pending revert, and ARM written with CANCEL or REVERT
-       starts no check.
+       instead of a pending revert. The test stops at this first case. In
+       a random mix run before the bits were split out, ARM written with
+       another bit also started no check. The harness test
+       patch_ctrl_together fails on the same rule.
    * - policy_evt_collision
      - The CRC_ERR pulse comes in the cycle of PARITY, one cycle before
        CRC_FAIL is stamped.
