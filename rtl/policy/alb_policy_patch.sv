@@ -90,11 +90,13 @@ module alb_policy_patch
 
   // REQUEST RESOLUTION
   // The newest request wins: CANCEL drops whatever is pending, REVERT drops a check or a pending
-  // switch, ARM drops a pending revert. Bits written together resolve in that order.
+  // switch, ARM drops a pending revert. Bits written together act as CANCEL, then REVERT, then
+  // ARM, so the last of them decides the state. An ARM while busy is refused at the register
+  // port, and is ignored here as well.
   assign check_busy = (state_r == PATCH_CHECK) || (state_r == PATCH_ARMED);
   assign cancel_req = i_patch_cancel;
-  assign revert_req = i_patch_revert && !i_patch_cancel;
-  assign arm_req = i_patch_arm && !i_patch_cancel && !i_patch_revert && !check_busy;
+  assign revert_req = i_patch_revert;
+  assign arm_req = i_patch_arm && !check_busy;
 
   assign o_patch_locked = check_busy || arm_req;
   assign load_open = !o_patch_locked;
@@ -110,18 +112,18 @@ module alb_policy_patch
   // needs the pass to have shown in the cycle before.
   assign switch_now = i_period_bnd && (state_r == PATCH_ARMED) && switch_ready_r &&
       !cancel_req && !revert_req;
-  assign revert_now = i_period_bnd && (revert_req ||
-      ((state_r == PATCH_REVERT) && !cancel_req && !arm_req));
+  assign revert_now = i_period_bnd && !arm_req &&
+      (revert_req || ((state_r == PATCH_REVERT) && !cancel_req));
 
   // NEXT STATE
   always_comb begin
     state_nxt = state_r;
-    if (cancel_req) begin
-      state_nxt = PATCH_IDLE;
+    if (arm_req) begin
+      state_nxt = PATCH_CHECK;
     end else if (revert_req) begin
       state_nxt = PATCH_REVERT;
-    end else if (arm_req) begin
-      state_nxt = PATCH_CHECK;
+    end else if (cancel_req) begin
+      state_nxt = PATCH_IDLE;
     end else if (result_now) begin
       state_nxt = crc_match ? PATCH_ARMED : PATCH_IDLE;
     end else if (switch_now) begin
