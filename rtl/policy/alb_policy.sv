@@ -97,7 +97,6 @@ module alb_policy
   pstate_t                                        prop_wb_r;
   logic          [  REASON_W-1:0]                 reason_wb_r;
   logic          [THROTTLE_W-1:0]                 throttle_wb_r;
-  logic                                           sts_parity_r;
 
   // PATCH PORT
   logic                                           patch_active;
@@ -118,6 +117,7 @@ module alb_policy
   logic          [    N_KIND-1:0][EVT_DATA_W-1:0] ready_data;
   evt_t                                           evt_nxt;
   evt_t                                           evt_r;
+  logic          [ KIND_SWITCH:0]                 stamped_r;  // REVERT has no status bit
 
   assign snap_en = i_slot[SLOT_SNAP] && i_slot_period;
   assign read_en = i_slot[SLOT_READ] && i_slot_period;
@@ -214,10 +214,7 @@ module alb_policy
       prop_wb_r     <= PSTATE_WORK;
       reason_wb_r   <= RSN_POLICY;
       throttle_wb_r <= '0;
-      sts_parity_r  <= 1'b0;
     end else begin
-      sts_parity_r <= result_en && faulty_r;
-
       if (i_slot[SLOT_SNAP]) begin
         prop_r     <= prop_wb_r;
         reason_r   <= reason_wb_r;
@@ -239,7 +236,6 @@ module alb_policy
   assign o_prop = prop_r;
   assign o_prop_reason = reason_r;
   assign o_prop_throttle = throttle_r;
-  assign o_sts_parity = sts_parity_r;
 
   // PATCH TABLE
   alb_policy_patch u_patch (
@@ -268,9 +264,7 @@ module alb_policy
       .o_crc_result    (crc_result),
       .o_switch_now    (switch_now),
       .o_switch_bank   (switch_bank),
-      .o_revert_now    (revert_now),
-      .o_sts_crc       (o_sts_crc),
-      .o_sts_switch    (o_sts_switch)
+      .o_revert_now    (revert_now)
   );
 
   assign o_fallback = patch_fallback;
@@ -307,11 +301,13 @@ module alb_policy
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r <= '0;
-      evt_r  <= '0;
+      pend_r    <= '0;
+      evt_r     <= '0;
+      stamped_r <= '0;
     end else begin
-      pend_r <= ready & ~pick;
-      evt_r  <= evt_nxt;
+      pend_r    <= ready & ~pick;
+      evt_r     <= evt_nxt;
+      stamped_r <= pick[KIND_SWITCH:0];
     end
   end
 
@@ -322,6 +318,12 @@ module alb_policy
   end
 
   assign o_evt = evt_r;
+
+  // A status bit pulses in the cycle its event is stamped, which for an event held back behind
+  // another is later than its arrival.
+  assign o_sts_parity = stamped_r[KIND_PARITY];
+  assign o_sts_crc = stamped_r[KIND_CRC];
+  assign o_sts_switch = stamped_r[KIND_SWITCH];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -30,9 +30,7 @@ module alb_policy_patch
     output logic          [  EVT_DATA_W-1:0] o_crc_result,
     output logic                             o_switch_now,
     output logic                             o_switch_bank,
-    output logic                             o_revert_now,
-    output logic                             o_sts_crc,
-    output logic                             o_sts_switch
+    output logic                             o_revert_now
 );
 
   localparam int unsigned N_BANK = 2;
@@ -55,8 +53,6 @@ module alb_policy_patch
   logic switch_ready_r;
   logic [CHECK_COUNT_W-1:0] count_r;
   logic [CRC_W-1:0] crc_calc_r;
-  logic sts_crc_r;
-  logic sts_switch_r;
 
   // LOADER STATE
   logic [PATCH_ADDR_W-1:0] addr_r;
@@ -145,14 +141,10 @@ module alb_policy_patch
       count_r        <= '0;
       crc_calc_r     <= '0;
       read_valid_r   <= 1'b0;
-      sts_crc_r      <= 1'b0;
-      sts_switch_r   <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       switch_ready_r <= (state_r == PATCH_ARMED);
       read_valid_r   <= check_read;
-      sts_crc_r      <= result_now && !crc_match;
-      sts_switch_r   <= switch_now;
 
       if (arm_req) begin
         count_r <= '0;
@@ -274,8 +266,6 @@ module alb_policy_patch
   assign o_switch_now = switch_now;
   assign o_switch_bank = !bank_r;
   assign o_revert_now = revert_now;
-  assign o_sts_crc = sts_crc_r;
-  assign o_sts_switch = sts_switch_r;
 
   if (RESULT_COUNT < PATCH_WORDS + 3) begin : g_check_too_short
     $error("alb_policy_patch: CRC_CHECK_CYCLES leaves no room for the bank read");
