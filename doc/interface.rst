@@ -286,6 +286,9 @@ aligned there are no grid steps, no windows and no decisions.
   CTRL.FREE_START while not aligned makes the cycle after the write's access
   cycle S0 instead. FREE_START is ignored once aligned. After a FREE_START
   alignment PERIOD_ACT keeps its value until the next ``i_gsync``.
+  LIVE.aligned reads 1 from S0+1, whether S0 came from a sync or from
+  FREE_START, and after a sync S0 PERIOD_ACT shows the new PERIOD from S0+1
+  as well.
 * Grid steps are at S + 1000k, where S is the latest restart (S0 or a
   restarting sync, below).
 * A period boundary is every PERIOD-th grid step from S. A cap tick is every

@@ -164,7 +164,7 @@ module alb_sched
   end
 
   // OUTPUTS
-  assign o_aligned     = aligned_r || sync_start;
+  assign o_aligned     = aligned_r;
   assign o_period_act  = period_act_r;
   assign o_slot_period = bnd_now ? period_now : kind_period_r;
   assign o_slot_cap    = bnd_now ? cap_now : kind_cap_r;
