@@ -30,9 +30,7 @@ module alb_policy_patch
     output logic          [  EVT_DATA_W-1:0] o_crc_result,
     output logic                             o_switch_now,
     output logic                             o_switch_bank,
-    output logic                             o_revert_now,
-    output logic                             o_sts_crc,
-    output logic                             o_sts_switch
+    output logic                             o_revert_now
 );
 
   localparam int unsigned N_BANK = 2;
@@ -55,8 +53,6 @@ module alb_policy_patch
   logic switch_ready_r;
   logic [CHECK_COUNT_W-1:0] count_r;
   logic [CRC_W-1:0] crc_calc_r;
-  logic sts_crc_r;
-  logic sts_switch_r;
 
   // LOADER STATE
   logic [PATCH_ADDR_W-1:0] addr_r;
@@ -90,11 +86,13 @@ module alb_policy_patch
 
   // REQUEST RESOLUTION
   // The newest request wins: CANCEL drops whatever is pending, REVERT drops a check or a pending
-  // switch, ARM drops a pending revert. Bits written together resolve in that order.
+  // switch, ARM drops a pending revert. Bits written together act as CANCEL, then REVERT, then
+  // ARM, so the last of them decides the state. An ARM while busy is refused at the register
+  // port, and is ignored here as well.
   assign check_busy = (state_r == PATCH_CHECK) || (state_r == PATCH_ARMED);
   assign cancel_req = i_patch_cancel;
-  assign revert_req = i_patch_revert && !i_patch_cancel;
-  assign arm_req = i_patch_arm && !i_patch_cancel && !i_patch_revert && !check_busy;
+  assign revert_req = i_patch_revert;
+  assign arm_req = i_patch_arm && !check_busy;
 
   assign o_patch_locked = check_busy || arm_req;
   assign load_open = !o_patch_locked;
@@ -110,18 +108,18 @@ module alb_policy_patch
   // needs the pass to have shown in the cycle before.
   assign switch_now = i_period_bnd && (state_r == PATCH_ARMED) && switch_ready_r &&
       !cancel_req && !revert_req;
-  assign revert_now = i_period_bnd && (revert_req ||
-      ((state_r == PATCH_REVERT) && !cancel_req && !arm_req));
+  assign revert_now = i_period_bnd && !arm_req &&
+      (revert_req || ((state_r == PATCH_REVERT) && !cancel_req));
 
   // NEXT STATE
   always_comb begin
     state_nxt = state_r;
-    if (cancel_req) begin
-      state_nxt = PATCH_IDLE;
+    if (arm_req) begin
+      state_nxt = PATCH_CHECK;
     end else if (revert_req) begin
       state_nxt = PATCH_REVERT;
-    end else if (arm_req) begin
-      state_nxt = PATCH_CHECK;
+    end else if (cancel_req) begin
+      state_nxt = PATCH_IDLE;
     end else if (result_now) begin
       state_nxt = crc_match ? PATCH_ARMED : PATCH_IDLE;
     end else if (switch_now) begin
@@ -143,14 +141,10 @@ module alb_policy_patch
       count_r        <= '0;
       crc_calc_r     <= '0;
       read_valid_r   <= 1'b0;
-      sts_crc_r      <= 1'b0;
-      sts_switch_r   <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       switch_ready_r <= (state_r == PATCH_ARMED);
       read_valid_r   <= check_read;
-      sts_crc_r      <= result_now && !crc_match;
-      sts_switch_r   <= switch_now;
 
       if (arm_req) begin
         count_r <= '0;
@@ -272,8 +266,6 @@ module alb_policy_patch
   assign o_switch_now = switch_now;
   assign o_switch_bank = !bank_r;
   assign o_revert_now = revert_now;
-  assign o_sts_crc = sts_crc_r;
-  assign o_sts_switch = sts_switch_r;
 
   if (RESULT_COUNT < PATCH_WORDS + 3) begin : g_check_too_short
     $error("alb_policy_patch: CRC_CHECK_CYCLES leaves no room for the bank read");
