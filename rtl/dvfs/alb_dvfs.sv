@@ -157,13 +157,15 @@ module alb_dvfs
   logic lock_expired;
   logic settle_hit;
   logic settle_done;
+  logic settle_expiring;  // timeout ends in the next cycle
   logic [VID_W-1:0] settle_steps;
   logic [SETTLE_CNT_W-1:0] settle_cycles;
 
-  assign lock_hit     = i_fll_lock && (i_fll_lock_tag == fll_tag_r);
-  assign lock_expired = lock_wait_r && !lock_hit && (lock_cnt_r >= i_cfg.lock_timeout);
-  assign settle_hit   = i_reg_ack && (i_reg_ack_tag == reg_tag_r) && !boot_r;
-  assign settle_done  = vid_wait_r && (settle_hit || (settle_cnt_r == '0));
+  assign lock_hit        = i_fll_lock && (i_fll_lock_tag == fll_tag_r);
+  assign lock_expired    = lock_wait_r && !lock_hit && (lock_cnt_r >= i_cfg.lock_timeout);
+  assign settle_hit      = i_reg_ack && (i_reg_ack_tag == reg_tag_r) && !boot_r;
+  assign settle_done     = vid_wait_r && (settle_hit || (settle_cnt_r == '0));
+  assign settle_expiring = vid_wait_r && (settle_cnt_r == SETTLE_CNT_W'(1'b1));
 
   // A raise counts from the settled bound, a lowering from the previous request.
   always_comb begin
@@ -251,9 +253,10 @@ module alb_dvfs
       else if (step_gate) gate_nxt = 1'b1;
       else if (step_retain) retain_nxt = 1'b1;
       else if (step_vid) begin
-        // An abandoned settle that ends in this cycle raises the bound first, so the
-        // request waits one cycle and counts its timeout from the new bound.
-        if (!settle_done) engine_vid = 1'b1;
+        // A redirect can leave a settle wait running. Hold the new request until that wait is
+        // over, because one issued a cycle before its timeout would show in the cycle it ends,
+        // and one issued in the end cycle would count its timeout from the old bound.
+        if (!settle_done && !settle_expiring) engine_vid = 1'b1;
       end else if (step_release) retain_nxt = 1'b0;
       else if (step_ratio_up) begin
         if (raise_allowed) engine_fll = 1'b1;
@@ -586,6 +589,11 @@ module alb_dvfs
   a_settled_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_vid_r <= reg_vid_r)
   else $error("dvfs: settled VID above the requested VID");
+
+  a_vid_clear_of_settle_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_expiring && !settle_hit |=>
+      !reg_req_r)
+  else $error("dvfs: VID request in the cycle in which the previous settle wait ends");
 `endif
 
 endmodule
