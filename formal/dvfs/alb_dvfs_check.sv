@@ -49,6 +49,7 @@ module alb_dvfs_check
   // while the target VID is the requested one.
   logic waiting;
   logic settle_end;
+  logic settle_end_next;
 
   assign waiting = (phase_r == PHASE_RUN) &&
       ((lock_wait_r && tgt_ratio_r >= o_fll_ratio) || (vid_wait_r && reg_vid_r == tgt_vid_r));
@@ -56,6 +57,9 @@ module alb_dvfs_check
   // Only an acknowledge with the current tag after boot, or the timeout, ends a settle wait.
   assign settle_end = vid_wait_r &&
       ((i_reg_ack && i_reg_ack_tag == o_reg_tag && !boot_r) || settle_cnt_r == '0);
+
+  // A wait that goes on through this cycle ends by its timeout in the next one.
+  assign settle_end_next = vid_wait_r && !settle_end && settle_cnt_r == (2 * VID_W + 1)'(1'b1);
 
   // PREVIOUS CYCLE
   logic   alive_r;
@@ -69,20 +73,22 @@ module alb_dvfs_check
   vid_t   settled_vid_q;
   vid_t   reg_vid_q;
   logic   settle_end_q;
+  logic   settle_end_next_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alive_r <= 1'b0;
     else alive_r <= 1'b1;
-    reg_req_q     <= o_reg_req;
-    reg_tag_q     <= o_reg_tag;
-    fll_tag_q     <= o_fll_tag;
-    fll_ratio_q   <= o_fll_ratio;
-    gate_q        <= o_clk_gate;
-    retain_q      <= o_retain;
-    waiting_q     <= waiting;
-    settled_vid_q <= settled_vid_r;
-    reg_vid_q     <= reg_vid_r;
-    settle_end_q  <= settle_end;
+    reg_req_q         <= o_reg_req;
+    reg_tag_q         <= o_reg_tag;
+    fll_tag_q         <= o_fll_tag;
+    fll_ratio_q       <= o_fll_ratio;
+    gate_q            <= o_clk_gate;
+    retain_q          <= o_retain;
+    waiting_q         <= waiting;
+    settled_vid_q     <= settled_vid_r;
+    reg_vid_q         <= reg_vid_r;
+    settle_end_q      <= settle_end;
+    settle_end_next_q <= settle_end_next;
   end
 
   // PROPERTIES
@@ -99,6 +105,7 @@ module alb_dvfs_check
   logic ok_limit_register;
   logic ok_settle_in_run;
   logic ok_step_event_single;
+  logic ok_reg_clear_of_settle_end;
 
   always_comb begin
     ok_target_entry = tgt_vid_r == tab_vid_r[tgt_r] && tgt_ratio_r == tab_ratio_r[tgt_r];
@@ -115,6 +122,7 @@ module alb_dvfs_check
     ok_settle_in_run = !vid_wait_r || phase_r == PHASE_RUN;
     ok_step_event_single = !(redirect && adopt_copy) && !(redirect && engine_done) &&
         !(adopt_copy && engine_done);
+    ok_reg_clear_of_settle_end = !alive_r || !(o_reg_req && settle_end_next_q);
   end
 
 `ifdef FORMAL
@@ -147,6 +155,7 @@ module alb_dvfs_check
       f_limit_register : assert (ok_limit_register);
       f_settle_in_run : assert (ok_settle_in_run);
       f_step_event_single : assert (ok_step_event_single);
+      f_reg_clear_of_settle_end : assert (ok_reg_clear_of_settle_end);
     end
   end
 
@@ -155,6 +164,7 @@ module alb_dvfs_check
     if (i_rst_n && alive_r) begin
       c_ratio_raise : cover (o_fll_ratio > fll_ratio_q);
       c_wait : cover (waiting_q && o_fll_req);
+      c_abandoned_settle_end : cover (settle_end_next_q && reg_vid_r != tgt_vid_r);
     end
   end
 `else
@@ -202,6 +212,10 @@ module alb_dvfs_check
   a_step_event_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_step_event_single)
   else $error("dvfs check: two step-lane events in one cycle");
+
+  a_reg_clear_of_settle_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_reg_clear_of_settle_end)
+  else $error("dvfs check: VID request in the cycle in which the previous settle wait ends");
 `endif
 
 endmodule
