@@ -123,6 +123,13 @@ The sequencer also keeps maxratio of its settled VID in a register, loaded
 from the same terms as the settled VID, so the table search is not in
 front of the raise decision.
 
+A redirect can leave a settle wait running for a VID that is no longer the
+target. The step that requests the new VID is held in the cycle before that
+wait's timeout ends and in the cycle in which the wait ends. The request
+register loads one cycle after the step, so no request shows in the end
+cycle. The new request shows two cycles after it at the earliest and counts
+its timeout from the raised bound.
+
 The brake input passes ``alb_sync``. Its output feeds both the arbiter's
 brake ceiling and the sequencer's FLL request register, which loads the
 brake ratio (precomputed every cycle from the sequencer's table copy)
