@@ -42,7 +42,7 @@ Results
 -------
 
 These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The whole run took 249 s.
+was busy with other jobs. The jobs took 320 s in all.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -69,7 +69,7 @@ depth.
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 18 s
+     - 9 s
      - pass
    * - evlog_cover
      - smtbmc yices
@@ -79,22 +79,22 @@ depth.
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 205 s
+     - 271 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 11 s
+     - 16 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 3 s
-     - all 2 reached
+     - 7 s
+     - all 3 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 2 s
+     - 3 s
      - pass
    * - sched_cover
      - smtbmc yices
@@ -104,12 +104,12 @@ depth.
    * - droop_prove
      - smtbmc yices
      - k-induction, 4
-     - 4 s
+     - 7 s
      - pass
    * - droop_cover
      - smtbmc yices
      - cover, 8
-     - 1 s
+     - 2 s
      - all 2 reached
 
 No unit has a size parameter, so
@@ -211,6 +211,8 @@ DVFS sequencer
      - A settle wait is pending only while a transition is in flight, so an adoption never meets one.
    * - ``f_step_event_single``
      - REDIRECT, TABLE_ADOPT and DVFS_DONE are never due in one cycle, so the step lane loses none of them.
+   * - ``f_reg_clear_of_settle_end``
+     - No VID request falls in the cycle in which the previous settle wait ends by its timeout. The checker marks a wait that goes on through a cycle with one cycle of its timeout left. An acknowledge in the cycle of a new request carries the superseded tag, so only the timeout can end a wait there.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the
@@ -285,11 +287,12 @@ are free in every cycle.
 Checking the checkers
 ---------------------
 
-Each job was run against copies of the RTL with one-line faults, 14 in all
+Each job was run against copies of the RTL with one-line faults, 15 in all
 (for example a tie that binds at equal ceilings, an emergency flag without
 a lowering, a release to level 0, an unmasked restart, a 399-cycle window,
 a settled VID that jumps on request, a settle wait that does not hold the
-steps, a lost lowering step, a registered ratio limit that misses a table
+steps, a redirect's VID request held only in the cycle an abandoned settle
+wait ends, a lost lowering step, a registered ratio limit that misses a table
 adoption, a queue shift that loses order, a write into a full FIFO and a
 wrong head load). Every fault ended the proof without a
 pass.
