@@ -134,14 +134,15 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run (``make mutants``) of the 29 rows now in
+The table below is the last run (``make mutants``) of the 30 rows now in
 the table. Rows whose line moved since the draw were found by their text
 and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 M25 left the table later, because its line was removed together with slot
-17 of the slot chain, which no unit used. No row has been drawn in its
-place yet.
+17 of the slot chain, which no unit used. M34 was drawn in its place as a
+data row, with ``policy_evt_collision`` as its test, because that test makes
+two policy events due in one cycle.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them. M33
 survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The
@@ -301,8 +302,13 @@ EWMA carry test" below), which kills it in both simulators.
      - data
      - est_ewma_carry
      - killed
+   * - M34
+     - alb_policy.sv:289
+     - data
+     - policy_evt_collision
+     - killed
 
-In numbers: 25 killed and 4 proved equivalent (M17, M24, M26, M31). No
+In numbers: 26 killed and 4 proved equivalent (M17, M24, M26, M31). No
 row is waived.
 
 Equivalent mutants
