@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed against the requirements by working concrete cases
 through it. Rows DR-1 to DR-13 come from the first review, R2-1 to R2-6 from
-a second reading of the plan, and R3-1 to R3-4 from the design of the
-event log, the harness measurements and the top-level tests.
+a second reading of the plan, R3-1 to R3-4 from the design of the
+event log, the harness measurements and the top-level tests, and R4-1 to
+R4-7 from the comparison of the design with the reference model and the
+review of the unit testbenches against the specification.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -116,7 +118,7 @@ specification and the test or run that covers it. Tests are named as
      - tb_top evt_epoch; tb_top sat_hist, sat_evt_drops and
        sat_tel_drops, which deposit start values below saturation into the
        counter registers at the top level, because the register file has no
-       unit testbench (sat_hist_w1c is a known issue)
+       unit testbench; sat_hist_w1c (see R4-7)
    * - DR-13
      - A stuck droop level 1 blocks later lowerings; an emergency into P1 or
        P0 skips gating; 2-bit tags alias.
@@ -206,3 +208,54 @@ specification and the test or run that covers it. Tests are named as
      - Medium
      - The held entry is reset with the rest of the control state.
      - tb_top reset_midtraffic; policy policy_rand_s1 to policy_rand_s3
+   * - R4-1
+     - A lock timeout and a redirect in one cycle: the sequencer raised one
+       event a cycle, so REDIRECT was neither logged nor counted.
+     - Medium
+     - The sequencer has two event lanes, and LOCK_TMO has its own source
+       in the event log (eight sources). Both records are written with the
+       same timestamp.
+     - tb_top lock_tmo_redirect; dvfs dvfs_lock_redirect; assertion
+       a_step_event_single in alb_dvfs
+   * - R4-2
+     - PATCH_CTRL bits written together: CANCEL won over REVERT and ARM,
+       and REVERT over ARM, against the rule that they act in the order
+       CANCEL, REVERT, ARM.
+     - Low
+     - The request resolution follows the written order, so the last bit
+       decides.
+     - policy policy_ctrl_together; harness patch_ctrl_together
+   * - R4-3
+     - PARITY and CRC_FAIL due in one cycle: STATUS.CRC_ERR was set in the
+       cycle of PARITY, one cycle before CRC_FAIL was stamped.
+     - Low
+     - Each policy status bit pulses in the cycle its event is stamped.
+     - policy policy_evt_collision
+   * - R4-4
+     - A LIVE read completing in S0 returned aligned 1 with the old
+       PERIOD_ACT and BUDGET_ACT.
+     - Low
+     - LIVE.aligned reads 1 from S0+1, like every register loaded in S0.
+     - harness sync_cycle_access
+   * - R4-5
+     - A redirect abandons a settle wait whose timeout ends one cycle later:
+       the next VID request showed in the cycle in which the old wait ended,
+       which the specification forbids.
+     - Medium
+     - The VID step is also held while a pending settle wait has one cycle
+       left.
+     - dvfs dvfs_emerg_late, dvfs_random_3; assertion
+       a_vid_clear_of_settle_end; ``make formal`` dvfs_prove
+   * - R4-6
+     - Slot 17 of the slot chain was read by nothing, so a fault in it could
+       not be seen at any port and its mutant could not be killed.
+     - Low
+     - The slot chain ends at the command slot.
+     - ``make mutants`` (the row left the table with its line)
+   * - R4-7
+     - A saturated histogram bin that keeps counting after STATUS.HIST_OVF
+       is cleared: the specification did not say whether the bit is set
+       again in every cycle, which would keep o_irq up for good.
+     - Low
+     - STATUS.HIST_OVF is set only when an overflow bit goes from 0 to 1.
+     - tb_top sat_hist_w1c

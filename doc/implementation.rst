@@ -2,7 +2,7 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 49,547 cells, which is
+clock (2,500 ps). Synthesis of the full design gives 50,027 cells, which is
 over the 40,000 cells up to which a block is laid out whole. We therefore
 lay out alb_pcu unit by unit. All ten units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
@@ -76,12 +76,11 @@ Full-size synthesis
 
 ``make synth`` synthesizes alb_pcu at the slow corner (RVT cells, SS
 libraries), writes the timing report to ``build/synth/synth.log`` and
-proves the netlist equal to the RTL. Synthesis also estimates the layout
-(wires, clock tree and port buffers), and by that estimate the clock is met
-with 24 ps to spare. The static timing report of the netlist, before any
-layout sizing, misses by up to 15.5 ps. The figures below were measured
-before the two RTL timing fixes described after the tables, except where a
-row says otherwise.
+proves the netlist equal to the RTL. No path has negative setup slack in the
+static timing report of the netlist, before any layout sizing, and
+synthesis also meets the clock by its own estimate of the layout (wires,
+clock tree and port buffers). The report does not time hold, which is
+repaired and timed in the layout of each unit.
 
 .. list-table::
    :header-rows: 1
@@ -91,64 +90,45 @@ row says otherwise.
      - Value
      - Target
    * - Cells (registers)
-     - 49,547 (11,266)
+     - 50,027 (11,418)
      - ``make synth``
    * - Cell area, macros included
-     - 10,131.1 um\ :sup:`2`
+     - 10,225.8 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64
      - ``make synth``
-   * - Worst setup slack, WC, timing report, before the fixes
-     - -58.6 ps
+   * - Worst setup slack, WC, timing report
+     - +23.0 ps (``u_est.u_mac.y_p1ms_r[31]``)
      - ``make synth``
-   * - Total negative slack, WC, timing report, before the fixes
-     - -1,062.8 ps
+   * - Total negative slack, WC, timing report
+     - 0
      - ``make synth``
-   * - Worst setup slack, WC, timing report, after the fixes
-     - -15.5 ps (``u_dvfs.tgt_vid_r[2]``, then ``u_cap.iterm_r[30]`` and
-       ``u_cap.pterm_r[30]``)
-     - ``make synth``
-   * - Total negative slack, WC, timing report, after the fixes
-     - -45.1 ps
-     - ``make synth``
-   * - Setup slack by the synthesis layout estimate, after the fixes
-     - +24 ps
+   * - Setup slack by the synthesis layout estimate
+     - +15 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
      - ``make synth``
 
-Two groups of paths set the worst slack of the full-size report before the
-fixes. Both closed after layout sizing in their units (see below). They
-were then fixed in the RTL: the event log precomputes its drop counts for
-both outcomes of the FIFO writer, so the late pop request only selects
-between them (worst slack now +423 ps), and the estimator accumulator
-writes bits 31:0 and registers the carry into bits 40:32 for the next
-cycle (now +413 ps). The ports behave the same in every cycle. The units
-were not laid out again after these two fixes.
+Three groups of paths missed the clock in earlier versions of the RTL and
+were fixed there, with the behaviour at every port unchanged:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 30 10 38
+* The sequencer kept its raise decision behind a search of the table copy
+  for the ratio limit of the settled VID. That limit is now a register
+  (``limit_ratio_r``), loaded from the same terms as the settled VID, and an
+  assertion checks that it always equals the search.
+* Each gain product of the cap controller was one 16x16 multiply followed
+  by the product register's input logic. The product now takes two slots:
+  two 16x8 partial products are registered in the first and added in the
+  second. KI goes first, so the integrator add keeps its slot.
+* The event log precomputes its drop counts for both outcomes of the FIFO
+  writer, and the estimator accumulator writes bits 31:0 and registers the
+  carry into bits 40:32 for the next cycle.
 
-   * - Start
-     - End
-     - Slack
-     - Logic
-   * - ``i_psel`` (750 ps input delay)
-     - ``u_regs.u_evlog.ovf_cnt_r[8]`` and ``[12]``, then the other bits
-       of ``ovf_cnt_r`` at -40.8 ps
-     - -58.6 ps
-     - APB decode of the event FIFO pop, the pending-queue full and drop
-       decision for 7 sources, the drop popcount, the 17-bit add into the
-       overflow counter and its saturation (32 cells deep)
-   * - ``u_est.u_mac.prod_dest_r[1]``
-     - ``u_est.u_mac.acc_r[40]``, also ``acc_r[39]`` at -50.4 ps
-     - -51.7 ps
-     - decode of the product destination (fanout 28), then the accumulator
-       add ``acc_r + prod_r`` or ``acc_r + (prod_r << 16)``, built as a
-       ripple chain of about 40 full adders
+The worst remaining paths are the EWMA updates of the estimator (+23 ps)
+and, by the layout estimate, the APB read path from the register index to
+``o_prdata`` (+15 ps).
 
 Layout
 ------
