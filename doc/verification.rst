@@ -464,15 +464,13 @@ Decisions where the specification is open
 - An idle sequencer starts a transition, and a busy one redirects, on the
   command of the next cycle at the earliest, and waits for a retry after a
   lock timeout unless a redirect to a lower ratio replaces it.
-- REDIRECT is taken to be stamped in the cycle after the lowered command
-  first shows, the same step as from a lock timeout to LOCK_TMO.
-  lock_tmo_redirect checks that cycle.
-- A lock with the current tag in the cycle in which its wait times out is
-  not given an outcome. lock_at_timeout checks only that nothing is lost in
-  that case.
-- Whether a saturated histogram bin that keeps counting sets
-  STATUS.HIST_OVF again after a W1C is not stated. The model sets it again
-  on the next count. sat_hist_w1c compares the design with the model there.
+- Three readings taken here were later written into the specification:
+  REDIRECT is stamped in the cycle after the lower command first shows
+  (lock_tmo_redirect checks that cycle), a lock with the current tag in the
+  cycle in which its wait times out ends the wait with no LOCK_TMO
+  (lock_at_timeout), and STATUS.HIST_OVF is set only when a bin's overflow
+  bit goes from 0 to 1, so it stays clear after a W1C while a saturated bin
+  keeps counting (sat_hist_w1c).
 
 Four-instance harness
 ---------------------
@@ -831,29 +829,26 @@ Where the specification is open, the testbenches take these readings:
 Results
 ~~~~~~~
 
-Four tests fail on the design as it stands. They are marked ``xfail`` in
-their manifests and listed as known issues. The last ``make test
-TESTS='policy|dvfs'`` ran 56 runs in both simulators: 49 passed, and the
-7 failing runs were all of these known failures.
+The review found four tests that failed on the design as it then stood.
+Each disagreement was fixed in the RTL (design review rows R4-2, R4-3 and
+R4-5), and the four tests now pass in both simulators with no ``xfail``.
 
 .. list-table::
    :header-rows: 1
    :widths: 26 74
 
    * - Test
-     - Failure
+     - Failure found, now fixed
    * - policy_ctrl_together
-     - CANCEL and REVERT written together from idle leave the port idle
-       instead of a pending revert. The test stops at this first case. In
-       a random mix run before the bits were split out, ARM written with
-       another bit also started no check. The harness test
-       patch_ctrl_together fails on the same rule.
+     - CANCEL and REVERT written together from idle left the port idle
+       instead of a pending revert, and ARM written with another bit
+       started no check. The harness test patch_ctrl_together failed on the
+       same rule.
    * - policy_evt_collision
-     - The CRC_ERR pulse comes in the cycle of PARITY, one cycle before
-       CRC_FAIL is stamped.
+     - The CRC_ERR pulse came in the cycle of PARITY, one cycle before
+       CRC_FAIL was stamped.
    * - dvfs_emerg_late, dvfs_random_3
-     - A VID request after a redirect lands in the cycle in which the
-       previous settle wait ends by its timeout. With that one check removed
-       in a local build, both runs passed every other check. dvfs_random_3
-       fails only under Verilator, because the other simulator draws a
-       different stimulus stream.
+     - A VID request after a redirect landed in the cycle in which the
+       previous settle wait ended by its timeout. dvfs_random_3 showed it
+       only under Verilator, because the other simulator draws a different
+       stimulus stream.
