@@ -156,88 +156,88 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - Nets, all routed
      - Equal to RTL
    * - alb_regs
-     - 29,355
-     - 4,486.0
-     - 6,656
-     - 31.3
-     - 36.9
-     - 734.3
-     - 17.5
+     - 29,815
+     - 4,564.7
+     - 6,894
+     - 112.5
+     - 91.4
+     - 761.1
+     - 16.9
      - 0
-     - 54,568
+     - 57,208
      - yes
    * - alb_est
-     - 9,562
-     - 1,344.2
-     - 2,289
-     - 233.4
-     - 94.3
-     - 1,093.9
-     - 18.6
+     - 9,549
+     - 1,345.6
+     - 2,307
+     - 450.4
+     - 95.5
+     - 1,120.0
+     - 18.4
      - 0
-     - 22,018
+     - 22,183
      - yes
    * - alb_dvfs
-     - 3,211
-     - 424.1
-     - 633
-     - 228.8
-     - 94.4
-     - 998.6
-     - 19.3
+     - 3,230
+     - 429.6
+     - 638
+     - 96.1
+     - 93.6
+     - 936.0
+     - 19.6
      - 0
-     - 6,057
+     - 6,076
      - yes
    * - alb_policy
-     - 2,287
-     - 3,090.6
-     - 3,394
-     - 487.4
-     - 94.4
-     - 731.9
-     - 14.8
+     - 2,282
+     - 3,089.5
+     - 3,416
+     - 599.1
+     - 97.7
+     - 786.7
+     - 15.4
      - 0
-     - 4,734
+     - 5,064
      - yes
    * - alb_cap
-     - 1,742
-     - 242.2
-     - 331
-     - 428.2
-     - 87.2
-     - 800.3
-     - 18.9
+     - 1,941
+     - 269.4
+     - 364
+     - 530.9
+     - 88.2
+     - 815.6
+     - 19.6
      - 0
-     - 3,069
+     - 3,317
      - yes
    * - alb_quant
-     - 1,412
-     - 202.8
-     - 312
-     - 545.4
-     - 86.8
-     - 1,142.3
-     - 20.6
+     - 1,415
+     - 203.8
+     - 316
+     - 535.7
+     - 84.5
+     - 1,136.1
+     - 19.6
      - 0
-     - 3,204
+     - 3,219
      - yes
    * - alb_arb
-     - 840
+     - 839
      - 103.6
      - 174
-     - 407.6
-     - 79.4
-     - 690.2
-     - 20.3
+     - 453.1
+     - 80.3
+     - 710.1
+     - 20.8
      - 0
-     - 2,002
+     - 1,993
      - yes
    * - alb_btport
      - 792
      - 115.8
      - 224
-     - 1,209.2
-     - 87.3
+     - 1,209.1
+     - 87.4
      - 1,471.2
      - 20.4
      - 0
@@ -255,15 +255,15 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - 2,413
      - yes
    * - alb_sched
-     - 306
-     - 38.5
-     - 53
-     - 649.1
-     - 83.0
-     - 805.0
-     - 19.7
+     - 299
+     - 37.6
+     - 54
+     - 532.9
+     - 96.4
+     - 752.7
+     - 20.1
      - 0
-     - 484
+     - 489
      - yes
 
 Every figure in the table was measured by ``make pnr``. Cells and
@@ -272,10 +272,9 @@ cell area after routing, hold buffers and macros included. The router's
 antenna check and the final report show no antenna, slew, capacitance or
 fanout violation in any unit.
 
-The worst setup path of alb_regs runs into the residency histogram
-(``u_hist.lo_r``) with 31.3 ps to spare at WC, and is the tightest in the
-layout. The two paths that miss in the full-size report meet in layout
-(alb_regs and alb_est, at least 31.3 ps and 233.4 ps).
+The tightest setup path in the layout is in alb_dvfs, with 96.1 ps to spare
+at WC, followed by alb_regs with 112.5 ps. Every unit was laid out from the
+final RTL, in one run of ``make pnr``.
 
 Hold sets most of the layout area. Every unit input has a 20 ps minimum
 delay against a clock tree of about 70 ps, and the 50 ps uncertainty also
@@ -302,7 +301,7 @@ top-level file list with the netlist and the behavioral RAM models.
    * - e2e (``tb_top``, seed 1)
      - the top-level end-to-end test against the C++ reference model
      - passed
-     - 12 s
+     - 10 s
    * - reset_x (``tb_reset_x``)
      - from unknown values, every control output is known after 4 reset
        cycles, in 2 cycles of reset and 16 after it, and request and ready
@@ -319,7 +318,8 @@ which are only read with ``o_pready`` and ``o_tel_valid``.
 Run times
 ---------
 
-All times are wall times on 2 cores.
+All times are wall times on 8 cores that were shared with simulation runs
+at the time, so they vary between runs.
 
 .. list-table::
    :header-rows: 1
@@ -329,25 +329,25 @@ All times are wall times on 2 cores.
      - Wall time
      - Target
    * - Full-size synthesis, timing report and equivalence
-     - 50 s (synthesis 12 s, equivalence 37 s)
+     - 45 s (synthesis 11 s, equivalence 34 s)
      - ``make synth``
    * - Whole layout run, ten units and gate-level tests
-     - 21 min 21 s
+     - 13 min 20 s
      - ``make pnr``
    * - Layout of alb_regs
-     - 163 s
+     - 172 s
      - ``make pnr``
    * - Layout of alb_est
-     - 151 s
+     - 81 s
      - ``make pnr``
    * - Layout of each other unit
-     - 69 s to 116 s
+     - 49 s to 67 s
      - ``make pnr``
    * - Equivalence of one routed unit
-     - 1 s (alb_sched) to 18 s (alb_regs)
+     - 1 s (alb_sched) to 15 s (alb_regs)
      - ``make pnr``
    * - Gate-level tests
-     - 14 s
+     - 12 s
      - ``make pnr``
 
 Not done
