@@ -1448,10 +1448,14 @@ void Model::seq_observe(const Inputs &in) {
 }
 
 // Handshake ends, brake, table adoption, targets and the next step, from the state of this cycle.
-// Decisions on the command use the command of the next cycle, the earliest the sequencer can act on.
+// A start and the step 6 check use the command of the next cycle, the earliest the sequencer can act
+// on. A redirect acts on the command of this cycle, because REDIRECT is stamped in the cycle after
+// the lower command first shows and must meet a lock timeout of the same cycle.
 void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now, bool brake_now) {
   const uint64_t c = cycle_;
   const unsigned cmd = next.cmd_pstate & 15;
+  const unsigned cmd_now = out_.cmd_pstate & 15;
+  bool started_now = false;
 
   // Lock and settle
   if (lock_wait_ && !in.fll_req && in.fll_lock && (in.fll_lock_tag & 15) == lock_tag_) {
@@ -1504,6 +1508,7 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
       // A completion that showed on no port may not have been reached before this command
       if (quiet_done_ != 0 && c <= unseen_until_) seq_make_optional(ALB_EVT_DVFS_DONE, quiet_done_);
       seq_start(cmd);
+      started_now = true;
     }
     if (copy) {
       seq_table_ = table_;
@@ -1511,18 +1516,22 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
       seq_event(kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, c, c + kSeqWindow + slack_, true, false);
       slack_ += kSeqWindow;
       seq_start(cmd);
+      started_now = true;
     }
   }
 
-  // Redirect to a lower command, or from a raise held at step 6
-  if (busy_ && (cmd < target_ || (held_ && cmd != target_))) {
+  // Redirect to a lower command, or from a raise held at step 6. A transition started in this cycle
+  // took the next command, so the command of this cycle does not redirect it.
+  const bool lower = cmd_now < target_;
+  if (busy_ && !started_now && (lower || (held_ && cmd_now != target_))) {
     // A redirect inside the window of a step that showed on no port may not happen at all, because
     // the sequencer may have taken that step after the command changed.
-    uint64_t first = boot_redirect_from_ != 0 ? std::min(boot_redirect_from_, c) : c;
-    seq_event(kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd, first, c + 2, false, c <= unseen_until_);
+    uint64_t first = lower ? c + 1 : c - 1;
+    if (boot_redirect_from_ != 0) first = std::min(boot_redirect_from_, first);
+    seq_event(kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd_now, first, c + 1, false, c <= unseen_until_);
     last_redirect_ = first;
-    target_ = cmd;
-    target_entry_ = seq_table_[cmd];
+    target_ = cmd_now;
+    target_entry_ = seq_table_[cmd_now];
     held_ = false;
     if (wait_ == kWaitLock && target_entry_.ratio < req_ratio_) {
       // The lower ratio is requested in place of a retry that falls due now
