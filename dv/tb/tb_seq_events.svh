@@ -132,11 +132,9 @@
     wait_request(5000);
   endtask
 
-  // The lowered command shows two cycles after the current-limit pin. A lock wait that times
-  // out in cycle r + LOCK_TIMEOUT logs LOCK_TMO in the next cycle. The specification does not
-  // give the cycle of REDIRECT. We take it as the cycle after the lowered command first shows,
-  // the same one-cycle step as from a timeout to LOCK_TMO. So a pin in cycle
-  // r + LOCK_TIMEOUT - 2 makes LOCK_TMO and REDIRECT fall in one cycle.
+  // The lowered command shows two cycles after the current-limit pin, and REDIRECT is stamped in
+  // the cycle after that. A lock wait that times out in cycle r + LOCK_TIMEOUT logs LOCK_TMO in
+  // the next cycle, so a pin in cycle r + LOCK_TIMEOUT - 2 makes the two fall in one cycle.
   task automatic test_lock_tmo_redirect();
     int coincidences = 0;
     start_common(1);
@@ -198,9 +196,8 @@
     require(coincidences == 1, "LOCK_TMO and REDIRECT never logged in one cycle");
   endtask
 
-  // A lock with the current tag one cycle before, in and after the cycle its wait times out.
-  // The specification does not say which wins in the timeout cycle, so that case checks only
-  // that nothing is lost and that records of one cycle keep the source order.
+  // A lock with the current tag one cycle before, in and after the cycle its wait times out. A
+  // lock in the timeout cycle itself ends the wait, so no LOCK_TMO follows it.
   task automatic test_lock_at_timeout();
     start_common(1);
     tel_ready_pct = 100;
@@ -240,7 +237,7 @@
                lock_record >= 0 ? seq_record_time[lock_record] : -1,
                done_record >= 0 ? seq_record_time[done_record] : -1);
       require(done_record >= 0, "no DVFS_DONE record");
-      if (offset < 0) require(lock_record < 0, "LOCK_TMO after a lock that came in time");
+      if (offset <= 0) require(lock_record < 0, "LOCK_TMO after a lock that came in time");
       if (offset > 0) begin
         require(lock_record >= 0 && seq_record_time[lock_record] == timeout_time, $sformatf(
                 "LOCK_TMO missing or not stamped %0d", timeout_time));
@@ -342,8 +339,7 @@
   endtask
 
   // A table adoption whose ratio drop is locked one cycle before, in and after the cycle in which
-  // its wait times out. TABLE_ADOPT follows the lock, so it can meet LOCK_TMO only when a lock in
-  // the timeout cycle itself counts, an outcome the specification does not give.
+  // its wait times out. A lock in the timeout cycle itself counts, so no LOCK_TMO follows it.
   task automatic test_adopt_at_timeout();
     start_common(1);
     tel_ready_pct = 100;
@@ -384,7 +380,7 @@
                lock_record >= 0 ? seq_record_time[lock_record] : -1,
                adopt_record >= 0 ? seq_record_time[adopt_record] : -1);
       require(adopt_record >= 0, "no TABLE_ADOPT record");
-      if (offset < 0) require(lock_record < 0, "LOCK_TMO after a lock that came in time");
+      if (offset <= 0) require(lock_record < 0, "LOCK_TMO after a lock that came in time");
       if (offset > 0) begin
         require(lock_record >= 0 && seq_record_time[lock_record] == timeout_time, $sformatf(
                 "LOCK_TMO missing or not stamped %0d", timeout_time));
