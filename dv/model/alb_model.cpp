@@ -874,8 +874,16 @@ void Model::step(const Inputs &in) {
   bool load = false;
   if (decision_.live) {
     decision_age_++;
-    if (decision_age_ == 9 && decision_.parity_event)
+    if (decision_age_ == 9 && decision_.parity_event) {
+      // A CRC_FAIL raised in this cycle is stamped one cycle after PARITY
+      auto &queue = pend_[kSrcPolicy];
+      if (!queue.empty() && queue.back().code == ALB_EVT_CRC_FAIL && queue.back().ts == (in.gtime & 0xFFFFFFFFFFull)) {
+        next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, queue.back().data, ALB_ST_CRC_ERR});
+        queue.pop_back();
+        status_set_ &= ~ALB_ST_CRC_ERR;
+      }
       raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
+    }
     if (decision_age_ == 15) {
       load = true;
       bins_ = decision_.bins;

@@ -1599,6 +1599,79 @@ module tb_top;
     wait_cycles(3000);
   endtask
 
+  // PARITY AND CRC_FAIL IN ONE CYCLE
+
+  localparam int EVT_PARITY = 8'h30;
+  localparam int EVT_CRC_FAIL = 8'h31;
+  localparam logic [31:0] ALB_ST_PARITY_ERR = 32'h2;
+  localparam logic [31:0] ALB_ST_CRC_ERR = 32'h4;
+
+  longint arm_time = -1;  // i_gtime of the latest ARM access cycle
+
+  always @(posedge clk)
+    if (psel && penable && pready && pwrite && paddr == ALB_PATCH_CTRL && pwdata[0])
+      arm_time = longint'(gtime);
+
+  // Read whose access phase lands in the given model cycle; returns at once if it is too late.
+  task automatic apb_read_in(input logic [11:0] addr, output logic [31:0] data,
+                             input longint target);
+    logic err;
+    data = '0;
+    apb_acquire();
+    while (alb_model_cycle() < target - 2) @(negedge clk);
+    if (alb_model_cycle() == target - 2) apb_cycle(1'b0, addr, '0, 4'h0, data, err);
+    apb_busy = 1'b0;
+  endtask
+
+  // The active patch fails parity at every index of settled P2, so every period boundary B logs
+  // PARITY in B+9. A check of a patch with a wrong CRC is armed so that its result falls due from
+  // one cycle before to one cycle after that PARITY. CRC_FAIL due in B+9 is stamped B+10.
+  task automatic test_parity_crc();
+    int offsets[] = '{0, -1, 1, 0};
+    start_common(1);
+    tel_ready_pct = 100;
+    activity_max  = 0;
+    phase = "patch with parity faults";
+    load_patch(1, 0, 1'b1);
+    wait_cycles(3000);
+    phase = "patch with a bad CRC";
+    load_patch(0, 1, 1'b0);
+    foreach (offsets[k]) begin
+      longint boundary, parity_due, crc_due;
+      int parity_record, crc_record;
+      logic [31:0] data;
+      phase = $sformatf("CRC_FAIL due at PARITY%s", signed_text(offsets[k]));
+      wait_offset(100);
+      drain_log();
+      apb_write(ALB_STATUS, ALB_ST_PARITY_ERR | ALB_ST_CRC_ERR);
+      wait_offset(200);
+      boundary = alb_model_last_boundary() + 1000;
+      arm_time = -1;
+      apb_write_in(ALB_PATCH_CTRL, ALB_PATCH_ARM, boundary + 9 - 264 + offsets[k]);
+      require(arm_time >= 0, "ARM write missed its cycle");
+
+      // STATUS in B+10 shows PARITY_ERR, and CRC_ERR only if CRC_FAIL came first
+      apb_read_in(ALB_STATUS, data, boundary + 10);
+      require(data[1] == 1'b1 && data[2] == (offsets[k] < 0), $sformatf(
+              "STATUS reads 0x%08h in B+10", data));
+      wait_cycles(300);
+      pop_records();
+      expect_no_drops();
+      parity_due = arm_time + 264 - offsets[k];
+      crc_due = arm_time + 264 + (offsets[k] == 0 ? 1 : 0);
+      parity_record = find_record(EVT_PARITY, arm_time);
+      crc_record = find_record(EVT_CRC_FAIL, arm_time);
+      $display("[%s] offset %0d: ARM %0d, PARITY %0d, CRC_FAIL %0d", test_name, offsets[k],
+               arm_time, parity_record >= 0 ? seq_record_time[parity_record] : -1,
+               crc_record >= 0 ? seq_record_time[crc_record] : -1);
+      require(parity_record >= 0 && seq_record_time[parity_record] == parity_due, $sformatf(
+              "PARITY missing or not stamped %0d", parity_due));
+      require(crc_record >= 0 && seq_record_time[crc_record] == crc_due, $sformatf(
+              "CRC_FAIL missing or not stamped %0d", crc_due));
+      if (offsets[k] >= 0) require(parity_record < crc_record, "CRC_FAIL popped before PARITY");
+    end
+  endtask
+
   // Utilization sums per cycle around the first two edges (1,000 and 2,000, hysteresis 100)
   task automatic test_quant_hyst();
     int sums[] = '{10, 13, 10, 7, 10, 23, 20, 17, 22, 13};
@@ -2451,6 +2524,7 @@ module tb_top;
       "dr3_limit_sweep": test_limit_sweep();
       "reset_midtraffic": test_reset_midtraffic();
       "parity_fallback": test_parity_fallback();
+      "parity_crc": test_parity_crc();
       "quant_hyst": test_quant_hyst();
       "evt_burst": test_evt_burst();
       "stale_sensor": test_stale();
