@@ -197,10 +197,9 @@ Tests
        pop first. No drop may be counted.
    * - lock_at_timeout
      - A lock with the current tag one cycle before, in and after the cycle
-       in which its wait times out. Before, the raise completes with no
-       LOCK_TMO. After, LOCK_TMO is stamped and the late lock is ignored. In
-       the timeout cycle itself only the absence of drops and the source
-       order are checked.
+       in which its wait times out. Before and in that cycle, the raise
+       completes with no LOCK_TMO. After, LOCK_TMO is stamped and the late
+       lock is ignored.
    * - adopt_at_timeout
      - The lock of a table adoption's ratio drop one cycle before, in and
        after the cycle in which its wait times out, with the same checks
@@ -210,6 +209,15 @@ Tests
        three after the cycle in which a raise completes. Every change of
        ``o_settled_pstate`` must have its DVFS_DONE record with the new
        P-state, and no drop may be counted.
+   * - parity_crc
+     - A patch whose entries at settled P2 fail parity, so that every period
+       boundary logs PARITY in B+9, and a check of a patch with a wrong CRC
+       armed so that CRC_FAIL falls due in B+8, B+9 (twice) and B+10. Due in
+       B+9, it must be stamped B+10 and pop after PARITY, and a STATUS read
+       in B+10 must show PARITY_ERR without CRC_ERR. Marked as a known
+       failure: the design sets STATUS.CRC_ERR one cycle before CRC_FAIL is
+       stamped, so the read in B+10 returns it set. In a local run without
+       that read, every record matched the model.
    * - parity_fallback
      - A patch with parity faults switched on a boundary, a patch with a bad
        CRC (fallback), a revert, a cancelled check and a good patch, with
@@ -394,7 +402,12 @@ These sequencer cycles are exact and checked as such:
 - the brake request 3 cycles after the pin, with the ratio of BRAKE_PSTATE
   in the table copy of the cycle before;
 - the retry and LOCK_TMO in cycle r+LOCK_TIMEOUT+1 for a request in cycle r,
-  with STATUS.LOCK_TMO one cycle later;
+  with STATUS.LOCK_TMO one cycle later, and neither after a lock with the
+  current tag in cycle r+LOCK_TIMEOUT;
+- REDIRECT to a lower command in the cycle after that command first shows.
+  The model takes the redirect on the command of that cycle, so a lock
+  timeout or a completion in the same cycle meets it as the specification
+  states;
 - a ratio raise only if, in the cycle before it shows, the droop level is 0,
   the next command is not below the target and ``maxratio`` of the settled
   VID reaches the target's ratio;
@@ -416,10 +429,11 @@ windows:
 - DVFS_DONE is stamped in the cycle before the new settled P-state shows or
   in that cycle, or inside the step window when the settled P-state does
   not change;
-- REDIRECT is stamped from the cycle before the lower command shows to the
-  cycle after it. During the boot lock wait it may be stamped from the first
-  cycle the command is below P2, because the specification does not say
-  whether that wait belongs to the boot transition;
+- a REDIRECT from a raise held at step 6 to a higher command is stamped from
+  the cycle before that command shows to the cycle after it. During the boot
+  lock wait a REDIRECT may be stamped from the first cycle the command is
+  below P2, because the specification does not say whether that wait belongs
+  to the boot transition;
 - TABLE_ADOPT is stamped inside the step window after the adoption's lock.
 
 A completion that leaves the settled P-state as it was shows on no port. If
@@ -461,15 +475,9 @@ Decisions where the specification is open
   and from the previous requested VID otherwise.
 - The sequencer's table copy is compared with the committed table on VID
   and ratio only.
-- An idle sequencer starts a transition, and a busy one redirects, on the
-  command of the next cycle at the earliest, and waits for a retry after a
-  lock timeout unless a redirect to a lower ratio replaces it.
-- REDIRECT is taken to be stamped in the cycle after the lowered command
-  first shows, the same step as from a lock timeout to LOCK_TMO.
-  lock_tmo_redirect checks that cycle.
-- A lock with the current tag in the cycle in which its wait times out is
-  not given an outcome. lock_at_timeout checks only that nothing is lost in
-  that case.
+- An idle sequencer starts a transition on the command of the next cycle at
+  the earliest, and waits for a retry after a lock timeout unless a redirect
+  to a lower ratio replaces it.
 - Whether a saturated histogram bin that keeps counting sets
   STATUS.HIST_OVF again after a W1C is not stated. The model sets it again
   on the next count. sat_hist_w1c compares the design with the model there.
