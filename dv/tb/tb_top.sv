@@ -1630,7 +1630,7 @@ module tb_top;
     int offsets[] = '{0, -1, 1, 0};
     start_common(1);
     tel_ready_pct = 100;
-    activity_max  = 0;
+    activity_max = 0;
     phase = "patch with parity faults";
     load_patch(1, 0, 1'b1);
     wait_cycles(3000);
