@@ -396,6 +396,8 @@ void Model::reset() {
   requested_vid_ = 0;
   boot_wait_ = true;
   for (auto &b : bank_) b.fill(0);
+  for (auto &b : word_loaded_) b.fill(false);
+  crc_known_ = true;
   patch_addr_ = patch_lane_ = 0;
   patch_word_.fill(0);
   patch_state_ = 0;
@@ -463,7 +465,8 @@ void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, u
   }
   EventRecord record{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF};
   record.ts_last = record.ts;
-  record.any_data = code == ALB_EVT_LOCK_TMO;  // the specification gives LOCK_TMO no data
+  // The specification gives LOCK_TMO no data
+  record.any_data = code == ALB_EVT_LOCK_TMO || (code == ALB_EVT_CRC_FAIL && !crc_known_);
   pend_[source].push_back(record);
 }
 
@@ -547,7 +550,10 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_PATCH_DATA: r.data = 0; break;
     case ALB_PATCH_ADDR: r.data = patch_addr_ | (patch_lane_ << 8); break;
     case ALB_PATCH_CRC: r.data = patch_crc_; break;
-    case ALB_PATCH_CRC_CALC: r.data = patch_crc_calc_; break;
+    case ALB_PATCH_CRC_CALC:
+      r.data = patch_crc_calc_;
+      if (!crc_known_) r.mask = 0;
+      break;
     case ALB_PATCH_STATUS:
       r.data = patch_state_ | (patch_active_ ? 4u : 0u) | (active_bank_ << 3) | (fallback_ ? 16u : 0u) |
                (check_ok_ ? 32u : 0u) | (check_fail_ ? 64u : 0u);
@@ -610,6 +616,7 @@ void Model::apb_write(const Inputs &in) {
       if (patch_lane_ == 3) {
         auto &bank = bank_[active_bank_ ^ 1];
         for (unsigned b = 0; b < 16; b++) bank[patch_addr_ * 16 + b] = (patch_word_[b / 4] >> (8 * (b % 4))) & 0xFF;
+        word_loaded_[active_bank_ ^ 1][patch_addr_] = true;
         patch_addr_ = (patch_addr_ + 1) & 0xFF;
         patch_lane_ = 0;
       } else {
@@ -734,6 +741,7 @@ void Model::step(const Inputs &in) {
   const Outputs now = out_;
   Outputs next = now;
   instance_id_ = in.instance_id & 0xFF;
+  stamp_offset_ = in.gtime - cycle_;
   const unsigned level_now = droop_level_;
   const bool brake_now = brake_sync2_;
 
@@ -1128,6 +1136,9 @@ void Model::step(const Inputs &in) {
   if (patch_state_ == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {
     auto &bank = bank_[active_bank_ ^ 1];
     patch_crc_calc_ = crc32(bank.data(), bank.size());
+    // Banks are not cleared at reset, so the CRC of a bank not loaded in full is unknown
+    const auto &loaded = word_loaded_[active_bank_ ^ 1];
+    crc_known_ = std::all_of(loaded.begin(), loaded.end(), [](bool word) { return word; });
     if (patch_crc_calc_ == patch_crc_) {
       patch_state_ = 2;
       check_ok_ = true;
@@ -1286,8 +1297,8 @@ void Model::seq_event(int source, unsigned code, unsigned data, uint64_t first, 
     drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
     return;
   }
-  EventRecord record{first & 0xFFFFFFFFFFull, code, data & 0xFFFF};
-  record.ts_last = last & 0xFFFFFFFFFFull;
+  EventRecord record{(first + stamp_offset_) & 0xFFFFFFFFFFull, code, data & 0xFFFF};
+  record.ts_last = (last + stamp_offset_) & 0xFFFFFFFFFFull;
   record.any_data = any_data;
   record.optional = optional;
   pend_[source].push_back(record);
@@ -1296,7 +1307,7 @@ void Model::seq_event(int source, unsigned code, unsigned data, uint64_t first, 
 void Model::seq_make_optional(unsigned code, uint64_t first) {
   auto mark = [&](std::deque<EventRecord> &list) {
     for (auto &e : list)
-      if (e.code == code && e.ts == (first & 0xFFFFFFFFFFull)) e.optional = true;
+      if (e.code == code && e.ts == ((first + stamp_offset_) & 0xFFFFFFFFFFull)) e.optional = true;
   };
   mark(pend_[kSrcDvfs]);
   mark(expected_events);

@@ -402,6 +402,8 @@ class Model {
   bool check_ok_ = false, check_fail_ = false;
   uint64_t arm_cycle_ = 0;
   uint32_t patch_crc_ = 0, patch_crc_calc_ = 0;
+  std::array<std::array<bool, 256>, 2> word_loaded_{};  // words written since reset, per bank
+  bool crc_known_ = true;  // the last check read a bank loaded in full
   unsigned tel_drops_ = 0;
 
   // events
@@ -444,6 +446,7 @@ class Model {
 
   // sequencer prediction
   bool seq_predict_ = false;
+  uint64_t stamp_offset_ = 0;  // i_gtime minus the cycle count, to stamp sequencer events
   unsigned seq_steps_ = 0;  // kept across resets
   std::array<PstateEntry, kNumPstate> seq_table_{};
   unsigned brake_ratio_ = 50;  // from the table copy and BRAKE_PSTATE of the previous cycle
