@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
 #include <cstdlib>
 
 namespace alb {
@@ -1611,6 +1612,65 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
     expect_prev_ = expect_;
     expect_ = SeqExpect();
   }
+}
+
+// CHECKERS
+const char *seq_check_name(int check) {
+  switch (check) {
+    case kChkFllTag: return "o_fll_tag of a request";
+    case kChkFllUnexpected: return "FLL request (ratio, -1 for none expected)";
+    case kChkBrakeMissing: return "brake FLL request 3 cycles after the pin (ratio)";
+    case kChkRetryMissing: return "FLL retry after a lock timeout (ratio)";
+    case kChkRegTag: return "o_reg_tag of a request";
+    case kChkRegUnexpected: return "regulator request (VID, -1 for none expected)";
+    case kChkRegAtSettleEnd: return "VID request in the cycle the settle wait ends (requested VID)";
+    case kChkGateUnexpected: return "o_clk_gate change";
+    case kChkRetainUnexpected: return "o_retain change";
+    case kChkSettledUnexpected: return "o_settled_pstate change (target, -1 for none expected)";
+    case kChkOverdue: return "sequencer step not seen in its window (kind*1000+value)";
+    case kChkRaiseWithheld: return "ratio raise while step 6 is withheld (old ratio)";
+    case kChkFllRatio: return "o_fll_ratio held value";
+    case kChkRegVid: return "o_reg_vid held value";
+    case kChkFllTagHeld: return "o_fll_tag held value";
+    case kChkRegTagHeld: return "o_reg_tag held value";
+    case kChkRatioBound: return "requested ratio above maxratio of the settled VID (maxratio)";
+    default: return "sequencer check";
+  }
+}
+
+void LogChecker::read_lo(Model &model, uint32_t lo, std::vector<Finding> &found) {
+  hi_expect_ = -1;
+  const unsigned code = (lo >> 16) & 0xFF, data = lo & 0xFFFF, ts_low = lo >> 24;
+  if (code == 0) return;
+  const bool sequencer = sequencer_code(code);
+  EventRecord e{};
+  if (!model.pop_event(sequencer, code, data, ts_low, e)) {
+    found.push_back({"event record (none expected)", 0, lo});
+    return;
+  }
+  records_++;
+  if (sequencer) sequencer_records_++;
+  char text[96];
+  if (code != e.code) found.push_back({"event code", e.code, code});
+  if (data != e.data && !e.any_data) {
+    std::snprintf(text, sizeof(text), "event 0x%02x data", e.code);
+    found.push_back({text, e.data, data});
+  }
+  if (e.code == ALB_EVT_OVERFLOW) return;
+  const uint64_t last = std::max(e.ts, e.ts_last);
+  for (uint64_t t = e.ts; t <= last; t++) {
+    if ((t & 0xFF) != ts_low) continue;
+    hi_expect_ = static_cast<int64_t>(((t & 0xFFFFFFFFFFull) >> 8) & 0xFFFFFFFFu);
+    return;
+  }
+  std::snprintf(text, sizeof(text), "event 0x%02x ts[7:0] (allowed up to %llu later)", e.code,
+                static_cast<unsigned long long>(last - e.ts));
+  found.push_back({text, static_cast<int64_t>(e.ts & 0xFF), ts_low});
+}
+
+void LogChecker::read_hi(uint32_t hi, std::vector<Finding> &found) {
+  if (hi_expect_ >= 0 && hi != static_cast<uint32_t>(hi_expect_)) found.push_back({"EVT_HI", hi_expect_, hi});
+  hi_expect_ = -1;
 }
 
 }  // namespace alb

@@ -5,6 +5,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <string>
 #include <vector>
 
 #include "alb_pcu_regs.h"
@@ -475,6 +476,33 @@ class Model {
   uint64_t last_redirect_ = 0;  // first allowed stamp of the latest redirect
   bool drops_uncertain_ = false;  // the drop count depends on a stamp inside a window
   uint64_t seq_window_end_ = 0;  // stamp of a completion that left the settled P-state as it was  // first cycle of a command below the boot target during the boot lock
+};
+
+// CHECKERS SHARED BY THE TESTBENCH AND THE HARNESS
+// Name of a sequencer check, for failure messages
+const char *seq_check_name(int check);
+
+// One disagreement with the model
+struct Finding {
+  std::string what;
+  int64_t expected;
+  int64_t seen;
+};
+
+// Records popped through EVT_LO and the following EVT_HI, against the model's log. Sequencer
+// records are matched apart from the others, because some of their stamps have a window.
+class LogChecker {
+ public:
+  // Read data of EVT_LO, before the model steps past the read
+  void read_lo(Model &model, uint32_t lo, std::vector<Finding> &found);
+  void read_hi(uint32_t hi, std::vector<Finding> &found);
+  unsigned records() const { return records_; }
+  unsigned sequencer_records() const { return sequencer_records_; }
+
+ private:
+  int64_t hi_expect_ = -1;
+  unsigned records_ = 0;
+  unsigned sequencer_records_ = 0;
 };
 
 }  // namespace alb

@@ -1,6 +1,9 @@
 #include <cstdint>
 #include <algorithm>
 #include <cstring>
+#include <deque>
+#include <string>
+#include <vector>
 
 #include "alb_model.h"
 
@@ -8,6 +11,9 @@ namespace {
 
 alb::Model model;
 alb::Inputs inputs;
+alb::LogChecker log_checker;
+std::deque<alb::Finding> findings;
+alb::Finding finding_shown;  // keeps the text of the latest finding alive for the caller
 
 int check(int &failures, bool condition) {
   if (!condition) failures++;
@@ -151,20 +157,32 @@ int alb_model_evt_pop(long long *ts, int *code, int *data) {
   return 1;
 }
 
-// Expected record for a read one; the stamp may lie anywhere in ts..ts_last
-int alb_model_evt_pop_class(int sequencer, int seen_code, int seen_data, int seen_ts, long long *ts,
-                            long long *ts_last, int *code, int *data, int *any_data) {
-  alb::EventRecord e{};
-  if (!model.pop_event(sequencer != 0, static_cast<unsigned>(seen_code), static_cast<unsigned>(seen_data),
-                       static_cast<unsigned>(seen_ts), e))
-    return 0;
-  *ts = static_cast<long long>(e.ts);
-  *ts_last = static_cast<long long>(std::max(e.ts, e.ts_last));
-  *code = static_cast<int>(e.code);
-  *data = static_cast<int>(e.data);
-  *any_data = e.any_data;
+// Event log reads, checked by the shared log checker
+void alb_model_evt_lo(int lo) {
+  std::vector<alb::Finding> found;
+  log_checker.read_lo(model, static_cast<uint32_t>(lo), found);
+  findings.insert(findings.end(), found.begin(), found.end());
+}
+
+void alb_model_evt_hi(int hi) {
+  std::vector<alb::Finding> found;
+  log_checker.read_hi(static_cast<uint32_t>(hi), found);
+  findings.insert(findings.end(), found.begin(), found.end());
+}
+
+int alb_model_finding(const char **what, long long *expected, long long *seen) {
+  if (findings.empty()) return 0;
+  finding_shown = findings.front();
+  findings.pop_front();
+  *what = finding_shown.what.c_str();
+  *expected = static_cast<long long>(finding_shown.expected);
+  *seen = static_cast<long long>(finding_shown.seen);
   return 1;
 }
+
+int alb_model_evt_checked() { return static_cast<int>(log_checker.records()); }
+
+const char *alb_model_seq_check_name(int check) { return alb::seq_check_name(check); }
 
 int alb_model_seq_mismatch(long long *cycle, int *check, long long *expected, long long *seen) {
   if (model.seq_mismatches.empty()) return 0;

@@ -124,17 +124,15 @@ module tb_top;
     output longint expected,
     output longint seen
   );
-  import "DPI-C" function int alb_model_evt_pop_class(
-    int sequencer,
-    int seen_code,
-    int seen_data,
-    int seen_ts,
-    output longint ts,
-    output longint ts_last,
-    output int code,
-    output int data,
-    output int any_data
+  import "DPI-C" function string alb_model_seq_check_name(int check);
+  import "DPI-C" function void alb_model_evt_lo(int lo);
+  import "DPI-C" function void alb_model_evt_hi(int hi);
+  import "DPI-C" function int alb_model_finding(
+    output string what,
+    output longint expected,
+    output longint seen
   );
+  import "DPI-C" function int alb_model_evt_checked();
   import "DPI-C" function int alb_model_settled();
   import "DPI-C" function int alb_model_seq_busy();
   import "DPI-C" function int alb_model_seq_steps();
@@ -540,11 +538,9 @@ module tb_top;
   int checked_cycles = 0;
   int commands_checked = 0;
   int tel_checked = 0;
-  int events_checked = 0;
   int reads_checked = 0;
   int irq_checked = 0;
   int min_ceiling_prev = 15;
-  longint evt_hi_expect = -1;
   logic [31:0] fll_ratio_prev = 32'd50;
   logic reg_wait = 1'b0;
   logic fll_wait = 1'b0;
@@ -563,7 +559,6 @@ module tb_top;
   int brake_ratio_at2 = 0;
   int brake_latency[8];
   logic brake_prev = 1'b0;
-  logic [31:0] last_evt_lo = '0;
   logic [39:0] t_ts_prev = '0;
   logic gate_prev = 1'b1;
   logic retain_prev = 1'b1;
@@ -942,9 +937,9 @@ module tb_top;
           cov_patch.sample();
         end
         if (!pwrite && paddr == ALB_EVT_LO) check_event_lo(prdata);
-        if (!pwrite && paddr == ALB_EVT_HI && evt_hi_expect >= 0) begin
-          if (prdata !== 32'(evt_hi_expect)) mismatch("EVT_HI", evt_hi_expect, prdata);
-          evt_hi_expect = -1;
+        if (!pwrite && paddr == ALB_EVT_HI) begin
+          alb_model_evt_hi(int'(prdata));
+          report_findings();
         end
       end
 
@@ -1098,7 +1093,7 @@ module tb_top;
         seq_cycle, seq_check, seq_expected, seq_seen
     ) != 0)
     if (check_enable && powered)
-      mismatch($sformatf("%s in model cycle %0d", seq_check_name(seq_check), seq_cycle),
+      mismatch($sformatf("%s in model cycle %0d", alb_model_seq_check_name(seq_check), seq_cycle),
                seq_expected, seq_seen);
     if (!rst_n) seq_table_reset();
     if (cycle > max_cycles) begin
@@ -1109,82 +1104,30 @@ module tb_top;
   end
 
 
-  // Sequencer records are matched apart from the others, because the specification gives some
-  // of their stamps a window rather than a cycle.
+  // Records are checked by the model's log checker, shared with the harness
   task automatic check_event_lo(input logic [31:0] lo);
-    longint ts, ts_last, stamp;
-    int code, data, any_data;
-    logic sequencer;
-    last_evt_lo   = lo;
-    evt_hi_expect = -1;
-    if (lo[23:16] == 8'h00) return;
-    cov_event = int'(lo[23:16]);
-    cov_events.sample();
-    sequencer = lo[23:16] >= 8'h40 && lo[23:16] <= 8'h44;
-    if (alb_model_evt_pop_class(
-            int'(sequencer),
-            int'(lo[23:16]),
-            int'(lo[15:0]),
-            int'(lo[31:24]),
-            ts,
-            ts_last,
-            code,
-            data,
-            any_data
-        ) == 0) begin
-      mismatch("event record (none expected)", 0, lo);
-      return;
+    if (lo[23:16] != 8'h00) begin
+      cov_event = int'(lo[23:16]);
+      cov_events.sample();
+      if (verbose)
+        $display(
+            "[%s] cycle %0d event 0x%02h data 0x%04h ts[7:0] %0d",
+            test_name,
+            cycle,
+            lo[23:16],
+            lo[15:0],
+            lo[31:24]
+        );
     end
-    events_checked++;
-    if (verbose)
-      $display(
-          "[%s] cycle %0d event 0x%02h data 0x%04h ts[7:0] %0d, expected 0x%02h data 0x%04h ts %0d to %0d",
-          test_name,
-          cycle,
-          lo[23:16],
-          lo[15:0],
-          lo[31:24],
-          code,
-          data,
-          ts,
-          ts_last
-      );
-    if (lo[23:16] !== 8'(code)) mismatch("event code", code, lo[23:16]);
-    if (lo[15:0] !== 16'(data) && any_data == 0)
-      mismatch($sformatf("event 0x%02h data", code), data, lo[15:0]);
-    if (code == ALB_EVT_OVERFLOW) return;
-    stamp = -1;
-    for (longint t = ts; t <= ts_last; t++) if (stamp < 0 && 8'(t) == lo[31:24]) stamp = t;
-    if (stamp < 0) begin
-      mismatch($sformatf("event 0x%02h ts[7:0] (allowed up to %0d later)", code, ts_last - ts),
-               ts & 255, lo[31:24]);
-      return;
-    end
-    evt_hi_expect = (stamp >> 8) & 64'hFFFF_FFFF;
+    alb_model_evt_lo(int'(lo));
+    report_findings();
   endtask
 
-  function automatic string seq_check_name(int check);
-    case (check)
-      0: return "o_fll_tag of a request";
-      1: return "FLL request (ratio, -1 for none expected)";
-      2: return "brake FLL request 3 cycles after the pin (ratio)";
-      3: return "FLL retry after a lock timeout (ratio)";
-      4: return "o_reg_tag of a request";
-      5: return "regulator request (VID, -1 for none expected)";
-      6: return "VID request in the cycle the settle wait ends (requested VID)";
-      7: return "o_clk_gate change";
-      8: return "o_retain change";
-      9: return "o_settled_pstate change (target, -1 for none expected)";
-      10: return "sequencer step not seen in its window (kind*1000+value)";
-      11: return "ratio raise while step 6 is withheld (old ratio)";
-      12: return "o_fll_ratio held value";
-      13: return "o_reg_vid held value";
-      14: return "o_fll_tag held value";
-      15: return "o_reg_tag held value";
-      16: return "requested ratio above maxratio of the settled VID (maxratio)";
-      default: return "sequencer check";
-    endcase
-  endfunction
+  task automatic report_findings();
+    string what;
+    longint expected, seen;
+    while (alb_model_finding(what, expected, seen) != 0) mismatch(what, expected, seen);
+  endtask
 
   // SEQUENCE HELPERS
   task automatic do_reset(input int cycles);
@@ -2480,7 +2423,7 @@ module tb_top;
     wait_cycles(200);
     $display(
         "[%s] cycles %0d, commands %0d, telemetry %0d, reads %0d, events %0d, sequencer steps %0d",
-        test_name, checked_cycles, commands_checked, tel_checked, reads_checked, events_checked,
+        test_name, checked_cycles, commands_checked, tel_checked, reads_checked, alb_model_evt_checked(),
         alb_model_seq_steps());
     if (test_name == "b16_2000")
       $display("[%s] boundaries checked at B+16: %0d", test_name, alb_model_loads());
