@@ -409,6 +409,7 @@ void Model::reset() {
   tel_drops_ = 0;
   next_cycle_events_.clear();
   for (auto &q : pend_) q.clear();
+  waiting_valid_.fill(false);
   fifo_count_ = 0;
   drops_since_overflow_ = 0;
   evt_drops = 0;
@@ -458,17 +459,28 @@ uint32_t Model::live_word(uint32_t &mask) const {
 void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits) {
   status_set_ |= status_bits;
   count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
-  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
-    status_set_ |= ALB_ST_EVT_OVF;
-    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
-    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
-    return;
-  }
   EventRecord record{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF};
   record.ts_last = record.ts;
   // The specification gives LOCK_TMO no data
   record.any_data = code == ALB_EVT_LOCK_TMO || (code == ALB_EVT_CRC_FAIL && !crc_known_);
+  queue_event(source, record);
+}
+
+// A full queue takes the event only if one of its entries is written to the FIFO in this cycle,
+// which the event log step decides.
+void Model::queue_event(int source, const EventRecord &record) {
+  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
+    waiting_[source] = record;
+    waiting_valid_[source] = true;
+    return;
+  }
   pend_[source].push_back(record);
+}
+
+void Model::drop_event() {
+  status_set_ |= ALB_ST_EVT_OVF;
+  evt_drops = std::min(evt_drops + 1, 0xFFFFu);
+  drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
 }
 
 bool Model::pop_event(bool sequencer, unsigned code, unsigned data, unsigned ts_low, EventRecord &record) {
@@ -1180,7 +1192,21 @@ void Model::event_log_step(const Inputs &in) {
   epoch_ = epoch;
   epoch_valid_ = true;
 
-  if (fifo_count_ >= kEvtDepth) return;
+  // Events that met a full queue are dropped unless their queue is written in this cycle
+  int written_source = -1;
+  auto settle_waiting = [&] {
+    for (int s = 0; s < kNumSource; s++) {
+      if (!waiting_valid_[s]) continue;
+      waiting_valid_[s] = false;
+      if (s == written_source) pend_[s].push_back(waiting_[s]);
+      else drop_event();
+    }
+  };
+
+  if (fifo_count_ >= kEvtDepth) {
+    settle_waiting();
+    return;
+  }
   EventRecord record{};
   bool write = false;
   // OVERFLOW yields to a full queue, or a source raising every cycle would drop forever.
@@ -1200,9 +1226,11 @@ void Model::event_log_step(const Inputs &in) {
         record = pend_[s].front();
         pend_[s].pop_front();
         write = true;
+        written_source = s;
       }
     }
   }
+  settle_waiting();
   if (write) {
     if (fifo_count_ + 1 == kEvtDepth && cycle_ <= seq_window_end_ + kCountSettle) drops_uncertain_ = true;
     if (record.code == ALB_EVT_OVERFLOW && drops_uncertain_) record.any_data = true;
@@ -1292,17 +1320,11 @@ void Model::seq_event(int source, unsigned code, unsigned data, uint64_t first, 
   // how many later events are dropped.
   if (last > first && fifo_count_ + 2 >= kEvtDepth) drops_uncertain_ = true;
   seq_window_end_ = std::max(seq_window_end_, last);
-  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
-    status_set_ |= ALB_ST_EVT_OVF;
-    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
-    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
-    return;
-  }
   EventRecord record{(first + stamp_offset_) & 0xFFFFFFFFFFull, code, data & 0xFFFF};
   record.ts_last = (last + stamp_offset_) & 0xFFFFFFFFFFull;
   record.any_data = any_data;
   record.optional = optional;
-  pend_[source].push_back(record);
+  queue_event(source, record);
 }
 
 void Model::seq_make_optional(unsigned code, uint64_t first) {

@@ -300,6 +300,8 @@ class Model {
   void decode_active();
   bool table_ordered(const uint32_t *words) const;
   void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
+  void queue_event(int source, const EventRecord &record);
+  void drop_event();
   uint32_t live_word(uint32_t &mask) const;
   void start_decision(const Inputs &in, bool period, bool cap);
   void apb_write(const Inputs &in);
@@ -410,6 +412,8 @@ class Model {
   // events
   std::vector<std::array<unsigned, 4>> next_cycle_events_;  // source, code, data, status bits
   std::array<std::deque<EventRecord>, kNumSource> pend_;
+  std::array<EventRecord, kNumSource> waiting_{};  // event of this cycle that met a full queue
+  std::array<bool, kNumSource> waiting_valid_{};
   unsigned fifo_count_ = 0;
   unsigned drops_since_overflow_ = 0;
   bool epoch_pending_ = false;
