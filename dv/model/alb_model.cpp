@@ -1301,6 +1301,13 @@ int Model::seq_accepts(int kind, unsigned value) const {
 // window behind it.
 void Model::seq_after_stale() {
   expect_prev_ = SeqExpect();
+  // A redirect back to the settled P-state ended the transition on no port, so the step taken for
+  // the old target reopens it, and its completion is logged when the steps are undone.
+  if (!busy_ && !booting_) {
+    if (quiet_done_ != 0) seq_make_optional(ALB_EVT_DVFS_DONE, quiet_done_);
+    busy_ = true;
+    held_ = false;
+  }
   if (expect_.kind != kActNone) expect_.latest = std::max(expect_.latest, cycle_ + kSeqWindow);
 }
 
@@ -1553,6 +1560,20 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
     // A redirect inside the window of a step that showed on no port may not happen at all, because
     // the sequencer may have taken that step after the command changed.
     uint64_t first = boot_redirect_from_ != 0 ? std::min(boot_redirect_from_, c) : c;
+    // A transition whose last wait ends now may complete in the cycle the lower command shows,
+    // because a redirect needs a transition that does not complete in that cycle. The completion
+    // stays acceptable, and the redirect then never happened.
+    const PstateEntry &old_entry = target_entry_;
+    bool done_next = wait_ == kWaitNone && !settle_open && target_ != settled_p_ && req_ratio_ == old_entry.ratio &&
+                     requested_vid_ == old_entry.vid && settled_vid == old_entry.vid &&
+                     gate_ == (target_ <= 1) && retain_ == (target_ == 0);
+    if (done_next && !booting_) {
+      expect_ = SeqExpect();
+      expect_.kind = kActDone;
+      expect_.value = target_;
+      expect_.earliest = c + 1;
+      expect_.latest = c + kSeqWindow + slack_;
+    }
     seq_event(kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd, first, c + 2, false, c <= unseen_until_);
     last_redirect_ = first;
     target_ = cmd;
