@@ -102,6 +102,32 @@ void Lane::commit() {
   });
 }
 
+void Lane::drain_log() {
+  drain_reads_ = 0;
+  drain_done_ = false;
+  drain_read();
+}
+
+void Lane::drain_read() {
+  read(ALB_EVT_LO, [this](uint32_t, bool, uint64_t at) {
+    drain_reads_++;
+    if (reference_.log_drained()) {
+      reference_.log_sync();
+      drain_done_ = true;
+      read(ALB_STATUS, nullptr);
+      read(ALB_EVT_COUNT, nullptr);
+      return;
+    }
+    if (drain_reads_ < kDrainReads) {
+      drain_read();
+      return;
+    }
+    fail(at, "event log not drained after " + std::to_string(kDrainReads) + " reads, " +
+                 std::to_string(reference_.events_unread()) + " records predicted and not read");
+    drain_done_ = true;
+  });
+}
+
 double Lane::power_avg_100us() const {
   int n = std::max(1, std::min(power_count_, kPowerWindow));
   return power_sum_ / n;

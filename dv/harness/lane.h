@@ -91,6 +91,7 @@ class Lane {
   void enable_est_reads(bool enable) { est_reads_ = enable; }
   void enable_background_apb(bool enable) { background_apb_ = enable; }
   void enable_patch_loads(bool enable) { patch_loads_ = enable; }
+  void set_log_overflow_open(bool open) { reference_.set_overflow_open(open); }
   // Share of patch entries changed or made faulty, and of loads armed with a wrong CRC
   void set_patch_variation(double changed, double faulty, double bad_crc) {
     patch_changed_ = changed;
@@ -98,6 +99,11 @@ class Lane {
     patch_bad_crc_ = bad_crc;
   }
   void fail(uint64_t cycle, const std::string &message);
+  // Reads EVT_LO until the log and the model's are empty together, then STATUS and EVT_COUNT
+  static constexpr int kDrainReads = 600;
+  void drain_log();
+  bool drain_done() const { return drain_done_; }
+  bool apb_idle() const { return apb_.idle(); }
 
   // STATE SEEN BY TESTS
   int id() const { return id_; }
@@ -123,6 +129,7 @@ class Lane {
   uint64_t reset_release() const { return reset_release_cycle_; }
   std::mt19937_64 &rng() { return rng_; }
   const ModelTally &model_tally() const { return reference_.tally(); }
+  bool model_sequencer_busy() const { return reference_.model().sequencer_busy(); }
 
   // PLANTS
   Regulator regulator;
@@ -158,6 +165,7 @@ class Lane {
   void start_patch_load();
   void poll_patch();
   void reset_state();
+  void drain_read();
   DroopModel::Flag transition_flag(uint64_t cycle) const;
   const EstResult *est_visible(uint64_t cycle) const;
 
@@ -242,6 +250,10 @@ class Lane {
   double power_mw_ = 0;
   double thermal_energy_ = 0;
   int thermal_cycles_ = 0;
+
+  // Log drain at the end of a test
+  int drain_reads_ = 0;
+  bool drain_done_ = false;
 
   int errors_ = 0;
   std::string first_error_;

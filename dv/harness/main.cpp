@@ -190,7 +190,36 @@ struct Bench {
     std::printf("METRIC %s %.6g %s target %s\n", name, value, unit, target.c_str());
   }
 
+  // Stops the stimulus, lets every sequencer go idle and reads every log until it is empty, so
+  // that every record logged in the test is compared
+  void drain() {
+    before = nullptr;
+    after = nullptr;
+    for (auto &lane : lanes) {
+      lane->enable_background_apb(false);
+      lane->enable_patch_loads(false);
+      lane->enable_est_reads(false);
+      lane->set_brake(false);
+      lane->set_ilim(false);
+    }
+    auto settled = [this] {
+      for (auto &lane : lanes)
+        if (lane->in_reset() || !lane->apb_idle() || lane->model_sequencer_busy()) return false;
+      return true;
+    };
+    run_until(settled, 3000);
+    run(20);
+    for (auto &lane : lanes) lane->drain_log();
+    auto drained = [this] {
+      for (auto &lane : lanes)
+        if (!lane->drain_done() || !lane->apb_idle()) return false;
+      return true;
+    };
+    require(run_until(drained, 8 * Lane::kDrainReads), "event log drain did not finish");
+  }
+
   int finish() {
+    drain();
     ModelTally total;
     for (auto &lane : lanes) {
       const ModelTally &t = lane->model_tally();
@@ -204,6 +233,15 @@ struct Bench {
       total.apb += t.apb;
       total.apb_mismatches += t.apb_mismatches;
       for (int r = 0; r < 16; r++) total.by_reason[r] += t.by_reason[r];
+      total.reg_requests += t.reg_requests;
+      total.fll_requests += t.fll_requests;
+      total.gate_changes += t.gate_changes;
+      total.settled_changes += t.settled_changes;
+      total.sequencer_steps += t.sequencer_steps;
+      total.sequencer_mismatches += t.sequencer_mismatches;
+      total.events += t.events;
+      total.sequencer_events += t.sequencer_events;
+      total.event_mismatches += t.event_mismatches;
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit), "
@@ -219,9 +257,23 @@ struct Bench {
       if (total.by_reason[r])
         reasons += " " + reason_name(r) + " " + std::to_string(total.by_reason[r]);
     std::printf("model: commands by reason:%s\n", reasons.c_str());
+    std::printf("model: sequencer %llu regulator and %llu FLL requests, %llu gate and retention "
+                "changes, %llu settled P-state changes compared (%llu steps matched), %llu "
+                "mismatches\n",
+                count(total.reg_requests), count(total.fll_requests), count(total.gate_changes),
+                count(total.settled_changes), count(total.sequencer_steps),
+                count(total.sequencer_mismatches));
+    std::printf("model: %llu event records compared (%llu from the sequencer), %llu mismatches\n",
+                count(total.events), count(total.sequencer_events), count(total.event_mismatches));
+    metric("model_sequencer_requests_compared",
+           static_cast<double>(total.reg_requests + total.fll_requests), "count", ">0");
+    metric("model_sequencer_mismatches", static_cast<double>(total.sequencer_mismatches), "count", "0");
+    metric("model_events_compared", static_cast<double>(total.events), "count", ">0");
     metric("model_commands_compared", static_cast<double>(total.commands), "count", ">0");
     metric("model_command_mismatches", static_cast<double>(total.mismatches), "count", "0");
     require(total.scheduled > 0, "no command compared with the model");
+    require(total.reg_requests + total.fll_requests > 0, "no sequencer request compared with the model");
+    require(total.events > 0, "no event record compared with the model");
     for (auto &lane : lanes)
       if (lane->errors() && reason.empty()) reason = lane->first_error();
     int errors = 0;
@@ -1018,6 +1070,10 @@ int main(int argc, char **argv) {
   bench.first_sync = 300 + seed % 700;
   bench.gtime0 = (seed % 3 == 0) ? ((1ull << 40) - 200000) : seed * 1000003ull;
   std::printf("harness: test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
+  if (plusarg(argc, argv, "log_overflow", "") == "open") {
+    std::printf("harness: event log left open from the first dropped event\n");
+    for (int n = 0; n < kInstances; n++) bench.lane(n).set_log_overflow_open(true);
+  }
 
   if (test == "droop_latency") return test_droop_latency(bench);
   if (test == "b16_shortest") return test_b16_shortest(bench);

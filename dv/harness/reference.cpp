@@ -34,7 +34,7 @@ void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs
   m.apb_wdata = in.pwdata;
   m.apb_strb = in.pstrb & 15;
 
-  // Sequencer ports as observed
+  // Sequencer ports, which the model checks against its own prediction
   m.settled_pstate = static_cast<unsigned>(out.settled) & 15;
   m.reg_req = out.reg_req;
   m.reg_vid = static_cast<unsigned>(out.reg_vid) & 0xFF;
@@ -45,6 +45,9 @@ void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs
   m.fll_tag = static_cast<unsigned>(out.fll_tag) & 15;
   m.fll_lock = in.fll_lock;
   m.fll_lock_tag = static_cast<unsigned>(in.fll_lock_tag) & 15;
+  m.fll_ratio = static_cast<unsigned>(out.fll_ratio) & 0x3FF;
+  m.clk_gate = out.clk_gate;
+  m.retain = out.retain;
 }
 
 void Reference::compare_command(uint64_t cycle, const Outputs &out,
@@ -102,11 +105,9 @@ void Reference::compare_outputs(const Inputs &in, const Outputs &out,
                      std::to_string(pin.expected) + ", seen " + std::to_string(pin.seen));
   }
 
-  // Sequencer records are not predicted, so once one is in the log the FIFO may fill and
-  // overflow earlier than the model says. STATUS.EVT_OVF is then left open.
-  uint32_t open_bits = model_.log_exact() ? 0 : ALB_ST_EVT_OVF;
-  bool irq_known = (model_.status() & model_.irq_en() & ~open_bits) != 0 ||
-                   (model_.irq_en() & open_bits) == 0;
+  // With the log open after an overflow, STATUS.EVT_OVF cannot decide o_irq
+  uint32_t open_bits = log_unchecked() ? ALB_ST_EVT_OVF : 0;
+  bool irq_known = (model_.status() & model_.irq_en() & ~open_bits) != 0 || (model_.irq_en() & open_bits) == 0;
   if (irq_known && out.irq != model_.irq()) {
     tally_.other_mismatches++;
     errors.push_back("o_irq differs from the model: expected " + std::to_string(model_.irq()) +
@@ -151,26 +152,65 @@ void Reference::compare_apb(const Inputs &in, const Outputs &out,
   unsigned addr = in.paddr & 0xFFC;
   alb::ReadResult r = model_.apb_peek(addr, in.pwrite, in.pwdata, in.pstrb & 15);
   tally_.apb++;
-  char text[160];
+  char text[192];
   if (out.pslverr != r.slverr) {
     tally_.apb_mismatches++;
     std::snprintf(text, sizeof(text), "PSLVERR of %s 0x%03x differs from the model: expected %d, seen %d",
                   in.pwrite ? "write" : "read", addr, r.slverr, out.pslverr);
     errors.push_back(text);
   }
-  // Event records depend on the sequencer's own records, which the model does not predict
-  if (in.pwrite || !r.known || addr == ALB_EVT_LO || addr == ALB_EVT_HI) return;
-  if (addr == ALB_STATUS && !model_.log_exact()) r.mask &= ~ALB_ST_EVT_OVF;
-  if ((out.prdata & r.mask) == (r.data & r.mask)) return;
+  if (in.pwrite) return;
+
+  // Event records
+  if (log_unchecked()) {
+    if (addr == ALB_EVT_LO) log_empty_ = ((out.prdata >> 16) & 0xFF) == 0;
+    if (addr == ALB_EVT_LO || addr == ALB_EVT_HI || addr == ALB_EVT_COUNT) return;
+    if (addr == ALB_STATUS) r.mask &= ~ALB_ST_EVT_OVF;
+  }
+  if (addr == ALB_EVT_LO || addr == ALB_EVT_HI) {
+    std::vector<alb::Finding> found;
+    if (addr == ALB_EVT_HI) {
+      log_checker_.read_hi(out.prdata, found);
+    } else {
+      if (((out.prdata >> 16) & 0xFF) == 0) log_empty_ = model_.events_pending() == 0;
+      unsigned before = log_checker_.records(), sequencer_before = log_checker_.sequencer_records();
+      log_checker_.read_lo(model_, out.prdata, found);
+      tally_.events += log_checker_.records() - before;
+      tally_.sequencer_events += log_checker_.sequencer_records() - sequencer_before;
+    }
+    for (const alb::Finding &f : found) {
+      tally_.event_mismatches++;
+      std::snprintf(text, sizeof(text), "%s differs from the model: expected %lld (0x%llx), seen %lld (0x%llx)",
+                    f.what.c_str(), static_cast<long long>(f.expected), static_cast<unsigned long long>(f.expected),
+                    static_cast<long long>(f.seen), static_cast<unsigned long long>(f.seen));
+      errors.push_back(text);
+    }
+    return;
+  }
+  if (!r.known || (out.prdata & r.mask) == (r.data & r.mask)) return;
   tally_.apb_mismatches++;
   std::snprintf(text, sizeof(text), "read of 0x%03x differs from the model: expected 0x%08x, seen 0x%08x (mask 0x%08x)",
                 addr, r.data & r.mask, out.prdata & r.mask, r.mask);
   errors.push_back(text);
 }
 
+// The model compares the sequencer ports while it steps, so they are only counted here.
+void Reference::count_sequencer(const Outputs &out, bool in_reset) {
+  if (!in_reset) {
+    tally_.reg_requests += out.reg_req;
+    tally_.fll_requests += out.fll_req;
+    tally_.gate_changes += (out.clk_gate != gate_prev_) + (out.retain != retain_prev_);
+    tally_.settled_changes += out.settled != settled_prev_;
+  }
+  gate_prev_ = out.clk_gate;
+  retain_prev_ = out.retain;
+  settled_prev_ = out.settled;
+}
+
 std::vector<std::string> Reference::cycle(uint64_t cycle, uint64_t gtime, bool gsync,
                                           const Inputs &in, const Outputs &out) {
   std::vector<std::string> errors;
+  log_empty_ = false;
 
   // The design's outputs are defined from the cycle after its first reset cycle
   if (reset_seen_) {
@@ -178,13 +218,27 @@ std::vector<std::string> Reference::cycle(uint64_t cycle, uint64_t gtime, bool g
     compare_outputs(in, out, errors);
     model_.observe(static_cast<unsigned>(out.settled), static_cast<unsigned>(instance_));
     compare_apb(in, out, errors);
+    count_sequencer(out, !in.rst_n);
   }
   if (!in.rst_n) reset_seen_ = true;
 
   // Step with the inputs of this cycle
   feed(gtime, gsync, in, out);
   unsigned loads_before = model_.boundaries_loaded();
+  unsigned steps_before = model_.sequencer_steps();
   model_.step(inputs_);
+  tally_.sequencer_steps += model_.sequencer_steps() - steps_before;
+  while (!model_.seq_mismatches.empty()) {
+    alb::SeqMismatch m = model_.seq_mismatches.front();
+    model_.seq_mismatches.pop_front();
+    if (!reset_seen_) continue;
+    tally_.sequencer_mismatches++;
+    char text[256];
+    std::snprintf(text, sizeof(text), "sequencer %s differs from the model in cycle %llu: expected %lld, seen %lld",
+                  alb::seq_check_name(m.check), static_cast<unsigned long long>(m.cycle),
+                  static_cast<long long>(m.expected), static_cast<long long>(m.seen));
+    errors.push_back(text);
+  }
   load_due_ = in.rst_n && model_.boundaries_loaded() != loads_before;
   load_boundary_ = model_.last_boundary();
   if (model_.cycle() != cycle + 1) errors.push_back("model cycle count out of step");

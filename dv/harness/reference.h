@@ -21,12 +21,23 @@ struct ModelTally {
   uint64_t apb = 0;               // accesses whose PSLVERR, and read data where fixed, were compared
   uint64_t apb_mismatches = 0;
   uint64_t by_reason[16] = {};    // commands issued, by the design's reason code
+  // Sequencer, predicted by the model
+  uint64_t reg_requests = 0;      // regulator requests compared (VID and tag)
+  uint64_t fll_requests = 0;      // FLL requests compared (ratio and tag)
+  uint64_t gate_changes = 0;      // changes of o_clk_gate and o_retain
+  uint64_t settled_changes = 0;   // changes of o_settled_pstate
+  uint64_t sequencer_steps = 0;   // port steps that matched the prediction
+  uint64_t sequencer_mismatches = 0;
+  uint64_t events = 0;            // event records popped and compared
+  uint64_t sequencer_events = 0;  // of which sequencer records
+  uint64_t event_mismatches = 0;
+  uint64_t drains = 0;            // logs read until empty with nothing predicted left
 };
 
 // Transaction-level model of one instance, stepped with the port traffic of that instance
 class Reference {
  public:
-  explicit Reference(int instance) : instance_(instance) {}
+  explicit Reference(int instance) : instance_(instance) { model_.set_sequencer_prediction(true); }
 
   // Compares the outputs of this cycle, then steps the model with its inputs.
   // Returns one line per disagreement.
@@ -36,14 +47,30 @@ class Reference {
   const ModelTally &tally() const { return tally_; }
   const alb::Model &model() const { return model_; }
 
+  // An EVT_LO read of the latest cycle found no record, the model had none left to be read before
+  // it and wrote none in it, so both logs are empty and the model's count can be made exact again.
+  bool log_drained() const { return log_empty_ && (log_unchecked() || model_.events_pending() == 0); }
+  // Leaves the event log open from the first dropped event to the next reset (see the manifest)
+  void set_overflow_open(bool open) { overflow_open_ = open; }
+  bool log_unchecked() const { return overflow_open_ && model_.evt_drops > 0; }
+  void log_sync() { model_.log_sync(); }
+  // Records the model has written to its log and not yet seen read, leaving out optional ones
+  unsigned events_unread() const { return model_.events_pending(); }
+
  private:
   void feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs &out);
   void compare_command(uint64_t cycle, const Outputs &out, std::vector<std::string> &errors);
   void compare_outputs(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
   void compare_apb(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
+  void count_sequencer(const Outputs &out, bool in_reset);
 
   int instance_;
   alb::Model model_;
+  alb::LogChecker log_checker_;
+  bool log_empty_ = false;
+  bool overflow_open_ = false;
+  bool gate_prev_ = true, retain_prev_ = true;
+  int settled_prev_ = 0;
   alb::Inputs inputs_;
   bool reset_seen_ = false;
   bool load_due_ = false;    // the model loads a decision for this cycle
