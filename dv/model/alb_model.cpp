@@ -467,8 +467,11 @@ void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, u
 }
 
 // A full queue takes the event only if one of its entries is written to the FIFO in this cycle,
-// which the event log step decides.
-void Model::queue_event(int source, const EventRecord &record) {
+// which the event log step decides. The queues are registers, so an event is written to the FIFO
+// from the cycle after the one it is queued in.
+void Model::queue_event(int source, const EventRecord &queued_record) {
+  EventRecord record = queued_record;
+  record.queued = cycle_;
   if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
     waiting_[source] = record;
     waiting_valid_[source] = true;
@@ -1209,9 +1212,14 @@ void Model::event_log_step(const Inputs &in) {
   }
   EventRecord record{};
   bool write = false;
-  // OVERFLOW yields to a full queue, or a source raising every cycle would drop forever.
+  // OVERFLOW yields to a queue full at the start of the cycle, or a source raising every cycle
+  // would drop forever.
   bool queue_full = false;
-  for (auto &q : pend_) queue_full = queue_full || static_cast<int>(q.size()) >= kPendDepth;
+  for (auto &q : pend_) {
+    int held = 0;
+    for (const auto &e : q) held += e.queued != cycle_;
+    queue_full = queue_full || held >= kPendDepth;
+  }
   if (epoch_pending_) {
     record = EventRecord{epoch_ & 0xFFFFFF, ALB_EVT_EPOCH, 0};
     epoch_pending_ = false;
@@ -1222,7 +1230,7 @@ void Model::event_log_step(const Inputs &in) {
     write = true;
   } else {
     for (int s = 0; s < kNumSource && !write; s++) {
-      if (!pend_[s].empty()) {
+      if (!pend_[s].empty() && pend_[s].front().queued != cycle_) {
         record = pend_[s].front();
         pend_[s].pop_front();
         write = true;

@@ -175,6 +175,7 @@ struct EventRecord {
   uint64_t ts_last = 0;  // latest allowed stamp where the specification leaves a window
   bool any_data = false;  // data not fixed by the specification
   bool optional = false;  // logged or not, depending on a latency the specification leaves open
+  uint64_t queued = 0;     // cycle in which the event entered its pending queue
 };
 
 // Sequencer actions seen on the ports
