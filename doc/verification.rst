@@ -303,8 +303,20 @@ Decisions where the specification is open
 - A PERIOD write is judged on bits 6:0 after byte strobes. Upper bits are
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
-- The OVERFLOW record waits while any pending queue holds two entries after
-  the cycle's new events are queued.
+- An event enters its pending queue at the end of the cycle in which it is
+  stamped, so it is written to the FIFO from the next cycle on, and the
+  OVERFLOW record waits while any pending queue holds two entries at the
+  start of the cycle. An event that meets a queue of two entries is taken
+  when one of them is written in that cycle.
+- A transition whose last wait ends in the cycle before a lower command
+  shows may complete in that cycle instead of being redirected, because a
+  redirect needs a transition that does not complete in its cycle. A step
+  for the old target that follows a redirect back to the settled P-state
+  reopens the transition, and its DVFS_DONE is logged when the steps are
+  undone.
+- The patch banks are not cleared at reset, so the CRC of a bank that was
+  not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
+  compared.
 - REDIRECT data is {old T, new T} with each P-state in four bits, (old T x
   16) + new T. TABLE_ADOPT and LOCK_TMO data are not compared, because the
   specification gives none.
@@ -335,14 +347,18 @@ own reset, APB driver, budget mailbox and plants. It runs only under
 Verilator, because it is a C++ program.
 
 Every instance has its own copy of the transaction-level model in
-``dv/model``, the one that ``tb_top`` steps through DPI-C. The harness feeds
-it in every cycle, as ``tb_top`` does, with the port traffic of its instance:
-reset, global time and sync, instance number, completed APB accesses, budget
-mailbox, telemetry ready, margin codes, event increments, thermal
+``dv/model``, the one that ``tb_top`` steps through DPI-C, with sequencer
+prediction switched on as in ``tb_top``. The harness feeds it in every cycle
+with the port traffic of its instance: reset, global time and sync, instance
+number, completed APB accesses, budget mailbox, telemetry ready, margin codes
+(from which the model forms the droop level), event increments, thermal
 acknowledge and temperature, current-limit alert, brake pin, work pending,
-and the regulator and FLL handshakes with the settled P-state as observed on
-the ports. The plants answer the design, so the model sees exactly what the
-instance sees. A comparison starts in the cycle after the first reset cycle.
+the settle acknowledge and lock with their tags that the plants return, and
+the sequencer outputs of the cycle, which the model checks against its own
+prediction. The settled P-state that the model's quantizer, estimator,
+telemetry, LIVE and histograms use is its own. The plants answer the design,
+so the model sees exactly what the instance sees. A comparison starts in the
+cycle after the first reset cycle.
 
 Model comparison
 ~~~~~~~~~~~~~~~~
@@ -359,21 +375,38 @@ the model:
 - every field of each telemetry record
 - ``o_pslverr`` of every APB access, and the read data of every register
   whose value the model fixes in that cycle, under the model's mask
+  (EVT_COUNT, STATUS.EVT_OVF and the sequencer busy bit of LIVE included)
+- the sequencer ports, with the checks and windows of ``tb_top`` (see
+  "Sequencer timing"): every regulator and FLL request with its VID or ratio
+  and tag, every change of ``o_clk_gate``, ``o_retain`` and
+  ``o_settled_pstate``, and the held request values
+- each record popped through EVT_LO and the EVT_HI read after it, where the
+  background traffic reads them
 
-A mismatch fails the test and prints the instance, the cycle, the offset from
-the last boundary, and the expected and seen values. Each test prints how
-many commands, telemetry records and APB accesses were compared, and fails
-if no decision was compared.
+The sequencer checks are made inside the model, and the popped records are
+checked by the log checker in ``dv/model``, so ``tb_top`` and the harness
+share one copy of that logic. Every test ends by stopping the stimulus,
+waiting up to 3,000 cycles for every sequencer to go idle and reading each
+log until the design's and the model's are empty in the same cycle, then
+reading STATUS and EVT_COUNT. A record predicted and not read within 600
+reads fails the test.
 
-The model does not predict the sequencer, so these are left open:
+A mismatch fails the test and prints the instance, the cycle, and the
+expected and seen values (for a command, the offset from the last boundary
+too). Each test prints how many commands, telemetry records, APB accesses,
+regulator and FLL requests, gate and retention changes, settled P-state
+changes and event records (and of those, sequencer records) were compared,
+and fails if no decision, no sequencer request or no event record was
+compared.
 
-- the regulator, FLL, clock gate and retention outputs and the settled
-  P-state, which are checked by the plant checks below
-- event records, EVT_COUNT and the sequencer busy bit of LIVE
-- STATUS.EVT_OVF once a sequencer record has been logged, because the
-  design's FIFO then holds records the model does not count and can overflow
-  first. ``o_irq`` is not compared in a cycle in which only that bit could
-  decide it.
+With ``+log_overflow=open`` the event records, EVT_COUNT and STATUS.EVT_OVF
+are not compared from the first dropped event to the next reset of the
+instance, and ``o_irq`` is not compared in a cycle in which only EVT_OVF
+could decide it. The manifest uses it on droop_latency and model_random
+only, because under steady overflow with reads the model and the design
+disagree on STATUS.EVT_OVF and on some records (see "Known failures"). Their full-log runs,
+droop_latency_log and model_random_log, stay in the manifest as known
+failures.
 
 Plant and invariant checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,7 +443,11 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - droop_latency
      - 1,500 us of droops of 1 to 12 cycles on random monitors, with brake
        and current-limit pulses, budget updates and background APB traffic.
-       Stretch and throttle latency of at least 1,000 crossings.
+       Stretch and throttle latency of at least 1,000 crossings. The event
+       log is left open from the first dropped event.
+   * - droop_latency_log
+     - droop_latency with the whole event log compared. Marked as a known
+       failure (see below).
    * - b16_shortest
      - 2,000 consecutive periods at PERIOD 1 with background APB traffic,
        patch loads and switches and budget updates. One instance takes
@@ -445,7 +482,11 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        CRC, patch reverts and cancels, histogram freeze and clear, random
        register reads, a restarting sync in B+5 of a cap tick, another in
        B+16, and a sync on a full boundary. Register traffic starts after
-       S0, because a read in S0 is the open case of sync_cycle_access.
+       S0, because a read in S0 is the open case of sync_cycle_access. The
+       event log is left open from the first dropped event.
+   * - model_random_log
+     - model_random with the whole event log compared. Marked as a known
+       failure (see below).
    * - reset_sync_edges
      - Three instances leave reset so that a sync falls in their last reset
        cycle, in the first cycle after reset and in the second. The first
@@ -468,9 +509,9 @@ Results
 ~~~~~~~
 
 The counts below are from the harness tests of ``make test``, summed over
-the four instances. A command is a cycle in which the model or the design
-raises ``o_cmd_valid``. There was no mismatch outside the two known
-failures.
+the four instances, and include the final drain of the logs. A command is a
+cycle in which the model or the design raises ``o_cmd_valid``. There was no
+mismatch outside the four known failures.
 
 .. list-table::
    :header-rows: 1
@@ -487,85 +528,174 @@ failures.
      - 600
      - 470
      - 600
-     - 309,111
+     - 309,636
    * - b16_shortest
      - 8,004
      - 8,004
      - 0
      - 8,004
-     - 3,076,770
+     - 3,076,895
    * - cap_step_p4
-     - 800
-     - 800
+     - 804
+     - 804
      - 0
-     - 800
-     - 44
+     - 804
+     - 450
    * - cap_step_p64
-     - 800
-     - 800
+     - 804
+     - 804
      - 0
-     - 800
-     - 44
+     - 804
+     - 433
    * - est_accuracy
      - 569
      - 568
      - 1
      - 568
-     - 28,002
+     - 28,115
    * - corner_droop_vraise
      - 780
      - 640
      - 140
      - 640
-     - 40
+     - 596
    * - corner_trip_before_fraise
      - 112
      - 84
      - 28
      - 84
-     - 48
+     - 205
    * - corner_stale3
      - 729
      - 668
      - 61
      - 668
-     - 42
+     - 448
    * - corner_reset_midslew
      - 540
      - 540
      - 0
      - 540
-     - 790
+     - 811
    * - dr9_period_skew
-     - 208
-     - 208
+     - 212
+     - 212
      - 0
-     - 208
-     - 53
+     - 212
+     - 105
    * - model_random
-     - 2,065
-     - 1,724
+     - 2,069
+     - 1,728
      - 341
-     - 1,724
-     - 800,811
+     - 1,728
+     - 802,014
    * - reset_sync_edges
-     - 54
-     - 54
+     - 58
+     - 58
      - 0
-     - 54
-     - 31
+     - 58
+     - 81
    * - patch_ctrl_apart
      - 28
      - 28
      - 0
      - 28
-     - 94
+     - 146
+
+The sequencer and the event log, from the same runs. Every request is
+compared for value and tag, and every change for its cycle window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 18 16 18
+
+   * - Test
+     - Regulator / FLL requests
+     - Gate and retention changes
+     - Settled P-state changes
+     - Event records (sequencer)
+   * - droop_latency
+     - 979 / 817
+     - 8
+     - 555
+     - 626 (10)
+   * - b16_shortest
+     - 2,271 / 2,271
+     - 8
+     - 2,267
+     - 8,495 (2,271)
+   * - cap_step_p4
+     - 430 / 434
+     - 8
+     - 429
+     - 394 (380)
+   * - cap_step_p64
+     - 392 / 396
+     - 8
+     - 392
+     - 377 (368)
+   * - est_accuracy
+     - 71 / 71
+     - 8
+     - 67
+     - 101 (71)
+   * - corner_droop_vraise
+     - 547 / 335
+     - 8
+     - 331
+     - 544 (170)
+   * - corner_trip_before_fraise
+     - 109 / 94
+     - 8
+     - 78
+     - 145 (109)
+   * - corner_stale3
+     - 386 / 390
+     - 8
+     - 386
+     - 394 (332)
+   * - corner_reset_midslew
+     - 205 / 211
+     - 160
+     - 131
+     - 9 (4)
+   * - dr9_period_skew
+     - 32 / 36
+     - 8
+     - 32
+     - 40 (32)
+   * - model_random
+     - 823 / 677
+     - 14
+     - 468
+     - 2,564 (64)
+   * - reset_sync_edges
+     - 37 / 43
+     - 14
+     - 36
+     - 38 (34)
+   * - patch_ctrl_apart
+     - 28 / 28
+     - 8
+     - 24
+     - 40 (28)
 
 Known failures
 ~~~~~~~~~~~~~~
 
-Two harness tests are marked as known failures in the manifest.
+Four harness tests are marked as known failures in the manifest.
 
+- droop_latency_log and model_random_log. With the FIFO full and EVT_LO
+  reads freeing one slot at a time while events keep arriving, the design
+  raises ``o_irq`` through STATUS.EVT_OVF one or two cycles after the model
+  in a few cases (15 instance cycles in model_random_log, 3 in
+  droop_latency_log), every one with the model high and the design low. In
+  droop_latency_log one instance also keeps other sequencer records than
+  the model (166 record mismatches), because a sequencer record stamped
+  inside its window decides which record takes a freed slot. The
+  specification gives no cycle for EVT_OVF after a drop. Commands,
+  telemetry, the sequencer ports and every register read agree in both
+  runs, and every record agrees in model_random_log.
 - patch_ctrl_together. The specification has bits written together act in
   the order CANCEL, REVERT, ARM, the newest winning, so ARM written with
   REVERT or CANCEL starts a check, and REVERT written with CANCEL leaves a
