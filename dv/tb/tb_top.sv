@@ -128,7 +128,7 @@ module tb_top;
   import "DPI-C" function void alb_model_evt_lo(int lo);
   import "DPI-C" function void alb_model_evt_hi(int hi);
   import "DPI-C" function int alb_model_finding(
-    output string what,
+    output string  what,
     output longint expected,
     output longint seen
   );
@@ -2423,8 +2423,8 @@ module tb_top;
     wait_cycles(200);
     $display(
         "[%s] cycles %0d, commands %0d, telemetry %0d, reads %0d, events %0d, sequencer steps %0d",
-        test_name, checked_cycles, commands_checked, tel_checked, reads_checked, alb_model_evt_checked(),
-        alb_model_seq_steps());
+        test_name, checked_cycles, commands_checked, tel_checked, reads_checked,
+        alb_model_evt_checked(), alb_model_seq_steps());
     if (test_name == "b16_2000")
       $display("[%s] boundaries checked at B+16: %0d", test_name, alb_model_loads());
     if (errors == 0 && mismatches == 0) $display("TEST PASSED");
