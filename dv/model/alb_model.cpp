@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
 #include <cstdlib>
 
 namespace alb {
@@ -396,6 +397,8 @@ void Model::reset() {
   requested_vid_ = 0;
   boot_wait_ = true;
   for (auto &b : bank_) b.fill(0);
+  for (auto &b : word_loaded_) b.fill(false);
+  crc_known_ = true;
   patch_addr_ = patch_lane_ = 0;
   patch_word_.fill(0);
   patch_state_ = 0;
@@ -406,6 +409,7 @@ void Model::reset() {
   tel_drops_ = 0;
   next_cycle_events_.clear();
   for (auto &q : pend_) q.clear();
+  waiting_valid_.fill(false);
   fifo_count_ = 0;
   drops_since_overflow_ = 0;
   evt_drops = 0;
@@ -455,16 +459,31 @@ uint32_t Model::live_word(uint32_t &mask) const {
 void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits) {
   status_set_ |= status_bits;
   count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
-  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
-    status_set_ |= ALB_ST_EVT_OVF;
-    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
-    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
-    return;
-  }
   EventRecord record{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF};
   record.ts_last = record.ts;
-  record.any_data = code == ALB_EVT_LOCK_TMO;  // the specification gives LOCK_TMO no data
+  // The specification gives LOCK_TMO no data
+  record.any_data = code == ALB_EVT_LOCK_TMO || (code == ALB_EVT_CRC_FAIL && !crc_known_);
+  queue_event(source, record);
+}
+
+// A full queue takes the event only if one of its entries is written to the FIFO in this cycle,
+// which the event log step decides. The queues are registers, so an event is written to the FIFO
+// from the cycle after the one it is queued in.
+void Model::queue_event(int source, const EventRecord &queued_record) {
+  EventRecord record = queued_record;
+  record.queued = cycle_;
+  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
+    waiting_[source] = record;
+    waiting_valid_[source] = true;
+    return;
+  }
   pend_[source].push_back(record);
+}
+
+void Model::drop_event() {
+  status_set_ |= ALB_ST_EVT_OVF;
+  evt_drops = std::min(evt_drops + 1, 0xFFFFu);
+  drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
 }
 
 bool Model::pop_event(bool sequencer, unsigned code, unsigned data, unsigned ts_low, EventRecord &record) {
@@ -547,7 +566,10 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_PATCH_DATA: r.data = 0; break;
     case ALB_PATCH_ADDR: r.data = patch_addr_ | (patch_lane_ << 8); break;
     case ALB_PATCH_CRC: r.data = patch_crc_; break;
-    case ALB_PATCH_CRC_CALC: r.data = patch_crc_calc_; break;
+    case ALB_PATCH_CRC_CALC:
+      r.data = patch_crc_calc_;
+      if (!crc_known_) r.mask = 0;
+      break;
     case ALB_PATCH_STATUS:
       r.data = patch_state_ | (patch_active_ ? 4u : 0u) | (active_bank_ << 3) | (fallback_ ? 16u : 0u) |
                (check_ok_ ? 32u : 0u) | (check_fail_ ? 64u : 0u);
@@ -610,6 +632,7 @@ void Model::apb_write(const Inputs &in) {
       if (patch_lane_ == 3) {
         auto &bank = bank_[active_bank_ ^ 1];
         for (unsigned b = 0; b < 16; b++) bank[patch_addr_ * 16 + b] = (patch_word_[b / 4] >> (8 * (b % 4))) & 0xFF;
+        word_loaded_[active_bank_ ^ 1][patch_addr_] = true;
         patch_addr_ = (patch_addr_ + 1) & 0xFF;
         patch_lane_ = 0;
       } else {
@@ -734,6 +757,7 @@ void Model::step(const Inputs &in) {
   const Outputs now = out_;
   Outputs next = now;
   instance_id_ = in.instance_id & 0xFF;
+  stamp_offset_ = in.gtime - cycle_;
   const unsigned level_now = droop_level_;
   const bool brake_now = brake_sync2_;
 
@@ -1136,6 +1160,9 @@ void Model::step(const Inputs &in) {
   if (patch_state_ == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {
     auto &bank = bank_[active_bank_ ^ 1];
     patch_crc_calc_ = crc32(bank.data(), bank.size());
+    // Banks are not cleared at reset, so the CRC of a bank not loaded in full is unknown
+    const auto &loaded = word_loaded_[active_bank_ ^ 1];
+    crc_known_ = std::all_of(loaded.begin(), loaded.end(), [](bool word) { return word; });
     if (patch_crc_calc_ == patch_crc_) {
       patch_state_ = 2;
       check_ok_ = true;
@@ -1176,12 +1203,31 @@ void Model::event_log_step(const Inputs &in) {
   epoch_ = epoch;
   epoch_valid_ = true;
 
-  if (fifo_count_ >= kEvtDepth) return;
+  // Events that met a full queue are dropped unless their queue is written in this cycle
+  int written_source = -1;
+  auto settle_waiting = [&] {
+    for (int s = 0; s < kNumSource; s++) {
+      if (!waiting_valid_[s]) continue;
+      waiting_valid_[s] = false;
+      if (s == written_source) pend_[s].push_back(waiting_[s]);
+      else drop_event();
+    }
+  };
+
+  if (fifo_count_ >= kEvtDepth) {
+    settle_waiting();
+    return;
+  }
   EventRecord record{};
   bool write = false;
-  // OVERFLOW yields to a full queue, or a source raising every cycle would drop forever.
+  // OVERFLOW yields to a queue full at the start of the cycle, or a source raising every cycle
+  // would drop forever.
   bool queue_full = false;
-  for (auto &q : pend_) queue_full = queue_full || static_cast<int>(q.size()) >= kPendDepth;
+  for (auto &q : pend_) {
+    int held = 0;
+    for (const auto &e : q) held += e.queued != cycle_;
+    queue_full = queue_full || held >= kPendDepth;
+  }
   if (epoch_pending_) {
     record = EventRecord{epoch_ & 0xFFFFFF, ALB_EVT_EPOCH, 0};
     epoch_pending_ = false;
@@ -1192,13 +1238,15 @@ void Model::event_log_step(const Inputs &in) {
     write = true;
   } else {
     for (int s = 0; s < kNumSource && !write; s++) {
-      if (!pend_[s].empty()) {
+      if (!pend_[s].empty() && pend_[s].front().queued != cycle_) {
         record = pend_[s].front();
         pend_[s].pop_front();
         write = true;
+        written_source = s;
       }
     }
   }
+  settle_waiting();
   if (write) {
     if (fifo_count_ + 1 == kEvtDepth && cycle_ <= seq_window_end_ + kCountSettle) drops_uncertain_ = true;
     if (record.code == ALB_EVT_OVERFLOW && drops_uncertain_) record.any_data = true;
@@ -1269,6 +1317,13 @@ int Model::seq_accepts(int kind, unsigned value) const {
 // window behind it.
 void Model::seq_after_stale() {
   expect_prev_ = SeqExpect();
+  // A redirect back to the settled P-state ended the transition on no port, so the step taken for
+  // the old target reopens it, and its completion is logged when the steps are undone.
+  if (!busy_ && !booting_) {
+    if (quiet_done_ != 0) seq_make_optional(ALB_EVT_DVFS_DONE, quiet_done_);
+    busy_ = true;
+    held_ = false;
+  }
   if (expect_.kind != kActNone) expect_.latest = std::max(expect_.latest, cycle_ + kSeqWindow);
 }
 
@@ -1288,23 +1343,17 @@ void Model::seq_event(int source, unsigned code, unsigned data, uint64_t first, 
   // how many later events are dropped.
   if (last > first && fifo_count_ + 2 >= kEvtDepth) drops_uncertain_ = true;
   seq_window_end_ = std::max(seq_window_end_, last);
-  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
-    status_set_ |= ALB_ST_EVT_OVF;
-    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
-    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
-    return;
-  }
-  EventRecord record{first & 0xFFFFFFFFFFull, code, data & 0xFFFF};
-  record.ts_last = last & 0xFFFFFFFFFFull;
+  EventRecord record{(first + stamp_offset_) & 0xFFFFFFFFFFull, code, data & 0xFFFF};
+  record.ts_last = (last + stamp_offset_) & 0xFFFFFFFFFFull;
   record.any_data = any_data;
   record.optional = optional;
-  pend_[source].push_back(record);
+  queue_event(source, record);
 }
 
 void Model::seq_make_optional(unsigned code, uint64_t first) {
   auto mark = [&](std::deque<EventRecord> &list) {
     for (auto &e : list)
-      if (e.code == code && e.ts == (first & 0xFFFFFFFFFFull)) e.optional = true;
+      if (e.code == code && e.ts == ((first + stamp_offset_) & 0xFFFFFFFFFFull)) e.optional = true;
   };
   mark(pend_[kSrcDvfs]);
   mark(expected_events);
@@ -1617,6 +1666,65 @@ void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now
     expect_prev_ = expect_;
     expect_ = SeqExpect();
   }
+}
+
+// CHECKERS
+const char *seq_check_name(int check) {
+  switch (check) {
+    case kChkFllTag: return "o_fll_tag of a request";
+    case kChkFllUnexpected: return "FLL request (ratio, -1 for none expected)";
+    case kChkBrakeMissing: return "brake FLL request 3 cycles after the pin (ratio)";
+    case kChkRetryMissing: return "FLL retry after a lock timeout (ratio)";
+    case kChkRegTag: return "o_reg_tag of a request";
+    case kChkRegUnexpected: return "regulator request (VID, -1 for none expected)";
+    case kChkRegAtSettleEnd: return "VID request in the cycle the settle wait ends (requested VID)";
+    case kChkGateUnexpected: return "o_clk_gate change";
+    case kChkRetainUnexpected: return "o_retain change";
+    case kChkSettledUnexpected: return "o_settled_pstate change (target, -1 for none expected)";
+    case kChkOverdue: return "sequencer step not seen in its window (kind*1000+value)";
+    case kChkRaiseWithheld: return "ratio raise while step 6 is withheld (old ratio)";
+    case kChkFllRatio: return "o_fll_ratio held value";
+    case kChkRegVid: return "o_reg_vid held value";
+    case kChkFllTagHeld: return "o_fll_tag held value";
+    case kChkRegTagHeld: return "o_reg_tag held value";
+    case kChkRatioBound: return "requested ratio above maxratio of the settled VID (maxratio)";
+    default: return "sequencer check";
+  }
+}
+
+void LogChecker::read_lo(Model &model, uint32_t lo, std::vector<Finding> &found) {
+  hi_expect_ = -1;
+  const unsigned code = (lo >> 16) & 0xFF, data = lo & 0xFFFF, ts_low = lo >> 24;
+  if (code == 0) return;
+  const bool sequencer = sequencer_code(code);
+  EventRecord e{};
+  if (!model.pop_event(sequencer, code, data, ts_low, e)) {
+    found.push_back({"event record (none expected)", 0, lo});
+    return;
+  }
+  records_++;
+  if (sequencer) sequencer_records_++;
+  char text[96];
+  if (code != e.code) found.push_back({"event code", e.code, code});
+  if (data != e.data && !e.any_data) {
+    std::snprintf(text, sizeof(text), "event 0x%02x data", e.code);
+    found.push_back({text, e.data, data});
+  }
+  if (e.code == ALB_EVT_OVERFLOW) return;
+  const uint64_t last = std::max(e.ts, e.ts_last);
+  for (uint64_t t = e.ts; t <= last; t++) {
+    if ((t & 0xFF) != ts_low) continue;
+    hi_expect_ = static_cast<int64_t>(((t & 0xFFFFFFFFFFull) >> 8) & 0xFFFFFFFFu);
+    return;
+  }
+  std::snprintf(text, sizeof(text), "event 0x%02x ts[7:0] (allowed up to %llu later)", e.code,
+                static_cast<unsigned long long>(last - e.ts));
+  found.push_back({text, static_cast<int64_t>(e.ts & 0xFF), ts_low});
+}
+
+void LogChecker::read_hi(uint32_t hi, std::vector<Finding> &found) {
+  if (hi_expect_ >= 0 && hi != static_cast<uint32_t>(hi_expect_)) found.push_back({"EVT_HI", hi_expect_, hi});
+  hi_expect_ = -1;
 }
 
 }  // namespace alb

@@ -5,6 +5,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <string>
 #include <vector>
 
 #include "alb_pcu_regs.h"
@@ -174,6 +175,7 @@ struct EventRecord {
   uint64_t ts_last = 0;  // latest allowed stamp where the specification leaves a window
   bool any_data = false;  // data not fixed by the specification
   bool optional = false;  // logged or not, depending on a latency the specification leaves open
+  uint64_t queued = 0;     // cycle in which the event entered its pending queue
 };
 
 // Sequencer actions seen on the ports
@@ -307,6 +309,8 @@ class Model {
   void decode_active();
   bool table_ordered(const uint32_t *words) const;
   void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
+  void queue_event(int source, const EventRecord &record);
+  void drop_event();
   uint32_t live_word(uint32_t &mask) const;
   void start_decision(const Inputs &in, bool period, bool cap);
   void apb_write(const Inputs &in);
@@ -410,11 +414,15 @@ class Model {
   bool check_ok_ = false, check_fail_ = false;
   uint64_t arm_cycle_ = 0;
   uint32_t patch_crc_ = 0, patch_crc_calc_ = 0;
+  std::array<std::array<bool, 256>, 2> word_loaded_{};  // words written since reset, per bank
+  bool crc_known_ = true;  // the last check read a bank loaded in full
   unsigned tel_drops_ = 0;
 
   // events
   std::vector<std::array<unsigned, 4>> next_cycle_events_;  // source, code, data, status bits
   std::array<std::deque<EventRecord>, kNumSource> pend_;
+  std::array<EventRecord, kNumSource> waiting_{};  // event of this cycle that met a full queue
+  std::array<bool, kNumSource> waiting_valid_{};
   unsigned fifo_count_ = 0;
   unsigned drops_since_overflow_ = 0;
   bool epoch_pending_ = false;
@@ -452,6 +460,7 @@ class Model {
 
   // sequencer prediction
   bool seq_predict_ = false;
+  uint64_t stamp_offset_ = 0;  // i_gtime minus the cycle count, to stamp sequencer events
   unsigned seq_steps_ = 0;  // kept across resets
   std::array<PstateEntry, kNumPstate> seq_table_{};
   unsigned brake_ratio_ = 50;  // from the table copy and BRAKE_PSTATE of the previous cycle
@@ -480,6 +489,33 @@ class Model {
   uint64_t last_redirect_ = 0;  // first allowed stamp of the latest redirect
   bool drops_uncertain_ = false;  // the drop count depends on a stamp inside a window
   uint64_t seq_window_end_ = 0;  // stamp of a completion that left the settled P-state as it was  // first cycle of a command below the boot target during the boot lock
+};
+
+// CHECKERS SHARED BY THE TESTBENCH AND THE HARNESS
+// Name of a sequencer check, for failure messages
+const char *seq_check_name(int check);
+
+// One disagreement with the model
+struct Finding {
+  std::string what;
+  int64_t expected;
+  int64_t seen;
+};
+
+// Records popped through EVT_LO and the following EVT_HI, against the model's log. Sequencer
+// records are matched apart from the others, because some of their stamps have a window.
+class LogChecker {
+ public:
+  // Read data of EVT_LO, before the model steps past the read
+  void read_lo(Model &model, uint32_t lo, std::vector<Finding> &found);
+  void read_hi(uint32_t hi, std::vector<Finding> &found);
+  unsigned records() const { return records_; }
+  unsigned sequencer_records() const { return sequencer_records_; }
+
+ private:
+  int64_t hi_expect_ = -1;
+  unsigned records_ = 0;
+  unsigned sequencer_records_ = 0;
 };
 
 }  // namespace alb
