@@ -3,7 +3,8 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. No test of ``make test`` is marked as a known failure today.
+its reason. Two tests of ``make test`` are marked as known failures
+(``xfail``), both in the four-instance harness.
 
 Implementation
 --------------
@@ -20,6 +21,19 @@ Implementation
 Verification
 ------------
 
+* harness droop_latency_log and model_random_log fail. With the event log
+  full and EVT_LO reads freeing one slot at a time, STATUS.EVT_OVF (and so
+  ``o_irq``) rises in the model one or two cycles before it does in the
+  design, and in droop_latency_log one instance keeps other sequencer
+  records than the model, because a sequencer stamp that the model places
+  inside a window decides which record takes a freed slot. The
+  specification gives no cycle for STATUS.EVT_OVF after a drop, so it must
+  decide before the model or the design is changed.
+* For the same reason, the passing harness tests droop_latency and
+  model_random run with ``+log_overflow=open``: from an instance's first
+  dropped event until its next reset they compare no event records,
+  EVT_COUNT or STATUS.EVT_OVF, and skip ``o_irq`` where only EVT_OVF could
+  decide it.
 * The specification gives exact cycles for the sequencer's requests only
   in part. Where it gives none, the model accepts a step inside a window
   (up to 4 cycles after the step becomes due, plus 4 for each earlier step

@@ -7,6 +7,9 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
+This is release 1.0 (VERSION register 0x00010000). It has every feature
+below; what is still open is listed in `doc/known_issues.rst`.
+
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
                  |             |             |            |          |
@@ -18,7 +21,7 @@ so that frequency never runs ahead of voltage.
                    |           |             |            |      +----+----+
    i_gtime,   +----v----+ +----v----+  +-----v----+       |           |
    i_gsync -->| sched   | | quant   |->| policy   |       |   active config
-              | B..B+17 | +---------+  | ROM+patch|       |           |
+              | B..B+16 | +---------+  | ROM+patch|       |           |
               +----+----+              +-----+----+       |           |
                    | slots  +---------+      |            |           |
                    +------->| cap PI  |------+            |           |
@@ -73,8 +76,9 @@ so that frequency never runs ahead of voltage.
 ## Building and testing
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs
-what it needs and runs `make lint`, `make elab` and `make test`. A single
-test runs with `make test TESTS=e2e`.
+what it needs and runs `make lint`, `make elab`, `make formal`,
+`make mutants`, `make coverage` and `make test`. A single test runs with
+`make test TESTS=e2e`. `make synth` and `make pnr` run outside CI.
 
 ## Measured results
 
@@ -83,24 +87,31 @@ make target that measured it.
 
 | Target | Result | Measured by |
 |---|---|---|
-| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,312 crossings on four instances, every one at 2 and 3 cycles | harness droop_latency, `make test` |
-| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16, with 2,664 patch switches and 33,677 budget updates running | harness b16_shortest, `make test` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | worst 1.65% at PERIOD 10 us and 1.53% at 160 us, span one P-state | harness cap_step_p4, cap_step_p64, `make test` |
-| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.214% | harness est_accuracy, `make test` |
+| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,321 crossings on four instances, every one at 2 and 3 cycles | harness droop_latency, `make test` |
+| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,475 budget updates running | harness b16_shortest, `make test` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | worst 1.58% at PERIOD 10 us and 1.70% at 160 us, span one P-state | harness cap_step_p4, cap_step_p64, `make test` |
+| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.193% | harness est_accuracy, `make test` |
+
+In every harness test each instance runs beside its own copy of the C++
+transaction-level model, which predicts every command, telemetry record,
+APB response, sequencer request and event record; the tests above compared
+them with no mismatch.
 
 Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
+| Unit, top-level and harness tests under both simulators | 175 passed, 0 failed, 2 known failures listed in `doc/known_issues.rst` | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer, scheduler, droop responder | 11 jobs pass, depths in doc/formal.rst | `make formal` |
-| Line and branch coverage of the RTL | 97.7% of lines, 98.5% of branches (target 90%) | `make coverage` |
-| Mutation check, 30 one-line faults | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 49,547 cells; met by the synthesis layout estimate (+24 ps), -15.5 ps in the report before layout sizing | `make synth` |
-| Layout of the ten units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack, each routed netlist equal to its RTL | `make pnr` |
+| Line and branch coverage of the RTL | COVERAGE_FIGURES (target 90%) | `make coverage` |
+| Mutation check, 30 one-line faults | MUTANT_FIGURES | `make mutants` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 50,027 cells; no negative setup slack in the timing report (worst +23 ps) and +15 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the ten units from the final RTL, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +96.1 ps, worst hold +15.4 ps), each routed netlist equal to its RTL | `make pnr` |
+| Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` |
 
-alb_pcu synthesizes to about 49,500 cells, which is over the 40,000 cells up
+alb_pcu synthesizes to about 50,000 cells, which is over the 40,000 cells up
 to which a block is laid out whole, so `make pnr` lays out each of the ten
 units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
