@@ -368,7 +368,8 @@ coverage data (``--coverage-user``). They use plain coverpoints only.
    * - cg_limit.limit, cg_limit.limit_x_emerg
      - each limit binding, at a load and as a lowering
      - dr3_limit_sweep and dr10_brake (BRAKE), dr4_trip_sweep (TRIP),
-       dr5_emerg_raise (DROOP, ILIM), limits_rare (THROTTLE, PEAK),
+       dr5_emerg_raise (DROOP, ILIM), dr3_limit_sweep (DROOP at a load,
+       with droop level 3 held across B+16), limits_rare (THROTTLE, PEAK),
        dr10_brake (VMAX), stale_sensor (STALE)
    * - cg_droop.move
      - every rise (0 to 1, 2, 3; 1 to 2, 3; 2 to 3) and every step down

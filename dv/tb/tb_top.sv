@@ -656,6 +656,7 @@ module tb_top;
   // FUNCTIONAL COVERAGE
   int cov_reason;
   int cov_emerg;
+  int droop_loads;  // scheduled loads bound by droop level 3
   int cov_limit;
   int cov_droop_move;
   int cov_step;
@@ -878,6 +879,7 @@ module tb_top;
           cov_limit = int'(cmd_reason) - 8;
           cov_limits.sample();
         end
+        if (cmd_valid && cmd_reason == RSN_DROOP && !cmd_emerg) droop_loads++;
       end
       if (verbose && cmd_valid)
         $display(
@@ -1432,6 +1434,17 @@ module tb_top;
       end
       $display("[%s] %s%s", test_name, kind == 0 ? "trip " : kind == 1 ? "brake" : "ilim ", line);
     end
+
+    // Droop level 3 held across a scheduled load, which then issues with reason DROOP
+    phase = "dr3 droop level 3 held across B+16";
+    droop_loads = 0;
+    wait_offset(500);
+    wait_offset(8);
+    margin_level[1] = 10;
+    wait_offset(24);
+    margin_level[1] = 32;
+    wait_cycles(900);
+    require(droop_loads > 0, "no scheduled load bound by droop level 3");
   endtask
 
   // Temperature edges below the plant give bin 7, where the policy lowers to POLICY_MIN (P1)
