@@ -105,7 +105,7 @@ Other checks:
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer, scheduler, droop responder | 11 jobs pass, depths in doc/formal.rst | `make formal` |
-| Line and branch coverage of the RTL | COVERAGE_FIGURES (target 90%) | `make coverage` |
+| Line and branch coverage of the RTL | 97.8% of lines, 99.4% of branches (target 90%), 90 of 90 cover points hit | `make coverage` |
 | Mutation check, 30 one-line faults | 26 killed, 4 proved equivalent, none waived | `make mutants` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 50,027 cells; no negative setup slack in the timing report (worst +23 ps) and +15 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
 | Layout of the ten units from the final RTL, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +96.1 ps, worst hold +15.4 ps), each routed netlist equal to its RTL | `make pnr` |
