@@ -215,6 +215,16 @@ Ports
      - 1
      - 0
      - budget mailbox ready
+   * - o_link_w, o_link_e
+     - out
+     - link_msg_t
+     - 0
+     - link message to the west and east neighbour
+   * - i_link_w, i_link_e
+     - in
+     - link_msg_t
+     -
+     - link message from the west and east neighbour, 0 on an unused side
    * - o_tel_valid
      - out
      - 1
@@ -918,17 +928,225 @@ is stamped B+17. The port never stalls the schedule.
      - settled P-state in cycle B+16
    * - cap_ceil
      - cap ceiling after this boundary
-   * - temp, p100, budget
+   * - temp, p100
      - snapshot of cycle B
+   * - budget
+     - effective budget E committed at B (the allocation when no lease is
+       in force)
    * - drops
      - drop counter including this record's drop, if any
+   * - alloc
+     - allocation A committed at B
+   * - g_in, g_out
+     - amounts borrowed (sum of both sides) and lent by the lease in force
+       from B
+
+Budget borrowing
+----------------
+
+A capped cluster may run on budget that an adjacent cluster leaves unused,
+without the allocator in the loop. Each instance has two link sides, west
+and east. The chip joins the east side of instance i to the west side of
+instance i+1, in a chain or a ring, and ties the inputs of an unused side
+to 0. Every instance still enforces the budget that the allocator handed
+out, except for what it has lent or borrowed for the current lease, and the
+sum of the budgets the instances enforce never exceeds the sum handed out
+except in the two cases bounded below.
+
+Everything here is off after reset (BORROW_CFG is 0). An instance with
+BORROW_CFG at 0 sends nothing on its links, its effective budget equals its
+allocation, and it behaves as the rest of this document states without
+this section.
+
+Link messages
+~~~~~~~~~~~~~
+
+A side carries one ``link_msg_t`` a cycle in each direction (``o_link_w``
+and ``i_link_w``, ``o_link_e`` and ``i_link_e``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 19
+     - a message is present this cycle
+   * - kind
+     - 18
+     - 0 REQ, 1 GRANT
+   * - tag
+     - 17:16
+     - the lease the message belongs to, see below
+   * - amount
+     - 15:0
+     - milliwatts
+
+Outputs are registers and every message is valid for exactly one cycle.
+The receiver registers ``i_link_w`` and ``i_link_e`` before it uses them,
+and the chip may add up to four register stages on a long link. A message
+on ``o_link`` in cycle c is therefore on the neighbour's ``i_link`` in one
+cycle from c to c+4, and the one-way latency from the cycle in which the
+sender decides to the cycle in which the receiver holds the message is 2
+to 6 cycles. A message on ``i_link`` in cycle c is judged in cycle c+1.
+The rules below give cycles on the ports.
+
+Lease and exchange
+~~~~~~~~~~~~~~~~~~
+
+A lease covers exactly one cap-tick interval, from a cap tick T to the next
+cap tick. It is agreed in an exchange in the last 66 cycles before T. The
+exchange has its own cycles and never touches the decision schedule of
+"Timebase and decision schedule". All instances share ``i_clk`` and
+``i_gsync``, so both ends of a link run the same exchange cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Step
+   * - T-66
+     - The values used by the exchange are sampled: A, P10, P100, the
+       command reason, the current lease and the active configuration.
+   * - T-64
+     - A borrower sends REQ with amount BORROW_REQ on each enabled side.
+   * - T-64 to T-50
+     - REQ messages on ``i_link`` with the exchange's tag are accepted.
+   * - T-48
+     - A lender sends GRANT to every side whose REQ it accepted.
+   * - T-48 to T-34
+     - GRANT messages on ``i_link`` with the exchange's tag, on a side
+       that was sent a REQ, are accepted.
+   * - T
+     - The lease starts on both ends. The effective budget E, BUDGET_EFF,
+       LEASE_W and LEASE_E take the new lease from T+1.
+
+An instance takes part in exchanges once it has seen ``i_gsync`` since
+reset. An instance aligned by FREE_START alone, or not aligned, sends
+nothing and drops every message it receives. Exchanges run before every
+cap tick T that follows its alignment by at least one cap-tick interval,
+so the first lease after a sync S starts at S+4000.
+
+The tag of an exchange is 1 + the number of cap ticks after the latest
+``i_gsync`` cycle and before the exchange, modulo 4. The count restarts in
+every ``i_gsync`` cycle, whether that sync restarts the grid or not. The
+first exchange after a sync therefore carries tag 1, and after any sync
+every instance that takes part agrees on the tag.
+
+Request. An instance asks when BORROW_EN is set and, from the values of
+T-66, either the command's reason is CAP, or it holds a loan that it uses:
+G_in of the current lease is above 0 and max(P10, P100) > A - BORROW_HYST
+(signed). It then sends REQ with R = BORROW_REQ on each side whose enable
+is set. An instance that sends a REQ is a borrower in this exchange and
+never grants in it. A REQ it receives is accepted and left unanswered.
+
+Grant. An instance that sent no REQ answers each REQ it accepted with one
+GRANT on the same side in cycle T-48, also when the amount is 0. Its
+surplus is
+
+* S = clamp(A - max(P10, P100) - LEND_MARGIN, 0, LEND_MAX) from the values
+  of T-66, if LEND_EN and CAP_CFG.EN are set and A has come from a budget
+  transfer since reset (the transfer committed at a decision boundary),
+* S = 0 otherwise.
+
+With one accepted REQ of amount R the grant is min(R, S). With a REQ on
+each side, each side's grant is min(R of that side, floor(S/2)). G_out of
+the new lease, per side, is the amount sent.
+
+Borrowed amount. A GRANT is clamped to the R that was sent on its side.
+G_in of the new lease, per side, is that clamped amount, or 0 where no
+GRANT was accepted. G_in is the sum over both sides (17 bits) and G_out the
+sum of the amounts lent (at most LEND_MAX, so 16 bits).
+
+Effective budget. E = clamp(A - G_out + G_in, 0, 0xFFFFF), with A the
+allocation committed at the boundary and G_out, G_in of the lease in force
+from that boundary. E is formed at every decision boundary and replaces the
+budget in the snapshot at B, so the quantizer's headroom, the cap error
+and the telemetry's budget field use E. A mailbox transfer changes A, and
+with it E, at the next decision boundary, inside a lease too. With no lease
+E = A.
+
+A lease ends at the next cap tick, where the next lease (possibly empty)
+starts. A cap tick without a completed exchange starts an empty lease.
+Configuration commits never end a lease. A commit at T takes effect for the
+exchange before the next cap tick, and the lease agreed before T runs to
+its end.
+
+Dropped messages
+~~~~~~~~~~~~~~~~
+
+A valid message on ``i_link`` of a side is dropped when:
+
+* the instance does not take part (not aligned by a sync), or the side's
+  enable is clear,
+* it is a REQ outside cycles T-64 to T-50 of an exchange, carries another
+  tag, or is a second REQ on that side in the exchange,
+* it is a GRANT outside cycles T-48 to T-34, carries another tag, is a
+  second GRANT on that side in the exchange, or arrives on a side that was
+  sent no REQ in the exchange.
+
+Each drop increments the side's 16-bit counter in LINK_DROPS (saturating)
+from cycle c+2 for a message in cycle c. Each side has a LINK_ERR flag,
+set after reset. A drop on a side whose flag is set clears the flag, sets
+STATUS.LINK_ERR and logs LINK_ERR stamped c+2, data[0] for west and data[1]
+for east, both bits when both sides log in one cycle. The flag is set again
+at a cap tick T that completes an exchange in which nothing was dropped on
+that side in judging cycles T-66 to T-1. A drop judged in cycle T itself
+clears the flag in any case.
+
+Lease events
+~~~~~~~~~~~~
+
+A side has a lease in, or out, while its G_in, or G_out, is above 0. When
+the four flags {east out, east in, west out, west in} change at a cap tick,
+a restarting sync or a sync that ends an exchange, LEASE is logged stamped
+one cycle later, with data[3:0] the flags from that cycle and data[7:4] the
+flags before it. A change of amount without a change of flags is not
+logged, and the status registers and telemetry show amounts. Reset clears
+the lease without an event.
+
+Resets and syncs
+~~~~~~~~~~~~~~~~
+
+* A restarting sync in cycle S' reaches every instance in the same cycle.
+  Each abandons an exchange in progress, including one whose tick is S'
+  itself, and the lease in force ends at S' without a successor.
+* A sync that is on the grid, period and cap tick changes nothing here
+  except the tag count.
+* A reset clears the lease, the exchange, the drop counters and the tag.
+  The instance restarts with E = A and takes part again from its next sync.
+  Messages that reach it meanwhile are dropped and counted.
+
+Conservation
+~~~~~~~~~~~~
+
+At every cap tick, the sum over the instances of E is at most the sum of
+the budgets the allocator handed out. For an instance whose A has not come
+from a budget transfer since reset the handed-out budget counts in place of
+its E. Two cases can exceed this, each for at most one lease plus the 48
+cycles from a GRANT to its lease:
+
+* A lender reset after it sent a GRANT. It restarts with E = A while the
+  borrower keeps the grant. The excess is at most the G_out of the lender's
+  lost leases (the lease in force and one agreed for the next tick), and
+  ends at the cap tick that ends the last of them, at most 4,048 cycles
+  after the reset.
+* An allocation lowered below G_out inside a lease. E clamps at 0, and the
+  excess G_out - A lasts from the boundary that commits A until the lease
+  ends, at most 4,000 cycles.
+
+Borrower resets, dropped GRANTs and a clamp at 0xFFFFF only lower the sum.
 
 Event log
 ---------
 
 Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
-``i_gtime[39:0]`` of the stamped cycle. Each of the eight sources (in order
-SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT) raises at most one
+``i_gtime[39:0]`` of the stamped cycle. Each of the ten sources (in order
+SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT, LEASE, LINK)
+raises at most one
 event a cycle into its own two-entry pending queue. DVFS and DVFS_LOCK are
 the sequencer's step and lock lanes. One record a cycle is written to
 a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
@@ -996,7 +1214,7 @@ is abandoned.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010100
      -
    * - 0x008
      - INSTANCE
@@ -1015,7 +1233,8 @@ is abandoned.
      - 0
      - [0] CFG_ERR, [1] PARITY_ERR, [2] CRC_ERR, [3] LOCK_TMO, [5]
        EVT_OVF, [6] HIST_OVF, [7] TEL_DROP, [8] RESYNC, [9] THERM_LOST,
-       [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [23:16] limit sticky bits
+       [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [13] LINK_ERR, [23:16]
+       limit sticky bits
    * - 0x014
      - IRQ_EN
      - RW
@@ -1047,7 +1266,7 @@ is abandoned.
      - BUDGET_ACT
      - RO
      - 0xFFFFF
-     - [19:0] active budget, mW
+     - [19:0] allocation A committed at the last decision boundary, mW
    * - 0x02C to 0x038
      - POWER_1US, POWER_10US, POWER_100US, POWER_1MS
      - RO
@@ -1063,6 +1282,28 @@ is abandoned.
      - RO
      - 0
      - [7:0] telemetry drop counter
+   * - 0x044
+     - BUDGET_EFF
+     - RO
+     - 0xFFFFF
+     - [19:0] effective budget E, mW
+   * - 0x048
+     - LEASE_W
+     - RO
+     - 0
+     - [15:0] G_in from the west side, [31:16] G_out to the west side, of
+       the lease in force
+   * - 0x04C
+     - LEASE_E
+     - RO
+     - 0
+     - the same for the east side
+   * - 0x050
+     - LINK_DROPS
+     - RO
+     - 0
+     - [15:0] messages dropped on the west side, [31:16] on the east side,
+       saturating
    * - 0x080
      - POLICY_CFG
      - RW shadow
@@ -1131,6 +1372,21 @@ is abandoned.
      - RW shadow
      - 0x00400002
      - [5:0] HYST (2), [31:16] HOLD (64)
+   * - 0x0B4
+     - BORROW_CFG
+     - RW shadow
+     - 0
+     - [0] BORROW_EN, [1] LEND_EN, [2] WEST_EN, [3] EAST_EN
+   * - 0x0B8
+     - BORROW_REQ
+     - RW shadow
+     - 0
+     - [15:0] BORROW_REQ (R, mW), [31:16] BORROW_HYST (mW)
+   * - 0x0BC
+     - LEND_CFG
+     - RW shadow
+     - 0
+     - [15:0] LEND_MARGIN (mW), [31:16] LEND_MAX (mW)
    * - 0x0C0 + 4s
      - DROOP_TH
      - RW shadow
@@ -1303,3 +1559,28 @@ Where requests meet
    * - thermal acknowledge in the cycle of a new request
      - answers the old request if one is outstanding, else ignored; the new
        request is then outstanding
+   * - REQ from both sides in one exchange
+     - a lender grants each side min(R of that side, floor(S/2)); a
+       borrower accepts both and answers neither
+   * - REQ received by an instance that sent REQ in the same exchange
+     - accepted, not answered, not a drop; the sender's G_in from that side
+       is 0
+   * - GRANT sent, then the lender is reset
+     - the borrower keeps the grant to the end of its lease; first bounded
+       case under "Conservation"
+   * - GRANT sent, then the borrower is reset
+     - the grant is lost with the reset; the lender keeps G_out to the end
+       of the lease
+   * - GRANT reaching an instance in reset or not yet aligned by a sync
+     - dropped and counted; a message on ``i_link`` in the first cycle
+       after reset is judged in the second and counted from the third
+   * - mailbox transfer during a lease
+     - A and E change at the next decision boundary, the lease amounts
+       stay; E clamps at 0 if A < G_out (second bounded case)
+   * - configuration commit at the cap tick T that starts a lease
+     - the lease runs as agreed; the new configuration applies from the
+       next exchange. Commits fall on period boundaries, which are grid
+       steps, so none falls inside T-66 to T-1
+   * - restarting sync during an exchange or at its cap tick
+     - the exchange is abandoned, the lease in force ends at the sync, no
+       lease starts there

@@ -152,7 +152,7 @@ package alb_pkg;
   localparam int unsigned EVT_DEPTH = 128;
   localparam int unsigned EVT_PTR_W = 7;
   localparam int unsigned EVT_PEND_DEPTH = 2;
-  localparam int unsigned N_EVT_SRC = 8;
+  localparam int unsigned N_EVT_SRC = 10;
   localparam int unsigned EVT_SRC_W = $clog2(N_EVT_SRC);
 
   typedef enum logic [EVT_CODE_W-1:0] {
@@ -172,7 +172,9 @@ package alb_pkg;
     EVT_LOCK_TMO     = 8'h42,
     EVT_REDIRECT     = 8'h43,
     EVT_TABLE_ADOPT  = 8'h44,
-    EVT_TEL_DROP     = 8'h50
+    EVT_TEL_DROP     = 8'h50,
+    EVT_LEASE        = 8'h60,
+    EVT_LINK_ERR     = 8'h61
   } evt_code_e;
 
   typedef struct packed {
@@ -196,6 +198,8 @@ package alb_pkg;
   localparam int unsigned SRC_POLICY = 5;
   localparam int unsigned SRC_REGS = 6;
   localparam int unsigned SRC_BTPORT = 7;
+  localparam int unsigned SRC_LEASE = 8;
+  localparam int unsigned SRC_LINK = 9;
 
   // Sequencer event lanes
   localparam int unsigned N_DVFS_EVT = 2;
@@ -216,6 +220,7 @@ package alb_pkg;
   localparam int unsigned STS_EMERG = 10;
   localparam int unsigned STS_PATCH_SWITCH = 11;
   localparam int unsigned STS_DROOP = 12;
+  localparam int unsigned STS_LINK_ERR = 13;
   localparam int unsigned STS_LIMIT_LSB = 16;
 
   // PATCH PORT STATE
@@ -248,6 +253,50 @@ package alb_pkg;
   localparam int unsigned INSTANCE_ID_W = 8;
   localparam int unsigned TEL_DROP_W = 8;
 
+  // BUDGET BORROWING
+  localparam int unsigned N_SIDE = 2;
+  localparam int unsigned SIDE_W = 0;  // west link side
+  localparam int unsigned SIDE_E = 1;  // east link side
+  localparam int unsigned LINK_TAG_W = 2;
+  localparam int unsigned LINK_AMT_W = 16;  // milliwatts
+  localparam int unsigned GIN_W = LINK_AMT_W + 1;  // sum over both sides
+  localparam int unsigned LINK_DROP_W = 16;
+  localparam int unsigned XCHG_SAMPLE = 66;  // cycles before the cap tick: values sampled
+  localparam int unsigned XCHG_REQ = 64;  // REQ on o_link
+  localparam int unsigned XCHG_REQ_LAST = 50;  // last i_link cycle for a REQ
+  localparam int unsigned XCHG_GRANT = 48;  // GRANT on o_link, first i_link cycle for it
+  localparam int unsigned XCHG_GRANT_LAST = 34;  // last i_link cycle for a GRANT
+
+  typedef logic [LINK_AMT_W-1:0] link_amt_t;
+
+  typedef enum logic {
+    LINK_REQ   = 1'b0,
+    LINK_GRANT = 1'b1
+  } link_kind_e;
+
+  typedef struct packed {
+    logic                  valid;
+    link_kind_e            kind;
+    logic [LINK_TAG_W-1:0] tag;
+    link_amt_t             amount;
+  } link_msg_t;
+
+  typedef struct packed {
+    link_amt_t lend_max;
+    link_amt_t lend_margin;
+    link_amt_t hyst;
+    link_amt_t req;
+    logic      east_en;
+    logic      west_en;
+    logic      lend_en;
+    logic      borrow_en;
+  } borrow_cfg_t;
+
+  typedef struct packed {
+    link_amt_t [N_SIDE-1:0] g_out;  // lent to each side
+    link_amt_t [N_SIDE-1:0] g_in;   // borrowed from each side
+  } lease_t;
+
   typedef struct packed {
     logic [INSTANCE_ID_W-1:0] instance_id;
     logic [TS_W-1:0]          ts;           // global time of boundary B
@@ -260,9 +309,12 @@ package alb_pkg;
     pstate_t                  cap_ceil;
     temp_t                    temp;
     power_t                   p100;
-    power_t                   budget;
+    power_t                   budget;       // effective budget E of cycle B
     logic [TEL_DROP_W-1:0]    drops;
-    logic [1:0]               reserved;
+    power_t                   alloc;        // allocation A of cycle B
+    logic [GIN_W-1:0]         g_in;
+    link_amt_t                g_out;
+    logic [11:0]              reserved;
   } tel_rec_t;
 
 

@@ -7,7 +7,7 @@
 #define ALB_VERSION           0x004u
 #define ALB_INSTANCE          0x008u
 #define ALB_ID_VALUE          0x414C4250u
-#define ALB_VERSION_VALUE     0x00010000u
+#define ALB_VERSION_VALUE     0x00010100u
 
 /* CONTROL AND STATUS (act at once) */
 #define ALB_CTRL              0x00Cu
@@ -30,6 +30,7 @@
 #define ALB_ST_EMERG          (1u << 10)
 #define ALB_ST_PATCH_SWITCH   (1u << 11)
 #define ALB_ST_DROOP          (1u << 12)
+#define ALB_ST_LINK_ERR       (1u << 13)
 #define ALB_ST_LIMIT_SHIFT    16u
 #define ALB_ST_LIMIT_MASK     (0xFFu << 16)
 
@@ -54,6 +55,13 @@
 #define ALB_POWER_1MS         0x038u
 #define ALB_UTIL              0x03Cu
 #define ALB_TEL_DROPS         0x040u
+#define ALB_BUDGET_EFF        0x044u
+#define ALB_LEASE_W           0x048u
+#define ALB_LEASE_E           0x04Cu
+#define ALB_LEASE_IN_MASK     0xFFFFu
+#define ALB_LEASE_OUT_SHIFT   16u
+#define ALB_LINK_DROPS        0x050u
+#define ALB_LINK_DROPS_E_SHIFT 16u
 
 /* SHADOWED CONFIGURATION (committed at a period boundary) */
 #define ALB_POLICY_CFG        0x080u
@@ -69,6 +77,15 @@
 #define ALB_DVFS_LOCK         0x0A8u
 #define ALB_EST_K             0x0ACu
 #define ALB_DROOP_REL         0x0B0u
+#define ALB_BORROW_CFG        0x0B4u
+#define ALB_BORROW_EN         (1u << 0)
+#define ALB_LEND_EN           (1u << 1)
+#define ALB_BORROW_WEST_EN    (1u << 2)
+#define ALB_BORROW_EAST_EN    (1u << 3)
+#define ALB_BORROW_REQ        0x0B8u
+#define ALB_BORROW_HYST_SHIFT 16u
+#define ALB_LEND_CFG          0x0BCu
+#define ALB_LEND_MAX_SHIFT    16u
 #define ALB_DROOP_TH(s)       (0x0C0u + 4u * (unsigned)(s))
 #define ALB_DROOP_GTH(s)      (0x0D0u + 4u * (unsigned)(s))
 #define ALB_PST_A(n)          (0x100u + 8u * (unsigned)(n))
@@ -159,5 +176,19 @@
 #define ALB_EVT_REDIRECT      0x43u
 #define ALB_EVT_TABLE_ADOPT   0x44u
 #define ALB_EVT_TEL_DROP      0x50u
+#define ALB_EVT_LEASE         0x60u
+#define ALB_EVT_LINK_ERR      0x61u
+
+/* LEASE EVENT DATA: lease flags after [3:0] and before [7:4] the change */
+#define ALB_LEASE_W_IN        (1u << 0)
+#define ALB_LEASE_W_OUT       (1u << 1)
+#define ALB_LEASE_E_IN        (1u << 2)
+#define ALB_LEASE_E_OUT       (1u << 3)
+
+/* LINK MESSAGE (link_msg_t, 20 bits) */
+#define ALB_LINK_VALID        (1u << 19)
+#define ALB_LINK_GRANT        (1u << 18)
+#define ALB_LINK_TAG_SHIFT    16u
+#define ALB_LINK_AMOUNT_MASK  0xFFFFu
 
 #endif
