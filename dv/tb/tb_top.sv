@@ -262,6 +262,10 @@ module tb_top;
   logic cmd_emerg;
   pstate_t settled_pstate;
 
+  // NEIGHBOUR LINKS (driven by the borrowing tests, tb_borrow.svh)
+  link_msg_t link_in[N_SIDE] = '{default: '0};
+  link_msg_t link_out[N_SIDE];
+
   // STIMULUS KNOBS
   int margin_level[N_MARGIN];  // ones in each code
   logic margin_bubble = 1'b0;
@@ -329,6 +333,10 @@ module tb_top;
       .i_budget_valid  (budget_valid),
       .o_budget_ready  (budget_ready),
       .i_budget        (budget),
+      .o_link_w        (link_out[SIDE_W]),
+      .i_link_w        (link_in[SIDE_W]),
+      .o_link_e        (link_out[SIDE_E]),
+      .i_link_e        (link_in[SIDE_E]),
       .o_tel_valid     (tel_valid),
       .i_tel_ready     (tel_ready),
       .o_tel_data      (tel_data),
@@ -2459,6 +2467,8 @@ module tb_top;
 
   `include "tb_saturation.svh"
   `include "tb_seq_events.svh"
+  `include "tb_borrow.svh"
+  `include "tb_borrow_tests.svh"
 
   initial begin
     foreach (margin_level[s]) margin_level[s] = 32;
@@ -2509,6 +2519,18 @@ module tb_top;
       "lock_at_timeout": test_lock_at_timeout();
       "redirect_at_done": test_redirect_at_done();
       "adopt_at_timeout": test_adopt_at_timeout();
+      // Budget borrowing
+      "borrow_lend_one": test_borrow_lend_one();
+      "borrow_lend_two": test_borrow_lend_two();
+      "borrow_ask": test_borrow_ask();
+      "borrow_windows": test_borrow_windows();
+      "borrow_first_cycle": test_borrow_first_cycle();
+      "borrow_tag_sync": test_borrow_tag_sync();
+      "borrow_resync": test_borrow_resync();
+      "borrow_commit": test_borrow_commit();
+      "borrow_b5": test_borrow_b5();
+      "borrow_lease_evt": test_borrow_lease_evt();
+      "borrow_off": test_borrow_off();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
