@@ -56,6 +56,9 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_DVFS_LOCK: return 0xFFFF;
     case ALB_EST_K: return 0xFFFF;
     case ALB_DROOP_REL: return 0xFFFF003F;
+    case ALB_BORROW_CFG: return 0xF;
+    case ALB_BORROW_REQ: return 0xFFFFFFFF;
+    case ALB_LEND_CFG: return 0xFFFFFFFF;
     case ALB_HEAD_HYST: return 0xFFFFF;
     default: return 0;
   }
@@ -79,8 +82,8 @@ uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, unsigned strb) {
 }
 
 bool mapped(unsigned addr) {
-  if (addr <= 0x040) return true;
-  if (addr >= 0x080 && addr <= 0x0B0) return true;
+  if (addr <= ALB_LINK_DROPS) return true;
+  if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
   if (addr >= 0x0C0 && addr < 0x0E0) return true;
   if (addr >= 0x100 && addr < kShadowEnd) return true;
   if (addr >= 0x300 && addr <= 0x314) return true;
@@ -104,6 +107,10 @@ bool read_only(unsigned addr) {
     case ALB_POWER_1MS:
     case ALB_UTIL:
     case ALB_TEL_DROPS:
+    case ALB_BUDGET_EFF:
+    case ALB_LEASE_W:
+    case ALB_LEASE_E:
+    case ALB_LINK_DROPS:
     case ALB_PATCH_STATUS:
     case ALB_PATCH_CRC_CALC:
     case ALB_EVT_COUNT:
@@ -261,7 +268,28 @@ bool TelRecord::operator==(const TelRecord &o) const {
   return instance_id == o.instance_id && ts == o.ts && period_bnd == o.period_bnd &&
          cap_tick == o.cap_tick && emerg == o.emerg && reason == o.reason && cmd == o.cmd &&
          settled == o.settled && cap_ceil == o.cap_ceil && temp == o.temp && p100 == o.p100 &&
-         budget == o.budget && drops == o.drops;
+         budget == o.budget && drops == o.drops && alloc == o.alloc && g_in == o.g_in && g_out == o.g_out;
+}
+
+// LINK MESSAGES AND LEASES
+LinkMsg LinkMsg::unpack(uint32_t bits) {
+  LinkMsg m;
+  m.valid = (bits & ALB_LINK_VALID) != 0;
+  m.grant = (bits & ALB_LINK_GRANT) != 0;
+  m.tag = (bits >> ALB_LINK_TAG_SHIFT) & 3;
+  m.amount = bits & ALB_LINK_AMOUNT_MASK;
+  return m;
+}
+
+uint32_t LinkMsg::pack() const {
+  if (!valid) return 0;
+  return ALB_LINK_VALID | (grant ? ALB_LINK_GRANT : 0u) | ((tag & 3) << ALB_LINK_TAG_SHIFT) |
+         (amount & ALB_LINK_AMOUNT_MASK);
+}
+
+unsigned Lease::flags() const {
+  return (g_in[kSideWest] ? ALB_LEASE_W_IN : 0u) | (g_out[kSideWest] ? ALB_LEASE_W_OUT : 0u) |
+         (g_in[kSideEast] ? ALB_LEASE_E_IN : 0u) | (g_out[kSideEast] ? ALB_LEASE_E_OUT : 0u);
 }
 
 // MODEL
@@ -372,6 +400,8 @@ void Model::reset() {
   decision_age_ = -1;
   tel_pending_ = false;
   budget_pending_ = budget_active_ = 0xFFFFF;
+  budget_written_ = alloc_from_transfer_ = false;
+  borrow_reset();
   counts_.fill(0);
   est_result_pending_ = false;
   ewma_p10_ = ewma_p100_ = ewma_p1ms_ = ewma_util_ = 0;
@@ -562,6 +592,12 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_POWER_1MS: r.data = p1ms_; break;
     case ALB_UTIL: r.data = util_; break;
     case ALB_TEL_DROPS: r.data = tel_drops_; break;
+    case ALB_BUDGET_EFF: r.data = budget_eff_; break;
+    case ALB_LEASE_W: r.data = lease_.g_in[kSideWest] | (lease_.g_out[kSideWest] << ALB_LEASE_OUT_SHIFT); break;
+    case ALB_LEASE_E: r.data = lease_.g_in[kSideEast] | (lease_.g_out[kSideEast] << ALB_LEASE_OUT_SHIFT); break;
+    case ALB_LINK_DROPS:
+      r.data = link_drops_[kSideWest] | (link_drops_[kSideEast] << ALB_LINK_DROPS_E_SHIFT);
+      break;
     case ALB_PATCH_CTRL: r.data = 0; break;
     case ALB_PATCH_DATA: r.data = 0; break;
     case ALB_PATCH_ADDR: r.data = patch_addr_ | (patch_lane_ << 8); break;
@@ -618,7 +654,7 @@ void Model::apb_write(const Inputs &in) {
       if (bits & ALB_CTRL_HIST_CLEAR) hist_clear_ = true;
       break;
     case ALB_STATUS: status_clear_ |= bits; break;
-    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FF1FEFu; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FF3FEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
     case ALB_PATCH_ADDR:
@@ -668,7 +704,10 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   d.ts = in.gtime & 0xFFFFFFFFFFull;
   d.temp = temp_;
   d.p100 = p100_;
-  d.budget = budget_active_;
+  d.budget = budget_eff_;
+  d.alloc = budget_active_;
+  d.g_in = lease_.in_total();
+  d.g_out = lease_.out_total();
   d.bins = bins_;
   d.prop = prop_;
   d.prop_reason = prop_reason_;
@@ -686,7 +725,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
       temp_edges[j] = active_word(ALB_TEMP_EDGE(j)) & 0xFFF;
     }
     for (unsigned j = 0; j < 3; j++) head_edges[j] = sign21(active_word(ALB_HEAD_EDGE(j)));
-    int64_t head = static_cast<int64_t>(budget_active_) - static_cast<int64_t>(p100_);
+    int64_t head = static_cast<int64_t>(budget_eff_) - static_cast<int64_t>(p100_);
     d.bins.util = quant_bin(util_, util_edges, 7, active_word(ALB_UTIL_HYST) & 0xFFFF, bins_.util);
     d.bins.temp = quant_bin(temp_, temp_edges, 7, active_word(ALB_TEMP_HYST) & 0xFFF, bins_.temp);
     d.bins.head = quant_bin(head, head_edges, 3, active_word(ALB_HEAD_HYST) & 0xFFFFF, bins_.head);
@@ -730,7 +769,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
   if (cap) {
-    int32_t error = static_cast<int32_t>(budget_active_) - static_cast<int32_t>(p100_);
+    int32_t error = static_cast<int32_t>(budget_eff_) - static_cast<int32_t>(p100_);
     d.cap_state = cap_step(cap_, cap_config, error, out_.cmd_pstate, out_.cmd_reason);
   }
   d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
@@ -867,7 +906,13 @@ void Model::step(const Inputs &in) {
   }
 
   // Budget commit and patch bank switch at boundaries
-  if (boundary) budget_active_ = budget_pending_;
+  if (boundary) {
+    budget_active_ = budget_pending_;
+    alloc_from_transfer_ = budget_written_;
+  }
+
+  // BUDGET BORROWING
+  borrow_step(in, next, cap, restart, boundary);
   if (period) {
     if (patch_state_ == 2 && cycle_ >= arm_cycle_ + kCrcCheckCycles + 1) {
       active_bank_ ^= 1;
@@ -973,6 +1018,9 @@ void Model::step(const Inputs &in) {
     r.p100 = tel_decision_.p100;
     r.budget = tel_decision_.budget;
     r.drops = tel_drops_;
+    r.alloc = tel_decision_.alloc;
+    r.g_in = tel_decision_.g_in;
+    r.g_out = tel_decision_.g_out;
     next.tel = r;
     next.tel_valid = true;
   }
@@ -1147,7 +1195,10 @@ void Model::step(const Inputs &in) {
   next.droop_throttle = droop_level_prev_ >= 2;
 
   // BUDGET
-  if (in.budget_valid && now.budget_ready) budget_pending_ = in.budget & 0xFFFFF;
+  if (in.budget_valid && now.budget_ready) {
+    budget_pending_ = in.budget & 0xFFFFF;
+    budget_written_ = true;
+  }
 
   // APB
   if (in.apb_access) {
@@ -1253,6 +1304,30 @@ void Model::event_log_step(const Inputs &in) {
     expected_events.push_back(record);
     fifo_count_++;
     count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
+  }
+}
+
+// BUDGET BORROWING
+void Model::borrow_reset() {
+  budget_eff_ = 0xFFFFF;
+  lease_ = Lease();
+  taking_part_ = false;
+  cap_pos_ = 0;
+  tick_count_ = 0;
+  xchg_ = Exchange();
+  link_drops_.fill(0);
+  link_err_armed_.fill(true);
+  drop_judged_.fill(false);
+}
+
+void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary) {
+  (void)in;
+  (void)cap;
+  (void)restart;
+  next.link_w = next.link_e = 0;
+  if (boundary) {
+    int64_t eff = static_cast<int64_t>(budget_active_) - lease_.out_total() + lease_.in_total();
+    budget_eff_ = static_cast<uint32_t>(std::clamp<int64_t>(eff, 0, 0xFFFFF));
   }
 }
 

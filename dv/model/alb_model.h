@@ -21,13 +21,34 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 8;
+constexpr int kNumSource = 10;
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
 constexpr int kHistBins = 24;
 constexpr uint64_t kHistMax = (1ull << 48) - 1;
 
-enum Source { kSrcSched, kSrcDroop, kSrcArb, kSrcDvfs, kSrcDvfsLock, kSrcPolicy, kSrcRegs, kSrcBtport };
+// BUDGET BORROWING
+constexpr int kNumSide = 2;
+enum Side { kSideWest, kSideEast };
+constexpr unsigned kCapTickCycles = kGridCycles * kCapTickSteps;
+constexpr unsigned kXchgSample = 66;  // cycles before the cap tick
+constexpr unsigned kXchgReq = 64;
+constexpr unsigned kXchgReqLast = 50;
+constexpr unsigned kXchgGrant = 48;
+constexpr unsigned kXchgGrantLast = 34;
+
+enum Source {
+  kSrcSched,
+  kSrcDroop,
+  kSrcArb,
+  kSrcDvfs,
+  kSrcDvfsLock,
+  kSrcPolicy,
+  kSrcRegs,
+  kSrcBtport,
+  kSrcLease,
+  kSrcLink
+};
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
 
@@ -37,6 +58,25 @@ uint8_t policy_rom_entry(unsigned index);  // {parity, throttle[1:0], delta[2:0]
 bool policy_entry_faulty(uint8_t entry);
 int policy_entry_delta(uint8_t entry);
 int policy_entry_throttle(uint8_t entry);
+
+// One link_msg_t as it is on a port, {valid, kind, tag[1:0], amount[15:0]}
+struct LinkMsg {
+  bool valid = false;
+  bool grant = false;
+  unsigned tag = 0;
+  unsigned amount = 0;
+  static LinkMsg unpack(uint32_t bits);
+  uint32_t pack() const;
+};
+
+// Amounts of one lease, per side
+struct Lease {
+  std::array<unsigned, kNumSide> g_in{};
+  std::array<unsigned, kNumSide> g_out{};
+  unsigned in_total() const { return g_in[kSideWest] + g_in[kSideEast]; }
+  unsigned out_total() const { return g_out[kSideWest] + g_out[kSideEast]; }
+  unsigned flags() const;  // LEASE event layout, {east out, east in, west out, west in}
+};
 
 struct PstateEntry {
   unsigned vid;
@@ -135,6 +175,9 @@ struct Inputs {
   unsigned fll_ratio = 50;
   bool clk_gate = true;
   bool retain = true;
+  // Link inputs as presented on i_link_w and i_link_e in this cycle
+  uint32_t link_w = 0;
+  uint32_t link_e = 0;
 };
 
 struct TelRecord {
@@ -144,6 +187,8 @@ struct TelRecord {
   unsigned reason = 0, cmd = 0, settled = 0, cap_ceil = 0, temp = 0;
   uint32_t p100 = 0, budget = 0;
   unsigned drops = 0;
+  uint32_t alloc = 0;
+  unsigned g_in = 0, g_out = 0;
   bool operator==(const TelRecord &other) const;
 };
 
@@ -159,6 +204,8 @@ struct Outputs {
   bool budget_ready = false;
   bool tel_valid = false;
   TelRecord tel;
+  uint32_t link_w = 0;  // o_link_w, link_msg_t bits
+  uint32_t link_e = 0;
 };
 
 struct ReadResult {
@@ -230,6 +277,8 @@ struct Decision {
   uint64_t ts = 0;
   unsigned temp = 0;
   uint32_t p100 = 0, budget = 0;
+  uint32_t alloc = 0;
+  unsigned g_in = 0, g_out = 0;
   bool parity_event = false;
   unsigned index = 0;
 };
@@ -289,6 +338,15 @@ class Model {
     instance_id_ = instance_id & 0xFF;
   }
 
+  // Budget borrowing state visible in the current cycle
+  uint32_t allocation() const { return budget_active_; }
+  uint32_t budget_eff() const { return budget_eff_; }
+  bool allocation_from_transfer() const { return alloc_from_transfer_; }
+  const Lease &lease() const { return lease_; }
+  unsigned link_drops(int side) const { return link_drops_[side & 1]; }
+  bool link_err_armed(int side) const { return link_err_armed_[side & 1]; }
+  bool borrow_taking_part() const { return taking_part_; }
+
   // Counter start values that a test deposits into the design, mirrored here
   void deposit_hist(unsigned bin, uint64_t count) { hist_[bin % kHistBins] = count & kHistMax; }
   void deposit_evt_drops(unsigned total, unsigned since_overflow) {
@@ -316,6 +374,8 @@ class Model {
   void apb_write(const Inputs &in);
   void event_log_step(const Inputs &in);
   unsigned vmax_ceiling() const;
+  void borrow_reset();
+  void borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary);
   void seq_reset();
   void seq_report(int check, int64_t expected, int64_t seen);
   void seq_observe(const Inputs &in);
@@ -368,6 +428,30 @@ class Model {
   // budget
   uint32_t budget_pending_ = 0xFFFFF;
   uint32_t budget_active_ = 0xFFFFF;
+  bool budget_written_ = false;  // a transfer set the pending budget since reset
+  bool alloc_from_transfer_ = false;
+
+  // budget borrowing
+  uint32_t budget_eff_ = 0xFFFFF;
+  Lease lease_;
+  bool taking_part_ = false;
+  unsigned cap_pos_ = 0;  // cycles since the latest cap tick
+  unsigned tick_count_ = 0;  // cap ticks since the latest sync
+  struct Exchange {
+    bool live = false;
+    unsigned tag = 0;
+    bool borrower = false;
+    std::array<bool, kNumSide> side_en{};
+    unsigned request = 0;
+    unsigned surplus = 0;
+    std::array<bool, kNumSide> req_seen{};
+    std::array<bool, kNumSide> grant_seen{};
+    Lease next;
+    std::array<bool, kNumSide> clean{};
+  } xchg_;
+  std::array<unsigned, kNumSide> link_drops_{};
+  std::array<bool, kNumSide> link_err_armed_{};
+  std::array<bool, kNumSide> drop_judged_{};  // drops of the previous port cycle, judged now
 
   // estimator
   std::array<unsigned, kNumEvent> counts_{};

@@ -80,6 +80,11 @@ void alb_model_set_seq_out(int fll_ratio, int clk_gate, int retain) {
   inputs.retain = retain != 0;
 }
 
+void alb_model_set_link(int link_w, int link_e) {
+  inputs.link_w = static_cast<uint32_t>(link_w) & 0xFFFFF;
+  inputs.link_e = static_cast<uint32_t>(link_e) & 0xFFFFF;
+}
+
 void alb_model_predict_seq(int on) { model.set_sequencer_prediction(on != 0); }
 
 void alb_model_observe(int settled, int instance_id) {
@@ -128,6 +133,19 @@ void alb_model_get_tel(int *instance_id, long long *ts, int *kind, int *emerg, i
   *p100 = static_cast<int>(r.p100);
   *budget = static_cast<int>(r.budget);
   *drops = static_cast<int>(r.drops);
+}
+
+void alb_model_get_link(int *link_w, int *link_e) {
+  const alb::Outputs &o = model.outputs();
+  *link_w = static_cast<int>(o.link_w);
+  *link_e = static_cast<int>(o.link_e);
+}
+
+void alb_model_get_tel_lease(int *alloc, int *g_in, int *g_out) {
+  const alb::TelRecord &r = model.outputs().tel;
+  *alloc = static_cast<int>(r.alloc);
+  *g_in = static_cast<int>(r.g_in);
+  *g_out = static_cast<int>(r.g_out);
 }
 
 int alb_model_apb(int addr, int write, int wdata, int strb, int *rdata, int *slverr) {
@@ -207,6 +225,11 @@ int alb_model_vtrans() { return model.vtrans(); }
 int alb_model_settle_pending() { return model.settle_pending(); }
 int alb_model_status() { return static_cast<int>(model.status()); }
 int alb_model_irq() { return model.irq(); }
+int alb_model_budget_eff() { return static_cast<int>(model.budget_eff()); }
+int alb_model_allocation() { return static_cast<int>(model.allocation()); }
+int alb_model_lease_in(int side) { return static_cast<int>(model.lease().g_in[side & 1]); }
+int alb_model_lease_out(int side) { return static_cast<int>(model.lease().g_out[side & 1]); }
+int alb_model_link_drops(int side) { return static_cast<int>(model.link_drops(side)); }
 long long alb_model_hist(int bin) { return static_cast<long long>(model.hist_count(static_cast<unsigned>(bin))); }
 
 
