@@ -1321,13 +1321,122 @@ void Model::borrow_reset() {
 }
 
 void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary) {
-  (void)in;
-  (void)cap;
-  (void)restart;
-  next.link_w = next.link_e = 0;
+  if (in.gsync) {
+    taking_part_ = true;
+    tick_count_ = 0;
+  } else if (cap) {
+    tick_count_++;
+  }
+  if (cap) cap_pos_ = 0;
+  else if (aligned_) cap_pos_++;
+  const unsigned to_tick = kCapTickCycles - cap_pos_;
+
+  // Lease switch
+  // A restart abandons the exchange and ends the lease without a successor.
+  const bool complete = cap && !restart && xchg_.live;
+  std::array<bool, kNumSide> rearm{};
+  for (int side = 0; side < kNumSide; side++) rearm[side] = complete && xchg_.clean[side];
+  if (cap) {
+    unsigned before = lease_.flags();
+    lease_ = complete ? xchg_.next : Lease();
+    xchg_ = Exchange();
+    unsigned after = lease_.flags();
+    if (after != before) next_cycle_events_.push_back({kSrcLease, ALB_EVT_LEASE, after | (before << 4), 0});
+  }
+
+  // Effective budget
   if (boundary) {
     int64_t eff = static_cast<int64_t>(budget_active_) - lease_.out_total() + lease_.in_total();
     budget_eff_ = static_cast<uint32_t>(std::clamp<int64_t>(eff, 0, 0xFFFFF));
+  }
+
+  // Exchange sample
+  if (aligned_ && taking_part_ && to_tick == kXchgSample) {
+    uint32_t cfg = active_word(ALB_BORROW_CFG);
+    uint32_t req = active_word(ALB_BORROW_REQ);
+    uint32_t lend = active_word(ALB_LEND_CFG);
+    xchg_ = Exchange();
+    xchg_.live = true;
+    xchg_.clean.fill(true);
+    xchg_.tag = (tick_count_ + 1) & 3;
+    xchg_.side_en[kSideWest] = (cfg & ALB_BORROW_WEST_EN) != 0;
+    xchg_.side_en[kSideEast] = (cfg & ALB_BORROW_EAST_EN) != 0;
+    xchg_.request = req & 0xFFFF;
+    const int64_t alloc = budget_active_;
+    const int64_t need = std::max(p10_, p100_);
+    const int64_t hyst = req >> 16;
+    bool asks = (cfg & ALB_BORROW_EN) &&
+                (out_.cmd_reason == ALB_RSN_CAP || (lease_.in_total() > 0 && need > alloc - hyst));
+    xchg_.borrower = asks && (xchg_.side_en[kSideWest] || xchg_.side_en[kSideEast]);
+    bool lends = (cfg & ALB_LEND_EN) && (active_word(ALB_CAP_CFG) & 1) && alloc_from_transfer_;
+    if (lends) {
+      int64_t margin = lend & 0xFFFF, most = lend >> 16;
+      xchg_.surplus = static_cast<unsigned>(std::clamp<int64_t>(alloc - need - margin, 0, most));
+    }
+  }
+
+  // Drops judged in this cycle, from the previous port cycle
+  unsigned log_bits = 0;
+  for (int side = 0; side < kNumSide; side++) {
+    if (drop_judged_[side]) {
+      link_drops_[side] = std::min(link_drops_[side] + 1, 0xFFFFu);
+      if (link_err_armed_[side]) log_bits |= 1u << side;
+      link_err_armed_[side] = false;
+      if (xchg_.live) xchg_.clean[side] = false;
+    } else if (rearm[side]) {
+      link_err_armed_[side] = true;
+    }
+  }
+  if (log_bits) next_cycle_events_.push_back({kSrcLink, ALB_EVT_LINK_ERR, log_bits, ALB_ST_LINK_ERR});
+
+  // Messages of this port cycle
+  borrow_judge(in);
+
+  // Link outputs of the next cycle
+  next.link_w = next.link_e = 0;
+  if (!xchg_.live) return;
+  std::array<uint32_t *, kNumSide> port = {&next.link_w, &next.link_e};
+  if (to_tick == kXchgReq + 1 && xchg_.borrower) {
+    for (int side = 0; side < kNumSide; side++) {
+      if (!xchg_.side_en[side]) continue;
+      *port[side] = LinkMsg{true, false, xchg_.tag, xchg_.request}.pack();
+    }
+  }
+  if (to_tick == kXchgGrant + 1 && !xchg_.borrower) {
+    bool both = xchg_.req_seen[kSideWest] && xchg_.req_seen[kSideEast];
+    unsigned share = both ? xchg_.surplus / 2 : xchg_.surplus;
+    for (int side = 0; side < kNumSide; side++) {
+      if (!xchg_.req_seen[side]) continue;
+      unsigned amount = std::min(xchg_.req_amount[side], share);
+      xchg_.next.g_out[side] = amount;
+      *port[side] = LinkMsg{true, true, xchg_.tag, amount}.pack();
+    }
+  }
+}
+
+// A message is judged against the exchange of the port cycle it is on, and its drop is counted in
+// the next cycle.
+void Model::borrow_judge(const Inputs &in) {
+  const unsigned to_tick = kCapTickCycles - cap_pos_;
+  const uint32_t bits[kNumSide] = {in.link_w, in.link_e};
+  for (int side = 0; side < kNumSide; side++) {
+    LinkMsg m = LinkMsg::unpack(bits[side]);
+    drop_judged_[side] = false;
+    if (!m.valid) continue;
+    bool accept = false;
+    if (aligned_ && taking_part_ && xchg_.live && xchg_.side_en[side] && m.tag == xchg_.tag) {
+      if (!m.grant && to_tick <= kXchgReq && to_tick >= kXchgReqLast && !xchg_.req_seen[side]) {
+        accept = true;
+        xchg_.req_seen[side] = true;
+        xchg_.req_amount[side] = m.amount;
+      } else if (m.grant && to_tick <= kXchgGrant && to_tick >= kXchgGrantLast && xchg_.borrower &&
+                 !xchg_.grant_seen[side]) {
+        accept = true;
+        xchg_.grant_seen[side] = true;
+        xchg_.next.g_in[side] = std::min(m.amount, xchg_.request);
+      }
+    }
+    drop_judged_[side] = !accept;
   }
 }
 

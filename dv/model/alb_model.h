@@ -376,6 +376,7 @@ class Model {
   unsigned vmax_ceiling() const;
   void borrow_reset();
   void borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary);
+  void borrow_judge(const Inputs &in);
   void seq_reset();
   void seq_report(int check, int64_t expected, int64_t seen);
   void seq_observe(const Inputs &in);
@@ -445,6 +446,7 @@ class Model {
     unsigned request = 0;
     unsigned surplus = 0;
     std::array<bool, kNumSide> req_seen{};
+    std::array<unsigned, kNumSide> req_amount{};
     std::array<bool, kNumSide> grant_seen{};
     Lease next;
     std::array<bool, kNumSide> clean{};
