@@ -20,6 +20,350 @@ int check(int &failures, bool condition) {
   return condition;
 }
 
+
+// BORROWING SELF-TEST BENCH
+// Instances joined in a chain, east of instance i to west of instance i+1, with the given number
+// of extra register stages per link. Hand-made messages can be added on any input.
+struct Chain {
+  struct Node {
+    alb::Model model;
+    alb::Inputs in;
+  };
+  std::vector<Node> nodes;
+  unsigned delay = 0;
+  std::deque<std::vector<std::array<uint32_t, 2>>> history;
+  std::vector<std::array<uint32_t, 2>> inject;
+
+  explicit Chain(size_t count, unsigned stages = 0) : nodes(count), delay(stages), inject(count) {
+    for (size_t i = 0; i < count; i++) nodes[i].in.instance_id = static_cast<unsigned>(i);
+  }
+  uint64_t cycle() const { return nodes[0].model.cycle(); }
+
+  void step() {
+    std::vector<std::array<uint32_t, 2>> now(nodes.size());
+    for (size_t i = 0; i < nodes.size(); i++)
+      now[i] = {nodes[i].model.outputs().link_w, nodes[i].model.outputs().link_e};
+    history.push_front(now);
+    if (history.size() > delay + 1) history.pop_back();
+    const auto &seen = history.back();
+    for (size_t i = 0; i < nodes.size(); i++) {
+      alb::Inputs &in = nodes[i].in;
+      in.link_w = (i > 0 && history.size() == delay + 1 ? seen[i - 1][1] : 0) | inject[i][0];
+      in.link_e = (i + 1 < nodes.size() && history.size() == delay + 1 ? seen[i + 1][0] : 0) | inject[i][1];
+      in.gtime = nodes[i].model.cycle();
+      nodes[i].model.step(in);
+      in.apb_access = in.apb_write = false;
+      in.budget_valid = false;
+      in.gsync = false;
+      inject[i] = {0, 0};
+    }
+  }
+  void run_to(uint64_t target) {
+    while (cycle() < target) step();
+  }
+  void write(size_t i, unsigned addr, uint32_t data) {
+    alb::Inputs &in = nodes[i].in;
+    in.apb_access = in.apb_write = true;
+    in.apb_addr = addr;
+    in.apb_wdata = data;
+    in.apb_strb = 0xF;
+  }
+  uint32_t read(size_t i, unsigned addr) const { return nodes[i].model.apb_peek(addr, false, 0, 0).data; }
+  alb::LinkMsg out(size_t i, int side) const {
+    const alb::Outputs &o = nodes[i].model.outputs();
+    return alb::LinkMsg::unpack(side == alb::kSideWest ? o.link_w : o.link_e);
+  }
+  bool logged(size_t i, unsigned code, unsigned data, uint64_t ts) const {
+    for (const auto &e : nodes[i].model.expected_events)
+      if (e.code == code && e.data == data && e.ts == ts) return true;
+    return false;
+  }
+  unsigned count(size_t i, unsigned code) const {
+    unsigned n = 0;
+    for (const auto &e : nodes[i].model.expected_events) n += e.code == code;
+    return n;
+  }
+
+  // Reset, configuration writes and commit, an optional budget transfer, then a sync at cycle 40
+  // that aligns every instance and commits the configuration. Returns the sync cycle.
+  uint64_t start(const std::vector<std::vector<std::pair<unsigned, uint32_t>>> &config,
+                 const std::vector<int64_t> &budget) {
+    for (auto &n : nodes) n.in.rst_n = false;
+    step();
+    step();
+    for (auto &n : nodes) n.in.rst_n = true;
+    step();
+    step();
+    size_t longest = 0;
+    for (const auto &c : config) longest = std::max(longest, c.size());
+    for (size_t k = 0; k <= longest; k++) {
+      for (size_t i = 0; i < nodes.size(); i++) {
+        if (k < config[i].size()) write(i, config[i][k].first, config[i][k].second);
+        else if (k == config[i].size()) write(i, ALB_CTRL, ALB_CTRL_COMMIT_REQ);
+        if (k == 0 && budget[i] >= 0) {
+          nodes[i].in.budget_valid = true;
+          nodes[i].in.budget = static_cast<unsigned>(budget[i]);
+        }
+      }
+      step();
+    }
+    run_to(40);
+    for (auto &n : nodes) n.in.gsync = true;
+    step();
+    return 40;
+  }
+};
+
+uint32_t req_bits(unsigned tag, unsigned amount) { return alb::LinkMsg{true, false, tag, amount}.pack(); }
+uint32_t grant_bits(unsigned tag, unsigned amount) { return alb::LinkMsg{true, true, tag, amount}.pack(); }
+bool is_msg(const alb::LinkMsg &m, bool grant, unsigned tag, unsigned amount) {
+  return m.valid && m.grant == grant && m.tag == tag && m.amount == amount;
+}
+
+// Borrower setup: a negative proportional gain puts the cap ceiling at 0 whenever E is above P100,
+// so the command's reason is CAP from the first decision on.
+const std::vector<std::pair<unsigned, uint32_t>> kCapped = {{ALB_CAP_CFG, 0x01}, {ALB_CAP_GAIN, 0x00008000}};
+
+std::vector<std::pair<unsigned, uint32_t>> with(std::vector<std::pair<unsigned, uint32_t>> base,
+                                                 std::initializer_list<std::pair<unsigned, uint32_t>> more) {
+  base.insert(base.end(), more.begin(), more.end());
+  return base;
+}
+
+int borrow_selftest() {
+  int failures = 0;
+  constexpr uint32_t kBorrowAll = ALB_BORROW_EN | ALB_BORROW_WEST_EN | ALB_BORROW_EAST_EN;
+  constexpr uint32_t kLendAll = ALB_LEND_EN | ALB_BORROW_WEST_EN | ALB_BORROW_EAST_EN;
+
+  // Lone grant over the longest link: borrower west of the lender, R 3000,
+  // S = min(20000 - 0 - 100, 5000)
+  {
+    Chain chain(2, 4);
+    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 3000}}),
+                              {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 100u | (5000u << 16)}}},
+                             {1000, 20000});
+    uint64_t t = s + 4000;
+    chain.run_to(t - 64);
+    check(failures, is_msg(chain.out(0, alb::kSideEast), false, 1, 3000));
+    check(failures, is_msg(chain.out(0, alb::kSideWest), false, 1, 3000));
+    check(failures, !chain.out(1, alb::kSideWest).valid);
+    chain.step();
+    check(failures, !chain.out(0, alb::kSideEast).valid);
+    chain.run_to(t - 48);
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 1, 3000));
+    check(failures, !chain.out(1, alb::kSideEast).valid);
+    chain.run_to(t);
+    check(failures, chain.read(1, ALB_BUDGET_EFF) == 20000 && chain.read(0, ALB_BUDGET_EFF) == 1000);
+    chain.step();
+    check(failures, chain.read(1, ALB_BUDGET_EFF) == 17000);
+    check(failures, chain.read(1, ALB_LEASE_W) == 3000u << 16 && chain.read(1, ALB_LEASE_E) == 0);
+    check(failures, chain.read(0, ALB_BUDGET_EFF) == 4000);
+    check(failures, chain.read(0, ALB_LEASE_E) == 3000 && chain.read(0, ALB_LEASE_W) == 0);
+    check(failures, chain.read(0, ALB_LINK_DROPS) == 0 && chain.read(1, ALB_LINK_DROPS) == 0);
+    chain.run_to(t + 4);
+    check(failures, chain.logged(1, ALB_EVT_LEASE, ALB_LEASE_W_OUT, t + 1));
+    check(failures, chain.logged(0, ALB_EVT_LEASE, ALB_LEASE_E_IN, t + 1));
+    chain.run_to(t + 17);
+    const alb::TelRecord &lender = chain.nodes[1].model.outputs().tel;
+    check(failures, chain.nodes[1].model.outputs().tel_valid && lender.ts == t);
+    check(failures, lender.budget == 17000 && lender.alloc == 20000 && lender.g_in == 0 && lender.g_out == 3000);
+    const alb::TelRecord &borrower = chain.nodes[0].model.outputs().tel;
+    check(failures, borrower.budget == 4000 && borrower.alloc == 1000 && borrower.g_in == 3000 && borrower.g_out == 0);
+    // The loan is used (HYST 0 and P100 = 0 is not above A), so the borrower asks again only for CAP,
+    // and it still is capped: the lease is renewed with tag 2.
+    chain.run_to(t + 4000 - 48);
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 2, 3000));
+  }
+
+  // Two requesters: S = min(20000, 4999), floor(S/2) = 2499
+  {
+    Chain chain(3, 2);
+    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_EAST_EN}, {ALB_BORROW_REQ, 3000}}),
+                              {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 4999u << 16}},
+                              with(kCapped, {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_WEST_EN}, {ALB_BORROW_REQ, 1000}})},
+                             {1000, 20000, 1000});
+    uint64_t t = s + 4000;
+    chain.run_to(t - 48);
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 1, 2499));
+    check(failures, is_msg(chain.out(1, alb::kSideEast), true, 1, 1000));
+    chain.run_to(t + 1);
+    check(failures, chain.read(1, ALB_LEASE_W) == 2499u << 16 && chain.read(1, ALB_LEASE_E) == 1000u << 16);
+    check(failures, chain.read(1, ALB_BUDGET_EFF) == 20000 - 3499);
+    check(failures, chain.read(0, ALB_BUDGET_EFF) == 3499 && chain.read(2, ALB_BUDGET_EFF) == 2000);
+    chain.run_to(t + 4);
+    check(failures, chain.logged(1, ALB_EVT_LEASE, ALB_LEASE_W_OUT | ALB_LEASE_E_OUT, t + 1));
+
+    // Restart during the next exchange, after the grants: both leases end, none starts
+    uint64_t restart = t + 4000 - 40;
+    chain.run_to(restart);
+    for (auto &n : chain.nodes) n.in.gsync = true;
+    chain.step();
+    check(failures, chain.read(1, ALB_LEASE_W) == 0 && chain.read(1, ALB_LEASE_E) == 0);
+    check(failures, chain.read(1, ALB_BUDGET_EFF) == 20000 && chain.read(0, ALB_BUDGET_EFF) == 1000);
+    chain.run_to(restart + 8);
+    check(failures, chain.logged(1, ALB_EVT_LEASE, (ALB_LEASE_W_OUT | ALB_LEASE_E_OUT) << 4, restart + 1));
+    check(failures, chain.logged(0, ALB_EVT_LEASE, ALB_LEASE_E_IN << 4, restart + 1));
+    // The borrowers' REQ of the abandoned exchange shows nowhere after it, and the tag restarts at 1
+    chain.run_to(restart + 4000 - 64);
+    check(failures, is_msg(chain.out(0, alb::kSideEast), false, 1, 3000));
+    chain.run_to(restart + 4000 + 1);
+    check(failures, chain.read(1, ALB_LEASE_W) == 2499u << 16);
+    for (size_t i = 0; i < 3; i++) check(failures, chain.read(i, ALB_LINK_DROPS) == 0);
+  }
+
+  // Windows and tags, lender alone with hand-made requests on its west side.
+  // Exchange k ends at s + 4000k with tag k mod 4.
+  {
+    Chain chain(1);
+    uint64_t s = chain.start({{{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 5000u << 16}}}, {20000});
+    auto lend_at = [&](uint64_t t, unsigned tag, uint64_t port, int side) {
+      chain.run_to(port);
+      chain.inject[0][side] = req_bits(tag, 700);
+      chain.run_to(t - 48);
+      return chain.out(0, side);
+    };
+    uint64_t t1 = s + 4000;
+    check(failures, !lend_at(t1, 1, t1 - 65, alb::kSideWest).valid);
+    chain.run_to(t1 - 65 + 2);
+    check(failures, chain.read(0, ALB_LINK_DROPS) == 1);
+    check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 1, t1 - 63));
+    check(failures, (chain.read(0, ALB_STATUS) & ALB_ST_LINK_ERR) != 0);
+    uint64_t t2 = t1 + 4000;
+    check(failures, is_msg(lend_at(t2, 2, t2 - 64, alb::kSideWest), true, 2, 700));
+    uint64_t t3 = t2 + 4000;
+    check(failures, is_msg(lend_at(t3, 3, t3 - 50, alb::kSideWest), true, 3, 700));
+    uint64_t t4 = t3 + 4000;
+    check(failures, !lend_at(t4, 0, t4 - 49, alb::kSideWest).valid);
+    uint64_t t5 = t4 + 4000;
+    check(failures, !lend_at(t5, 0, t5 - 64, alb::kSideWest).valid);  // tag 1 expected
+    check(failures, chain.read(0, ALB_LINK_DROPS) == 3);
+    // The west flag was re-armed at t3 (clean exchanges t2, t3), so t4's drop logs again, t5's not
+    check(failures, chain.count(0, ALB_EVT_LINK_ERR) == 2);
+    check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 1, t4 - 49 + 2));
+    // A second REQ on a side is dropped, the first is answered
+    uint64_t t6 = t5 + 4000;
+    chain.run_to(t6 - 60);
+    chain.inject[0][alb::kSideEast] = req_bits(2, 900);
+    chain.step();
+    chain.inject[0][alb::kSideEast] = req_bits(2, 100);
+    chain.run_to(t6 - 48);
+    check(failures, is_msg(chain.out(0, alb::kSideEast), true, 2, 900));
+    check(failures, chain.read(0, ALB_LINK_DROPS) == (3u | (1u << 16)));
+    check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 2, t6 - 59 + 2));
+    // A drop judged in the cap tick itself leaves the flag clear although the exchange was clean
+    uint64_t t7 = t6 + 4000, t8 = t7 + 4000;
+    chain.run_to(t8 - 1);
+    chain.inject[0][alb::kSideEast] = req_bits(3, 1);
+    chain.run_to(t8 + 200);
+    chain.inject[0][alb::kSideEast] = req_bits(3, 1);
+    chain.run_to(t8 + 210);
+    check(failures, chain.count(0, ALB_EVT_LINK_ERR) == 4);
+    check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 2, t8 + 1));
+    check(failures, chain.read(0, ALB_LINK_DROPS) == (3u | (3u << 16)));
+    check(failures, !chain.nodes[0].model.link_err_armed(alb::kSideEast));
+  }
+
+  // Grant windows, borrower alone with hand-made grants on its west side
+  {
+    Chain chain(1);
+    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_WEST_EN},
+                                              {ALB_BORROW_REQ, 2000u | (0xFFFFu << 16)}})},
+                             {1000});
+    auto grant_at = [&](uint64_t t, unsigned tag, uint64_t port, unsigned amount) {
+      chain.run_to(port);
+      chain.inject[0][alb::kSideWest] = grant_bits(tag, amount);
+      chain.run_to(t + 1);
+      return chain.read(0, ALB_LEASE_W);
+    };
+    uint64_t t1 = s + 4000;
+    check(failures, grant_at(t1, 1, t1 - 49, 500) == 0);
+    uint64_t t2 = t1 + 4000;
+    check(failures, grant_at(t2, 2, t2 - 48, 2500) == 2000);
+    check(failures, chain.read(0, ALB_BUDGET_EFF) == 3000);
+    uint64_t t3 = t2 + 4000;
+    check(failures, grant_at(t3, 3, t3 - 34, 800) == 800);
+    uint64_t t4 = t3 + 4000;
+    check(failures, grant_at(t4, 0, t4 - 33, 800) == 0);
+    check(failures, chain.read(0, ALB_BUDGET_EFF) == 1000);
+    check(failures, chain.read(0, ALB_LINK_DROPS) == 2);
+    // GRANT on the east side, to which no REQ was sent
+    uint64_t t5 = t4 + 4000;
+    chain.run_to(t5 - 40);
+    chain.inject[0][alb::kSideEast] = grant_bits(1, 800);
+    chain.run_to(t5 + 1);
+    check(failures, chain.read(0, ALB_LEASE_E) == 0 && chain.read(0, ALB_LINK_DROPS) == (2u | (1u << 16)));
+
+    // Reset clears the lease and the counters, and a message in the first cycle after reset is
+    // counted from the third
+    uint64_t t6 = t5 + 4000;
+    grant_at(t6, 2, t6 - 40, 600);
+    check(failures, chain.read(0, ALB_LEASE_W) == 600);
+    chain.run_to(t6 + 100);
+    chain.nodes[0].in.rst_n = false;
+    chain.step();
+    chain.nodes[0].in.rst_n = true;
+    check(failures, chain.read(0, ALB_LEASE_W) == 0 && chain.read(0, ALB_LINK_DROPS) == 0);
+    check(failures, chain.read(0, ALB_BUDGET_EFF) == 0xFFFFF);
+    uint64_t first = chain.cycle();
+    chain.inject[0][alb::kSideWest] = grant_bits(2, 600);
+    chain.step();
+    check(failures, chain.read(0, ALB_LINK_DROPS) == 0);
+    chain.step();
+    check(failures, chain.read(0, ALB_LINK_DROPS) == 1);
+    chain.run_to(first + 6);
+    check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 1, first + 2));
+    check(failures, chain.count(0, ALB_EVT_LEASE) == 0);
+  }
+
+  // E clamps at 0 when A falls below G_out inside a lease, and at 0xFFFFF
+  {
+    Chain chain(2);
+    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}, {ALB_PERIOD, 1}}),
+                              {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}, {ALB_PERIOD, 1}}},
+                             {0xFFFFF - 500, 2000});
+    uint64_t t = s + 4000;
+    chain.run_to(t + 1);
+    check(failures, chain.read(1, ALB_BUDGET_EFF) == 500 && chain.read(0, ALB_BUDGET_EFF) == 0xFFFFF);
+    chain.nodes[1].in.budget_valid = true;
+    chain.nodes[1].in.budget = 1000;
+    chain.run_to(t + 1001);
+    check(failures, chain.read(1, ALB_BUDGET_ACT) == 1000 && chain.read(1, ALB_BUDGET_EFF) == 0);
+    check(failures, chain.read(1, ALB_LEASE_W) == 1500u << 16);
+  }
+
+  // A lender whose mailbox was never written grants 0, and FREE_START alone takes no part
+  {
+    Chain chain(2);
+    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}}),
+                              {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}}},
+                             {1000, -1});
+    chain.run_to(s + 4000 - 48);
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 1, 0));
+    chain.run_to(s + 4001);
+    check(failures, chain.read(1, ALB_LEASE_W) == 0 && chain.read(0, ALB_BUDGET_EFF) == 1000);
+    check(failures, chain.count(1, ALB_EVT_LEASE) == 0);
+  }
+  {
+    Chain chain(1);
+    chain.nodes[0].in.rst_n = false;
+    chain.step();
+    chain.nodes[0].in.rst_n = true;
+    chain.step();
+    chain.write(0, ALB_BORROW_CFG, kBorrowAll);
+    chain.step();
+    chain.write(0, ALB_CTRL, ALB_CTRL_COMMIT_REQ | ALB_CTRL_FREE_START);
+    chain.step();
+    uint64_t s = chain.cycle();
+    bool sent = false;
+    while (chain.cycle() < s + 12000) {
+      sent = sent || chain.out(0, alb::kSideWest).valid || chain.out(0, alb::kSideEast).valid;
+      chain.step();
+    }
+    check(failures, chain.nodes[0].model.aligned() && !sent && !chain.nodes[0].model.borrow_taking_part());
+  }
+  return failures;
+}
+
 }  // namespace
 
 extern "C" {
@@ -352,6 +696,8 @@ int alb_model_selftest() {
   check(failures, alb::quant_bin(201, edges, 3, 200, 1) == 2);
   check(failures, alb::quant_bin(-150, edges, 3, 200, 2) == 2);
   check(failures, alb::quant_bin(-201, edges, 3, 200, 2) == 1);
+
+  failures += borrow_selftest();
   return failures;
 }
 }
