@@ -164,6 +164,19 @@ module tb_top;
     output int budget,
     output int drops
   );
+  import "DPI-C" function void alb_model_get_tel_lease(
+    output int alloc,
+    output int g_in,
+    output int g_out
+  );
+  import "DPI-C" function void alb_model_set_link(
+    int link_w,
+    int link_e
+  );
+  import "DPI-C" function void alb_model_get_link(
+    output int link_w,
+    output int link_e
+  );
   import "DPI-C" function int alb_model_apb_masked(
     int addr,
     int write,
@@ -789,7 +802,8 @@ module tb_top;
     int e_valid, e_pstate, e_reason, e_emerg;
     int e_stretch, e_throttle, e_issue, e_therm_req, e_budget_ready, e_tel_valid;
     int t_id, t_kind, t_emerg, t_reason, t_cmd, t_settled, t_ceil, t_temp, t_p100, t_budget;
-    int t_drops;
+    int t_drops, t_alloc, t_g_in, t_g_out;
+    int e_link_w, e_link_e;
     longint t_ts;
     int rdata, slverr, known, mask;
     logic access;
@@ -870,6 +884,13 @@ module tb_top;
       if (tel_valid !== 1'(e_tel_valid)) mismatch("o_tel_valid", e_tel_valid, tel_valid);
       if (irq !== 1'(alb_model_irq())) mismatch("o_irq", alb_model_irq(), irq);
       irq_checked += int'(irq);
+
+      // Link outputs, taken at the ports so that every test checks them
+      alb_model_get_link(e_link_w, e_link_e);
+      if (u_dut.o_link_w !== link_msg_t'(e_link_w[19:0]))
+        mismatch("o_link_w", e_link_w, u_dut.o_link_w);
+      if (u_dut.o_link_e !== link_msg_t'(e_link_e[19:0]))
+        mismatch("o_link_e", e_link_e, u_dut.o_link_e);
       if (e_valid != 0 && cmd_valid || since_reset == 2) begin
         commands_checked += int'(cmd_valid);
         cov_reason = int'(cmd_reason);
@@ -912,6 +933,10 @@ module tb_top;
         if (tel_data.p100 !== 20'(t_p100)) mismatch("tel.p100", t_p100, tel_data.p100);
         if (tel_data.budget !== 20'(t_budget)) mismatch("tel.budget", t_budget, tel_data.budget);
         if (tel_data.drops !== 8'(t_drops)) mismatch("tel.drops", t_drops, tel_data.drops);
+        alb_model_get_tel_lease(t_alloc, t_g_in, t_g_out);
+        if (tel_data.alloc !== 20'(t_alloc)) mismatch("tel.alloc", t_alloc, tel_data.alloc);
+        if (tel_data.g_in !== GIN_W'(t_g_in)) mismatch("tel.g_in", t_g_in, tel_data.g_in);
+        if (tel_data.g_out !== LINK_AMT_W'(t_g_out)) mismatch("tel.g_out", t_g_out, tel_data.g_out);
         if (tel_data.ts !== t_ts_prev) begin
           cov_kind = t_kind;
           cov_boundary.sample();
@@ -1090,6 +1115,7 @@ module tb_top;
                       int'(reg_ack), int'(reg_ack_tag));
     alb_model_set_fll(int'(fll_req), int'(fll_tag), int'(fll_lock), int'(fll_lock_tag));
     alb_model_set_seq_out(int'(fll_ratio), int'(clk_gate), int'(retain));
+    alb_model_set_link(int'(u_dut.i_link_w), int'(u_dut.i_link_e));
     alb_model_step();
     while (alb_model_seq_mismatch(
         seq_cycle, seq_check, seq_expected, seq_seen
@@ -1256,8 +1282,8 @@ module tb_top;
   // Reads every mapped register except the popping EVT_LO
   task automatic read_all_regs();
     logic [31:0] data;
-    for (int a = 0; a <= 'h40; a += 4) apb_read(12'(a), data);
-    for (int a = 'h80; a <= 'hB0; a += 4) apb_read(12'(a), data);
+    for (int a = 0; a <= 'h50; a += 4) apb_read(12'(a), data);
+    for (int a = 'h80; a <= 'hBC; a += 4) apb_read(12'(a), data);
     for (int a = 'hC0; a < 'hE0; a += 4) apb_read(12'(a), data);
     for (int a = 'h100; a < 'h250; a += 4) apb_read(12'(a), data);
     for (int a = 'h300; a <= 'h314; a += 4) apb_read(12'(a), data);
