@@ -13,6 +13,8 @@ module alb_sched
     output logic                o_slot_period,
     output logic                o_slot_cap,
     output logic                o_win_start,
+    output logic                o_xchg,
+    output logic                o_restart,
     output evt_t                o_evt,
     output logic                o_sts_resync
 );
@@ -25,6 +27,7 @@ module alb_sched
   localparam logic [GRID_CNT_W-1:0] GRID_RELOAD = GRID_CNT_W'(GRID_CYCLES - 2);
   localparam logic [WIN_CNT_W-1:0] WIN_RELOAD = WIN_CNT_W'(WINDOW_CYCLES - 2);
   localparam logic [CAP_CNT_W-1:0] CAP_RELOAD = CAP_CNT_W'(CAP_TICK_STEPS - 1);
+  localparam logic [GRID_CNT_W-1:0] XCHG_CNT = GRID_CNT_W'(XCHG_SAMPLE - 1);
 
   // STATE
   logic                  aligned_r;
@@ -52,6 +55,7 @@ module alb_sched
   logic                  cap_now;
   logic                  bnd_now;
   logic                  win_now;
+  logic                  xchg;
   logic [  PERIOD_W-1:0] period_load;
 
   logic [GRID_CNT_W-1:0] grid_cnt_nxt;
@@ -78,6 +82,11 @@ module alb_sched
   assign win_now = win_start_r || sync_start;
 
   assign period_load = i_gsync ? i_period_shadow : period_act_r;
+
+  // EXCHANGE STROBE
+  // The grid counter reads 0 in the cycle before a grid step, so it reads 65 in cycle T-66
+  // of the next cap tick T. A restart in this cycle moves T, so it suppresses the strobe.
+  assign xchg = aligned_r && !restart && (grid_cnt_r == XCHG_CNT) && (cap_left_r == '0);
 
   // GRID, PERIOD AND CAP COUNTERS
   always_comb begin
@@ -169,6 +178,8 @@ module alb_sched
   assign o_slot_period = bnd_now ? period_now : kind_period_r;
   assign o_slot_cap    = bnd_now ? cap_now : kind_cap_r;
   assign o_win_start   = win_now;
+  assign o_xchg        = xchg;
+  assign o_restart     = restart;
   assign o_sts_resync  = resync_r;
 
   always_comb begin
@@ -184,12 +195,16 @@ module alb_sched
   logic [GAP_W-1:0] bnd_gap_q;
   logic [GAP_W-1:0] win_gap_q;
   logic             win_seen_q;
+  logic             xchg_wait_q;
+  logic [GAP_W-1:0] xchg_left_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bnd_gap_q  <= '1;
-      win_gap_q  <= '0;
-      win_seen_q <= 1'b0;
+      bnd_gap_q   <= '1;
+      win_gap_q   <= '0;
+      win_seen_q  <= 1'b0;
+      xchg_wait_q <= 1'b0;
+      xchg_left_q <= '0;
     end else begin
       if (o_slot[0]) begin
         bnd_gap_q <= GAP_W'(1);
@@ -201,6 +216,14 @@ module alb_sched
         win_seen_q <= 1'b1;
       end else if (win_seen_q) begin
         win_gap_q <= win_gap_q + 1'b1;
+      end
+      if (o_xchg) begin
+        xchg_wait_q <= 1'b1;
+        xchg_left_q <= GAP_W'(XCHG_SAMPLE - 1);
+      end else if (restart || (xchg_wait_q && xchg_left_q == '0)) begin
+        xchg_wait_q <= 1'b0;
+      end else if (xchg_wait_q) begin
+        xchg_left_q <= xchg_left_q - 1'b1;
       end
     end
   end
@@ -219,6 +242,20 @@ module alb_sched
       win_seen_q |-> (o_win_start ? win_gap_q == GAP_W'(WINDOW_CYCLES)
                                   : win_gap_q < GAP_W'(WINDOW_CYCLES)))
   else $error("estimator window start not 400 cycles after the last one");
+
+  a_xchg_no_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_xchg |-> !o_restart)
+  else $error("exchange strobe in a restart cycle");
+
+  a_xchg_tick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xchg_wait_q && !restart |-> (xchg_left_q == '0) == (o_slot[0] && o_slot_cap))
+  else $error("cap tick not exactly 66 cycles after the exchange strobe");
+
+  a_xchg_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xchg_wait_q && !restart && xchg_left_q != '0 |-> !o_xchg)
+  else $error("second exchange strobe before its cap tick");
 
   a_period_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
