@@ -32,6 +32,7 @@ module alb_regs
     output cap_cfg_t                          o_cap_cfg,
     output arb_cfg_t                          o_arb_cfg,
     output dvfs_cfg_t                         o_dvfs_cfg,
+    output borrow_cfg_t                       o_borrow_cfg,
     output pstate_table_t                     o_pstate_table,
     output logic                              o_cfg_committed,
     // PATCH PORT
@@ -60,6 +61,10 @@ module alb_regs
     input  power_t                            i_p1ms,
     input  util_t                             i_util,
     input  logic          [   TEL_DROP_W-1:0] i_tel_drops,
+    input  power_t                            i_eff,
+    input  lease_t                            i_lease,
+    input  logic          [  LINK_DROP_W-1:0] i_link_drops_w,
+    input  logic          [  LINK_DROP_W-1:0] i_link_drops_e,
     // HISTOGRAM INPUTS
     input  pstate_t                           i_settled,
     input  droop_level_t                      i_droop_level,
@@ -71,8 +76,8 @@ module alb_regs
   typedef logic [APB_DATA_W-1:0] word_t;
 
   localparam word_t ID_VALUE = 32'h414C_4250;
-  localparam word_t VERSION_VALUE = 32'h0001_0000;
-  localparam word_t STATUS_MASK = 32'h00FF_1FEF;
+  localparam word_t VERSION_VALUE = 32'h0001_0100;
+  localparam word_t STATUS_MASK = 32'h00FF_3FEF;
 
   // WORD INDICES
   localparam idx_t IdxId = idx_t'('h000 >> 2);
@@ -92,6 +97,10 @@ module alb_regs
   localparam idx_t IdxPower1ms = idx_t'('h038 >> 2);
   localparam idx_t IdxUtil = idx_t'('h03C >> 2);
   localparam idx_t IdxTelDrops = idx_t'('h040 >> 2);
+  localparam idx_t IdxBudgetEff = idx_t'('h044 >> 2);
+  localparam idx_t IdxLeaseW = idx_t'('h048 >> 2);
+  localparam idx_t IdxLeaseE = idx_t'('h04C >> 2);
+  localparam idx_t IdxLinkDrops = idx_t'('h050 >> 2);
   localparam idx_t IdxPatchCtrl = idx_t'('h300 >> 2);
   localparam idx_t IdxPatchStatus = idx_t'('h304 >> 2);
   localparam idx_t IdxPatchAddr = idx_t'('h308 >> 2);
@@ -193,7 +202,7 @@ module alb_regs
 
   assign dec_index = i_paddr[APB_ADDR_W-1:2];
   assign dec_mapped = in_range(
-      dec_index, IdxId, IdxTelDrops
+      dec_index, IdxId, IdxLinkDrops
   ) || cfg_dec_hit || in_range(
       dec_index, IdxPatchCtrl, IdxPatchCrcCalc
   ) || in_range(
@@ -365,6 +374,10 @@ module alb_regs
       IdxPower1ms:     rdata[POWER_W-1:0] = i_p1ms;
       IdxUtil:         rdata[UTIL_W-1:0] = i_util;
       IdxTelDrops:     rdata[TEL_DROP_W-1:0] = i_tel_drops;
+      IdxBudgetEff:    rdata[POWER_W-1:0] = i_eff;
+      IdxLeaseW:       rdata = {i_lease.g_out[SIDE_W], i_lease.g_in[SIDE_W]};
+      IdxLeaseE:       rdata = {i_lease.g_out[SIDE_E], i_lease.g_in[SIDE_E]};
+      IdxLinkDrops:    rdata = {i_link_drops_e, i_link_drops_w};
       IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
       IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;
       IdxPatchCrc:     rdata = patch_crc_r;
@@ -421,6 +434,7 @@ module alb_regs
       .o_cap_cfg     (o_cap_cfg),
       .o_arb_cfg     (o_arb_cfg),
       .o_dvfs_cfg    (o_dvfs_cfg),
+      .o_borrow_cfg  (o_borrow_cfg),
       .o_pstate_table(o_pstate_table)
   );
 

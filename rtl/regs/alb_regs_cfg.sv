@@ -24,6 +24,7 @@ module alb_regs_cfg
     output cap_cfg_t                       o_cap_cfg,
     output arb_cfg_t                       o_arb_cfg,
     output dvfs_cfg_t                      o_dvfs_cfg,
+    output borrow_cfg_t                    o_borrow_cfg,
     output pstate_table_t                  o_pstate_table
 );
 
@@ -44,6 +45,9 @@ module alb_regs_cfg
   localparam idx_t IdxDvfsLock = idx_t'('h0A8 >> 2);
   localparam idx_t IdxEstK = idx_t'('h0AC >> 2);
   localparam idx_t IdxDroopRel = idx_t'('h0B0 >> 2);
+  localparam idx_t IdxBorrowCfg = idx_t'('h0B4 >> 2);
+  localparam idx_t IdxBorrowReq = idx_t'('h0B8 >> 2);
+  localparam idx_t IdxLendCfg = idx_t'('h0BC >> 2);
   localparam idx_t IdxDroopTh = idx_t'('h0C0 >> 2);
   localparam idx_t IdxDroopGth = idx_t'('h0D0 >> 2);
   localparam idx_t IdxPst = idx_t'('h100 >> 2);
@@ -58,6 +62,7 @@ module alb_regs_cfg
 
   localparam int unsigned N_PST_WORDS = 2 * N_PSTATE;
   localparam int unsigned N_EST_W_WORDS = N_EVENT / 2;
+  localparam int unsigned N_SINGLE_WORDS = 16;  // 0x080 to 0x0BC
 
   // RESET VALUES
   function automatic droop_cfg_t droop_reset();
@@ -133,6 +138,7 @@ module alb_regs_cfg
       settle_margin: 16'd40,
       lock_timeout: 16'd2000
   };
+  localparam borrow_cfg_t BORROW_RESET = '0;
   localparam pstate_table_t TABLE_RESET = default_pstate_table();
 
   // SHADOW AND ACTIVE COPIES
@@ -143,6 +149,7 @@ module alb_regs_cfg
   cap_cfg_t cap_sh_r, cap_sh_nxt, cap_act_r;
   arb_cfg_t arb_sh_r, arb_sh_nxt, arb_act_r;
   dvfs_cfg_t dvfs_sh_r, dvfs_sh_nxt, dvfs_act_r;
+  borrow_cfg_t borrow_sh_r, borrow_sh_nxt, borrow_act_r;
   pstate_table_t table_sh_r, table_sh_nxt, table_act_r;
 
   logic        order_ok;
@@ -159,7 +166,8 @@ module alb_regs_cfg
   endfunction
 
   function automatic logic cfg_hit(idx_t index);
-    return in_block(index, IdxPolicyCfg, 13) || in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
+    return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) ||
+        in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
         in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1);
   endfunction
 
@@ -210,6 +218,13 @@ module alb_regs_cfg
         image[5:0]   = droop_sh_r.hyst;
         image[31:16] = droop_sh_r.hold;
       end
+      IdxBorrowCfg: begin
+        image[3:0] = {
+          borrow_sh_r.east_en, borrow_sh_r.west_en, borrow_sh_r.lend_en, borrow_sh_r.borrow_en
+        };
+      end
+      IdxBorrowReq: image = {borrow_sh_r.hyst, borrow_sh_r.req};
+      IdxLendCfg: image = {borrow_sh_r.lend_max, borrow_sh_r.lend_margin};
       IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
       IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
       IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
@@ -268,6 +283,7 @@ module alb_regs_cfg
     arb_sh_nxt    = arb_sh_r;
     dvfs_sh_nxt   = dvfs_sh_r;
     table_sh_nxt  = table_sh_r;
+    borrow_sh_nxt = borrow_sh_r;
     if (i_we) begin
       case (i_index)
         IdxPolicyCfg: begin
@@ -322,6 +338,20 @@ module alb_regs_cfg
         IdxDroopRel: begin
           droop_sh_nxt.hyst = wword[5:0];
           droop_sh_nxt.hold = wword[31:16];
+        end
+        IdxBorrowCfg: begin
+          borrow_sh_nxt.borrow_en = wword[0];
+          borrow_sh_nxt.lend_en   = wword[1];
+          borrow_sh_nxt.west_en   = wword[2];
+          borrow_sh_nxt.east_en   = wword[3];
+        end
+        IdxBorrowReq: begin
+          borrow_sh_nxt.req  = wword[15:0];
+          borrow_sh_nxt.hyst = wword[31:16];
+        end
+        IdxLendCfg: begin
+          borrow_sh_nxt.lend_margin = wword[15:0];
+          borrow_sh_nxt.lend_max    = wword[31:16];
         end
         IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
         IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
@@ -388,6 +418,7 @@ module alb_regs_cfg
       arb_sh_r     <= ARB_RESET;
       dvfs_sh_r    <= DVFS_RESET;
       table_sh_r   <= TABLE_RESET;
+      borrow_sh_r  <= BORROW_RESET;
       droop_act_r  <= DROOP_RESET;
       est_act_r    <= EST_RESET;
       quant_act_r  <= QUANT_RESET;
@@ -396,6 +427,7 @@ module alb_regs_cfg
       arb_act_r    <= ARB_RESET;
       dvfs_act_r   <= DVFS_RESET;
       table_act_r  <= TABLE_RESET;
+      borrow_act_r <= BORROW_RESET;
       committed_r  <= 1'b0;
       evt_r        <= '0;
     end else begin
@@ -407,6 +439,7 @@ module alb_regs_cfg
       arb_sh_r    <= arb_sh_nxt;
       dvfs_sh_r   <= dvfs_sh_nxt;
       table_sh_r  <= table_sh_nxt;
+      borrow_sh_r <= borrow_sh_nxt;
 
       // The active copy takes the shadow as it stood in the commit cycle, so a write that
       // completes in the same cycle goes to the next commit.
@@ -419,6 +452,7 @@ module alb_regs_cfg
         arb_act_r    <= arb_sh_r;
         dvfs_act_r   <= dvfs_sh_r;
         table_act_r  <= table_sh_r;
+        borrow_act_r <= borrow_sh_r;
       end
 
       committed_r <= commit_ok;
@@ -438,6 +472,7 @@ module alb_regs_cfg
   assign o_cap_cfg      = cap_act_r;
   assign o_arb_cfg      = arb_act_r;
   assign o_dvfs_cfg     = dvfs_act_r;
+  assign o_borrow_cfg   = borrow_act_r;
   assign o_pstate_table = table_act_r;
 
   // ASSERTIONS
@@ -455,6 +490,8 @@ module alb_regs_cfg
       arb_act_r
   ) && $stable(
       est_act_r
+  ) && $stable(
+      borrow_act_r
   ));
 `endif
 
