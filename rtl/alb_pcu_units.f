@@ -12,6 +12,7 @@ rtl/cap/alb_cap.sv
 rtl/arb/alb_arb.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
+rtl/borrow/alb_borrow.sv
 rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv

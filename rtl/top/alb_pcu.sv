@@ -56,6 +56,11 @@ module alb_pcu
     output logic                              o_tel_valid,
     input  logic                              i_tel_ready,
     output tel_rec_t                          o_tel_data,
+    // BUDGET BORROWING LINKS
+    output link_msg_t                         o_link_w,
+    input  link_msg_t                         i_link_w,
+    output link_msg_t                         o_link_e,
+    input  link_msg_t                         i_link_e,
     // COMMAND OBSERVATION
     output logic                              o_cmd_valid,
     output pstate_t                           o_cmd_pstate,
@@ -73,6 +78,8 @@ module alb_pcu
   logic                             slot_period;
   logic                             slot_cap;
   logic                             win_start;
+  logic                             xchg;
+  logic                             restart;
 
   // ACTIVE CONFIGURATION
   droop_cfg_t                       droop_cfg;
@@ -82,6 +89,7 @@ module alb_pcu
   cap_cfg_t                         cap_cfg;
   arb_cfg_t                         arb_cfg;
   dvfs_cfg_t                        dvfs_cfg;
+  borrow_cfg_t                      borrow_cfg;
   pstate_table_t                    pstate_table;
   logic                             cfg_committed;
 
@@ -93,7 +101,11 @@ module alb_pcu
   util_t                            util;
   logic                             est_result;
   temp_t                            temp;
+  power_t                           budget_pend;
   power_t                           budget_act;
+  logic                             alloc_mbox;
+  power_t                           eff;
+  lease_t                           lease;
 
   // DECISION PATH
   policy_idx_t                      policy_index;
@@ -144,6 +156,7 @@ module alb_pcu
   logic                             sts_crc;
   logic                             sts_switch;
   logic                             sts_tel_drop;
+  logic                             sts_link_err;
   logic          [    STATUS_W-1:0] sts_set;
   logic          [  APB_DATA_W-1:0] live;
   logic          [  TEL_DROP_W-1:0] tel_drops;
@@ -161,6 +174,8 @@ module alb_pcu
       .o_slot_period  (slot_period),
       .o_slot_cap     (slot_cap),
       .o_win_start    (win_start),
+      .o_xchg         (xchg),
+      .o_restart      (restart),
       .o_evt          (evt[SRC_SCHED]),
       .o_sts_resync   (sts_resync)
   );
@@ -207,7 +222,7 @@ module alb_pcu
       .i_util       (util),
       .i_temp       (temp),
       .i_p100       (p100),
-      .i_budget     (budget_act),
+      .i_budget     (eff),
       .i_settled    (settled),
       .o_index      (policy_index)
   );
@@ -252,7 +267,7 @@ module alb_pcu
       .i_slot      (slot),
       .i_slot_cap  (slot_cap),
       .i_cfg       (cap_cfg),
-      .i_budget    (budget_act),
+      .i_budget    (eff),
       .i_p100      (p100),
       .i_cmd_pstate(cmd),
       .i_cmd_reason(cmd_reason),
@@ -356,13 +371,48 @@ module alb_pcu
       .i_cmd_emerg   (cmd_emerg),
       .i_settled     (settled),
       .i_cap_ceil    (cap_ceil),
+      .i_eff         (eff),
+      .i_lease       (lease),
+      .o_budget_pend (budget_pend),
       .o_budget_act  (budget_act),
+      .o_alloc_mbox  (alloc_mbox),
       .o_tel_valid   (o_tel_valid),
       .i_tel_ready   (i_tel_ready),
       .o_tel_data    (o_tel_data),
       .o_drops       (tel_drops),
       .o_evt         (evt[SRC_BTPORT]),
       .o_sts_tel_drop(sts_tel_drop)
+  );
+
+  // BUDGET BORROWING
+  logic [N_SIDE-1:0][LINK_DROP_W-1:0] link_drops;
+
+  alb_borrow u_borrow (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_gsync       (i_gsync),
+      .i_xchg        (xchg),
+      .i_bnd         (slot[0]),
+      .i_bnd_cap     (slot_cap),
+      .i_restart     (restart),
+      .i_cfg         (borrow_cfg),
+      .i_cap_en      (cap_cfg.en),
+      .i_alloc_pend  (budget_pend),
+      .i_alloc       (budget_act),
+      .i_alloc_mbox  (alloc_mbox),
+      .i_p10         (p10),
+      .i_p100        (p100),
+      .i_cmd_reason  (cmd_reason),
+      .o_link_w      (o_link_w),
+      .i_link_w      (i_link_w),
+      .o_link_e      (o_link_e),
+      .i_link_e      (i_link_e),
+      .o_eff         (eff),
+      .o_lease       (lease),
+      .o_drops       (link_drops),
+      .o_evt_lease   (evt[SRC_LEASE]),
+      .o_evt_link    (evt[SRC_LINK]),
+      .o_sts_link_err(sts_link_err)
   );
 
   // STATUS SET PULSES
@@ -377,6 +427,7 @@ module alb_pcu
     sts_set[STS_EMERG]              = sts_emerg;
     sts_set[STS_PATCH_SWITCH]       = sts_switch;
     sts_set[STS_DROOP]              = sts_droop;
+    sts_set[STS_LINK_ERR]           = sts_link_err;
     sts_set[STS_LIMIT_LSB+:N_LIMIT] = limit_rise;
   end
 
@@ -430,6 +481,7 @@ module alb_pcu
       .o_cap_cfg       (cap_cfg),
       .o_arb_cfg       (arb_cfg),
       .o_dvfs_cfg      (dvfs_cfg),
+      .o_borrow_cfg    (borrow_cfg),
       .o_pstate_table  (pstate_table),
       .o_cfg_committed (cfg_committed),
       .o_patch_data_we (patch_data_we),
@@ -456,6 +508,10 @@ module alb_pcu
       .i_p1ms          (p1ms),
       .i_util          (util),
       .i_tel_drops     (tel_drops),
+      .i_eff           (eff),
+      .i_lease         (lease),
+      .i_link_drops_w  (link_drops[SIDE_W]),
+      .i_link_drops_e  (link_drops[SIDE_E]),
       .i_settled       (settled),
       .i_droop_level   (droop_level),
       .i_issue_throttle(o_issue_throttle)
