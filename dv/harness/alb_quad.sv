@@ -63,6 +63,9 @@ module alb_quad
 );
 
   for (genvar n = 0; n < N_INST; n++) begin : g_inst
+    link_msg_t link_w;
+    link_msg_t link_e;
+
     alb_pcu u_pcu (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n[n]),
@@ -109,6 +112,10 @@ module alb_quad
         .o_tel_valid     (o_tel_valid[n]),
         .i_tel_ready     (i_tel_ready[n]),
         .o_tel_data      (o_tel_data[n]),
+        .o_link_w        (link_w),
+        .i_link_w        ('0),
+        .o_link_e        (link_e),
+        .i_link_e        ('0),
         .o_cmd_valid     (o_cmd_valid[n]),
         .o_cmd_pstate    (o_cmd_pstate[n]),
         .o_cmd_reason    (o_cmd_reason[n]),
