@@ -1,7 +1,7 @@
 Albufeira-PCU microarchitecture
 ===============================
 
-The block is split into ten units under ``alb_pcu``. We keep three kinds of
+The block is split into eleven units under ``alb_pcu``. We keep three kinds of
 work apart so that none can delay another. The fast path (droop responder,
 limit ceilings, command register, brake path of the sequencer) runs every
 cycle at fixed latency. The decision path runs on fixed slots after each
@@ -21,7 +21,7 @@ Units
    * - Timebase and scheduler
      - alb_sched
      - sync alignment, grid, period and cap-tick counters, slot chain,
-       estimator window grid
+       estimator window grid, exchange strobe
    * - Droop responder
      - alb_droop
      - margin popcount, level logic, stretch and throttle outputs
@@ -47,6 +47,9 @@ Units
    * - Budget and telemetry port
      - alb_btport
      - budget mailbox, telemetry record
+   * - Budget borrowing
+     - alb_borrow
+     - link exchange with both neighbours, lease, effective budget
    * - Registers and event log
      - alb_regs
      - APB4 slave, shadow and active configuration, status, event FIFO,
@@ -78,8 +81,9 @@ new boundary. The slots are:
    * - Slot
      - Action
    * - 0
-     - registers commit (period boundary with COMMIT_REQ); budget commit;
-       each consumer latches its measurement inputs at the end of the cycle
+     - registers commit (period boundary with COMMIT_REQ); budget commit
+       and effective budget load; each consumer latches its measurement
+       inputs at the end of the cycle
    * - 1 to 3
      - quantizer; index valid from B+4
    * - 1 to 9
@@ -103,6 +107,38 @@ boundary (bins, proposal, integrator, dither, dither base, ceiling) is written b
 at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
+
+Budget borrowing
+----------------
+
+``alb_borrow`` sits between the budget port and the units that use the
+budget. The port keeps the pending budget and the allocation A as before
+and passes both on, with a flag that is set at the first decision boundary
+whose commit takes a budget from the mailbox. The borrowing unit holds the
+effective budget E in its own register. E loads at every decision boundary
+from the pending budget and the lease in force from that boundary, so it
+shows from B+1 exactly like A did. The quantizer and the cap controller
+take E in place of A. With BORROW_CFG at 0 there is never a lease and E
+equals A in every cycle.
+
+The exchange runs outside the slot chain. ``alb_sched`` raises
+``o_xchg`` in cycle T-66 of every cap tick T once aligned, which is the
+cycle in which the grid counter reads 65 and the cap counter reads 0. The
+strobe is suppressed in a restart cycle, because a restart moves T. The
+scheduler also exports its restart term as ``o_restart``, so that the
+borrowing unit ends a lease in the same cycle as the slot chain restarts.
+
+The telemetry record no longer keeps a budget snapshot. E, A and the lease
+amounts are registers loaded at B that hold to the next boundary, so the
+record reads them at B+16. A restart in B+1 to B+15 sends no record, and
+one in B+16 changes them only from B+17.
+
+The registers add three shadowed words (BORROW_CFG, BORROW_REQ, LEND_CFG)
+to the block at 0x080, committed with the rest into one ``borrow_cfg_t``,
+and four read-only words that read the borrowing unit's registers directly.
+The event log takes ten sources, with LEASE and LINK after the eight
+released ones, so the released order and priorities are kept. The source
+index of the writer is 4 bits wide.
 
 Fast path
 ---------
