@@ -6,7 +6,8 @@ through it. Rows DR-1 to DR-13 come from the first review, R2-1 to R2-6 from
 a second reading of the plan, R3-1 to R3-4 from the design of the
 event log, the harness measurements and the top-level tests, and R4-1 to
 R4-7 from the comparison of the design with the reference model and the
-review of the unit testbenches against the specification.
+review of the unit testbenches against the specification. Rows B-1 to B-5
+come from the review of the budget borrowing plan.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -259,3 +260,50 @@ specification and the test or run that covers it. Tests are named as
      - Low
      - STATUS.HIST_OVF is set only when an overflow bit goes from 0 to 1.
      - tb_top sat_hist_w1c
+   * - B-1
+     - A borrower with A = 10 W that needs 11 W beside an idle neighbour,
+       with R = 3 W, is capped, asks and gets 13 W. The cap lifts, the
+       reason turns POLICY and it stops asking, so the lease lapses and it
+       is capped again. E becomes a square wave between A and A + R with a
+       period of about 40 us and P100 stays 5 to 19% from E.
+     - High
+     - A borrower also asks while it holds a loan that it uses: G_in above
+       0 and max(P10, P100) > A - BORROW_HYST.
+     - harness borrow_b1 (E steady, P100 within 3% of E from 300 us, no
+       oscillation wider than one P-state); tb_top borrow_ask
+   * - B-2
+     - One instance reset and realigned by a sync that is on the grid,
+       period and cap tick of its neighbour keeps a tag count that differs
+       from the neighbour's for good, so every message is dropped and
+       LINK_ERR floods the log. Two FREE_START instances also start a few
+       cycles apart.
+     - High
+     - The tag count restarts in every ``i_gsync`` cycle, only instances
+       aligned by a sync take part, LINK_ERR is logged once per run of
+       drops and drops are counted.
+     - harness borrow_realign; tb_top borrow_tag_sync, borrow_first_cycle
+   * - B-3
+     - An exchange at T+16 fixes a grant almost a full tick before its
+       lease, so a lender reset after the grant, or an allocation cut below
+       G_out, leaves the sum of E above the sum of A for up to 20 us.
+     - Medium
+     - The exchange runs in the last 66 cycles before the tick that starts
+       its lease, so each case lasts at most one lease plus 48 cycles.
+     - harness borrow_b3, borrow_reset_each (conservation accounted
+       exactly); ``make formal`` borrow_prove
+   * - B-4
+     - LEASE logged on every change of G_in or G_out: a lender with S below
+       R changes G_out at nearly every tick, the event FIFO stays full and
+       LIMIT_ON, DROOP and RESYNC events are dropped.
+     - Medium
+     - LEASE only when a lease on a side starts or ends; amounts in status
+       registers and telemetry.
+     - harness borrow_b4; tb_top borrow_lease_evt
+   * - B-5
+     - A lender whose mailbox was never written (A = 0xFFFFF) or whose cap
+       is disabled lends LEND_MAX for good, backing the loan with budget it
+       never enforced, and a check that sums the A registers passes.
+     - Medium
+     - Lend only with CAP_CFG.EN set and an allocation that came from a
+       budget transfer; the harness sums the allocator's handouts.
+     - harness borrow_b5; tb_top borrow_b5
