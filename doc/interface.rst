@@ -1083,10 +1083,12 @@ A valid message on ``i_link`` of a side is dropped when:
 * the instance does not take part (not aligned by a sync), or the side's
   enable is clear,
 * it is a REQ outside cycles T-64 to T-50 of an exchange, carries another
-  tag, or is a second REQ on that side in the exchange,
-* it is a GRANT outside cycles T-48 to T-34, carries another tag, is a
-  second GRANT on that side in the exchange, or arrives on a side that was
-  sent no REQ in the exchange.
+  tag, or arrives on a side that already had a REQ accepted in the
+  exchange,
+* it is a GRANT outside cycles T-48 to T-34, carries another tag, arrives
+  on a side that already had a GRANT accepted in the exchange, or arrives
+  on a side that was sent no REQ in the exchange,
+* it is judged in the cycle of a restarting sync.
 
 Each drop increments the side's 16-bit counter in LINK_DROPS (saturating)
 from cycle c+2 for a message in cycle c. Each side has a LINK_ERR flag,
@@ -1095,7 +1097,7 @@ STATUS.LINK_ERR and logs LINK_ERR stamped c+2, data[0] for west and data[1]
 for east, both bits when both sides log in one cycle. The flag is set again
 at a cap tick T that completes an exchange in which nothing was dropped on
 that side in judging cycles T-66 to T-1. A drop judged in cycle T itself
-clears the flag in any case.
+is judged against the flag before the re-arm and leaves the flag clear.
 
 Lease events
 ~~~~~~~~~~~~
