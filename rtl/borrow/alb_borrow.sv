@@ -102,8 +102,8 @@ module alb_borrow
   logic  live;
   logic  complete;
 
-  assign start = i_xchg && synced_r;
-  assign live = active_r && !i_restart;
+  assign start = i_xchg && synced_r && !i_restart;
+  assign live = active_r && !i_restart && !start;  // a new strobe abandons the old exchange
   assign complete = live && left_r == LEFT_TICK && i_bnd && i_bnd_cap;
 
   always_ff @(posedge i_clk) begin
@@ -607,6 +607,15 @@ module alb_borrow
       i_bnd && i_bnd_cap
   ))
   else $error("borrow: lease flags changed away from a cap tick or reset");
+
+  a_lease_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alive_q |-> o_evt_lease.valid == (lease_flags(
+      o_lease
+  ) != $past(
+      lease_flags(o_lease)
+  )))
+  else $error("borrow: LEASE event does not match a change of the lease flags");
 
   a_link_err_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
