@@ -135,6 +135,143 @@ brake ceiling and the sequencer's FLL request register, which loads the
 brake ratio (precomputed every cycle from the sequencer's table copy)
 directly.
 
+Budget borrowing
+----------------
+
+``alb_borrow`` runs the link exchange, holds the lease and forms the
+effective budget E. It sits between the budget port, which supplies A, and
+the users of the budget. The scheduler's exchange strobe ``i_xchg`` marks
+cycle T-66 of every exchange, and the unit counts the remaining cycles down
+to the cap tick in ``left_r``. An exchange starts only once the unit has
+seen ``i_gsync`` since reset. A restarting sync, a new strobe or a cap tick
+that does not arrive when the count reaches 0 ends it.
+
+Both link inputs pass one input register, so a message on ``i_link`` in
+cycle c is judged in c+1. Both link outputs are registers and carry a
+message for exactly one cycle. We keep one add or compare on every path
+between registers, which the idle cycles of the exchange allow:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work
+   * - T-66
+     - sample the side enables, R, LEND_MAX, the tag, the lend condition,
+       whether the reason is CAP and whether the lease in force has G_in;
+       load max(P10, P100), A - BORROW_HYST and A - LEND_MARGIN
+   * - T-65
+     - compare max(P10, P100) with A - BORROW_HYST and load the REQ
+       registers; form A - LEND_MARGIN - max(P10, P100)
+   * - T-64
+     - clamp the surplus to 0 and LEND_MAX into S (0 without the lend
+       condition)
+   * - T-63 to T-49
+     - judge REQs; keep the first accepted R of each side
+   * - T-49
+     - pick S, or S shifted right by one with a REQ on both sides, take
+       the minimum with each R (a REQ judged in this cycle included) and
+       load the GRANT registers and G_out
+   * - T-47 to T-33
+     - judge GRANTs; G_in of a side is the GRANT clamped to R
+   * - T-32 to T-30
+     - sum G_in, sum G_out, then their difference (the lease delta)
+   * - T
+     - load the lease, or an empty one, and E from ``i_alloc_pend`` plus
+       the delta in one add
+   * - T+1
+     - LEASE event when the four lease flags changed
+
+E loads at every ``i_bnd``. At a cap tick it takes the delta of the lease
+that starts there, at a restart 0, and at any other boundary the delta of
+the lease in force, which is kept in its own register. The clamp to 0 and
+0xFFFFF reads only the top bits of the sum.
+
+A message that is judged and neither accepted as a REQ nor as a GRANT is a
+drop. The side's counter loads in the judging cycle, so it shows the drop
+from c+2, and the LINK_ERR event and status pulse come from a register
+loaded in the same cycle. Each side has an arm flag, set at reset. A drop
+clears it, and a cap tick that completes an exchange sets it again when
+the side had no drop from T-66 to T-1. A drop judged in T takes priority
+over the re-arm.
+
+The registers of the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Contents
+   * - ``link_in_r``, ``link_out_r``
+     - link input and output registers, reset 0
+   * - ``synced_r``, ``tick_cnt_r``
+     - sync seen since reset, cap ticks since the latest sync
+   * - ``active_r``, ``left_r``
+     - exchange in progress, cycles left to T
+   * - samples of T-66
+     - ``borrow_en_r``, ``side_en_r``, ``req_r``, ``lend_max_r``,
+       ``tag_r``, ``power_max_r``, ``alloc_hyst_r``, ``alloc_margin_r``,
+       ``capped_r``, ``loan_r``, ``lend_ok_r``
+   * - ``borrower_r``, ``surplus_r``, ``lend_r``
+     - REQ sent in this exchange, surplus before the clamp, S
+   * - ``req_sent_r``, ``req_got_r``, ``grant_got_r``
+     - per side: REQ sent, REQ accepted, GRANT accepted
+   * - ``req_amt_r``, ``g_in_r``, ``g_out_r``
+     - per side: accepted R, G_in and G_out of the lease being agreed
+   * - ``g_in_sum_r``, ``g_out_sum_r``, ``delta_new_r``
+     - delta of the lease being agreed
+   * - ``lease_r``, ``delta_cur_r``
+     - lease in force and its delta
+   * - ``eff_r``
+     - E, reset 0xFFFFF
+   * - ``drops_r``, ``armed_r``, ``clean_r``, ``link_err_r``
+     - drop counters, LINK_ERR arm flags, no drop in this exchange,
+       LINK_ERR pulse
+   * - ``lease_evt_r``, ``flags_old_r``, ``flags_new_r``
+     - LEASE event and its data
+
+Every register is reset. The assertions at the end of the module check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Check
+   * - ``a_link_one_cycle``
+     - a message on ``o_link`` is valid for one cycle
+   * - ``a_req_slot``, ``a_grant_slot``
+     - a REQ leaves 2 cycles and a GRANT 18 cycles after the latest
+       ``i_xchg`` (T-64 and T-48)
+   * - ``a_grant_not_borrower``
+     - no GRANT after a REQ from the same exchange
+   * - ``a_grant_after_req``
+     - a GRANT goes only to a side whose REQ was accepted
+   * - ``a_grant_within_req``, ``a_grant_total``
+     - a GRANT is at most the accepted R, and the GRANTs of one cycle sum
+       to at most LEND_MAX
+   * - ``a_link_synced``
+     - nothing is sent before the first sync after reset
+   * - ``a_g_in_within_req``
+     - G_in of the lease in force is at most the R sent for it, taken
+       from ``o_link``
+   * - ``a_lease_g_out``
+     - G_out of a new lease equals the GRANTs sent on ``o_link``
+   * - ``a_eff``
+     - E equals clamp(A - G_out + G_in) of ``o_lease``, in every cycle in
+       which ``i_alloc`` equals the ``i_alloc_pend`` of the latest
+       boundary (the budget port's contract)
+   * - ``a_lease_at_tick``, ``a_lease_event``
+     - the lease flags change only in the cycle after a cap-tick boundary
+       or a reset, and a LEASE event comes exactly when they change
+   * - ``a_link_err_event``
+     - a LINK_ERR event names a side and comes with the status pulse
+
+Apart from ``a_eff``, the assertions make no assumption on the link
+inputs or on the other units.
+
 Storage
 -------
 
