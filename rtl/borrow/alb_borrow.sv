@@ -148,17 +148,18 @@ module alb_borrow
       loan_r         <= 1'b0;
       lend_ok_r      <= 1'b0;
     end else if (start) begin
-      borrow_en_r    <= i_cfg.borrow_en;
-      side_en_r      <= {i_cfg.east_en, i_cfg.west_en};
-      req_r          <= i_cfg.req;
-      lend_max_r     <= i_cfg.lend_max;
-      tag_r          <= tick_cnt_r + 1'b1;
-      power_max_r    <= (i_p10 > i_p100) ? i_p10 : i_p100;
-      alloc_hyst_r   <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.hyst));
-      alloc_margin_r <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.lend_margin));
-      capped_r       <= i_cmd_reason == RSN_CAP;
-      loan_r         <= o_lease.g_in != '0;
-      lend_ok_r      <= i_cfg.lend_en && i_cap_en && i_alloc_mbox;
+      borrow_en_r       <= i_cfg.borrow_en;
+      side_en_r[SIDE_W] <= i_cfg.west_en;
+      side_en_r[SIDE_E] <= i_cfg.east_en;
+      req_r             <= i_cfg.req;
+      lend_max_r        <= i_cfg.lend_max;
+      tag_r             <= tick_cnt_r + 1'b1;
+      power_max_r       <= (i_p10 > i_p100) ? i_p10 : i_p100;
+      alloc_hyst_r      <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.hyst));
+      alloc_margin_r    <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.lend_margin));
+      capped_r          <= i_cmd_reason == RSN_CAP;
+      loan_r            <= o_lease.g_in != '0;
+      lend_ok_r         <= i_cfg.lend_en && i_cap_en && i_alloc_mbox;
     end
   end
 
