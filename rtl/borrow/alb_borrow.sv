@@ -165,6 +165,7 @@ module alb_borrow
 
   // REQUEST AND SURPLUS
   logic                        borrower_r;
+  logic        [  N_SIDE-1:0] req_send;
   logic signed [SURPLUS_W-1:0] surplus_r;
   link_amt_t                   lend_r;  // S
 
@@ -183,7 +184,7 @@ module alb_borrow
       if (start) begin
         borrower_r <= 1'b0;
       end else if (ask_slot) begin
-        borrower_r <= ask;
+        borrower_r <= |req_send;
       end
       if (ask_slot) begin
         surplus_r <= $signed({alloc_margin_r[OFFSET_W-1], alloc_margin_r}) -
@@ -211,7 +212,6 @@ module alb_borrow
   logic      [N_SIDE-1:0] grant_take;
   logic      [N_SIDE-1:0] drop;
   logic      [N_SIDE-1:0] req_seen;
-  logic      [N_SIDE-1:0] req_send;
   logic      [N_SIDE-1:0] grant_send;
   link_amt_t [N_SIDE-1:0] req_amount;
   link_amt_t [N_SIDE-1:0] grant_amount;
