@@ -249,9 +249,9 @@ def mutations(code, kind):
     return found
 
 
-def unit_files():
+def unit_files(unit=None):
     files = []
-    for path in sorted((ROOT / "rtl").glob("*/*.sv")):
+    for path in sorted((ROOT / "rtl").glob(f"{unit or '*'}/*.sv")):
         relative = path.relative_to(ROOT).as_posix()
         if any(relative.startswith(prefix) for prefix in EXCLUDED):
             continue
@@ -311,7 +311,7 @@ def interleave_units(candidates):
     return order
 
 
-def draw(count, only_kind):
+def draw(count, only_kind, unit=None):
     if TABLE.exists():
         lines = TABLE.read_text().splitlines()
         if len(lines) < 2 or lines[0] != BANNER or lines[1] != "\t".join(COLUMNS):
@@ -322,7 +322,7 @@ def draw(count, only_kind):
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
     pools = {"control": [], "data": []}
-    for relative in unit_files():
+    for relative in unit_files(unit):
         for number, kind in logic_lines(ROOT / relative):
             pools[kind].append(f"{relative}:{number}")
 
@@ -550,6 +550,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--kind", choices=["control", "data"],
                              help="draw only this kind, to replace rows that left the table")
+    draw_parser.add_argument("--unit", help="draw only from rtl/UNIT/, for a unit added later")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--ids", default="", help="regular expression on row ids")
     run_parser.add_argument("--sims", default=os.environ.get("MUTANT_SIMS", ""),
@@ -561,7 +562,7 @@ def main():
     args = parser.parse_args()
 
     if args.command == "draw":
-        return draw(args.count, args.kind)
+        return draw(args.count, args.kind, args.unit)
     if args.command == "list":
         for relative in unit_files():
             for number, kind in logic_lines(ROOT / relative):
