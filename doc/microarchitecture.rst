@@ -108,38 +108,6 @@ at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
 
-Budget borrowing
-----------------
-
-``alb_borrow`` sits between the budget port and the units that use the
-budget. The port keeps the pending budget and the allocation A as before
-and passes both on, with a flag that is set at the first decision boundary
-whose commit takes a budget from the mailbox. The borrowing unit holds the
-effective budget E in its own register. E loads at every decision boundary
-from the pending budget and the lease in force from that boundary, so it
-shows from B+1 exactly like A did. The quantizer and the cap controller
-take E in place of A. With BORROW_CFG at 0 there is never a lease and E
-equals A in every cycle.
-
-The exchange runs outside the slot chain. ``alb_sched`` raises
-``o_xchg`` in cycle T-66 of every cap tick T once aligned, which is the
-cycle in which the grid counter reads 65 and the cap counter reads 0. The
-strobe is suppressed in a restart cycle, because a restart moves T. The
-scheduler also exports its restart term as ``o_restart``, so that the
-borrowing unit ends a lease in the same cycle as the slot chain restarts.
-
-The telemetry record no longer keeps a budget snapshot. E, A and the lease
-amounts are registers loaded at B that hold to the next boundary, so the
-record reads them at B+16. A restart in B+1 to B+15 sends no record, and
-one in B+16 changes them only from B+17.
-
-The registers add three shadowed words (BORROW_CFG, BORROW_REQ, LEND_CFG)
-to the block at 0x080, committed with the rest into one ``borrow_cfg_t``,
-and four read-only words that read the borrowing unit's registers directly.
-The event log takes ten sources, with LEASE and LINK after the eight
-released ones, so the released order and priorities are kept. The source
-index of the writer is 4 bits wide.
-
 Fast path
 ---------
 
@@ -307,6 +275,37 @@ Every register is reset. The assertions at the end of the module check:
 
 Apart from ``a_eff``, the assertions make no assumption on the link
 inputs or on the other units.
+
+Borrowing at the top level
+--------------------------
+
+The budget port keeps the pending budget and the allocation A as before
+and passes both to ``alb_borrow``, with a flag that is set at the first
+decision boundary whose commit takes a budget from the mailbox. The
+borrowing unit holds the effective budget E in its own register. E loads at every decision boundary
+from the pending budget and the lease in force from that boundary, so it
+shows from B+1 exactly like A did. The quantizer and the cap controller
+take E in place of A. With BORROW_CFG at 0 there is never a lease and E
+equals A in every cycle.
+
+The exchange runs outside the slot chain. ``alb_sched`` raises
+``o_xchg`` in cycle T-66 of every cap tick T once aligned, which is the
+cycle in which the grid counter reads 65 and the cap counter reads 0. The
+strobe is suppressed in a restart cycle, because a restart moves T. The
+scheduler also exports its restart term as ``o_restart``, so that the
+borrowing unit ends a lease in the same cycle as the slot chain restarts.
+
+The telemetry record no longer keeps a budget snapshot. E, A and the lease
+amounts are registers loaded at B that hold to the next boundary, so the
+record reads them at B+16. A restart in B+1 to B+15 sends no record, and
+one in B+16 changes them only from B+17.
+
+The registers add three shadowed words (BORROW_CFG, BORROW_REQ, LEND_CFG)
+to the block at 0x080, committed with the rest into one ``borrow_cfg_t``,
+and four read-only words that read the borrowing unit's registers directly.
+The event log takes ten sources, with LEASE and LINK after the eight
+released ones, so the released order and priorities are kept. The source
+index of the writer is 4 bits wide.
 
 Storage
 -------
