@@ -329,8 +329,6 @@ module alb_borrow
 
   lease_t                      lease_nxt;
   logic signed [  DELTA_W-1:0] delta_nxt;
-  logic signed [  DELTA_W-1:0] delta_use;
-  logic signed [EFF_SUM_W-1:0] eff_sum;
 
   always_comb begin
     lease_nxt = '0;
@@ -363,22 +361,36 @@ module alb_borrow
   assign o_lease = lease_r;
 
   // EFFECTIVE BUDGET
+  // Both sums are formed ahead of the boundary terms, which arrive late from the sync pin, and
+  // the boundary only selects among them.
   power_t eff_r;
+  power_t eff_cur;
+  power_t eff_new;
+  power_t eff_nxt;
 
-  assign delta_use = i_bnd_cap ? delta_nxt : delta_cur_r;
-  assign eff_sum   = $signed({2'b0, i_alloc_pend}) + EFF_SUM_W'(delta_use);
+  function automatic power_t clamp_eff(power_t alloc, logic signed [DELTA_W-1:0] delta);
+    logic signed [EFF_SUM_W-1:0] sum;
+    sum = $signed({2'b0, alloc}) + EFF_SUM_W'(delta);
+    if (sum < 0) return '0;
+    if (sum[POWER_W]) return EFF_RESET;
+    return power_t'(sum);
+  endfunction
+
+  assign eff_cur = clamp_eff(i_alloc_pend, delta_cur_r);
+  assign eff_new = clamp_eff(i_alloc_pend, delta_new_r);
+
+  always_comb begin
+    eff_nxt = eff_cur;
+    if (i_bnd_cap) begin
+      eff_nxt = complete ? eff_new : i_alloc_pend;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eff_r <= EFF_RESET;
     end else if (i_bnd) begin
-      if (eff_sum < 0) begin
-        eff_r <= '0;
-      end else if (eff_sum[POWER_W]) begin
-        eff_r <= EFF_RESET;
-      end else begin
-        eff_r <= power_t'(eff_sum);
-      end
+      eff_r <= eff_nxt;
     end
   end
 
