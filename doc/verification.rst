@@ -26,8 +26,8 @@ through the droop outputs.
 The model also runs the budget borrowing of its instance. It takes
 ``i_link_w`` and ``i_link_e`` as the design's ports show them in every
 cycle, keeps its own cap-tick position and tag count, samples the exchange
-values at T-66, judges every message against the exchange of the cycle it
-is on, and predicts ``o_link_w`` and ``o_link_e``, the lease, the effective
+values at T-66, judges every message in the cycle after it shows on the
+port, and predicts ``o_link_w`` and ``o_link_e``, the lease, the effective
 budget E that the quantizer, the cap controller and telemetry use, the
 drop counters, LINK_ERR and LEASE. With BORROW_CFG at 0 and nothing on the
 link inputs it predicts the released behaviour. The model's self-test
@@ -35,8 +35,9 @@ link inputs it predicts the released behaviour. The model's self-test
 link stages and checks cases worked by hand from the specification: a lone
 grant, two requesters, request and grant windows one cycle either side,
 wrong tags, second messages on a side, LINK_ERR once per run and its
-re-arm, a restart during an exchange, the clamps of E, a lender whose
-mailbox was never written, a FREE_START instance and a reset in mid-lease.
+re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
+during an exchange, the clamps of E, a lender whose mailbox was never
+written, a FREE_START instance and a reset in mid-lease.
 
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
@@ -508,17 +509,9 @@ Decisions where the specification is open
 - An idle sequencer starts a transition on the command of the next cycle at
   the earliest, and waits for a retry after a lock timeout unless a redirect
   to a lower ratio replaces it.
-- A link message is judged against the exchange of the port cycle it is
-  on. One that was in its window in the cycle before a restarting sync is
-  accepted into the abandoned exchange and is not a drop.
 - A message on a link input while ``i_rst_n`` is low is lost with the input
   register and is not counted. Counting starts with a message in the first
   cycle after reset.
-- A drop judged in the cap tick that completes an exchange logs LINK_ERR
-  only if the side's flag was set before that tick, and leaves the flag
-  clear.
-- A "second" REQ or GRANT on a side is one that follows an accepted one. A
-  message with a wrong tag does not use up the side's message.
 - Three readings taken here were later written into the specification:
   REDIRECT is stamped in the cycle after the lower command first shows
   (lock_tmo_redirect checks that cycle), a lock with the current tag in the

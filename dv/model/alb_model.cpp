@@ -1317,7 +1317,8 @@ void Model::borrow_reset() {
   xchg_ = Exchange();
   link_drops_.fill(0);
   link_err_armed_.fill(true);
-  drop_judged_.fill(false);
+  link_held_.fill(0);
+  link_held_to_tick_ = 0;
 }
 
 void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary) {
@@ -1375,22 +1376,12 @@ void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart,
     }
   }
 
-  // Drops judged in this cycle, from the previous port cycle
-  unsigned log_bits = 0;
-  for (int side = 0; side < kNumSide; side++) {
-    if (drop_judged_[side]) {
-      link_drops_[side] = std::min(link_drops_[side] + 1, 0xFFFFu);
-      if (link_err_armed_[side]) log_bits |= 1u << side;
-      link_err_armed_[side] = false;
-      if (xchg_.live) xchg_.clean[side] = false;
-    } else if (rearm[side]) {
-      link_err_armed_[side] = true;
-    }
-  }
-  if (log_bits) next_cycle_events_.push_back({kSrcLink, ALB_EVT_LINK_ERR, log_bits, ALB_ST_LINK_ERR});
-
-  // Messages of this port cycle
-  borrow_judge(in);
+  // Messages of the previous port cycle, judged in this one against the flags before the re-arm
+  unsigned dropped = borrow_judge(restart);
+  for (int side = 0; side < kNumSide; side++)
+    if (rearm[side] && !(dropped & (1u << side))) link_err_armed_[side] = true;
+  link_held_ = {in.link_w, in.link_e};
+  link_held_to_tick_ = to_tick;
 
   // Link outputs of the next cycle
   next.link_w = next.link_e = 0;
@@ -1414,17 +1405,16 @@ void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart,
   }
 }
 
-// A message is judged against the exchange of the port cycle it is on, and its drop is counted in
-// the next cycle.
-void Model::borrow_judge(const Inputs &in) {
-  const unsigned to_tick = kCapTickCycles - cap_pos_;
-  const uint32_t bits[kNumSide] = {in.link_w, in.link_e};
+// Windows count in port cycles, one before the judging cycle. A restart abandons the exchange in
+// its own cycle, so a message judged there is dropped.
+unsigned Model::borrow_judge(bool restart) {
+  const unsigned to_tick = link_held_to_tick_;
+  unsigned log_bits = 0, dropped = 0;
   for (int side = 0; side < kNumSide; side++) {
-    LinkMsg m = LinkMsg::unpack(bits[side]);
-    drop_judged_[side] = false;
+    LinkMsg m = LinkMsg::unpack(link_held_[side]);
     if (!m.valid) continue;
     bool accept = false;
-    if (aligned_ && taking_part_ && xchg_.live && xchg_.side_en[side] && m.tag == xchg_.tag) {
+    if (!restart && xchg_.live && xchg_.side_en[side] && m.tag == xchg_.tag) {
       if (!m.grant && to_tick <= kXchgReq && to_tick >= kXchgReqLast && !xchg_.req_seen[side]) {
         accept = true;
         xchg_.req_seen[side] = true;
@@ -1436,8 +1426,15 @@ void Model::borrow_judge(const Inputs &in) {
         xchg_.next.g_in[side] = std::min(m.amount, xchg_.request);
       }
     }
-    drop_judged_[side] = !accept;
+    if (accept) continue;
+    dropped |= 1u << side;
+    link_drops_[side] = std::min(link_drops_[side] + 1, 0xFFFFu);
+    if (link_err_armed_[side]) log_bits |= 1u << side;
+    link_err_armed_[side] = false;
+    if (xchg_.live) xchg_.clean[side] = false;
   }
+  if (log_bits) next_cycle_events_.push_back({kSrcLink, ALB_EVT_LINK_ERR, log_bits, ALB_ST_LINK_ERR});
+  return dropped;
 }
 
 // SEQUENCER

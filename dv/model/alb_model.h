@@ -376,7 +376,7 @@ class Model {
   unsigned vmax_ceiling() const;
   void borrow_reset();
   void borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary);
-  void borrow_judge(const Inputs &in);
+  unsigned borrow_judge(bool restart);
   void seq_reset();
   void seq_report(int check, int64_t expected, int64_t seen);
   void seq_observe(const Inputs &in);
@@ -453,7 +453,8 @@ class Model {
   } xchg_;
   std::array<unsigned, kNumSide> link_drops_{};
   std::array<bool, kNumSide> link_err_armed_{};
-  std::array<bool, kNumSide> drop_judged_{};  // drops of the previous port cycle, judged now
+  std::array<uint32_t, kNumSide> link_held_{};  // i_link of the previous cycle, judged in this one
+  unsigned link_held_to_tick_ = 0;  // cycles from that port cycle to the cap tick
 
   // estimator
   std::array<unsigned, kNumEvent> counts_{};

@@ -261,6 +261,32 @@ int borrow_selftest() {
     check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 2, t8 + 1));
     check(failures, chain.read(0, ALB_LINK_DROPS) == (3u | (3u << 16)));
     check(failures, !chain.nodes[0].model.link_err_armed(alb::kSideEast));
+    // A REQ in its window in the cycle before a restarting sync is judged in the restart cycle and
+    // dropped, and the exchange sends nothing
+    uint64_t t9 = t8 + 4000, restart = t9 - 55;
+    chain.run_to(restart - 1);
+    chain.inject[0][alb::kSideWest] = req_bits(1, 700);
+    chain.step();
+    chain.nodes[0].in.gsync = true;
+    bool sent = false;
+    while (chain.cycle() < t9 + 10) {
+      chain.step();
+      sent = sent || chain.out(0, alb::kSideWest).valid;
+    }
+    check(failures, !sent && chain.read(0, ALB_LINK_DROPS) == (4u | (3u << 16)));
+    check(failures, chain.logged(0, ALB_EVT_LINK_ERR, 1, restart + 1));
+    check(failures, is_msg(lend_at(restart + 4000, 1, restart + 4000 - 64, alb::kSideWest), true, 1, 700));
+    // The west flag is clear before the tick that would re-arm it, so a drop judged in that tick
+    // logs nothing and keeps it clear
+    uint64_t t10 = restart + 4000;
+    unsigned logged_before = chain.count(0, ALB_EVT_LINK_ERR);
+    chain.run_to(t10 - 1);
+    chain.inject[0][alb::kSideWest] = req_bits(1, 1);
+    chain.run_to(t10 + 300);
+    chain.inject[0][alb::kSideWest] = req_bits(1, 1);
+    chain.run_to(t10 + 310);
+    check(failures, chain.count(0, ALB_EVT_LINK_ERR) == logged_before);
+    check(failures, chain.read(0, ALB_LINK_DROPS) == (6u | (3u << 16)));
   }
 
   // Grant windows, borrower alone with hand-made grants on its west side
