@@ -7,7 +7,8 @@ a second reading of the plan, R3-1 to R3-4 from the design of the
 event log, the harness measurements and the top-level tests, and R4-1 to
 R4-7 from the comparison of the design with the reference model and the
 review of the unit testbenches against the specification. Rows B-1 to B-5
-come from the review of the budget borrowing plan.
+come from the review of the budget borrowing plan, and R5-1 from the
+four-instance borrowing tests.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -307,3 +308,10 @@ specification and the test or run that covers it. Tests are named as
      - Lend only with CAP_CFG.EN set and an allocation that came from a
        budget transfer; the harness sums the allocator's handouts.
      - harness borrow_b5; tb_top borrow_b5
+   * - R5-1
+     - A lender whose load steps up is held near A - G_out by its own cap,
+       so its surplus stays near G_out - LEND_MARGIN and it keeps lending
+       for several exchanges (2.5 W still lent 200 us after the step).
+     - Medium
+     - A lender whose command reason is CAP in T-66 has no surplus.
+     - harness borrow_lender_step

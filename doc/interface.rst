@@ -1048,9 +1048,14 @@ GRANT on the same side in cycle T-48, also when the amount is 0. Its
 surplus is
 
 * S = clamp(A - max(P10, P100) - LEND_MARGIN, 0, LEND_MAX) from the values
-  of T-66, if LEND_EN and CAP_CFG.EN are set and A has come from a budget
-  transfer since reset (the transfer committed at a decision boundary),
+  of T-66, if LEND_EN and CAP_CFG.EN are set, A has come from a budget
+  transfer since reset (the transfer committed at a decision boundary) and
+  the command's reason is not CAP,
 * S = 0 otherwise.
+
+A lender that is capped needs its whole allocation, and its measured power
+is held near A - G_out by its own cap, so without the reason term it would
+keep lending G_out - LEND_MARGIN after its load rises.
 
 With one accepted REQ of amount R the grant is min(R, S). With a REQ on
 each side, each side's grant is min(R of that side, floor(S/2)). G_out of

@@ -1369,7 +1369,8 @@ void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart,
     bool asks = (cfg & ALB_BORROW_EN) &&
                 (out_.cmd_reason == ALB_RSN_CAP || (lease_.in_total() > 0 && need > alloc - hyst));
     xchg_.borrower = asks && (xchg_.side_en[kSideWest] || xchg_.side_en[kSideEast]);
-    bool lends = (cfg & ALB_LEND_EN) && (active_word(ALB_CAP_CFG) & 1) && alloc_from_transfer_;
+    bool lends = (cfg & ALB_LEND_EN) && (active_word(ALB_CAP_CFG) & 1) && alloc_from_transfer_ &&
+                 out_.cmd_reason != ALB_RSN_CAP;
     if (lends) {
       int64_t margin = lend & 0xFFFF, most = lend >> 16;
       xchg_.surplus = static_cast<unsigned>(std::clamp<int64_t>(alloc - need - margin, 0, most));

@@ -159,7 +159,7 @@ module alb_borrow
       alloc_margin_r    <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.lend_margin));
       capped_r          <= i_cmd_reason == RSN_CAP;
       loan_r            <= o_lease.g_in != '0;
-      lend_ok_r         <= i_cfg.lend_en && i_cap_en && i_alloc_mbox;
+      lend_ok_r         <= i_cfg.lend_en && i_cap_en && i_alloc_mbox && i_cmd_reason != RSN_CAP;
     end
   end
 
