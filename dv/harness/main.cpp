@@ -85,7 +85,7 @@ struct Bench {
       o.issue_throttle = top->o_issue_throttle[n];
       o.budget_ready = top->o_budget_ready[n];
       o.tel_valid = top->o_tel_valid[n];
-      for (int w = 0; w < 5; w++) o.tel_words[w] = top->o_tel_data[n][w];
+      for (int w = 0; w < kTelWords; w++) o.tel_words[w] = top->o_tel_data[n][w];
       o.cmd_valid = top->o_cmd_valid[n];
       o.cmd_pstate = top->o_cmd_pstate[n];
       o.cmd_reason = top->o_cmd_reason[n];

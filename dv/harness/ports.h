@@ -19,7 +19,7 @@ struct Outputs {
   bool clk_gate, retain, stretch, throttle;
   int issue_throttle;
   bool budget_ready, tel_valid;
-  uint32_t tel_words[5];
+  uint32_t tel_words[kTelWords];
   bool cmd_valid;
   int cmd_pstate, cmd_reason;
   bool cmd_emerg;

@@ -190,19 +190,22 @@ Telemetry unpack_telemetry(const uint32_t *words) {
     return value;
   };
   Telemetry t;
-  t.drops = static_cast<int>(field(2, 8));
-  t.budget = static_cast<uint32_t>(field(10, 20));
-  t.p100 = static_cast<uint32_t>(field(30, 20));
-  t.temp = static_cast<int>(field(50, 12));
-  t.cap_ceil = static_cast<int>(field(62, 4));
-  t.settled = static_cast<int>(field(66, 4));
-  t.cmd = static_cast<int>(field(70, 4));
-  t.reason = static_cast<int>(field(74, 4));
-  t.emerg = field(78, 1);
-  t.cap_tick = field(79, 1);
-  t.period_bnd = field(80, 1);
-  t.ts = field(81, 40);
-  t.instance_id = static_cast<int>(field(121, 8));
+  t.g_out = static_cast<uint32_t>(field(12, 16));
+  t.g_in = static_cast<uint32_t>(field(28, 17));
+  t.alloc = static_cast<uint32_t>(field(45, 20));
+  t.drops = static_cast<int>(field(65, 8));
+  t.budget = static_cast<uint32_t>(field(73, 20));
+  t.p100 = static_cast<uint32_t>(field(93, 20));
+  t.temp = static_cast<int>(field(113, 12));
+  t.cap_ceil = static_cast<int>(field(125, 4));
+  t.settled = static_cast<int>(field(129, 4));
+  t.cmd = static_cast<int>(field(133, 4));
+  t.reason = static_cast<int>(field(137, 4));
+  t.emerg = field(141, 1);
+  t.cap_tick = field(142, 1);
+  t.period_bnd = field(143, 1);
+  t.ts = field(144, 40);
+  t.instance_id = static_cast<int>(field(184, 8));
   return t;
 }
 

@@ -60,7 +60,8 @@ int vid_pstate(const Config &config, int vid);  // highest P-state whose VID <= 
 uint32_t crc32(const uint8_t *data, size_t length);
 uint8_t policy_rom_entry(unsigned index);
 
-// Telemetry record fields (tel_rec_t, 129 bits)
+// Telemetry record fields (tel_rec_t, 192 bits)
+constexpr int kTelWords = 6;
 struct Telemetry {
   int instance_id;
   uint64_t ts;
@@ -68,6 +69,7 @@ struct Telemetry {
   int reason, cmd, settled, cap_ceil, temp;
   uint32_t p100, budget;
   int drops;
+  uint32_t alloc, g_in, g_out;
 };
 
 Telemetry unpack_telemetry(const uint32_t *words);
