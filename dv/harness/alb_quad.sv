@@ -2,7 +2,8 @@
 module alb_quad
   import alb_pkg::*;
 #(
-    parameter int unsigned N_INST = 4
+    parameter int unsigned N_INST      = 4,
+    parameter int unsigned LINK_STAGES = 4  // most register stages the chip may add to a link
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n         [N_INST],
@@ -54,6 +55,11 @@ module alb_quad
     output logic                           o_tel_valid     [N_INST],
     input  logic                           i_tel_ready     [N_INST],
     output tel_rec_t                       o_tel_data      [N_INST],
+    // LINKS, as sent and as received by each instance
+    output link_msg_t                      o_link_w        [N_INST],
+    output link_msg_t                      o_link_e        [N_INST],
+    output link_msg_t                      o_link_w_rx     [N_INST],
+    output link_msg_t                      o_link_e_rx     [N_INST],
     // COMMAND OBSERVATION
     output logic                           o_cmd_valid     [N_INST],
     output pstate_t                        o_cmd_pstate    [N_INST],
@@ -61,6 +67,44 @@ module alb_quad
     output logic                           o_cmd_emerg     [N_INST],
     output pstate_t                        o_settled_pstate[N_INST]
 );
+
+  // LINK DELAY
+  int unsigned link_delay;
+
+  initial begin
+    link_delay = 0;
+    void'($value$plusargs("link_delay=%d", link_delay));
+    if (link_delay > LINK_STAGES) $fatal(1, "link_delay %0d above %0d", link_delay, LINK_STAGES);
+  end
+
+  // CHAIN
+  // Link k joins the east side of instance k to the west side of instance k+1. The outer sides
+  // of the first and last instance are tied to 0.
+  link_msg_t east_pipe[N_INST-1][LINK_STAGES];
+  link_msg_t west_pipe[N_INST-1][LINK_STAGES];
+
+  for (genvar k = 0; k < N_INST - 1; k++) begin : g_link
+    always_ff @(posedge i_clk) begin
+      east_pipe[k][0] <= o_link_e[k];
+      west_pipe[k][0] <= o_link_w[k+1];
+      for (int s = 1; s < LINK_STAGES; s++) begin
+        east_pipe[k][s] <= east_pipe[k][s-1];
+        west_pipe[k][s] <= west_pipe[k][s-1];
+      end
+    end
+
+    assign o_link_w_rx[k+1] = (link_delay == 0) ? o_link_e[k] : east_pipe[k][link_delay-1];
+    assign o_link_e_rx[k]   = (link_delay == 0) ? o_link_w[k+1] : west_pipe[k][link_delay-1];
+  end
+
+  assign o_link_w_rx[0]        = '0;
+  assign o_link_e_rx[N_INST-1] = '0;
+
+  // Instances without link ports send nothing
+  for (genvar n = 0; n < N_INST; n++) begin : g_idle
+    assign o_link_w[n] = '0;
+    assign o_link_e[n] = '0;
+  end
 
   for (genvar n = 0; n < N_INST; n++) begin : g_inst
     alb_pcu u_pcu (

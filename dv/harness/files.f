@@ -11,6 +11,7 @@ dv/harness/thermal.cpp
 dv/harness/margin.cpp
 dv/harness/activity.cpp
 dv/harness/reference.cpp
+dv/harness/lease.cpp
 dv/model/alb_model.cpp
 -CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2

@@ -156,6 +156,9 @@ void Lane::reset_state() {
   accepted_since_boundary_ = false;
   stale_count_ = 0;
   budget_pending_ = budget_active_ = budget_pending_next_ = 0xFFFFF;
+  transfer_pending_ = transfer_pending_next_ = budget_transferred_ = false;
+  synced_ = false;
+  free_start_at_ = 0;
   req_vid_ = 0;
   req_ratio_ = 50;
   settled_vid_ = 0;
@@ -257,6 +260,12 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
       fail(cycle, "clock gate, retention, ratio or command not at the reset value");
     reset_state();
     track_power(in);
+    LinkCycle link;
+    link.cycle = cycle;
+    link.rst = true;
+    link.config = &active_;
+    std::vector<std::string> link_errors;
+    lease_tracker_.step(link, link_errors);
     return;
   }
   in_reset_before_ = false;
@@ -265,8 +274,10 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 
   // Budget transfer becomes pending next cycle
   budget_pending_ = budget_pending_next_;
+  transfer_pending_ = transfer_pending_next_;
   if (in.budget_valid && out.budget_ready) {
     budget_pending_next_ = in.budget;
+    transfer_pending_next_ = true;
     budget_busy_ = false;
     budgets_sent++;
   }
@@ -277,6 +288,7 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   settled_ = out.settled;
 
   predict_timebase(cycle, gtime, gsync, out);
+  track_links(cycle, gsync, out);
   check_commands(cycle, out);
   check_limits(cycle, out, in);
   check_sequencer(cycle, out, in);
@@ -294,6 +306,11 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
     commit_pending_ = false;
   }
 
+  // FREE_START while not aligned makes the next cycle S0
+  if (in.psel && in.penable && out.pready && in.pwrite && (in.paddr & 0xFFC) == ALB_CTRL &&
+      (in.pstrb & 1) && (in.pwdata & ALB_CTRL_FREE_START) && !aligned_)
+    free_start_at_ = cycle + 1;
+
   // A write completing in B is not part of the commit or PERIOD change at B
   apb_.sample(out, cycle, rst);
 }
@@ -301,7 +318,9 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out) {
   (void)out;
   bool boundary = false, period = false, cap = false;
+  restart_now_ = false;
   if (gsync) {
+    synced_ = true;
     if (!aligned_) {
       aligned_ = true;
       window_origin_ = cycle;
@@ -309,12 +328,18 @@ void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Ou
       uint64_t since = cycle - restart_;
       uint64_t k = since / kGridCycles;
       bool full = since % kGridCycles == 0 && k % period_act_ == 0 && k % kCapTickSteps == 0;
+      restart_now_ = !full;
       if (!full)
         for (Boundary &b : boundaries_)
           if (cycle >= b.cycle + 1 && cycle <= b.cycle + 15) b.abandoned = true;
     }
     restart_ = cycle;
     period_act_ = period_shadow_;
+    boundary = period = cap = true;
+  } else if (!aligned_ && free_start_at_ && cycle == free_start_at_) {
+    aligned_ = true;
+    window_origin_ = cycle;
+    restart_ = cycle;
     boundary = period = cap = true;
   } else if (aligned_ && (cycle - restart_) % kGridCycles == 0) {
     uint64_t k = (cycle - restart_) / kGridCycles;
@@ -331,6 +356,8 @@ void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Ou
   b.cap = cap;
   b.abandoned = false;
   b.budget = budget_pending_;
+  if (transfer_pending_) budget_transferred_ = true;
+  b.transferred = budget_transferred_;
   b.temp = latest_temp_;
   const EstResult *est = est_visible(cycle);
   b.p100 = est ? est->fixed.p100 : 0;
@@ -345,6 +372,25 @@ void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Ou
     if (!accepted_since_boundary_) stale_count_++;
     accepted_since_boundary_ = false;
   }
+}
+
+void Lane::track_links(uint64_t cycle, bool gsync, const Outputs &out) {
+  LinkCycle link;
+  link.cycle = cycle;
+  link.gsync = gsync;
+  link.restart = restart_now_;
+  link.synced = synced_;
+  link.restart_cycle = restart_;
+  link.transferred = budget_transferred_;
+  link.config = &active_;
+  link.sent[0] = out.link_w;
+  link.sent[1] = out.link_e;
+  link.seen[0] = out.link_w_rx;
+  link.seen[1] = out.link_e_rx;
+  std::vector<std::string> errors;
+  lease_tracker_.step(link, errors);
+  for (const std::string &error : errors) fail(cycle, error);
+  if (!boundaries_.empty() && boundaries_.back().cycle == cycle) boundaries_.back().lease = lease_tracker_.lease();
 }
 
 void Lane::check_commands(uint64_t cycle, const Outputs &out) {
@@ -373,17 +419,34 @@ void Lane::check_commands(uint64_t cycle, const Outputs &out) {
       char text[256];
       bool bad = t.ts != (b.gtime & kTsMask) || t.instance_id != id_ || t.period_bnd != b.period ||
                  t.cap_tick != b.cap || t.cmd != b.cmd || t.reason != b.reason ||
-                 t.settled != b.settled || t.budget != b.budget || t.temp != b.temp ||
+                 t.settled != b.settled || t.alloc != b.budget || t.temp != b.temp ||
                  t.p100 != b.p100;
       if (bad) {
         std::snprintf(text, sizeof(text),
                       "telemetry ts %llx/%llx id %d kind %d%d/%d%d cmd %d/%d reason %d/%d settled "
-                      "%d/%d budget %u/%u temp %d/%d p100 %u/%u (seen/expected)",
+                      "%d/%d alloc %u/%u temp %d/%d p100 %u/%u (seen/expected)",
                       static_cast<unsigned long long>(t.ts),
                       static_cast<unsigned long long>(b.gtime & kTsMask), t.instance_id,
                       t.period_bnd, t.cap_tick, b.period, b.cap, t.cmd, b.cmd, t.reason, b.reason,
-                      t.settled, b.settled, t.budget, b.budget, t.temp, b.temp, t.p100, b.p100);
+                      t.settled, b.settled, t.alloc, b.budget, t.temp, b.temp, t.p100, b.p100);
         fail(cycle, text);
+      }
+
+      // Effective budget of the lease in force from B
+      int64_t effective = static_cast<int64_t>(b.budget) - b.lease.out_sum() + b.lease.in_sum();
+      effective = std::clamp<int64_t>(effective, 0, 0xFFFFF);
+      if (t.g_in != b.lease.in_sum() || t.g_out != b.lease.out_sum() ||
+          t.budget != static_cast<uint32_t>(effective)) {
+        std::snprintf(text, sizeof(text),
+                      "telemetry of boundary %llu: budget %u/%lld g_in %u/%u g_out %u/%u (seen/expected "
+                      "from the link traffic)",
+                      static_cast<unsigned long long>(b.cycle), t.budget, static_cast<long long>(effective),
+                      t.g_in, b.lease.in_sum(), t.g_out, b.lease.out_sum());
+        fail(cycle, text);
+      }
+      if (b.cap) {
+        ticks.push_back({b.cycle, b.transferred, b.budget, t.budget, b.lease.out_sum()});
+        while (ticks.size() > 16) ticks.pop_front();
       }
     }
   }

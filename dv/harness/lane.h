@@ -13,6 +13,7 @@
 #include "droop_model.h"
 #include "estimator.h"
 #include "fll.h"
+#include "lease.h"
 #include "margin.h"
 #include "ports.h"
 #include "reference.h"
@@ -54,6 +55,17 @@ struct Boundary {
   int temp;
   int cmd, reason, settled;  // command register in B+16
   bool emerg;
+  bool transferred;          // A has come from a budget transfer since reset
+  Lease lease;               // lease in force from B, from the link traffic
+};
+
+// Budgets of a cap tick, for the conservation check
+struct TickRecord {
+  uint64_t cycle;
+  bool transferred;
+  uint32_t alloc;     // handed out by the harness and committed at the tick
+  uint32_t effective;  // telemetry budget field
+  uint32_t lent;       // G_out of the new lease, from the link traffic
 };
 
 struct EstResult {
@@ -129,6 +141,11 @@ class Lane {
   uint64_t reset_release() const { return reset_release_cycle_; }
   std::mt19937_64 &rng() { return rng_; }
   const ModelTally &model_tally() const { return reference_.tally(); }
+  const LeaseTracker &leases() const { return lease_tracker_; }
+  LeaseTracker &leases() { return lease_tracker_; }
+  bool synced() const { return synced_; }
+  bool transferred() const { return budget_transferred_; }
+  std::deque<TickRecord> ticks;
   bool model_sequencer_busy() const { return reference_.model().sequencer_busy(); }
 
   // PLANTS
@@ -155,6 +172,7 @@ class Lane {
   static constexpr int kPowerWindow = 40000;  // 100 us
 
   void predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out);
+  void track_links(uint64_t cycle, bool gsync, const Outputs &out);
   void check_commands(uint64_t cycle, const Outputs &out);
   void check_limits(uint64_t cycle, const Outputs &out, const Inputs &in);
   void check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in);
@@ -172,6 +190,7 @@ class Lane {
   int id_;
   std::mt19937_64 rng_;
   Reference reference_;
+  LeaseTracker lease_tracker_;
   ApbDriver apb_;
   Config active_, shadow_;
   Config ceiling_config_;  // active copy of the cycle before
@@ -214,6 +233,12 @@ class Lane {
   int stale_count_ = 0;
   uint32_t budget_pending_ = 0xFFFFF, budget_active_ = 0xFFFFF;
   uint32_t budget_pending_next_ = 0xFFFFF;
+  bool transfer_pending_ = false, transfer_pending_next_ = false, budget_transferred_ = false;
+
+  // Alignment by sync or FREE_START, and restarts
+  bool synced_ = false;
+  bool restart_now_ = false;
+  uint64_t free_start_at_ = 0;
 
   // Sequencer ports
   int req_vid_ = 0, req_ratio_ = 50, settled_vid_ = 0;

@@ -91,6 +91,10 @@ struct Bench {
       o.cmd_reason = top->o_cmd_reason[n];
       o.cmd_emerg = top->o_cmd_emerg[n];
       o.settled = top->o_settled_pstate[n];
+      o.link_w = top->o_link_w[n];
+      o.link_e = top->o_link_e[n];
+      o.link_w_rx = top->o_link_w_rx[n];
+      o.link_e_rx = top->o_link_e_rx[n];
     }
   }
 
@@ -141,6 +145,7 @@ struct Bench {
     read_outputs();
     for (int n = 0; n < kInstances; n++) lanes[n]->check(cycle, gtime, gsync, out[n], in[n]);
     check_alignment();
+    check_conservation();
     top->i_clk = 1;
     top->eval();
     top->i_clk = 0;
@@ -165,6 +170,67 @@ struct Bench {
       }
   }
   uint64_t alignment_errors = 0;
+
+  // Sum of effective budgets against the sum handed out, at every cap tick once its records are in.
+  // An instance whose A has not come from a transfer since reset counts its handed-out budget on
+  // both sides, so it drops out. The two bounded excesses are allowed exactly: the G_out that a
+  // lender reset took away after its GRANT, and G_out - A of a lender whose allocation fell below
+  // its G_out.
+  static constexpr uint64_t kTickRecordDelay = kCmdSlot + 4;
+  uint64_t ticks_checked = 0, ticks_skipped = 0, ticks_lost_grant = 0, ticks_low_alloc = 0;
+  int64_t excess_max = 0;
+  uint64_t excess_max_cycle = 0;
+  uint64_t conservation_errors = 0;
+  bool borrowing = false;
+
+  void check_conservation() {
+    if (cycle < kTickRecordDelay) return;
+    uint64_t tick = cycle - kTickRecordDelay;
+    bool any = false, missing = false, counted = false;
+    int64_t effective = 0, handed = 0, lost = 0, low = 0;
+    for (int n = 0; n < kInstances; n++) {
+      Lane &l = *lanes[n];
+      for (const auto &loss : l.leases().lost)
+        if (loss.tick == tick) lost += loss.amount;
+      const TickRecord *record = nullptr;
+      for (const TickRecord &r : l.ticks)
+        if (r.cycle == tick) record = &r;
+      if (record) any = true;
+      if (!l.transferred()) continue;
+      if (!record || !record->transferred) {
+        missing = missing || (record == nullptr && l.aligned());
+        continue;
+      }
+      counted = true;
+      effective += record->effective;
+      handed += record->alloc;
+      if (record->lent > record->alloc) low += record->lent - record->alloc;
+    }
+    if (!any || !counted) return;
+    if (missing) {
+      ticks_skipped++;
+      return;
+    }
+    ticks_checked++;
+    int64_t excess = effective - handed;
+    if (excess > 0 && lost > 0) ticks_lost_grant++;
+    if (excess > 0 && low > 0) ticks_low_alloc++;
+    if (excess > excess_max) {
+      excess_max = excess;
+      excess_max_cycle = tick;
+    }
+    if (excess <= lost + low) return;
+    conservation_errors++;
+    char text[256];
+    std::snprintf(text, sizeof(text),
+                  "conservation at cap tick %llu: sum of E %lld above the %lld handed out by %lld, "
+                  "bounded cases allow %lld (lost grants %lld, allocation below G_out %lld)",
+                  static_cast<unsigned long long>(tick), static_cast<long long>(effective),
+                  static_cast<long long>(handed), static_cast<long long>(excess),
+                  static_cast<long long>(lost + low), static_cast<long long>(lost),
+                  static_cast<long long>(low));
+    lanes[0]->fail(cycle, text);
+  }
 
   void run(uint64_t cycles) {
     for (uint64_t i = 0; i < cycles; i++) step();
@@ -265,6 +331,27 @@ struct Bench {
                 count(total.sequencer_mismatches));
     std::printf("model: %llu event records compared (%llu from the sequencer), %llu mismatches\n",
                 count(total.events), count(total.sequencer_events), count(total.event_mismatches));
+    uint64_t requests = 0, grants = 0, accepted = 0, dropped = 0, leases = 0;
+    for (auto &lane : lanes) {
+      const LeaseTracker &t = lane->leases();
+      requests += t.requests_sent;
+      grants += t.grants_sent;
+      accepted += t.grants_accepted;
+      dropped += t.dropped;
+      leases += t.leases;
+    }
+    std::printf("links: %llu REQ and %llu GRANT sent, %llu GRANT accepted, %llu messages dropped, "
+                "%llu leases started\n",
+                count(requests), count(grants), count(accepted), count(dropped), count(leases));
+    std::printf("conservation: %llu cap ticks checked, %llu skipped for a missing record, largest "
+                "excess %lld mW at cycle %llu (accounted: %llu ticks with a lost grant, %llu with "
+                "an allocation below G_out), %llu violations\n",
+                count(ticks_checked), count(ticks_skipped), static_cast<long long>(excess_max),
+                count(excess_max_cycle), count(ticks_lost_grant), count(ticks_low_alloc),
+                count(conservation_errors));
+    metric("conservation_ticks_checked", static_cast<double>(ticks_checked), "count", ">0");
+    metric("conservation_excess_max", static_cast<double>(excess_max), "mW", "accounted");
+    if (borrowing) require(ticks_checked > 0, "no cap tick checked for conservation");
     metric("model_sequencer_requests_compared",
            static_cast<double>(total.reg_requests + total.fll_requests), "count", ">0");
     metric("model_sequencer_mismatches", static_cast<double>(total.sequencer_mismatches), "count", "0");
@@ -1036,6 +1123,459 @@ int test_patch_ctrl_meet(Bench &bench, const std::string &cases) {
   return bench.finish();
 }
 
+// BUDGET BORROWING
+
+constexpr uint32_t kBothSides = ALB_BORROW_WEST_EN | ALB_BORROW_EAST_EN;
+
+void borrow_config(Lane &lane, uint32_t enables, uint32_t request, uint32_t hyst, uint32_t margin,
+                   uint32_t lend_max) {
+  lane.write_cfg(ALB_BORROW_CFG, enables);
+  lane.write_cfg(ALB_BORROW_REQ, request | hyst << ALB_BORROW_HYST_SHIFT);
+  lane.write_cfg(ALB_LEND_CFG, margin | lend_max << ALB_LEND_MAX_SHIFT);
+  lane.commit();
+}
+
+void steady_cluster(Lane &lane, double level) {
+  Activity::Settings settings;
+  settings.phases = false;
+  lane.activity.configure(settings);
+  lane.activity.set_level(level, 120);
+}
+
+void borrow_setup(Bench &bench) {
+  bench.borrowing = true;
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    bench.lane(n).thermal.set_junction(60);
+    bench.lane(n).thermal.set_sink(55);
+  }
+}
+
+uint32_t effective_budget(const Lane &lane) {
+  if (lane.boundaries().empty()) return 0xFFFFF;
+  const Boundary &b = lane.boundaries().back();
+  int64_t e = static_cast<int64_t>(b.budget) - b.lease.out_sum() + b.lease.in_sum();
+  return static_cast<uint32_t>(std::clamp<int64_t>(e, 0, 0xFFFFF));
+}
+
+// Tracks the 100 us average against E and the command span in 100 us blocks
+struct Tracking {
+  double worst_error = 0;
+  int worst_span = 0;
+  uint32_t e_min = 0xFFFFF, e_max = 0;
+  uint64_t samples = 0;
+
+  void run(Bench &bench, int n, uint64_t cycles) {
+    Lane &lane = bench.lane(n);
+    uint64_t end = bench.cycle + cycles;
+    while (bench.cycle < end) {
+      uint64_t block_end = bench.cycle + us(100);
+      int low = lane.cmd(), high = lane.cmd();
+      while (bench.cycle < block_end) {
+        bench.run(kWindowCycles);
+        uint32_t e = effective_budget(lane);
+        e_min = std::min(e_min, e);
+        e_max = std::max(e_max, e);
+        worst_error = std::max(worst_error, std::fabs(lane.power_avg_100us() - e) / e);
+        low = std::min(low, lane.cmd());
+        high = std::max(high, lane.cmd());
+        samples++;
+      }
+      for (const auto &change : lane.cmd_trace)
+        if (change.first + us(100) >= block_end && change.first < block_end) {
+          low = std::min(low, change.second);
+          high = std::max(high, change.second);
+        }
+      worst_span = std::max(worst_span, high - low);
+    }
+  }
+};
+
+// A capped instance beside an idle one, needing between A and A + R. The need is measured
+// uncapped first, and A is set 2.8 W below it, so the loan of 3 W leaves E just above the need.
+int test_borrow_b1(Bench &bench, const std::string &name, double level) {
+  borrow_setup(bench);
+  const uint32_t request = 3000;
+  Lane &lender = bench.lane(0), &borrower = bench.lane(1);
+  steady_cluster(lender, 0.05);
+  lender.send_budget(30000);
+  borrow_config(lender, ALB_LEND_EN | ALB_BORROW_EAST_EN, 0, 0, 1000, 4000);
+  busy_cluster(borrower, level);
+  borrower.send_budget(60000);
+  for (int n = 2; n < kInstances; n++) {
+    busy_cluster(bench.lane(n), 0.6);
+    bench.lane(n).send_budget(22000);
+  }
+  bench.run(bench.first_sync + us(250));
+  double need = borrower.power_avg_100us();
+  const uint32_t alloc = static_cast<uint32_t>(need) - 2800;
+  std::printf("%s: need %.0f mW uncapped, A %u, R %u\n", name.c_str(), need, alloc, request);
+  borrower.send_budget(alloc);
+  borrow_config(borrower, ALB_BORROW_EN | ALB_BORROW_WEST_EN, request, 500, 0, 0);
+
+  // First CAP command, first REQ and first lease with a loan
+  uint64_t first_cap = 0, first_req = 0, first_loan = 0;
+  bench.before = [&](uint64_t cycle) {
+    if (!first_cap && borrower.reason() == ALB_RSN_CAP) first_cap = cycle;
+    if (!first_req && borrower.leases().requests_sent) first_req = cycle;
+    if (!first_loan && borrower.leases().lease().in_sum()) first_loan = cycle;
+  };
+  bench.run_until([&] { return first_loan != 0; }, us(300));
+  std::printf("%s: first CAP command %llu, first REQ %llu, first loan %llu\n", name.c_str(),
+              static_cast<unsigned long long>(first_cap), static_cast<unsigned long long>(first_req),
+              static_cast<unsigned long long>(first_loan));
+  bench.require(first_cap && first_loan, "borrower never capped or never granted");
+  bench.require(first_req && first_req <= first_cap + kCapTickCycles + kExchangeSample,
+                "no REQ at the first exchange after the borrower was capped");
+  bench.require(first_loan && first_loan <= first_req + kExchangeReq + 2,
+                "loan not in force from the cap tick of the first REQ");
+
+  bench.run(us(300));
+  Tracking tracking;
+  tracking.run(bench, 1, us(1000));
+  bench.metric((name + "_power_error").c_str(), 100.0 * tracking.worst_error, "%", "<=3");
+  bench.metric((name + "_pstate_span").c_str(), tracking.worst_span, "pstates", "<=1");
+  bench.metric((name + "_effective_min").c_str(), tracking.e_min, "mW", "info");
+  bench.metric((name + "_effective_max").c_str(), tracking.e_max, "mW", "equal to min");
+  bench.require(tracking.worst_error <= 0.03, "100 us average outside 3% of E");
+  bench.require(tracking.worst_span <= 1, "command wider than one P-state in a 100 us block");
+  bench.require(tracking.e_min == tracking.e_max, "effective budget not steady");
+  bench.require(tracking.e_min > alloc, "borrower runs without its loan");
+  return bench.finish();
+}
+
+// The lender's load steps up: it stops lending and holds its own budget
+int test_borrow_lender_step(Bench &bench) {
+  borrow_setup(bench);
+  Lane &lender = bench.lane(1), &borrower = bench.lane(2);
+  const uint32_t lender_budget = 20000;
+  steady_cluster(lender, 0.05);
+  lender.send_budget(lender_budget);
+  borrow_config(lender, ALB_LEND_EN | ALB_BORROW_EAST_EN, 0, 0, 500, 4000);
+  busy_cluster(borrower, 1.0);
+  borrower.send_budget(18000);
+  borrow_config(borrower, ALB_BORROW_EN | ALB_BORROW_WEST_EN, 3000, 500, 0, 0);
+  bench.run(bench.first_sync + us(300));
+  bench.require(lender.leases().lease().out_sum() > 0, "lender not lending before the step");
+
+  uint64_t step = bench.cycle;
+  busy_cluster(lender, 1.0);
+  uint64_t stopped = 0;
+  bench.run_until([&] {
+    if (lender.leases().lease_start() > step && lender.leases().lease().out_sum() == 0) stopped = bench.cycle;
+    return stopped != 0;
+  }, us(200));
+  double exchanges = stopped ? std::ceil((stopped - step) / static_cast<double>(kCapTickCycles)) : -1;
+  bench.metric("lender_step_exchanges_to_stop", exchanges, "exchanges", "info");
+  bench.require(stopped != 0, "lender still lending 200 us after its load step");
+  uint32_t lent_after = 0;
+  bench.run(us(300));
+  uint64_t window = bench.cycle;
+  double worst = 0;
+  while (bench.cycle < window + us(600)) {
+    bench.run(kWindowCycles);
+    lent_after = std::max(lent_after, lender.leases().lease().out_sum());
+    worst = std::max(worst, std::fabs(lender.power_avg_100us() - lender_budget) / lender_budget);
+  }
+  bench.metric("lender_step_power_error", 100.0 * worst, "%", "<=3");
+  bench.require(lent_after == 0, "lender lent again while loaded");
+  bench.require(worst <= 0.03, "loaded lender outside 3% of its own budget");
+  return bench.finish();
+}
+
+// Both neighbours ask one lender
+int test_borrow_two_ask(Bench &bench) {
+  borrow_setup(bench);
+  Lane &lender = bench.lane(1);
+  steady_cluster(lender, 0.05);
+  lender.send_budget(30000);
+  borrow_config(lender, ALB_LEND_EN | kBothSides, 0, 0, 1000, 5000);
+  for (int n : {0, 2}) {
+    busy_cluster(bench.lane(n), 1.0);
+    bench.lane(n).send_budget(17000);
+    borrow_config(bench.lane(n), ALB_BORROW_EN | kBothSides, n == 0 ? 3000 : 2000, 500, 0, 0);
+  }
+  steady_cluster(bench.lane(3), 0.3);
+  bench.lane(3).send_budget(25000);
+  uint64_t both = 0, split = 0;
+  bench.before = [&](uint64_t) {
+    const Lease &l = lender.leases().lease();
+    if (lender.leases().lease_start() + 1 != bench.cycle) return;
+    if (l.out[0] && l.out[1]) both++;
+    if (l.out[0] <= 2500 && l.out[1] <= 2500 && l.out_sum() <= 5000) split++;
+  };
+  bench.run(bench.first_sync + us(600));
+  bench.metric("two_ask_leases_to_both", static_cast<double>(both), "count", ">0");
+  bench.require(both > 10, "lender never lent to both sides");
+  bench.require(split == lender.leases().leases, "a side got more than floor(LEND_MAX/2)");
+  return bench.finish();
+}
+
+// Every instance capped: requests only, nothing granted
+int test_borrow_all_capped(Bench &bench) {
+  borrow_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    busy_cluster(bench.lane(n), 1.0);
+    bench.lane(n).send_budget(16000 + 1000 * n);
+    borrow_config(bench.lane(n), ALB_BORROW_EN | ALB_LEND_EN | kBothSides, 2000, 500, 500, 4000);
+  }
+  bench.run(bench.first_sync + us(500));
+  uint64_t requests = 0, grants = 0;
+  for (int n = 0; n < kInstances; n++) {
+    requests += bench.lane(n).leases().requests_sent;
+    grants += bench.lane(n).leases().grants_sent;
+  }
+  bench.metric("all_capped_requests", static_cast<double>(requests), "count", ">0");
+  bench.metric("all_capped_grants", static_cast<double>(grants), "count", "0");
+  bench.require(requests > 0 && grants == 0, "a capped instance granted, or none asked");
+  return bench.finish();
+}
+
+// Chain of two lenders and two borrowers: 0 borrows from 1, 2 from 1 and 3
+void borrow_chain(Bench &bench) {
+  borrow_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    if (n % 2) {
+      steady_cluster(lane, 0.05);
+      lane.send_budget(30000);
+      borrow_config(lane, ALB_LEND_EN | kBothSides, 0, 0, 1000, 6000);
+    } else {
+      busy_cluster(lane, 1.0);
+      lane.send_budget(17000);
+      borrow_config(lane, ALB_BORROW_EN | kBothSides, 2500, 500, 0, 0);
+    }
+  }
+}
+
+// Resets one instance from start to end (exclusive); a sync on the grid realigns it later
+void reset_window(Bench &bench, int n, uint64_t start, uint64_t end, uint32_t budget) {
+  auto previous = bench.before;
+  bench.before = [&bench, n, start, end, budget, previous](uint64_t cycle) {
+    if (previous) previous(cycle);
+    Lane &lane = bench.lane(n);
+    if (cycle == start) lane.assert_reset(static_cast<int>(end - start));
+    if (cycle == end + 10) {
+      int sides = n == 0 ? ALB_BORROW_EAST_EN : n == 3 ? ALB_BORROW_WEST_EN : kBothSides;
+      if (n % 2) {
+        lane.send_budget(budget);
+        borrow_config(lane, ALB_LEND_EN | sides, 0, 0, 1000, 6000);
+      } else {
+        lane.send_budget(budget);
+        borrow_config(lane, ALB_BORROW_EN | sides, 2500, 500, 0, 0);
+      }
+    }
+  };
+}
+
+// Each instance reset alone in mid-lease, each reset ending in the cycle a message reaches it
+int test_borrow_reset_each(Bench &bench, int delay) {
+  borrow_chain(bench);
+  bench.sync_interval = 0;
+  const uint64_t tick = kCapTickCycles;
+  auto at = [&](int k) { return bench.first_sync + tick * static_cast<uint64_t>(k); };
+  std::vector<uint64_t> syncs;
+  // 1: lender reset after its GRANT, up to a REQ of the next exchange (first bounded case)
+  reset_window(bench, 1, at(20) - 40, at(21) - kExchangeReq + delay, 30000);
+  // 0: borrower reset after its REQ, up to the lender's GRANT
+  reset_window(bench, 0, at(30) - 60, at(30) - kExchangeGrant + delay, 17000);
+  // 2: borrower between two lenders, GRANTs from both sides in its first cycle
+  reset_window(bench, 2, at(40) - 60, at(40) - kExchangeGrant + delay, 17000);
+  // 3: lender reset mid-lease, up to the REQ of the next exchange
+  reset_window(bench, 3, at(49) + 1500, at(50) - kExchangeReq + delay, 30000);
+  for (int k : {24, 34, 44, 54}) syncs.push_back(at(k));
+  bench.extra_syncs = syncs;
+  bench.run(at(62));
+  uint64_t lost = 0;
+  for (int n = 0; n < kInstances; n++) lost += bench.lane(n).leases().lost.size();
+  bench.metric("reset_each_lost_grants", static_cast<double>(lost), "count", ">=1");
+  bench.require(lost >= 1, "no lender reset after its GRANT");
+  bench.require(bench.ticks_lost_grant >= 1, "bounded case of a lost grant never seen at a cap tick");
+  return bench.finish();
+}
+
+// One instance reset and realigned by a sync on the grid, then a FREE_START instance
+int test_borrow_realign(Bench &bench) {
+  borrow_setup(bench);
+  bench.sync_interval = 0;
+  auto at = [&](int k) { return bench.first_sync + kCapTickCycles * static_cast<uint64_t>(k); };
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    if (n == 0 || n == 2) {
+      steady_cluster(lane, 0.05);
+      lane.send_budget(30000);
+      borrow_config(lane, ALB_LEND_EN | (n == 0 ? ALB_BORROW_EAST_EN : kBothSides), 0, 0, 1000, 6000);
+    } else {
+      busy_cluster(lane, 1.0);
+      lane.send_budget(17000);
+      borrow_config(lane, ALB_BORROW_EN | (n == 3 ? ALB_BORROW_WEST_EN : kBothSides), 2500, 500, 0, 0);
+    }
+  }
+  bench.extra_syncs = {at(16)};
+  reset_window(bench, 2, at(10) + 1000, at(10) + 3000, 30000);
+  bool both_before = false, both_after = false;
+  uint64_t free_exchanges = 0;
+  auto previous = bench.before;
+  bench.before = [&](uint64_t cycle) {
+    if (previous) previous(cycle);
+    const Lease &l = bench.lane(2).leases().lease();
+    if (l.out[0] && l.out[1] && cycle < at(10)) both_before = true;
+    if (l.out[0] && l.out[1] && cycle > at(17)) both_after = true;
+    // FREE_START after a reset with no sync to follow
+    Lane &first = bench.lane(0);
+    if (cycle == at(22)) first.assert_reset(20);
+    if (cycle == at(22) + 40) {
+      first.write(ALB_CTRL, ALB_CTRL_FREE_START);
+      free_exchanges = first.leases().exchanges;
+    }
+  };
+  bench.run(at(30));
+  uint64_t drops = bench.lane(2).leases().drops(0) + bench.lane(2).leases().drops(1);
+  bench.metric("realign_drops_while_unaligned", static_cast<double>(drops), "count", "info");
+  bench.require(both_before, "middle lender never lent on both links before its reset");
+  bench.require(both_after, "lending on both links did not resume after the realigning sync");
+  bench.require(bench.lane(0).aligned() && !bench.lane(0).synced(), "FREE_START instance not aligned by FREE_START");
+  bench.require(bench.lane(0).leases().exchanges == free_exchanges, "FREE_START instance ran an exchange");
+  int status = bench.finish();
+  uint64_t link_err = bench.lane(2).model_tally().link_err_records;
+  bench.metric("realign_link_err_records", static_cast<double>(link_err), "count", "<=2");
+  if (status == 0 && (link_err == 0 || link_err > 2)) {
+    std::printf("TEST FAILED: LINK_ERR logged %llu times for one run of drops\n",
+                static_cast<unsigned long long>(link_err));
+    return 1;
+  }
+  return status;
+}
+
+// A restarting sync during an exchange and one at a cap tick that is not a period boundary
+int test_borrow_resync(Bench &bench) {
+  borrow_chain(bench);
+  bench.sync_interval = 0;
+  for (int n = 0; n < kInstances; n++) bench.lane(n).write_cfg(ALB_PERIOD, 3);
+  uint64_t first = bench.first_sync + 10 * kCapTickCycles - 40;
+  uint64_t second = first + 6 * kCapTickCycles;
+  bench.extra_syncs = {first, second};
+  uint64_t empty_at_sync = 0, loans_after = 0;
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      const LeaseTracker &t = bench.lane(n).leases();
+      if ((cycle == first + 1 || cycle == second + 1) && t.lease().in_sum() == 0 && t.lease().out_sum() == 0)
+        empty_at_sync++;
+      if (cycle > second + kCapTickCycles && t.lease_start() + 1 == cycle && t.lease().in_sum()) loans_after++;
+    }
+  };
+  bench.run(second + 10 * kCapTickCycles);
+  bench.metric("resync_leases_ended", static_cast<double>(empty_at_sync), "count", "8");
+  bench.require(empty_at_sync == 2 * kInstances, "a lease survived a restarting sync");
+  bench.require(loans_after > 0, "no loan after the restarting syncs");
+  return bench.finish();
+}
+
+// Both bounded cases of conservation
+int test_borrow_b3(Bench &bench) {
+  borrow_setup(bench);
+  bench.sync_interval = 0;
+  auto at = [&](int k) { return bench.first_sync + kCapTickCycles * static_cast<uint64_t>(k); };
+  Lane &lender = bench.lane(0), &borrower = bench.lane(1);
+  steady_cluster(lender, 0.05);
+  lender.write_cfg(ALB_PERIOD, 1);
+  lender.send_budget(30000);
+  borrow_config(lender, ALB_LEND_EN | ALB_BORROW_EAST_EN, 0, 0, 1000, 4000);
+  busy_cluster(borrower, 1.0);
+  borrower.send_budget(17000);
+  borrow_config(borrower, ALB_BORROW_EN | ALB_BORROW_WEST_EN, 3000, 500, 0, 0);
+  for (int n = 2; n < kInstances; n++) {
+    busy_cluster(bench.lane(n), 0.6);
+    bench.lane(n).send_budget(22000);
+  }
+  // Lender reset after its GRANT, realigned by a sync on the grid
+  reset_window(bench, 0, at(12) - 30, at(12) + 200, 30000);
+  bench.extra_syncs = {at(16)};
+  auto previous = bench.before;
+  bench.before = [&](uint64_t cycle) {
+    if (previous) previous(cycle);
+    // Allocation lowered below G_out at the cap tick that starts a lease, then inside one
+    if (cycle == at(24) - 10) lender.send_budget(1000);
+    if (cycle == at(26)) lender.send_budget(30000);
+    if (cycle == at(29) + 1500) lender.send_budget(1500);
+    if (cycle == at(31)) lender.send_budget(30000);
+  };
+  bench.run(at(34));
+  bench.metric("b3_ticks_lost_grant", static_cast<double>(bench.ticks_lost_grant), "count", ">=1");
+  bench.metric("b3_ticks_low_allocation", static_cast<double>(bench.ticks_low_alloc), "count", ">=1");
+  bench.require(bench.ticks_lost_grant >= 1, "lender reset after GRANT not seen at a cap tick");
+  bench.require(bench.ticks_low_alloc >= 1, "allocation below G_out not seen at a cap tick");
+  return bench.finish();
+}
+
+// A partial lender over a long run: LEASE and LINK_ERR alone never overflow the log
+int test_borrow_b4(Bench &bench) {
+  borrow_setup(bench);
+  Lane &lender = bench.lane(1);
+  const uint32_t lender_budget = 20000;
+  Activity::Settings settings;
+  settings.phases = false;
+  settings.jitter = 0.08;
+  lender.activity.configure(settings);
+  lender.activity.set_level(0.3, 120);
+  lender.send_budget(lender_budget);
+  for (int n : {0, 2}) {
+    busy_cluster(bench.lane(n), 1.0);
+    bench.lane(n).send_budget(17000);
+    borrow_config(bench.lane(n), ALB_BORROW_EN | kBothSides, 3000, 500, 0, 0);
+  }
+  bench.run(bench.first_sync + us(200));
+
+  // Margin that leaves a surplus of about 2 W, below the 3 W asked for
+  double power = lender.power_avg_100us();
+  uint32_t margin = static_cast<uint32_t>(std::max(0.0, lender_budget - power - 2000));
+  borrow_config(lender, ALB_LEND_EN | kBothSides, 0, 0, margin, 6000);
+  std::printf("b4: lender at %.0f mW, LEND_MARGIN %u\n", power, margin);
+  uint32_t drops = 0;
+  bench.run(us(3000));
+  lender.read(ALB_EVT_COUNT, [&drops](uint32_t data, bool, uint64_t) { drops = data >> 16; });
+  bench.run(10);
+  int status = bench.finish();
+  uint64_t lease_records = lender.model_tally().lease_records;
+  bench.metric("b4_lender_grants", static_cast<double>(lender.leases().grants_sent), "count", "info");
+  bench.metric("b4_lease_records", static_cast<double>(lease_records), "count", "info");
+  bench.metric("b4_event_drops", drops, "count", "0");
+  if (status == 0 && (drops != 0 || lender.leases().granted_max >= 3000 || lender.leases().granted_max == 0)) {
+    std::printf("TEST FAILED: %u events dropped, largest grant %u\n", drops, lender.leases().granted_max);
+    return 1;
+  }
+  return status;
+}
+
+// Lenders that must grant 0: no budget written, and CAP_CFG.EN clear
+int test_borrow_b5(Bench &bench) {
+  borrow_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    if (n % 2) {
+      steady_cluster(lane, 0.05);
+      if (n == 3) {
+        lane.send_budget(30000);
+        lane.write_cfg(ALB_CAP_CFG, 0x40);
+      }
+      borrow_config(lane, ALB_LEND_EN | kBothSides, 0, 0, 0, 6000);
+    } else {
+      busy_cluster(lane, 1.0);
+      lane.send_budget(17000);
+      borrow_config(lane, ALB_BORROW_EN | kBothSides, 2500, 500, 0, 0);
+    }
+  }
+  bench.run(bench.first_sync + us(400));
+  for (int n : {1, 3}) {
+    const LeaseTracker &t = bench.lane(n).leases();
+    bench.metric(("b5_grants_inst" + std::to_string(n)).c_str(), static_cast<double>(t.grants_sent), "count", ">0");
+    bench.require(t.grants_sent > 0, "lender answered no REQ");
+    bench.require(t.granted_max == 0, "lender without a written budget or cap granted above 0");
+  }
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -1070,6 +1610,8 @@ int main(int argc, char **argv) {
   bench.first_sync = 300 + seed % 700;
   bench.gtime0 = (seed % 3 == 0) ? ((1ull << 40) - 200000) : seed * 1000003ull;
   std::printf("harness: test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
+  int link_delay = std::atoi(plusarg(argc, argv, "link_delay", "0").c_str());
+  std::printf("harness: %d extra register stages on every link\n", link_delay);
   if (plusarg(argc, argv, "log_overflow", "") == "open") {
     std::printf("harness: event log left open from the first dropped event\n");
     for (int n = 0; n < kInstances; n++) bench.lane(n).set_log_overflow_open(true);
@@ -1089,6 +1631,17 @@ int main(int argc, char **argv) {
   if (test == "sync_cycle_access") return test_sync_cycle_access(bench);
   if (test == "reset_sync_edges") return test_reset_sync_edges(bench);
   if (test == "patch_ctrl_meet") return test_patch_ctrl_meet(bench, plusarg(argc, argv, "cases", "apart"));
+  if (test == "borrow_b1") return test_borrow_b1(bench, "b1", 0.8);
+  if (test == "borrow_latency") return test_borrow_b1(bench, "latency" + std::to_string(link_delay), 0.7);
+  if (test == "borrow_lender_step") return test_borrow_lender_step(bench);
+  if (test == "borrow_two_ask") return test_borrow_two_ask(bench);
+  if (test == "borrow_all_capped") return test_borrow_all_capped(bench);
+  if (test == "borrow_reset_each") return test_borrow_reset_each(bench, link_delay);
+  if (test == "borrow_realign") return test_borrow_realign(bench);
+  if (test == "borrow_resync") return test_borrow_resync(bench);
+  if (test == "borrow_b3") return test_borrow_b3(bench);
+  if (test == "borrow_b4") return test_borrow_b4(bench);
+  if (test == "borrow_b5") return test_borrow_b5(bench);
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;

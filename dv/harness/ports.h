@@ -24,6 +24,8 @@ struct Outputs {
   int cmd_pstate, cmd_reason;
   bool cmd_emerg;
   int settled;
+  uint32_t link_w, link_e;        // o_link_w, o_link_e
+  uint32_t link_w_rx, link_e_rx;  // what i_link_w, i_link_e carry this cycle
 };
 
 struct Inputs {

@@ -162,6 +162,11 @@ void Reference::compare_apb(const Inputs &in, const Outputs &out,
   if (in.pwrite) return;
 
   // Event records
+  if (addr == ALB_EVT_LO) {
+    unsigned code = (out.prdata >> 16) & 0xFF;
+    tally_.lease_records += code == ALB_EVT_LEASE;
+    tally_.link_err_records += code == ALB_EVT_LINK_ERR;
+  }
   if (log_unchecked()) {
     if (addr == ALB_EVT_LO) log_empty_ = ((out.prdata >> 16) & 0xFF) == 0;
     if (addr == ALB_EVT_LO || addr == ALB_EVT_HI || addr == ALB_EVT_COUNT) return;

@@ -74,6 +74,20 @@ void Config::apply_write(uint32_t addr, uint32_t data) {
     return;
   }
   switch (addr) {
+    case ALB_BORROW_CFG:
+      borrow_en = bits(data, 0, 1);
+      lend_en = bits(data, 1, 1);
+      west_en = bits(data, 2, 1);
+      east_en = bits(data, 3, 1);
+      break;
+    case ALB_BORROW_REQ:
+      borrow_req = bits(data, 0, 16);
+      borrow_hyst = bits(data, 16, 16);
+      break;
+    case ALB_LEND_CFG:
+      lend_margin = bits(data, 0, 16);
+      lend_max = bits(data, 16, 16);
+      break;
     case ALB_POLICY_CFG:
       policy_min = bits(data, 0, 4);
       safe_pstate = bits(data, 4, 4);

@@ -45,6 +45,8 @@ struct Config {
   int slew_cps = 4, settle_margin = 40, lock_timeout = 2000;
   int k_p10 = 3, k_p100 = 6, k_p1ms = 10, k_util = 3;
   int droop_hyst = 2, droop_hold = 64;
+  bool borrow_en = false, lend_en = false, west_en = false, east_en = false;
+  int borrow_req = 0, borrow_hyst = 0, lend_margin = 0, lend_max = 0;
   int th[kMonitors][3];   // level 1 to 3
   int gth[kMonitors][3];  // guard set
   std::array<int, kEvents> weight;
