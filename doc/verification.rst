@@ -510,6 +510,13 @@ and an activity generator built from inference phases. Each instance has its
 own reset, APB driver, budget mailbox and plants. It runs only under
 Verilator, because it is a C++ program.
 
+The instances are joined in a chain through their link ports. The east side
+of instance i feeds the west side of instance i+1 and the other way round,
+and the outer sides of instances 0 and 3 are tied to 0. Every link direction
+carries 0 to 4 extra register stages, the specification's maximum, chosen
+per run with ``+link_delay=N`` (0 by default). ``alb_quad.sv`` also brings
+out what each instance receives, so the harness sees both ends of a link.
+
 Every instance has its own copy of the transaction-level model in
 ``dv/model``, the one that ``tb_top`` steps through DPI-C, with sequencer
 prediction switched on as in ``tb_top``. The harness feeds it in every cycle
@@ -536,7 +543,8 @@ the model:
   model's boundary
 - ``o_issue_throttle``, ``o_droop_stretch``, ``o_droop_throttle``,
   ``o_therm_req``, ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``
-- every field of each telemetry record
+- every field of each telemetry record, the allocation and lease amounts
+  included
 - ``o_pslverr`` of every APB access, and the read data of every register
   whose value the model fixes in that cycle, under the model's mask
   (EVT_COUNT, STATUS.EVT_OVF and the sequencer busy bit of LIVE included)
@@ -592,6 +600,39 @@ independently of the model:
 - estimator reads against the fixed-point and double-precision models
 - instances with the same sync history load their commands in the same
   cycles
+
+Borrowing checks
+~~~~~~~~~~~~~~~~
+
+A lease tracker per instance follows the exchange from the link ports alone.
+It works out the cap ticks and the tag from the harness's timebase and
+judges every received message by the rules of "Dropped messages". It fails
+a test on a message sent outside the REQ slot (T-64) or the GRANT slot
+(T-48), a wrong tag, a REQ with a side or BORROW_EN clear or an amount other
+than BORROW_REQ, a GRANT from a borrower or to a side whose REQ was not
+accepted, an accepted REQ left unanswered, and a GRANT above LEND_MAX, its
+half share or the REQ. A GRANT above 0 from a lender without LEND_EN,
+CAP_CFG.EN or a budget written since reset fails too. The lease the
+tracker derives must match the telemetry of every decision: ``g_in``,
+``g_out``, ``alloc`` against the harness's own allocation, and the budget
+field against clamp(A - G_out + G_in, 0, 0xFFFFF).
+
+The conservation check runs at every cap tick once the records of that tick
+are in. The sum of the telemetry budget fields must not exceed the sum of
+the budgets that the harness's allocator handed out. An instance whose
+allocation has not come from a transfer since reset counts its handed-out
+budget on both sides, so it drops out of the comparison, and an unwritten
+mailbox never backs a loan. Two excesses are allowed, each exactly:
+
+- the G_out that a lender sent for the lease starting at this tick and then
+  lost to a reset
+- G_out - A for a lender whose allocation at this tick is below its G_out
+
+Any other excess fails the test with the tick and the three sums. Each test
+prints how many cap ticks were checked, how many were skipped because a
+decision was abandoned, and the largest accounted excess. The check sees
+the budgets of cap ticks only, so an excess inside a lease (a lender reset
+after T) is not measured, only that it has gone by the next tick.
 
 Harness tests
 ~~~~~~~~~~~~~
@@ -668,6 +709,53 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
      - Register reads and writes completing in S0, in later sync cycles, in
        the cycle of a restarting sync and in a boundary with a commit.
        Marked as a known failure (see below).
+   * - borrow_b1
+     - A capped instance beside an idle lender. Its need is measured
+       uncapped, then A is set 2.8 W below it with R = 3 W. The first REQ
+       must come at the first exchange after the first CAP command and the
+       loan must start at that tick. From 300 us on, for 1 ms, the 100 us
+       average must stay within 3% of E, the command within one P-state in
+       every 100 us block and E constant.
+   * - borrow_lender_step
+     - The lender's load steps from idle to full. It must stop lending
+       within 200 us, lend nothing more while loaded and hold its own
+       budget within 3% from 300 us after the step.
+   * - borrow_two_ask
+     - Both neighbours ask one lender. It must lend to both sides, neither
+       above half of LEND_MAX.
+   * - borrow_all_capped
+     - Every instance capped with borrowing and lending on. Requests are
+       sent and no GRANT is.
+   * - borrow_reset_each
+     - Each instance reset alone in mid-lease, in its own phase, each reset
+       ending in the cycle a REQ or GRANT reaches it, with one extra link
+       stage. Lender 1 is reset after its GRANT (first bounded case),
+       borrowers 0 and 2 after their REQ, lender 3 inside a lease. A sync on
+       the grid realigns each.
+   * - borrow_realign
+     - The middle lender reset and realigned by a sync on the grid for its
+       neighbours. Lending on both its links must resume, and LINK_ERR must
+       be logged at most twice (once per side) for the run of drops while it
+       was unaligned. Then instance 0 is reset and aligned by FREE_START with
+       no sync to follow, and must run no exchange.
+   * - borrow_resync
+     - At PERIOD 3, a restarting sync 40 cycles before a cap tick and one on
+       a cap tick that is no period boundary. Every lease must end at each
+       sync and loans must start again later.
+   * - borrow_latency4, borrow_latency2
+     - borrow_b1's exchange with 4 and 2 extra link stages.
+   * - borrow_b3
+     - A lender reset after its GRANT, then its allocation lowered below its
+       G_out at the tick that starts a lease and inside another lease. Both
+       bounded cases must be seen at a cap tick and accounted.
+   * - borrow_b4
+     - 3 ms with a lender whose surplus is about 2 W against two REQs of
+       3 W. The lender's log is not read during the run, and EVT_COUNT must
+       show no dropped event before the final drain. LEASE records are
+       counted.
+   * - borrow_b5
+     - A lender whose mailbox was never written, and one with CAP_CFG.EN
+       clear, must answer every REQ with a GRANT of 0.
 
 Results
 ~~~~~~~
