@@ -3,7 +3,7 @@ module alb_quad
   import alb_pkg::*;
 #(
     parameter int unsigned N_INST      = 4,
-    parameter int unsigned LINK_STAGES = 4  // most register stages the chip may add to a link
+    parameter int unsigned LINK_STAGES = 4   // most register stages the chip may add to a link
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n         [N_INST],
@@ -100,16 +100,7 @@ module alb_quad
   assign o_link_w_rx[0]        = '0;
   assign o_link_e_rx[N_INST-1] = '0;
 
-  // Instances without link ports send nothing
-  for (genvar n = 0; n < N_INST; n++) begin : g_idle
-    assign o_link_w[n] = '0;
-    assign o_link_e[n] = '0;
-  end
-
   for (genvar n = 0; n < N_INST; n++) begin : g_inst
-    link_msg_t link_w;
-    link_msg_t link_e;
-
     alb_pcu u_pcu (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n[n]),
@@ -156,10 +147,10 @@ module alb_quad
         .o_tel_valid     (o_tel_valid[n]),
         .i_tel_ready     (i_tel_ready[n]),
         .o_tel_data      (o_tel_data[n]),
-        .o_link_w        (link_w),
-        .i_link_w        ('0),
-        .o_link_e        (link_e),
-        .i_link_e        ('0),
+        .o_link_w        (o_link_w[n]),
+        .i_link_w        (o_link_w_rx[n]),
+        .o_link_e        (o_link_e[n]),
+        .i_link_e        (o_link_e_rx[n]),
         .o_cmd_valid     (o_cmd_valid[n]),
         .o_cmd_pstate    (o_cmd_pstate[n]),
         .o_cmd_reason    (o_cmd_reason[n]),
