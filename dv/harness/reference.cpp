@@ -26,6 +26,8 @@ void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs
   m.budget_valid = in.budget_valid;
   m.budget = in.budget & 0xFFFFF;
   m.tel_ready = in.tel_ready;
+  m.link_w = out.link_w_rx;
+  m.link_e = out.link_e_rx;
 
   // APB access phase that completes in this cycle
   m.apb_access = in.psel && in.penable && out.pready;
@@ -97,7 +99,10 @@ void Reference::compare_outputs(const Inputs &in, const Outputs &out,
       {"o_therm_req", e.therm_req, out.therm_req},
       {"o_budget_ready", e.budget_ready, out.budget_ready},
       {"o_tel_valid", e.tel_valid, out.tel_valid},
+      {"o_link_w", static_cast<int>(e.link_w), static_cast<int>(out.link_w)},
+      {"o_link_e", static_cast<int>(e.link_e), static_cast<int>(out.link_e)},
   };
+  tally_.link_cycles += 2;
   for (const Pin &pin : pins) {
     if (pin.expected == pin.seen) continue;
     tally_.other_mismatches++;
@@ -137,6 +142,9 @@ void Reference::compare_outputs(const Inputs &in, const Outputs &out,
       {"p100", static_cast<int>(r.p100), static_cast<int>(t.p100)},
       {"budget", static_cast<int>(r.budget), static_cast<int>(t.budget)},
       {"drops", static_cast<int>(r.drops), t.drops},
+      {"alloc", static_cast<int>(r.alloc), static_cast<int>(t.alloc)},
+      {"g_in", static_cast<int>(r.g_in), static_cast<int>(t.g_in)},
+      {"g_out", static_cast<int>(r.g_out), static_cast<int>(t.g_out)},
   };
   for (const Pin &field : fields) {
     if (field.expected == field.seen) continue;
