@@ -19,11 +19,13 @@ struct Outputs {
   bool clk_gate, retain, stretch, throttle;
   int issue_throttle;
   bool budget_ready, tel_valid;
-  uint32_t tel_words[5];
+  uint32_t tel_words[kTelWords];
   bool cmd_valid;
   int cmd_pstate, cmd_reason;
   bool cmd_emerg;
   int settled;
+  uint32_t link_w, link_e;        // o_link_w, o_link_e
+  uint32_t link_w_rx, link_e_rx;  // what i_link_w, i_link_e carry this cycle
 };
 
 struct Inputs {
