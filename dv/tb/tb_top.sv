@@ -1780,11 +1780,12 @@ module tb_top;
   function automatic longint reset_value(int addr);
     case (addr)
       'h000: return 32'h414C4250;
-      'h004: return 32'h00010000;
+      'h004: return 32'h00010100;
       'h008: return 32'(instance_id);
       'h00C, 'h010, 'h014, 'h01C, 'h02C, 'h030, 'h034, 'h038, 'h03C, 'h040: return 0;
+      'h048, 'h04C, 'h050: return 0;
       'h020, 'h024: return 4;
-      'h028: return 32'hFFFFF;
+      'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
       'h088: return 32'h41;
@@ -1798,6 +1799,7 @@ module tb_top;
       'h0A8: return 32'h07D0;
       'h0AC: return 32'h3A63;
       'h0B0: return 32'h00400002;
+      'h0B4, 'h0B8, 'h0BC: return 0;
       'h300, 'h308, 'h310, 'h314, 'h408: return 0;
       'h304: return 32'h8;
       default: begin
