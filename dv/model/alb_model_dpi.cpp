@@ -369,6 +369,15 @@ int borrow_selftest() {
     check(failures, chain.read(1, ALB_LEASE_W) == 0 && chain.read(0, ALB_BUDGET_EFF) == 1000);
     check(failures, chain.count(1, ALB_EVT_LEASE) == 0);
   }
+  // A lender whose command's reason is CAP has no surplus
+  {
+    Chain chain(1);
+    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}})}, {20000});
+    chain.run_to(s + 4000 - 64);
+    chain.inject[0][alb::kSideEast] = req_bits(1, 900);
+    chain.run_to(s + 4000 - 48);
+    check(failures, is_msg(chain.out(0, alb::kSideEast), true, 1, 0));
+  }
   {
     Chain chain(1);
     chain.nodes[0].in.rst_n = false;
