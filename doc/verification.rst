@@ -36,8 +36,8 @@ link stages and checks cases worked by hand from the specification: a lone
 grant, two requesters, request and grant windows one cycle either side,
 wrong tags, second messages on a side, LINK_ERR once per run and its
 re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
-during an exchange, the clamps of E, a lender whose mailbox was never
-written, a FREE_START instance and a reset in mid-lease.
+during an exchange, the clamps of E, a capped lender, a lender whose
+mailbox was never written, a FREE_START instance and a reset in mid-lease.
 
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
