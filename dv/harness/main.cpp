@@ -1201,9 +1201,74 @@ struct Tracking {
   }
 };
 
+// Plant power of a steady load at P-state p, from the activity generator's counter mix and the
+// harness's power and leakage formulas
+double steady_need(const Lane &lane, int p) {
+  const Config &config = lane.active();
+  double mix_weight = 0;
+  for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
+  double v = config.pstate[p].vid / static_cast<double>(kVidFull);
+  double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
+  double dynamic = 15.0 * lane.activity.intensity() * ratio * mix_weight / 4096.0 * kWindowCycles * v * v;
+  double counts = std::clamp(lane.thermal.junction() * 16.0, 0.0, 4095.0);
+  int seg = static_cast<int>(counts) >> 8;
+  double leak = config.leak_base[seg] + config.leak_slope[seg] * (counts - seg * 256.0) / 256.0;
+  return dynamic + leak * v * v * v;
+}
+
+// Telemetry of one instance at every decision boundary from a start cycle, with the harness's
+// own 100 us average and the steady need, for the cap-target diagnosis
+struct CapTrace {
+  int n = 0;
+  uint64_t start = 0;
+  bool print = false;
+  uint64_t last_ts = ~0ull;
+  uint64_t records = 0, cap = 0, policy_low = 0, cap_far = 0, policy_far = 0;
+  double avg_min = 1e9;
+  uint64_t avg_min_cycle = 0;
+
+  void sample(Bench &bench) {
+    const Outputs &o = bench.out[n];
+    if (bench.cycle < start || !o.tel_valid) return;
+    Telemetry t = unpack_telemetry(o.tel_words);
+    if (t.ts == last_ts) return;
+    last_ts = t.ts;
+    Lane &lane = bench.lane(n);
+    double average = lane.power_avg_100us();
+    double after = (bench.cycle - start) / 400.0;
+    bool far = average < 0.97 * t.budget;
+    records++;
+    if (t.reason == ALB_RSN_CAP) cap++;
+    if (t.reason == ALB_RSN_POLICY && t.cmd < 15) policy_low++;
+    if (after >= 300 && far && t.reason == ALB_RSN_CAP) cap_far++;
+    if (after >= 300 && far && t.reason == ALB_RSN_POLICY) policy_far++;
+    if (after >= 300 && average < avg_min) {
+      avg_min = average;
+      avg_min_cycle = bench.cycle;
+    }
+    if (!print) return;
+    std::printf("trace %6.1f us E %u A %u avg100 %.0f p100 %u cmd %d %s ceil %d settled %d level "
+                "%.3f need P%d %.0f P15 %.0f\n",
+                after, t.budget, t.alloc, average, t.p100, t.cmd, reason_name(t.reason).c_str(),
+                t.cap_ceil, t.settled, lane.activity.intensity(), t.cmd, steady_need(lane, t.cmd),
+                steady_need(lane, 15));
+  }
+
+  void report(const std::string &name) const {
+    std::printf("%s trace: %llu records, %llu CAP, %llu POLICY below P15; from 300 us, lowest "
+                "average %.0f mW at cycle %llu, %llu CAP and %llu POLICY records with the average "
+                "more than 3%% below E\n",
+                name.c_str(), static_cast<unsigned long long>(records),
+                static_cast<unsigned long long>(cap), static_cast<unsigned long long>(policy_low),
+                avg_min, static_cast<unsigned long long>(avg_min_cycle),
+                static_cast<unsigned long long>(cap_far), static_cast<unsigned long long>(policy_far));
+  }
+};
+
 // A capped instance beside an idle one, needing between A and A + R. The need is measured
 // uncapped first, and A is set 2.8 W below it, so the loan of 3 W leaves E just above the need.
-int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tracking_target) {
+int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tracking_target,
+                   bool trace) {
   borrow_setup(bench);
   const uint32_t request = 3000;
   Lane &lender = bench.lane(0), &borrower = bench.lane(1);
@@ -1225,10 +1290,18 @@ int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tra
 
   // First CAP command, first REQ and first lease with a loan
   uint64_t first_cap = 0, first_req = 0, first_loan = 0;
+  CapTrace cap_trace;
+  cap_trace.n = 1;
+  cap_trace.start = ~0ull;
+  cap_trace.print = trace;
   bench.before = [&](uint64_t cycle) {
     if (!first_cap && borrower.reason() == ALB_RSN_CAP && borrower.active().borrow_en) first_cap = cycle;
     if (!first_req && borrower.leases().requests_sent) first_req = cycle;
-    if (!first_loan && borrower.leases().lease().in_sum()) first_loan = cycle;
+    if (!first_loan && borrower.leases().lease().in_sum()) {
+      first_loan = cycle;
+      cap_trace.start = cycle;
+    }
+    cap_trace.sample(bench);
   };
   bench.run_until([&] { return first_loan != 0; }, us(300));
   std::printf("%s: first CAP command %llu, first REQ %llu, first loan %llu\n", name.c_str(),
@@ -1245,6 +1318,7 @@ int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tra
   tracking.run(bench, 1, us(1000));
   std::printf("%s: worst 100 us average %.0f mW at cycle %llu\n", name.c_str(), tracking.worst_power,
               static_cast<unsigned long long>(tracking.worst_cycle));
+  cap_trace.report(name);
   bench.metric((name + "_power_error").c_str(), 100.0 * tracking.worst_error, "%", "<=3");
   bench.metric((name + "_pstate_span").c_str(), tracking.worst_span, "pstates", "<=1");
   bench.metric((name + "_effective_min").c_str(), tracking.e_min, "mW", "info");
@@ -1255,6 +1329,160 @@ int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tra
   }
   bench.require(tracking.e_min == tracking.e_max, "effective budget not steady");
   bench.require(tracking.e_min > alloc, "borrower runs without its loan");
+  return bench.finish();
+}
+
+// The set-up of borrow_b1 with borrowing off: the same E reaches the borrower through the mailbox
+// one cap tick after its first CAP command, as the loan would, so the released cap meets the
+// same steps
+int test_borrow_b1_direct(Bench &bench, bool trace) {
+  borrow_setup(bench);
+  const uint32_t request = 3000;
+  Lane &lender = bench.lane(0), &borrower = bench.lane(1);
+  steady_cluster(lender, 0.05);
+  lender.send_budget(30000);
+  busy_cluster(borrower, 0.8);
+  borrower.send_budget(60000);
+  for (int n = 2; n < kInstances; n++) {
+    busy_cluster(bench.lane(n), 0.6);
+    bench.lane(n).send_budget(22000);
+  }
+  bench.run(bench.first_sync + us(400));
+  double need = borrower.power_avg_100us();
+  const uint32_t alloc = static_cast<uint32_t>(need) - 2800, raised = alloc + request;
+  std::printf("b1_direct: need %.0f mW uncapped, A %u, then %u\n", need, alloc, raised);
+  borrower.send_budget(alloc);
+
+  uint64_t first_cap = 0, raised_at = 0;
+  CapTrace cap_trace;
+  cap_trace.n = 1;
+  cap_trace.start = ~0ull;
+  cap_trace.print = trace;
+  bench.before = [&](uint64_t cycle) {
+    if (!first_cap && borrower.reason() == ALB_RSN_CAP) first_cap = cycle;
+    if (!raised_at && effective_budget(borrower) == raised) {
+      raised_at = cycle;
+      cap_trace.start = cycle;
+    }
+    cap_trace.sample(bench);
+  };
+  bench.run_until([&] { return first_cap != 0; }, us(300));
+  bench.require(first_cap != 0, "borrower never capped");
+  bench.run(kCapTickCycles - kExchangeReq);
+  borrower.send_budget(raised);
+  bench.run_until([&] { return raised_at != 0; }, us(50));
+  std::printf("b1_direct: first CAP command %llu, budget %u in force from %llu\n",
+              static_cast<unsigned long long>(first_cap), raised,
+              static_cast<unsigned long long>(raised_at));
+  bench.require(raised_at != 0, "raised budget never committed");
+
+  bench.run(us(300));
+  Tracking tracking;
+  tracking.run(bench, 1, us(1000));
+  std::printf("b1_direct: worst 100 us average %.0f mW at cycle %llu\n", tracking.worst_power,
+              static_cast<unsigned long long>(tracking.worst_cycle));
+  cap_trace.report("b1_direct");
+  bench.metric("b1_direct_power_error", 100.0 * tracking.worst_error, "%", "<=3");
+  bench.metric("b1_direct_pstate_span", tracking.worst_span, "pstates", "<=1");
+  bench.require(tracking.worst_error <= 0.03, "100 us average outside 3% of the budget");
+  bench.require(tracking.worst_span <= 1, "command wider than one P-state in a 100 us block");
+  bench.require(tracking.e_min == raised && tracking.e_max == raised, "budget not steady");
+  return bench.finish();
+}
+
+// A borrower whose need stays above A + R, capped before and after its loan, beside an idle lender.
+// The cap target is measured on E from 300 us after the first lease with a loan, in 100 us blocks.
+int test_borrow_cap_target(Bench &bench, bool trace) {
+  borrow_setup(bench);
+  const uint32_t alloc = 38000, request = 3000;
+  const int blocks = 10;
+  Lane &lender = bench.lane(0), &borrower = bench.lane(1);
+  steady_cluster(lender, 0.05);
+  lender.send_budget(30000);
+  borrow_config(lender, ALB_LEND_EN | ALB_BORROW_EAST_EN, 0, 0, 1000, 4000);
+  busy_cluster(borrower, 1.0);
+  borrower.send_budget(alloc);
+  for (int n = 2; n < kInstances; n++) {
+    busy_cluster(bench.lane(n), 0.6);
+    bench.lane(n).send_budget(22000);
+  }
+
+  // Capped at A first, borrowing off
+  bench.run(bench.first_sync + us(500));
+  double need_low = steady_need(borrower, 14), need_top = steady_need(borrower, 15);
+  std::printf("cap_target: A %u, R %u, steady need P14 %.0f P15 %.0f mW, average at A %.0f mW, "
+              "command P%d %s\n",
+              alloc, request, need_low, need_top, borrower.power_avg_100us(), borrower.cmd(),
+              reason_name(borrower.reason()).c_str());
+  bench.require(borrower.reason() == ALB_RSN_CAP || borrower.cmd() < 15, "borrower not capped at A");
+  bench.require(need_top > (alloc + request) * 1.05, "need at P15 not clearly above A + R");
+  borrow_config(borrower, ALB_BORROW_EN | ALB_BORROW_WEST_EN, request, 500, 0, 0);
+
+  uint64_t first_loan = 0;
+  uint32_t e_min = 0xFFFFF, e_max = 0;
+  uint64_t ticks_capped = 0, ticks = 0;
+  CapTrace cap_trace;
+  cap_trace.n = 1;
+  cap_trace.start = ~0ull;
+  cap_trace.print = trace;
+  bench.before = [&](uint64_t cycle) {
+    if (!first_loan && borrower.leases().lease().in_sum()) {
+      first_loan = cycle;
+      cap_trace.start = cycle;
+    }
+    uint64_t before_records = cap_trace.records;
+    cap_trace.sample(bench);
+    if (first_loan && cap_trace.records != before_records) {
+      Telemetry t = unpack_telemetry(bench.out[1].tel_words);
+      e_min = std::min(e_min, t.budget);
+      e_max = std::max(e_max, t.budget);
+      ticks++;
+      if (t.reason == ALB_RSN_CAP) ticks_capped++;
+    }
+  };
+  bench.run_until([&] { return first_loan != 0; }, us(100));
+  bench.require(first_loan != 0, "no loan within 100 us of enabling borrowing");
+  if (!first_loan) return bench.finish();
+  bench.run(first_loan + us(300) - bench.cycle);
+
+  // Block averages of the plant power from 300 us after the first loan
+  const uint32_t effective = alloc + request;
+  double worst_block = 0, worst_sliding = 0, lowest = 1e9, highest = 0;
+  int worst_span = 0;
+  for (int k = 0; k < blocks; k++) {
+    uint64_t block_start = bench.cycle;
+    int low = borrower.cmd(), high = borrower.cmd();
+    for (int w = 0; w < us(100) / kWindowCycles; w++) {
+      bench.run(kWindowCycles);
+      double sliding = std::fabs(borrower.power_avg_100us() - effective) / effective;
+      worst_sliding = std::max(worst_sliding, sliding);
+    }
+    for (const auto &change : borrower.cmd_trace)
+      if (change.first >= block_start && change.first < bench.cycle) {
+        low = std::min(low, change.second);
+        high = std::max(high, change.second);
+      }
+    double average = borrower.power_avg_100us();
+    lowest = std::min(lowest, average);
+    highest = std::max(highest, average);
+    worst_block = std::max(worst_block, std::fabs(average - effective) / effective);
+    worst_span = std::max(worst_span, high - low);
+    std::printf("cap_target: block %d from %.0f us after the loan: average %.0f mW, P%d..P%d\n", k,
+                (block_start - first_loan) / 400.0, average, low, high);
+  }
+  cap_trace.report("cap_target");
+  std::printf("cap_target: E %u..%u mW over %llu decisions from the first loan, %llu with reason CAP\n",
+              e_min, e_max, static_cast<unsigned long long>(ticks),
+              static_cast<unsigned long long>(ticks_capped));
+  bench.metric("cap_target_power_error", 100.0 * worst_block, "%", "<=3");
+  bench.metric("cap_target_pstate_span", worst_span, "pstates", "<=1");
+  bench.metric("cap_target_sliding_error", 100.0 * worst_sliding, "%", "info");
+  bench.metric("cap_target_block_low", lowest, "mW", "info");
+  bench.metric("cap_target_block_high", highest, "mW", "info");
+  bench.require(worst_block <= 0.03, "100 us block average outside 3% of E");
+  bench.require(worst_span <= 1, "command wider than one P-state in a 100 us block");
+  bench.require(e_min == effective && e_max == effective, "effective budget not steady at A + R");
+  bench.require(ticks_capped > 0, "borrower never capped after its loan");
   return bench.finish();
 }
 
@@ -1650,8 +1878,12 @@ int main(int argc, char **argv) {
   if (test == "sync_cycle_access") return test_sync_cycle_access(bench);
   if (test == "reset_sync_edges") return test_reset_sync_edges(bench);
   if (test == "patch_ctrl_meet") return test_patch_ctrl_meet(bench, plusarg(argc, argv, "cases", "apart"));
-  if (test == "borrow_b1") return test_borrow_b1(bench, "b1", 0.8, true);
-  if (test == "borrow_latency") return test_borrow_b1(bench, "latency" + std::to_string(link_delay), 0.7, false);
+  bool trace = plusarg(argc, argv, "trace", "0") != "0";
+  if (test == "borrow_b1") return test_borrow_b1(bench, "b1", 0.8, true, trace);
+  if (test == "borrow_latency")
+    return test_borrow_b1(bench, "latency" + std::to_string(link_delay), 0.7, false, trace);
+  if (test == "borrow_cap_target") return test_borrow_cap_target(bench, trace);
+  if (test == "borrow_b1_direct") return test_borrow_b1_direct(bench, trace);
   if (test == "borrow_lender_step") return test_borrow_lender_step(bench);
   if (test == "borrow_two_ask") return test_borrow_two_ask(bench);
   if (test == "borrow_all_capped") return test_borrow_all_capped(bench);
