@@ -3,8 +3,8 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. Two tests of ``make test`` are marked as known failures
-(``xfail``), both in the four-instance harness.
+its reason. Four tests of ``make test`` are marked as known failures
+(``xfail``), all in the four-instance harness.
 
 Implementation
 --------------
@@ -50,6 +50,19 @@ Verification
 * The data of TABLE_ADOPT and LOCK_TMO is not compared at the top level,
   because the specification gives none. The sequencer unit testbench
   expects LOCK_TMO to carry the tag of the request that timed out.
+* harness borrow_b1 and borrow_b1_direct miss the cap target. After a
+  budget cut and, 10 us later, a raise to just below the need at P15 (by a
+  loan or through the mailbox), the cap climbs back from P11 slowly,
+  because its error is small and its integrator rises only on ticks where
+  the ceiling sets the command. The 100 us average stays more than 3%
+  below the new budget until about 460 to 470 us after the raise (5.3% and
+  3.7% below at 300 to 330 us). The released cap_step tests never place a
+  budget this close to the need at P15. Figures and the trace are in
+  ``doc/verification.rst``.
+* A borrower whose own cap has pushed its power below A - BORROW_HYST, with
+  reason POLICY at T-66, sends no REQ and loses its loan for one lease. In
+  borrow_b1 this happens once, 50 us after the first loan. The checks of E
+  being steady start 300 us after the loan, so they do not see it.
 * The cap gains (KP 256, KI 48) were chosen for a plant gain of about 3.5 W
   per P-state with the reset estimator weights. A cluster with a very
   different gain converges more slowly. At a 160 us period a lowering by

@@ -736,9 +736,24 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        must come at the first exchange after the first CAP command and the
        loan must start at that tick. From 300 us on, for 1 ms, the 100 us
        average must stay within 3% of E, the command within one P-state in
-       every 100 us block and E constant.
+       every 100 us block and E constant. With ``+trace=1`` the borrower's
+       telemetry is printed at every decision from the loan on, beside the
+       harness's own 100 us average and the steady need of the load.
+   * - borrow_b1_direct
+     - Known failure (see below). The set-up of borrow_b1 with borrowing
+       off. The same E (A + 3 W) is written through the mailbox one cap
+       tick after the first CAP command, and the same checks run from
+       300 us after it is in force.
+   * - borrow_cap_target
+     - The cap target under borrowing where the cap binds. The borrower
+       runs a full load with A 38 W, capped between P13 and P14, and
+       borrows R = 3 W from an idle lender (E 41 W, against a need of
+       46.7 W at P15). From 300 us after the first lease with a loan, for
+       ten 100 us blocks, every block average must be within 3% of E, the
+       command must span at most one P-state in every block, and E must
+       stay at A + R from the first loan on.
    * - borrow_lender_step
-     - Known failure (see below). The lender's load steps from idle to full. It must stop lending
+     - The lender's load steps from idle to full. It must stop lending
        within 200 us, lend nothing more while loaded and hold its own
        budget within 3% from 300 us after the step.
    * - borrow_two_ask
@@ -983,19 +998,40 @@ Four harness tests are marked as known failures in the manifest.
 
 Two borrowing tests are marked as known failures as well. In both the
 design and the model agree in every compared value, so each is a missed
-target of the cap loop under borrowing rather than a mismatch.
+cap target rather than a mismatch. The figures below were measured by
+``make test TESTS='borrow_b1'``, whose manifest lines set ``+trace=1``.
 
-- borrow_b1. The borrower needs 37.2 W, with A 34.4 W and a loan of 3 W
-  (E 37.4 W). From 300 us after the loan starts its 100 us average is up to
-  5.3% below E (35.4 W at 330 us), because the command still drops to P14
-  with reason CAP every few tens of microseconds. The average comes within
-  1% of E only about 600 us after the loan. The command span stays within
-  one P-state and E is steady.
-- borrow_lender_step. A loaded lender is capped at its own E = A - G_out,
-  so max(P10, P100) settles near A - G_out and its surplus stays near
-  G_out - LEND_MARGIN. With A 20 W, LEND_MARGIN 1.5 W and LEND_MAX 4 W it
-  still lends 2.5 W 200 us after its load step. It has stopped, and holds
-  its own budget within 1.6%, from 500 us after the step.
+- borrow_b1. The uncapped need is read as 37.2 W, so A is 34.4 W and E
+  37.4 W. Once the junction has warmed, the steady need at P15 is 37.8 W,
+  so the cap binds after the loan as well, and in the end it holds the
+  100 us average at 37.25 W (0.4% below E) by alternating P14 and P15.
+  The loan starts 20 us after the budget cut from 60 W, while the cap
+  ceiling is falling to P11. One lease, at 50 us, carries no loan. The
+  command's reason was POLICY at T-66 and P100 read 29.8 W, below
+  A - BORROW_HYST (33.9 W), and as no REQ was sent, P10 was below it too.
+  The policy proposes P15 at every decision after 40 us,
+  so the shortfall comes from the cap ceiling. With E just below the need
+  at P15 the error is small, and the integrator rises only on the ticks
+  where the ceiling sets the command, so the ceiling keeps returning to
+  P14 with reason CAP while P100 is below E. The 100 us average is 35.4 W
+  at 330 us (5.3% below E) and stays more than 3% below E until about
+  460 us.
+- borrow_b1_direct. Without borrowing the same sequence of a cut and a
+  raise through the mailbox gives the same slow climb. The average is
+  36.0 W at 300 us (3.7% below the raised budget) and comes within 3% at
+  about 470 us. The miss therefore belongs to the cap loop after two
+  budget steps 10 us apart near the top P-state, not to borrowing, and
+  the released cap_step tests do not reach this case because their
+  budgets sit far below the need at P15.
+
+Under ``make test TESTS='borrow_cap_target'`` borrow_cap_target
+passes. Its worst 100 us block average is 1.45% from E,
+its worst sliding 100 us average, sampled every microsecond, is 2.3%, and
+the command spans P14 to P15 in every block. Under
+``make test TESTS='borrow_lender_step'`` borrow_lender_step passes as
+well, because a lender whose command reason is CAP has no surplus. It
+stops lending at the fifth exchange after its load step and holds its
+own budget within 1.6%.
 
 Coverage
 --------
