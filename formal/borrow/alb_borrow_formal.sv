@@ -23,12 +23,7 @@ module alb_borrow_formal
     input link_msg_t                              i_link_outer_e
 );
 
-  localparam int unsigned GAP_W = 4;
   localparam int unsigned SPAN_W = 7;
-
-  // Shortest gap kept from a boundary to the next exchange or non-restarting boundary. On the
-  // chip it is at least 934 cycles, which the proof leaves out.
-  localparam logic [GAP_W-1:0] GAP_MIN = GAP_W'(8);
   localparam logic [SPAN_W-1:0] SPAN_END = SPAN_W'(XCHG_SAMPLE);
 
   // RESET
@@ -42,25 +37,17 @@ module alb_borrow_formal
   end
 
   // SCHEDULE
-  // span is the checker's count of cycles since i_xchg, 0 outside an exchange.
-  logic [ GAP_W-1:0] gap_r;  // cycles since the latest boundary, saturating
+  // span is the checker's count of cycles since i_xchg, 0 outside an exchange. The gaps between
+  // exchanges and boundaries, at least 934 cycles on the chip, may be as short as one cycle here.
   logic [SPAN_W-1:0] span;
-  logic              gap_ok;
 
-  assign span   = u_pair.u_pair_chk.span_r;
-  assign gap_ok = gap_r >= GAP_MIN;
-
-  always_ff @(posedge i_clk) begin
-    if (i_bnd) gap_r <= '0;
-    else if (!gap_ok) gap_r <= gap_r + 1'b1;
-  end
+  assign span = u_pair.u_pair_chk.span_r;
 
   always_comb begin
     if (i_restart) assume (i_bnd && i_bnd_cap && i_gsync);
     if (i_gsync) assume (i_bnd && i_bnd_cap);
     if (i_bnd_cap) assume (i_bnd);
-    if (i_xchg) assume (!i_bnd && span == '0 && gap_ok);
-    if (i_bnd && !i_restart) assume (gap_ok);
+    if (i_xchg) assume (!i_bnd && span == '0);
     if (span != '0 && span != SPAN_END && i_bnd) assume (i_restart);
     if (span == SPAN_END) assume (i_bnd && i_bnd_cap);
   end
@@ -71,7 +58,7 @@ module alb_borrow_formal
   // has started. The search then stays short enough for the solver.
   localparam int unsigned COUNT_W = 8;
   localparam logic [COUNT_W-1:0] SYNC_AT = COUNT_W'(1);
-  localparam logic [COUNT_W-1:0] XCHG_AT = SYNC_AT + COUNT_W'(GAP_MIN) + 1'b1;
+  localparam logic [COUNT_W-1:0] XCHG_AT = SYNC_AT + 1'b1;
   localparam logic [COUNT_W-1:0] TICK_AT = XCHG_AT + COUNT_W'(XCHG_SAMPLE);
 
   logic [COUNT_W-1:0] count_r = '0;

@@ -9,7 +9,7 @@ prove_direct: depth 3
 prove_long: mode prove
 prove_long: depth 3
 cover: mode cover
-cover: depth 82
+cover: depth 74
 
 [engines]
 smtbmc yices

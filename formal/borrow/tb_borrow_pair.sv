@@ -6,7 +6,7 @@ module tb_borrow_pair;
   localparam int DEFAULT_CYCLES = 1000000;
   localparam int N_INST = 2;
   localparam int N_PAIR = 2;
-  localparam int GAP_MIN = 8;  // cycles from a boundary to the next exchange or boundary
+  localparam int GAP_MIN = 1;  // cycles from a boundary to the next exchange or boundary
   localparam int SPAN_END = XCHG_SAMPLE;
 
   logic clk = 1'b0;
