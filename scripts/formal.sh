@@ -19,6 +19,9 @@ JOBS=(
   "sched    cover      pass"
   "droop    prove      pass"
   "droop    cover      pass"
+  "borrow   prove_direct pass"
+  "borrow   prove_long pass"
+  "borrow   cover      pass"
 )
 
 command -v sby >/dev/null || { echo "formal: sby not found"; echo "0 passed, 1 failed"; exit 1; }
