@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-Five units carry properties that random simulation hits least often. They
+Six units carry properties that random simulation hits least often. They
 are the arbiter's command register, the event log, the DVFS sequencer, the
-slot chain of the scheduler and the droop responder. Each has its own proof job
+slot chain of the scheduler, the droop responder and the borrowing unit,
+which is proved as a pair of instances. Each has its own proof job
 under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
 front end. ``bash scripts/formal.sh`` runs every job (this is the body of
 ``make formal``), writes everything under ``build/formal/`` and prints one
@@ -284,6 +285,109 @@ cycle.
 Codes, thresholds, guard set, hysteresis, hold count and the guard select
 are free in every cycle.
 
+Budget borrowing pair
+---------------------
+
+The borrowing unit is proved as two instances joined back to back, because
+its properties concern what one instance sends and what the other counts.
+``alb_borrow_pair`` joins the east side of instance A to the west side of
+instance B with ``LINK_STAGES`` register stages in each direction, ahead of
+the receiver's own input register. The stages are not reset. The pair also
+stands in for the budget port. A loads the pending value at every boundary
+and resets to 0xFFFFF, and the transfer flag is set at a boundary whose
+pending value came from a transfer. The checker ``alb_borrow_pair_chk`` is
+bound into the pair and reads both instances' exchange registers for its
+helpers.
+
+Both instances see one schedule. Their resets are independent, and every
+other input of each instance is free in every cycle: configuration, pending
+A, transfer flag, P10, P100, command reason, and the outer link inputs (A's
+west side and B's east side). Both are held in reset in the first cycle.
+The schedule assumptions are:
+
+* a restart comes with a sync, a sync with a cap tick and a cap tick with a
+  boundary,
+* ``i_xchg`` never falls on a boundary or inside an exchange,
+* the cap tick follows ``i_xchg`` after exactly 66 cycles, and the only
+  boundary in between is a restart, which abandons the exchange,
+* restarts, syncs at a cap tick, cap ticks without an exchange and other
+  boundaries are otherwise free.
+
+On the chip exchanges are at least 4,000 cycles apart and boundaries 1,000.
+Here every gap is free and may be as short as one cycle, so a lease may end
+and the next exchange start in the following cycle. The chip's gaps are
+among those allowed, and no depth is spent on them.
+
+The checker follows each exchange from the ports. It counts the cycles
+since ``i_xchg`` and the cap ticks since the latest sync, records every
+message that each side sends, and keeps two things per direction: the GRANT
+behind the lease in force, and whether the lender was reset during that
+lease or its exchange. Such a lease is called lost below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_req_cycle`` and ``f_grant_cycle``
+     - A REQ leaves only in cycle T-64 and a GRANT only in cycle T-48 of an exchange that has not been abandoned.
+   * - ``f_one_msg``
+     - Each side sends at most one REQ and one GRANT in an exchange.
+   * - ``f_req_or_grant``
+     - No instance sends both a REQ and a GRANT in one exchange.
+   * - ``f_msg_tag``
+     - Every message carries the exchange's tag.
+   * - ``f_gin_sent_ab`` and ``f_gin_sent_ba``
+     - The borrower's G_in from the link never exceeds the GRANT that the lender sent for that lease, whether the lease is lost or not.
+   * - ``f_gout_sent_ab`` and ``f_gout_sent_ba``
+     - Unless the lease is lost, the lender's G_out to the link equals the GRANT it sent.
+   * - ``f_no_double_ab`` and ``f_no_double_ba``
+     - Unless the lease is lost, the borrower's G_in never exceeds the lender's G_out for the same lease.
+   * - ``f_conserve``
+     - E_A + E_B + G_out to the outer sides is at most A_A + A_B + G_in from the outer sides + the allowed excess.
+
+The allowed excess is G_out - A for each instance whose allocation is below
+its G_out, and the GRANT behind each lost lease, which are the two bounded
+cases of the specification. The outer sides count as budget received and
+budget given away, because the neighbours beyond them are not modelled. A
+is the allocation in force, so the bound is checked in every cycle and for
+every instance, whether or not its A came from a transfer. E clamped at
+0xFFFFF only lowers the left side and needs no term.
+
+The conservation sum as written was not closed by the solver: induction
+was still at its step 4 after five minutes. The checker therefore forms one
+term per instance (E + G_out - A - G_in - its excess) and one per direction
+(G_in - G_out - the lost GRANT), proves each at most 0 (``f_unit_term`` and
+``f_dir_term``), and states ``f_conserve`` as their sum at most 0. That sum
+is the inequality above with its terms regrouped. The simulation form also
+checks the sum as written.
+
+The helpers tie the unit's exchange countdown, tag, REQ and borrower flags
+and pending G_out to the checker's records, keep the pending G_in at or
+below the GRANT sent, and state E = clamp(A + G_in - G_out) of the lease in
+force. A GRANT found p stages down a link either left the lender p cycles
+earlier in this exchange or predates the exchange and leaves the link
+before any grant window opens.
+
+Both proofs close at depth 3. ``prove_direct`` has no extra stages and
+``prove_long`` has four, the most the specification allows. The cover task
+reaches a lease in each direction, a lender reset during a lease while the
+borrower keeps its G_in in each direction, and a cycle in which the sum of
+E exceeds the sum of A. It runs on one fixed schedule (a sync in cycle 1,
+``i_xchg`` in cycle 2 and the cap tick in cycle 68) with quiet outer links
+and no reset before the cap tick, and reaches every point by step 71. With
+the schedule free, the search had reached step 52 after 70 s, each step
+slower than the last, and was stopped.
+
+The pair's simulation twin is ``tb_borrow_pair``. It runs one pair with a
+direct link and one with four stages for 1,000,000 cycles under a random
+schedule that follows the assumptions above, with configuration and inputs
+redrawn at random, resets of 1 to 4 cycles every 500 to 8,500 cycles per
+instance and random messages on the outer links. It fails unless each pair
+reaches a lease in each direction, a lost lease, an excess and a G_out
+above A.
+
 Checking the checkers
 ---------------------
 
@@ -297,6 +401,16 @@ adoption, a queue shift that loses order, a write into a full FIFO and a
 wrong head load). Every fault ended the proof without a
 pass.
 
+The borrowing pair was run the same way against seven faults: a G_out
+recorded at half the GRANT, a borrower that also grants, a restart that
+does not abandon the exchange, a cap tick that forms E from the old lease,
+a tag one lower, an E that wraps below 0 instead of clamping, and a G_in
+not clamped to R. Every one failed ``prove_direct`` in its induction step,
+because the base case reaches only 3 cycles, and every one failed
+``tb_borrow_pair`` with seed 1 in Verilator. In three of them the unit's
+own assertions fired first. With those left out (``SYNTHESIS`` defined),
+the pair checker stopped the run as well.
+
 Simulation twins
 ----------------
 
@@ -306,6 +420,8 @@ their binds. The file lists are:
 * ``formal/sim_top.f`` adds all five checkers to the top-level testbench.
 * ``formal/sim_dvfs.f`` and ``formal/sim_droop.f`` add one checker to the
   unit testbench of its unit.
+* ``formal/sim_borrow.f`` builds ``tb_borrow_pair`` with the pair checker,
+  run as ``formal_chk_borrow_s1`` and ``formal_chk_borrow_s2``.
 
 In simulation the event log tracks an event whenever ``i_gtime[3:0]`` is 5,
 from the source given by ``i_gtime[6:4]``. The RAM-word helper is off
@@ -314,7 +430,8 @@ there, because the checker has no view of the macro's contents.
 With the checkers bound, all 21 DVFS and 4 droop unit tests passed in both
 simulators, and so did the top-level tests e2e (seeds 1 and 3),
 reset_midtraffic, evt_burst and resync. No checker message was raised in
-any of these runs.
+any of these runs. ``formal_chk_borrow_s1`` and ``formal_chk_borrow_s2``
+passed in both simulators.
 
 Not covered
 -----------
@@ -336,3 +453,14 @@ Not covered
   slot chain are proved.
 * The four droop sensors are not reduced. The popcount of 128 bits is
   cheap for the solvers.
+* The borrowing pair always sees one schedule, also after one instance is
+  reset. On the chip a reset instance's scheduler stays unaligned until the
+  next sync and the instance takes no part meanwhile. From that sync on
+  both schedules agree, which is the case proved.
+* The grant amounts (min(R, S) and the split between two sides), the
+  request rule, drops, LINK_ERR and the LEASE events are not part of the
+  pair proof and are left to the unit's own assertions and to
+  simulation.
+* A ring or chain of more than two instances, and the bound against the
+  budgets the allocator handed out rather than the allocations in force,
+  are left to the four-instance harness.
