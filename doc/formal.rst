@@ -43,7 +43,7 @@ Results
 -------
 
 These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The jobs took 320 s in all.
+was busy with other jobs. The jobs took 293 s in all.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -70,48 +70,63 @@ depth.
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 9 s
+     - 17 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 2 s
+     - 1 s
      - all 2 reached
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 271 s
+     - 189 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 16 s
+     - 7 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 7 s
+     - 4 s
      - all 3 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 3 s
+     - 2 s
      - pass
    * - sched_cover
      - smtbmc yices
      - cover, 24
-     - 1 s
+     - 0 s
      - all 2 reached
    * - droop_prove
      - smtbmc yices
      - k-induction, 4
-     - 7 s
+     - 3 s
      - pass
    * - droop_cover
      - smtbmc yices
      - cover, 8
-     - 2 s
+     - 1 s
      - all 2 reached
+   * - borrow_prove_direct
+     - smtbmc yices
+     - k-induction, 3
+     - 18 s
+     - pass
+   * - borrow_prove_long
+     - smtbmc yices
+     - k-induction, 3
+     - 24 s
+     - pass
+   * - borrow_cover
+     - smtbmc yices
+     - cover, 74
+     - 25 s
+     - all 5 reached
 
 No unit has a size parameter, so
 every proof runs at the shipped sizes (16 P-states, 8 event sources with

@@ -169,7 +169,7 @@ module alb_borrow_pair_chk
   // The bound is E_A + E_B + G_out to the outer sides <= A_A + A_B + G_in from the outer sides +
   // the allowed excess, which is each unit's G_out above its A and the GRANT of a lost lender.
   // The proof takes it as the sum of one term per unit and one per direction, each at most 0,
-  // because the solvers do not close the sum of all fourteen values directly.
+  // because yices does not close the whole sum in one inequality.
   typedef logic signed [SUM_W-1:0] term_t;
 
   term_t [N_INST-1:0] unit_term;
