@@ -43,7 +43,7 @@ Results
 -------
 
 These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The jobs took 293 s in all.
+was busy with other jobs. The jobs took 248 s in all.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -70,7 +70,7 @@ depth.
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 17 s
+     - 14 s
      - pass
    * - evlog_cover
      - smtbmc yices
@@ -80,12 +80,12 @@ depth.
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 189 s
+     - 148 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 7 s
+     - 6 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
@@ -95,12 +95,12 @@ depth.
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 2 s
+     - 1 s
      - pass
    * - sched_cover
      - smtbmc yices
      - cover, 24
-     - 0 s
+     - 1 s
      - all 2 reached
    * - droop_prove
      - smtbmc yices
@@ -115,17 +115,17 @@ depth.
    * - borrow_prove_direct
      - smtbmc yices
      - k-induction, 3
-     - 18 s
+     - 17 s
      - pass
    * - borrow_prove_long
      - smtbmc yices
      - k-induction, 3
-     - 24 s
+     - 22 s
      - pass
    * - borrow_cover
      - smtbmc yices
      - cover, 74
-     - 25 s
+     - 28 s
      - all 5 reached
 
 No unit has a size parameter, so
