@@ -1579,8 +1579,9 @@ Where requests meet
      - the grant is lost with the reset; the lender keeps G_out to the end
        of the lease
    * - GRANT reaching an instance in reset or not yet aligned by a sync
-     - dropped and counted; a message on ``i_link`` in the first cycle
-       after reset is judged in the second and counted from the third
+     - lost without a count while ``i_rst_n`` is low; dropped and counted
+       once out of reset. A message on ``i_link`` in the first cycle after
+       reset is judged in the second and counted from the third
    * - mailbox transfer during a lease
      - A and E change at the next decision boundary, the lease amounts
        stay; E clamps at 0 if A < G_out (second bounded case)
