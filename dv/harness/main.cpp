@@ -1390,6 +1390,156 @@ int test_borrow_b1_direct(Bench &bench, bool trace) {
   return bench.finish();
 }
 
+// Row B-1 in steady state. The borrower's warm need at P15 lies between A and A + R, and it runs
+// capped at A with borrowing off until the cap has settled, before BORROW_CFG is committed on it.
+int test_borrow_b1_settled(Bench &bench, bool trace) {
+  borrow_setup(bench);
+  const uint32_t request = 3000;
+  const int blocks = 10;
+  Lane &lender = bench.lane(0), &borrower = bench.lane(1);
+  steady_cluster(lender, 0.05);
+  lender.send_budget(30000);
+  borrow_config(lender, ALB_LEND_EN | ALB_BORROW_EAST_EN, 0, 0, 1000, 4000);
+  busy_cluster(borrower, 0.8);
+  borrower.send_budget(60000);
+  for (int n = 2; n < kInstances; n++) {
+    busy_cluster(bench.lane(n), 0.6);
+    bench.lane(n).send_budget(22000);
+  }
+
+  // Warm need at P15
+  // Leakage rises with the junction temperature, so a cold reading is low. The need is read after
+  // 1 ms at load, five junction time constants.
+  bench.run(bench.first_sync + us(1000));
+  double need = borrower.power_avg_100us();
+  const uint32_t alloc = static_cast<uint32_t>(need) - 2500;
+  const uint32_t effective = alloc + request;
+  std::printf("b1_settled: warm need %.0f mW at P%d (steady need P15 %.0f mW, junction %.1f degC), "
+              "A %u, R %u, E %u\n",
+              need, borrower.cmd(), steady_need(borrower, 15), borrower.thermal.junction(), alloc,
+              request, effective);
+  bench.require(borrower.cmd() == 15, "borrower not at P15 before the budget cut");
+  borrower.send_budget(alloc);
+
+  // Capped at A, borrowing off
+  bench.run(us(500));
+  uint64_t block_start = bench.cycle;
+  int low = borrower.cmd(), high = borrower.cmd();
+  bench.run(us(100));
+  for (const auto &change : borrower.cmd_trace)
+    if (change.first >= block_start && change.first < bench.cycle) {
+      low = std::min(low, change.second);
+      high = std::max(high, change.second);
+    }
+  double capped_average = borrower.power_avg_100us();
+  std::printf("b1_settled: 500 to 600 us after the cut to A, average %.0f mW (%.2f%% from A), "
+              "P%d..P%d, junction %.1f degC\n",
+              capped_average, 100.0 * (capped_average - alloc) / alloc, low, high,
+              borrower.thermal.junction());
+  bench.metric("b1_settled_capped_error", 100.0 * std::fabs(capped_average - alloc) / alloc, "%",
+               "info");
+  bench.require(low < 15, "borrower not capped at A before borrowing");
+  borrow_config(borrower, ALB_BORROW_EN | ALB_BORROW_WEST_EN, request, 500, 0, 0);
+
+  // Commit, first REQ, first loan, then every lease
+  uint64_t commit_at = 0, first_req = 0, first_loan = 0, last_lease = 0;
+  uint64_t leases = 0, leases_short = 0, first_short = 0;
+  uint32_t e_min = 0xFFFFF, e_max = 0, tel_min = 0xFFFFF, tel_max = 0;
+  CapTrace cap_trace;
+  cap_trace.n = 1;
+  cap_trace.start = ~0ull;
+  cap_trace.print = trace;
+  std::string samples;
+  bench.before = [&](uint64_t cycle) {
+    if (!commit_at && borrower.active().borrow_en) commit_at = cycle;
+    if (!first_req && borrower.leases().requests_sent) first_req = cycle;
+    if (commit_at && !first_req && cycle > borrower.restart() &&
+        (cycle - borrower.restart()) % kCapTickCycles == kCapTickCycles - kExchangeSample)
+      samples += " P" + std::to_string(borrower.cmd()) + " " + reason_name(borrower.reason());
+    const LeaseTracker &tracker = borrower.leases();
+    if (!first_loan && tracker.lease().in_sum()) {
+      first_loan = cycle;
+      last_lease = tracker.lease_start();
+      cap_trace.start = cycle;
+      leases++;
+    } else if (first_loan && tracker.lease_start() != last_lease) {
+      last_lease = tracker.lease_start();
+      leases++;
+      if (tracker.lease().in_sum() != request) {
+        leases_short++;
+        if (!first_short) first_short = cycle;
+      }
+    }
+    if (first_loan && cycle >= first_loan + kWindowCycles && cycle % kWindowCycles == 0) {
+      uint32_t e = effective_budget(borrower);
+      e_min = std::min(e_min, e);
+      e_max = std::max(e_max, e);
+    }
+    uint64_t records = cap_trace.records;
+    cap_trace.sample(bench);
+    if (cap_trace.records != records) {
+      Telemetry t = unpack_telemetry(bench.out[1].tel_words);
+      tel_min = std::min(tel_min, t.budget);
+      tel_max = std::max(tel_max, t.budget);
+    }
+  };
+  bench.run_until([&] { return first_loan != 0; }, us(100));
+  std::printf("b1_settled: BORROW_CFG active from %llu, first REQ %llu, first loan %llu\n",
+              static_cast<unsigned long long>(commit_at), static_cast<unsigned long long>(first_req),
+              static_cast<unsigned long long>(first_loan));
+  std::printf("b1_settled: command at T-66 of each exchange from the commit to the first REQ:%s\n",
+              samples.c_str());
+  bench.require(commit_at != 0, "BORROW_CFG never committed");
+  bench.require(first_req && first_req > commit_at && first_req <= commit_at + kCapTickCycles,
+                "no REQ at the first exchange after the commit");
+  bench.require(first_loan && first_loan <= first_req + kExchangeReq + 2,
+                "loan not in force from the cap tick of the first REQ");
+  if (!first_loan) return bench.finish();
+  bench.require(borrower.leases().lease().in_sum() == request, "first loan not the full request");
+  bench.run(first_loan + us(300) - bench.cycle);
+
+  // Block averages from 300 us after the first loan
+  double worst_block = 0, worst_sliding = 0;
+  int worst_span = 0;
+  for (int k = 0; k < blocks; k++) {
+    block_start = bench.cycle;
+    low = high = borrower.cmd();
+    for (int w = 0; w < us(100) / kWindowCycles; w++) {
+      bench.run(kWindowCycles);
+      double sliding = std::fabs(borrower.power_avg_100us() - effective) / effective;
+      worst_sliding = std::max(worst_sliding, sliding);
+    }
+    for (const auto &change : borrower.cmd_trace)
+      if (change.first >= block_start && change.first < bench.cycle) {
+        low = std::min(low, change.second);
+        high = std::max(high, change.second);
+      }
+    double average = borrower.power_avg_100us();
+    worst_block = std::max(worst_block, std::fabs(average - effective) / effective);
+    worst_span = std::max(worst_span, high - low);
+    std::printf("b1_settled: block %d from %.0f us after the loan: average %.0f mW (%.2f%% from E), "
+                "P%d..P%d\n",
+                k, (block_start - first_loan) / 400.0, average,
+                100.0 * (average - effective) / effective, low, high);
+  }
+  cap_trace.report("b1_settled");
+  std::printf("b1_settled: %llu leases over %.0f us from the first loan, %llu without the full loan "
+              "(first at %llu), E %u..%u mW, telemetry budget %u..%u mW\n",
+              static_cast<unsigned long long>(leases), (bench.cycle - first_loan) / 400.0,
+              static_cast<unsigned long long>(leases_short),
+              static_cast<unsigned long long>(first_short), e_min, e_max, tel_min, tel_max);
+  bench.metric("b1_settled_power_error", 100.0 * worst_block, "%", "<=3");
+  bench.metric("b1_settled_pstate_span", worst_span, "pstates", "<=1");
+  bench.metric("b1_settled_sliding_error", 100.0 * worst_sliding, "%", "info");
+  bench.metric("b1_settled_leases_without_loan", static_cast<double>(leases_short), "count", "0");
+  bench.require(worst_block <= 0.03, "100 us block average outside 3% of E");
+  bench.require(worst_span <= 1, "command wider than one P-state in a 100 us block");
+  bench.require(leases_short == 0, "a lease without the full loan after the first");
+  bench.require(e_min == effective && e_max == effective, "effective budget not steady at A + R");
+  bench.require(tel_min == effective && tel_max == effective, "telemetry budget not steady at A + R");
+  return bench.finish();
+}
+
 // A borrower whose need stays above A + R, capped before and after its loan, beside an idle lender.
 // The cap target is measured on E from 300 us after the first lease with a loan, in 100 us blocks.
 int test_borrow_cap_target(Bench &bench, bool trace) {
@@ -1884,6 +2034,7 @@ int main(int argc, char **argv) {
     return test_borrow_b1(bench, "latency" + std::to_string(link_delay), 0.7, false, trace);
   if (test == "borrow_cap_target") return test_borrow_cap_target(bench, trace);
   if (test == "borrow_b1_direct") return test_borrow_b1_direct(bench, trace);
+  if (test == "borrow_b1_settled") return test_borrow_b1_settled(bench, trace);
   if (test == "borrow_lender_step") return test_borrow_lender_step(bench);
   if (test == "borrow_two_ask") return test_borrow_two_ask(bench);
   if (test == "borrow_all_capped") return test_borrow_all_capped(bench);
