@@ -1652,13 +1652,65 @@ int test_borrow_lender_step(Bench &bench) {
 
   uint64_t step = bench.cycle;
   busy_cluster(lender, 1.0);
+
+  // Lender's exchange values, read shortly before each T-66
+  // The reads complete by T-72, so a 1 us window that closes in the last few cycles before T-66 is
+  // not in them. They serve the printout only.
+  struct Sample {
+    bool read = false;
+    uint32_t live = 0, p10 = 0, p100 = 0, alloc = 0;
+  } sample;
+  uint64_t last_lease = lender.leases().lease_start(), first_cap = 0;
+  int exchange = 0;
+  auto follow = [&](uint64_t cycle) {
+    if (!first_cap && lender.reason() == ALB_RSN_CAP) first_cap = cycle;
+    if (lender.aligned() && cycle > lender.restart() &&
+        (cycle - lender.restart()) % kCapTickCycles == kCapTickCycles - kExchangeSample - 14) {
+      lender.read(ALB_LIVE, [&sample](uint32_t data, bool, uint64_t) { sample.live = data; });
+      lender.read(ALB_POWER_10US, [&sample](uint32_t data, bool, uint64_t) { sample.p10 = data; });
+      lender.read(ALB_POWER_100US, [&sample](uint32_t data, bool, uint64_t) { sample.p100 = data; });
+      lender.read(ALB_BUDGET_ACT, [&sample](uint32_t data, bool, uint64_t) {
+        sample.alloc = data;
+        sample.read = true;
+      });
+    }
+    if (lender.leases().lease_start() == last_lease) return;
+    last_lease = lender.leases().lease_start();
+    if (last_lease >= step + kExchangeSample) exchange++;
+    if (!sample.read) {
+      std::printf("lender_step: lease from %.1f us after the step, exchange values not read; "
+                  "G_out %u\n",
+                  (last_lease - step) / 400.0, lender.leases().lease().out_sum());
+      return;
+    }
+    sample.read = false;
+    int reason = (sample.live >> ALB_LIVE_REASON_SHIFT) & 15;
+    int64_t surplus = static_cast<int64_t>(sample.alloc) - std::max(sample.p10, sample.p100) - 1500;
+    surplus = reason == ALB_RSN_CAP ? 0 : std::clamp<int64_t>(surplus, 0, 4000);
+    std::printf("lender_step: exchange %d, lease from %.1f us after the step: before T-66 command "
+                "P%u %s, ceiling P%u, P10 %u, P100 %u, A %u, surplus %lld; G_out %u\n",
+                exchange, (last_lease - step) / 400.0, sample.live & 15, reason_name(reason).c_str(),
+                (sample.live >> ALB_LIVE_CAP_CEIL_SHIFT) & 15, sample.p10, sample.p100, sample.alloc,
+                static_cast<long long>(surplus), lender.leases().lease().out_sum());
+  };
+  bench.before = follow;
   uint64_t stopped = 0;
   bench.run_until([&] {
     if (lender.leases().lease_start() > step && lender.leases().lease().out_sum() == 0) stopped = bench.cycle;
     return stopped != 0;
   }, us(200));
-  double exchanges = stopped ? std::ceil((stopped - step) / static_cast<double>(kCapTickCycles)) : -1;
-  bench.metric("lender_step_exchanges_to_stop", exchanges, "exchanges", "info");
+  bench.before = nullptr;
+  if (stopped) follow(bench.cycle);
+  bench.metric("lender_step_exchanges_to_stop", stopped ? exchange : -1, "exchanges", "info");
+  std::string ramp;
+  for (const auto &change : lender.cmd_trace)
+    if (change.first >= step && change.first <= stopped)
+      ramp += " P" + std::to_string(change.second) + " at " +
+              std::to_string(static_cast<int>((change.first - step) / 400.0)) + " us";
+  std::printf("lender_step: first lease with G_out 0 at %.1f us after the step, first CAP command "
+              "at %.1f us; command after the step:%s\n",
+              stopped ? (lender.leases().lease_start() - step) / 400.0 : -1.0, first_cap ? (first_cap - step) / 400.0 : -1.0,
+              ramp.c_str());
   if (!stopped)
     std::printf("lender_step: still lending %u mW\n", lender.leases().lease().out_sum());
   bench.require(stopped != 0, "lender still lending 200 us after its load step");
