@@ -744,6 +744,16 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        off. The same E (A + 3 W) is written through the mailbox one cap
        tick after the first CAP command, and the same checks run from
        300 us after it is in force.
+   * - borrow_b1_settled
+     - Known failure (see below). The case of borrow_b1 from a settled cap.
+       The need at P15 is read warm, after 1 ms at load, and A is set
+       2.5 W below it, so E = A + 3 W lies 0.5 W above it. The borrower
+       runs capped at A with borrowing off for 600 us before BORROW_CFG is
+       committed. It must ask at the first exchange after the commit and be
+       granted. Every lease must then carry the full loan, E must stay at
+       A + R, and from 300 us after the first loan, for ten 100 us blocks,
+       every block average must be within 3% of E and the command must
+       span at most one P-state.
    * - borrow_cap_target
      - The cap target under borrowing where the cap binds. The borrower
        runs a full load with A 38 W, capped between P13 and P14, and
@@ -996,10 +1006,12 @@ Four harness tests are marked as known failures in the manifest.
   their old values in a sync or boundary cycle. The design returns 1 in S0.
   The case stays open until the specification settles it.
 
-Two borrowing tests are marked as known failures as well. In both the
+Three borrowing tests are marked as known failures as well. In each the
 design and the model agree in every compared value, so each is a missed
-cap target rather than a mismatch. The figures below were measured by
-``make test TESTS='borrow_b1'``, whose manifest lines set ``+trace=1``.
+check rather than a mismatch. The figures of the first two were measured
+by ``make test TESTS='borrow_b1'`` and those of borrow_b1_settled by
+``make test TESTS='borrow_b1_settled|borrow_lender_step'``. All three
+manifest lines set ``+trace=1``.
 
 - borrow_b1. The uncapped need is read as 37.2 W, so A is 34.4 W and E
   37.4 W. Once the junction has warmed, the steady need at P15 is 37.8 W,
@@ -1023,15 +1035,30 @@ cap target rather than a mismatch. The figures below were measured by
   budget steps 10 us apart near the top P-state, not to borrowing, and
   the released cap_step tests do not reach this case because their
   budgets sit far below the need at P15.
+- borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and
+  E 38.3 W. Capped at A, the borrower holds its average 0.2% above A by
+  alternating P14 (reason CAP) and P15 (reason POLICY). Without a loan it
+  asks only when the reason sampled at T-66 is CAP, and the first two
+  exchanges after the commit sampled P15 with reason POLICY, so the first
+  REQ comes at the third exchange, 30 us after the commit. It is granted
+  at once. Every other check passes. All 130 leases from the first loan
+  carry the full 3 W, E stays at 38.3 W, and the worst block average is
+  2.8% below E (P14 to P15 in that block, P15 alone in the others, at
+  1.2% below E).
 
 Under ``make test TESTS='borrow_cap_target'`` borrow_cap_target
 passes. Its worst 100 us block average is 1.45% from E,
 its worst sliding 100 us average, sampled every microsecond, is 2.3%, and
-the command spans P14 to P15 in every block. Under
-``make test TESTS='borrow_lender_step'`` borrow_lender_step passes as
-well, because a lender whose command reason is CAP has no surplus. It
-stops lending at the fifth exchange after its load step and holds its
-own budget within 1.6%.
+the command spans P14 to P15 in every block. Under ``make test
+TESTS='borrow_b1_settled|borrow_lender_step'`` borrow_lender_step passes
+as well, because a lender whose command reason is CAP has no surplus. Its
+first lease with G_out = 0 starts 40 us after the load step, at the fourth
+exchange sampled after it. The policy raises the lender from P2 to P3, P5
+and P6 at the decisions of 0 to 30 us, and LIVE shows a cap ceiling of P6
+at every exchange after the step, so the reason becomes CAP at the 30 us
+decision and the next exchange grants 0. P10 had then reached only 9.8 W
+of its 20 W allocation, so without the reason term it would still lend
+LEND_MAX. It holds its own budget within 1.6%.
 
 Coverage
 --------
