@@ -7,8 +7,8 @@ a second reading of the plan, R3-1 to R3-4 from the design of the
 event log, the harness measurements and the top-level tests, and R4-1 to
 R4-7 from the comparison of the design with the reference model and the
 review of the unit testbenches against the specification. Rows B-1 to B-5
-come from the review of the budget borrowing plan, and R5-1 from the
-four-instance borrowing tests.
+come from the review of the budget borrowing plan, and R5-1 and R5-2 from
+the four-instance borrowing tests.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -313,5 +313,13 @@ specification and the test or run that covers it. Tests are named as
        so its surplus stays near G_out - LEND_MARGIN and it keeps lending
        for several exchanges (2.5 W still lent 200 us after the step).
      - Medium
-     - A lender whose command reason is CAP in T-66 has no surplus.
+     - A capped lender (R5-2) has no surplus.
      - harness borrow_lender_step
+   * - R5-2
+     - A borrower held at A by a cap that alternates P14 (reason CAP) and
+       P15 (reason POLICY) asked only at the exchanges whose T-66 fell on a
+       CAP decision, the third after borrowing was enabled in one run.
+     - Medium
+     - An instance counts as capped in an exchange when the reason was CAP
+       in any cycle since the previous exchange's T-66.
+     - harness borrow_b1_settled

@@ -1036,10 +1036,13 @@ every ``i_gsync`` cycle, whether that sync restarts the grid or not. The
 first exchange after a sync therefore carries tag 1, and after any sync
 every instance that takes part agrees on the tag.
 
-Request. An instance asks when BORROW_EN is set and, from the values of
-T-66, either the command's reason is CAP, or it holds a loan that it uses:
-G_in of the current lease is above 0 and max(P10, P100) > A - BORROW_HYST
-(signed). It then sends REQ with R = BORROW_REQ on each side whose enable
+Request. An instance is capped in an exchange when the command's reason
+was CAP in any cycle after the previous exchange's T-66 (or after reset) up
+to and including this T-66. It asks when BORROW_EN is set and either it is
+capped, or, from the values of T-66, it holds a loan that it uses: G_in of
+the current lease is above 0 and max(P10, P100) > A - BORROW_HYST
+(signed). A cap that alternates between two P-states sets the reason to
+CAP only at some decisions, so a single sample cycle would miss it. It then sends REQ with R = BORROW_REQ on each side whose enable
 is set. An instance that sends a REQ is a borrower in this exchange and
 never grants in it. A REQ it receives is accepted and left unanswered.
 
@@ -1050,7 +1053,7 @@ surplus is
 * S = clamp(A - max(P10, P100) - LEND_MARGIN, 0, LEND_MAX) from the values
   of T-66, if LEND_EN and CAP_CFG.EN are set, A has come from a budget
   transfer since reset (the transfer committed at a decision boundary) and
-  the command's reason is not CAP,
+  the instance is not capped in this exchange,
 * S = 0 otherwise.
 
 A lender that is capped needs its whole allocation, and its measured power

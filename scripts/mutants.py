@@ -18,7 +18,7 @@ PROOFS = ROOT / "formal" / "mutants"
 
 SEED = "20261220"
 PROOF_TIMEOUT = 1800
-COPIED = ["rtl", "dv", "sw", "tools"]
+COPIED = ["rtl", "dv", "formal", "sw", "tools"]
 EXCLUDED = ["rtl/pkg/", "rtl/common/", "rtl/top/", "rtl/policy/alb_policy_rom.sv"]
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 BANNER = ("# Every row is a deliberate test bug. scripts/mutants.py applies it to a copy of the "

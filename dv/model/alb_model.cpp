@@ -1312,6 +1312,7 @@ void Model::borrow_reset() {
   budget_eff_ = 0xFFFFF;
   lease_ = Lease();
   taking_part_ = false;
+  cap_seen_ = false;
   cap_pos_ = 0;
   tick_count_ = 0;
   xchg_ = Exchange();
@@ -1351,8 +1352,10 @@ void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart,
     budget_eff_ = static_cast<uint32_t>(std::clamp<int64_t>(eff, 0, 0xFFFFF));
   }
 
-  // Exchange sample
-  if (aligned_ && taking_part_ && to_tick == kXchgSample) {
+  // Exchange sample, with the reason CAP seen in any cycle since the last sample
+  const bool sample = aligned_ && taking_part_ && to_tick == kXchgSample;
+  const bool cap_now = out_.cmd_reason == ALB_RSN_CAP;
+  if (sample) {
     uint32_t cfg = active_word(ALB_BORROW_CFG);
     uint32_t req = active_word(ALB_BORROW_REQ);
     uint32_t lend = active_word(ALB_LEND_CFG);
@@ -1366,16 +1369,16 @@ void Model::borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart,
     const int64_t alloc = budget_active_;
     const int64_t need = std::max(p10_, p100_);
     const int64_t hyst = req >> 16;
-    bool asks = (cfg & ALB_BORROW_EN) &&
-                (out_.cmd_reason == ALB_RSN_CAP || (lease_.in_total() > 0 && need > alloc - hyst));
+    const bool capped = cap_seen_ || out_.cmd_reason == ALB_RSN_CAP;
+    bool asks = (cfg & ALB_BORROW_EN) && (capped || (lease_.in_total() > 0 && need > alloc - hyst));
     xchg_.borrower = asks && (xchg_.side_en[kSideWest] || xchg_.side_en[kSideEast]);
-    bool lends = (cfg & ALB_LEND_EN) && (active_word(ALB_CAP_CFG) & 1) && alloc_from_transfer_ &&
-                 out_.cmd_reason != ALB_RSN_CAP;
+    bool lends = (cfg & ALB_LEND_EN) && (active_word(ALB_CAP_CFG) & 1) && alloc_from_transfer_ && !capped;
     if (lends) {
       int64_t margin = lend & 0xFFFF, most = lend >> 16;
       xchg_.surplus = static_cast<unsigned>(std::clamp<int64_t>(alloc - need - margin, 0, most));
     }
   }
+  cap_seen_ = !sample && (cap_seen_ || cap_now);
 
   // Messages of the previous port cycle, judged in this one against the flags before the re-arm
   unsigned dropped = borrow_judge(restart);

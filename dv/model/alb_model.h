@@ -438,6 +438,7 @@ class Model {
   bool taking_part_ = false;
   unsigned cap_pos_ = 0;  // cycles since the latest cap tick
   unsigned tick_count_ = 0;  // cap ticks since the latest sync
+  bool cap_seen_ = false;  // command reason CAP since the last exchange sample
   struct Exchange {
     bool live = false;
     unsigned tag = 0;

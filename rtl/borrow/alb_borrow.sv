@@ -131,6 +131,7 @@ module alb_borrow
   logic signed [  OFFSET_W-1:0] alloc_hyst_r;
   logic signed [  OFFSET_W-1:0] alloc_margin_r;
   logic                         capped_r;
+  logic                         cap_seen_r;  // reason CAP since the last sample
   logic                         loan_r;
   logic                         lend_ok_r;
 
@@ -157,9 +158,22 @@ module alb_borrow
       power_max_r       <= (i_p10 > i_p100) ? i_p10 : i_p100;
       alloc_hyst_r      <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.hyst));
       alloc_margin_r    <= $signed({1'b0, i_alloc}) - $signed(OFFSET_W'(i_cfg.lend_margin));
-      capped_r          <= i_cmd_reason == RSN_CAP;
+      capped_r          <= cap_seen_r || i_cmd_reason == RSN_CAP;
       loan_r            <= o_lease.g_in != '0;
-      lend_ok_r         <= i_cfg.lend_en && i_cap_en && i_alloc_mbox && i_cmd_reason != RSN_CAP;
+      lend_ok_r         <= i_cfg.lend_en && i_cap_en && i_alloc_mbox && !cap_seen_r
+          && i_cmd_reason != RSN_CAP;
+    end
+  end
+
+  // A capped decision anywhere in the lease counts, so that a cap that alternates between two
+  // P-states cannot hide from a single sample cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_seen_r <= 1'b0;
+    end else if (start) begin
+      cap_seen_r <= 1'b0;
+    end else if (i_cmd_reason == RSN_CAP) begin
+      cap_seen_r <= 1'b1;
     end
   end
 
