@@ -1036,10 +1036,13 @@ every ``i_gsync`` cycle, whether that sync restarts the grid or not. The
 first exchange after a sync therefore carries tag 1, and after any sync
 every instance that takes part agrees on the tag.
 
-Request. An instance asks when BORROW_EN is set and, from the values of
-T-66, either the command's reason is CAP, or it holds a loan that it uses:
-G_in of the current lease is above 0 and max(P10, P100) > A - BORROW_HYST
-(signed). It then sends REQ with R = BORROW_REQ on each side whose enable
+Request. An instance is capped in an exchange when the command's reason
+was CAP in any cycle after the previous exchange's T-66 (or after reset) up
+to and including this T-66. It asks when BORROW_EN is set and either it is
+capped, or, from the values of T-66, it holds a loan that it uses: G_in of
+the current lease is above 0 and max(P10, P100) > A - BORROW_HYST
+(signed). A cap that alternates between two P-states sets the reason to
+CAP only at some decisions, so a single sample cycle would miss it. It then sends REQ with R = BORROW_REQ on each side whose enable
 is set. An instance that sends a REQ is a borrower in this exchange and
 never grants in it. A REQ it receives is accepted and left unanswered.
 
@@ -1048,9 +1051,14 @@ GRANT on the same side in cycle T-48, also when the amount is 0. Its
 surplus is
 
 * S = clamp(A - max(P10, P100) - LEND_MARGIN, 0, LEND_MAX) from the values
-  of T-66, if LEND_EN and CAP_CFG.EN are set and A has come from a budget
-  transfer since reset (the transfer committed at a decision boundary),
+  of T-66, if LEND_EN and CAP_CFG.EN are set, A has come from a budget
+  transfer since reset (the transfer committed at a decision boundary) and
+  the instance is not capped in this exchange,
 * S = 0 otherwise.
+
+A lender that is capped needs its whole allocation, and its measured power
+is held near A - G_out by its own cap, so without the reason term it would
+keep lending G_out - LEND_MARGIN after its load rises.
 
 With one accepted REQ of amount R the grant is min(R, S). With a REQ on
 each side, each side's grant is min(R of that side, floor(S/2)). G_out of
@@ -1083,10 +1091,12 @@ A valid message on ``i_link`` of a side is dropped when:
 * the instance does not take part (not aligned by a sync), or the side's
   enable is clear,
 * it is a REQ outside cycles T-64 to T-50 of an exchange, carries another
-  tag, or is a second REQ on that side in the exchange,
-* it is a GRANT outside cycles T-48 to T-34, carries another tag, is a
-  second GRANT on that side in the exchange, or arrives on a side that was
-  sent no REQ in the exchange.
+  tag, or arrives on a side that already had a REQ accepted in the
+  exchange,
+* it is a GRANT outside cycles T-48 to T-34, carries another tag, arrives
+  on a side that already had a GRANT accepted in the exchange, or arrives
+  on a side that was sent no REQ in the exchange,
+* it is judged in the cycle of a restarting sync.
 
 Each drop increments the side's 16-bit counter in LINK_DROPS (saturating)
 from cycle c+2 for a message in cycle c. Each side has a LINK_ERR flag,
@@ -1095,7 +1105,7 @@ STATUS.LINK_ERR and logs LINK_ERR stamped c+2, data[0] for west and data[1]
 for east, both bits when both sides log in one cycle. The flag is set again
 at a cap tick T that completes an exchange in which nothing was dropped on
 that side in judging cycles T-66 to T-1. A drop judged in cycle T itself
-clears the flag in any case.
+is judged against the flag before the re-arm and leaves the flag clear.
 
 Lease events
 ~~~~~~~~~~~~
@@ -1572,8 +1582,9 @@ Where requests meet
      - the grant is lost with the reset; the lender keeps G_out to the end
        of the lease
    * - GRANT reaching an instance in reset or not yet aligned by a sync
-     - dropped and counted; a message on ``i_link`` in the first cycle
-       after reset is judged in the second and counted from the third
+     - lost without a count while ``i_rst_n`` is low; dropped and counted
+       once out of reset. A message on ``i_link`` in the first cycle after
+       reset is judged in the second and counted from the third
    * - mailbox transfer during a lease
      - A and E change at the next decision boundary, the lease amounts
        stay; E clamps at 0 if A < G_out (second bounded case)

@@ -23,6 +23,22 @@ cycle of a checked VID request to the cycle of its acknowledge or timeout
 and selects the guard set in the model's droop responder, so it is compared
 through the droop outputs.
 
+The model also runs the budget borrowing of its instance. It takes
+``i_link_w`` and ``i_link_e`` as the design's ports show them in every
+cycle, keeps its own cap-tick position and tag count, samples the exchange
+values at T-66, judges every message in the cycle after it shows on the
+port, and predicts ``o_link_w`` and ``o_link_e``, the lease, the effective
+budget E that the quantizer, the cap controller and telemetry use, the
+drop counters, LINK_ERR and LEASE. With BORROW_CFG at 0 and nothing on the
+link inputs it predicts the released behaviour. The model's self-test
+(``model_selftest``) joins model instances in a chain with 0 to 4 extra
+link stages and checks cases worked by hand from the specification: a lone
+grant, two requesters, request and grant windows one cycle either side,
+wrong tags, second messages on a side, LINK_ERR once per run and its
+re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
+during an exchange, the clamps of E, a capped lender, a lender whose
+mailbox was never written, a FREE_START instance and a reset in mid-lease.
+
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
 idle and draining the event log, so every record logged in the run is
@@ -38,7 +54,9 @@ Each cycle the testbench compares with the model:
 - ``o_cmd_valid``, ``o_cmd_pstate``, ``o_cmd_reason``, ``o_cmd_emerg``,
   ``o_issue_throttle``, the droop outputs, ``o_therm_req``,
   ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``;
-- every field of a valid telemetry record;
+- ``o_link_w`` and ``o_link_e``, taken at the design's ports, with the
+  link inputs fed to the model from the same ports;
+- every field of a valid telemetry record, including alloc, g_in and g_out;
 - ``o_pslverr`` of every access, and the read data of every register the
   model predicts (the sequencer busy bit of LIVE only while the sequencer is
   idle with nothing pending, the settled field of LIVE outside the window of
@@ -491,6 +509,9 @@ Decisions where the specification is open
 - An idle sequencer starts a transition on the command of the next cycle at
   the earliest, and waits for a retry after a lock timeout unless a redirect
   to a lower ratio replaces it.
+- A message on a link input while ``i_rst_n`` is low is lost with the input
+  register and is not counted. Counting starts with a message in the first
+  cycle after reset.
 - Three readings taken here were later written into the specification:
   REDIRECT is stamped in the cycle after the lower command first shows
   (lock_tmo_redirect checks that cycle), a lock with the current tag in the
@@ -509,6 +530,13 @@ time, a thermal RC network, margin monitors driven by a current-step model,
 and an activity generator built from inference phases. Each instance has its
 own reset, APB driver, budget mailbox and plants. It runs only under
 Verilator, because it is a C++ program.
+
+The instances are joined in a chain through their link ports. The east side
+of instance i feeds the west side of instance i+1 and the other way round,
+and the outer sides of instances 0 and 3 are tied to 0. Every link direction
+carries 0 to 4 extra register stages, the specification's maximum, chosen
+per run with ``+link_delay=N`` (0 by default). ``alb_quad.sv`` also brings
+out what each instance receives, so the harness sees both ends of a link.
 
 Every instance has its own copy of the transaction-level model in
 ``dv/model``, the one that ``tb_top`` steps through DPI-C, with sequencer
@@ -536,7 +564,8 @@ the model:
   model's boundary
 - ``o_issue_throttle``, ``o_droop_stretch``, ``o_droop_throttle``,
   ``o_therm_req``, ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``
-- every field of each telemetry record
+- every field of each telemetry record, the allocation and lease amounts
+  included
 - ``o_pslverr`` of every APB access, and the read data of every register
   whose value the model fixes in that cycle, under the model's mask
   (EVT_COUNT, STATUS.EVT_OVF and the sequencer busy bit of LIVE included)
@@ -592,6 +621,39 @@ independently of the model:
 - estimator reads against the fixed-point and double-precision models
 - instances with the same sync history load their commands in the same
   cycles
+
+Borrowing checks
+~~~~~~~~~~~~~~~~
+
+A lease tracker per instance follows the exchange from the link ports alone.
+It works out the cap ticks and the tag from the harness's timebase and
+judges every received message by the rules of "Dropped messages". It fails
+a test on a message sent outside the REQ slot (T-64) or the GRANT slot
+(T-48), a wrong tag, a REQ with a side or BORROW_EN clear or an amount other
+than BORROW_REQ, a GRANT from a borrower or to a side whose REQ was not
+accepted, an accepted REQ left unanswered, and a GRANT above LEND_MAX, its
+half share or the REQ. A GRANT above 0 from a lender without LEND_EN,
+CAP_CFG.EN or a budget written since reset fails too. The lease the
+tracker derives must match the telemetry of every decision: ``g_in``,
+``g_out``, ``alloc`` against the harness's own allocation, and the budget
+field against clamp(A - G_out + G_in, 0, 0xFFFFF).
+
+The conservation check runs at every cap tick once the records of that tick
+are in. The sum of the telemetry budget fields must not exceed the sum of
+the budgets that the harness's allocator handed out. An instance whose
+allocation has not come from a transfer since reset counts its handed-out
+budget on both sides, so it drops out of the comparison, and an unwritten
+mailbox never backs a loan. Two excesses are allowed, each exactly:
+
+- the G_out that a lender sent for the lease starting at this tick and then
+  lost to a reset
+- G_out - A for a lender whose allocation at this tick is below its G_out
+
+Any other excess fails the test with the tick and the three sums. Each test
+prints how many cap ticks were checked, how many were skipped because a
+decision was abandoned, and the largest accounted excess. The check sees
+the budgets of cap ticks only, so an excess inside a lease (a lender reset
+after T) is not measured, only that it has gone by the next tick.
 
 Harness tests
 ~~~~~~~~~~~~~
@@ -668,6 +730,78 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
      - Register reads and writes completing in S0, in later sync cycles, in
        the cycle of a restarting sync and in a boundary with a commit.
        Marked as a known failure (see below).
+   * - borrow_b1
+     - Known failure (see below). A capped instance beside an idle lender. Its need is measured
+       uncapped, then A is set 2.8 W below it with R = 3 W. The first REQ
+       must come at the first exchange after the first CAP command and the
+       loan must start at that tick. From 300 us on, for 1 ms, the 100 us
+       average must stay within 3% of E, the command within one P-state in
+       every 100 us block and E constant. With ``+trace=1`` the borrower's
+       telemetry is printed at every decision from the loan on, beside the
+       harness's own 100 us average and the steady need of the load.
+   * - borrow_b1_direct
+     - Known failure (see below). The set-up of borrow_b1 with borrowing
+       off. The same E (A + 3 W) is written through the mailbox one cap
+       tick after the first CAP command, and the same checks run from
+       300 us after it is in force.
+   * - borrow_b1_settled
+     - Known failure (see below). The case of borrow_b1 from a settled cap.
+       The need at P15 is read warm, after 1 ms at load, and A is set
+       2.5 W below it, so E = A + 3 W lies 0.5 W above it. The borrower
+       runs capped at A with borrowing off for 600 us before BORROW_CFG is
+       committed. It must ask at the first exchange after the commit and be
+       granted. Every lease must then carry the full loan, E must stay at
+       A + R, and from 300 us after the first loan, for ten 100 us blocks,
+       every block average must be within 3% of E and the command must
+       span at most one P-state.
+   * - borrow_cap_target
+     - The cap target under borrowing where the cap binds. The borrower
+       runs a full load with A 38 W, capped between P13 and P14, and
+       borrows R = 3 W from an idle lender (E 41 W, against a need of
+       46.7 W at P15). From 300 us after the first lease with a loan, for
+       ten 100 us blocks, every block average must be within 3% of E, the
+       command must span at most one P-state in every block, and E must
+       stay at A + R from the first loan on.
+   * - borrow_lender_step
+     - The lender's load steps from idle to full. It must stop lending
+       within 200 us, lend nothing more while loaded and hold its own
+       budget within 3% from 300 us after the step.
+   * - borrow_two_ask
+     - Both neighbours ask one lender. It must lend to both sides, neither
+       above half of LEND_MAX.
+   * - borrow_all_capped
+     - Every instance capped with borrowing and lending on. Requests are
+       sent and no GRANT is.
+   * - borrow_reset_each
+     - Each instance reset alone in mid-lease, in its own phase, each reset
+       ending in the cycle a REQ or GRANT reaches it, with one extra link
+       stage. Lender 1 is reset after its GRANT (first bounded case),
+       borrowers 0 and 2 after their REQ, lender 3 inside a lease. A sync on
+       the grid realigns each.
+   * - borrow_realign
+     - The middle lender reset and realigned by a sync on the grid for its
+       neighbours. Lending on both its links must resume, and LINK_ERR must
+       be logged at most twice (once per side) for the run of drops while it
+       was unaligned. Then instance 0 is reset and aligned by FREE_START with
+       no sync to follow, and must run no exchange.
+   * - borrow_resync
+     - At PERIOD 3, a restarting sync 40 cycles before a cap tick and one on
+       a cap tick that is no period boundary. Every lease must end at each
+       sync and loans must start again later.
+   * - borrow_latency4, borrow_latency2
+     - borrow_b1's exchange with 4 and 2 extra link stages.
+   * - borrow_b3
+     - A lender reset after its GRANT, then its allocation lowered below its
+       G_out at the tick that starts a lease and inside another lease. Both
+       bounded cases must be seen at a cap tick and accounted.
+   * - borrow_b4
+     - 3 ms with a lender whose surplus is about 2 W against two REQs of
+       3 W. The lender's log is not read during the run, and EVT_COUNT must
+       show no dropped event before the final drain. LEASE records are
+       counted.
+   * - borrow_b5
+     - A lender whose mailbox was never written, and one with CAP_CFG.EN
+       clear, must answer every REQ with a GRANT of 0.
 
 Results
 ~~~~~~~
@@ -871,6 +1005,60 @@ Four harness tests are marked as known failures in the manifest.
   read completing in S0 returns 0, as PERIOD_ACT and BUDGET_ACT return
   their old values in a sync or boundary cycle. The design returns 1 in S0.
   The case stays open until the specification settles it.
+
+Three borrowing tests are marked as known failures as well. In each the
+design and the model agree in every compared value, so each is a missed
+check rather than a mismatch. The figures of the first two were measured
+by ``make test TESTS='borrow_b1'`` and those of borrow_b1_settled by
+``make test TESTS='borrow_b1_settled|borrow_lender_step'``. All three
+manifest lines set ``+trace=1``.
+
+- borrow_b1. The uncapped need is read as 37.2 W, so A is 34.4 W and E
+  37.4 W. Once the junction has warmed, the steady need at P15 is 37.8 W,
+  so the cap binds after the loan as well, and in the end it holds the
+  100 us average at 37.25 W (0.4% below E) by alternating P14 and P15.
+  The loan starts 20 us after the budget cut from 60 W, while the cap
+  ceiling is falling to P11. One lease, at 50 us, carries no loan. The
+  command's reason was POLICY at T-66 and P100 read 29.8 W, below
+  A - BORROW_HYST (33.9 W), and as no REQ was sent, P10 was below it too.
+  The policy proposes P15 at every decision after 40 us,
+  so the shortfall comes from the cap ceiling. With E just below the need
+  at P15 the error is small, and the integrator rises only on the ticks
+  where the ceiling sets the command, so the ceiling keeps returning to
+  P14 with reason CAP while P100 is below E. The 100 us average is 35.4 W
+  at 330 us (5.3% below E) and stays more than 3% below E until about
+  460 us.
+- borrow_b1_direct. Without borrowing the same sequence of a cut and a
+  raise through the mailbox gives the same slow climb. The average is
+  36.0 W at 300 us (3.7% below the raised budget) and comes within 3% at
+  about 470 us. The miss therefore belongs to the cap loop after two
+  budget steps 10 us apart near the top P-state, not to borrowing, and
+  the released cap_step tests do not reach this case because their
+  budgets sit far below the need at P15.
+- borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and
+  E 38.3 W. Capped at A, the borrower holds its average 0.2% above A by
+  alternating P14 (reason CAP) and P15 (reason POLICY). Without a loan it
+  asks only when the reason sampled at T-66 is CAP, and the first two
+  exchanges after the commit sampled P15 with reason POLICY, so the first
+  REQ comes at the third exchange, 30 us after the commit. It is granted
+  at once. Every other check passes. All 130 leases from the first loan
+  carry the full 3 W, E stays at 38.3 W, and the worst block average is
+  2.8% below E (P14 to P15 in that block, P15 alone in the others, at
+  1.2% below E).
+
+Under ``make test TESTS='borrow_cap_target'`` borrow_cap_target
+passes. Its worst 100 us block average is 1.45% from E,
+its worst sliding 100 us average, sampled every microsecond, is 2.3%, and
+the command spans P14 to P15 in every block. Under ``make test
+TESTS='borrow_b1_settled|borrow_lender_step'`` borrow_lender_step passes
+as well, because a lender whose command reason is CAP has no surplus. Its
+first lease with G_out = 0 starts 40 us after the load step, at the fourth
+exchange sampled after it. The policy raises the lender from P2 to P3, P5
+and P6 at the decisions of 0 to 30 us, and LIVE shows a cap ceiling of P6
+at every exchange after the step, so the reason becomes CAP at the 30 us
+decision and the next exchange grants 0. P10 had then reached only 9.8 W
+of its 20 W allocation, so without the reason term it would still lend
+LEND_MAX. It holds its own budget within 1.6%.
 
 Coverage
 --------

@@ -45,6 +45,8 @@ struct Config {
   int slew_cps = 4, settle_margin = 40, lock_timeout = 2000;
   int k_p10 = 3, k_p100 = 6, k_p1ms = 10, k_util = 3;
   int droop_hyst = 2, droop_hold = 64;
+  bool borrow_en = false, lend_en = false, west_en = false, east_en = false;
+  int borrow_req = 0, borrow_hyst = 0, lend_margin = 0, lend_max = 0;
   int th[kMonitors][3];   // level 1 to 3
   int gth[kMonitors][3];  // guard set
   std::array<int, kEvents> weight;
@@ -60,7 +62,8 @@ int vid_pstate(const Config &config, int vid);  // highest P-state whose VID <= 
 uint32_t crc32(const uint8_t *data, size_t length);
 uint8_t policy_rom_entry(unsigned index);
 
-// Telemetry record fields (tel_rec_t, 129 bits)
+// Telemetry record fields (tel_rec_t, 192 bits)
+constexpr int kTelWords = 6;
 struct Telemetry {
   int instance_id;
   uint64_t ts;
@@ -68,6 +71,7 @@ struct Telemetry {
   int reason, cmd, settled, cap_ceil, temp;
   uint32_t p100, budget;
   int drops;
+  uint32_t alloc, g_in, g_out;
 };
 
 Telemetry unpack_telemetry(const uint32_t *words);
