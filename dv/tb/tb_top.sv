@@ -269,8 +269,6 @@ module tb_top;
   logic tel_valid;
   logic tel_ready = 1'b0;
   tel_rec_t tel_data;
-  link_msg_t link_w;
-  link_msg_t link_e;
   logic cmd_valid;
   pstate_t cmd_pstate;
   logic [REASON_W-1:0] cmd_reason;
@@ -355,10 +353,6 @@ module tb_top;
       .o_tel_valid     (tel_valid),
       .i_tel_ready     (tel_ready),
       .o_tel_data      (tel_data),
-      .o_link_w        (link_w),
-      .i_link_w        ('0),
-      .o_link_e        (link_e),
-      .i_link_e        ('0),
       .o_cmd_valid     (cmd_valid),
       .o_cmd_pstate    (cmd_pstate),
       .o_cmd_reason    (cmd_reason),
