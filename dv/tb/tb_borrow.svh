@@ -65,7 +65,7 @@
   logic alloc_written = 1'b0, pending_written = 1'b0;
   longint effective = POWER_MAX;
   longint lease_in[N_SIDE], lease_out[N_SIDE];
-  longint drops_total[N_SIDE], drops_lag[N_SIDE], drops_seen[N_SIDE];
+  longint drops_total[N_SIDE], drops_lag[N_SIDE];
   longint last_drop[N_SIDE];  // i_link cycle of the latest drop
   logic link_armed[N_SIDE];
   logic link_err_sticky = 1'b0;
@@ -74,11 +74,14 @@
   tel_borrow_t tel_expected[longint];
   longint tel_checked_ts = -1;
   int borrow_checks = 0;
+  int loan_requests = 0;  // exchanges asked for a loan in use, without a cap
   longint power_10 = 0, power_100 = 0;  // estimator values sampled in T-66, set by the test
   int checker_period = 4;  // PERIOD in force, set by the test
   longint gtime_offset = 0;
 
   // Exchange in progress
+  logic capped_seen = 1'b0;  // reason CAP since the last sample
+  link_msg_t held_msg[N_SIDE];  // messages of the last cycle, judged in this one
   logic xchg_active = 1'b0;
   longint xchg_tick = 0;
   logic [1:0] xchg_tag = '0;
@@ -142,7 +145,9 @@
     pending_written = 1'b0;
     effective = POWER_MAX;
     xchg_active = 1'b0;
+    capped_seen = 1'b0;
     for (int s = 0; s < N_SIDE; s++) begin
+      held_msg[s] = '0;
       lease_in[s] = 0;
       lease_out[s] = 0;
       drops_total[s] = 0;
@@ -203,10 +208,10 @@
   end
 
   // LINK CHECKER
-  task automatic judge(input int side, input link_msg_t msg, input longint at);
+  task automatic judge(input int side, input link_msg_t msg, input longint at, input logic restart);
     logic drop;
     drop = 1'b0;
-    if (!sync_seen || !side_enabled(side) || !xchg_active) drop = 1'b1;
+    if (!sync_seen || !side_enabled(side) || !xchg_active || restart) drop = 1'b1;
     else if (msg.kind == LINK_REQ) begin
       if (at < xchg_tick - REQ_OPEN || at > xchg_tick - REQ_CLOSE || msg.tag != xchg_tag ||
           req_seen[side])
@@ -331,11 +336,9 @@
         if (tel_data.g_out !== want.g_out) borrow_fail("tel.g_out", want.g_out, tel_data.g_out);
       end
     end
-    for (int s = 0; s < N_SIDE; s++) drops_lag[s] = drops_seen[s];
 
     if (!rst_n) begin
       checker_reset();
-      for (int s = 0; s < N_SIDE; s++) drops_seen[s] = 0;
     end else begin
       // Syncs and the grid
       restart = 1'b0;
@@ -351,6 +354,20 @@
         sync_seen  = 1'b1;
         tag_origin = at;
       end
+      // Messages of the last cycle, judged in this one against the flags before a re-arm
+      log_sides = '0;
+      for (int s = 0; s < N_SIDE; s++)
+      if (held_msg[s].valid) begin
+        count_before = drops_total[s];
+        judge(s, held_msg[s], at - 1, restart);
+        if (drops_total[s] != count_before && link_armed[s]) begin
+          link_armed[s] = 1'b0;
+          log_sides[s]  = 1'b1;
+        end else if (drops_total[s] != count_before) link_armed[s] = 1'b0;
+      end
+      if (log_sides != 0)
+        expected_events.push_back(link_event(at + 1, EVT_LINK_ERR, {14'h0, log_sides}));
+
       tick = (sync_seen || free_aligned) && (at - grid_origin) % CAP_TICK == 0;
       period_bnd = (sync_seen || free_aligned) && (at - grid_origin) % (1000 * checker_period) == 0;
 
@@ -359,7 +376,7 @@
         else begin
           start_lease(1'b1, at);
           for (int s = 0; s < N_SIDE; s++)
-          if (last_drop[s] < at - 67) link_armed[s] = 1'b1;
+          if (last_drop[s] < at - SAMPLE_AT - 1) link_armed[s] = 1'b1;
         end
         xchg_active = 1'b0;
         last_tick = at;
@@ -367,16 +384,19 @@
       if (tick || period_bnd) decision_boundary(at, period_bnd);
 
       // Exchange: values of T-66
+      if (cmd_reason == RSN_CAP) capped_seen = 1'b1;
       if (sync_seen && (at - grid_origin) % CAP_TICK == CAP_TICK - SAMPLE_AT) begin
         xchg_active  = 1'b1;
         xchg_tick    = at + SAMPLE_AT;
         xchg_tag     = tag_of(xchg_tick);
         power_max    = power_10 > power_100 ? power_10 : power_100;
-        xchg_asks    = active_cfg[0] && (cmd_reason == RSN_CAP ||
+        xchg_asks    = active_cfg[0] && (capped_seen ||
             lease_in[SIDE_W] + lease_in[SIDE_E] > 0 && power_max > alloc - longint'(active_req[31:16]));
         xchg_request = longint'(active_req[15:0]);
-        xchg_surplus = active_cfg[1] && active_cap_en && alloc_written ?
+        xchg_surplus = active_cfg[1] && active_cap_en && alloc_written && !capped_seen ?
             clamp(alloc - power_max - longint'(active_lend[15:0]), 0, longint'(active_lend[31:16])) : 0;
+        if (xchg_asks && !capped_seen) loan_requests++;
+        capped_seen = 1'b0;
         for (int s = 0; s < N_SIDE; s++) begin
           req_sent[s]   = xchg_asks && side_enabled(s);
           req_seen[s]   = 1'b0;
@@ -401,20 +421,6 @@
         end
       end
 
-      // Messages on i_link, judged in the next cycle
-      log_sides = '0;
-      for (int s = 0; s < N_SIDE; s++)
-      if (link_in[s].valid) begin
-        count_before = drops_total[s];
-        judge(s, link_in[s], at);
-        if (drops_total[s] != count_before && link_armed[s]) begin
-          link_armed[s] = 1'b0;
-          log_sides[s]  = 1'b1;
-        end else if (drops_total[s] != count_before) link_armed[s] = 1'b0;
-      end
-      if (log_sides != 0)
-        expected_events.push_back(link_event(at + 2, EVT_LINK_ERR, {14'h0, log_sides}));
-
       // Budget mailbox and configuration writes
       if (budget_valid && budget_ready) begin
         alloc_pending   = longint'(budget);
@@ -437,7 +443,10 @@
         endcase
       end
     end
-    for (int s = 0; s < N_SIDE; s++) drops_seen[s] = drops_total[s];
+    for (int s = 0; s < N_SIDE; s++) begin
+      drops_lag[s] = drops_total[s];
+      held_msg[s]  = rst_n ? link_in[s] : '0;
+    end
   end
 
   // Records popped from the log, by whoever reads it

@@ -2,13 +2,11 @@
 
   int auto_grant[N_SIDE] = '{-1, -1};  // neighbour answers every REQ with this amount, -1 off
   int auto_grant_delay = 0;
-  int loan_asks = 0;  // REQs sent with a reason other than CAP
 
   // Neighbour as lender: a GRANT 16 cycles after each REQ seen on o_link, plus the delay
   always @(posedge clk) begin
     for (int s = 0; s < N_SIDE; s++)
     if (borrow_check && rst_n && link_out[s].valid && link_out[s].kind == LINK_REQ) begin
-      if (cmd_reason != RSN_CAP && s == SIDE_W) loan_asks++;
       if (auto_grant[s] >= 0) begin
         link_slot_t slot;
         slot.cycle = link_cycle + 1 + 16 + auto_grant_delay;
@@ -186,7 +184,7 @@
       if (k >= 12) break;
     end
     $display("[%s] borrowing checks %0d, link records %0d, loan requests %0d", test_name,
-             borrow_checks, seen_events.size(), loan_asks);
+             borrow_checks, seen_events.size(), loan_requests);
     require(borrow_checks > 0, "no borrowing register or telemetry compared");
   endtask
 
@@ -222,7 +220,8 @@
     longint request[4] = '{1500, 9000, 60000, 800};
     int delay[4] = '{0, 4, 2, 1};
     borrow_start(1'b0, 4);
-    event_sum = 64;
+    // Low utilization keeps the policy lowering, so the cap never sets the reason and S stays open.
+    event_sum = 16;
     margin = 700;
     most = 4000;
     borrow_configure(ALB_LEND_EN | ALB_WEST_EN | ALB_EAST_EN, 32'h0, {16'(most), 16'(margin)});
@@ -322,7 +321,7 @@
     commit();
     transfer(40000);
     wait_cycles(8 * CAP_TICK);
-    require(loan_asks > 0, "no REQ sent for a loan in use");
+    require(loan_requests > 0, "no REQ sent for a loan in use");
 
     // Narrow hysteresis: below A - BORROW_HYST the loan is not in use and asking stops
     phase = "loan not in use";
