@@ -261,6 +261,74 @@ Tests
    * - resync
      - Syncs on a full boundary, on a plain grid step, in B+1 to B+15, in
        B+16 and off the grid.
+   * - borrow_lend_one
+     - The instance lends on one REQ at a time: GRANT of min(R, S) at T-48
+       with S from A, P10, P100, LEND_MARGIN and LEND_MAX of T-66, with S
+       at LEND_MAX, below R and 0, and 0 to 4 extra link stages. Lease
+       registers and E are read at T+1.
+   * - borrow_lend_two
+     - REQs on both sides get min(R, floor(S/2)) each, with S even and odd.
+       Then the instance is capped and asks, and a REQ it receives in the
+       same exchange is accepted and left unanswered.
+   * - borrow_ask
+     - A capped instance sends REQ of R at T-64 on both sides. GRANTs at
+       T-48 and T-34, one above R, give G_in and E = A + G_in. Then the cap
+       is lifted and a wide BORROW_HYST keeps a loan in use asking, until
+       a narrow one stops it.
+   * - borrow_windows
+     - REQs at T-65, T-64, T-50 and T-49 and GRANTs at T-49, T-48, T-34 and
+       T-33, wrong tags, second messages, a disabled side and a GRANT to a
+       lender. LINK_DROPS is read before and at c+2, LINK_ERR is logged once
+       per run and again after a clean exchange, with STATUS bit 13 and
+       ``o_irq``.
+   * - borrow_first_cycle
+     - Link messages in the first and second cycle after a reset, counted
+       from the third, then an instance aligned by FREE_START that sends
+       nothing and drops REQs until its first sync, and lends after it.
+   * - borrow_tag_sync
+     - Tags 1, 2, 3, 0, 1 after a sync, a wrong tag on the other side each
+       time, and the count restarting at a sync on a cap tick.
+   * - borrow_resync
+     - PERIOD 3 so that a cap tick can restart. Restarting syncs at T-58,
+       T-40, T-1 and at T itself end the lease in force, start none, and
+       drop the late messages of the abandoned exchange.
+   * - borrow_commit
+     - PERIOD 1. A commit at the tick that starts a lease leaves the lease
+       as agreed and applies from the next exchange. Transfers inside a
+       lease change E at the next grid step, with E clamped at 0 when A is
+       below G_out.
+   * - borrow_b5
+     - A lender whose mailbox was never written, one with CAP_CFG.EN clear
+       and one with LEND_EN clear all grant 0, and one with a written budget
+       grants R.
+   * - borrow_lease_evt
+     - Lease flags that start, change amount, add a side, lose a side and
+       end, then a lender with S below R whose G_out moves at every tick
+       without a LEASE record.
+   * - borrow_off
+     - BORROW_CFG at 0 with random REQs and GRANTs on both links every few
+       cycles, budget updates and register traffic. ``o_link`` stays 0, E
+       equals A, every message is counted as a drop and LINK_ERR is logged
+       once per side.
+
+Borrowing tests in tb_top
+-------------------------
+
+The borrowing tests (``dv/tb/tb_borrow.svh`` and ``tb_borrow_tests.svh``)
+play both neighbours. A script places a REQ or GRANT with a tag and amount
+in a cycle counted from the next cap tick, plus 0 to 4 cycles for extra
+link stages, and an automatic lender can answer every REQ the instance
+sends. Besides the model compare, a link checker in the testbench keeps
+its own copy of the exchange rules of the interface specification for one
+instance: alignment and the tag count, the values sampled at T-66 (the
+estimator powers come from POWER_10US and POWER_100US read between T-336
+and T-66, where they hold), the windows, drops and LINK_ERR flags, the
+lease and E. It compares ``o_link`` in every cycle, every read of
+BUDGET_EFF, LEASE_W, LEASE_E and LINK_DROPS (read at random in the
+background), the borrowing fields of every telemetry record, and at the end
+of the test the LEASE and LINK_ERR records with their full timestamps. The
+checker reads the command reason from ``o_cmd_reason`` and the allocation
+from the mailbox port, both of which the model compare covers.
 
 Estimator and droop responder testbenches
 -----------------------------------------
