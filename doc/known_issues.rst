@@ -59,15 +59,6 @@ Verification
   3.7% below at 300 to 330 us). The released cap_step tests never place a
   budget this close to the need at P15. Figures and the trace are in
   ``doc/verification.rst``.
-* harness borrow_b1_settled sends its first REQ at the third exchange
-  after BORROW_CFG is committed, not the first. Capped at A, the borrower
-  alternates P14 (reason CAP) and P15 (reason POLICY), and without a loan
-  it asks only when the reason sampled at T-66 is CAP. Once granted it
-  keeps the loan in every lease and meets the cap target.
-* A borrower whose own cap has pushed its power below A - BORROW_HYST, with
-  reason POLICY at T-66, sends no REQ and loses its loan for one lease. In
-  borrow_b1 this happens once, 50 us after the first loan. The checks of E
-  being steady start 300 us after the loan, so they do not see it.
 * The cap gains (KP 256, KI 48) were chosen for a plant gain of about 3.5 W
   per P-state with the reset estimator weights. A cluster with a very
   different gain converges more slowly. At a 160 us period a lowering by

@@ -745,7 +745,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        tick after the first CAP command, and the same checks run from
        300 us after it is in force.
    * - borrow_b1_settled
-     - Known failure (see below). The case of borrow_b1 from a settled cap.
+     - The case of borrow_b1 from a settled cap.
        The need at P15 is read warm, after 1 ms at load, and A is set
        2.5 W below it, so E = A + 3 W lies 0.5 W above it. The borrower
        runs capped at A with borrowing off for 600 us before BORROW_CFG is
@@ -981,7 +981,8 @@ compared for value and tag, and every change for its cycle window.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four harness tests are marked as known failures in the manifest.
+Four harness tests are marked as known failures in the manifest, two from
+the event log and two from borrowing.
 
 - droop_latency_log and model_random_log. With the FIFO full and EVT_LO
   reads freeing one slot at a time while events keep arriving, the design
@@ -994,33 +995,19 @@ Four harness tests are marked as known failures in the manifest.
   specification gives no cycle for EVT_OVF after a drop. Commands,
   telemetry, the sequencer ports and every register read agree in both
   runs, and every record agrees in model_random_log.
-- patch_ctrl_together. The specification has bits written together act in
-  the order CANCEL, REVERT, ARM, the newest winning, so ARM written with
-  REVERT or CANCEL starts a check, and REVERT written with CANCEL leaves a
-  pending revert. The design lets CANCEL win over both and REVERT over ARM.
-  The model follows the specification.
-- sync_cycle_access. The specification does not say from which cycle
-  LIVE.aligned reads 1. The model follows the conventions, in which a
-  register loaded from an input of cycle c shows the new value in c+1, so a
-  read completing in S0 returns 0, as PERIOD_ACT and BUDGET_ACT return
-  their old values in a sync or boundary cycle. The design returns 1 in S0.
-  The case stays open until the specification settles it.
-
-Three borrowing tests are marked as known failures as well. In each the
-design and the model agree in every compared value, so each is a missed
-check rather than a mismatch. The figures of the first two were measured
-by ``make test TESTS='borrow_b1'`` and those of borrow_b1_settled by
-``make test TESTS='borrow_b1_settled|borrow_lender_step'``. All three
-manifest lines set ``+trace=1``.
+Two borrowing tests are marked as known failures. In each the design and
+the model agree in every compared value, so each is a missed check rather
+than a mismatch. The figures were measured by ``make test
+TESTS='borrow_b1'``, and both manifest lines set ``+trace=1``.
 
 - borrow_b1. The uncapped need is read as 37.2 W, so A is 34.4 W and E
   37.4 W. Once the junction has warmed, the steady need at P15 is 37.8 W,
   so the cap binds after the loan as well, and in the end it holds the
   100 us average at 37.25 W (0.4% below E) by alternating P14 and P15.
   The loan starts 20 us after the budget cut from 60 W, while the cap
-  ceiling is falling to P11. One lease, at 50 us, carries no loan. The
-  command's reason was POLICY at T-66 and P100 read 29.8 W, below
-  A - BORROW_HYST (33.9 W), and as no REQ was sent, P10 was below it too.
+  ceiling is falling to P11. Every lease carries the loan. Before design
+  review R5-2 the lease at 50 us carried none, because the reason was
+  POLICY at T-66 and P100 (29.8 W) was below A - BORROW_HYST.
   The policy proposes P15 at every decision after 40 us,
   so the shortfall comes from the cap ceiling. With E just below the need
   at P15 the error is small, and the integrator rises only on the ticks
@@ -1035,16 +1022,17 @@ manifest lines set ``+trace=1``.
   budget steps 10 us apart near the top P-state, not to borrowing, and
   the released cap_step tests do not reach this case because their
   budgets sit far below the need at P15.
-- borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and
-  E 38.3 W. Capped at A, the borrower holds its average 0.2% above A by
-  alternating P14 (reason CAP) and P15 (reason POLICY). Without a loan it
-  asks only when the reason sampled at T-66 is CAP, and the first two
-  exchanges after the commit sampled P15 with reason POLICY, so the first
-  REQ comes at the third exchange, 30 us after the commit. It is granted
-  at once. Every other check passes. All 130 leases from the first loan
-  carry the full 3 W, E stays at 38.3 W, and the worst block average is
-  2.8% below E (P14 to P15 in that block, P15 alone in the others, at
-  1.2% below E).
+borrow_b1_settled passes under ``make test TESTS='borrow_b1_settled'``.
+The warm need at P15 is 37.8 W, so A is 35.3 W and E 38.3 W. Capped at A,
+the borrower holds its average 0.2% above A by alternating P14 (reason
+CAP) and P15 (reason POLICY). It asks at the first exchange after the
+commit, because a CAP decision anywhere since the previous exchange counts
+(design review R5-2), and is granted at once. All 130 leases from the
+first loan carry the full 3 W, E stays at 38.3 W, and the worst block
+average is 2.9% below E (P14 to P15 in that block, P15 alone in the
+others, at 1.2% below E). Before R5-2 the first REQ came at the third
+exchange, because the first two sampled a P15 decision with reason
+POLICY.
 
 Under ``make test TESTS='borrow_cap_target'`` borrow_cap_target
 passes. Its worst 100 us block average is 1.45% from E,

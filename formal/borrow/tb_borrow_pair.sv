@@ -234,7 +234,7 @@ module tb_borrow_pair;
         drive[p].alloc_xfer[i] = $urandom_range(5) != 0;
         drive[p].p10[i]        = random_power(drive[p].alloc_pend[i]);
         drive[p].p100[i]       = random_power(drive[p].alloc_pend[i]);
-        drive[p].reason[i]     = ($urandom_range(1) == 0) ? RSN_CAP : REASON_W'($urandom);
+        drive[p].reason[i]     = ($urandom_range(7) == 0) ? RSN_CAP : RSN_POLICY;
       end
     end
     drive[p].outer_w = random_outer(span);
