@@ -72,8 +72,8 @@ Verification
 Not built
 ---------
 
-* The later hardware work of the requirements is not built: budget
-  borrowing between neighbouring instances, pre-emptive stretch from
-  tensor-engine issue hints, closed-loop Vmin trim from the margin
-  monitors, per-state visit counters for policy retraining and
-  authenticated patch tables. Release 1.0 has none of them.
+* The later hardware work of the requirements is built only in part.
+  Budget borrowing between neighbouring instances is built. Pre-emptive
+  stretch from tensor-engine issue hints, closed-loop Vmin trim from the
+  margin monitors, per-state visit counters for policy retraining and
+  authenticated patch tables are not.

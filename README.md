@@ -7,8 +7,9 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This is release 1.0 (VERSION register 0x00010000). It has every feature
-below; what is still open is listed in `doc/known_issues.rst`.
+This is release 1.1 (VERSION register 0x00010100): release 1.0 with budget
+borrowing between neighbouring instances added, off after reset. It has
+every feature below; what is still open is listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -60,6 +61,13 @@ below; what is still open is listed in `doc/known_issues.rst`.
 - APB4 registers with shadowed configuration committed on request at a
   period boundary, a 128-record timestamped event log and 48-bit residency
   histograms.
+- Budget borrowing: two link ports to the west and east neighbours carry a
+  request and grant exchange in the last 66 cycles before each cap tick. A
+  capped instance borrows budget that an idle neighbour leaves unused for
+  exactly one 10 us lease, and its effective budget (allocation less lent
+  plus borrowed) replaces the allocation in the decision path. The sum of
+  effective budgets never exceeds the sum handed out, except in two
+  bounded cases (a lender reset, an allocation cut below the amount lent).
 
 ## Layout
 
