@@ -282,8 +282,9 @@ Tests
        per run and again after a clean exchange, with STATUS bit 13 and
        ``o_irq``.
    * - borrow_first_cycle
-     - Link messages in the first and second cycle after a reset, counted
-       from the third, then an instance aligned by FREE_START that sends
+     - Link messages in the last two cycles of a reset, lost without a
+       count, and in the first and second cycle after it, counted from the
+       third, then an instance aligned by FREE_START that sends
        nothing and drops REQs until its first sync, and lends after it.
    * - borrow_tag_sync
      - Tags 1, 2, 3, 0, 1 after a sync, a wrong tag on the other side each

@@ -1,9 +1,7 @@
   // BUDGET BORROWING: NEIGHBOUR DRIVER AND LINK CHECKER
 
-  // The testbench plays both neighbours. The checker below follows the exchange rules of one
-  // instance with its own state, apart from the C++ model, and compares o_link, BUDGET_EFF,
-  // LEASE_W, LEASE_E, LINK_DROPS, the borrowing fields of telemetry and the LEASE and LINK_ERR
-  // records with it.
+  // The checker keeps its own exchange state, apart from the C++ model, so that a fault shared by
+  // the model and the design still shows.
 
   localparam int CAP_TICK = 4000;
   localparam logic [11:0] ALB_BUDGET_EFF = 12'h044;

@@ -425,6 +425,8 @@
     @(negedge clk);
     rst_n <= 1'b0;
     first = link_cycle + 1 + 6;
+    send_at(SIDE_E, LINK_REQ, 2'd1, 100, first - 2);
+    send_at(SIDE_W, LINK_GRANT, 2'd1, 100, first - 1);
     send_at(SIDE_W, LINK_REQ, 2'd1, 100, first);
     send_at(SIDE_E, LINK_GRANT, 2'd1, 100, first + 1);
     repeat (6) @(negedge clk);
