@@ -853,7 +853,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        be logged at most twice (once per side) for the run of drops while it
        was unaligned. Then instance 0 is reset and aligned by FREE_START with
        no sync to follow, and must run no exchange.
-   * - borrow_resync
+   * - borrow_chain_resync
      - At PERIOD 3, a restarting sync 40 cycles before a cap tick and one on
        a cap tick that is no period boundary. Every lease must end at each
        sync and loans must start again later.
@@ -868,7 +868,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        3 W. The lender's log is not read during the run, and EVT_COUNT must
        show no dropped event before the final drain. LEASE records are
        counted.
-   * - borrow_b5
+   * - borrow_chain_b5
      - A lender whose mailbox was never written, and one with CAP_CFG.EN
        clear, must answer every REQ with a GRANT of 0.
 
