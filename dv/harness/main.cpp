@@ -1201,6 +1201,38 @@ struct Tracking {
   }
 };
 
+// Block averages of the plant power against a fixed E, in 100 us blocks, with the command span of
+// each block and the worst sliding 100 us average sampled every window
+struct BlockAverages {
+  double worst_block = 0, worst_sliding = 0, lowest = 1e9, highest = 0;
+  int worst_span = 0;
+
+  void run(Bench &bench, Lane &lane, double effective, int blocks, uint64_t first_loan,
+           const char *name) {
+    for (int k = 0; k < blocks; k++) {
+      uint64_t block_start = bench.cycle;
+      int low = lane.cmd(), high = lane.cmd();
+      for (uint64_t w = 0; w < us(100) / kWindowCycles; w++) {
+        bench.run(kWindowCycles);
+        worst_sliding = std::max(worst_sliding, std::fabs(lane.power_avg_100us() - effective) / effective);
+      }
+      for (const auto &change : lane.cmd_trace)
+        if (change.first >= block_start && change.first < bench.cycle) {
+          low = std::min(low, change.second);
+          high = std::max(high, change.second);
+        }
+      double average = lane.power_avg_100us();
+      lowest = std::min(lowest, average);
+      highest = std::max(highest, average);
+      worst_block = std::max(worst_block, std::fabs(average - effective) / effective);
+      worst_span = std::max(worst_span, high - low);
+      std::printf("%s: block %d from %.0f us after the loan: average %.0f mW (%.2f%% from E), P%d..P%d\n",
+                  name, k, (block_start - first_loan) / 400.0, average,
+                  100.0 * (average - effective) / effective, low, high);
+    }
+  }
+};
+
 // Plant power of a steady load at P-state p, from the activity generator's counter mix and the
 // harness's power and leakage formulas
 double steady_need(const Lane &lane, int p) {
@@ -1499,29 +1531,10 @@ int test_borrow_b1_settled(Bench &bench, bool trace) {
   bench.run(first_loan + us(300) - bench.cycle);
 
   // Block averages from 300 us after the first loan
-  double worst_block = 0, worst_sliding = 0;
-  int worst_span = 0;
-  for (int k = 0; k < blocks; k++) {
-    block_start = bench.cycle;
-    low = high = borrower.cmd();
-    for (int w = 0; w < us(100) / kWindowCycles; w++) {
-      bench.run(kWindowCycles);
-      double sliding = std::fabs(borrower.power_avg_100us() - effective) / effective;
-      worst_sliding = std::max(worst_sliding, sliding);
-    }
-    for (const auto &change : borrower.cmd_trace)
-      if (change.first >= block_start && change.first < bench.cycle) {
-        low = std::min(low, change.second);
-        high = std::max(high, change.second);
-      }
-    double average = borrower.power_avg_100us();
-    worst_block = std::max(worst_block, std::fabs(average - effective) / effective);
-    worst_span = std::max(worst_span, high - low);
-    std::printf("b1_settled: block %d from %.0f us after the loan: average %.0f mW (%.2f%% from E), "
-                "P%d..P%d\n",
-                k, (block_start - first_loan) / 400.0, average,
-                100.0 * (average - effective) / effective, low, high);
-  }
+  BlockAverages averages;
+  averages.run(bench, borrower, effective, blocks, first_loan, "b1_settled");
+  const double worst_block = averages.worst_block, worst_sliding = averages.worst_sliding;
+  const int worst_span = averages.worst_span;
   cap_trace.report("b1_settled");
   std::printf("b1_settled: %llu leases over %.0f us from the first loan, %llu without the full loan "
               "(first at %llu), E %u..%u mW, telemetry budget %u..%u mW\n",
@@ -1597,29 +1610,11 @@ int test_borrow_cap_target(Bench &bench, bool trace) {
 
   // Block averages of the plant power from 300 us after the first loan
   const uint32_t effective = alloc + request;
-  double worst_block = 0, worst_sliding = 0, lowest = 1e9, highest = 0;
-  int worst_span = 0;
-  for (int k = 0; k < blocks; k++) {
-    uint64_t block_start = bench.cycle;
-    int low = borrower.cmd(), high = borrower.cmd();
-    for (int w = 0; w < us(100) / kWindowCycles; w++) {
-      bench.run(kWindowCycles);
-      double sliding = std::fabs(borrower.power_avg_100us() - effective) / effective;
-      worst_sliding = std::max(worst_sliding, sliding);
-    }
-    for (const auto &change : borrower.cmd_trace)
-      if (change.first >= block_start && change.first < bench.cycle) {
-        low = std::min(low, change.second);
-        high = std::max(high, change.second);
-      }
-    double average = borrower.power_avg_100us();
-    lowest = std::min(lowest, average);
-    highest = std::max(highest, average);
-    worst_block = std::max(worst_block, std::fabs(average - effective) / effective);
-    worst_span = std::max(worst_span, high - low);
-    std::printf("cap_target: block %d from %.0f us after the loan: average %.0f mW, P%d..P%d\n", k,
-                (block_start - first_loan) / 400.0, average, low, high);
-  }
+  BlockAverages averages;
+  averages.run(bench, borrower, effective, blocks, first_loan, "cap_target");
+  const double worst_block = averages.worst_block, worst_sliding = averages.worst_sliding;
+  const double lowest = averages.lowest, highest = averages.highest;
+  const int worst_span = averages.worst_span;
   cap_trace.report("cap_target");
   std::printf("cap_target: E %u..%u mW over %llu decisions from the first loan, %llu with reason CAP\n",
               e_min, e_max, static_cast<unsigned long long>(ticks),
