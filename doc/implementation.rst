@@ -312,7 +312,7 @@ top-level file list with the netlist and the behavioral RAM models.
 The reset check covers ``o_pready``, ``o_pslverr``, ``o_irq``, every
 request, tag, VID and ratio output, the clock gate, retention, droop and
 throttle outputs, ``o_budget_ready``, ``o_tel_valid`` and the command
-outputs. It leaves out the data buses ``o_prdata`` and ``o_tel_data``,
+outputs and both link outputs. It leaves out the data buses ``o_prdata`` and ``o_tel_data``,
 which are only read with ``o_pready`` and ``o_tel_valid``.
 
 Run times

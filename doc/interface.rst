@@ -277,7 +277,8 @@ mailbox is always ready. No port accepts a transfer while ``i_rst_n`` is
 low or in the first cycle after. An APB access whose setup phase falls in
 the first cycle after reset completes one cycle late with its normal result.
 Request outputs (``o_therm_req``, ``o_reg_req``, ``o_fll_req``,
-``o_tel_valid``, ``o_cmd_valid``) are low during reset.
+``o_tel_valid``, ``o_cmd_valid``) and both link outputs are low during
+reset.
 
 After reset the sequencer boots as described under "Sequencer", the
 command register holds P2 with reason BOOT, the scheduler waits for the

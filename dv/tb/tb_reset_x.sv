@@ -37,6 +37,8 @@ module tb_reset_x;
   logic     [  REASON_W-1:0] cmd_reason;
   logic                      cmd_emerg;
   pstate_t                   settled_pstate;
+  link_msg_t                 link_w;
+  link_msg_t                 link_e;
 
   // The data buses are read only with their valid, so the reset check leaves them out
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,6 +94,10 @@ module tb_reset_x;
       .o_tel_valid     (tel_valid),
       .i_tel_ready     (1'b0),
       .o_tel_data      (tel_data),
+      .o_link_w        (link_w),
+      .i_link_w        ('0),
+      .o_link_e        (link_e),
+      .i_link_e        ('0),
       .o_cmd_valid     (cmd_valid),
       .o_cmd_pstate    (cmd_pstate),
       .o_cmd_reason    (cmd_reason),
@@ -126,21 +132,25 @@ module tb_reset_x;
               cmd_pstate,
               cmd_reason,
               cmd_emerg,
-              settled_pstate
+              settled_pstate,
+              link_w,
+              link_e
             }
         )) begin
       errors++;
       $error(
-          "%s cycle %0d: unknown control output (pready %b pslverr %b irq %b therm_req %b reg_req %b reg_vid %h reg_tag %h fll_req %b fll_ratio %h fll_tag %h clk_gate %b retain %b stretch %b throttle %b issue %b budget_ready %b tel_valid %b cmd_valid %b cmd %h reason %h emerg %b settled %h)",
+          "%s cycle %0d: unknown control output (pready %b pslverr %b irq %b therm_req %b reg_req %b reg_vid %h reg_tag %h fll_req %b fll_ratio %h fll_tag %h clk_gate %b retain %b stretch %b throttle %b issue %b budget_ready %b tel_valid %b cmd_valid %b cmd %h reason %h emerg %b settled %h link_w %h link_e %h)",
           phase, cycle, pready, pslverr, irq, therm_req, reg_req, reg_vid, reg_tag, fll_req,
           fll_ratio, fll_tag, clk_gate, retain, droop_stretch, droop_throttle, issue_throttle,
-          budget_ready, tel_valid, cmd_valid, cmd_pstate, cmd_reason, cmd_emerg, settled_pstate);
+          budget_ready, tel_valid, cmd_valid, cmd_pstate, cmd_reason, cmd_emerg, settled_pstate,
+          link_w, link_e);
     end
   endtask
 
   // Request outputs and both ready outputs must also be low during reset
   task automatic check_reset_values(int cycle);
-    if ({therm_req, reg_req, fll_req, tel_valid, cmd_valid, pready, budget_ready} !== '0) begin
+    if ({therm_req, reg_req, fll_req, tel_valid, cmd_valid, pready, budget_ready, link_w.valid,
+         link_e.valid} !== '0) begin
       errors++;
       $error("reset cycle %0d: a request or ready output is not low", cycle);
     end
