@@ -2,9 +2,9 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 50,027 cells, which is
+clock (2,500 ps). Synthesis of the full design gives 52,553 cells, which is
 over the 40,000 cells up to which a block is laid out whole. We therefore
-lay out alb_pcu unit by unit. All ten units go through the OpenROAD flow
+lay out alb_pcu unit by unit. All eleven units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). The full-size design is synthesized and timed at
 the slow corner, proved equal to its RTL and simulated at gate level.
@@ -90,22 +90,22 @@ repaired and timed in the layout of each unit.
      - Value
      - Target
    * - Cells (registers)
-     - 50,027 (11,418)
+     - 52,553 (12,335)
      - ``make synth``
    * - Cell area, macros included
-     - 10,225.8 um\ :sup:`2`
+     - 10,786.0 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +23.0 ps (``u_est.u_mac.y_p1ms_r[31]``)
+     - +89.7 ps (``i_gsync`` to ``u_borrow.link_out_r``)
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +15 ps (``u_regs.index_r`` to ``o_prdata``)
+     - +21 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
@@ -126,9 +126,15 @@ were fixed there, with the behaviour at every port unchanged:
   writer, and the estimator accumulator writes bits 31:0 and registers the
   carry into bits 40:32 for the next cycle.
 
-The worst remaining paths are the EWMA updates of the estimator (+23 ps)
-and, by the layout estimate, the APB read path from the register index to
-``o_prdata`` (+15 ps).
+A fourth group came with budget borrowing. The effective budget register
+of alb_borrow selected its lease delta by the boundary terms, which arrive
+late from ``i_gsync`` through the scheduler's restart logic, and then added
+it to the allocation (-143 ps). Both sums are now formed ahead of the
+boundary terms, which only select among them.
+
+The worst remaining paths are those from ``i_gsync`` into alb_borrow
+(+89.7 ps) and, by the layout estimate, the APB read path from the
+register index to ``o_prdata`` (+21 ps).
 
 Layout
 ------
@@ -156,15 +162,26 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - Nets, all routed
      - Equal to RTL
    * - alb_regs
-     - 29,815
-     - 4,564.7
-     - 6,894
-     - 112.5
-     - 91.4
-     - 761.1
-     - 16.9
+     - 31,507
+     - 4,784.7
+     - 7,215
+     - 129.6
+     - 46.7
+     - 709.0
+     - 17.7
      - 0
-     - 57,208
+     - 59,756
+     - yes
+   * - alb_borrow
+     - 2,274
+     - 324.1
+     - 494
+     - 297.0
+     - 91.5
+     - 1,020.6
+     - 19.6
+     - 0
+     - 4,592
      - yes
    * - alb_est
      - 9,549
@@ -233,15 +250,15 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - 1,993
      - yes
    * - alb_btport
-     - 792
-     - 115.8
-     - 224
-     - 1,209.1
-     - 87.4
-     - 1,471.2
-     - 20.4
+     - 1,050
+     - 150.1
+     - 293
+     - 711.1
+     - 83.7
+     - 1,230.8
+     - 19.9
      - 0
-     - 2,243
+     - 2,997
      - yes
    * - alb_droop
      - 731
@@ -255,15 +272,15 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - 2,413
      - yes
    * - alb_sched
-     - 299
-     - 37.6
+     - 307
+     - 38.4
      - 54
-     - 532.9
-     - 96.4
-     - 752.7
-     - 20.1
+     - 519.0
+     - 97.7
+     - 745.1
+     - 19.8
      - 0
-     - 489
+     - 493
      - yes
 
 Every figure in the table was measured by ``make pnr``. Cells and
@@ -273,8 +290,11 @@ antenna check and the final report show no antenna, slew, capacitance or
 fanout violation in any unit.
 
 The tightest setup path in the layout is in alb_dvfs, with 96.1 ps to spare
-at WC, followed by alb_regs with 112.5 ps. Every unit was laid out from the
-final RTL, in one run of ``make pnr``.
+at WC, followed by alb_regs with 129.6 ps. alb_borrow, alb_sched,
+alb_btport and alb_regs, the units that budget borrowing added or changed,
+were laid out again from the final RTL by the unit step of ``make pnr``.
+The other seven units have not changed since release 1.0, and their rows
+are from the release run of ``make pnr``.
 
 Hold sets most of the layout area. Every unit input has a 20 ps minimum
 delay against a clock tree of about 70 ps, and the 50 ps uncertainty also
