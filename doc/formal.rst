@@ -129,7 +129,7 @@ depth.
      - all 5 reached
 
 No unit has a size parameter, so
-every proof runs at the shipped sizes (16 P-states, 8 event sources with
+every proof runs at the shipped sizes (16 P-states, 10 event sources with
 two-entry queues, a 128-record FIFO, a 1,000-cycle grid and 400-cycle
 windows). The long counters of the scheduler are covered by helper
 invariants rather than by depth.

@@ -98,6 +98,8 @@ Table rules
   reason. At most two rows may be waived.
 - A replacement for a row that left is drawn with ``draw --count N --kind
   KIND``, so the control and data halves stay even.
+- Rows for a unit added later are drawn from that unit alone with ``draw
+  --unit UNIT --count N``, half control and half data as before.
 
 Running
 -------
@@ -134,7 +136,7 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run (``make mutants``) of the 30 rows now in
+The table below is the last run (``make mutants``) of the 38 rows now in
 the table. Rows whose line moved since the draw were found by their text
 and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
@@ -147,6 +149,14 @@ Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them. M33
 survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The
 EWMA carry test" below), which kills it in both simulators.
+M35 to M42 were drawn from alb_borrow alone when the unit was added. Their
+test is ``formal_chk_borrow_s1``, the simulation of two alb_borrow units
+back to back with random inputs, schedule and resets, which checks the
+pair properties of ``doc/formal.rst`` and the unit's own assertions. The
+copy of the repository for each row therefore includes ``formal/``. The
+line of M36 was moved from 354 to 368 after a later change to alb_borrow
+gave its text a second place in the assertions, where the script could
+no longer find it by its text alone.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +317,48 @@ EWMA carry test" below), which kills it in both simulators.
      - data
      - policy_evt_collision
      - killed
+   * - M35
+     - alb_borrow.sv:374
+     - control
+     - formal_chk_borrow_s1
+     - killed
+   * - M36
+     - alb_borrow.sv:368
+     - control
+     - formal_chk_borrow_s1
+     - killed
+   * - M37
+     - alb_borrow.sv:384
+     - control
+     - formal_chk_borrow_s1
+     - killed
+   * - M38
+     - alb_borrow.sv:89
+     - control
+     - formal_chk_borrow_s1
+     - killed
+   * - M39
+     - alb_borrow.sv:156
+     - data
+     - formal_chk_borrow_s1
+     - killed
+   * - M40
+     - alb_borrow.sv:352
+     - data
+     - formal_chk_borrow_s1
+     - killed
+   * - M41
+     - alb_borrow.sv:351
+     - data
+     - formal_chk_borrow_s1
+     - killed
+   * - M42
+     - alb_borrow.sv:92
+     - data
+     - formal_chk_borrow_s1
+     - killed
 
-In numbers: 26 killed and 4 proved equivalent (M17, M24, M26, M31). No
+In numbers: 34 killed and 4 proved equivalent (M17, M24, M26, M31). No
 row is waived.
 
 Equivalent mutants
@@ -339,6 +389,6 @@ Run time
 --------
 
 The last run took about 5 minutes on eight cores while other jobs loaded
-the machine. The 30 test runs take about one minute of that, and the rest is
+the machine. The 38 test runs take about one minute of that, and the rest is
 the proofs of M17 and M26 (about three and five minutes). M24 takes
 seconds. Rows run two at a time by default (``--jobs``).
