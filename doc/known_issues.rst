@@ -59,6 +59,16 @@ Verification
   3.7% below at 300 to 330 us). The released cap_step tests never place a
   budget this close to the need at P15. Figures and the trace are in
   ``doc/verification.rst``.
+* An event-log mismatch found by a changed random draw is not explained.
+  While the borrowing testbench code stood ahead of the test dispatch in
+  ``tb_top``, the simulator seeded tb_top dr5_emerg_raise (seed 1)
+  differently, and in the final register sweep the design still held a
+  LIMIT_ON record (ts[7:0] 0x7A) where the model expected a DROOP record
+  (0xCA). The other simulator passed the same test. The code now follows
+  the dispatch, so the released draw runs again and passes, and no
+  manifest line reproduces the failing draw. It may be a case of the
+  looser sequencer and event-log comparison listed above, or a fault in
+  the model or the event log.
 * The cap gains (KP 256, KI 48) were chosen for a plant gain of about 3.5 W
   per P-state with the reset estimator weights. A cluster with a very
   different gain converges more slowly. At a 160 us period a lowering by

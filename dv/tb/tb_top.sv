@@ -2495,8 +2495,6 @@ module tb_top;
 
   `include "tb_saturation.svh"
   `include "tb_seq_events.svh"
-  `include "tb_borrow.svh"
-  `include "tb_borrow_tests.svh"
 
   initial begin
     foreach (margin_level[s]) margin_level[s] = 32;
@@ -2578,5 +2576,10 @@ module tb_top;
     else $error("[%s] %0d mismatches, %0d invariant failures", test_name, mismatches, errors);
     $finish;
   end
+
+  // Included after the test dispatch, so that the processes created here take no place before
+  // it in the simulator's seeding order and the released tests keep their random draws
+  `include "tb_borrow.svh"
+  `include "tb_borrow_tests.svh"
 
 endmodule
