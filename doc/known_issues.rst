@@ -58,7 +58,9 @@ Verification
   below the new budget until about 460 to 470 us after the raise (5.3% and
   3.7% below at 300 to 330 us). The released cap_step tests never place a
   budget this close to the need at P15. Figures and the trace are in
-  ``doc/verification.rst``.
+  ``doc/verification.rst``. harness borrow_latency4 and borrow_latency2
+  run the same set-up to check the exchange over long links; they print
+  the same tracking figure (5.4%) as information and do not check it.
 * An event-log mismatch found by a changed random draw is not explained.
   While the borrowing testbench code stood ahead of the test dispatch in
   ``tb_top``, the simulator seeded tb_top dr5_emerg_raise (seed 1)

@@ -1123,9 +1123,10 @@ Coverage
 ``make coverage`` builds every testbench and the harness with line, branch
 and user coverage, runs every test, merges the data and reports the RTL
 under ``rtl/`` (the behavioural RAM models excluded, because the macros are
-black boxes in synthesis). The last run measured 97.8% of lines (351 of 359
-points, 16 excluded) and 99.4% of branches (475 of 478), against a target
-of 90% on each, and hit all 90 cover points. Every exclusion is listed with its reason in
+black boxes in synthesis). The last run measured 98.1% of lines (408 of 416
+points, 16 excluded) and 99.1% of branches (565 of 570), against a target
+of 90% on each, and hit all 94 cover points. alb_borrow alone reaches 100%
+of its lines (45 of 45) and 97.8% of its branches (88 of 90). Every exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The report, with the hit count of every
 cover point above, is written to ``build/coverage/report.txt``.
 

@@ -99,11 +99,15 @@ make target that measured it.
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,475 budget updates running | harness b16_shortest, `make test` |
 | 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | worst 1.58% at PERIOD 10 us and 1.70% at 160 us, span one P-state | harness cap_step_p4, cap_step_p64, `make test` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.193% | harness est_accuracy, `make test` |
+| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.45% with the need above A + R, and 2.87% in the B-1 case (need between A and A + R), span one P-state; missed after a budget cut followed 20 us later by a raise near the top P-state, also without borrowing (see `doc/known_issues.rst`) | harness borrow_cap_target, borrow_b1_settled, borrow_b1, borrow_b1_direct, `make test` |
+| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 3,979 cap ticks checked over the harness tests with the chain joined, no excess outside the bounded cases (largest accounted 5,000 mW after a lender reset) | harness conservation check in every harness test, `make test` |
 
 In every harness test each instance runs beside its own copy of the C++
 transaction-level model, which predicts every command, telemetry record,
-APB response, sequencer request and event record; the tests above compared
-them with no mismatch.
+APB response, sequencer request, link message and event record; the tests
+above compared them with no mismatch. The four instances are joined in a
+chain through their link ports, with 0 to 4 extra register stages on
+every link.
 
 Other checks:
 
@@ -112,15 +116,15 @@ Other checks:
 | Unit, top-level and harness tests under both simulators | 175 passed, 0 failed, 2 known failures listed in `doc/known_issues.rst` | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder | 11 jobs pass, depths in doc/formal.rst | `make formal` |
-| Line and branch coverage of the RTL | 97.8% of lines, 99.4% of branches (target 90%), 90 of 90 cover points hit | `make coverage` |
-| Mutation check, 30 one-line faults | 26 killed, 4 proved equivalent, none waived | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 50,027 cells; no negative setup slack in the timing report (worst +23 ps) and +15 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the ten units from the final RTL, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +96.1 ps, worst hold +15.4 ps), each routed netlist equal to its RTL | `make pnr` |
+| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, and two borrowing units back to back (no grant counted twice, the conservation bound) | 14 jobs pass, depths in doc/formal.rst | `make formal` |
+| Line and branch coverage of the RTL | 98.1% of lines, 99.1% of branches (target 90%), 94 of 94 cover points hit; alb_borrow 100% of lines, 97.8% of branches | `make coverage` |
+| Mutation check, 38 one-line faults | 34 killed, 4 proved equivalent, none waived | `make mutants` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 52,553 cells; no negative setup slack in the timing report (worst +89.7 ps) and +21 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the eleven units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +96.1 ps, worst hold +15.4 ps), each routed netlist equal to its RTL; alb_borrow, alb_sched, alb_btport and alb_regs laid out from the final RTL, the seven unchanged units from the release 1.0 run | `make pnr` (unit step) |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` |
 
-alb_pcu synthesizes to about 50,000 cells, which is over the 40,000 cells up
-to which a block is laid out whole, so `make pnr` lays out each of the ten
+alb_pcu synthesizes to about 52,500 cells, which is over the 40,000 cells up
+to which a block is laid out whole, so `make pnr` lays out each of the eleven
 units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make synth` and `make pnr` run outside CI.
