@@ -113,7 +113,7 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 175 passed, 0 failed, 2 known failures listed in `doc/known_issues.rst` | `make test` |
+| Unit, top-level and harness tests under both simulators | 214 passed, 0 failed, 4 known failures listed in `doc/known_issues.rst` | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, and two borrowing units back to back (no grant counted twice, the conservation bound) | 14 jobs pass, depths in doc/formal.rst | `make formal` |
