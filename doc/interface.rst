@@ -205,6 +205,16 @@ Ports
      - 1
      -
      - work pending, from the cluster's ungated logic, synchronous
+   * - i_issue_hint
+     - in
+     - issue_hint_t
+     -
+     - issue hint from the tensor engine: valid, lead (5 bits), step (4 bits)
+   * - o_pre_stretch
+     - out
+     - 1
+     - 0
+     - pre-emptive clock stretch request from issue hints
    * - i_budget_valid, i_budget
      - in
      - 1, 20
@@ -1151,12 +1161,223 @@ cycles from a GRANT to its lease:
 
 Borrower resets, dropped GRANTs and a clamp at 0xFFFFF only lower the sum.
 
+Issue hints
+-----------
+
+The tensor engine's issue stage knows a few cycles ahead that a large step
+in active lanes will issue. It tells the block on ``i_issue_hint``, and the
+block raises ``o_pre_stretch`` from PRE cycles before the step until HOLD
+cycles after it, so that the first edge of the droop meets a slowed clock.
+The clock generator stretches the cluster clock while ``o_pre_stretch`` or
+``o_droop_stretch`` is high. ``o_pre_stretch`` is a separate output, and
+nothing in this section feeds the droop responder, so ``o_droop_stretch``
+and ``o_droop_throttle`` keep the timing of "Droop responder" under any hint
+traffic.
+
+With HINT_CFG.HINT_EN clear, hints are ignored, ``o_pre_stretch`` stays low
+once the stretch already scheduled has run out, and no hint counter moves.
+HINT_EN is clear after reset, so the block then behaves as the rest of this
+document states without this section.
+
+The hint port
+~~~~~~~~~~~~~
+
+``i_issue_hint`` is a level {valid, lead, step}, synchronous to ``i_clk``.
+The engine holds valid high in every cycle while a large step is pending and
+drops it, or moves on to the next step, in the cycle after the step issues.
+lead is the number of cycles from the present cycle to the step's first
+issue cycle as the engine now expects it (0 to 31). The engine counts lead
+down only for its own cycles that actually pass, so while the cluster clock
+is stretched lead holds and the issue cycle it names moves later. step gives
+the size of the step as step + 1 sixteenths of the MAC array, so 15 is the
+full array. The port has no backpressure and the block never stalls the
+engine.
+
+Judging a hint
+~~~~~~~~~~~~~~
+
+Every cycle h in which valid is high is a hint of its own, judged with the
+values visible in cycle h+1: the active HINT_CFG, ``o_clk_gate``, the
+settled P-state (``o_settled_pstate``) and the command (``o_cmd_pstate``).
+With HINT_EN clear the hint is ignored. Otherwise it is counted in
+HINT_VALID and has exactly one outcome, checked in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Outcome
+     - Condition
+     - Counter
+   * - gated
+     - ``o_clk_gate`` is high
+     - HINT_GATED
+   * - P-state
+     - max(settled P-state, command) < PSTATE_MIN
+     - HINT_PSTATE
+   * - step
+     - step < STEP_MIN
+     - HINT_STEP
+   * - late
+     - the window below is empty
+     - HINT_LATE
+   * - absorbed
+     - the window has no new cycle
+     - HINT_ABSORBED
+   * - clipped
+     - the new cycles exceed the allowance left
+     - HINT_CLIPPED
+   * - taken
+     - otherwise
+     - HINT_TAKEN
+
+The command is the P-state that the sequencer moves toward, so during a
+raise the P-state test uses the target and not the settled point, whose
+clock may already run near the target's speed.
+
+Window. A hint in cycle h with lead L names the issue cycle I = h + L. Its
+window is the cycles from max(I - PRE, h + 3) to I + HOLD - 1, both
+included. The window is empty when L + HOLD <= 3, and a hint with lead
+below PRE + 3 loses the first cycles of its window by design. The last
+cycle of a window is at most h + 62.
+
+New cycles. The schedule is the set of cycles in which ``o_pre_stretch``
+will be high. It is the union of the windows of all taken hints. The new
+cycles of a hint are the cycles of its window that the schedule does not
+hold once every hint of an earlier cycle has been judged. A taken hint adds
+its window to the schedule.
+
+Timing. ``o_pre_stretch`` is high in cycle c exactly when c is in the
+schedule as it stands after the hints of cycles up to c - 3 have been
+judged. A taken hint of cycle h with L - PRE >= 3 therefore raises
+``o_pre_stretch`` in cycle h + L - PRE, and one with a shorter lead in cycle
+h + 3. A reset clears the schedule, so a window cut by a reset does not
+resume.
+
+A level hint held over several cycles names the same issue cycle while the
+clock runs, so its later cycles are absorbed. When a stretch holds lead for
+a cycle, the issue cycle moves one later and the window gains one new cycle
+at its end, which is charged. The stretch therefore ends HOLD cycles after
+the real issue cycle.
+
+Allowance
+~~~~~~~~~
+
+A hint source that misbehaves must not hold the clock stretched. Allowance
+windows of 400 cycles are counted from the end of reset: the first cycle in
+which ``i_rst_n`` is high starts window 0, and window k starts 400k cycles
+later. The phase has no meaning outside this unit and does not follow the
+grid or ``i_gsync``.
+
+The allowance left, AL, is set to the DUTY_MAX visible in the first cycle of
+each window. A committed DUTY_MAX is therefore taken only at a window start,
+and lowering it in mid-window cannot raise the stretch above the bound
+below. The hint of cycle h is charged in cycle h + 2 against AL of that
+cycle: with n new cycles (n > 0) it is taken if n <= AL, and AL becomes
+AL - n in the next cycle, unless that cycle starts a window. A clipped,
+absorbed or refused hint charges nothing. A window taken in one allowance
+window runs to its end in the next.
+
+Bound. A charge in cycle t adds cycles no later than t + 60, so the cycles
+with ``o_pre_stretch`` high in an allowance window are at most its DUTY_MAX
+plus 60 cycles of windows charged in the window before.
+
+Counters and events
+~~~~~~~~~~~~~~~~~~~
+
+Eleven counters of 48 bits, in HINT_CNT_LO and HINT_CNT_HI, count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - HINT_VALID
+     - hints judged with HINT_EN set
+   * - 1
+     - HINT_TAKEN
+     - taken hints
+   * - 2
+     - HINT_ABSORBED
+     - hints with no new cycle
+   * - 3
+     - HINT_LATE
+     - hints with an empty window
+   * - 4
+     - HINT_GATED
+     - hints refused for the clock gate
+   * - 5
+     - HINT_PSTATE
+     - hints refused for the P-state
+   * - 6
+     - HINT_STEP
+     - hints refused for the step
+   * - 7
+     - HINT_CLIPPED
+     - hints clipped by the allowance
+   * - 8
+     - PRE_CYCLES
+     - cycles with ``o_pre_stretch`` high
+   * - 9
+     - DROOP_PRE
+     - droop entries that found ``o_pre_stretch`` high
+   * - 10
+     - DROOP_BARE
+     - droop entries that found ``o_pre_stretch`` low
+
+A droop entry is a cycle c in which the droop level L(c) of "Droop
+responder" is 1 or above and L(c-1) was 0, that is, a rise of
+``o_droop_stretch``. It is counted in DROOP_PRE if ``o_pre_stretch`` is high
+in cycle c, else in DROOP_BARE. PRE_CYCLES, DROOP_PRE and DROOP_BARE count
+whatever HINT_EN is.
+
+The hint of cycle h is counted in a read completed in cycle h + 3 or later.
+A cycle c with ``o_pre_stretch`` high, and a droop entry in cycle c, are
+counted in a read completed in cycle c + 1 or later.
+
+The counters behave as the residency histograms, with their own controls.
+They saturate at 2^48 - 1 and set their sticky overflow bit (HINT_CNT_HI
+bit 31). STATUS.HINT_OVF is set only when an overflow bit goes from 0 to 1.
+While CTRL.HINT_FREEZE is set no counter changes. CTRL.HINT_CLEAR zeroes
+every counter and overflow bit in the next cycle, and a clear and an
+increment in the same cycle leave 0. The counters are read live.
+
+HINT_CLIP. An allowance window with at least one clipped hint, following a
+window without one or starting at the end of reset, logs HINT_CLIP in the
+first cycle of the next window, with data = the number of hints clipped in
+it (at most 400). The next window with clips logs nothing while every
+window between has clips, so a flood of hints gives one record and the
+counters hold the rest. STATUS.HINT_CLIP is set with the record. An
+allowance window cut by a reset logs nothing. HINT is the eleventh source
+of the event log, after LINK.
+
+HINT_STATUS shows AL as a hint charged in the read cycle would see it, and
+the DUTY_MAX in force for the present allowance window.
+
+Reset and configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_pre_stretch`` is low during reset and the schedule is cleared. A hint
+presented in a cycle in which ``i_rst_n`` is low is ignored. A hint in the
+first cycle after reset is judged in the second with the reset
+configuration, which has HINT_EN clear. The counters, AL, the allowance
+phase and the clip state are reset.
+
+HINT_CFG and HINT_DUTY are shadowed and committed with the rest. A commit
+at B changes how hints of cycle B and later are judged, while DUTY_MAX
+waits for the next allowance window start. Stretch already in the schedule
+runs out whatever the new configuration says.
+
 Event log
 ---------
 
 Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
-``i_gtime[39:0]`` of the stamped cycle. Each of the ten sources (in order
-SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT, LEASE, LINK)
+``i_gtime[39:0]`` of the stamped cycle. Each of the eleven sources (in order
+SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT, LEASE, LINK,
+HINT)
 raises at most one
 event a cycle into its own two-entry pending queue. DVFS and DVFS_LOCK are
 the sequencer's step and lock lanes. One record a cycle is written to
@@ -1237,15 +1458,16 @@ is abandoned.
      - RW
      - 0
      - [0] COMMIT_REQ (W1S, cleared at commit), [1] FREE_START (W1S, reads
-       0), [2] HIST_FREEZE (RW), [3] HIST_CLEAR (W1S, reads 0)
+       0), [2] HIST_FREEZE (RW), [3] HIST_CLEAR (W1S, reads 0), [4]
+       HINT_FREEZE (RW), [5] HINT_CLEAR (W1S, reads 0)
    * - 0x010
      - STATUS
      - W1C
      - 0
      - [0] CFG_ERR, [1] PARITY_ERR, [2] CRC_ERR, [3] LOCK_TMO, [5]
        EVT_OVF, [6] HIST_OVF, [7] TEL_DROP, [8] RESYNC, [9] THERM_LOST,
-       [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [13] LINK_ERR, [23:16]
-       limit sticky bits
+       [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [13] LINK_ERR, [14]
+       HINT_OVF, [15] HINT_CLIP, [23:16] limit sticky bits
    * - 0x014
      - IRQ_EN
      - RW
@@ -1315,6 +1537,11 @@ is abandoned.
      - 0
      - [15:0] messages dropped on the west side, [31:16] on the east side,
        saturating
+   * - 0x054
+     - HINT_STATUS
+     - RO
+     - see text
+     - [8:0] allowance left AL, [24:16] DUTY_MAX in force
    * - 0x080
      - POLICY_CFG
      - RW shadow
@@ -1408,6 +1635,17 @@ is abandoned.
      - RW shadow
      - 0x000E1216
      - [5:0] GTH1 (22), [13:8] GTH2 (18), [21:16] GTH3 (14)
+   * - 0x0E0
+     - HINT_CFG
+     - RW shadow
+     - 0x00078880
+     - [0] HINT_EN (0), [7:4] STEP_MIN (8), [11:8] PSTATE_MIN (8), [15:12]
+       PRE (8), [20:16] HOLD - 1 (HOLD 8)
+   * - 0x0E4
+     - HINT_DUTY
+     - RW shadow
+     - 0x50
+     - [8:0] DUTY_MAX (80 cycles per allowance window)
    * - 0x100 + 8n
      - PST_A
      - RW shadow
@@ -1517,8 +1755,20 @@ is abandoned.
      - 0
      - [15:0] bin bits 47:32, [31] overflow
 
-CTRL.COMMIT_REQ, FREE_START and HIST_CLEAR act at once. STATUS bit 4 and
-other gaps read 0.
+   * - 0x600 + 8n
+     - HINT_CNT_LO
+     - RO
+     - 0
+     - hint counter n bits 31:0, n = 0 to 10 as under "Issue hints"
+   * - 0x604 + 8n
+     - HINT_CNT_HI
+     - RO
+     - 0
+     - [15:0] counter bits 47:32, [31] overflow
+
+CTRL.COMMIT_REQ, FREE_START, HIST_CLEAR, HINT_FREEZE and HINT_CLEAR act
+at once. STATUS bit 4 and other gaps read 0. The reset value of
+HINT_STATUS is AL 80 and DUTY_MAX 80.
 
 Where requests meet
 -------------------
@@ -1596,3 +1846,25 @@ Where requests meet
    * - restarting sync during an exchange or at its cap tick
      - the exchange is abandoned, the lease in force ends at the sync, no
        lease starts there
+   * - hint valid in every cycle
+     - each cycle is judged; a level hint that names one issue cycle is
+       taken once and absorbed after, and a hint that moves the issue cycle
+       is charged only its new cycles
+   * - configuration commit at B while a hint window runs
+     - hints of cycle B and later are judged with the new HINT_CFG; the
+       window already scheduled runs out; DUTY_MAX applies from the next
+       allowance window start
+   * - hint charged in the first or the last cycle of an allowance window
+     - in the first cycle AL is the new window's DUTY_MAX; in the last
+       cycle the old window's AL applies, and the next cycle restores AL
+   * - hint in the cycle ``o_clk_gate`` changes
+     - judged by ``o_clk_gate`` in the cycle after the hint
+   * - raise that crosses PSTATE_MIN while the settled P-state is below it
+     - the command, the raise's target, decides: a hint of cycle h passes
+       the P-state test when the command visible in h+1 is at least
+       PSTATE_MIN, whatever the settled P-state
+   * - droop crossing inside a pre-stretch
+     - ``o_droop_stretch`` 2 cycles and ``o_droop_throttle`` 3 cycles after
+       the crossing, as without hints; the entry counts in DROOP_PRE
+   * - HINT_CLEAR and an increment in one cycle
+     - the counter is 0

@@ -141,6 +141,8 @@ module alb_quad
         .o_issue_throttle(o_issue_throttle[n]),
         .i_pwr_brake     (i_pwr_brake[n]),
         .i_work_pend     (i_work_pend[n]),
+        .i_issue_hint    (issue_hint_t'(0)),
+        .o_pre_stretch   (),
         .i_budget_valid  (i_budget_valid[n]),
         .o_budget_ready  (o_budget_ready[n]),
         .i_budget        (i_budget[n]),

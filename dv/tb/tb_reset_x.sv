@@ -88,6 +88,8 @@ module tb_reset_x;
       .o_issue_throttle(issue_throttle),
       .i_pwr_brake     (1'b0),
       .i_work_pend     (1'b0),
+      .i_issue_hint    (issue_hint_t'(0)),
+      .o_pre_stretch   (),
       .i_budget_valid  (1'b0),
       .o_budget_ready  (budget_ready),
       .i_budget        ('0),

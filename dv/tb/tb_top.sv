@@ -263,6 +263,8 @@ module tb_top;
   logic [THROTTLE_W-1:0] issue_throttle;
   logic pwr_brake = 1'b0;
   logic work_pend = 1'b0;
+  issue_hint_t issue_hint = issue_hint_t'(0);
+  logic pre_stretch;
   logic budget_valid = 1'b0;
   logic budget_ready;
   power_t budget = '0;
@@ -343,6 +345,8 @@ module tb_top;
       .o_issue_throttle(issue_throttle),
       .i_pwr_brake     (pwr_brake),
       .i_work_pend     (work_pend),
+      .i_issue_hint    (issue_hint),
+      .o_pre_stretch   (pre_stretch),
       .i_budget_valid  (budget_valid),
       .o_budget_ready  (budget_ready),
       .i_budget        (budget),

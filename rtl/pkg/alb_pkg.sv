@@ -152,7 +152,7 @@ package alb_pkg;
   localparam int unsigned EVT_DEPTH = 128;
   localparam int unsigned EVT_PTR_W = 7;
   localparam int unsigned EVT_PEND_DEPTH = 2;
-  localparam int unsigned N_EVT_SRC = 10;
+  localparam int unsigned N_EVT_SRC = 11;
   localparam int unsigned EVT_SRC_W = $clog2(N_EVT_SRC);
 
   typedef enum logic [EVT_CODE_W-1:0] {
@@ -174,7 +174,8 @@ package alb_pkg;
     EVT_TABLE_ADOPT  = 8'h44,
     EVT_TEL_DROP     = 8'h50,
     EVT_LEASE        = 8'h60,
-    EVT_LINK_ERR     = 8'h61
+    EVT_LINK_ERR     = 8'h61,
+    EVT_HINT_CLIP    = 8'h70
   } evt_code_e;
 
   typedef struct packed {
@@ -200,6 +201,7 @@ package alb_pkg;
   localparam int unsigned SRC_BTPORT = 7;
   localparam int unsigned SRC_LEASE = 8;
   localparam int unsigned SRC_LINK = 9;
+  localparam int unsigned SRC_HINT = 10;
 
   // Sequencer event lanes
   localparam int unsigned N_DVFS_EVT = 2;
@@ -221,6 +223,8 @@ package alb_pkg;
   localparam int unsigned STS_PATCH_SWITCH = 11;
   localparam int unsigned STS_DROOP = 12;
   localparam int unsigned STS_LINK_ERR = 13;
+  localparam int unsigned STS_HINT_OVF = 14;
+  localparam int unsigned STS_HINT_CLIP = 15;
   localparam int unsigned STS_LIMIT_LSB = 16;
 
   // PATCH PORT STATE
@@ -296,6 +300,46 @@ package alb_pkg;
     link_amt_t [N_SIDE-1:0] g_out;  // lent to each side
     link_amt_t [N_SIDE-1:0] g_in;   // borrowed from each side
   } lease_t;
+
+  // ISSUE HINTS
+  localparam int unsigned HINT_LEAD_W = 5;
+  localparam int unsigned HINT_STEP_W = 4;
+  localparam int unsigned HINT_PRE_W = 4;
+  localparam int unsigned HINT_HOLD_W = 5;  // HOLD - 1
+  localparam int unsigned HINT_DELAY = 3;  // port to o_pre_stretch
+  localparam int unsigned HINT_VEC_W = 64;  // schedule vector
+  localparam int unsigned HINT_ALLOW_CYCLES = 400;  // allowance window
+  localparam int unsigned HINT_DUTY_W = 9;
+  localparam int unsigned HINT_CNT_W = 48;
+  localparam int unsigned N_HINT_CNT = 11;
+
+  // Hint counter index
+  localparam int unsigned HCNT_VALID = 0;
+  localparam int unsigned HCNT_TAKEN = 1;
+  localparam int unsigned HCNT_ABSORBED = 2;
+  localparam int unsigned HCNT_LATE = 3;
+  localparam int unsigned HCNT_GATED = 4;
+  localparam int unsigned HCNT_PSTATE = 5;
+  localparam int unsigned HCNT_STEP = 6;
+  localparam int unsigned HCNT_CLIPPED = 7;
+  localparam int unsigned HCNT_PRE_CYCLES = 8;
+  localparam int unsigned HCNT_DROOP_PRE = 9;
+  localparam int unsigned HCNT_DROOP_BARE = 10;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [HINT_LEAD_W-1:0] lead;
+    logic [HINT_STEP_W-1:0] step;  // step + 1 sixteenths of the array
+  } issue_hint_t;
+
+  typedef struct packed {
+    logic                   en;
+    logic [HINT_STEP_W-1:0] step_min;
+    pstate_t                pstate_min;
+    logic [HINT_PRE_W-1:0]  pre;
+    logic [HINT_HOLD_W-1:0] hold_m1;  // HOLD - 1
+    logic [HINT_DUTY_W-1:0] duty_max;
+  } hint_cfg_t;
 
   typedef struct packed {
     logic [INSTANCE_ID_W-1:0] instance_id;

@@ -49,6 +49,9 @@ module alb_pcu
     output logic          [   THROTTLE_W-1:0] o_issue_throttle,
     input  logic                              i_pwr_brake,
     input  logic                              i_work_pend,
+    // ISSUE HINTS
+    input  issue_hint_t                       i_issue_hint,
+    output logic                              o_pre_stretch,
     // BUDGET AND TELEMETRY
     input  logic                              i_budget_valid,
     output logic                              o_budget_ready,
@@ -433,6 +436,8 @@ module alb_pcu
 
   // The registers raise their own commit events inside alb_regs
   assign evt[SRC_REGS] = '0;
+  assign evt[SRC_HINT] = '0;
+  assign o_pre_stretch = 1'b0;
 
   // Sequencer lanes
   assign evt[SRC_DVFS] = dvfs_evt[DVFS_EVT_STEP];

@@ -15,6 +15,8 @@
 #define ALB_CTRL_FREE_START   (1u << 1)
 #define ALB_CTRL_HIST_FREEZE  (1u << 2)
 #define ALB_CTRL_HIST_CLEAR   (1u << 3)
+#define ALB_CTRL_HINT_FREEZE  (1u << 4)
+#define ALB_CTRL_HINT_CLEAR   (1u << 5)
 
 #define ALB_STATUS            0x010u
 #define ALB_IRQ_EN            0x014u
@@ -31,6 +33,8 @@
 #define ALB_ST_PATCH_SWITCH   (1u << 11)
 #define ALB_ST_DROOP          (1u << 12)
 #define ALB_ST_LINK_ERR       (1u << 13)
+#define ALB_ST_HINT_OVF       (1u << 14)
+#define ALB_ST_HINT_CLIP      (1u << 15)
 #define ALB_ST_LIMIT_SHIFT    16u
 #define ALB_ST_LIMIT_MASK     (0xFFu << 16)
 
@@ -62,6 +66,9 @@
 #define ALB_LEASE_OUT_SHIFT   16u
 #define ALB_LINK_DROPS        0x050u
 #define ALB_LINK_DROPS_E_SHIFT 16u
+#define ALB_HINT_STATUS       0x054u
+#define ALB_HINT_AL_MASK      0x1FFu
+#define ALB_HINT_DUTY_SHIFT   16u
 
 /* SHADOWED CONFIGURATION (committed at a period boundary) */
 #define ALB_POLICY_CFG        0x080u
@@ -86,6 +93,13 @@
 #define ALB_BORROW_HYST_SHIFT 16u
 #define ALB_LEND_CFG          0x0BCu
 #define ALB_LEND_MAX_SHIFT    16u
+#define ALB_HINT_CFG          0x0E0u
+#define ALB_HINT_EN           (1u << 0)
+#define ALB_HINT_STEP_MIN_SHIFT 4u
+#define ALB_HINT_PSTATE_MIN_SHIFT 8u
+#define ALB_HINT_PRE_SHIFT    12u
+#define ALB_HINT_HOLD_SHIFT   16u /* HOLD - 1 */
+#define ALB_HINT_DUTY         0x0E4u
 #define ALB_DROOP_TH(s)       (0x0C0u + 4u * (unsigned)(s))
 #define ALB_DROOP_GTH(s)      (0x0D0u + 4u * (unsigned)(s))
 #define ALB_PST_A(n)          (0x100u + 8u * (unsigned)(n))
@@ -134,6 +148,23 @@
 #define ALB_HIST_THROTTLE(l)  (20u + (l))
 #define ALB_HIST_OVF          (1u << 31)
 
+/* ISSUE HINT COUNTERS */
+#define ALB_HINT_CNT_LO(n)    (0x600u + 8u * (unsigned)(n))
+#define ALB_HINT_CNT_HI(n)    (0x604u + 8u * (unsigned)(n))
+#define ALB_HINT_CNT_OVF      (1u << 31)
+#define ALB_HCNT_VALID        0u
+#define ALB_HCNT_TAKEN        1u
+#define ALB_HCNT_ABSORBED     2u
+#define ALB_HCNT_LATE         3u
+#define ALB_HCNT_GATED        4u
+#define ALB_HCNT_PSTATE       5u
+#define ALB_HCNT_STEP         6u
+#define ALB_HCNT_CLIPPED      7u
+#define ALB_HCNT_PRE_CYCLES   8u
+#define ALB_HCNT_DROOP_PRE    9u
+#define ALB_HCNT_DROOP_BARE   10u
+#define ALB_N_HINT_CNT        11u
+
 /* REASON CODES */
 #define ALB_RSN_POLICY    0u
 #define ALB_RSN_CAP       1u
@@ -178,12 +209,19 @@
 #define ALB_EVT_TEL_DROP      0x50u
 #define ALB_EVT_LEASE         0x60u
 #define ALB_EVT_LINK_ERR      0x61u
+#define ALB_EVT_HINT_CLIP     0x70u
 
 /* LEASE EVENT DATA: lease flags after [3:0] and before [7:4] the change */
 #define ALB_LEASE_W_IN        (1u << 0)
 #define ALB_LEASE_W_OUT       (1u << 1)
 #define ALB_LEASE_E_IN        (1u << 2)
 #define ALB_LEASE_E_OUT       (1u << 3)
+
+/* ISSUE HINT (issue_hint_t, 10 bits) */
+#define ALB_HINT_VALID        (1u << 9)
+#define ALB_HINT_LEAD_SHIFT   4u
+#define ALB_HINT_LEAD_MASK    0x1Fu
+#define ALB_HINT_STEP_MASK    0xFu
 
 /* LINK MESSAGE (link_msg_t, 20 bits) */
 #define ALB_LINK_VALID        (1u << 19)
