@@ -2,73 +2,81 @@
 module alb_regs
   import alb_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
     // APB4
-    input  logic                              i_psel,
-    input  logic                              i_penable,
-    input  logic                              i_pwrite,
-    input  logic          [   APB_ADDR_W-1:0] i_paddr,
-    input  logic          [   APB_DATA_W-1:0] i_pwdata,
-    input  logic          [   APB_STRB_W-1:0] i_pstrb,
-    input  logic          [              2:0] i_pprot,
-    output logic          [   APB_DATA_W-1:0] o_prdata,
-    output logic                              o_pready,
-    output logic                              o_pslverr,
-    output logic                              o_irq,
+    input  logic                                              i_psel,
+    input  logic                                              i_penable,
+    input  logic                                              i_pwrite,
+    input  logic          [   APB_ADDR_W-1:0]                 i_paddr,
+    input  logic          [   APB_DATA_W-1:0]                 i_pwdata,
+    input  logic          [   APB_STRB_W-1:0]                 i_pstrb,
+    input  logic          [              2:0]                 i_pprot,
+    output logic          [   APB_DATA_W-1:0]                 o_prdata,
+    output logic                                              o_pready,
+    output logic                                              o_pslverr,
+    output logic                                              o_irq,
     // TIMEBASE
-    input  logic          [      GTIME_W-1:0] i_gtime,
-    input  logic          [INSTANCE_ID_W-1:0] i_instance_id,
-    input  logic          [       SLOT_CMD:0] i_slot,
-    input  logic                              i_slot_period,
-    input  logic          [     PERIOD_W-1:0] i_period_act,
-    output logic          [     PERIOD_W-1:0] o_period_shadow,
-    output logic                              o_free_start,
+    input  logic          [      GTIME_W-1:0]                 i_gtime,
+    input  logic          [INSTANCE_ID_W-1:0]                 i_instance_id,
+    input  logic          [       SLOT_CMD:0]                 i_slot,
+    input  logic                                              i_slot_period,
+    input  logic          [     PERIOD_W-1:0]                 i_period_act,
+    output logic          [     PERIOD_W-1:0]                 o_period_shadow,
+    output logic                                              o_free_start,
     // ACTIVE CONFIGURATION
-    output droop_cfg_t                        o_droop_cfg,
-    output est_cfg_t                          o_est_cfg,
-    output quant_cfg_t                        o_quant_cfg,
-    output policy_cfg_t                       o_policy_cfg,
-    output cap_cfg_t                          o_cap_cfg,
-    output arb_cfg_t                          o_arb_cfg,
-    output dvfs_cfg_t                         o_dvfs_cfg,
-    output borrow_cfg_t                       o_borrow_cfg,
-    output pstate_table_t                     o_pstate_table,
-    output logic                              o_cfg_committed,
+    output droop_cfg_t                                        o_droop_cfg,
+    output est_cfg_t                                          o_est_cfg,
+    output quant_cfg_t                                        o_quant_cfg,
+    output policy_cfg_t                                       o_policy_cfg,
+    output cap_cfg_t                                          o_cap_cfg,
+    output arb_cfg_t                                          o_arb_cfg,
+    output dvfs_cfg_t                                         o_dvfs_cfg,
+    output borrow_cfg_t                                       o_borrow_cfg,
+    output hint_cfg_t                                         o_hint_cfg,
+    output pstate_table_t                                     o_pstate_table,
+    output logic                                              o_cfg_committed,
     // PATCH PORT
-    output logic                              o_patch_data_we,
-    output logic          [   APB_DATA_W-1:0] o_patch_wdata,
-    output logic                              o_patch_addr_we,
-    output logic          [ PATCH_ADDR_W-1:0] o_patch_addr,
-    output logic                              o_patch_arm,
-    output logic                              o_patch_revert,
-    output logic                              o_patch_cancel,
-    output logic                              o_patch_addr_rst,
-    output logic          [        CRC_W-1:0] o_patch_crc_exp,
-    input  logic                              i_patch_locked,
-    input  patch_status_t                     i_patch_status,
-    input  logic          [ PATCH_ADDR_W+1:0] i_patch_addr,
-    input  logic          [        CRC_W-1:0] i_patch_crc_calc,
+    output logic                                              o_patch_data_we,
+    output logic          [   APB_DATA_W-1:0]                 o_patch_wdata,
+    output logic                                              o_patch_addr_we,
+    output logic          [ PATCH_ADDR_W-1:0]                 o_patch_addr,
+    output logic                                              o_patch_arm,
+    output logic                                              o_patch_revert,
+    output logic                                              o_patch_cancel,
+    output logic                                              o_patch_addr_rst,
+    output logic          [        CRC_W-1:0]                 o_patch_crc_exp,
+    input  logic                                              i_patch_locked,
+    input  patch_status_t                                     i_patch_status,
+    input  logic          [ PATCH_ADDR_W+1:0]                 i_patch_addr,
+    input  logic          [        CRC_W-1:0]                 i_patch_crc_calc,
     // EVENTS, STATUS AND MEASUREMENTS
-    input  evt_t          [    N_EVT_SRC-1:0] i_evt,
-    input  logic          [     STATUS_W-1:0] i_sts_set,
-    input  logic          [   APB_DATA_W-1:0] i_live,
-    input  temp_t                             i_temp,
-    input  power_t                            i_budget_act,
-    input  power_t                            i_p1us,
-    input  power_t                            i_p10,
-    input  power_t                            i_p100,
-    input  power_t                            i_p1ms,
-    input  util_t                             i_util,
-    input  logic          [   TEL_DROP_W-1:0] i_tel_drops,
-    input  power_t                            i_eff,
-    input  lease_t                            i_lease,
-    input  logic          [  LINK_DROP_W-1:0] i_link_drops_w,
-    input  logic          [  LINK_DROP_W-1:0] i_link_drops_e,
+    input  evt_t          [    N_EVT_SRC-1:0]                 i_evt,
+    input  logic          [     STATUS_W-1:0]                 i_sts_set,
+    input  logic          [   APB_DATA_W-1:0]                 i_live,
+    input  temp_t                                             i_temp,
+    input  power_t                                            i_budget_act,
+    input  power_t                                            i_p1us,
+    input  power_t                                            i_p10,
+    input  power_t                                            i_p100,
+    input  power_t                                            i_p1ms,
+    input  util_t                                             i_util,
+    input  logic          [   TEL_DROP_W-1:0]                 i_tel_drops,
+    input  power_t                                            i_eff,
+    input  lease_t                                            i_lease,
+    input  logic          [  LINK_DROP_W-1:0]                 i_link_drops_w,
+    input  logic          [  LINK_DROP_W-1:0]                 i_link_drops_e,
+    // ISSUE HINT COUNTERS
+    output logic                                              o_hint_freeze,
+    output logic                                              o_hint_clear,
+    input  logic          [  HINT_DUTY_W-1:0]                 i_hint_allow,
+    input  logic          [  HINT_DUTY_W-1:0]                 i_hint_duty,
+    input  logic          [   N_HINT_CNT-1:0][HINT_CNT_W-1:0] i_hint_cnt,
+    input  logic          [   N_HINT_CNT-1:0]                 i_hint_cnt_ovf,
     // HISTOGRAM INPUTS
-    input  pstate_t                           i_settled,
-    input  droop_level_t                      i_droop_level,
-    input  logic          [   THROTTLE_W-1:0] i_issue_throttle
+    input  pstate_t                                           i_settled,
+    input  droop_level_t                                      i_droop_level,
+    input  logic          [   THROTTLE_W-1:0]                 i_issue_throttle
 );
 
   localparam int unsigned IDX_W = APB_ADDR_W - 2;
@@ -77,7 +85,7 @@ module alb_regs
 
   localparam word_t ID_VALUE = 32'h414C_4250;
   localparam word_t VERSION_VALUE = 32'h0001_0100;
-  localparam word_t STATUS_MASK = 32'h00FF_3FEF;
+  localparam word_t STATUS_MASK = 32'h00FF_FFEF;
 
   // WORD INDICES
   localparam idx_t IdxId = idx_t'('h000 >> 2);
@@ -101,6 +109,7 @@ module alb_regs
   localparam idx_t IdxLeaseW = idx_t'('h048 >> 2);
   localparam idx_t IdxLeaseE = idx_t'('h04C >> 2);
   localparam idx_t IdxLinkDrops = idx_t'('h050 >> 2);
+  localparam idx_t IdxHintStatus = idx_t'('h054 >> 2);
   localparam idx_t IdxPatchCtrl = idx_t'('h300 >> 2);
   localparam idx_t IdxPatchStatus = idx_t'('h304 >> 2);
   localparam idx_t IdxPatchAddr = idx_t'('h308 >> 2);
@@ -112,12 +121,16 @@ module alb_regs
   localparam idx_t IdxEvtHi = idx_t'('h408 >> 2);
   localparam idx_t IdxHist = idx_t'('h500 >> 2);
   localparam idx_t IdxHistEnd = IdxHist + idx_t'(2 * N_HIST_BIN);
+  localparam idx_t IdxHintCnt = idx_t'('h600 >> 2);
+  localparam idx_t IdxHintCntEnd = IdxHintCnt + idx_t'(2 * N_HINT_CNT);
 
   // CTRL BITS
   localparam int unsigned CTRL_COMMIT_REQ = 0;
   localparam int unsigned CTRL_FREE_START = 1;
   localparam int unsigned CTRL_HIST_FREEZE = 2;
   localparam int unsigned CTRL_HIST_CLEAR = 3;
+  localparam int unsigned CTRL_HINT_FREEZE = 4;
+  localparam int unsigned CTRL_HINT_CLEAR = 5;
 
   // PATCH_CTRL BITS
   localparam int unsigned PCTRL_ARM = 0;
@@ -155,6 +168,8 @@ module alb_regs
   logic                             commit_fire;
   logic                             hist_freeze_r;
   logic                             hist_clear;
+  logic                             hint_freeze_r;
+  logic                             hint_clear;
   logic                             free_start_r;
   word_t                            status_r;
   word_t                            status_set;
@@ -187,6 +202,8 @@ module alb_regs
   word_t                            hist_rdata;
   logic                             hist_ovf;
   logic  [                     5:0] hist_offset;
+  logic  [                     5:0] hint_offset;
+  word_t                            hint_rdata;
 
   // Protection attributes and byte lanes of the address are ignored, the later slot bits belong to other units, and the REGS
   // event source is generated here.
@@ -202,12 +219,13 @@ module alb_regs
 
   assign dec_index = i_paddr[APB_ADDR_W-1:2];
   assign dec_mapped = in_range(
-      dec_index, IdxId, IdxLinkDrops
+      dec_index, IdxId, IdxHintStatus
   ) || cfg_dec_hit || in_range(
       dec_index, IdxPatchCtrl, IdxPatchCrcCalc
   ) || in_range(
       dec_index, IdxEvtCount, IdxEvtHi
-  ) || (dec_index >= IdxHist && dec_index < IdxHistEnd);
+  ) || (dec_index >= IdxHist && dec_index < IdxHistEnd) ||
+      (dec_index >= IdxHintCnt && dec_index < IdxHintCntEnd);
   assign dec_writable = cfg_dec_hit || (dec_index == IdxCtrl) || (dec_index == IdxStatus) ||
       (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
       (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc);
@@ -278,6 +296,7 @@ module alb_regs
   // CONTROL AND STATUS
   assign commit_fire = i_slot[0] && i_slot_period && commit_req_r;
   assign hist_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_HIST_CLEAR];
+  assign hint_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_HINT_CLEAR];
   assign evt_pop_req = rd_en && (index_r == IdxEvtLo);
 
   always_comb begin
@@ -293,6 +312,7 @@ module alb_regs
     if (!i_rst_n) begin
       commit_req_r     <= 1'b0;
       hist_freeze_r    <= 1'b0;
+      hint_freeze_r    <= 1'b0;
       free_start_r     <= 1'b0;
       status_r         <= '0;
       irq_en_r         <= '0;
@@ -316,6 +336,7 @@ module alb_regs
       end
       if (wr_en && index_r == IdxCtrl && strb_r[0]) begin
         hist_freeze_r <= wdata_r[CTRL_HIST_FREEZE];
+        hint_freeze_r <= wdata_r[CTRL_HINT_FREEZE];
       end
       free_start_r <= wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_FREE_START];
 
@@ -350,6 +371,19 @@ module alb_regs
   // Read data is taken in the completing cycle from registers only, so a read returns the
   // values visible in that cycle and no input reaches o_prdata without a register.
   assign hist_offset = 6'(index_r - IdxHist);
+  assign hint_offset = 6'(index_r - IdxHintCnt);
+
+  always_comb begin
+    hint_rdata = '0;
+    if (hint_offset[5:1] < 5'(N_HINT_CNT)) begin
+      if (hint_offset[0]) begin
+        hint_rdata[HINT_CNT_W-APB_DATA_W-1:0] = i_hint_cnt[hint_offset[4:1]][HINT_CNT_W-1:APB_DATA_W];
+        hint_rdata[APB_DATA_W-1] = i_hint_cnt_ovf[hint_offset[4:1]];
+      end else begin
+        hint_rdata = i_hint_cnt[hint_offset[4:1]][APB_DATA_W-1:0];
+      end
+    end
+  end
 
   always_comb begin
     rdata = '0;
@@ -360,6 +394,7 @@ module alb_regs
       IdxCtrl: begin
         rdata[CTRL_COMMIT_REQ]  = commit_req_r;
         rdata[CTRL_HIST_FREEZE] = hist_freeze_r;
+        rdata[CTRL_HINT_FREEZE] = hint_freeze_r;
       end
       IdxStatus:       rdata = status_r;
       IdxIrqEn:        rdata = irq_en_r;
@@ -378,6 +413,10 @@ module alb_regs
       IdxLeaseW:       rdata = {i_lease.g_out[SIDE_W], i_lease.g_in[SIDE_W]};
       IdxLeaseE:       rdata = {i_lease.g_out[SIDE_E], i_lease.g_in[SIDE_E]};
       IdxLinkDrops:    rdata = {i_link_drops_e, i_link_drops_w};
+      IdxHintStatus: begin
+        rdata[HINT_DUTY_W-1:0] = i_hint_allow;
+        rdata[16+:HINT_DUTY_W] = i_hint_duty;
+      end
       IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
       IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;
       IdxPatchCrc:     rdata = patch_crc_r;
@@ -391,6 +430,7 @@ module alb_regs
       default: begin
         if (cfg_sel_r) rdata = cfg_rdata;
         else if (index_r >= IdxHist && index_r < IdxHistEnd) rdata = hist_rdata;
+        else if (index_r >= IdxHintCnt && index_r < IdxHintCntEnd) rdata = hint_rdata;
       end
     endcase
   end
@@ -402,6 +442,8 @@ module alb_regs
   assign o_irq            = |(status_r & irq_en_r);
   assign o_period_shadow  = period_r;
   assign o_free_start     = free_start_r;
+  assign o_hint_freeze    = hint_freeze_r;
+  assign o_hint_clear     = hint_clear;
   assign o_patch_data_we  = patch_data_we_r;
   assign o_patch_wdata    = patch_wdata_r;
   assign o_patch_addr_we  = patch_addr_we_r;
@@ -435,6 +477,7 @@ module alb_regs
       .o_arb_cfg     (o_arb_cfg),
       .o_dvfs_cfg    (o_dvfs_cfg),
       .o_borrow_cfg  (o_borrow_cfg),
+      .o_hint_cfg    (o_hint_cfg),
       .o_pstate_table(o_pstate_table)
   );
 

@@ -25,6 +25,7 @@ module alb_regs_cfg
     output arb_cfg_t                       o_arb_cfg,
     output dvfs_cfg_t                      o_dvfs_cfg,
     output borrow_cfg_t                    o_borrow_cfg,
+    output hint_cfg_t                      o_hint_cfg,
     output pstate_table_t                  o_pstate_table
 );
 
@@ -50,6 +51,8 @@ module alb_regs_cfg
   localparam idx_t IdxLendCfg = idx_t'('h0BC >> 2);
   localparam idx_t IdxDroopTh = idx_t'('h0C0 >> 2);
   localparam idx_t IdxDroopGth = idx_t'('h0D0 >> 2);
+  localparam idx_t IdxHintCfg = idx_t'('h0E0 >> 2);
+  localparam idx_t IdxHintDuty = idx_t'('h0E4 >> 2);
   localparam idx_t IdxPst = idx_t'('h100 >> 2);
   localparam idx_t IdxEstW = idx_t'('h180 >> 2);
   localparam idx_t IdxLeak = idx_t'('h1C0 >> 2);
@@ -139,6 +142,14 @@ module alb_regs_cfg
       lock_timeout: 16'd2000
   };
   localparam borrow_cfg_t BORROW_RESET = '0;
+  localparam hint_cfg_t HINT_RESET = '{
+      en: 1'b0,
+      step_min: HINT_STEP_W'(8),
+      pstate_min: pstate_t'(8),
+      pre: HINT_PRE_W'(8),
+      hold_m1: HINT_HOLD_W'(7),
+      duty_max: HINT_DUTY_W'(80)
+  };
   localparam pstate_table_t TABLE_RESET = default_pstate_table();
 
   // SHADOW AND ACTIVE COPIES
@@ -150,6 +161,7 @@ module alb_regs_cfg
   arb_cfg_t arb_sh_r, arb_sh_nxt, arb_act_r;
   dvfs_cfg_t dvfs_sh_r, dvfs_sh_nxt, dvfs_act_r;
   borrow_cfg_t borrow_sh_r, borrow_sh_nxt, borrow_act_r;
+  hint_cfg_t hint_sh_r, hint_sh_nxt, hint_act_r;
   pstate_table_t table_sh_r, table_sh_nxt, table_act_r;
 
   logic        order_ok;
@@ -167,7 +179,7 @@ module alb_regs_cfg
 
   function automatic logic cfg_hit(idx_t index);
     return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) ||
-        in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
+        in_block(index, IdxDroopTh, 2 * N_MARGIN) || in_block(index, IdxHintCfg, 2) ||
         in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1);
   endfunction
 
@@ -225,6 +237,14 @@ module alb_regs_cfg
       end
       IdxBorrowReq: image = {borrow_sh_r.hyst, borrow_sh_r.req};
       IdxLendCfg: image = {borrow_sh_r.lend_max, borrow_sh_r.lend_margin};
+      IdxHintCfg: begin
+        image[0]     = hint_sh_r.en;
+        image[7:4]   = hint_sh_r.step_min;
+        image[11:8]  = hint_sh_r.pstate_min;
+        image[15:12] = hint_sh_r.pre;
+        image[20:16] = hint_sh_r.hold_m1;
+      end
+      IdxHintDuty: image[HINT_DUTY_W-1:0] = hint_sh_r.duty_max;
       IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
       IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
       IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
@@ -284,6 +304,7 @@ module alb_regs_cfg
     dvfs_sh_nxt   = dvfs_sh_r;
     table_sh_nxt  = table_sh_r;
     borrow_sh_nxt = borrow_sh_r;
+    hint_sh_nxt   = hint_sh_r;
     if (i_we) begin
       case (i_index)
         IdxPolicyCfg: begin
@@ -353,6 +374,14 @@ module alb_regs_cfg
           borrow_sh_nxt.lend_margin = wword[15:0];
           borrow_sh_nxt.lend_max    = wword[31:16];
         end
+        IdxHintCfg: begin
+          hint_sh_nxt.en         = wword[0];
+          hint_sh_nxt.step_min   = wword[7:4];
+          hint_sh_nxt.pstate_min = wword[11:8];
+          hint_sh_nxt.pre        = wword[15:12];
+          hint_sh_nxt.hold_m1    = wword[20:16];
+        end
+        IdxHintDuty: hint_sh_nxt.duty_max = wword[HINT_DUTY_W-1:0];
         IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
         IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
         IdxHeadHyst: quant_sh_nxt.head_hyst = wword[19:0];
@@ -419,6 +448,7 @@ module alb_regs_cfg
       dvfs_sh_r    <= DVFS_RESET;
       table_sh_r   <= TABLE_RESET;
       borrow_sh_r  <= BORROW_RESET;
+      hint_sh_r    <= HINT_RESET;
       droop_act_r  <= DROOP_RESET;
       est_act_r    <= EST_RESET;
       quant_act_r  <= QUANT_RESET;
@@ -428,6 +458,7 @@ module alb_regs_cfg
       dvfs_act_r   <= DVFS_RESET;
       table_act_r  <= TABLE_RESET;
       borrow_act_r <= BORROW_RESET;
+      hint_act_r   <= HINT_RESET;
       committed_r  <= 1'b0;
       evt_r        <= '0;
     end else begin
@@ -440,6 +471,7 @@ module alb_regs_cfg
       dvfs_sh_r   <= dvfs_sh_nxt;
       table_sh_r  <= table_sh_nxt;
       borrow_sh_r <= borrow_sh_nxt;
+      hint_sh_r   <= hint_sh_nxt;
 
       // The active copy takes the shadow as it stood in the commit cycle, so a write that
       // completes in the same cycle goes to the next commit.
@@ -453,6 +485,7 @@ module alb_regs_cfg
         dvfs_act_r   <= dvfs_sh_r;
         table_act_r  <= table_sh_r;
         borrow_act_r <= borrow_sh_r;
+        hint_act_r   <= hint_sh_r;
       end
 
       committed_r <= commit_ok;
@@ -473,6 +506,7 @@ module alb_regs_cfg
   assign o_arb_cfg      = arb_act_r;
   assign o_dvfs_cfg     = dvfs_act_r;
   assign o_borrow_cfg   = borrow_act_r;
+  assign o_hint_cfg     = hint_act_r;
   assign o_pstate_table = table_act_r;
 
   // ASSERTIONS
@@ -492,6 +526,8 @@ module alb_regs_cfg
       est_act_r
   ) && $stable(
       borrow_act_r
+  ) && $stable(
+      hint_act_r
   ));
 `endif
 
