@@ -93,6 +93,7 @@ module alb_pcu
   arb_cfg_t                         arb_cfg;
   dvfs_cfg_t                        dvfs_cfg;
   borrow_cfg_t                      borrow_cfg;
+  hint_cfg_t                        hint_cfg;
   pstate_table_t                    pstate_table;
   logic                             cfg_committed;
 
@@ -160,6 +161,8 @@ module alb_pcu
   logic                             sts_switch;
   logic                             sts_tel_drop;
   logic                             sts_link_err;
+  logic                             sts_hint_ovf;
+  logic                             sts_hint_clip;
   logic          [    STATUS_W-1:0] sts_set;
   logic          [  APB_DATA_W-1:0] live;
   logic          [  TEL_DROP_W-1:0] tel_drops;
@@ -418,6 +421,44 @@ module alb_pcu
       .o_sts_link_err(sts_link_err)
   );
 
+  // ISSUE HINTS
+  // The unit reads the droop level for its entry counters only and drives nothing back, so
+  // the droop path is the same with or without hint traffic.
+  logic                                   hint_freeze;
+  logic                                   hint_clear;
+  logic [HINT_DUTY_W-1:0]                 hint_allow;
+  logic [HINT_DUTY_W-1:0]                 hint_duty;
+  logic [ N_HINT_CNT-1:0][HINT_CNT_W-1:0] hint_cnt;
+  logic [ N_HINT_CNT-1:0]                 hint_cnt_ovf;
+
+  alb_hint u_hint (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_hint_valid    (i_issue_hint.valid),
+      .i_hint_lead     (i_issue_hint.lead),
+      .i_hint_step     (i_issue_hint.step),
+      .i_cfg_en        (hint_cfg.en),
+      .i_cfg_step_min  (hint_cfg.step_min),
+      .i_cfg_pstate_min(hint_cfg.pstate_min),
+      .i_cfg_pre       (hint_cfg.pre),
+      .i_cfg_hold_m1   (hint_cfg.hold_m1),
+      .i_cfg_duty_max  (hint_cfg.duty_max),
+      .i_clk_gate      (o_clk_gate),
+      .i_settled       (settled),
+      .i_cmd           (cmd),
+      .i_droop_level   (droop_level),
+      .i_cnt_freeze    (hint_freeze),
+      .i_cnt_clear     (hint_clear),
+      .o_pre_stretch   (o_pre_stretch),
+      .o_allow_left    (hint_allow),
+      .o_duty_max      (hint_duty),
+      .o_cnt           (hint_cnt),
+      .o_cnt_ovf       (hint_cnt_ovf),
+      .o_evt           (evt[SRC_HINT]),
+      .o_sts_ovf       (sts_hint_ovf),
+      .o_sts_clip      (sts_hint_clip)
+  );
+
   // STATUS SET PULSES
   always_comb begin
     sts_set                         = '0;
@@ -431,13 +472,13 @@ module alb_pcu
     sts_set[STS_PATCH_SWITCH]       = sts_switch;
     sts_set[STS_DROOP]              = sts_droop;
     sts_set[STS_LINK_ERR]           = sts_link_err;
+    sts_set[STS_HINT_OVF]           = sts_hint_ovf;
+    sts_set[STS_HINT_CLIP]          = sts_hint_clip;
     sts_set[STS_LIMIT_LSB+:N_LIMIT] = limit_rise;
   end
 
   // The registers raise their own commit events inside alb_regs
   assign evt[SRC_REGS] = '0;
-  assign evt[SRC_HINT] = '0;
-  assign o_pre_stretch = 1'b0;
 
   // Sequencer lanes
   assign evt[SRC_DVFS] = dvfs_evt[DVFS_EVT_STEP];
@@ -487,6 +528,7 @@ module alb_pcu
       .o_arb_cfg       (arb_cfg),
       .o_dvfs_cfg      (dvfs_cfg),
       .o_borrow_cfg    (borrow_cfg),
+      .o_hint_cfg      (hint_cfg),
       .o_pstate_table  (pstate_table),
       .o_cfg_committed (cfg_committed),
       .o_patch_data_we (patch_data_we),
@@ -517,6 +559,12 @@ module alb_pcu
       .i_lease         (lease),
       .i_link_drops_w  (link_drops[SIDE_W]),
       .i_link_drops_e  (link_drops[SIDE_E]),
+      .o_hint_freeze   (hint_freeze),
+      .o_hint_clear    (hint_clear),
+      .i_hint_allow    (hint_allow),
+      .i_hint_duty     (hint_duty),
+      .i_hint_cnt      (hint_cnt),
+      .i_hint_cnt_ovf  (hint_cnt_ovf),
       .i_settled       (settled),
       .i_droop_level   (droop_level),
       .i_issue_throttle(o_issue_throttle)
