@@ -1175,7 +1175,8 @@ and ``o_droop_throttle`` keep the timing of "Droop responder" under any hint
 traffic.
 
 With HINT_CFG.HINT_EN clear, hints are ignored, ``o_pre_stretch`` stays low
-once the stretch already scheduled has run out, and no hint counter moves.
+once the stretch already scheduled has run out, and the counters of hints
+(HINT_VALID to HINT_CLIPPED) do not move.
 HINT_EN is clear after reset, so the block then behaves as the rest of this
 document states without this section.
 
