@@ -1,7 +1,7 @@
 Albufeira-PCU microarchitecture
 ===============================
 
-The block is split into eleven units under ``alb_pcu``. We keep three kinds of
+The block is split into twelve units under ``alb_pcu``. We keep three kinds of
 work apart so that none can delay another. The fast path (droop responder,
 limit ceilings, command register, brake path of the sequencer) runs every
 cycle at fixed latency. The decision path runs on fixed slots after each
@@ -50,6 +50,10 @@ Units
    * - Budget borrowing
      - alb_borrow
      - link exchange with both neighbours, lease, effective budget
+   * - Issue hints
+     - alb_hint
+     - hint judging, schedule vector, stretch allowance, hint counters and
+       HINT_CLIP event
    * - Registers and event log
      - alb_regs
      - APB4 slave, shadow and active configuration, status, event FIFO,
@@ -307,6 +311,187 @@ The event log takes ten sources, with LEASE and LINK after the eight
 released ones, so the released order and priorities are kept. The source
 index of the writer is 4 bits wide.
 
+Issue hints
+-----------
+
+``alb_hint`` sits beside the droop responder and shares nothing with it.
+It reads the hint port, its active configuration, ``o_clk_gate``, the
+settled P-state, the command register and the droop level, and drives
+``o_pre_stretch``. The droop level feeds only the two entry counters, and
+no signal of the unit goes to the droop responder or the sequencer, so the
+droop path has the same logic and timing with or without hints.
+
+A hint of cycle h moves through three registered stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - h
+     - the port is sampled into ``hint_valid_r``, ``hint_lead_r`` and
+       ``hint_step_r``, which are cleared in reset
+   * - h+1
+     - judging from the values visible in h+1: HINT_EN, ``o_clk_gate``,
+       the settled P-state and the command against PSTATE_MIN, the step
+       against STEP_MIN, and the empty window; the first and last cycle of
+       the window as offsets from h+2, decoded into a mask
+   * - h+2
+     - charge: the new cycles (mask and not vector), their popcount n and
+       AL - n; taken, absorbed or clipped; the vector takes the new cycles
+       and shifts; every counter steps
+   * - h+3
+     - the earliest cycle in which the hint shows on ``o_pre_stretch`` and
+       in a counter read
+
+Bit k of the schedule vector ``vec_r`` stands for the cycle k cycles after
+the present one. The vector shifts down by one every cycle, after a taken
+hint has ORed in its new cycles, and ``o_pre_stretch`` is bit 0, so the
+output comes straight from a flop. A charge in cycle t sets offsets 1 to
+60 at most, so bits 61 to 63 stay 0 and synthesis removes them. A refused
+hint never reaches the vector.
+
+The charge stage is a loop, because the new cycles of the next hint depend
+on whether this one is taken, so it cannot be split. Its path is the AND
+with the vector, a balanced adder tree that counts 64 bits in six levels,
+one subtract of at most 10 bits whose sign bit gives n <= AL and whose
+result is the next AL, and the select of the 64 vector bits. The allowance
+mux (AL or DUTY_MAX at a window start) and the mask are ready from
+registers. The counter increments are already formed from registers and
+the outcome only selects them.
+
+The allowance phase ``phase_r`` counts 0 to 399 from the end of reset, and
+``win_start_r`` marks the first cycle of each window, including the first
+cycle after reset. AL as a charge sees it is DUTY_MAX in a window start and
+``al_r`` otherwise, and ``duty_r`` keeps the DUTY_MAX taken at the start.
+Both are what HINT_STATUS reads. The clip count of the running window
+``clip_cnt_r`` and the flag ``clip_prev_r`` (the window before had clips)
+are settled in the last cycle of a window, which loads the HINT_CLIP event
+register, so the record and STATUS.HINT_CLIP come in the first cycle of
+the next window.
+
+The eleven counters are in ``alb_hint_cnt``. Like the residency
+histograms, each is a 32-bit low half and a 16-bit high half that steps on
+a registered all-ones flag of the low half. HINT_FREEZE masks the
+increments in ``alb_hint``, and HINT_CLEAR wins over an increment in the
+same cycle. STATUS.HINT_OVF is the OR of the counters whose overflow bit
+rises in the cycle, not counting a cleared one.
+
+Window length, lead and HOLD widths, vector width and counter width are
+parameters, so that a proof can run the unit at a small size:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Rule
+   * - ``ALLOW_CYCLES``
+     - 400
+     - above the latest window offset
+   * - ``LEAD_W``, ``HOLD_W``
+     - 5, 5
+     - the latest window offset is 2^LEAD_W + 2^HOLD_W - 4 (60)
+   * - ``VEC_W``
+     - 64
+     - above the latest window offset
+   * - ``CNT_W``
+     - 48
+     - 2 or more
+
+The ports carry the fields of ``issue_hint_t`` and ``hint_cfg_t`` one by
+one, so that the widths follow the parameters:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_hint_valid``, ``i_hint_lead``, ``i_hint_step``
+     - in
+     - 1, LEAD_W, 4
+     - the hint port
+   * - ``i_cfg_en``, ``i_cfg_step_min``, ``i_cfg_pstate_min``,
+       ``i_cfg_pre``, ``i_cfg_hold_m1``, ``i_cfg_duty_max``
+     - in
+     - 1, 4, 4, 4, HOLD_W, 9
+     - active HINT_CFG and HINT_DUTY (HOLD - 1)
+   * - ``i_clk_gate``, ``i_settled``, ``i_cmd``
+     - in
+     - 1, 4, 4
+     - ``o_clk_gate``, settled P-state and command register
+   * - ``i_droop_level``
+     - in
+     - 2
+     - droop level of the responder
+   * - ``i_cnt_freeze``, ``i_cnt_clear``
+     - in
+     - 1, 1
+     - CTRL.HINT_FREEZE, and the CTRL.HINT_CLEAR write pulse
+   * - ``o_pre_stretch``
+     - out
+     - 1
+     - bit 0 of the schedule vector
+   * - ``o_allow_left``, ``o_duty_max``
+     - out
+     - 9, 9
+     - AL as a charge in this cycle sees it, DUTY_MAX in force
+   * - ``o_cnt``, ``o_cnt_ovf``
+     - out
+     - 11 x CNT_W, 11
+     - the counters in HCNT order and their overflow bits
+   * - ``o_evt``, ``o_sts_clip``
+     - out
+     - evt_t, 1
+     - HINT_CLIP record and its status pulse
+   * - ``o_sts_ovf``
+     - out
+     - 1
+     - a counter overflow bit rose
+
+The assertions at the end of ``alb_hint`` keep their own record of taken
+windows by age, rebuilt from the window offsets and not from the mask, and
+their own allowance phase:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``a_vec_reset``
+     - the vector is 0 after a reset cycle
+   * - ``a_stretch_in_window``, ``a_window_stretched``
+     - ``o_pre_stretch`` is high exactly in the cycles of taken windows
+   * - ``a_vec_beyond_window``
+     - no vector bit past the latest window offset is set
+   * - ``a_charge_within_allowance``, ``a_allowance_within_duty``
+     - a charge is at most AL, and AL at most the DUTY_MAX in force
+   * - ``a_duty_taken_at_start``
+     - the DUTY_MAX in force changes only at an allowance window start
+   * - ``a_allowance_bound``
+     - the cycles with ``o_pre_stretch`` high in an allowance window are
+       at most its DUTY_MAX plus the latest window offset (60)
+   * - ``a_one_outcome``, ``a_no_outcome_unjudged``
+     - a judged hint has exactly one outcome, and nothing else has one
+   * - ``a_clip_event_at_start``
+     - HINT_CLIP comes only in the first cycle of a window, with a count
+
+``alb_hint_cnt`` checks that a counter never decreases or steps by more
+than one except at a clear, that the overflow bit is sticky and set only
+at saturation, and that a clear leaves 0.
+
+The registers add HINT_CFG and HINT_DUTY to the shadowed block, committed
+into one ``hint_cfg_t``. CTRL bit 4 is a register and bit 5 a pulse in the
+completing cycle of the write. HINT_STATUS and the counters at 0x600 read
+the unit's registers through the read mux, and STATUS bits 14 and 15 take
+the unit's pulses. HINT is the eleventh event source, after LINK.
+
 Storage
 -------
 
@@ -331,3 +516,9 @@ Storage
    * - estimator configuration snapshot
      - 32 x 16 + 72
      - flops
+   * - hint counters
+     - 11 x 49
+     - flops
+   * - hint schedule vector
+     - 64
+     - flops (61 used)
