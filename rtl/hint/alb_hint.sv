@@ -45,7 +45,8 @@ module alb_hint
   localparam int unsigned LEAD_MAX = (1 << LEAD_W) - 1;
   localparam int unsigned HOLD_M1_MAX = (1 << HOLD_W) - 1;
   localparam int unsigned END_MAX = LEAD_MAX + HOLD_M1_MAX - CHARGE;  // latest offset, 60
-  localparam int unsigned SUM_W = ((LEAD_W > HOLD_W) ? LEAD_W : HOLD_W) + 1;
+  localparam int unsigned FIELD_W = (LEAD_W > HOLD_W) ? LEAD_W : HOLD_W;
+  localparam int unsigned SUM_W = ((FIELD_W > HINT_PRE_W) ? FIELD_W : HINT_PRE_W) + 2;
   localparam int unsigned OFS_W = $clog2(VEC_W);
   localparam int unsigned POP_W = $clog2(VEC_W + 1);
   localparam int unsigned PHASE_W = $clog2(ALLOW_CYCLES);
@@ -298,6 +299,8 @@ module alb_hint
     $error("alb_hint: ALLOW_CYCLES must exceed the latest window offset");
   end
 
+  localparam int unsigned BOUND_W = ((HINT_DUTY_W > PHASE_W) ? HINT_DUTY_W : PHASE_W) + 2;
+
   // Taken windows by age, rebuilt from the offsets rather than the mask
   ofs_t first_q;
   ofs_t last_q;
@@ -380,7 +383,7 @@ module alb_hint
 
   a_allowance_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      shadow_used <= (PHASE_W + 1)'(shadow_duty) + (PHASE_W + 1)'(END_MAX))
+      BOUND_W'(shadow_used) <= BOUND_W'(shadow_duty) + BOUND_W'(END_MAX))
   else $error("hint: stretched cycles of an allowance window above DUTY_MAX + %0d", END_MAX);
 
   a_one_outcome :
