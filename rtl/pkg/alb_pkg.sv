@@ -326,6 +326,8 @@ package alb_pkg;
   localparam int unsigned HCNT_DROOP_PRE = 9;
   localparam int unsigned HCNT_DROOP_BARE = 10;
 
+  typedef logic [HINT_CNT_W-1:0] hint_cnt_t;
+
   typedef struct packed {
     logic                   valid;
     logic [HINT_LEAD_W-1:0] lead;
