@@ -13,5 +13,6 @@ dv/harness/activity.cpp
 dv/harness/reference.cpp
 dv/harness/lease.cpp
 dv/model/alb_model.cpp
+dv/model/alb_model_hint.cpp
 -CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2

@@ -59,6 +59,8 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_BORROW_CFG: return 0xF;
     case ALB_BORROW_REQ: return 0xFFFFFFFF;
     case ALB_LEND_CFG: return 0xFFFFFFFF;
+    case ALB_HINT_CFG: return 0x001FFFF1;
+    case ALB_HINT_DUTY: return ALB_HINT_AL_MASK;
     case ALB_HEAD_HYST: return 0xFFFFF;
     default: return 0;
   }
@@ -82,9 +84,10 @@ uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, unsigned strb) {
 }
 
 bool mapped(unsigned addr) {
-  if (addr <= ALB_LINK_DROPS) return true;
+  if (addr <= ALB_HINT_STATUS) return true;
   if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
-  if (addr >= 0x0C0 && addr < 0x0E0) return true;
+  if (addr >= 0x0C0 && addr <= ALB_HINT_DUTY) return true;
+  if (HintModel::owns(addr)) return true;
   if (addr >= 0x100 && addr < kShadowEnd) return true;
   if (addr >= 0x300 && addr <= 0x314) return true;
   if (addr >= 0x400 && addr <= 0x408) return true;
@@ -111,6 +114,7 @@ bool read_only(unsigned addr) {
     case ALB_LEASE_W:
     case ALB_LEASE_E:
     case ALB_LINK_DROPS:
+    case ALB_HINT_STATUS:
     case ALB_PATCH_STATUS:
     case ALB_PATCH_CRC_CALC:
     case ALB_EVT_COUNT:
@@ -311,6 +315,8 @@ void Model::reset_config() {
   set(ALB_DVFS_LOCK, 0x07D0);
   set(ALB_EST_K, 0x3A63);
   set(ALB_DROOP_REL, 0x00400002);
+  set(ALB_HINT_CFG, 0x00078880);
+  set(ALB_HINT_DUTY, 0x50);
   for (unsigned s = 0; s < 4; s++) {
     set(ALB_DROOP_TH(s), 0x000C1014);
     set(ALB_DROOP_GTH(s), 0x000E1216);
@@ -460,6 +466,7 @@ void Model::reset() {
   lock_tmo_next_ = false;
   therm_lost_next_ = false;
   seq_reset();
+  hint_.reset();
 }
 
 void Model::log_sync() {
@@ -578,10 +585,16 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     r.data = shadow_[word_index(addr)];
     return r;
   }
+  if (HintModel::owns(addr)) {
+    r.data = hint_.read(addr, active_word(ALB_HINT_DUTY));
+    return r;
+  }
   switch (addr) {
     case ALB_ID: r.data = ALB_ID_VALUE; break;
     case ALB_VERSION: r.data = ALB_VERSION_VALUE; break;
-    case ALB_CTRL: r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u); break;
+    case ALB_CTRL:
+      r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u) | (hint_.freeze() ? ALB_CTRL_HINT_FREEZE : 0u);
+      break;
     case ALB_TEMP: r.data = temp_; break;
     case ALB_PERIOD: r.data = period_shadow_; break;
     case ALB_PERIOD_ACT: r.data = period_act_; break;
@@ -652,9 +665,10 @@ void Model::apb_write(const Inputs &in) {
       if ((bits & ALB_CTRL_FREE_START) && !aligned_) free_start_pending_ = true;
       if (strb & 1) hist_freeze_ = (wdata & ALB_CTRL_HIST_FREEZE) != 0;
       if (bits & ALB_CTRL_HIST_CLEAR) hist_clear_ = true;
+      hint_.ctrl_write(bits, strb);
       break;
     case ALB_STATUS: status_clear_ |= bits; break;
-    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FF3FEFu; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FFFFEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
     case ALB_PATCH_ADDR:
@@ -1199,6 +1213,22 @@ void Model::step(const Inputs &in) {
     budget_pending_ = in.budget & 0xFFFFF;
     budget_written_ = true;
   }
+
+  // ISSUE HINTS
+  // Stepped ahead of the APB write, so that a HINT_CLEAR meeting an increment leaves 0
+  HintCycle hint_cycle;
+  hint_cycle.hint = in.issue_hint;
+  hint_cycle.cfg = active_word(ALB_HINT_CFG);
+  hint_cycle.duty = active_word(ALB_HINT_DUTY);
+  hint_cycle.clk_gate = in.clk_gate;
+  hint_cycle.settled = in.settled_pstate & 15;
+  hint_cycle.command = now.cmd_pstate;
+  hint_cycle.droop_stretch = now.droop_stretch;
+  HintResult hint_result = hint_.step(hint_cycle);
+  if (hint_result.overflow) status_set_ |= ALB_ST_HINT_OVF;
+  if (hint_result.clip_event)
+    raise_event(kSrcHint, ALB_EVT_HINT_CLIP, hint_result.clip_data, in.gtime, ALB_ST_HINT_CLIP);
+  next.pre_stretch = hint_.pre_stretch();
 
   // APB
   if (in.apb_access) {

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "alb_model_hint.h"
 #include "alb_pcu_regs.h"
 
 namespace alb {
@@ -21,7 +22,7 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 10;
+constexpr int kNumSource = 11;
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
 constexpr int kHistBins = 24;
@@ -47,7 +48,8 @@ enum Source {
   kSrcRegs,
   kSrcBtport,
   kSrcLease,
-  kSrcLink
+  kSrcLink,
+  kSrcHint
 };
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
@@ -178,6 +180,8 @@ struct Inputs {
   // Link inputs as presented on i_link_w and i_link_e in this cycle
   uint32_t link_w = 0;
   uint32_t link_e = 0;
+  // i_issue_hint in this cycle, issue_hint_t bits
+  uint32_t issue_hint = 0;
 };
 
 struct TelRecord {
@@ -206,6 +210,7 @@ struct Outputs {
   TelRecord tel;
   uint32_t link_w = 0;  // o_link_w, link_msg_t bits
   uint32_t link_e = 0;
+  bool pre_stretch = false;
 };
 
 struct ReadResult {
@@ -347,6 +352,9 @@ class Model {
   bool link_err_armed(int side) const { return link_err_armed_[side & 1]; }
   bool borrow_taking_part() const { return taking_part_; }
 
+  // Issue hint unit, stepped with the rest
+  const HintModel &hint() const { return hint_; }
+
   // Counter start values that a test deposits into the design, mirrored here
   void deposit_hist(unsigned bin, uint64_t count) { hist_[bin % kHistBins] = count & kHistMax; }
   void deposit_evt_drops(unsigned total, unsigned since_overflow) {
@@ -354,6 +362,7 @@ class Model {
     drops_since_overflow_ = since_overflow & 0xFFFF;
   }
   void deposit_tel_drops(unsigned drops) { tel_drops_ = drops & 0xFF; }
+  void deposit_hint(unsigned counter, uint64_t count) { hint_.deposit(counter, count); }
 
   // Event log, in the order the FIFO holds it (sequencer events only when predicted)
   std::deque<EventRecord> expected_events;
@@ -392,6 +401,7 @@ class Model {
 
   Outputs out_;
   uint64_t cycle_ = 0;
+  HintModel hint_;
 
   // configuration
   std::array<uint32_t, 128> shadow_{};

@@ -399,6 +399,219 @@ int borrow_selftest() {
   return failures;
 }
 
+// ISSUE HINT SELF-TEST
+// One instance with the clock running at settled P8, hints configured and committed by the sync at
+// cycle 40. Each case is worked by hand from the window, allowance and counter rules.
+struct HintBench {
+  alb::Model model;
+  alb::Inputs in;
+
+  uint64_t start(uint32_t cfg, uint32_t duty) {
+    in = alb::Inputs();
+    in.clk_gate = false;
+    in.settled_pstate = 8;
+    in.rst_n = false;
+    step();
+    step();
+    in.rst_n = true;
+    write(ALB_HINT_CFG, cfg);
+    step();
+    write(ALB_HINT_DUTY, duty);
+    step();
+    write(ALB_CTRL, ALB_CTRL_COMMIT_REQ);
+    step();
+    while (model.cycle() < 40) step();
+    in.gsync = true;
+    step();
+    return 40;
+  }
+  void step() {
+    in.gtime = model.cycle();
+    model.step(in);
+    in.apb_access = in.apb_write = false;
+    in.gsync = false;
+  }
+  void run_to(uint64_t cycle) {
+    while (model.cycle() < cycle) step();
+  }
+  void write(unsigned addr, uint32_t data) {
+    in.apb_access = in.apb_write = true;
+    in.apb_addr = addr;
+    in.apb_wdata = data;
+    in.apb_strb = 0xF;
+  }
+  uint32_t read(unsigned addr) const { return model.apb_peek(addr, false, 0, 0).data; }
+  void hint(bool valid, unsigned lead, unsigned size) {
+    in.issue_hint = (valid ? ALB_HINT_VALID : 0u) | ((lead & 31) << ALB_HINT_LEAD_SHIFT) | (size & 15);
+  }
+  // o_pre_stretch over cycles [from, to), as a list of the high ones
+  std::vector<uint64_t> stretch(uint64_t from, uint64_t to) {
+    std::vector<uint64_t> high;
+    run_to(from);
+    while (model.cycle() < to) {
+      if (model.outputs().pre_stretch) high.push_back(model.cycle());
+      step();
+    }
+    return high;
+  }
+  static std::vector<uint64_t> span(uint64_t first, uint64_t last) {
+    std::vector<uint64_t> cycles;
+    for (uint64_t c = first; c <= last; c++) cycles.push_back(c);
+    return cycles;
+  }
+  unsigned count(unsigned counter) const { return read(ALB_HINT_CNT_LO(counter)); }
+};
+
+constexpr uint32_t hint_cfg(unsigned step_min, unsigned pstate_min, unsigned pre, unsigned hold) {
+  return ALB_HINT_EN | (step_min << ALB_HINT_STEP_MIN_SHIFT) | (pstate_min << ALB_HINT_PSTATE_MIN_SHIFT) |
+         (pre << ALB_HINT_PRE_SHIFT) | ((hold - 1) << ALB_HINT_HOLD_SHIFT);
+}
+
+int hint_selftest() {
+  int failures = 0;
+
+  // Lone hint at h = 100, lead 20, PRE 8, HOLD 8: issue at 120, window 112 to 127, 16 cycles
+  {
+    HintBench bench;
+    bench.start(hint_cfg(8, 8, 8, 8), 80);
+    check(failures, bench.read(ALB_HINT_STATUS) == (80u | (80u << 16)));
+    bench.run_to(100);
+    bench.hint(true, 20, 15);
+    bench.step();
+    bench.hint(false, 0, 0);
+    bench.run_to(102);
+    check(failures, bench.count(ALB_HCNT_VALID) == 0 && bench.read(ALB_HINT_STATUS) == (80u | (80u << 16)));
+    bench.step();
+    check(failures, bench.count(ALB_HCNT_VALID) == 1 && bench.count(ALB_HCNT_TAKEN) == 1);
+    check(failures, bench.read(ALB_HINT_STATUS) == (64u | (80u << 16)));
+    check(failures, bench.stretch(103, 200) == HintBench::span(112, 127));
+    check(failures, bench.count(ALB_HCNT_PRE_CYCLES) == 16);
+    // Reset ends at cycle 2, so allowance windows start at 2 + 400k
+    check(failures, bench.model.hint().window_phase() == 198);
+  }
+
+  // Lead 1 with HOLD 2 is late. Lead 0 with HOLD 4 keeps h+3 alone. Lead 5 below PRE 8 + 3 starts
+  // at h+3 and ends at h+5+HOLD-1.
+  {
+    HintBench bench;
+    bench.start(hint_cfg(0, 0, 8, 2), 80);
+    bench.run_to(100);
+    bench.hint(true, 1, 15);
+    bench.step();
+    bench.hint(false, 0, 0);
+    check(failures, bench.stretch(101, 140).empty());
+    check(failures, bench.count(ALB_HCNT_LATE) == 1 && bench.count(ALB_HCNT_TAKEN) == 0);
+    HintBench other;
+    other.start(hint_cfg(0, 0, 8, 4), 80);
+    other.run_to(100);
+    other.hint(true, 0, 15);
+    other.step();
+    other.hint(false, 0, 0);
+    check(failures, other.stretch(101, 200) == std::vector<uint64_t>({103}));
+    other.hint(true, 5, 15);
+    other.step();
+    other.hint(false, 0, 0);
+    check(failures, other.stretch(201, 300) == HintBench::span(203, 208));
+  }
+
+  // Level hint counting down from lead 20 to 0: taken once, absorbed 20 times
+  {
+    HintBench bench;
+    bench.start(hint_cfg(8, 8, 8, 8), 80);
+    bench.run_to(100);
+    for (unsigned lead = 20;; lead--) {
+      bench.hint(true, lead, 15);
+      bench.step();
+      if (lead == 0) break;
+    }
+    bench.hint(false, 0, 0);
+    check(failures, bench.stretch(121, 200) == HintBench::span(121, 127));
+    check(failures, bench.count(ALB_HCNT_TAKEN) == 1 && bench.count(ALB_HCNT_ABSORBED) == 20);
+    check(failures, bench.read(ALB_HINT_STATUS) == (64u | (80u << 16)));
+  }
+
+  // Refusals: gated, P-state (settled P3 and command P2 below PSTATE_MIN 8), step below STEP_MIN
+  {
+    HintBench bench;
+    bench.start(hint_cfg(8, 8, 8, 8), 80);
+    bench.run_to(100);
+    check(failures, bench.model.outputs().cmd_pstate < 8);
+    bench.hint(true, 20, 15);
+    bench.step();
+    bench.in.clk_gate = true;
+    bench.step();
+    bench.in.clk_gate = false;
+    bench.in.settled_pstate = 3;
+    bench.hint(true, 20, 7);
+    bench.step();
+    bench.in.settled_pstate = 8;
+    bench.hint(false, 0, 0);
+    bench.run_to(110);
+    check(failures, bench.count(ALB_HCNT_VALID) == 3 && bench.count(ALB_HCNT_GATED) == 1);
+    check(failures, bench.count(ALB_HCNT_PSTATE) == 1 && bench.count(ALB_HCNT_STEP) == 1);
+    check(failures, bench.count(ALB_HCNT_TAKEN) == 0 && bench.stretch(110, 160).empty());
+  }
+
+  // Allowance: DUTY_MAX 20. A 16-cycle window is taken (AL 4), the next hint with 11 new cycles is
+  // clipped and a third with exactly 4 new cycles is taken. The DUTY_MAX committed at 40 is taken at
+  // 402, the start of allowance window 1. HINT_CLIP with data 1 is stamped at 802, the start of
+  // window 2, which restores AL to 20.
+  {
+    HintBench bench;
+    bench.start(hint_cfg(8, 8, 8, 8), 20);
+    check(failures, bench.read(ALB_HINT_STATUS) == (80u | (80u << 16)));
+    bench.run_to(402);
+    check(failures, bench.read(ALB_HINT_STATUS) == (20u | (20u << 16)));
+    bench.run_to(500);
+    bench.hint(true, 20, 15);
+    bench.step();
+    bench.hint(true, 30, 15);
+    bench.step();
+    bench.hint(true, 22, 15);
+    bench.step();
+    bench.hint(false, 0, 0);
+    bench.run_to(506);
+    check(failures, bench.count(ALB_HCNT_TAKEN) == 2 && bench.count(ALB_HCNT_CLIPPED) == 1);
+    check(failures, bench.read(ALB_HINT_STATUS) == (0u | (20u << 16)));
+    check(failures, bench.stretch(506, 600) == HintBench::span(512, 531));
+    bench.run_to(801);
+    check(failures, bench.read(ALB_HINT_STATUS) == (0u | (20u << 16)));
+    bench.step();
+    check(failures, bench.read(ALB_HINT_STATUS) == (20u | (20u << 16)));
+    check(failures, (bench.read(ALB_STATUS) & ALB_ST_HINT_CLIP) == 0);
+    bench.step();
+    check(failures, (bench.read(ALB_STATUS) & ALB_ST_HINT_CLIP) != 0);
+    bench.run_to(810);
+    unsigned logged = 0;
+    for (const auto &e : bench.model.expected_events)
+      logged += e.code == ALB_EVT_HINT_CLIP && e.data == 1 && e.ts == 802;
+    check(failures, logged == 1);
+  }
+
+  // HINT_CLEAR meeting an increment, and HINT_FREEZE
+  {
+    HintBench bench;
+    bench.start(hint_cfg(8, 8, 8, 8), 80);
+    bench.run_to(100);
+    bench.hint(true, 20, 15);
+    bench.step();
+    bench.hint(false, 0, 0);
+    bench.step();
+    bench.write(ALB_CTRL, ALB_CTRL_HINT_CLEAR);
+    bench.step();
+    check(failures, bench.count(ALB_HCNT_VALID) == 0 && bench.count(ALB_HCNT_TAKEN) == 0);
+    bench.write(ALB_CTRL, ALB_CTRL_HINT_FREEZE);
+    bench.step();
+    bench.run_to(140);
+    check(failures, bench.count(ALB_HCNT_PRE_CYCLES) == 0 && bench.read(ALB_CTRL) == ALB_CTRL_HINT_FREEZE);
+    bench.write(ALB_CTRL, 0);
+    bench.step();
+    bench.run_to(150);
+    check(failures, bench.count(ALB_HCNT_PRE_CYCLES) == 0);
+  }
+  return failures;
+}
+
 }  // namespace
 
 extern "C" {
@@ -463,6 +676,8 @@ void alb_model_set_link(int link_w, int link_e) {
   inputs.link_w = static_cast<uint32_t>(link_w) & 0xFFFFF;
   inputs.link_e = static_cast<uint32_t>(link_e) & 0xFFFFF;
 }
+
+void alb_model_set_hint(int hint) { inputs.issue_hint = static_cast<uint32_t>(hint) & 0x3FF; }
 
 void alb_model_predict_seq(int on) { model.set_sequencer_prediction(on != 0); }
 
@@ -636,6 +851,20 @@ int alb_model_period_act() { return static_cast<int>(model.period_act()); }
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 
+// ISSUE HINTS
+int alb_model_pre_stretch() { return model.outputs().pre_stretch; }
+long long alb_model_hint_count(int counter) {
+  return static_cast<long long>(model.hint().count(static_cast<unsigned>(counter)));
+}
+int alb_model_hint_overflow(int counter) { return model.hint().overflow(static_cast<unsigned>(counter)); }
+int alb_model_hint_allowance() { return static_cast<int>(model.hint().allowance()); }
+int alb_model_hint_phase() { return static_cast<int>(model.hint().window_phase()); }
+int alb_model_hint_outcome() { return model.hint().last_outcome(); }
+int alb_model_hint_new_cycles() { return static_cast<int>(model.hint().last_new_cycles()); }
+void alb_model_deposit_hint(int counter, long long count) {
+  model.deposit_hint(static_cast<unsigned>(counter), static_cast<uint64_t>(count));
+}
+
 // SELF-TEST AGAINST HAND-COMPUTED VALUES
 int alb_model_selftest() {
   int failures = 0;
@@ -733,6 +962,7 @@ int alb_model_selftest() {
   check(failures, alb::quant_bin(-201, edges, 3, 200, 2) == 1);
 
   failures += borrow_selftest();
+  failures += hint_selftest();
   return failures;
 }
 }

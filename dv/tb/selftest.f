@@ -2,5 +2,6 @@
 -Idv/model
 dv/tb/tb_model_selftest.sv
 dv/model/alb_model.cpp
+dv/model/alb_model_hint.cpp
 dv/model/alb_model_dpi.cpp
 -CFLAGS -I${PWD}/sw/include
