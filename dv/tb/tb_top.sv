@@ -118,6 +118,8 @@ module tb_top;
     int retain
   );
   import "DPI-C" function void alb_model_predict_seq(int on);
+  import "DPI-C" function void alb_model_set_hint(int hint);
+  import "DPI-C" function int alb_model_pre_stretch();
   import "DPI-C" function int alb_model_seq_mismatch(
     output longint model_cycle,
     output int check,
@@ -895,6 +897,8 @@ module tb_top;
         mismatch("o_budget_ready", e_budget_ready, budget_ready);
       if (tel_valid !== 1'(e_tel_valid)) mismatch("o_tel_valid", e_tel_valid, tel_valid);
       if (irq !== 1'(alb_model_irq())) mismatch("o_irq", alb_model_irq(), irq);
+      if (pre_stretch !== 1'(alb_model_pre_stretch()))
+        mismatch("o_pre_stretch", alb_model_pre_stretch(), pre_stretch);
       irq_checked += int'(irq);
 
       // Link outputs, taken at the ports so that every test checks them
@@ -1128,6 +1132,7 @@ module tb_top;
     alb_model_set_fll(int'(fll_req), int'(fll_tag), int'(fll_lock), int'(fll_lock_tag));
     alb_model_set_seq_out(int'(fll_ratio), int'(clk_gate), int'(retain));
     alb_model_set_link(int'(u_dut.i_link_w), int'(u_dut.i_link_e));
+    alb_model_set_hint(int'(issue_hint));
     alb_model_step();
     while (alb_model_seq_mismatch(
         seq_cycle, seq_check, seq_expected, seq_seen
@@ -1302,6 +1307,10 @@ module tb_top;
     apb_read(ALB_EVT_COUNT, data);
     apb_read(ALB_EVT_HI, data);
     read_hist_all();
+    apb_read(12'h054, data);
+    apb_read(12'h0E0, data);
+    apb_read(12'h0E4, data);
+    read_hint_all();
   endtask
 
   task automatic final_checks();
@@ -1318,6 +1327,7 @@ module tb_top;
     apb_read(ALB_TEL_DROPS, data);
     apb_read(ALB_EVT_COUNT, data);
     read_hist_all();
+    read_hint_all();
   endtask
 
   // Droop stimulus: short dips on random sensors
@@ -1790,6 +1800,7 @@ module tb_top;
       'h008: return 32'(instance_id);
       'h00C, 'h010, 'h014, 'h01C, 'h02C, 'h030, 'h034, 'h038, 'h03C, 'h040: return 0;
       'h048, 'h04C, 'h050: return 0;
+      'h054: return 32'h0050_0050;
       'h020, 'h024: return 4;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
@@ -1806,6 +1817,8 @@ module tb_top;
       'h0AC: return 32'h3A63;
       'h0B0: return 32'h00400002;
       'h0B4, 'h0B8, 'h0BC: return 0;
+      'h0E0: return 32'h0007_8880;
+      'h0E4: return 32'h50;
       'h300, 'h308, 'h310, 'h314, 'h408: return 0;
       'h304: return 32'h8;
       default: begin
@@ -1823,6 +1836,7 @@ module tb_top;
         if (addr == 'h248) return 2000;
         if (addr == 'h24C) return 200;
         if (addr >= 'h100 && addr < 'h180) return pst_reset(addr);
+        if (addr >= 'h600 && addr < 'h658) return 0;
         return -1;
       end
     endcase
@@ -1881,6 +1895,11 @@ module tb_top;
       checked++;
       if (data !== 32'(expected)) mismatch($sformatf("reset value of 0x%03h", a), expected, data);
     end
+    for (int a = 'h600; a < 'h658; a += 4) begin
+      apb_read(12'(a), data);
+      checked++;
+      if (data !== 32'(reset_value(a))) mismatch($sformatf("reset value of 0x%03h", a), 0, data);
+    end
     $display("[%s] %0d reset values checked against the register table", test_name, checked);
   endtask
 
@@ -1894,7 +1913,7 @@ module tb_top;
     check_reset_values();
     read_all_regs();
     phase = "writes everywhere";
-    for (int a = 0; a < 'h600; a += 4) begin
+    for (int a = 0; a < 'h660; a += 4) begin
       if (a == 'h00C || a == 'h300 || a == 'h30C || a == 'h404) continue;
       apb_xfer(1'b1, 12'(a), $urandom(), 4'($urandom_range(1, 15)), data, err);
     end
@@ -2561,6 +2580,26 @@ module tb_top;
       "borrow_b5": test_borrow_b5();
       "borrow_lease_evt": test_borrow_lease_evt();
       "borrow_off": test_borrow_off();
+      // Issue hints
+      "hint_exact": test_hint_exact();
+      "hint_level": test_hint_level();
+      "hint_late": test_hint_late();
+      "hint_every": test_hint_every();
+      "hint_overlap": test_hint_overlap();
+      "hint_clip": test_hint_clip();
+      "hint_flood": begin
+        max_cycles = 700000;
+        test_hint_flood();
+      end
+      "hint_allow_edge": test_hint_allow_edge();
+      "hint_duty": test_hint_duty();
+      "hint_refuse": test_hint_refuse();
+      "hint_raise": test_hint_raise();
+      "hint_commit": test_hint_commit();
+      "hint_reset": test_hint_reset();
+      "hint_droop": test_hint_droop();
+      "hint_sat": test_hint_sat();
+      "hint_random": test_hint_random();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -2585,5 +2624,7 @@ module tb_top;
   // it in the simulator's seeding order and the released tests keep their random draws
   `include "tb_borrow.svh"
   `include "tb_borrow_tests.svh"
+  `include "tb_hint.svh"
+  `include "tb_hint_tests.svh"
 
 endmodule
