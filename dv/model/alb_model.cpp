@@ -1225,7 +1225,6 @@ void Model::step(const Inputs &in) {
   hint_cycle.command = now.cmd_pstate;
   hint_cycle.droop_stretch = now.droop_stretch;
   HintResult hint_result = hint_.step(hint_cycle);
-  if (hint_result.overflow) status_set_ |= ALB_ST_HINT_OVF;
   if (hint_result.clip_event)
     raise_event(kSrcHint, ALB_EVT_HINT_CLIP, hint_result.clip_data, in.gtime, ALB_ST_HINT_CLIP);
   next.pre_stretch = hint_.pre_stretch();
@@ -1236,6 +1235,9 @@ void Model::step(const Inputs &in) {
     if (in.apb_write) apb_write(in);
     else if (addr == ALB_EVT_LO && fifo_count_ > 0) fifo_count_--;
   }
+
+  // An overflow bit that a clear of the same cycle zeroes never rose
+  if (hint_result.overflow && !hint_.cleared()) status_set_ |= ALB_ST_HINT_OVF;
 
   // PATCH CHECK
   if (patch_state_ == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {

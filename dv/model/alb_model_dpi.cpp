@@ -858,6 +858,7 @@ long long alb_model_hint_count(int counter) {
 }
 int alb_model_hint_overflow(int counter) { return model.hint().overflow(static_cast<unsigned>(counter)); }
 int alb_model_hint_allowance() { return static_cast<int>(model.hint().allowance()); }
+int alb_model_hint_duty() { return static_cast<int>(model.hint().duty_in_force()); }
 int alb_model_hint_phase() { return static_cast<int>(model.hint().window_phase()); }
 int alb_model_hint_outcome() { return model.hint().last_outcome(); }
 int alb_model_hint_new_cycles() { return static_cast<int>(model.hint().last_new_cycles()); }

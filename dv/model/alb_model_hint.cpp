@@ -30,6 +30,7 @@ void HintModel::reset() {
   clipped_ = 0;
   droop_prev_ = false;
   freeze_ = false;
+  cleared_ = false;
   count_.fill(0);
   overflow_.fill(false);
   last_outcome_ = -1;
@@ -49,6 +50,7 @@ bool HintModel::increment(unsigned n) {
 
 HintResult HintModel::step(const HintCycle &in) {
   HintResult result;
+  cleared_ = false;
 
   // ALLOWANCE WINDOW START
   if (phase_ == 0) {
@@ -156,6 +158,7 @@ void HintModel::ctrl_write(uint32_t bits, unsigned strb) {
   if (strb & 1) freeze_ = (bits & ALB_CTRL_HINT_FREEZE) != 0;
   // The increments of this cycle are already counted, so a clear that meets them leaves 0
   if (bits & ALB_CTRL_HINT_CLEAR) {
+    cleared_ = true;
     count_.fill(0);
     overflow_.fill(false);
   }

@@ -52,6 +52,8 @@ class HintModel {
   // CTRL write in the cycle of the latest step: HINT_FREEZE and HINT_CLEAR
   void ctrl_write(uint32_t bits, unsigned strb);
   bool freeze() const { return freeze_; }
+  // A HINT_CLEAR was written in the cycle of the latest step
+  bool cleared() const { return cleared_; }
 
   uint64_t count(unsigned n) const { return count_[n % kHintCounters]; }
   bool overflow(unsigned n) const { return overflow_[n % kHintCounters]; }
@@ -88,6 +90,7 @@ class HintModel {
   unsigned clipped_ = 0;         // clipped in the present allowance window
   bool droop_prev_ = false;
   bool freeze_ = false;
+  bool cleared_ = false;
   std::array<uint64_t, kHintCounters> count_{};
   std::array<bool, kHintCounters> overflow_{};
   int last_outcome_ = -1;
