@@ -57,8 +57,8 @@
   // code presented in the cycle before.
   always @(negedge clk) begin
     if (stretch_record) begin
-      logic quiet = 1'b1;
-      longint now = alb_model_cycle();
+      automatic logic quiet = 1'b1;
+      automatic longint now = alb_model_cycle();
       stretch_log[now] = pre_stretch;
       gate_log[now] = clk_gate;
       pstate_log[now] = settled_pstate > cmd_pstate ? int'(settled_pstate) : int'(cmd_pstate);
@@ -236,10 +236,16 @@
 
   // Hint counter deposit into the design's counter register, and the same value into the model
 `ifdef TB_RTL_DEPOSIT
+  // The counters' own step check would take the deposit for a jump, so assertions are off for the
+  // cycles that compare across it.
   task automatic deposit_hint(input int counter, input longint count);
     @(negedge clk);
-    u_dut.u_hint.cnt_r[counter] <= count[47:0];
+    $assertoff(0, u_dut.u_hint.u_cnt);
+    u_dut.u_hint.u_cnt.lo_r[counter] <= count[31:0];
+    u_dut.u_hint.u_cnt.hi_r[counter] <= count[47:32];
     alb_model_deposit_hint(counter, count);
+    repeat (3) @(negedge clk);
+    $asserton(0, u_dut.u_hint.u_cnt);
   endtask
 `else
   task automatic deposit_hint(input int counter, input longint count);
@@ -271,4 +277,11 @@
       end
       if (pre_stretch === 1'b1) window_stretch++;
     end
+  end
+
+  final begin
+    if (test_name.len() >= 4 && test_name.substr(0, 3) == "hint")
+      $display("[%s] o_pre_stretch high in %0d cycles, %0d allowance windows bounded, %0d droop entries",
+               test_name, stretch_cycles_seen, bound_checks,
+               alb_model_hint_count(HC_DROOP_PRE) + alb_model_hint_count(HC_DROOP_BARE));
   end

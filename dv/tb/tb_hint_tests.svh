@@ -588,13 +588,15 @@
     hint_configure(hint_cfg_word(8, 0, 15, 32), 200, 1000);
     clear_hint_counters();
 
-    phase = "HINT_EN cleared by a commit in_window a window";
+    phase = "HINT_EN cleared by a commit inside a window";
     wait_offset(2);
     boundary = alb_model_last_boundary() + 1000;
     apb_write(ALB_HINT_CFG, hint_cfg_word(8, 0, 15, 32) & ~32'h1);
     commit();
     wait_model_cycle(boundary - 10);
     h = hint_now(31, 15);  // h+16 to h+62, across the commit
+    @(negedge clk);
+    issue_hint <= issue_hint_t'(0);
     wait_model_cycle(boundary - 1);
     void'(hint_now(31, 15));  // judged in B with the old setting, window to B+61
     @(negedge clk);
@@ -652,7 +654,8 @@
       counts_none(expected);
       foreach (expected[n]) if (n != HC_DROOP_BARE) expected[n] = 0;
       expect_hint_counts(expected);
-      // Realign, boot and set the hints up again
+      // Realign, boot and set the hints up again. The reset restored PERIOD 4.
+      apb_write(ALB_PERIOD, 1);
       pulse_sync();
       wait_boot();
       hint_configure(hint_cfg_word(8, 0, 15, 32), 200, 1000);
@@ -667,7 +670,7 @@
     expect_hint_counts(expected);
   endtask
 
-  // Droop crossings in_window and out_window a pre-stretch: the droop outputs keep their latency, and
+  // Droop crossings inside and outside a pre-stretch: the droop outputs keep their latency, and
   // each entry is counted by the state of o_pre_stretch
   task automatic test_hint_droop();
     longint h, expected[11], crossing, entry;
@@ -723,7 +726,8 @@
 
     phase = "saturation";
     deposit_hint(HC_VALID, HINT_CNT_MAX - 2);
-    deposit_hint(HC_TAKEN, HINT_CNT_MAX);
+    // Start values keep the low half below all ones, which the counters reach only by counting
+    deposit_hint(HC_TAKEN, HINT_CNT_MAX - 1);
     deposit_hint(HC_PRE_CYCLES, HINT_CNT_MAX - 20);
     deposit_hint(HC_ABSORBED, 64'h0000_0000_FFFF_FFF0);
     for (int k = 0; k < 4; k++) begin
@@ -750,10 +754,14 @@
     wait_cycles(30);
     apb_read(ALB_STATUS, data);
     require((data & ALB_ST_HINT_OVF) == 0, "STATUS.HINT_OVF set again by a saturated counter");
-    deposit_hint(HC_LATE, HINT_CNT_MAX);
+    deposit_hint(HC_LATE, HINT_CNT_MAX - 1);
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 1));
     commit();
     wait_cycles(1100);
+    hint_once(0, 15);
+    wait_cycles(10);
+    apb_read(ALB_STATUS, data);
+    require((data & ALB_ST_HINT_OVF) == 0, "STATUS.HINT_OVF set before the counter saturated");
     hint_once(0, 15);
     wait_cycles(10);
     apb_read(ALB_STATUS, data);
@@ -776,6 +784,27 @@
     read_hint_counter(HC_TAKEN, count, overflow);
     require(!overflow, "HINT_CLEAR left an overflow bit set");
 
+    phase = "a clear in the cycle an overflow bit would rise";
+    apb_write(ALB_STATUS, ALB_ST_HINT_OVF);
+    begin
+      longint h, deposited;
+      @(negedge clk);
+      h = hint_now(31, 15);  // stretched from h+23 to h+38
+      @(negedge clk);
+      issue_hint <= issue_hint_t'(0);
+      wait_model_cycle(h + 24);
+      deposited = alb_model_cycle() + 1;
+      // Five stretched cycles reach the maximum, and the sixth would raise the overflow bit
+      deposit_hint(HC_PRE_CYCLES, HINT_CNT_MAX - 5);
+      apb_write_in(ALB_CTRL, ALB_CTRL_HINT_CLEAR, deposited + 5);
+      wait_cycles(30);
+      read_hint_counter(HC_PRE_CYCLES, count, overflow);
+      require(!overflow && count < 20, $sformatf(
+              "PRE_CYCLES 0x%012h overflow %0b after a clear met its overflow", count, overflow));
+      apb_read(ALB_STATUS, data);
+      require((data & ALB_ST_HINT_OVF) == 0, "STATUS.HINT_OVF set by an overflow that a clear met");
+    end
+
     phase = "reset clears the counters";
     deposit_hint(HC_VALID, HINT_CNT_MAX - 1);
     hint_once(20, 15);
@@ -783,6 +812,7 @@
     reset_with_access(2, ALB_HINT_CNT_LO0);
     read_hint_counter(HC_VALID, count, overflow);
     require(count == 0 && !overflow, "reset left a hint counter");
+    apb_write(ALB_PERIOD, 1);
     pulse_sync();
     wait_boot();
   endtask
@@ -840,6 +870,7 @@
         issue_hint <= issue_hint_t'(0);
         traffic = 1'b1;
         hint_traffic = 1'b1;
+        apb_write(ALB_PERIOD, 1);
         wait_cycles(30);
         pulse_sync();
         wait_boot();
