@@ -1154,26 +1154,64 @@ Borrower resets, dropped GRANTs and a clamp at 0xFFFFF only lower the sum.
 Event log
 ---------
 
-Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
-``i_gtime[39:0]`` of the stamped cycle. Each of the ten sources (in order
-SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT, LEASE, LINK)
-raises at most one
-event a cycle into its own two-entry pending queue. DVFS and DVFS_LOCK are
-the sequencer's step and lock lanes. One record a cycle is written to
-a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
-order, oldest first. OVERFLOW waits while any pending queue is full, so that
-a source raising an event every cycle cannot turn every free slot into
-another drop. An event that meets a full pending queue (two entries at the start of
-the cycle, none of which is written to the FIFO in that cycle) is dropped
-and counted; while the FIFO is full the queues hold. When room returns after
-drops, an OVERFLOW record (data = drops since the last one, saturating) is
-written. An EPOCH record (ts = {16'b0, i_gtime[63:40]}, data 0) is written
-after reset and whenever ``i_gtime[63:40]`` changes. STATUS.EVT_OVF is set on
-the first drop.
+Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}. Each of the ten
+sources (in order SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT,
+LEASE, LINK) raises at most one event a cycle. DVFS and DVFS_LOCK are the
+sequencer's step and lock lanes. An event is stamped in the cycle given for
+it in this document, and its ts is ``i_gtime[39:0]`` of that cycle.
+
+Pending queues. Every source has its own two-entry pending queue. An event
+stamped in cycle c enters its queue at the end of c, so it can be written to
+the FIFO from c+1 on. It is dropped when its queue holds two entries at the
+start of c and neither of them is written to the FIFO in c. A queue never
+drops an event for any other reason, and a full FIFO only stops the queues
+from draining.
+
+Writer. At most one record a cycle is written to a 128-entry FIFO. In cycle
+c the candidates are taken from the state at the start of c, in this
+priority:
+
+* EPOCH, when due (below);
+* OVERFLOW, when events have been dropped since the last OVERFLOW record and
+  no pending queue holds two entries at the start of c;
+* the oldest entry of the first non-empty queue in source order.
+
+The candidate is written in c if the FIFO has room and the FIFO's RAM port
+is free in c. There is room when fewer than 128 records are held at the
+start of c, or when an EVT_LO read pops a record in c. The port is not free
+in the cycle after a pop that found two or more records at the start of its
+cycle, because the RAM then fetches the next oldest record for EVT_LO. A
+candidate that is not written stays due and competes again in the next
+cycle.
+
+OVERFLOW waits while a queue is full so that a source raising an event
+every cycle cannot turn every freed slot into another drop. The OVERFLOW
+record written in cycle c has ts = ``i_gtime[39:0]`` of c and data = the
+number of events dropped in cycles before c since the previous OVERFLOW
+record, saturating at 0xFFFF. Drops in c itself count toward the next one.
+
+An EPOCH record (ts = {16'b0, ``i_gtime[63:40]``}, data 0) is due from the
+second cycle out of reset, with ``i_gtime[63:40]`` of the first, and from
+the cycle after any cycle in which ``i_gtime[63:40]`` differs from its value
+in the cycle before, with the new value. A change while one is due replaces
+its value.
+
+Drops. Every dropped event increments the drop count in EVT_COUNT (bits
+31:16, saturating at 0xFFFF, visible from c+1 for a drop in c) and sets
+STATUS.EVT_OVF. The bit reads 1 from cycle c+1 for an event dropped in
+cycle c, so ``o_irq`` rises in c+1 when IRQ_EN.EVT_OVF is set.
+
+Full FIFO. With 128 records held, a record is written only in a cycle in
+which EVT_LO pops one. The freed slot goes to the candidate of the pop cycle
+p, by the priority above. If none is due at the start of p, no record is
+written in p+1 (the fetch), and the slot goes to the first candidate from
+p+2 on. Sequencer events take slots and are dropped by the same rules as
+every other source, at the stamps given under "Sequencer".
 
 Reading EVT_LO pops the oldest record, returns bits 31:0 and latches bits
-63:32 for EVT_HI. An empty FIFO reads 0 and pops nothing. A pop and a write
-in one cycle both take place. A pop may take one wait state.
+63:32 for EVT_HI. An empty FIFO (no record held at the start of the cycle)
+reads 0 and pops nothing. A pop and a write in one cycle both take place,
+and EVT_COUNT bits 7:0 in cycle c give the records held at the start of c.
 
 Residency histograms
 --------------------
@@ -1192,8 +1230,8 @@ value.
 Registers
 ---------
 
-APB4 accesses complete with no wait state, except EVT_LO as stated and the
-first cycle after reset. A read returns the values visible in the cycle in
+APB4 accesses complete with no wait state, except in the first cycle after
+reset. A read returns the values visible in the cycle in
 which it completes, and a write is visible from the next cycle. The patch
 lock is judged in the completing cycle. ``o_prdata``, ``o_pslverr`` and
 ``o_irq`` are driven from registers through logic, not straight from a
@@ -1551,6 +1589,21 @@ Where requests meet
        sequencer redirects to the command
    * - event written and EVT_LO popped in one cycle
      - both happen, order kept
+   * - EVT_LO pops in cycle p with the FIFO full
+     - the candidate due at the start of p is written in p; with none due,
+       nothing is written in p+1 and the first candidate from p+2 on takes
+       the slot
+   * - EVT_LO pops in cycle p with two or more records held
+     - no record is written in p+1, and the next EVT_LO read has no wait
+       state
+   * - event stamped in c meets a queue of two entries
+     - taken if one of them is written in c, else dropped; STATUS.EVT_OVF
+       and ``o_irq`` (if enabled) rise in c+1
+   * - OVERFLOW due and a pending queue full at the start of the cycle
+     - the queue's oldest entry (or an earlier queue's) is written and
+       OVERFLOW waits
+   * - EPOCH and OVERFLOW or a queued event due in one cycle
+     - EPOCH is written first
    * - STATUS W1C and a hardware set of the same bit in one cycle
      - bit stays set
    * - HIST_CLEAR and an increment in one cycle
