@@ -191,13 +191,19 @@ is free, the result holds for every event.
      - The pop due for the tracked record returns it unchanged.
    * - ``f_count_range``, ``f_no_write_full``, ``f_no_pop_empty``, ``f_pop_head_valid``
      - The FIFO count stays within 0 to 128, nothing is written when full without a pop in the same cycle, nothing is popped when empty, and a pop always finds a valid head.
+   * - ``f_write_rule``
+     - A record is written exactly in the cycles in which one is due (EPOCH, OVERFLOW or a queue entry), the FIFO has room and the cycle does not follow a pop that found two or more records.
+   * - ``f_write_pick``
+     - The record written is EPOCH when one is due, else OVERFLOW with the drops of earlier cycles when no queue is full, else the oldest entry of the first non-empty queue.
+   * - ``f_sts_ovf``
+     - The EVT_OVF set strobe is high exactly in the cycles with a drop.
 
 The helpers place the tracked event in its queue slot, in its RAM word
-(read through the macro model) or in the head register, and tie the count
-to the pointers. Global time, events, ``i_head_wanted`` and the pick are
-free. One assumption models the register file. A pop request comes only in
-a cycle after ``o_head_ready_nxt`` was high while the head was wanted,
-because an EVT_LO read completes only then.
+(read through the macro model) or in the head register, tie the count to
+the pointers, and tie the checker's own EPOCH, OVERFLOW and fetch state to
+the unit's. Global time, events and the pick are free. One assumption
+models the register file. Pop requests are never in consecutive cycles,
+because an APB access takes a setup and an access cycle.
 
 Drop rule. An event meets a full queue only when the queue holds two
 entries at the start of the cycle and neither is written to the FIFO in
@@ -454,8 +460,8 @@ Not covered
 * Liveness without a bound. A tracked event is proved to leave its queue in
   order when it leaves, not that it leaves while the FIFO stays full, and
   the OVERFLOW record after drops is not followed.
-* The EPOCH and OVERFLOW records' contents, the head refill wait state and
-  the APB side of the event log belong to the register file tests.
+* The APB side of the event log and the cycle in which STATUS.EVT_OVF
+  reads 1 belong to the register file tests.
 * Order between sources is not proved. Two sequencer records of one cycle
   (REDIRECT on DVFS, LOCK_TMO on DVFS_LOCK) leave in source order because
   the writer takes the lowest non-empty queue.

@@ -6,6 +6,7 @@ bind alb_regs_evlog alb_evlog_check u_evlog_check (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_ts        (i_gtime[TS_W-1:0]),
+    .i_epoch     (i_gtime[GTIME_W-1:TS_W]),
     .i_evt       (i_evt),
     // Picking by global time bits spreads the tracked events over a run
     .i_pick      (i_gtime[3:0] == 4'd5),
@@ -13,6 +14,10 @@ bind alb_regs_evlog alb_evlog_check u_evlog_check (
     .pend_r      (pend_r),
     .pend_cnt_r  (pend_cnt_r),
     .drop        (drop),
+    .epoch_pend_r(epoch_pend_r),
+    .epoch_val_r (epoch_val_r),
+    .ovf_cnt_r   (ovf_cnt_r),
+    .o_sts_ovf   (o_sts_ovf),
     .do_write    (do_write),
     .take_pend   (take_pend),
     .take_src    (take_src),

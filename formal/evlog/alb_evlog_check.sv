@@ -6,12 +6,17 @@ module alb_evlog_check
     input logic i_clk,
     input logic i_rst_n,
     input logic [TS_W-1:0] i_ts,  // timestamp bits of global time
+    input logic [EPOCH_W-1:0] i_epoch,  // global time above the timestamp bits
     input evt_t [N_EVT_SRC-1:0] i_evt,
     input logic i_pick,  // follow this cycle's event
     input logic [EVT_SRC_W-1:0] i_pick_src,
     input evt_rec_t [N_EVT_SRC-1:0][EVT_PEND_DEPTH-1:0] pend_r,
     input logic [N_EVT_SRC-1:0][1:0] pend_cnt_r,
     input logic [N_EVT_SRC-1:0] drop,
+    input logic epoch_pend_r,
+    input logic [EPOCH_W-1:0] epoch_val_r,
+    input logic [EVT_DATA_W-1:0] ovf_cnt_r,
+    input logic o_sts_ovf,
     input logic do_write,
     input logic take_pend,
     input logic [EVT_SRC_W-1:0] take_src,
@@ -137,6 +142,76 @@ module alb_evlog_check
 
   assign o_track_addr = rd_ptr_r + fifo_ahead_r[EVT_PTR_W-1:0];
 
+  // WRITER REFERENCE
+  // A record is written exactly when one is due, the FIFO has room and the RAM port is not taken
+  // by the head fetch in the cycle after a pop that found two or more records. EPOCH goes first,
+  // then OVERFLOW unless a queue is full, then the first non-empty queue.
+  logic                  fetch_r;
+  logic                  epoch_seen_r;
+  logic [   EPOCH_W-1:0] epoch_prev_r;
+  logic                  epoch_due_r;
+  logic [   EPOCH_W-1:0] epoch_ref_r;
+  logic [EVT_DATA_W-1:0] ovf_ref_r;
+  logic [  EVT_DATA_W:0] ovf_sum;
+  logic                  epoch_change;
+  logic                  any_full;
+  logic                  any_pend;
+  logic [ EVT_SRC_W-1:0] first_src;
+  logic                  ovf_due;
+  logic                  room;
+  logic                  write_due;
+  logic                  epoch_written;
+  logic                  ovf_written;
+
+  always_comb begin
+    any_full  = 1'b0;
+    any_pend  = 1'b0;
+    first_src = '0;
+    for (int s = int'(N_EVT_SRC) - 1; s >= 0; s--) begin
+      if (pend_cnt_r[s] == 2'(EVT_PEND_DEPTH)) any_full = 1'b1;
+      if (pend_cnt_r[s] != '0) begin
+        any_pend  = 1'b1;
+        first_src = EVT_SRC_W'(unsigned'(s));
+      end
+    end
+  end
+
+  assign epoch_change = !epoch_seen_r || (i_epoch != epoch_prev_r);
+  assign ovf_due = (ovf_ref_r != '0) && !any_full;
+  assign room = (o_count != FIFO_FULL) || pop;
+  assign write_due = (epoch_due_r || ovf_due || any_pend) && room && !fetch_r;
+  assign epoch_written = do_write && epoch_due_r;
+  assign ovf_written = do_write && !epoch_due_r && ovf_due;
+
+  always_comb begin
+    ovf_sum = ovf_written ? '0 : {1'b0, ovf_ref_r};
+    for (int unsigned s = 0; s < N_EVT_SRC; s++) begin
+      ovf_sum = ovf_sum + (EVT_DATA_W + 1)'(drop[s]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_r      <= 1'b0;
+      epoch_seen_r <= 1'b0;
+      epoch_prev_r <= '0;
+      epoch_due_r  <= 1'b0;
+      epoch_ref_r  <= '0;
+      ovf_ref_r    <= '0;
+    end else begin
+      fetch_r      <= pop && (o_count >= FIFO_COUNT_W'(2));
+      epoch_seen_r <= 1'b1;
+      epoch_prev_r <= i_epoch;
+      if (epoch_change) begin
+        epoch_due_r <= 1'b1;
+        epoch_ref_r <= i_epoch;
+      end else if (epoch_written) begin
+        epoch_due_r <= 1'b0;
+      end
+      ovf_ref_r <= ovf_sum[EVT_DATA_W] ? '1 : ovf_sum[EVT_DATA_W-1:0];
+    end
+  end
+
   // PROPERTIES
   // The ones before ok_queue_conserve place the tracked event in a queue slot, a RAM word or
   // the head register, and let induction close.
@@ -169,6 +244,10 @@ module alb_evlog_check
   logic ok_pop_head_valid;
   logic ok_track_content;
   logic ok_pop_content;
+  logic ok_writer_state;
+  logic ok_write_rule;
+  logic ok_write_pick;
+  logic ok_sts_ovf;
 
   always_comb begin
     ok_pointers = o_count[EVT_PTR_W-1:0] == wr_ptr_r - rd_ptr_r;
@@ -191,6 +270,19 @@ module alb_evlog_check
     ok_pop_head_valid = !pop || head_valid_r;
     ok_track_content = !track_write || wrec == track_rec_r;
     ok_pop_content = !fifo_pop || o_head == fifo_rec_r;
+
+    ok_writer_state = (fetch_r == (!head_valid_r && o_count != '0)) &&
+        (epoch_due_r == epoch_pend_r) && (!epoch_due_r || epoch_ref_r == epoch_val_r) &&
+        (epoch_seen_r || !epoch_due_r) && (ovf_ref_r == ovf_cnt_r);
+    ok_write_rule = do_write == write_due;
+    if (epoch_written) begin
+      ok_write_pick = wrec == evt_rec_t'{ts: TS_W'(epoch_ref_r), code: EVT_EPOCH, data: '0};
+    end else if (ovf_written) begin
+      ok_write_pick = wrec == evt_rec_t'{ts: i_ts, code: EVT_OVERFLOW, data: ovf_ref_r};
+    end else begin
+      ok_write_pick = !do_write || (take_pend && take_src == first_src);
+    end
+    ok_sts_ovf = o_sts_ovf == |drop;
   end
 
 `ifdef FORMAL
@@ -213,6 +305,10 @@ module alb_evlog_check
       f_pop_head_valid : assert (ok_pop_head_valid);
       f_track_content : assert (ok_track_content);
       f_pop_content : assert (ok_pop_content);
+      h_writer_state : assert (ok_writer_state);
+      f_write_rule : assert (ok_write_rule);
+      f_write_pick : assert (ok_write_pick);
+      f_sts_ovf : assert (ok_sts_ovf);
     end
   end
 
@@ -288,6 +384,18 @@ module alb_evlog_check
   a_pop_content :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pop_content)
   else $error("evlog check: tracked record popped out of order or altered");
+
+  a_writer_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_writer_state)
+  else $error("evlog check: fetch, EPOCH or OVERFLOW state differs from the reference");
+
+  a_write_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_write_rule && ok_write_pick)
+  else $error("evlog check: record written in the wrong cycle or of the wrong priority");
+
+  a_sts_ovf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_sts_ovf)
+  else $error("evlog check: EVT_OVF set without a drop or missed on one");
 `endif
 
 endmodule

@@ -7,7 +7,6 @@ module alb_evlog_formal
     input  logic [   GTIME_W-1:0] i_gtime,
     input  evt_t [ N_EVT_SRC-1:0] i_evt,
     input  logic                  i_pop_req,
-    input  logic                  i_head_wanted,
     input  logic                  i_pick,
     input  logic [ EVT_SRC_W-1:0] i_pick_src,
     output logic [ EVT_REC_W-1:0] o_head,
@@ -27,33 +26,30 @@ module alb_evlog_formal
   end
 
   // READ PROTOCOL
-  // The register file pops only in an access that was ready, which it learns from the head
-  // ready flag of the cycle before while it wants the head.
-  logic ready_q;
-  logic head_ready_nxt;
+  // An APB access takes a setup and an access cycle, so pop requests are never in consecutive
+  // cycles.
+  logic pop_req_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ready_q <= 1'b0;
-    else ready_q <= head_ready_nxt && i_head_wanted;
+    if (!i_rst_n) pop_req_q <= 1'b0;
+    else pop_req_q <= i_pop_req;
   end
 
   always_comb begin
-    if (i_pop_req) assume (ready_q);
+    if (pop_req_q) assume (!i_pop_req);
   end
 
   // UNIT
   alb_regs_evlog u_evlog (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_gtime         (i_gtime),
-      .i_evt           (i_evt),
-      .i_pop_req       (i_pop_req),
-      .i_head_wanted   (i_head_wanted),
-      .o_head          (o_head),
-      .o_count         (o_count),
-      .o_drops         (o_drops),
-      .o_head_ready_nxt(head_ready_nxt),
-      .o_sts_ovf       (o_sts_ovf)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_gtime  (i_gtime),
+      .i_evt    (i_evt),
+      .i_pop_req(i_pop_req),
+      .o_head   (o_head),
+      .o_count  (o_count),
+      .o_drops  (o_drops),
+      .o_sts_ovf(o_sts_ovf)
   );
 
   // CHECKER
@@ -63,12 +59,17 @@ module alb_evlog_formal
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ts        (i_gtime[TS_W-1:0]),
+      .i_epoch     (i_gtime[GTIME_W-1:TS_W]),
       .i_evt       (i_evt),
       .i_pick      (i_pick),
       .i_pick_src  (i_pick_src),
       .pend_r      (u_evlog.pend_r),
       .pend_cnt_r  (u_evlog.pend_cnt_r),
       .drop        (u_evlog.drop),
+      .epoch_pend_r(u_evlog.epoch_pend_r),
+      .epoch_val_r (u_evlog.epoch_val_r),
+      .ovf_cnt_r   (u_evlog.ovf_cnt_r),
+      .o_sts_ovf   (u_evlog.o_sts_ovf),
       .do_write    (u_evlog.do_write),
       .take_pend   (u_evlog.take_pend),
       .take_src    (u_evlog.take_src),

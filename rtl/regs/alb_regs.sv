@@ -127,15 +127,12 @@ module alb_regs
 
   // APB PIPELINE
   logic                             enable_r;  // low in the first cycle after reset
-  logic                             busy_r;
   logic                             pready_r;
-  logic                             pready_nxt;
   logic                             decode;
   idx_t                             dec_index;
   logic                             dec_mapped;
   logic                             dec_writable;
   logic                             dec_error;
-  logic                             dec_evt_lo;
   idx_t                             index_r;
   logic                             write_r;
   word_t                            wdata_r;
@@ -181,7 +178,6 @@ module alb_regs
   logic  [           EVT_REC_W-1:0] evt_head;
   logic  [             EVT_PTR_W:0] evt_count;
   logic  [          EVT_DATA_W-1:0] evt_drops;
-  logic                             evt_ready_nxt;
   logic                             evt_pop_req;
   logic                             evt_ovf;
   word_t                            hist_rdata;
@@ -223,22 +219,12 @@ module alb_regs
   end
 
   // HANDSHAKE
-  // Every access spends its setup cycle in decode and completes in the next cycle. The one
-  // exception is an EVT_LO read whose head record is still being fetched from the FIFO RAM,
-  // which waits in decode until the head is known to be there in the next cycle.
-  assign decode = i_psel && enable_r && !busy_r;
-  assign dec_evt_lo = !i_pwrite && (dec_index == IdxEvtLo);
-
-  always_comb begin
-    pready_nxt = 1'b0;
-    if (decode) pready_nxt = !dec_evt_lo || evt_ready_nxt;
-    else if (busy_r && !pready_r) pready_nxt = evt_ready_nxt;
-  end
+  // Every access spends its setup cycle in decode and completes in the next cycle.
+  assign decode = i_psel && enable_r && !pready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r  <= 1'b0;
-      busy_r    <= 1'b0;
       pready_r  <= 1'b0;
       index_r   <= '0;
       write_r   <= 1'b0;
@@ -248,8 +234,7 @@ module alb_regs
       cfg_sel_r <= 1'b0;
     end else begin
       enable_r <= 1'b1;
-      busy_r   <= decode || (busy_r && !pready_r);
-      pready_r <= pready_nxt;
+      pready_r <= decode;
       if (decode) begin
         index_r   <= dec_index;
         write_r   <= i_pwrite;
@@ -445,17 +430,15 @@ module alb_regs
   end
 
   alb_regs_evlog u_evlog (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_gtime         (i_gtime),
-      .i_evt           (evt_all),
-      .i_pop_req       (evt_pop_req),
-      .i_head_wanted   ((decode && dec_evt_lo) || (busy_r && !pready_r)),
-      .o_head          (evt_head),
-      .o_count         (evt_count),
-      .o_drops         (evt_drops),
-      .o_head_ready_nxt(evt_ready_nxt),
-      .o_sts_ovf       (evt_ovf)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_gtime  (i_gtime),
+      .i_evt    (evt_all),
+      .i_pop_req(evt_pop_req),
+      .o_head   (evt_head),
+      .o_count  (evt_count),
+      .o_drops  (evt_drops),
+      .o_sts_ovf(evt_ovf)
   );
 
   // RESIDENCY HISTOGRAMS
@@ -481,8 +464,8 @@ module alb_regs
   a_ready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
 
-  a_one_wait_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !pready_r |=> pready_r);
+  a_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decode |=> o_pready);
 
   a_no_ready_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready ##1 !o_pready);

@@ -7,11 +7,9 @@ module alb_regs_evlog
     input  logic [   GTIME_W-1:0] i_gtime,
     input  evt_t [ N_EVT_SRC-1:0] i_evt,
     input  logic                  i_pop_req,
-    input  logic                  i_head_wanted,
     output logic [ EVT_REC_W-1:0] o_head,
     output logic [   EVT_PTR_W:0] o_count,
     output logic [EVT_DATA_W-1:0] o_drops,
-    output logic                  o_head_ready_nxt,
     output logic                  o_sts_ovf
 );
 
@@ -56,10 +54,7 @@ module alb_regs_evlog
   count_t                                       count_r;
   count_t                                       count_nxt;
   logic                                         pop;
-  logic                                         read_needed;
   logic                                         do_read;
-  logic                                         refill_late_r;  // refill lost the port to a write
-  logic                                         refill_late_nxt;
   evt_rec_t                                     head_r;
   logic                                         head_valid_r;
   logic                                         head_valid_nxt;
@@ -152,15 +147,13 @@ module alb_regs_evlog
   assign wr_avail = take_epoch || take_ovf || take_pend;
 
   // PORT ARBITRATION
-  // Records go in at one a cycle whenever there is room, and a head refill takes the RAM port
-  // only in a free cycle. A refill that has lost the port while an EVT_LO read waits for it wins
-  // the next cycle and the writer holds for that cycle, which bounds the read to one wait state.
+  // The head refill takes the RAM port in the cycle after a pop that leaves an older record in
+  // the RAM, and the writer holds for that cycle. Pops are at least two cycles apart, so the head
+  // is always there for the next EVT_LO read, and which cycles can write depends on pops alone.
   assign pop = i_pop_req && (count_r != '0);
   assign wr_want = wr_avail && ((count_r != count_t'(EVT_DEPTH)) || pop);
-  assign read_needed = !head_valid_r && (count_r != '0);
-  assign do_read = read_needed && (refill_late_r || !wr_want);
-  assign do_write = wr_want && !(read_needed && refill_late_r);
-  assign refill_late_nxt = read_needed && !do_read && i_head_wanted;
+  assign do_read = !head_valid_r && (count_r != '0);
+  assign do_write = wr_want && !do_read;
   assign count_nxt = count_r + count_t'(do_write) - count_t'(pop);
 
   always_comb begin
@@ -194,7 +187,6 @@ module alb_regs_evlog
       wr_ptr_r      <= '0;
       rd_ptr_r      <= '0;
       count_r       <= '0;
-      refill_late_r <= 1'b0;
       head_r        <= '0;
       head_valid_r  <= 1'b0;
       head_in_ram_r <= 1'b0;
@@ -213,10 +205,9 @@ module alb_regs_evlog
 
       if (do_write) wr_ptr_r <= wr_ptr_r + 1'b1;
       if (pop) rd_ptr_r <= rd_ptr_r + 1'b1;
-      count_r       <= count_nxt;
-      refill_late_r <= refill_late_nxt;
+      count_r      <= count_nxt;
 
-      head_valid_r  <= head_valid_nxt;
+      head_valid_r <= head_valid_nxt;
       if (pop || do_read) head_in_ram_r <= do_read;
       if ((pop && count_r == count_t'(1) && do_write) || (count_r == '0 && do_write)) begin
         head_r        <= wrec;
@@ -238,11 +229,10 @@ module alb_regs_evlog
   end
 
   // OUTPUTS
-  assign o_head           = head_in_ram_r ? ram_rdata : head_r;
-  assign o_count          = count_r;
-  assign o_drops          = drops_r;
-  assign o_head_ready_nxt = head_valid_nxt || (count_nxt == '0);
-  assign o_sts_ovf        = |drop;
+  assign o_head    = head_in_ram_r ? ram_rdata : head_r;
+  assign o_count   = count_r;
+  assign o_drops   = drops_r;
+  assign o_sts_ovf = |drop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -263,8 +253,13 @@ module alb_regs_evlog
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[EVT_PTR_W-1:0] == wr_ptr_r - rd_ptr_r);
 
-  a_refill_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_late_r |-> do_read);
+  a_refill_after_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop && count_r >= count_t'(2) |=> do_read && !do_write);
+
+  a_refill_only_after_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pop && count_r >= count_t'(2)) |=> !do_read);
 
   for (genvar s = 0; s < N_EVT_SRC; s++) begin : g_chk
     a_pend_range :
