@@ -675,34 +675,103 @@ Cap controller
 --------------
 
 The cap steps at every cap tick, from the snapshot of B. The snapshot
-includes the command (cmd) and its reason in cycle B. With e = budget -
-P100 (signed), es = e shifted right arithmetically by ESHIFT, and e16 = es
-saturated to [-32768, 32767]:
+includes the budget E, P100, and the command (cmd) and its reason in cycle
+B. c0 is the controller's own ceiling register before this tick, which
+holds its value while CAP_CFG.EN is clear.
 
-* pterm = KP x e16, iterm = KI x e16 (signed 16 x 16)
-* block_up = sat_hi or (the command's reason in cycle B is not CAP)
+The error is taken relative to the budget, so that one gain pair fits a
+cluster whose power per P-state is small as well as one whose power per
+P-state is large. No divider is used. The budget is split into an octave n
+and a 4-bit mantissa m, and a table gives the reciprocal of the mantissa:
+
+* e = E - P100 (signed)
+* E1 = max(E, 1); n is the position of the most significant 1 of E1 (0 to
+  19); m = floor(E1 x 2^4 / 2^n) mod 16, the four bits below the leading 1
+* es = e x 2^(14-n) if n <= 14, else floor(e / 2^(n-14)); e16 = es
+  saturated to [-32768, 32767]
+* r = floor(e16 x RECIP[m] / 2^15), then clamped to [-16384, 16383]
+
+r is the relative error in Q1.14 (16384 is an error equal to the budget).
+RECIP[m] is round(2^15 / (1 + (2m + 1) / 32)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - RECIP
+     - 31775
+     - 29959
+     - 28340
+     - 26887
+     - 25575
+     - 24385
+     - 23302
+     - 22310
+   * - m
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - RECIP
+     - 21400
+     - 20560
+     - 19784
+     - 19065
+     - 18396
+     - 17772
+     - 17190
+     - 16644
+
+The PI step then works in Q4.16 P-states (0x10000 is one P-state):
+
+* pterm = floor(KP x r / 2^ESHIFT), iterm = floor(KI x r / 2^ESHIFT)
+  (signed 16 x 16 products, arithmetic shifts)
+* block_up = sat_hi or (the command's reason in cycle B is a limit, code 8
+  or above)
 * block_dn = sat_lo or (the command's reason in cycle B is FLOOR)
-* top = (cmd + 1) x 2^16 if the reason is POLICY, SAFE or BOOT and cmd is
-  below 15, else 0xFFFFF
+* top = (cmd + 1) x 2^16 if the reason is POLICY, SAFE or BOOT, cmd is
+  below 15 and c0 is above cmd, else 0xFFFFF
 * I = integrator + iterm unless (iterm > 0 and block_up) or (iterm < 0 and
   block_dn), then clamped to [0, top]; the integrator becomes I
 * u = I + pterm; sat_hi becomes (u >= 0xF0000), sat_lo becomes (u <= 0)
-* c = clamp(u, 0, 0xFFFFF) / 2^8 (Q4.8 P-state)
-* with b the base before this tick, if c < 256 b - 32 or c > 256 (b + 1) +
-  32 the base becomes c[11:8] and f = c[7:0]; otherwise the base stays and
-  f is 0 if c[11:8] < b, 256 if c[11:8] > b, else c[7:0]
-* s = dither + f; the ceiling becomes min(base + s[8], 15) and dither
-  becomes s[7:0]
+* c = floor(clamp(u, 0, 0xFFFFF) / 2^8) (Q4.8 P-state)
 
-The integrator only rises while the ceiling sets the command, and while the
-policy holds the command lower the integrator is kept within one P-state of
-it. A raise of the proposal therefore meets a ceiling near the command, not
-one wound up during the ramp. The base band keeps the ceiling on two
-adjacent P-states while c moves less than 1/8 P-state across an integer.
+The ceiling dithers c over two adjacent P-states, base and base + 1. With b
+the base before this tick:
+
+* if c < 256 b - 48 or c > 256 (b + 1) + 48, the base becomes c[11:8] and
+  s = c[7:0], so the dither restarts;
+* otherwise the base stays, f is 0 if c[11:8] < b, 256 if c[11:8] > b,
+  else c[7:0], and s = dither + f;
+* the ceiling becomes min(base + s[8], 15) and dither becomes s[7:0].
+
+The integrator moves at every cap tick, whichever of the cap and the
+policy set the command, except upward while a limit holds the command
+below the ceiling. While the policy holds the command below the ceiling,
+the integrator is kept within one P-state of the command, so a raise of
+the proposal meets a ceiling near the command and not one wound up during
+the ramp. When the ceiling itself sets the command, the reason may read
+POLICY (the ceiling equals the proposal) and the integrator is not clamped.
+The base band keeps the ceiling on two adjacent P-states while c moves less
+than 3/16 P-state across an integer. On a change of base the ceiling is the
+new base, because a dither sum carried over from the old base would place
+it a further P-state up.
 
 The integrator resets to 0xF0000, dither, sat_hi and sat_lo to 0, and the
-base and the ceiling to 15. With CAP_CFG.EN clear the ceiling is 15 and the
-state holds.
+base and the ceiling to 15. With CAP_CFG.EN clear the ceiling seen by the
+decision is 15 and the state holds.
 When EN is set again, the held ceiling shows until B+10 of the next cap
 tick.
 The ceiling holds between cap ticks.
@@ -1329,12 +1398,12 @@ is abandoned.
      - CAP_CFG
      - RW shadow
      - 0x41
-     - [0] EN (1), [7:4] ESHIFT (4)
+     - [0] EN (1), [7:4] ESHIFT (4), the right shift of the cap products
    * - 0x08C
      - CAP_GAIN
      - RW shadow
-     - 0x00300100
-     - [15:0] KP (256), [31:16] KI (48), both signed
+     - 0x00600200
+     - [15:0] KP (512), [31:16] KI (96), both signed
    * - 0x090
      - THERM_TEMP
      - RW shadow
