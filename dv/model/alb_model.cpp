@@ -202,18 +202,36 @@ double est_window_double(const EstConfig &config, const EstWindow &window) {
 }
 
 // CAP CONTROLLER
-CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned cmd,
-                  unsigned reason) {
+namespace {
+
+const uint16_t kCapRecip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
+                                21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
+
+}  // namespace
+
+int32_t cap_relative_error(uint32_t budget, uint32_t p100) {
+  int64_t e = static_cast<int64_t>(budget) - static_cast<int64_t>(p100);
+  uint32_t e1 = std::max<uint32_t>(budget, 1);
+  int n = 31 - __builtin_clz(e1);
+  unsigned m = static_cast<unsigned>((static_cast<uint64_t>(e1) << 4) >> n) & 15u;
+  int64_t es = n <= 14 ? e * (int64_t{1} << (14 - n)) : e >> (n - 14);
+  int64_t e16 = std::clamp<int64_t>(es, -32768, 32767);
+  int64_t r = (e16 * kCapRecip[m]) >> 15;
+  return static_cast<int32_t>(std::clamp<int64_t>(r, -16384, 16383));
+}
+
+CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
+                  unsigned cmd, unsigned reason) {
   CapState next = state;
   if (!config.enable) return next;  // the state holds, and the decision sees a ceiling of 15
-  int64_t es = static_cast<int64_t>(error) >> config.eshift;
-  int64_t e16 = std::clamp<int64_t>(es, -32768, 32767);
-  int64_t pterm = config.kp * e16;
-  int64_t iterm = config.ki * e16;
-  bool block_up = state.sat_hi || reason != ALB_RSN_CAP;
+  int64_t r = cap_relative_error(budget, p100);
+  int64_t pterm = (config.kp * r) >> config.eshift;
+  int64_t iterm = (config.ki * r) >> config.eshift;
+  bool block_up = state.sat_hi || reason >= ALB_RSN_BRAKE;
   bool block_dn = state.sat_lo || reason == ALB_RSN_FLOOR;
-  bool policy_held = reason == ALB_RSN_POLICY || reason == ALB_RSN_SAFE || reason == ALB_RSN_BOOT;
-  int64_t top = (policy_held && cmd < 15) ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
+  bool policy_held = (reason == ALB_RSN_POLICY || reason == ALB_RSN_SAFE || reason == ALB_RSN_BOOT) &&
+                     cmd < 15 && state.ceiling > cmd;
+  int64_t top = policy_held ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
   int64_t integ = state.integrator;
   if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
   integ = std::clamp<int64_t>(integ, 0, top);
@@ -223,32 +241,50 @@ CapState cap_step(const CapState &state, const CapConfig &config, int32_t error,
   next.sat_lo = u <= 0;
   unsigned c = static_cast<unsigned>(std::clamp<int64_t>(u, 0, 0xFFFFF) >> 8);
 
-  // Base band
+  // Base band, and a dither that restarts when the base moves
   unsigned whole = (c >> 8) & 15;
-  unsigned fraction;
-  int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 32;
-  int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 32;
+  unsigned sum;
+  int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 48;
+  int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 48;
   if (c < band_lo || c > band_hi) {
     next.base = whole;
-    fraction = c & 0xFF;
+    sum = c & 0xFF;
   } else if (whole < state.base) {
-    fraction = 0;
+    sum = state.dither;
   } else if (whole > state.base) {
-    fraction = 256;
+    sum = state.dither + 256;
   } else {
-    fraction = c & 0xFF;
+    sum = state.dither + (c & 0xFF);
   }
-
-  unsigned s = state.dither + fraction;
-  next.ceiling = std::min<unsigned>(next.base + ((s >> 8) & 1), 15);
-  next.dither = s & 0xFF;
+  next.ceiling = std::min<unsigned>(next.base + ((sum >> 8) & 1), 15);
+  next.dither = sum & 0xFF;
   return next;
 }
 
-double cap_step_double(double &integrator, const CapConfig &config, double error) {
-  double scaled = error / double(1u << config.eshift);
-  integrator = std::clamp(integrator + config.ki * scaled, 0.0, double(0xFFFFF));
-  double u = integrator + config.kp * scaled;
+CapBound cap_bound(const CapConfig &config, uint32_t budget, uint32_t p100) {
+  CapBound bound;
+  double e1 = std::max<double>(budget, 1.0);
+  bound.exact = std::clamp((double(budget) - double(p100)) * 16384.0 / e1, -16384.0, 16383.0);
+  bound.fixed = cap_relative_error(budget, p100);
+  double scale = std::ldexp(1.0, -static_cast<int>(config.eshift));
+  bound.slack = kCapRecipError * std::fabs(bound.exact) + 2.0;
+  bound.pterm_exact = config.kp * bound.exact * scale;
+  bound.iterm_exact = config.ki * bound.exact * scale;
+  bound.pterm_fixed = static_cast<double>((config.kp * static_cast<int64_t>(bound.fixed)) >> config.eshift);
+  bound.iterm_fixed = static_cast<double>((config.ki * static_cast<int64_t>(bound.fixed)) >> config.eshift);
+  bool r_ok = std::fabs(bound.fixed - bound.exact) <= bound.slack;
+  bool p_ok = std::fabs(bound.pterm_fixed - bound.pterm_exact) <= std::abs(config.kp) * bound.slack * scale + 1.0;
+  bool i_ok = std::fabs(bound.iterm_fixed - bound.iterm_exact) <= std::abs(config.ki) * bound.slack * scale + 1.0;
+  bound.within = r_ok && p_ok && i_ok;
+  return bound;
+}
+
+double cap_step_double(double &integrator, const CapConfig &config, uint32_t budget, uint32_t p100) {
+  double e1 = std::max<double>(budget, 1.0);
+  double relative = std::clamp((double(budget) - double(p100)) / e1, -1.0, 1.0);
+  double scale = 16384.0 * std::ldexp(1.0, -static_cast<int>(config.eshift));
+  integrator = std::clamp(integrator + config.ki * relative * scale, 0.0, double(0xFFFFF));
+  double u = integrator + config.kp * relative * scale;
   return std::clamp(u, 0.0, double(0xFFFFF)) / 65536.0;
 }
 
@@ -301,7 +337,7 @@ void Model::reset_config() {
   set(ALB_POLICY_CFG, 0x021);
   set(ALB_QOS_FLOOR, 0);
   set(ALB_CAP_CFG, 0x41);
-  set(ALB_CAP_GAIN, 0x00300100);
+  set(ALB_CAP_GAIN, 0x00600200);
   set(ALB_THERM_TEMP, 0x069005F0);
   set(ALB_THERM_CFG, 0x43280020);
   set(ALB_ILIM_CFG, 0x0FA00006);
@@ -769,8 +805,13 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
   if (cap) {
-    int32_t error = static_cast<int32_t>(budget_eff_) - static_cast<int32_t>(p100_);
-    d.cap_state = cap_step(cap_, cap_config, error, out_.cmd_pstate, out_.cmd_reason);
+    d.cap_state = cap_step(cap_, cap_config, budget_eff_, p100_, out_.cmd_pstate, out_.cmd_reason);
+    if (cap_config.enable) {
+      CapBound bound = cap_bound(cap_config, budget_eff_, p100_);
+      cap_ticks_bounded++;
+      if (!bound.within) cap_bound_misses++;
+      cap_worst_slack_used = std::max(cap_worst_slack_used, std::fabs(bound.fixed - bound.exact) / bound.slack);
+    }
   }
   d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
 

@@ -126,11 +126,23 @@ struct CapState {
   unsigned ceiling = 15;
 };
 
-// One PI step from the command and its reason in cycle B
-CapState cap_step(const CapState &state, const CapConfig &config, int32_t error, unsigned cmd,
-                  unsigned reason);
-// Unsaturated real-valued ceiling for bounds
-double cap_step_double(double &integrator, const CapConfig &config, double error);
+// Relative cap error r of the specification, Q1.14 of the budget
+int32_t cap_relative_error(uint32_t budget, uint32_t p100);
+// One PI step from the snapshot budget and P100 and the command and its reason in cycle B
+CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
+                  unsigned cmd, unsigned reason);
+
+// Double-precision bound of the relative error and the two cap products. The reciprocal table
+// is off by at most 3.04% of the error, and each floor by at most one unit of r.
+constexpr double kCapRecipError = 0.0304;
+struct CapBound {
+  double exact = 0, fixed = 0, slack = 0;
+  double pterm_exact = 0, pterm_fixed = 0, iterm_exact = 0, iterm_fixed = 0;
+  bool within = true;
+};
+CapBound cap_bound(const CapConfig &config, uint32_t budget, uint32_t p100);
+// Real-valued PI step on the relative error, unquantized, returning the ceiling in P-states
+double cap_step_double(double &integrator, const CapConfig &config, uint32_t budget, uint32_t p100);
 
 struct Bins {
   unsigned util = 0, temp = 0, head = 0;
@@ -354,6 +366,12 @@ class Model {
     drops_since_overflow_ = since_overflow & 0xFFFF;
   }
   void deposit_tel_drops(unsigned drops) { tel_drops_ = drops & 0xFF; }
+
+  // Cap ticks checked against the double-precision bound, misses, and the largest share of the
+  // allowed slack that the relative error used
+  uint64_t cap_ticks_bounded = 0;
+  uint64_t cap_bound_misses = 0;
+  double cap_worst_slack_used = 0;
 
   // Event log, in the order the FIFO holds it (sequencer events only when predicted)
   std::deque<EventRecord> expected_events;

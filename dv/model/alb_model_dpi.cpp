@@ -681,49 +681,73 @@ int alb_model_selftest() {
   double real = alb::est_window_double(config, window);
   check(failures, real > 1765.0 && real < 1766.5);
 
-  // Cap step from reset with 1000 mW headroom, policy holding P2
-  alb::CapConfig cap{true, 256, 48, 4};
-  alb::CapState state = alb::cap_step(alb::CapState(), cap, 1000, 2, ALB_RSN_BOOT);
+  // Relative error: octave, mantissa, reciprocal and clamps
+  check(failures, alb::cap_relative_error(20000, 19000) == 820);
+  check(failures, alb::cap_relative_error(1000, 900) == 1625);
+  check(failures, alb::cap_relative_error(0, 500) == -16384);
+  check(failures, alb::cap_relative_error(0xFFFFF, 0) == 16383);
+  check(failures, alb::cap_relative_error(40000, 100000) == -16384);
+  check(failures, alb::cap_relative_error(5, 0) == 15984);
+  check(failures, alb::cap_relative_error(70000, 70001) == -1);
+
+  // Cap step from reset with 1 W headroom on 20 W, policy holding P2 below the ceiling
+  alb::CapConfig cap{true, 512, 96, 4};
+  alb::CapState state = alb::cap_step(alb::CapState(), cap, 20000, 19000, 2, ALB_RSN_BOOT);
   check(failures, state.integrator == 3u << 16);
   check(failures, !state.sat_hi && !state.sat_lo);
-  check(failures, state.base == 3 && state.ceiling == 3 && state.dither == 62);
+  check(failures, state.base == 3 && state.ceiling == 3 && state.dither == 102);
 
-  // Same step with the cap setting the command
-  alb::CapState capped = alb::cap_step(alb::CapState(), cap, 1000, 9, ALB_RSN_CAP);
-  check(failures, capped.integrator == 983040 + 48 * 62);
+  // The same step with the cap setting the command, or the ceiling equal to a policy command
+  alb::CapState capped = alb::cap_step(alb::CapState(), cap, 20000, 19000, 9, ALB_RSN_CAP);
+  check(failures, capped.integrator == 983040 + 4920);
   check(failures, capped.sat_hi && !capped.sat_lo);
-  check(failures, capped.base == 15 && capped.ceiling == 15 && capped.dither == 73);
-  alb::CapState floored = alb::cap_step(alb::CapState(), cap, 1000, 9, ALB_RSN_FLOOR);
-  check(failures, floored.integrator == 983040);
-  alb::CapState top = alb::cap_step(alb::CapState(), cap, 1000, 15, ALB_RSN_POLICY);
-  check(failures, top.integrator == 983040);
+  check(failures, capped.base == 15 && capped.ceiling == 15 && capped.dither == 121);
+  alb::CapState at_ceiling;
+  at_ceiling.ceiling = 9;
+  alb::CapState policy_eq = alb::cap_step(at_ceiling, cap, 20000, 19000, 9, ALB_RSN_POLICY);
+  check(failures, policy_eq.integrator == 983040 + 4920 && policy_eq.ceiling == 15);
+  alb::CapState limited = alb::cap_step(alb::CapState(), cap, 20000, 19000, 9, ALB_RSN_TRIP);
+  check(failures, limited.integrator == 983040 && limited.dither == 102);
+  alb::CapState floored = alb::cap_step(alb::CapState(), cap, 20000, 21000, 9, ALB_RSN_FLOOR);
+  check(failures, floored.integrator == 983040 && floored.base == 14 && floored.ceiling == 14);
+  alb::CapState top = alb::cap_step(alb::CapState(), cap, 20000, 19000, 15, ALB_RSN_POLICY);
+  check(failures, top.integrator == 983040 + 4920);
 
-  // Large overshoot
-  alb::CapState low = alb::cap_step(alb::CapState(), cap, -200000, 9, ALB_RSN_CAP);
-  check(failures, low.integrator == 983040 - 48 * 12500);
-  check(failures, low.ceiling == 0 && low.base == 0 && low.sat_lo);
-  alb::CapState low_policy = alb::cap_step(alb::CapState(), cap, -200000, 2, ALB_RSN_POLICY);
-  check(failures, low_policy.integrator == 3u << 16 && low_policy.ceiling == 0);
-  alb::CapConfig off{false, 256, 48, 4};
-  alb::CapState held = alb::cap_step(low, off, 100000, 9, ALB_RSN_CAP);
-  check(failures, held.ceiling == 0 && held.integrator == low.integrator);
+  // Large overshoot: the relative error clamps at the budget
+  alb::CapState low = alb::cap_step(alb::CapState(), cap, 10000, 30000, 9, ALB_RSN_CAP);
+  check(failures, low.integrator == 983040 - 98304);
+  check(failures, low.ceiling == 5 && low.base == 5 && low.dither == 128 && !low.sat_lo);
+  alb::CapState low_policy = alb::cap_step(alb::CapState(), cap, 10000, 30000, 2, ALB_RSN_POLICY);
+  check(failures, low_policy.integrator == 3u << 16 && low_policy.ceiling == 0 && low_policy.sat_lo);
+  alb::CapConfig off{false, 512, 96, 4};
+  alb::CapState held = alb::cap_step(low, off, 30000, 10000, 9, ALB_RSN_CAP);
+  check(failures, held.ceiling == 5 && held.integrator == low.integrator);
 
   // Base band around P5, zero error so that c follows the integrator
   alb::CapState band;
   band.base = 5;
+  band.ceiling = 5;
   band.dither = 200;
-  band.integrator = 1260u << 8;
-  alb::CapState below = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  band.integrator = 1240u << 8;
+  alb::CapState below = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
   check(failures, below.base == 5 && below.ceiling == 5 && below.dither == 200);
-  band.integrator = 1556u << 8;
-  alb::CapState above = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  band.integrator = 1566u << 8;
+  alb::CapState above = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
   check(failures, above.base == 5 && above.ceiling == 6 && above.dither == 200);
   band.integrator = 1380u << 8;
-  alb::CapState inside = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
+  alb::CapState inside = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
   check(failures, inside.base == 5 && inside.ceiling == 6 && inside.dither == 44);
-  band.integrator = 1576u << 8;
-  alb::CapState moved = alb::cap_step(band, cap, 0, 5, ALB_RSN_CAP);
-  check(failures, moved.base == 6 && moved.ceiling == 6 && moved.dither == 240);
+  band.integrator = 1590u << 8;
+  alb::CapState moved = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, moved.base == 6 && moved.ceiling == 6 && moved.dither == 54);
+  band.integrator = 1230u << 8;
+  alb::CapState moved_down = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, moved_down.base == 4 && moved_down.ceiling == 4 && moved_down.dither == 206);
+
+  // Double-precision bound of the relative error and the products
+  for (uint32_t budget : {1u, 700u, 5349u, 20000u, 46000u, 0xFFFFFu})
+    for (uint32_t power : {0u, 650u, 5000u, 19990u, 47000u, 300000u})
+      check(failures, alb::cap_bound(cap, budget, power).within);
 
   // Quantizer hysteresis
   const int64_t edges[3] = {-2000, 0, 2000};
