@@ -43,7 +43,9 @@ Results
 -------
 
 These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The jobs took 248 s in all.
+was busy with other jobs. The jobs took 248 s in all. The three evlog rows
+are from a later run of those jobs alone, on a machine far busier, after
+the event log's write rule was added.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -70,17 +72,17 @@ depth.
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 14 s
+     - 105 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 1 s
+     - 13 s
      - all 2 reached
    * - evlog_drop_rule
      - smtbmc yices
-     - bmc, 8
-     - 148 s
+     - k-induction, 3
+     - 96 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
@@ -208,7 +210,8 @@ because an APB access takes a setup and an access cycle.
 Drop rule. An event meets a full queue only when the queue holds two
 entries at the start of the cycle and neither is written to the FIFO in
 that cycle, as the specification states. The ``drop_rule`` task proves that
-the unit drops exactly those events, by BMC to depth 8.
+the unit drops exactly those events, by k-induction at depth 3, which
+closes with the writer reference of the main proof.
 
 DVFS sequencer
 --------------

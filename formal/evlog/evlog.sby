@@ -8,8 +8,8 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 10
-drop_rule: mode bmc
-drop_rule: depth 8
+drop_rule: mode prove
+drop_rule: depth 3
 
 [engines]
 smtbmc yices
