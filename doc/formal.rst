@@ -77,8 +77,8 @@ depth.
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 13 s
-     - all 2 reached
+     - 3 s
+     - all 4 reached
    * - evlog_drop_rule
      - smtbmc yices
      - k-induction, 3

@@ -324,6 +324,8 @@ module alb_evlog_check
     if (i_rst_n && alive_r) begin
       c_drop : cover (|drop);
       c_pop_tracked : cover (fifo_pop);
+      c_fetch_hold : cover (fetch_r && (epoch_due_r || ovf_due || any_pend) && room);
+      c_ovf_written : cover (ovf_written);
     end
   end
 
