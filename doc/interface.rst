@@ -685,34 +685,103 @@ Cap controller
 --------------
 
 The cap steps at every cap tick, from the snapshot of B. The snapshot
-includes the command (cmd) and its reason in cycle B. With e = budget -
-P100 (signed), es = e shifted right arithmetically by ESHIFT, and e16 = es
-saturated to [-32768, 32767]:
+includes the budget E, P100, and the command (cmd) and its reason in cycle
+B. c0 is the controller's own ceiling register before this tick, which
+holds its value while CAP_CFG.EN is clear.
 
-* pterm = KP x e16, iterm = KI x e16 (signed 16 x 16)
-* block_up = sat_hi or (the command's reason in cycle B is not CAP)
+The error is taken relative to the budget, so that one gain pair fits a
+cluster whose power per P-state is small as well as one whose power per
+P-state is large. No divider is used. The budget is split into an octave n
+and a 4-bit mantissa m, and a table gives the reciprocal of the mantissa:
+
+* e = E - P100 (signed)
+* E1 = max(E, 1); n is the position of the most significant 1 of E1 (0 to
+  19); m = floor(E1 x 2^4 / 2^n) mod 16, the four bits below the leading 1
+* es = e x 2^(14-n) if n <= 14, else floor(e / 2^(n-14)); e16 = es
+  saturated to [-32768, 32767]
+* r = floor(e16 x RECIP[m] / 2^15), then clamped to [-16384, 16383]
+
+r is the relative error in Q1.14 (16384 is an error equal to the budget).
+RECIP[m] is round(2^15 / (1 + (2m + 1) / 32)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - RECIP
+     - 31775
+     - 29959
+     - 28340
+     - 26887
+     - 25575
+     - 24385
+     - 23302
+     - 22310
+   * - m
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - RECIP
+     - 21400
+     - 20560
+     - 19784
+     - 19065
+     - 18396
+     - 17772
+     - 17190
+     - 16644
+
+The PI step then works in Q4.16 P-states (0x10000 is one P-state):
+
+* pterm = floor(KP x r / 2^ESHIFT), iterm = floor(KI x r / 2^ESHIFT)
+  (signed 16 x 16 products, arithmetic shifts)
+* block_up = sat_hi or (the command's reason in cycle B is a limit, code 8
+  or above)
 * block_dn = sat_lo or (the command's reason in cycle B is FLOOR)
-* top = (cmd + 1) x 2^16 if the reason is POLICY, SAFE or BOOT and cmd is
-  below 15, else 0xFFFFF
+* top = (cmd + 1) x 2^16 if the reason is POLICY, SAFE or BOOT, cmd is
+  below 15 and c0 is above cmd, else 0xFFFFF
 * I = integrator + iterm unless (iterm > 0 and block_up) or (iterm < 0 and
   block_dn), then clamped to [0, top]; the integrator becomes I
 * u = I + pterm; sat_hi becomes (u >= 0xF0000), sat_lo becomes (u <= 0)
-* c = clamp(u, 0, 0xFFFFF) / 2^8 (Q4.8 P-state)
-* with b the base before this tick, if c < 256 b - 32 or c > 256 (b + 1) +
-  32 the base becomes c[11:8] and f = c[7:0]; otherwise the base stays and
-  f is 0 if c[11:8] < b, 256 if c[11:8] > b, else c[7:0]
-* s = dither + f; the ceiling becomes min(base + s[8], 15) and dither
-  becomes s[7:0]
+* c = floor(clamp(u, 0, 0xFFFFF) / 2^8) (Q4.8 P-state)
 
-The integrator only rises while the ceiling sets the command, and while the
-policy holds the command lower the integrator is kept within one P-state of
-it. A raise of the proposal therefore meets a ceiling near the command, not
-one wound up during the ramp. The base band keeps the ceiling on two
-adjacent P-states while c moves less than 1/8 P-state across an integer.
+The ceiling dithers c over two adjacent P-states, base and base + 1. With b
+the base before this tick:
+
+* if c < 256 b - 48 or c > 256 (b + 1) + 48, the base becomes c[11:8] and
+  s = c[7:0], so the dither restarts;
+* otherwise the base stays, f is 0 if c[11:8] < b, 256 if c[11:8] > b,
+  else c[7:0], and s = dither + f;
+* the ceiling becomes min(base + s[8], 15) and dither becomes s[7:0].
+
+The integrator moves at every cap tick, whichever of the cap and the
+policy set the command, except upward while a limit holds the command
+below the ceiling. While the policy holds the command below the ceiling,
+the integrator is kept within one P-state of the command, so a raise of
+the proposal meets a ceiling near the command and not one wound up during
+the ramp. When the ceiling itself sets the command, the reason may read
+POLICY (the ceiling equals the proposal) and the integrator is not clamped.
+The base band keeps the ceiling on two adjacent P-states while c moves less
+than 3/16 P-state across an integer. On a change of base the ceiling is the
+new base, because a dither sum carried over from the old base would place
+it a further P-state up.
 
 The integrator resets to 0xF0000, dither, sat_hi and sat_lo to 0, and the
-base and the ceiling to 15. With CAP_CFG.EN clear the ceiling is 15 and the
-state holds.
+base and the ceiling to 15. With CAP_CFG.EN clear the ceiling seen by the
+decision is 15 and the state holds.
 When EN is set again, the held ceiling shows until B+10 of the next cap
 tick.
 The ceiling holds between cap ticks.
@@ -1375,27 +1444,64 @@ runs out whatever the new configuration says.
 Event log
 ---------
 
-Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}, with ts the
-``i_gtime[39:0]`` of the stamped cycle. Each of the eleven sources (in order
-SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT, LEASE, LINK,
-HINT)
-raises at most one
-event a cycle into its own two-entry pending queue. DVFS and DVFS_LOCK are
-the sequencer's step and lock lanes. One record a cycle is written to
-a 128-entry FIFO, by priority: EPOCH, OVERFLOW, then the queues in source
-order, oldest first. OVERFLOW waits while any pending queue is full, so that
-a source raising an event every cycle cannot turn every free slot into
-another drop. An event that meets a full pending queue (two entries at the start of
-the cycle, none of which is written to the FIFO in that cycle) is dropped
-and counted; while the FIFO is full the queues hold. When room returns after
-drops, an OVERFLOW record (data = drops since the last one, saturating) is
-written. An EPOCH record (ts = {16'b0, i_gtime[63:40]}, data 0) is written
-after reset and whenever ``i_gtime[63:40]`` changes. STATUS.EVT_OVF is set on
-the first drop.
+Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}. Each of the eleven
+sources (in order SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT,
+LEASE, LINK, HINT) raises at most one event a cycle. DVFS and DVFS_LOCK are the
+sequencer's step and lock lanes. An event is stamped in the cycle given for
+it in this document, and its ts is ``i_gtime[39:0]`` of that cycle.
+
+Pending queues. Every source has its own two-entry pending queue. An event
+stamped in cycle c enters its queue at the end of c, so it can be written to
+the FIFO from c+1 on. It is dropped when its queue holds two entries at the
+start of c and neither of them is written to the FIFO in c. A queue never
+drops an event for any other reason, and a full FIFO only stops the queues
+from draining.
+
+Writer. At most one record a cycle is written to a 128-entry FIFO. In cycle
+c the candidates are taken from the state at the start of c, in this
+priority:
+
+* EPOCH, when due (below);
+* OVERFLOW, when events have been dropped since the last OVERFLOW record and
+  no pending queue holds two entries at the start of c;
+* the oldest entry of the first non-empty queue in source order.
+
+The candidate is written in c if the FIFO has room and the FIFO's RAM port
+is free in c. There is room when fewer than 128 records are held at the
+start of c, or when an EVT_LO read pops a record in c. The port is not free
+in the cycle after a pop that found two or more records at the start of its
+cycle, because the RAM then fetches the next oldest record for EVT_LO. A
+candidate that is not written stays due and competes again in the next
+cycle.
+
+OVERFLOW waits while a queue is full so that a source raising an event
+every cycle cannot turn every freed slot into another drop. The OVERFLOW
+record written in cycle c has ts = ``i_gtime[39:0]`` of c and data = the
+number of events dropped in cycles before c since the previous OVERFLOW
+record, saturating at 0xFFFF. Drops in c itself count toward the next one.
+
+An EPOCH record (ts = {16'b0, ``i_gtime[63:40]``}, data 0) is due from the
+second cycle out of reset, with ``i_gtime[63:40]`` of the first, and from
+the cycle after any cycle in which ``i_gtime[63:40]`` differs from its value
+in the cycle before, with the new value. A change while one is due replaces
+its value.
+
+Drops. Every dropped event increments the drop count in EVT_COUNT (bits
+31:16, saturating at 0xFFFF, visible from c+1 for a drop in c) and sets
+STATUS.EVT_OVF. The bit reads 1 from cycle c+1 for an event dropped in
+cycle c, so ``o_irq`` rises in c+1 when IRQ_EN.EVT_OVF is set.
+
+Full FIFO. With 128 records held, a record is written only in a cycle in
+which EVT_LO pops one. The freed slot goes to the candidate of the pop cycle
+p, by the priority above. If none is due at the start of p, no record is
+written in p+1 (the fetch), and the slot goes to the first candidate from
+p+2 on. Sequencer events take slots and are dropped by the same rules as
+every other source, at the stamps given under "Sequencer".
 
 Reading EVT_LO pops the oldest record, returns bits 31:0 and latches bits
-63:32 for EVT_HI. An empty FIFO reads 0 and pops nothing. A pop and a write
-in one cycle both take place. A pop may take one wait state.
+63:32 for EVT_HI. An empty FIFO (no record held at the start of the cycle)
+reads 0 and pops nothing. A pop and a write in one cycle both take place,
+and EVT_COUNT bits 7:0 in cycle c give the records held at the start of c.
 
 Residency histograms
 --------------------
@@ -1414,8 +1520,8 @@ value.
 Registers
 ---------
 
-APB4 accesses complete with no wait state, except EVT_LO as stated and the
-first cycle after reset. A read returns the values visible in the cycle in
+APB4 accesses complete with no wait state, except in the first cycle after
+reset. A read returns the values visible in the cycle in
 which it completes, and a write is visible from the next cycle. The patch
 lock is judged in the completing cycle. ``o_prdata``, ``o_pslverr`` and
 ``o_irq`` are driven from registers through logic, not straight from a
@@ -1557,12 +1663,12 @@ is abandoned.
      - CAP_CFG
      - RW shadow
      - 0x41
-     - [0] EN (1), [7:4] ESHIFT (4)
+     - [0] EN (1), [7:4] ESHIFT (4), the right shift of the cap products
    * - 0x08C
      - CAP_GAIN
      - RW shadow
-     - 0x00300100
-     - [15:0] KP (256), [31:16] KI (48), both signed
+     - 0x00600200
+     - [15:0] KP (512), [31:16] KI (96), both signed
    * - 0x090
      - THERM_TEMP
      - RW shadow
@@ -1802,6 +1908,21 @@ Where requests meet
        sequencer redirects to the command
    * - event written and EVT_LO popped in one cycle
      - both happen, order kept
+   * - EVT_LO pops in cycle p with the FIFO full
+     - the candidate due at the start of p is written in p; with none due,
+       nothing is written in p+1 and the first candidate from p+2 on takes
+       the slot
+   * - EVT_LO pops in cycle p with two or more records held
+     - no record is written in p+1, and the next EVT_LO read has no wait
+       state
+   * - event stamped in c meets a queue of two entries
+     - taken if one of them is written in c, else dropped; STATUS.EVT_OVF
+       and ``o_irq`` (if enabled) rise in c+1
+   * - OVERFLOW due and a pending queue full at the start of the cycle
+     - the queue's oldest entry (or an earlier queue's) is written and
+       OVERFLOW waits
+   * - EPOCH and OVERFLOW or a queued event due in one cycle
+     - EPOCH is written first
    * - STATUS W1C and a hardware set of the same bit in one cycle
      - bit stays set
    * - HIST_CLEAR and an increment in one cycle
