@@ -305,12 +305,14 @@ module alb_dvfs
     end
 
     // Idle
+    // A commit that leaves the ratio and VID columns as they are is dropped in the same cycle,
+    // so it never delays a start.
     if (phase_r == PH_IDLE) begin
-      if (adopt_pend_r) begin
-        if (table_differs) phase_nxt = PH_ADOPT;
-        else adopt_pend_nxt = 1'b0;
-      end else if ((i_cmd != settled_r) || resync_r) begin
-        start = 1'b1;
+      if (adopt_pend_r && table_differs) begin
+        phase_nxt = PH_ADOPT;
+      end else begin
+        adopt_pend_nxt = 1'b0;
+        if ((i_cmd != settled_r) || resync_r) start = 1'b1;
       end
     end
 

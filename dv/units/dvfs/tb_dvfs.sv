@@ -417,7 +417,6 @@ module tb_dvfs;
         if (p_pend && !table_same(p_table_in, sb_table)) begin
           sb_adopting = 1'b1;
         end else begin
-          if (p_pend) fail("transition started before an unchanged table was dropped");
           if (p_cmd == p_settled && !sb_resync)
             fail("transition started with the command at the settled P-state");
           sb_target = int'(p_cmd);
