@@ -829,74 +829,250 @@ then lowers the voltage when entering P0. Leaving reverses the order.
 Handshakes. A request pulses ``o_reg_req`` or ``o_fll_req`` for one cycle
 with a new tag (incremented per port, 4 bits) and holds VID or ratio. Only
 an acknowledge or lock carrying the current tag counts. The settle wait
-ends on an acknowledge or on a timeout of |V - V0| x SLEW_CPS +
-SETTLE_MARGIN cycles, where V0 is the settled VID for a raise and the
-previous requested VID for a lowering. A lock wait that reaches LOCK_TIMEOUT
-cycles logs LOCK_TMO, sets STATUS.LOCK_TMO and re-issues the same ratio
-with a new tag.
-
-Timing details. With a request in cycle r, a settle timeout of N cycles
-ends in cycle r+N and a lock timeout in cycle r+LOCK_TIMEOUT; LOCK_TMO and
-the retry show in the next cycle. A lock with the current tag in cycle
-r+LOCK_TIMEOUT ends the wait, and no LOCK_TMO or retry follows. REDIRECT is
-stamped in the cycle after the lower command first shows. A VID request
-never falls in the cycle in which the previous settle wait ends. A brake request may follow another FLL
-request in the next cycle, each with its own tag. The brake ratio is taken
-from the table copy and BRAKE_PSTATE of the previous cycle. A command change
-during a table adoption waits until the adoption is done.
+ends on an acknowledge or on a timeout of N = |V - V0| x SLEW_CPS +
+SETTLE_MARGIN cycles, where V0 is the settled VID if V is above it (a
+raise) and the previous requested VID otherwise. N is formed in the cycle
+before the request with the SLEW_CPS and SETTLE_MARGIN active in that
+cycle. A lock wait that reaches LOCK_TIMEOUT cycles logs LOCK_TMO, sets
+STATUS.LOCK_TMO and re-issues the same ratio with a new tag. LOCK_TIMEOUT
+is compared with its active value in every cycle of the wait.
 
 Settled VID. The settled VID is a lower bound on the rail. Every VID request
 sets it to min(settled VID, V). It becomes V only on the settle acknowledge
-with the current tag or on the timeout. Step 6 is allowed only when
-maxratio(settled VID) >= R, the droop level is 0, and the arbiter's next
-command is not below T. In every cycle the requested ratio is at most
-maxratio(settled VID) in the sequencer's table. The voltage-transition flag
-is high from the cycle of a VID request until the cycle of its acknowledge
-or timeout.
+with the current tag or on the timeout. A VID request made while a settle
+wait is open abandons that wait, and the bound does not rise for it. Step 6
+is allowed only when maxratio(settled VID) >= R, the droop level is 0, and
+the arbiter's next command is not below T. In every cycle the requested
+ratio is at most maxratio(settled VID) in the sequencer's table. The
+voltage-transition flag is high from the cycle of a VID request to the
+cycle in which its wait ends, both included.
 
 Targets. The sequencer is busy from the start of a transition to its step 8.
 When idle and the command differs from the settled P-state, it starts a
 transition to the command. While busy:
 
-* a command below T redirects the transition to the command at once
-  (REDIRECT, data {old T, new T}); a lock wait goes on only if the new ratio
-  is not below the requested one, and a settle wait only if the new VID
-  equals the requested one; otherwise a lower ratio is requested at once and
-  the steps continue from the top;
+* a command below T redirects the transition to the command (REDIRECT,
+  data {old T, new T}); a lock wait goes on only if the new ratio is not
+  below the requested one, and a settle wait only if the new VID equals the
+  requested one; otherwise a lower ratio is requested at once and the steps
+  continue from the top;
 * a command above T waits; when the transition completes, the sequencer
   starts a transition to the command as it is then, so only the newest
   decision is kept;
-* a raise held at step 6 by droop, or by a next command below T, is
-  redirected to the command when the command differs from T.
+* a raise held at step 6 is redirected to the command when the command
+  differs from T, whether it is above or below T.
 
 Brake fast path. In a cycle in which the synchronized brake is high and the
-requested ratio is above the ratio of BRAKE_PSTATE, the FLL request register
-loads that ratio with a new tag. The request shows in cycle c+3 for a pin
-high in cycle c. The sequencer then waits for its lock. The command and
-sequencer redirect follow one cycle later.
+requested ratio is above the brake ratio, the FLL request register loads
+the brake ratio with a new tag. The brake ratio is the ratio of
+BRAKE_PSTATE in the table copy, both as they were in the cycle before. The
+request shows in cycle p+3 for a pin high in cycle p. The sequencer then
+waits for its lock. The command drops in p+4 and the sequencer redirects on
+it as on any lower command.
 
-Events. The sequencer has two event lanes, and each raises at most one
-event a cycle. The step lane carries REDIRECT, TABLE_ADOPT and DVFS_DONE,
-which never fall in one cycle. A redirect needs a transition in flight that
-does not complete in that cycle, and a table is copied only while no
-transition is in flight. The lock lane carries LOCK_TMO. A lock timeout can fall in the
-cycle of a REDIRECT, never in that of a DVFS_DONE or TABLE_ADOPT, because
-both need the lock wait to be over. Both lanes feed the event log as sources
-of their own, so every sequencer event is logged or counted as a drop.
-
-Table adoption. A committed table that differs from the sequencer's copy is
-adopted only while idle: first the ratio drops to what the new table allows
-at the settled VID, under the old table, and its lock is awaited; then the
-new table is copied (TABLE_ADOPT); then a transition to the command starts.
+Table adoption. A committed table that differs from the sequencer's copy in
+a VID or a ratio is adopted only while idle: first the ratio drops to what
+the new table allows at the settled VID, under the old table, and its lock
+is awaited; then the new table is copied (TABLE_ADOPT); then a transition
+to the command starts, even when the command is the settled P-state. A
+commit that changes neither column is dropped without a transition.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
-is P0's (50) and the settled VID and P-state are 0. In the first cycle out of
-reset the sequencer requests P0's ratio with a new tag and waits for its
-lock, because the FLL may still run at the ratio it had before the reset.
-It then runs a transition to BOOT_PSTATE (P2). Until its first settle wait ends, every VID
-wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN cycles, and
-acknowledges are ignored. Then it releases retention,
-sets the ratio, waits for lock and ungates.
+is P0's (50), the requested VID, both tags, the settled VID and the settled
+P-state are 0, and a transition to BOOT_PSTATE (P2) is in flight. Because
+the FLL may still run at the ratio it had before the reset, the first step
+re-requests P0's ratio and waits for its lock. Until its first settle wait
+ends, every VID wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN
+cycles, and acknowledges are ignored. The boot then releases retention,
+sets the ratio, waits for lock and ungates. The boot lock wait is part of
+the transition, so a lower command redirects it as any other.
+
+Events. The sequencer has two event lanes, and each raises at most one
+event a cycle. Both lanes feed the event log as sources of their own, so
+every sequencer event is logged or counted as a drop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Event
+     - Lane
+     - Data
+   * - DVFS_DONE
+     - DVFS
+     - T, the new settled P-state
+   * - REDIRECT
+     - DVFS
+     - old T x 16 + new T
+   * - TABLE_ADOPT
+     - DVFS
+     - 0
+   * - LOCK_TMO
+     - DVFS_LOCK
+     - the tag of the request that timed out (0 to 15)
+
+REDIRECT, TABLE_ADOPT and DVFS_DONE never fall in one cycle, because a
+redirect needs a transition in flight that does not complete in that cycle,
+and a table is copied only while no transition is in flight. A lock timeout
+can fall in the cycle of a REDIRECT, never in that of a DVFS_DONE or
+TABLE_ADOPT, because both need the lock wait to be over.
+
+Sequencer cycles
+~~~~~~~~~~~~~~~~
+
+The sequencer makes one decision in every cycle. In cycle c it reads its
+own state and these inputs of cycle c: the command cmd(c)
+(``o_cmd_pstate``), the arbiter's next command cmd(c+1), the droop level
+L(c), the synchronized brake (the pin of cycle c-2), the settle acknowledge
+and the lock with their tags, the committed table and the active DVFS
+configuration. What it decides shows in cycle c+1: a request on
+``o_reg_req`` or ``o_fll_req``, a new value of ``o_clk_gate``,
+``o_retain`` or ``o_settled_pstate``, and an event, which is stamped c+1.
+LIVE's busy bit in cycle c is 1 while a transition or an adoption is in
+flight in c, so it reads 0 from the cycle in which DVFS_DONE is stamped.
+
+We use these terms for cycle c:
+
+* A lock wait is open from the cycle r in which an FLL request shows to the
+  cycle of a lock with its tag, both included. Its count is c - r.
+* A settle wait is open from the cycle r in which a VID request shows to
+  the cycle in which it ends, both included. It ends in the cycle of an
+  acknowledge with the current tag (outside the boot) or in r+N, when its
+  count N - (c - r) reaches 0.
+* The transition waits while a lock wait is open and R is not below the
+  requested ratio, or a settle wait is open and V equals the requested VID.
+* The brake acts when the synchronized brake is high and the requested
+  ratio is above the brake ratio.
+
+The decision of cycle c follows these rules:
+
+1. Steps. While a transition is in flight, the first applicable step is
+   taken, unless the transition waits, the brake acts, or c is the first
+   cycle after reset. Step 4 is not taken while the open settle wait ends
+   in c or has count 1 (a VID request never shows in the cycle in which
+   the previous settle wait ends), and step 6 is not taken while it is not
+   allowed (the raise is held). In either case no step is taken in c.
+   Step 8 completes the transition: the settled P-state shows T, DVFS_DONE
+   is stamped and the sequencer is idle, all from c+1.
+2. Redirect. While a transition is in flight and step 8 is not taken in c,
+   it is redirected if cmd(c) < T, or if the raise is held in c and
+   cmd(c) differs from T. T becomes cmd(c), with its entry from the table
+   copy, and REDIRECT is stamped c+1. A redirect to a lower command cancels
+   the step of cycle c. If the new ratio is below the requested one and the
+   brake does not act, the FLL request loads the new ratio in c.
+3. Brake. When the brake acts, the FLL request loads the brake ratio and
+   no step or adoption step is taken in c. If the sequencer is idle and
+   starts nothing in c, the next idle cycle starts a transition to the
+   command even when it equals the settled P-state.
+4. Lock timeout. When a lock wait is open, no lock with the current tag
+   arrives in c and its count is at least LOCK_TIMEOUT, LOCK_TMO is stamped
+   c+1 and the FLL request loads in c. It carries the brake ratio, the
+   redirect's ratio or step 1's ratio when one of these loads in c, and the
+   requested ratio otherwise, so exactly one request leaves.
+5. Idle. If an adoption is pending and the committed table differs from
+   the copy in a VID or a ratio, the adoption runs from c+1. Otherwise a
+   pending adoption is dropped, and if cmd(c) differs from the settled
+   P-state or the brake made a transition due, a transition to cmd(c)
+   starts and is in flight from c+1.
+6. Adoption. In a cycle with no open lock wait in which the brake does not
+   act, the FLL request loads maxratio(settled VID) of the new table if the
+   requested ratio is above it. Otherwise the new table is copied,
+   TABLE_ADOPT is stamped c+1, and a transition to cmd(c), with its entry
+   from the new table, is in flight from c+1.
+
+A commit at B that changes the configuration (CFG_COMMIT) makes an
+adoption pending from B+2, whatever the sequencer is doing. A transition in
+flight runs to its end first.
+
+The table below gives the result of these rules for each cause. Cycle 0 is
+the first cycle after reset, r is the cycle in which a request shows, l the
+cycle of a lock with the current tag and e the cycle in which a settle wait
+ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 34 20
+
+   * - Cause
+     - Result
+     - Cycle
+   * - idle, the command differs from the settled P-state, first in cycle c
+       (B+16 for a decision)
+     - first step of the transition
+     - c+2
+   * - lock with the current tag in l, transition in flight
+     - next step, or settled P-state and DVFS_DONE
+     - l+2
+   * - settle wait ends in e
+     - next step, or settled P-state and DVFS_DONE
+     - e+2
+   * - gate or retention change shows in g
+     - next step, or settled P-state and DVFS_DONE
+     - g+1
+   * - step 4 due in cycle c while the open settle wait of another VID
+       (left by a redirect) ends in c or runs out in c+1
+     - VID request, e the end of that wait
+     - e+2
+   * - FLL request in r with no lock by r+LOCK_TIMEOUT
+     - LOCK_TMO and the retry
+     - r+LOCK_TIMEOUT+1
+   * - LOCK_TMO stamped in t
+     - STATUS.LOCK_TMO reads 1
+     - t+1
+   * - command below T first shows in c, transition in flight and not
+       completing in c
+     - REDIRECT, and the lower ratio if it is below the requested one
+     - c+1
+   * - the same, no lower ratio requested
+     - next step for the new T
+     - c+2
+   * - command differs from T in a cycle c in which the raise is held
+     - REDIRECT
+     - c+1
+   * - held raise, c the first cycle in which step 6 is allowed
+     - ratio request
+     - c+1
+   * - DVFS_DONE stamped in x, command then differing from the new settled
+       P-state
+     - first step of the next transition
+     - x+2
+   * - brake pin high in p, the brake acts in p+2
+     - brake ratio request
+     - p+3
+   * - commit at B with a changed VID or ratio, sequencer idle in B+2
+     - adoption's ratio drop, or TABLE_ADOPT
+     - B+4
+   * - lock of the adoption's ratio drop in l
+     - TABLE_ADOPT
+     - l+2
+   * - TABLE_ADOPT stamped in t
+     - first step of the transition
+     - t+1
+
+The boot runs as follows with no lower command, no brake and no lock
+timeout. N0 is 255 x SLEW_CPS + SETTLE_MARGIN (1,060 cycles with the reset
+configuration).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Step
+   * - 0
+     - reset values as above, busy; no step is taken
+   * - 1
+     - FLL request, ratio 50, tag 1
+   * - l+2, l the lock with tag 1
+     - VID request, VID of P2, tag 1
+   * - e+2, e = l+2+N0
+     - ``o_retain`` low
+   * - e+3
+     - FLL request, ratio of P2, tag 2, if step 6 is allowed in e+2
+   * - l'+2, l' the lock with tag 2
+     - ``o_clk_gate`` low
+   * - l'+3
+     - settled P-state P2, DVFS_DONE (data 2), idle
 
 Budget and telemetry
 --------------------
@@ -1564,6 +1740,20 @@ Where requests meet
        before LOCK_TMO (source DVFS_LOCK). An event that meets its full
        queue is dropped and counted alone. One FLL request follows, with
        the redirect's ratio if that is lower than the requested one.
+   * - command below T in the cycle in which step 8 is taken
+     - the transition completes; the transition to the lower command
+       starts from idle, with its first step 3 cycles after the command
+       first shows
+   * - brake acting in the cycle of a redirect to a lower command
+     - REDIRECT and the brake ratio request; the new target's lower ratio,
+       if still needed, is requested by step 1 one cycle later
+   * - configuration commit during a transition
+     - the adoption waits for DVFS_DONE (stamped x); the adoption's ratio
+       drop or TABLE_ADOPT shows in x+2
+   * - commit that leaves every VID and ratio as they are
+     - dropped in the first idle cycle, which may start a transition
+   * - settle acknowledge with the current tag in the cycle of the timeout
+     - one end of the wait
    * - PARITY and CRC_FAIL due in one cycle
      - PARITY is stamped B+9 and CRC_FAIL one cycle later; no other pair of
        policy events can fall in one cycle
