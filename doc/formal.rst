@@ -314,30 +314,59 @@ pending value came from a transfer. The checker ``alb_borrow_pair_chk`` is
 bound into the pair and reads both instances' exchange registers for its
 helpers.
 
-Both instances see one schedule. Their resets are independent, and every
-other input of each instance is free in every cycle: configuration, pending
-A, transfer flag, P10, P100, command reason, and the outer link inputs (A's
-west side and B's east side). Both are held in reset in the first cycle.
-The schedule assumptions are:
+Each instance has its own schedule inputs (``i_xchg``, ``i_bnd``,
+``i_bnd_cap`` and ``i_restart``), and the two share ``i_gsync``, which is
+one pin on the chip. Their resets are independent, and every other input of
+each instance is free in every cycle: configuration, pending A, transfer
+flag, P10, P100, command reason, and the outer link inputs (A's west side
+and B's east side). Both are held in reset in the first cycle. Each
+schedule keeps to the rules of its own scheduler:
 
 * a restart comes with a sync, a sync with a cap tick and a cap tick with a
-  boundary,
+  boundary, for each instance whether or not it is aligned,
 * ``i_xchg`` never falls on a boundary or inside an exchange,
 * the cap tick follows ``i_xchg`` after exactly 66 cycles, and the only
   boundary in between is a restart, which abandons the exchange,
+* a reset ends the instance's exchange count, because it resets the
+  scheduler too,
 * restarts, syncs at a cap tick, cap ticks without an exchange and other
   boundaries are otherwise free.
+
+The two schedules are tied only by what the specification guarantees. From
+a sync that both instances see out of reset until either is reset, both
+schedulers count one grid, so their exchanges, cap ticks and restarts fall
+in the same cycles. Period boundaries that are not cap ticks may still
+differ, because PERIOD is set per instance. Outside such a stretch, after a
+lone reset, each schedule is free, also with exchanges and cap ticks of its
+own, until the next sync that both see.
+
+That a restart reaches both instances in one cycle is taken from the
+specification's borrowing section, not from the timebase. Under the
+timebase rules alone it does not hold. A sync on a cap tick that is a
+period boundary for B and not for A (PERIOD 4 on B, 3 on A) restarts A's
+scheduler and not B's. The task ``restart_apart`` drops that assumption and
+runs one such sync on a fixed schedule (the cover task's, with the second
+sync at the cap tick that ends the exchange). It finds a counterexample at
+step 70. A abandons the exchange and starts no lease while B completes it
+and keeps its G_in, so the sum of E exceeds the sum of A by the GRANT for a
+whole lease, outside the two bounded cases. The task is listed in
+``scripts/formal.sh`` as an expected failure and stays so until the unit or
+the specification changes.
 
 On the chip exchanges are at least 4,000 cycles apart and boundaries 1,000.
 Here every gap is free and may be as short as one cycle, so a lease may end
 and the next exchange start in the following cycle. The chip's gaps are
 among those allowed, and no depth is spent on them.
 
-The checker follows each exchange from the ports. It counts the cycles
-since ``i_xchg`` and the cap ticks since the latest sync, records every
-message that each side sends, and keeps two things per direction: the GRANT
-behind the lease in force, and whether the lender was reset during that
-lease or its exchange. Such a lease is called lost below.
+The checker follows each exchange from the ports. For each instance it
+counts the cycles since its own ``i_xchg`` and the cap ticks since the
+latest sync, and records every message that each side sends. For each
+direction it also records the GRANTs that reach the link since the
+borrower's ``i_xchg``, and keeps two things per lease: the GRANT behind the
+lease in force and whether the lender was reset during that lease or its
+exchange. Such a lease is called lost below. The borrower's lease is
+followed from the borrower's cap ticks and the lender's from the lender's,
+because after a lone reset the two fall in different cycles.
 
 .. list-table::
    :header-rows: 1
@@ -381,9 +410,14 @@ checks the sum as written.
 The helpers tie the unit's exchange countdown, tag, REQ and borrower flags
 and pending G_out to the checker's records, keep the pending G_in at or
 below the GRANT sent, and state E = clamp(A + G_in - G_out) of the lease in
-force. A GRANT found p stages down a link either left the lender p cycles
-earlier in this exchange or predates the exchange and leaves the link
-before any grant window opens.
+force and an empty lease for an instance that has not seen a sync since
+reset. A GRANT found p stages down a link toward a synced borrower either
+left the lender p cycles earlier in the borrower's exchange or predates that
+exchange and leaves the link before any grant window opens. A GRANT
+recorded for a borrower's exchange came from a lender that is still synced
+unless it was reset since. ``h_common`` states that two synced instances
+share a sync that both saw, and that while they do, their exchange counts,
+tags, message records and the GRANT behind a borrower's lease agree.
 
 Both proofs close at depth 3. ``prove_direct`` has no extra stages and
 ``prove_long`` has four, the most the specification allows. The cover task
@@ -396,12 +430,16 @@ the schedule free, the search had reached step 52 after 70 s, each step
 slower than the last, and was stopped.
 
 The pair's simulation twin is ``tb_borrow_pair``. It runs one pair with a
-direct link and one with four stages for 1,000,000 cycles under a random
-schedule that follows the assumptions above, with configuration and inputs
-redrawn at random, resets of 1 to 4 cycles every 500 to 8,500 cycles per
-instance and random messages on the outer links. It fails unless each pair
-reaches a lease in each direction, a lost lease, an excess and a G_out
-above A.
+direct link and one with four stages for 1,000,000 cycles, with
+configuration and inputs redrawn at random, resets of 1 to 4 cycles every
+500 to 8,500 cycles per instance and random messages on the outer links. A
+random chip schedule follows the assumptions above. An instance takes it
+from a sync that it sees out of reset until its next reset, and runs a
+random schedule of its own in between, so most resets are lone resets
+followed by a realigning sync. It fails unless each pair reaches a lease in
+each direction, a lost lease, an excess, a G_out above A, an exchange on
+an instance's own schedule and a sync that realigns one instance beside
+another that follows the chip's schedule.
 
 Checking the checkers
 ---------------------
@@ -468,10 +506,10 @@ Not covered
   slot chain are proved.
 * The four droop sensors are not reduced. The popcount of 128 bits is
   cheap for the solvers.
-* The borrowing pair always sees one schedule, also after one instance is
-  reset. On the chip a reset instance's scheduler stays unaligned until the
-  next sync and the instance takes no part meanwhile. From that sync on
-  both schedules agree, which is the case proved.
+* The pair proof takes from the borrowing section that a restarting sync
+  restarts both schedulers. The timebase does not guarantee it when the
+  two PERIOD settings differ, and ``restart_apart`` shows that
+  conservation then fails.
 * The grant amounts (min(R, S) and the split between two sides), the
   request rule, drops, LINK_ERR and the LEASE events are not part of the
   pair proof and are left to the unit's own assertions and to

@@ -21,6 +21,7 @@ JOBS=(
   "droop    cover      pass"
   "borrow   prove_direct pass"
   "borrow   prove_long pass"
+  "borrow   restart_apart xfail"
   "borrow   cover      pass"
 )
 

@@ -7,11 +7,11 @@ module alb_borrow_pair
 ) (
     input logic i_clk,
     input logic [N_INST-1:0] i_rst_n,
-    input logic i_gsync,
-    input logic i_xchg,
-    input logic i_bnd,
-    input logic i_bnd_cap,
-    input logic i_restart,
+    input logic i_gsync,  // one sync pin for both
+    input logic [N_INST-1:0] i_xchg,  // each instance's own schedule
+    input logic [N_INST-1:0] i_bnd,
+    input logic [N_INST-1:0] i_bnd_cap,
+    input logic [N_INST-1:0] i_restart,
     input borrow_cfg_t [N_INST-1:0] i_cfg,
     input logic [N_INST-1:0] i_cap_en,
     input power_t [N_INST-1:0] i_alloc_pend,
@@ -42,7 +42,7 @@ module alb_borrow_pair
       if (!i_rst_n[i]) begin
         alloc_r[i] <= '1;
         mbox_r[i]  <= 1'b0;
-      end else if (i_bnd) begin
+      end else if (i_bnd[i]) begin
         alloc_r[i] <= i_alloc_pend[i];
         mbox_r[i]  <= mbox_r[i] || i_alloc_xfer[i];
       end
@@ -74,10 +74,10 @@ module alb_borrow_pair
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n[INST_A]),
       .i_gsync       (i_gsync),
-      .i_xchg        (i_xchg),
-      .i_bnd         (i_bnd),
-      .i_bnd_cap     (i_bnd_cap),
-      .i_restart     (i_restart),
+      .i_xchg        (i_xchg[INST_A]),
+      .i_bnd         (i_bnd[INST_A]),
+      .i_bnd_cap     (i_bnd_cap[INST_A]),
+      .i_restart     (i_restart[INST_A]),
       .i_cfg         (i_cfg[INST_A]),
       .i_cap_en      (i_cap_en[INST_A]),
       .i_alloc_pend  (i_alloc_pend[INST_A]),
@@ -102,10 +102,10 @@ module alb_borrow_pair
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n[INST_B]),
       .i_gsync       (i_gsync),
-      .i_xchg        (i_xchg),
-      .i_bnd         (i_bnd),
-      .i_bnd_cap     (i_bnd_cap),
-      .i_restart     (i_restart),
+      .i_xchg        (i_xchg[INST_B]),
+      .i_bnd         (i_bnd[INST_B]),
+      .i_bnd_cap     (i_bnd_cap[INST_B]),
+      .i_restart     (i_restart[INST_B]),
       .i_cfg         (i_cfg[INST_B]),
       .i_cap_en      (i_cap_en[INST_B]),
       .i_alloc_pend  (i_alloc_pend[INST_B]),

@@ -1,4 +1,4 @@
-// Random schedule, inputs and resets for two unit pairs, one with a direct link and one with four stages.
+// Random schedules, inputs and resets for two unit pairs, one with a direct link and one with four stages.
 module tb_borrow_pair;
   import alb_pkg::*;
 
@@ -14,11 +14,19 @@ module tb_borrow_pair;
   always #HALF_PERIOD clk = ~clk;
 
   // SCHEDULE
+  // The chip's schedule, and the one each instance sees. An instance follows the chip's
+  // schedule from a sync that it sees out of reset until its next reset. Before that its own
+  // scheduler runs unaligned or free, so it gets a random schedule of its own.
   logic gsync;
   logic xchg;
   logic bnd;
   logic bnd_cap;
   logic restart;
+
+  logic [N_INST-1:0] unit_xchg[N_PAIR];
+  logic [N_INST-1:0] unit_bnd[N_PAIR];
+  logic [N_INST-1:0] unit_bnd_cap[N_PAIR];
+  logic [N_INST-1:0] unit_restart[N_PAIR];
 
   // PER-PAIR INPUTS
   typedef struct packed {
@@ -45,10 +53,10 @@ module tb_borrow_pair;
       .i_clk         (clk),
       .i_rst_n       (drive[0].rst_n),
       .i_gsync       (gsync),
-      .i_xchg        (xchg),
-      .i_bnd         (bnd),
-      .i_bnd_cap     (bnd_cap),
-      .i_restart     (restart),
+      .i_xchg        (unit_xchg[0]),
+      .i_bnd         (unit_bnd[0]),
+      .i_bnd_cap     (unit_bnd_cap[0]),
+      .i_restart     (unit_restart[0]),
       .i_cfg         (drive[0].cfg),
       .i_cap_en      (drive[0].cap_en),
       .i_alloc_pend  (drive[0].alloc_pend),
@@ -72,10 +80,10 @@ module tb_borrow_pair;
       .i_clk         (clk),
       .i_rst_n       (drive[1].rst_n),
       .i_gsync       (gsync),
-      .i_xchg        (xchg),
-      .i_bnd         (bnd),
-      .i_bnd_cap     (bnd_cap),
-      .i_restart     (restart),
+      .i_xchg        (unit_xchg[1]),
+      .i_bnd         (unit_bnd[1]),
+      .i_bnd_cap     (unit_bnd_cap[1]),
+      .i_restart     (unit_restart[1]),
       .i_cfg         (drive[1].cfg),
       .i_cap_en      (drive[1].cap_en),
       .i_alloc_pend  (drive[1].alloc_pend),
@@ -215,6 +223,85 @@ module tb_borrow_pair;
     else gap++;
   endtask
 
+  // Each instance's own schedule while it does not follow the chip's
+  bit          follow  [N_PAIR]                                                            [N_INST];
+  int unsigned own_span[N_PAIR]                                                            [N_INST];
+  int unsigned own_gap [N_PAIR]                                                            [N_INST];
+  int unsigned own_idle[N_PAIR]                                                            [N_INST];
+  int unsigned own_xchg[N_PAIR];  // exchanges of an instance on its own schedule
+  int unsigned realign [N_PAIR];  // syncs that realign one instance beside a following one
+
+  task automatic unit_schedule_step(int p);
+    for (int i = 0; i < N_INST; i++) begin
+      logic x;
+      logic b;
+      logic c;
+      logic r;
+
+      x = 1'b0;
+      b = 1'b0;
+      c = 1'b0;
+      r = 1'b0;
+      if (follow[p][i]) begin
+        x = xchg;
+        b = bnd;
+        c = bnd_cap;
+        r = restart;
+      end else if (gsync) begin
+        // A sync is a cap tick for every scheduler, aligned or not. One inside an exchange of
+        // a free-running scheduler restarts it.
+        b = 1'b1;
+        c = 1'b1;
+        r = (own_span[p][i] != 0 && own_span[p][i] != SPAN_END) || $urandom_range(1) == 0;
+      end else if (own_span[p][i] == SPAN_END) begin
+        b = 1'b1;
+        c = 1'b1;
+      end else if (own_span[p][i] == 0 && own_gap[p][i] >= GAP_MIN) begin
+        if (own_idle[p][i] != 0) begin
+          own_idle[p][i]--;
+        end else begin
+          own_idle[p][i] = $urandom_range(80);
+          case ($urandom_range(
+              9
+          ))
+            0, 1: b = 1'b1;
+            2: begin
+              b = 1'b1;
+              c = 1'b1;
+            end
+            default: x = 1'b1;
+          endcase
+        end
+      end
+
+      if (!drive[p].rst_n[i]) begin
+        own_span[p][i] = 0;
+      end else if (x) begin
+        own_span[p][i] = 1;
+        if (!follow[p][i]) own_xchg[p]++;
+      end else if (b) begin
+        own_span[p][i] = 0;
+      end else if (own_span[p][i] != 0 && own_span[p][i] != SPAN_END) begin
+        own_span[p][i]++;
+      end
+      if (b) own_gap[p][i] = 0;
+      else own_gap[p][i]++;
+
+      unit_xchg[p][i]    = x;
+      unit_bnd[p][i]     = b;
+      unit_bnd_cap[p][i] = c;
+      unit_restart[p][i] = r;
+    end
+
+    // Alignment from the next cycle on
+    if (gsync && drive[p].rst_n == '1 && follow[p][0] != follow[p][1]) realign[p]++;
+    for (int i = 0; i < N_INST; i++) begin
+      if (!drive[p].rst_n[i]) follow[p][i] = 1'b0;
+      else if (gsync) follow[p][i] = 1'b1;
+      if (follow[p][i]) own_span[p][i] = span;
+    end
+  endtask
+
   task automatic inputs_step(int p, bit change);
     for (int i = 0; i < N_INST; i++) begin
       if (reset_left[p][i] != 0) begin
@@ -279,11 +366,21 @@ module tb_borrow_pair;
     bnd_cap   = 1'b0;
     restart   = 1'b0;
     for (int p = 0; p < N_PAIR; p++) begin
-      drive[p] = '0;
+      drive[p]        = '0;
+      unit_xchg[p]    = '0;
+      unit_bnd[p]     = '0;
+      unit_bnd_cap[p] = '0;
+      unit_restart[p] = '0;
+      own_xchg[p]     = 0;
+      realign[p]      = 0;
       for (int i = 0; i < N_INST; i++) begin
         reset_left[p][i] = 0;
         reset_len[p][i]  = 2;
         drive[p].cfg[i]  = random_cfg();
+        follow[p][i]     = 1'b0;
+        own_span[p][i]   = 0;
+        own_gap[p][i]    = GAP_MIN;
+        own_idle[p][i]   = 0;
       end
     end
 
@@ -298,17 +395,21 @@ module tb_borrow_pair;
       end else begin
         schedule_step();
       end
-      for (int p = 0; p < N_PAIR; p++) inputs_step(p, $urandom_range(15) == 0);
+      for (int p = 0; p < N_PAIR; p++) begin
+        inputs_step(p, $urandom_range(15) == 0);
+        unit_schedule_step(p);
+      end
     end
     @(negedge clk);
 
     errors = 0;
     for (int p = 0; p < N_PAIR; p++) begin
       $display(
-          "pair %0d: lease cycles A to B %0d, B to A %0d, lost-lender cycles %0d, excess cycles %0d, G_out above A %0d",
-          p, leases[p][0], leases[p][1], lost_leases[p], excess[p], low_alloc[p]);
+          "pair %0d: lease cycles A to B %0d, B to A %0d, lost-lender cycles %0d, excess cycles %0d, G_out above A %0d, own-schedule exchanges %0d, realigning syncs %0d",
+          p, leases[p][0], leases[p][1], lost_leases[p], excess[p], low_alloc[p], own_xchg[p],
+          realign[p]);
       if (leases[p][0] == 0 || leases[p][1] == 0 || lost_leases[p] == 0 || excess[p] == 0 ||
-          low_alloc[p] == 0) begin
+          low_alloc[p] == 0 || own_xchg[p] == 0 || realign[p] == 0) begin
         $error("pair %0d: a case of the bound was never reached", p);
         errors++;
       end
