@@ -1146,11 +1146,19 @@ the run.
 ``dv/units/dvfs/tb_dvfs.sv`` drives ``alb_dvfs`` with an arbiter stand-in, a
 regulator model (slew, settle delay, no acknowledge, acknowledges with the
 previous tag or for a superseded request) and an FLL model (lock time, no
-lock, a stale lock before each real one). It does not predict the sequencer
-cycle by cycle. A scoreboard follows the settled VID bound, the settle and
-lock waits, the target and the sequencer's table copy, and checks in every
-cycle that the ports keep the rules of the sequencer section of the
-specification.
+lock, a stale lock before each real one). A scoreboard follows the settled
+VID bound, the settle and lock waits, the target and the sequencer's table
+copy, and checks in every cycle that the ports keep the rules of the
+sequencer section of the specification. Beside it, ``dvfs_ref.sv`` is a
+cycle-exact reference written from the decision rules of "Sequencer cycles"
+in the specification. It predicts every request with its VID or ratio and
+tag, the clock gate, retention, the settled P-state, the busy and
+voltage-transition flags, both event lanes with their data and the
+lock-timeout status pulse, and the testbench compares all of them in every
+cycle. The specification gives no brake ratio for the first cycle after
+reset, so a run whose synchronized brake is high in that cycle is not
+compared until its next reset. No shipped test does this. Each test prints
+the cycles, requests and events compared.
 
 Review against the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -138,6 +138,116 @@ module tb_dvfs;
       .o_freq        (fll_freq)
   );
 
+  // EXACT REFERENCE
+  logic                     ref_reg_req;
+  vid_t                     ref_reg_vid;
+  tag_t                     ref_reg_tag;
+  logic                     ref_fll_req;
+  ratio_t                   ref_fll_ratio;
+  tag_t                     ref_fll_tag;
+  logic                     ref_clk_gate;
+  logic                     ref_retain;
+  pstate_t                  ref_settled;
+  logic                     ref_busy;
+  logic                     ref_vtrans;
+  evt_t    [N_DVFS_EVT-1:0] ref_evt;
+  logic                     ref_sts_lock_tmo;
+  logic                     ref_brake_known;
+
+  dvfs_ref u_ref (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_table       (table_act),
+      .i_table_commit(table_commit),
+      .i_brake_pstate(brake_pstate),
+      .i_cmd         (cmd),
+      .i_cmd_next    (cmd_next),
+      .i_droop_level (droop),
+      .i_brake       (brake),
+      .i_reg_ack     (reg_ack),
+      .i_reg_ack_tag (reg_ack_tag),
+      .i_fll_lock    (fll_lock),
+      .i_fll_lock_tag(fll_lock_tag),
+      .o_reg_req     (ref_reg_req),
+      .o_reg_vid     (ref_reg_vid),
+      .o_reg_tag     (ref_reg_tag),
+      .o_fll_req     (ref_fll_req),
+      .o_fll_ratio   (ref_fll_ratio),
+      .o_fll_tag     (ref_fll_tag),
+      .o_clk_gate    (ref_clk_gate),
+      .o_retain      (ref_retain),
+      .o_settled     (ref_settled),
+      .o_busy        (ref_busy),
+      .o_vtrans      (ref_vtrans),
+      .o_evt         (ref_evt),
+      .o_sts_lock_tmo(ref_sts_lock_tmo),
+      .o_brake_known (ref_brake_known)
+  );
+
+  // Every port and event is compared in every cycle from the first reset on, unless the brake
+  // was high in the first cycle after a reset, where the specification leaves the brake ratio
+  // open. Such a run compares again from its next reset.
+  bit     ref_started;
+  longint ref_cycles;
+  int     ref_requests;
+  int     ref_events;
+  int     ref_mismatches;
+  int     ref_skipped;
+
+  always @(posedge clk) begin
+    if (!rst_n) ref_started <= 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (ref_started && !ref_brake_known) ref_skipped++;
+    if (ref_started && ref_brake_known) begin
+      ref_cycles++;
+      if (ref_reg_req) ref_requests++;
+      if (ref_fll_req) ref_requests++;
+      for (int l = 0; l < N_DVFS_EVT; l++) if (ref_evt[l].valid) ref_events++;
+      if ({reg_req, reg_vid, reg_tag, fll_req, fll_ratio, fll_tag, clk_gate, retain, settled, busy,
+           vtrans, evt, sts_lock_tmo} !== {ref_reg_req, ref_reg_vid, ref_reg_tag, ref_fll_req,
+           ref_fll_ratio, ref_fll_tag, ref_clk_gate, ref_retain, ref_settled, ref_busy, ref_vtrans,
+           ref_evt, ref_sts_lock_tmo}) begin
+        ref_mismatches++;
+        if (ref_mismatches <= 10)
+          fail($sformatf(
+               "exact reference: reg %0b/%0d/%0d fll %0b/%0d/%0d gate %0b ret %0b settled %0d busy %0b vtrans %0b evt %h/%h tmo %0b, expected reg %0b/%0d/%0d fll %0b/%0d/%0d gate %0b ret %0b settled %0d busy %0b vtrans %0b evt %h/%h tmo %0b",
+               reg_req,
+               reg_vid,
+               reg_tag,
+               fll_req,
+               fll_ratio,
+               fll_tag,
+               clk_gate,
+               retain,
+               settled,
+               busy,
+               vtrans,
+               evt[DVFS_EVT_STEP],
+               evt[DVFS_EVT_LOCK],
+               sts_lock_tmo,
+               ref_reg_req,
+               ref_reg_vid,
+               ref_reg_tag,
+               ref_fll_req,
+               ref_fll_ratio,
+               ref_fll_tag,
+               ref_clk_gate,
+               ref_retain,
+               ref_settled,
+               ref_busy,
+               ref_vtrans,
+               ref_evt[DVFS_EVT_STEP],
+               ref_evt[DVFS_EVT_LOCK],
+               ref_sts_lock_tmo
+               ));
+        else errors++;
+      end
+    end
+  end
+
   // REFERENCE HELPERS
   function automatic int max_ratio(input pstate_table_t t, input int v);
     int r;
@@ -1056,6 +1166,10 @@ module tb_dvfs;
     $display(
         "%s: %0d cycles, %0d done, %0d redirects, %0d lock timeouts, %0d both in one cycle, %0d adoptions, %0d brake requests",
         name, cycle, dones, redirects, lock_tmos, lock_redirects, adopts, brake_hits);
+    $display(
+        "exact reference: %0d cycles compared, %0d requests, %0d events, %0d mismatches, %0d cycles not compared",
+        ref_cycles, ref_requests, ref_events, ref_mismatches, ref_skipped);
+    if (ref_cycles == 0) fail("exact reference compared no cycle");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
