@@ -112,7 +112,6 @@ void Lane::drain_read() {
   read(ALB_EVT_LO, [this](uint32_t, bool, uint64_t at) {
     drain_reads_++;
     if (reference_.log_drained()) {
-      reference_.log_sync();
       drain_done_ = true;
       read(ALB_STATUS, nullptr);
       read(ALB_EVT_COUNT, nullptr);

@@ -103,7 +103,6 @@ class Lane {
   void enable_est_reads(bool enable) { est_reads_ = enable; }
   void enable_background_apb(bool enable) { background_apb_ = enable; }
   void enable_patch_loads(bool enable) { patch_loads_ = enable; }
-  void set_log_overflow_open(bool open) { reference_.set_overflow_open(open); }
   // Share of patch entries changed or made faulty, and of loads armed with a wrong CRC
   void set_patch_variation(double changed, double faulty, double bad_crc) {
     patch_changed_ = changed;

@@ -2056,10 +2056,6 @@ int main(int argc, char **argv) {
   std::printf("harness: test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
   int link_delay = std::atoi(plusarg(argc, argv, "link_delay", "0").c_str());
   std::printf("harness: %d extra register stages on every link\n", link_delay);
-  if (plusarg(argc, argv, "log_overflow", "") == "open") {
-    std::printf("harness: event log left open from the first dropped event\n");
-    for (int n = 0; n < kInstances; n++) bench.lane(n).set_log_overflow_open(true);
-  }
 
   if (test == "droop_latency") return test_droop_latency(bench);
   if (test == "b16_shortest") return test_b16_shortest(bench);

@@ -110,10 +110,7 @@ void Reference::compare_outputs(const Inputs &in, const Outputs &out,
                      std::to_string(pin.expected) + ", seen " + std::to_string(pin.seen));
   }
 
-  // With the log open after an overflow, STATUS.EVT_OVF cannot decide o_irq
-  uint32_t open_bits = log_unchecked() ? ALB_ST_EVT_OVF : 0;
-  bool irq_known = (model_.status() & model_.irq_en() & ~open_bits) != 0 || (model_.irq_en() & open_bits) == 0;
-  if (irq_known && out.irq != model_.irq()) {
+  if (out.irq != model_.irq()) {
     tally_.other_mismatches++;
     errors.push_back("o_irq differs from the model: expected " + std::to_string(model_.irq()) +
                      ", seen " + std::to_string(out.irq));
@@ -175,15 +172,10 @@ void Reference::compare_apb(const Inputs &in, const Outputs &out,
     tally_.lease_records += code == ALB_EVT_LEASE;
     tally_.link_err_records += code == ALB_EVT_LINK_ERR;
   }
-  if (log_unchecked()) {
-    if (addr == ALB_EVT_LO) log_empty_ = ((out.prdata >> 16) & 0xFF) == 0;
-    if (addr == ALB_EVT_LO || addr == ALB_EVT_HI || addr == ALB_EVT_COUNT) return;
-    if (addr == ALB_STATUS) r.mask &= ~ALB_ST_EVT_OVF;
-  }
   if (addr == ALB_EVT_LO || addr == ALB_EVT_HI) {
     std::vector<alb::Finding> found;
     if (addr == ALB_EVT_HI) {
-      log_checker_.read_hi(out.prdata, found);
+      log_checker_.read_hi(model_, out.prdata, found);
     } else {
       if (((out.prdata >> 16) & 0xFF) == 0) log_empty_ = model_.events_pending() == 0;
       unsigned before = log_checker_.records(), sequencer_before = log_checker_.sequencer_records();

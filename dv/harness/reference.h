@@ -50,14 +50,9 @@ class Reference {
   const ModelTally &tally() const { return tally_; }
   const alb::Model &model() const { return model_; }
 
-  // An EVT_LO read of the latest cycle found no record, the model had none left to be read before
-  // it and wrote none in it, so both logs are empty and the model's count can be made exact again.
-  bool log_drained() const { return log_empty_ && (log_unchecked() || model_.events_pending() == 0); }
-  // Leaves the event log open from the first dropped event to the next reset (see the manifest)
-  void set_overflow_open(bool open) { overflow_open_ = open; }
-  bool log_unchecked() const { return overflow_open_ && model_.evt_drops > 0; }
-  void log_sync() { model_.log_sync(); }
-  // Records the model has written to its log and not yet seen read, leaving out optional ones
+  // An EVT_LO read of the latest cycle found no record and the model's FIFO is empty as well
+  bool log_drained() const { return log_empty_ && model_.events_pending() == 0; }
+  // Records held in the model's FIFO
   unsigned events_unread() const { return model_.events_pending(); }
 
  private:
@@ -71,7 +66,6 @@ class Reference {
   alb::Model model_;
   alb::LogChecker log_checker_;
   bool log_empty_ = false;
-  bool overflow_open_ = false;
   bool gate_prev_ = true, retain_prev_ = true;
   int settled_prev_ = 0;
   alb::Inputs inputs_;

@@ -21,14 +21,6 @@ const PstateEntry kResetTable[kNumPstate] = {
 constexpr unsigned kShadowBase = 0x080;
 constexpr unsigned kBootPstate = 2;
 
-// The specification gives no latency for a sequencer step, so a step must show on the ports within
-// this many cycles of the cycle in which it becomes the first applicable one.
-constexpr uint64_t kSeqWindow = 4;
-
-// The specification does not say in which cycle after its stamp a record is counted in EVT_COUNT,
-// so the count is compared only this many cycles after the latest event.
-constexpr uint64_t kCountSettle = 3;
-
 bool sequencer_code(unsigned code) { return code >= ALB_EVT_DVFS_DONE && code <= ALB_EVT_TABLE_ADOPT; }
 constexpr unsigned kShadowEnd = 0x250;
 
@@ -438,15 +430,15 @@ void Model::reset() {
   patch_crc_ = patch_crc_calc_ = 0;
   tel_drops_ = 0;
   next_cycle_events_.clear();
+  stamped_.clear();
   for (auto &q : pend_) q.clear();
-  waiting_valid_.fill(false);
-  fifo_count_ = 0;
   drops_since_overflow_ = 0;
   evt_drops = 0;
   expected_events.clear();
-  epoch_pending_ = true;
-  epoch_valid_ = false;
-  log_exact_ = true;
+  epoch_due_ = false;
+  first_cycle_ = true;
+  ram_fetch_ = false;
+  evt_high_ = 0;
   window_closed_ = false;
   est_due_ = 0;
   status_ = status_set_ = status_clear_ = 0;
@@ -462,95 +454,28 @@ void Model::reset() {
   seq_reset();
 }
 
-void Model::log_sync() {
-  fifo_count_ = 0;
-  expected_events.clear();
-  log_exact_ = true;
-}
-
 uint32_t Model::live_word(uint32_t &mask) const {
   unsigned settled = seq_predict_ ? settled_p_ : settled_seen_;
   uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled & 15) << 8) |
                   ((droop_level_ & 3) << 12) | (fallback_ ? 1u << 15 : 0u) | (aligned_ ? 1u << 16 : 0u) |
                   (((active_word(ALB_CAP_CFG) & 1) ? cap_.ceiling & 15 : 15u) << 20) |
                   ((limit_active_ & 0xFF) << 24);
-  mask = 0xFFFFFFFFu & ~ALB_LIVE_IN_FLIGHT;
+  mask = 0xFFFFFFFFu;
   if (seq_predict_) {
-    // The busy bit is fixed only while the sequencer is quiet, and the settled field only outside
-    // the window of a completion.
-    if (seq_quiet()) mask |= ALB_LIVE_IN_FLIGHT;
-    if (expect_.kind == kActDone) mask &= ~(0xFu << ALB_LIVE_SETTLED_SHIFT);
+    if (busy_ || adopt_run_) word |= ALB_LIVE_IN_FLIGHT;
+  } else {
+    mask &= ~ALB_LIVE_IN_FLIGHT;
   }
   // The ceiling register may move anywhere between B and the load at B+15.
   if (cap_tick_seen_ && cycle_ - cap_tick_cycle_ <= 16) mask &= ~(0xFu << ALB_LIVE_CAP_CEIL_SHIFT);
   return word;
 }
 
+// An event enters its pending queue at the end of the cycle it is stamped in, and the event log
+// step of that cycle decides whether it is taken or dropped.
 void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits) {
   status_set_ |= status_bits;
-  count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
-  EventRecord record{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF};
-  record.ts_last = record.ts;
-  // The specification gives LOCK_TMO no data
-  record.any_data = code == ALB_EVT_LOCK_TMO || (code == ALB_EVT_CRC_FAIL && !crc_known_);
-  queue_event(source, record);
-}
-
-// A full queue takes the event only if one of its entries is written to the FIFO in this cycle,
-// which the event log step decides. The queues are registers, so an event is written to the FIFO
-// from the cycle after the one it is queued in.
-void Model::queue_event(int source, const EventRecord &queued_record) {
-  EventRecord record = queued_record;
-  record.queued = cycle_;
-  if (static_cast<int>(pend_[source].size()) >= kPendDepth) {
-    waiting_[source] = record;
-    waiting_valid_[source] = true;
-    return;
-  }
-  pend_[source].push_back(record);
-}
-
-void Model::drop_event() {
-  status_set_ |= ALB_ST_EVT_OVF;
-  evt_drops = std::min(evt_drops + 1, 0xFFFFu);
-  drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
-}
-
-bool Model::pop_event(bool sequencer, unsigned code, unsigned data, unsigned ts_low, EventRecord &record) {
-  // A sequencer record stamped inside a window can take a FIFO slot a cycle earlier or later, so
-  // records of other sources stamped close to the oldest expected one may come out in either order.
-  constexpr uint64_t kReorder = 16;
-  auto fits = [&](const EventRecord &e) {
-    if (e.code != code) return false;
-    if (e.code == ALB_EVT_OVERFLOW) return true;
-    if (!e.any_data && e.data != (data & 0xFFFF)) return false;
-    for (uint64_t t = e.ts; t <= std::max(e.ts, e.ts_last); t++)
-      if ((t & 0xFF) == (ts_low & 0xFF)) return true;
-    return false;
-  };
-  auto first = expected_events.end();
-  for (auto it = expected_events.begin(); it != expected_events.end(); ++it) {
-    if (sequencer_code(it->code) != sequencer) continue;
-    if (first == expected_events.end()) first = it;
-    if (!sequencer && it->ts > first->ts + kReorder) break;
-    if (fits(*it)) {
-      record = *it;
-      expected_events.erase(it);
-      // Optional sequencer records ahead of the match were not logged
-      if (sequencer) {
-        for (auto o = expected_events.begin(); o != expected_events.end();) {
-          if (o->ts > record.ts_last) break;
-          if (sequencer_code(o->code) && o->optional) o = expected_events.erase(o);
-          else ++o;
-        }
-      }
-      return true;
-    }
-  }
-  if (first == expected_events.end()) return false;
-  record = *first;
-  expected_events.erase(first);
-  return true;
+  stamped_.push_back({source, EventRecord{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF}});
 }
 
 // APB
@@ -615,17 +540,18 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_IRQ_EN: r.data = irq_en_; break;
     case ALB_LIVE: r.data = live_word(r.mask); break;
     case ALB_EVT_COUNT:
-      r.data = (fifo_count_ & 0xFF) | (evt_drops << 16);
-      if (drops_uncertain_) r.mask = 0xFF;
-      r.known = log_exact_ && cycle_ > count_uncertain_until_ && (!seq_predict_ || seq_quiet());
+      r.data = (fifo_count() & 0xFF) | (evt_drops << 16);
+      r.known = seq_predict_;
       break;
+    case ALB_EVT_LO: r.data = expected_events.empty() ? 0u : expected_events.front().low(); break;
+    case ALB_EVT_HI: r.data = evt_high_; break;
     default:
       if (addr >= 0x500) {
         unsigned bin = (addr - 0x500) >> 3;
         r.data = (addr & 4) ? static_cast<uint32_t>((hist_[bin] >> 32) & 0xFFFF) | (hist_ovf_[bin] ? ALB_HIST_OVF : 0u)
                             : static_cast<uint32_t>(hist_[bin]);
       } else {
-        r.known = false;  // event records are checked by the testbench
+        r.known = false;
       }
       break;
   }
@@ -796,7 +722,6 @@ void Model::step(const Inputs &in) {
   const Outputs now = out_;
   Outputs next = now;
   instance_id_ = in.instance_id & 0xFF;
-  stamp_offset_ = in.gtime - cycle_;
   const unsigned level_now = droop_level_;
   const bool brake_now = brake_sync2_;
 
@@ -824,8 +749,6 @@ void Model::step(const Inputs &in) {
 
   // LOCK TIMEOUT (observed handshake, when the sequencer is not predicted)
   if (!seq_predict_) {
-    // Sequencer records are not predicted, so FIFO counts are exact only while it is quiet.
-    if (in.reg_req || in.fll_req || (in.settled_pstate & 15) != settled_prev_) log_exact_ = false;
     settled_prev_ = in.settled_pstate & 15;
     if (lock_tmo_next_) {
       status_set_ |= ALB_ST_LOCK_TMO;
@@ -945,11 +868,12 @@ void Model::step(const Inputs &in) {
     decision_age_++;
     if (decision_age_ == 9 && decision_.parity_event) {
       // A CRC_FAIL raised in this cycle is stamped one cycle after PARITY
-      auto &queue = pend_[kSrcPolicy];
-      if (!queue.empty() && queue.back().code == ALB_EVT_CRC_FAIL && queue.back().ts == (in.gtime & 0xFFFFFFFFFFull)) {
-        next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, queue.back().data, ALB_ST_CRC_ERR});
-        queue.pop_back();
+      for (auto it = stamped_.begin(); it != stamped_.end(); ++it) {
+        if (it->first != kSrcPolicy || it->second.code != ALB_EVT_CRC_FAIL) continue;
+        next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, it->second.data, ALB_ST_CRC_ERR});
+        stamped_.erase(it);
         status_set_ &= ~ALB_ST_CRC_ERR;
+        break;
       }
       raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
     }
@@ -1131,9 +1055,10 @@ void Model::step(const Inputs &in) {
     }
   }
 
-  // VOLTAGE-TRANSITION FLAG (from the observed regulator handshake)
+  // VOLTAGE-TRANSITION FLAG (from the observed regulator handshake when not predicted)
   uint32_t dvfs_cfg = active_word(ALB_DVFS_CFG);
   unsigned slew = dvfs_cfg & 0xFF, margin = dvfs_cfg >> 16;
+  if (!seq_predict_) {
   bool vtrans_now = vtrans_ && !vtrans_end_;
   if (vtrans_end_) {
     settled_vid_ = requested_vid_;
@@ -1153,6 +1078,7 @@ void Model::step(const Inputs &in) {
   vtrans_ = vtrans_now;
   vtrans_end_ = vtrans_ && ((!boot_wait_ && in.reg_ack && (in.reg_ack_tag & 15) == vtrans_tag_) ||
                             cycle_ >= vtrans_deadline_);
+  }
 
   // DROOP
   // The code of the previous cycle is compared with the set selected by this cycle's flag.
@@ -1201,10 +1127,11 @@ void Model::step(const Inputs &in) {
   }
 
   // APB
+  bool pop = false;
   if (in.apb_access) {
     unsigned addr = in.apb_addr & 0xFFC;
     if (in.apb_write) apb_write(in);
-    else if (addr == ALB_EVT_LO && fifo_count_ > 0) fifo_count_--;
+    else pop = addr == ALB_EVT_LO && !expected_events.empty();
   }
 
   // PATCH CHECK
@@ -1228,14 +1155,16 @@ void Model::step(const Inputs &in) {
   }
 
   // SEQUENCER DECISIONS OF THIS CYCLE
-  if (seq_predict_) seq_decide(in, next, level_now, brake_now);
+  if (seq_predict_) seq_decide(next, level_now, brake_now);
 
   // EVENT LOG
-  event_log_step(in);
+  event_log_step(in, pop);
 
   if (commit_now) {
     active_ = committed;
     decode_active();
+    adopt_pending_ = true;
+    adopt_from_ = cycle_ + 2;
   }
   if (hist_clear_) {
     hist_.fill(0);
@@ -1248,63 +1177,64 @@ void Model::step(const Inputs &in) {
   cycle_++;
 }
 
-void Model::event_log_step(const Inputs &in) {
-  uint64_t epoch = in.gtime >> 40;
-  if (!epoch_valid_ || epoch != epoch_) epoch_pending_ = true;
-  epoch_ = epoch;
-  epoch_valid_ = true;
-
-  // Events that met a full queue are dropped unless their queue is written in this cycle
-  int written_source = -1;
-  auto settle_waiting = [&] {
-    for (int s = 0; s < kNumSource; s++) {
-      if (!waiting_valid_[s]) continue;
-      waiting_valid_[s] = false;
-      if (s == written_source) pend_[s].push_back(waiting_[s]);
-      else drop_event();
-    }
-  };
-
-  if (fifo_count_ >= kEvtDepth) {
-    settle_waiting();
-    return;
-  }
-  EventRecord record{};
-  bool write = false;
-  // OVERFLOW yields to a queue full at the start of the cycle, or a source raising every cycle
-  // would drop forever.
+void Model::event_log_step(const Inputs &in, bool pop) {
+  // Writer, from the state at the start of the cycle
+  const size_t held = expected_events.size();
   bool queue_full = false;
-  for (auto &q : pend_) {
-    int held = 0;
-    for (const auto &e : q) held += e.queued != cycle_;
-    queue_full = queue_full || held >= kPendDepth;
-  }
-  if (epoch_pending_) {
+  for (const auto &q : pend_) queue_full = queue_full || q.size() >= kPendDepth;
+  EventRecord record{};
+  int source = -1;
+  bool due = true;
+  if (epoch_due_) {
     record = EventRecord{epoch_ & 0xFFFFFF, ALB_EVT_EPOCH, 0};
-    epoch_pending_ = false;
-    write = true;
   } else if (drops_since_overflow_ > 0 && !queue_full) {
     record = EventRecord{in.gtime & 0xFFFFFFFFFFull, ALB_EVT_OVERFLOW, drops_since_overflow_};
-    drops_since_overflow_ = 0;
-    write = true;
   } else {
-    for (int s = 0; s < kNumSource && !write; s++) {
-      if (!pend_[s].empty() && pend_[s].front().queued != cycle_) {
-        record = pend_[s].front();
-        pend_[s].pop_front();
-        write = true;
-        written_source = s;
-      }
+    due = false;
+    for (int s = 0; s < kNumSource && source < 0; s++) {
+      if (pend_[s].empty()) continue;
+      source = s;
+      record = pend_[s].front();
+      due = true;
     }
   }
-  settle_waiting();
-  if (write) {
-    if (fifo_count_ + 1 == kEvtDepth && cycle_ <= seq_window_end_ + kCountSettle) drops_uncertain_ = true;
-    if (record.code == ALB_EVT_OVERFLOW && drops_uncertain_) record.any_data = true;
-    expected_events.push_back(record);
-    fifo_count_++;
-    count_uncertain_until_ = std::max(count_uncertain_until_, cycle_ + kCountSettle);
+  const bool room = held < static_cast<size_t>(kEvtDepth) || pop;
+  const bool write = due && room && !ram_fetch_;
+
+  // The read fetches the next oldest record in the following cycle, which takes the RAM port
+  ram_fetch_ = pop && held >= 2;
+  if (pop) {
+    evt_high_ = expected_events.front().high();
+    expected_events.pop_front();
   }
+  if (write) {
+    if (record.code == ALB_EVT_EPOCH && source < 0) epoch_due_ = false;
+    else if (record.code == ALB_EVT_OVERFLOW && source < 0) drops_since_overflow_ = 0;
+    else pend_[source].pop_front();
+    expected_events.push_back(record);
+  }
+
+  // Events stamped in this cycle
+  for (const auto &stamped : stamped_) {
+    auto &queue = pend_[stamped.first];
+    if (queue.size() < kPendDepth) {
+      queue.push_back(stamped.second);
+      continue;
+    }
+    status_set_ |= ALB_ST_EVT_OVF;
+    evt_drops = std::min(evt_drops + 1, 0xFFFFu);
+    drops_since_overflow_ = std::min(drops_since_overflow_ + 1, 0xFFFFu);
+  }
+  stamped_.clear();
+
+  // EPOCH due from the next cycle, after reset and after a change of the high time bits
+  const uint64_t epoch = in.gtime >> 40;
+  if (first_cycle_ || epoch != epoch_seen_) {
+    epoch_due_ = true;
+    epoch_ = epoch;
+  }
+  epoch_seen_ = epoch;
+  first_cycle_ = false;
 }
 
 // BUDGET BORROWING
@@ -1442,43 +1372,30 @@ unsigned Model::borrow_judge(bool restart) {
 }
 
 // SEQUENCER
+// Out of reset a transition to the boot P-state is in flight, and the first cycle requests P0's ratio.
 void Model::seq_reset() {
   seq_table_ = table_;
   brake_ratio_ = seq_table_[(active_word(ALB_LIMIT_CFG) >> 8) & 15].ratio;
+  fll_req_ = reg_req_ = false;
   req_ratio_ = seq_table_[0].ratio;
   fll_tag_ = reg_tag_ = 0;
   gate_ = retain_ = true;
   settled_p_ = 0;
-  busy_ = false;
-  booting_ = true;
-  target_ = 0;
-  target_entry_ = seq_table_[0];
-  wait_ = kWaitNone;
-  adopt_ = 0;
-  held_ = false;
-  raise_allowed_ = false;
-  brake_due_ = retry_due_ = 0;
-  slack_ = 0;
-  count_uncertain_until_ = 0;
-  unseen_until_ = 0;
-  quiet_done_ = 0;
-  last_redirect_ = 0;
-  drops_uncertain_ = false;
-  seq_window_end_ = 0;
+  busy_ = true;
+  target_ = kBootPstate;
+  target_entry_ = seq_table_[kBootPstate];
+  adopt_run_ = adopt_pending_ = false;
+  adopt_from_ = 0;
+  start_due_ = false;
+  lock_open_ = lock_now_ = false;
+  lock_start_ = 0;
+  settle_open_ = settle_end_ = false;
+  settle_start_ = settle_length_ = 0;
   settled_visible_ = 0;
-  boot_redirect_from_ = 0;
-  // Boot ratio request in the first or the second cycle out of reset
-  expect_prev_ = SeqExpect();
-  expect_ = SeqExpect();
-  expect_.kind = kActFll;
-  expect_.value = req_ratio_;
-  expect_.earliest = cycle_ + 1;
-  expect_.latest = cycle_ + 2;
 }
 
 void Model::seq_report(int check, int64_t expected, int64_t seen) {
   seq_mismatches.push_back(SeqMismatch{cycle_, check, expected, seen});
-  log_exact_ = false;
 }
 
 unsigned Model::seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, unsigned vid) const {
@@ -1488,428 +1405,235 @@ unsigned Model::seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, u
   return ratio;
 }
 
-// 1 for the expected step, 2 for the step expected before the latest redirect or hold, else 0
-int Model::seq_accepts(int kind, unsigned value) const {
-  auto fits = [&](const SeqExpect &e) {
-    return e.kind == kind && e.value == value && cycle_ >= e.earliest && cycle_ <= e.latest;
-  };
-  if (fits(expect_)) return 1;
-  if (fits(expect_prev_)) return 2;
-  return 0;
-}
-
-// A step taken for the target before a redirect is followed, and the expected step gets a new
-// window behind it.
-void Model::seq_after_stale() {
-  expect_prev_ = SeqExpect();
-  // A redirect back to the settled P-state ended the transition on no port, so the step taken for
-  // the old target reopens it, and its completion is logged when the steps are undone.
-  if (!busy_ && !booting_) {
-    if (quiet_done_ != 0) seq_make_optional(ALB_EVT_DVFS_DONE, quiet_done_);
-    busy_ = true;
-    held_ = false;
-  }
-  if (expect_.kind != kActNone) expect_.latest = std::max(expect_.latest, cycle_ + kSeqWindow);
-}
-
-bool Model::seq_quiet() const {
-  if (busy_ || booting_ || adopt_ != 0 || wait_ != kWaitNone || expect_.kind != kActNone) return false;
-  if (cycle_ <= count_uncertain_until_ || out_.cmd_pstate != settled_p_) return false;
-  for (unsigned p = 0; p < kNumPstate; p++)
-    if (seq_table_[p].vid != table_[p].vid || seq_table_[p].ratio != table_[p].ratio) return false;
-  return true;
-}
-
-void Model::seq_event(int source, unsigned code, unsigned data, uint64_t first, uint64_t last, bool any_data,
-                      bool optional) {
-  count_uncertain_until_ = std::max(count_uncertain_until_, last + kCountSettle);
-  if (optional) log_exact_ = false;
-  // Near a full FIFO the stamp inside its window decides which record takes the last slot, and so
-  // how many later events are dropped.
-  if (last > first && fifo_count_ + 2 >= kEvtDepth) drops_uncertain_ = true;
-  seq_window_end_ = std::max(seq_window_end_, last);
-  EventRecord record{(first + stamp_offset_) & 0xFFFFFFFFFFull, code, data & 0xFFFF};
-  record.ts_last = (last + stamp_offset_) & 0xFFFFFFFFFFull;
-  record.any_data = any_data;
-  record.optional = optional;
-  queue_event(source, record);
-}
-
-void Model::seq_make_optional(unsigned code, uint64_t first) {
-  auto mark = [&](std::deque<EventRecord> &list) {
-    for (auto &e : list)
-      if (e.code == code && e.ts == ((first + stamp_offset_) & 0xFFFFFFFFFFull)) e.optional = true;
-  };
-  mark(pend_[kSrcDvfs]);
-  mark(expected_events);
-  log_exact_ = false;
-}
-
-unsigned Model::events_pending() const {
-  unsigned count = 0;
-  for (const auto &e : expected_events) count += e.optional ? 0 : 1;
-  return count;
-}
-
 void Model::seq_start(unsigned target) {
   busy_ = true;
+  start_due_ = false;
   target_ = target & 15;
   target_entry_ = seq_table_[target_];
-  held_ = false;
-  slack_ += kSeqWindow;
-  unseen_until_ = std::max(unseen_until_, cycle_ + slack_);
 }
 
-// Checks the sequencer ports of this cycle against the expected step and follows them.
+// Compares the sequencer ports of this cycle with the prediction, and finds the ends of the waits.
 void Model::seq_observe(const Inputs &in) {
-  const unsigned lock_timeout = active_word(ALB_DVFS_LOCK) & 0xFFFF;
+  const unsigned ratio = in.fll_ratio & 0x3FF, fll_tag = in.fll_tag & 15;
+  const unsigned vid = in.reg_vid & 0xFF, reg_tag = in.reg_tag & 15;
+  const unsigned settled = in.settled_pstate & 15;
+  if (in.fll_req != fll_req_) seq_report(kChkFllReq, fll_req_, in.fll_req);
+  if (ratio != req_ratio_) seq_report(kChkFllRatio, req_ratio_, ratio);
+  if (fll_tag != fll_tag_) seq_report(kChkFllTag, fll_tag_, fll_tag);
+  if (in.reg_req != reg_req_) seq_report(kChkRegReq, reg_req_, in.reg_req);
+  if (vid != requested_vid_) seq_report(kChkRegVid, requested_vid_, vid);
+  if (reg_tag != reg_tag_) seq_report(kChkRegTag, reg_tag_, reg_tag);
+  if (in.clk_gate != gate_) seq_report(kChkGate, gate_, in.clk_gate);
+  if (in.retain != retain_) seq_report(kChkRetain, retain_, in.retain);
+  if (settled != settled_p_) seq_report(kChkSettled, settled_p_, settled);
+  if (fll_req_ && in.fll_req && ratio == req_ratio_ && fll_tag == fll_tag_) seq_steps_++;
+  if (reg_req_ && in.reg_req && vid == requested_vid_ && reg_tag == reg_tag_) seq_steps_++;
 
-  const bool gate_prev = gate_, retain_prev = retain_;
-  const unsigned settled_prev = settled_p_;
-
-  // FLL request
-  bool brake_seen = false, retry_seen = false;
-  if (in.fll_req) {
-    unsigned ratio = in.fll_ratio & 0x3FF;
-    unsigned tag = in.fll_tag & 15;
-    if (tag != ((fll_tag_ + 1) & 15)) seq_report(kChkFllTag, (fll_tag_ + 1) & 15, tag);
-    brake_seen = brake_due_ == cycle_ && ratio == brake_due_ratio_;
-    // A redirect to a lower ratio in the cycle of a lock timeout replaces the retry
-    unsigned now_cmd = out_.cmd_pstate & 15;
-    bool redirect_ratio = busy_ && now_cmd < target_ && seq_table_[now_cmd].ratio == ratio && ratio < req_ratio_;
-    retry_seen = !brake_seen && retry_due_ == cycle_ && (ratio == req_ratio_ || redirect_ratio);
-    int match = brake_seen || retry_seen ? 0 : seq_accepts(kActFll, ratio);
-    if (match != 0 && ratio > req_ratio_ && !raise_allowed_) seq_report(kChkRaiseWithheld, req_ratio_, ratio);
-    if (!brake_seen && !retry_seen && match == 0)
-      seq_report(kChkFllUnexpected, expect_.kind == kActFll ? static_cast<int64_t>(expect_.value) : -1, ratio);
-    if (match == 2) seq_after_stale();
-    else if (!retry_seen) expect_ = expect_prev_ = SeqExpect();
-    if (match != 0 || brake_seen || retry_seen) seq_steps_++;
-    // An idle sequencer that takes a brake request waits for its lock as in a transition to the
-    // settled P-state, so the lower command then redirects it.
-    if (brake_seen && !busy_ && !booting_) {
-      busy_ = true;
-      target_ = settled_p_;
-      target_entry_ = seq_table_[target_];
-      held_ = false;
-    }
-    req_ratio_ = ratio;
-    fll_tag_ = tag;
-    lock_wait_ = true;
-    lock_tag_ = tag;
-    lock_deadline_ = cycle_ + lock_timeout;
-    wait_ = kWaitLock;
-    if (match == 2 && busy_ && target_entry_.ratio < ratio) wait_ = kWaitNone;
-    if (adopt_ == 2) adopt_ = 1;
-  }
-  if (brake_due_ == cycle_ && !brake_seen)
-    seq_report(kChkBrakeMissing, brake_due_ratio_, in.fll_req ? static_cast<int64_t>(in.fll_ratio) : -1);
-  if (retry_due_ == cycle_ && !retry_seen && !brake_seen && !(busy_ && (out_.cmd_pstate & 15) < target_))
-    seq_report(kChkRetryMissing, req_ratio_, in.fll_req ? static_cast<int64_t>(in.fll_ratio) : -1);
-
-  // Regulator request
-  if (in.reg_req) {
-    unsigned vid = in.reg_vid & 0xFF;
-    unsigned tag = in.reg_tag & 15;
-    if (tag != ((reg_tag_ + 1) & 15)) seq_report(kChkRegTag, (reg_tag_ + 1) & 15, tag);
-    bool open = vtrans_ && !vtrans_end_;
-    // An acknowledge of this cycle carries the superseded tag, so only a timeout can end the wait.
-    bool ends = open && cycle_ >= vtrans_deadline_;
-    if (ends) seq_report(kChkRegAtSettleEnd, requested_vid_, vid);
-    int match = seq_accepts(kActReg, vid);
-    if (match != 0) seq_steps_++;
-    if (match == 0)
-      seq_report(kChkRegUnexpected, expect_.kind == kActReg ? static_cast<int64_t>(expect_.value) : -1, vid);
-    if (match == 2) seq_after_stale();
-    else expect_ = expect_prev_ = SeqExpect();
-    reg_tag_ = tag;
-    wait_ = match == 2 && busy_ && target_entry_.vid != vid ? kWaitNone : kWaitSettle;
-  }
-
-  // Clock gate and retention
-  if (in.clk_gate != gate_) {
-    int match = seq_accepts(kActGate, in.clk_gate);
-    if (match != 0) seq_steps_++;
-    if (match == 0) seq_report(kChkGateUnexpected, gate_, in.clk_gate);
-    if (match == 2) seq_after_stale();
-    else expect_ = expect_prev_ = SeqExpect();
-    gate_ = in.clk_gate;
-  }
-  if (in.retain != retain_) {
-    int match = seq_accepts(kActRetain, in.retain);
-    if (match != 0) seq_steps_++;
-    if (match == 0) seq_report(kChkRetainUnexpected, retain_, in.retain);
-    if (match == 2) seq_after_stale();
-    else expect_ = expect_prev_ = SeqExpect();
-    retain_ = in.retain;
-  }
-
-  // Completion, stamped in the cycle before the new settled P-state shows or in that cycle
-  unsigned settled = in.settled_pstate & 15;
-  if (settled != settled_p_) {
-    int match = seq_accepts(kActDone, settled);
-    // A completion of the target before the redirect means the redirect was never taken
-    if (match == 2 && last_redirect_ != 0) seq_make_optional(ALB_EVT_REDIRECT, last_redirect_);
-    if (match != 0) {
-      seq_steps_++;
-      busy_ = false;
-      held_ = false;
-      seq_event(kSrcDvfs, ALB_EVT_DVFS_DONE, settled, cycle_ - 1, cycle_, false, false);
-    } else {
-      seq_report(kChkSettledUnexpected, expect_.kind == kActDone ? static_cast<int64_t>(expect_.value) : -1,
-                 settled);
-    }
-    expect_ = expect_prev_ = SeqExpect();
-    settled_p_ = settled;
-  }
-
-  if (in.fll_req || in.reg_req || in.clk_gate != gate_prev || in.retain != retain_prev || settled != settled_prev) {
-    unseen_until_ = 0;
-    quiet_done_ = 0;
-  }
-
-  // Held values, followed after a report so that one fault is reported once
-  if ((in.fll_ratio & 0x3FF) != req_ratio_) {
-    seq_report(kChkFllRatio, req_ratio_, in.fll_ratio & 0x3FF);
-    req_ratio_ = in.fll_ratio & 0x3FF;
-  }
-  if ((in.fll_tag & 15) != fll_tag_) {
-    seq_report(kChkFllTagHeld, fll_tag_, in.fll_tag & 15);
-    fll_tag_ = in.fll_tag & 15;
-  }
-  if ((in.reg_tag & 15) != reg_tag_) {
-    seq_report(kChkRegTagHeld, reg_tag_, in.reg_tag & 15);
-    reg_tag_ = in.reg_tag & 15;
-  }
-  if (!in.reg_req && (in.reg_vid & 0xFF) != requested_vid_) seq_report(kChkRegVid, requested_vid_, in.reg_vid & 0xFF);
-
-  if (expect_.kind != kActNone && !expect_.reported && cycle_ > expect_.latest) {
-    seq_report(kChkOverdue, expect_.kind * 1000 + static_cast<int64_t>(expect_.value), -1);
-    expect_.reported = true;
-  }
+  // Handshakes count only with the tag of the latest request, and acknowledges not during the boot
+  lock_now_ = lock_open_ && in.fll_lock && (in.fll_lock_tag & 15) == fll_tag_;
+  const bool ack = !boot_wait_ && in.reg_ack && (in.reg_ack_tag & 15) == reg_tag_;
+  settle_end_ = settle_open_ && (ack || cycle_ >= settle_start_ + settle_length_);
+  vtrans_ = settle_open_;
+  vtrans_end_ = settle_end_;
 }
 
-// Handshake ends, brake, table adoption, targets and the next step, from the state of this cycle.
-// A start and the step 6 check use the command of the next cycle, the earliest the sequencer can act
-// on. A redirect acts on the command of this cycle, because REDIRECT is stamped in the cycle after
-// the lower command first shows and must meet a lock timeout of the same cycle.
-void Model::seq_decide(const Inputs &in, const Outputs &next, unsigned level_now, bool brake_now) {
+// One decision a cycle, from the state and inputs of this cycle. What it decides shows in the next.
+void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) {
   const uint64_t c = cycle_;
-  const unsigned cmd = next.cmd_pstate & 15;
-  const unsigned cmd_now = out_.cmd_pstate & 15;
-  bool started_now = false;
+  const unsigned cmd = out_.cmd_pstate & 15;
+  const unsigned cmd_next = next.cmd_pstate & 15;
+  const bool brake_acts = brake_now && req_ratio_ > brake_ratio_;
+  const bool was_busy = busy_, was_adopting = adopt_run_;
+  const unsigned lock_timeout = active_word(ALB_DVFS_LOCK) & 0xFFFF;
+  const uint32_t dvfs_cfg = active_word(ALB_DVFS_CFG);
+  const unsigned slew = dvfs_cfg & 0xFF, margin = dvfs_cfg >> 16;
+  const unsigned brake_ratio_next = seq_table_[(active_word(ALB_LIMIT_CFG) >> 8) & 15].ratio;
 
-  // Lock and settle
-  if (lock_wait_ && !in.fll_req && in.fll_lock && (in.fll_lock_tag & 15) == lock_tag_) {
-    lock_wait_ = false;
-    if (wait_ == kWaitLock) wait_ = kWaitNone;
-  } else if (lock_wait_ && c >= lock_deadline_) {
-    // LOCK_TMO and the retry show in the next cycle
-    lock_wait_ = false;
-    retry_due_ = c + 1;
-    next_cycle_events_.push_back({kSrcDvfsLock, ALB_EVT_LOCK_TMO, 0, ALB_ST_LOCK_TMO});
-  }
-  const bool settle_open = vtrans_ && !vtrans_end_;
-  const unsigned settled_vid = vtrans_end_ ? requested_vid_ : settled_vid_;
-  if (!booting_ && req_ratio_ > seq_maxratio(seq_table_, settled_vid_))
-    seq_report(kChkRatioBound, seq_maxratio(seq_table_, settled_vid_), req_ratio_);
-  if (wait_ == kWaitSettle && !settle_open) wait_ = kWaitNone;
+  enum Step { kNone, kFll, kVid, kGate, kUngate, kRetain, kRelease, kDone };
+  int step = kNone;
+  bool fll_load = false;
+  unsigned fll_value = 0;
 
-  // Brake fast path
-  if (brake_now && req_ratio_ > brake_ratio_) {
-    brake_due_ = c + 1;
-    brake_due_ratio_ = brake_ratio_;
-  }
-  brake_ratio_ = seq_table_[(active_word(ALB_LIMIT_CFG) >> 8) & 15].ratio;
-
-  // Boot lock, then the boot transition. Whether the boot lock wait already belongs to the
-  // transition is open, so a redirect from the boot target may be stamped from the cycle the
-  // command falls below it.
-  if (booting_ && cmd < kBootPstate && boot_redirect_from_ == 0) boot_redirect_from_ = c;
-  if (booting_) {
-    if (wait_ == kWaitNone && expect_.kind == kActNone && retry_due_ <= c) {
-      booting_ = false;
-      seq_start(kBootPstate);
-      unseen_until_ = 0;  // the boot target is fixed, so a redirect from it is certain
-    }
-  }
-
-  // Table adoption and transition start while idle
-  bool differs = false;
-  for (unsigned p = 0; p < kNumPstate; p++)
-    if (seq_table_[p].vid != table_[p].vid || seq_table_[p].ratio != table_[p].ratio) differs = true;
-  if (!booting_ && !busy_ && wait_ == kWaitNone && retry_due_ <= c) {
-    bool copy = false;
-    if (adopt_ == 1) {
-      copy = true;
-    } else if (differs) {
-      unsigned drop = seq_maxratio(table_, settled_vid);
-      if (req_ratio_ > drop) adopt_ = 2;
-      else copy = true;
-    } else if (cmd != settled_p_) {
-      // A completion that showed on no port may not have been reached before this command
-      if (quiet_done_ != 0 && c <= unseen_until_) seq_make_optional(ALB_EVT_DVFS_DONE, quiet_done_);
-      seq_start(cmd);
-      started_now = true;
-    }
-    if (copy) {
-      seq_table_ = table_;
-      adopt_ = 0;
-      seq_event(kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, c, c + kSeqWindow + slack_, true, false);
-      slack_ += kSeqWindow;
-      seq_start(cmd);
-      started_now = true;
-    }
-  }
-
-  // Redirect to a lower command, or from a raise held at step 6. A transition started in this cycle
-  // took the next command, so the command of this cycle does not redirect it.
-  const bool lower = cmd_now < target_;
-  if (busy_ && !started_now && (lower || (held_ && cmd_now != target_))) {
-    // A redirect inside the window of a step that showed on no port may not happen at all, because
-    // the sequencer may have taken that step after the command changed.
-    uint64_t first = lower ? c + 1 : c - 1;
-    if (boot_redirect_from_ != 0) first = std::min(boot_redirect_from_, first);
-    seq_event(kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd_now, first, c + 1, false, c <= unseen_until_);
-    last_redirect_ = first;
-    target_ = cmd_now;
-    target_entry_ = seq_table_[cmd_now];
-    held_ = false;
-    if (wait_ == kWaitLock && target_entry_.ratio < req_ratio_) {
-      // The lower ratio is requested in place of a retry that falls due now
-      wait_ = kWaitNone;
-      lock_wait_ = false;
-      retry_due_ = 0;
-    }
-    if (wait_ == kWaitSettle && target_entry_.vid != requested_vid_) wait_ = kWaitNone;
-    slack_ += kSeqWindow;
-  }
-
-  if (!booting_) boot_redirect_from_ = 0;
-
-  // First applicable step
-  int kind = kActNone;
-  unsigned value = 0;
-  const PstateEntry &entry = target_entry_;
-  const bool allowed = level_now == 0 && cmd >= target_ && seq_maxratio(seq_table_, settled_vid) >= entry.ratio;
-  raise_allowed_ = busy_ && allowed;
-  held_ = false;
-  if (adopt_ == 2 && wait_ == kWaitNone) {
-    kind = kActFll;
-    value = seq_maxratio(table_, settled_vid);
-  } else if (busy_ && wait_ == kWaitNone) {
-    if (req_ratio_ > entry.ratio) {
-      kind = kActFll;
-      value = entry.ratio;
-    } else if (target_ <= 1 && !gate_) {
-      kind = kActGate;
-      value = 1;
-    } else if (target_ == 0 && !retain_) {
-      kind = kActRetain;
-      value = 1;
-    } else if (requested_vid_ != entry.vid || (settled_vid != entry.vid && !settle_open)) {
-      kind = kActReg;
-      value = entry.vid;
-    } else if (settled_vid != entry.vid) {
-      wait_ = kWaitSettle;
-    } else if (target_ != 0 && retain_) {
-      kind = kActRetain;
-      value = 0;
-    } else if (req_ratio_ < entry.ratio) {
-      if (allowed) {
-        kind = kActFll;
-        value = entry.ratio;
+  if (first_cycle_) {
+    fll_load = true;
+    fll_value = seq_table_[0].ratio;
+  } else if (busy_) {
+    // Steps
+    const PstateEntry &e = target_entry_;
+    const bool waits = (lock_open_ && e.ratio >= req_ratio_) || (settle_open_ && e.vid == requested_vid_);
+    bool held = false;
+    if (!waits && !brake_acts) {
+      if (req_ratio_ > e.ratio) {
+        step = kFll;
+      } else if (target_ <= 1 && !gate_) {
+        step = kGate;
+      } else if (target_ == 0 && !retain_) {
+        step = kRetain;
+      } else if (requested_vid_ != e.vid || settled_vid_ != e.vid) {
+        // No VID request may show in the cycle in which the open settle wait ends
+        const bool ending = settle_open_ && (settle_end_ || c + 1 == settle_start_ + settle_length_);
+        if (!ending) step = kVid;
+      } else if (target_ != 0 && retain_) {
+        step = kRelease;
+      } else if (req_ratio_ < e.ratio) {
+        const bool allowed = seq_maxratio(seq_table_, settled_vid_) >= e.ratio && level_now == 0 && cmd_next >= target_;
+        if (allowed) step = kFll;
+        else held = true;
+      } else if (target_ >= 2 && gate_) {
+        step = kUngate;
       } else {
-        held_ = true;
+        step = kDone;
       }
-    } else if (target_ >= 2 && gate_) {
-      kind = kActGate;
-      value = 0;
-    } else if (target_ != settled_p_) {
-      kind = kActDone;
-      value = target_;
+    }
+
+    // Redirect
+    if (step != kDone && (cmd < target_ || (held && cmd != target_))) {
+      next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd, 0});
+      if (cmd < target_) step = kNone;
+      target_ = cmd;
+      target_entry_ = seq_table_[cmd];
+      if (target_entry_.ratio < req_ratio_) {
+        fll_load = true;
+        fll_value = target_entry_.ratio;
+      }
+    }
+    if (step == kFll) {
+      fll_load = true;
+      fll_value = target_entry_.ratio;
+    }
+  } else if (adopt_run_) {
+    // Adoption: ratio drop under the old table, then the copy
+    if (!lock_open_ && !brake_acts) {
+      const unsigned drop = seq_maxratio(table_, settled_vid_);
+      if (req_ratio_ > drop) {
+        fll_load = true;
+        fll_value = drop;
+      } else {
+        seq_table_ = table_;
+        adopt_run_ = false;
+        next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, 0});
+        seq_start(cmd);
+      }
+    }
+  }
+
+  // Brake
+  if (brake_acts) {
+    fll_load = true;
+    fll_value = brake_ratio_;
+  }
+
+  // Lock timeout: the retry is the one request of this cycle
+  if (lock_open_ && !lock_now_ && c - lock_start_ >= lock_timeout) {
+    next_cycle_events_.push_back({kSrcDvfsLock, ALB_EVT_LOCK_TMO, fll_tag_, ALB_ST_LOCK_TMO});
+    if (!fll_load) {
+      fll_load = true;
+      fll_value = req_ratio_;
+    }
+  }
+
+  // Idle
+  if (!first_cycle_ && !was_busy && !was_adopting) {
+    bool differs = false;
+    for (unsigned p = 0; p < kNumPstate; p++)
+      if (seq_table_[p].vid != table_[p].vid || seq_table_[p].ratio != table_[p].ratio) differs = true;
+    const bool pending = adopt_pending_ && c >= adopt_from_;
+    bool started = false;
+    if (pending && differs) {
+      adopt_run_ = true;
+      adopt_pending_ = false;
     } else {
-      // A completion that leaves the settled P-state as it was shows on no port.
-      busy_ = false;
-      seq_event(kSrcDvfs, ALB_EVT_DVFS_DONE, target_, c, c + kSeqWindow + slack_, false, false);
-      quiet_done_ = c;
-      unseen_until_ = std::max(unseen_until_, c + kSeqWindow + slack_);
-      slack_ = 0;
+      if (pending) adopt_pending_ = false;
+      if (cmd != settled_p_ || start_due_) {
+        seq_start(cmd);
+        started = true;
+      }
     }
+    if (brake_acts && !started) start_due_ = true;
   }
-  if (kind != kActNone) {
-    if (expect_.kind != kind || expect_.value != value) {
-      expect_prev_ = expect_;
-      expect_ = SeqExpect();
-      expect_.kind = kind;
-      expect_.value = value;
-      expect_.earliest = c + 1;
-      expect_.latest = c + kSeqWindow + slack_;
-    }
-    slack_ = 0;
-  } else if (expect_.kind != kActNone && !booting_) {
-    expect_prev_ = expect_;
-    expect_ = SeqExpect();
+
+  // Port values of the next cycle
+  fll_req_ = fll_load;
+  reg_req_ = step == kVid;
+  if (lock_now_) lock_open_ = false;
+  if (settle_end_) {
+    settle_open_ = false;
+    settled_vid_ = requested_vid_;
+    boot_wait_ = false;
   }
+  if (fll_load) {
+    req_ratio_ = fll_value;
+    fll_tag_ = (fll_tag_ + 1) & 15;
+    lock_open_ = true;
+    lock_start_ = c + 1;
+  }
+  if (step == kVid) {
+    const unsigned v = target_entry_.vid;
+    const unsigned v0 = v > settled_vid_ ? settled_vid_ : requested_vid_;
+    settle_length_ = boot_wait_ ? 255ull * slew + margin
+                                : static_cast<uint64_t>(v > v0 ? v - v0 : v0 - v) * slew + margin;
+    settled_vid_ = std::min(settled_vid_, v);
+    requested_vid_ = v;
+    reg_tag_ = (reg_tag_ + 1) & 15;
+    settle_open_ = true;
+    settle_start_ = c + 1;
+  }
+  if (step == kGate) gate_ = true;
+  if (step == kUngate) gate_ = false;
+  if (step == kRetain) retain_ = true;
+  if (step == kRelease) retain_ = false;
+  if (step == kDone) {
+    settled_p_ = target_;
+    busy_ = false;
+    next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_DVFS_DONE, target_, 0});
+  }
+  brake_ratio_ = brake_ratio_next;
 }
 
 // CHECKERS
 const char *seq_check_name(int check) {
   switch (check) {
-    case kChkFllTag: return "o_fll_tag of a request";
-    case kChkFllUnexpected: return "FLL request (ratio, -1 for none expected)";
-    case kChkBrakeMissing: return "brake FLL request 3 cycles after the pin (ratio)";
-    case kChkRetryMissing: return "FLL retry after a lock timeout (ratio)";
-    case kChkRegTag: return "o_reg_tag of a request";
-    case kChkRegUnexpected: return "regulator request (VID, -1 for none expected)";
-    case kChkRegAtSettleEnd: return "VID request in the cycle the settle wait ends (requested VID)";
-    case kChkGateUnexpected: return "o_clk_gate change";
-    case kChkRetainUnexpected: return "o_retain change";
-    case kChkSettledUnexpected: return "o_settled_pstate change (target, -1 for none expected)";
-    case kChkOverdue: return "sequencer step not seen in its window (kind*1000+value)";
-    case kChkRaiseWithheld: return "ratio raise while step 6 is withheld (old ratio)";
-    case kChkFllRatio: return "o_fll_ratio held value";
-    case kChkRegVid: return "o_reg_vid held value";
-    case kChkFllTagHeld: return "o_fll_tag held value";
-    case kChkRegTagHeld: return "o_reg_tag held value";
-    case kChkRatioBound: return "requested ratio above maxratio of the settled VID (maxratio)";
-    default: return "sequencer check";
+    case kChkFllReq: return "o_fll_req";
+    case kChkFllRatio: return "o_fll_ratio";
+    case kChkFllTag: return "o_fll_tag";
+    case kChkRegReq: return "o_reg_req";
+    case kChkRegVid: return "o_reg_vid";
+    case kChkRegTag: return "o_reg_tag";
+    case kChkGate: return "o_clk_gate";
+    case kChkRetain: return "o_retain";
+    case kChkSettled: return "o_settled_pstate";
+    default: return "sequencer port";
   }
 }
 
-void LogChecker::read_lo(Model &model, uint32_t lo, std::vector<Finding> &found) {
-  hi_expect_ = -1;
-  const unsigned code = (lo >> 16) & 0xFF, data = lo & 0xFFFF, ts_low = lo >> 24;
-  if (code == 0) return;
-  const bool sequencer = sequencer_code(code);
-  EventRecord e{};
-  if (!model.pop_event(sequencer, code, data, ts_low, e)) {
-    found.push_back({"event record (none expected)", 0, lo});
+void LogChecker::read_lo(const Model &model, uint32_t lo, std::vector<Finding> &found) {
+  if (model.expected_events.empty()) {
+    if (lo != 0) found.push_back({"event record (log expected empty)", 0, lo});
     return;
   }
+  const EventRecord &e = model.expected_events.front();
+  const unsigned code = (lo >> 16) & 0xFF, data = lo & 0xFFFF, ts_low = lo >> 24;
   records_++;
-  if (sequencer) sequencer_records_++;
+  if (sequencer_code(e.code)) sequencer_records_++;
   char text[96];
-  if (code != e.code) found.push_back({"event code", e.code, code});
-  if (data != e.data && !e.any_data) {
+  if (code != e.code) {
+    std::snprintf(text, sizeof(text), "event code (record with data 0x%04x, ts[7:0] 0x%02x expected)", e.data,
+                  static_cast<unsigned>(e.ts & 0xFF));
+    found.push_back({text, e.code, code});
+    return;
+  }
+  if (data != e.data) {
     std::snprintf(text, sizeof(text), "event 0x%02x data", e.code);
     found.push_back({text, e.data, data});
   }
-  if (e.code == ALB_EVT_OVERFLOW) return;
-  const uint64_t last = std::max(e.ts, e.ts_last);
-  for (uint64_t t = e.ts; t <= last; t++) {
-    if ((t & 0xFF) != ts_low) continue;
-    hi_expect_ = static_cast<int64_t>(((t & 0xFFFFFFFFFFull) >> 8) & 0xFFFFFFFFu);
-    return;
+  if (ts_low != (e.ts & 0xFF)) {
+    std::snprintf(text, sizeof(text), "event 0x%02x ts[7:0]", e.code);
+    found.push_back({text, static_cast<int64_t>(e.ts & 0xFF), ts_low});
   }
-  std::snprintf(text, sizeof(text), "event 0x%02x ts[7:0] (allowed up to %llu later)", e.code,
-                static_cast<unsigned long long>(last - e.ts));
-  found.push_back({text, static_cast<int64_t>(e.ts & 0xFF), ts_low});
 }
 
-void LogChecker::read_hi(uint32_t hi, std::vector<Finding> &found) {
-  if (hi_expect_ >= 0 && hi != static_cast<uint32_t>(hi_expect_)) found.push_back({"EVT_HI", hi_expect_, hi});
-  hi_expect_ = -1;
+void LogChecker::read_hi(const Model &model, uint32_t hi, std::vector<Finding> &found) {
+  if (hi != model.evt_high()) found.push_back({"EVT_HI", model.evt_high(), hi});
 }
 
 }  // namespace alb

@@ -219,42 +219,21 @@ struct EventRecord {
   uint64_t ts;
   unsigned code;
   unsigned data;
-  uint64_t ts_last = 0;  // latest allowed stamp where the specification leaves a window
-  bool any_data = false;  // data not fixed by the specification
-  bool optional = false;  // logged or not, depending on a latency the specification leaves open
-  uint64_t queued = 0;     // cycle in which the event entered its pending queue
-};
-
-// Sequencer actions seen on the ports
-enum SeqAction { kActNone, kActFll, kActReg, kActGate, kActRetain, kActDone };
-
-struct SeqExpect {
-  int kind = kActNone;
-  unsigned value = 0;
-  uint64_t earliest = 0;
-  uint64_t latest = 0;
-  bool reported = false;
+  uint32_t low() const { return static_cast<uint32_t>(((ts & 0xFF) << 24) | ((code & 0xFF) << 16) | (data & 0xFFFF)); }
+  uint32_t high() const { return static_cast<uint32_t>((ts >> 8) & 0xFFFFFFFFu); }
 };
 
 // Kinds of sequencer mismatch, named by the testbench
 enum SeqCheck {
-  kChkFllTag,
-  kChkFllUnexpected,
-  kChkBrakeMissing,
-  kChkRetryMissing,
-  kChkRegTag,
-  kChkRegUnexpected,
-  kChkRegAtSettleEnd,
-  kChkGateUnexpected,
-  kChkRetainUnexpected,
-  kChkSettledUnexpected,
-  kChkOverdue,
-  kChkRaiseWithheld,
+  kChkFllReq,
   kChkFllRatio,
+  kChkFllTag,
+  kChkRegReq,
   kChkRegVid,
-  kChkFllTagHeld,
-  kChkRegTagHeld,
-  kChkRatioBound
+  kChkRegTag,
+  kChkGate,
+  kChkRetain,
+  kChkSettled
 };
 
 struct SeqMismatch {
@@ -313,25 +292,21 @@ class Model {
   uint32_t irq_en() const { return irq_en_; }
   bool irq() const { return (status_ & irq_en_) != 0; }
   uint64_t hist_count(unsigned bin) const { return hist_[bin % kHistBins]; }
-  unsigned fifo_count() const { return fifo_count_; }
-  bool log_exact() const { return log_exact_; }
+  unsigned fifo_count() const { return static_cast<unsigned>(expected_events.size()); }
   // Voltage-transition flag of the latest stepped cycle, and whether its settle wait goes on
   bool vtrans() const { return vtrans_; }
   bool settle_pending() const { return vtrans_ && !vtrans_end_; }
-  // Declares the FIFO empty and every record accounted for, after the testbench drained it
-  void log_sync();
   // Predicts the sequencer from the command stream instead of taking its ports as observed
   void set_sequencer_prediction(bool on) { seq_predict_ = on; }
   bool sequencer_prediction() const { return seq_predict_; }
   unsigned settled_pstate() const { return settled_p_; }
-  bool sequencer_busy() const { return busy_; }
+  bool sequencer_busy() const { return busy_ || adopt_run_; }
   // Sequencer port steps that matched the prediction
   unsigned sequencer_steps() const { return seq_steps_; }
-  // Predicted records not yet read, leaving out optional ones
-  unsigned events_pending() const;
-  // Expected record of one class (sequencer or other) that a read record matches, else the oldest
-  // of that class, removed from the list
-  bool pop_event(bool sequencer, unsigned code, unsigned data, unsigned ts_low, EventRecord &record);
+  // Records held in the model's FIFO
+  unsigned events_pending() const { return static_cast<unsigned>(expected_events.size()); }
+  // Bits 63:32 of the record popped last, as EVT_HI reads them
+  uint32_t evt_high() const { return evt_high_; }
   // Port values of the current cycle that registers read back
   void observe(unsigned settled_pstate, unsigned instance_id) {
     settled_seen_ = settled_pstate & 15;
@@ -355,7 +330,7 @@ class Model {
   }
   void deposit_tel_drops(unsigned drops) { tel_drops_ = drops & 0xFF; }
 
-  // Event log, in the order the FIFO holds it (sequencer events only when predicted)
+  // Event FIFO, oldest first (sequencer events only when predicted)
   std::deque<EventRecord> expected_events;
   unsigned evt_drops = 0;
   // Sequencer disagreements found in the latest steps, oldest first
@@ -367,12 +342,10 @@ class Model {
   void decode_active();
   bool table_ordered(const uint32_t *words) const;
   void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
-  void queue_event(int source, const EventRecord &record);
-  void drop_event();
   uint32_t live_word(uint32_t &mask) const;
   void start_decision(const Inputs &in, bool period, bool cap);
   void apb_write(const Inputs &in);
-  void event_log_step(const Inputs &in);
+  void event_log_step(const Inputs &in, bool pop);
   unsigned vmax_ceiling() const;
   void borrow_reset();
   void borrow_step(const Inputs &in, Outputs &next, bool cap, bool restart, bool boundary);
@@ -380,15 +353,9 @@ class Model {
   void seq_reset();
   void seq_report(int check, int64_t expected, int64_t seen);
   void seq_observe(const Inputs &in);
-  void seq_decide(const Inputs &in, const Outputs &next, unsigned level_now, bool brake_now);
+  void seq_decide(const Outputs &next, unsigned level_now, bool brake_now);
   void seq_start(unsigned target);
-  void seq_event(int source, unsigned code, unsigned data, uint64_t first, uint64_t last, bool any_data,
-                 bool optional);
-  void seq_make_optional(unsigned code, uint64_t first);
-  int seq_accepts(int kind, unsigned value) const;
-  void seq_after_stale();
   unsigned seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, unsigned vid) const;
-  bool seq_quiet() const;
 
   Outputs out_;
   uint64_t cycle_ = 0;
@@ -508,15 +475,15 @@ class Model {
 
   // events
   std::vector<std::array<unsigned, 4>> next_cycle_events_;  // source, code, data, status bits
+  std::vector<std::pair<int, EventRecord>> stamped_;  // events stamped in the current cycle
   std::array<std::deque<EventRecord>, kNumSource> pend_;
-  std::array<EventRecord, kNumSource> waiting_{};  // event of this cycle that met a full queue
-  std::array<bool, kNumSource> waiting_valid_{};
-  unsigned fifo_count_ = 0;
   unsigned drops_since_overflow_ = 0;
-  bool epoch_pending_ = false;
-  uint64_t epoch_ = 0;
-  bool epoch_valid_ = false;
-  bool log_exact_ = true;  // no unpredicted sequencer record can be in the FIFO
+  bool epoch_due_ = false;
+  uint64_t epoch_ = 0;  // i_gtime[63:40] of the EPOCH record due
+  uint64_t epoch_seen_ = 0;  // i_gtime[63:40] of the previous cycle
+  bool first_cycle_ = true;  // the current cycle is the first after reset
+  bool ram_fetch_ = false;  // the FIFO's RAM fetches the next record for EVT_LO in this cycle
+  uint32_t evt_high_ = 0;
 
   // estimator window waiting for the configuration of its closing cycle
   bool window_closed_ = false;
@@ -548,35 +515,31 @@ class Model {
 
   // sequencer prediction
   bool seq_predict_ = false;
-  uint64_t stamp_offset_ = 0;  // i_gtime minus the cycle count, to stamp sequencer events
   unsigned seq_steps_ = 0;  // kept across resets
   std::array<PstateEntry, kNumPstate> seq_table_{};
   unsigned brake_ratio_ = 50;  // from the table copy and BRAKE_PSTATE of the previous cycle
+  // ports predicted for the current cycle
+  bool fll_req_ = false, reg_req_ = false;
   unsigned req_ratio_ = 50;
   unsigned fll_tag_ = 0, reg_tag_ = 0;
   bool gate_ = true, retain_ = true;
   unsigned settled_p_ = 0;
+  // transition, adoption and handshake waits
   bool busy_ = false;
-  bool booting_ = true;
   unsigned target_ = 0;
   PstateEntry target_entry_{};
-  enum Wait { kWaitNone, kWaitLock, kWaitSettle };
-  int wait_ = kWaitNone;
-  int adopt_ = 0;  // 1 while the ratio drop before a table copy waits for lock
-  bool held_ = false;  // a raise held at step 6
-  bool raise_allowed_ = false;  // step 6 allowed in the previous cycle
-  uint64_t brake_due_ = 0, retry_due_ = 0;
-  unsigned brake_due_ratio_ = 0;
-  unsigned slack_ = 0;
-  SeqExpect expect_, expect_prev_;
-  uint64_t count_uncertain_until_ = 0;
+  bool adopt_run_ = false;
+  bool adopt_pending_ = false;
+  uint64_t adopt_from_ = 0;  // first cycle in which a pending adoption counts
+  bool start_due_ = false;  // the brake acted while idle, so a transition starts in the next idle cycle
+  bool lock_open_ = false;
+  uint64_t lock_start_ = 0;
+  bool lock_now_ = false;  // a lock with the current tag arrives in the current cycle
+  bool settle_open_ = false;
+  uint64_t settle_start_ = 0;
+  uint64_t settle_length_ = 0;
+  bool settle_end_ = false;  // the open settle wait ends in the current cycle
   unsigned settled_visible_ = 0;  // settled P-state of the cycle being stepped
-  uint64_t boot_redirect_from_ = 0;
-  uint64_t unseen_until_ = 0;  // end of the window of the latest step that shows on no port
-  uint64_t quiet_done_ = 0;
-  uint64_t last_redirect_ = 0;  // first allowed stamp of the latest redirect
-  bool drops_uncertain_ = false;  // the drop count depends on a stamp inside a window
-  uint64_t seq_window_end_ = 0;  // stamp of a completion that left the settled P-state as it was  // first cycle of a command below the boot target during the boot lock
 };
 
 // CHECKERS SHARED BY THE TESTBENCH AND THE HARNESS
@@ -590,18 +553,16 @@ struct Finding {
   int64_t seen;
 };
 
-// Records popped through EVT_LO and the following EVT_HI, against the model's log. Sequencer
-// records are matched apart from the others, because some of their stamps have a window.
+// Records popped through EVT_LO and the EVT_HI reads, against the model's FIFO
 class LogChecker {
  public:
-  // Read data of EVT_LO, before the model steps past the read
-  void read_lo(Model &model, uint32_t lo, std::vector<Finding> &found);
-  void read_hi(uint32_t hi, std::vector<Finding> &found);
+  // Read data of EVT_LO and EVT_HI, before the model steps past the read
+  void read_lo(const Model &model, uint32_t lo, std::vector<Finding> &found);
+  void read_hi(const Model &model, uint32_t hi, std::vector<Finding> &found);
   unsigned records() const { return records_; }
   unsigned sequencer_records() const { return sequencer_records_; }
 
  private:
-  int64_t hi_expect_ = -1;
   unsigned records_ = 0;
   unsigned sequencer_records_ = 0;
 };

@@ -544,16 +544,6 @@ int alb_model_apb_masked(int addr, int write, int wdata, int strb, int *rdata, i
   return r.known;
 }
 
-int alb_model_evt_pop(long long *ts, int *code, int *data) {
-  if (model.expected_events.empty()) return 0;
-  alb::EventRecord e = model.expected_events.front();
-  model.expected_events.pop_front();
-  *ts = static_cast<long long>(e.ts);
-  *code = static_cast<int>(e.code);
-  *data = static_cast<int>(e.data);
-  return 1;
-}
-
 // Event log reads, checked by the shared log checker
 void alb_model_evt_lo(int lo) {
   std::vector<alb::Finding> found;
@@ -563,7 +553,7 @@ void alb_model_evt_lo(int lo) {
 
 void alb_model_evt_hi(int hi) {
   std::vector<alb::Finding> found;
-  log_checker.read_hi(static_cast<uint32_t>(hi), found);
+  log_checker.read_hi(model, static_cast<uint32_t>(hi), found);
   findings.insert(findings.end(), found.begin(), found.end());
 }
 
@@ -598,8 +588,6 @@ int alb_model_seq_steps() { return static_cast<int>(model.sequencer_steps()); }
 int alb_model_evt_pending() { return static_cast<int>(model.events_pending()); }
 int alb_model_evt_drops() { return static_cast<int>(model.evt_drops); }
 int alb_model_fifo_count() { return static_cast<int>(model.fifo_count()); }
-int alb_model_log_exact() { return model.log_exact(); }
-void alb_model_log_sync() { model.log_sync(); }
 int alb_model_vtrans() { return model.vtrans(); }
 int alb_model_settle_pending() { return model.settle_pending(); }
 int alb_model_status() { return static_cast<int>(model.status()); }

@@ -215,7 +215,6 @@
     end
     if (alb_model_evt_pending() != 0)
       mismatch("records predicted but not in the log", alb_model_evt_pending(), 0);
-    alb_model_log_sync();
   endtask
 
   task automatic test_sat_evt_drops();
@@ -239,7 +238,6 @@
 
     phase = "drop counters saturate in a burst";
     evt_burst_round(400, 200);
-    require(alb_model_log_exact() != 0, "sequencer records entered the log during the burst");
     apb_read(ALB_EVT_COUNT, data);
     require(data[7:0] == 8'd128 && data[31:16] == 16'(EVT_DROPS_MAX), $sformatf(
             "EVT_COUNT reads 0x%08h after the burst, expected 0x%04h0080", data, EVT_DROPS_MAX));

@@ -71,7 +71,6 @@
     end
     if (alb_model_evt_pending() != 0)
       mismatch("records predicted but not in the log", alb_model_evt_pending(), 0);
-    alb_model_log_sync();
   endtask
 
   // Index of the first record with this code at or after the time, or -1

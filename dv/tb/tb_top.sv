@@ -186,16 +186,9 @@ module tb_top;
     output int slverr,
     output int mask
   );
-  import "DPI-C" function int alb_model_evt_pop(
-    output longint ts,
-    output int code,
-    output int data
-  );
   import "DPI-C" function int alb_model_evt_pending();
   import "DPI-C" function int alb_model_evt_drops();
   import "DPI-C" function int alb_model_fifo_count();
-  import "DPI-C" function int alb_model_log_exact();
-  import "DPI-C" function void alb_model_log_sync();
   import "DPI-C" function int alb_model_status();
   import "DPI-C" function int alb_model_irq();
   import "DPI-C" function int alb_model_vtrans();
@@ -1276,7 +1269,6 @@ module tb_top;
     end
     if (alb_model_evt_pending() != 0)
       mismatch("records predicted but not in the log", alb_model_evt_pending(), 0);
-    alb_model_log_sync();
   endtask
 
   task automatic read_hist_all();
@@ -1723,7 +1715,6 @@ module tb_top;
       pwr_brake = 1'b0;
       wait_cycles(20);
       phase = $sformatf("after burst %0d", round);
-      require(alb_model_log_exact() != 0, "sequencer records entered the log during the burst");
       apb_read(ALB_EVT_COUNT, data);
       require(data[7:0] == 8'd128, $sformatf("log holds %0d records after the burst", data[7:0]));
       require(data[31:16] != 0, "no drop counted after the burst");
