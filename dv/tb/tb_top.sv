@@ -1739,6 +1739,56 @@ module tb_top;
     require(overflow_records >= 2, "no OVERFLOW record after each burst");
   endtask
 
+  // Reads of a full log while every stream raises events, back to back and spaced, so that freed
+  // slots meet the record fetch of the cycle after a pop and full pending queues
+  task automatic test_evt_pop_full();
+    logic [31:0] data;
+    start_common(4);
+    tel_ready_pct = 100;
+    brake_pstate_cfg = 15;
+    apb_write(ALB_QOS_FLOOR, 15);
+    apb_write(ALB_LIMIT_CFG, 32'hFFFF);
+    apb_write(ALB_ILIM_CFG, 32'h0000_000F);
+    apb_write(ALB_PEAK_CFG, 32'h0F00_EA60);
+    apb_write(ALB_DROOP_REL, 32'h0001_0002);
+    apb_write(ALB_THERM_CFG, 32'h4028_0020);
+    commit();
+    wait_command(15, 10000);
+    wait_settled(20000);
+    wait_cycles(500);
+    drain_log();
+    apb_write(ALB_IRQ_EN, ALB_ST_EVT_OVF);
+    // Round 3 has a single stream and pops from the start, so the log is not full and every
+    // write after a pop meets the fetch
+    for (int round = 0; round < 4; round++) begin
+      phase = $sformatf("pops of a full log, round %0d", round);
+      fork
+        for (int k = 0; k < 700; k++) begin
+          gsync = (k % (round % 3 + 1) == 0);
+          margin_level[0] = (k % 4 == 0 && round < 3) ? 10 : 32;
+          reg_ilim = (k % 2 == 0 && round < 3);
+          @(negedge clk);
+        end
+        begin
+          wait_cycles(round < 3 ? 160 : 2);
+          for (int k = 0; k < (round < 3 ? 150 : 300); k++) begin
+            apb_read(ALB_EVT_LO, data);
+            if (round > 0 && round < 3) wait_cycles($urandom_range(0, 2 * round));
+            if (k % 16 == 0) apb_read(ALB_EVT_COUNT, data);
+          end
+        end
+      join
+      gsync = 1'b0;
+      margin_level[0] = 32;
+      reg_ilim = 1'b0;
+      wait_cycles(20);
+      apb_read(ALB_EVT_COUNT, data);
+      require(data[31:16] != 0, "no drop counted");
+      drain_log();
+      apb_write(ALB_STATUS, ALB_ST_EVT_OVF);
+    end
+  endtask
+
   task automatic test_stale();
     start_common(4);
     traffic = 1'b1;
@@ -2514,6 +2564,7 @@ module tb_top;
       "parity_crc": test_parity_crc();
       "quant_hyst": test_quant_hyst();
       "evt_burst": test_evt_burst();
+      "evt_pop_full": test_evt_pop_full();
       "stale_sensor": test_stale();
       "resync": test_resync();
       "reg_reset": test_reg_reset();
