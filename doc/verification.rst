@@ -7,21 +7,20 @@ cycle with the C++ transaction-level model in ``dv/model``, which is written
 from the interface specification alone. The model is stepped through DPI-C
 with the inputs of each cycle and predicts the outputs of the next one.
 
-The model also predicts the DVFS sequencer. From the command it predicts,
-the brake pin, the droop level, the committed P-state table and the
-sequencer configuration, and from the settle acknowledges and lock
-indications that the plants return, it works out the ordered list of steps:
-regulator requests (VID and tag), FLL requests (ratio and tag), clock gate
-and retention changes, settled P-state changes and the events DVFS_DONE,
-LOCK_TMO, REDIRECT and TABLE_ADOPT. The specification fixes the cycle of
-only some of these, so the model checks each step against a window and
-then follows the cycle in which the design took it (see "Sequencer timing"
-below). The settled P-state that the quantizer, the estimator, telemetry,
-LIVE and the histograms use is the model's own, which moves only on a
-completion the model expects. The voltage-transition flag is high from the
-cycle of a checked VID request to the cycle of its acknowledge or timeout
-and selects the guard set in the model's droop responder, so it is compared
-through the droop outputs.
+The model also predicts the DVFS sequencer, one decision a cycle as the
+specification's "Sequencer cycles" section gives it. From the command it
+predicts, the brake pin, the droop level, the committed P-state table and
+the sequencer configuration, and from the settle acknowledges and lock
+indications that the plants return, it predicts every sequencer port in
+every cycle: ``o_reg_req``, ``o_reg_vid``, ``o_reg_tag``, ``o_fll_req``,
+``o_fll_ratio``, ``o_fll_tag``, ``o_clk_gate``, ``o_retain`` and
+``o_settled_pstate``, and the events DVFS_DONE, LOCK_TMO, REDIRECT and
+TABLE_ADOPT with their stamps and data. The settled P-state that the
+quantizer, the estimator, telemetry, LIVE and the histograms use is the
+model's own. The voltage-transition flag is high from the cycle of a
+predicted VID request to the cycle in which its wait ends and selects the
+guard set in the model's droop responder, so it is compared through the
+droop outputs.
 
 The model also runs the budget borrowing of its instance. It takes
 ``i_link_w`` and ``i_link_e`` as the design's ports show them in every
@@ -58,22 +57,18 @@ Each cycle the testbench compares with the model:
   link inputs fed to the model from the same ports;
 - every field of a valid telemetry record, including alloc, g_in and g_out;
 - ``o_pslverr`` of every access, and the read data of every register the
-  model predicts (the sequencer busy bit of LIVE only while the sequencer is
-  idle with nothing pending, the settled field of LIVE outside the window of
-  a completion, and the cap ceiling field of LIVE outside B to B+16 of a cap
-  tick, where the specification leaves its update cycle open);
-- the sequencer ports: every ``o_reg_req`` and ``o_fll_req`` with its VID or
-  ratio and its tag (the previous tag plus one), every change of
-  ``o_clk_gate``, ``o_retain`` and ``o_settled_pstate``, and the held values
-  of ``o_reg_vid``, ``o_reg_tag``, ``o_fll_ratio`` and ``o_fll_tag``;
-- EVT_COUNT, while the sequencer is idle with nothing pending and no record
-  has been written in the last 3 cycles, because the specification does not
-  give the cycle in which a written record is first counted;
-- each popped event record (code, data, low timestamp byte, and the high
-  word in the following EVT_HI read). Sequencer records (0x40 to 0x44) are
-  matched in their own order and the others in theirs, where two records
-  stamped within 16 cycles of each other may swap, because a sequencer
-  stamp inside its window can move a record of another source by a slot.
+  model predicts, LIVE's busy and settled fields and EVT_COUNT (record count
+  and drop count) included (the cap ceiling field of LIVE is left out from
+  B to B+16 of a cap tick, where the specification leaves its update cycle
+  open);
+- the nine sequencer ports listed above, in every cycle out of reset;
+- each EVT_LO read against the oldest record in the model's FIFO in that
+  cycle (code, data and low timestamp byte, or 0 when the model's FIFO is
+  empty), and each EVT_HI read against bits 63:32 of the record the model
+  popped last. The model's FIFO follows the writer, room, RAM port and drop
+  rules of the specification's "Event log" section, so the records, their
+  order and the drop count are compared exactly, also while the FIFO is
+  full and the pending queues drop.
 
 The invariants, checked every cycle in every test, are:
 
@@ -246,11 +241,17 @@ Tests
        moving across theirs. U10 is printed per step.
    * - evt_burst, evt_epoch
      - A sync every cycle, a droop level change every cycle and a limit
-       rising every cycle for 300 cycles, twice, with the sequencer held
-       still so that the FIFO count stays predictable. The FIFO must be full, the
+       rising every cycle for 300 cycles, twice. The FIFO must be full, the
        drop counter non-zero and EVT_OVF set. The log is then drained with
        every record, the OVERFLOW records and the counts compared. evt_epoch
        starts the global time below a 2^40 boundary.
+   * - evt_pop_full
+     - Three rounds of a full log read back to back or with gaps of up to
+       four cycles while syncs, droop level changes and limits raise events,
+       so that freed slots meet full pending queues, and a fourth round with
+       syncs alone and back-to-back reads from an empty log, so that every
+       write after a pop meets the record fetch. EVT_COUNT is read during
+       the reads and ``o_irq`` is enabled on EVT_OVF.
    * - stale_sensor
      - A thermal sensor silent for four periods under a QoS floor of P8, so
        the STALE limit must become active and lower the command.
@@ -485,57 +486,29 @@ coverage data (``--coverage-user``). They use plain coverpoints only.
 Sequencer timing
 ----------------
 
-These sequencer cycles are exact and checked as such:
+Every sequencer cycle is exact. The model takes one decision a cycle by the
+rules of the specification's "Sequencer cycles" section and predicts the
+ports and the stamps of the next cycle, so these are compared in the cycle
+in which they are due:
 
-- the brake request 3 cycles after the pin, with the ratio of BRAKE_PSTATE
-  in the table copy of the cycle before;
-- the retry and LOCK_TMO in cycle r+LOCK_TIMEOUT+1 for a request in cycle r,
-  with STATUS.LOCK_TMO one cycle later, and neither after a lock with the
-  current tag in cycle r+LOCK_TIMEOUT;
-- REDIRECT to a lower command in the cycle after that command first shows.
-  The model takes the redirect on the command of that cycle, so a lock
-  timeout or a completion in the same cycle meets it as the specification
-  states;
-- a ratio raise only if, in the cycle before it shows, the droop level is 0,
-  the next command is not below the target and ``maxratio`` of the settled
-  VID reaches the target's ratio;
-- no VID request in the cycle in which a settle timeout ends;
-- the requested ratio at most ``maxratio`` of the settled VID in the
-  sequencer's table copy, in every cycle after the boot lock.
+- every regulator and FLL request, with its VID or ratio and tag, and the
+  held values between requests;
+- every change of ``o_clk_gate``, ``o_retain`` and ``o_settled_pstate``;
+- DVFS_DONE, REDIRECT, TABLE_ADOPT and LOCK_TMO, stamped in the cycle after
+  the decision, with their data (TABLE_ADOPT 0, LOCK_TMO the tag of the
+  request that timed out), and STATUS.LOCK_TMO one cycle after the stamp;
+- LIVE's busy bit, which reads 0 from the cycle in which DVFS_DONE is
+  stamped;
+- the boot: the P0 ratio request in the first cycle after reset and every
+  step after it.
 
-The specification gives no latency for the other steps. We allow these
-windows:
-
-- a step must show within 4 cycles of the cycle in which it becomes the
-  first applicable one (the end of a wait, a gate or retention change, or a
-  command change), plus 4 cycles for each step before it that shows on no
-  port (a transition start, a redirect, a table copy). A step that the model
-  predicted before a redirect is accepted in that window too, and the
-  redirect then continues from it;
-- the boot FLL request must show in the first or the second cycle after
-  reset;
-- DVFS_DONE is stamped in the cycle before the new settled P-state shows or
-  in that cycle, or inside the step window when the settled P-state does
-  not change;
-- a REDIRECT from a raise held at step 6 to a higher command is stamped from
-  the cycle before that command shows to the cycle after it. During the boot
-  lock wait a REDIRECT may be stamped from the first cycle the command is
-  below P2, because the specification does not say whether that wait belongs
-  to the boot transition;
-- TABLE_ADOPT is stamped inside the step window after the adoption's lock.
-
-A completion that leaves the settled P-state as it was shows on no port. If
-the command changes inside its window, the model treats its DVFS_DONE, and a
-REDIRECT raised inside the window of a transition start, as optional,
-because the sequencer may have taken the start after the change. An
-optional record that is missing is not a failure, and the FIFO count is not
-compared again until the log is drained.
-
-Near a full FIFO the stamp of a sequencer record inside its window decides
-which record takes the last slot, and so how many later events are dropped.
-Once a sequencer window has met a FIFO within two records of full, the drop
-count (EVT_COUNT bits 31:16 and the data of OVERFLOW records) is not compared
-until the next reset.
+A command that falls in the cycle in which step 8 is taken completes the
+transition, and the next one starts from idle. A table commit makes an
+adoption pending from B+2 and runs after a transition in flight. A commit
+that changes no VID or ratio is dropped in the first idle cycle. Sequencer
+records take FIFO slots and meet full pending queues like every other
+source, so a record of any source is in the same place in the model's log
+as in the design's.
 
 Decisions where the specification is open
 -----------------------------------------
@@ -547,37 +520,11 @@ Decisions where the specification is open
 - A PERIOD write is judged on bits 6:0 after byte strobes. Upper bits are
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
-- An event enters its pending queue at the end of the cycle in which it is
-  stamped, so it is written to the FIFO from the next cycle on, and the
-  OVERFLOW record waits while any pending queue holds two entries at the
-  start of the cycle. An event that meets a queue of two entries is taken
-  when one of them is written in that cycle.
-- A transition whose last wait ends in the cycle before a lower command
-  shows may complete in that cycle instead of being redirected, because a
-  redirect needs a transition that does not complete in its cycle. A step
-  for the old target that follows a redirect back to the settled P-state
-  reopens the transition, and its DVFS_DONE is logged when the steps are
-  undone.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
   not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
   compared.
-- REDIRECT data is {old T, new T} with each P-state in four bits, (old T x
-  16) + new T. TABLE_ADOPT and LOCK_TMO data are not compared, because the
-  specification gives none.
-- After a table adoption a transition to the command always runs and ends
-  with DVFS_DONE, even when the command is the settled P-state.
-- A brake request taken while the sequencer is idle makes it wait for the
-  lock as in a transition to the settled P-state, so the lower command then
-  raises REDIRECT.
-- A settle acknowledge in the cycle of a new VID request carries the old
-  tag, so it does not count. Only a settle timeout ends a wait in that cycle.
-- A settle wait counts from the settled VID when the new VID is above it,
-  and from the previous requested VID otherwise.
 - The sequencer's table copy is compared with the committed table on VID
   and ratio only.
-- An idle sequencer starts a transition on the command of the next cycle at
-  the earliest, and waits for a retry after a lock timeout unless a redirect
-  to a lower ratio replaces it.
 - A message on a link input while ``i_rst_n`` is low is lost with the input
   register and is not counted. Counting starts with a message in the first
   cycle after reset.
@@ -638,10 +585,8 @@ the model:
 - ``o_pslverr`` of every APB access, and the read data of every register
   whose value the model fixes in that cycle, under the model's mask
   (EVT_COUNT, STATUS.EVT_OVF and the sequencer busy bit of LIVE included)
-- the sequencer ports, with the checks and windows of ``tb_top`` (see
-  "Sequencer timing"): every regulator and FLL request with its VID or ratio
-  and tag, every change of ``o_clk_gate``, ``o_retain`` and
-  ``o_settled_pstate``, and the held request values
+- the nine sequencer ports in every cycle, as in ``tb_top`` (see
+  "Sequencer timing")
 - each record popped through EVT_LO and the EVT_HI read after it, where the
   background traffic reads them
 
@@ -651,7 +596,8 @@ share one copy of that logic. Every test ends by stopping the stimulus,
 waiting up to 3,000 cycles for every sequencer to go idle and reading each
 log until the design's and the model's are empty in the same cycle, then
 reading STATUS and EVT_COUNT. A record predicted and not read within 600
-reads fails the test.
+reads fails the test. The event log is compared from the first cycle to
+the last, drops and OVERFLOW records included, in every test.
 
 A mismatch fails the test and prints the instance, the cycle, and the
 expected and seen values (for a command, the offset from the last boundary
@@ -660,15 +606,6 @@ regulator and FLL requests, gate and retention changes, settled P-state
 changes and event records (and of those, sequencer records) were compared,
 and fails if no decision, no sequencer request or no event record was
 compared.
-
-With ``+log_overflow=open`` the event records, EVT_COUNT and STATUS.EVT_OVF
-are not compared from the first dropped event to the next reset of the
-instance, and ``o_irq`` is not compared in a cycle in which only EVT_OVF
-could decide it. The manifest uses it on droop_latency and model_random
-only, because under steady overflow with reads the model and the design
-disagree on STATUS.EVT_OVF and on some records (see "Known failures"). Their full-log runs,
-droop_latency_log and model_random_log, stay in the manifest as known
-failures.
 
 Plant and invariant checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -969,8 +906,10 @@ mismatch outside the four known failures.
      - 28
      - 146
 
-The sequencer and the event log, from the same runs. Every request is
-compared for value and tag, and every change for its cycle window.
+The sequencer and the event log, from the same runs. These figures were
+taken before the sequencer and the event log were compared exactly, when
+every request was compared for value and tag and every change for its
+cycle window.
 
 .. list-table::
    :header-rows: 1
@@ -1050,20 +989,6 @@ compared for value and tag, and every change for its cycle window.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four harness tests are marked as known failures in the manifest, two from
-the event log and two from borrowing.
-
-- droop_latency_log and model_random_log. With the FIFO full and EVT_LO
-  reads freeing one slot at a time while events keep arriving, the design
-  raises ``o_irq`` through STATUS.EVT_OVF one or two cycles after the model
-  in a few cases (15 instance cycles in model_random_log, 3 in
-  droop_latency_log), every one with the model high and the design low. In
-  droop_latency_log one instance also keeps other sequencer records than
-  the model (166 record mismatches), because a sequencer record stamped
-  inside its window decides which record takes a freed slot. The
-  specification gives no cycle for EVT_OVF after a drop. Commands,
-  telemetry, the sequencer ports and every register read agree in both
-  runs, and every record agrees in model_random_log.
 Two borrowing tests are marked as known failures. In each the design and
 the model agree in every compared value, so each is a missed check rather
 than a mismatch. The figures were measured by ``make test
