@@ -2557,6 +2557,7 @@ module tb_top;
       "borrow_b5": test_borrow_b5();
       "borrow_lease_evt": test_borrow_lease_evt();
       "borrow_off": test_borrow_off();
+      "patch_arm_locked": test_patch_arm_locked();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -2581,5 +2582,6 @@ module tb_top;
   // it in the simulator's seeding order and the released tests keep their random draws
   `include "tb_borrow.svh"
   `include "tb_borrow_tests.svh"
+  `include "tb_patch_lock.svh"
 
 endmodule
