@@ -240,6 +240,13 @@ Tests
      - A patch with parity faults switched on a boundary, a patch with a bad
        CRC (fallback), a revert, a cancelled check and a good patch, with
        PATCH_STATUS polled throughout.
+   * - patch_arm_locked
+     - PATCH_CTRL writes that hold ARM together with CANCEL, REVERT,
+       ADDR_RST or all of them, while a check runs and while its switch is
+       pending. Each must give PSLVERR and change nothing, so the check goes
+       on, the switch lands at its boundary and PATCH_ADDR keeps its value.
+       ADDR_RST alone is accepted while locked. Once unlocked, ARM with
+       CANCEL starts a check.
    * - quant_hyst
      - Fixed activity that moves U10 inside and across the first two
        utilization edges and their hysteresis, with temperature and budget
