@@ -2642,6 +2642,7 @@ module tb_top;
       "hint_droop": test_hint_droop();
       "hint_sat": test_hint_sat();
       "hint_random": test_hint_random();
+      "patch_arm_locked": test_patch_arm_locked();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -2668,5 +2669,6 @@ module tb_top;
   `include "tb_borrow_tests.svh"
   `include "tb_hint.svh"
   `include "tb_hint_tests.svh"
+  `include "tb_patch_lock.svh"
 
 endmodule
