@@ -424,12 +424,12 @@ module alb_pcu
   // ISSUE HINTS
   // The unit reads the droop level for its entry counters only and drives nothing back, so
   // the droop path is the same with or without hint traffic.
-  logic                                   hint_freeze;
-  logic                                   hint_clear;
-  logic [HINT_DUTY_W-1:0]                 hint_allow;
-  logic [HINT_DUTY_W-1:0]                 hint_duty;
-  logic [ N_HINT_CNT-1:0][HINT_CNT_W-1:0] hint_cnt;
-  logic [ N_HINT_CNT-1:0]                 hint_cnt_ovf;
+  logic                        hint_freeze;
+  logic                        hint_clear;
+  logic      [HINT_DUTY_W-1:0] hint_allow;
+  logic      [HINT_DUTY_W-1:0] hint_duty;
+  hint_cnt_t [ N_HINT_CNT-1:0] hint_cnt;
+  logic      [ N_HINT_CNT-1:0] hint_cnt_ovf;
 
   alb_hint u_hint (
       .i_clk           (i_clk),
