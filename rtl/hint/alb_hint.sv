@@ -168,8 +168,8 @@ module alb_hint
   end
 
   // CHARGE STAGE
-  // The new cycles are counted against the vector as this cycle's charge leaves it, and the
-  // difference AL - n gives both the fit and the next AL, so one subtract follows the popcount.
+  // This stage is a loop through the vector, so it cannot be split. The sign of AL - n gives
+  // the fit and its value the next AL, so one subtract follows the popcount.
   vec_t               vec_r;
   duty_t              al_r;
   duty_t              duty_r;
@@ -291,7 +291,6 @@ module alb_hint
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-
   if (VEC_W <= END_MAX) begin : g_vec_too_short
     $error("alb_hint: VEC_W must exceed the latest window offset");
   end
