@@ -39,12 +39,24 @@ re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
 during an exchange, the clamps of E, a capped lender, a lender whose
 mailbox was never written, a FREE_START instance and a reset in mid-lease.
 
+The model also runs the issue-hint unit (``alb_model_hint.cpp``, a class
+that the main model owns and steps once a cycle). It takes
+``i_issue_hint``, ``o_clk_gate`` and ``o_settled_pstate`` from the ports,
+the command and the droop level from its own prediction and the active
+HINT_CFG and HINT_DUTY from its own configuration. It judges every hint in
+the cycle after it, charges it in the cycle after that and predicts
+``o_pre_stretch``, the eleven counters, HINT_STATUS, STATUS.HINT_OVF and
+STATUS.HINT_CLIP, and the HINT_CLIP records. The self-test adds hint cases
+worked by hand: a lone window, leads 0 and 5 below PRE + 3, a late hint, a
+level hint, the three refusals, the allowance running out with its
+HINT_CLIP record, and a clear and a freeze.
+
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
 idle and draining the event log, so every record logged in the run is
 compared, and then with a sweep of the status, live, patch, telemetry drop
-and event count registers and all 24 histogram bins, so those reads are
-compared in every run.
+and event count registers, all 24 histogram bins, HINT_STATUS and the 22
+words of the hint counters, so those reads are compared in every run.
 
 Checks
 ------
@@ -52,8 +64,8 @@ Checks
 Each cycle the testbench compares with the model:
 
 - ``o_cmd_valid``, ``o_cmd_pstate``, ``o_cmd_reason``, ``o_cmd_emerg``,
-  ``o_issue_throttle``, the droop outputs, ``o_therm_req``,
-  ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``;
+  ``o_issue_throttle``, the droop outputs, ``o_pre_stretch``,
+  ``o_therm_req``, ``o_budget_ready``, ``o_tel_valid`` and ``o_irq``;
 - ``o_link_w`` and ``o_link_e``, taken at the design's ports, with the
   link inputs fed to the model from the same ports;
 - every field of a valid telemetry record, including alloc, g_in and g_out;
@@ -93,7 +105,10 @@ The invariants, checked every cycle in every test, are:
 - request, ready and valid outputs are low in reset, and ready is low in the
   first cycle after it;
 - a command that differs from the settled P-state is reached within 12,000
-  cycles.
+  cycles;
+- the cycles with ``o_pre_stretch`` high in an allowance window are at most
+  the DUTY_MAX in force in it plus 60 (the window phase and DUTY_MAX come
+  from the model).
 
 The sequencer's table copy in the testbench follows the adoption rule: a
 committed table becomes the reference only after the sequencer has been idle
@@ -331,6 +346,156 @@ of the test the LEASE and LINK_ERR records with their full timestamps. The
 checker reads the command reason from ``o_cmd_reason`` and the allocation
 from the mailbox port, both of which the model compare covers.
 
+Issue hint tests in tb_top
+--------------------------
+
+The hint tests (``dv/tb/tb_hint.svh`` and ``tb_hint_tests.svh``) drive
+``i_issue_hint`` at falling edges. Besides single hints and streams drawn
+at random, an engine model presents a level hint for one step. With lead
+L it shows lead L, counts it down in every cycle that passes for the
+engine and drops valid in the cycle after the issue, which is the first
+cycle with lead 0 that passes. A cycle passes when ``o_pre_stretch`` and
+``o_droop_stretch`` are both low, and while either is high every second
+cycle passes, as for a stretch that doubles the cluster period. With
+following switched off every cycle passes.
+
+Every cycle is compared with the model as in the other tests. The directed
+tests also check values worked out from the stimulus alone:
+
+- the exact cycles of ``o_pre_stretch``, from the hint cycle, lead, PRE and
+  HOLD (and, for a level hint, from the issue cycle that the engine model
+  reports);
+- counter values, read with HINT_FREEZE set, from the number of hints and
+  their expected outcomes, the refusals judged from the port values of the
+  cycle after each hint as recorded by the testbench;
+- AL and DUTY_MAX in HINT_STATUS at chosen cycles;
+- the number and data of HINT_CLIP records and the LIMIT_ON record of a
+  trip, counted as the log is drained;
+- the crossing cycle of each droop dip, taken from the margin codes, and
+  ``o_droop_stretch`` and ``o_droop_throttle`` exactly 2 and 3 cycles after
+  it.
+
+Unless a test says otherwise it runs at PERIOD 1, writes HINT_CFG and
+HINT_DUTY, commits them and starts once the DUTY_MAX is in force.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it drives
+     - What it checks
+   * - hint_exact
+     - Single hints with leads 24, 31, 5 and 3 under PRE/HOLD 8/8, 0/1 and
+       15/32 (the last with STEP_MIN 15 and a full-array step)
+     - each window exactly, from max(I - PRE, h + 3) to I + HOLD - 1, and
+       VALID, TAKEN and PRE_CYCLES
+   * - hint_level
+     - Level hints from the engine model: lead 20 not following the
+       stretch, lead 20 following its own pre-stretch, lead 31 slowed by a
+       droop stretch, and lead 12 started inside an earlier hint's window
+     - the stretch from the first window cycle to HOLD - 1 cycles after the
+       real issue and low after it, a later issue when followed, one TAKEN
+       and 20 ABSORBED without following, VALID over all
+   * - hint_late
+     - Leads 0, 1 and 2 under HOLD 1 to 4
+     - late exactly when lead + HOLD <= 3, otherwise the window from h + 3,
+       and the LATE and TAKEN counts
+   * - hint_every
+     - A hint in every cycle for 12,000 cycles with random steps, random
+       leads, counting leads and held leads, DUTY_MAX 80, background
+       reads of the hint registers
+     - VALID 12,000 and STEP equal to the hints with a step below 8
+   * - hint_overlap
+     - Overlapping, absorbed and adjacent windows in one allowance window,
+       then three launches of one step hinted in every cycle (review row
+       H-3)
+     - one joined stretch, AL 27 of 64 after 37 charged cycles, TAKEN,
+       ABSORBED and PRE_CYCLES, then 3 taken, 60 absorbed and none clipped
+   * - hint_clip
+     - DUTY_MAX 40: two windows taken, one clipped, one of exactly the 8
+       cycles left; three clipping windows in a row; a clean window; a
+       clipping window again
+     - STATUS.HINT_CLIP and ``o_irq``, one HINT_CLIP record with data 1,
+       one for the run of three, one with data 8 for the last
+   * - hint_flood
+     - PERIOD 4, DUTY_MAX 80, a hint with a random lead in every cycle for
+       400,000 cycles (1 ms), then a temperature above TRIP_TEMP (H-6)
+     - one HINT_CLIP record, no dropped event, the trip's LIMIT_ON record
+       in the log
+   * - hint_allow_edge
+     - Windows of 10 cycles under DUTY_MAX 30, with hints charged in the
+       last and the first cycle of an allowance window, once with AL 10
+       and once with AL 0 left
+     - HINT_STATUS read in those cycles (AL 10, then AL 30), taken and
+       clipped exactly as the allowance of the charge cycle allows
+   * - hint_duty
+     - DUTY_MAX 200 lowered to 40 and 40 raised to 300 by commits in mid
+       allowance window, with 32-cycle windows charged before and after
+       the commit (H-2), then commits placed by restarting syncs in the
+       last and in the first cycle of an allowance window
+     - AL and DUTY_MAX in force unchanged until the next window start,
+       then the new DUTY_MAX, and the clip after the raise. A commit in the
+       last cycle is in force from the next cycle, one in the first cycle
+       only from the window after
+   * - hint_refuse
+     - Steps 7 and 8 against STEP_MIN 8, hints under a VMAX limit at P8
+       with PSTATE_MIN 9, hints at P1, and a hint in every cycle while the
+       cluster is ungated
+     - STEP, PSTATE and GATED counts, each hint judged by ``o_clk_gate``
+       of the cycle after it
+   * - hint_raise
+     - A raise from P3 to P12 with a regulator of 16 cycles a step and
+       PSTATE_MIN 8, a hint every 25 cycles (H-8)
+     - hints refused before the raise and passed while the settled P-state
+       is below 8 and the command is 12, at least 5 of those
+   * - hint_commit
+     - A commit clearing HINT_EN while a window runs, hints in B - 1 and B,
+       then a commit setting it with PRE 0 and HOLD 4
+     - the scheduled stretch runs out, the hint of B - 1 is judged with the
+       old setting and that of B with the new, VALID and TAKEN
+   * - hint_reset
+     - Resets in mid-window, once with the hint held through the reset and
+       its first cycles after, an APB read of HINT_STATUS in the first
+       cycle after reset
+     - ``o_pre_stretch`` low from the second reset cycle on and not
+       resumed, every hint counter 0 after the reset, hints counted again
+       after the next configuration
+   * - hint_droop
+     - Level-2 margin dips placed so that the droop entry falls in the
+       first, second, middle and last cycles of a pre-stretch and just
+       after it
+     - the droop outputs 2 and 3 cycles after each crossing, DROOP_PRE and
+       DROOP_BARE by where each entry fell
+   * - hint_sat
+     - Start values deposited near 2^48 - 1 (H-9), HINT_OVF enabled in
+       IRQ_EN, a W1C while saturated counters count, a second counter
+       saturating, freeze, a clear while frozen, a clear in the cycle an
+       overflow bit would rise, a reset
+     - saturation, overflow bits, the carry into the high word,
+       STATUS.HINT_OVF and ``o_irq``, the status bit set only by an
+       overflow bit that rises and is not cleared in that cycle
+   * - hint_random, _s2, _s3
+     - 14 rounds of random HINT_CFG and HINT_DUTY commits, hint streams,
+       level hints, droop dips, gating to P1 and back, resets with a hint
+       held through them, register traffic with hint freeze and clear
+     - the model compare and the allowance bound
+
+Review rows H-1 to H-9 are covered by hint_level (H-1), hint_duty (H-2),
+hint_overlap (H-3), hint_late (H-4), hint_exact with a full-array step
+under STEP_MIN 15 (H-5, the batch launch is the harness's), hint_flood
+(H-6), hint_raise (H-8) and hint_sat (H-9). H-7 is a formal run.
+
+Where the specification is open, the model and the tests take these
+readings:
+
+- A clipped hint counts toward the allowance window of the cycle in which
+  it is charged (h + 2), which is also the window whose AL it met.
+- HINT_CLEAR written while HINT_FREEZE is set clears the counters, as
+  HIST_CLEAR does for the histograms.
+- An overflow bit that a HINT_CLEAR of the same cycle zeroes never rose, so
+  it does not set STATUS.HINT_OVF.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
@@ -430,6 +595,13 @@ count on from one state and every later read is compared as usual. The
 file list ``dv/tb/files.f`` defines ``TB_RTL_DEPOSIT`` for these writes.
 Without it, as in a netlist run, a deposit fails the test. The design has
 no port, parameter or define for this.
+
+The hint counters (hint_sat) are deposited in the same way, into
+``u_dut.u_hint.u_cnt``. Start values keep the low half of a counter below
+all ones, because the high half steps on a registered flag of the low half
+that a deposit does not set. The unit's own step check would take a deposit for
+a jump, so the test switches assertions in that scope off with
+``$assertoff`` for the three cycles after each deposit.
 
 Cover points
 ------------

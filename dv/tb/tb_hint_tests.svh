@@ -461,6 +461,45 @@
     expected[HC_TAKEN] = 2;
     expected[HC_CLIPPED] = 1;
     expect_hint_counts(expected);
+
+    // A restarting sync is a period boundary, so it places a commit in a chosen cycle. DUTY_MAX
+    // committed in the last cycle of an allowance window is visible in the first one of the next.
+    phase = "DUTY_MAX committed in the last cycle of an allowance window";
+    duty_commit_by_sync(ALLOW_CYCLES - 1, 120);
+    while (alb_model_hint_phase() != 2) @(negedge clk);
+    apb_read(ALB_HINT_STATUS, data);
+    require(data[24:16] == 9'd120, $sformatf(
+            "DUTY_MAX %0d after a commit in the cycle before the window start, expected 120",
+            data[24:16]));
+    phase = "DUTY_MAX committed in the first cycle of an allowance window";
+    duty_commit_by_sync(0, 160);
+    while (alb_model_hint_phase() != 2) @(negedge clk);
+    apb_read(ALB_HINT_STATUS, data);
+    require(data[24:16] == 9'd120, $sformatf(
+            "DUTY_MAX %0d after a commit in the window start, expected 120 until the next",
+            data[24:16]));
+    wait_cycles(10);
+    while (alb_model_hint_phase() != 2) @(negedge clk);
+    apb_read(ALB_HINT_STATUS, data);
+    require(data[24:16] == 9'd160, $sformatf(
+            "DUTY_MAX %0d one window later, expected 160", data[24:16]));
+  endtask
+
+  // Writes HINT_DUTY and COMMIT_REQ late in an allowance window with no period boundary before
+  // the sync, and restarts the grid by a sync in the given allowance phase
+  task automatic duty_commit_by_sync(input int sync_phase, input int duty);
+    int start_phase = (sync_phase + ALLOW_CYCLES - 12) % ALLOW_CYCLES;
+    forever begin
+      while (alb_model_hint_phase() != start_phase) @(negedge clk);
+      if (alb_model_last_boundary() + 1000 > alb_model_cycle() + 14) break;
+      wait_cycles(20);
+    end
+    apb_write(ALB_HINT_DUTY, duty);
+    commit();
+    while (alb_model_hint_phase() != sync_phase) @(negedge clk);
+    gsync <= 1'b1;
+    @(negedge clk);
+    gsync <= 1'b0;
   endtask
 
   // Hints refused for the step, the P-state and the clock gate, and hints in the cycles around an
