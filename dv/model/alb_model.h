@@ -607,6 +607,8 @@ class LogChecker {
   // Read data of EVT_LO, before the model steps past the read
   void read_lo(Model &model, uint32_t lo, std::vector<Finding> &found);
   void read_hi(uint32_t hi, std::vector<Finding> &found);
+  // A reset cycle returns EVT_HI to its reset value
+  void reset() { hi_expect_ = 0; }
   unsigned records() const { return records_; }
   unsigned sequencer_records() const { return sequencer_records_; }
 

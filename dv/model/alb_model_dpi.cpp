@@ -685,7 +685,10 @@ void alb_model_observe(int settled, int instance_id) {
   model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
 }
 
-void alb_model_step() { model.step(inputs); }
+void alb_model_step() {
+  if (!inputs.rst_n) log_checker.reset();
+  model.step(inputs);
+}
 
 void alb_model_reset() {
   model.reset();
