@@ -426,9 +426,10 @@ HINT_DUTY, commits them and starts once the DUTY_MAX is in force.
    * - hint_allow_edge
      - Windows of 10 cycles under DUTY_MAX 30, with hints charged in the
        last and the first cycle of an allowance window, once with AL 10
-       and once with AL 0 left
+       and once with AL 0 left, then the same two charges under DUTY_MAX 5
      - HINT_STATUS read in those cycles (AL 10, then AL 30), taken and
-       clipped exactly as the allowance of the charge cycle allows
+       clipped exactly as the allowance of the charge cycle allows, and a
+       single HINT_CLIP record with data 1 for the two clips
    * - hint_duty
      - DUTY_MAX 200 lowered to 40 and 40 raised to 300 by commits in mid
        allowance window, with 32-cycle windows charged before and after

@@ -390,6 +390,34 @@
     expected[HC_TAKEN] = 4 + 3;
     expected[HC_CLIPPED] = 1;
     expect_hint_counts(expected);
+
+    // Under DUTY_MAX 5 every hint is clipped. A hint charged in the last cycle counts toward the
+    // old window's HINT_CLIP and one charged in the first cycle toward the new window's, so the
+    // old window's record carries 1.
+    phase = "clips charged in the last and the first cycle of an allowance window";
+    hint_configure(hint_cfg_word(8, 0, 0, 10), 5, 1000);
+    wait_cycles(2 * ALLOW_CYCLES);
+    drain_log();
+    clip_records = 0;
+    clip_record_data.delete();
+    clear_hint_counters();
+    wait_hint_phase(ALLOW_CYCLES - 1);
+    void'(hint_now(3, 15));
+    @(negedge clk);
+    void'(hint_now(12, 15));
+    @(negedge clk);
+    issue_hint <= issue_hint_t'(0);
+    wait_cycles(2 * ALLOW_CYCLES);
+    drain_log();
+    require(clip_records == 1, $sformatf("%0d HINT_CLIP records, expected 1", clip_records));
+    if (clip_records == 1)
+      require(clip_record_data[0] == 1, $sformatf(
+              "HINT_CLIP data %0d for the window of the last-cycle charge, expected 1",
+              clip_record_data[0]));
+    counts_none(expected);
+    expected[HC_CLIPPED] = 2;
+    expected[HC_TAKEN] = 0;
+    expect_hint_counts(expected);
   endtask
 
   // Waits for a period boundary whose allowance phase lies in [low, high] and returns it, with the
