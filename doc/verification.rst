@@ -492,6 +492,7 @@ readings:
 
 - A clipped hint counts toward the allowance window of the cycle in which
   it is charged (h + 2), which is also the window whose AL it met.
+  hint_allow_edge checks this at both edges of a window.
 - HINT_CLEAR written while HINT_FREEZE is set clears the counters, as
   HIST_CLEAR does for the histograms.
 - An overflow bit that a HINT_CLEAR of the same cycle zeroes never rose, so
