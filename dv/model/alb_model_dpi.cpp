@@ -859,12 +859,8 @@ int alb_model_pre_stretch() { return model.outputs().pre_stretch; }
 long long alb_model_hint_count(int counter) {
   return static_cast<long long>(model.hint().count(static_cast<unsigned>(counter)));
 }
-int alb_model_hint_overflow(int counter) { return model.hint().overflow(static_cast<unsigned>(counter)); }
-int alb_model_hint_allowance() { return static_cast<int>(model.hint().allowance()); }
 int alb_model_hint_duty() { return static_cast<int>(model.hint().duty_in_force()); }
 int alb_model_hint_phase() { return static_cast<int>(model.hint().window_phase()); }
-int alb_model_hint_outcome() { return model.hint().last_outcome(); }
-int alb_model_hint_new_cycles() { return static_cast<int>(model.hint().last_new_cycles()); }
 void alb_model_deposit_hint(int counter, long long count) {
   model.deposit_hint(static_cast<unsigned>(counter), static_cast<uint64_t>(count));
 }

@@ -130,11 +130,6 @@ HintResult HintModel::step(const HintCycle &in) {
   return result;
 }
 
-bool HintModel::scheduled(uint64_t cycles_ahead) const {
-  if (cycles_ahead >= kHintRing - 1) return false;
-  return in_schedule(cycle_ + cycles_ahead);
-}
-
 bool HintModel::owns(unsigned addr) {
   addr &= 0xFFC;
   return addr == ALB_HINT_STATUS || (addr >= ALB_HINT_CNT_LO(0) && addr < ALB_HINT_CNT_LO(kHintCounters));

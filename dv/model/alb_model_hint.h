@@ -60,7 +60,6 @@ class HintModel {
   unsigned allowance() const { return allowance_; }
   unsigned duty_in_force() const { return duty_in_force_; }
   unsigned window_phase() const { return phase_; }  // 0 in the first cycle of an allowance window
-  bool scheduled(uint64_t cycles_ahead) const;  // o_pre_stretch that many cycles after the next one
   // Outcome of the hint charged in the latest step, -1 for none
   int last_outcome() const { return last_outcome_; }
   unsigned last_new_cycles() const { return last_new_; }

@@ -28,12 +28,8 @@
   localparam int HC_DROOP_BARE = 10;
 
   import "DPI-C" function longint alb_model_hint_count(input int counter);
-  import "DPI-C" function int alb_model_hint_overflow(input int counter);
-  import "DPI-C" function int alb_model_hint_allowance();
   import "DPI-C" function int alb_model_hint_duty();
   import "DPI-C" function int alb_model_hint_phase();
-  import "DPI-C" function int alb_model_hint_outcome();
-  import "DPI-C" function int alb_model_hint_new_cycles();
   import "DPI-C" function void alb_model_deposit_hint(
     input int     counter,
     input longint count
