@@ -390,6 +390,34 @@
     expected[HC_TAKEN] = 4 + 3;
     expected[HC_CLIPPED] = 1;
     expect_hint_counts(expected);
+
+    // Under DUTY_MAX 5 every hint is clipped. A hint charged in the last cycle counts toward the
+    // old window's HINT_CLIP and one charged in the first cycle toward the new window's, so the
+    // old window's record carries 1.
+    phase = "clips charged in the last and the first cycle of an allowance window";
+    hint_configure(hint_cfg_word(8, 0, 0, 10), 5, 1000);
+    wait_cycles(2 * ALLOW_CYCLES);
+    drain_log();
+    clip_records = 0;
+    clip_record_data.delete();
+    clear_hint_counters();
+    wait_hint_phase(ALLOW_CYCLES - 1);
+    void'(hint_now(3, 15));
+    @(negedge clk);
+    void'(hint_now(12, 15));
+    @(negedge clk);
+    issue_hint <= issue_hint_t'(0);
+    wait_cycles(2 * ALLOW_CYCLES);
+    drain_log();
+    require(clip_records == 1, $sformatf("%0d HINT_CLIP records, expected 1", clip_records));
+    if (clip_records == 1)
+      require(clip_record_data[0] == 1, $sformatf(
+              "HINT_CLIP data %0d for the window of the last-cycle charge, expected 1",
+              clip_record_data[0]));
+    counts_none(expected);
+    expected[HC_CLIPPED] = 2;
+    expected[HC_TAKEN] = 0;
+    expect_hint_counts(expected);
   endtask
 
   // Waits for a period boundary whose allowance phase lies in [low, high] and returns it, with the
@@ -461,6 +489,45 @@
     expected[HC_TAKEN] = 2;
     expected[HC_CLIPPED] = 1;
     expect_hint_counts(expected);
+
+    // A restarting sync is a period boundary, so it places a commit in a chosen cycle. DUTY_MAX
+    // committed in the last cycle of an allowance window is visible in the first one of the next.
+    phase = "DUTY_MAX committed in the last cycle of an allowance window";
+    duty_commit_by_sync(ALLOW_CYCLES - 1, 120);
+    while (alb_model_hint_phase() != 2) @(negedge clk);
+    apb_read(ALB_HINT_STATUS, data);
+    require(data[24:16] == 9'd120, $sformatf(
+            "DUTY_MAX %0d after a commit in the cycle before the window start, expected 120",
+            data[24:16]));
+    phase = "DUTY_MAX committed in the first cycle of an allowance window";
+    duty_commit_by_sync(0, 160);
+    while (alb_model_hint_phase() != 2) @(negedge clk);
+    apb_read(ALB_HINT_STATUS, data);
+    require(data[24:16] == 9'd120, $sformatf(
+            "DUTY_MAX %0d after a commit in the window start, expected 120 until the next",
+            data[24:16]));
+    wait_cycles(10);
+    while (alb_model_hint_phase() != 2) @(negedge clk);
+    apb_read(ALB_HINT_STATUS, data);
+    require(data[24:16] == 9'd160, $sformatf(
+            "DUTY_MAX %0d one window later, expected 160", data[24:16]));
+  endtask
+
+  // Writes HINT_DUTY and COMMIT_REQ late in an allowance window with no period boundary before
+  // the sync, and restarts the grid by a sync in the given allowance phase
+  task automatic duty_commit_by_sync(input int sync_phase, input int duty);
+    int start_phase = (sync_phase + ALLOW_CYCLES - 12) % ALLOW_CYCLES;
+    forever begin
+      while (alb_model_hint_phase() != start_phase) @(negedge clk);
+      if (alb_model_last_boundary() + 1000 > alb_model_cycle() + 14) break;
+      wait_cycles(20);
+    end
+    apb_write(ALB_HINT_DUTY, duty);
+    commit();
+    while (alb_model_hint_phase() != sync_phase) @(negedge clk);
+    gsync <= 1'b1;
+    @(negedge clk);
+    gsync <= 1'b0;
   endtask
 
   // Hints refused for the step, the P-state and the clock gate, and hints in the cycles around an
