@@ -688,6 +688,8 @@ independently of the model:
   above, and no gate or retention change during a handshake
 - the droop outputs against a level model of the margin codes
 - estimator reads against the fixed-point and double-precision models
+- every cap tick of the model against a double-precision version of the
+  cap error (see "Cap step campaign")
 - instances with the same sync history load their commands in the same
   cycles
 
@@ -858,7 +860,9 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        a cap tick that is no period boundary. Every lease must end at each
        sync and loans must start again later.
    * - borrow_latency4, borrow_latency2
-     - borrow_b1's exchange with 4 and 2 extra link stages.
+     - borrow_b1's exchange with 4 and 2 extra link stages, at a load of
+       0.7 instead of 0.8, with the same checks of the 100 us average and
+       the command span.
    * - borrow_b3
      - A lender reset after its GRANT, then its allocation lowered below its
        G_out at the tick that starts a lease and inside another lease. Both
@@ -871,6 +875,64 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - borrow_chain_b5
      - A lender whose mailbox was never written, and one with CAP_CFG.EN
        clear, must answer every REQ with a GRANT of 0.
+   * - cap_campaign_p1, cap_campaign_p4, cap_campaign_p64
+     - The cap step campaign (below) at PERIOD 1, 4 and 64. Instance 1
+       borrows from an idle instance 0, and instances 2 and 3 run with
+       borrowing off.
+   * - cap_campaign_p4_all
+     - The campaign at PERIOD 4 on all four instances, borrowing off.
+   * - cap_campaign_floor3
+     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4.
+
+Cap step campaign
+~~~~~~~~~~~~~~~~~
+
+The campaign checks the cap target after budget and load steps. Each
+stepping instance runs a busy cluster whose utilization edges (100 to 700)
+make the policy ask for a raise at every activity level, so that the cap
+sets the command, with a QoS floor at P4 (P3 in cap_campaign_floor3). Its
+plan is drawn from the test's seed:
+
+- a start of 500 us at one activity level and budget, which is not
+  measured because it begins at reset;
+- two pairs of steps, each pair 10 to 200 us apart and followed by 550 to
+  620 us of hold. A pair is two budget steps, a load step then a budget
+  step, a budget step then a load step under that budget, or two load
+  steps with a budget step at the second;
+- activity levels of 0.25, 0.35, 0.5, 0.7 and 1.0 of the full MAC array,
+  where a load step changes the level, and so the power at every P-state,
+  by a factor of 0.5 to 2;
+- budgets placed on a log scale between 1.06 times the power at the floor
+  P-state and 0.985 times the power at P15 for the level in force, a fifth
+  of them within the lowest 5% of that scale and a fifth within the
+  highest 5%.
+
+The power at a P-state is computed by the harness from the activity
+generator's counter mix, the weights, the table and the junction
+temperature of the moment. A borrowing instance gets an allocation R below
+the placed budget, so that its effective budget E with the loan lands on
+it. Every stretch of constant E and activity level that lasts 400 us or
+more, after the start, is measured from 300 us after it begins to its end:
+
+- the harness's own 100 us average of the plant power, sampled every
+  microsecond, must stay within 3% of E;
+- the command must span at most one P-state in every 100 us block.
+
+A stretch is not measured when E lies outside the powers at the floor
+P-state and at P15 at any sample, which can happen after a load step under
+a kept budget. Each stretch prints its level, E, the two bounding powers,
+the worst error and the span, and the test prints the count of measured
+and unreachable stretches and fails with fewer than four measured.
+
+At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
+error in double precision: the exact relative error 16384 (E - P100) /
+max(E, 1), clamped to [-16384, 16383], and KP and KI times it scaled by
+2^-ESHIFT. The fixed-point r of the specification must lie within 3.04% of
+the exact value plus 2 (the reciprocal table is off by at most 3.03%, and
+the two floors by less than one unit each), and each product within the
+same bound times its gain plus 1. Every harness test fails on a tick
+outside the bound and prints the count of ticks and the largest share of
+the allowed slack used.
 
 Results
 ~~~~~~~

@@ -147,6 +147,7 @@ class Lane {
   bool transferred() const { return budget_transferred_; }
   std::deque<TickRecord> ticks;
   bool model_sequencer_busy() const { return reference_.model().sequencer_busy(); }
+  const alb::Model &model() const { return reference_.model(); }
 
   // PLANTS
   Regulator regulator;

@@ -351,6 +351,18 @@ struct Bench {
                 count(ticks_checked), count(ticks_skipped), static_cast<long long>(excess_max),
                 count(excess_max_cycle), count(ticks_lost_grant), count(ticks_low_alloc),
                 count(conservation_errors));
+    uint64_t cap_ticks = 0, cap_misses = 0;
+    double cap_slack = 0;
+    for (auto &lane : lanes) {
+      cap_ticks += lane->model().cap_ticks_bounded;
+      cap_misses += lane->model().cap_bound_misses;
+      cap_slack = std::max(cap_slack, lane->model().cap_worst_slack_used);
+    }
+    std::printf("cap: %llu cap ticks of the fixed-point law against the double-precision bound, %llu "
+                "outside it, at most %.0f%% of the allowed slack used\n",
+                count(cap_ticks), count(cap_misses), 100.0 * cap_slack);
+    metric("cap_double_bound_misses", static_cast<double>(cap_misses), "count", "0");
+    require(cap_misses == 0, "cap error outside the double-precision bound");
     metric("conservation_ticks_checked", static_cast<double>(ticks_checked), "count", ">0");
     metric("conservation_excess_max", static_cast<double>(excess_max), "mW", "accounted");
     if (borrowing) require(ticks_checked > 0, "no cap tick checked for conservation");
@@ -1233,20 +1245,22 @@ struct BlockAverages {
   }
 };
 
-// Plant power of a steady load at P-state p, from the activity generator's counter mix and the
-// harness's power and leakage formulas
-double steady_need(const Lane &lane, int p) {
+// Plant power of a steady load at P-state p and activity level, from the activity generator's
+// counter mix and the harness's power and leakage formulas, at the present junction temperature
+double need_at(const Lane &lane, double level, int p) {
   const Config &config = lane.active();
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
   double v = config.pstate[p].vid / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
-  double dynamic = 15.0 * lane.activity.intensity() * ratio * mix_weight / 4096.0 * kWindowCycles * v * v;
+  double dynamic = p >= 2 ? 15.0 * level * ratio * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
   double counts = std::clamp(lane.thermal.junction() * 16.0, 0.0, 4095.0);
   int seg = static_cast<int>(counts) >> 8;
   double leak = config.leak_base[seg] + config.leak_slope[seg] * (counts - seg * 256.0) / 256.0;
   return dynamic + leak * v * v * v;
 }
+
+double steady_need(const Lane &lane, int p) { return need_at(lane, lane.activity.intensity(), p); }
 
 // Telemetry of one instance at every decision boundary from a start cycle, with the harness's
 // own 100 us average and the steady need, for the cap-target diagnosis
@@ -1299,8 +1313,7 @@ struct CapTrace {
 
 // A capped instance beside an idle one, needing between A and A + R. The need is measured
 // uncapped first, and A is set 2.8 W below it, so the loan of 3 W leaves E just above the need.
-int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tracking_target,
-                   bool trace) {
+int test_borrow_b1(Bench &bench, const std::string &name, double level, bool trace) {
   borrow_setup(bench);
   const uint32_t request = 3000;
   Lane &lender = bench.lane(0), &borrower = bench.lane(1);
@@ -1355,10 +1368,8 @@ int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tra
   bench.metric((name + "_pstate_span").c_str(), tracking.worst_span, "pstates", "<=1");
   bench.metric((name + "_effective_min").c_str(), tracking.e_min, "mW", "info");
   bench.metric((name + "_effective_max").c_str(), tracking.e_max, "mW", "equal to min");
-  if (tracking_target) {
-    bench.require(tracking.worst_error <= 0.03, "100 us average outside 3% of E");
-    bench.require(tracking.worst_span <= 1, "command wider than one P-state in a 100 us block");
-  }
+  bench.require(tracking.worst_error <= 0.03, "100 us average outside 3% of E");
+  bench.require(tracking.worst_span <= 1, "command wider than one P-state in a 100 us block");
   bench.require(tracking.e_min == tracking.e_max, "effective budget not steady");
   bench.require(tracking.e_min > alloc, "borrower runs without its loan");
   return bench.finish();
@@ -2045,6 +2056,240 @@ int test_soak(Bench &bench, uint64_t cycles) {
   return bench.finish();
 }
 
+
+// CAP STEP CAMPAIGN
+
+// Budget and load steps on fixed seeds. Each campaign lane runs a settled start and two pairs of
+// steps 10 to 200 us apart. Every stretch with one budget in force and one activity level that
+// lasts 400 us or more is measured from 300 us on, if its budget is reachable.
+struct CampaignSample {
+  uint64_t cycle;
+  double average;
+  uint32_t budget;
+  int level;  // index of the activity level set by the test
+  double floor_need, top_need;
+};
+
+struct CampaignLane {
+  int n = 0;
+  uint64_t first_step = 0;  // the stretch before it starts from reset and is not a step
+  std::vector<double> levels;  // activity levels set by the test, in order
+  std::vector<CampaignSample> samples;
+};
+
+struct CampaignResult {
+  int measured = 0, unreachable = 0, failed = 0;
+  double worst_error = 0;
+  int worst_span = 0;
+};
+
+void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, CampaignResult &result) {
+  const Lane &lane = bench.lane(cl.n);
+  const uint64_t settle = us(300), hold = us(400), block = us(100);
+  size_t i = 0;
+  while (i < cl.samples.size()) {
+    size_t j = i;
+    while (j < cl.samples.size() && cl.samples[j].budget == cl.samples[i].budget &&
+           cl.samples[j].level == cl.samples[i].level)
+      j++;
+    const CampaignSample &first = cl.samples[i];
+    uint64_t start = first.cycle, end = cl.samples[j - 1].cycle;
+    size_t from = i;
+    i = j;
+    if (end - start + kWindowCycles < hold || start < cl.first_step) continue;
+    double budget = first.budget, worst = 0, lowest = 1e9, highest = 0;
+    bool reachable = true;
+    for (size_t k = from; k < j; k++) {
+      const CampaignSample &sample = cl.samples[k];
+      if (sample.cycle < start + settle) continue;
+      reachable = reachable && budget > sample.floor_need && budget < sample.top_need;
+      lowest = std::min(lowest, sample.floor_need);
+      highest = std::max(highest, sample.top_need);
+      worst = std::max(worst, std::fabs(sample.average - budget) / budget);
+    }
+    int span = 0;
+    for (uint64_t b = start + settle; b + block <= end + kWindowCycles; b += block) {
+      int low = 15, high = 0;
+      int at_start = -1;
+      for (const auto &change : lane.cmd_trace) {
+        if (change.first <= b) at_start = change.second;
+        if (change.first > b && change.first < b + block) {
+          low = std::min(low, change.second);
+          high = std::max(high, change.second);
+        }
+      }
+      if (at_start >= 0) {
+        low = std::min(low, at_start);
+        high = std::max(high, at_start);
+      }
+      span = std::max(span, high - low);
+    }
+    double level = cl.levels[first.level];
+    if (!reachable) {
+      result.unreachable++;
+      std::printf("campaign inst %d from %.0f us: level %.2f budget %.0f mW not reachable (P%d %.0f "
+                  "to P15 %.0f mW), not measured\n",
+                  cl.n, start / 400.0, level, budget, floor_pstate, lowest, highest);
+      continue;
+    }
+    result.measured++;
+    bool ok = worst <= 0.03 && span <= 1;
+    if (!ok) result.failed++;
+    result.worst_error = std::max(result.worst_error, worst);
+    result.worst_span = std::max(result.worst_span, span);
+    std::printf("campaign inst %d from %.0f us for %.0f us: level %.2f budget %.0f mW (P%d %.0f to "
+                "P15 %.0f mW), worst 100 us average %.2f%% from budget, span %d%s\n",
+                cl.n, start / 400.0, (end - start + kWindowCycles) / 400.0, level, budget,
+                floor_pstate, lowest, highest, 100.0 * worst, span, ok ? "" : " MISSED");
+  }
+}
+
+int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate) {
+  const uint32_t request = 3000;
+  if (borrowing)
+    borrow_setup(bench);
+  else {
+    bench.sync_interval = 64 * kGridCycles * 4;
+    common_setup(bench);
+  }
+  std::mt19937_64 rng(bench.seed * 7919 + static_cast<uint64_t>(period) * 31 + (borrowing ? 1 : 0));
+  auto uniform = [&rng](double low, double high) {
+    return std::uniform_real_distribution<double>(low, high)(rng);
+  };
+
+  // With borrowing on, lane 0 lends from an idle cluster to lane 1, and lanes 2 and 3 step with
+  // borrowing off. Otherwise all four step with borrowing off.
+  std::vector<CampaignLane> lanes;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_PERIOD, static_cast<uint32_t>(period));
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+    if (borrowing && n == 0) {
+      steady_cluster(lane, 0.05);
+      lane.send_budget(20000);
+      borrow_config(lane, ALB_LEND_EN | ALB_BORROW_EAST_EN, 0, 0, 1000, request);
+      continue;
+    }
+    // Low utilization edges, so that the policy asks for a raise at every activity level and the
+    // cap sets the command; a QoS floor fixes the lowest P-state
+    for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 100u * (j + 1));
+    lane.write_cfg(ALB_UTIL_HYST, 10);
+    lane.write_cfg(ALB_QOS_FLOOR, floor_pstate);
+    if (borrowing && n == 1)
+      borrow_config(lane, ALB_BORROW_EN | ALB_BORROW_WEST_EN, request, 500, 0, 0);
+    else
+      lane.commit();
+    Activity::Settings settings;
+    settings.phases = false;
+    lane.activity.configure(settings);
+    CampaignLane cl;
+    cl.n = n;
+    lanes.push_back(cl);
+  }
+
+  // Budgets on a log scale from just above the floor P-state to just below P15
+  const double levels[] = {0.25, 0.35, 0.5, 0.7, 1.0};
+  auto pick_level = [&](double now) {
+    for (;;) {
+      double next = levels[rng() % 5];
+      if (next != now && next <= 2.0 * now && next >= 0.5 * now) return next;
+    }
+  };
+  auto budget_for = [&](const Lane &lane, double level, double place) {
+    double low = need_at(lane, level, floor_pstate) * 1.06, high = need_at(lane, level, 15) * 0.985;
+    return static_cast<uint32_t>(low * std::pow(high / low, place));
+  };
+  auto pick_place = [&]() {
+    double draw = uniform(0, 1);
+    if (draw < 0.2) return uniform(0.0, 0.05);  // near the floor
+    if (draw < 0.4) return uniform(0.95, 1.0);  // just below the need at P15
+    return uniform(0.05, 0.95);
+  };
+
+  struct Step {
+    uint64_t at;
+    double level;
+    double place;  // of the budget between floor and top, or negative to keep the budget
+  };
+  std::vector<std::vector<Step>> plans(lanes.size());
+  uint64_t start = bench.first_sync + us(40);
+  uint64_t finish = 0;
+  for (size_t k = 0; k < lanes.size(); k++) {
+    double level = levels[rng() % 5];
+    std::vector<Step> &plan = plans[k];
+    plan.push_back({start, level, pick_place()});
+    uint64_t at = start + us(500);
+    lanes[k].first_step = at;
+    for (int pair = 0; pair < 2; pair++) {
+      uint64_t gap = us(uniform(10, 200));
+      int kind = static_cast<int>(rng() % 4);
+      double level_a = level, level_b = level;
+      double place_a = -1, place_b = pick_place();
+      if (kind == 0) {  // budget cut or raise, then another
+        place_a = pick_place();
+      } else if (kind == 1) {  // load step, then a budget step
+        level_a = level_b = pick_level(level);
+      } else if (kind == 2) {  // budget step, then a load step under that budget
+        place_a = pick_place();
+        place_b = -1;
+        level_b = pick_level(level);
+      } else {  // two load steps with a budget step at the second
+        level_a = pick_level(level);
+        level_b = pick_level(level_a);
+      }
+      plan.push_back({at, level_a, place_a});
+      plan.push_back({at + gap, level_b, place_b});
+      level = level_b;
+      at += gap + us(uniform(550, 620));
+    }
+    finish = std::max(finish, at);
+  }
+
+  // Steps, and a sample of every campaign lane each microsecond
+  std::vector<size_t> next_step(lanes.size(), 0);
+  bench.run(start);
+  uint64_t window_end = bench.cycle;
+  bench.before = [&](uint64_t cycle) {
+    for (size_t k = 0; k < lanes.size(); k++) {
+      Lane &lane = bench.lane(lanes[k].n);
+      while (next_step[k] < plans[k].size() && plans[k][next_step[k]].at <= cycle) {
+        const Step &step = plans[k][next_step[k]++];
+        if (lanes[k].levels.empty() || lanes[k].levels.back() != step.level) {
+          lane.activity.set_level(step.level, 120);
+          lanes[k].levels.push_back(step.level);
+        }
+        if (step.place < 0) continue;
+        // A borrower asks for the request when capped, so its allocation lies that far below
+        uint32_t budget = budget_for(lane, step.level, step.place);
+        lane.send_budget(borrowing && lanes[k].n == 1 ? budget - std::min(budget, request) : budget);
+      }
+    }
+    if (cycle < window_end + kWindowCycles) return;
+    window_end = cycle;
+    for (size_t k = 0; k < lanes.size(); k++) {
+      Lane &lane = bench.lane(lanes[k].n);
+      double level = lanes[k].levels.back();
+      lanes[k].samples.push_back({cycle, lane.power_avg_100us(), effective_budget(lane),
+                                  static_cast<int>(lanes[k].levels.size()) - 1,
+                                  need_at(lane, level, floor_pstate), need_at(lane, level, 15)});
+    }
+  };
+  bench.run(finish - start + us(5));
+
+  CampaignResult result;
+  for (const CampaignLane &cl : lanes) campaign_measure(bench, cl, floor_pstate, result);
+  std::string name = std::string("campaign_p") + std::to_string(period) + (borrowing ? "_borrow" : "") +
+                     "_floor" + std::to_string(floor_pstate);
+  bench.metric((name + "_steps_measured").c_str(), result.measured, "count", ">=4");
+  bench.metric((name + "_steps_unreachable").c_str(), result.unreachable, "count", "info");
+  bench.metric((name + "_power_error").c_str(), 100.0 * result.worst_error, "%", "<=3");
+  bench.metric((name + "_pstate_span").c_str(), result.worst_span, "pstates", "<=1");
+  bench.require(result.measured >= 4, "too few campaign steps measured");
+  bench.require(result.worst_error <= 0.03, "100 us average outside 3% of budget after a step");
+  bench.require(result.worst_span <= 1, "sustained oscillation wider than one P-state after a step");
+  return bench.finish();
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2065,6 +2310,10 @@ int main(int argc, char **argv) {
   if (test == "b16_shortest") return test_b16_shortest(bench);
   if (test == "cap_step_p4") return test_cap_step(bench, 4, argc, argv);
   if (test == "cap_step_p64") return test_cap_step(bench, 64, argc, argv);
+  if (test == "cap_campaign")
+    return test_cap_campaign(bench, std::atoi(plusarg(argc, argv, "period", "4").c_str()),
+                             plusarg(argc, argv, "borrow", "0") != "0",
+                             std::atoi(plusarg(argc, argv, "floor", "4").c_str()));
   if (test == "est_accuracy") return test_est_accuracy(bench);
   if (test == "corner_droop_vraise") return test_corner_droop_vraise(bench);
   if (test == "corner_trip_before_fraise") return test_corner_trip_before_fraise(bench);
@@ -2076,9 +2325,9 @@ int main(int argc, char **argv) {
   if (test == "reset_sync_edges") return test_reset_sync_edges(bench);
   if (test == "patch_ctrl_meet") return test_patch_ctrl_meet(bench, plusarg(argc, argv, "cases", "apart"));
   bool trace = plusarg(argc, argv, "trace", "0") != "0";
-  if (test == "borrow_b1") return test_borrow_b1(bench, "b1", 0.8, true, trace);
+  if (test == "borrow_b1") return test_borrow_b1(bench, "b1", 0.8, trace);
   if (test == "borrow_latency")
-    return test_borrow_b1(bench, "latency" + std::to_string(link_delay), 0.7, false, trace);
+    return test_borrow_b1(bench, "latency" + std::to_string(link_delay), 0.7, trace);
   if (test == "borrow_cap_target") return test_borrow_cap_target(bench, trace);
   if (test == "borrow_b1_direct") return test_borrow_b1_direct(bench, trace);
   if (test == "borrow_b1_settled") return test_borrow_b1_settled(bench, trace);
