@@ -279,15 +279,6 @@ CapBound cap_bound(const CapConfig &config, uint32_t budget, uint32_t p100) {
   return bound;
 }
 
-double cap_step_double(double &integrator, const CapConfig &config, uint32_t budget, uint32_t p100) {
-  double e1 = std::max<double>(budget, 1.0);
-  double relative = std::clamp((double(budget) - double(p100)) / e1, -1.0, 1.0);
-  double scale = 16384.0 * std::ldexp(1.0, -static_cast<int>(config.eshift));
-  integrator = std::clamp(integrator + config.ki * relative * scale, 0.0, double(0xFFFFF));
-  double u = integrator + config.kp * relative * scale;
-  return std::clamp(u, 0.0, double(0xFFFFF)) / 65536.0;
-}
-
 // QUANTIZER
 unsigned quant_bin(int64_t value, const int64_t *edges, int n_edges, int64_t hyst, unsigned bin) {
   unsigned up = 0, dn = 0;

@@ -141,8 +141,6 @@ struct CapBound {
   bool within = true;
 };
 CapBound cap_bound(const CapConfig &config, uint32_t budget, uint32_t p100);
-// Real-valued PI step on the relative error, unquantized, returning the ceiling in P-states
-double cap_step_double(double &integrator, const CapConfig &config, uint32_t budget, uint32_t p100);
 
 struct Bins {
   unsigned util = 0, temp = 0, head = 0;
