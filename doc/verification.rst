@@ -802,7 +802,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        the cycle of a restarting sync and in a boundary with a commit.
        Marked as a known failure (see below).
    * - borrow_b1
-     - Known failure (see below). A capped instance beside an idle lender. Its need is measured
+     - A capped instance beside an idle lender. Its need is measured
        uncapped, then A is set 2.8 W below it with R = 3 W. The first REQ
        must come at the first exchange after the first CAP command and the
        loan must start at that tick. From 300 us on, for 1 ms, the 100 us
@@ -811,10 +811,12 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        telemetry is printed at every decision from the loan on, beside the
        harness's own 100 us average and the steady need of the load.
    * - borrow_b1_direct
-     - Known failure (see below). The set-up of borrow_b1 with borrowing
-       off. The same E (A + 3 W) is written through the mailbox one cap
-       tick after the first CAP command, and the same checks run from
-       300 us after it is in force.
+     - The set-up of borrow_b1 with borrowing off. One cap tick after the
+       first CAP command the budget is raised through the mailbox to A + R
+       or to 1.5% below the power at P15, whichever is lower, so that the
+       cap holds the average just below the top P-state after a cut and a
+       raise 10 us apart. The same checks run from 300 us after the raise
+       is in force.
    * - borrow_b1_settled
      - The case of borrow_b1 from a settled cap.
        The need at P15 is read warm, after 1 ms at load, and A is set

@@ -1375,9 +1375,10 @@ int test_borrow_b1(Bench &bench, const std::string &name, double level, bool tra
   return bench.finish();
 }
 
-// The set-up of borrow_b1 with borrowing off: the same E reaches the borrower through the mailbox
-// one cap tick after its first CAP command, as the loan would, so the released cap meets the
-// same steps
+// The set-up of borrow_b1 with borrowing off: a raise reaches the borrower through the mailbox one
+// cap tick after its first CAP command, as the loan would. The raise goes to A + R or to 1.5% below
+// the need at P15, whichever is lower, so that the cap must hold the average just below the top
+// P-state after a cut and a raise 10 us apart
 int test_borrow_b1_direct(Bench &bench, bool trace) {
   borrow_setup(bench);
   const uint32_t request = 3000;
@@ -1392,8 +1393,10 @@ int test_borrow_b1_direct(Bench &bench, bool trace) {
   }
   bench.run(bench.first_sync + us(400));
   double need = borrower.power_avg_100us();
-  const uint32_t alloc = static_cast<uint32_t>(need) - 2800, raised = alloc + request;
-  std::printf("b1_direct: need %.0f mW uncapped, A %u, then %u\n", need, alloc, raised);
+  const uint32_t alloc = static_cast<uint32_t>(need) - 2800;
+  const uint32_t raised = std::min(alloc + request, static_cast<uint32_t>(0.985 * steady_need(borrower, 15)));
+  std::printf("b1_direct: need %.0f mW uncapped, %.0f mW at P15, A %u, then %u\n", need,
+              steady_need(borrower, 15), alloc, raised);
   borrower.send_budget(alloc);
 
   uint64_t first_cap = 0, raised_at = 0;
