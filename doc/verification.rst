@@ -1114,8 +1114,8 @@ compared for value and tag, and every change for its cycle window.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four harness tests are marked as known failures in the manifest, two from
-the event log and two from borrowing.
+Two harness tests are marked as known failures in the manifest, both from
+the event log.
 
 - droop_latency_log and model_random_log. With the FIFO full and EVT_LO
   reads freeing one slot at a time while events keep arriving, the design
@@ -1128,33 +1128,46 @@ the event log and two from borrowing.
   specification gives no cycle for EVT_OVF after a drop. Commands,
   telemetry, the sequencer ports and every register read agree in both
   runs, and every record agrees in model_random_log.
-Two borrowing tests are marked as known failures. In each the design and
-the model agree in every compared value, so each is a missed check rather
-than a mismatch. The figures were measured by ``make test
-TESTS='borrow_b1'``, and both manifest lines set ``+trace=1``.
 
-- borrow_b1. The uncapped need is read as 37.2 W, so A is 34.4 W and E
-  37.4 W. Once the junction has warmed, the steady need at P15 is 37.8 W,
-  so the cap binds after the loan as well, and in the end it holds the
-  100 us average at 37.25 W (0.4% below E) by alternating P14 and P15.
-  The loan starts 20 us after the budget cut from 60 W, while the cap
-  ceiling is falling to P11. Every lease carries the loan. Before design
-  review R5-2 the lease at 50 us carried none, because the reason was
-  POLICY at T-66 and P100 (29.8 W) was below A - BORROW_HYST.
-  The policy proposes P15 at every decision after 40 us,
-  so the shortfall comes from the cap ceiling. With E just below the need
-  at P15 the error is small, and the integrator rises only on the ticks
-  where the ceiling sets the command, so the ceiling keeps returning to
-  P14 with reason CAP while P100 is below E. The 100 us average is 35.4 W
-  at 330 us (5.3% below E) and stays more than 3% below E until about
-  460 us.
-- borrow_b1_direct. Without borrowing the same sequence of a cut and a
-  raise through the mailbox gives the same slow climb. The average is
-  36.0 W at 300 us (3.7% below the raised budget) and comes within 3% at
-  about 470 us. The miss therefore belongs to the cap loop after two
-  budget steps 10 us apart near the top P-state, not to borrowing, and
-  the released cap_step tests do not reach this case because their
-  budgets sit far below the need at P15.
+Cap target after a cut and a raise
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under the released cap law borrow_b1 and borrow_b1_direct missed the
+target. After a budget cut and, 10 us later, a raise to just below the
+need at P15, the ceiling had fallen to P11, and the integrator rose only on
+the ticks where the ceiling set the command, with a small error near the
+top P-state. The 100 us average stayed more than 3% below the new budget
+until 460 to 470 us after the raise (5.3% and 3.7% below at 300 to
+330 us). The cap law now takes the error relative to the budget and
+integrates at every tick unless a limit holds the command (see the
+interface specification, "Cap controller"), and both tests pass with
+their xfail removed. The figures below are from ``make test
+TESTS='borrow_b1|borrow_b1_direct'``.
+
+- borrow_b1. The uncapped need is read as 37.8 W, so A is 35.0 W and E
+  38.0 W, above the warm need at P15 (37.8 to 37.9 W). The loan starts at
+  the first exchange after the first CAP command, 10 us after the cut, and
+  every lease carries it. The ceiling climbs back from P12 to P15 within
+  60 us, and from 300 us on the 100 us average stays within 0.45% of E with
+  the command at P15.
+- borrow_b1_direct. The raise goes to 37.2 W, 1.5% below the need at P15.
+  The ceiling is back at P15 for most ticks 90 us after the raise, and from
+  300 us on the cap alternates P14 and P15 and holds the 100 us average
+  within 1.63% of the budget, with the command spanning one P-state.
+
+The borrow_b1 set-up no longer reaches the case of the issue by itself:
+the faster climb of the new law lifts the uncapped need read at 400 us from
+37.2 W to 37.8 W, which places E above the warm need. borrow_b1_direct was
+changed for this reason to raise to 1.5% below the need at P15, and the
+campaign below places a fifth of its budgets within the top 5% of the
+range.
+
+Run against the released RTL before the new cap controller was merged, the
+campaign test cap_campaign_p4_all (with the model already on the new law,
+so its comparison failed) measured the plant under the released law, and
+its worst stretch missed the budget by 44%, so the campaign does catch the
+fault that the issue describes.
+
 borrow_b1_settled passes under ``make test TESTS='borrow_b1_settled'``.
 The warm need at P15 is 37.8 W, so A is 35.3 W and E 38.3 W. Capped at A,
 the borrower holds its average 0.2% above A by alternating P14 (reason
