@@ -108,6 +108,42 @@ at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
 
+The cap controller needs three products (the error by the reciprocal of
+the budget's mantissa, then the relative error by KI and by KP) and has one
+multiplier. Each product takes two slots, 16x8 partial products and then
+their sum, and a new product starts every slot, so the chain fits slots 1
+to 9:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Cap controller
+   * - 1
+     - error E - P100; octave and mantissa of max(E, 1)
+   * - 2
+     - error shifted by the octave and saturated to 16 bits; reciprocal
+       table
+   * - 3
+     - partial products of the error and the reciprocal
+   * - 4
+     - relative error, clamped to Q1.14
+   * - 5, 6
+     - KI and KP partial products; top minus integrator
+   * - 6, 7
+     - iterm and pterm, each with the ESHIFT shift after its sum
+   * - 7
+     - integrator add, hold and clamp
+   * - 8
+     - loop output u
+   * - 9
+     - Q4.8 ceiling value, base band and dither
+
+The clamp of the integrator at top compares iterm with top minus the
+integrator, formed in slot 6, so the compare runs beside the add and not
+after it. The saturations of the scaled error and the relative error look
+only at the bits above the result.
+
 Fast path
 ---------
 
