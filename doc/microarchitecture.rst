@@ -367,3 +367,11 @@ Storage
    * - estimator configuration snapshot
      - 32 x 16 + 72
      - flops
+
+The event FIFO's RAM has one port for the writer and for the head record
+that EVT_LO returns. The head sits in a register, or in the RAM's read
+register after a fetch. A pop that leaves an older record in the RAM
+fetches it in the next cycle, and the writer holds in that cycle. EVT_LO
+reads are at least two cycles apart, so the head is always there for the
+next one and no read waits, and which cycles can write depends on pops
+alone.
