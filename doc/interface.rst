@@ -708,40 +708,40 @@ RECIP[m] is round(2^15 / (1 + (2m + 1) / 32)):
    :header-rows: 1
 
    * - m
-     - 0
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 7
-   * - RECIP
+     - RECIP[m]
+     - m
+     - RECIP[m]
+   * - 0
      - 31775
-     - 29959
-     - 28340
-     - 26887
-     - 25575
-     - 24385
-     - 23302
-     - 22310
-   * - m
      - 8
-     - 9
-     - 10
-     - 11
-     - 12
-     - 13
-     - 14
-     - 15
-   * - RECIP
      - 21400
+   * - 1
+     - 29959
+     - 9
      - 20560
+   * - 2
+     - 28340
+     - 10
      - 19784
+   * - 3
+     - 26887
+     - 11
      - 19065
+   * - 4
+     - 25575
+     - 12
      - 18396
+   * - 5
+     - 24385
+     - 13
      - 17772
+   * - 6
+     - 23302
+     - 14
      - 17190
+   * - 7
+     - 22310
+     - 15
      - 16644
 
 The PI step then works in Q4.16 P-states (0x10000 is one P-state):
@@ -768,11 +768,10 @@ the base before this tick:
 * the ceiling becomes min(base + s[8], 15) and dither becomes s[7:0].
 
 The integrator moves at every cap tick, whichever of the cap and the
-policy set the command, except upward while a limit holds the command
-below the ceiling. While the policy holds the command below the ceiling,
-the integrator is kept within one P-state of the command, so a raise of
-the proposal meets a ceiling near the command and not one wound up during
-the ramp. When the ceiling itself sets the command, the reason may read
+policy set the command, except upward while a limit sets it. While the
+policy holds the command below the ceiling, the integrator is kept at most
+one P-state above the command, so a raise of the proposal meets a ceiling
+near the command and not one wound up during the ramp. When the ceiling itself sets the command, the reason may read
 POLICY (the ceiling equals the proposal) and the integrator is not clamped.
 The base band keeps the ceiling on two adjacent P-states while c moves less
 than 3/16 P-state across an integer. On a change of base the ceiling is the
