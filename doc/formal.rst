@@ -44,8 +44,8 @@ Results
 
 These are the figures of one run of the script on an 8-core machine that
 was busy with other jobs. The jobs took 248 s in all. The three evlog rows
-are from a later run of those jobs alone, on a machine far busier, after
-the event log's write rule was added.
+are from a later run of those jobs alone, after the event log's write rule
+was added.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -72,17 +72,17 @@ depth.
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 105 s
+     - 15 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 3 s
+     - 4 s
      - all 4 reached
    * - evlog_drop_rule
      - smtbmc yices
      - k-induction, 3
-     - 96 s
+     - 12 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
