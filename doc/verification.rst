@@ -806,6 +806,8 @@ independently of the model:
   above, and no gate or retention change during a handshake
 - the droop outputs against a level model of the margin codes
 - estimator reads against the fixed-point and double-precision models
+- every cap tick of the model against a double-precision version of the
+  cap error (see "Cap step campaign")
 - instances with the same sync history load their commands in the same
   cycles
 
@@ -918,7 +920,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        the cycle of a restarting sync and in a boundary with a commit.
        Marked as a known failure (see below).
    * - borrow_b1
-     - Known failure (see below). A capped instance beside an idle lender. Its need is measured
+     - A capped instance beside an idle lender. Its need is measured
        uncapped, then A is set 2.8 W below it with R = 3 W. The first REQ
        must come at the first exchange after the first CAP command and the
        loan must start at that tick. From 300 us on, for 1 ms, the 100 us
@@ -927,10 +929,12 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        telemetry is printed at every decision from the loan on, beside the
        harness's own 100 us average and the steady need of the load.
    * - borrow_b1_direct
-     - Known failure (see below). The set-up of borrow_b1 with borrowing
-       off. The same E (A + 3 W) is written through the mailbox one cap
-       tick after the first CAP command, and the same checks run from
-       300 us after it is in force.
+     - The set-up of borrow_b1 with borrowing off. One cap tick after the
+       first CAP command the budget is raised through the mailbox to A + R
+       or to 1.5% below the power at P15, whichever is lower, so that the
+       cap holds the average just below the top P-state after a cut and a
+       raise 10 us apart. The same checks run from 300 us after the raise
+       is in force.
    * - borrow_b1_settled
      - The case of borrow_b1 from a settled cap.
        The need at P15 is read warm, after 1 ms at load, and A is set
@@ -976,7 +980,9 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        a cap tick that is no period boundary. Every lease must end at each
        sync and loans must start again later.
    * - borrow_latency4, borrow_latency2
-     - borrow_b1's exchange with 4 and 2 extra link stages.
+     - borrow_b1's exchange with 4 and 2 extra link stages, at a load of
+       0.7 instead of 0.8, with the same checks of the 100 us average and
+       the command span.
    * - borrow_b3
      - A lender reset after its GRANT, then its allocation lowered below its
        G_out at the tick that starts a lease and inside another lease. Both
@@ -989,6 +995,64 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - borrow_chain_b5
      - A lender whose mailbox was never written, and one with CAP_CFG.EN
        clear, must answer every REQ with a GRANT of 0.
+   * - cap_campaign_p1, cap_campaign_p4, cap_campaign_p64
+     - The cap step campaign (below) at PERIOD 1, 4 and 64. Instance 1
+       borrows from an idle instance 0, and instances 2 and 3 run with
+       borrowing off.
+   * - cap_campaign_p4_all
+     - The campaign at PERIOD 4 on all four instances, borrowing off.
+   * - cap_campaign_floor3
+     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4.
+
+Cap step campaign
+~~~~~~~~~~~~~~~~~
+
+The campaign checks the cap target after budget and load steps. Each
+stepping instance runs a busy cluster whose utilization edges (100 to 700)
+make the policy ask for a raise at every activity level, so that the cap
+sets the command, with a QoS floor at P4 (P3 in cap_campaign_floor3). Its
+plan is drawn from the test's seed:
+
+- a start of 500 us at one activity level and budget, which is not
+  measured because it begins at reset;
+- two pairs of steps, each pair 10 to 200 us apart and followed by 550 to
+  620 us of hold. A pair is two budget steps, a load step then a budget
+  step, a budget step then a load step under that budget, or two load
+  steps with a budget step at the second;
+- activity levels of 0.25, 0.35, 0.5, 0.7 and 1.0 of the full MAC array,
+  where a load step changes the level, and so the power at every P-state,
+  by a factor of 0.5 to 2;
+- budgets placed on a log scale between 1.06 times the power at the floor
+  P-state and 0.985 times the power at P15 for the level in force, a fifth
+  of them within the lowest 5% of that scale and a fifth within the
+  highest 5%.
+
+The power at a P-state is computed by the harness from the activity
+generator's counter mix, the weights, the table and the junction
+temperature of the moment. A borrowing instance gets an allocation R below
+the placed budget, so that its effective budget E with the loan lands on
+it. Every stretch of constant E and activity level that lasts 400 us or
+more, after the start, is measured from 300 us after it begins to its end:
+
+- the harness's own 100 us average of the plant power, sampled every
+  microsecond, must stay within 3% of E;
+- the command must span at most one P-state in every 100 us block.
+
+A stretch is not measured when E lies outside the powers at the floor
+P-state and at P15 at any sample, which can happen after a load step under
+a kept budget. Each stretch prints its level, E, the two bounding powers,
+the worst error and the span, and the test prints the count of measured
+and unreachable stretches and fails with fewer than four measured.
+
+At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
+error in double precision: the exact relative error 16384 (E - P100) /
+max(E, 1), clamped to [-16384, 16383], and KP and KI times it scaled by
+2^-ESHIFT. The fixed-point r of the specification must lie within 3.04% of
+the exact value plus 2 (the reciprocal table is off by at most 3.03%, and
+the two floors by less than one unit each), and each product within the
+same bound times its gain plus 1. Every harness test fails on a tick
+outside the bound and prints the count of ticks and the largest share of
+the allowed slack used.
 
 Results
 ~~~~~~~
@@ -1175,28 +1239,45 @@ the model agree in every compared value, so each is a missed check rather
 than a mismatch. The figures were measured by ``make test
 TESTS='borrow_b1'``, and both manifest lines set ``+trace=1``.
 
-- borrow_b1. The uncapped need is read as 37.2 W, so A is 34.4 W and E
-  37.4 W. Once the junction has warmed, the steady need at P15 is 37.8 W,
-  so the cap binds after the loan as well, and in the end it holds the
-  100 us average at 37.25 W (0.4% below E) by alternating P14 and P15.
-  The loan starts 20 us after the budget cut from 60 W, while the cap
-  ceiling is falling to P11. Every lease carries the loan. Before design
-  review R5-2 the lease at 50 us carried none, because the reason was
-  POLICY at T-66 and P100 (29.8 W) was below A - BORROW_HYST.
-  The policy proposes P15 at every decision after 40 us,
-  so the shortfall comes from the cap ceiling. With E just below the need
-  at P15 the error is small, and the integrator rises only on the ticks
-  where the ceiling sets the command, so the ceiling keeps returning to
-  P14 with reason CAP while P100 is below E. The 100 us average is 35.4 W
-  at 330 us (5.3% below E) and stays more than 3% below E until about
-  460 us.
-- borrow_b1_direct. Without borrowing the same sequence of a cut and a
-  raise through the mailbox gives the same slow climb. The average is
-  36.0 W at 300 us (3.7% below the raised budget) and comes within 3% at
-  about 470 us. The miss therefore belongs to the cap loop after two
-  budget steps 10 us apart near the top P-state, not to borrowing, and
-  the released cap_step tests do not reach this case because their
-  budgets sit far below the need at P15.
+Cap target after a cut and a raise
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under the released cap law borrow_b1 and borrow_b1_direct missed the
+target. After a budget cut and, 10 us later, a raise to just below the
+need at P15, the ceiling had fallen to P11, and the integrator rose only on
+the ticks where the ceiling set the command, with a small error near the
+top P-state. The 100 us average stayed more than 3% below the new budget
+until 460 to 470 us after the raise (5.3% and 3.7% below at 300 to
+330 us). The cap law now takes the error relative to the budget and
+integrates at every tick unless a limit holds the command (see the
+interface specification, "Cap controller"), and both tests pass with
+their xfail removed. The figures below are from ``make test
+TESTS='borrow_b1|borrow_b1_direct'``.
+
+- borrow_b1. The uncapped need is read as 37.8 W, so A is 35.0 W and E
+  38.0 W, above the warm need at P15 (37.8 to 37.9 W). The loan starts at
+  the first exchange after the first CAP command, 10 us after the cut, and
+  every lease carries it. The ceiling climbs back from P12 to P15 within
+  60 us, and from 300 us on the 100 us average stays within 0.45% of E with
+  the command at P15.
+- borrow_b1_direct. The raise goes to 37.2 W, 1.5% below the need at P15.
+  The ceiling is back at P15 for most ticks 90 us after the raise, and from
+  300 us on the cap alternates P14 and P15 and holds the 100 us average
+  within 1.63% of the budget, with the command spanning one P-state.
+
+The borrow_b1 set-up no longer reaches the case of the issue by itself:
+the faster climb of the new law lifts the uncapped need read at 400 us from
+37.2 W to 37.8 W, which places E above the warm need. borrow_b1_direct was
+changed for this reason to raise to 1.5% below the need at P15, and the
+campaign below places a fifth of its budgets within the top 5% of the
+range.
+
+Run against the released RTL before the new cap controller was merged, the
+campaign test cap_campaign_p4_all (with the model already on the new law,
+so its comparison failed) measured the plant under the released law, and
+its worst stretch missed the budget by 44%, so the campaign does catch the
+fault that the issue describes.
+
 borrow_b1_settled passes under ``make test TESTS='borrow_b1_settled'``.
 The warm need at P15 is 37.8 W, so A is 35.3 W and E 38.3 W. Capped at A,
 the borrower holds its average 0.2% above A by alternating P14 (reason
