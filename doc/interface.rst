@@ -857,9 +857,9 @@ ratio is at most maxratio(settled VID) in the sequencer's table. The
 voltage-transition flag is high from the cycle of a VID request to the
 cycle in which its wait ends, both included.
 
-Targets. The sequencer is busy from the start of a transition to its step 8.
-When idle and the command differs from the settled P-state, it starts a
-transition to the command. While busy:
+Targets. A transition is in flight from its start to its step 8. When
+idle and the command differs from the settled P-state, the sequencer starts
+a transition to the command. While a transition is in flight:
 
 * a command below T redirects the transition to the command (REDIRECT,
   data {old T, new T}); a lock wait goes on only if the new ratio is not
@@ -885,7 +885,9 @@ a VID or a ratio is adopted only while idle: first the ratio drops to what
 the new table allows at the settled VID, under the old table, and its lock
 is awaited; then the new table is copied (TABLE_ADOPT); then a transition
 to the command starts, even when the command is the settled P-state. A
-commit that changes neither column is dropped without a transition.
+command change during an adoption waits for that transition, and a lower
+command does not cut the adoption short. A commit that changes neither
+column is dropped without a transition.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
 is P0's (50), the requested VID, both tags, the settled VID and the settled
