@@ -42,8 +42,12 @@ so that no property passes only because its precondition never occurs.
 Results
 -------
 
-These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The jobs took 248 s in all.
+These are the figures of one run of the script on an 8-core machine whose
+load average stood at 23 to 27 from other jobs, so every time is two to six
+times that of a quiet machine. The jobs took 920 s in all. In that run
+``evlog_drop_rule`` reached the script's 300 s limit and counted as a
+failure. Run alone under the same load with a longer limit, it passed in
+485 s. Its time was 148 s on a machine that was less busy.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -60,72 +64,77 @@ depth.
    * - arb_prove
      - smtbmc yices
      - k-induction, 4
-     - 1 s
+     - 2 s
      - pass
    * - arb_cover
      - smtbmc yices
      - cover, 6
-     - 1 s
+     - 2 s
      - all 3 reached
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 14 s
+     - 84 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 1 s
+     - 10 s
      - all 2 reached
    * - evlog_drop_rule
      - smtbmc yices
      - bmc, 8
-     - 148 s
+     - 485 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 6 s
+     - 32 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 4 s
+     - 16 s
      - all 3 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 1 s
+     - 5 s
      - pass
    * - sched_cover
      - smtbmc yices
      - cover, 24
-     - 1 s
+     - 3 s
      - all 2 reached
    * - droop_prove
      - smtbmc yices
      - k-induction, 4
-     - 3 s
+     - 12 s
      - pass
    * - droop_cover
      - smtbmc yices
      - cover, 8
-     - 1 s
+     - 4 s
      - all 2 reached
    * - borrow_prove_direct
      - smtbmc yices
      - k-induction, 3
-     - 17 s
+     - 81 s
      - pass
    * - borrow_prove_long
      - smtbmc yices
      - k-induction, 3
-     - 22 s
+     - 133 s
      - pass
+   * - borrow_restart_apart
+     - smtbmc yices
+     - bmc, 72
+     - 173 s
+     - counterexample at step 70, expected
    * - borrow_cover
      - smtbmc yices
      - cover, 74
-     - 28 s
+     - 63 s
      - all 5 reached
 
 No unit has a size parameter, so
@@ -454,15 +463,23 @@ adoption, a queue shift that loses order, a write into a full FIFO and a
 wrong head load). Every fault ended the proof without a
 pass.
 
-The borrowing pair was run the same way against seven faults: a G_out
+The borrowing pair was run the same way against eight faults: a G_out
 recorded at half the GRANT, a borrower that also grants, a restart that
 does not abandon the exchange, a cap tick that forms E from the old lease,
-a tag one lower, an E that wraps below 0 instead of clamping, and a G_in
-not clamped to R. Every one failed ``prove_direct`` in its induction step,
-because the base case reaches only 3 cycles, and every one failed
-``tb_borrow_pair`` with seed 1 in Verilator. In three of them the unit's
-own assertions fired first. With those left out (``SYNTHESIS`` defined),
-the pair checker stopped the run as well.
+a tag one lower, an E that wraps below 0 instead of clamping, a G_in not
+clamped to R, and an exchange started without a sync since reset. With the
+schedule of each instance its own, seven of them failed ``prove_direct`` in
+its induction step, because the base case reaches only 3 cycles. The G_in
+that is not clamped to R passed it. Inside the pair a lender never grants
+more than the R it received, so the clamp binds only on a GRANT from an
+outer side, which the bound counts as budget received. That fault and the
+exchange without a sync were run in ``tb_borrow_pair`` (seeds 1 and 2, in
+Verilator) and both failed, the first by the unit's own assertion on a
+GRANT from an outer side and the second by the pair checker's helpers. The
+first seven faults were run in ``tb_borrow_pair`` with seed 1 before the
+schedules were split, and every one failed there. In three of them the
+unit's own assertions fired first. With those left out (``SYNTHESIS``
+defined), the pair checker stopped the run as well.
 
 Simulation twins
 ----------------
