@@ -308,6 +308,8 @@ struct Bench {
       total.events += t.events;
       total.sequencer_events += t.sequencer_events;
       total.event_mismatches += t.event_mismatches;
+      total.overflow_records += t.overflow_records;
+      total.events_dropped += t.events_dropped;
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit), "
@@ -329,8 +331,10 @@ struct Bench {
                 count(total.reg_requests), count(total.fll_requests), count(total.gate_changes),
                 count(total.settled_changes), count(total.sequencer_steps),
                 count(total.sequencer_mismatches));
-    std::printf("model: %llu event records compared (%llu from the sequencer), %llu mismatches\n",
-                count(total.events), count(total.sequencer_events), count(total.event_mismatches));
+    std::printf("model: %llu event records compared (%llu from the sequencer, %llu OVERFLOW records "
+                "counting %llu dropped events), %llu mismatches\n",
+                count(total.events), count(total.sequencer_events), count(total.overflow_records),
+                count(total.events_dropped), count(total.event_mismatches));
     uint64_t requests = 0, grants = 0, accepted = 0, dropped = 0, leases = 0, link_cycles = 0;
     for (auto &lane : lanes) {
       link_cycles += lane->model_tally().link_cycles;

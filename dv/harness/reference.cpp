@@ -171,6 +171,10 @@ void Reference::compare_apb(const Inputs &in, const Outputs &out,
     unsigned code = (out.prdata >> 16) & 0xFF;
     tally_.lease_records += code == ALB_EVT_LEASE;
     tally_.link_err_records += code == ALB_EVT_LINK_ERR;
+    if (code == ALB_EVT_OVERFLOW) {
+      tally_.overflow_records++;
+      tally_.events_dropped += out.prdata & 0xFFFF;
+    }
   }
   if (addr == ALB_EVT_LO || addr == ALB_EVT_HI) {
     std::vector<alb::Finding> found;

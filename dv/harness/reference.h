@@ -31,6 +31,8 @@ struct ModelTally {
   uint64_t events = 0;            // event records popped and compared
   uint64_t sequencer_events = 0;  // of which sequencer records
   uint64_t event_mismatches = 0;
+  uint64_t overflow_records = 0;  // OVERFLOW records read, and the drops they count
+  uint64_t events_dropped = 0;
   uint64_t drains = 0;            // logs read until empty with nothing predicted left
   uint64_t link_cycles = 0;       // cycles of o_link_w and o_link_e compared, per side
   uint64_t lease_records = 0;     // LEASE and LINK_ERR records read from the design's log
