@@ -511,7 +511,9 @@ uint32_t Model::live_word(uint32_t &mask) const {
 // step of that cycle decides whether it is taken or dropped.
 void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits) {
   status_set_ |= status_bits;
-  stamped_.push_back({source, EventRecord{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF}});
+  EventRecord record{ts & 0xFFFFFFFFFFull, code, data & 0xFFFF};
+  record.any_data = code == ALB_EVT_CRC_FAIL && !crc_known_;
+  stamped_.push_back({source, record});
 }
 
 // APB
@@ -1663,7 +1665,7 @@ void LogChecker::read_lo(const Model &model, uint32_t lo, std::vector<Finding> &
     found.push_back({text, e.code, code});
     return;
   }
-  if (data != e.data) {
+  if (data != e.data && !e.any_data) {
     std::snprintf(text, sizeof(text), "event 0x%02x data", e.code);
     found.push_back({text, e.data, data});
   }

@@ -231,6 +231,7 @@ struct EventRecord {
   uint64_t ts;
   unsigned code;
   unsigned data;
+  bool any_data = false;  // CRC_FAIL of a bank not loaded in full since reset, whose CRC is unknown
   uint32_t low() const { return static_cast<uint32_t>(((ts & 0xFF) << 24) | ((code & 0xFF) << 16) | (data & 0xFFFF)); }
   uint32_t high() const { return static_cast<uint32_t>((ts >> 8) & 0xFFFFFFFFu); }
 };
