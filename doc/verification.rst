@@ -986,6 +986,36 @@ cycle window.
      - 24
      - 40 (28)
 
+With the exact sequencer and event-log comparison, the four runs that keep
+the log full while it is read back gave these figures (harness built by
+Verilator, manifest seeds). Every sequencer port was compared in every
+cycle and every record in FIFO order, with no mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Test
+     - Regulator / FLL requests
+     - Event records (sequencer)
+     - OVERFLOW records (drops counted)
+   * - droop_latency
+     - 989 / 816
+     - 34,490 (1,000)
+     - 2,568 (35,198)
+   * - droop_latency_log
+     - 995 / 844
+     - 34,637 (988)
+     - 2,570 (35,038)
+   * - model_random
+     - 830 / 685
+     - 31,467 (615)
+     - 725 (18,268)
+   * - model_random_log
+     - 1,283 / 1,030
+     - 31,499 (929)
+     - 633 (18,063)
+
 Known failures
 ~~~~~~~~~~~~~~
 
