@@ -502,13 +502,11 @@ in which they are due:
 - the boot: the P0 ratio request in the first cycle after reset and every
   step after it.
 
-A command that falls in the cycle in which step 8 is taken completes the
-transition, and the next one starts from idle. A table commit makes an
-adoption pending from B+2 and runs after a transition in flight. A commit
-that changes no VID or ratio is dropped in the first idle cycle. Sequencer
-records take FIFO slots and meet full pending queues like every other
-source, so a record of any source is in the same place in the model's log
-as in the design's.
+Sequencer records take FIFO slots and meet full pending queues like every
+other source, so a record of any source is in the same place in the
+model's log as in the design's. A missing or extra sequencer record
+therefore fails at the read of its slot, not only where it changes a
+count.
 
 Decisions where the specification is open
 -----------------------------------------
