@@ -683,13 +683,11 @@ in which they are due:
 - the boot: the P0 ratio request in the first cycle after reset and every
   step after it.
 
-A command that falls in the cycle in which step 8 is taken completes the
-transition, and the next one starts from idle. A table commit makes an
-adoption pending from B+2 and runs after a transition in flight. A commit
-that changes no VID or ratio is dropped in the first idle cycle. Sequencer
-records take FIFO slots and meet full pending queues like every other
-source, so a record of any source is in the same place in the model's log
-as in the design's.
+Sequencer records take FIFO slots and meet full pending queues like every
+other source, so a record of any source is in the same place in the
+model's log as in the design's. A missing or extra sequencer record
+therefore fails at the read of its slot, not only where it changes a
+count.
 
 Decisions where the specification is open
 -----------------------------------------
@@ -1230,6 +1228,36 @@ cycle window.
      - 8
      - 24
      - 40 (28)
+
+With the exact sequencer and event-log comparison, the four runs that keep
+the log full while it is read back gave these figures (harness built by
+Verilator, manifest seeds). Every sequencer port was compared in every
+cycle and every record in FIFO order, with no mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Test
+     - Regulator / FLL requests
+     - Event records (sequencer)
+     - OVERFLOW records (drops counted)
+   * - droop_latency
+     - 989 / 816
+     - 34,490 (1,000)
+     - 2,568 (35,198)
+   * - droop_latency_log
+     - 995 / 844
+     - 34,637 (988)
+     - 2,570 (35,038)
+   * - model_random
+     - 830 / 685
+     - 31,467 (615)
+     - 725 (18,268)
+   * - model_random_log
+     - 1,283 / 1,030
+     - 31,499 (929)
+     - 633 (18,063)
 
 Known failures
 ~~~~~~~~~~~~~~
