@@ -111,8 +111,8 @@ is passed to the test runner and may also come from ``MUTANT_SIMS``):
    once to ``build/mutants/base/``. Every mutant is copied from this
    snapshot, so edits that land in the work tree during a run cannot change
    the testbench under a mutant.
-#. Each distinct test of the table runs on the snapshot. A row whose test
-   fails there is reported as not run.
+#. Each distinct test of the table runs on the snapshot, several side by
+   side. A row whose test fails there is reported as not run.
 #. Each row gets a fresh copy. The old text must still be on the recorded
    line. If it has moved and occurs exactly once in the file, the copy is
    changed there and the new line number is reported. Otherwise the row is
@@ -125,7 +125,14 @@ is passed to the test runner and may also come from ``MUTANT_SIMS``):
    limit itself gives a time-out, which counts as not run.
 #. A survivor that has a proof in ``formal/mutants/<ID>/<ID>.eqy`` is
    handed to eqy, with the snapshot's unchanged RTL as gold and the
-   mutant's copy as gate. A passing proof makes the row equivalent.
+   mutant's copy as gate. A passing proof makes the row equivalent. Such a
+   row is expected to survive, so its proof starts together with its test
+   and the rows with a proof start before the others. The proof's result
+   counts only when the test passes.
+
+The rows run side by side, as many as ``--jobs`` (``MUTANT_JOBS`` in
+``make mutants``, the number of cores by default; CI uses three, beside
+its other targets).
 
 The command prints one line per row and a summary, and keeps the results in
 ``build/mutants/results.tsv``. It exits non-zero when a survivor has no

@@ -408,19 +408,24 @@ def build_check(folder, log):
     return command(args, folder, log, 120) == 0
 
 
-def baseline(tests, sims, timeout):
+def baseline(tests, sims, timeout, jobs):
     # Every mutant is copied from this snapshot, never from the work tree, so that
     # edits landing during the run cannot pass for kills.
     folder = BUILD / "base"
     fresh_copy(folder, ROOT)
     built = build_check(folder, folder / "build.log")
-    times = {}
-    for test in sorted(tests):
+
+    def timed(test):
         start = time.time()
         code = command(test_command(test, sims), folder, folder / f"{test}.log", timeout)
-        times[test] = (code == 0, time.time() - start)
-        print(f"base     {test:24} {'pass' if code == 0 else 'FAIL'} "
-              f"({times[test][1]:.0f} s)", flush=True)
+        return test, code == 0, time.time() - start
+
+    times = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, passed, seconds in pool.map(timed, sorted(tests)):
+            times[test] = (passed, seconds)
+            print(f"base     {test:24} {'pass' if passed else 'FAIL'} ({seconds:.0f} s)",
+                  flush=True)
     return built, times
 
 
@@ -442,9 +447,13 @@ def apply_row(row):
     return folder, None, f"moved to line {index + 1}" if moved else ""
 
 
+def proof_config(row):
+    return PROOFS / row["id"] / f"{row['id']}.eqy"
+
+
 def prove(row, timeout):
     """Runs the row's equivalence proof in its copy, with the unchanged RTL as gold."""
-    config = PROOFS / row["id"] / f"{row['id']}.eqy"
+    config = proof_config(row)
     if not config.exists():
         return None
     folder = BUILD / row["id"]
@@ -463,16 +472,23 @@ def run_row(row, sims, timeout, base_built):
 
     if base_built and not build_check(folder, folder / "build.log"):
         return "not built", note
+
+    # A row with a proof is expected to survive its test, so the proof runs beside the test
+    # instead of after it. Its result counts only if the test passes.
+    proof = None
+    if proof_config(row).exists() and not row["waiver"].strip():
+        proof = concurrent.futures.ThreadPoolExecutor(max_workers=1).submit(
+            prove, row, PROOF_TIMEOUT)
     start = time.time()
     code = command(test_command(row["test"], sims), folder, folder / "test.log", timeout)
     seconds = time.time() - start
+    proved = proof.result() if proof else None
     if code is None:
         return "timeout", note
     log = folder / "test.log"
     if code == 0:
         if row["waiver"].strip():
             return "survived", note
-        proved = prove(row, PROOF_TIMEOUT)
         if proved:
             return "equivalent", note
         if proved is False:
@@ -493,7 +509,7 @@ def run(ids, sims, jobs, timeout, keep):
     BUILD.mkdir(parents=True, exist_ok=True)
     started = time.time()
 
-    base_built, times = baseline({row["test"] for row in rows}, sims, timeout)
+    base_built, times = baseline({row["test"] for row in rows}, sims, timeout, jobs)
     results = {}
     pending = []
     for row in rows:
@@ -503,6 +519,8 @@ def run(ids, sims, jobs, timeout, keep):
         else:
             pending.append(row)
 
+    # Rows with a proof take longest, so they start first
+    pending.sort(key=lambda row: not proof_config(row).exists())
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_row, row, sims, timeout, base_built): row for row in pending}
         for future in concurrent.futures.as_completed(futures):
