@@ -714,22 +714,28 @@ tracker derives must match the telemetry of every decision: ``g_in``,
 ``g_out``, ``alloc`` against the harness's own allocation, and the budget
 field against clamp(A - G_out + G_in, 0, 0xFFFFF).
 
-The conservation check runs at every cap tick once the records of that tick
-are in. The sum of the telemetry budget fields must not exceed the sum of
+The conservation check runs at every decision boundary of any instance,
+once the records of that boundary are in, because a mailbox commit can
+change A, and with it E, at any boundary inside a lease. Each instance
+counts with the budgets of its own latest boundary at or before that
+cycle. The sum of the telemetry budget fields must not exceed the sum of
 the budgets that the harness's allocator handed out. An instance whose
-allocation has not come from a transfer since reset counts its handed-out
-budget on both sides, so it drops out of the comparison, and an unwritten
-mailbox never backs a loan. Two excesses are allowed, each exactly:
+allocation has not come from a transfer since reset, or that has been
+reset since its latest boundary, counts its handed-out budget on both
+sides, so it drops out of the comparison, and an unwritten mailbox never
+backs a loan. Two excesses are allowed, each exactly:
 
-- the G_out that a lender sent for the lease starting at this tick and then
-  lost to a reset
-- G_out - A for a lender whose allocation at this tick is below its G_out
+- the G_out of the leases that a lender lost to a reset: the lease in force
+  from the reset to the cap tick that ends it, and a lease whose GRANT was
+  sent before the reset from its own tick to the tick after
+- G_out - A for a lender whose allocation at this boundary is below the
+  G_out of the lease in force
 
-Any other excess fails the test with the tick and the three sums. Each test
-prints how many cap ticks were checked, how many were skipped because a
-decision was abandoned, and the largest accounted excess. The check sees
-the budgets of cap ticks only, so an excess inside a lease (a lender reset
-after T) is not measured, only that it has gone by the next tick.
+Any other excess fails the test with the boundary and the three sums. Each
+test prints how many boundaries were checked, how many were skipped
+because an instance's latest boundary showed no budgets (a decision
+abandoned by a restarting sync, or cut off by a reset before its
+telemetry), and the largest accounted excess.
 
 Harness tests
 ~~~~~~~~~~~~~

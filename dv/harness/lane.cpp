@@ -133,6 +133,18 @@ double Lane::power_avg_100us() const {
   return power_sum_ / n;
 }
 
+void Lane::record_budget(const BudgetRecord &record) {
+  budget_records.push_back(record);
+  while (budget_records.size() > 16) budget_records.pop_front();
+}
+
+const BudgetRecord *Lane::budget_record_at(uint64_t cycle) const {
+  const BudgetRecord *latest = nullptr;
+  for (const BudgetRecord &record : budget_records)
+    if (record.cycle <= cycle && (!latest || record.cycle >= latest->cycle)) latest = &record;
+  return latest;
+}
+
 void Lane::reset_state() {
   aligned_ = false;
   period_act_ = 4;
@@ -253,6 +265,11 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
     // A synchronous reset shows from the cycle after its first edge
     bool settled_reset = in_reset_before_;
     in_reset_before_ = true;
+    if (!settled_reset) {
+      for (const Boundary &b : boundaries_)
+        if (cycle <= b.cycle + kCmdSlot + 1) record_budget({b.cycle, BudgetRecord::kUnknown, false, 0, 0, 0});
+      record_budget({cycle, BudgetRecord::kReset, false, 0, 0, 0});
+    }
     if (settled_reset && (out.reg_req || out.fll_req || out.therm_req || out.tel_valid || out.cmd_valid ||
         out.pready || out.budget_ready))
       fail(cycle, "request or ready output high during reset");
@@ -396,7 +413,10 @@ void Lane::track_links(uint64_t cycle, bool gsync, const Outputs &out) {
 void Lane::check_commands(uint64_t cycle, const Outputs &out) {
   bool load_here = false;
   for (Boundary &b : boundaries_) {
-    if (b.abandoned) continue;
+    if (b.abandoned) {
+      if (cycle == b.cycle + kCmdSlot + 1) record_budget({b.cycle, BudgetRecord::kUnknown, false, 0, 0, 0});
+      continue;
+    }
     if (cycle == b.cycle + kCmdSlot) {
       load_here = true;
       loads_checked++;
@@ -444,10 +464,7 @@ void Lane::check_commands(uint64_t cycle, const Outputs &out) {
                       t.g_in, b.lease.in_sum(), t.g_out, b.lease.out_sum());
         fail(cycle, text);
       }
-      if (b.cap) {
-        ticks.push_back({b.cycle, b.transferred, b.budget, t.budget, b.lease.out_sum()});
-        while (ticks.size() > 16) ticks.pop_front();
-      }
+      record_budget({b.cycle, BudgetRecord::kBoundary, b.transferred, b.budget, t.budget, b.lease.out_sum()});
     }
   }
 

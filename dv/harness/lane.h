@@ -59,13 +59,16 @@ struct Boundary {
   Lease lease;               // lease in force from B, from the link traffic
 };
 
-// Budgets of a cap tick, for the conservation check
-struct TickRecord {
+// Budgets of a decision boundary, for the conservation check. A reset record marks the start of a
+// reset, and an unknown one a boundary whose budgets were never shown (abandoned, or cut by a reset).
+struct BudgetRecord {
+  enum Kind { kBoundary, kUnknown, kReset };
   uint64_t cycle;
+  Kind kind;
   bool transferred;
-  uint32_t alloc;     // handed out by the harness and committed at the tick
+  uint32_t alloc;      // handed out by the harness and committed at the boundary
   uint32_t effective;  // telemetry budget field
-  uint32_t lent;       // G_out of the new lease, from the link traffic
+  uint32_t lent;       // G_out of the lease in force from the boundary, from the link traffic
 };
 
 struct EstResult {
@@ -145,7 +148,8 @@ class Lane {
   LeaseTracker &leases() { return lease_tracker_; }
   bool synced() const { return synced_; }
   bool transferred() const { return budget_transferred_; }
-  std::deque<TickRecord> ticks;
+  std::deque<BudgetRecord> budget_records;
+  const BudgetRecord *budget_record_at(uint64_t cycle) const;  // latest at or before the cycle
   bool model_sequencer_busy() const { return reference_.model().sequencer_busy(); }
 
   // PLANTS
@@ -183,6 +187,7 @@ class Lane {
   void start_patch_load();
   void poll_patch();
   void reset_state();
+  void record_budget(const BudgetRecord &record);
   void drain_read();
   DroopModel::Flag transition_flag(uint64_t cycle) const;
   const EstResult *est_visible(uint64_t cycle) const;

@@ -35,8 +35,9 @@ void LeaseTracker::step(const LinkCycle &now, std::vector<std::string> &errors) 
 
   // Reset clears the lease, the exchange and the counters
   if (now.rst) {
+    if (lease_.out_sum()) lost.push_back({c, lease_start_ + kCapTickCycles, lease_.out_sum()});
     uint32_t sent = exchange_.open ? exchange_.grant_out[0] + exchange_.grant_out[1] : 0;
-    if (sent) lost.push_back({exchange_.tick, sent});
+    if (sent) lost.push_back({exchange_.tick, exchange_.tick + kCapTickCycles, sent});
     exchange_ = Exchange();
     lease_ = Lease();
     synced_ = false;
@@ -147,6 +148,13 @@ void LeaseTracker::check_sent(const LinkCycle &now, std::vector<std::string> &er
   if (c == grant_at && !x.req_sent[0] && !x.req_sent[1])
     for (int s = 0; s < kSides; s++)
       if (x.req_seen[s] && !x.grant_sent[s]) errors.push_back(at_tick(s, c, x.tick, "accepted REQ not answered"));
+}
+
+uint32_t LeaseTracker::lost_at(uint64_t cycle) const {
+  uint32_t sum = 0;
+  for (const Lost &loss : lost)
+    if (cycle >= loss.from && cycle < loss.until) sum += loss.amount;
+  return sum;
 }
 
 void LeaseTracker::judge(uint64_t c, int side, const LinkMsg &m) {

@@ -57,12 +57,14 @@ class LeaseTracker {
   bool exchange_open() const { return exchange_.open; }
   uint64_t exchange_tick() const { return exchange_.tick; }
 
-  // Lent amounts that a reset took away after their GRANT was sent, by the tick of their lease
+  // Lent amounts that a reset took away: the lease in force from the reset, and a lease whose
+  // GRANT was sent from its tick, each to the cap tick that ends it
   struct Lost {
-    uint64_t tick;
+    uint64_t from, until;  // [from, until)
     uint32_t amount;
   };
   std::vector<Lost> lost;
+  uint32_t lost_at(uint64_t cycle) const;
 
   // FIGURES
   uint64_t requests_sent = 0, grants_sent = 0, grants_accepted = 0, leases = 0;

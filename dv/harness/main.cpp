@@ -171,61 +171,66 @@ struct Bench {
   }
   uint64_t alignment_errors = 0;
 
-  // Sum of effective budgets against the sum handed out, at every cap tick once its records are in.
-  // An instance whose A has not come from a transfer since reset counts its handed-out budget on
-  // both sides, so it drops out. The two bounded excesses are allowed exactly: the G_out that a
-  // lender reset took away after its GRANT, and G_out - A of a lender whose allocation fell below
-  // its G_out.
-  static constexpr uint64_t kTickRecordDelay = kCmdSlot + 4;
-  uint64_t ticks_checked = 0, ticks_skipped = 0, ticks_lost_grant = 0, ticks_low_alloc = 0;
+  // Sum of effective budgets against the sum handed out, at every decision boundary of any
+  // instance once its records are in, since the allocation can change at any of them. Each
+  // instance counts with the budgets of its latest boundary at or before that cycle. An instance
+  // whose A has not come from a transfer since reset, or that was reset since, counts its
+  // handed-out budget on both sides, so it drops out. The two bounded excesses are allowed
+  // exactly: the G_out of the leases that a lender reset took away, and G_out - A of a lender
+  // whose allocation fell below its G_out.
+  static constexpr uint64_t kRecordDelay = kCmdSlot + 4;
+  uint64_t boundaries_checked = 0, boundaries_skipped = 0, boundaries_lost_grant = 0;
+  uint64_t boundaries_low_alloc = 0;
   int64_t excess_max = 0;
   uint64_t excess_max_cycle = 0;
   uint64_t conservation_errors = 0;
   bool borrowing = false;
 
   void check_conservation() {
-    if (cycle < kTickRecordDelay) return;
-    uint64_t tick = cycle - kTickRecordDelay;
-    bool any = false, missing = false, counted = false;
+    if (cycle < kRecordDelay) return;
+    uint64_t at = cycle - kRecordDelay;
+    bool boundary = false;
+    for (auto &lane : lanes)
+      for (const BudgetRecord &r : lane->budget_records)
+        if (r.cycle == at && r.kind != BudgetRecord::kReset) boundary = true;
+    if (!boundary) return;
+
+    bool unknown = false, counted = false;
     int64_t effective = 0, handed = 0, lost = 0, low = 0;
-    for (int n = 0; n < kInstances; n++) {
-      Lane &l = *lanes[n];
-      for (const auto &loss : l.leases().lost)
-        if (loss.tick == tick) lost += loss.amount;
-      const TickRecord *record = nullptr;
-      for (const TickRecord &r : l.ticks)
-        if (r.cycle == tick) record = &r;
-      if (record) any = true;
-      if (!l.transferred()) continue;
-      if (!record || !record->transferred) {
-        missing = missing || (record == nullptr && l.aligned());
+    for (auto &lane : lanes) {
+      lost += lane->leases().lost_at(at);
+      const BudgetRecord *record = lane->budget_record_at(at);
+      if (!record || record->kind == BudgetRecord::kReset) continue;
+      if (record->kind == BudgetRecord::kUnknown) {
+        unknown = true;
         continue;
       }
+      if (!record->transferred) continue;
       counted = true;
       effective += record->effective;
       handed += record->alloc;
       if (record->lent > record->alloc) low += record->lent - record->alloc;
     }
-    if (!any || !counted) return;
-    if (missing) {
-      ticks_skipped++;
+    if (!counted) return;
+    if (unknown) {
+      boundaries_skipped++;
       return;
     }
-    ticks_checked++;
+    boundaries_checked++;
     int64_t excess = effective - handed;
-    if (excess > 0 && lost > 0) ticks_lost_grant++;
-    if (excess > 0 && low > 0) ticks_low_alloc++;
+    if (excess > 0 && lost > 0) boundaries_lost_grant++;
+    if (excess > 0 && low > 0) boundaries_low_alloc++;
     if (excess > excess_max) {
       excess_max = excess;
-      excess_max_cycle = tick;
+      excess_max_cycle = at;
     }
     if (excess <= lost + low) return;
     conservation_errors++;
     char text[256];
     std::snprintf(text, sizeof(text),
-                  "conservation at cap tick %llu: sum of E %lld above the %lld handed out by %lld, "
+                  "conservation at boundary %llu: sum of E %lld above the %lld handed out by %lld, "
                   "bounded cases allow %lld (lost grants %lld, allocation below G_out %lld)",
-                  static_cast<unsigned long long>(tick), static_cast<long long>(effective),
+                  static_cast<unsigned long long>(at), static_cast<long long>(effective),
                   static_cast<long long>(handed), static_cast<long long>(excess),
                   static_cast<long long>(lost + low), static_cast<long long>(lost),
                   static_cast<long long>(low));
@@ -345,15 +350,15 @@ struct Bench {
                 "%llu leases with a loan started; %llu link output cycles compared with the model\n",
                 count(requests), count(grants), count(accepted), count(dropped), count(leases),
                 count(link_cycles));
-    std::printf("conservation: %llu cap ticks checked, %llu skipped for a missing record, largest "
-                "excess %lld mW at cycle %llu (accounted: %llu ticks with a lost grant, %llu with "
-                "an allocation below G_out), %llu violations\n",
-                count(ticks_checked), count(ticks_skipped), static_cast<long long>(excess_max),
-                count(excess_max_cycle), count(ticks_lost_grant), count(ticks_low_alloc),
+    std::printf("conservation: %llu decision boundaries checked, %llu skipped for a boundary with no "
+                "budgets shown, largest excess %lld mW at cycle %llu (accounted: %llu boundaries with a "
+                "lost grant, %llu with an allocation below G_out), %llu violations\n",
+                count(boundaries_checked), count(boundaries_skipped), static_cast<long long>(excess_max),
+                count(excess_max_cycle), count(boundaries_lost_grant), count(boundaries_low_alloc),
                 count(conservation_errors));
-    metric("conservation_ticks_checked", static_cast<double>(ticks_checked), "count", ">0");
+    metric("conservation_boundaries_checked", static_cast<double>(boundaries_checked), "count", ">0");
     metric("conservation_excess_max", static_cast<double>(excess_max), "mW", "accounted");
-    if (borrowing) require(ticks_checked > 0, "no cap tick checked for conservation");
+    if (borrowing) require(boundaries_checked > 0, "no decision boundary checked for conservation");
     metric("model_sequencer_requests_compared",
            static_cast<double>(total.reg_requests + total.fll_requests), "count", ">0");
     metric("model_sequencer_mismatches", static_cast<double>(total.sequencer_mismatches), "count", "0");
@@ -1835,7 +1840,7 @@ int test_borrow_reset_each(Bench &bench, int delay) {
   for (int n = 0; n < kInstances; n++) lost += bench.lane(n).leases().lost.size();
   bench.metric("reset_each_lost_grants", static_cast<double>(lost), "count", ">=1");
   bench.require(lost >= 1, "no lender reset after its GRANT");
-  bench.require(bench.ticks_lost_grant >= 1, "bounded case of a lost grant never seen at a cap tick");
+  bench.require(bench.boundaries_lost_grant >= 1, "bounded case of a lost grant never seen at a boundary");
   return bench.finish();
 }
 
@@ -1946,10 +1951,10 @@ int test_borrow_b3(Bench &bench) {
     if (cycle == at(31)) lender.send_budget(30000);
   };
   bench.run(at(34));
-  bench.metric("b3_ticks_lost_grant", static_cast<double>(bench.ticks_lost_grant), "count", ">=1");
-  bench.metric("b3_ticks_low_allocation", static_cast<double>(bench.ticks_low_alloc), "count", ">=1");
-  bench.require(bench.ticks_lost_grant >= 1, "lender reset after GRANT not seen at a cap tick");
-  bench.require(bench.ticks_low_alloc >= 1, "allocation below G_out not seen at a cap tick");
+  bench.metric("b3_boundaries_lost_grant", static_cast<double>(bench.boundaries_lost_grant), "count", ">=1");
+  bench.metric("b3_boundaries_low_allocation", static_cast<double>(bench.boundaries_low_alloc), "count", ">=1");
+  bench.require(bench.boundaries_lost_grant >= 1, "lender reset after GRANT not seen at a boundary");
+  bench.require(bench.boundaries_low_alloc >= 1, "allocation below G_out not seen at a boundary");
   return bench.finish();
 }
 
