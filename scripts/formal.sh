@@ -3,25 +3,27 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 BUILD=build/formal
-JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-300}
+JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-600}
+PARALLEL=${FORMAL_JOBS:-4}
 
-# Job, task and expected result. An xfail group is a known issue, so its counterexample does
-# not fail the run, while an undecided or erroring one still does.
+# Job, task and expected result, longest first, because the jobs run side by side. An xfail
+# group is a known issue, so its counterexample does not fail the run, while an undecided or
+# erroring one still does.
 JOBS=(
-  "arb      prove      pass"
-  "arb      cover      pass"
-  "evlog    prove      pass"
-  "evlog    cover      pass"
   "evlog    drop_rule  pass"
+  "borrow   cover      pass"
+  "borrow   prove_long pass"
+  "borrow   prove_direct pass"
+  "evlog    prove      pass"
   "dvfs     prove      pass"
   "dvfs     cover      pass"
+  "droop    prove      pass"
+  "evlog    cover      pass"
+  "arb      prove      pass"
+  "arb      cover      pass"
   "sched    prove      pass"
   "sched    cover      pass"
-  "droop    prove      pass"
   "droop    cover      pass"
-  "borrow   prove_direct pass"
-  "borrow   prove_long pass"
-  "borrow   cover      pass"
 )
 
 command -v sby >/dev/null || { echo "formal: sby not found"; echo "0 passed, 1 failed"; exit 1; }
@@ -54,19 +56,40 @@ sby_option() {
     END { print best }' "$file"
 }
 
+job_name() {
+  if [[ $2 == - ]]; then echo "$1"; else echo "$1_$2"; fi
+}
+
+# One proof job. Its exit code and time go to NAME.result for the report below.
+run_job() {
+  local job=$1 task=$2 name
+  name=$(job_name "$job" "$task")
+  local task_args=()
+  [[ $task == - ]] || task_args=("$task")
+  local start rc
+  start=$(date +%s)
+  timeout "$JOB_TIMEOUT" sby -f "formal/$job/$job.sby" -d "$BUILD/$name" "${task_args[@]}" \
+    >"$BUILD/$name.log" 2>&1
+  rc=$?
+  echo "$rc $(($(date +%s) - start))" >"$BUILD/$name.result"
+}
+
+start_all=$(date +%s)
+for entry in "${JOBS[@]}"; do
+  read -r job task expect <<<"$entry"
+  rm -f "$BUILD/$(job_name "$job" "$task").result"
+  while (($(jobs -rp | wc -l) >= PARALLEL)); do wait -n; done
+  run_job "$job" "$task" &
+done
+wait
+
 passed=0
 failed=0
 
 for entry in "${JOBS[@]}"; do
   read -r job task expect <<<"$entry"
   sby_file=formal/$job/$job.sby
-  if [[ $task == - ]]; then
-    name=$job
-    task_args=()
-  else
-    name=${job}_$task
-    task_args=("$task")
-  fi
+  name=$(job_name "$job" "$task")
 
   mode=$(sby_option "$sby_file" "$task" options mode)
   depth=$(sby_option "$sby_file" "$task" options depth)
@@ -74,13 +97,12 @@ for entry in "${JOBS[@]}"; do
   [[ -n $depth ]] || depth=20
 
   log=$BUILD/$name.log
-  start=$(date +%s)
-  timeout "$JOB_TIMEOUT" sby -f "$sby_file" -d "$BUILD/$name" "${task_args[@]}" >"$log" 2>&1
-  rc=$?
-  seconds=$(($(date +%s) - start))
+  rc=1
+  seconds=0
+  [[ -f $BUILD/$name.result ]] && read -r rc seconds <"$BUILD/$name.result"
 
   # Exit code 0 is a decided pass and 2 a counterexample. Anything else (unknown, error,
-  # timeout) leaves the group undecided.
+  # timeout, no result) leaves the group undecided.
   case $rc in
     0) result=PASS ;;
     2) result=FAIL ;;
@@ -114,5 +136,5 @@ for entry in "${JOBS[@]}"; do
   [[ $status == XFAIL ]] && grep -E 'failed assertion' "$log" | head -n 1 | sed 's/^/    /'
 done
 
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $PARALLEL jobs side by side, $(($(date +%s) - start_all)) s"
 [[ $failed -eq 0 ]]
