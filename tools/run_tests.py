@@ -2,17 +2,29 @@
 """Builds and runs every test listed in dv/**/tests.list under Poppy and Verilator."""
 
 import argparse
-import concurrent.futures
+import hashlib
+import heapq
+import itertools
 import os
+import queue
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "tests"
 PASS_LINE = "TEST PASSED"
+SOURCES = ["rtl", "dv", "formal", "sw"]
+
+# Verilator puts the whole test sequence of tb_top into one coroutine. At -O1 the compiler spends
+# most of the build on that single file, so files above this size are compiled at -O0.
+LARGE_CPP_KIB = 3000
+
+# Expected seconds of a run before any run has been timed, used only to start long runs first
+FIRST_GUESS = {"harness": 300, "tb_top": 40}
 
 
 def parse_manifests(pattern):
@@ -43,14 +55,14 @@ def parse_manifests(pattern):
     return tests
 
 
-def run(command, log, timeout):
+def run(command, log, timeout, cwd=ROOT):
     start = time.time()
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, env=dict(os.environ, PWD=str(ROOT)))
+            result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout, env=dict(os.environ, PWD=str(cwd)))
             code = result.returncode
         except subprocess.TimeoutExpired:
             handle.write(f"\nTIMEOUT after {timeout} s\n")
@@ -62,7 +74,21 @@ def build_key(test):
     return (test["top"], test["filelist"])
 
 
-def verilator_build(key, jobs, coverage):
+# VERILATOR
+def large_file_rule():
+    rule = BUILD / "large_files.mk"
+    rule.parent.mkdir(parents=True, exist_ok=True)
+    rule.write_text(
+        "# Written by tools/run_tests.py\n"
+        f"LARGE := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
+        f"-size +{LARGE_CPP_KIB}k))\n"
+        "$(LARGE): CPPFLAGS += -O0\n"
+        "$(LARGE): VK_PCH_I_FAST = -include $(VM_PREFIX)__pch.h\n"
+        "$(LARGE): VK_PCH_I_SLOW = -include $(VM_PREFIX)__pch.h\n")
+    return rule
+
+
+def verilator_build(key, jobs, coverage, rule):
     top, filelist = key
     harness = top == "harness"
     tag = re.sub(r"[^A-Za-z0-9]", "_", filelist)
@@ -70,13 +96,15 @@ def verilator_build(key, jobs, coverage):
     mdir.mkdir(parents=True, exist_ok=True)
     command = ["verilator", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-j", str(jobs), "-f", filelist, "-Mdir", str(mdir), "-o", "sim",
-               "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique"]
+               "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+               "-MAKEFLAGS", "-f", "-MAKEFLAGS", str(rule)]
     if harness:
         command += ["--cc", "--exe", "--build", "--top-module", "alb_quad"]
     else:
         command += ["--binary", "--timing", "--top-module", top]
+    # Toggle coverage is left out, because the report reads lines, branches and cover points
     if coverage:
-        command += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+        command += ["--coverage-line", "--coverage-user"]
     code, seconds = run(command, mdir / "build.log", 1800)
     return key, code, mdir, seconds
 
@@ -99,13 +127,24 @@ def run_verilator(test, mdir, coverage):
     return result
 
 
-def run_poppy(test):
-    mdir = BUILD / "poppy"
-    mdir.mkdir(parents=True, exist_ok=True)
-    log = mdir / f"{test['name']}.log"
+# POPPY
+def poppy_folder():
+    """Work folder whose links lead back to the sources, so that the file lists resolve and the
+    simulator's scratch folders stay under build/."""
+    folder = BUILD / "poppy" / "work"
+    folder.mkdir(parents=True, exist_ok=True)
+    for name in SOURCES:
+        link = folder / name
+        if not link.is_symlink():
+            link.symlink_to(ROOT / name)
+    return folder
+
+
+def run_poppy(test, folder):
+    log = folder.parent / f"{test['name']}.log"
     command = ["poppy", "sim", "-f", test["filelist"], "--top", test["top"],
                "--seed", str(test["seed"])] + test["plusargs"]
-    code, seconds = run(command, log, 900)
+    code, seconds = run(command, log, 900, cwd=folder)
     return verdict(test, code, log, seconds, "poppy")
 
 
@@ -114,6 +153,65 @@ def verdict(test, code, log, seconds, simulator):
     passed = code == 0 and PASS_LINE in text
     return {"test": test, "simulator": simulator, "passed": passed, "seconds": seconds,
             "log": str(Path(log).relative_to(ROOT))}
+
+
+# RESULTS KEPT BETWEEN RUNS
+def source_stamp():
+    """Hash of every source file, this script and the Verilator version."""
+    digest = hashlib.sha256()
+    files = [path for name in SOURCES for path in (ROOT / name).rglob("*") if path.is_file()]
+    for path in sorted(files + [Path(__file__).resolve()]):
+        digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes() + b"\0")
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    digest.update(version.encode())
+    return digest.hexdigest()
+
+
+def test_key(test):
+    return " ".join([test["name"], test["top"], test["filelist"], str(test["seed"])]
+                    + test["plusargs"])
+
+
+def write_verdicts(results, stamp):
+    lines = [f"stamp {stamp}"]
+    for result in results:
+        if result["simulator"] == "verilator":
+            lines.append("\t".join([test_key(result["test"]), "1" if result["passed"] else "0",
+                                    f"{result['seconds']:.1f}", result["log"]]))
+    (BUILD / "cov" / "verdicts.txt").write_text("\n".join(lines) + "\n")
+
+
+def read_verdicts(stamp):
+    path = BUILD / "cov" / "verdicts.txt"
+    if not path.exists():
+        return {}, "no instrumented run found"
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != f"stamp {stamp}":
+        return {}, "the instrumented run was made from other sources"
+    verdicts = {}
+    for line in lines[1:]:
+        key, passed, seconds, log = line.split("\t")
+        verdicts[key] = (passed == "1", float(seconds), log)
+    return verdicts, ""
+
+
+def read_times():
+    times = {}
+    path = BUILD / "times.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            simulator, name, seconds = line.split()
+            times[(simulator, name)] = float(seconds)
+    return times
+
+
+def write_times(results, times):
+    for result in results:
+        if result["seconds"] > 0:
+            times[(result["simulator"], result["test"]["name"])] = result["seconds"]
+    (BUILD / "times.txt").write_text(
+        "".join(f"{simulator} {name} {seconds:.1f}\n"
+                for (simulator, name), seconds in sorted(times.items())))
 
 
 def write_coverage_index(results, skipped, pattern):
@@ -138,12 +236,49 @@ def write_coverage_index(results, skipped, pattern):
     (BUILD / "cov" / "runs.txt").write_text("\n".join(lines) + "\n")
 
 
+# SCHEDULING
+class Pool:
+    """Worker threads that always take the waiting task with the lowest priority value."""
+
+    def __init__(self, workers):
+        self.waiting = []
+        self.order = itertools.count()
+        self.ready = threading.Condition()
+        for _ in range(workers):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, priority, function, *args):
+        with self.ready:
+            heapq.heappush(self.waiting, (priority, next(self.order), function, args))
+            self.ready.notify()
+
+    def work(self):
+        while True:
+            with self.ready:
+                while not self.waiting:
+                    self.ready.wait()
+                _, _, function, args = heapq.heappop(self.waiting)
+            function(*args)
+
+
+def print_result(result):
+    test = result["test"]
+    state = "PASS" if result["passed"] else "FAIL"
+    if test["xfail"]:
+        state = "XPASS" if result["passed"] else "XFAIL"
+    note = "  (instrumented run)" if result.get("reused") else ""
+    print(f"{state:5} {result['simulator']:9} {test['name']:32} "
+          f"{result['seconds']:6.1f} s  {result['log']}{note}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default=".", help="regular expression on test names")
     parser.add_argument("--sims", default="poppy,verilator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--reuse-coverage", action="store_true",
+                        help="take Verilator results from the instrumented runs of the same sources")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
@@ -158,51 +293,91 @@ def main():
         return 1
 
     sims = args.sims.split(",")
+    use_verilator = "verilator" in sims or args.coverage
+    use_poppy = "poppy" in sims and not args.coverage
+    stamp = source_stamp() if args.coverage or args.reuse_coverage else ""
     results = []
     skipped = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        if "verilator" in sims or args.coverage:
-            keys = sorted({build_key(test) for test in tests})
-            build_jobs = max(1, args.jobs // max(1, len(keys)))
-            builds = list(pool.map(lambda key: verilator_build(key, build_jobs, args.coverage),
-                                   keys))
-            built = {}
-            for key, code, mdir, seconds in builds:
-                print(f"build {key[0]} {key[1]}: {'ok' if code == 0 else 'FAILED'} "
-                      f"({seconds:.0f} s)", flush=True)
-                built[key] = (code, mdir)
-            for test in tests:
-                code, mdir = built[build_key(test)]
-                # The harness is optional for coverage: if it does not build, measure without it
-                if code != 0 and args.coverage and test["top"] == "harness":
-                    if not skipped:
-                        skipped.append(f"harness did not build with coverage, see "
-                                       f"{(mdir / 'build.log').relative_to(ROOT)}; its tests "
-                                       f"are left out")
-                        print(f"note: {skipped[0]}", flush=True)
-                    continue
-                if code != 0:
-                    results.append({"test": test, "simulator": "verilator", "passed": False,
-                                    "seconds": 0, "log": str((mdir / "build.log").relative_to(ROOT))})
-                    continue
-                futures.append(pool.submit(run_verilator, test, mdir, args.coverage))
-        if "poppy" in sims and not args.coverage:
-            for test in tests:
-                if test["top"] != "harness":
-                    futures.append(pool.submit(run_poppy, test))
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            test = result["test"]
-            state = "PASS" if result["passed"] else "FAIL"
-            if test["xfail"]:
-                state = "XPASS" if result["passed"] else "XFAIL"
-            print(f"{state:5} {result['simulator']:9} {test['name']:32} "
-                  f"{result['seconds']:6.1f} s  {result['log']}", flush=True)
+    times = read_times()
+    events = queue.Queue()
+    pool = Pool(args.jobs)
+    outstanding = 0
 
+    def expected(simulator, test):
+        return times.get((simulator, test["name"]), FIRST_GUESS.get(test["top"], 10))
+
+    def submit_run(simulator, test, function, *function_args):
+        nonlocal outstanding
+        outstanding += 1
+        pool.submit((1, -expected(simulator, test)),
+                    lambda: events.put(("run", function(test, *function_args))))
+
+    # Verilator results of the instrumented run stand for a second run of the same build
+    by_key = {}
+    if use_verilator:
+        reused = {}
+        if args.reuse_coverage and not args.coverage:
+            verdicts, why = read_verdicts(stamp)
+            for test in tests:
+                if test_key(test) in verdicts:
+                    passed, seconds, log = verdicts[test_key(test)]
+                    reused[test["name"]] = {"test": test, "simulator": "verilator",
+                                            "passed": passed, "seconds": seconds, "log": log,
+                                            "reused": True}
+            print(f"verilator: {len(reused)} of {len(tests)} results taken from the instrumented "
+                  f"runs of make coverage{', ' + why if why else ''}", flush=True)
+        for result in reused.values():
+            results.append(result)
+            print_result(result)
+        for test in tests:
+            if test["name"] not in reused:
+                by_key.setdefault(build_key(test), []).append(test)
+
+    # Builds first, the ones with the longest runs before the others
+    if by_key:
+        rule = large_file_rule()
+        build_jobs = max(2, args.jobs // 2)
+        for key in sorted(by_key, key=lambda k: -sum(expected("verilator", t) for t in by_key[k])):
+            outstanding += 1
+            pool.submit((0, 0), lambda key=key: events.put(
+                ("build", verilator_build(key, build_jobs, args.coverage, rule))))
+    if use_poppy:
+        folder = poppy_folder()
+        for test in tests:
+            if test["top"] != "harness":
+                submit_run("poppy", test, run_poppy, folder)
+
+    while outstanding:
+        kind, payload = events.get()
+        outstanding -= 1
+        if kind == "run":
+            results.append(payload)
+            print_result(payload)
+            continue
+        key, code, mdir, seconds = payload
+        print(f"build {key[0]} {key[1]}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)",
+              flush=True)
+        for test in by_key[key]:
+            # The harness is optional for coverage: if it does not build, measure without it
+            if code != 0 and args.coverage and test["top"] == "harness":
+                if not skipped:
+                    skipped.append(f"harness did not build with coverage, see "
+                                   f"{(mdir / 'build.log').relative_to(ROOT)}; its tests "
+                                   f"are left out")
+                    print(f"note: {skipped[0]}", flush=True)
+                continue
+            if code != 0:
+                result = {"test": test, "simulator": "verilator", "passed": False, "seconds": 0,
+                          "log": str((mdir / "build.log").relative_to(ROOT))}
+                results.append(result)
+                print_result(result)
+                continue
+            submit_run("verilator", test, run_verilator, mdir, args.coverage)
+
+    write_times([r for r in results if not r.get("reused")], times)
     if args.coverage:
         write_coverage_index(results, skipped, args.filter)
+        write_verdicts(results, stamp)
 
     failed = [r for r in results if not r["passed"] and not r["test"]["xfail"]]
     known = [r for r in results if not r["passed"] and r["test"]["xfail"]]

@@ -5,11 +5,28 @@ GATESYN  ?= gatesyn
 LAYPNR   ?= /usr/local/bin/laypnr
 EQCHECK  ?= eqcheck
 
-TEST_SIMS ?= poppy,verilator
+TEST_SIMS   ?= poppy,verilator
+MUTANT_SIMS ?= poppy
 
-# test: every manifest under both simulators
+# Team tools that CI calls; synth and pnr run outside it
+CI_TOOLS := $(POPPY) $(GATESYN)
+
+define tool_check
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+endef
+
+# test: every manifest under both simulators. With REUSE_COVERAGE set, the Verilator results
+# of make coverage on the same sources stand for the Verilator runs.
 define tool_test
-	python3 tools/run_tests.py --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)')
+	python3 tools/run_tests.py --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)') \
+	  $(if $(REUSE_COVERAGE),--reuse-coverage)
+endef
+
+# mutants: each row's test under the team simulator
+define tool_mutants
+	python3 scripts/mutants.py run --sims $(MUTANT_SIMS) --jobs $(MUTANT_JOBS)
 endef
 
 # elab: no latch, combinational loop, undriven or multiply driven net
