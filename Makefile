@@ -3,10 +3,12 @@
 RTL_SIM_FILES := rtl/alb_pcu_sim.f
 RTL_SYN_FILES := rtl/alb_pcu_syn.f
 TOP           := alb_pcu
+FORMAL_JOBS   ?= 4
+MUTANT_JOBS   ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal coverage mutants synth pnr clean
+.PHONY: all lint test elab formal coverage mutants synth pnr check-tools clean
 
 all: lint test elab
 
@@ -26,10 +28,10 @@ elab:
 	$(tool_elab)
 
 formal:
-	bash scripts/formal.sh
+	FORMAL_JOBS=$(FORMAL_JOBS) bash scripts/formal.sh
 
 mutants:
-	python3 scripts/mutants.py run --sims poppy
+	$(tool_mutants)
 
 coverage:
 	python3 tools/run_tests.py --coverage && python3 scripts/coverage_report.py
@@ -39,6 +41,9 @@ synth:
 
 pnr:
 	$(tool_pnr)
+
+check-tools:
+	$(tool_check)
 
 clean:
 	rm -rf build

@@ -1130,6 +1130,29 @@ decision and the next exchange grants 0. P10 had then reached only 9.8 W
 of its 20 W allocation, so without the reason term it would still lend
 LEND_MAX. It holds its own budget within 1.6%.
 
+Running the tests
+-----------------
+
+``make test`` runs every manifest under both simulators. Verilator builds
+each testbench once per file list and runs every seed from that build. A
+test starts as soon as its own build is done, the longest runs first. The
+other simulator compiles with each run, and its runs start at once.
+``make test TESTS=REGEX`` runs the matching tests only.
+
+CI runs ``make coverage`` before ``make test``. The instrumented Verilator
+runs of ``make coverage`` are the same tests with the same seeds and
+arguments on the same sources, so CI runs ``make test REUSE_COVERAGE=1``,
+which takes each Verilator result from them and runs only the other
+simulator. A reused result is marked "(instrumented run)" in the log, and
+every test still has its line and counts in the closing line. Results are
+matched by a hash of the sources, so after an edit every Verilator run is
+made again.
+
+``.ci/run`` starts ``make formal`` and ``make mutants`` on three jobs each
+and runs ``make lint``, ``make elab``, ``make coverage`` and ``make test``
+beside them. It prints the log and time of every target at the end, with
+the test log last.
+
 Coverage
 --------
 
