@@ -11,7 +11,7 @@ front end. ``bash scripts/formal.sh`` runs every job (this is the body of
 line per property group with its engine, mode and depth. The jobs are
 independent, so four run side by side (``FORMAL_JOBS``; CI uses three,
 beside its other targets), the longest first, and each has a wall-clock
-limit of 600 s (``FORMAL_JOB_TIMEOUT``). The script exits non-zero when a
+limit of 1,200 s (``FORMAL_JOB_TIMEOUT``). The script exits non-zero when a
 group fails, errors, times out or ends undecided.
 
 Structure

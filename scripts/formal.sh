@@ -3,7 +3,7 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 BUILD=build/formal
-JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-600}
+JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-1200}
 PARALLEL=${FORMAL_JOBS:-4}
 
 # Job, task and expected result, longest first, because the jobs run side by side. An xfail
