@@ -9,10 +9,10 @@ under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
 front end. ``bash scripts/formal.sh`` runs every job (this is the body of
 ``make formal``), writes everything under ``build/formal/`` and prints one
 line per property group with its engine, mode and depth. The jobs are
-independent, so four run side by side (``FORMAL_JOBS``; CI uses three,
+independent, so four run side by side (``FORMAL_JOBS``, three in CI
 beside its other targets), the longest first, and each has a wall-clock
-limit of 1,200 s (``FORMAL_JOB_TIMEOUT``). The script exits non-zero when a
-group fails, errors, times out or ends undecided.
+limit of 1,200 s (``FORMAL_JOB_TIMEOUT``). The script exits non-zero when
+a group fails, errors, times out or ends undecided.
 
 Structure
 ---------

@@ -131,7 +131,7 @@ is passed to the test runner and may also come from ``MUTANT_SIMS``):
    counts only when the test passes.
 
 The rows run side by side, as many as ``--jobs`` (``MUTANT_JOBS`` in
-``make mutants``, the number of cores by default; CI uses three, beside
+``make mutants``, by default the number of cores, and three in CI beside
 its other targets).
 
 The command prints one line per row and a summary, and keeps the results in
