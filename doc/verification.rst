@@ -1150,8 +1150,10 @@ made again.
 
 ``.ci/run`` starts ``make formal`` and ``make mutants`` on three jobs each
 and runs ``make lint``, ``make elab``, ``make coverage`` and ``make test``
-beside them. It prints the log and time of every target at the end, with
-the test log last.
+beside them. It prints the log, wall-clock time and processor time of
+every target at the end, with the test log last. The processor time is
+the better figure on a shared machine, because the wall-clock time of a
+target grows with the load that other jobs put on the cores.
 
 Coverage
 --------
