@@ -22,6 +22,8 @@ JOBS=(
   "borrow   prove_direct pass"
   "borrow   prove_long pass"
   "borrow   cover      pass"
+  "hint     prove      pass"
+  "hint     cover      pass"
 )
 
 command -v sby >/dev/null || { echo "formal: sby not found"; echo "0 passed, 1 failed"; exit 1; }
