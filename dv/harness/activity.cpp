@@ -13,6 +13,15 @@ Activity::Activity() {
 }
 
 void Activity::set_level(double level, int ramp_cycles) {
+  // A rise of a sixteenth of the array or more is a launch, hinted ahead when hints are on
+  if (settings_.hints && level - intensity_ >= 1.0 / 16) {
+    pending_ = true;
+    pending_lead_ = -1;
+    pending_level_ = level;
+    pending_ramp_ = ramp_cycles;
+    pending_phase_ = false;
+    return;
+  }
   start_ = intensity_;
   target_ = level;
   ramp_len_ = std::max(1, ramp_cycles);
@@ -25,9 +34,18 @@ void Activity::next_phase(std::mt19937_64 &rng) {
   };
   switch (phase_) {
     case kIdle:
-      phase_ = kLaunch;
       compute_level_ = std::uniform_real_distribution<double>(settings_.compute_min,
                                                               settings_.compute_max)(rng);
+      if (settings_.hints) {
+        pending_ = true;
+        pending_lead_ = -1;
+        pending_level_ = compute_level_;
+        pending_ramp_ = pick(settings_.launch_min, settings_.launch_max);
+        pending_phase_ = true;
+        break;
+      }
+      launches_++;
+      phase_ = kLaunch;
       phase_left_ = pick(settings_.launch_min, settings_.launch_max);
       set_level(compute_level_, phase_left_);
       break;
@@ -47,11 +65,58 @@ void Activity::next_phase(std::mt19937_64 &rng) {
   }
 }
 
-void Activity::step(double ratio_fraction, bool clock_on, std::mt19937_64 &rng) {
-  if (settings_.phases && --phase_left_ <= 0) next_phase(rng);
-  if (!settings_.phases && phase_ == kIdle && target_ > 0.1) phase_ = kCompute;
+void Activity::issue() {
+  issued_ = true;
+  pending_ = false;
+  launches_++;
+  hinted_launches_++;
+  if (pending_phase_) {
+    phase_ = kLaunch;
+    phase_left_ = pending_ramp_;
+  }
+  start_ = intensity_;
+  target_ = pending_level_;
+  ramp_len_ = std::max(1, pending_ramp_);
+  ramp_pos_ = 0;
+}
 
-  if (ramp_pos_ < ramp_len_) ramp_pos_++;
+void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::mt19937_64 &rng) {
+  // Engine cycles that pass in this reference cycle
+  issued_ = false;
+  bool slowed = settings_.stretch_plant && stretched;
+  bool engine_cycle = true;
+  if (slowed) {
+    engine_phase_ = !engine_phase_;
+    engine_cycle = engine_phase_;
+    stretched_cycles_++;
+  } else {
+    engine_phase_ = false;
+  }
+
+  // Pending launch: the hint holds its lead while no engine cycle passes
+  if (pending_) {
+    if (pending_lead_ < 0) {
+      pending_lead_ = std::uniform_int_distribution<int>(settings_.hint_lead_min,
+                                                         settings_.hint_lead_max)(rng);
+      int sixteenths = static_cast<int>(std::lround(16.0 * (pending_level_ - intensity_)));
+      pending_step_ = std::clamp(sixteenths - 1, 0, 15);
+    }
+    hint_.valid = true;
+    hint_.lead = std::min(pending_lead_, 31);
+    hint_.step = pending_step_;
+    if (engine_cycle) {
+      if (pending_lead_ == 0)
+        issue();
+      else
+        pending_lead_--;
+    }
+  } else {
+    hint_.valid = false;
+    if (engine_cycle && settings_.phases && --phase_left_ <= 0) next_phase(rng);
+    if (!settings_.phases && phase_ == kIdle && target_ > 0.1) phase_ = kCompute;
+  }
+
+  if (engine_cycle && ramp_pos_ < ramp_len_) ramp_pos_++;
   intensity_ = start_ + (target_ - start_) * ramp_pos_ / ramp_len_;
 
   std::uniform_real_distribution<double> wobble(-settings_.jitter, settings_.jitter);

@@ -10,6 +10,14 @@ namespace harness {
 // Tensor-cluster activity built from inference phases. The intensity is the
 // fraction of a full MAC array at full frequency; events per reference cycle
 // scale with the cluster frequency and stop while the clock is gated.
+//
+// Plant assumption for clock stretch: a stretched cluster clock runs at half
+// its rate, so one engine cycle passes every second reference cycle. The
+// engine's progress (the lead of a pending hint, the phase counts and a launch
+// ramp) and with it the current ramp slow by that factor. The event rate and
+// the current at a given point of the ramp are kept, because a stretch lasts
+// a few dozen cycles and halving the current would make every droop release
+// a new current step.
 class Activity {
  public:
   enum Phase { kIdle, kLaunch, kCompute, kDrain };
@@ -23,22 +31,43 @@ class Activity {
     int compute_min_cycles = 8000, compute_max_cycles = 80000;
     int drain_min = 400, drain_max = 1600;
     double jitter = 0.03;
+    bool stretch_plant = false;     // the stretch slows the engine
+    bool hints = false;             // a level hint ahead of each launch
+    int hint_lead_min = 12, hint_lead_max = 31;  // engine cycles from the first hint to the issue
+  };
+
+  struct Hint {
+    bool valid = false;
+    int lead = 0;
+    int step = 0;
   };
 
   Activity();
   void configure(const Settings &settings) { settings_ = settings; }
+  void set_hints(bool stretch_plant, bool hints) {
+    settings_.stretch_plant = stretch_plant;
+    settings_.hints = hints;
+  }
 
   // Ramp to a new level over the given cycles (a batch launch when fast)
   void set_level(double level, int ramp_cycles);
 
-  void step(double ratio_fraction, bool clock_on, std::mt19937_64 &rng);
+  // stretched: o_pre_stretch or o_droop_stretch high in this cycle
+  void step(double ratio_fraction, bool clock_on, bool stretched, std::mt19937_64 &rng);
   int inc(int counter) const { return inc_[counter]; }
   double intensity() const { return intensity_; }
-  bool work_pending() const { return phase_ != kIdle || intensity_ > 0.1; }
+  bool work_pending() const { return pending_ || phase_ != kIdle || intensity_ > 0.1; }
   Phase phase() const { return phase_; }
+  const Hint &hint() const { return hint_; }
+  bool issued() const { return issued_; }  // a hinted step issued in this cycle
+  uint64_t launches() const { return launches_; }
+  uint64_t hinted_launches() const { return hinted_launches_; }
+  uint64_t stretched_cycles() const { return stretched_cycles_; }
 
  private:
   void next_phase(std::mt19937_64 &rng);
+  void start_launch(double level, int ramp_cycles, std::mt19937_64 &rng);
+  void issue();
 
   Settings settings_;
   Phase phase_ = kIdle;
@@ -47,6 +76,18 @@ class Activity {
   double start_ = 0.03, target_ = 0.03;
   int ramp_len_ = 1, ramp_pos_ = 1;
   double compute_level_ = 0.8;
+
+  // Launch held behind its hint until the lead has run down in engine cycles
+  bool pending_ = false;
+  int pending_lead_ = 0;  // -1: drawn in the next step
+  int pending_step_ = 0;
+  double pending_level_ = 0;
+  int pending_ramp_ = 1;
+  bool pending_phase_ = false;  // a launch of the phase sequence
+  Hint hint_;
+  bool issued_ = false;
+  bool engine_phase_ = false;
+  uint64_t launches_ = 0, hinted_launches_ = 0, stretched_cycles_ = 0;
   std::array<double, 32> mix_;
   std::array<double, 32> residue_;
   std::array<int, 32> inc_;

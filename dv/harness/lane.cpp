@@ -169,6 +169,9 @@ void Lane::reset_state() {
   prev_gate_ = prev_retain_ = true;
   droop_model_.reset();
   droop_level_prev_ = 0;
+  stretch_prev_ = pre_prev_ = false;
+  hints.entries.clear();
+  hints.pre_cycles.clear();
   stretch_pending_.clear();
   throttle_pending_.clear();
   est_model_.reset();
@@ -203,7 +206,7 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 
   // Cluster activity and margins
   bool clock_on = !out.clk_gate && !out.retain && !rst;
-  activity.step(fll.ratio() / kRatioFull, clock_on, rng_);
+  activity.step(fll.ratio() / kRatioFull, clock_on, out.pre_stretch || out.stretch, rng_);
   double v = regulator.vid() / static_cast<double>(kVidFull);
   double dynamic = 0;
   for (int i = 0; i < kEvents; i++) dynamic += activity.inc(i) * active_.weight[i];
@@ -225,6 +228,9 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   in.fll_lock_tag = fll.lock_tag();
   in.brake = brake_;
   in.work_pend = activity.work_pending();
+  in.hint_valid = activity.hint().valid;
+  in.hint_lead = activity.hint().lead;
+  in.hint_step = activity.hint().step;
   std::uniform_real_distribution<double> coin(0.0, 1.0);
   in.tel_ready = coin(rng_) < tel_ready_rate_;
 
@@ -293,6 +299,7 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   check_limits(cycle, out, in);
   check_sequencer(cycle, out, in);
   check_droop(cycle, out, in);
+  track_hints(cycle, out, in);
   track_estimator(cycle, out, in);
   track_power(in);
 
@@ -682,6 +689,7 @@ void Lane::check_droop(uint64_t cycle, const Outputs &out, const Inputs &in) {
                        droop_model_.raw_level(active_, code, true));
     if (raw >= 1) {
       droop.crossings++;
+      if (pre_prev_) droop.crossings_in_pre++;
       stretch_pending_.push_back(cycle - 1);
       if (raw >= 2) throttle_pending_.push_back(cycle - 1);
     }
@@ -689,6 +697,52 @@ void Lane::check_droop(uint64_t cycle, const Outputs &out, const Inputs &in) {
   droop_level_prev_ = level;
 
   droop_model_.advance(active_, margin_now_, false, transition_flag(cycle));
+}
+
+void Lane::track_hints(uint64_t cycle, const Outputs &out, const Inputs &in) {
+  // Launch span: from the first cycle of its hint to 240 cycles after the issue
+  if (in.hint_valid) launch_open_ = true;
+  if (activity.issued()) {
+    launch_open_ = false;
+    launch_until_ = cycle + 240;
+  }
+  bool at_launch = launch_open_ || cycle <= launch_until_;
+
+  if (out.stretch && !stretch_prev_) hints.entries.push_back({cycle, out.pre_stretch, at_launch});
+  if (out.pre_stretch) hints.pre_cycles.push_back(cycle);
+  stretch_prev_ = out.stretch;
+  pre_prev_ = out.pre_stretch;
+}
+
+void Lane::read_hint_counters() {
+  for (unsigned n = 0; n < ALB_N_HINT_CNT; n++) {
+    read(ALB_HINT_CNT_LO(n), [this, n](uint32_t data, bool error, uint64_t at) {
+      if (error) {
+        fail(at, "PSLVERR on a hint counter read");
+        return;
+      }
+      hints.counters_read++;
+      hints.counter[n] = data;
+      // An entry or stretch cycle in cycle c is counted in a read completed in c + 1 or later
+      uint64_t own = 0;
+      if (n == ALB_HCNT_PRE_CYCLES) {
+        for (uint64_t c : hints.pre_cycles) own += c < at;
+      } else if (n == ALB_HCNT_DROOP_PRE || n == ALB_HCNT_DROOP_BARE) {
+        for (const HintStats::Entry &e : hints.entries)
+          own += e.cycle < at && e.pre == (n == ALB_HCNT_DROOP_PRE);
+      } else {
+        return;
+      }
+      hints.counters_checked++;
+      if (data != own)
+        fail(at, "hint counter " + std::to_string(n) + " reads " + std::to_string(data) +
+                     ", the harness counted " + std::to_string(own) + " from the ports");
+    });
+    read(ALB_HINT_CNT_HI(n), [this, n](uint32_t data, bool error, uint64_t at) {
+      if (error || data != 0)
+        fail(at, "hint counter " + std::to_string(n) + " high word " + std::to_string(data));
+    });
+  }
 }
 
 const EstResult *Lane::est_visible(uint64_t cycle) const {

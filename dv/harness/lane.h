@@ -76,9 +76,28 @@ struct EstResult {
 
 struct DroopStats {
   uint64_t crossings = 0;
+  uint64_t crossings_in_pre = 0;  // crossing cycle with o_pre_stretch high
   uint64_t stretch_measured = 0, throttle_measured = 0;
   int stretch_min = 1 << 30, stretch_max = -1;
   int throttle_min = 1 << 30, throttle_max = -1;
+};
+
+// Droop entries (rises of o_droop_stretch) and stretch cycles since the last reset, from the ports
+struct HintStats {
+  struct Entry {
+    uint64_t cycle;
+    bool pre;     // o_pre_stretch high in the entry cycle
+    bool launch;  // from the first hint of a launch to 240 cycles after its issue
+  };
+  std::vector<Entry> entries;
+  std::vector<uint64_t> pre_cycles;  // cycles with o_pre_stretch high
+  uint64_t counters_read = 0, counters_checked = 0;
+  uint64_t counter[ALB_N_HINT_CNT] = {};  // last values read
+  uint64_t count(bool pre, bool launch_only) const {
+    uint64_t n = 0;
+    for (const Entry &e : entries) n += e.pre == pre && (!launch_only || e.launch);
+    return n;
+  }
 };
 
 class Lane {
@@ -114,6 +133,9 @@ class Lane {
   // Reads EVT_LO until the log and the model's are empty together, then STATUS and EVT_COUNT
   static constexpr int kDrainReads = 600;
   void drain_log();
+  // Reads the eleven hint counters and checks DROOP_PRE, DROOP_BARE and PRE_CYCLES against the
+  // harness's own counts
+  void read_hint_counters();
   bool drain_done() const { return drain_done_; }
   bool apb_idle() const { return apb_.idle(); }
 
@@ -157,6 +179,7 @@ class Lane {
 
   // FIGURES
   DroopStats droop;
+  HintStats hints;
   uint64_t loads_checked = 0, loads_missed = 0, loads_unexpected = 0;
   int load_latency_min = 1 << 30, load_latency_max = -1;
   uint64_t tel_checked = 0;
@@ -179,6 +202,7 @@ class Lane {
   void check_droop(uint64_t cycle, const Outputs &out, const Inputs &in);
   void track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in);
   void track_power(const Inputs &in);
+  void track_hints(uint64_t cycle, const Outputs &out, const Inputs &in);
   void background(uint64_t cycle);
   void start_patch_load();
   void poll_patch();
@@ -262,6 +286,9 @@ class Lane {
     int flag;
   };
   std::deque<DroopTrace> droop_history_;
+  bool stretch_prev_ = false, pre_prev_ = false;
+  bool launch_open_ = false;
+  uint64_t launch_until_ = 0;
 
   // Estimator
   EstimatorModel est_model_;

@@ -35,6 +35,13 @@ struct Bench {
   uint64_t sync_interval = 0;  // cycles, 0 for none after the first
   std::vector<uint64_t> extra_syncs;
 
+  // Issue hints: kHintsNone keeps the released plant and leaves the port idle. kHintsOff and
+  // kHintsOn present a hint ahead of every launch and slow the engine while the clock is
+  // stretched, with HINT_CFG.HINT_EN clear or set.
+  enum HintMode { kHintsNone, kHintsOff, kHintsOn };
+  HintMode hint_mode = kHintsNone;
+  uint32_t hint_cfg = 0, hint_duty = 0;
+
   // Test hooks: before the lanes drive, and after (to override plant answers)
   std::function<void(uint64_t)> before;
   std::function<void(int, uint64_t, const Outputs &, Inputs &)> after;
@@ -83,6 +90,7 @@ struct Bench {
       o.stretch = top->o_droop_stretch[n];
       o.throttle = top->o_droop_throttle[n];
       o.issue_throttle = top->o_issue_throttle[n];
+      o.pre_stretch = top->o_pre_stretch[n];
       o.budget_ready = top->o_budget_ready[n];
       o.tel_valid = top->o_tel_valid[n];
       for (int w = 0; w < kTelWords; w++) o.tel_words[w] = top->o_tel_data[n][w];
@@ -126,13 +134,28 @@ struct Bench {
       top->i_fll_lock_tag[n] = i.fll_lock_tag;
       top->i_pwr_brake[n] = i.brake;
       top->i_work_pend[n] = i.work_pend;
+      top->i_issue_hint[n] = (i.hint_valid ? ALB_HINT_VALID : 0u) |
+                             ((static_cast<uint32_t>(i.hint_lead) & ALB_HINT_LEAD_MASK) << ALB_HINT_LEAD_SHIFT) |
+                             (static_cast<uint32_t>(i.hint_step) & ALB_HINT_STEP_MASK);
       top->i_budget_valid[n] = i.budget_valid;
       top->i_budget[n] = i.budget;
       top->i_tel_ready[n] = i.tel_ready;
     }
   }
 
+  // Applied in the first cycle, after the test's own set-up, so that its activity settings stay
+  void start_hints() {
+    for (auto &lane : lanes) {
+      lane->activity.set_hints(true, true);
+      if (hint_mode == kHintsOff) continue;
+      lane->write_cfg(ALB_HINT_CFG, hint_cfg);
+      lane->write_cfg(ALB_HINT_DUTY, hint_duty);
+      lane->commit();
+    }
+  }
+
   void step() {
+    if (cycle == 0 && hint_mode != kHintsNone) start_hints();
     uint64_t gtime = gtime0 + cycle;
     bool gsync = gsync_at(cycle);
     if (before) before(cycle);
@@ -284,7 +307,67 @@ struct Bench {
     require(run_until(drained, 8 * Lane::kDrainReads), "event log drain did not finish");
   }
 
+  // Counter reads, checked against the harness's own counts, and the launch figures
+  void report_hints() {
+    for (auto &lane : lanes) lane->read_hint_counters();
+    auto idle = [this] {
+      for (auto &lane : lanes)
+        if (!lane->apb_idle()) return false;
+      return true;
+    };
+    require(run_until(idle, 20000), "hint counter reads did not finish");
+    uint64_t counter[ALB_N_HINT_CNT] = {};
+    uint64_t launches = 0, hinted = 0, slowed = 0, crossings_in_pre = 0, read = 0, checked = 0;
+    uint64_t pre = 0, bare = 0, launch_pre = 0, launch_bare = 0;
+    for (auto &lane : lanes) {
+      for (unsigned n = 0; n < ALB_N_HINT_CNT; n++) counter[n] += lane->hints.counter[n];
+      launches += lane->activity.launches();
+      hinted += lane->activity.hinted_launches();
+      slowed += lane->activity.stretched_cycles();
+      crossings_in_pre += lane->droop.crossings_in_pre;
+      read += lane->hints.counters_read;
+      checked += lane->hints.counters_checked;
+      pre += lane->hints.count(true, false);
+      bare += lane->hints.count(false, false);
+      launch_pre += lane->hints.count(true, true);
+      launch_bare += lane->hints.count(false, true);
+    }
+    auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
+    std::printf("hints: %s, %llu launches (%llu issued behind a hint), %llu reference cycles with the "
+                "engine slowed by a stretch\n",
+                hint_mode == kHintsOn ? "HINT_EN set" : "HINT_EN clear", count(launches), count(hinted),
+                count(slowed));
+    std::printf("hints: counters valid %llu taken %llu absorbed %llu late %llu gated %llu p-state %llu "
+                "step %llu clipped %llu, PRE_CYCLES %llu, DROOP_PRE %llu, DROOP_BARE %llu\n",
+                count(counter[0]), count(counter[1]), count(counter[2]), count(counter[3]),
+                count(counter[4]), count(counter[5]), count(counter[6]), count(counter[7]),
+                count(counter[8]), count(counter[9]), count(counter[10]));
+    std::printf("hints: harness count of droop entries %llu with o_pre_stretch high, %llu low; at "
+                "launches %llu high, %llu low; %llu counter reads, %llu checked against the ports\n",
+                count(pre), count(bare), count(launch_pre), count(launch_bare), count(read),
+                count(checked));
+    std::printf("hints: %llu droop crossings with o_pre_stretch high in the crossing cycle\n",
+                count(crossings_in_pre));
+    metric("hint_launches", static_cast<double>(launches), "count", "info");
+    metric("hint_taken", static_cast<double>(counter[ALB_HCNT_TAKEN]), "count", "info");
+    metric("hint_droop_entries_at_launch_pre", static_cast<double>(launch_pre), "count", "measured");
+    metric("hint_droop_entries_at_launch_bare", static_cast<double>(launch_bare), "count", "measured");
+    metric("hint_droop_pre", static_cast<double>(counter[ALB_HCNT_DROOP_PRE]), "count", "measured");
+    metric("hint_droop_bare", static_cast<double>(counter[ALB_HCNT_DROOP_BARE]), "count", "measured");
+    require(checked == 3ull * lanes.size(), "hint counters not all checked against the ports");
+    require(hinted > 0, "no launch was issued behind a hint");
+    if (hint_mode == kHintsOn) require(counter[ALB_HCNT_TAKEN] > 0, "no hint was taken");
+    if (hint_mode == kHintsOff) require(counter[ALB_HCNT_VALID] == 0 && counter[ALB_HCNT_PRE_CYCLES] == 0,
+                                        "hint counted or stretch raised with HINT_EN clear");
+  }
+  uint64_t hint_crossings_in_pre() const {
+    uint64_t n = 0;
+    for (auto &lane : lanes) n += lane->droop.crossings_in_pre;
+    return n;
+  }
+
   int finish() {
+    if (hint_mode != kHintsNone) report_hints();
     drain();
     ModelTally total;
     for (auto &lane : lanes) {
@@ -483,6 +566,11 @@ int test_droop_latency(Bench &bench) {
   bench.require(total.throttle_measured == 0 || (total.throttle_min == 3 && total.throttle_max == 3),
                 "throttle latency not 3");
   bench.require(total.throttle_measured > 100, "too few level-2 crossings");
+  if (bench.hint_mode == Bench::kHintsOn) {
+    uint64_t inside = bench.hint_crossings_in_pre();
+    bench.metric("droop_crossings_in_pre_stretch", static_cast<double>(inside), "count", ">=20");
+    bench.require(inside >= 20, "too few crossings inside a pre-stretch");
+  }
   return bench.finish();
 }
 
@@ -2020,6 +2108,34 @@ int test_borrow_b5(Bench &bench) {
   return bench.finish();
 }
 
+// Batch launches from idle, each behind a level hint, so that droop entries at launches can be
+// counted with HINT_EN set and clear on the same seed. The figure is measured, not a target.
+int test_hint_launch(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.enable_background_apb(true);
+    lane.send_budget(60000);
+    MarginMonitors::Settings margins;
+    margins.step_gain = 18.0;
+    lane.margins.configure(margins);
+    Activity::Settings activity;
+    activity.idle_min = 1000;
+    activity.idle_max = 4000;
+    activity.launch_min = 16;
+    activity.launch_max = 64;
+    activity.compute_min = 0.8;
+    activity.compute_min_cycles = 3000;
+    activity.compute_max_cycles = 10000;
+    activity.drain_min = 400;
+    activity.drain_max = 800;
+    lane.activity.configure(activity);
+  }
+  bench.run(us(1000));
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -2061,6 +2177,19 @@ int main(int argc, char **argv) {
     for (int n = 0; n < kInstances; n++) bench.lane(n).set_log_overflow_open(true);
   }
 
+  std::string hints = plusarg(argc, argv, "hints", "");
+  if (hints == "on" || hints == "off") {
+    bench.hint_mode = hints == "on" ? Bench::kHintsOn : Bench::kHintsOff;
+    // PRE 12, HOLD 32, STEP_MIN 8, PSTATE_MIN 4, DUTY_MAX 120
+    bench.hint_cfg = ALB_HINT_EN | (8u << ALB_HINT_STEP_MIN_SHIFT) | (4u << ALB_HINT_PSTATE_MIN_SHIFT) |
+                     (12u << ALB_HINT_PRE_SHIFT) | (31u << ALB_HINT_HOLD_SHIFT);
+    bench.hint_duty = 120;
+    std::printf("harness: hints presented ahead of launches, HINT_EN %s\n", hints.c_str());
+  } else if (!hints.empty()) {
+    std::printf("TEST FAILED: +hints must be on or off\n");
+    return 2;
+  }
+
   if (test == "droop_latency") return test_droop_latency(bench);
   if (test == "b16_shortest") return test_b16_shortest(bench);
   if (test == "cap_step_p4") return test_cap_step(bench, 4, argc, argv);
@@ -2091,6 +2220,7 @@ int main(int argc, char **argv) {
   if (test == "borrow_b3") return test_borrow_b3(bench);
   if (test == "borrow_b4") return test_borrow_b4(bench);
   if (test == "borrow_b5") return test_borrow_b5(bench);
+  if (test == "hint_launch") return test_hint_launch(bench);
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;

@@ -17,6 +17,7 @@ struct Outputs {
   bool fll_req;
   int fll_ratio, fll_tag;
   bool clk_gate, retain, stretch, throttle;
+  bool pre_stretch;
   int issue_throttle;
   bool budget_ready, tel_valid;
   uint32_t tel_words[kTelWords];
@@ -42,6 +43,8 @@ struct Inputs {
   bool fll_lock = false;
   int fll_lock_tag = 0;
   bool brake = false, work_pend = false;
+  bool hint_valid = false;
+  int hint_lead = 0, hint_step = 0;
   bool budget_valid = false;
   uint32_t budget = 0;
   bool tel_ready = true;

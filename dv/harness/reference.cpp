@@ -28,6 +28,9 @@ void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs
   m.tel_ready = in.tel_ready;
   m.link_w = out.link_w_rx;
   m.link_e = out.link_e_rx;
+  m.issue_hint = (in.hint_valid ? ALB_HINT_VALID : 0u) |
+                 ((static_cast<uint32_t>(in.hint_lead) & ALB_HINT_LEAD_MASK) << ALB_HINT_LEAD_SHIFT) |
+                 (static_cast<uint32_t>(in.hint_step) & ALB_HINT_STEP_MASK);
 
   // APB access phase that completes in this cycle
   m.apb_access = in.psel && in.penable && out.pready;
@@ -96,6 +99,7 @@ void Reference::compare_outputs(const Inputs &in, const Outputs &out,
       {"o_issue_throttle", static_cast<int>(e.issue_throttle), out.issue_throttle},
       {"o_droop_stretch", e.droop_stretch, out.stretch},
       {"o_droop_throttle", e.droop_throttle, out.throttle},
+      {"o_pre_stretch", e.pre_stretch, out.pre_stretch},
       {"o_therm_req", e.therm_req, out.therm_req},
       {"o_budget_ready", e.budget_ready, out.budget_ready},
       {"o_tel_valid", e.tel_valid, out.tel_valid},
