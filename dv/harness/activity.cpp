@@ -13,6 +13,11 @@ Activity::Activity() {
 }
 
 void Activity::set_level(double level, int ramp_cycles) {
+  // A level set during a bubble is the one the relaunch takes
+  if (bubble_left_ > 0) {
+    resume_level_ = level;
+    return;
+  }
   // A rise of a sixteenth of the array or more is a launch, hinted ahead when hints are on
   if (settings_.hints && level - intensity_ >= 1.0 / 16) {
     pending_ = true;
@@ -114,6 +119,18 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
     hint_.valid = false;
     if (engine_cycle && settings_.phases && --phase_left_ <= 0) next_phase(rng);
     if (!settings_.phases && phase_ == kIdle && target_ > 0.1) phase_ = kCompute;
+
+    // Bubble and hinted relaunch of a held level
+    bool relaunch = !settings_.phases && settings_.hints && settings_.relaunch_every > 0;
+    if (relaunch && engine_cycle && bubble_left_ > 0 && --bubble_left_ == 0)
+      set_level(resume_level_, settings_.relaunch_ramp);
+    if (relaunch && engine_cycle && bubble_left_ == 0 && !pending_ && ramp_pos_ == ramp_len_ &&
+        target_ > settings_.idle_level + 0.25 && ++relaunch_left_ >= settings_.relaunch_every) {
+      relaunch_left_ = 0;
+      resume_level_ = target_;
+      bubble_left_ = settings_.relaunch_bubble;
+      start_ = target_ = intensity_ = settings_.idle_level;
+    }
   }
 
   if (engine_cycle && ramp_pos_ < ramp_len_) ramp_pos_++;

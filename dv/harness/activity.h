@@ -34,6 +34,9 @@ class Activity {
     bool stretch_plant = false;     // the stretch slows the engine
     bool hints = false;             // a level hint ahead of each launch
     int hint_lead_min = 12, hint_lead_max = 31;  // engine cycles from the first hint to the issue
+    // Without phases and with hints, a pipeline bubble every relaunch_every engine cycles drops
+    // the array to idle for relaunch_bubble cycles, and a hinted launch takes it back
+    int relaunch_every = 0, relaunch_bubble = 200, relaunch_ramp = 40;
   };
 
   struct Hint {
@@ -44,9 +47,10 @@ class Activity {
 
   Activity();
   void configure(const Settings &settings) { settings_ = settings; }
-  void set_hints(bool stretch_plant, bool hints) {
+  void set_hints(bool stretch_plant, bool hints, int relaunch_every) {
     settings_.stretch_plant = stretch_plant;
     settings_.hints = hints;
+    settings_.relaunch_every = relaunch_every;
   }
 
   // Ramp to a new level over the given cycles (a batch launch when fast)
@@ -87,6 +91,8 @@ class Activity {
   Hint hint_;
   bool issued_ = false;
   bool engine_phase_ = false;
+  int relaunch_left_ = 0, bubble_left_ = 0;
+  double resume_level_ = 0;
   uint64_t launches_ = 0, hinted_launches_ = 0, stretched_cycles_ = 0;
   std::array<double, 32> mix_;
   std::array<double, 32> residue_;

@@ -146,7 +146,7 @@ struct Bench {
   // Applied in the first cycle, after the test's own set-up, so that its activity settings stay
   void start_hints() {
     for (auto &lane : lanes) {
-      lane->activity.set_hints(true, true);
+      lane->activity.set_hints(true, true, 8000);
       if (hint_mode == kHintsOff) continue;
       lane->write_cfg(ALB_HINT_CFG, hint_cfg);
       lane->write_cfg(ALB_HINT_DUTY, hint_duty);

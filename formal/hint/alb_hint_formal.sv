@@ -37,14 +37,6 @@ module alb_hint_formal
     if (init_r) assume (!i_rst_n);
   end
 
-  // PRE LIMIT
-  // Below a lead width of 4 the unit's compare of the lead with PRE + 3 wraps for PRE of 13 to
-  // 15, so PRE stops at 12 here. With leads of at most 7 a PRE of 5 or more already gives the
-  // windows that 13 to 15 give.
-  always_comb begin
-    if (LEAD_W < 4) assume (i_cfg_pre <= HINT_PRE_W'(12));
-  end
-
   // UNIT
   logic                   pre_stretch;
   logic [HINT_DUTY_W-1:0] allow_left;

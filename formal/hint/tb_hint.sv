@@ -3,17 +3,14 @@ module tb_hint;
   import alb_pkg::*;
 
   localparam int HALF_PERIOD = 5;
-  localparam int DEFAULT_CYCLES = 200000;
+  localparam int DEFAULT_CYCLES = 1000000;
   localparam int N_SIZE = 2;
 
-  // Shipped size, then the size of the proof. At the proof size PRE stops at 12, as in the proof,
-  // and DUTY_MAX at 23, because the unit's own allowance assertion wraps from DUTY_MAX 24 on there.
+  // Shipped size, then the size of the proof
   localparam int unsigned ALLOW[N_SIZE] = '{HINT_ALLOW_CYCLES, 12};
   localparam int unsigned LEAD_BITS[N_SIZE] = '{HINT_LEAD_W, 3};
   localparam int unsigned HOLD_BITS[N_SIZE] = '{HINT_HOLD_W, 2};
   localparam int unsigned VEC_BITS[N_SIZE] = '{HINT_VEC_W, 16};
-  localparam int unsigned PRE_TOP[N_SIZE] = '{15, 12};
-  localparam int unsigned DUTY_TOP[N_SIZE] = '{511, 23};
 
   logic clk = 1'b0;
 
@@ -138,8 +135,8 @@ module tb_hint;
         7
     ))
       0: return '0;
-      1: return HINT_DUTY_W'($urandom_range(DUTY_TOP[z]));
-      2: return HINT_DUTY_W'(DUTY_TOP[z]);
+      1: return HINT_DUTY_W'($urandom);
+      2: return HINT_DUTY_W'(ALLOW[z]);
       default: return HINT_DUTY_W'($urandom_range(ALLOW[z] / 2));
     endcase
   endfunction
@@ -148,7 +145,7 @@ module tb_hint;
     drive[z].en         = $urandom_range(7) != 0;
     drive[z].step_min   = HINT_STEP_W'($urandom_range(10));
     drive[z].pstate_min = pstate_t'($urandom_range(8));
-    drive[z].pre        = HINT_PRE_W'($urandom_range(PRE_TOP[z]));
+    drive[z].pre        = HINT_PRE_W'($urandom);
     drive[z].hold_m1    = $urandom_range(hold_max(z));
   endtask
 
