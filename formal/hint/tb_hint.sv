@@ -180,7 +180,7 @@ module tb_hint;
       ))
         0, 1: begin
           mode[z]      = QUIET;
-          mode_left[z] = $urandom_range(200);
+          mode_left[z] = 1 + $urandom_range(200);
         end
         2, 3, 4: begin
           mode[z]            = LEVEL;
@@ -190,7 +190,7 @@ module tb_hint;
         end
         default: begin
           mode[z]      = FLOOD;
-          mode_left[z] = $urandom_range(400);
+          mode_left[z] = 1 + $urandom_range(400);
         end
       endcase
     end
