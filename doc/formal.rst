@@ -1,10 +1,11 @@
 Formal proofs
 =============
 
-Six units carry properties that random simulation hits least often. They
+Seven units carry properties that random simulation hits least often. They
 are the arbiter's command register, the event log, the DVFS sequencer, the
-slot chain of the scheduler, the droop responder and the borrowing unit,
-which is proved as a pair of instances. Each has its own proof job
+slot chain of the scheduler, the droop responder, the borrowing unit,
+which is proved as a pair of instances, and the issue hint unit. Each has
+its own proof job
 under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
 front end. ``bash scripts/formal.sh`` runs every job (this is the body of
 ``make formal``), writes everything under ``build/formal/`` and prints one
@@ -127,12 +128,26 @@ depth.
      - cover, 74
      - 28 s
      - all 5 reached
+   * - hint_prove
+     - abc pdr
+     - pdr, unbounded
+     - 15 s
+     - pass
+   * - hint_cover
+     - smtbmc yices
+     - cover, 16
+     - 9 s
+     - all 5 reached
 
-No unit has a size parameter, so
-every proof runs at the shipped sizes (16 P-states, 10 event sources with
-two-entry queues, a 128-record FIFO, a 1,000-cycle grid and 400-cycle
-windows). The long counters of the scheduler are covered by helper
-invariants rather than by depth.
+The two hint rows come from runs of their two sby tasks on their own,
+with the commands that the script uses, after the rest of the table was
+measured.
+
+Only the hint unit has size parameters, and its proof runs at a reduced
+size (see "Issue hint unit"). Every other proof runs at the shipped sizes
+(16 P-states, 10 event sources with two-entry queues, a 128-record FIFO, a
+1,000-cycle grid and 400-cycle windows). The long counters of the scheduler
+are covered by helper invariants rather than by depth.
 
 Limit arbiter
 -------------
@@ -403,6 +418,69 @@ instance and random messages on the outer links. It fails unless each pair
 reaches a lease in each direction, a lost lease, an excess and a G_out
 above A.
 
+Issue hint unit
+---------------
+
+The checker ``alb_hint_check`` is a judge of its own, written from the
+section "Issue hints" of the interface specification with no view of the
+unit's registers. It takes the unit's inputs and keeps the hint of the
+previous cycle, judges it in the next cycle with the configuration, gate,
+settled P-state and command of that cycle, and charges it one cycle later
+against its own allowance. Its schedule is a vector that shifts every
+cycle, bit k standing for the cycle k ahead, so the judge's stretch in a
+cycle is bit 0. Its allowance windows start at the first cycle out of
+reset, and AL takes the DUTY_MAX of each window's first cycle. A separate
+count, made from ``o_pre_stretch`` alone, adds the stretched cycles of each
+allowance window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_only_window``
+     - ``o_pre_stretch`` is high only in a cycle that lies in the window of a hint the judge took.
+   * - ``f_whole_window``
+     - ``o_pre_stretch`` is high in every cycle of every window the judge took.
+   * - ``f_allow_bound``
+     - The stretched cycles of an allowance window are at most the DUTY_MAX of its first cycle plus the latest window cycle after a charge (60 at the shipped size, 8 at the proof size).
+   * - ``f_allow_left`` and ``f_duty_max``
+     - ``o_allow_left`` equals the judge's AL and ``o_duty_max`` the DUTY_MAX in force, which HINT_STATUS shows.
+
+Because the judge decides from the inputs which hints are taken, the first
+two properties together state that the unit's stretch is the
+specification's in every cycle. The last two are what let the proof close
+without reading the unit's schedule vector. Every input is free in every
+cycle, including the configuration, so DUTY_MAX may change in any cycle
+and not only at a commit. Reset is held in the first cycle and may come
+again at any later cycle.
+
+The proof runs at ALLOW_CYCLES 12, LEAD_W 3 (leads 0 to 7), HOLD_W 2
+(HOLD 1 to 4) and VEC_W 16. PRE keeps its 4 bits and DUTY_MAX its 9, so
+PRE above the largest lead and DUTY_MAX above the window length are both
+in the proof. ``abc pdr`` proves all five properties with no bound. The
+reduced size leaves out leads of 8 to 31 and HOLD of 5 to 32, the 400-cycle
+window and the 48-bit counters, whose values the properties do not read.
+At ALLOW_CYCLES 24, LEAD_W 4, HOLD_W 3 and VEC_W 32, ``abc pdr`` had not
+converged after 15 minutes and ``abc bmc3`` needed 72 s for its first 7
+steps, so that size is not in the job.
+
+The cover task reaches a taken, a clipped and an absorbed hint by step 5, a
+stretch that runs across an allowance window start at step 14, and an
+allowance window with more stretched cycles than its DUTY_MAX plus one at
+step 15.
+
+The simulation twin ``tb_hint`` drives one unit at the shipped size and one
+at the proof size, each with its own judge, for 1,000,000 cycles. Its
+stimulus alternates quiet spells, level hints that count down to an issue
+and hold their lead in random cycles, and floods of random hints, with
+resets of 1 to 4 cycles every 500 to 5,000 cycles, configuration changes,
+DUTY_MAX changed in any cycle and random gate, settled P-state, command
+and droop level. It fails unless each unit reaches a taken, a clipped and
+an absorbed hint, a stretch across a window start and a window above its
+DUTY_MAX.
+
 Checking the checkers
 ---------------------
 
@@ -437,6 +515,8 @@ their binds. The file lists are:
   unit testbench of its unit.
 * ``formal/sim_borrow.f`` builds ``tb_borrow_pair`` with the pair checker,
   run as ``formal_chk_borrow_s1`` and ``formal_chk_borrow_s2``.
+* ``formal/sim_hint.f`` builds ``tb_hint`` with the hint judge, run as
+  ``formal_chk_hint_s1`` and ``formal_chk_hint_s2``.
 
 In simulation the event log tracks an event whenever ``i_gtime[3:0]`` is 5,
 from the source given by ``i_gtime[6:4]``. The RAM-word helper is off
@@ -446,7 +526,10 @@ With the checkers bound, all 21 DVFS and 4 droop unit tests passed in both
 simulators, and so did the top-level tests e2e (seeds 1 and 3),
 reset_midtraffic, evt_burst and resync. No checker message was raised in
 any of these runs. ``formal_chk_borrow_s1`` and ``formal_chk_borrow_s2``
-passed in both simulators.
+passed in both simulators, and so did ``formal_chk_hint_s1`` and
+``formal_chk_hint_s2`` under ``make test TESTS='^formal_chk_hint'``. In
+each of the four hint runs the shipped-size unit took about 33,000 hints,
+clipped about 110,000 and had about 280 stretches across a window start.
 
 Not covered
 -----------
@@ -479,3 +562,10 @@ Not covered
 * A ring or chain of more than two instances, and the bound against the
   budgets the allocator handed out rather than the allocations in force,
   are left to the four-instance harness.
+* The hint unit's counters, its HINT_CLIP event and status bits, and the
+  droop entry counts are not in the proof. tb_top checks them against the
+  model and the four-instance harness against its own counts.
+* The hint proof takes the unit's inputs as they come. That the top level
+  feeds it the active configuration, ``o_clk_gate``, the settled P-state
+  and the command of the same cycle is left to tb_top, which compares
+  ``o_pre_stretch`` with the model in every cycle.

@@ -896,6 +896,57 @@ decision was abandoned, and the largest accounted excess. The check sees
 the budgets of cap ticks only, so an excess inside a lease (a lender reset
 after T) is not measured, only that it has gone by the next tick.
 
+Issue hints
+~~~~~~~~~~~
+
+``alb_quad.sv`` gives every instance its own ``i_issue_hint`` and brings
+out its ``o_pre_stretch``, both driven and read from the C++ side. With
+``+hints=on`` or ``+hints=off`` the activity generator presents a level
+hint ahead of every launch. A launch is the end of an idle phase, a rise of
+a held level by a sixteenth of the array or more that a test asks for, or,
+with a held level, the end of a 200-cycle bubble at idle that the generator
+inserts every 8,000 engine cycles. The launch waits behind its hint for a
+lead drawn from 12 to 31 engine cycles. The hint shows the lead left,
+counts it down in every engine cycle, keeps valid with lead 0 until the
+engine cycle in which the step issues, and drops valid in the next cycle.
+Its step is round(16 x (new level - present level)) - 1, limited to 0 to
+15, so a launch from idle to the full array is 15. While the hint is shown
+``i_work_pend`` is high.
+
+Plant assumption. A stretched cluster clock runs at half its rate, so one
+engine cycle passes in every second reference cycle while
+``o_pre_stretch`` or ``o_droop_stretch`` is high. The engine's progress
+slows by that factor: the lead of a pending hint, the phase counts and a
+launch ramp, and with the ramp the current step that drives the margin
+monitors. The event rate and the current at a given point of the ramp are
+kept, because a stretch lasts a few dozen cycles and halving the current
+would turn every droop release into a new current step. The same
+assumption holds in both hint modes, and a stretch from the droop
+responder slows the engine as well.
+
+With ``+hints=on`` the harness writes HINT_CFG (HINT_EN, STEP_MIN 8,
+PSTATE_MIN 4, PRE 12, HOLD 32) and HINT_DUTY (DUTY_MAX 120) in the first
+cycle and commits them. With ``+hints=off`` HINT_CFG keeps its reset value,
+so the port carries the same hints and the unit ignores them. Without
+``+hints`` the port stays idle and the plant is the released one, so the
+released tests run as before.
+
+The model takes ``i_issue_hint`` with the other inputs, and ``o_pre_stretch``
+is compared with it in every cycle of every harness test, for each
+instance. The harness also counts from the ports, since the last reset of
+each instance, the cycles with ``o_pre_stretch`` high and the droop
+entries, that is the rises of ``o_droop_stretch``, each marked by
+``o_pre_stretch`` in the same cycle. An entry is at a launch when it falls
+between the first cycle of the launch's hint and 240 cycles after its
+issue. At the end of a hint test the harness reads the eleven hint
+counters. The model compares every read, and the harness checks
+PRE_CYCLES, DROOP_PRE and DROOP_BARE against its own counts of the cycles
+before the read completed. A hint test fails if no launch was hinted, if
+with HINT_EN set no hint was taken, or if with HINT_EN clear a hint was
+counted or ``o_pre_stretch`` rose. ``droop_latency`` with hints also
+counts the crossings whose crossing cycle had ``o_pre_stretch`` high, and
+needs 20 of them.
+
 Harness tests
 ~~~~~~~~~~~~~
 
@@ -1043,6 +1094,17 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - borrow_chain_b5
      - A lender whose mailbox was never written, and one with CAP_CFG.EN
        clear, must answer every REQ with a GRANT of 0.
+   * - hint_launch_on, hint_launch_off
+     - 1,000 us of inference phases with idle spells of 1,000 to 4,000
+       cycles and fast launches (16 to 64 cycles to a level of 0.8 to 1.0),
+       each behind a hint, on one seed with HINT_EN set and clear. The
+       droop entries at launches are reported as a measured figure, not a
+       target.
+   * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
+       est_accuracy_hints
+     - The released target tests on their seeds with ``+hints=on``. The
+       droop test must also see 20 crossings inside a pre-stretch. The
+       released lines run without hints.
 
 Results
 ~~~~~~~
@@ -1218,6 +1280,84 @@ compared for value and tag, and every change for its cycle window.
      - 8
      - 24
      - 40 (28)
+
+Results with issue hints
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make test
+TESTS='^(hint_launch_on|hint_launch_off)$'``, ``make test
+TESTS='^(droop_latency|b16_shortest)_hints$'`` and ``make test
+TESTS='^(cap_step_p4|est_accuracy)_hints$'``, summed over the four
+instances. Every test passed, with no mismatch of ``o_pre_stretch`` or of
+any other compared value, and every counter read agreed with the
+harness's own count.
+
+Droop entries at launches on seed 40, with HINT_EN set and clear. They are
+measured figures. The specification sets no target for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - hint_launch_on
+     - hint_launch_off
+   * - launches, each behind a hint
+     - 167
+     - 166
+   * - droop entries at launches, ``o_pre_stretch`` high
+     - 20
+     - 0
+   * - droop entries at launches, ``o_pre_stretch`` low
+     - 119
+     - 138
+   * - DROOP_PRE, DROOP_BARE
+     - 20, 119
+     - 0, 138
+   * - hints counted, taken, absorbed
+     - 5,522, 1,980, 3,289
+     - 0, 0, 0
+   * - refused for the gate, the P-state
+     - 99, 154
+     - 0, 0
+   * - PRE_CYCLES
+     - 8,670
+     - 0
+   * - reference cycles with the engine slowed
+     - 25,340
+     - 17,740
+
+With hints on, 20 of the 139 entries at launches found the clock already
+stretched, and the total hardly changed (139 against 138). The harness
+does not record where in a launch an entry falls. Under the plant
+assumption a ramp slowed inside the window resumes at full rate when the
+window closes, which we take to be why most entries still find the clock
+running. PRE, HOLD and the plant were not tuned.
+
+The released targets with hints on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Target figure
+     - Hint traffic
+   * - droop_latency_hints
+     - 14,312 crossings, stretch at exactly 2 and throttle at exactly 3
+       cycles, 46 of them with ``o_pre_stretch`` high in the crossing
+       cycle
+     - 136 launches, 1,469 hints taken, DROOP_PRE 48
+   * - b16_shortest_hints
+     - 8,004 commands, every one at B+16, none missed
+     - 149 launches, 1,685 taken
+   * - cap_step_p4_hints
+     - worst 100 us average 1.95% from budget, span one P-state
+     - 386 launches, 4,889 taken
+   * - est_accuracy_hints
+     - 27,960 reads bit-exact to the fixed-point model, at most 0.17%
+       from the double-precision one
+     - 43 launches, 484 taken
 
 Known failures
 ~~~~~~~~~~~~~~
