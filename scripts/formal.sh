@@ -25,6 +25,8 @@ JOBS=(
   "sched    prove      pass"
   "sched    cover      pass"
   "droop    cover      pass"
+  "hint     prove      pass"
+  "hint     cover      pass"
 )
 
 command -v sby >/dev/null || { echo "formal: sby not found"; echo "0 passed, 1 failed"; exit 1; }
