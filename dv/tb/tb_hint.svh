@@ -232,11 +232,11 @@
 
   // Hint counter deposit into the design's counter register, and the same value into the model
 `ifdef TB_RTL_DEPOSIT
-  // The counters' own step check would take the deposit for a jump, so assertions are off for the
-  // cycles that compare across it.
+  // The counters' own step check would take the deposit for a jump, so its attempts in flight are
+  // killed and checking stays off for the cycles that compare across it.
   task automatic deposit_hint(input int counter, input longint count);
     @(negedge clk);
-    $assertoff(0, u_dut.u_hint.u_cnt);
+    $assertkill(0, u_dut.u_hint.u_cnt);
     u_dut.u_hint.u_cnt.lo_r[counter] <= count[31:0];
     u_dut.u_hint.u_cnt.hi_r[counter] <= count[47:32];
     alb_model_deposit_hint(counter, count);
