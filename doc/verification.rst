@@ -883,8 +883,9 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        borrowing off.
    * - cap_campaign_p4_all
      - The campaign at PERIOD 4 on all four instances, borrowing off.
-   * - cap_campaign_floor3
-     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4.
+   * - cap_campaign_floor3, cap_campaign_floor3_s51
+     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4, on
+       two seeds. cap_campaign_floor3_s51 is a known failure (see below).
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -925,6 +926,58 @@ P-state and at P15 at any sample, which can happen after a load step under
 a kept budget. Each stretch prints its level, E, the two bounding powers,
 the worst error and the span, and the test prints the count of measured
 and unreachable stretches and fails with fewer than four measured.
+
+The figures below are from ``make test TESTS='cap_campaign.*'``. A stretch
+is counted once, and its worst 100 us average is its largest distance from
+the budget over all samples from 300 us on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 22 20
+
+   * - Test
+     - Stretches measured
+     - Not reachable
+     - Worst 100 us average
+     - Widest span
+   * - cap_campaign_p1
+     - 4
+     - 2
+     - 2.07%
+     - 1 P-state
+   * - cap_campaign_p4
+     - 5
+     - 1
+     - 2.27%
+     - 1 P-state
+   * - cap_campaign_p64
+     - 6
+     - 0
+     - 2.38%
+     - 1 P-state
+   * - cap_campaign_p4_all
+     - 6
+     - 2
+     - 2.60%
+     - 1 P-state
+   * - cap_campaign_floor3
+     - 7
+     - 1
+     - 2.85%
+     - 1 P-state
+   * - cap_campaign_floor3_s51
+     - 8
+     - 0
+     - 3.31% (known failure)
+     - 1 P-state
+
+The three borrowing runs started 318 to 386 leases with a loan. Against the
+released RTL, before the new cap controller was merged, cap_campaign_p4_all
+measured the plant under the released cap law (the model was already on
+the new law, so its comparison failed), and its worst stretch missed the
+budget by 44%. The five passing lines take about 140 s of CPU time
+together, measured by running each harness binary alone under
+``/usr/bin/time``.
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
@@ -1114,8 +1167,8 @@ compared for value and tag, and every change for its cycle window.
 Known failures
 ~~~~~~~~~~~~~~
 
-Two harness tests are marked as known failures in the manifest, both from
-the event log.
+Three harness tests are marked as known failures in the manifest, two from
+the event log and one from the cap target.
 
 - droop_latency_log and model_random_log. With the FIFO full and EVT_LO
   reads freeing one slot at a time while events keep arriving, the design
@@ -1128,6 +1181,15 @@ the event log.
   specification gives no cycle for EVT_OVF after a drop. Commands,
   telemetry, the sequencer ports and every register read agree in both
   runs, and every record agrees in model_random_log.
+
+- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
+  above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at
+  0.5) end 3.31% and 3.04% from the budget, with the command on P3 and P4.
+  Every other stretch of the run is within 1.5%. A step from P3 to P4 is
+  a third of the power, and with ten cap ticks in 100 us one tick more or
+  less at P4 in a window moves the average by 3.3%, so the dither itself
+  leaves little margin here. With the floor at P4, where a step is 28%,
+  the worst stretch of the campaign is 2.60%.
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1161,12 +1223,6 @@ the faster climb of the new law lifts the uncapped need read at 400 us from
 changed for this reason to raise to 1.5% below the need at P15, and the
 campaign below places a fifth of its budgets within the top 5% of the
 range.
-
-Run against the released RTL before the new cap controller was merged, the
-campaign test cap_campaign_p4_all (with the model already on the new law,
-so its comparison failed) measured the plant under the released law, and
-its worst stretch missed the budget by 44%, so the campaign does catch the
-fault that the issue describes.
 
 borrow_b1_settled passes under ``make test TESTS='borrow_b1_settled'``.
 The warm need at P15 is 37.8 W, so A is 35.3 W and E 38.3 W. Capped at A,
