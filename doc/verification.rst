@@ -1224,31 +1224,29 @@ changed for this reason to raise to 1.5% below the need at P15, and the
 campaign below places a fifth of its budgets within the top 5% of the
 range.
 
-borrow_b1_settled passes under ``make test TESTS='borrow_b1_settled'``.
-The warm need at P15 is 37.8 W, so A is 35.3 W and E 38.3 W. Capped at A,
-the borrower holds its average 0.2% above A by alternating P14 (reason
-CAP) and P15 (reason POLICY). It asks at the first exchange after the
-commit, because a CAP decision anywhere since the previous exchange counts
-(design review R5-2), and is granted at once. All 130 leases from the
-first loan carry the full 3 W, E stays at 38.3 W, and the worst block
-average is 2.9% below E (P14 to P15 in that block, P15 alone in the
-others, at 1.2% below E). Before R5-2 the first REQ came at the third
-exchange, because the first two sampled a P15 decision with reason
-POLICY.
+The other cap tests of borrowing pass under the new law, measured by
+``make test TESTS='cap_step_p4|cap_step_p64|borrow_b1_settled|borrow_cap_target|borrow_lender_step|borrow_latency4|borrow_latency2'``:
 
-Under ``make test TESTS='borrow_cap_target'`` borrow_cap_target
-passes. Its worst 100 us block average is 1.45% from E,
-its worst sliding 100 us average, sampled every microsecond, is 2.3%, and
-the command spans P14 to P15 in every block. Under ``make test
-TESTS='borrow_b1_settled|borrow_lender_step'`` borrow_lender_step passes
-as well, because a lender whose command reason is CAP has no surplus. Its
-first lease with G_out = 0 starts 40 us after the load step, at the fourth
-exchange sampled after it. The policy raises the lender from P2 to P3, P5
-and P6 at the decisions of 0 to 30 us, and LIVE shows a cap ceiling of P6
-at every exchange after the step, so the reason becomes CAP at the 30 us
-decision and the next exchange grants 0. P10 had then reached only 9.8 W
-of its 20 W allocation, so without the reason term it would still lend
-LEND_MAX. It holds its own budget within 1.6%.
+- borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and E
+  38.3 W. Capped at A, the borrower holds its average 0.27% from A on P14
+  and P15. It asks at the first exchange after the commit, because a CAP
+  decision anywhere since the previous exchange counts (design review
+  R5-2), and is granted at once. All 130 leases from the first loan carry
+  the full 3 W, E stays at 38.3 W, and every block average is 1.2% below E
+  with the command on P15.
+- borrow_cap_target. The worst 100 us block average is 1.41% from E, the
+  worst sliding 100 us average, sampled every microsecond, 1.45%, and the
+  command spans P14 to P15 in every block.
+- borrow_lender_step. The lender's policy raises it from P2 to P11 in
+  steps of two P-states over the first 50 us after the load step, with the
+  reason POLICY and the cap ceiling one or two P-states above the command.
+  Its surplus falls with P10, to 1.78 W at the fifth exchange and to 0 at
+  the sixth, so its first lease with G_out = 0 starts 60 us after the step.
+  It holds its own budget within 1.63%.
+- borrow_latency4 and borrow_latency2 now check the 100 us average against
+  E. The worst is 0.52% and 2.01%, with the command on one P-state.
+- cap_step_p4 and cap_step_p64. The worst 100 us average is 1.69% and
+  1.58% from the budget, and the command spans one P-state.
 
 Coverage
 --------
