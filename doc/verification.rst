@@ -1239,7 +1239,7 @@ The other cap tests of borrowing pass under the new law, measured by
   command spans P14 to P15 in every block.
 - borrow_lender_step. The lender's policy raises it from P2 to P11 in
   steps of two P-states over the first 50 us after the load step, with the
-  reason POLICY and the cap ceiling one or two P-states above the command.
+  reason POLICY and the cap ceiling at P10 to P13, above the command.
   Its surplus falls with P10, to 1.78 W at the fifth exchange and to 0 at
   the sixth, so its first lease with G_out = 0 starts 60 us after the step.
   It holds its own budget within 1.63%.
