@@ -2062,9 +2062,9 @@ int test_soak(Bench &bench, uint64_t cycles) {
 
 // CAP STEP CAMPAIGN
 
-// Budget and load steps on fixed seeds. Each campaign lane runs a settled start and two pairs of
-// steps 10 to 200 us apart. Every stretch with one budget in force and one activity level that
-// lasts 400 us or more is measured from 300 us on, if its budget is reachable.
+// Budget and load steps on fixed seeds. Each campaign lane starts from reset and then takes two
+// pairs of steps 10 to 200 us apart. Every later stretch with one budget in force and one activity
+// level that lasts 400 us or more is measured from 300 us on, if its budget is reachable.
 struct CampaignSample {
   uint64_t cycle;
   double average;
