@@ -975,8 +975,8 @@ The three borrowing runs started 318 to 386 leases with a loan. Against the
 released RTL, before the new cap controller was merged, cap_campaign_p4_all
 measured the plant under the released cap law (the model was already on
 the new law, so its comparison failed), and its worst stretch missed the
-budget by 44%. The five passing lines take about 140 s of CPU time
-together, measured by running each harness binary alone under
+budget by 44%. The six lines take about 165 s of CPU time together (23.5
+to 34.2 s each), measured by running each harness binary alone under
 ``/usr/bin/time``.
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
