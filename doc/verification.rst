@@ -1056,8 +1056,9 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        borrowing off.
    * - cap_campaign_p4_all
      - The campaign at PERIOD 4 on all four instances, borrowing off.
-   * - cap_campaign_floor3
-     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4.
+   * - cap_campaign_floor3, cap_campaign_floor3_s51
+     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4, on
+       two seeds. cap_campaign_floor3_s51 is a known failure (see below).
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -1098,6 +1099,58 @@ P-state and at P15 at any sample, which can happen after a load step under
 a kept budget. Each stretch prints its level, E, the two bounding powers,
 the worst error and the span, and the test prints the count of measured
 and unreachable stretches and fails with fewer than four measured.
+
+The figures below are from ``make test TESTS='cap_campaign.*'``. A stretch
+is counted once, and its worst 100 us average is its largest distance from
+the budget over all samples from 300 us on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 22 20
+
+   * - Test
+     - Stretches measured
+     - Not reachable
+     - Worst 100 us average
+     - Widest span
+   * - cap_campaign_p1
+     - 4
+     - 2
+     - 2.07%
+     - 1 P-state
+   * - cap_campaign_p4
+     - 5
+     - 1
+     - 2.27%
+     - 1 P-state
+   * - cap_campaign_p64
+     - 6
+     - 0
+     - 2.38%
+     - 1 P-state
+   * - cap_campaign_p4_all
+     - 6
+     - 2
+     - 2.60%
+     - 1 P-state
+   * - cap_campaign_floor3
+     - 7
+     - 1
+     - 2.85%
+     - 1 P-state
+   * - cap_campaign_floor3_s51
+     - 8
+     - 0
+     - 3.31% (known failure)
+     - 1 P-state
+
+The three borrowing runs started 318 to 386 leases with a loan. Against the
+released RTL, before the new cap controller was merged, cap_campaign_p4_all
+measured the plant under the released cap law (the model was already on
+the new law, so its comparison failed), and its worst stretch missed the
+budget by 44%. The six lines take about 165 s of CPU time together (23.5
+to 34.2 s each), measured by running each harness binary alone under
+``/usr/bin/time``.
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
@@ -1407,10 +1460,17 @@ The released targets with hints on:
 Known failures
 ~~~~~~~~~~~~~~
 
-Two borrowing tests are marked as known failures. In each the design and
-the model agree in every compared value, so each is a missed check rather
-than a mismatch. The figures were measured by ``make test
-TESTS='borrow_b1'``, and both manifest lines set ``+trace=1``.
+One harness test is marked as a known failure in the manifest, from the
+cap target.
+
+- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
+  above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at
+  0.5) end 3.31% and 3.04% from the budget, with the command on P3 and P4.
+  Every other stretch of the run is within 1.5%. A step from P3 to P4 is
+  a third of the power, and with ten cap ticks in 100 us one tick more or
+  less at P4 in a window moves the average by 3.3%, so the dither itself
+  leaves little margin here. With the floor at P4, where a step is 28%,
+  the worst stretch of the campaign is 2.60%.
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1445,37 +1505,29 @@ changed for this reason to raise to 1.5% below the need at P15, and the
 campaign below places a fifth of its budgets within the top 5% of the
 range.
 
-Run against the released RTL before the new cap controller was merged, the
-campaign test cap_campaign_p4_all (with the model already on the new law,
-so its comparison failed) measured the plant under the released law, and
-its worst stretch missed the budget by 44%, so the campaign does catch the
-fault that the issue describes.
+The other cap tests of borrowing pass under the new law, measured by
+``make test TESTS='cap_step_p4|cap_step_p64|borrow_b1_settled|borrow_cap_target|borrow_lender_step|borrow_latency4|borrow_latency2'``:
 
-borrow_b1_settled passes under ``make test TESTS='borrow_b1_settled'``.
-The warm need at P15 is 37.8 W, so A is 35.3 W and E 38.3 W. Capped at A,
-the borrower holds its average 0.2% above A by alternating P14 (reason
-CAP) and P15 (reason POLICY). It asks at the first exchange after the
-commit, because a CAP decision anywhere since the previous exchange counts
-(design review R5-2), and is granted at once. All 130 leases from the
-first loan carry the full 3 W, E stays at 38.3 W, and the worst block
-average is 2.9% below E (P14 to P15 in that block, P15 alone in the
-others, at 1.2% below E). Before R5-2 the first REQ came at the third
-exchange, because the first two sampled a P15 decision with reason
-POLICY.
-
-Under ``make test TESTS='borrow_cap_target'`` borrow_cap_target
-passes. Its worst 100 us block average is 1.45% from E,
-its worst sliding 100 us average, sampled every microsecond, is 2.3%, and
-the command spans P14 to P15 in every block. Under ``make test
-TESTS='borrow_b1_settled|borrow_lender_step'`` borrow_lender_step passes
-as well, because a lender whose command reason is CAP has no surplus. Its
-first lease with G_out = 0 starts 40 us after the load step, at the fourth
-exchange sampled after it. The policy raises the lender from P2 to P3, P5
-and P6 at the decisions of 0 to 30 us, and LIVE shows a cap ceiling of P6
-at every exchange after the step, so the reason becomes CAP at the 30 us
-decision and the next exchange grants 0. P10 had then reached only 9.8 W
-of its 20 W allocation, so without the reason term it would still lend
-LEND_MAX. It holds its own budget within 1.6%.
+- borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and E
+  38.3 W. Capped at A, the borrower holds its average 0.27% from A on P14
+  and P15. It asks at the first exchange after the commit, because a CAP
+  decision anywhere since the previous exchange counts (design review
+  R5-2), and is granted at once. All 130 leases from the first loan carry
+  the full 3 W, E stays at 38.3 W, and every block average is 1.2% below E
+  with the command on P15.
+- borrow_cap_target. The worst 100 us block average is 1.41% from E, the
+  worst sliding 100 us average, sampled every microsecond, 1.45%, and the
+  command spans P14 to P15 in every block.
+- borrow_lender_step. The lender's policy raises it from P2 to P11 in
+  steps of two P-states over the first 50 us after the load step, with the
+  reason POLICY and the cap ceiling at P10 to P13, above the command.
+  Its surplus falls with P10, to 1.78 W at the fifth exchange and to 0 at
+  the sixth, so its first lease with G_out = 0 starts 60 us after the step.
+  It holds its own budget within 1.63%.
+- borrow_latency4 and borrow_latency2 now check the 100 us average against
+  E. The worst is 0.52% and 2.01%, with the command on one P-state.
+- cap_step_p4 and cap_step_p64. The worst 100 us average is 1.69% and
+  1.58% from the budget, and the command spans one P-state.
 
 Running the tests
 -----------------
