@@ -508,6 +508,19 @@ model's log as in the design's. A missing or extra sequencer record
 therefore fails at the read of its slot, not only where it changes a
 count.
 
+Beyond the manifest seeds, the exact comparison ran dr5_emerg_raise on
+seeds 1 to 50 in both simulators, and dr2_budget_edge, dr3_limit_sweep,
+dr4_trip_sweep, dr7_table_commit, dr10_brake, dr13_droop_hold,
+droop_vraise, stale_sensor, reset_midtraffic, parity_fallback,
+lock_tmo_redirect, lock_at_timeout, redirect_at_done, adopt_at_timeout and
+evt_pop_full on seeds 1 to 50 under Verilator and 1 to 6 under the other
+simulator (dr2 to dr10 also on 7 to 10 or 11). Every run passed except
+dr10_brake on seed 22 under Verilator, which stops at the sequencer's own
+assertion on a voltage move with the clock running while the settled
+P-state is P1, in a raise out of P1 that the brake redirects to P2 after
+the ungate. The ports agree with the model there, and the manifest keeps
+the run as the known failure dr10_brake_s22.
+
 Decisions where the specification is open
 -----------------------------------------
 
