@@ -303,8 +303,11 @@ def main():
     pool = Pool(args.jobs)
     outstanding = 0
 
+    # A run not yet timed in its own simulator is expected to take as long as in the other one
     def expected(simulator, test):
-        return times.get((simulator, test["name"]), FIRST_GUESS.get(test["top"], 10))
+        other = "poppy" if simulator == "verilator" else "verilator"
+        return times.get((simulator, test["name"]), times.get(
+            (other, test["name"]), FIRST_GUESS.get(test["top"], 10)))
 
     def submit_run(simulator, test, function, *function_args):
         nonlocal outstanding
