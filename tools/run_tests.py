@@ -175,9 +175,9 @@ def test_key(test):
 def write_verdicts(results, stamp):
     lines = [f"stamp {stamp}"]
     for result in results:
-        if result["simulator"] == "verilator":
-            lines.append("\t".join([test_key(result["test"]), "1" if result["passed"] else "0",
-                                    f"{result['seconds']:.1f}", result["log"]]))
+        lines.append("\t".join([result["simulator"], test_key(result["test"]),
+                                "1" if result["passed"] else "0", f"{result['seconds']:.1f}",
+                                result["log"]]))
     (BUILD / "cov" / "verdicts.txt").write_text("\n".join(lines) + "\n")
 
 
@@ -190,8 +190,8 @@ def read_verdicts(stamp):
         return {}, "the instrumented run was made from other sources"
     verdicts = {}
     for line in lines[1:]:
-        key, passed, seconds, log = line.split("\t")
-        verdicts[key] = (passed == "1", float(seconds), log)
+        simulator, key, passed, seconds, log = line.split("\t")
+        verdicts[(simulator, key)] = (passed == "1", float(seconds), log)
     return verdicts, ""
 
 
@@ -266,7 +266,9 @@ def print_result(result):
     state = "PASS" if result["passed"] else "FAIL"
     if test["xfail"]:
         state = "XPASS" if result["passed"] else "XFAIL"
-    note = "  (instrumented run)" if result.get("reused") else ""
+    note = ""
+    if result.get("reused"):
+        note = "  (instrumented run)" if result["simulator"] == "verilator" else "  (coverage run)"
     print(f"{state:5} {result['simulator']:9} {test['name']:32} "
           f"{result['seconds']:6.1f} s  {result['log']}{note}", flush=True)
 
@@ -277,8 +279,11 @@ def main():
     parser.add_argument("--sims", default="poppy,verilator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--other-sims", action="store_true",
+                        help="with --coverage, also run the other simulators of --sims and keep "
+                             "their results for --reuse-coverage")
     parser.add_argument("--reuse-coverage", action="store_true",
-                        help="take Verilator results from the instrumented runs of the same sources")
+                        help="take results from the coverage run of the same sources")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
@@ -294,7 +299,7 @@ def main():
 
     sims = args.sims.split(",")
     use_verilator = "verilator" in sims or args.coverage
-    use_poppy = "poppy" in sims and not args.coverage
+    use_poppy = "poppy" in sims and (args.other_sims or not args.coverage)
     stamp = source_stamp() if args.coverage or args.reuse_coverage else ""
     results = []
     skipped = []
@@ -315,25 +320,31 @@ def main():
         pool.submit((1, -expected(simulator, test)),
                     lambda: events.put(("run", function(test, *function_args))))
 
-    # Verilator results of the instrumented run stand for a second run of the same build
+    # Results of the coverage run stand for a second run of the same sources: the instrumented
+    # Verilator runs, and the runs of the other simulator when the coverage run made them
+    reused = set()
+    if args.reuse_coverage and not args.coverage:
+        verdicts, why = read_verdicts(stamp)
+        wanted = 0
+        for test in tests:
+            for simulator, used in (("verilator", use_verilator), ("poppy", use_poppy)):
+                if not used or (simulator == "poppy" and test["top"] == "harness"):
+                    continue
+                wanted += 1
+                if (simulator, test_key(test)) not in verdicts:
+                    continue
+                passed, seconds, log = verdicts[(simulator, test_key(test))]
+                result = {"test": test, "simulator": simulator, "passed": passed,
+                          "seconds": seconds, "log": log, "reused": True}
+                results.append(result)
+                print_result(result)
+                reused.add((simulator, test["name"]))
+        print(f"{len(reused)} of {wanted} results taken from the coverage run"
+              f"{', ' + why if why else ''}", flush=True)
     by_key = {}
     if use_verilator:
-        reused = {}
-        if args.reuse_coverage and not args.coverage:
-            verdicts, why = read_verdicts(stamp)
-            for test in tests:
-                if test_key(test) in verdicts:
-                    passed, seconds, log = verdicts[test_key(test)]
-                    reused[test["name"]] = {"test": test, "simulator": "verilator",
-                                            "passed": passed, "seconds": seconds, "log": log,
-                                            "reused": True}
-            print(f"verilator: {len(reused)} of {len(tests)} results taken from the instrumented "
-                  f"runs of make coverage{', ' + why if why else ''}", flush=True)
-        for result in reused.values():
-            results.append(result)
-            print_result(result)
         for test in tests:
-            if test["name"] not in reused:
+            if ("verilator", test["name"]) not in reused:
                 by_key.setdefault(build_key(test), []).append(test)
 
     # Builds first, the ones with the longest runs before the others
@@ -347,7 +358,7 @@ def main():
     if use_poppy:
         folder = poppy_folder()
         for test in tests:
-            if test["top"] != "harness":
+            if test["top"] != "harness" and ("poppy", test["name"]) not in reused:
                 submit_run("poppy", test, run_poppy, folder)
 
     while outstanding:
@@ -379,8 +390,15 @@ def main():
 
     write_times([r for r in results if not r.get("reused")], times)
     if args.coverage:
-        write_coverage_index(results, skipped, args.filter)
+        instrumented = [r for r in results if r["simulator"] == "verilator"]
+        write_coverage_index(instrumented, skipped, args.filter)
         write_verdicts(results, stamp)
+        # The coverage verdict rests on the instrumented runs alone; make test reports the rest
+        kept = [r for r in results if r["simulator"] != "verilator"]
+        if kept:
+            print(f"{len(kept)} runs of the other simulator kept for make test, "
+                  f"{sum(not r['passed'] for r in kept)} of them failed", flush=True)
+        results = instrumented
 
     failed = [r for r in results if not r["passed"] and not r["test"]["xfail"]]
     known = [r for r in results if not r["passed"] and r["test"]["xfail"]]
