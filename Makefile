@@ -34,7 +34,7 @@ mutants:
 	$(tool_mutants)
 
 coverage:
-	python3 tools/run_tests.py --coverage && python3 scripts/coverage_report.py
+	$(tool_coverage)
 
 synth:
 	$(tool_synth)

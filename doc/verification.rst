@@ -1141,12 +1141,15 @@ other simulator compiles with each run, and its runs start at once.
 
 CI runs ``make coverage`` before ``make test``. The instrumented Verilator
 runs of ``make coverage`` are the same tests with the same seeds and
-arguments on the same sources, so CI runs ``make test REUSE_COVERAGE=1``,
-which takes each Verilator result from them and runs only the other
-simulator. A reused result is marked "(instrumented run)" in the log, and
-every test still has its line and counts in the closing line. Results are
-matched by a hash of the sources, so after an edit every Verilator run is
-made again.
+arguments on the same sources. With ``RUN_ALL_SIMS=1``, ``make coverage``
+also makes the runs of the other simulator, which need no Verilator build
+and so fill the cores while the instrumented builds compile. Its own
+verdict and figures still rest on the instrumented runs alone. CI then
+runs ``make test REUSE_COVERAGE=1``, which takes every result that the
+coverage run made and runs the rest. A reused result is marked
+"(instrumented run)" or "(coverage run)" in the log, and every test still
+has its line and counts in the closing line. Results are matched by a
+hash of the sources, so after an edit every run is made again.
 
 ``.ci/run`` starts ``make formal`` and ``make mutants`` on three jobs each
 and runs ``make lint``, ``make elab``, ``make coverage`` and ``make test``
