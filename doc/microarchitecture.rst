@@ -361,9 +361,10 @@ mux (AL or DUTY_MAX at a window start) and the mask are ready from
 registers. The counter increments are already formed from registers and
 the outcome only selects them. Synthesized alone at the slow corner, with
 the port budgets of the block's constraints scaled to the clock, the unit
-meets a 1.6 ns clock by the layout estimate and misses 1.3 ns by 109 ps on
-the path from the vector through the charge to the HINT_CLIP register, so
-the stage takes about 1.4 ns of the 2.5 ns cycle.
+meets a 1.6 ns clock by the layout estimate and misses a 1.3 ns clock on
+the path from the vector through the charge to the HINT_CLIP register
+(109 ps short in the timing report), so the stage takes about 1.4 ns of
+the 2.5 ns cycle.
 
 The allowance phase ``phase_r`` counts 0 to 399 from the end of reset, and
 ``win_start_r`` marks the first cycle of each window, including the first
