@@ -281,3 +281,11 @@
                test_name, stretch_cycles_seen, bound_checks,
                alb_model_hint_count(HC_DROOP_PRE) + alb_model_hint_count(HC_DROOP_BARE));
   end
+
+  // Completed APB accesses, printed with +VERBOSE
+  always @(posedge clk) begin
+    if (verbose && psel && penable && pready)
+      $display("[%s] cycle %0d model %0d apb %s 0x%03h data 0x%08h err %0b", test_name, cycle,
+               alb_model_cycle(), pwrite ? "write" : "read", paddr, pwrite ? pwdata : prdata,
+               pslverr);
+  end
