@@ -1097,7 +1097,8 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - hint_launch_on, hint_launch_off
      - 1,000 us of inference phases with idle spells of 1,000 to 4,000
        cycles and fast launches (16 to 64 cycles to a level of 0.8 to 1.0),
-       each behind a hint, on one seed with HINT_EN set and clear. The
+       each behind a hint, on one seed with HINT_EN set and clear, a sync
+       every 40 us and one reset of each instance at its own time. The
        droop entries at launches are reported as a measured figure, not a
        target.
    * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
@@ -1293,7 +1294,10 @@ any other compared value, and every counter read agreed with the
 harness's own count.
 
 Droop entries at launches on seed 40, with HINT_EN set and clear. They are
-measured figures. The specification sets no target for them.
+measured figures. The specification sets no target for them. The entries
+are the harness's counts over the whole run. The counters cover only the
+time since each instance's own reset, and the harness checked them against
+its counts for the same span.
 
 .. list-table::
    :header-rows: 1
@@ -1303,33 +1307,33 @@ measured figures. The specification sets no target for them.
      - hint_launch_on
      - hint_launch_off
    * - launches, each behind a hint
-     - 167
+     - 168
      - 166
    * - droop entries at launches, ``o_pre_stretch`` high
-     - 20
+     - 22
      - 0
    * - droop entries at launches, ``o_pre_stretch`` low
-     - 119
-     - 138
-   * - DROOP_PRE, DROOP_BARE
-     - 20, 119
-     - 0, 138
-   * - hints counted, taken, absorbed
-     - 5,522, 1,980, 3,289
+     - 91
+     - 117
+   * - DROOP_PRE, DROOP_BARE since the last reset
+     - 11, 40
+     - 0, 54
+   * - hints counted, taken, absorbed since the last reset
+     - 2,569, 901, 1,564
      - 0, 0, 0
-   * - refused for the gate, the P-state
-     - 99, 154
-     - 0, 0
-   * - PRE_CYCLES
-     - 8,670
+   * - refused for the P-state since the last reset
+     - 104
+     - 0
+   * - PRE_CYCLES since the last reset
+     - 3,932
      - 0
    * - reference cycles with the engine slowed
-     - 25,340
-     - 17,740
+     - 21,468
+     - 14,809
 
-With hints on, 20 of the 139 entries at launches found the clock already
-stretched, and the total hardly changed (139 against 138). The harness
-does not record where in a launch an entry falls. Under the plant
+With hints on, 22 of the 113 entries at launches found the clock already
+stretched, against none of 117 with hints off, so the total fell by 4. The
+harness does not record where in a launch an entry falls. Under the plant
 assumption a ramp slowed inside the window resumes at full rate when the
 window closes, which we take to be why most entries still find the clock
 running. PRE, HOLD and the plant were not tuned.

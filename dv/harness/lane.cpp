@@ -708,7 +708,10 @@ void Lane::track_hints(uint64_t cycle, const Outputs &out, const Inputs &in) {
   }
   bool at_launch = launch_open_ || cycle <= launch_until_;
 
-  if (out.stretch && !stretch_prev_) hints.entries.push_back({cycle, out.pre_stretch, at_launch});
+  if (out.stretch && !stretch_prev_) {
+    hints.entries.push_back({cycle, out.pre_stretch});
+    hints.run_entries[at_launch][out.pre_stretch]++;
+  }
   if (out.pre_stretch) hints.pre_cycles.push_back(cycle);
   stretch_prev_ = out.stretch;
   pre_prev_ = out.pre_stretch;

@@ -82,22 +82,18 @@ struct DroopStats {
   int throttle_min = 1 << 30, throttle_max = -1;
 };
 
-// Droop entries (rises of o_droop_stretch) and stretch cycles since the last reset, from the ports
+// Droop entries (rises of o_droop_stretch) and stretch cycles since the last reset, from the ports,
+// and the entries of the whole run
 struct HintStats {
   struct Entry {
     uint64_t cycle;
     bool pre;     // o_pre_stretch high in the entry cycle
-    bool launch;  // from the first hint of a launch to 240 cycles after its issue
   };
   std::vector<Entry> entries;
   std::vector<uint64_t> pre_cycles;  // cycles with o_pre_stretch high
+  uint64_t run_entries[2][2] = {};  // whole run, [at a launch][o_pre_stretch high]
   uint64_t counters_read = 0, counters_checked = 0;
   uint64_t counter[ALB_N_HINT_CNT] = {};  // last values read
-  uint64_t count(bool pre, bool launch_only) const {
-    uint64_t n = 0;
-    for (const Entry &e : entries) n += e.pre == pre && (!launch_only || e.launch);
-    return n;
-  }
 };
 
 class Lane {

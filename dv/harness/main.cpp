@@ -147,11 +147,16 @@ struct Bench {
   void start_hints() {
     for (auto &lane : lanes) {
       lane->activity.set_hints(true, true, 8000);
-      if (hint_mode == kHintsOff) continue;
-      lane->write_cfg(ALB_HINT_CFG, hint_cfg);
-      lane->write_cfg(ALB_HINT_DUTY, hint_duty);
-      lane->commit();
+      configure_hints(*lane);
     }
+  }
+
+  // Also after a reset of the instance, which clears HINT_CFG
+  void configure_hints(Lane &lane) {
+    if (hint_mode != kHintsOn) return;
+    lane.write_cfg(ALB_HINT_CFG, hint_cfg);
+    lane.write_cfg(ALB_HINT_DUTY, hint_duty);
+    lane.commit();
   }
 
   void step() {
@@ -327,10 +332,11 @@ struct Bench {
       crossings_in_pre += lane->droop.crossings_in_pre;
       read += lane->hints.counters_read;
       checked += lane->hints.counters_checked;
-      pre += lane->hints.count(true, false);
-      bare += lane->hints.count(false, false);
-      launch_pre += lane->hints.count(true, true);
-      launch_bare += lane->hints.count(false, true);
+      const uint64_t(&run)[2][2] = lane->hints.run_entries;
+      pre += run[0][1] + run[1][1];
+      bare += run[0][0] + run[1][0];
+      launch_pre += run[1][1];
+      launch_bare += run[1][0];
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("hints: %s, %llu launches (%llu issued behind a hint), %llu reference cycles with the "
@@ -342,8 +348,9 @@ struct Bench {
                 count(counter[0]), count(counter[1]), count(counter[2]), count(counter[3]),
                 count(counter[4]), count(counter[5]), count(counter[6]), count(counter[7]),
                 count(counter[8]), count(counter[9]), count(counter[10]));
-    std::printf("hints: harness count of droop entries %llu with o_pre_stretch high, %llu low; at "
-                "launches %llu high, %llu low; %llu counter reads, %llu checked against the ports\n",
+    std::printf("hints: harness count of droop entries over the run %llu with o_pre_stretch high, "
+                "%llu low; at launches %llu high, %llu low; %llu counter reads, %llu checked against "
+                "the ports\n",
                 count(pre), count(bare), count(launch_pre), count(launch_bare), count(read),
                 count(checked));
     std::printf("hints: %llu droop crossings with o_pre_stretch high in the crossing cycle\n",
@@ -2110,8 +2117,9 @@ int test_borrow_b5(Bench &bench) {
 
 // Batch launches from idle, each behind a level hint, so that droop entries at launches can be
 // counted with HINT_EN set and clear on the same seed. The figure is measured, not a target.
+// Each instance is reset once, so the counters read at the end cover the time since then.
 int test_hint_launch(Bench &bench) {
-  bench.sync_interval = 64 * kGridCycles * 4;
+  bench.sync_interval = 16 * kGridCycles;  // realigns a reset instance within 40 us
   common_setup(bench);
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
@@ -2132,6 +2140,13 @@ int test_hint_launch(Bench &bench) {
     activity.drain_max = 800;
     lane.activity.configure(activity);
   }
+  // One reset of each instance in mid-traffic, at its own time, while its hints keep coming
+  bench.before = [&bench](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++) {
+      if (cycle == us(300 + 150 * n)) bench.lane(n).assert_reset(5 + 3 * n);
+      if (cycle == us(300 + 150 * n) + 20) bench.configure_hints(bench.lane(n));
+    }
+  };
   bench.run(us(1000));
   return bench.finish();
 }
