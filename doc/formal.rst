@@ -131,15 +131,20 @@ depth.
    * - hint_prove
      - abc pdr
      - pdr, unbounded
-     - 15 s
+     - 12 s
+     - pass
+   * - hint_prove_lead4
+     - abc pdr
+     - pdr, unbounded
+     - 58 s
      - pass
    * - hint_cover
      - smtbmc yices
      - cover, 16
-     - 9 s
+     - 8 s
      - all 5 reached
 
-The two hint rows come from runs of their two sby tasks on their own,
+The three hint rows come from runs of their sby tasks on their own,
 with the commands that the script uses, after the rest of the table was
 measured.
 
@@ -456,15 +461,18 @@ cycle, including the configuration, so DUTY_MAX may change in any cycle
 and not only at a commit. Reset is held in the first cycle and may come
 again at any later cycle.
 
-The proof runs at ALLOW_CYCLES 12, LEAD_W 3 (leads 0 to 7), HOLD_W 2
-(HOLD 1 to 4) and VEC_W 16. PRE keeps its 4 bits and DUTY_MAX its 9, so
-PRE above the largest lead and DUTY_MAX above the window length are both
-in the proof. ``abc pdr`` proves all five properties with no bound. The
-reduced size leaves out leads of 8 to 31 and HOLD of 5 to 32, the 400-cycle
-window and the 48-bit counters, whose values the properties do not read.
-At ALLOW_CYCLES 24, LEAD_W 4, HOLD_W 3 and VEC_W 32, ``abc pdr`` had not
-converged after 15 minutes and ``abc bmc3`` needed 72 s for its first 7
-steps, so that size is not in the job.
+The proof runs at two reduced sizes. ``prove`` has ALLOW_CYCLES 12,
+LEAD_W 3 (leads 0 to 7), HOLD_W 2 (HOLD 1 to 4) and VEC_W 16.
+``prove_lead4`` has ALLOW_CYCLES 20, LEAD_W 4 (leads 0 to 15), HOLD_W 2
+and VEC_W 32, so that leads above PRE + 3 for every PRE are in it too. PRE
+keeps its 4 bits and DUTY_MAX its 9, so PRE above the largest lead and
+DUTY_MAX above the window length are in both. ``abc pdr`` proves all five
+properties at each size with no bound. The reduced sizes leave out leads
+of 16 to 31, HOLD of 5 to 32, the 400-cycle window and the 48-bit
+counters, whose values the properties do not read. At ALLOW_CYCLES 24,
+LEAD_W 4, HOLD_W 3 and VEC_W 32, ``abc pdr`` had not converged after 15
+minutes and ``abc bmc3`` needed 72 s for its first 7 steps, so that size is
+not in the job. The cover task runs at the size of ``prove``.
 
 The cover task reaches a taken, a clipped and an absorbed hint by step 5, a
 stretch that runs across an allowance window start at step 14, and an

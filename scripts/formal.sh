@@ -23,6 +23,7 @@ JOBS=(
   "borrow   prove_long pass"
   "borrow   cover      pass"
   "hint     prove      pass"
+  "hint     prove_lead4 pass"
   "hint     cover      pass"
 )
 
