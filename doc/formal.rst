@@ -470,8 +470,8 @@ DUTY_MAX above the window length are in both. ``abc pdr`` proves all five
 properties at each size with no bound. The reduced sizes leave out leads
 of 16 to 31, HOLD of 5 to 32, the 400-cycle window and the 48-bit
 counters, whose values the properties do not read. At ALLOW_CYCLES 24,
-LEAD_W 4, HOLD_W 3 and VEC_W 32, ``abc pdr`` had not converged after 15
-minutes and ``abc bmc3`` needed 72 s for its first 7 steps, so that size is
+LEAD_W 4, HOLD_W 3 and VEC_W 32, in a run on the unit before its last
+width fix, ``abc pdr`` had not converged after 15 minutes and ``abc bmc3`` needed 72 s for its first 7 steps, so that size is
 not in the job. The cover task runs at the size of ``prove``.
 
 The cover task reaches a taken, a clipped and an absorbed hint by step 5, a
