@@ -26,6 +26,7 @@ JOBS=(
   "sched    cover      pass"
   "droop    cover      pass"
   "hint     prove      pass"
+  "hint     prove_lead4 pass"
   "hint     cover      pass"
 )
 
