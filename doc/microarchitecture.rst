@@ -523,10 +523,9 @@ their own allowance phase:
    * - ``a_clip_event_at_start``
      - HINT_CLIP comes only in the first cycle of a window, with a count
 
-``alb_hint_cnt`` checks that a counter never decreases except at a clear,
-that the overflow bit is sticky and set only at saturation, and that a
-clear leaves 0. It has no check on the size of a step, because the
-saturation tests write start values into the counters.
+``alb_hint_cnt`` checks that a counter never decreases or steps by more
+than one except at a clear, that the overflow bit is sticky and set only
+at saturation, and that a clear leaves 0.
 
 The registers add HINT_CFG and HINT_DUTY to the shadowed block, committed
 into one ``hint_cfg_t``. CTRL bit 4 is a register and bit 5 a pulse in the

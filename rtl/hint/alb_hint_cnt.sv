@@ -69,6 +69,12 @@ module alb_hint_cnt
     ))
     else $error("hint counter: decreased without a clear");
 
+    a_step_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> o_value[c] - $past(
+        o_value[c]
+    ) <= WIDTH'(1'b1))
+    else $error("hint counter: stepped by more than one");
+
     a_overflow_sticky :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ovf[c] && !i_clear |=> o_ovf[c])
     else $error("hint counter: overflow bit dropped without a clear");
