@@ -1730,7 +1730,7 @@ is abandoned.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010100
+     - 0x00010200
      -
    * - 0x008
      - INSTANCE
