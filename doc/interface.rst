@@ -1381,6 +1381,13 @@ Resets and syncs
 * A restarting sync in cycle S' reaches every instance in the same cycle.
   Each abandons an exchange in progress, including one whose tick is S'
   itself, and the lease in force ends at S' without a successor.
+* Instances joined by a link must run the same PERIOD, so that a sync
+  restarts both or neither. PERIOD becomes active only at a sync, so the
+  same value written into both takes effect in both in one cycle. With
+  different PERIODs a sync can land on the period phase of one neighbour
+  and restart the other. The restarting one abandons the exchange while the
+  other completes it, and the bound under "Conservation" then fails for up
+  to one lease.
 * A sync that is on the grid, period and cap tick changes nothing here
   except the tag count.
 * A reset clears the lease, the exchange, the drop counters and the tag.
@@ -1390,7 +1397,7 @@ Resets and syncs
 Conservation
 ~~~~~~~~~~~~
 
-At every cap tick, the sum over the instances of E is at most the sum of
+At every decision boundary, the sum over the instances of E is at most the sum of
 the budgets the allocator handed out. For an instance whose A has not come
 from a budget transfer since reset the handed-out budget counts in place of
 its E. Two cases can exceed this, each for at most one lease plus the 48
