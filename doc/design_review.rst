@@ -8,7 +8,10 @@ event log, the harness measurements and the top-level tests, and R4-1 to
 R4-7 from the comparison of the design with the reference model and the
 review of the unit testbenches against the specification. Rows B-1 to B-5
 come from the review of the budget borrowing plan, and R5-1 and R5-2 from
-the four-instance borrowing tests.
+the four-instance borrowing tests. Rows C-1 to C-4 come from the work on
+the cap law after a budget cut and a raise, R6-1 to R6-6 from the exact
+sequencer and event-log comparison, the split borrowing schedules and the
+run-time work, and H-1 to H-9 from the review of the issue hint plan.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -193,7 +196,8 @@ specification and the test or run that covers it. Tests are named as
        the command and is kept within one P-state of a command the policy
        holds; the ceiling dithers in a band of two P-states; P100 shift 6
        and gains KP 256, KI 48. The proposal still only bounds from below
-       what the cap bounds from above, and limits still win.
+       what the cap bounds from above, and limits still win. The
+       integrator rule and the gains were changed again by C-1 and C-2.
      - harness cap_step_p4, cap_step_p64
    * - R3-3
      - Reset in mid-traffic while the FLL runs at a high ratio: the FLL is
@@ -272,9 +276,8 @@ specification and the test or run that covers it. Tests are named as
        0 and max(P10, P100) > A - BORROW_HYST.
      - harness borrow_b1_settled (E steady, 100 us average within 3% of E
        from 300 us, no oscillation wider than one P-state) and
-       borrow_cap_target; tb_top borrow_ask. harness borrow_b1, the same
-       case right after a budget cut, is a listed known failure of the cap
-       loop (see ``doc/known_issues.rst``).
+       borrow_cap_target; tb_top borrow_ask; harness borrow_b1, the same
+       case right after a budget cut (passes since C-1).
    * - B-2
      - One instance reset and realigned by a sync that is on the grid,
        period and cap tick of its neighbour keeps a tag count that differs
@@ -326,3 +329,175 @@ specification and the test or run that covers it. Tests are named as
      - An instance counts as capped in an exchange when the reason was CAP
        in any cycle since the previous exchange's T-66.
      - harness borrow_b1_settled
+   * - C-1
+     - A budget cut and, 10 us later, a raise to just below the need at
+       P15: the ceiling falls to P11 and the integrator rises only on ticks
+       where the ceiling sets the command, with a small error near the top
+       P-state, so the 100 us average stays 3.7 to 5.3% below the budget
+       until 460 to 470 us after the raise.
+     - High
+     - The integrator moves at every cap tick unless a limit sets the
+       command, and is clamped to one P-state above the command only while
+       the policy holds the command below the ceiling.
+     - harness borrow_b1, borrow_b1_direct, cap_campaign_p1, cap_campaign_p4,
+       cap_campaign_p64, cap_campaign_p4_all, cap_campaign_floor3
+   * - C-2
+     - Gains in milliwatts: a cluster at about 0.5 W per P-state (low
+       activity, low P-states) converges about 15 times slower than one at
+       7 W per P-state, so a step at low power needs more than 600 us.
+     - High
+     - The error is taken relative to the budget through its octave and a
+       16-entry reciprocal table, with no divider; CAP_GAIN resets to KP
+       512, KI 96.
+     - harness cap_campaign lines at loads of 0.25 to 1.0; the
+       double-precision bound of the relative error at every cap tick
+   * - C-3
+     - c moves from 5.9 to 6.14, the base moves to 6 carrying a dither sum
+       near 1, and the command goes P7 and then P5 in one 100 us block
+       (span 2).
+     - Medium
+     - The dither restarts on a change of base, and the base band widens
+       to 3/16 P-state.
+     - span checks of the harness cap_campaign lines
+   * - C-4
+     - A large cut drives the ceiling down to the proposal, so the reason
+       reads POLICY, and the released clamp to one P-state above the
+       command cuts the integrator from 9.7 to 3.0, leaving a climb of
+       about 150 us.
+     - Medium
+     - The clamp applies only while the ceiling is above the command.
+     - model self-test; harness cap_campaign cuts
+   * - R6-1
+     - A raise completes in the cycle a limit lowers the command (tb_top
+       dr5_emerg_raise on an earlier random draw): the model accepted
+       DVFS_DONE inside a window and took a REDIRECT as optional, the
+       optional record held a slot in the model's FIFO, and after overflow
+       the two logs kept different records.
+     - Medium
+     - The specification gives one sequencer decision a cycle, the cycle of
+       every request, step and event, and the data of TABLE_ADOPT and
+       LOCK_TMO; the model predicts every sequencer port and stamp, and
+       records are compared in FIFO order.
+     - tb_top dr5_emerg_raise (50 seeds under both simulators),
+       redirect_at_done, lock_tmo_redirect, lock_at_timeout,
+       adopt_at_timeout, dr7_table_commit, dr10_brake, dr13_droop_hold;
+       harness droop_latency, model_random; dvfs unit tests against
+       dvfs_ref
+   * - R6-2
+     - With the log full and EVT_LO freeing one slot at a time,
+       STATUS.EVT_OVF rose in the model one or two cycles before the
+       design, and whether a record was written could depend on an APB
+       read being in its setup phase.
+     - Medium
+     - EVT_OVF and the drop count in the cycle after a drop, the writer's
+       pick from the state at the start of the cycle, and a head fetch in
+       the cycle after every pop that leaves a record in the RAM, in which
+       the writer holds; EVT_LO takes no wait state.
+     - tb_top evt_pop_full, evt_burst, sat_evt_drops; harness
+       droop_latency_log, model_random_log; ``make formal`` evlog_prove
+       (f_write_rule, f_write_pick, f_sts_ovf), evlog_drop_rule
+   * - R6-3
+     - An idle sequencer cycle that dropped a table commit with unchanged
+       VID and ratio columns started no transition, so a command met in
+       that cycle started one cycle late.
+     - Low
+     - The commit is dropped and the transition starts in the same cycle.
+     - dvfs unit tests dvfs_random_1 to dvfs_random_4 against dvfs_ref
+   * - R6-4
+     - A brake acting in the cycle of the ungate of a raise out of P1 holds
+       the last step, and its redirect to P2 requests P2's VID with the
+       clock running while the settled P-state is still P1. The steps allow
+       this, but the sequencer's own assertion judged the move by the
+       settled P-state and stopped the run.
+     - Low
+     - The assertion judges a VID request by its target and checks the
+       exit from P1 or P0 at the ungate.
+     - tb_top dr10_brake_s22; dvfs unit test of a brake around the ungate
+   * - R6-5
+     - The two-unit borrowing proof gave both units one schedule even after
+       only one was reset. With a schedule per unit, a sync that restarts
+       one neighbour and not the other (different PERIODs) leaves a
+       borrower with a GRANT that no G_out backs for one lease.
+     - Medium
+     - Each unit has its own schedule, tied only from a sync that both see.
+       Linked instances must run the same PERIOD (specification, "Resets
+       and syncs"); the case with different PERIODs is kept as a known
+       issue.
+     - ``make formal`` borrow_prove_direct, borrow_prove_long (split
+       schedules), borrow_restart_apart (expected counterexample)
+   * - R6-6
+     - The conservation check ran at cap ticks only, although a mailbox
+       commit changes A at any decision boundary, so an excess inside a
+       lease was not measured.
+     - Medium
+     - The harness checks at every decision boundary and accounts the lost
+       lease in force up to the tick that ends it.
+     - harness borrow_b3, borrow_reset_each, borrow_realign and every other
+       harness test
+   * - H-1
+     - Hint at h with lead 20, PRE 8 and HOLD 8 and a stretch that doubles
+       the cluster period: the window h+12 to h+27 ends before the step,
+       which issues at h+28 into a full-speed clock.
+     - High
+     - The hint is a level, held while the step is pending, with the lead
+       counted down only for engine cycles that pass; every cycle is
+       judged, so the window follows the moving issue cycle.
+     - tb_top hint_level; harness hint_launch_on (lead counted in cluster
+       cycles, launch delayed while stretched)
+   * - H-2
+     - A commit lowers DUTY_MAX from 200 to 40 in mid-window after 160
+       cycles were reserved, and 160 stretched cycles exceed the bound.
+     - High
+     - A committed DUTY_MAX is taken only at an allowance window start.
+     - tb_top hint_duty; ``make formal`` hint_prove (allowance bound with
+       DUTY_MAX changed at any commit)
+   * - H-3
+     - One step hinted in every cycle with leads 20, 19, 18 naming one
+       issue cycle: four hints reserve 64 cycles for a 16-cycle stretch and
+       a second launch in the window is refused.
+     - Medium
+     - A hint is charged only its new cycles; a hint with none is absorbed
+       without charge and counted.
+     - tb_top hint_every, hint_overlap
+   * - H-4
+     - Lead 0 with HOLD 1 or 2: the window is empty, but the hint is
+       counted as taken and charged.
+     - Low
+     - An empty window is refused as late; the charge is the new cycles.
+     - tb_top hint_late
+   * - H-5
+     - A step field of 0 to 15 sixteenths cannot name idle to full array.
+     - Low
+     - step encodes step + 1 sixteenths, so 15 is the full array.
+     - harness hint_launch_on (launch from idle hinted with step 15)
+   * - H-6
+     - A source clipped in every allowance window logs one HINT_CLIP a
+       microsecond and fills the log in 128 us, so later trip, limit and
+       droop records are dropped.
+     - High
+     - HINT_CLIP only for the first clipping window after one without
+       clips, with its count.
+     - tb_top hint_clip, hint_flood (1 ms flood, then a thermal trip whose
+       record reaches the log)
+   * - H-7
+     - The allowance bound needs over 800 cycles from reset with a 64-bit
+       vector, too deep for a proof in CI.
+     - Medium
+     - Window length, lead and HOLD widths and vector width are parameters;
+       the proof runs at a reduced size and states its depth.
+     - ``make formal`` hint_prove, hint_cover (sizes and depths in
+       ``doc/formal.rst``)
+   * - H-8
+     - Raise from P3 to P15 with PSTATE_MIN 8: the settled P-state stays 3
+       through the lock wait while the clock ramps toward P15 speed, and
+       full-array hints are refused.
+     - Low
+     - PSTATE_MIN is compared with the higher of the settled P-state and
+       the command.
+     - tb_top hint_raise
+   * - H-9
+     - 32-bit counters of hint cycles saturate in about 11 seconds.
+     - Low
+     - 48-bit saturating counters with a sticky overflow bit, freeze and
+       clear.
+     - tb_top hint_sat
