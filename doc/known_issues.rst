@@ -80,6 +80,18 @@ Verification
   that the cover points show are reached.
 * No test drives PATCH_CTRL.ARM together with other bits while the patch
   port is locked. The register file refuses such a write whole.
+* tb_top dr7_table_commit fails under Verilator (seed 1) with the issue
+  hint testbench and RTL, while it passes under Poppy on seeds 1 to 7. A
+  commit at B that changes only the ratio of P8 while the cluster is
+  settled at P11 makes the model predict TABLE_ADOPT and DVFS_DONE at the
+  first cycle of their windows (B+1), so in its FIFO the sequencer queue
+  (source 3) goes ahead of CFG_COMMIT (source 6) and CFG_COMMIT enters in
+  B+4. The design stamps the sequencer records later in their windows and
+  writes CFG_COMMIT in B+2. The background EVT_LO read in B+4 pops
+  CFG_COMMIT before the model holds it, and the log checker reports it as
+  unexpected. This is a case of the looser sequencer and event-log
+  comparison listed above. The draw that places the read in B+4 appeared
+  with this branch, and we did not find which change moved it.
 * tb_top hint_sat fails under Poppy and is marked as a known failure. It
   writes start values near 2^48 - 1 into the hint counters of the design,
   and the counters' own step check reports every write as a jump of more

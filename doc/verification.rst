@@ -498,6 +498,104 @@ readings:
 - An overflow bit that a HINT_CLEAR of the same cycle zeroes never rose, so
   it does not set STATUS.HINT_OVF.
 
+Results
+~~~~~~~
+
+The hint tests were run with ``python3 tools/run_tests.py --sims poppy
+--filter '^(hint_.*|model_selftest|reg_reset|dr7_table_commit)$'`` and
+the same filter under Verilator. Every hint test passes in both
+simulators, except hint_sat under Poppy, which is marked as a known
+failure (see ``doc/known_issues.rst``) and passes under Verilator. There
+was no mismatch with the model in any of them, and the allowance bound
+held in every allowance window. The figures below are from Poppy. Under
+Verilator the random draws differ, so the cycle counts differ slightly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Test
+     - Cycles compared
+     - Cycles with o_pre_stretch high
+     - Register reads compared
+   * - hint_exact
+     - 10,493
+     - 214
+     - 143
+   * - hint_level
+     - 6,885
+     - 121
+     - 121
+   * - hint_late
+     - 10,990
+     - 10
+     - 165
+   * - hint_every
+     - 18,443
+     - 2,409
+     - 629
+   * - hint_overlap
+     - 6,477
+     - 85
+     - 122
+   * - hint_clip
+     - 10,045
+     - 168
+     - 101
+   * - hint_flood
+     - 410,267
+     - 79,447
+     - 78
+   * - hint_allow_edge
+     - 10,324
+     - 70
+     - 123
+   * - hint_duty
+     - 11,087
+     - 192
+     - 128
+   * - hint_refuse
+     - 12,990
+     - 52
+     - 143
+   * - hint_raise
+     - 10,623
+     - 1,776
+     - 98
+   * - hint_commit
+     - 9,824
+     - 60
+     - 121
+   * - hint_reset
+     - 17,276
+     - 77
+     - 145
+   * - hint_droop
+     - 8,694
+     - 282
+     - 99
+   * - hint_sat
+     - 11,693
+     - 98
+     - 123
+   * - hint_random
+     - 85,709
+     - 12,749
+     - 10,272
+   * - hint_random_s2
+     - 78,913
+     - 18,290
+     - 9,457
+   * - hint_random_s3
+     - 81,038
+     - 9,954
+     - 9,620
+
+With the hint files in place, the 51 released tb_top tests and the model
+self-test were also run under both simulators. All pass under Poppy. Under
+Verilator dr7_table_commit fails on an event-log comparison that does not
+involve hints, listed in ``doc/known_issues.rst``.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
