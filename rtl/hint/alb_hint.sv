@@ -45,7 +45,8 @@ module alb_hint
   localparam int unsigned LEAD_MAX = (1 << LEAD_W) - 1;
   localparam int unsigned HOLD_M1_MAX = (1 << HOLD_W) - 1;
   localparam int unsigned END_MAX = LEAD_MAX + HOLD_M1_MAX - CHARGE;  // latest offset, 60
-  localparam int unsigned SUM_W = ((LEAD_W > HOLD_W) ? LEAD_W : HOLD_W) + 1;
+  localparam int unsigned FIELD_W = (LEAD_W > HOLD_W) ? LEAD_W : HOLD_W;
+  localparam int unsigned SUM_W = ((FIELD_W > HINT_PRE_W) ? FIELD_W : HINT_PRE_W) + 2;
   localparam int unsigned OFS_W = $clog2(VEC_W);
   localparam int unsigned POP_W = $clog2(VEC_W + 1);
   localparam int unsigned PHASE_W = $clog2(ALLOW_CYCLES);
@@ -167,8 +168,8 @@ module alb_hint
   end
 
   // CHARGE STAGE
-  // The new cycles are counted against the vector as this cycle's charge leaves it, and the
-  // difference AL - n gives both the fit and the next AL, so one subtract follows the popcount.
+  // This stage is a loop through the vector, so it cannot be split. The sign of AL - n gives
+  // the fit and its value the next AL, so one subtract follows the popcount.
   vec_t               vec_r;
   duty_t              al_r;
   duty_t              duty_r;
@@ -290,13 +291,14 @@ module alb_hint
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-
   if (VEC_W <= END_MAX) begin : g_vec_too_short
     $error("alb_hint: VEC_W must exceed the latest window offset");
   end
   if (ALLOW_CYCLES <= END_MAX) begin : g_window_too_short
     $error("alb_hint: ALLOW_CYCLES must exceed the latest window offset");
   end
+
+  localparam int unsigned BOUND_W = ((HINT_DUTY_W > PHASE_W) ? HINT_DUTY_W : PHASE_W) + 2;
 
   // Taken windows by age, rebuilt from the offsets rather than the mask
   ofs_t first_q;
@@ -380,7 +382,7 @@ module alb_hint
 
   a_allowance_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      shadow_used <= (PHASE_W + 1)'(shadow_duty) + (PHASE_W + 1)'(END_MAX))
+      BOUND_W'(shadow_used) <= BOUND_W'(shadow_duty) + BOUND_W'(END_MAX))
   else $error("hint: stretched cycles of an allowance window above DUTY_MAX + %0d", END_MAX);
 
   a_one_outcome :
