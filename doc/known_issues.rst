@@ -3,8 +3,8 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. Five tests of ``make test`` are marked as known failures
-(``xfail``), four in the four-instance harness and hint_sat in tb_top.
+its reason. Four tests of ``make test`` are marked as known failures
+(``xfail``), all in the four-instance harness.
 
 Implementation
 --------------
@@ -91,14 +91,7 @@ Verification
   CFG_COMMIT before the model holds it, and the log checker reports it as
   unexpected. This is a case of the looser sequencer and event-log
   comparison listed above. The draw that places the read in B+4 appeared
-  with this branch, and we did not find which change moved it.
-* tb_top hint_sat fails under Poppy and is marked as a known failure. It
-  writes start values near 2^48 - 1 into the hint counters of the design,
-  and the counters' own step check reports every write as a jump of more
-  than one, although the test switches assertions in that scope off with
-  ``$assertoff`` around it. Under Verilator the same test passes. Every
-  compared value (counters, overflow bits, STATUS.HINT_OVF, ``o_irq``)
-  agrees with the model in both simulators.
+  with the issue hint tests, and we did not find which change moved it.
 
 Not built
 ---------

@@ -504,9 +504,7 @@ Results
 The hint tests were run with ``python3 tools/run_tests.py --sims poppy
 --filter '^(hint_.*|model_selftest|reg_reset|dr7_table_commit)$'`` and
 the same filter under Verilator. Every hint test passes in both
-simulators, except hint_sat under Poppy, which is marked as a known
-failure (see ``doc/known_issues.rst``) and passes under Verilator. There
-was no mismatch with the model in any of them, and the allowance bound
+simulators. There was no mismatch with the model in any of them, and the allowance bound
 held in every allowance window. The figures below are from Poppy. Under
 Verilator the random draws differ, so the cycle counts differ slightly.
 
@@ -699,9 +697,8 @@ no port, parameter or define for this.
 The hint counters (hint_sat) are deposited in the same way, into
 ``u_dut.u_hint.u_cnt``. Start values keep the low half of a counter below
 all ones, because the high half steps on a registered flag of the low half
-that a deposit does not set. The unit's own step check would take a deposit for
-a jump, so the test switches assertions in that scope off with
-``$assertoff`` for the three cycles after each deposit.
+that a deposit does not set. Assertions in that scope are switched off
+with ``$assertoff`` for the three cycles after each deposit.
 
 Cover points
 ------------

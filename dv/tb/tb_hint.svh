@@ -232,8 +232,8 @@
 
   // Hint counter deposit into the design's counter register, and the same value into the model
 `ifdef TB_RTL_DEPOSIT
-  // The counters' own step check would take the deposit for a jump, so assertions are off for the
-  // cycles that compare across it.
+  // A deposit is not a count, so assertions in the counter scope are off for the cycles that
+  // compare across it.
   task automatic deposit_hint(input int counter, input longint count);
     @(negedge clk);
     $assertoff(0, u_dut.u_hint.u_cnt);
