@@ -589,9 +589,11 @@ Verilator the random draws differ, so the cycle counts differ slightly.
      - 9,954
      - 9,620
 
-With the hint files in place, the 51 released tb_top tests and the model
-self-test were also run under both simulators. All pass under Poppy. Under
-Verilator dr7_table_commit fails on an event-log comparison that does not
+With the hint files in place, every tb_top test and the model self-test
+(70 runs) pass under Poppy. Under Verilator the released tb_top tests were
+run before the last changes to the hint unit, and e2e, reset_midtraffic,
+reg_reset and dr7_table_commit again with the final design. All pass except
+dr7_table_commit, which fails on an event-log comparison that does not
 involve hints, listed in ``doc/known_issues.rst``.
 
 Estimator and droop responder testbenches
