@@ -359,7 +359,12 @@ one subtract of at most 10 bits whose sign bit gives n <= AL and whose
 result is the next AL, and the select of the 64 vector bits. The allowance
 mux (AL or DUTY_MAX at a window start) and the mask are ready from
 registers. The counter increments are already formed from registers and
-the outcome only selects them.
+the outcome only selects them. Synthesized alone at the slow corner, with
+the port budgets of the block's constraints scaled to the clock, the unit
+meets a 1.6 ns clock by the layout estimate and misses a 1.3 ns clock on
+the path from the vector through the charge to the HINT_CLIP register
+(109 ps short in the timing report), so the stage takes about 1.4 ns of
+the 2.5 ns cycle.
 
 The allowance phase ``phase_r`` counts 0 to 399 from the end of reset, and
 ``win_start_r`` marks the first cycle of each window, including the first
@@ -482,9 +487,10 @@ their own allowance phase:
    * - ``a_clip_event_at_start``
      - HINT_CLIP comes only in the first cycle of a window, with a count
 
-``alb_hint_cnt`` checks that a counter never decreases or steps by more
-than one except at a clear, that the overflow bit is sticky and set only
-at saturation, and that a clear leaves 0.
+``alb_hint_cnt`` checks that a counter never decreases except at a clear,
+that the overflow bit is sticky and set only at saturation, and that a
+clear leaves 0. It has no check on the size of a step, because the
+saturation tests write start values into the counters.
 
 The registers add HINT_CFG and HINT_DUTY to the shadowed block, committed
 into one ``hint_cfg_t``. CTRL bit 4 is a register and bit 5 a pulse in the

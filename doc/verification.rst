@@ -426,9 +426,10 @@ HINT_DUTY, commits them and starts once the DUTY_MAX is in force.
    * - hint_allow_edge
      - Windows of 10 cycles under DUTY_MAX 30, with hints charged in the
        last and the first cycle of an allowance window, once with AL 10
-       and once with AL 0 left
+       and once with AL 0 left, then the same two charges under DUTY_MAX 5
      - HINT_STATUS read in those cycles (AL 10, then AL 30), taken and
-       clipped exactly as the allowance of the charge cycle allows
+       clipped exactly as the allowance of the charge cycle allows, and a
+       single HINT_CLIP record with data 1 for the two clips
    * - hint_duty
      - DUTY_MAX 200 lowered to 40 and 40 raised to 300 by commits in mid
        allowance window, with 32-cycle windows charged before and after
@@ -491,10 +492,107 @@ readings:
 
 - A clipped hint counts toward the allowance window of the cycle in which
   it is charged (h + 2), which is also the window whose AL it met.
+  hint_allow_edge checks this at both edges of a window.
 - HINT_CLEAR written while HINT_FREEZE is set clears the counters, as
   HIST_CLEAR does for the histograms.
 - An overflow bit that a HINT_CLEAR of the same cycle zeroes never rose, so
   it does not set STATUS.HINT_OVF.
+
+Results
+~~~~~~~
+
+The hint tests were run with ``python3 tools/run_tests.py --sims poppy
+--filter '^(hint_.*|model_selftest|reg_reset|dr7_table_commit)$'`` and
+the same filter under Verilator. Every hint test passes in both
+simulators. There was no mismatch with the model in any of them, and the allowance bound
+held in every allowance window. The figures below are from Poppy. Under
+Verilator the random draws differ, so the cycle counts differ slightly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Test
+     - Cycles compared
+     - Cycles with o_pre_stretch high
+     - Register reads compared
+   * - hint_exact
+     - 10,493
+     - 214
+     - 143
+   * - hint_level
+     - 6,885
+     - 121
+     - 121
+   * - hint_late
+     - 10,990
+     - 10
+     - 165
+   * - hint_every
+     - 18,443
+     - 2,409
+     - 629
+   * - hint_overlap
+     - 6,477
+     - 85
+     - 122
+   * - hint_clip
+     - 10,045
+     - 168
+     - 101
+   * - hint_flood
+     - 410,267
+     - 79,447
+     - 78
+   * - hint_allow_edge
+     - 10,324
+     - 70
+     - 123
+   * - hint_duty
+     - 11,087
+     - 192
+     - 128
+   * - hint_refuse
+     - 12,990
+     - 52
+     - 143
+   * - hint_raise
+     - 10,623
+     - 1,776
+     - 98
+   * - hint_commit
+     - 9,824
+     - 60
+     - 121
+   * - hint_reset
+     - 17,276
+     - 77
+     - 145
+   * - hint_droop
+     - 8,694
+     - 282
+     - 99
+   * - hint_sat
+     - 11,693
+     - 98
+     - 123
+   * - hint_random
+     - 85,709
+     - 12,749
+     - 10,272
+   * - hint_random_s2
+     - 78,913
+     - 18,290
+     - 9,457
+   * - hint_random_s3
+     - 81,038
+     - 9,954
+     - 9,620
+
+With the hint files in place, the 51 released tb_top tests and the model
+self-test were also run under both simulators. All pass under Poppy. Under
+Verilator dr7_table_commit fails on an event-log comparison that does not
+involve hints, listed in ``doc/known_issues.rst``.
 
 Estimator and droop responder testbenches
 -----------------------------------------
@@ -599,9 +697,8 @@ no port, parameter or define for this.
 The hint counters (hint_sat) are deposited in the same way, into
 ``u_dut.u_hint.u_cnt``. Start values keep the low half of a counter below
 all ones, because the high half steps on a registered flag of the low half
-that a deposit does not set. The unit's own step check would take a deposit for
-a jump, so the test switches assertions in that scope off with
-``$assertoff`` for the three cycles after each deposit.
+that a deposit does not set. Assertions in that scope are switched off
+with ``$assertoff`` for the three cycles after each deposit.
 
 Cover points
 ------------

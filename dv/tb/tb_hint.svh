@@ -28,12 +28,8 @@
   localparam int HC_DROOP_BARE = 10;
 
   import "DPI-C" function longint alb_model_hint_count(input int counter);
-  import "DPI-C" function int alb_model_hint_overflow(input int counter);
-  import "DPI-C" function int alb_model_hint_allowance();
   import "DPI-C" function int alb_model_hint_duty();
   import "DPI-C" function int alb_model_hint_phase();
-  import "DPI-C" function int alb_model_hint_outcome();
-  import "DPI-C" function int alb_model_hint_new_cycles();
   import "DPI-C" function void alb_model_deposit_hint(
     input int     counter,
     input longint count
@@ -236,8 +232,8 @@
 
   // Hint counter deposit into the design's counter register, and the same value into the model
 `ifdef TB_RTL_DEPOSIT
-  // The counters' own step check would take the deposit for a jump, so assertions are off for the
-  // cycles that compare across it.
+  // A deposit is not a count, so assertions in the counter scope are off for the cycles that
+  // compare across it.
   task automatic deposit_hint(input int counter, input longint count);
     @(negedge clk);
     $assertoff(0, u_dut.u_hint.u_cnt);
@@ -284,4 +280,12 @@
       $display("[%s] o_pre_stretch high in %0d cycles, %0d allowance windows bounded, %0d droop entries",
                test_name, stretch_cycles_seen, bound_checks,
                alb_model_hint_count(HC_DROOP_PRE) + alb_model_hint_count(HC_DROOP_BARE));
+  end
+
+  // Completed APB accesses, printed with +VERBOSE
+  always @(posedge clk) begin
+    if (verbose && psel && penable && pready)
+      $display("[%s] cycle %0d model %0d apb %s 0x%03h data 0x%08h err %0b", test_name, cycle,
+               alb_model_cycle(), pwrite ? "write" : "read", paddr, pwrite ? pwdata : prdata,
+               pslverr);
   end
