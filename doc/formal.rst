@@ -512,6 +512,11 @@ because the base case reaches only 3 cycles, and every one failed
 own assertions fired first. With those left out (``SYNTHESIS`` defined),
 the pair checker stopped the run as well.
 
+The hint proof was run on the copies of the six mutant rows of the hint
+unit that change its schedule or allowance (M43, M45 and M47 to M50 of
+``doc/mutants.rst``). ``prove`` found a counterexample for every one, by
+step 6, and still passed with M44 and M46, which change only the counters.
+
 Simulation twins
 ----------------
 

@@ -136,8 +136,8 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run (``make mutants``) of the 38 rows now in
-the table. Rows whose line moved since the draw were found by their text
+The table below is the last run (``make mutants``) of rows M01 to M42,
+and a run of M43 to M50 alone (see below). Rows whose line moved since the draw were found by their text
 and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
@@ -157,6 +157,16 @@ copy of the repository for each row therefore includes ``formal/``. The
 line of M36 was moved from 354 to 368 after a later change to alb_borrow
 gave its text a second place in the assertions, where the script could
 no longer find it by its text alone.
+M43 to M50 were drawn from the hint unit alone with ``draw --unit hint
+--count 8``, four control and four data rows. The six rows in the schedule
+and allowance logic run against ``formal_chk_hint_s1``, the simulation of
+the unit with the judge of ``doc/formal.rst``. M44, in the DROOP_PRE
+count, runs against ``hint_droop`` and M46, in the counters' reset and
+clear, against ``hint_reset``. These eight rows were run with
+``python3 scripts/mutants.py run --ids '^(M4[3-9]|M50)$' --sims
+poppy``, and all eight were killed. The judge stopped M43, M45 and M47
+to M49, the model compare of ``hint_droop`` stopped M44, and the unit's
+own assertions stopped M46 and M50 first.
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +367,48 @@ no longer find it by its text alone.
      - data
      - formal_chk_borrow_s1
      - killed
+   * - M43
+     - alb_hint.sv:113
+     - control
+     - formal_chk_hint_s1
+     - killed
+   * - M44
+     - alb_hint.sv:275
+     - control
+     - hint_droop
+     - killed
+   * - M45
+     - alb_hint.sv:85
+     - control
+     - formal_chk_hint_s1
+     - killed
+   * - M46
+     - alb_hint_cnt.sv:37
+     - control
+     - hint_reset
+     - killed
+   * - M47
+     - alb_hint.sv:112
+     - data
+     - formal_chk_hint_s1
+     - killed
+   * - M48
+     - alb_hint.sv:115
+     - data
+     - formal_chk_hint_s1
+     - killed
+   * - M49
+     - alb_hint.sv:117
+     - data
+     - formal_chk_hint_s1
+     - killed
+   * - M50
+     - alb_hint.sv:72
+     - data
+     - formal_chk_hint_s1
+     - killed
 
-In numbers: 34 killed and 4 proved equivalent (M17, M24, M26, M31). No
+In numbers: 42 killed and 4 proved equivalent (M17, M24, M26, M31). No
 row is waived.
 
 Equivalent mutants
