@@ -576,13 +576,26 @@ module alb_dvfs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r != PH_RUN)
   else $error("dvfs: transition started while one is in flight");
 
+  // Judge a voltage move by its target alone, and check the exit from P1 or P0 at the ungate.
+  // A brake in the cycle in which the ungate of a raise out of P1 shows holds step 8, so its
+  // redirect moves the voltage with the clock running while the settled P-state is still P1,
+  // from an active entry that the ungate had already reached.
   a_gate_on_move :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_req_r && (pstate_mode(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_req_r && pstate_mode(
       tgt_r
-  ) != MODE_ACTIVE || pstate_mode(
-      settled_r
-  ) != MODE_ACTIVE) |-> gate_r)
-  else $error("dvfs: voltage moved with the clock running in an idle or retentive state");
+  ) != MODE_ACTIVE |-> gate_r)
+  else $error("dvfs: voltage moved toward an idle or retentive state with the clock running");
+
+  a_ungate_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      gate_r
+  ) && !gate_r |-> pstate_mode(
+      tgt_r
+  ) == MODE_ACTIVE && !retain_r && !vid_wait_r && !lock_wait_r && reg_vid_r == tgt_vid_r &&
+      settled_vid_r == tgt_vid_r && fll_ratio_r == tgt_ratio_r)
+  else $error("dvfs: clock ungated before voltage and ratio reached an active entry");
 
   a_retain_gated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retain_r |-> gate_r)
