@@ -939,6 +939,33 @@ module tb_dvfs;
     brake_pstate = 2;
   endtask
 
+  // Brake around the ungate of a raise out of P1, from the lock of its ratio step (l) to two
+  // cycles after the ungate (l+2). Acting in l+2, the brake holds step 8, so the redirect finds
+  // the clock running while the settled P-state is still P1.
+  task automatic test_brake_ungate();
+    int targets[3] = '{12, 5, 15};
+    for (int pass = 0; pass < 2; pass++) begin
+      brake_pstate = (pass == 0) ? 2 : 0;
+      foreach (targets[i]) begin
+        for (int offset = 0; offset <= 4; offset++) begin
+          go(1);
+          decision = pstate_t'(targets[i]);
+          wait_fll_ratio(int'(sb_table[targets[i]].ratio), 5000);
+          while (!(fll_lock && fll_lock_tag == fll_tag)) tick(1);
+          tick(offset);
+          if (offset == 2 && !(busy && !clk_gate && settled == 1))
+            fail("ungate out of P1 not in the second cycle after the lock");
+          brake = 1'b1;
+          tick(40);
+          brake = 1'b0;
+          wait_settled(5000);
+          go(targets[i]);
+        end
+      end
+    end
+    brake_pstate = 2;
+  endtask
+
   // Droop level 1 holds a raise, then newer decisions redirect it.
   task automatic test_droop();
     go(2);
@@ -1152,6 +1179,7 @@ module tb_dvfs;
       "emerg_phases": test_emerg_phases();
       "table": test_table();
       "brake": test_brake();
+      "brake_ungate": test_brake_ungate();
       "droop": test_droop();
       "idle_states": test_idle_states();
       "reset": test_reset();
