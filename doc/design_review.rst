@@ -5,7 +5,7 @@ The plan was reviewed against the requirements by working concrete cases
 through it. Rows DR-1 to DR-13 come from the first review, R2-1 to R2-6 from
 a second reading of the plan, R3-1 to R3-4 from the design of the
 event log, the harness measurements and the top-level tests, and R4-1 to
-R4-7 from the comparison of the design with the reference model and the
+R4-8 from the comparison of the design with the reference model and the
 review of the unit testbenches against the specification. Rows B-1 to B-5
 come from the review of the budget borrowing plan, and R5-1 and R5-2 from
 the four-instance borrowing tests.
@@ -261,6 +261,19 @@ specification and the test or run that covers it. Tests are named as
      - Low
      - STATUS.HIST_OVF is set only when an overflow bit goes from 0 to 1.
      - tb_top sat_hist_w1c
+   * - R4-8
+     - A brake that acts in the cycle in which the ungate of a raise out of
+       P1 shows holds step 8, and its redirect to P2 requests P2's VID with
+       the clock running while the settled P-state is still P1. The steps
+       allow this, because the ungate came after the voltage and ratio had
+       reached the raise's active entry, but an assertion in the sequencer
+       also judged a VID request by the settled P-state and failed.
+     - Low
+     - No design change. The assertion judges a VID request by its target
+       only, and a new assertion checks that the clock is ungated only
+       after the voltage and ratio have reached an active entry.
+     - dvfs dvfs_brake_ungate; assertions a_gate_on_move and
+       a_ungate_settled in alb_dvfs
    * - B-1
      - A borrower with A = 10 W that needs 11 W beside an idle neighbour,
        with R = 3 W, is capped, asks and gets 13 W. The cap lifts, the
