@@ -696,11 +696,16 @@ droop_vraise, stale_sensor, reset_midtraffic, parity_fallback,
 lock_tmo_redirect, lock_at_timeout, redirect_at_done, adopt_at_timeout and
 evt_pop_full on seeds 1 to 50 under Verilator and 1 to 6 under the other
 simulator (dr2 to dr10 also on 7 to 10 or 11). Every run passed except
-dr10_brake on seed 22 under Verilator, which stops at the sequencer's own
-assertion on a voltage move with the clock running while the settled
-P-state is P1, in a raise out of P1 that the brake redirects to P2 after
-the ungate. The ports agree with the model there, and the manifest keeps
-the run as the known failure dr10_brake_s22.
+dr10_brake on seed 22 under Verilator, which stopped at an assertion of
+the sequencer on a voltage move with the clock running while the settled
+P-state was P1, in a raise out of P1 that the brake redirected to P2 after
+the ungate. The ports agreed with the model. The steps allow that move,
+because the ungate had come after the voltage and ratio reached an active
+entry, so the assertion was stricter than the ordering rule. It now judges
+a VID request by its target, and a second assertion checks the ungate
+(design review row R4-8). The manifest keeps the run as dr10_brake_s22.
+Its top-level draws changed when the hint tests were added and no longer
+reach the case, so the unit test dvfs_brake_ungate drives it on purpose.
 
 Decisions where the specification is open
 -----------------------------------------
