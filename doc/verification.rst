@@ -1083,12 +1083,10 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        pending, and a revert out of fallback.
    * - patch_ctrl_together
      - ARM, REVERT and CANCEL written together in each combination, and
-       REVERT with ARM over a pending revert. Marked as a known failure
-       (see below).
+       REVERT with ARM over a pending revert.
    * - sync_cycle_access
      - Register reads and writes completing in S0, in later sync cycles, in
        the cycle of a restarting sync and in a boundary with a commit.
-       Marked as a known failure (see below).
    * - borrow_b1
      - A capped instance beside an idle lender. Its need is measured
        uncapped, then A is set 2.8 W below it with R = 3 W. The first REQ
@@ -1294,8 +1292,9 @@ Results
 
 The counts below are from the harness tests of ``make test``, summed over
 the four instances, and include the final drain of the logs. A command is a
-cycle in which the model or the design raises ``o_cmd_valid``. There was no
-mismatch outside the four known failures.
+cycle in which the model or the design raises ``o_cmd_valid``. These
+counts were taken in release 1.1 and were not taken again, and there was
+then no mismatch outside the four known failures of that release.
 
 .. list-table::
    :header-rows: 1
