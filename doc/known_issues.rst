@@ -3,101 +3,101 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. Four tests of ``make test`` are marked as known failures
-(``xfail``), all in the four-instance harness.
+its reason. One test of ``make test`` is marked as a known failure
+(``xfail``), in the four-instance harness, and one job of ``make formal``
+is an expected counterexample.
 
 Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 50,000 cells. Paths between units are timed only against the port
+  about 58,800 cells. Paths between units are timed only against the port
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
 * Hold is repaired to 20 ps past zero at the unit ports, against a 20 ps
   minimum input delay. This margin was chosen, not measured.
 * Only the synthesized netlist, not a routed one, is simulated at gate
   level, without delays, and only with the e2e test and the reset check.
+* Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
+  ``o_prdata`` by only a few picoseconds by the layout estimate. At the top
+  level both ends of that path are registers.
+
+Cap target
+----------
+
+* harness cap_campaign_floor3_s51 fails. With the QoS floor at P3, two
+  budgets 10% and 12% above the power at P3 end 3.04% and 3.31% from the
+  budget, with the command on P3 and P4. A step from P3 to P4 is a third of
+  the power, and with ten cap ticks in 100 us one tick more or less at P4
+  moves the average by about 3.3%, so the dither of the cap ceiling cannot
+  always hold 3% there. A closed-loop run of the model found 9 of 325 such
+  budgets over 3% (worst 3.52%) with a P3 floor and none of 323 (worst
+  2.95%) with a P4 floor. Only one law change was tried for this case.
+* The campaign lines that pass have little margin: 2.85% at a P3 floor and
+  2.60% at a P4 floor, over 21 measured budget steps per ``make test``.
+* At PERIOD 64 from reset, the first period boundary sees no utilization
+  and the policy holds P3 for 160 us, so the first budget after reset is
+  met only after about 350 us. The campaign measures steps, not the start.
+* The double-precision model bounds the relative error and the two
+  products at every cap tick. The integrator and the dither are exact
+  integer arithmetic and are compared bit for bit with the design, but are
+  not bounded against a real-valued loop.
+* The borrow_b1 set-up no longer reaches the case of a budget just below
+  the need at P15 on its own, because the faster climb raises the need it
+  measures. borrow_b1_direct raises to 1.5% below the need at P15 to keep
+  that case covered.
+
+Borrowing
+---------
+
+* Linked instances must run the same PERIOD. With different PERIODs a sync
+  can restart one neighbour and not the other, the restarting one abandons
+  the exchange while the other completes it, and a borrower keeps a GRANT
+  that no G_out backs for one lease. ``make formal`` borrow_restart_apart
+  shows the counterexample and is listed as an expected failure. The design
+  does not detect the case.
+* The harness conservation check skips a boundary whose decision was
+  abandoned by a restarting sync or cut off by a reset before its
+  telemetry (one boundary in the suite).
 
 Verification
 ------------
 
-* harness droop_latency_log and model_random_log fail. With the event log
-  full and EVT_LO reads freeing one slot at a time, STATUS.EVT_OVF (and so
-  ``o_irq``) rises in the model one or two cycles before it does in the
-  design, and in droop_latency_log one instance keeps other sequencer
-  records than the model, because a sequencer stamp that the model places
-  inside a window decides which record takes a freed slot. The
-  specification gives no cycle for STATUS.EVT_OVF after a drop, so it must
-  decide before the model or the design is changed.
-* For the same reason, the passing harness tests droop_latency and
-  model_random run with ``+log_overflow=open``: from an instance's first
-  dropped event until its next reset they compare no event records,
-  EVT_COUNT or STATUS.EVT_OVF, and skip ``o_irq`` where only EVT_OVF could
-  decide it.
-* The specification gives exact cycles for the sequencer's requests only
-  in part. Where it gives none, the model accepts a step inside a window
-  (up to 4 cycles after the step becomes due, plus 4 for each earlier step
-  that shows on no port), so a sequencer that is slower than needed but
-  inside its window is not caught. The windows are listed in
-  ``doc/verification.rst``.
-* The top-level sequencer comparison is looser in four places, each listed
-  in ``doc/verification.rst``: a step predicted just before a redirect is
-  accepted inside its window, a DVFS_DONE or REDIRECT is optional while a
-  command changes inside the window of a step that shows on no port,
-  records of other sources stamped within 16 cycles of each other may swap
-  in the log, and the drop count is not compared after a sequencer stamp
-  window meets a nearly full FIFO.
-* The data of TABLE_ADOPT and LOCK_TMO is not compared at the top level,
-  because the specification gives none. The sequencer unit testbench
-  expects LOCK_TMO to carry the tag of the request that timed out.
-* harness borrow_b1 and borrow_b1_direct miss the cap target. After a
-  budget cut and, 10 us later, a raise to just below the need at P15 (by a
-  loan or through the mailbox), the cap climbs back from P11 slowly,
-  because its error is small and its integrator rises only on ticks where
-  the ceiling sets the command. The 100 us average stays more than 3%
-  below the new budget until about 460 to 470 us after the raise (5.3% and
-  3.7% below at 300 to 330 us). The released cap_step tests never place a
-  budget this close to the need at P15. Figures and the trace are in
-  ``doc/verification.rst``. harness borrow_latency4 and borrow_latency2
-  run the same set-up to check the exchange over long links; they print
-  the same tracking figure (5.4%) as information and do not check it.
-* An event-log mismatch found by a changed random draw is not explained.
-  While the borrowing testbench code stood ahead of the test dispatch in
-  ``tb_top``, the simulator seeded tb_top dr5_emerg_raise (seed 1)
-  differently, and in the final register sweep the design still held a
-  LIMIT_ON record (ts[7:0] 0x7A) where the model expected a DROOP record
-  (0xCA). The other simulator passed the same test. The code now follows
-  the dispatch, so the released draw runs again and passes, and no
-  manifest line reproduces the failing draw. It may be a case of the
-  looser sequencer and event-log comparison listed above, or a fault in
-  the model or the event log.
-* The cap gains (KP 256, KI 48) were chosen for a plant gain of about 3.5 W
-  per P-state with the reset estimator weights. A cluster with a very
-  different gain converges more slowly. At a 160 us period a lowering by
-  the policy still acts once a period; only raises follow the cap tick.
+* The sequencer unit reference does not compare a run whose brake is high
+  in the first cycle after reset, because the specification gives no brake
+  ratio there. This cannot happen at the top level.
+* The data of a CRC_FAIL record is not compared when the checked bank was
+  not loaded in full since reset, because the RAM content and so its CRC
+  are unknown.
+* The tb_top engine model of the issue hint tests lets one engine cycle
+  pass in every second reference cycle while the clock is stretched. The
+  model judges hints from the design's own ``o_clk_gate`` and
+  ``o_settled_pstate``, so a fault on those ports is caught only by the
+  sequencer comparison.
+* The summary line of the random hint test prints the model's droop-entry
+  counts, which are wrong after a HINT_CLEAR. The compared registers are
+  not affected.
+* Seed sweeps were run once, outside ``make test``: tb_top dr5_emerg_raise
+  on seeds 1 to 50 under both simulators, and 15 other corner and
+  design-review tests on seeds 1 to 50 under Verilator (735 runs) and on
+  seeds 1 to 6 (up to 11 for some) under the other simulator. Only seed 22
+  of dr10_brake failed, and it is now a manifest line. The LIMIT_ON record
+  that release 1.1 could not explain came from the model's optional
+  sequencer records (design review R6-1), and no seed of the present
+  testbench reproduces the old draw.
+* In CI the Verilator results of ``make test`` come from the instrumented
+  build of ``make coverage``. The uninstrumented Verilator build runs only
+  when ``make test`` is run alone.
+* The simulator compiles tb_top for every run, about 8 processor-seconds
+  each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
   function, so two functions in alb_arb and alb_quant show uncovered lines
   that the cover points show are reached.
-* No test drives PATCH_CTRL.ARM together with other bits while the patch
-  port is locked. The register file refuses such a write whole.
-* tb_top dr7_table_commit fails under Verilator (seed 1) with the issue
-  hint testbench and RTL, while it passes under Poppy on seeds 1 to 7. A
-  commit at B that changes only the ratio of P8 while the cluster is
-  settled at P11 makes the model predict TABLE_ADOPT and DVFS_DONE at the
-  first cycle of their windows (B+1), so in its FIFO the sequencer queue
-  (source 3) goes ahead of CFG_COMMIT (source 6) and CFG_COMMIT enters in
-  B+4. The design stamps the sequencer records later in their windows and
-  writes CFG_COMMIT in B+2. The background EVT_LO read in B+4 pops
-  CFG_COMMIT before the model holds it, and the log checker reports it as
-  unexpected. This is a case of the looser sequencer and event-log
-  comparison listed above. The draw that places the read in B+4 appeared
-  with the issue hint tests, and we did not find which change moved it.
 
 Not built
 ---------
 
-* The later hardware work of the requirements is built only in part.
-  Budget borrowing between neighbouring instances is built. Pre-emptive
-  stretch from tensor-engine issue hints, closed-loop Vmin trim from the
-  margin monitors, per-state visit counters for policy retraining and
-  authenticated patch tables are not.
+* Of the later hardware work of the requirements, budget borrowing and
+  pre-emptive stretch from issue hints are built. Closed-loop Vmin trim
+  from the margin monitors, per-state visit counters for policy retraining
+  and authenticated patch tables are not.
