@@ -9,7 +9,7 @@ R4-8 from the comparison of the design with the reference model and the
 review of the unit testbenches against the specification. Rows B-1 to B-5
 come from the review of the budget borrowing plan, and R5-1 and R5-2 from
 the four-instance borrowing tests. Rows C-1 to C-4 come from the work on
-the cap law after a budget cut and a raise, R6-1 to R6-6 from the exact
+the cap law after a budget cut and a raise, R6-1 to R6-5 from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, and H-1 to H-9 from the review of the issue hint plan.
 Each row gives the failing case, its severity, the fix now in the
@@ -417,16 +417,6 @@ specification and the test or run that covers it. Tests are named as
      - The commit is dropped and the transition starts in the same cycle.
      - dvfs unit tests dvfs_random_1 to dvfs_random_4 against dvfs_ref
    * - R6-4
-     - A brake acting in the cycle of the ungate of a raise out of P1 holds
-       the last step, and its redirect to P2 requests P2's VID with the
-       clock running while the settled P-state is still P1. The steps allow
-       this, but the sequencer's own assertion judged the move by the
-       settled P-state and stopped the run.
-     - Low
-     - The assertion judges a VID request by its target and checks the
-       exit from P1 or P0 at the ungate.
-     - tb_top dr10_brake_s22; dvfs unit test of a brake around the ungate
-   * - R6-5
      - The two-unit borrowing proof gave both units one schedule even after
        only one was reset. With a schedule per unit, a sync that restarts
        one neighbour and not the other (different PERIODs) leaves a
@@ -438,7 +428,7 @@ specification and the test or run that covers it. Tests are named as
        issue.
      - ``make formal`` borrow_prove_direct, borrow_prove_long (split
        schedules), borrow_restart_apart (expected counterexample)
-   * - R6-6
+   * - R6-5
      - The conservation check ran at cap ticks only, although a mailbox
        commit changes A at any decision boundary, so an excess inside a
        lease was not measured.
