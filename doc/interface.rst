@@ -872,7 +872,7 @@ cmd(c):
   STALE; if no ceiling is below base(c), the decision's reason on a load,
   else reason(c)
 * emerg(c+1) = a limit binds and cmd(c+1) < cmd(c)
-* ``o_cmd_valid``(c+1) = load(c) or emerg(c+1)
+* ``o_cmd_valid(c+1)`` = load(c) or emerg(c+1)
 
 So the command never exceeds the ceilings of the cycle before, a limit that
 lands in cycle B+15 still wins over the load, a limit landing in B+16 lowers
@@ -907,7 +907,7 @@ then lowers the voltage when entering P0. Leaving reverses the order.
 Handshakes. A request pulses ``o_reg_req`` or ``o_fll_req`` for one cycle
 with a new tag (incremented per port, 4 bits) and holds VID or ratio. Only
 an acknowledge or lock carrying the current tag counts. The settle wait
-ends on an acknowledge or on a timeout of N = |V - V0| x SLEW_CPS +
+ends on an acknowledge or on a timeout of N = abs(V - V0) x SLEW_CPS +
 SETTLE_MARGIN cycles, where V0 is the settled VID if V is above it (a
 raise) and the previous requested VID otherwise. N is formed in the cycle
 before the request with the SLEW_CPS and SETTLE_MARGIN active in that

@@ -1163,6 +1163,18 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - borrow_chain_b5
      - A lender whose mailbox was never written, and one with CAP_CFG.EN
        clear, must answer every REQ with a GRANT of 0.
+   * - hint_launch_on, hint_launch_off
+     - 1,000 us of inference phases with idle spells of 1,000 to 4,000
+       cycles and fast launches (16 to 64 cycles to a level of 0.8 to 1.0),
+       each behind a hint, on one seed with HINT_EN set and clear, a sync
+       every 40 us and one reset of each instance at its own time. The
+       droop entries at launches are reported as a measured figure, not a
+       target.
+   * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
+       est_accuracy_hints
+     - The released target tests on their seeds with ``+hints=on``. The
+       droop test must also see 20 crossings inside a pre-stretch. The
+       released lines run without hints.
    * - cap_campaign_p1, cap_campaign_p4, cap_campaign_p64
      - The cap step campaign (below) at PERIOD 1, 4 and 64. Instance 1
        borrows from an idle instance 0, and instances 2 and 3 run with
@@ -1274,18 +1286,6 @@ the two floors by less than one unit each), and each product within the
 same bound times its gain plus 1. Every harness test fails on a tick
 outside the bound and prints the count of ticks and the largest share of
 the allowed slack used.
-   * - hint_launch_on, hint_launch_off
-     - 1,000 us of inference phases with idle spells of 1,000 to 4,000
-       cycles and fast launches (16 to 64 cycles to a level of 0.8 to 1.0),
-       each behind a hint, on one seed with HINT_EN set and clear, a sync
-       every 40 us and one reset of each instance at its own time. The
-       droop entries at launches are reported as a measured figure, not a
-       target.
-   * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
-       est_accuracy_hints
-     - The released target tests on their seeds with ``+hints=on``. The
-       droop test must also see 20 crossings inside a pre-stretch. The
-       released lines run without hints.
 
 Results
 ~~~~~~~
@@ -1494,6 +1494,7 @@ cycle and every record in FIFO order, with no mismatch.
      - 1,283 / 1,030
      - 31,499 (929)
      - 633 (18,063)
+
 Results with issue hints
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
