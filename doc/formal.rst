@@ -146,7 +146,8 @@ depth.
 
 The three hint rows come from runs of their sby tasks on their own,
 with the commands that the script uses, after the rest of the table was
-measured.
+measured. A second run of ``hint_prove_lead4``, beside a simulator build,
+took 176 s of the script's 300 s limit.
 
 Only the hint unit has size parameters, and its proof runs at a reduced
 size (see "Issue hint unit"). Every other proof runs at the shipped sizes
