@@ -151,7 +151,8 @@ by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 M25 left the table later, because its line was removed together with slot
 17 of the slot chain, which no unit used. M34 was drawn in its place as a
 data row, with ``policy_evt_collision`` as its test, because that test makes
-two policy events due in one cycle.
+two policy events due in one cycle. M32 left the table when the cap law
+changed, because its line was rewritten with the relative cap error.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them. M33
 survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The

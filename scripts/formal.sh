@@ -10,24 +10,24 @@ PARALLEL=${FORMAL_JOBS:-4}
 # group is a known issue, so its counterexample does not fail the run, while an undecided or
 # erroring one still does.
 JOBS=(
-  "evlog    drop_rule  pass"
-  "borrow   cover      pass"
   "borrow   restart_apart xfail"
+  "hint     prove_lead4 pass"
   "borrow   prove_long pass"
   "borrow   prove_direct pass"
+  "borrow   cover      pass"
   "evlog    prove      pass"
   "dvfs     prove      pass"
   "dvfs     cover      pass"
   "droop    prove      pass"
+  "evlog    drop_rule  pass"
   "evlog    cover      pass"
+  "hint     prove      pass"
+  "hint     cover      pass"
   "arb      prove      pass"
   "arb      cover      pass"
   "sched    prove      pass"
   "sched    cover      pass"
   "droop    cover      pass"
-  "hint     prove      pass"
-  "hint     prove_lead4 pass"
-  "hint     cover      pass"
 )
 
 command -v sby >/dev/null || { echo "formal: sby not found"; echo "0 passed, 1 failed"; exit 1; }
