@@ -28,6 +28,7 @@ module tb_reset_x;
   logic                      clk_gate;
   logic                      retain;
   logic                      droop_stretch;
+  logic                      pre_stretch;
   logic                      droop_throttle;
   logic     [THROTTLE_W-1:0] issue_throttle;
   logic                      budget_ready;
@@ -89,7 +90,7 @@ module tb_reset_x;
       .i_pwr_brake     (1'b0),
       .i_work_pend     (1'b0),
       .i_issue_hint    (issue_hint_t'(0)),
-      .o_pre_stretch   (),
+      .o_pre_stretch   (pre_stretch),
       .i_budget_valid  (1'b0),
       .o_budget_ready  (budget_ready),
       .i_budget        ('0),
@@ -126,6 +127,7 @@ module tb_reset_x;
               clk_gate,
               retain,
               droop_stretch,
+              pre_stretch,
               droop_throttle,
               issue_throttle,
               budget_ready,
@@ -141,9 +143,9 @@ module tb_reset_x;
         )) begin
       errors++;
       $error(
-          "%s cycle %0d: unknown control output (pready %b pslverr %b irq %b therm_req %b reg_req %b reg_vid %h reg_tag %h fll_req %b fll_ratio %h fll_tag %h clk_gate %b retain %b stretch %b throttle %b issue %b budget_ready %b tel_valid %b cmd_valid %b cmd %h reason %h emerg %b settled %h link_w %h link_e %h)",
+          "%s cycle %0d: unknown control output (pready %b pslverr %b irq %b therm_req %b reg_req %b reg_vid %h reg_tag %h fll_req %b fll_ratio %h fll_tag %h clk_gate %b retain %b stretch %b pre_stretch %b throttle %b issue %b budget_ready %b tel_valid %b cmd_valid %b cmd %h reason %h emerg %b settled %h link_w %h link_e %h)",
           phase, cycle, pready, pslverr, irq, therm_req, reg_req, reg_vid, reg_tag, fll_req,
-          fll_ratio, fll_tag, clk_gate, retain, droop_stretch, droop_throttle, issue_throttle,
+          fll_ratio, fll_tag, clk_gate, retain, droop_stretch, pre_stretch, droop_throttle, issue_throttle,
           budget_ready, tel_valid, cmd_valid, cmd_pstate, cmd_reason, cmd_emerg, settled_pstate,
           link_w, link_e);
     end
@@ -152,9 +154,9 @@ module tb_reset_x;
   // Request outputs and both ready outputs must also be low during reset
   task automatic check_reset_values(int cycle);
     if ({therm_req, reg_req, fll_req, tel_valid, cmd_valid, pready, budget_ready, link_w.valid,
-         link_e.valid} !== '0) begin
+         link_e.valid, pre_stretch} !== '0) begin
       errors++;
-      $error("reset cycle %0d: a request or ready output is not low", cycle);
+      $error("reset cycle %0d: a request, ready or stretch output is not low", cycle);
     end
   endtask
 
