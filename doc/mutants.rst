@@ -143,9 +143,11 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run (``make mutants``) of rows M01 to M42,
-and a run of M43 to M50 alone (see below). Rows whose line moved since the draw were found by their text
-and applied there. Three drawn rows left the table: M27 and M28 did not
+The table below is the last run of ``make mutants``, in a run of
+``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved equivalent and
+none waived, in 372 s on three jobs beside the other CI targets. Rows
+whose line moved since the draw were found by their text and applied
+there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 M25 left the table later, because its line was removed together with slot
@@ -320,11 +322,6 @@ own assertions stopped M46 and M50 first.
      - data
      - est_seed1
      - equivalent
-   * - M32
-     - alb_cap.sv:129
-     - data
-     - cap_floor
-     - killed
    * - M33
      - alb_est_mac.sv:245
      - data
@@ -446,7 +443,7 @@ on the input exactly and cannot carry.
 Run time
 --------
 
-The last run took about 5 minutes on eight cores while other jobs loaded
-the machine. The 38 test runs take about one minute of that, and the rest is
-the proofs of M17 and M26 (about three and five minutes). M24 takes
-seconds. Rows run two at a time by default (``--jobs``).
+The last run took 372 s on three jobs, beside the formal proofs and the
+coverage run of ``.ci/run`` on eight cores. Most of it is the proofs of
+M17 and M26, which start first. Rows run two at a time by default
+(``--jobs``), and ``.ci/run`` gives three.
