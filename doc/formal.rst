@@ -46,10 +46,10 @@ so that no property passes only because its precondition never occurs.
 Results
 -------
 
-These are the figures of one run of the script on an 8-core machine that
-was busy with other jobs. The jobs took 248 s in all. The three evlog rows
-are from a later run of those jobs alone, after the event log's write rule
-was added.
+These are the figures of the run of ``make formal`` inside one run of
+``.ci/run`` on a fresh clone, on an 8-core machine that also ran the
+coverage builds, the mutants and a layout run. Three jobs ran side by side,
+the longest first, and the 18 jobs took 574 s in all.
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -71,52 +71,52 @@ depth.
    * - arb_cover
      - smtbmc yices
      - cover, 6
-     - 2 s
+     - 3 s
      - all 3 reached
    * - evlog_prove
      - smtbmc yices
      - k-induction, 3
-     - 15 s
+     - 36 s
      - pass
    * - evlog_cover
      - smtbmc yices
      - cover, 10
-     - 4 s
+     - 6 s
      - all 4 reached
    * - evlog_drop_rule
      - smtbmc yices
      - k-induction, 3
-     - 12 s
+     - 28 s
      - pass
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 32 s
+     - 25 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 16 s
+     - 13 s
      - all 3 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
-     - 5 s
+     - 4 s
      - pass
    * - sched_cover
      - smtbmc yices
      - cover, 24
-     - 3 s
+     - 2 s
      - all 2 reached
    * - droop_prove
      - smtbmc yices
      - k-induction, 4
-     - 12 s
+     - 7 s
      - pass
    * - droop_cover
      - smtbmc yices
      - cover, 8
-     - 4 s
+     - 2 s
      - all 2 reached
    * - borrow_prove_direct
      - smtbmc yices
@@ -126,38 +126,36 @@ depth.
    * - borrow_prove_long
      - smtbmc yices
      - k-induction, 3
-     - 133 s
+     - 353 s
      - pass
    * - borrow_restart_apart
      - smtbmc yices
      - bmc, 72
-     - 173 s
+     - 503 s
      - counterexample at step 70, expected
    * - borrow_cover
      - smtbmc yices
      - cover, 74
-     - 63 s
+     - 89 s
      - all 5 reached
    * - hint_prove
      - abc pdr
      - pdr, unbounded
-     - 12 s
+     - 14 s
      - pass
    * - hint_prove_lead4
      - abc pdr
      - pdr, unbounded
-     - 58 s
+     - 534 s
      - pass
    * - hint_cover
      - smtbmc yices
      - cover, 16
-     - 8 s
+     - 10 s
      - all 5 reached
 
-The three hint rows come from runs of their sby tasks on their own,
-with the commands that the script uses, after the rest of the table was
-measured. A second run of ``hint_prove_lead4``, beside a simulator build,
-took 176 s of the script's 300 s limit.
+Run alone on a quieter machine, ``hint_prove_lead4`` took 58 s and
+``borrow_prove_long`` 133 s. Each job has a limit of 1,200 s.
 
 Only the hint unit has size parameters, and its proof runs at a reduced
 size (see "Issue hint unit"). Every other proof runs at the shipped sizes
