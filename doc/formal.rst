@@ -159,7 +159,7 @@ Run alone on a quieter machine, ``hint_prove_lead4`` took 58 s and
 
 Only the hint unit has size parameters, and its proof runs at a reduced
 size (see "Issue hint unit"). Every other proof runs at the shipped sizes
-(16 P-states, 10 event sources with two-entry queues, a 128-record FIFO, a
+(16 P-states, 11 event sources with two-entry queues, a 128-record FIFO, a
 1,000-cycle grid and 400-cycle windows). The long counters of the scheduler
 are covered by helper invariants rather than by depth.
 

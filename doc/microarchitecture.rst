@@ -343,8 +343,9 @@ one in B+16 changes them only from B+17.
 The registers add three shadowed words (BORROW_CFG, BORROW_REQ, LEND_CFG)
 to the block at 0x080, committed with the rest into one ``borrow_cfg_t``,
 and four read-only words that read the borrowing unit's registers directly.
-The event log takes ten sources, with LEASE and LINK after the eight
-released ones, so the released order and priorities are kept. The source
+The event log takes eleven sources, with LEASE and LINK after the eight
+released ones and HINT last, so the released order and priorities are
+kept. The source
 index of the writer is 4 bits wide.
 
 Issue hints
