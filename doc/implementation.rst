@@ -2,9 +2,9 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 52,553 cells, which is
+clock (2,500 ps). Synthesis of the full design gives 58,767 cells, which is
 over the 40,000 cells up to which a block is laid out whole. We therefore
-lay out alb_pcu unit by unit. All eleven units go through the OpenROAD flow
+lay out alb_pcu unit by unit. All twelve units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). The full-size design is synthesized and timed at
 the slow corner, proved equal to its RTL and simulated at gate level.
@@ -90,22 +90,22 @@ repaired and timed in the layout of each unit.
      - Value
      - Target
    * - Cells (registers)
-     - 52,553 (12,335)
+     - 58,767 (13,214)
      - ``make synth``
    * - Cell area, macros included
-     - 10,786.0 um\ :sup:`2`
+     - 11,421.5 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +89.7 ps (``i_gsync`` to ``u_borrow.link_out_r``)
+     - +24.3 ps (``u_est.u_mac.step_r`` to ``u_est.u_mac.diff_r``)
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +21 ps (``u_regs.index_r`` to ``o_prdata``)
+     - +25 ps (``i_gsync`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
@@ -132,9 +132,15 @@ late from ``i_gsync`` through the scheduler's restart logic, and then added
 it to the allocation (-143 ps). Both sums are now formed ahead of the
 boundary terms, which only select among them.
 
-The worst remaining paths are those from ``i_gsync`` into alb_borrow
-(+89.7 ps) and, by the layout estimate, the APB read path from the
-register index to ``o_prdata`` (+21 ps).
+Release 1.2 adds the hint unit and changes the cap controller and the
+event log. The hint unit's charge stage (popcount of 64 bits, a compare
+against the allowance and the OR into the schedule vector) is one stage,
+and the cap controller's three products share one multiplier over slots 1
+to 9, each stage holding one add or half a product. The worst remaining
+paths are in the estimator's MAC (+24.3 ps in the timing report) and, by
+the layout estimate, the path from ``i_gsync`` through the register file's
+read to ``o_prdata`` (+25 ps). These figures were measured by ``make
+synth`` on the release RTL.
 
 Layout
 ------
@@ -162,15 +168,15 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - Nets, all routed
      - Equal to RTL
    * - alb_regs
-     - 31,507
-     - 4,784.7
-     - 7,215
-     - 129.6
-     - 46.7
-     - 709.0
-     - 17.7
+     - 32,479
+     - 4,937.0
+     - 7,403
+     - 204.4
+     - 35.4
+     - 681.3
+     - 17.1
      - 0
-     - 59,756
+     - 62,138
      - yes
    * - alb_borrow
      - 2,274
@@ -195,15 +201,15 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - 22,183
      - yes
    * - alb_dvfs
-     - 3,230
-     - 429.6
-     - 638
-     - 96.1
-     - 93.6
-     - 936.0
+     - 3,240
+     - 430.2
+     - 648
+     - 63.7
+     - 94.9
+     - 916.0
      - 19.6
      - 0
-     - 6,076
+     - 6,214
      - yes
    * - alb_policy
      - 2,282
@@ -217,15 +223,15 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - 5,064
      - yes
    * - alb_cap
-     - 1,941
-     - 269.4
-     - 364
-     - 530.9
-     - 88.2
-     - 815.6
-     - 19.6
+     - 2,205
+     - 297.1
+     - 387
+     - 544.5
+     - 88.4
+     - 815.9
+     - 18.8
      - 0
-     - 3,317
+     - 3,537
      - yes
    * - alb_quant
      - 1,415
@@ -282,6 +288,17 @@ or BC, and the equivalence check ends with a proof. Every unit passes.
      - 0
      - 493
      - yes
+   * - alb_hint
+     - 3,818
+     - 478.2
+     - 647
+     - 43.4
+     - 84.9
+     - 518.2
+     - 18.5
+     - 0
+     - 5,907
+     - yes
 
 Every figure in the table was measured by ``make pnr``. Cells and
 synthesis area are those of the unit's own synthesis. Layout area is the
@@ -289,12 +306,11 @@ cell area after routing, hold buffers and macros included. The router's
 antenna check and the final report show no antenna, slew, capacitance or
 fanout violation in any unit.
 
-The tightest setup path in the layout is in alb_dvfs, with 96.1 ps to spare
-at WC, followed by alb_regs with 129.6 ps. alb_borrow, alb_sched,
-alb_btport and alb_regs, the units that budget borrowing added or changed,
-were laid out again from the final RTL by the unit step of ``make pnr``.
-The other seven units have not changed since release 1.0, and their rows
-are from the release run of ``make pnr``.
+Every unit was laid out from the release RTL in one run of ``make pnr``.
+The tightest setup path in the layout is the output path of alb_hint to
+``o_sts_ovf`` against its port budget, with 43.4 ps to spare at WC,
+followed by alb_dvfs with 63.7 ps. At the top level both ends of the first
+are registers.
 
 Hold sets most of the layout area. Every unit input has a 20 ps minimum
 delay against a clock tree of about 70 ps, and the 50 ps uncertainty also
@@ -321,18 +337,18 @@ top-level file list with the netlist and the behavioral RAM models.
    * - e2e (``tb_top``, seed 1)
      - the top-level end-to-end test against the C++ reference model
      - passed
-     - 10 s
+     - 22 s
    * - reset_x (``tb_reset_x``)
      - from unknown values, every control output is known after 4 reset
        cycles, in 2 cycles of reset and 16 after it, and request and ready
        outputs are low in reset
      - passed
-     - 2 s
+     - 6 s
 
 The reset check covers ``o_pready``, ``o_pslverr``, ``o_irq``, every
 request, tag, VID and ratio output, the clock gate, retention, droop and
-throttle outputs, ``o_budget_ready``, ``o_tel_valid`` and the command
-outputs and both link outputs. It leaves out the data buses ``o_prdata`` and ``o_tel_data``,
+throttle outputs, ``o_pre_stretch``, ``o_budget_ready``, ``o_tel_valid``,
+the command outputs and both link outputs. It leaves out the data buses ``o_prdata`` and ``o_tel_data``,
 which are only read with ``o_pready`` and ``o_tel_valid``.
 
 Run times
@@ -351,23 +367,23 @@ at the time, so they vary between runs.
    * - Full-size synthesis, timing report and equivalence
      - 45 s (synthesis 11 s, equivalence 34 s)
      - ``make synth``
-   * - Whole layout run, ten units and gate-level tests
-     - 13 min 20 s
+   * - Whole layout run, twelve units and gate-level tests
+     - about 30 min, beside a run of ``.ci/run``
      - ``make pnr``
    * - Layout of alb_regs
-     - 172 s
+     - 248 s
      - ``make pnr``
-   * - Layout of alb_est
-     - 81 s
+   * - Layout of alb_arb
+     - 295 s
      - ``make pnr``
    * - Layout of each other unit
-     - 49 s to 67 s
+     - 70 s to 143 s
      - ``make pnr``
    * - Equivalence of one routed unit
-     - 1 s (alb_sched) to 15 s (alb_regs)
+     - 1 s (alb_btport) to 57 s (alb_dvfs)
      - ``make pnr``
    * - Gate-level tests
-     - 12 s
+     - 28 s
      - ``make pnr``
 
 Not done

@@ -91,8 +91,12 @@ Verification
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
-  function, so two functions in alb_arb and alb_quant show uncovered lines
-  that the cover points show are reached.
+  function. The 24 uncovered lines of ``make coverage`` are such returns,
+  in the reciprocal table of alb_cap (16) and in a function of alb_arb (8),
+  and four of the five uncovered branches are returns in alb_borrow and
+  alb_quant. The branches of the reciprocal table's case are all covered.
+  The fifth uncovered branch is the saturation of the utilization sum in
+  alb_est_mac, which no test reaches.
 
 Not built
 ---------

@@ -7,9 +7,12 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This is release 1.1 (VERSION register 0x00010100): release 1.0 with budget
-borrowing between neighbouring instances added, off after reset. It has
-every feature below; what is still open is listed in `doc/known_issues.rst`.
+This is release 1.2 (VERSION register 0x00010200): release 1.1 with
+pre-emptive clock stretch from tensor-engine issue hints, a cap law that
+holds the budget after a cut and a raise, and exact cycles for every
+sequencer step and for the event log when it overflows. Hints and
+borrowing are off after reset. What is still open is listed in
+`doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -35,6 +38,11 @@ every feature below; what is still open is listed in `doc/known_issues.rst`.
                                         | dvfs        |--> o_reg_*, o_fll_*,
                                         | V/F/gate/ret|    o_clk_gate, o_retain
                                         +-------------+
+   i_issue_hint --> +-----------+
+                    | hint      |--> o_pre_stretch
+   droop level, --->| window,   |
+   P-state, gate    | allowance |
+                    +-----------+
 ```
 
 ## Features
@@ -52,15 +60,18 @@ every feature below; what is still open is listed in `doc/known_issues.rst`.
 - Quantizer with hysteresis, 4,096-entry generated policy ROM with parity,
   two APB-loaded patch banks with a CRC-32 check and a switch at a period
   boundary, safe fallback.
-- PI cap controller with anti-windup and a dithered fractional ceiling.
+- PI cap controller on the error relative to the budget (no divider, a
+  16-entry reciprocal table), with anti-windup and a dithered fractional
+  ceiling.
 - Eight hard limits (brake, trip, droop level 3, current limit, thermal
   throttle, peak power, Vmax, stale sensor) that always win, with reason
   codes and a single-writer command register.
 - DVFS sequencer with a settled-VID lower bound, tags, redirect of a
-  transition in flight, table adoption, a brake fast path and a safe boot.
+  transition in flight, table adoption, a brake fast path and a safe boot,
+  every request, step and event at a cycle that the specification gives.
 - APB4 registers with shadowed configuration committed on request at a
-  period boundary, a 128-record timestamped event log and 48-bit residency
-  histograms.
+  period boundary, a 128-record timestamped event log whose overflow
+  behaviour is exact to the cycle, and 48-bit residency histograms.
 - Budget borrowing: two link ports to the west and east neighbours carry a
   request and grant exchange in the last 66 cycles before each cap tick. A
   capped instance borrows budget that an idle neighbour leaves unused for
@@ -68,6 +79,14 @@ every feature below; what is still open is listed in `doc/known_issues.rst`.
   plus borrowed) replaces the allocation in the decision path. The sum of
   effective budgets never exceeds the sum handed out, except in two
   bounded cases (a lender reset, an allocation cut below the amount lent).
+  Linked instances must run the same PERIOD.
+- Issue hints: the tensor engine holds a level hint (lead, step size) while
+  a large step is pending. Every cycle is judged, and a taken hint raises
+  `o_pre_stretch` from PRE cycles before the issue cycle to HOLD cycles
+  after it through a 64-bit schedule vector. A 400-cycle allowance bounds
+  the stretched cycles, eleven 48-bit counters show what happened to the
+  hints, and a flood of clipped hints logs one HINT_CLIP record. Nothing
+  flows from it into the droop responder.
 
 ## Layout
 
@@ -83,29 +102,40 @@ every feature below; what is still open is listed in `doc/known_issues.rst`.
 
 ## Building and testing
 
-The test command is `make test`. CI runs `bash .ci/run`, which installs
-what it needs and runs `make lint`, `make elab`, `make formal`,
-`make mutants`, `make coverage` and `make test`. A single test runs with
-`make test TESTS=e2e`. `make synth` and `make pnr` run outside CI.
+The test command is `make test`, which runs every manifest under both
+simulators. CI runs `bash .ci/run`, which installs what it needs and runs
+`make lint`, `make elab`, `make formal`, `make mutants`, `make coverage`
+and `make test`. In CI the coverage target makes every test run once under
+each simulator, and `make test REUSE_COVERAGE=1` reports those runs, so no
+test runs twice. A single test runs with `make test TESTS=e2e`. `make
+synth` and `make pnr` run outside CI.
 
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that measured it.
+make target that measured it. The figures are from one run of `.ci/run` on
+a fresh clone of this release.
 
 | Target | Result | Measured by |
 |---|---|---|
-| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,321 crossings on four instances, every one at 2 and 3 cycles | harness droop_latency, `make test` |
-| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,475 budget updates running | harness b16_shortest, `make test` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | worst 1.58% at PERIOD 10 us and 1.70% at 160 us, span one P-state | harness cap_step_p4, cap_step_p64, `make test` |
-| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.193% | harness est_accuracy, `make test` |
-| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.45% with the need above A + R, and 2.87% in the B-1 case (need between A and A + R), span one P-state; missed after a budget cut followed 20 us later by a raise near the top P-state, also without borrowing (see `doc/known_issues.rst`) | harness borrow_cap_target, borrow_b1_settled, borrow_b1, borrow_b1_direct, `make test` |
-| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 3,979 cap ticks checked over the harness tests with the chain joined, no excess outside the bounded cases (largest accounted 5,000 mW after a lender reset) | harness conservation check in every harness test, `make test` |
+| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,299 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,309 crossings at 2 and 3 cycles, 33 of them inside a pre-stretch | harness droop_latency, droop_latency_hints, `make test` |
+| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,615 budget updates running; the same with hints on | harness b16_shortest, b16_shortest_hints, `make test` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | worst 1.69% at PERIOD 10 us and 1.58% at 160 us, 2.25% with hints on; after a cut and a raise to just below the need at P15, 0.45% and 1.63%; step campaign (cuts, raises and load steps in pairs 10 to 200 us apart, PERIOD 1, 4 and 64, borrowing off and on), 21 steps with a P4 floor, worst 2.58%, and 7 with a P3 floor, worst 2.85%, span one P-state in all; missed by 3.31% on one campaign line near the P3 floor (see `doc/known_issues.rst`) | harness cap_step_p4, cap_step_p64, cap_step_p4_hints, borrow_b1, borrow_b1_direct, cap_campaign_*, `make test` |
+| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.193%, and 0.171% with hints on | harness est_accuracy, est_accuracy_hints, `make test` |
+| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.41% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 2.01% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, borrow_latency4, borrow_latency2, `make test` |
+| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 11,360 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases (largest accounted 5,000 mW after a lender reset) | harness conservation check in every harness test, `make test` |
+
+Issue hints have no target of their own. On one seed of 1,000 us with a
+launch behind every hint, 24 of 121 droop entries at launches found the
+clock already stretched with hints on, and 133 entries at launches
+occurred with hints off (harness hint_launch_on and hint_launch_off,
+`make test`). PRE, HOLD and the plant were not tuned.
 
 In every harness test each instance runs beside its own copy of the C++
 transaction-level model, which predicts every command, telemetry record,
-APB response, sequencer request, link message and event record; the tests
-above compared them with no mismatch. The four instances are joined in a
+APB response, sequencer request and step, link message, pre-stretch cycle
+and event record to the cycle; the tests above compared them with no
+mismatch. The four instances are joined in a
 chain through their link ports, with 0 to 4 extra register stages on
 every link.
 
@@ -113,20 +143,21 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 214 passed, 0 failed, 4 known failures listed in `doc/known_issues.rst` | `make test` |
+| Unit, top-level and harness tests under both simulators | 277 passed, 0 failed, 1 known failure listed in `doc/known_issues.rst` | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, and two borrowing units back to back (no grant counted twice, the conservation bound) | 14 jobs pass, depths in doc/formal.rst | `make formal` |
-| Line and branch coverage of the RTL | 98.1% of lines, 99.1% of branches (target 90%), 94 of 94 cover points hit; alb_borrow 100% of lines, 97.8% of branches | `make coverage` |
-| Mutation check, 38 one-line faults | 34 killed, 4 proved equivalent, none waived | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 52,553 cells; no negative setup slack in the timing report (worst +89.7 ps) and +21 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the eleven units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +96.1 ps, worst hold +15.4 ps), each routed netlist equal to its RTL; alb_borrow, alb_sched, alb_btport and alb_regs laid out from the final RTL, the seven unchanged units from the release 1.0 run | `make pnr` (unit step) |
+| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, two borrowing units back to back with a schedule each, and the hint unit at two reduced sizes (window, charge and allowance bound) | 17 jobs pass and one expected counterexample (linked instances with different PERIODs), depths in `doc/formal.rst` | `make formal` |
+| Line and branch coverage of the RTL | 94.8% of lines, 99.2% of branches (target 90%), 94 of 94 cover points hit; alb_hint 100% of lines and branches; the uncovered lines are `return` statements of constant-table functions that the simulator does not count | `make coverage` |
+| Mutation check, 45 one-line faults | 41 killed, 4 proved equivalent, none waived | `make mutants` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 58,767 cells; no negative setup slack in the timing report (worst +24.3 ps) and +25 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the twelve units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +43.4 ps, worst hold +15.4 ps), each routed netlist equal to its RTL, all from the release RTL in one run | `make pnr` (unit step) |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` |
 
-alb_pcu synthesizes to about 52,500 cells, which is over the 40,000 cells up
-to which a block is laid out whole, so `make pnr` lays out each of the eleven
+alb_pcu synthesizes to about 58,800 cells, which is over the 40,000 cells up
+to which a block is laid out whole, so `make pnr` lays out each of the twelve
 units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make synth` and `make pnr` run outside CI.
+One run of `.ci/run` on a fresh clone took 18.5 minutes on eight cores.
 
 Known issues are listed in `doc/known_issues.rst`.
