@@ -1498,13 +1498,11 @@ cycle and every record in FIFO order, with no mismatch.
 Results with issue hints
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make test
-TESTS='^(hint_launch_on|hint_launch_off)$'``, ``make test
-TESTS='^(droop_latency|b16_shortest)_hints$'`` and ``make test
-TESTS='^(cap_step_p4|est_accuracy)_hints$'``, summed over the four
-instances. Every test passed, with no mismatch of ``o_pre_stretch`` or of
-any other compared value, and every counter read agreed with the
-harness's own count.
+The figures below are from the harness runs of one ``.ci/run`` on a fresh
+clone (instrumented Verilator build, ``make coverage`` and ``make test``),
+summed over the four instances. Every test passed, with no mismatch of
+``o_pre_stretch`` or of any other compared value, and every counter read
+agreed with the harness's own count.
 
 Droop entries at launches on seed 40, with HINT_EN set and clear. They are
 measured figures. The specification sets no target for them. The entries
@@ -1520,36 +1518,36 @@ its counts for the same span.
      - hint_launch_on
      - hint_launch_off
    * - launches, each behind a hint
-     - 168
-     - 166
+     - 164
+     - 164
    * - droop entries at launches, ``o_pre_stretch`` high
-     - 22
+     - 24
      - 0
    * - droop entries at launches, ``o_pre_stretch`` low
-     - 91
-     - 117
+     - 97
+     - 133
    * - DROOP_PRE, DROOP_BARE since the last reset
-     - 11, 40
-     - 0, 54
+     - 14, 46
+     - 0, 65
    * - hints counted, taken, absorbed since the last reset
-     - 2,569, 901, 1,564
+     - 2,529, 886, 1,563
      - 0, 0, 0
-   * - refused for the P-state since the last reset
-     - 104
-     - 0
+   * - refused for the clock gate and for the P-state since the last reset
+     - 29, 51
+     - 0, 0
    * - PRE_CYCLES since the last reset
-     - 3,932
+     - 3,872
      - 0
    * - reference cycles with the engine slowed
-     - 21,468
-     - 14,809
+     - 23,456
+     - 17,227
 
-With hints on, 22 of the 113 entries at launches found the clock already
-stretched, against none of 117 with hints off, so the total fell by 4. The
-harness does not record where in a launch an entry falls. Under the plant
-assumption a ramp slowed inside the window resumes at full rate when the
-window closes, which we take to be why most entries still find the clock
-running. PRE, HOLD and the plant were not tuned.
+With hints on, 24 of the 121 entries at launches found the clock already
+stretched, against none of 133 with hints off. The harness does not record
+where in a launch an entry falls. Under the plant assumption a ramp slowed
+inside the window resumes at full rate when the window closes, which we
+take to be why most entries still find the clock running. PRE, HOLD and
+the plant were not tuned.
 
 The released targets with hints on:
 
@@ -1561,18 +1559,18 @@ The released targets with hints on:
      - Target figure
      - Hint traffic
    * - droop_latency_hints
-     - 14,312 crossings, stretch at exactly 2 and throttle at exactly 3
-       cycles, 46 of them with ``o_pre_stretch`` high in the crossing
+     - 14,309 crossings, stretch at exactly 2 and throttle at exactly 3
+       cycles, 33 of them with ``o_pre_stretch`` high in the crossing
        cycle
-     - 136 launches, 1,469 hints taken, DROOP_PRE 48
+     - 139 launches, 1,582 hints taken, DROOP_PRE 34
    * - b16_shortest_hints
      - 8,004 commands, every one at B+16, none missed
-     - 149 launches, 1,685 taken
+     - 144 launches, 1,674 taken
    * - cap_step_p4_hints
-     - worst 100 us average 1.95% from budget, span one P-state
-     - 386 launches, 4,889 taken
+     - worst 100 us average 2.25% from budget, span one P-state
+     - 386 launches, 4,880 taken
    * - est_accuracy_hints
-     - 27,960 reads bit-exact to the fixed-point model, at most 0.17%
+     - 27,960 reads bit-exact to the fixed-point model, at most 0.171%
        from the double-precision one
      - 43 launches, 484 taken
 
