@@ -172,9 +172,9 @@ M43 to M50 were drawn from the hint unit alone with ``draw --unit hint
 and allowance logic run against ``formal_chk_hint_s1``, the simulation of
 the unit with the judge of ``doc/formal.rst``. M44, in the DROOP_PRE
 count, runs against ``hint_droop`` and M46, in the counters' reset and
-clear, against ``hint_reset``. These eight rows were run with
-``python3 scripts/mutants.py run --ids '^(M4[3-9]|M50)$' --sims
-poppy``, and all eight were killed. The judge stopped M43, M45 and M47
+clear, against ``hint_reset``. These eight rows were first run alone
+with ``python3 scripts/mutants.py run --ids '^(M4[3-9]|M50)$'`` under
+the team simulator, and all eight were killed. The judge stopped M43, M45 and M47
 to M49, the model compare of ``hint_droop`` stopped M44, and the unit's
 own assertions stopped M46 and M50 first.
 

@@ -509,12 +509,13 @@ readings:
 Results
 ~~~~~~~
 
-The hint tests were run with ``python3 tools/run_tests.py --sims poppy
---filter '^(hint_.*|model_selftest|reg_reset|dr7_table_commit)$'`` and
-the same filter under Verilator. Every hint test passes in both
-simulators. There was no mismatch with the model in any of them, and the allowance bound
-held in every allowance window. The figures below are from Poppy. Under
-Verilator the random draws differ, so the cycle counts differ slightly.
+The hint tests were run with ``python3 tools/run_tests.py --filter
+'^(hint_.*|model_selftest|reg_reset|dr7_table_commit)$'`` under the team
+simulator and under Verilator. Every hint test passes in both simulators.
+There was no mismatch with the model in any of them, and the allowance
+bound held in every allowance window. The figures below are from the team
+simulator. Under Verilator the random draws differ, so the cycle counts
+differ slightly.
 
 .. list-table::
    :header-rows: 1
@@ -598,11 +599,11 @@ Verilator the random draws differ, so the cycle counts differ slightly.
      - 9,620
 
 With the hint files in place, every tb_top test and the model self-test
-(70 runs) pass under Poppy. Under Verilator the released tb_top tests were
-run before the last changes to the hint unit, and e2e, reset_midtraffic,
-reg_reset and dr7_table_commit again with the final design. All pass except
-dr7_table_commit, which fails on an event-log comparison that does not
-involve hints, listed in ``doc/known_issues.rst``.
+(70 runs) passed under the team simulator. Under Verilator
+dr7_table_commit then failed on an event-log comparison that did not
+involve hints, from the sequencer windows of the model of that time. With
+the exact sequencer and event-log model every tb_top test passes under
+both simulators in ``make test``.
 
 Estimator and droop responder testbenches
 -----------------------------------------
