@@ -11,7 +11,9 @@ This is release 1.2 (VERSION register 0x00010200): release 1.1 with
 pre-emptive clock stretch from tensor-engine issue hints, a cap law that
 holds the budget after a cut and a raise, and exact cycles for every
 sequencer step and for the event log when it overflows. Hints and
-borrowing are off after reset. What is still open is listed in
+borrowing are off after reset. The cap gains now act on the error
+relative to the budget, so CAP_GAIN resets to KP 512 and KI 96, and gains
+written for release 1.1 must be chosen again. What is still open is listed in
 `doc/known_issues.rst`.
 
 ```
