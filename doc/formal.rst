@@ -49,7 +49,8 @@ Results
 These are the figures of the run of ``make formal`` inside one run of
 ``.ci/run`` on a fresh clone, on an 8-core machine that also ran the
 coverage builds, the mutants and a layout run. Three jobs ran side by side,
-the longest first, and the 18 jobs took 574 s in all.
+the longest first, and the 18 jobs of that run took 574 s in all. The job
+list now has 17 jobs (see below).
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -143,11 +144,11 @@ depth.
      - pdr, unbounded
      - 14 s
      - pass
-   * - hint_prove_lead4
+   * - hint_prove_lead4 (not in ``make formal``)
      - abc pdr
      - pdr, unbounded
      - 534 s
-     - pass
+     - pass in the first run, undecided after 1,200 s in the second
    * - hint_cover
      - smtbmc yices
      - cover, 16
@@ -155,7 +156,12 @@ depth.
      - all 5 reached
 
 Run alone on a quieter machine, ``hint_prove_lead4`` took 58 s and
-``borrow_prove_long`` 133 s. Each job has a limit of 1,200 s.
+``borrow_prove_long`` 133 s. Each job has a limit of 1,200 s. In a second
+run of ``.ci/run`` on the same RTL, ``hint_prove_lead4`` was still
+undecided at that limit, so it left the job list of ``make formal`` and
+runs by hand (``sby -f formal/hint/hint.sby prove_lead4``). ``make formal``
+keeps ``hint_prove`` at the smaller size, which closed in 11 to 14 s in
+every run.
 
 Only the hint unit has size parameters, and its proof runs at a reduced
 size (see "Issue hint unit"). Every other proof runs at the shipped sizes
@@ -515,7 +521,8 @@ cycle, including the configuration, so DUTY_MAX may change in any cycle
 and not only at a commit. Reset is held in the first cycle and may come
 again at any later cycle.
 
-The proof runs at two reduced sizes. ``prove`` has ALLOW_CYCLES 12,
+The proof runs at two reduced sizes, the second by hand only (see
+"Results"). ``prove`` has ALLOW_CYCLES 12,
 LEAD_W 3 (leads 0 to 7), HOLD_W 2 (HOLD 1 to 4) and VEC_W 16.
 ``prove_lead4`` has ALLOW_CYCLES 20, LEAD_W 4 (leads 0 to 15), HOLD_W 2
 and VEC_W 32, so that leads above PRE + 3 for every PRE are in it too. PRE

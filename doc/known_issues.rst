@@ -63,6 +63,13 @@ Borrowing
 Verification
 ------------
 
+* The hint proof at its second reduced size (``prove_lead4``: ALLOW_CYCLES
+  20, LEAD_W 4, VEC_W 32) passed in 58 s alone and in 534 s in one run of
+  ``.ci/run``, but was undecided after the 1,200 s job limit in another,
+  on the same RTL. It is not in ``make formal`` and runs by hand. The job
+  in ``make formal`` proves the same properties at ALLOW_CYCLES 12, LEAD_W
+  3 and VEC_W 16.
+
 * The sequencer unit reference does not compare a run whose brake is high
   in the first cycle after reset, because the specification gives no brake
   ratio there. This cannot happen at the top level.

@@ -11,7 +11,6 @@ PARALLEL=${FORMAL_JOBS:-4}
 # erroring one still does.
 JOBS=(
   "borrow   restart_apart xfail"
-  "hint     prove_lead4 pass"
   "borrow   prove_long pass"
   "borrow   prove_direct pass"
   "borrow   cover      pass"

@@ -148,7 +148,7 @@ Other checks:
 | Unit, top-level and harness tests under both simulators | 277 passed, 0 failed, 1 known failure listed in `doc/known_issues.rst` | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, two borrowing units back to back with a schedule each, and the hint unit at two reduced sizes (window, charge and allowance bound) | 17 jobs pass and one expected counterexample (linked instances with different PERIODs), depths in `doc/formal.rst` | `make formal` |
+| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, two borrowing units back to back with a schedule each, and the hint unit at a reduced size (window, charge and allowance bound) | 16 jobs pass and one expected counterexample (linked instances with different PERIODs), depths in `doc/formal.rst`; a second hint size is run by hand, because it did not always close within the job limit | `make formal` |
 | Line and branch coverage of the RTL | 94.8% of lines, 99.2% of branches (target 90%), 94 of 94 cover points hit; alb_hint 100% of lines and branches; the uncovered lines are `return` statements of constant-table functions that the simulator does not count | `make coverage` |
 | Mutation check, 45 one-line faults | 41 killed, 4 proved equivalent, none waived | `make mutants` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 58,767 cells; no negative setup slack in the timing report (worst +24.3 ps) and +25 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
