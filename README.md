@@ -160,6 +160,7 @@ to which a block is laid out whole, so `make pnr` lays out each of the twelve
 units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make synth` and `make pnr` run outside CI.
-One run of `.ci/run` on a fresh clone took 18.5 minutes on eight cores.
+The last run of `.ci/run` on a fresh clone of this release took 17.3 minutes
+on eight cores.
 
 Known issues are listed in `doc/known_issues.rst`.
