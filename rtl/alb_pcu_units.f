@@ -4,6 +4,7 @@ rtl/hint/alb_hint_cnt.sv
 rtl/hint/alb_hint.sv
 rtl/est/alb_est_counters.sv
 rtl/est/alb_est_mac.sv
+rtl/est/alb_est_box.sv
 rtl/est/alb_est.sv
 rtl/quant/alb_quant.sv
 rtl/policy/alb_policy_rom.sv

@@ -1,4 +1,4 @@
-// Activity power estimator: 1 us window counts to power, activity and their EWMAs.
+// Activity power estimator: 1 us window counts to power, activity, their EWMAs and a boxcar.
 module alb_est
   import alb_pkg::*;
 (
@@ -15,6 +15,7 @@ module alb_est
     output power_t        o_p100,
     output power_t        o_p1ms,
     output util_t         o_util,
+    output power_t        o_p100b,
     output logic          o_result
 );
 
@@ -81,6 +82,15 @@ module alb_est
       .o_p1ms       (o_p1ms),
       .o_util       (o_util),
       .o_result     (o_result)
+  );
+
+  // 100 US BOXCAR
+  alb_est_box u_box (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_result(o_result),
+      .i_p1us  (o_p1us),
+      .o_p100b (o_p100b)
   );
 
 `ifndef SYNTHESIS

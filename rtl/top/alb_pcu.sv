@@ -102,6 +102,7 @@ module alb_pcu
   power_t                           p10;
   power_t                           p100;
   power_t                           p1ms;
+  power_t                           p100b;
   util_t                            util;
   logic                             est_result;
   temp_t                            temp;
@@ -215,6 +216,7 @@ module alb_pcu
       .o_p100     (p100),
       .o_p1ms     (p1ms),
       .o_util     (util),
+      .o_p100b    (p100b),
       .o_result   (est_result)
   );
 
@@ -553,6 +555,7 @@ module alb_pcu
       .i_p10           (p10),
       .i_p100          (p100),
       .i_p1ms          (p1ms),
+      .i_p100b         (p100b),
       .i_util          (util),
       .i_tel_drops     (tel_drops),
       .i_eff           (eff),
