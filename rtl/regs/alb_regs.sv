@@ -61,6 +61,7 @@ module alb_regs
     input  power_t                            i_p100,
     input  power_t                            i_p1ms,
     input  power_t                            i_p100b,
+    input  cap_state_t                        i_cap_state,
     input  util_t                             i_util,
     input  logic          [   TEL_DROP_W-1:0] i_tel_drops,
     input  power_t                            i_eff,
@@ -112,6 +113,7 @@ module alb_regs
   localparam idx_t IdxLinkDrops = idx_t'('h050 >> 2);
   localparam idx_t IdxHintStatus = idx_t'('h054 >> 2);
   localparam idx_t IdxPowerBox = idx_t'('h058 >> 2);
+  localparam idx_t IdxCapState = idx_t'('h05C >> 2);
   localparam idx_t IdxPatchCtrl = idx_t'('h300 >> 2);
   localparam idx_t IdxPatchStatus = idx_t'('h304 >> 2);
   localparam idx_t IdxPatchAddr = idx_t'('h308 >> 2);
@@ -217,7 +219,7 @@ module alb_regs
 
   assign dec_index = i_paddr[APB_ADDR_W-1:2];
   assign dec_mapped = in_range(
-      dec_index, IdxId, IdxPowerBox
+      dec_index, IdxId, IdxCapState
   ) || cfg_dec_hit || in_range(
       dec_index, IdxPatchCtrl, IdxPatchCrcCalc
   ) || in_range(
@@ -405,6 +407,7 @@ module alb_regs
         rdata[16+:HINT_DUTY_W] = i_hint_duty;
       end
       IdxPowerBox:     rdata[POWER_W-1:0] = i_p100b;
+      IdxCapState:     rdata[$bits(cap_state_t)-1:0] = i_cap_state;
       IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
       IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;
       IdxPatchCrc:     rdata = patch_crc_r;

@@ -119,6 +119,7 @@ module alb_pcu
   logic          [  THROTTLE_W-1:0] prop_throttle;
   logic                             fallback;
   pstate_t                          cap_ceil;
+  cap_state_t                       cap_state;
 
   // COMMAND AND ACTUATION
   pstate_t                          cmd;
@@ -277,9 +278,11 @@ module alb_pcu
       .i_cfg       (cap_cfg),
       .i_budget    (eff),
       .i_p100      (p100),
+      .i_p100b     (p100b),
       .i_cmd_pstate(cmd),
       .i_cmd_reason(cmd_reason),
-      .o_ceil      (cap_ceil)
+      .o_ceil      (cap_ceil),
+      .o_state     (cap_state)
   );
 
   // POWER BRAKE SYNCHRONIZER
@@ -556,6 +559,7 @@ module alb_pcu
       .i_p100          (p100),
       .i_p1ms          (p1ms),
       .i_p100b         (p100b),
+      .i_cap_state     (cap_state),
       .i_util          (util),
       .i_tel_drops     (tel_drops),
       .i_eff           (eff),
