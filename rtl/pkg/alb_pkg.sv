@@ -175,7 +175,8 @@ package alb_pkg;
     EVT_TEL_DROP     = 8'h50,
     EVT_LEASE        = 8'h60,
     EVT_LINK_ERR     = 8'h61,
-    EVT_HINT_CLIP    = 8'h70
+    EVT_HINT_CLIP    = 8'h70,
+    EVT_TRIM_BACKOFF = 8'h80
   } evt_code_e;
 
   typedef struct packed {
@@ -342,6 +343,114 @@ package alb_pkg;
     logic [HINT_HOLD_W-1:0] hold_m1;  // HOLD - 1
     logic [HINT_DUTY_W-1:0] duty_max;
   } hint_cfg_t;
+
+
+  // VMIN TRIM
+  // Declared ahead of the units that use them: alb_trim, and the trim parts of alb_dvfs,
+  // alb_est and alb_regs. N_EVT_SRC becomes N_EVT_SRC_TRIM when alb_trim is wired in.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-package-parameter"
+`pragma diagnostic ignore="-Wunused-package-typedef"
+`pragma diagnostic ignore="-Wunused-package-subroutine"
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned SRC_TRIM = 11;  // event source, after HINT
+  localparam int unsigned N_EVT_SRC_TRIM = 12;
+  localparam int unsigned STS_TRIM_OVF = 24;
+  localparam int unsigned STS_TRIM_BACKOFF = 25;
+  localparam int unsigned TRIM_W = 4;  // trim of one P-state, VID steps
+  localparam int unsigned TRIM_CLEAN_W = 8;  // TRIM_CLEAN and the clean-time counts, windows
+  localparam int unsigned TRIM_BLANK_W = 4;  // TRIM_BLANK, windows
+  localparam int unsigned TRIM_HYST_W = 5;  // TRIM_UP_HYST, margin counts
+  localparam int unsigned TRIM_HOLD_W = 8;  // TRIM_HOLDOFF and the hold-off count, windows
+  localparam int unsigned HEADROOM_W = MARGIN_W + 1;  // signed margin minus target
+  localparam int unsigned TRIM_RSQ_W = 20;  // round(2^32 / VID^2)
+  localparam int unsigned TRIM_F2_W = 16;  // V^2 ratio, UQ1.15, at most 0x8000
+  localparam int unsigned TRIM_SQ_W = 2 * VID_W;  // (VID - g)^2
+  localparam int unsigned TRIM_Q_W = TRIM_SQ_W + TRIM_RSQ_W;  // (VID - g)^2 x RSQ
+  localparam int unsigned TRIM_CNT_W = 48;
+  localparam int unsigned N_TRIM_CNT = 4;
+  localparam int unsigned TRIM_CORR_CYCLES = 399;  // window start to corrected factors ready
+
+  // Trim counter index
+  localparam int unsigned TCNT_RISE = 0;
+  localparam int unsigned TCNT_FALL = 1;
+  localparam int unsigned TCNT_BACKOFF = 2;
+  localparam int unsigned TCNT_CLEAR = 3;
+
+  typedef logic [TRIM_W-1:0] trim_t;
+  typedef trim_t [N_PSTATE-1:0] trim_vec_t;  // entries 0 and 1 are always 0
+  typedef vid_t [N_PSTATE-1:0] vid_col_t;
+  typedef logic signed [HEADROOM_W-1:0] headroom_t;
+  typedef logic [TRIM_CNT_W-1:0] trim_cnt_t;
+
+  // Active TRIM_CFG, TRIM_CFG2 and TRIM_TARGET
+  typedef struct packed {
+    logic                                  en;
+    logic [N_MARGIN-1:0]                   mask;
+    trim_t                                 max;
+    trim_t                                 backoff;
+    vid_t                                  vid_min;
+    logic [TRIM_CLEAN_W-1:0]               clean;
+    logic [TRIM_BLANK_W-1:0]               blank;
+    logic [TRIM_HYST_W-1:0]                up_hyst;
+    temp_t                                 temp_band;
+    logic [TRIM_HOLD_W-1:0]                holdoff;
+    logic [N_MARGIN-1:0][MARGIN_W-1:0]     target;  // [sensor]
+  } trim_cfg_t;
+
+  // Active TRIM_RSQ and TRIM_LR, indexed by P-state; entries 0 and 1 are 0 and unused
+  typedef struct packed {
+    logic [N_PSTATE-1:0][TRIM_RSQ_W-1:0] rsq;  // reciprocal of VID^2, round(2^32 / VID^2)
+    factor_t [N_PSTATE-1:0]              lr;   // leakage ratio per VID step, UQ1.15
+  } trim_fac_t;
+
+  // Sequencer to alb_trim, alb_est and alb_regs
+  typedef struct packed {
+    vid_col_t  vid;     // VID column of the sequencer's table copy
+    trim_vec_t in_force;  // trims in force
+    pstate_t   target;  // target T, equal to the settled P-state while idle
+    logic      adopt;   // table copy of an adoption in this cycle (combinational)
+  } trim_seq_t;
+
+  // alb_trim to alb_regs
+  typedef struct packed {
+    trim_vec_t                       req;      // requested trims
+    trim_cnt_t [N_TRIM_CNT-1:0]      cnt;      // counters in TCNT order
+    logic [N_TRIM_CNT-1:0]           cnt_ovf;  // sticky overflow bits
+    logic                            sts_ovf;  // an overflow bit rose
+    logic                            sts_backoff;  // a TRIM_BACKOFF record was raised
+  } trim_stat_t;
+
+  // Estimator factor correction (alb_est_trim to alb_est_counters)
+  typedef struct packed {
+    logic [N_PSTATE-1:0] bypass;  // trim in force at the latch was 0: use the table entry
+    factor_t [N_PSTATE-1:0] v2;   // corrected V2
+    factor_t [N_PSTATE-1:0] vleak;  // corrected VLEAK
+  } trim_corr_t;
+
+  // RESET TRIM FACTORS: RSQ = round(2^32 / VID^2), LR = round(2^15 x ((VID - 8) / VID)^(3/8))
+  // for the reset table; P0 and P1 are never trimmed and keep 0.
+  function automatic trim_fac_t default_trim_fac();
+    trim_fac_t f;
+    f = '0;
+    f.rsq[2]  = 20'd354956;  f.lr[2]  = 16'd31853;
+    f.rsq[3]  = 20'd324761;  f.lr[3]  = 16'd31894;
+    f.rsq[4]  = 20'd298262;  f.lr[4]  = 16'd31931;
+    f.rsq[5]  = 20'd274878;  f.lr[5]  = 16'd31965;
+    f.rsq[6]  = 20'd254140;  f.lr[6]  = 16'd31997;
+    f.rsq[7]  = 20'd235664;  f.lr[7]  = 16'd32026;
+    f.rsq[8]  = 20'd219131;  f.lr[8]  = 16'd32053;
+    f.rsq[9]  = 20'd204279;  f.lr[9]  = 16'd32078;
+    f.rsq[10] = 20'd190887;  f.lr[10] = 16'd32101;
+    f.rsq[11] = 20'd178771;  f.lr[11] = 16'd32123;
+    f.rsq[12] = 20'd167772;  f.lr[12] = 16'd32144;
+    f.rsq[13] = 20'd157758;  f.lr[13] = 16'd32163;
+    f.rsq[14] = 20'd148615;  f.lr[14] = 16'd32181;
+    f.rsq[15] = 20'd132561;  f.lr[15] = 16'd32214;
+    return f;
+  endfunction
+  /* verilator lint_on UNUSEDPARAM */
+`pragma diagnostic pop
 
   typedef struct packed {
     logic [INSTANCE_ID_W-1:0] instance_id;
