@@ -293,7 +293,8 @@ reset.
 After reset the sequencer boots as described under "Sequencer", the
 command register holds P2 with reason BOOT, the scheduler waits for the
 first ``i_gsync``, and every configuration register holds its reset value in
-both its shadow and its active copy. The power brake synchronizer is reset
+both its shadow and its active copy. Every requested trim and every trim in
+force is 0 (see "Vmin trim"). The power brake synchronizer is reset
 too, so a brake held through reset takes effect as stated under "Limits".
 
 Timebase and decision schedule
@@ -366,14 +367,16 @@ Every configuration register has a shadow copy that APB reads and writes and
 an active copy that the units use. Control, status, data-port and clear
 registers act at once and have no shadow.
 
-* The shadowed registers (offsets 0x080 to 0x24F) are committed together at
+* The shadowed registers (offsets 0x080 to 0x2FF) are committed together at
   the first period boundary B at which CTRL.COMMIT_REQ is set, that is, set
   by an access completed in cycle B-1 or earlier. The active copy shows the
   new values from B+1. CTRL.COMMIT_REQ reads 0 from B+1.
 * A commit is refused whole if the shadow P-state table breaks the order
-  rule: VID and ratio must be non-decreasing from P0 to P15. A refused
-  commit clears COMMIT_REQ, sets STATUS.CFG_ERR and logs CFG_ERR. A good one
-  logs CFG_COMMIT. Both are stamped B+1.
+  rule: VID and ratio must be non-decreasing from P0 to P15, or if the
+  shadow trim configuration breaks the target rule of "Vmin trim" (TRIM_EN
+  set with TRIM_MASK 0, or a masked-in TARGET_s not above GTH1 + HYST).
+  A refused commit clears COMMIT_REQ, sets STATUS.CFG_ERR and logs
+  CFG_ERR. A good one logs CFG_COMMIT. Both are stamped B+1.
 * PERIOD becomes active at syncs only (see above) and ignores COMMIT_REQ.
 * A write to PERIOD outside 1 to 64 gives PSLVERR and changes nothing.
 
@@ -517,8 +520,10 @@ Window k covers the events presented in cycles S0+400k to S0+400k+399.
 Each of the 32 counters adds ``i_event_inc[i]`` every cycle (16 bits; it
 cannot overflow). For window k let cnt[i] be the counts, p the settled
 P-state and T the latest temperature, both as visible in cycle S0+400k+399.
-The weights W, BASE, SLOPE, the EST_K shifts and the table entries V2[p]
-and VLEAK[p] used for window k are those visible in cycle S0+400(k+1). All
+The weights W, BASE, SLOPE and the EST_K shifts used for window k are those
+visible in cycle S0+400(k+1). V2[p] and VLEAK[p] are the factors of p for
+window k under "Trim correction" below, which are the table entries
+visible in cycle S0+400(k+1) whenever p has no trim in force. All
 arithmetic below is exact unsigned integer arithmetic unless stated, and
 ``/`` is division with the result rounded down.
 
@@ -578,6 +583,120 @@ with window k:
 P100B is visible from cycle S0+400(k+1)+72 and holds until the next block
 ends. The block sums and P100B are 0 after reset and keep their values
 across a resync. The constant 5243 / 2^19 is 1/100 to within 0.003%.
+
+Trim correction
+~~~~~~~~~~~~~~~
+
+The V2 and VLEAK factors of a P-state with a trim in force (see "Vmin
+trim") are corrected so that the estimate follows the lowered rail: V2 by
+((VID - g) / VID)^2 exactly up to rounding, and VLEAK by a ratio per VID
+step raised to the power g. No divider is used: TRIM_RSQ gives a reciprocal
+of VID^2 per state and TRIM_LR the leakage ratio per step.
+
+In the first cycle W = S0+400w of every window w the estimator latches, for
+every active P-state k: g_k = f_k, the trim in force of k; VID_k of the
+sequencer's table copy; V2_k and VLEAK_k of the committed table; RSQ_k and
+LR_k of the active TRIM_RSQ and TRIM_LR. From these it computes, for every
+k with g_k >= 1 (g = g_k), in order:
+
+* d = VID_k - g (8 bits; d = 0 if VID_k < g)
+* q = d^2 x RSQ_k (16 x 20 bits, 36 bits, exact)
+* F2 = min(floor((q + 2^16) / 2^17), 32768) (UQ1.15, rounded half up)
+* V2'_k = floor((V2_k x F2 + 2^14) / 2^15) (16 bits, at most V2_k)
+* G_0 = 32768, and for j = 0 to g - 1:
+  G_(j+1) = min(floor((G_j x LR_k + 2^14) / 2^15), 32768) (UQ1.15, g
+  sequential products)
+* VLEAK'_k = floor((VLEAK_k x G_g + 2^14) / 2^15) (16 bits, at most
+  VLEAK_k)
+
+All products are exact before the stated rounding. The results are ready
+by cycle W+399 and hold until the results of the next window replace them
+after its first cycle, so the snapshot in cycle S0+400(w+1) reads those of
+window w's latch. Window w then uses, for its P-state p:
+
+* V2'_p and VLEAK'_p, if p is active and g_p >= 1 in the latch of cycle
+  S0+400w;
+* otherwise V2[p] and VLEAK[p] of the table as visible in cycle
+  S0+400(w+1), exactly as without trims.
+
+So a trim in force that changes in cycle x reaches the estimate of the first
+window w with S0+400w >= x, whose P1us is visible from S0+400(w+1)+64. A
+window whose P-state's trim in force changes inside it uses the trim of its
+first cycle. With TRIM_EN clear since reset no trim is ever in force and
+every window uses the table entries.
+
+RSQ_k is meant to be round(2^32 / VID_k^2), which fits 20 bits for VID_k
+>= 65, and then F2 is within one count of 2^15 x ((VID_k - g) / VID_k)^2.
+LR_k is the leakage ratio of one VID step in UQ1.15. The reset values are
+those of the reset table with LR_k = round(2^15 x ((VID_k - 8) /
+VID_k)^(3/8)), which matches the table's cubic VLEAK exactly at g = 8, to
+0.1% at g = 1 and to 1.6% at g = 15. The double-precision model computes
+V2_k x ((VID_k - g) / VID_k)^2 and VLEAK_k x (LR_k / 2^15)^g in real
+arithmetic with the same g, p and windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - VID
+     - RSQ reset
+     - LR reset
+   * - 2
+     - 110
+     - 354956
+     - 31853
+   * - 3
+     - 115
+     - 324761
+     - 31894
+   * - 4
+     - 120
+     - 298262
+     - 31931
+   * - 5
+     - 125
+     - 274878
+     - 31965
+   * - 6
+     - 130
+     - 254140
+     - 31997
+   * - 7
+     - 135
+     - 235664
+     - 32026
+   * - 8
+     - 140
+     - 219131
+     - 32053
+   * - 9
+     - 145
+     - 204279
+     - 32078
+   * - 10
+     - 150
+     - 190887
+     - 32101
+   * - 11
+     - 155
+     - 178771
+     - 32123
+   * - 12
+     - 160
+     - 167772
+     - 32144
+   * - 13
+     - 165
+     - 157758
+     - 32163
+   * - 14
+     - 170
+     - 148615
+     - 32181
+   * - 15
+     - 180
+     - 132561
+     - 32214
 
 Quantizer
 ---------
@@ -989,10 +1108,11 @@ Sequencer
 
 The sequencer moves the regulator, FLL, clock gate and retention from the
 settled state toward the command. It keeps its own copy of the P-state table
-and latches the target's VID, ratio and mode.
+and latches the target's trimmed VID, ratio, mode and trim u (see "Trims"
+below; with TRIM_EN clear u is 0 and the trimmed VID is the table VID).
 
-Steps. A transition to target T with entry (V, R, mode) takes the first
-applicable step of this list, one at a time:
+Steps. A transition to target T with entry (V, R, mode), V the trimmed
+VID, takes the first applicable step of this list, one at a time:
 
 1. the requested ratio is above R: request R and wait for lock;
 2. T is P0 or P1 and the clock is not gated: gate;
@@ -1027,13 +1147,56 @@ with the current tag or on the timeout. A VID request made while a settle
 wait is open abandons that wait, and the bound does not rise for it. Step 6
 is allowed only when maxratio(settled VID) >= R, the droop level is 0, and
 the arbiter's next command is not below T. In every cycle the requested
-ratio is at most maxratio(settled VID) in the sequencer's table. The
+ratio is at most maxratio(settled VID), with maxratio over the sequencer's
+table copy and the trims in force of that cycle (see "Trims"). The
 voltage-transition flag is high from the cycle of a VID request to the
 cycle in which its wait ends, both included.
 
+Trims. When the sequencer starts or redirects a transition to T in cycle c,
+it latches u = t_T, the requested trim of T in cycle c (see "Vmin trim"),
+and V = VID_T - u with VID_T from its table copy. u is 0 for P0 and P1 and
+for the transition that an adoption's copy starts. The sequencer keeps, per
+P-state j, the trim in force f_j (0 to 15; f_0 = f_1 = 0), and
+maxratio(v) is the ratio of the highest P-state j whose VID_j - f_j is at
+most v, or the ratio of P0 if there is none. f changes only as follows,
+each in the cycle stated:
+
+* a VID request for T that shows in cycle r sets f_T to max(f_T, u) from
+  r, so a lower trimmed VID is in force in the cycle its request leaves,
+  the cycle in which the settled VID falls to it;
+* a settle wait that ends in cycle e while the requested VID equals the
+  target's V sets f_T to u from e+1, the cycle in which the settled VID
+  rises to V, so a higher trimmed VID is in force only when its settle wait
+  ends;
+* in a cycle c of a transition in flight with no settle wait open and the
+  settled VID equal to V, f_T becomes u from c+1 (a target whose trimmed
+  VID the rail already holds);
+* in an idle cycle c, f_j becomes min(f_j, t_j) from c+1 for every j other
+  than the settled P-state;
+* an adoption's copy in cycle c sets every f_j to 0 from c+1.
+
+So the invariant holds in its trimmed form: in every cycle the requested
+ratio is at most maxratio(settled VID) over VID_j - f_j. The VMAX limit
+compares the untrimmed table VIDs.
+
+Trim moves. When the sequencer is idle at an active k, the command is k and
+t_k differs from f_k, it starts a trim move: a transition to k with u =
+t_k. The ratio, gate and retention already fit k, so the move takes step 4
+alone, the request of V = VID_k - t_k, and then step 8 (DVFS_DONE with data
+k). A downward move (t_k > f_k) does not start in a cycle in which the
+droop level is 1 or above. A trim move is a transition like any other: it
+is in flight and busy, one at a time, superseded and redirected by the
+rules below, with the voltage-transition flag and the guard set during its
+settle wait.
+
+Trim redirect. While a transition to T is in flight and t_T has fallen
+below the latched u, the transition is redirected to T with u = t_T and
+V = VID_T - u (REDIRECT, data T x 16 + T). So a fall, backoff or clear
+during a downward move redirects it at once to the new, higher VID.
+
 Targets. A transition is in flight from its start to its step 8. When
-idle and the command differs from the settled P-state, the sequencer starts
-a transition to the command. While a transition is in flight:
+idle and the command differs from the settled P-state, or a trim move is
+due, the sequencer starts a transition to the command. While a transition is in flight:
 
 * a command below T redirects the transition to the command (REDIRECT,
   data {old T, new T}); a lock wait goes on only if the new ratio is not
@@ -1044,7 +1207,9 @@ a transition to the command. While a transition is in flight:
   starts a transition to the command as it is then, so only the newest
   decision is kept;
 * a raise held at step 6 is redirected to the command when the command
-  differs from T, whether it is above or below T.
+  differs from T, whether it is above or below T;
+* a requested trim of T below u redirects the transition to T with the
+  lower trim (trim redirect, above).
 
 Brake fast path. In a cycle in which the synchronized brake is high and the
 requested ratio is above the brake ratio, the FLL request register loads
@@ -1056,16 +1221,18 @@ it as on any lower command.
 
 Table adoption. A committed table that differs from the sequencer's copy in
 a VID or a ratio is adopted only while idle: first the ratio drops to what
-the new table allows at the settled VID, under the old table, and its lock
-is awaited; then the new table is copied (TABLE_ADOPT); then a transition
-to the command starts, even when the command is the settled P-state. A
+the new table allows at the settled VID with every trim in force taken as
+0, under the old table, and its lock is awaited; then the new table is
+copied (TABLE_ADOPT), every trim in force becomes 0 and the trim unit
+clears every requested trim; then a transition to the command starts, even
+when the command is the settled P-state, with u = 0. A
 command change during an adoption waits for that transition, and a lower
 command does not cut the adoption short. A commit that changes neither
 column is dropped without a transition.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
-is P0's (50), the requested VID, both tags, the settled VID and the settled
-P-state are 0, and a transition to BOOT_PSTATE (P2) is in flight. Because
+is P0's (50), the requested VID, both tags, the settled VID, the settled
+P-state, every trim in force and u are 0, and a transition to BOOT_PSTATE (P2) is in flight. Because
 the FLL may still run at the ratio it had before the reset, the first step
 re-requests P0's ratio and waits for its lock. Until its first settle wait
 ends, every VID wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN
@@ -1089,7 +1256,7 @@ every sequencer event is logged or counted as a drop.
      - T, the new settled P-state
    * - REDIRECT
      - DVFS
-     - old T x 16 + new T
+     - old T x 16 + new T (T x 16 + T for a trim redirect)
    * - TABLE_ADOPT
      - DVFS
      - 0
@@ -1143,9 +1310,12 @@ The decision of cycle c follows these rules:
 2. Redirect. While a transition is in flight and step 8 is not taken in c,
    it is redirected if cmd(c) < T, or if the raise is held in c and
    cmd(c) differs from T. T becomes cmd(c), with its entry from the table
-   copy, and REDIRECT is stamped c+1. A redirect to a lower command cancels
-   the step of cycle c. If the new ratio is below the requested one and the
-   brake does not act, the FLL request loads the new ratio in c.
+   copy and u = t_cmd(c), and REDIRECT is stamped c+1. A redirect to a lower
+   command cancels the step of cycle c. If the new ratio is below the
+   requested one and the brake does not act, the FLL request loads the new
+   ratio in c. Otherwise, if t_T(c) < u, the transition is redirected to T
+   with u = t_T(c) (trim redirect): REDIRECT with data T x 16 + T is
+   stamped c+1 and the step of cycle c is cancelled; the ratio stays.
 3. Brake. When the brake acts, the FLL request loads the brake ratio and
    no step or adoption step is taken in c. If the sequencer is idle and
    starts nothing in c, the next idle cycle starts a transition to the
@@ -1158,13 +1328,20 @@ The decision of cycle c follows these rules:
 5. Idle. If an adoption is pending and the committed table differs from
    the copy in a VID or a ratio, the adoption runs from c+1. Otherwise a
    pending adoption is dropped, and if cmd(c) differs from the settled
-   P-state or the brake made a transition due, a transition to cmd(c)
+   P-state, or the brake made a transition due, or a trim move is due (the
+   settled P-state k is active, cmd(c) = k, t_k(c) differs from f_k, and
+   t_k(c) < f_k or L(c) = 0), a transition to cmd(c) with u = t_cmd(c)
    starts and is in flight from c+1.
 6. Adoption. In a cycle with no open lock wait in which the brake does not
-   act, the FLL request loads maxratio(settled VID) of the new table if the
-   requested ratio is above it. Otherwise the new table is copied,
-   TABLE_ADOPT is stamped c+1, and a transition to cmd(c), with its entry
-   from the new table, is in flight from c+1.
+   act, the FLL request loads maxratio(settled VID) of the new table, with
+   every trim in force taken as 0, if the requested ratio is above it.
+   Otherwise the new table is copied, TABLE_ADOPT is stamped c+1, every
+   f_j is 0 from c+1, and a transition to cmd(c), with its entry from the
+   new table and u = 0, is in flight from c+1.
+7. Trims in force. f changes as listed under "Trims" above, from the cycle
+   stated there. In cycle c the sequencer reads t(c), the requested trims
+   of cycle c, and step 6 compares R with maxratio(settled VID) over the
+   trims in force of cycle c.
 
 A commit at B that changes the configuration (CFG_COMMIT) makes an
 adoption pending from B+2, whatever the sequencer is doing. A transition in
@@ -1234,6 +1411,25 @@ ends.
    * - TABLE_ADOPT stamped in t
      - first step of the transition
      - t+1
+   * - idle at active k, command k, t_k first differs from f_k in c, and
+       t_k < f_k or L(c) = 0
+     - trim move's VID request (step 4)
+     - c+2
+   * - VID request with u > f_T shows in r
+     - f_T = u, settled VID = V
+     - r
+   * - settle wait ends in e, requested VID equal to V
+     - f_T = u, settled VID = V
+     - e+1
+   * - t_T first below u in c, transition in flight, not completing in c,
+       cmd(c) not below T and the raise not held with cmd(c) differing
+       from T
+     - REDIRECT (T x 16 + T)
+     - c+1
+   * - the same
+     - VID request of the higher VID (unless the open settle wait ends in
+       c+1 or has count 1 in c+1)
+     - c+2
 
 The boot runs as follows with no lower command, no brake and no lock
 timeout. N0 is 255 x SLEW_CPS + SETTLE_MARGIN (1,060 cycles with the reset
@@ -1731,12 +1927,293 @@ at B changes how hints of cycle B and later are judged, while DUTY_MAX
 waits for the next allowance window start. Stretch already in the schedule
 runs out whatever the new configuration says.
 
+Vmin trim
+---------
+
+The table VIDs carry a guard band for the slowest silicon, the hottest
+corner and aging. The trim lowers the VID of an active P-state one step at a
+time while the timing margin that the cluster actually has stays above a
+target, and raises it again when the margin falls short or the rail droops.
+The trim unit decides the trims, the sequencer puts them on the rail (see
+"Sequencer") and the estimator corrects its factors for them (see
+"Estimator").
+
+With TRIM_CFG.TRIM_EN clear every trim is 0, the sequencer requests the
+table VIDs, the estimator uses the table factors, the trim counters do not
+move and no TRIM_BACKOFF is logged. TRIM_EN is clear after reset, so the
+block then behaves as the rest of this document states without this
+section.
+
+Terms
+~~~~~
+
+* Each active P-state k (P2 to P15) has a requested trim t_k of 0 to 15 VID
+  steps, kept by the trim unit, and a trim in force f_k, kept by the
+  sequencer. t_0, t_1, f_0 and f_1 are always 0.
+* VID_k is the VID of k in the sequencer's table copy. The trimmed VID of k
+  is VID_k - t_k.
+* The bound of k is b_k = min(TRIM_MAX, VID_k - TRIM_VID_MIN), or 0 if
+  VID_k < TRIM_VID_MIN. A t_k above the b_k of cycle c is set to b_k from
+  c+1, which no counter counts. A rise never passes b_k.
+* E_w = S0+400(w+1) is the first cycle after estimator window w.
+* T is the sequencer's target, which equals the settled P-state while the
+  sequencer is idle. Busy is LIVE's busy bit: a transition, a trim move or
+  an adoption is in flight.
+* L(c) is the droop level of "Droop responder" in cycle c. A droop rise is
+  a cycle c with L(c) > L(c-1).
+* Stale means that the STALE limit is active. The temperature is the latest
+  temperature.
+
+All values of this section are those visible in the cycle named, and the
+configuration is the active one.
+
+Measurement
+~~~~~~~~~~~
+
+The headroom of monitor s for the code presented in cycle c is
+h_s(c) = margin_s(c) - TARGET_s (signed, -63 to 32), with the margin of
+"Droop responder" and the TRIM_TARGET active in cycle c+1. The headroom of
+the code, h(c), is the smallest h_s(c) over the monitors whose TRIM_MASK bit
+is set in cycle c+1. The smallest headroom of window w, H_w, is the
+smallest h(c) over the codes presented in the cycles of window w, S0+400w to
+S0+400w+399.
+
+The trim unit takes the codes from the droop responder's input register and
+counts the ones itself, so the droop path has the same logic, load and
+timing with trims as without, and nothing of the trim unit reaches the droop
+responder.
+
+Clean time
+~~~~~~~~~~
+
+Window w is at k, for an active k, when all of these hold:
+
+* TRIM_EN is set in every cycle of window w and in E_w+1;
+* in every cycle of window w the settled P-state is k and ``o_clk_gate`` is
+  low;
+* busy is 0 in every cycle of windows w - TRIM_BLANK to w (windows before
+  window 0 count as not busy), so no window that starts within TRIM_BLANK
+  windows after the end of a transition is at any state.
+
+A window at k is clean when also, in every cycle of it, L is 0,
+``o_pre_stretch`` is low and the temperature is not stale, and H_w >=
+TRIM_UP_HYST.
+
+Each active k has a clean count n_k of 0 to 255 windows. In cycle E_w+1,
+for the k at which window w is, if any:
+
+* if H_w < 0, the window is a fall: t_k becomes t_k - 1 if t_k > 0, and n_k
+  becomes 0;
+* otherwise, if the window is not clean, n_k becomes 0;
+* otherwise n_k becomes min(n_k + 1, 255).
+
+Both show from E_w+2. A window that is at no state changes no count, so a
+state keeps its count while the cap moves the cluster to another state and
+back. Stretched cycles, droop and a stale temperature restart the count of
+the state at which they happen, because the margin shown under a stretched
+clock is bought by the slower clock.
+
+Rises
+~~~~~
+
+A rise is judged in cycle d = B+16 of every cap tick B whose decision is not
+abandoned. For k the settled P-state in d, t_k rises by one when in d:
+
+* TRIM_EN is set, busy is 0 and k is active;
+* f_k = t_k;
+* n_k >= max(TRIM_CLEAN, 1);
+* the hold-off count is 0, L(d) = 0 and the temperature is not stale;
+* t_k + 1 <= b_k;
+* no fall, backoff or clear applies to k in d.
+
+Then t_k + 1 and n_k = 0 show from d+1, and the trim temperature TT_k takes
+the temperature of cycle d. A rise changes nothing of the command or of
+B+16. The sequencer puts the new trim on the rail by a trim move.
+
+Backoff and hold-off
+~~~~~~~~~~~~~~~~~~~~
+
+A droop rise in cycle c, with TRIM_EN set in c and T of cycle c active, is
+a backoff at T:
+
+* t_T becomes t_T - min(t_T, TRIM_BACKOFF) if L(c) = 1, and 0 if L(c) >= 2;
+* n_T becomes 0;
+* the hold-off count loads TRIM_HOLDOFF.
+
+All three show from c+1. If the hold-off count was 0 in c, a TRIM_BACKOFF
+record with data T x 16 + L(c) is stamped c+1 and STATUS.TRIM_BACKOFF reads
+1 from c+2. A backoff inside the hold-off of an earlier one is counted and
+not logged, so a droopy load cannot flood the log. A rise of the level
+within a droop (1 to 2, 2 to 3) is a backoff of its own, which clears t_T.
+
+The hold-off count (0 to 255) decreases by one in every window start cycle
+S0+400w in which it is above 0 and no backoff loads it. No rise takes place
+while it is above 0. A droop crossing on the code presented in cycle C
+raises L in C+2, so its backoff shows in C+3.
+
+T is the target because during a transition the rail moves toward the
+target's trimmed VID, and while idle T is the settled P-state.
+
+Clears
+~~~~~~
+
+Every t_k and every n_k is 0 from cycle c+1 when in cycle c:
+
+* TRIM_EN is clear;
+* HINT_EN is clear and was set in c-1, or DUTY_MAX is below its value in
+  c-1, so a commit at B that clears HINT_EN or lowers DUTY_MAX clears every
+  trim from B+2, because a trim learned under pre-stretched launches would
+  meet an unstretched one;
+* the temperature is stale;
+* the sequencer copies an adopted table (TABLE_ADOPT stamped c+1), so every
+  requested trim and every trim in force is 0 from the cycle in which
+  TABLE_ADOPT is stamped.
+
+A t_k above 0 and its n_k are 0 from c+1 when the temperature of cycle c
+differs from TT_k by more than TRIM_TEMP_BAND. While the temperature is
+stale no trim is above 0, so rises wait until the sensor answers again.
+
+In one cycle and for one k: a clear wins, and a fall or backoff that meets
+it is not applied; otherwise a fall and a backoff both apply, t_k becoming
+max(t_k - 1 - (the backoff's step), 0), or 0 for a backoff at level 2 or 3;
+a rise applies only alone.
+
+Trim moves
+~~~~~~~~~~
+
+The sequencer starts a trim move when it is idle at an active k, the
+command is k and t_k differs from f_k. A downward move (t_k > f_k) does not
+start in a cycle with L >= 1. The move requests the trimmed VID of k and
+ends with DVFS_DONE (data k). A fall, backoff or clear that lowers t_T below
+the trim that the transition in flight latched redirects it at once to the
+higher VID. The rules and cycles are under "Sequencer".
+
+Counters and events
+~~~~~~~~~~~~~~~~~~~
+
+Four counters of 48 bits, in TRIM_CNT_LO and TRIM_CNT_HI, count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - RISES
+     - rises
+   * - 1
+     - FALLS
+     - falls that lowered a trim above 0 and met no clear
+   * - 2
+     - BACKOFFS
+     - backoffs, logged or not
+   * - 3
+     - CLEARS
+     - cycles in which a clear sets at least one trim above 0 to 0
+
+A change decided in cycle c (shown from c+1) is counted in a read completed
+in cycle c+1 or later. The counters behave as the hint counters, with their
+own controls: they saturate at 2^48 - 1 and set their sticky overflow bit
+(TRIM_CNT_HI bit 31), STATUS.TRIM_OVF is set only when an overflow bit goes
+from 0 to 1, no counter changes while CTRL.TRIM_FREEZE is set, and
+CTRL.TRIM_CLEAR zeroes every counter and overflow bit in the next cycle, a
+clear and an increment in the same cycle leaving 0.
+
+TRIM is the twelfth source of the event log, after HINT. Its only event is
+TRIM_BACKOFF.
+
+TRIM_REQ_LO and TRIM_REQ_HI show t_k, TRIM_FORCE_LO and TRIM_FORCE_HI show
+f_k, and TRIM_STATUS shows the hold-off count, each as visible in the cycle
+in which the read completes.
+
+Trim cycles
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 34 20
+
+   * - Cause
+     - Result
+     - Cycle
+   * - window w at k with H_w < 0
+     - t_k - 1 (if above 0), n_k 0; FALLS
+     - E_w+2
+   * - window w at k, H_w >= 0
+     - n_k steps or restarts
+     - E_w+2
+   * - cap tick B, rise conditions met in B+16
+     - t_k + 1, n_k 0, TT_k; RISES
+     - B+17
+   * - droop rise in c, T active, TRIM_EN set
+     - t_T lowered or 0, n_T 0, hold-off loaded; BACKOFFS
+     - c+1
+   * - the same, hold-off count 0 in c
+     - TRIM_BACKOFF stamped; STATUS.TRIM_BACKOFF reads 1 in c+2
+     - c+1
+   * - commit at B that clears TRIM_EN or HINT_EN or lowers DUTY_MAX
+     - every t_k and n_k 0; CLEARS if a trim was above 0
+     - B+2
+   * - temperature stale first in c
+     - every t_k and n_k 0
+     - c+1
+   * - temperature accepted in a, differing from TT_k by more than
+       TRIM_TEMP_BAND
+     - t_k and n_k 0
+     - a+2
+   * - TABLE_ADOPT stamped in x
+     - every t_k and every f_k 0
+     - x
+   * - t_k first differs from f_k in c, sequencer idle at k, command k,
+       L(c) = 0 or t_k < f_k
+     - trim move's VID request
+     - c+2
+   * - window w at k is a fall, sequencer idle at k and t_k = f_k before
+     - trim move's VID request
+     - E_w+4
+   * - rise at B+16, L(B+17) = 0
+     - trim move's VID request; f_k + 1 and the settled VID lowered
+     - B+19
+   * - VID request of a downward move shows in r
+     - f_k = u and settled VID = VID_k - u
+     - r
+   * - settle wait of an upward move ends in e
+     - f_k = u and settled VID = VID_k - u; DVFS_DONE in e+2
+     - e+1
+   * - t_T first below the latched trim u in c, transition in flight and
+       not completing in c, no redirect to the command in c
+     - REDIRECT (data T x 16 + T); VID request of the higher VID in c+2
+       unless an open settle wait ends in c+1 or has count 1 there
+     - c+1
+   * - trim in force of the settled P-state changes, first visible in x
+     - the estimate of the first window w with S0+400w >= x uses it; its
+       P1us is visible from S0+400(w+1)+64
+     - 
+
+Reset and configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset sets every t_k, f_k, n_k and TT_k, the hold-off count, the counters
+and their overflow bits to 0 and the estimator's corrected factors to the
+table's. A trim move cut by a reset does not resume: the boot requests the
+untrimmed VID of P2 with the full-range wait of "Sequencer".
+
+TRIM_CFG, TRIM_CFG2, TRIM_TARGET, TRIM_RSQ and TRIM_LR are shadowed and
+committed with the rest. A commit at B is refused whole, as under
+"Configuration and commit", when the shadow TRIM_EN is set and TRIM_MASK is
+0, or when for a monitor s with its TRIM_MASK bit set TARGET_s is not above
+GTH1 of s plus HYST (shadow DROOP_GTH and DROOP_REL), because during a trim
+move the guard set applies and would otherwise trip the droop responder at
+every downward step.
+
 Event log
 ---------
 
-Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}. Each of the eleven
+Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}. Each of the twelve
 sources (in order SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT,
-LEASE, LINK, HINT) raises at most one event a cycle. DVFS and DVFS_LOCK are the
+LEASE, LINK, HINT, TRIM) raises at most one event a cycle. DVFS and DVFS_LOCK are the
 sequencer's step and lock lanes. An event is stamped in the cycle given for
 it in this document, and its ts is ``i_gtime[39:0]`` of that cycle.
 
@@ -1856,7 +2333,8 @@ is abandoned.
      - 0
      - [0] COMMIT_REQ (W1S, cleared at commit), [1] FREE_START (W1S, reads
        0), [2] HIST_FREEZE (RW), [3] HIST_CLEAR (W1S, reads 0), [4]
-       HINT_FREEZE (RW), [5] HINT_CLEAR (W1S, reads 0)
+       HINT_FREEZE (RW), [5] HINT_CLEAR (W1S, reads 0), [6] TRIM_FREEZE
+       (RW), [7] TRIM_CLEAR (W1S, reads 0)
    * - 0x010
      - STATUS
      - W1C
@@ -1864,7 +2342,8 @@ is abandoned.
      - [0] CFG_ERR, [1] PARITY_ERR, [2] CRC_ERR, [3] LOCK_TMO, [5]
        EVT_OVF, [6] HIST_OVF, [7] TEL_DROP, [8] RESYNC, [9] THERM_LOST,
        [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [13] LINK_ERR, [14]
-       HINT_OVF, [15] HINT_CLIP, [23:16] limit sticky bits
+       HINT_OVF, [15] HINT_CLIP, [23:16] limit sticky bits, [24]
+       TRIM_OVF, [25] TRIM_BACKOFF
    * - 0x014
      - IRQ_EN
      - RW
@@ -1950,6 +2429,32 @@ is abandoned.
      - 0x00F
      - [3:0] base, [7:4] count n, [11:8] pattern position j, [12] the band
        held the integrator at the latest cap tick
+   * - 0x060
+     - TRIM_REQ_LO
+     - RO
+     - 0
+     - [4n+3:4n] requested trim t_n of P-state n, n = 0 to 7 (t_0 and t_1
+       read 0)
+   * - 0x064
+     - TRIM_REQ_HI
+     - RO
+     - 0
+     - [4n-29:4n-32] t_n, n = 8 to 15
+   * - 0x068
+     - TRIM_FORCE_LO
+     - RO
+     - 0
+     - [4n+3:4n] trim in force f_n, n = 0 to 7 (f_0 and f_1 read 0)
+   * - 0x06C
+     - TRIM_FORCE_HI
+     - RO
+     - 0
+     - [4n-29:4n-32] f_n, n = 8 to 15
+   * - 0x070
+     - TRIM_STATUS
+     - RO
+     - 0
+     - [7:0] hold-off count, windows
    * - 0x080
      - POLICY_CFG
      - RW shadow
@@ -2056,6 +2561,26 @@ is abandoned.
      - RW shadow
      - 0x50
      - [8:0] DUTY_MAX (80 cycles per allowance window)
+   * - 0x0E8
+     - TRIM_CFG
+     - RW shadow
+     - 0x32642FF0
+     - [0] TRIM_EN (0), [7:4] TRIM_MASK (0xF), monitors whose headroom
+       counts, [11:8] TRIM_MAX (15), [15:12] TRIM_BACKOFF (2), VID steps,
+       [23:16] TRIM_VID_MIN (100), [31:24] TRIM_CLEAN (50 windows)
+   * - 0x0EC
+     - TRIM_CFG2
+     - RW shadow
+     - 0x640A0022
+     - [3:0] TRIM_BLANK (2 windows), [8:4] TRIM_UP_HYST (2 margin counts),
+       [23:12] TRIM_TEMP_BAND (160, 10 degC), [31:24] TRIM_HOLDOFF (100
+       windows)
+   * - 0x0F0
+     - TRIM_TARGET
+     - RW shadow
+     - 0x1A1A1A1A
+     - [5:0] TARGET_0, [13:8] TARGET_1, [21:16] TARGET_2, [29:24] TARGET_3
+       (26 each), margin target of each monitor
    * - 0x100 + 8n
      - PST_A
      - RW shadow
@@ -2106,6 +2631,18 @@ is abandoned.
      - RW shadow
      - 200
      - [19:0]
+   * - 0x280 + 4n
+     - TRIM_RSQ
+     - RW shadow
+     - round(2^32 / VID_n^2) of the reset table
+     - [19:0] RSQ_n, n = 2 to 15 (0x288 to 0x2BC); n = 0 and 1 are
+       unmapped
+   * - 0x2C0 + 4n
+     - TRIM_LR
+     - RW shadow
+     - see "Trim correction"
+     - [15:0] LR_n, UQ1.15, n = 2 to 15 (0x2C8 to 0x2FC); n = 0 and 1 are
+       unmapped
    * - 0x300
      - PATCH_CTRL
      - W1S
@@ -2175,9 +2712,19 @@ is abandoned.
      - RO
      - 0
      - [15:0] counter bits 47:32, [31] overflow
+   * - 0x680 + 8n
+     - TRIM_CNT_LO
+     - RO
+     - 0
+     - trim counter n bits 31:0, n = 0 to 3 as under "Vmin trim"
+   * - 0x684 + 8n
+     - TRIM_CNT_HI
+     - RO
+     - 0
+     - [15:0] counter bits 47:32, [31] overflow
 
-CTRL.COMMIT_REQ, FREE_START, HIST_CLEAR, HINT_FREEZE and HINT_CLEAR act
-at once. STATUS bit 4 and other gaps read 0. The reset value of
+CTRL.COMMIT_REQ, FREE_START, HIST_CLEAR, HINT_FREEZE, HINT_CLEAR,
+TRIM_FREEZE and TRIM_CLEAR act at once. STATUS bit 4 and other gaps read 0. The reset value of
 HINT_STATUS is AL 80 and DUTY_MAX 80.
 
 Where requests meet
@@ -2318,3 +2865,54 @@ Where requests meet
        the crossing, as without hints; the entry counts in DROOP_PRE
    * - HINT_CLEAR and an increment in one cycle
      - the counter is 0
+   * - rise due in B+16, in which the command first shows a value other
+       than the settled P-state k
+     - the sequencer is idle in B+16, so the rise takes place (t_k + 1
+       from B+17); the transition to the new command starts in B+16 with
+       that command's trim, and t_k + 1 is latched at the next transition
+       to k
+   * - rise due in B+16 while a transition or trim move is in flight, or
+       t_k differs from f_k
+     - no rise at this tick
+   * - droop rise in the cycle c in which a downward move takes step 4
+     - the request shows in c+1 with f_k and the settled VID lowered; the
+       backoff lowers t_k from c+1; if t_k is then below u, REDIRECT in c+2
+       and the request of the higher VID in c+3, whose settle wait's end
+       puts the higher VID in force
+   * - droop level 1 or above in the idle cycle in which a downward move
+       would start
+     - the move does not start; it starts in the first idle cycle with
+       level 0 if t_k is still above f_k, and an upward move (after a
+       backoff) starts at once
+   * - commit at B that clears every trim while a move to k with u > 0 is
+       in flight
+     - t_k is 0 from B+2, REDIRECT in B+3 and the request of VID_k in B+4
+       unless the open settle wait ends in B+3 or has count 1 there; with
+       u = 0 the move runs on
+   * - table commit while trims are in force
+     - the adoption waits for the sequencer to be idle as without trims;
+       its ratio drop takes every trim in force as 0; TABLE_ADOPT clears
+       every requested trim and every trim in force in its stamp cycle
+   * - fall of t_T in the cycle c of a redirect to a lower command
+     - the redirect to the command wins and latches u = t_cmd(c); a fall of
+       the new target's trim visible in c+1 redirects again, REDIRECT in
+       c+1 and in c+2
+   * - fall or backoff in the cycle in which the trim move completes
+       (step 8)
+     - the move completes (DVFS_DONE); the sequencer is idle with t_k
+       below f_k and starts an upward move in the next cycle
+   * - thermal trip, limit or brake during a trim move
+     - the command drops below k, the move is redirected to the command as
+       any transition, with the command's trim
+   * - fall and backoff of one state in one cycle
+     - both apply, t_k - 1 - the backoff's step, floored at 0; both counted
+   * - clear and a fall or backoff of one state in one cycle
+     - t_k is 0; the fall is neither applied nor counted; the backoff is
+       counted and logged by its rule
+   * - cap tick rise and droop rise in one cycle
+     - no rise (the level is not 0); the backoff applies
+   * - TRIM_CLEAR and an increment in one cycle
+     - the counter is 0
+   * - commit at B that sets TRIM_EN
+     - windows that started before B+1 are at no state; the first window
+       that can count starts after B
