@@ -17,6 +17,8 @@
 #define ALB_CTRL_HIST_CLEAR   (1u << 3)
 #define ALB_CTRL_HINT_FREEZE  (1u << 4)
 #define ALB_CTRL_HINT_CLEAR   (1u << 5)
+#define ALB_CTRL_TRIM_FREEZE  (1u << 6)
+#define ALB_CTRL_TRIM_CLEAR   (1u << 7)
 
 #define ALB_STATUS            0x010u
 #define ALB_IRQ_EN            0x014u
@@ -37,6 +39,8 @@
 #define ALB_ST_HINT_CLIP      (1u << 15)
 #define ALB_ST_LIMIT_SHIFT    16u
 #define ALB_ST_LIMIT_MASK     (0xFFu << 16)
+#define ALB_ST_TRIM_OVF       (1u << 24)
+#define ALB_ST_TRIM_BACKOFF   (1u << 25)
 
 #define ALB_LIVE              0x018u
 #define ALB_LIVE_CMD_SHIFT        0u
@@ -69,6 +73,13 @@
 #define ALB_HINT_STATUS       0x054u
 #define ALB_HINT_AL_MASK      0x1FFu
 #define ALB_HINT_DUTY_SHIFT   16u
+#define ALB_TRIM_REQ_LO       0x060u /* t_n in bits 4n+3:4n, n = 0 to 7 */
+#define ALB_TRIM_REQ_HI       0x064u /* t_n in bits 4(n-8)+3:4(n-8), n = 8 to 15 */
+#define ALB_TRIM_FORCE_LO     0x068u /* f_n, n = 0 to 7 */
+#define ALB_TRIM_FORCE_HI     0x06Cu /* f_n, n = 8 to 15 */
+#define ALB_TRIM_STATUS       0x070u
+#define ALB_TRIM_HOLDOFF_LEFT_MASK 0xFFu
+#define ALB_TRIM_OF(word, n)  (((word) >> (4u * ((unsigned)(n) & 7u))) & 0xFu)
 
 /* SHADOWED CONFIGURATION (committed at a period boundary) */
 #define ALB_POLICY_CFG        0x080u
@@ -100,6 +111,23 @@
 #define ALB_HINT_PRE_SHIFT    12u
 #define ALB_HINT_HOLD_SHIFT   16u /* HOLD - 1 */
 #define ALB_HINT_DUTY         0x0E4u
+#define ALB_TRIM_CFG          0x0E8u
+#define ALB_TRIM_EN           (1u << 0)
+#define ALB_TRIM_MASK_SHIFT   4u
+#define ALB_TRIM_MAX_SHIFT    8u
+#define ALB_TRIM_BACKOFF_SHIFT 12u
+#define ALB_TRIM_VID_MIN_SHIFT 16u
+#define ALB_TRIM_CLEAN_SHIFT  24u
+#define ALB_TRIM_CFG_RESET    0x32642FF0u
+#define ALB_TRIM_CFG2         0x0ECu
+#define ALB_TRIM_BLANK_SHIFT  0u
+#define ALB_TRIM_UP_HYST_SHIFT 4u
+#define ALB_TRIM_TEMP_BAND_SHIFT 12u
+#define ALB_TRIM_HOLDOFF_SHIFT 24u
+#define ALB_TRIM_CFG2_RESET   0x640A0022u
+#define ALB_TRIM_TARGET       0x0F0u
+#define ALB_TRIM_TARGET_SHIFT(s) (8u * (unsigned)(s))
+#define ALB_TRIM_TARGET_RESET 0x1A1A1A1Au
 #define ALB_DROOP_TH(s)       (0x0C0u + 4u * (unsigned)(s))
 #define ALB_DROOP_GTH(s)      (0x0D0u + 4u * (unsigned)(s))
 #define ALB_PST_A(n)          (0x100u + 8u * (unsigned)(n))
@@ -112,6 +140,8 @@
 #define ALB_TEMP_HYST         0x23Cu
 #define ALB_HEAD_EDGE(j)      (0x240u + 4u * (unsigned)(j))
 #define ALB_HEAD_HYST         0x24Cu
+#define ALB_TRIM_RSQ(n)       (0x280u + 4u * (unsigned)(n)) /* n = 2 to 15, [19:0] */
+#define ALB_TRIM_LR(n)        (0x2C0u + 4u * (unsigned)(n)) /* n = 2 to 15, [15:0] UQ1.15 */
 
 /* POLICY PATCH TABLE */
 #define ALB_PATCH_CTRL        0x300u
@@ -165,6 +195,16 @@
 #define ALB_HCNT_DROOP_BARE   10u
 #define ALB_N_HINT_CNT        11u
 
+/* VMIN TRIM COUNTERS */
+#define ALB_TRIM_CNT_LO(n)    (0x680u + 8u * (unsigned)(n))
+#define ALB_TRIM_CNT_HI(n)    (0x684u + 8u * (unsigned)(n))
+#define ALB_TRIM_CNT_OVF      (1u << 31)
+#define ALB_TCNT_RISES        0u
+#define ALB_TCNT_FALLS        1u
+#define ALB_TCNT_BACKOFFS     2u
+#define ALB_TCNT_CLEARS       3u
+#define ALB_N_TRIM_CNT        4u
+
 /* REASON CODES */
 #define ALB_RSN_POLICY    0u
 #define ALB_RSN_CAP       1u
@@ -210,6 +250,7 @@
 #define ALB_EVT_LEASE         0x60u
 #define ALB_EVT_LINK_ERR      0x61u
 #define ALB_EVT_HINT_CLIP     0x70u
+#define ALB_EVT_TRIM_BACKOFF  0x80u /* data: state << 4 | droop level */
 
 /* LEASE EVENT DATA: lease flags after [3:0] and before [7:4] the change */
 #define ALB_LEASE_W_IN        (1u << 0)
