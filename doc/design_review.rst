@@ -11,7 +11,8 @@ come from the review of the budget borrowing plan, and R5-1 and R5-2 from
 the four-instance borrowing tests. Rows C-1 to C-4 come from the work on
 the cap law after a budget cut and a raise, R6-1 to R6-5 from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
-run-time work, and H-1 to H-9 from the review of the issue hint plan.
+run-time work, H-1 to H-9 from the review of the issue hint plan, and
+T-2 to T-5 from the review of the Vmin trim plan.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -504,3 +505,55 @@ specification and the test or run that covers it. Tests are named as
      - 48-bit saturating counters with a sticky overflow bit, freeze and
        clear.
      - tb_top hint_sat
+   * - T-2
+     - Cap dithering P3/P4 with three upper ticks in ten and a trim decided
+       on whole intervals of four ticks, needing two clean intervals in a
+       row: the command changes at ticks 0 and 3 of every ten, so no state
+       has two clean intervals in a row and no trim rises, though P3 is
+       held 60% of the time.
+     - Medium
+     - A clean count per state in 1 us windows; a window at no state
+       leaves every count alone, only a failure at the state restarts its
+       count; rises are judged at B+16 of every cap tick once the count
+       reaches TRIM_CLEAN.
+     - tb_top trim_dither_rise, trim_clean_rise; harness trim_cap_mean
+       (mean trim with the cap binding)
+   * - T-3
+     - Long decision interval: a downward move starts, a launch during its
+       settle wait crosses the guard threshold to level 3, the DROOP limit
+       drops the command, and on the return the same trimmed VID is
+       latched again because the backoff waits for the next decision.
+     - Medium
+     - No downward trim move starts at droop level 1 or above; a droop rise
+       backs off (level 1) or clears (level 2 or 3) the target's trim in
+       the next cycle and starts the hold-off; a trim below the latched
+       one redirects the transition at once to the higher VID.
+     - tb_top trim_droop_move, trim_backoff_levels, trim_holdoff;
+       ``make formal`` trim_prove (no downward move at level 1 or above,
+       no rise inside the hold-off)
+   * - T-4
+     - P10 with a hinted launch every 20 us: every launch is pre-stretched,
+       the windows are droop-free and the trim climbs; a clipped or late
+       hint, or HINT_EN cleared, lets one launch run unstretched on the
+       lowered rail into level 2 or 3.
+     - Medium
+     - A window with ``o_pre_stretch`` high in any cycle restarts the
+       state's clean count; a commit that clears HINT_EN or lowers
+       DUTY_MAX clears every trim from B+2.
+     - tb_top trim_hints_clear, trim_stretch_restart; harness
+       trim_hints_on
+   * - T-5
+     - P4 (VID 120) trimmed by 15 steps with a linear V^2 slope per step:
+       the factor is 2.0% low and a linear leakage slope 4 to 8% low, so
+       the estimate is about 2.5% low and the plant can sit over 3% above
+       the budget.
+     - Low
+     - V2 scaled by ((VID - g) / VID)^2 from a per-state reciprocal of
+       VID^2 (TRIM_RSQ, within one count of exact), VLEAK by a per-state
+       ratio per step (TRIM_LR) to the power g with rounding per product;
+       computed at every window start from the trims in force and used by
+       the next window end; the double model computes the same in real
+       arithmetic.
+     - tb_top trim_est_factor (bit-exact against the fixed-point model at
+       g = 1 to 15 for every state); harness est_accuracy and the cap
+       campaign with trims on

@@ -1,7 +1,7 @@
 Albufeira-PCU microarchitecture
 ===============================
 
-The block is split into twelve units under ``alb_pcu``. We keep three kinds of
+The block is split into thirteen units under ``alb_pcu``. We keep three kinds of
 work apart so that none can delay another. The fast path (droop responder,
 limit ceilings, command register, brake path of the sequencer) runs every
 cycle at fixed latency. The decision path runs on fixed slots after each
@@ -54,6 +54,11 @@ Units
      - alb_hint
      - hint judging, schedule vector, stretch allowance, hint counters and
        HINT_CLIP event
+   * - Vmin trim
+     - alb_trim
+     - headroom from the margin codes, clean-time counts, rises, falls,
+       backoffs and clears of the requested trims, trim counters and
+       TRIM_BACKOFF event
    * - Registers and event log
      - alb_regs
      - APB4 slave, shadow and active configuration, status, event FIFO,
@@ -534,6 +539,334 @@ completing cycle of the write. HINT_STATUS and the counters at 0x600 read
 the unit's registers through the read mux, and STATUS bits 14 and 15 take
 the unit's pulses. HINT is the eleventh event source, after LINK.
 
+Vmin trim
+---------
+
+The trim is split over four units so that each can be built alone against
+the ports below. ``alb_trim`` (``rtl/trim/alb_trim.sv``) decides the
+requested trims t. ``alb_dvfs`` latches them with its targets, keeps the
+trims in force f and runs trim moves. ``alb_est_trim``
+(``rtl/est/alb_est_trim.sv``, inside ``alb_est``) corrects the factors.
+``alb_regs`` holds the configuration, the counters' read port and the TRIM
+event source. The cycles are those of the interface specification, section
+"Vmin trim"; a signal "in c" is the value a unit sees in cycle c.
+
+alb_trim
+~~~~~~~~
+
+``alb_trim`` reads the codes from the droop responder's input register and
+counts the ones with its own popcount, so the droop responder gains one
+load on that register and nothing else. No output of ``alb_trim`` goes to
+``alb_droop``. It has these stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - c+1
+     - ``i_code`` holds the code presented in c: four popcounts, four
+       subtracts of TARGET_s, the masked minimum h(c), loaded into
+       ``hr_r``; the per-cycle conditions of cycle c (settled P-state,
+       ``o_clk_gate``, busy, L, ``o_pre_stretch``, stale, TRIM_EN) are
+       loaded beside it, so both describe cycle c in c+2
+   * - E_w+1
+     - the window accumulators hold cycles S0+400w to S0+400w+398 and
+       ``hr_r`` and the condition registers hold cycle S0+400w+399: window
+       w's state k, fall and clean are decided and t_k and n_k load; the
+       accumulators restart with the cycle S0+400(w+1)
+   * - d = B+16
+     - rise judged from the values of d (``i_slot_cmd`` with the cap-tick
+       kind latched at ``i_slot_bnd``); t_k, n_k and TT_k load
+   * - c (droop rise)
+     - L(c) > L(c-1) with the registered L(c-1): backoff at T of
+       ``i_seq.target``, hold-off load, event register load
+   * - c (clears)
+     - TRIM_EN clear, the HINT_EN or DUTY_MAX drop against registered
+       copies of cycle c-1, stale, ``i_seq.adopt``, and per k the
+       temperature band; bound clip against b_k of cycle c
+   * - every cycle
+     - the new t_k, n_k, TT_k and hold-off combine the causes of the cycle
+       by the rule of "Clears" and load at the end of it, so every change
+       decided in c shows in c+1
+
+The blanking keeps ``quiet_r``, the number of whole windows since the
+latest busy cycle (saturating at 15): a window is eligible when it has no
+busy cycle and ``quiet_r`` at its start is at least TRIM_BLANK. The
+registers are ``t_r`` (14 x 4), ``n_r`` (14 x 8), ``tt_r`` (14 x 12),
+``hold_r`` (8), ``quiet_r`` (4), the window accumulators, ``lvl_prev_r``,
+``hint_en_prev_r``, ``duty_prev_r``, ``cap_kind_r`` and the event
+register; all are reset to 0 (``hint_en_prev_r`` and ``duty_prev_r`` to
+the reset HINT_CFG). The four counters are an ``alb_hint_cnt`` with N = N_TRIM_CNT
+and WIDTH = TRIM_CNT_W (saturating, sticky overflow, clear; the freeze
+masks the increments in ``alb_trim``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock and synchronous reset
+   * - ``i_cfg``
+     - in
+     - trim_cfg_t
+     - active TRIM_CFG, TRIM_CFG2 and TRIM_TARGET from ``alb_regs``; a
+       commit at B shows from B+1
+   * - ``i_hint_en``, ``i_duty_max``
+     - in
+     - logic, [HINT_DUTY_W-1:0]
+     - active HINT_CFG.HINT_EN and DUTY_MAX (``hint_cfg_t`` fields of
+       ``alb_regs``), from B+1 of a commit
+   * - ``i_code``
+     - in
+     - margin_codes_t
+     - ``o_code`` of ``alb_droop``: in cycle c+1 the code presented in c
+   * - ``i_code_valid``
+     - in
+     - logic
+     - ``o_code_valid`` of ``alb_droop``: ``i_code`` holds a code
+       presented out of reset
+   * - ``i_droop_level``
+     - in
+     - droop_level_t
+     - L(c) in cycle c (``o_level`` of ``alb_droop``)
+   * - ``i_pre_stretch``
+     - in
+     - logic
+     - ``o_pre_stretch`` of ``alb_hint`` in c
+   * - ``i_win_start``
+     - in
+     - logic
+     - ``o_win_start`` of ``alb_sched``: high in S0+400w
+   * - ``i_slot_bnd``, ``i_slot_cap``, ``i_slot_cmd``
+     - in
+     - logic, logic, logic
+     - ``o_slot[0]``, ``o_slot_cap`` and ``o_slot[SLOT_CMD]`` of
+       ``alb_sched``: cycle B, kind of B (latched in B), cycle B+16 of a
+       decision not abandoned
+   * - ``i_busy``, ``i_settled``, ``i_clk_gate``
+     - in
+     - logic, pstate_t, logic
+     - ``o_busy``, ``o_settled`` and ``o_clk_gate`` of ``alb_dvfs`` in c
+   * - ``i_seq``
+     - in
+     - trim_seq_t
+     - ``o_seq`` of ``alb_dvfs``: VID column of the table copy, trims in
+       force f, target T, all registers of cycle c, and ``adopt``, high
+       (combinational) in the copy cycle of an adoption
+   * - ``i_stale``
+     - in
+     - logic
+     - ``o_limit_active[LIM_STALE]`` of ``alb_arb`` in c
+   * - ``i_temp``
+     - in
+     - temp_t
+     - ``o_temp`` of ``alb_arb``: latest temperature in c (a+1 for an
+       acknowledge accepted in a)
+   * - ``i_cnt_freeze``, ``i_cnt_clear``
+     - in
+     - logic, logic
+     - CTRL.TRIM_FREEZE, and the CTRL.TRIM_CLEAR write pulse in the
+       completing cycle of the write
+   * - ``o_trim``
+     - out
+     - trim_vec_t
+     - requested trims t, register; a change decided in c shows in c+1;
+       entries 0 and 1 are 0
+   * - ``o_stat``
+     - out
+     - trim_stat_t
+     - ``req`` (= ``o_trim``), the four counters and overflow bits, the
+       hold-off count (registers), ``sts_ovf`` (an overflow bit rose) and
+       ``sts_backoff`` (high with ``o_evt`` for a logged TRIM_BACKOFF)
+   * - ``o_evt``
+     - out
+     - evt_t
+     - TRIM_BACKOFF record, valid for one cycle, in c+1 for a droop rise in
+       c; the register file stamps it in that cycle
+
+The assertions at the end of ``alb_trim`` check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``a_trim_bound``
+     - t_k <= b_k of the cycle before, t_0 = t_1 = 0, and every t_k is 0
+       while TRIM_EN was clear in the cycle before
+   * - ``a_rise_one_step``
+     - a t_k rises by at most one, only in cycle B+17 of a cap tick, never
+       while the hold-off count is above 0
+   * - ``a_no_rise_in_holdoff``
+     - no rise within TRIM_HOLDOFF window starts after a backoff
+   * - ``a_backoff_event``
+     - a TRIM_BACKOFF record comes exactly with a droop rise of the cycle
+       before at an active target, with the hold-off count 0 then
+   * - ``a_rise_only_idle``
+     - a rise comes only with busy 0, L = 0 and f_k = t_k in the cycle
+       before
+
+alb_dvfs
+~~~~~~~~
+
+The sequencer latches ``tgt_trim_r`` (u) with ``tgt_r`` and
+``tgt_vid_r`` = VID_T - u at every start and redirect, and keeps
+``force_r`` (16 x 4, entries 0 and 1 fixed at 0). The trim redirect is one
+more redirect term, ``i_trim[tgt_r] < tgt_trim_r``, which cancels the step
+of the cycle like ``cmd_below`` and requests no ratio. The idle start gains
+the term "settled P-state active, ``i_cmd`` = settled, ``i_trim[settled]``
+differs from ``force_r[settled]``, and the droop level is 0 or the trim
+falls". ``limit_ratio_r`` becomes maxratio over VID - ``force_r``, loaded
+from ``settled_vid_nxt`` and ``force_nxt`` so that it stays equal to
+maxratio of the registered settled VID and trims in force every cycle
+(``a_settled_limit``). The adoption's ratio drop uses maxratio of the new
+table with zero trims. ``a_ratio_bound`` checks the trimmed invariant, and
+``a_no_down_in_droop`` that no trim move with u above the trim in force
+starts while the droop level is 1 or above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``i_trim``
+     - in
+     - trim_vec_t
+     - ``o_trim`` of ``alb_trim``: requested trims t(c) in cycle c, read at
+       starts, redirects and the idle trim-move test
+   * - ``o_seq``
+     - out
+     - trim_seq_t
+     - ``vid`` = ``tab_vid_r``, ``in_force`` = ``force_r``, ``target`` =
+       ``tgt_r`` (registers); ``adopt`` = the combinational copy term of an
+       adoption (high in cycle c, TABLE_ADOPT stamped c+1)
+
+``i_droop_level`` (already a port) also gates the start of a downward trim
+move. No other port changes.
+
+alb_est and alb_est_trim
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alb_est_trim`` latches its inputs at every ``i_win_start`` and computes
+the corrected factors of the fourteen active states, one state after the
+other, on its own sequential multiplier (16 x 20 bits for q, 16 x 16 for
+the rest), at most 19 products per state (d^2, q, V2', g leakage steps,
+VLEAK'), so at most 266 products in the 399 cycles. It does not use the
+estimator's MAC. ``alb_est_counters`` takes, at the snapshot of a window
+end, ``i_table[settled_r].v2`` and ``.vleak`` when ``bypass[settled_r]``
+is set, and ``v2[settled_r]`` and ``vleak[settled_r]`` of the correction
+otherwise; nothing else of the operation list changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``alb_est``: ``i_seq``
+     - in
+     - trim_seq_t
+     - ``o_seq`` of ``alb_dvfs``; ``vid`` and ``in_force`` are used,
+       latched at ``i_win_start``
+   * - ``alb_est``: ``i_trim_fac``
+     - in
+     - trim_fac_t
+     - active TRIM_RSQ and TRIM_LR from ``alb_regs``
+   * - ``alb_est_trim``: ``i_clk``, ``i_rst_n``, ``i_win_start``
+     - in
+     - logic
+     - clock, reset, and the window start S0+400w, the latch cycle
+   * - ``alb_est_trim``: ``i_force``, ``i_vid``
+     - in
+     - trim_vec_t, vid_col_t
+     - trims in force and the VID column of the sequencer's copy
+   * - ``alb_est_trim``: ``i_table``, ``i_fac``
+     - in
+     - pstate_table_t, trim_fac_t
+     - committed table (V2, VLEAK) and the active trim factors
+   * - ``alb_est_trim``: ``o_corr``
+     - out
+     - trim_corr_t
+     - registers: in cycle S0+400(w+1) the results of the latch of cycle
+       S0+400w, changed only after that cycle; ``bypass[k]`` set when g_k
+       was 0 (always for k = 0, 1); reset: every bypass set, factors 0
+   * - ``alb_est_counters``: ``i_corr``
+     - in
+     - trim_corr_t
+     - ``o_corr``, read at the window end with the P-state of the window's
+       last cycle
+
+alb_regs and alb_regs_cfg
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alb_regs_cfg`` adds the shadowed words TRIM_CFG, TRIM_CFG2, TRIM_TARGET
+(0x0E8 to 0x0F0) and the blocks TRIM_RSQ (0x288 to 0x2BC) and TRIM_LR
+(0x2C8 to 0x2FC), committed into one ``trim_cfg_t`` and one
+``trim_fac_t``; the words of n = 0 and 1 are not decoded. The commit check
+becomes ``order_ok && target_ok``, with ``target_ok`` false when the
+shadow TRIM_EN is set and TRIM_MASK is 0 or a masked-in TARGET_s is at
+most GTH1_s + HYST of the shadow droop configuration. ``alb_regs`` adds
+the read-only words at 0x060 to 0x070 and 0x680 to 0x69C, CTRL bits 6
+(register) and 7 (pulse in the completing cycle), STATUS bits 24 and 25
+(STATUS_MASK 0x03FF_FFEF), and the twelfth event source: ``N_EVT_SRC``
+becomes ``N_EVT_SRC_TRIM`` (12) and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
+``alb_trim``. The source index stays 4 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``o_trim_cfg``
+     - out
+     - trim_cfg_t
+     - active trim configuration, from B+1 of a commit
+   * - ``o_trim_fac``
+     - out
+     - trim_fac_t
+     - active TRIM_RSQ and TRIM_LR, from B+1 of a commit
+   * - ``o_trim_freeze``, ``o_trim_clear``
+     - out
+     - logic, logic
+     - CTRL.TRIM_FREEZE, and the TRIM_CLEAR pulse in the completing cycle
+   * - ``i_trim_stat``
+     - in
+     - trim_stat_t
+     - ``o_stat`` of ``alb_trim``: TRIM_REQ, counters, TRIM_STATUS, and
+       the STATUS pulses for bits 24 and 25
+   * - ``i_trim_force``
+     - in
+     - trim_vec_t
+     - ``o_seq.in_force`` of ``alb_dvfs``, read by TRIM_FORCE
+
+alb_droop, alb_hint and the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alb_droop`` gains two outputs straight from its input register:
+``o_code`` (margin_codes_t, ``code_r``) and ``o_code_valid`` (logic,
+``code_valid_r``). Its logic does not change. ``alb_hint`` is unchanged.
+``alb_pcu`` instantiates ``alb_trim`` and connects the ports above; STATUS
+bits 24 and 25 of ``i_sts_set`` are ``o_stat.sts_ovf`` and
+``o_stat.sts_backoff``. ``rtl/trim/alb_trim.sv`` and
+``rtl/est/alb_est_trim.sv`` join the file lists.
+
 Storage
 -------
 
@@ -564,6 +897,18 @@ Storage
    * - hint schedule vector
      - 64
      - flops (61 used)
+   * - requested trims, clean counts, trim temperatures
+     - 14 x (4 + 8 + 12)
+     - flops
+   * - trims in force
+     - 14 x 4
+     - flops
+   * - trim counters
+     - 4 x 49
+     - flops
+   * - trim correction: latch and results
+     - 14 x (4 + 8 + 16 + 16 + 20 + 16) + 14 x 33
+     - flops
 
 The event FIFO's RAM has one port for the writer and for the head record
 that EVT_LO returns. The head sits in a register, or in the RAM's read

@@ -419,6 +419,7 @@ package alb_pkg;
     logic [N_TRIM_CNT-1:0]           cnt_ovf;  // sticky overflow bits
     logic                            sts_ovf;  // an overflow bit rose
     logic                            sts_backoff;  // a TRIM_BACKOFF record was raised
+    logic [TRIM_HOLD_W-1:0]          holdoff;  // hold-off count, windows
   } trim_stat_t;
 
   // Estimator factor correction (alb_est_trim to alb_est_counters)
