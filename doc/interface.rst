@@ -1168,9 +1168,10 @@ each in the cycle stated:
   target's V sets f_T to u from e+1, the cycle in which the settled VID
   rises to V, so a higher trimmed VID is in force only when its settle wait
   ends;
-* in a cycle c of a transition in flight with no settle wait open and the
-  settled VID equal to V, f_T becomes u from c+1 (a target whose trimmed
-  VID the rail already holds);
+* in a cycle c of a transition in flight with no settle wait open and both
+  the requested and the settled VID equal to V, f_T becomes u from c+1 (a
+  target whose trimmed VID the rail already holds, so step 4 has nothing
+  to do);
 * in an idle cycle c, f_j becomes min(f_j, t_j) from c+1 for every j other
   than the settled P-state;
 * an adoption's copy in cycle c sets every f_j to 0 from c+1.
@@ -2069,6 +2070,8 @@ Every t_k and every n_k is 0 from cycle c+1 when in cycle c:
   requested trim and every trim in force is 0 from the cycle in which
   TABLE_ADOPT is stamped.
 
+While TRIM_EN is clear the hold-off count is 0 as well.
+
 A t_k above 0 and its n_k are 0 from c+1 when the temperature of cycle c
 differs from TT_k by more than TRIM_TEMP_BAND. While the temperature is
 stale no trim is above 0, so rises wait until the sensor answers again.
@@ -2877,8 +2880,9 @@ Where requests meet
    * - droop rise in the cycle c in which a downward move takes step 4
      - the request shows in c+1 with f_k and the settled VID lowered; the
        backoff lowers t_k from c+1; if t_k is then below u, REDIRECT in c+2
-       and the request of the higher VID in c+3, whose settle wait's end
-       puts the higher VID in force
+       and the request of the higher VID in c+3 (unless the new wait ends
+       in c+2 or has count 1 there), whose settle wait's end puts the
+       higher VID in force
    * - droop level 1 or above in the idle cycle in which a downward move
        would start
      - the move does not start; it starts in the first idle cycle with
