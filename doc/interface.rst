@@ -1314,9 +1314,10 @@ The decision of cycle c follows these rules:
    copy and u = t_cmd(c), and REDIRECT is stamped c+1. A redirect to a lower
    command cancels the step of cycle c. If the new ratio is below the
    requested one and the brake does not act, the FLL request loads the new
-   ratio in c. Otherwise, if t_T(c) < u, the transition is redirected to T
-   with u = t_T(c) (trim redirect): REDIRECT with data T x 16 + T is
-   stamped c+1 and the step of cycle c is cancelled; the ratio stays.
+   ratio in c. If it is not redirected to the command and t_T(c) < u, it
+   is redirected to T with u = t_T(c) (trim redirect): REDIRECT with data
+   T x 16 + T is stamped c+1 and the step of cycle c is cancelled; no
+   ratio is requested for it.
 3. Brake. When the brake acts, the FLL request loads the brake ratio and
    no step or adoption step is taken in c. If the sequencer is idle and
    starts nothing in c, the next idle cycle starts a transition to the
