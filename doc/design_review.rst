@@ -12,7 +12,8 @@ the four-instance borrowing tests. Rows C-1 to C-4 come from the work on
 the cap law after a budget cut and a raise, R6-1 to R6-5 from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
-T-2 to T-5 from the review of the Vmin trim plan.
+T-1 to T-5 from the review of the cap ceiling pattern and the Vmin trim
+plan.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -505,6 +506,22 @@ specification and the test or run that covers it. Tests are named as
      - 48-bit saturating counters with a sticky overflow bit, freeze and
        clear.
      - tb_top hint_sat
+   * - T-1
+     - Budget between P3 and P4 of the reset table that needs three upper
+       ticks in ten. The 100 us EWMA (time constant about 64 us) swings with
+       the dither pattern, the proportional term moves the ceiling by
+       several counts within one pattern, the count wanders from 0 to 4 and
+       sliding 100 us windows reach 3.3 to 3.5% from the budget.
+     - High
+     - With CAP_CFG.MOD set (reset value) the loop closes on a 100 us
+       boxcar of P1us kept as ten 10 us block sums, the ceiling's fraction
+       becomes a count of upper ticks out of ten placed by the cap tick
+       number modulo ten from a fixed spread table, and the integrator
+       holds inside a dead band BAND of the relative error.
+     - harness cap_campaign lines at QoS floors P2, P3 and P4;
+       ``make sweep``; tb_top cap_pattern, cap_mod_off, cap_en_toggle,
+       cap_resync_pattern, cap_budget_j9, cap_base_change, cap_cfg_commit;
+       est unit est_boxcar
    * - T-2
      - Cap dithering P3/P4 with three upper ticks in ten and a trim decided
        on whole intervals of four ticks, needing two clean intervals in a
