@@ -939,8 +939,11 @@ the rest stays as above.
   share of one tick in the relative step between the two P-states, that is
   a twentieth of that step. The reset value 0x100 (1.56%) is a twentieth
   of the step from P3 to P4 of the reset table.
-* Pattern: the base and f are formed as above. f becomes a count of upper
-  ticks out of ten, n = floor((10 f + 128) / 256), 0 to 10. With j the tick
+* Pattern: the base and f are formed as above, and at a change of base f
+  is c[7:0], so the new base can show its upper state at once. f becomes a
+  count of upper ticks out of ten, n = floor((10 f + 128) / 256), 0 to 10.
+  CAP_STATE's band bit is 1 when the band held the integrator, whatever
+  other hold applied too. With j the tick
   number before this tick, the ceiling becomes min(base + SPREAD[n][j],
   15), and j becomes (j + 1) mod 10.
 
