@@ -922,13 +922,20 @@ The ceiling holds between cap ticks.
 Ceiling pattern
 ~~~~~~~~~~~~~~~
 
-The rules above are those of CAP_CFG.MOD clear. With MOD set, which is the
-reset value, the loop closes on the 100 us boxcar and the ceiling follows a
+The rules above are those of CAP_CFG.MOD clear, which is the reset value.
+With MOD set the loop closes on the 100 us boxcar and the ceiling follows a
 pattern of ten cap ticks that every 100 us window holds whole, so that
-every sliding 100 us window of a settled loop sees the same number of upper
-ticks. A first-order dither does not repeat every ten ticks, and with it
-neighbouring windows hold k and k + 1 upper ticks. Three rules change and
-the rest stays as above.
+every sliding 100 us window of a settled loop would see the same number of
+upper ticks. A first-order dither does not repeat every ten ticks, and with
+it neighbouring windows hold k and k + 1 upper ticks.
+
+MOD stays clear at reset because the pattern law holds the budget worse
+than the rules above. The boxcar shows a change of the ceiling only over
+the next ten ticks, a delay of about five ticks, and with the reset gains
+the loop settles into a limit cycle of about 150 us in which the count
+swings between 0 and 10. No pair of gains that settles within 300 us after
+a cut from P15 avoids it. The figures are in the verification plan and the
+known issues. Three rules change with MOD set and the rest stays as above.
 
 * Input: e = E - P100B, with P100B the boxcar visible in cycle B (see
   "Estimator") instead of P100.
@@ -1005,9 +1012,9 @@ the plant's own variation. The nearest count is at most half the share of
 one tick (a twentieth of the step between base and base + 1) from the
 budget. Between P1 (gated idle) and P2 of the reset table that half share
 is over 3% of every budget between the two powers, so budgets in that pair
-cannot be held to 3%. For every other pair of the reset table it is under
-3%: the largest, P2 to P3, is about 2.3% at a budget equal to the power at
-P2.
+cannot be held to 3% by any modulator with ten ticks in 100 us, with MOD
+set or clear. For every other pair of the reset table it is under 3%: the
+largest, P2 to P3, is about 2.1% at a budget equal to the power at P2.
 
 CAP_STATE shows n, j, the base and whether the band held the integrator, as
 they stand after the write-back of the latest cap tick, from B+16. The
@@ -2475,9 +2482,9 @@ is abandoned.
    * - 0x088
      - CAP_CFG
      - RW shadow
-     - 0x01000141
+     - 0x01000041
      - [0] EN (1), [7:4] ESHIFT (4), the right shift of the cap products,
-       [8] MOD (1), ceiling pattern on the boxcar, [24:16] BAND (0x100),
+       [8] MOD (0), ceiling pattern on the boxcar, [24:16] BAND (0x100),
        dead band of the relative error in Q1.14
    * - 0x08C
      - CAP_GAIN

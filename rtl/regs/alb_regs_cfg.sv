@@ -123,7 +123,7 @@ module alb_regs_cfg
       kp: GAIN_W'(512),
       ki: GAIN_W'(96),
       eshift: 4'd4,
-      mod: 1'b1,
+      mod: 1'b0,
       band: CAP_BAND_W'('h100)
   };
   localparam arb_cfg_t ARB_RESET = '{

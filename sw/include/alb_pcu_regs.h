@@ -96,7 +96,7 @@
 #define ALB_POLICY_CFG        0x080u
 #define ALB_QOS_FLOOR         0x084u
 #define ALB_CAP_CFG           0x088u
-#define ALB_CAP_CFG_RESET     0x01000141u
+#define ALB_CAP_CFG_RESET     0x01000041u
 #define ALB_CAP_EN            (1u << 0)
 #define ALB_CAP_ESHIFT_MASK   (0xFu << 4)
 #define ALB_CAP_ESHIFT_SHIFT  4u
