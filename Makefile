@@ -1,14 +1,16 @@
-# Albufeira-PCU build: lint, elab, formal, mutants, coverage and test run in CI; synth and pnr outside it.
+# Albufeira-PCU build: lint, elab, formal, mutants, coverage and test run in CI; synth, pnr and
+# sweep outside it.
 
 RTL_SIM_FILES := rtl/alb_pcu_sim.f
 RTL_SYN_FILES := rtl/alb_pcu_syn.f
 TOP           := alb_pcu
 FORMAL_JOBS   ?= 4
 MUTANT_JOBS   ?= $(shell nproc)
+SWEEP_JOBS    ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal coverage mutants synth pnr check-tools clean
+.PHONY: all lint test elab formal coverage mutants synth pnr sweep check-tools clean
 
 all: lint test elab
 
@@ -41,6 +43,20 @@ synth:
 
 pnr:
 	$(tool_pnr)
+
+# Closed-loop cap sweep of the C++ model against the harness plants, outside CI: about 325 budgets
+# across the P-state pairs at each QoS floor P2, P3 and P4, every sliding 100 us window from 300 us
+# after the step (dv/harness/sweep.cpp). SWEEP_ARGS passes options, for example --band=0x180.
+SWEEP_SRCS := dv/harness/sweep.cpp dv/harness/spec.cpp dv/harness/regulator.cpp dv/harness/fll.cpp \
+              dv/harness/thermal.cpp dv/harness/margin.cpp dv/harness/activity.cpp \
+              dv/model/alb_model.cpp dv/model/alb_model_hint.cpp
+
+build/sweep/sweep: $(SWEEP_SRCS) $(wildcard dv/harness/*.h dv/model/*.h sw/include/*.h)
+	mkdir -p build/sweep
+	g++ -std=c++17 -O2 -Wall -Isw/include -pthread -o $@ $(SWEEP_SRCS)
+
+sweep: build/sweep/sweep
+	build/sweep/sweep --jobs=$(SWEEP_JOBS) --log=build/sweep/sweep.log $(SWEEP_ARGS)
 
 check-tools:
 	$(tool_check)

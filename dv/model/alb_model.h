@@ -316,6 +316,15 @@ class Model {
   void set_sequencer_prediction(bool on) { seq_predict_ = on; }
   bool sequencer_prediction() const { return seq_predict_; }
   unsigned settled_pstate() const { return settled_p_; }
+  // Sequencer ports predicted for the current cycle, so that the model can stand in for the
+  // design in a closed loop (dv/harness/sweep.cpp). Only with the prediction on.
+  struct SeqPorts {
+    bool fll_req, reg_req, clk_gate, retain;
+    unsigned fll_ratio, fll_tag, reg_vid, reg_tag, settled;
+  };
+  SeqPorts predicted_ports() const {
+    return {fll_req_, reg_req_, gate_, retain_, req_ratio_, fll_tag_, requested_vid_, reg_tag_, settled_p_};
+  }
   bool sequencer_busy() const { return busy_ || adopt_run_; }
   // Sequencer port steps that matched the prediction
   unsigned sequencer_steps() const { return seq_steps_; }

@@ -1,0 +1,492 @@
+// Closed-loop cap sweep: the C++ model stands in for the design and runs against the harness plant
+// models (regulator, FLL, thermal, activity and margin monitors), one instance at a time, with
+// borrowing off. Every run starts from reset, holds a start budget for 600 us, then steps to the
+// budget under test. Every sliding 100 us window of the plant's power is measured from 300 us to
+// 900 us after the step, against the 3% target, and the command span of every 100 us block from
+// 300 us on against one P-state. Budgets are placed across each adjacent pair of P-states from the
+// QoS floor to P15, at four activity levels.
+//
+// The model gets exactly the inputs that the design would get from the same plants: its own
+// outputs and its predicted sequencer ports drive the plants, and the plants' answers are its
+// inputs of the cycle. Nothing of the model is changed or bypassed.
+//
+// make sweep runs it; exit 0 when every pair whose half tick share is under 3% met the target,
+// 1 when one missed, 2 when the sweep could not run (no cap tick, no budget taken, nothing
+// measured, a sequencer disagreement).
+
+#include <algorithm>
+#include <atomic>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <mutex>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "../model/alb_model.h"
+#include "activity.h"
+#include "fll.h"
+#include "margin.h"
+#include "regulator.h"
+#include "spec.h"
+#include "thermal.h"
+
+using namespace harness;
+
+namespace {
+
+constexpr double kFullCurrent = 49.0;  // A, full array at P15, as in lane.cpp
+constexpr int kThermalStride = 40;
+constexpr int kPowerWindow = 40000;  // 100 us
+constexpr uint64_t kFirstSync = 300;
+constexpr uint64_t kSyncInterval = 64ull * kGridCycles * 4;
+
+uint64_t us(double micro) { return static_cast<uint64_t>(micro * 400.0); }
+
+double leak_table(const Config &config, double counts) {
+  counts = std::clamp(counts, 0.0, 4095.0);
+  int seg = static_cast<int>(counts) >> 8;
+  double off = counts - seg * 256.0;
+  return config.leak_base[seg] + config.leak_slope[seg] * off / 256.0;
+}
+
+// Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
+// counter mix, the harness's power formula, leakage at the junction temperature
+double need_at(const Config &config, double level, int p, double junction) {
+  double mix_weight = 0;
+  for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
+  double v = config.pstate[p].vid / static_cast<double>(kVidFull);
+  double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
+  double dynamic = p >= 2 ? 15.0 * level * ratio * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
+  return dynamic + leak_table(config, junction * 16.0) * v * v * v;
+}
+
+struct Job {
+  int index = 0;
+  int floor = 4;
+  int pair = 4;  // lower P-state of the pair
+  double level = 0.7;
+  double place = 0.5;  // of the budget between the two powers
+  bool raise = false;  // the step raises the budget (else it cuts it)
+  uint32_t band = 0x100;
+  bool set_band = false;
+  uint32_t budget = 0, start_budget = 0;
+  double p_low = 0, p_high = 0, half_share = 0;
+};
+
+struct Outcome {
+  bool measured = false, reachable = true;
+  double worst = 0;       // worst sliding 100 us window, relative to the budget
+  double worst_at = 0;    // us after the step
+  double worst_avg = 0;   // that window's average, mW
+  int span = 0;
+  uint64_t windows = 0;
+  uint64_t cap_ticks = 0, budgets_taken = 0, seq_mismatches = 0;
+  int final_cmd = 0;
+  // CAP_STATE at the cap ticks of the measured stretch, when the register exists
+  int n_min = 99, n_max = -1, base_min = 99, base_max = -1;
+  uint64_t band_held = 0, state_reads = 0;
+  int n_changes = 0;
+  std::string error;
+};
+
+class ClosedLoop {
+ public:
+  explicit ClosedLoop(const Job &job) : job_(job), rng_(0x5eed0000ull + 7919ull * job.index) {
+    model_.set_sequencer_prediction(true);
+    thermal_.set_junction(60);
+    thermal_.set_sink(55);
+    Activity::Settings settings;
+    settings.phases = false;
+    activity_.configure(settings);
+    ring_.assign(kPowerWindow, 0.0);
+  }
+
+  Outcome run() {
+    Outcome o;
+    const uint64_t start = kFirstSync + us(40);
+    const uint64_t step = start + us(600);
+    const uint64_t from = step + us(300), end = step + us(900);
+    const uint64_t reset_cycles = 8;
+    gtime_ = 1000003ull * (job_.index + 1);
+
+    // Configuration as the campaign lanes: low utilization edges so that the policy asks for a
+    // raise at every level and the cap sets the command, the QoS floor, PERIOD 4
+    apb_.push_back({ALB_PERIOD, 4});
+    for (int j = 0; j < 7; j++) apb_.push_back({ALB_UTIL_EDGE(j), 100u * (j + 1)});
+    apb_.push_back({ALB_UTIL_HYST, 10});
+    apb_.push_back({ALB_QOS_FLOOR, static_cast<uint32_t>(job_.floor)});
+#ifdef ALB_CAP_STATE
+    if (job_.set_band) apb_.push_back({ALB_CAP_CFG, (model_.shadow_word(ALB_CAP_CFG) & ~(0x1FFu << 16)) | (job_.band << 16)});
+#endif
+    apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
+
+#ifdef ALB_CAP_STATE
+    int last_state = -1;
+#endif
+    uint64_t block_start = from;
+    int block_low = 15, block_high = 0;
+    for (uint64_t cycle = 0; cycle < end; cycle++) {
+      const bool rst = cycle < reset_cycles;
+      const alb::Outputs &out = model_.outputs();
+      const alb::Model::SeqPorts ports = model_.predicted_ports();
+      alb::Inputs in;
+      in.rst_n = !rst;
+      in.gtime = gtime_ + cycle;
+      in.gsync = cycle == kFirstSync || (cycle > kFirstSync && (cycle - kFirstSync) % kSyncInterval == 0);
+      in.instance_id = 1;
+
+      // Plants, in the order of Lane::drive
+      regulator_.step(ports.reg_req, static_cast<int>(ports.reg_vid), static_cast<int>(ports.reg_tag), rng_);
+      if (rst)
+        fll_.reset_to(static_cast<int>(ports.fll_ratio));
+      else
+        fll_.step(ports.fll_req, static_cast<int>(ports.fll_ratio), static_cast<int>(ports.fll_tag), rng_);
+      thermal_.step(out.therm_req && !rst, rng_);
+      const bool clock_on = !ports.clk_gate && !ports.retain && !rst;
+      activity_.step(fll_.ratio() / kRatioFull, clock_on, out.pre_stretch || out.droop_stretch, rng_);
+      const double v = regulator_.vid() / static_cast<double>(kVidFull);
+      double dynamic = 0;
+      for (int i = 0; i < kEvents; i++) dynamic += activity_.inc(i) * config_.weight[i];
+      const double power = dynamic / 4096.0 * kWindowCycles * v * v;
+      const double current = power / 1000.0 / std::max(0.2, regulator_.volts());
+      margins_.step(current, kFullCurrent, fll_.ratio(), maxratio(config_, regulator_.vid()), rng_);
+      for (int s = 0; s < kMonitors; s++) in.margin_code[s] = margins_.code(s);
+      for (int i = 0; i < kEvents; i++) in.event_inc[i] = static_cast<unsigned>(activity_.inc(i)) & 15;
+      in.therm_ack = thermal_.ack();
+      in.therm_temp = static_cast<unsigned>(thermal_.temp()) & 0xFFF;
+      in.work_pend = activity_.work_pending();
+      in.tel_ready = true;
+
+      // Sequencer ports as the design would drive them, and the plants' answers
+      in.settled_pstate = ports.settled;
+      in.reg_req = ports.reg_req;
+      in.reg_vid = ports.reg_vid;
+      in.reg_tag = ports.reg_tag;
+      in.reg_ack = regulator_.ack();
+      in.reg_ack_tag = static_cast<unsigned>(regulator_.ack_tag()) & 15;
+      in.fll_req = ports.fll_req;
+      in.fll_tag = ports.fll_tag;
+      in.fll_lock = fll_.lock();
+      in.fll_lock_tag = static_cast<unsigned>(fll_.lock_tag()) & 15;
+      in.fll_ratio = ports.fll_ratio;
+      in.clk_gate = ports.clk_gate;
+      in.retain = ports.retain;
+
+      // Stimulus: level and budgets
+      if (cycle == start) {
+        activity_.set_level(job_.level, 120);
+        budgets_.push_back(job_.start_budget);
+      }
+      if (cycle == step) budgets_.push_back(job_.budget);
+      if (!budget_busy_ && !budgets_.empty() && !rst) {
+        budget_value_ = budgets_.front();
+        budgets_.pop_front();
+        budget_busy_ = true;
+      }
+      in.budget_valid = budget_busy_ && !rst;
+      in.budget = budget_value_ & 0xFFFFF;
+      if (in.budget_valid && out.budget_ready) {
+        budget_busy_ = false;
+        o.budgets_taken++;
+      }
+
+      // Register writes, one access completing every fourth cycle from 20 cycles after reset
+      if (!rst && cycle >= reset_cycles + 20 && cycle % 4 == 0 && !apb_.empty()) {
+        in.apb_access = true;
+        in.apb_write = true;
+        in.apb_addr = apb_.front().first & 0xFFF;
+        in.apb_wdata = apb_.front().second;
+        in.apb_strb = 0xF;
+        alb::ReadResult r = model_.apb_peek(in.apb_addr & 0xFFC, true, in.apb_wdata, 0xF);
+        if (r.slverr) o.error = "PSLVERR on a configuration write to 0x" + std::to_string(in.apb_addr);
+        apb_.pop_front();
+      }
+
+      model_.observe(ports.settled, in.instance_id);
+      model_.step(in);
+      while (!model_.seq_mismatches.empty()) {
+        o.seq_mismatches++;
+        model_.seq_mismatches.pop_front();
+      }
+      if (model_.boundary_now() && cycle >= from) o.cap_ticks++;  // decision boundaries
+
+#ifdef ALB_CAP_STATE
+      // CAP_STATE after the write-back of each cap tick (B+16), in the measured stretch
+      if (cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
+        alb::ReadResult r = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
+        int base = r.data & 15, n = (r.data >> 4) & 15;
+        o.state_reads++;
+        o.band_held += (r.data >> 12) & 1;
+        o.n_min = std::min(o.n_min, n);
+        o.n_max = std::max(o.n_max, n);
+        o.base_min = std::min(o.base_min, base);
+        o.base_max = std::max(o.base_max, base);
+        int code = base * 16 + n;
+        if (last_state >= 0 && code != last_state) o.n_changes++;
+        last_state = code;
+      }
+#endif
+
+      // Plant power with leakage, as Lane::track_power
+      const double leak = leak_table(config_, thermal_.junction() * 16.0) * v * v * v;
+      const double total = power + leak;
+      sum_ += total - ring_[pos_];
+      ring_[pos_] = total;
+      pos_ = (pos_ + 1) % kPowerWindow;
+      thermal_energy_ += total;
+      if (++thermal_cycles_ == kThermalStride) {
+        thermal_.advance(thermal_energy_ / kThermalStride / 1000.0, kThermalStride * kCycleNs * 1e-9);
+        thermal_energy_ = 0;
+        thermal_cycles_ = 0;
+      }
+      if (pos_ == 0) {  // drop the rounding of the running sum once a window
+        sum_ = 0;
+        for (double x : ring_) sum_ += x;
+      }
+
+      // Measurement: every sliding window ending in the stretch, and the command span per block
+      const int cmd = static_cast<int>(model_.outputs().cmd_pstate);
+      if (cycle >= from) {
+        const double avg = sum_ / kPowerWindow;
+        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction());
+        const double top = need_at(config_, job_.level, 15, thermal_.junction());
+        o.reachable = o.reachable && job_.budget > low && job_.budget < top;
+        const double error = std::fabs(avg - job_.budget) / job_.budget;
+        o.windows++;
+        if (error > o.worst) {
+          o.worst = error;
+          o.worst_at = (cycle - step) / 400.0;
+          o.worst_avg = avg;
+        }
+        block_low = std::min(block_low, cmd);
+        block_high = std::max(block_high, cmd);
+        if (cycle + 1 - block_start == us(100)) {
+          o.span = std::max(o.span, block_high - block_low);
+          block_start = cycle + 1;
+          block_low = 15;
+          block_high = 0;
+        }
+      }
+      o.final_cmd = cmd;
+    }
+    o.measured = o.windows > 0;
+    return o;
+  }
+
+ private:
+  Job job_;
+  std::mt19937_64 rng_;
+  alb::Model model_;
+  Config config_;
+  Regulator regulator_;
+  Fll fll_;
+  Thermal thermal_;
+  MarginMonitors margins_;
+  Activity activity_;
+  uint64_t gtime_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> apb_;
+  std::deque<uint32_t> budgets_;
+  bool budget_busy_ = false;
+  uint32_t budget_value_ = 0;
+  std::vector<double> ring_;
+  double sum_ = 0;
+  int pos_ = 0;
+  double thermal_energy_ = 0;
+  int thermal_cycles_ = 0;
+};
+
+const char *arg(int argc, char **argv, const char *name, const char *fallback) {
+  size_t len = std::strlen(name);
+  for (int i = 1; i < argc; i++)
+    if (std::strncmp(argv[i], name, len) == 0 && argv[i][len] == '=') return argv[i] + len + 1;
+  return fallback;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::string floors_arg = arg(argc, argv, "--floors", "2,3,4");
+  const int per_floor = std::atoi(arg(argc, argv, "--budgets", "325"));
+  const int jobs = std::max(1, std::atoi(arg(argc, argv, "--jobs", "4")));
+  const std::string levels_arg = arg(argc, argv, "--levels", "1.0,0.7,0.5,0.35");
+  const char *band_arg = arg(argc, argv, "--band", "");
+  const bool report_only = std::atoi(arg(argc, argv, "--report-only", "0")) != 0;
+  const char *log_path = arg(argc, argv, "--log", "");
+  const int only_pair = std::atoi(arg(argc, argv, "--pair", "-1"));
+
+  std::vector<int> floors;
+  for (const char *p = floors_arg.c_str(); *p;) {
+    floors.push_back(std::atoi(p));
+    while (*p && *p != ',') p++;
+    if (*p) p++;
+  }
+  std::vector<double> levels;
+  for (const char *p = levels_arg.c_str(); *p;) {
+    levels.push_back(std::atof(p));
+    while (*p && *p != ',') p++;
+    if (*p) p++;
+  }
+  bool set_band = band_arg[0] != 0;
+  uint32_t band = set_band ? static_cast<uint32_t>(std::strtoul(band_arg, nullptr, 0)) : 0x100;
+#ifndef ALB_CAP_STATE
+  if (set_band) {
+    std::printf("sweep: --band needs CAP_CFG.BAND, which this register map does not have\n");
+    return 2;
+  }
+#endif
+
+  // Half tick share of each pair at the lowest budget of the pair, (P(b+1) - P(b)) / (20 P(b)),
+  // at the start junction temperature (60 C) and at each level
+  Config config;
+  std::printf("sweep: half tick share (P(b+1) - P(b)) / (20 P(b)) at 60 C, per level\n");
+  std::printf("%-8s", "pair");
+  for (double level : levels) std::printf("  level %.2f", level);
+  std::printf("\n");
+  for (int b = 1; b < 15; b++) {
+    std::printf("P%d/P%-3d", b, b + 1);
+    for (double level : levels) {
+      double low = need_at(config, level, b, 60), high = need_at(config, level, b + 1, 60);
+      std::printf("  %9.2f%%", 100.0 * (high - low) / (20.0 * low));
+    }
+    std::printf("\n");
+  }
+
+  std::vector<Job> all;
+  for (int floor : floors) {
+    if (floor < 1 || floor > 14) {
+      std::printf("sweep: floor P%d outside 1 to 14\n", floor);
+      return 2;
+    }
+    const int pairs = 15 - floor;
+    const int per_pair = std::max(1, static_cast<int>(std::lround(static_cast<double>(per_floor) / pairs)));
+    for (int b = floor; b < 15; b++) {
+      if (only_pair >= 0 && b != only_pair) continue;
+      for (int i = 0; i < per_pair; i++) {
+        Job job;
+        job.index = static_cast<int>(all.size());
+        job.floor = floor;
+        job.pair = b;
+        job.level = levels[i % levels.size()];
+        job.place = (i + 0.5) / per_pair;
+        job.raise = (i / levels.size()) % 2 == 1;
+        job.band = band;
+        job.set_band = set_band;
+        job.p_low = need_at(config, job.level, b, 60);
+        job.p_high = need_at(config, job.level, b + 1, 60);
+        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+        job.budget = static_cast<uint32_t>(job.p_low + job.place * (job.p_high - job.p_low));
+        double floor_need = need_at(config, job.level, floor, 60), top = need_at(config, job.level, 15, 60);
+        job.start_budget = static_cast<uint32_t>(job.raise ? floor_need * 1.06 : top * 0.985);
+        if (job.raise && job.start_budget >= job.budget) job.start_budget = static_cast<uint32_t>(floor_need * 1.02);
+        all.push_back(job);
+      }
+    }
+  }
+  if (all.empty()) {
+    std::printf("sweep: no budget to run\n");
+    return 2;
+  }
+  std::printf("sweep: %zu budgets, %d jobs%s\n", all.size(), jobs,
+              set_band ? (" , BAND " + std::to_string(band)).c_str() : "");
+  std::fflush(stdout);
+
+  std::vector<Outcome> outcomes(all.size());
+  std::atomic<size_t> next{0};
+  std::vector<std::thread> threads;
+  for (int t = 0; t < jobs; t++)
+    threads.emplace_back([&]() {
+      for (size_t k; (k = next++) < all.size();) {
+        ClosedLoop loop(all[k]);
+        outcomes[k] = loop.run();
+      }
+    });
+  for (std::thread &t : threads) t.join();
+
+  FILE *log = log_path[0] ? std::fopen(log_path, "w") : nullptr;
+  int broken = 0;
+  for (size_t k = 0; k < all.size(); k++) {
+    const Job &j = all[k];
+    const Outcome &o = outcomes[k];
+    char line[512];
+    std::snprintf(line, sizeof(line),
+                  "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
+                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, n %d..%d base %d..%d changes %d band %llu/%llu%s%s",
+                  j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
+                  j.start_budget, 100.0 * o.worst, o.worst_at, o.worst_avg, o.span, 100.0 * j.half_share,
+                  o.n_min, o.n_max, o.base_min, o.base_max, o.n_changes,
+                  static_cast<unsigned long long>(o.band_held), static_cast<unsigned long long>(o.state_reads),
+                  o.reachable ? "" : " (not reachable)", o.worst > 0.03 && o.reachable ? " MISSED" : "");
+    if (log) std::fprintf(log, "%s\n", line);
+    if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
+    if (!o.error.empty() || o.seq_mismatches || o.budgets_taken < 2 || !o.measured || o.cap_ticks == 0) {
+      broken++;
+      std::printf("sweep: run %zu broken: %s, %llu sequencer mismatches, %llu budgets taken, %llu cap ticks\n",
+                  k, o.error.c_str(), static_cast<unsigned long long>(o.seq_mismatches),
+                  static_cast<unsigned long long>(o.budgets_taken), static_cast<unsigned long long>(o.cap_ticks));
+    }
+  }
+  if (log) std::fclose(log);
+
+  // Summary per floor and per pair
+  bool missed_meetable = false;
+  for (int floor : floors) {
+    int measured = 0, unreachable = 0, over = 0, span_over = 0;
+    double worst = 0;
+    const Job *where = nullptr;
+    const Outcome *what = nullptr;
+    for (size_t k = 0; k < all.size(); k++) {
+      if (all[k].floor != floor) continue;
+      const Outcome &o = outcomes[k];
+      if (!o.reachable) {
+        unreachable++;
+        continue;
+      }
+      measured++;
+      if (o.worst > 0.03) over++;
+      if (o.span > 1) span_over++;
+      if (o.worst > 0.03 && all[k].half_share < 0.03) missed_meetable = true;
+      if (o.span > 1) missed_meetable = true;
+      if (o.worst >= worst) {
+        worst = o.worst;
+        where = &all[k];
+        what = &o;
+      }
+    }
+    std::printf("sweep floor P%d: %d budgets measured, %d not reachable, %d over 3%%, %d with a span over "
+                "one P-state, worst %.2f%%",
+                floor, measured, unreachable, over, span_over, 100.0 * worst);
+    if (where)
+      std::printf(" (pair P%d/P%d, level %.2f, budget %u mW, %.1f%% into the pair, %s, at %.0f us after the step)",
+                  where->pair, where->pair + 1, where->level, where->budget, 100.0 * where->place,
+                  where->raise ? "raise" : "cut", what->worst_at);
+    std::printf("\n");
+    for (int b = floor; b < 15; b++) {
+      double pair_worst = 0, bound = 0;
+      int n = 0, pair_over = 0;
+      for (size_t k = 0; k < all.size(); k++) {
+        if (all[k].floor != floor || all[k].pair != b || !outcomes[k].reachable) continue;
+        n++;
+        pair_worst = std::max(pair_worst, outcomes[k].worst);
+        bound = std::max(bound, all[k].half_share);
+        pair_over += outcomes[k].worst > 0.03;
+      }
+      if (n) std::printf("  pair P%d/P%d: %d budgets, worst %.2f%%, %d over 3%%, half tick share up to %.2f%%\n",
+                         b, b + 1, n, 100.0 * pair_worst, pair_over, 100.0 * bound);
+    }
+  }
+  if (broken) {
+    std::printf("sweep: %d runs could not be measured\n", broken);
+    return 2;
+  }
+  if (missed_meetable && !report_only) {
+    std::printf("sweep: MISSED, a budget of a pair whose half tick share is under 3%% missed the target\n");
+    return 1;
+  }
+  std::printf("sweep: done\n");
+  return 0;
+}
