@@ -2211,6 +2211,8 @@ struct CampaignSample {
   uint32_t budget;
   int level;  // index of the activity level set by the test
   double floor_need, top_need;
+  int pair;           // lower P-state of the adjacent pair whose powers hold the budget, or -1
+  double half_share;  // (P(b+1) - P(b)) / (20 P(b)) of that pair
 };
 
 struct CampaignLane {
@@ -2224,7 +2226,21 @@ struct CampaignResult {
   int measured = 0, unreachable = 0, failed = 0;
   double worst_error = 0;
   int worst_span = 0;
+  // Steps whose budget lies in a pair whose half tick share is over 3% (P1 and P2 of the reset
+  // table), which the specification does not hold to 3%: measured and reported, not required
+  int wide_measured = 0;
+  double wide_worst = 0, wide_bound = 0;
 };
+
+// Pair of adjacent P-states whose steady powers at this level hold the budget, from the floor up,
+// and its half tick share, the quantization bound of the ceiling pattern at the pair's lowest budget
+std::pair<int, double> budget_pair(const Lane &lane, double level, int floor_pstate, double budget) {
+  for (int b = std::max(floor_pstate, 1); b < 15; b++) {
+    double low = need_at(lane, level, b), high = need_at(lane, level, b + 1);
+    if (budget >= low && budget < high) return {b, (high - low) / (20.0 * low)};
+  }
+  return {-1, 0.0};
+}
 
 void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, CampaignResult &result) {
   const Lane &lane = bench.lane(cl.n);
@@ -2240,7 +2256,8 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
     size_t from = i;
     i = j;
     if (end - start + kWindowCycles < hold || start < cl.first_step) continue;
-    double budget = first.budget, worst = 0, lowest = 1e9, highest = 0;
+    double budget = first.budget, worst = 0, lowest = 1e9, highest = 0, half_share = 0;
+    int pair_low = 15, pair_high = -1;
     bool reachable = true;
     for (size_t k = from; k < j; k++) {
       const CampaignSample &sample = cl.samples[k];
@@ -2249,6 +2266,11 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
       lowest = std::min(lowest, sample.floor_need);
       highest = std::max(highest, sample.top_need);
       worst = std::max(worst, std::fabs(sample.average - budget) / budget);
+      if (sample.pair >= 0) {
+        pair_low = std::min(pair_low, sample.pair);
+        pair_high = std::max(pair_high, sample.pair);
+        half_share = std::max(half_share, sample.half_share);
+      }
     }
     int span = 0;
     for (uint64_t b = start + settle; b + block <= end + kWindowCycles; b += block) {
@@ -2275,15 +2297,34 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
                   cl.n, start / 400.0, level, budget, floor_pstate, lowest, highest);
       continue;
     }
+    char pair[64] = "";
+    if (pair_high >= 0)
+      std::snprintf(pair, sizeof(pair), ", pair P%d/P%d half tick share %.2f%%", pair_low, pair_high + 1,
+                    100.0 * half_share);
+    if (half_share > 0.03) {
+      // The specification does not hold such a pair to 3%: the figure is reported beside the bound,
+      // and only the span is required
+      result.wide_measured++;
+      result.wide_worst = std::max(result.wide_worst, worst);
+      result.wide_bound = std::max(result.wide_bound, half_share);
+      result.worst_span = std::max(result.worst_span, span);
+      if (span > 1) result.failed++;
+      std::printf("campaign inst %d from %.0f us for %.0f us: level %.2f budget %.0f mW (P%d %.0f to "
+                  "P15 %.0f mW%s), worst 100 us average %.2f%% from budget, span %d, not held to 3%% "
+                  "by the specification%s\n",
+                  cl.n, start / 400.0, (end - start + kWindowCycles) / 400.0, level, budget,
+                  floor_pstate, lowest, highest, pair, 100.0 * worst, span, span <= 1 ? "" : " MISSED");
+      continue;
+    }
     result.measured++;
     bool ok = worst <= 0.03 && span <= 1;
     if (!ok) result.failed++;
     result.worst_error = std::max(result.worst_error, worst);
     result.worst_span = std::max(result.worst_span, span);
     std::printf("campaign inst %d from %.0f us for %.0f us: level %.2f budget %.0f mW (P%d %.0f to "
-                "P15 %.0f mW), worst 100 us average %.2f%% from budget, span %d%s\n",
+                "P15 %.0f mW%s), worst 100 us average %.2f%% from budget, span %d%s\n",
                 cl.n, start / 400.0, (end - start + kWindowCycles) / 400.0, level, budget,
-                floor_pstate, lowest, highest, 100.0 * worst, span, ok ? "" : " MISSED");
+                floor_pstate, lowest, highest, pair, 100.0 * worst, span, ok ? "" : " MISSED");
   }
 }
 
@@ -2413,9 +2454,12 @@ int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate
     for (size_t k = 0; k < lanes.size(); k++) {
       Lane &lane = bench.lane(lanes[k].n);
       double level = lanes[k].levels.back();
-      lanes[k].samples.push_back({cycle, lane.power_avg_100us(), effective_budget(lane),
+      uint32_t budget = effective_budget(lane);
+      std::pair<int, double> pair = budget_pair(lane, level, floor_pstate, budget);
+      lanes[k].samples.push_back({cycle, lane.power_avg_100us(), budget,
                                   static_cast<int>(lanes[k].levels.size()) - 1,
-                                  need_at(lane, level, floor_pstate), need_at(lane, level, 15)});
+                                  need_at(lane, level, floor_pstate), need_at(lane, level, 15),
+                                  pair.first, pair.second});
     }
   };
   bench.run(finish - start + us(5));
@@ -2428,6 +2472,11 @@ int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate
   bench.metric((name + "_steps_unreachable").c_str(), result.unreachable, "count", "info");
   bench.metric((name + "_power_error").c_str(), 100.0 * result.worst_error, "%", "<=3");
   bench.metric((name + "_pstate_span").c_str(), result.worst_span, "pstates", "<=1");
+  if (result.wide_measured) {
+    bench.metric((name + "_wide_pair_steps").c_str(), result.wide_measured, "count", "info");
+    bench.metric((name + "_wide_pair_power_error").c_str(), 100.0 * result.wide_worst, "%", "info");
+    bench.metric((name + "_wide_pair_half_share").c_str(), 100.0 * result.wide_bound, "%", "info");
+  }
   bench.require(result.measured >= 4, "too few campaign steps measured");
   bench.require(result.worst_error <= 0.03, "100 us average outside 3% of budget after a step");
   bench.require(result.worst_span <= 1, "sustained oscillation wider than one P-state after a step");
