@@ -102,6 +102,7 @@ module alb_pcu
   power_t                           p10;
   power_t                           p100;
   power_t                           p1ms;
+  power_t                           p100b;
   util_t                            util;
   logic                             est_result;
   temp_t                            temp;
@@ -118,6 +119,7 @@ module alb_pcu
   logic          [  THROTTLE_W-1:0] prop_throttle;
   logic                             fallback;
   pstate_t                          cap_ceil;
+  cap_state_t                       cap_state;
 
   // COMMAND AND ACTUATION
   pstate_t                          cmd;
@@ -215,6 +217,7 @@ module alb_pcu
       .o_p100     (p100),
       .o_p1ms     (p1ms),
       .o_util     (util),
+      .o_p100b    (p100b),
       .o_result   (est_result)
   );
 
@@ -275,9 +278,11 @@ module alb_pcu
       .i_cfg       (cap_cfg),
       .i_budget    (eff),
       .i_p100      (p100),
+      .i_p100b     (p100b),
       .i_cmd_pstate(cmd),
       .i_cmd_reason(cmd_reason),
-      .o_ceil      (cap_ceil)
+      .o_ceil      (cap_ceil),
+      .o_state     (cap_state)
   );
 
   // POWER BRAKE SYNCHRONIZER
@@ -553,6 +558,8 @@ module alb_pcu
       .i_p10           (p10),
       .i_p100          (p100),
       .i_p1ms          (p1ms),
+      .i_p100b         (p100b),
+      .i_cap_state     (cap_state),
       .i_util          (util),
       .i_tel_drops     (tel_drops),
       .i_eff           (eff),
