@@ -14,6 +14,17 @@ void EstimatorModel::reset() {
   y_p10_ = y_p100_ = y_p1ms_ = y_util_ = 0;
   fixed_ = {0, 0, 0, 0, 0};
   exact_ = {0, 0, 0, 0, 0};
+  windows_ = 0;
+  block_fixed_ = 0;
+  block_exact_ = block_trunc_ = 0;
+  block_clamped_ = false;
+  sums_fixed_.fill(0);
+  sums_exact_.fill(0);
+  sums_trunc_.fill(0);
+  sums_clamped_.fill(false);
+  slot_ = 0;
+  block_ended_ = false;
+  box_ = BoxResult();
 }
 
 void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEvents> &count,
@@ -54,6 +65,38 @@ void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEv
   exact_.p100 = ewma(exact_.p100, p1us_exact, config.k_p100);
   exact_.p1ms = ewma(exact_.p1ms, p1us_exact, config.k_p1ms);
   exact_.util = ewma(exact_.util, activity_exact, config.k_util);
+
+  // BOXCAR: the block sum of the fixed P1us (24 bits), and beside it the real P1us and the
+  // truncation bound of the window
+  block_fixed_ += p1us;
+  block_exact_ += p1us_exact;
+  block_trunc_ += entry.v2 / 32768.0 + entry.vleak / 32768.0 + 2.0;
+  block_clamped_ = block_clamped_ || p1us == 0xFFFFFu;
+  block_ended_ = windows_ % 10 == 8;
+  windows_++;
+  if (!block_ended_) return;
+  sums_fixed_[slot_] = block_fixed_ & 0xFFFFFFull;
+  sums_exact_[slot_] = block_exact_;
+  sums_trunc_[slot_] = block_trunc_;
+  sums_clamped_[slot_] = block_clamped_ || block_fixed_ > 0xFFFFFFull;
+  slot_ = (slot_ + 1) % 10;
+  block_fixed_ = 0;
+  block_exact_ = block_trunc_ = 0;
+  block_clamped_ = false;
+  uint64_t bx = 0;
+  double exact = 0, trunc = 0;
+  bool clamped = false;
+  for (int b = 0; b < 10; b++) {
+    bx += sums_fixed_[b];
+    exact += sums_exact_[b];
+    trunc += sums_trunc_[b];
+    clamped = clamped || sums_clamped_[b];
+  }
+  box_.fixed = static_cast<uint32_t>(std::min<uint64_t>((bx * 5243) >> 19, 0xFFFFFull));
+  box_.exact = exact / 100.0;
+  box_.tolerance = trunc / 100.0 + 1.0 + 3e-5 * box_.exact;
+  box_.clamped = clamped || box_.fixed == 0xFFFFFu;
+  box_.block++;
 }
 
 }  // namespace harness

@@ -16,6 +16,22 @@ struct EstimateDouble {
   double p1us, p10, p100, p1ms, util;
 };
 
+// The 100 us boxcar of the cap (P100B) at the end of a block: in fixed point exactly as specified,
+// and the real average of the double-precision P1us of the same windows, with the bound of their
+// distance. The fixed P1us of a window is at most V2[p] / 2^15 + VLEAK[p] / 2^15 + 2 below its
+// real value (two floors in each term); the boxcar divides the sum of 100 windows by 100 with the
+// constant 5243 / 2^19 (1.0000229 / 100) and one more floor, so
+//   -(truncation / 100 + 1) <= P100B - real <= 2.3e-5 real,
+// taken as |P100B - real| <= truncation / 100 + 1 + 3e-5 real. A block with a clamped P1us
+// (2^20 - 1) is left out (clamped).
+struct BoxResult {
+  uint32_t fixed = 0;     // P100B
+  double exact = 0;       // sum of the real P1us of the boxcar's windows / 100
+  double tolerance = 0;   // bound of |fixed - exact|
+  bool clamped = false;
+  uint64_t block = 0;     // blocks ended since reset, this one included
+};
+
 // Window power and EWMAs, in fixed point exactly as specified and in double
 // precision without any rounding, fed with the same window inputs
 class EstimatorModel {
@@ -25,11 +41,25 @@ class EstimatorModel {
               int temp);
   const EstimateFixed &fixed() const { return fixed_; }
   const EstimateDouble &exact() const { return exact_; }
+  // The window just stepped ended a block (window k with k mod 10 = 8), and the boxcar it gave
+  bool block_ended() const { return block_ended_; }
+  const BoxResult &box() const { return box_; }
 
  private:
   uint32_t y_p10_ = 0, y_p100_ = 0, y_p1ms_ = 0, y_util_ = 0;
   EstimateFixed fixed_ = {0, 0, 0, 0, 0};
   EstimateDouble exact_ = {0, 0, 0, 0, 0};
+  // Boxcar: windows since reset, the block being summed and the ten latest block sums
+  uint64_t windows_ = 0;
+  uint64_t block_fixed_ = 0;
+  double block_exact_ = 0, block_trunc_ = 0;
+  bool block_clamped_ = false;
+  std::array<uint64_t, 10> sums_fixed_ = {};
+  std::array<double, 10> sums_exact_ = {}, sums_trunc_ = {};
+  std::array<bool, 10> sums_clamped_ = {};
+  unsigned slot_ = 0;
+  bool block_ended_ = false;
+  BoxResult box_;
 };
 
 uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift);

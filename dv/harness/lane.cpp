@@ -187,6 +187,7 @@ void Lane::reset_state() {
   throttle_pending_.clear();
   est_model_.reset();
   est_results_.clear();
+  box_results_.clear();
   counts_.fill(0);
   patch_stage_ = 0;
   budget_busy_ = false;
@@ -264,6 +265,8 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
                  const Inputs &in) {
   bool rst = !in.rst_n;
+  box_now_ = reference_.model().power_box();
+  e_now_ = reference_.model().budget_eff();
   for (const std::string &error : reference_.cycle(cycle, gtime, gsync, in, out)) fail(cycle, error);
 
   if (rst) {
@@ -317,6 +320,7 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   check_droop(cycle, out, in);
   track_hints(cycle, out, in);
   track_estimator(cycle, out, in);
+  check_cap_law(cycle);
   track_power(in);
 
   if (cmd_trace.empty() || cmd_trace.back().second != cmd_) cmd_trace.push_back({cycle, cmd_});
@@ -386,6 +390,8 @@ void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Ou
   b.p100 = est ? est->fixed.p100 : 0;
   b.cmd = -1;
   b.settled = -1;
+  b.box = box_now_;
+  b.e_model = e_now_;
   boundaries_.push_back(b);
   while (boundaries_.size() > 8) boundaries_.pop_front();
   budget_active_ = budget_pending_;
@@ -771,6 +777,65 @@ const EstResult *Lane::est_visible(uint64_t cycle) const {
   return found;
 }
 
+const BoxResult *Lane::box_visible(uint64_t cycle) const {
+  const BoxResult *found = nullptr;
+  for (const BoxVisible &r : box_results_)
+    if (r.visible <= cycle) found = &r.box;
+  return found;
+}
+
+// At every cap tick B the boxcar that the model's cap reads is the harness's own fixed-point one,
+// and within its bound of the real average; at B+16 of a tick that stepped with MOD set, the band
+// flag and the count n are within their bounds of the real loop (law_bound).
+void Lane::check_cap_law(uint64_t cycle) {
+  for (const Boundary &b : boundaries_) {
+    if (!b.cap) continue;
+    if (cycle == b.cycle) {
+      const BoxResult *r = box_visible(cycle);
+      uint32_t expected = r ? r->fixed : 0;
+      law.box_ticks++;
+      if (b.box != expected) {
+        law.box_mismatches++;
+        fail(cycle, "P100B of the model " + std::to_string(b.box) + " at the cap tick, harness boxcar " +
+                        std::to_string(expected));
+      }
+      if (r && !r->clamped) {
+        double off = std::fabs(double(r->fixed) - r->exact);
+        law.box_worst_used = std::max(law.box_worst_used, off / r->tolerance);
+        if (r->exact >= 1000.0) law.box_worst_rel = std::max(law.box_worst_rel, off / r->exact);
+        if (off > r->tolerance) {
+          law.box_misses++;
+          char text[160];
+          std::snprintf(text, sizeof(text), "P100B %u outside its bound of the real boxcar %.2f (tolerance %.2f)",
+                        r->fixed, r->exact, r->tolerance);
+          fail(cycle, text);
+        }
+      }
+    }
+    if (cycle != b.cycle + kCmdSlot || b.abandoned) continue;
+    const alb::Model &m = reference_.model();
+    uint32_t cfg = m.active_word(ALB_CAP_CFG);
+    if (!(cfg & ALB_CAP_EN) || !(cfg & ALB_CAP_MOD)) continue;
+    const alb::CapState &st = m.cap_state();
+    LawBound bound = law_bound(b.e_model, b.box, cfg, m.active_word(ALB_CAP_GAIN), st.integrator, st.base,
+                               st.n, st.band_held);
+    law.n_ticks++;
+    law.band_held += st.band_held;
+    law.n_worst_used = std::max(law.n_worst_used, bound.used);
+    if (!bound.band_ok || !bound.n_ok) {
+      law.n_misses += !bound.n_ok;
+      law.band_misses += !bound.band_ok;
+      char text[256];
+      std::snprintf(text, sizeof(text),
+                    "cap law outside its double-precision bound at B %llu: E %u P100B %u r %.1f (slack %.1f) "
+                    "band held %d, integrator 0x%05x base %u n %u, real count %.2f (slack %.2f)",
+                    static_cast<unsigned long long>(b.cycle), b.e_model, b.box, bound.r, bound.r_slack,
+                    st.band_held, st.integrator, st.base, st.n, bound.n_real, bound.n_slack);
+      fail(cycle, text);
+    }
+  }
+}
+
 void Lane::track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in) {
   if (!aligned_ || cycle < window_origin_) return;
   for (int i = 0; i < kEvents; i++) counts_[i] += in.event_inc[i];
@@ -780,6 +845,20 @@ void Lane::track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in)
   counts_.fill(0);
   est_results_.push_back({cycle + 1 + kEstLatency, est_model_.fixed(), est_model_.exact()});
   while (est_results_.size() > 4) est_results_.pop_front();
+  if (est_model_.block_ended()) {
+    box_results_.push_back({cycle + 1 + kBoxLatency, est_model_.box()});
+    while (box_results_.size() > 4) box_results_.pop_front();
+    if (est_reads_ && apb_.depth() <= 4)
+      read(ALB_POWER_BOX, [this](uint32_t data, bool error, uint64_t at) {
+        if (error) return;
+        const BoxResult *r = box_visible(at);
+        uint32_t expected = r ? r->fixed : 0;
+        law.box_reads++;
+        if ((data & 0xFFFFF) != expected)
+          fail(at, "POWER_BOX read " + std::to_string(data & 0xFFFFF) + ", harness boxcar " +
+                       std::to_string(expected));
+      });
+  }
 
   if (!est_reads_ || apb_.depth() > 4) return;
 

@@ -57,6 +57,8 @@ struct Boundary {
   bool emerg;
   bool transferred;          // A has come from a budget transfer since reset
   Lease lease;               // lease in force from B, from the link traffic
+  uint32_t box = 0;          // P100B and E of the model in cycle B, for the law bound
+  uint32_t e_model = 0;
 };
 
 // Budgets of a decision boundary, for the conservation check. A reset record marks the start of a
@@ -75,6 +77,22 @@ struct EstResult {
   uint64_t visible;
   EstimateFixed fixed;
   EstimateDouble exact;
+};
+
+struct BoxVisible {
+  uint64_t visible;
+  BoxResult box;
+};
+
+// The ceiling pattern law against its double-precision bounds at every cap tick (see law_bound
+// and BoxResult), and the model's P100B against the harness's own fixed-point boxcar
+struct LawTally {
+  uint64_t box_ticks = 0, box_misses = 0, box_mismatches = 0;
+  double box_worst_used = 0;  // largest |P100B - real| / tolerance
+  double box_worst_rel = 0;   // largest |P100B - real| / real, real of 1000 mW or more
+  uint64_t n_ticks = 0, n_misses = 0, band_misses = 0, band_held = 0;
+  double n_worst_used = 0;
+  uint64_t box_reads = 0;     // POWER_BOX reads compared with the harness's boxcar
 };
 
 struct DroopStats {
@@ -183,6 +201,7 @@ class Lane {
   uint64_t loads_checked = 0, loads_missed = 0, loads_unexpected = 0;
   int load_latency_min = 1 << 30, load_latency_max = -1;
   uint64_t tel_checked = 0;
+  LawTally law;
   uint64_t est_compared = 0, est_mismatch = 0;
   double est_worst_rel = 0;
   std::string est_worst_field;
@@ -211,6 +230,8 @@ class Lane {
   void drain_read();
   DroopModel::Flag transition_flag(uint64_t cycle) const;
   const EstResult *est_visible(uint64_t cycle) const;
+  const BoxResult *box_visible(uint64_t cycle) const;
+  void check_cap_law(uint64_t cycle);
 
   int id_;
   std::mt19937_64 rng_;
@@ -295,6 +316,8 @@ class Lane {
   EstimatorModel est_model_;
   std::array<uint32_t, kEvents> counts_ = {};
   std::deque<EstResult> est_results_;
+  std::deque<BoxVisible> box_results_;
+  uint32_t box_now_ = 0, e_now_ = 0;  // the model's P100B and E in the cycle being checked
 
   // Plant power
   std::vector<float> power_ring_;

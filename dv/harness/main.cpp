@@ -462,6 +462,32 @@ struct Bench {
                 count(cap_ticks), count(cap_misses), 100.0 * cap_slack);
     metric("cap_double_bound_misses", static_cast<double>(cap_misses), "count", "0");
     require(cap_misses == 0, "cap error outside the double-precision bound");
+    LawTally law;
+    for (auto &lane : lanes) {
+      const LawTally &t = lane->law;
+      law.box_ticks += t.box_ticks;
+      law.box_misses += t.box_misses;
+      law.box_mismatches += t.box_mismatches;
+      law.box_worst_used = std::max(law.box_worst_used, t.box_worst_used);
+      law.box_worst_rel = std::max(law.box_worst_rel, t.box_worst_rel);
+      law.n_ticks += t.n_ticks;
+      law.n_misses += t.n_misses;
+      law.band_misses += t.band_misses;
+      law.band_held += t.band_held;
+      law.n_worst_used = std::max(law.n_worst_used, t.n_worst_used);
+      law.box_reads += t.box_reads;
+    }
+    std::printf("cap law: %llu cap ticks with P100B against the harness boxcar (%llu differ) and its real "
+                "average (%llu outside the bound, at most %.0f%% of it used, largest error %.4f%%); %llu "
+                "ticks with the pattern law, band flag (%llu held) and count n against the real loop, %llu "
+                "band and %llu count misses, at most %.0f%% of the count's slack used; %llu POWER_BOX reads\n",
+                count(law.box_ticks), count(law.box_mismatches), count(law.box_misses),
+                100.0 * law.box_worst_used, 100.0 * law.box_worst_rel, count(law.n_ticks), count(law.band_held),
+                count(law.band_misses), count(law.n_misses), 100.0 * law.n_worst_used, count(law.box_reads));
+    metric("cap_law_bound_misses", static_cast<double>(law.box_misses + law.band_misses + law.n_misses), "count", "0");
+    require(law.box_misses == 0, "P100B outside the double-precision bound of the boxcar");
+    require(law.band_misses == 0 && law.n_misses == 0,
+            "cap band flag or count n outside the double-precision bound of the loop");
     metric("conservation_boundaries_checked", static_cast<double>(boundaries_checked), "count", ">0");
     metric("conservation_excess_max", static_cast<double>(excess_max), "mW", "accounted");
     if (borrowing) require(boundaries_checked > 0, "no decision boundary checked for conservation");

@@ -18,6 +18,7 @@ constexpr int kGridCycles = 1000;
 constexpr int kWindowCycles = 400;
 constexpr int kCapTickSteps = 4;
 constexpr int kEstLatency = 64;
+constexpr int kBoxLatency = 72;  // window end + 1 to P100B visible
 constexpr int kCmdSlot = 16;
 constexpr double kCycleNs = 2.5;
 constexpr int kVidFull = 180;  // 0.9 V
