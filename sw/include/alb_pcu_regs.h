@@ -69,11 +69,16 @@
 #define ALB_HINT_STATUS       0x054u
 #define ALB_HINT_AL_MASK      0x1FFu
 #define ALB_HINT_DUTY_SHIFT   16u
+#define ALB_POWER_BOX         0x058u
+#define ALB_CAP_STATE         0x05Cu
 
 /* SHADOWED CONFIGURATION (committed at a period boundary) */
 #define ALB_POLICY_CFG        0x080u
 #define ALB_QOS_FLOOR         0x084u
 #define ALB_CAP_CFG           0x088u
+#define ALB_CAP_CFG_EN        (1u << 0)
+#define ALB_CAP_CFG_MOD       (1u << 8)
+#define ALB_CAP_CFG_BAND_SHIFT 16u
 #define ALB_CAP_GAIN          0x08Cu
 #define ALB_THERM_TEMP        0x090u
 #define ALB_THERM_CFG         0x094u
