@@ -37,7 +37,7 @@ uint32_t shadow_mask(unsigned addr) {
   switch (addr) {
     case ALB_POLICY_CFG: return 0x3FF;
     case ALB_QOS_FLOOR: return 0xF;
-    case ALB_CAP_CFG: return 0xF1;
+    case ALB_CAP_CFG: return 0x01FF01F1;
     case ALB_CAP_GAIN: return 0xFFFFFFFF;
     case ALB_THERM_TEMP: return 0x0FFF0FFF;
     case ALB_THERM_CFG: return 0xFFFF0FFF;
@@ -76,7 +76,7 @@ uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, unsigned strb) {
 }
 
 bool mapped(unsigned addr) {
-  if (addr <= ALB_HINT_STATUS) return true;
+  if (addr <= ALB_CAP_STATE) return true;
   if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
   if (addr >= 0x0C0 && addr <= ALB_HINT_DUTY) return true;
   if (HintModel::owns(addr)) return true;
@@ -107,6 +107,8 @@ bool read_only(unsigned addr) {
     case ALB_LEASE_E:
     case ALB_LINK_DROPS:
     case ALB_HINT_STATUS:
+    case ALB_POWER_BOX:
+    case ALB_CAP_STATE:
     case ALB_PATCH_STATUS:
     case ALB_PATCH_CRC_CALC:
     case ALB_EVT_COUNT:
@@ -197,6 +199,11 @@ double est_window_double(const EstConfig &config, const EstWindow &window) {
   return std::min(dyn + leak, 1048575.0);
 }
 
+uint32_t box_p100b(uint64_t bx) {
+  bx &= (1ull << 27) - 1;
+  return static_cast<uint32_t>(std::min<uint64_t>((bx * kBoxScale) >> 19, 0xFFFFF));
+}
+
 // CAP CONTROLLER
 namespace {
 
@@ -204,6 +211,8 @@ const uint16_t kCapRecip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302,
                                 21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
 
 }  // namespace
+
+unsigned cap_spread(unsigned n, unsigned j) { return ((j + 1) * n) / 10 - (j * n) / 10; }
 
 int32_t cap_relative_error(uint32_t budget, uint32_t p100) {
   int64_t e = static_cast<int64_t>(budget) - static_cast<int64_t>(p100);
@@ -229,7 +238,10 @@ CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budge
                      cmd < 15 && state.ceiling > cmd;
   int64_t top = policy_held ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
   int64_t integ = state.integrator;
-  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
+  // With MOD set the dead band holds the integrator too; the clamp applies to every hold
+  bool band = config.mod && r >= -static_cast<int64_t>(config.band) && r <= static_cast<int64_t>(config.band);
+  next.band_held = band;
+  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn)) && !band) integ += iterm;
   integ = std::clamp<int64_t>(integ, 0, top);
   next.integrator = static_cast<uint32_t>(integ);
   int64_t u = integ + pterm;
@@ -242,6 +254,25 @@ CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budge
   unsigned sum;
   int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 48;
   int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 48;
+  if (config.mod) {
+    // Ceiling pattern: f as a count n of upper ticks out of ten, placed by the position j. On a
+    // change of base f is c[7:0], as s = c[7:0] is for the dither. The dither register holds.
+    unsigned f;
+    if (c < band_lo || c > band_hi) {
+      next.base = whole;
+      f = c & 0xFF;
+    } else if (whole < state.base) {
+      f = 0;
+    } else if (whole > state.base) {
+      f = 256;
+    } else {
+      f = c & 0xFF;
+    }
+    next.n = (10 * f + 128) >> 8;
+    next.ceiling = std::min<unsigned>(next.base + cap_spread(next.n, state.j), 15);
+    next.j = (state.j + 1) % 10;
+    return next;
+  }
   if (c < band_lo || c > band_hi) {
     next.base = whole;
     sum = c & 0xFF;
@@ -323,7 +354,7 @@ void Model::reset_config() {
   auto set = [this](unsigned addr, uint32_t value) { shadow_[word_index(addr)] = value; };
   set(ALB_POLICY_CFG, 0x021);
   set(ALB_QOS_FLOOR, 0);
-  set(ALB_CAP_CFG, 0x41);
+  set(ALB_CAP_CFG, 0x01000141);
   set(ALB_CAP_GAIN, 0x00600200);
   set(ALB_THERM_TEMP, 0x069005F0);
   set(ALB_THERM_CFG, 0x43280020);
@@ -432,6 +463,14 @@ void Model::reset() {
   ewma_p10_ = ewma_p100_ = ewma_p1ms_ = ewma_util_ = 0;
   p1us_ = p10_ = p100_ = p1ms_ = util_ = 0;
   peak_update_ = false;
+  block_sums_.fill(0);
+  block_slot_ = 0;
+  block_acc_ = 0;
+  windows_closed_ = 0;
+  box_pending_ = false;
+  box_due_ = 0;
+  box_next_ = 0;
+  p100b_ = 0;
   therm_outstanding_ = false;
   temp_ = 0;
   temp_since_boundary_ = false;
@@ -557,6 +596,8 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_POWER_10US: r.data = p10_; break;
     case ALB_POWER_100US: r.data = p100_; break;
     case ALB_POWER_1MS: r.data = p1ms_; break;
+    case ALB_POWER_BOX: r.data = p100b_; break;
+    case ALB_CAP_STATE: r.data = cap_.word(); break;
     case ALB_UTIL: r.data = util_; break;
     case ALB_TEL_DROPS: r.data = tel_drops_; break;
     case ALB_BUDGET_EFF: r.data = budget_eff_; break;
@@ -737,10 +778,14 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.eshift = (cap_cfg >> 4) & 15;
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
+  cap_config.mod = (cap_cfg >> 8) & 1;
+  cap_config.band = (cap_cfg >> 16) & 0x1FF;
   if (cap) {
-    d.cap_state = cap_step(cap_, cap_config, budget_eff_, p100_, out_.cmd_pstate, out_.cmd_reason);
+    // With MOD set the loop closes on the boxcar visible in cycle B
+    const uint32_t loop_in = cap_config.mod ? p100b_ : p100_;
+    d.cap_state = cap_step(cap_, cap_config, budget_eff_, loop_in, out_.cmd_pstate, out_.cmd_reason);
     if (cap_config.enable) {
-      CapBound bound = cap_bound(cap_config, budget_eff_, p100_);
+      CapBound bound = cap_bound(cap_config, budget_eff_, loop_in);
       cap_ticks_bounded++;
       if (!bound.within) cap_bound_misses++;
       cap_worst_slack_used = std::max(cap_worst_slack_used, std::fabs(bound.fixed - bound.exact) / bound.slack);
@@ -1074,6 +1119,19 @@ void Model::step(const Inputs &in) {
         est_result_pending_ = true;
         est_due_ = cycle_ + kEstLatency - 1;
         window_closed_ = false;
+        // Boxcar: a block ends with every window k, k mod 10 = 8
+        const uint64_t k = windows_closed_ - 1;
+        block_acc_ = (block_acc_ + est_next_.p1us) & 0xFFFFFF;
+        if (k % 10 == 8) {
+          block_sums_[block_slot_] = block_acc_;
+          block_slot_ = (block_slot_ + 1) % kBoxBlocks;
+          block_acc_ = 0;
+          uint64_t bx = 0;
+          for (uint32_t sum : block_sums_) bx += sum;
+          box_next_ = box_p100b(bx);
+          box_pending_ = true;
+          box_due_ = cycle_ + kBoxLatency - 1;
+        }
       }
     }
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
@@ -1082,6 +1140,7 @@ void Model::step(const Inputs &in) {
       window_.temp = temp_;
       window_pstate_ = settled_visible_;
       window_closed_ = true;
+      windows_closed_++;
       counts_.fill(0);
     }
     window_pos_ = (window_pos_ + 1) % kWindowCycles;
@@ -1101,6 +1160,10 @@ void Model::step(const Inputs &in) {
       util_ = ewma_util_ >> 12;
       peak_update_ = true;
     }
+  }
+  if (box_pending_ && cycle_ == box_due_) {
+    box_pending_ = false;
+    p100b_ = box_next_;
   }
 
   // VOLTAGE-TRANSITION FLAG (from the observed regulator handshake when not predicted)

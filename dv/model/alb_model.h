@@ -113,10 +113,13 @@ uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned stat
 // Double-precision references for bounds
 double est_window_double(const EstConfig &config, const EstWindow &window);
 
+// mod and band are CAP_CFG.MOD and CAP_CFG.BAND; left at their defaults the law is the released one
 struct CapConfig {
   bool enable;
   int kp, ki;
   unsigned eshift;
+  bool mod = false;
+  unsigned band = 0;  // dead band of r, Q1.14
 };
 
 struct CapState {
@@ -126,11 +129,28 @@ struct CapState {
   bool sat_lo = false;
   unsigned base = 15;
   unsigned ceiling = 15;
+  unsigned n = 0;  // upper ticks out of ten (MOD set)
+  unsigned j = 0;  // pattern position, the tick number before the next tick
+  bool band_held = false;  // the dead band held the integrator at the latest cap tick
+  // CAP_STATE as the register shows it
+  uint32_t word() const {
+    return (base & 15) | ((n & 15) << 4) | ((j & 15) << 8) | (band_held ? 1u << 12 : 0u);
+  }
 };
 
+// Boxcar constants of the estimator
+constexpr unsigned kBoxBlocks = 10;
+constexpr int kBoxLatency = 72;  // window end to P100B
+constexpr uint32_t kBoxScale = 5243;  // / 2^19
+// P100B from the sum BX of the ten latest block sums
+uint32_t box_p100b(uint64_t bx);
+
+// SPREAD[n][j] of the ceiling pattern: floor((j + 1) n / 10) - floor(j n / 10)
+unsigned cap_spread(unsigned n, unsigned j);
 // Relative cap error r of the specification, Q1.14 of the budget
 int32_t cap_relative_error(uint32_t budget, uint32_t p100);
-// One PI step from the snapshot budget and P100 and the command and its reason in cycle B
+// One PI step from the snapshot budget, the loop input (P100, or P100B with MOD set) and the
+// command and its reason in cycle B
 CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
                   unsigned cmd, unsigned reason);
 
@@ -341,6 +361,10 @@ class Model {
   // Issue hint unit, stepped with the rest
   const HintModel &hint() const { return hint_; }
 
+  // Cap state after the write-back of the latest cap tick, and the 100 us boxcar
+  const CapState &cap_state() const { return cap_; }
+  uint32_t power_box() const { return p100b_; }
+
   // Counter start values that a test deposits into the design, mirrored here
   void deposit_hist(unsigned bin, uint64_t count) { hist_[bin % kHistBins] = count & kHistMax; }
   void deposit_evt_drops(unsigned total, unsigned since_overflow) {
@@ -458,6 +482,15 @@ class Model {
   uint32_t ewma_p10_ = 0, ewma_p100_ = 0, ewma_p1ms_ = 0, ewma_util_ = 0;
   uint32_t p1us_ = 0, p10_ = 0, p100_ = 0, p1ms_ = 0, util_ = 0;
   bool peak_update_ = false;
+  // 100 us boxcar: block sums of ten windows, the window count since S0 and the pending P100B
+  std::array<uint32_t, kBoxBlocks> block_sums_{};
+  unsigned block_slot_ = 0;  // slot of the next block sum
+  uint32_t block_acc_ = 0;  // P1us of the block's windows so far
+  uint64_t windows_closed_ = 0;  // windows closed since S0 (k of the next result is this - 1)
+  bool box_pending_ = false;
+  uint64_t box_due_ = 0;
+  uint32_t box_next_ = 0;
+  uint32_t p100b_ = 0;
 
   // thermal
   bool therm_outstanding_ = false;
