@@ -5,6 +5,8 @@ namespace {
 est_ref::Config config;
 est_ref::Window window;
 est_ref::Fixed fixed_model;
+est_ref::Boxcar boxcar;
+bool block_end = false;
 est_ref::Real real_model;
 est_ref::Result fixed_result;
 est_ref::RealResult real_result;
@@ -15,6 +17,8 @@ extern "C" {
 
 void est_dpi_reset() {
   fixed_model.reset();  // coverage is kept across resets
+  boxcar.reset();
+  block_end = false;
   real_model.reset();
   fixed_result = {};
   real_result = {};
@@ -51,6 +55,19 @@ void est_dpi_window(int pstate, int temp) {
   window.temp = static_cast<unsigned>(temp) & 0xFFF;
   fixed_result = fixed_model.window(window, config);
   real_result = real_model.window(window, config);
+  block_end = boxcar.window(fixed_result.p1us);
+}
+
+// Boxcar after the latest window: whether it ended a block, and P100B
+int est_dpi_block_end() { return block_end ? 1 : 0; }
+int est_dpi_p100b() { return static_cast<int>(boxcar.p100b()); }
+// item: 0 blocks ended, 1 blocks whose P100B clamped, 2 windows since reset
+int est_dpi_box_cover(int item) {
+  switch (item) {
+    case 0: return static_cast<int>(boxcar.blocks());
+    case 1: return static_cast<int>(boxcar.clamps());
+    default: return static_cast<int>(boxcar.windows());
+  }
 }
 
 // which: 0 P1us, 1 P10, 2 P100, 3 P1ms, 4 U10

@@ -114,6 +114,36 @@ Result Fixed::window(const Window &w, const Config &c) {
   return r;
 }
 
+// BOXCAR
+
+uint32_t box_p100b(uint64_t bx) {
+  bx &= (uint64_t{1} << 27) - 1;
+  return static_cast<uint32_t>(std::min<uint64_t>((bx * kBoxScale) >> 19, kPowerMax));
+}
+
+void Boxcar::reset() {
+  for (int b = 0; b < kBoxBlocks; b++) sums_[b] = 0;
+  slot_ = 0;
+  acc_ = 0;
+  windows_ = 0;
+  p100b_ = 0;
+}
+
+bool Boxcar::window(uint32_t p1us) {
+  const uint64_t k = windows_++;
+  acc_ = (acc_ + p1us) & 0xFFFFFF;
+  if (k % 10 != 8) return false;
+  sums_[slot_] = acc_;
+  slot_ = (slot_ + 1) % kBoxBlocks;
+  acc_ = 0;
+  uint64_t bx = 0;
+  for (int b = 0; b < kBoxBlocks; b++) bx += sums_[b];
+  if ((bx * kBoxScale) >> 19 > kPowerMax) clamps_++;
+  blocks_++;
+  p100b_ = box_p100b(bx);
+  return true;
+}
+
 // DOUBLE PRECISION
 
 void Real::reset() {

@@ -96,6 +96,38 @@ class Fixed {
   Coverage coverage_ = {};
 };
 
+// 100 us boxcar of P1us for the cap controller. Blocks end with every window
+// k for which k mod 10 = 8, k counted from the first window after reset.
+// At a block end BX is the sum of the ten latest block sums (27 bits) and
+// P100B = min(floor(BX x 5243 / 2^19), 2^20 - 1).
+constexpr int kBoxBlocks = 10;
+constexpr uint32_t kBoxScale = 5243;
+constexpr int kBoxLatency = 72;  // window end to P100B
+
+uint32_t box_p100b(uint64_t bx);
+
+class Boxcar {
+ public:
+  Boxcar() { reset(); }
+  void reset();
+  // Adds the P1us of the next window; true when that window ends a block,
+  // and then p100b() is the new value.
+  bool window(uint32_t p1us);
+  uint32_t p100b() const { return p100b_; }
+  uint64_t windows() const { return windows_; }
+  uint32_t clamps() const { return clamps_; }
+  uint32_t blocks() const { return blocks_; }
+
+ private:
+  uint32_t sums_[kBoxBlocks];
+  int slot_;
+  uint32_t acc_;
+  uint64_t windows_;
+  uint32_t p100b_;
+  uint32_t clamps_ = 0;  // kept across resets, like the coverage
+  uint32_t blocks_ = 0;
+};
+
 // The same estimate in double precision, without truncation.
 class Real {
  public:

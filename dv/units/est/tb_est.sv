@@ -38,6 +38,9 @@ module tb_est;
     input int index
   );
   import "DPI-C" function real est_dpi_real(input int which);
+  import "DPI-C" function int est_dpi_block_end();
+  import "DPI-C" function int est_dpi_p100b();
+  import "DPI-C" function int est_dpi_box_cover(input int item);
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
   localparam int OUT_P1US = 0;
@@ -51,6 +54,7 @@ module tb_est;
   localparam int CARRY_FULL_CYCLES = 273;  // 273 x 15 + 1 = 4096 events on counter 0
   localparam int CARRY_PRESET_SHIFT = 12;
   localparam int N_SHIFT = 16;
+  localparam int BOX_LATENCY = 72;  // window end to P100B (interface.rst, "Estimator")
 
   typedef enum int {
     PH_IDLE,
@@ -75,6 +79,7 @@ module tb_est;
   power_t        p100;
   power_t        p1ms;
   util_t         util;
+  power_t        p100b;
   logic          result;
 
   alb_est dut (
@@ -91,6 +96,7 @@ module tb_est;
       .o_p100     (p100),
       .o_p1ms     (p1ms),
       .o_util     (util),
+      .o_p100b    (p100b),
       .o_result   (result)
   );
 
@@ -115,6 +121,14 @@ module tb_est;
   int          expect_fixed                                        [  N_OUT];
   real         expect_real                                         [  N_OUT];
   int          held                                                [  N_OUT];
+  // boxcar: P100B due at a block end, and the value shown until then
+  bit          box_pending;
+  int          box_due;
+  int          box_expect;
+  int          box_held;
+  int          box_checks;
+  int          box_hold_checks;
+  int          box_cut;
   int          shift_max                                           [  N_OUT];
 
   phase_e      phase;
@@ -292,6 +306,12 @@ module tb_est;
     for (int i = 0; i < N_EVENT; i++) est_dpi_set_count(i, int'(window_count[i]));
     push_config();
     est_dpi_window(prev_settled, prev_temp);
+    if (est_dpi_block_end() != 0) begin
+      if (box_pending) fail("block ended while a P100B was still pending");
+      box_pending = 1'b1;
+      box_due     = cycle + BOX_LATENCY;
+      box_expect  = est_dpi_p100b();
+    end
     for (int j = 0; j < N_OUT; j++) begin
       expect_fixed[j] = est_dpi_fixed(j);
       expect_real[j]  = est_dpi_real(j);
@@ -348,7 +368,32 @@ module tb_est;
     end
   endtask
 
+  // P100B changes only in the cycle the specification gives, S0+400(k+1)+72
+  // for a block that ends with window k, and is 0 in and after reset.
+  task automatic check_box();
+    if (!rst_prev) begin
+      if (p100b !== '0) fail($sformatf("P100B %0d not 0 after reset", p100b));
+      if (box_pending) box_cut++;
+      box_pending = 1'b0;
+      box_held    = 0;
+    end else if (box_pending && cycle == box_due) begin
+      box_checks++;
+      if (int'(p100b) != box_expect) begin
+        fail($sformatf("P100B is %0d, fixed-point model %0d", p100b, box_expect));
+      end
+      box_held    = box_expect;
+      box_pending = 1'b0;
+    end else begin
+      box_hold_checks++;
+      if (int'(p100b) != box_held) begin
+        fail($sformatf("P100B changed to %0d outside its result cycle (holds %0d%s)", p100b,
+                       box_held, box_pending ? $sformatf(", due in cycle %0d", box_due) : ""));
+      end
+    end
+  endtask
+
   task automatic check_outputs();
+    check_box();
     if (!rst_prev) begin
       reset_checks++;
       if (result) fail("o_result high in reset");
@@ -521,6 +566,56 @@ module tb_est;
     if (carries != 3 * (N_SHIFT - 1)) fail("not every carry case was reached");
   endtask
 
+  // BOXCAR CASES
+  // One cycle with every counter at 15 events (full) or at random activity,
+  // and no random change of configuration or state.
+  task automatic box_tick(bit reset, bit start, bit full);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n     = !reset;
+    win_start = start;
+    if (full) for (int i = 0; i < N_EVENT; i++) event_inc[i] = 4'd15;
+    else drive_activity();
+    account();
+    rst_prev = rst_n;
+  endtask
+
+  // Windows start in the first cycle after reset; 125 windows at the largest
+  // P1us fill the boxcar (the first block holds 9 windows), so that P100B
+  // reaches its clamp. Then resets cut the first blocks after reset around
+  // the P100B result cycle of a block end and in mid-block.
+  localparam int N_BOX_CUT = 10;
+  int box_cut_windows[N_BOX_CUT] = '{9, 9, 9, 19, 19, 29, 14, 10, 0, 110};
+  int box_cut_pos[N_BOX_CUT] = '{71, 72, 64, 68, 73, 70, 200, 1, 100, 300};
+
+  task automatic run_box();
+    int before;
+    ptable  = default_pstate_table();
+    settled = pstate_t'(N_PSTATE - 1);
+    temp    = '0;
+    for (int i = 0; i < N_EVENT; i++) cfg.weight[i] = 16'hFFFF;
+    repeat (3) box_tick(1'b1, 1'b0, 1'b1);
+    for (int w = 0; w < 125; w++) begin
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) box_tick(1'b0, pos == 0, 1'b1);
+    end
+    box_tick(1'b0, 1'b1, 1'b1);
+    repeat (BOX_LATENCY + 2) box_tick(1'b0, 1'b0, 1'b1);
+    if (est_dpi_box_cover(1) == 0) fail("P100B did not reach its clamp");
+    $display("tb_est: saturated boxcar, P100B %0d after %0d blocks", p100b, est_dpi_box_cover(0));
+
+    draw_weights();
+    for (int c = 0; c < N_BOX_CUT; c++) begin
+      before = box_checks;
+      repeat ($urandom_range(4, 2)) tick(1'b1, 1'b0, 1'b0, 1'b0);
+      repeat ((c % 2) ? 0 : $urandom_range(300)) tick(1'b0, 1'b0, 1'b0, 1'b0);
+      run_windows(box_cut_windows[c], box_cut_pos[c]);
+      $display("tb_est: reset %0d cycles after window start %0d, %0d P100B results before it", 
+               box_cut_pos[c], box_cut_windows[c], box_checks - before);
+    end
+    repeat (3) tick(1'b1, 1'b0, 1'b0, 1'b0);
+  endtask
+
   // STIMULUS COVERAGE
   // Counted in the fixed-point model over every window of the run
   task automatic report_coverage();
@@ -615,6 +710,7 @@ module tb_est;
     est_dpi_reset();
 
     if ($test$plusargs("carry")) run_carry();
+    else if ($test$plusargs("box")) run_box();
     else begin
       for (int segment = 0; segment < N_SEGMENT; segment++) begin
         repeat ($urandom_range(
@@ -644,10 +740,13 @@ module tb_est;
         "tb_est: %0d windows checked bit for bit (%0d values, %0d hold cycles, %0d reset cycles)",
         windows_checked, exact_checks, hold_checks, reset_checks);
     $display("tb_est: %0d lists cut by reset", lists_cut);
+    $display("tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
+             box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
              rel_checks, worst_rel * 100.0, abs_checks);
     $display(
         "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k-12) mW, U10 2 + 2^(k-12))");
+    if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
     if (errors == 0 && windows_checked > 0) begin
       $display("TEST PASSED");
       $finish;
