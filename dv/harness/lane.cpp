@@ -265,9 +265,10 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
                  const Inputs &in) {
   bool rst = !in.rst_n;
+  // P100B visible in this cycle, and E as committed in it (the model after this cycle's step)
   box_now_ = reference_.model().power_box();
-  e_now_ = reference_.model().budget_eff();
   for (const std::string &error : reference_.cycle(cycle, gtime, gsync, in, out)) fail(cycle, error);
+  e_now_ = reference_.model().budget_eff();
 
   if (rst) {
     // A synchronous reset shows from the cycle after its first edge

@@ -31,6 +31,7 @@
 #include "activity.h"
 #include "fll.h"
 #include "margin.h"
+#include "reference.h"
 #include "regulator.h"
 #include "spec.h"
 #include "thermal.h"
@@ -74,6 +75,8 @@ struct Job {
   bool raise = false;  // the step raises the budget (else it cuts it)
   uint32_t band = 0x100;
   bool set_band = false;
+  int64_t cap_cfg = -1, cap_gain = -1;  // register values written over the reset ones
+  bool trace = false;  // print the cap state at every cap tick from the step on
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
 };
@@ -90,6 +93,10 @@ struct Outcome {
   // CAP_STATE at the cap ticks of the measured stretch, when the register exists
   int n_min = 99, n_max = -1, base_min = 99, base_max = -1;
   uint64_t band_held = 0, state_reads = 0;
+  // The law against its double-precision bound (law_bound of reference.cpp) at every cap tick
+  uint64_t law_ticks = 0, law_misses = 0;
+  double law_worst_used = 0;
+  std::string law_first;
   int n_changes = 0;
   std::string error;
 };
@@ -120,9 +127,12 @@ class ClosedLoop {
     for (int j = 0; j < 7; j++) apb_.push_back({ALB_UTIL_EDGE(j), 100u * (j + 1)});
     apb_.push_back({ALB_UTIL_HYST, 10});
     apb_.push_back({ALB_QOS_FLOOR, static_cast<uint32_t>(job_.floor)});
+    uint32_t cap_cfg = job_.cap_cfg >= 0 ? static_cast<uint32_t>(job_.cap_cfg) : model_.shadow_word(ALB_CAP_CFG);
 #ifdef ALB_CAP_STATE
-    if (job_.set_band) apb_.push_back({ALB_CAP_CFG, (model_.shadow_word(ALB_CAP_CFG) & ~(0x1FFu << 16)) | (job_.band << 16)});
+    if (job_.set_band) cap_cfg = (cap_cfg & ~(0x1FFu << 16)) | (job_.band << 16);
 #endif
+    if (cap_cfg != model_.shadow_word(ALB_CAP_CFG)) apb_.push_back({ALB_CAP_CFG, cap_cfg});
+    if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
     apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
 
 #ifdef ALB_CAP_STATE
@@ -208,13 +218,50 @@ class ClosedLoop {
       }
 
       model_.observe(ports.settled, in.instance_id);
+      const uint32_t box_before = model_.power_box();
       model_.step(in);
+      if (model_.boundary_now()) {
+        tick_box_ = box_before;
+        tick_e_ = model_.budget_eff();
+        tick_cycle_ = cycle;
+      }
       while (!model_.seq_mismatches.empty()) {
         o.seq_mismatches++;
         model_.seq_mismatches.pop_front();
       }
       if (model_.boundary_now() && cycle >= from) o.cap_ticks++;  // decision boundaries
 
+      if (cycle == tick_cycle_ + kCmdSlot) {
+        const uint32_t cfg = model_.active_word(ALB_CAP_CFG);
+        if ((cfg & ALB_CAP_EN) && (cfg & ALB_CAP_MOD)) {
+          const alb::CapState &st = model_.cap_state();
+          LawBound bound = law_bound(tick_e_, tick_box_, cfg, model_.active_word(ALB_CAP_GAIN), st.integrator,
+                                     st.base, st.n, st.band_held);
+          o.law_ticks++;
+          o.law_worst_used = std::max(o.law_worst_used, bound.used);
+          if (!bound.n_ok || !bound.band_ok) {
+            o.law_misses++;
+            if (o.law_first.empty()) {
+              char text[256];
+              std::snprintf(text, sizeof(text), "B %llu E %u P100B %u r %.1f band %d I 0x%05x base %u n %u real %.2f",
+                            static_cast<unsigned long long>(tick_cycle_), tick_e_, tick_box_, bound.r,
+                            st.band_held, st.integrator, st.base, st.n, bound.n_real);
+              o.law_first = text;
+            }
+          }
+        }
+      }
+      if (job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
+        alb::ReadResult st = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
+        alb::ReadResult box = model_.apb_peek(ALB_POWER_BOX, false, 0, 0xF);
+        std::printf("trace %7.2f us: E %u P100B %u (%+.2f%%) CAP_STATE base %u n %u j %u band %u, "
+                    "cmd P%u %s, 100 us plant average %.0f mW (%+.2f%%)\n",
+                    (cycle - step) / 400.0, job_.budget, box.data & 0xFFFFF,
+                    100.0 * ((box.data & 0xFFFFF) - double(job_.budget)) / job_.budget, st.data & 15,
+                    (st.data >> 4) & 15, (st.data >> 8) & 15, (st.data >> 12) & 1,
+                    model_.outputs().cmd_pstate, model_.outputs().cmd_reason == ALB_RSN_CAP ? "CAP" : "other",
+                    sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
+      }
 #ifdef ALB_CAP_STATE
       // CAP_STATE after the write-back of each cap tick (B+16), in the measured stretch
       if (cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
@@ -289,6 +336,8 @@ class ClosedLoop {
   MarginMonitors margins_;
   Activity activity_;
   uint64_t gtime_ = 0;
+  uint32_t tick_box_ = 0, tick_e_ = 0;
+  uint64_t tick_cycle_ = ~0ull >> 1;
   std::deque<std::pair<uint32_t, uint32_t>> apb_;
   std::deque<uint32_t> budgets_;
   bool budget_busy_ = false;
@@ -318,6 +367,13 @@ int main(int argc, char **argv) {
   const bool report_only = std::atoi(arg(argc, argv, "--report-only", "0")) != 0;
   const char *log_path = arg(argc, argv, "--log", "");
   const int only_pair = std::atoi(arg(argc, argv, "--pair", "-1"));
+  // Register values over the reset ones, for a diagnosis: CAP_CFG (EN, ESHIFT, MOD, BAND) and
+  // CAP_GAIN (KP, KI)
+  const bool trace = std::atoi(arg(argc, argv, "--trace", "0")) != 0;
+  const char *cfg_arg = arg(argc, argv, "--cap-cfg", "");
+  const char *gain_arg = arg(argc, argv, "--cap-gain", "");
+  const int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
+  const int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -376,6 +432,9 @@ int main(int argc, char **argv) {
         job.raise = (i / levels.size()) % 2 == 1;
         job.band = band;
         job.set_band = set_band;
+        job.cap_cfg = cap_cfg;
+        job.cap_gain = cap_gain;
+        job.trace = trace;
         job.p_low = need_at(config, job.level, b, 60);
         job.p_high = need_at(config, job.level, b + 1, 60);
         job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
@@ -391,8 +450,11 @@ int main(int argc, char **argv) {
     std::printf("sweep: no budget to run\n");
     return 2;
   }
-  std::printf("sweep: %zu budgets, %d jobs%s\n", all.size(), jobs,
-              set_band ? (" , BAND " + std::to_string(band)).c_str() : "");
+  std::printf("sweep: %zu budgets, %d jobs", all.size(), jobs);
+  if (cap_cfg >= 0) std::printf(", CAP_CFG 0x%08llx", static_cast<unsigned long long>(cap_cfg));
+  if (set_band) std::printf(", BAND 0x%03x", band);
+  if (cap_gain >= 0) std::printf(", CAP_GAIN 0x%08llx", static_cast<unsigned long long>(cap_gain));
+  std::printf("\n");
   std::fflush(stdout);
 
   std::vector<Outcome> outcomes(all.size());
@@ -423,6 +485,10 @@ int main(int argc, char **argv) {
                   o.reachable ? "" : " (not reachable)", o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
+    if (o.law_misses)
+      std::printf("sweep: run %zu: %llu of %llu cap ticks outside the law's double-precision bound, first %s\n", k,
+                  static_cast<unsigned long long>(o.law_misses), static_cast<unsigned long long>(o.law_ticks),
+                  o.law_first.c_str());
     if (!o.error.empty() || o.seq_mismatches || o.budgets_taken < 2 || !o.measured || o.cap_ticks == 0) {
       broken++;
       std::printf("sweep: run %zu broken: %s, %llu sequencer mismatches, %llu budgets taken, %llu cap ticks\n",
