@@ -1180,11 +1180,23 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
      - The cap step campaign (below) at PERIOD 1, 4 and 64. Instance 1
        borrows from an idle instance 0, and instances 2 and 3 run with
        borrowing off.
-   * - cap_campaign_p4_all
-     - The campaign at PERIOD 4 on all four instances, borrowing off.
-   * - cap_campaign_floor3, cap_campaign_floor3_s51
-     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4, on
-       two seeds. cap_campaign_floor3_s51 is a known failure (see below).
+   * - cap_campaign_p4_all, cap_campaign_p4_s44
+     - The campaign at PERIOD 4 on all four instances, borrowing off, on
+       two seeds.
+   * - cap_campaign_floor3, cap_campaign_floor3_s51,
+       cap_campaign_floor3_s52, cap_campaign_floor3_p1,
+       cap_campaign_floor3_p64
+     - The campaign with the QoS floor at P3 instead of P4: three seeds at
+       PERIOD 4 (s52 with borrowing), one at PERIOD 1 with borrowing and one
+       at PERIOD 64.
+   * - cap_campaign_floor2, cap_campaign_floor2_s62, cap_campaign_floor2_s63,
+       cap_campaign_floor2_p1, cap_campaign_floor2_p64
+     - The campaign with the QoS floor at P2: three seeds at PERIOD 4 (s62
+       with borrowing), one at PERIOD 1 with borrowing and one at PERIOD 64.
+   * - cap_campaign_floor1
+     - The campaign with the QoS floor at P1, at PERIOD 4, borrowing off. Its
+       budgets near the floor lie between the powers at P1 and P2, a pair
+       that the specification does not hold to 3% (see "Cap step campaign").
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -1192,8 +1204,10 @@ Cap step campaign
 The campaign checks the cap target after budget and load steps. Each
 stepping instance runs a busy cluster whose utilization edges (100 to 700)
 make the policy ask for a raise at every activity level, so that the cap
-sets the command, with a QoS floor at P4 (P3 in cap_campaign_floor3). Its
-plan is drawn from the test's seed:
+sets the command, with a QoS floor at P4, or P3, P2 or P1 with ``+floor``.
+Each floor from P2 to P4 runs three seeds or more at PERIOD 4 and one seed
+each at PERIOD 1 and PERIOD 64, with borrowing on some lines and off on
+others. Its plan is drawn from the test's seed:
 
 - a start of 500 us at one activity level and budget, which is not
   measured because it begins at reset;
@@ -1223,8 +1237,53 @@ more, after the start, is measured from 300 us after it begins to its end:
 A stretch is not measured when E lies outside the powers at the floor
 P-state and at P15 at any sample, which can happen after a load step under
 a kept budget. Each stretch prints its level, E, the two bounding powers,
-the worst error and the span, and the test prints the count of measured
-and unreachable stretches and fails with fewer than four measured.
+the pair of adjacent P-states whose powers hold E and that pair's half
+tick share, the worst error and the span, and the test prints the count of
+measured and unreachable stretches and fails with fewer than four measured.
+
+The half tick share of a pair b, b + 1 is (P(b+1) - P(b)) / (20 P(b)): the
+largest distance of the nearest count of the ceiling pattern from a budget
+of the pair, taken at the pair's lowest budget (specification, "Ceiling
+pattern"). From the reset table and the harness plant (the activity mix,
+weights 1024, leakage 1000 + 300 per segment, at activity levels 0.25 to
+1.0 and a junction of 40 to 80 C) it is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Pair
+     - Half tick share
+     - At level 1.0, 60 C
+   * - P0/P1 (QoS floor 0)
+     - 4.77%
+     - 4.77%
+   * - P1/P2
+     - 10.72 to 53.46%
+     - 44.32%
+   * - P2/P3
+     - 1.62 to 2.11%
+     - 2.07%
+   * - P3/P4
+     - 1.39 to 1.70%
+     - 1.68%
+   * - P4/P5
+     - 1.23 to 1.44%
+     - 1.43%
+   * - P5/P6 to P13/P14
+     - 0.65 to 1.26%, falling with b
+     - 1.25 to 0.68%
+   * - P14/P15
+     - 0.97 to 0.98%
+     - 0.98%
+
+With the leakage left out (dynamic power only, ratio x V squared) P2/P3 is
+2.29%. Only P1/P2, and P0/P1 where the floor is P0, exceed 3%. A stretch
+whose E lies in such a pair (the P1 floor of cap_campaign_floor1) is
+measured and printed with the pair's share, counted apart
+(``_wide_pair_steps``, ``_wide_pair_power_error`` and
+``_wide_pair_half_share`` in the metrics) and only its span is required;
+the 3% target applies to every other stretch.
 
 The figures below are from ``make test TESTS='cap_campaign.*'``. A stretch
 is counted once, and its worst 100 us average is its largest distance from
@@ -1287,6 +1346,76 @@ the two floors by less than one unit each), and each product within the
 same bound times its gain plus 1. Every harness test fails on a tick
 outside the bound and prints the count of ticks and the largest share of
 the allowed slack used.
+
+The harness bounds the ceiling pattern law (CAP_CFG.MOD set) the same way,
+from its own estimator model (``dv/harness/estimator.cpp``) and
+``law_bound`` in ``dv/harness/reference.cpp``:
+
+- Boxcar. The harness keeps the block sums of its fixed-point P1us and
+  forms P100B as the specification does, and beside it the real average of
+  the double-precision P1us of the same windows. At every cap tick the
+  P100B that the model's cap reads in cycle B must equal the harness's
+  (a POWER_BOX read, where a test reads the estimator, must equal it too),
+  and lie within truncation / 100 + 1 + 3e-5 x real of the real average,
+  where truncation is the sum over the boxcar's windows of V2[p] / 2^15 +
+  VLEAK[p] / 2^15 + 2, the floors of the dynamic and leakage terms. The
+  fixed P100B is at most that far below the real average and at most
+  2.3e-5 times it above (5243 / 2^19 is 1.0000229 / 100).
+- Band. From E as committed at B and that P100B, the relative error in
+  real arithmetic r = 16384 (E - P100B) / max(E, 1), clamped as r is, with
+  the slack of the released bound (3.04% of |r| plus 2): CAP_STATE's band
+  flag after the tick may be set only if |r| <= BAND + slack, and must be
+  set if |r| < BAND - slack.
+- Count. From the integrator and the base after the write-back (B+16), the
+  real loop output u = I + KP r 2^-ESHIFT and x = u / 2^16 - base, the
+  count n must lie within 0.5 + 10 (|KP| slack 2^-ESHIFT + 1 + 256) / 2^16
+  of 10 x clamped to [0, 10]: half a count for the rounding of n, the bound
+  of the proportional product, and 256 for the Q4.8 truncation of c.
+
+A tick outside a bound fails the test through the same ``require`` as the
+released bound. Each test prints the ticks checked, the misses and the
+largest share of each tolerance used. In the campaign runs on the merged
+design no tick was outside a bound; the boxcar used at most 84% of its
+tolerance (largest relative error 0.10%) and the count at most 93% of its
+slack. ``make sweep`` applies the same band and count bound at every cap
+tick of its closed-loop runs.
+
+Closed-loop cap sweep
+~~~~~~~~~~~~~~~~~~~~~
+
+``make sweep`` (outside CI, about 5 minutes on three jobs; ``SWEEP_JOBS``
+sets the jobs) builds ``dv/harness/sweep.cpp`` and runs the C++ model of
+one instance, in place of the design, in a closed loop with the harness
+plant models: regulator, FLL, thermal network and sensor, activity
+generator and margin monitors, borrowing off. The model's outputs and its
+predicted sequencer ports drive the plants, and the plants' answers are its
+inputs of the cycle, as the harness gives them to the design, so the model
+steps exactly as it does beside the design. The only change to the model
+is an accessor of its predicted sequencer ports. Each run starts from reset
+with the campaign's set-up (utilization edges 100 to 700, the QoS floor,
+PERIOD 4, reset cap configuration unless ``SWEEP_ARGS`` overrides it),
+holds a start budget for 600 us and steps to the budget under test. It
+measures every sliding 100 us window of the plant's power, cycle by cycle,
+from 300 us to 900 us after the step, against 3% of the budget, and the
+command span of every 100 us block against one P-state. Budgets are placed
+evenly across each adjacent pair of P-states from the floor to P15, about
+325 a floor (25 a pair at P2, 27 at P3, 30 at P4), at activity levels 1.0,
+0.7, 0.5 and 0.35 in turn, half of them reached by a cut from 0.985 times
+the power at P15 and half by a raise from 1.06 times the power at the
+floor. The run prints the half tick share of every pair, each miss, and per
+floor and per pair the worst window; the full list goes to
+``build/sweep/sweep.log``. It exits 1 if a budget of a pair whose half tick
+share is under 3% misses, or a span exceeds one P-state, and 2 if it could
+not run (a sequencer disagreement, a budget not taken, nothing measured).
+
+``SWEEP_ARGS`` takes ``--floors=2,3,4``, ``--budgets=325`` (per floor),
+``--levels=``, ``--pair=b``, ``--band=0x100``, ``--cap-cfg=`` and
+``--cap-gain=`` (register values), ``--trace=1`` (the cap state at every
+tick) and ``--study=1``, a diagnosis at cap-tick resolution that calls the
+model's cap law function with the loop input taken from the boxcar or from
+the 100 us EWMA and MOD set or clear, so that the input and the modulator
+can be varied apart; it leaves out the plant's transitions and noise and
+the estimator's latency.
 
 Results
 ~~~~~~~

@@ -356,7 +356,108 @@ const char *arg(int argc, char **argv, const char *name, const char *fallback) {
   return fallback;
 }
 
+// TICK STUDY (--study=1), for a diagnosis only: the cap law of the model (alb::cap_step, the same
+// function the model steps) against a plant at cap-tick resolution, with the loop input taken from
+// a 100 us boxcar or from the 100 us EWMA, so that the input and the modulator (MOD) can be varied
+// apart. Each tick runs at the steady power of its command (the need at 60 C), the boxcar at a
+// tick is the fixed-point P100B of the ten ticks before it and the EWMA the fixed-point P100 after
+// the windows before it. It leaves out the plants' transitions, noise and the estimator's latency.
+struct StudyResult {
+  double worst = 0;
+  int changes = 0;
+};
+
+// hold_n: a what-if outside the specification, the count and the base change only at a tick with
+// j = 0, so that every pattern runs whole
+StudyResult tick_study_run(const Job &job, bool ewma_input, uint32_t cap_cfg, uint32_t cap_gain, bool hold_n) {
+  Config config;
+  alb::CapConfig cc;
+  cc.enable = cap_cfg & 1;
+  cc.eshift = (cap_cfg >> 4) & 15;
+  cc.mod = (cap_cfg >> 8) & 1;
+  cc.band = (cap_cfg >> 16) & 0x1FF;
+  cc.kp = static_cast<int16_t>(cap_gain & 0xFFFF);
+  cc.ki = static_cast<int16_t>(cap_gain >> 16);
+  alb::CapState st;
+  std::deque<uint32_t> blocks(10, 0);
+  uint32_t ewma = 0;
+  unsigned cmd = 2, reason = ALB_RSN_BOOT;
+  std::vector<double> power;
+  const int before = 60, after = 90, from = 30;
+  StudyResult result;
+  int last = -1;
+  for (int t = 0; t < before + after; t++) {
+    uint32_t budget = t < before ? job.start_budget : job.budget;
+    uint64_t bx = 0;
+    for (uint32_t b : blocks) bx += b;
+    uint32_t p100b = static_cast<uint32_t>(std::min<uint64_t>((bx * 5243) >> 19, 0xFFFFF));
+    uint32_t input = ewma_input ? (ewma >> 12) : p100b;
+    alb::CapConfig used = cc;
+    used.mod = cc.mod;
+    const alb::CapState prev = st;
+    st = alb::cap_step(st, used, budget, input, cmd, reason);
+    if (hold_n && cc.mod && prev.j != 0) {
+      st.n = prev.n;
+      st.base = prev.base;
+      st.ceiling = std::min<unsigned>(st.base + alb::cap_spread(st.n, prev.j), 15);
+    }
+    unsigned ceiling = cc.enable ? st.ceiling : 15;
+    unsigned capped = std::min(15u, ceiling);
+    reason = ceiling < 15 ? ALB_RSN_CAP : ALB_RSN_POLICY;
+    cmd = capped;
+    if (static_cast<int>(cmd) < job.floor) {
+      cmd = job.floor;
+      reason = ALB_RSN_FLOOR;
+    }
+    double p = need_at(config, job.level, static_cast<int>(cmd), 60);
+    power.push_back(p);
+    uint32_t p1us = static_cast<uint32_t>(p);
+    blocks.pop_front();
+    blocks.push_back(10 * p1us);
+    for (int w = 0; w < 10; w++) {
+      int64_t diff = (static_cast<int64_t>(p1us) << 12) - static_cast<int64_t>(ewma);
+      ewma = static_cast<uint32_t>(static_cast<int64_t>(ewma) + (diff >> 6));
+    }
+    if (t >= before + from) {
+      int code = static_cast<int>(st.base * 16 + (cc.mod ? st.n : st.ceiling));
+      if (last >= 0 && code != last) result.changes++;
+      last = code;
+      double avg = 0;
+      for (int k = t - 9; k <= t; k++) avg += power[k] / 10.0;
+      result.worst = std::max(result.worst, std::fabs(avg - job.budget) / job.budget);
+    }
+  }
+  return result;
+}
+
 }  // namespace
+
+int study_main(const std::vector<Job> &all, uint32_t cap_cfg, uint32_t cap_gain) {
+  const char *names[6] = {"EWMA input, dither (MOD clear)", "EWMA input, pattern", "boxcar input, dither",
+                          "boxcar input, pattern (MOD set)", "EWMA input, whole patterns", "boxcar input, whole patterns"};
+  for (int variant = 0; variant < 6; variant++) {
+    bool ewma_input = variant < 2 || variant == 4;
+    bool hold_n = variant >= 4;
+    uint32_t cfg = (cap_cfg & ~ALB_CAP_MOD) | ((variant & 1) || hold_n ? ALB_CAP_MOD : 0u);
+    double worst = 0;
+    int over = 0, changes = 0;
+    const Job *where = nullptr;
+    for (const Job &job : all) {
+      StudyResult r = tick_study_run(job, ewma_input, cfg, cap_gain, hold_n);
+      over += r.worst > 0.03;
+      changes += r.changes;
+      if (r.worst >= worst) {
+        worst = r.worst;
+        where = &job;
+      }
+    }
+    std::printf("study: %-33s %zu budgets, %d over 3%%, worst %.2f%% (pair P%d/P%d level %.2f budget %u), "
+                "%.1f changes of state a run from 300 us\n",
+                names[variant], all.size(), over, 100.0 * worst, where ? where->pair : 0, where ? where->pair + 1 : 0,
+                where ? where->level : 0.0, where ? where->budget : 0u, double(changes) / all.size());
+  }
+  return 0;
+}
 
 int main(int argc, char **argv) {
   const std::string floors_arg = arg(argc, argv, "--floors", "2,3,4");
@@ -450,6 +551,11 @@ int main(int argc, char **argv) {
     std::printf("sweep: no budget to run\n");
     return 2;
   }
+  if (std::atoi(arg(argc, argv, "--study", "0")) != 0) {
+    uint32_t cfg = cap_cfg >= 0 ? static_cast<uint32_t>(cap_cfg) : ALB_CAP_CFG_RESET;
+    if (set_band) cfg = (cfg & ~ALB_CAP_BAND_MASK) | (band << ALB_CAP_BAND_SHIFT);
+    return study_main(all, cfg, cap_gain >= 0 ? static_cast<uint32_t>(cap_gain) : 0x00600200u);
+  }
   std::printf("sweep: %zu budgets, %d jobs", all.size(), jobs);
   if (cap_cfg >= 0) std::printf(", CAP_CFG 0x%08llx", static_cast<unsigned long long>(cap_cfg));
   if (set_band) std::printf(", BAND 0x%03x", band);
@@ -477,12 +583,13 @@ int main(int argc, char **argv) {
     char line[512];
     std::snprintf(line, sizeof(line),
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
-                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, n %d..%d base %d..%d changes %d band %llu/%llu%s%s",
+                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, n %d..%d base %d..%d changes %d band %llu/%llu, "
+                  "law bound %llu ticks %.0f%%%s%s",
                   j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
                   j.start_budget, 100.0 * o.worst, o.worst_at, o.worst_avg, o.span, 100.0 * j.half_share,
                   o.n_min, o.n_max, o.base_min, o.base_max, o.n_changes,
                   static_cast<unsigned long long>(o.band_held), static_cast<unsigned long long>(o.state_reads),
-                  o.reachable ? "" : " (not reachable)", o.worst > 0.03 && o.reachable ? " MISSED" : "");
+                  static_cast<unsigned long long>(o.law_ticks), 100.0 * o.law_worst_used, o.reachable ? "" : " (not reachable)", o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
     if (o.law_misses)
