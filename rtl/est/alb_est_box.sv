@@ -141,6 +141,7 @@ module alb_est_box
 
   logic   [LATENCY:1] end_q;  // block ends of the last LATENCY cycles
   power_t             out_q;
+  logic               rst_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,6 +150,7 @@ module alb_est_box
       end_q <= {end_q[LATENCY-1:1], block_end};
     end
     out_q <= o_p100b;
+    rst_q <= !i_rst_n;
   end
 
   a_block_sum_range :
@@ -167,8 +169,10 @@ module alb_est_box
       + 32'(blk_r[8]) + 32'(blk_r[9]))
   else $error("boxcar running sum differs from the sum of its blocks");
 
+  // The result returns to 0 in the first cycle after a reset.
   a_result_at_72 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p100b != out_q |-> end_q[LATENCY])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_p100b != out_q |-> end_q[LATENCY] || rst_q)
   else $error("boxcar result changed other than %0d cycles after a block end", LATENCY);
 
   a_one_block_in_flight :
