@@ -605,6 +605,84 @@ involve hints, from the sequencer windows of the model of that time. With
 the exact sequencer and event-log model every tb_top test passes under
 both simulators in ``make test``.
 
+Cap ceiling pattern tests in tb_top
+----------------------------------
+
+The cap tests (``dv/tb/tb_cap_tests.svh``) cover the ceiling pattern of
+CAP_CFG.MOD (interface specification, "Ceiling pattern" and "Where requests
+meet"). Every cycle is compared with the model as in the other tests, and the
+model now closes the loop on P100B with MOD set, holds the integrator in the
+dead band and places the count n by the pattern position j. The plant is
+deterministic: 64 events a cycle and a constant temperature, so that the
+power of a window depends on the settled P-state alone (about 2832, 3117,
+3417, 3734 and 4067 mW at P2 to P6 with the reset table), and POLICY_MIN 15,
+so that the ceiling sets the command at every tick. Budgets are drawn
+between the powers of two P-states at 20 to 80% of the step. CAP_STATE,
+LIVE and POWER_BOX are read at B+24 of every tick, and CAP_STATE, POWER_BOX,
+CAP_CFG, CAP_GAIN, LIVE and POWER_100US at random in the background. The
+tests check, besides the model:
+
+- at every tick the LIVE ceiling is min(base + SPREAD[n][j - 1], 15), with
+  SPREAD written out from its formula, and j steps by one at every stepped
+  tick and by nothing else;
+- in a settled loop, over 30 ticks, the count, base and P100B are constant,
+  the ceiling read from LIVE and the cap_ceil field of the telemetry
+  records repeat every ten ticks, every ten consecutive ticks hold n upper
+  ticks, and the band holds the integrator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - cap_pattern, _s2, _s3
+     - A budget between P2 and P3, P3 and P4 or P4 and P5 with KP 0: the
+       loop must settle on one count within 120 ticks, and then the checks
+       of a settled loop hold for 30 ticks. Then the reset gains at the same
+       budget for 60 ticks, whose count moves are printed (see below).
+   * - cap_mod_off
+     - MOD cleared at a commit in a settled pattern: 40 ticks of the
+       released law with n and j held and the band flag clear, then with the
+       reset gains, then MOD set again: the first tick steps on from the
+       held position.
+   * - cap_en_toggle
+     - EN cleared at a commit three times in mid-pattern, for 5, 9 and 13
+       ticks: the ceiling reads 15 and n, j, the base and the integrator
+       hold; the tick that sets EN again steps from the held position.
+   * - cap_resync_pattern
+     - Restarting syncs at B+1, B+2, B+8, B+14 and B+15 of a cap tick
+       (the tick is abandoned and the tick at the sync steps once from the
+       position before B) and at B+16, B+500 and B+3999 (two steps).
+   * - cap_budget_j9
+     - Four budget commits at the tick with j = 9, to just above the lower
+       and just below the upper power of the pair: the tick sets the last
+       position and the next starts at j = 0. Then a budget back between the
+       pair must settle.
+   * - cap_base_change, _s2
+     - Budget steps to another pair and load steps of +32 and -16 events a
+       cycle with the reset gains, in mid-pattern: until the base moves and
+       at the tick that moves it, j steps by one from where it was.
+   * - cap_cfg_commit
+     - Six commits at a cap tick of CAP_CFG and CAP_GAIN together: BAND
+       0x1FF (the band holds at that tick), BAND 0, MOD cleared (j and n do
+       not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, the reset
+       value, ESHIFT 5 with BAND 0x10 and a KP of 0.
+   * - cap_reset_pattern
+     - Four resets of one to four cycles in mid-pattern, each with a read of
+       CAP_STATE or POWER_BOX whose setup phase is the first cycle after
+       reset. CAP_STATE reads 0x00F, POWER_BOX 0 and CAP_CFG 0x01000141, the
+       tick at the sync leaves j at 1 and n at 0, and the loop settles again.
+   * - cap_regs
+     - CAP_STATE read at B+12 and B+16, or B+15 and B+19 (the last cycle of
+       the old value and the first of the new), and POWER_BOX read 4 and 0,
+       or 1 cycle before and 3 after S0+400(k+1)+72 of a block end, on 12
+       ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
+       POWER_BOX or CAP_CFG in the first cycle after reset.
+
+reg_reset checks the reset values 0x01000141 of CAP_CFG, 0 of POWER_BOX and
+0x00F of CAP_STATE.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
@@ -634,7 +712,14 @@ these was not reached:
 The estimator reference (``est_ref.cpp``) computes each window in the order
 of the specification, with the same clamps and rounding, and the testbench
 compares all five results bit for bit in the cycle they are due and checks
-that they hold otherwise. A double-precision version bounds the fixed-point
+that they hold otherwise. It also keeps the 100 us boxcar: block sums of the
+windows since reset, blocks ending with every window k for which k mod 10 = 8,
+BX over the ten latest and P100B = min(floor(BX x 5243 / 2^19), 2^20 - 1).
+The testbench compares ``o_p100b`` bit for bit in cycle S0+400(k+1)+72 of
+every block end, checks that it holds in every other cycle, is 0 in and
+after reset, and that a result cut by reset never shows. Every run reports
+the P100B results checked, the blocks, the clamped blocks and the results
+cut by reset. A double-precision version bounds the fixed-point
 one, within 0.5% for values above 200 times the truncation bound printed in
 the log and within that bound below. The random tests end with a report from
 the fixed-point reference and fail unless a D of 2^32 or more, an event sum
@@ -670,6 +755,14 @@ stays below 3.1 million and A below 48,000.
        input would change P10, P100 and P1ms. The testbench checks in the
        fixed-point reference that every one of these 45 updates is at a
        carry.
+   * - est_boxcar
+     - Windows that start in the first cycle after reset, 125 of them at the
+       largest P1us, so that P100B reaches its clamp (the first block holds
+       9 windows, so the eleventh block end is the first with 100 windows).
+       Then ten runs from reset, each cut by a reset 64, 68, 70, 71, 72 or
+       73 cycles after the start that ends a block (the first, second and
+       third after reset), in mid-block or in the first window, and one
+       after 110 windows.
 
 The unit ports are not in the specification. The testbenches take
 ``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as

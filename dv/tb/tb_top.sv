@@ -22,6 +22,8 @@ module tb_top;
   localparam logic [11:0] ALB_POWER_1MS = 12'h038;
   localparam logic [11:0] ALB_UTIL = 12'h03C;
   localparam logic [11:0] ALB_TEL_DROPS = 12'h040;
+  localparam logic [11:0] ALB_POWER_BOX = 12'h058;
+  localparam logic [11:0] ALB_CAP_STATE = 12'h05C;
   localparam logic [11:0] ALB_POLICY_CFG = 12'h080;
   localparam logic [11:0] ALB_QOS_FLOOR = 12'h084;
   localparam logic [11:0] ALB_CAP_CFG = 12'h088;
@@ -1840,13 +1842,14 @@ module tb_top;
       'h004: return 32'h00010200;
       'h008: return 32'(instance_id);
       'h00C, 'h010, 'h014, 'h01C, 'h02C, 'h030, 'h034, 'h038, 'h03C, 'h040: return 0;
-      'h048, 'h04C, 'h050: return 0;
+      'h048, 'h04C, 'h050, 'h058: return 0;
       'h054: return 32'h0050_0050;
+      'h05C: return 32'h00F;
       'h020, 'h024: return 4;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
-      'h088: return 32'h41;
+      'h088: return 32'h01000141;
       'h08C: return 32'h00600200;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
@@ -2643,6 +2646,16 @@ module tb_top;
       "hint_sat": test_hint_sat();
       "hint_random": test_hint_random();
       "patch_arm_locked": test_patch_arm_locked();
+      // Cap ceiling pattern
+      "cap_pattern": test_cap_pattern();
+      "cap_mod_off": test_cap_mod_off();
+      "cap_en_toggle": test_cap_en_toggle();
+      "cap_resync_pattern": test_cap_resync_pattern();
+      "cap_budget_j9": test_cap_budget_j9();
+      "cap_base_change": test_cap_base_change();
+      "cap_cfg_commit": test_cap_cfg_commit();
+      "cap_reset_pattern": test_cap_reset_pattern();
+      "cap_regs": test_cap_regs();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -2670,5 +2683,6 @@ module tb_top;
   `include "tb_hint.svh"
   `include "tb_hint_tests.svh"
   `include "tb_patch_lock.svh"
+  `include "tb_cap_tests.svh"
 
 endmodule
