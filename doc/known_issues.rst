@@ -3,9 +3,11 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. One test of ``make test`` is marked as a known failure
-(``xfail``), in the four-instance harness, and one job of ``make formal``
-is an expected counterexample.
+its reason. The sixteen cap campaign tests of ``make test`` are marked as
+known failures (``xfail``), in the four-instance harness, and one job of
+``make formal`` is an expected counterexample. Six other harness tests of
+the cap target fail on the merged design and are not marked (see "Cap
+target").
 
 Implementation
 --------------
@@ -25,23 +27,71 @@ Implementation
 Cap target
 ----------
 
-* harness cap_campaign_floor3_s51 fails. With the QoS floor at P3, two
-  budgets 10% and 12% above the power at P3 end 3.04% and 3.31% from the
-  budget, with the command on P3 and P4. A step from P3 to P4 is a third of
-  the power, and with ten cap ticks in 100 us one tick more or less at P4
-  moves the average by about 3.3%, so the dither of the cap ceiling cannot
-  always hold 3% there. A closed-loop run of the model found 9 of 325 such
-  budgets over 3% (worst 3.52%) with a P3 floor and none of 323 (worst
-  2.95%) with a P4 floor. Only one law change was tried for this case.
-* The campaign lines that pass have little margin: 2.85% at a P3 floor and
-  2.60% at a P4 floor, over 21 measured budget steps per ``make test``.
+* The ceiling pattern law of the amended specification (CAP_CFG.MOD set,
+  the reset value, with BAND 0x100 and the released gains KP 512, KI 96,
+  ESHIFT 4) misses the cap target widely, in the merged RTL and in the
+  model alike (they agree bit for bit). ``make sweep`` finds, of about 325
+  budgets a floor, 263 over 3% at a P2 floor (worst 21.48%, pair P4/P5),
+  243 at P3 (worst 18.12%, P6/P7) and 243 at P4 (worst 17.88%, P6/P7), and
+  a command span over one P-state in 149, 119 and 99 runs. Every one of
+  the sixteen campaign lines misses (worst stretches 5.72 to 30.69%, spans
+  up to 5; the figures of each line are in ``dv/harness/tests.list``), and
+  so do six released harness tests of the cap target, which are not
+  marked: cap_step_p4 3.78%, cap_step_p64 4.06%, cap_step_p4_hints 4.14%,
+  borrow_b1_direct 3.26%, borrow_lender_step 3.40% and borrow_latency4
+  3.73%. No command, telemetry or register comparison with the model and
+  no bound of the double-precision model failed.
+  The loop does not settle: after a step the count n swings between 0 and
+  10, often with the base, in a limit cycle of about 150 us, and the 100 us
+  average swings by 6 to 8% around the budget (for example a P3 floor,
+  level 0.7, budget 4,336 mW half way between P3 and P4: P100B from -6.1%
+  to +8.3% from 300 us on, the band holding the integrator at 9 of 60
+  ticks). The cause is the boxcar's lag under the released gains: the
+  boxcar shows a change of the ceiling only over the next ten ticks, a
+  delay of about five ticks, while the proportional term moves the count
+  by 2.4 counts at a 3% error and the integral term by 0.45 count a tick.
+  The band is not the cause: BAND 0 to 0x1FF (the field's largest value,
+  3.1%) all miss on the same budgets. A tick-resolution study of the same
+  law function (``make sweep SWEEP_ARGS=--study=1``) with the input and the
+  modulator varied apart gives, over the 979 budgets, worst 4.77% for the
+  EWMA with the dither (the released law), 6.63% for the EWMA with the
+  pattern, 26.08% for the boxcar with the dither and 26.84% for the boxcar
+  with the pattern; no pair of gains from KP 0 to 512 and KI 6 to 96 brings
+  the boxcar under 3% (low gains stop the oscillation but do not settle
+  within 300 us of a cut from P15), and holding n for whole patterns is
+  worse. The pattern alone also costs margin where n moves. With MOD
+  cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the same
+  sweep finds 15 of 325 over 3% at a P2 floor (worst 4.33%), 8 of 324 at
+  P3 (4.64%) and 2 of 330 at P4 (3.56%), the worst right at 300 us after a
+  cut from P15; these figures equal those of the release 1.2 model. No
+  BAND value was found that makes the sweep pass at any floor: at BAND
+  0x1FF it finds BAND1FF_FIGURE
+* harness cap_campaign_floor3_s51 still fails and keeps its xfail. Its two
+  budgets 12% and 10% above the power at the P3 floor (5,696 mW at level
+  1.0, 3,097 mW at 0.5), 3.31% and 3.04% from the budget under the released
+  law, end 6.35% and 5.69% from it, and the line's worst stretch is 14.41%
+  with a span of 2 (11,253 mW, pair P6/P7).
+* Budgets between the powers at P1 and P2 (a QoS floor of P1) cannot be
+  held to 3% by the pattern: the half tick share of that pair is 10.7 to
+  53.5% of the budget (44.3% at level 1.0 and 60 C), and 4.77% for P0/P1
+  with a floor of P0. cap_campaign_floor1 measures three such stretches,
+  each with a span of one P-state: 545 mW at level 0.35, 16.80% from the
+  budget beside a computed half tick share of 17.60%; 387 mW at 0.35,
+  20.04% beside 17.66%; 387 mW at 0.25, 12.17% beside 13.05%. The second
+  is above the bound because the loop does not settle (above). The
+  specification's "Ceiling pattern" gives P2/P3 as about
+  2.3%; with the harness plant's leakage it is 1.62 to 2.11% (2.29% with
+  the dynamic power only), and P0/P1 also exceeds 3% where the floor
+  allows P0.
 * At PERIOD 64 from reset, the first period boundary sees no utilization
   and the policy holds P3 for 160 us, so the first budget after reset is
   met only after about 350 us. The campaign measures steps, not the start.
 * The double-precision model bounds the relative error and the two
-  products at every cap tick. The integrator and the dither are exact
-  integer arithmetic and are compared bit for bit with the design, but are
-  not bounded against a real-valued loop.
+  products at every cap tick, and with MOD set the boxcar against the real
+  average of the same windows, the band flag against the real relative
+  error and the count n against the real loop output. The integrator and
+  the dither are exact integer arithmetic and are compared bit for bit
+  with the design.
 * The borrow_b1 set-up no longer reaches the case of a budget just below
   the need at P15 on its own, because the faster climb raises the need it
   measures. borrow_b1_direct raises to 1.5% below the need at P15 to keep

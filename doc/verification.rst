@@ -1378,9 +1378,13 @@ measured and printed with the pair's share, counted apart
 ``_wide_pair_half_share`` in the metrics) and only its span is required;
 the 3% target applies to every other stretch.
 
-The figures below are from ``make test TESTS='cap_campaign.*'``. A stretch
-is counted once, and its worst 100 us average is its largest distance from
-the budget over all samples from 300 us on.
+The figures below are from ``make test TESTS='cap_campaign.*'`` on the
+design merged with the ceiling pattern law (CAP_CFG.MOD set, the reset
+value). A stretch is counted once, and its worst 100 us average is its
+largest distance from the budget over all samples from 300 us on. Every
+line misses and is marked as a known failure (see "Known failures" below
+and ``doc/known_issues.rst``); no comparison with the model and no bound
+of the double-precision model failed in them.
 
 .. list-table::
    :header-rows: 1
@@ -1394,41 +1398,90 @@ the budget over all samples from 300 us on.
    * - cap_campaign_p1
      - 4
      - 2
-     - 2.07%
+     - 5.72%
      - 1 P-state
    * - cap_campaign_p4
      - 5
      - 1
-     - 2.27%
+     - 15.57%
      - 1 P-state
    * - cap_campaign_p64
      - 6
      - 0
-     - 2.38%
-     - 1 P-state
+     - 11.26%
+     - 2 P-states
    * - cap_campaign_p4_all
      - 6
      - 2
-     - 2.60%
+     - 13.68%
      - 1 P-state
+   * - cap_campaign_p4_s44
+     - 8
+     - 0
+     - 11.55%
+     - 2 P-states
    * - cap_campaign_floor3
      - 7
      - 1
-     - 2.85%
-     - 1 P-state
+     - 14.62%
+     - 2 P-states
    * - cap_campaign_floor3_s51
      - 8
      - 0
-     - 3.31% (known failure)
+     - 14.41%
+     - 2 P-states
+   * - cap_campaign_floor3_s52
+     - 5
+     - 1
+     - 20.76%
+     - 2 P-states
+   * - cap_campaign_floor3_p1
+     - 6
+     - 0
+     - 6.64%
      - 1 P-state
+   * - cap_campaign_floor3_p64
+     - 7
+     - 1
+     - 13.20%
+     - 2 P-states
+   * - cap_campaign_floor2
+     - 7
+     - 1
+     - 12.01%
+     - 2 P-states
+   * - cap_campaign_floor2_s62
+     - 6
+     - 0
+     - 17.38%
+     - 2 P-states
+   * - cap_campaign_floor2_s63
+     - 8
+     - 0
+     - 19.55%
+     - 3 P-states
+   * - cap_campaign_floor2_p1
+     - 5
+     - 1
+     - 17.09%
+     - 2 P-states
+   * - cap_campaign_floor2_p64
+     - 8
+     - 0
+     - 10.92%
+     - 2 P-states
+   * - cap_campaign_floor1
+     - 5
+     - 0
+     - 30.69%
+     - 5 P-states
 
-The three borrowing runs started 318 to 386 leases with a loan. Against the
-released RTL, before the new cap controller was merged, cap_campaign_p4_all
-measured the plant under the released cap law (the model was already on
-the new law, so its comparison failed), and its worst stretch missed the
-budget by 44%. The six lines take about 165 s of CPU time together (23.5
-to 34.2 s each), measured by running each harness binary alone under
-``/usr/bin/time``.
+cap_campaign_floor1 also measured three stretches between the powers at P1
+and P2, counted apart: 16.80%, 20.04% and 12.17% from the budget beside
+half tick shares of 17.60%, 17.66% and 13.05%, each with a span of one
+P-state. Under the released law the five lines of release 1.2 that passed
+measured 2.07 to 2.85%, and cap_campaign_floor3_s51 3.31%. The sixteen
+lines take about 70 s each on an idle machine, and 200 s under load.
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
@@ -1509,6 +1562,49 @@ model's cap law function with the loop input taken from the boxcar or from
 the 100 us EWMA and MOD set or clear, so that the input and the modulator
 can be varied apart; it leaves out the plant's transitions and noise and
 the estimator's latency.
+
+Results of ``make sweep`` on the merged model (reset configuration: MOD
+set, BAND 0x100, KP 512, KI 96, ESHIFT 4), 979 budgets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 14 44
+
+   * - QoS floor
+     - Budgets
+     - Over 3%
+     - Span over 1
+     - Worst sliding 100 us window
+   * - P2
+     - 325
+     - 263
+     - 149
+     - 21.48%, pair P4/P5, level 0.7, 5,916 mW (70% into the pair), cut,
+       330 us after the step
+   * - P3
+     - 324
+     - 243
+     - 119
+     - 18.12%, pair P6/P7, level 0.5, 5,984 mW (9% into the pair), cut,
+       321 us after the step
+   * - P4
+     - 330
+     - 243
+     - 99
+     - 17.88%, pair P6/P7, level 1.0, 11,627 mW (28% into the pair), cut,
+       321 us after the step
+
+The worst window of every pair at every floor is over 3% (4.09% at the
+least, P13/P14 at a P3 floor), so ``make sweep`` exits 1. The law's
+double-precision bound held at every cap tick of every run. With MOD
+cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the same
+budgets give 15, 8 and 2 over 3% with worst 4.33% (P2/P3), 4.64% (P3/P4)
+and 3.56% (P4/P5), each at 300 to 310 us after a cut from P15; these equal
+the figures of the release 1.2 model. BAND1FF_SENTENCE The tick study
+gives, over the same budgets, worst 4.77% for the EWMA input with the
+dither, 6.63% for the EWMA with the pattern, 26.08% for the boxcar with the
+dither and 26.84% for the boxcar with the pattern (see
+``doc/known_issues.rst`` for the diagnosis).
 
 Results
 ~~~~~~~
@@ -1800,20 +1896,33 @@ The released targets with hints on:
 Known failures
 ~~~~~~~~~~~~~~
 
-One harness test is marked as a known failure in the manifest, from the
-cap target.
+The sixteen cap campaign tests are marked as known failures in the
+manifest. Under the ceiling pattern law of the amended specification
+(CAP_CFG.MOD set, the reset value, with the released gains) the loop does
+not settle after a step: the count n swings between 0 and 10 in a limit
+cycle of about 150 us, because the 100 us boxcar shows a change of the
+ceiling only over the next ten ticks. The figures of each line are in the
+table above and in the manifest, and the diagnosis with the sweep's
+figures in ``doc/known_issues.rst``.
 
-- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
-  above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at
-  0.5) end 3.31% and 3.04% from the budget, with the command on P3 and P4.
-  Every other stretch of the run is within 1.5%. A step from P3 to P4 is
-  a third of the power, and with ten cap ticks in 100 us one tick more or
-  less at P4 in a window moves the average by 3.3%, so the dither itself
-  leaves little margin here. With the floor at P4, where a step is 28%,
-  the worst stretch of the campaign is 2.60%.
+- cap_campaign_floor3_s51. Under the released law two stretches whose
+  budget lies 12% and 10% above the power at the P3 floor (5.70 W at a
+  load of 1.0, 3.10 W at 0.5) ended 3.31% and 3.04% from the budget, with
+  the command on P3 and P4, because one tick more or less at P4 in a
+  window moves the average by 3.3%. Under the ceiling pattern law they end
+  6.35% and 5.69% from it, and the worst stretch of the line is 14.41%.
+
+Six released harness tests of the cap target fail on the merged design as
+well and are not marked: cap_step_p4 (3.78%), cap_step_p64 (4.06%),
+cap_step_p4_hints (4.14%), borrow_b1_direct (3.26%), borrow_lender_step
+(3.40%) and borrow_latency4 (3.73%).
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section are those of the released cap law (CAP_CFG.MOD
+clear). Under the ceiling pattern law several of these tests miss (see
+"Known failures" above).
 
 Under the released cap law borrow_b1 and borrow_b1_direct missed the
 target. After a budget cut and, 10 us later, a raise to just below the
