@@ -590,7 +590,7 @@ module tb_est;
   int box_cut_pos[N_BOX_CUT] = '{71, 72, 64, 68, 73, 70, 200, 1, 100, 300};
 
   task automatic run_box();
-    int before;
+    int results_before;
     ptable  = default_pstate_table();
     settled = pstate_t'(N_PSTATE - 1);
     temp    = '0;
@@ -605,15 +605,16 @@ module tb_est;
     $display("tb_est: saturated boxcar, P100B %0d after %0d blocks", p100b, est_dpi_box_cover(0));
 
     draw_weights();
+    repeat (3) tick(1'b1, 1'b0, 1'b0, 1'b0);
     for (int c = 0; c < N_BOX_CUT; c++) begin
-      before = box_checks;
-      repeat ($urandom_range(4, 2)) tick(1'b1, 1'b0, 1'b0, 1'b0);
+      results_before = box_checks;
       repeat ((c % 2) ? 0 : $urandom_range(300)) tick(1'b0, 1'b0, 1'b0, 1'b0);
       run_windows(box_cut_windows[c], box_cut_pos[c]);
-      $display("tb_est: reset %0d cycles after window start %0d, %0d P100B results before it", 
-               box_cut_pos[c], box_cut_windows[c], box_checks - before);
+      // +reset1: resets of one cycle, which clear a non-zero P100B
+      repeat ($test$plusargs("reset1") ? 1 : $urandom_range(4, 2)) tick(1'b1, 1'b0, 1'b0, 1'b0);
+      $display("tb_est: reset %0d cycles after window start %0d, %0d P100B results before it",
+               box_cut_pos[c], box_cut_windows[c], box_checks - results_before);
     end
-    repeat (3) tick(1'b1, 1'b0, 1'b0, 1'b0);
   endtask
 
   // STIMULUS COVERAGE
