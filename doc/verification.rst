@@ -683,6 +683,37 @@ tests check, besides the model:
 reg_reset checks the reset values 0x01000141 of CAP_CFG, 0 of POWER_BOX and
 0x00F of CAP_STATE.
 
+The model's released path was checked before the RTL of the pattern
+existed: with its CAP_CFG reset value set to MOD clear (0x41) for that run
+only, e2e, e2e_s2, cap_floor, b16_2000, resync, reset_midtraffic,
+dr2_budget_edge, est_commit, limits_rare and work_pend passed against the
+release-1.2 RTL under both simulators.
+
+The reset gains (KP 0x200, KI 0x60, ESHIFT 4) do not settle on one count at
+every budget. Inside the band the integrator holds, but the proportional
+term still moves c by up to KP x BAND / 2^ESHIFT = 8192 (0.125 P-state, 1.25
+counts), and the boxcar of one count gives the other count. Where the held
+integrator puts c near a rounding edge of n the loop alternates between
+neighbouring counts, the boxcar then mixes the two patterns, and the count
+can wander over several values. cap_pattern therefore settles with KP 0 and
+only reports the reset gains; the model, which follows the specification,
+does the same as the RTL. A KP of 0x40 settled at about nine budgets in ten
+in a closed loop of the model alone.
+
+Known failures of the cap tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The assertion ``a_result_at_72`` of ``alb_est_box`` (the RTL) fails when
+``i_rst_n`` is low for exactly one cycle while P100B is not 0. P100B itself
+is right: it reads 0 from the first cycle after reset in the model, at the
+port and through POWER_BOX, as the specification requires. The assertion
+counts the clear at reset as a change outside a block end. A reset of two
+cycles or more passes. The manifest lines that meet it are marked xfail
+with a comment: est_boxcar_reset1 and cap_reset_pattern_1c, which reproduce
+it on purpose, and the released runs whose random resets of one cycle meet
+a non-zero P100B (listed in ``dv/tb/tests.list``). In every one of these the
+model compare passed, and the assertion was the only error.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
@@ -908,6 +939,13 @@ Decisions where the specification is open
 - A PERIOD write is judged on bits 6:0 after byte strobes. Upper bits are
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
+- With CAP_CFG.MOD set, a tick that moves the base out of the base band
+  takes f = c[7:0], the fraction that the released rule puts into s when
+  the dither restarts, so the count after a change of base need not be 0.
+- CAP_STATE[12] is set at a tick stepped with MOD set when -BAND <= r <=
+  BAND, whether or not a saturation, limit or floor hold applied as well. A
+  tick stepped with MOD clear clears it, and with EN clear it holds with
+  the rest of the cap state.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
   not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
   compared.
