@@ -668,11 +668,12 @@ tests check, besides the model:
        0x1FF (the band holds at that tick), BAND 0, MOD cleared (j and n do
        not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, the reset
        value, ESHIFT 5 with BAND 0x10 and a KP of 0.
-   * - cap_reset_pattern
-     - Four resets of one to four cycles in mid-pattern, each with a read of
-       CAP_STATE or POWER_BOX whose setup phase is the first cycle after
-       reset. CAP_STATE reads 0x00F, POWER_BOX 0 and CAP_CFG 0x01000141, the
-       tick at the sync leaves j at 1 and n at 0, and the loop settles again.
+   * - cap_reset_pattern, _1c
+     - Four resets of two to four cycles (_1c: of one cycle) in
+       mid-pattern, each with a read of CAP_STATE or POWER_BOX whose setup
+       phase is the first cycle after reset. CAP_STATE reads 0x00F,
+       POWER_BOX 0 and CAP_CFG 0x01000141, the tick at the sync leaves j at
+       1, and the loop settles again.
    * - cap_regs
      - CAP_STATE read at B+12 and B+16, or B+15 and B+19 (the last cycle of
        the old value and the first of the new), and POWER_BOX read 4 and 0,
@@ -682,6 +683,39 @@ tests check, besides the model:
 
 reg_reset checks the reset values 0x01000141 of CAP_CFG, 0 of POWER_BOX and
 0x00F of CAP_STATE.
+
+The model's released path was checked before the RTL of the pattern
+existed: with its CAP_CFG reset value set to MOD clear (0x41) for that run
+only, e2e, e2e_s2, cap_floor, b16_2000, resync, reset_midtraffic,
+dr2_budget_edge, est_commit, limits_rare and work_pend passed against the
+release-1.2 RTL under both simulators.
+
+The reset gains (KP 0x200, KI 0x60, ESHIFT 4) do not settle on one count at
+every budget. Inside the band the integrator holds, but the proportional
+term still moves c by up to KP x BAND / 2^ESHIFT = 8192 (0.125 P-state, 1.25
+counts), and the boxcar of one count gives the other count. Where the held
+integrator puts c near a rounding edge of n the loop alternates between
+neighbouring counts, the boxcar then mixes the two patterns, and the count
+can wander over several values. cap_pattern therefore settles with KP 0 and
+only reports the reset gains; the model, which follows the specification,
+does the same as the RTL. A KP of 0x40 settled at about nine budgets in ten
+in a closed loop of the model alone.
+
+Finding of the cap tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the first merge of the RTL, the assertion ``a_result_at_72`` of
+``alb_est_box`` failed whenever ``i_rst_n`` was low for exactly one cycle
+while P100B was not 0, in both simulators. P100B itself was right: it read 0
+from the first cycle after reset in the model, at the port and through
+POWER_BOX, as the specification requires, and the model compare passed. The
+assertion counted the clear at reset as a change outside a block end.
+Resets of two cycles or more passed. It was met by est_boxcar_reset1 and
+cap_reset_pattern_1c, which make such resets on purpose, and by the released
+runs reset_midtraffic, reset_midtraffic_s3, reset_busy, hint_random and
+hint_random_s3, whose random resets of one cycle met a non-zero P100B. The
+assertion was corrected on the RTL branch, and all seven runs pass; the two
+one-cycle runs stay in the manifests.
 
 Estimator and droop responder testbenches
 -----------------------------------------
@@ -755,14 +789,15 @@ stays below 3.1 million and A below 48,000.
        input would change P10, P100 and P1ms. The testbench checks in the
        fixed-point reference that every one of these 45 updates is at a
        carry.
-   * - est_boxcar
+   * - est_boxcar, est_boxcar_reset1
      - Windows that start in the first cycle after reset, 125 of them at the
        largest P1us, so that P100B reaches its clamp (the first block holds
        9 windows, so the eleventh block end is the first with 100 windows).
        Then ten runs from reset, each cut by a reset 64, 68, 70, 71, 72 or
        73 cycles after the start that ends a block (the first, second and
        third after reset), in mid-block or in the first window, and one
-       after 110 windows.
+       after 110 windows. The resets last two to four cycles, and one cycle
+       in est_boxcar_reset1.
 
 The unit ports are not in the specification. The testbenches take
 ``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as
@@ -908,6 +943,13 @@ Decisions where the specification is open
 - A PERIOD write is judged on bits 6:0 after byte strobes. Upper bits are
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
+- With CAP_CFG.MOD set, a tick that moves the base out of the base band
+  takes f = c[7:0], the fraction that the released rule puts into s when
+  the dither restarts, so the count after a change of base need not be 0.
+- CAP_STATE[12] is set at a tick stepped with MOD set when -BAND <= r <=
+  BAND, whether or not a saturation, limit or floor hold applied as well. A
+  tick stepped with MOD clear clears it, and with EN clear it holds with
+  the rest of the cap state.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
   not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
   compared.
