@@ -41,31 +41,38 @@ Cap target
   borrow_b1_direct 3.26%, borrow_lender_step 3.40% and borrow_latency4
   3.73%. No command, telemetry or register comparison with the model and
   no bound of the double-precision model failed.
-  The loop does not settle: after a step the count n swings between 0 and
-  10, often with the base, in a limit cycle of about 150 us, and the 100 us
-  average swings by 6 to 8% around the budget (for example a P3 floor,
-  level 0.7, budget 4,336 mW half way between P3 and P4: P100B from -6.1%
-  to +8.3% from 300 us on, the band holding the integrator at 9 of 60
-  ticks). The cause is the boxcar's lag under the released gains: the
-  boxcar shows a change of the ceiling only over the next ten ticks, a
-  delay of about five ticks, while the proportional term moves the count
-  by 2.4 counts at a 3% error and the integral term by 0.45 count a tick.
-  The band is not the cause: BAND 0 to 0x1FF (the field's largest value,
-  3.1%) all miss on the same budgets. A tick-resolution study of the same
-  law function (``make sweep SWEEP_ARGS=--study=1``) with the input and the
-  modulator varied apart gives, over the 979 budgets, worst 4.77% for the
-  EWMA with the dither (the released law), 6.63% for the EWMA with the
+* Diagnosis: the loop does not settle. After a step the count n swings
+  between 0 and 10, often with the base, in a limit cycle of about 150 us,
+  and the 100 us average swings by 6 to 8% around the budget (for example a
+  P3 floor, level 0.7, budget 4,336 mW half way between P3 and P4: P100B
+  from -6.1% to +8.3% of the budget from 300 us on, the band holding the
+  integrator at 9 of 60 ticks). The cause is the boxcar's lag under the
+  released gains: the boxcar shows a change of the ceiling only over the
+  next ten ticks, a delay of about five ticks, while the proportional term
+  moves the count by 2.4 counts at a 3% error and the integral term by
+  0.45 count a tick. A tick-resolution study of the model's own law
+  function (``make sweep SWEEP_ARGS=--study=1``), with the loop input and
+  the modulator varied apart, gives over the 979 budgets worst 4.77% for
+  the EWMA with the dither (the released law), 6.63% for the EWMA with the
   pattern, 26.08% for the boxcar with the dither and 26.84% for the boxcar
-  with the pattern; no pair of gains from KP 0 to 512 and KI 6 to 96 brings
-  the boxcar under 3% (low gains stop the oscillation but do not settle
-  within 300 us of a cut from P15), and holding n for whole patterns is
-  worse. The pattern alone also costs margin where n moves. With MOD
-  cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the same
-  sweep finds 15 of 325 over 3% at a P2 floor (worst 4.33%), 8 of 324 at
-  P3 (4.64%) and 2 of 330 at P4 (3.56%), the worst right at 300 us after a
-  cut from P15; these figures equal those of the release 1.2 model. No
-  BAND value was found that makes the sweep pass at any floor: at BAND
-  0x1FF it finds BAND1FF_FIGURE
+  with the pattern. No pair of gains from KP 0 to 512 and KI 6 to 96 brings
+  the boxcar under 3% there: low gains damp the oscillation but do not
+  settle within 300 us of a cut from P15. Holding n for whole patterns is
+  worse still. The pattern alone costs some margin too, where n moves from
+  tick to tick.
+* The band is not the cause, and no BAND value makes the sweep pass at any
+  floor. On the nine budgets of pair P3/P4 at a P3 floor BAND 0, 0x80,
+  0x100, 0x180 and 0x1FF (the field's largest value, 3.1%) all miss (worst
+  16.1 to 16.4%), and the whole sweep at BAND 0x1FF finds 265, 242 and 233
+  budgets over 3% at P2, P3 and P4 (worst 21.48%, 19.40% and 17.59%). With
+  MOD cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the
+  same sweep finds 15 of 325 over 3% at a P2 floor (worst 4.33%), 8 of 324
+  at P3 (4.64%) and 2 of 330 at P4 (3.56%), the worst right at 300 us after
+  a cut from P15. These equal the figures of the release 1.2 model. Its
+  worst figures are above those of the release 1.2 study (3.52% at P3,
+  2.95% at P4) because every run here is measured from exactly 300 us
+  after a cut from 0.985 times the power at P15 or a raise from near the
+  floor.
 * harness cap_campaign_floor3_s51 still fails and keeps its xfail. Its two
   budgets 12% and 10% above the power at the P3 floor (5,696 mW at level
   1.0, 3,097 mW at 0.5), 3.31% and 3.04% from the budget under the released
@@ -79,10 +86,9 @@ Cap target
   budget beside a computed half tick share of 17.60%; 387 mW at 0.35,
   20.04% beside 17.66%; 387 mW at 0.25, 12.17% beside 13.05%. The second
   is above the bound because the loop does not settle (above). The
-  specification's "Ceiling pattern" gives P2/P3 as about
-  2.3%; with the harness plant's leakage it is 1.62 to 2.11% (2.29% with
-  the dynamic power only), and P0/P1 also exceeds 3% where the floor
-  allows P0.
+  specification's "Ceiling pattern" gives P2/P3 as about 2.3%; with the
+  harness plant's leakage it is 1.62 to 2.11% (2.29% with the dynamic power
+  only), and P0/P1 also exceeds 3% where the floor allows P0.
 * At PERIOD 64 from reset, the first period boundary sees no utilization
   and the policy holds P3 for 160 us, so the first budget after reset is
   met only after about 350 us. The campaign measures steps, not the start.

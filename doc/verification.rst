@@ -1571,9 +1571,10 @@ tick of its closed-loop runs.
 Closed-loop cap sweep
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make sweep`` (outside CI, about 5 minutes on three jobs; ``SWEEP_JOBS``
-sets the jobs) builds ``dv/harness/sweep.cpp`` and runs the C++ model of
-one instance, in place of the design, in a closed loop with the harness
+``make sweep`` (outside CI, about 5 minutes on three idle cores and three
+times that on a loaded machine; ``SWEEP_JOBS`` sets the jobs, 3 by
+default) builds ``dv/harness/sweep.cpp`` and runs the C++ model of one
+instance, in place of the design, in a closed loop with the harness
 plant models: regulator, FLL, thermal network and sensor, activity
 generator and margin monitors, borrowing off. The model's outputs and its
 predicted sequencer ports drive the plants, and the plants' answers are its
@@ -1642,7 +1643,9 @@ double-precision bound held at every cap tick of every run. With MOD
 cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the same
 budgets give 15, 8 and 2 over 3% with worst 4.33% (P2/P3), 4.64% (P3/P4)
 and 3.56% (P4/P5), each at 300 to 310 us after a cut from P15; these equal
-the figures of the release 1.2 model. BAND1FF_SENTENCE The tick study
+the figures of the release 1.2 model. At BAND 0x1FF, the field's largest
+value, it gives 265, 242 and 233 over 3% with worst 21.48%, 19.40% and
+17.59%. The tick study
 gives, over the same budgets, worst 4.77% for the EWMA input with the
 dither, 6.63% for the EWMA with the pattern, 26.08% for the boxcar with the
 dither and 26.84% for the boxcar with the pattern (see
