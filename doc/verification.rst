@@ -1562,10 +1562,10 @@ from its own estimator model (``dv/harness/estimator.cpp``) and
 
 A tick outside a bound fails the test through the same ``require`` as the
 released bound. Each test prints the ticks checked, the misses and the
-largest share of each tolerance used. In the campaign runs on the merged
-design no tick was outside a bound; the boxcar used at most 84% of its
-tolerance (largest relative error 0.10%) and the count at most 93% of its
-slack. ``make sweep`` applies the same band and count bound at every cap
+largest share of each tolerance used. In the harness runs on the merged
+design (every harness test) no tick was outside a bound; the boxcar used at
+most 92% of its tolerance (largest relative error 0.19%) and the count at
+most 97% of its slack (model_random, which also writes CAP_CFG). ``make sweep`` applies the same band and count bound at every cap
 tick of its closed-loop runs.
 
 Closed-loop cap sweep
