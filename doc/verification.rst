@@ -605,6 +605,118 @@ involve hints, from the sequencer windows of the model of that time. With
 the exact sequencer and event-log model every tb_top test passes under
 both simulators in ``make test``.
 
+Cap ceiling pattern tests in tb_top
+----------------------------------
+
+The cap tests (``dv/tb/tb_cap_tests.svh``) cover the ceiling pattern of
+CAP_CFG.MOD (interface specification, "Ceiling pattern" and "Where requests
+meet"). Every cycle is compared with the model as in the other tests, and the
+model now closes the loop on P100B with MOD set, holds the integrator in the
+dead band and places the count n by the pattern position j. The plant is
+deterministic: 64 events a cycle and a constant temperature, so that the
+power of a window depends on the settled P-state alone (about 2832, 3117,
+3417, 3734 and 4067 mW at P2 to P6 with the reset table), and POLICY_MIN 15,
+so that the ceiling sets the command at every tick. Budgets are drawn
+between the powers of two P-states at 20 to 80% of the step. CAP_STATE,
+LIVE and POWER_BOX are read at B+24 of every tick, and CAP_STATE, POWER_BOX,
+CAP_CFG, CAP_GAIN, LIVE and POWER_100US at random in the background. The
+tests check, besides the model:
+
+- at every tick the LIVE ceiling is min(base + SPREAD[n][j - 1], 15), with
+  SPREAD written out from its formula, and j steps by one at every stepped
+  tick and by nothing else;
+- in a settled loop, over 30 ticks, the count, base and P100B are constant,
+  the ceiling read from LIVE and the cap_ceil field of the telemetry
+  records repeat every ten ticks, every ten consecutive ticks hold n upper
+  ticks, and the band holds the integrator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - cap_pattern, _s2, _s3
+     - A budget between P2 and P3, P3 and P4 or P4 and P5 with KP 0: the
+       loop must settle on one count within 120 ticks, and then the checks
+       of a settled loop hold for 30 ticks. Then the reset gains at the same
+       budget for 60 ticks, whose count moves are printed (see below).
+   * - cap_mod_off
+     - MOD cleared at a commit in a settled pattern: 40 ticks of the
+       released law with n and j held and the band flag clear, then with the
+       reset gains, then MOD set again: the first tick steps on from the
+       held position.
+   * - cap_en_toggle
+     - EN cleared at a commit three times in mid-pattern, for 5, 9 and 13
+       ticks: the ceiling reads 15 and n, j, the base and the integrator
+       hold; the tick that sets EN again steps from the held position.
+   * - cap_resync_pattern
+     - Restarting syncs at B+1, B+2, B+8, B+14 and B+15 of a cap tick
+       (the tick is abandoned and the tick at the sync steps once from the
+       position before B) and at B+16, B+500 and B+3999 (two steps).
+   * - cap_budget_j9
+     - Four budget commits at the tick with j = 9, to just above the lower
+       and just below the upper power of the pair: the tick sets the last
+       position and the next starts at j = 0. Then a budget back between the
+       pair must settle.
+   * - cap_base_change, _s2
+     - Budget steps to another pair and load steps of +32 and -16 events a
+       cycle with the reset gains, in mid-pattern: until the base moves and
+       at the tick that moves it, j steps by one from where it was.
+   * - cap_cfg_commit
+     - Six commits at a cap tick of CAP_CFG and CAP_GAIN together: BAND
+       0x1FF (the band holds at that tick), BAND 0, MOD cleared (j and n do
+       not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, the reset
+       value, ESHIFT 5 with BAND 0x10 and a KP of 0.
+   * - cap_reset_pattern, _1c
+     - Four resets of two to four cycles (_1c: of one cycle) in
+       mid-pattern, each with a read of CAP_STATE or POWER_BOX whose setup
+       phase is the first cycle after reset. CAP_STATE reads 0x00F,
+       POWER_BOX 0 and CAP_CFG 0x01000141, the tick at the sync leaves j at
+       1, and the loop settles again.
+   * - cap_regs
+     - CAP_STATE read at B+12 and B+16, or B+15 and B+19 (the last cycle of
+       the old value and the first of the new), and POWER_BOX read 4 and 0,
+       or 1 cycle before and 3 after S0+400(k+1)+72 of a block end, on 12
+       ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
+       POWER_BOX or CAP_CFG in the first cycle after reset.
+
+reg_reset checks the reset values 0x01000141 of CAP_CFG, 0 of POWER_BOX and
+0x00F of CAP_STATE.
+
+The model's released path was checked before the RTL of the pattern
+existed: with its CAP_CFG reset value set to MOD clear (0x41) for that run
+only, e2e, e2e_s2, cap_floor, b16_2000, resync, reset_midtraffic,
+dr2_budget_edge, est_commit, limits_rare and work_pend passed against the
+release-1.2 RTL under both simulators.
+
+The reset gains (KP 0x200, KI 0x60, ESHIFT 4) do not settle on one count at
+every budget. Inside the band the integrator holds, but the proportional
+term still moves c by up to KP x BAND / 2^ESHIFT = 8192 (0.125 P-state, 1.25
+counts), and the boxcar of one count gives the other count. Where the held
+integrator puts c near a rounding edge of n the loop alternates between
+neighbouring counts, the boxcar then mixes the two patterns, and the count
+can wander over several values. cap_pattern therefore settles with KP 0 and
+only reports the reset gains; the model, which follows the specification,
+does the same as the RTL. A KP of 0x40 settled at about nine budgets in ten
+in a closed loop of the model alone.
+
+Finding of the cap tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the first merge of the RTL, the assertion ``a_result_at_72`` of
+``alb_est_box`` failed whenever ``i_rst_n`` was low for exactly one cycle
+while P100B was not 0, in both simulators. P100B itself was right: it read 0
+from the first cycle after reset in the model, at the port and through
+POWER_BOX, as the specification requires, and the model compare passed. The
+assertion counted the clear at reset as a change outside a block end.
+Resets of two cycles or more passed. It was met by est_boxcar_reset1 and
+cap_reset_pattern_1c, which make such resets on purpose, and by the released
+runs reset_midtraffic, reset_midtraffic_s3, reset_busy, hint_random and
+hint_random_s3, whose random resets of one cycle met a non-zero P100B. The
+assertion was corrected on the RTL branch, and all seven runs pass; the two
+one-cycle runs stay in the manifests.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
@@ -634,7 +746,14 @@ these was not reached:
 The estimator reference (``est_ref.cpp``) computes each window in the order
 of the specification, with the same clamps and rounding, and the testbench
 compares all five results bit for bit in the cycle they are due and checks
-that they hold otherwise. A double-precision version bounds the fixed-point
+that they hold otherwise. It also keeps the 100 us boxcar: block sums of the
+windows since reset, blocks ending with every window k for which k mod 10 = 8,
+BX over the ten latest and P100B = min(floor(BX x 5243 / 2^19), 2^20 - 1).
+The testbench compares ``o_p100b`` bit for bit in cycle S0+400(k+1)+72 of
+every block end, checks that it holds in every other cycle, is 0 in and
+after reset, and that a result cut by reset never shows. Every run reports
+the P100B results checked, the blocks, the clamped blocks and the results
+cut by reset. A double-precision version bounds the fixed-point
 one, within 0.5% for values above 200 times the truncation bound printed in
 the log and within that bound below. The random tests end with a report from
 the fixed-point reference and fail unless a D of 2^32 or more, an event sum
@@ -670,6 +789,15 @@ stays below 3.1 million and A below 48,000.
        input would change P10, P100 and P1ms. The testbench checks in the
        fixed-point reference that every one of these 45 updates is at a
        carry.
+   * - est_boxcar, est_boxcar_reset1
+     - Windows that start in the first cycle after reset, 125 of them at the
+       largest P1us, so that P100B reaches its clamp (the first block holds
+       9 windows, so the eleventh block end is the first with 100 windows).
+       Then ten runs from reset, each cut by a reset 64, 68, 70, 71, 72 or
+       73 cycles after the start that ends a block (the first, second and
+       third after reset), in mid-block or in the first window, and one
+       after 110 windows. The resets last two to four cycles, and one cycle
+       in est_boxcar_reset1.
 
 The unit ports are not in the specification. The testbenches take
 ``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as
@@ -815,6 +943,13 @@ Decisions where the specification is open
 - A PERIOD write is judged on bits 6:0 after byte strobes. Upper bits are
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
+- With CAP_CFG.MOD set, a tick that moves the base out of the base band
+  takes f = c[7:0], the fraction that the released rule puts into s when
+  the dither restarts, so the count after a change of base need not be 0.
+- CAP_STATE[12] is set at a tick stepped with MOD set when -BAND <= r <=
+  BAND, whether or not a saturation, limit or floor hold applied as well. A
+  tick stepped with MOD clear clears it, and with EN clear it holds with
+  the rest of the cap state.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
   not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
   compared.
@@ -1180,11 +1315,23 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
      - The cap step campaign (below) at PERIOD 1, 4 and 64. Instance 1
        borrows from an idle instance 0, and instances 2 and 3 run with
        borrowing off.
-   * - cap_campaign_p4_all
-     - The campaign at PERIOD 4 on all four instances, borrowing off.
-   * - cap_campaign_floor3, cap_campaign_floor3_s51
-     - The campaign at PERIOD 4 with the QoS floor at P3 instead of P4, on
-       two seeds. cap_campaign_floor3_s51 is a known failure (see below).
+   * - cap_campaign_p4_all, cap_campaign_p4_s44
+     - The campaign at PERIOD 4 on all four instances, borrowing off, on
+       two seeds.
+   * - cap_campaign_floor3, cap_campaign_floor3_s51,
+       cap_campaign_floor3_s52, cap_campaign_floor3_p1,
+       cap_campaign_floor3_p64
+     - The campaign with the QoS floor at P3 instead of P4: three seeds at
+       PERIOD 4 (s52 with borrowing), one at PERIOD 1 with borrowing and one
+       at PERIOD 64.
+   * - cap_campaign_floor2, cap_campaign_floor2_s62, cap_campaign_floor2_s63,
+       cap_campaign_floor2_p1, cap_campaign_floor2_p64
+     - The campaign with the QoS floor at P2: three seeds at PERIOD 4 (s62
+       with borrowing), one at PERIOD 1 with borrowing and one at PERIOD 64.
+   * - cap_campaign_floor1
+     - The campaign with the QoS floor at P1, at PERIOD 4, borrowing off. Its
+       budgets near the floor lie between the powers at P1 and P2, a pair
+       that the specification does not hold to 3% (see "Cap step campaign").
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -1192,8 +1339,10 @@ Cap step campaign
 The campaign checks the cap target after budget and load steps. Each
 stepping instance runs a busy cluster whose utilization edges (100 to 700)
 make the policy ask for a raise at every activity level, so that the cap
-sets the command, with a QoS floor at P4 (P3 in cap_campaign_floor3). Its
-plan is drawn from the test's seed:
+sets the command, with a QoS floor at P4, or P3, P2 or P1 with ``+floor``.
+Each floor from P2 to P4 runs three seeds or more at PERIOD 4 and one seed
+each at PERIOD 1 and PERIOD 64, with borrowing on some lines and off on
+others. Its plan is drawn from the test's seed:
 
 - a start of 500 us at one activity level and budget, which is not
   measured because it begins at reset;
@@ -1223,12 +1372,61 @@ more, after the start, is measured from 300 us after it begins to its end:
 A stretch is not measured when E lies outside the powers at the floor
 P-state and at P15 at any sample, which can happen after a load step under
 a kept budget. Each stretch prints its level, E, the two bounding powers,
-the worst error and the span, and the test prints the count of measured
-and unreachable stretches and fails with fewer than four measured.
+the pair of adjacent P-states whose powers hold E and that pair's half
+tick share, the worst error and the span, and the test prints the count of
+measured and unreachable stretches and fails with fewer than four measured.
 
-The figures below are from ``make test TESTS='cap_campaign.*'``. A stretch
-is counted once, and its worst 100 us average is its largest distance from
-the budget over all samples from 300 us on.
+The half tick share of a pair b, b + 1 is (P(b+1) - P(b)) / (20 P(b)): the
+largest distance of the nearest count of the ceiling pattern from a budget
+of the pair, taken at the pair's lowest budget (specification, "Ceiling
+pattern"). From the reset table and the harness plant (the activity mix,
+weights 1024, leakage 1000 + 300 per segment, at activity levels 0.25 to
+1.0 and a junction of 40 to 80 C) it is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Pair
+     - Half tick share
+     - At level 1.0, 60 C
+   * - P0/P1 (QoS floor 0)
+     - 4.77%
+     - 4.77%
+   * - P1/P2
+     - 10.72 to 53.46%
+     - 44.32%
+   * - P2/P3
+     - 1.62 to 2.11%
+     - 2.07%
+   * - P3/P4
+     - 1.39 to 1.70%
+     - 1.68%
+   * - P4/P5
+     - 1.23 to 1.44%
+     - 1.43%
+   * - P5/P6 to P13/P14
+     - 0.65 to 1.26%, falling with b
+     - 1.25 to 0.68%
+   * - P14/P15
+     - 0.97 to 0.98%
+     - 0.98%
+
+With the leakage left out (dynamic power only, ratio x V squared) P2/P3 is
+2.29%. Only P1/P2, and P0/P1 where the floor is P0, exceed 3%. A stretch
+whose E lies in such a pair (the P1 floor of cap_campaign_floor1) is
+measured and printed with the pair's share, counted apart
+(``_wide_pair_steps``, ``_wide_pair_power_error`` and
+``_wide_pair_half_share`` in the metrics) and only its span is required;
+the 3% target applies to every other stretch.
+
+The figures below are from ``make test TESTS='cap_campaign.*'`` on the
+design merged with the ceiling pattern law (CAP_CFG.MOD set, the reset
+value). A stretch is counted once, and its worst 100 us average is its
+largest distance from the budget over all samples from 300 us on. Every
+line misses and is marked as a known failure (see "Known failures" below
+and ``doc/known_issues.rst``); no comparison with the model and no bound
+of the double-precision model failed in them.
 
 .. list-table::
    :header-rows: 1
@@ -1242,41 +1440,90 @@ the budget over all samples from 300 us on.
    * - cap_campaign_p1
      - 4
      - 2
-     - 2.07%
+     - 5.72%
      - 1 P-state
    * - cap_campaign_p4
      - 5
      - 1
-     - 2.27%
+     - 15.57%
      - 1 P-state
    * - cap_campaign_p64
      - 6
      - 0
-     - 2.38%
-     - 1 P-state
+     - 11.26%
+     - 2 P-states
    * - cap_campaign_p4_all
      - 6
      - 2
-     - 2.60%
+     - 13.68%
      - 1 P-state
+   * - cap_campaign_p4_s44
+     - 8
+     - 0
+     - 11.55%
+     - 2 P-states
    * - cap_campaign_floor3
      - 7
      - 1
-     - 2.85%
-     - 1 P-state
+     - 14.62%
+     - 2 P-states
    * - cap_campaign_floor3_s51
      - 8
      - 0
-     - 3.31% (known failure)
+     - 14.41%
+     - 2 P-states
+   * - cap_campaign_floor3_s52
+     - 5
+     - 1
+     - 20.76%
+     - 2 P-states
+   * - cap_campaign_floor3_p1
+     - 6
+     - 0
+     - 6.64%
      - 1 P-state
+   * - cap_campaign_floor3_p64
+     - 7
+     - 1
+     - 13.20%
+     - 2 P-states
+   * - cap_campaign_floor2
+     - 7
+     - 1
+     - 12.01%
+     - 2 P-states
+   * - cap_campaign_floor2_s62
+     - 6
+     - 0
+     - 17.38%
+     - 2 P-states
+   * - cap_campaign_floor2_s63
+     - 8
+     - 0
+     - 19.55%
+     - 3 P-states
+   * - cap_campaign_floor2_p1
+     - 5
+     - 1
+     - 17.09%
+     - 2 P-states
+   * - cap_campaign_floor2_p64
+     - 8
+     - 0
+     - 10.92%
+     - 2 P-states
+   * - cap_campaign_floor1
+     - 5
+     - 0
+     - 30.69%
+     - 5 P-states
 
-The three borrowing runs started 318 to 386 leases with a loan. Against the
-released RTL, before the new cap controller was merged, cap_campaign_p4_all
-measured the plant under the released cap law (the model was already on
-the new law, so its comparison failed), and its worst stretch missed the
-budget by 44%. The six lines take about 165 s of CPU time together (23.5
-to 34.2 s each), measured by running each harness binary alone under
-``/usr/bin/time``.
+cap_campaign_floor1 also measured three stretches between the powers at P1
+and P2, counted apart: 16.80%, 20.04% and 12.17% from the budget beside
+half tick shares of 17.60%, 17.66% and 13.05%, each with a span of one
+P-state. Under the released law the five lines of release 1.2 that passed
+measured 2.07 to 2.85%, and cap_campaign_floor3_s51 3.31%. The sixteen
+lines take about 70 s each on an idle machine, and 200 s under load.
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
@@ -1287,6 +1534,122 @@ the two floors by less than one unit each), and each product within the
 same bound times its gain plus 1. Every harness test fails on a tick
 outside the bound and prints the count of ticks and the largest share of
 the allowed slack used.
+
+The harness bounds the ceiling pattern law (CAP_CFG.MOD set) the same way,
+from its own estimator model (``dv/harness/estimator.cpp``) and
+``law_bound`` in ``dv/harness/reference.cpp``:
+
+- Boxcar. The harness keeps the block sums of its fixed-point P1us and
+  forms P100B as the specification does, and beside it the real average of
+  the double-precision P1us of the same windows. At every cap tick the
+  P100B that the model's cap reads in cycle B must equal the harness's
+  (a POWER_BOX read, where a test reads the estimator, must equal it too),
+  and lie within truncation / 100 + 1 + 3e-5 x real of the real average,
+  where truncation is the sum over the boxcar's windows of V2[p] / 2^15 +
+  VLEAK[p] / 2^15 + 2, the floors of the dynamic and leakage terms. The
+  fixed P100B is at most that far below the real average and at most
+  2.3e-5 times it above (5243 / 2^19 is 1.0000229 / 100).
+- Band. From E as committed at B and that P100B, the relative error in
+  real arithmetic r = 16384 (E - P100B) / max(E, 1), clamped as r is, with
+  the slack of the released bound (3.04% of |r| plus 2): CAP_STATE's band
+  flag after the tick may be set only if |r| <= BAND + slack, and must be
+  set if |r| < BAND - slack.
+- Count. From the integrator and the base after the write-back (B+16), the
+  real loop output u = I + KP r 2^-ESHIFT and x = u / 2^16 - base, the
+  count n must lie within 0.5 + 10 (|KP| slack 2^-ESHIFT + 1 + 256) / 2^16
+  of 10 x clamped to [0, 10]: half a count for the rounding of n, the bound
+  of the proportional product, and 256 for the Q4.8 truncation of c.
+
+A tick outside a bound fails the test through the same ``require`` as the
+released bound. Each test prints the ticks checked, the misses and the
+largest share of each tolerance used. In the harness runs on the merged
+design (every harness test) no tick was outside a bound; the boxcar used at
+most 92% of its tolerance (largest relative error 0.19%) and the count at
+most 97% of its slack (model_random, which also writes CAP_CFG). ``make sweep`` applies the same band and count bound at every cap
+tick of its closed-loop runs.
+
+Closed-loop cap sweep
+~~~~~~~~~~~~~~~~~~~~~
+
+``make sweep`` (outside CI, about 5 minutes on three idle cores and three
+times that on a loaded machine; ``SWEEP_JOBS`` sets the jobs, 3 by
+default) builds ``dv/harness/sweep.cpp`` and runs the C++ model of one
+instance, in place of the design, in a closed loop with the harness
+plant models: regulator, FLL, thermal network and sensor, activity
+generator and margin monitors, borrowing off. The model's outputs and its
+predicted sequencer ports drive the plants, and the plants' answers are its
+inputs of the cycle, as the harness gives them to the design, so the model
+steps exactly as it does beside the design. The only change to the model
+is an accessor of its predicted sequencer ports. Each run starts from reset
+with the campaign's set-up (utilization edges 100 to 700, the QoS floor,
+PERIOD 4, reset cap configuration unless ``SWEEP_ARGS`` overrides it),
+holds a start budget for 600 us and steps to the budget under test. It
+measures every sliding 100 us window of the plant's power, cycle by cycle,
+from 300 us to 900 us after the step, against 3% of the budget, and the
+command span of every 100 us block against one P-state. Budgets are placed
+evenly across each adjacent pair of P-states from the floor to P15, about
+325 a floor (25 a pair at P2, 27 at P3, 30 at P4), at activity levels 1.0,
+0.7, 0.5 and 0.35 in turn, half of them reached by a cut from 0.985 times
+the power at P15 and half by a raise from 1.06 times the power at the
+floor. The run prints the half tick share of every pair, each miss, and per
+floor and per pair the worst window; the full list goes to
+``build/sweep/sweep.log``. It exits 1 if a budget of a pair whose half tick
+share is under 3% misses, or a span exceeds one P-state, and 2 if it could
+not run (a sequencer disagreement, a budget not taken, nothing measured).
+
+``SWEEP_ARGS`` takes ``--floors=2,3,4``, ``--budgets=325`` (per floor),
+``--levels=``, ``--pair=b``, ``--band=0x100``, ``--cap-cfg=`` and
+``--cap-gain=`` (register values), ``--trace=1`` (the cap state at every
+tick) and ``--study=1``, a diagnosis at cap-tick resolution that calls the
+model's cap law function with the loop input taken from the boxcar or from
+the 100 us EWMA and MOD set or clear, so that the input and the modulator
+can be varied apart; it leaves out the plant's transitions and noise and
+the estimator's latency.
+
+Results of ``make sweep`` on the merged model (reset configuration: MOD
+set, BAND 0x100, KP 512, KI 96, ESHIFT 4), 979 budgets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 14 44
+
+   * - QoS floor
+     - Budgets
+     - Over 3%
+     - Span over 1
+     - Worst sliding 100 us window
+   * - P2
+     - 325
+     - 263
+     - 149
+     - 21.48%, pair P4/P5, level 0.7, 5,916 mW (70% into the pair), cut,
+       330 us after the step
+   * - P3
+     - 324
+     - 243
+     - 119
+     - 18.12%, pair P6/P7, level 0.5, 5,984 mW (9% into the pair), cut,
+       321 us after the step
+   * - P4
+     - 330
+     - 243
+     - 99
+     - 17.88%, pair P6/P7, level 1.0, 11,627 mW (28% into the pair), cut,
+       321 us after the step
+
+The worst window of every pair at every floor is over 3% (4.09% at the
+least, P13/P14 at a P3 floor), so ``make sweep`` exits 1. The law's
+double-precision bound held at every cap tick of every run. With MOD
+cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the same
+budgets give 15, 8 and 2 over 3% with worst 4.33% (P2/P3), 4.64% (P3/P4)
+and 3.56% (P4/P5), each at 300 to 310 us after a cut from P15; these equal
+the figures of the release 1.2 model. At BAND 0x1FF, the field's largest
+value, it gives 265, 242 and 233 over 3% with worst 21.48%, 19.40% and
+17.59%. The tick study
+gives, over the same budgets, worst 4.77% for the EWMA input with the
+dither, 6.63% for the EWMA with the pattern, 26.08% for the boxcar with the
+dither and 26.84% for the boxcar with the pattern (see
+``doc/known_issues.rst`` for the diagnosis).
 
 Results
 ~~~~~~~
@@ -1578,20 +1941,33 @@ The released targets with hints on:
 Known failures
 ~~~~~~~~~~~~~~
 
-One harness test is marked as a known failure in the manifest, from the
-cap target.
+The sixteen cap campaign tests are marked as known failures in the
+manifest. Under the ceiling pattern law of the amended specification
+(CAP_CFG.MOD set, the reset value, with the released gains) the loop does
+not settle after a step: the count n swings between 0 and 10 in a limit
+cycle of about 150 us, because the 100 us boxcar shows a change of the
+ceiling only over the next ten ticks. The figures of each line are in the
+table above and in the manifest, and the diagnosis with the sweep's
+figures in ``doc/known_issues.rst``.
 
-- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
-  above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at
-  0.5) end 3.31% and 3.04% from the budget, with the command on P3 and P4.
-  Every other stretch of the run is within 1.5%. A step from P3 to P4 is
-  a third of the power, and with ten cap ticks in 100 us one tick more or
-  less at P4 in a window moves the average by 3.3%, so the dither itself
-  leaves little margin here. With the floor at P4, where a step is 28%,
-  the worst stretch of the campaign is 2.60%.
+- cap_campaign_floor3_s51. Under the released law two stretches whose
+  budget lies 12% and 10% above the power at the P3 floor (5.70 W at a
+  load of 1.0, 3.10 W at 0.5) ended 3.31% and 3.04% from the budget, with
+  the command on P3 and P4, because one tick more or less at P4 in a
+  window moves the average by 3.3%. Under the ceiling pattern law they end
+  6.35% and 5.69% from it, and the worst stretch of the line is 14.41%.
+
+Six released harness tests of the cap target fail on the merged design as
+well and are not marked: cap_step_p4 (3.78%), cap_step_p64 (4.06%),
+cap_step_p4_hints (4.14%), borrow_b1_direct (3.26%), borrow_lender_step
+(3.40%) and borrow_latency4 (3.73%).
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section are those of the released cap law (CAP_CFG.MOD
+clear). Under the ceiling pattern law several of these tests miss (see
+"Known failures" above).
 
 Under the released cap law borrow_b1 and borrow_b1_direct missed the
 target. After a budget cut and, 10 us later, a raise to just below the
