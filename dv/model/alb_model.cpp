@@ -354,7 +354,7 @@ void Model::reset_config() {
   auto set = [this](unsigned addr, uint32_t value) { shadow_[word_index(addr)] = value; };
   set(ALB_POLICY_CFG, 0x021);
   set(ALB_QOS_FLOOR, 0);
-  set(ALB_CAP_CFG, 0x01000141);
+  set(ALB_CAP_CFG, ALB_CAP_CFG_RESET);
   set(ALB_CAP_GAIN, 0x00600200);
   set(ALB_THERM_TEMP, 0x069005F0);
   set(ALB_THERM_CFG, 0x43280020);
