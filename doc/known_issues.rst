@@ -3,7 +3,7 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. One test of ``make test`` is marked as a known failure
+its reason. Two tests of ``make test`` are marked as known failures
 (``xfail``), in the four-instance harness, and one job of ``make formal``
 is an expected counterexample.
 
@@ -104,6 +104,12 @@ Verification
   alb_quant. The branches of the reciprocal table's case are all covered.
   The fifth uncovered branch is the saturation of the utilization sum in
   alb_est_mac, which no test reaches.
+
+* harness trim_energy_on fails, because the design has no Vmin trim yet
+  and the trim configuration cannot take effect. trim_energy_off runs the
+  same load on the same seed. Until the model keeps trims, the harness
+  takes every trim in force as 0 in its frequency check against the rail
+  and in the mean trimmed VID.
 
 Not built
 ---------

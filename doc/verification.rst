@@ -863,6 +863,67 @@ telemetry, LIVE and histograms use is its own. The plants answer the design,
 so the model sees exactly what the instance sees. A comparison starts in the
 cycle after the first reset cycle.
 
+Margin monitor plant
+~~~~~~~~~~~~~~~~~~~~
+
+The margin monitors follow the rail, the clock and the temperature, so
+that the table VIDs hold a known guard band that a Vmin trim can find.
+
+Plant assumption. At the FLL's actual ratio the silicon needs the VID of
+the reset P-state table, interpolated linearly in ratio between P-states,
+less a guard band G. G is 10 VID steps at 60 degC. Where the table VID is
+180 it shrinks by 0.02 steps per kelvin above 60 degC, at VID 130 it is
+flat, and at VID 80 it grows by the same slope, linear in the table VID
+between, so a hot cluster needs more voltage at the top of the table and
+less at the bottom. From 40 to 100 degC G stays within 0.8 steps of 10.
+The plant's silicon keeps the reset table even when a test commits
+another one.
+
+Each monitor then reads::
+
+   margin = nominal + 1.5 x (VID - need - 10) - step gain x current step
+
+rounded and held to 0 to 32, where VID is the regulator model's actual
+rail (not the request), need is the VID above at the FLL's actual ratio
+and the junction temperature of the thermal model, and the current step
+is the fast part of a load current step as a fraction of the full-array
+current, after a follower with a 60-cycle time constant. In 15% of cycles
+the margin moves by one count either way, and 20% of codes carry one
+bubble that keeps the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Parameter
+     - Value
+   * - Nominal margin (sensors 0 to 3)
+     - 27, 26, 27 and 28 counts
+   * - Margin per VID step above the need
+     - 1.5 counts
+   * - Guard band G at 60 degC
+     - 10 VID steps (50 mV)
+   * - Change of G with temperature
+     - -0.02 steps/K at table VID 180, 0 at 130, +0.02 at 80
+   * - Step gain
+     - 14 counts per full-load step (18 in droop_latency and hint_launch,
+       10 in model_random, 0 in corner_droop_vraise)
+
+A rail at the table VID at 60 degC therefore reads the released nominal
+margins, and a rail at the need reads 11 to 13 counts, about the reset
+level-3 threshold. A trim of t steps lowers every margin by 1.5 t counts.
+The released plant added instead up to 3 counts, one per 50 ratio units
+by which the ratio lay below the ``maxratio`` of the rail. A rail above
+the need of the present ratio, as in the middle of a transition, now reads
+1.5 counts more per step, which saturates at 32 within about three steps.
+
+Every harness test also integrates the plant power of each instance
+(dynamic and leakage, as in the 100 us average) over the run as its
+energy, and for every cycle adds the table VID less the trim in force and
+the rail's actual VID to the sums of the settled P-state
+(``o_settled_pstate``). trim_energy prints them as energy per instance and
+as mean VIDs per P-state.
+
 Model comparison
 ~~~~~~~~~~~~~~~~
 
@@ -914,7 +975,12 @@ independently of the model:
 - the command against every limit ceiling of the cycle before, and the FLL
   ratio at most the brake ratio 3 cycles after the pin
 - the requested and the plant FLL ratio at most ``maxratio`` of the plant's
-  rail in every cycle
+  rail with the trims in force in every cycle, that is at most the ratio of
+  the highest P-state whose VID less its trim in force is at most the
+  rail's actual VID, and a frequency raise at most that ratio of the
+  settled VID. The trims in force come from one function of the lane
+  (``trims_in_force``), which reads 0 for every state while the model keeps
+  no trims, so the check is then the released one.
 - no VID request during a lock wait, no frequency raise before the settle
   acknowledge or timeout, above the command's ratio or with droop level 1 or
   above, and no gate or retention change during a handshake
@@ -1171,6 +1237,14 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        every 40 us and one reset of each instance at its own time. The
        droop entries at launches are reported as a measured figure, not a
        target.
+   * - trim_energy_on, trim_energy_off
+     - 3,000 us of inference phases (the activity generator's defaults) on
+       one seed, warm at 60 degC, with instances 0 and 1 uncapped and 2 and
+       3 under budgets of 22 W and 17 W, with Vmin trim enabled and
+       disabled. The test prints the plant energy of each instance and, per
+       P-state, the share of settled cycles, the mean trimmed VID and the
+       mean rail VID, a measured figure and not a target. trim_energy_on is
+       a known failure (see below).
    * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
        est_accuracy_hints
      - The released target tests on their seeds with ``+hints=on``. The
@@ -1578,8 +1652,11 @@ The released targets with hints on:
 Known failures
 ~~~~~~~~~~~~~~
 
-One harness test is marked as a known failure in the manifest, from the
-cap target.
+Two harness tests are marked as known failures in the manifest, one from
+the cap target and one for Vmin trim.
+
+- trim_energy_on. The design has no Vmin trim yet, so the trim
+  configuration cannot take effect and the test fails when it sets it up.
 
 - cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
   above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at

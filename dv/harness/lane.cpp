@@ -223,7 +223,7 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   for (int i = 0; i < kEvents; i++) dynamic += activity.inc(i) * active_.weight[i];
   power_mw_ = dynamic / 4096.0 * kWindowCycles * v * v;
   double current = power_mw_ / 1000.0 / std::max(0.2, regulator.volts());
-  margins.step(current, kFullCurrent, fll.ratio(), maxratio(active_, regulator.vid()), rng_);
+  margins.step(current, kFullCurrent, fll.ratio(), regulator.vid(), thermal.junction(), rng_);
   for (int s = 0; s < kMonitors; s++) {
     in.margin_code[s] = margins.code(s);
     margin_now_[s] = margins.margin(s);
@@ -318,6 +318,7 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   track_hints(cycle, out, in);
   track_estimator(cycle, out, in);
   track_power(in);
+  track_trim(out);
 
   if (cmd_trace.empty() || cmd_trace.back().second != cmd_) cmd_trace.push_back({cycle, cmd_});
   prev_cmd_ = cmd_;
@@ -571,7 +572,8 @@ void Lane::check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in)
   freq_checked++;
 
   // Frequency against the plant rail
-  int limit = maxratio(active_, regulator.vid());
+  std::array<int, kPstates> trims = trims_in_force();
+  int limit = maxratio(active_, regulator.vid(), trims);
   if (out.fll_ratio > limit)
     fail(cycle, "requested ratio " + std::to_string(out.fll_ratio) + " above maxratio " +
                     std::to_string(limit) + " of the rail at VID " +
@@ -629,7 +631,7 @@ void Lane::check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in)
         settle_done_ = cycle;
       }
       if (lock_wait_) fail(cycle, "frequency raise during an FLL lock wait");
-      if (ratio > maxratio(active_, settled_vid_))
+      if (ratio > maxratio(active_, settled_vid_, trims))
         fail(cycle, "frequency raise above maxratio of the settled VID");
       if (ratio > active_.pstate[out.cmd_pstate].ratio)
         fail(cycle, "frequency raise to " + std::to_string(ratio) +
@@ -828,11 +830,25 @@ void Lane::track_power(const Inputs &in) {
   if (power_count_ < kPowerWindow) power_count_++;
 
   thermal_energy_ += total;
+  trim.energy_pj += total * kCycleNs;
   if (++thermal_cycles_ == kThermalStride) {
     thermal.advance(thermal_energy_ / kThermalStride / 1000.0, kThermalStride * kCycleNs * 1e-9);
     thermal_energy_ = 0;
     thermal_cycles_ = 0;
   }
+}
+
+std::array<int, kPstates> Lane::trims_in_force() const {
+  // The model keeps no trims yet, so every state reads 0 and the rail checks are the released ones
+  std::array<int, kPstates> trims{};
+  return trims;
+}
+
+void Lane::track_trim(const Outputs &out) {
+  int state = out.settled;
+  trim.cycles[state]++;
+  trim.trimmed_vid[state] += active_.pstate[state].vid - trims_in_force()[state];
+  trim.rail_vid[state] += regulator.vid();
 }
 
 // BACKGROUND TRAFFIC

@@ -99,6 +99,15 @@ struct HintStats {
   uint64_t counter[ALB_N_HINT_CNT] = {};  // last values read
 };
 
+// Plant energy over the whole run and, per settled P-state, the cycles, the table VID less the
+// trim in force and the rail's actual VID, summed over the cycles settled there
+struct TrimStats {
+  double energy_pj = 0;
+  std::array<uint64_t, kPstates> cycles{};
+  std::array<double, kPstates> trimmed_vid{};
+  std::array<double, kPstates> rail_vid{};
+};
+
 class Lane {
  public:
   Lane(int id, uint64_t seed);
@@ -169,6 +178,7 @@ class Lane {
   const BudgetRecord *budget_record_at(uint64_t cycle) const;  // latest at or before the cycle
   bool model_sequencer_busy() const { return reference_.model().sequencer_busy(); }
   const alb::Model &model() const { return reference_.model(); }
+  std::array<int, kPstates> trims_in_force() const;  // VID steps per P-state
 
   // PLANTS
   Regulator regulator;
@@ -180,6 +190,7 @@ class Lane {
   // FIGURES
   DroopStats droop;
   HintStats hints;
+  TrimStats trim;
   uint64_t loads_checked = 0, loads_missed = 0, loads_unexpected = 0;
   int load_latency_min = 1 << 30, load_latency_max = -1;
   uint64_t tel_checked = 0;
@@ -203,6 +214,7 @@ class Lane {
   void track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in);
   void track_power(const Inputs &in);
   void track_hints(uint64_t cycle, const Outputs &out, const Inputs &in);
+  void track_trim(const Outputs &out);
   void background(uint64_t cycle);
   void start_patch_load();
   void poll_patch();

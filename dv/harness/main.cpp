@@ -2174,6 +2174,70 @@ int test_hint_launch(Bench &bench) {
   return bench.finish();
 }
 
+// Vmin trim set-up for trim_energy; false when it cannot be written
+bool trim_configure(Lane &lane, bool enable) {
+  (void)lane;
+  return !enable;
+}
+
+// Energy of a fixed inference workload with Vmin trim enabled or not on the same seed. Instances 0
+// and 1 run uncapped and 2 and 3 under a binding cap, all warm. Energy and the mean trimmed VID
+// per settled P-state are measured figures, not targets.
+int test_trim_energy(Bench &bench, const std::string &mode) {
+  if (mode != "on" && mode != "off") {
+    std::printf("TEST FAILED: +trim must be on or off\n");
+    return 2;
+  }
+  bool trim_on = mode == "on";
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  const uint32_t budgets[kInstances] = {60000, 60000, 22000, 17000};
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.send_budget(budgets[n]);
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+    if (!trim_configure(lane, trim_on)) {
+      std::printf("TEST FAILED: the register header has no Vmin trim registers\n");
+      return 1;
+    }
+  }
+  const double run_us = 3000;
+  bench.run(us(run_us));
+
+  // Figures up to here, before the log drain
+  std::printf("trim: Vmin trim %s, %.0f us of phased inference load, budgets %u %u %u %u mW\n",
+              trim_on ? "enabled" : "disabled", run_us, budgets[0], budgets[1], budgets[2], budgets[3]);
+  double energy = 0;
+  TrimStats all;
+  for (int n = 0; n < kInstances; n++) {
+    const TrimStats &t = bench.lane(n).trim;
+    energy += t.energy_pj;
+    std::printf("trim: inst %d energy %.3f mJ, mean power %.1f mW\n", n, t.energy_pj * 1e-9,
+                t.energy_pj / (bench.cycle * kCycleNs));
+    bench.metric(("trim_energy_inst" + std::to_string(n)).c_str(), t.energy_pj * 1e-9, "mJ",
+                 "measured");
+    for (int k = 0; k < kPstates; k++) {
+      all.cycles[k] += t.cycles[k];
+      all.trimmed_vid[k] += t.trimmed_vid[k];
+      all.rail_vid[k] += t.rail_vid[k];
+    }
+  }
+  bench.metric("trim_energy_total", energy * 1e-9, "mJ", "measured");
+  uint64_t settled = 0;
+  for (int k = 0; k < kPstates; k++) settled += all.cycles[k];
+  for (int k = 0; k < kPstates; k++) {
+    if (all.cycles[k] == 0) continue;
+    double trimmed = all.trimmed_vid[k] / all.cycles[k];
+    std::printf("trim: P%-2d %5.1f%% of settled cycles, table VID %d, mean trimmed VID %.2f, mean "
+                "rail VID %.2f\n",
+                k, 100.0 * all.cycles[k] / settled, bench.lane(0).active().pstate[k].vid, trimmed,
+                all.rail_vid[k] / all.cycles[k]);
+    bench.metric(("trim_mean_vid_p" + std::to_string(k)).c_str(), trimmed, "VID", "measured");
+  }
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -2493,6 +2557,7 @@ int main(int argc, char **argv) {
   if (test == "borrow_b4") return test_borrow_b4(bench);
   if (test == "borrow_b5") return test_borrow_b5(bench);
   if (test == "hint_launch") return test_hint_launch(bench);
+  if (test == "trim_energy") return test_trim_energy(bench, plusarg(argc, argv, "trim", "off"));
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;

@@ -164,6 +164,13 @@ int maxratio(const Config &config, int vid) {
   return best < 0 ? config.pstate[0].ratio : config.pstate[best].ratio;
 }
 
+int maxratio(const Config &config, int vid, const std::array<int, kPstates> &trims) {
+  int best = -1;
+  for (int p = 0; p < kPstates; p++)
+    if (config.pstate[p].vid - trims[p] <= vid) best = p;
+  return best < 0 ? config.pstate[0].ratio : config.pstate[best].ratio;
+}
+
 uint32_t crc32(const uint8_t *data, size_t length) {
   uint32_t crc = 0xFFFFFFFFu;
   for (size_t i = 0; i < length; i++) {

@@ -57,6 +57,8 @@ struct Config {
 };
 
 int maxratio(const Config &config, int vid);
+// Ratio of the highest P-state whose VID less its trim in force is at most vid
+int maxratio(const Config &config, int vid, const std::array<int, kPstates> &trims);
 int vid_pstate(const Config &config, int vid);  // highest P-state whose VID <= vid, or 0
 
 uint32_t crc32(const uint8_t *data, size_t length);
