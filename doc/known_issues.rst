@@ -106,7 +106,7 @@ Verification
   alb_est_mac, which no test reaches.
 
 * harness trim_energy_on fails, because the design has no Vmin trim yet
-  and the trim configuration cannot take effect. trim_energy_off runs the
+  and the writes of the trim registers return PSLVERR. trim_energy_off runs the
   same load on the same seed. Until the model keeps trims, the harness
   takes every trim in force as 0 in its frequency check against the rail
   and in the mean trimmed VID.

@@ -881,7 +881,7 @@ another one.
 
 Each monitor then reads::
 
-   margin = nominal + 1.5 x (VID - need - 10) - step gain x current step
+   margin = nominal + (VID - need - 10) - step gain x current step
 
 rounded and held to 0 to 32, where VID is the regulator model's actual
 rail (not the request), need is the VID above at the FLL's actual ratio
@@ -900,7 +900,7 @@ bubble that keeps the count.
    * - Nominal margin (sensors 0 to 3)
      - 27, 26, 27 and 28 counts
    * - Margin per VID step above the need
-     - 1.5 counts
+     - 1 count
    * - Guard band G at 60 degC
      - 10 VID steps (50 mV)
    * - Change of G with temperature
@@ -910,12 +910,12 @@ bubble that keeps the count.
        10 in model_random, 0 in corner_droop_vraise)
 
 A rail at the table VID at 60 degC therefore reads the released nominal
-margins, and a rail at the need reads 11 to 13 counts, about the reset
-level-3 threshold. A trim of t steps lowers every margin by 1.5 t counts.
+margins, and a rail at the need reads 16 to 18 counts, about the reset
+level-2 threshold. A trim of t steps lowers every margin by t counts.
 The released plant added instead up to 3 counts, one per 50 ratio units
 by which the ratio lay below the ``maxratio`` of the rail. A rail above
 the need of the present ratio, as in the middle of a transition, now reads
-1.5 counts more per step, which saturates at 32 within about three steps.
+one count more per step, which saturates at 32 within four to six steps.
 
 Every harness test also integrates the plant power of each instance
 (dynamic and leakage, as in the 100 us average) over the run as its
@@ -1238,13 +1238,19 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        droop entries at launches are reported as a measured figure, not a
        target.
    * - trim_energy_on, trim_energy_off
-     - 3,000 us of inference phases (the activity generator's defaults) on
-       one seed, warm at 60 degC, with instances 0 and 1 uncapped and 2 and
-       3 under budgets of 22 W and 17 W, with Vmin trim enabled and
-       disabled. The test prints the plant energy of each instance and, per
-       P-state, the share of settled cycles, the mean trimmed VID and the
-       mean rail VID, a measured figure and not a target. trim_energy_on is
-       a known failure (see below).
+     - 4,000 us of inference phases on one seed (compute phases of 500 us
+       to 1 ms between idle spells of 20 to 100 us), warm at 60 degC, with
+       instances 0 and 1 uncapped and 2 and 3 under budgets of 22 W and
+       17 W. Both lines lower the droop thresholds to 15, 12 and 9 (guard
+       set 16, 13 and 10). trim_energy_on also sets TRIM_TARGET to 7 counts
+       below each nominal margin (20, 19, 20 and 21) and TRIM_EN, with the
+       other trim fields at reset, and trim_energy_off leaves every trim
+       register at reset. The test prints the plant energy of each
+       instance and, per P-state, the share of settled cycles, the mean
+       trimmed VID and the mean rail VID, and with trim on the four trim
+       counters and the trims in force at the end. These are measured
+       figures, not targets. trim_energy_on is a known failure (see
+       below).
    * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
        est_accuracy_hints
      - The released target tests on their seeds with ``+hints=on``. The
@@ -1655,8 +1661,8 @@ Known failures
 Two harness tests are marked as known failures in the manifest, one from
 the cap target and one for Vmin trim.
 
-- trim_energy_on. The design has no Vmin trim yet, so the trim
-  configuration cannot take effect and the test fails when it sets it up.
+- trim_energy_on. The design has no Vmin trim yet, so the writes of the
+  trim registers return PSLVERR and the test fails.
 
 - cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
   above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at

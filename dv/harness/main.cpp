@@ -2174,15 +2174,68 @@ int test_hint_launch(Bench &bench) {
   return bench.finish();
 }
 
-// Vmin trim set-up for trim_energy; false when it cannot be written
-bool trim_configure(Lane &lane, bool enable) {
-  (void)lane;
-  return !enable;
+// Droop thresholds lowered in both modes, so that per-sensor targets 7 counts below the nominal
+// margins lie above GTH1 + HYST (16 + 2). TRIM_CFG keeps its reset fields but for TRIM_EN. With
+// trim off no trim register is written, as after reset.
+void trim_configure(Lane &lane, bool enable) {
+  for (int s = 0; s < kMonitors; s++) {
+    lane.write_cfg(ALB_DROOP_TH(s), 15u | 12u << 8 | 9u << 16);
+    lane.write_cfg(ALB_DROOP_GTH(s), 16u | 13u << 8 | 10u << 16);
+  }
+  if (enable) {
+    const std::array<int, kMonitors> &nominal = lane.margins.settings().nominal;
+    uint32_t target = 0;
+    for (int s = 0; s < kMonitors; s++)
+      target |= static_cast<uint32_t>(nominal[s] - 7) << ALB_TRIM_TARGET_SHIFT(s);
+    lane.write_cfg(ALB_TRIM_TARGET, target);
+    lane.write_cfg(ALB_TRIM_CFG2, ALB_TRIM_CFG2_RESET);
+    lane.write_cfg(ALB_TRIM_CFG, ALB_TRIM_CFG_RESET | ALB_TRIM_EN);
+  }
+  lane.commit();
 }
 
-// Energy of a fixed inference workload with Vmin trim enabled or not on the same seed. Instances 0
-// and 1 run uncapped and 2 and 3 under a binding cap, all warm. Energy and the mean trimmed VID
-// per settled P-state are measured figures, not targets.
+// Trim counters and trims in force at the end of a trim_energy run
+void trim_read_back(Bench &bench) {
+  struct Read {
+    uint32_t counter[ALB_N_TRIM_CNT] = {};  // bits 31:0
+    uint32_t force[2] = {};
+  };
+  // Shared with the callbacks, which can complete after this function if the reads stall
+  auto reads = std::make_shared<std::vector<Read>>(kInstances);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    auto done = [&lane, reads](uint32_t *field) {
+      return [&lane, reads, field](uint32_t data, bool error, uint64_t at) {
+        if (error) lane.fail(at, "PSLVERR on a trim register read");
+        *field = data;
+      };
+    };
+    Read &r = (*reads)[n];
+    for (unsigned c = 0; c < ALB_N_TRIM_CNT; c++) lane.read(ALB_TRIM_CNT_LO(c), done(&r.counter[c]));
+    lane.read(ALB_TRIM_FORCE_LO, done(&r.force[0]));
+    lane.read(ALB_TRIM_FORCE_HI, done(&r.force[1]));
+  }
+  auto idle = [&bench] {
+    for (int n = 0; n < kInstances; n++)
+      if (!bench.lane(n).apb_idle()) return false;
+    return true;
+  };
+  bench.require(bench.run_until(idle, 2000), "trim register reads did not finish");
+  for (int n = 0; n < kInstances; n++) {
+    const Read &r = (*reads)[n];
+    std::string force;
+    for (unsigned k = 2; k < kPstates; k++)
+      force += " " + std::to_string(ALB_TRIM_OF(r.force[k / 8], k));
+    std::printf("trim: inst %d rises %u falls %u backoffs %u clears %u, in force P2..P15%s\n", n,
+                r.counter[ALB_TCNT_RISES], r.counter[ALB_TCNT_FALLS], r.counter[ALB_TCNT_BACKOFFS],
+                r.counter[ALB_TCNT_CLEARS], force.c_str());
+  }
+}
+
+// Energy of a fixed inference workload with Vmin trim enabled or not on the same seed: compute
+// phases of 500 us to 1 ms between idle spells of 20 to 100 us. Instances 0 and 1 run uncapped and 2
+// and 3 under a binding cap, all warm. Energy and the mean trimmed VID per settled P-state are
+// measured figures, not targets.
 int test_trim_energy(Bench &bench, const std::string &mode) {
   if (mode != "on" && mode != "off") {
     std::printf("TEST FAILED: +trim must be on or off\n");
@@ -2197,12 +2250,15 @@ int test_trim_energy(Bench &bench, const std::string &mode) {
     lane.send_budget(budgets[n]);
     lane.thermal.set_junction(60);
     lane.thermal.set_sink(55);
-    if (!trim_configure(lane, trim_on)) {
-      std::printf("TEST FAILED: the register header has no Vmin trim registers\n");
-      return 1;
-    }
+    Activity::Settings activity;
+    activity.idle_min = 8000;
+    activity.idle_max = 40000;
+    activity.compute_min_cycles = 200000;
+    activity.compute_max_cycles = 400000;
+    lane.activity.configure(activity);
+    trim_configure(lane, trim_on);
   }
-  const double run_us = 3000;
+  const double run_us = 4000;
   bench.run(us(run_us));
 
   // Figures up to here, before the log drain
@@ -2235,6 +2291,7 @@ int test_trim_energy(Bench &bench, const std::string &mode) {
                 all.rail_vid[k] / all.cycles[k]);
     bench.metric(("trim_mean_vid_p" + std::to_string(k)).c_str(), trimmed, "VID", "measured");
   }
+  if (trim_on) trim_read_back(bench);
   return bench.finish();
 }
 

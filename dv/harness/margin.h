@@ -17,18 +17,18 @@ namespace harness {
 // `guard` VID steps at `temp_typical`. Above that need the margin rises by
 // `counts_per_step` counts per VID step, and below it falls by the same, so a
 // rail at the table VID at the typical temperature reads the sensor's own
-// nominal margin, and a rail at the need reads nominal - 15 with the default
-// numbers (11 to 13 counts, about the reset level-3 threshold). The guard band
+// nominal margin, and a rail at the need reads nominal - 10 with the default
+// numbers (16 to 18 counts, about the reset level-2 threshold). The guard band
 // shrinks by `guard_temp` steps per kelvin above the typical temperature where
 // the table VID is 180 (the top P-state), is flat at VID 130 and grows by the
 // same slope at VID 80 (temperature inversion at low voltage), linear in the
 // table VID between. Between 40 and 100 degC that moves the guard by at most
-// 0.8 steps, 1.2 counts.
+// 0.8 steps, 0.8 counts.
 class MarginMonitors {
  public:
   struct Settings {
     std::array<int, 4> nominal = {27, 26, 27, 28};  // at the table VID and temp_typical
-    double counts_per_step = 1.5;
+    double counts_per_step = 1.0;
     double guard = 10.0;         // VID steps below the table VID that the silicon needs
     double guard_temp = 0.02;    // steps per kelvin at VID 180
     double temp_typical = 60.0;  // degC
