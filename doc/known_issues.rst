@@ -3,7 +3,7 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. Two tests of ``make test`` are marked as known failures
+its reason. Three tests of ``make test`` are marked as known failures
 (``xfail``), in the four-instance harness, and one job of ``make formal``
 is an expected counterexample.
 
@@ -105,11 +105,11 @@ Verification
   The fifth uncovered branch is the saturation of the utilization sum in
   alb_est_mac, which no test reaches.
 
-* harness trim_energy_on fails, because the design has no Vmin trim yet
-  and the writes of the trim registers return PSLVERR. trim_energy_off runs the
-  same load on the same seed. Until the model keeps trims, the harness
-  takes every trim in force as 0 in its frequency check against the rail
-  and in the mean trimmed VID.
+* harness trim_energy_on and trim_hints_on fail, because the design has no
+  Vmin trim yet and the writes of the trim registers return PSLVERR.
+  trim_energy_off runs the same load on the same seed. Until the model
+  keeps trims, the harness takes every trim in force as 0 in its frequency
+  check against the rail and in the mean trimmed VID.
 
 Not built
 ---------

@@ -1247,10 +1247,14 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        other trim fields at reset, and trim_energy_off leaves every trim
        register at reset. The test prints the plant energy of each
        instance and, per P-state, the share of settled cycles, the mean
-       trimmed VID and the mean rail VID, and with trim on the four trim
-       counters and the trims in force at the end. These are measured
-       figures, not targets. trim_energy_on is a known failure (see
-       below).
+       trimmed VID and the mean rail VID, per instance the mean trim and
+       the mean rail below the table over P2 to P15, and with trim on the
+       four trim counters and the trims in force at the end. These are
+       measured figures, not targets. trim_energy_on is a known failure
+       (see below).
+   * - trim_hints_on
+     - trim_energy_on on the same seed with ``+hints=on``, for trims with
+       pre-stretched launches. A known failure (see below).
    * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
        est_accuracy_hints
      - The released target tests on their seeds with ``+hints=on``. The
@@ -1658,11 +1662,11 @@ The released targets with hints on:
 Known failures
 ~~~~~~~~~~~~~~
 
-Two harness tests are marked as known failures in the manifest, one from
-the cap target and one for Vmin trim.
+Three harness tests are marked as known failures in the manifest, one from
+the cap target and two for Vmin trim.
 
-- trim_energy_on. The design has no Vmin trim yet, so the writes of the
-  trim registers return PSLVERR and the test fails.
+- trim_energy_on and trim_hints_on. The design has no Vmin trim yet, so
+  the writes of the trim registers return PSLVERR and the tests fail.
 
 - cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
   above the power at the P3 floor (5.70 W at a load of 1.0, 3.10 W at

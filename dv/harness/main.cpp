@@ -2273,6 +2273,19 @@ int test_trim_energy(Bench &bench, const std::string &mode) {
                 t.energy_pj / (bench.cycle * kCycleNs));
     bench.metric(("trim_energy_inst" + std::to_string(n)).c_str(), t.energy_pj * 1e-9, "mJ",
                  "measured");
+
+    // Mean trim and mean rail below the table over the cycles settled at P2 to P15
+    double active = 0, trimmed = 0, rail = 0;
+    for (int k = 2; k < kPstates; k++) {
+      double table = bench.lane(n).active().pstate[k].vid * static_cast<double>(t.cycles[k]);
+      active += t.cycles[k];
+      trimmed += table - t.trimmed_vid[k];
+      rail += table - t.rail_vid[k];
+    }
+    if (active > 0)
+      std::printf("trim: inst %d at P2 to P15 mean trim %.2f steps, mean rail %.2f steps below the "
+                  "table\n",
+                  n, trimmed / active, rail / active);
     for (int k = 0; k < kPstates; k++) {
       all.cycles[k] += t.cycles[k];
       all.trimmed_vid[k] += t.trimmed_vid[k];
