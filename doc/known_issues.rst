@@ -3,11 +3,9 @@ Known issues
 
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. The sixteen cap campaign tests of ``make test`` are marked as
-known failures (``xfail``), in the four-instance harness, and one job of
-``make formal`` is an expected counterexample. Six other harness tests of
-the cap target fail on the merged design and are not marked (see "Cap
-target").
+its reason. The tests of ``make test`` that are marked as known failures
+(``xfail``) are each listed below, and one job of ``make formal`` is an
+expected counterexample.
 
 Implementation
 --------------
@@ -160,6 +158,12 @@ Verification
   alb_quant. The branches of the reciprocal table's case are all covered.
   The fifth uncovered branch is the saturation of the utilization sum in
   alb_est_mac, which no test reaches.
+
+* harness trim_energy_on and trim_hints_on fail, because the design has no
+  Vmin trim yet and the writes of the trim registers return PSLVERR.
+  trim_energy_off runs the same load on the same seed. Until the model
+  keeps trims, the harness takes every trim in force as 0 in its frequency
+  check against the rail and in the mean trimmed VID.
 
 Not built
 ---------

@@ -2200,6 +2200,140 @@ int test_hint_launch(Bench &bench) {
   return bench.finish();
 }
 
+// Droop thresholds lowered in both modes, so that per-sensor targets 7 counts below the nominal
+// margins lie above GTH1 + HYST (16 + 2). TRIM_CFG keeps its reset fields but for TRIM_EN. With
+// trim off no trim register is written, as after reset.
+void trim_configure(Lane &lane, bool enable) {
+  for (int s = 0; s < kMonitors; s++) {
+    lane.write_cfg(ALB_DROOP_TH(s), 15u | 12u << 8 | 9u << 16);
+    lane.write_cfg(ALB_DROOP_GTH(s), 16u | 13u << 8 | 10u << 16);
+  }
+  if (enable) {
+    const std::array<int, kMonitors> &nominal = lane.margins.settings().nominal;
+    uint32_t target = 0;
+    for (int s = 0; s < kMonitors; s++)
+      target |= static_cast<uint32_t>(nominal[s] - 7) << ALB_TRIM_TARGET_SHIFT(s);
+    lane.write_cfg(ALB_TRIM_TARGET, target);
+    lane.write_cfg(ALB_TRIM_CFG2, ALB_TRIM_CFG2_RESET);
+    lane.write_cfg(ALB_TRIM_CFG, ALB_TRIM_CFG_RESET | ALB_TRIM_EN);
+  }
+  lane.commit();
+}
+
+// Trim counters and trims in force at the end of a trim_energy run
+void trim_read_back(Bench &bench) {
+  struct Read {
+    uint32_t counter[ALB_N_TRIM_CNT] = {};  // bits 31:0
+    uint32_t force[2] = {};
+  };
+  // Shared with the callbacks, which can complete after this function if the reads stall
+  auto reads = std::make_shared<std::vector<Read>>(kInstances);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    auto done = [&lane, reads](uint32_t *field) {
+      return [&lane, reads, field](uint32_t data, bool error, uint64_t at) {
+        if (error) lane.fail(at, "PSLVERR on a trim register read");
+        *field = data;
+      };
+    };
+    Read &r = (*reads)[n];
+    for (unsigned c = 0; c < ALB_N_TRIM_CNT; c++) lane.read(ALB_TRIM_CNT_LO(c), done(&r.counter[c]));
+    lane.read(ALB_TRIM_FORCE_LO, done(&r.force[0]));
+    lane.read(ALB_TRIM_FORCE_HI, done(&r.force[1]));
+  }
+  auto idle = [&bench] {
+    for (int n = 0; n < kInstances; n++)
+      if (!bench.lane(n).apb_idle()) return false;
+    return true;
+  };
+  bench.require(bench.run_until(idle, 2000), "trim register reads did not finish");
+  for (int n = 0; n < kInstances; n++) {
+    const Read &r = (*reads)[n];
+    std::string force;
+    for (unsigned k = 2; k < kPstates; k++)
+      force += " " + std::to_string(ALB_TRIM_OF(r.force[k / 8], k));
+    std::printf("trim: inst %d rises %u falls %u backoffs %u clears %u, in force P2..P15%s\n", n,
+                r.counter[ALB_TCNT_RISES], r.counter[ALB_TCNT_FALLS], r.counter[ALB_TCNT_BACKOFFS],
+                r.counter[ALB_TCNT_CLEARS], force.c_str());
+  }
+}
+
+// Energy of a fixed inference workload with Vmin trim enabled or not on the same seed: compute
+// phases of 500 us to 1 ms between idle spells of 20 to 100 us. Instances 0 and 1 run uncapped and 2
+// and 3 under a binding cap, all warm. Energy and the mean trimmed VID per settled P-state are
+// measured figures, not targets.
+int test_trim_energy(Bench &bench, const std::string &mode) {
+  if (mode != "on" && mode != "off") {
+    std::printf("TEST FAILED: +trim must be on or off\n");
+    return 2;
+  }
+  bool trim_on = mode == "on";
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  const uint32_t budgets[kInstances] = {60000, 60000, 22000, 17000};
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.send_budget(budgets[n]);
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+    Activity::Settings activity;
+    activity.idle_min = 8000;
+    activity.idle_max = 40000;
+    activity.compute_min_cycles = 200000;
+    activity.compute_max_cycles = 400000;
+    lane.activity.configure(activity);
+    trim_configure(lane, trim_on);
+  }
+  const double run_us = 4000;
+  bench.run(us(run_us));
+
+  // Figures up to here, before the log drain
+  std::printf("trim: Vmin trim %s, %.0f us of phased inference load, budgets %u %u %u %u mW\n",
+              trim_on ? "enabled" : "disabled", run_us, budgets[0], budgets[1], budgets[2], budgets[3]);
+  double energy = 0;
+  TrimStats all;
+  for (int n = 0; n < kInstances; n++) {
+    const TrimStats &t = bench.lane(n).trim;
+    energy += t.energy_pj;
+    std::printf("trim: inst %d energy %.3f mJ, mean power %.1f mW\n", n, t.energy_pj * 1e-9,
+                t.energy_pj / (bench.cycle * kCycleNs));
+    bench.metric(("trim_energy_inst" + std::to_string(n)).c_str(), t.energy_pj * 1e-9, "mJ",
+                 "measured");
+
+    // Mean trim and mean rail below the table over the cycles settled at P2 to P15
+    double active = 0, trimmed = 0, rail = 0;
+    for (int k = 2; k < kPstates; k++) {
+      double table = bench.lane(n).active().pstate[k].vid * static_cast<double>(t.cycles[k]);
+      active += t.cycles[k];
+      trimmed += table - t.trimmed_vid[k];
+      rail += table - t.rail_vid[k];
+    }
+    if (active > 0)
+      std::printf("trim: inst %d at P2 to P15 mean trim %.2f steps, mean rail %.2f steps below the "
+                  "table\n",
+                  n, trimmed / active, rail / active);
+    for (int k = 0; k < kPstates; k++) {
+      all.cycles[k] += t.cycles[k];
+      all.trimmed_vid[k] += t.trimmed_vid[k];
+      all.rail_vid[k] += t.rail_vid[k];
+    }
+  }
+  bench.metric("trim_energy_total", energy * 1e-9, "mJ", "measured");
+  uint64_t settled = 0;
+  for (int k = 0; k < kPstates; k++) settled += all.cycles[k];
+  for (int k = 0; k < kPstates; k++) {
+    if (all.cycles[k] == 0) continue;
+    double trimmed = all.trimmed_vid[k] / all.cycles[k];
+    std::printf("trim: P%-2d %5.1f%% of settled cycles, table VID %d, mean trimmed VID %.2f, mean "
+                "rail VID %.2f\n",
+                k, 100.0 * all.cycles[k] / settled, bench.lane(0).active().pstate[k].vid, trimmed,
+                all.rail_vid[k] / all.cycles[k]);
+    bench.metric(("trim_mean_vid_p" + std::to_string(k)).c_str(), trimmed, "VID", "measured");
+  }
+  if (trim_on) trim_read_back(bench);
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -2568,6 +2702,7 @@ int main(int argc, char **argv) {
   if (test == "borrow_b4") return test_borrow_b4(bench);
   if (test == "borrow_b5") return test_borrow_b5(bench);
   if (test == "hint_launch") return test_hint_launch(bench);
+  if (test == "trim_energy") return test_trim_energy(bench, plusarg(argc, argv, "trim", "off"));
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;
