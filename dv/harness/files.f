@@ -14,5 +14,6 @@ dv/harness/reference.cpp
 dv/harness/lease.cpp
 dv/model/alb_model.cpp
 dv/model/alb_model_hint.cpp
+dv/model/alb_model_trim.cpp
 -CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2

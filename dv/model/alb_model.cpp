@@ -22,7 +22,7 @@ constexpr unsigned kShadowBase = 0x080;
 constexpr unsigned kBootPstate = 2;
 
 bool sequencer_code(unsigned code) { return code >= ALB_EVT_DVFS_DONE && code <= ALB_EVT_TABLE_ADOPT; }
-constexpr unsigned kShadowEnd = 0x250;
+constexpr unsigned kShadowEnd = 0x300;
 
 unsigned word_index(unsigned addr) { return (addr - kShadowBase) >> 2; }
 
@@ -34,6 +34,8 @@ uint32_t shadow_mask(unsigned addr) {
   if (addr >= 0x200 && addr < 0x220) return 0xFFFF;
   if (addr >= 0x220 && addr < 0x240) return 0xFFF;
   if (addr >= 0x240 && addr < 0x24C) return 0x1FFFFF;
+  if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return 0xFFFFF;
+  if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) return 0xFFFF;
   switch (addr) {
     case ALB_POLICY_CFG: return 0x3FF;
     case ALB_QOS_FLOOR: return 0xF;
@@ -54,6 +56,9 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_HINT_CFG: return 0x001FFFF1;
     case ALB_HINT_DUTY: return ALB_HINT_AL_MASK;
     case ALB_HEAD_HYST: return 0xFFFFF;
+    case ALB_TRIM_CFG: return 0xFFFFFFF1;
+    case ALB_TRIM_CFG2: return 0xFFFFF1FF;
+    case ALB_TRIM_TARGET: return 0x3F3F3F3F;
     default: return 0;
   }
 }
@@ -77,10 +82,13 @@ uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, unsigned strb) {
 
 bool mapped(unsigned addr) {
   if (addr <= ALB_CAP_STATE) return true;
+  if (TrimModel::owns(addr)) return true;
   if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
-  if (addr >= 0x0C0 && addr <= ALB_HINT_DUTY) return true;
+  if (addr >= 0x0C0 && addr <= ALB_TRIM_TARGET) return true;
   if (HintModel::owns(addr)) return true;
-  if (addr >= 0x100 && addr < kShadowEnd) return true;
+  if (addr >= 0x100 && addr < 0x250) return true;
+  if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return true;
+  if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) return true;
   if (addr >= 0x300 && addr <= 0x314) return true;
   if (addr >= 0x400 && addr <= 0x408) return true;
   if (addr >= 0x500 && addr < 0x500 + 8 * 24) return true;
@@ -116,7 +124,7 @@ bool read_only(unsigned addr) {
     case ALB_EVT_HI:
       return true;
     default:
-      return addr >= 0x500;
+      return addr >= 0x500 || TrimModel::owns(addr);
   }
 }
 
@@ -387,6 +395,13 @@ void Model::reset_config() {
   set(ALB_HEAD_EDGE(1), 0);
   set(ALB_HEAD_EDGE(2), 2000);
   set(ALB_HEAD_HYST, 200);
+  set(ALB_TRIM_CFG, ALB_TRIM_CFG_RESET);
+  set(ALB_TRIM_CFG2, ALB_TRIM_CFG2_RESET);
+  set(ALB_TRIM_TARGET, ALB_TRIM_TARGET_RESET);
+  for (unsigned n = 2; n < 16; n++) {
+    set(ALB_TRIM_RSQ(n), kTrimRsqReset[n]);
+    set(ALB_TRIM_LR(n), kTrimLrReset[n]);
+  }
   active_ = shadow_;
   decode_active();
 }
@@ -423,6 +438,21 @@ bool Model::table_ordered(const uint32_t *words) const {
     uint32_t hi = words[word_index(ALB_PST_A(n))];
     if ((hi & 0xFF) < (lo & 0xFF)) return false;
     if (((hi >> 16) & 0x3FF) < ((lo >> 16) & 0x3FF)) return false;
+  }
+  return true;
+}
+
+// Target rule of the shadow trim configuration, applied with the shadow TRIM_EN set
+bool Model::trim_commit_ok(const std::array<uint32_t, kShadowWords> &words) const {
+  const TrimConfig config = TrimConfig::decode(words[word_index(ALB_TRIM_CFG)], words[word_index(ALB_TRIM_CFG2)],
+                                               words[word_index(ALB_TRIM_TARGET)]);
+  if (!config.enable) return true;
+  if (config.mask == 0) return false;
+  const unsigned hyst = words[word_index(ALB_DROOP_REL)] & 0x3F;
+  for (unsigned s = 0; s < 4; s++) {
+    if (!(config.mask & (1u << s))) continue;
+    const unsigned gth1 = words[word_index(ALB_DROOP_GTH(s))] & 0x3F;
+    if (config.target[s] <= gth1 + hyst) return false;
   }
   return true;
 }
@@ -525,6 +555,12 @@ void Model::reset() {
   therm_lost_next_ = false;
   seq_reset();
   hint_.reset();
+  trim_.reset();
+  trim_now_.fill(0);
+  adopt_copy_ = false;
+  rise_slot_ = rise_slot_next_ = false;
+  est_latch_ = TrimLatch();
+  est_v2_used_ = est_vleak_used_ = 0;
 }
 
 uint32_t Model::live_word(uint32_t &mask) const {
@@ -582,11 +618,17 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     r.data = hint_.read(addr, active_word(ALB_HINT_DUTY));
     return r;
   }
+  if (TrimModel::owns(addr)) {
+    r.data = trim_.read(addr, force_);
+    r.known = seq_predict_;
+    return r;
+  }
   switch (addr) {
     case ALB_ID: r.data = ALB_ID_VALUE; break;
     case ALB_VERSION: r.data = ALB_VERSION_VALUE; break;
     case ALB_CTRL:
-      r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u) | (hint_.freeze() ? ALB_CTRL_HINT_FREEZE : 0u);
+      r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u) | (hint_.freeze() ? ALB_CTRL_HINT_FREEZE : 0u) |
+               (trim_.freeze() ? ALB_CTRL_TRIM_FREEZE : 0u);
       break;
     case ALB_TEMP: r.data = temp_; break;
     case ALB_PERIOD: r.data = period_shadow_; break;
@@ -662,9 +704,10 @@ void Model::apb_write(const Inputs &in) {
       if (strb & 1) hist_freeze_ = (wdata & ALB_CTRL_HIST_FREEZE) != 0;
       if (bits & ALB_CTRL_HIST_CLEAR) hist_clear_ = true;
       hint_.ctrl_write(bits, strb);
+      trim_.ctrl_write(bits, strb);
       break;
     case ALB_STATUS: status_clear_ |= bits; break;
-    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FFFFEFu; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x03FFFFEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
     case ALB_PATCH_ADDR:
@@ -818,6 +861,41 @@ void Model::step(const Inputs &in) {
   const unsigned level_now = droop_level_;
   const bool brake_now = brake_sync2_;
 
+  // Trim unit inputs of this cycle, taken before any unit moves
+  TrimCycle trim_cycle;
+  trim_cycle.cfg = active_word(ALB_TRIM_CFG);
+  trim_cycle.cfg2 = active_word(ALB_TRIM_CFG2);
+  trim_cycle.target = active_word(ALB_TRIM_TARGET);
+  trim_cycle.hint_en = (active_word(ALB_HINT_CFG) & ALB_HINT_EN) != 0;
+  trim_cycle.duty_max = active_word(ALB_HINT_DUTY) & ALB_HINT_AL_MASK;
+  trim_cycle.code = in.margin_code;
+  trim_cycle.level = droop_level_;
+  trim_cycle.level_prev = droop_level_prev_;
+  trim_cycle.pre_stretch = now.pre_stretch;
+  trim_cycle.stale = (limit_active_ >> kLimStale) & 1;
+  trim_cycle.temp = temp_;
+  trim_now_ = trim_.req_all();
+  rise_slot_ = rise_slot_next_;
+  rise_slot_next_ = false;
+  trim_cycle.rise_slot = rise_slot_;
+  if (seq_predict_) {
+    trim_cycle.busy = busy_ || adopt_run_;
+    trim_cycle.target_pstate = target_;
+    trim_cycle.settled = settled_p_;
+    trim_cycle.clk_gate = gate_;
+    for (unsigned p = 0; p < kNumPstate; p++) trim_cycle.vid[p] = seq_table_[p].vid;
+    trim_cycle.force = force_;
+  } else {
+    // Observed sequencer: trims in force and the target are not known, so the requested ones stand in
+    trim_cycle.busy = vtrans_ || (in.settled_pstate & 15) != out_.cmd_pstate;
+    trim_cycle.target_pstate = in.settled_pstate & 15;
+    trim_cycle.settled = in.settled_pstate & 15;
+    trim_cycle.clk_gate = in.clk_gate;
+    for (unsigned p = 0; p < kNumPstate; p++) trim_cycle.vid[p] = table_[p].vid;
+    trim_cycle.force = trim_now_;
+  }
+  adopt_copy_ = false;
+
   // SEQUENCER PORTS OF THIS CYCLE
   if (seq_predict_) {
     seq_observe(in);
@@ -909,10 +987,10 @@ void Model::step(const Inputs &in) {
   // COMMIT
   // The new copy is applied at the end of the step, so that every other unit sees the old one in B.
   bool commit_now = false;
-  std::array<uint32_t, 128> committed{};
+  std::array<uint32_t, kShadowWords> committed{};
   if (period && commit_req_) {
     commit_req_ = false;
-    if (table_ordered(shadow_.data())) {
+    if (table_ordered(shadow_.data()) && trim_commit_ok(shadow_)) {
       commit_now = true;
       committed = shadow_;
       next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_COMMIT, 0, 0});
@@ -978,6 +1056,7 @@ void Model::step(const Inputs &in) {
       prop_throttle_ = decision_.prop_throttle;
       held_raise_ = decision_.held_raise;
       cap_ = decision_.cap_state;
+      rise_slot_next_ = decision_.cap;
       next.issue_throttle = prop_throttle_;
       tel_decision_ = decision_;
       tel_pending_ = true;
@@ -1104,6 +1183,8 @@ void Model::step(const Inputs &in) {
   // ESTIMATOR
   // Counts, P-state and temperature close in the last cycle of a window, and the weights,
   // shifts and table entries are those of the next cycle, so a commit landing between them counts.
+  trim_cycle.aligned = aligned_;
+  trim_cycle.window_pos = window_pos_;
   if (aligned_) {
     if (window_pos_ == 0) {
       next.therm_req = true;
@@ -1111,6 +1192,13 @@ void Model::step(const Inputs &in) {
         PstateEntry entry = table_[window_pstate_];
         window_.v2 = entry.v2;
         window_.vleak = entry.vleak;
+        // A trim in force at the window's first cycle selects the corrected factors of its latch
+        if (est_latch_.valid && window_pstate_ >= 2 && est_latch_.g[window_pstate_] >= 1) {
+          window_.v2 = est_latch_.factor[window_pstate_].v2;
+          window_.vleak = est_latch_.factor[window_pstate_].vleak;
+        }
+        est_v2_used_ = window_.v2;
+        est_vleak_used_ = window_.vleak;
         est_next_ = est_window_fixed(est_cfg_, window_);
         est_k_[0] = est_cfg_.k_p10;
         est_k_[1] = est_cfg_.k_p100;
@@ -1132,6 +1220,15 @@ void Model::step(const Inputs &in) {
           box_pending_ = true;
           box_due_ = cycle_ + kBoxLatency - 1;
         }
+      }
+      // Trim correction latch of the window that starts
+      est_latch_.valid = true;
+      for (unsigned p = 2; p < kNumPstate; p++) {
+        const unsigned vid = seq_predict_ ? seq_table_[p].vid : table_[p].vid;
+        const unsigned g = seq_predict_ ? force_[p] : trim_now_[p];
+        est_latch_.g[p] = g;
+        est_latch_.factor[p] = trim_correct(vid, g, table_[p].v2, table_[p].vleak,
+                                            active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
       }
     }
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
@@ -1285,6 +1382,14 @@ void Model::step(const Inputs &in) {
 
   // SEQUENCER DECISIONS OF THIS CYCLE
   if (seq_predict_) seq_decide(next, level_now, brake_now);
+
+  // VMIN TRIM
+  // Stepped after the sequencer, which reads the trims of this cycle and may copy a table in it
+  trim_cycle.adopt = adopt_copy_;
+  TrimResult trim_result = trim_.step(trim_cycle);
+  if (trim_result.backoff_event)
+    next_cycle_events_.push_back({kSrcTrim, ALB_EVT_TRIM_BACKOFF, trim_result.backoff_data, ALB_ST_TRIM_BACKOFF});
+  if (trim_result.overflow) status_set_ |= ALB_ST_TRIM_OVF;
 
   // EVENT LOG
   event_log_step(in, pop);
@@ -1521,6 +1626,8 @@ void Model::seq_reset() {
   settle_open_ = settle_end_ = false;
   settle_start_ = settle_length_ = 0;
   settled_visible_ = 0;
+  force_.fill(0);
+  seq_u_ = 0;
 }
 
 void Model::seq_report(int check, int64_t expected, int64_t seen) {
@@ -1534,11 +1641,26 @@ unsigned Model::seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, u
   return ratio;
 }
 
+// maxratio over the copy's VIDs lowered by the trims in force
+unsigned Model::seq_maxratio_trimmed(unsigned vid) const {
+  unsigned ratio = seq_table_[0].ratio;
+  for (unsigned p = 0; p < kNumPstate; p++)
+    if (seq_table_[p].vid - std::min(force_[p], seq_table_[p].vid) <= vid) ratio = seq_table_[p].ratio;
+  return ratio;
+}
+
 void Model::seq_start(unsigned target) {
   busy_ = true;
   start_due_ = false;
+  seq_latch(target, trim_now_[target & 15]);
+}
+
+// Target and trim of a transition; P0 and P1 carry no trim
+void Model::seq_latch(unsigned target, unsigned trim) {
   target_ = target & 15;
+  seq_u_ = target_ >= 2 ? trim : 0;
   target_entry_ = seq_table_[target_];
+  target_entry_.vid -= std::min(seq_u_, target_entry_.vid);
 }
 
 // Compares the sequencer ports of this cycle with the prediction, and finds the ends of the waits.
@@ -1573,6 +1695,8 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
   const unsigned cmd_next = next.cmd_pstate & 15;
   const bool brake_acts = brake_now && req_ratio_ > brake_ratio_;
   const bool was_busy = busy_, was_adopting = adopt_run_;
+  const unsigned target_start = target_, trim_start = seq_u_, vid_start = target_entry_.vid;
+  const bool settle_open_start = settle_open_;
   const unsigned lock_timeout = active_word(ALB_DVFS_LOCK) & 0xFFFF;
   const uint32_t dvfs_cfg = active_word(ALB_DVFS_CFG);
   const unsigned slew = dvfs_cfg & 0xFF, margin = dvfs_cfg >> 16;
@@ -1605,7 +1729,7 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       } else if (target_ != 0 && retain_) {
         step = kRelease;
       } else if (req_ratio_ < e.ratio) {
-        const bool allowed = seq_maxratio(seq_table_, settled_vid_) >= e.ratio && level_now == 0 && cmd_next >= target_;
+        const bool allowed = seq_maxratio_trimmed(settled_vid_) >= e.ratio && level_now == 0 && cmd_next >= target_;
         if (allowed) step = kFll;
         else held = true;
       } else if (target_ >= 2 && gate_) {
@@ -1616,15 +1740,22 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
     }
 
     // Redirect
+    bool redirected = false;
     if (step != kDone && (cmd < target_ || (held && cmd != target_))) {
       next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd, 0});
       if (cmd < target_) step = kNone;
-      target_ = cmd;
-      target_entry_ = seq_table_[cmd];
+      seq_latch(cmd, trim_now_[cmd]);
+      redirected = true;
       if (target_entry_.ratio < req_ratio_) {
         fll_load = true;
         fll_value = target_entry_.ratio;
       }
+    }
+    // Trim redirect: the target's trim fell below the latched one, so the higher VID is requested
+    if (step != kDone && !redirected && trim_now_[target_] < seq_u_) {
+      next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | target_, 0});
+      step = kNone;
+      seq_latch(target_, trim_now_[target_]);
     }
     if (step == kFll) {
       fll_load = true;
@@ -1642,6 +1773,8 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
         adopt_run_ = false;
         next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, 0});
         seq_start(cmd);
+        seq_latch(cmd, 0);
+        adopt_copy_ = true;
       }
     }
   }
@@ -1673,13 +1806,29 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       adopt_pending_ = false;
     } else {
       if (pending) adopt_pending_ = false;
-      if (cmd != settled_p_ || start_due_) {
+      const unsigned k = settled_p_;
+      const bool trim_due = k >= 2 && cmd == k && trim_now_[k] != force_[k] &&
+                            (trim_now_[k] < force_[k] || level_now == 0);
+      if (cmd != settled_p_ || start_due_ || trim_due) {
         seq_start(cmd);
         started = true;
       }
     }
     if (brake_acts && !started) start_due_ = true;
   }
+
+  // Trims in force of the next cycle
+  std::array<unsigned, kNumPstate> force_next = force_;
+  if (step == kVid) force_next[target_] = std::max(force_[target_], seq_u_);
+  if (was_busy && settle_end_ && requested_vid_ == vid_start) force_next[target_start] = trim_start;
+  if (was_busy && !settle_open_start && requested_vid_ == vid_start && settled_vid_ == vid_start)
+    force_next[target_start] = trim_start;
+  if (!first_cycle_ && !was_busy && !was_adopting)
+    for (unsigned j = 0; j < kNumPstate; j++)
+      if (j != settled_p_) force_next[j] = std::min(force_[j], trim_now_[j]);
+  if (adopt_copy_) force_next.fill(0);
+  force_next[0] = force_next[1] = 0;
+  force_ = force_next;
 
   // Port values of the next cycle
   fll_req_ = fll_load;

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "alb_model_hint.h"
+#include "alb_model_trim.h"
 #include "alb_pcu_regs.h"
 
 namespace alb {
@@ -22,7 +23,8 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 11;
+constexpr int kNumSource = 12;
+constexpr unsigned kShadowWords = 160;  // 0x080 to 0x2FF
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
 constexpr int kHistBins = 24;
@@ -49,7 +51,8 @@ enum Source {
   kSrcBtport,
   kSrcLease,
   kSrcLink,
-  kSrcHint
+  kSrcHint,
+  kSrcTrim
 };
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
@@ -361,6 +364,15 @@ class Model {
   // Issue hint unit, stepped with the rest
   const HintModel &hint() const { return hint_; }
 
+  // Vmin trim: the trim unit, the sequencer's trims in force, the latched trim of the transition
+  // and the factors of the latest estimator window
+  const TrimModel &trim() const { return trim_; }
+  unsigned trim_force(unsigned p) const { return force_[p & 15]; }
+  unsigned trim_latched() const { return seq_u_; }
+  unsigned est_v2_used() const { return est_v2_used_; }
+  unsigned est_vleak_used() const { return est_vleak_used_; }
+  void deposit_trim(unsigned counter, uint64_t count) { trim_.deposit(counter, count); }
+
   // Cap state after the write-back of the latest cap tick, and the 100 us boxcar
   const CapState &cap_state() const { return cap_; }
   uint32_t power_box() const { return p100b_; }
@@ -405,15 +417,19 @@ class Model {
   void seq_observe(const Inputs &in);
   void seq_decide(const Outputs &next, unsigned level_now, bool brake_now);
   void seq_start(unsigned target);
+  void seq_latch(unsigned target, unsigned trim);
   unsigned seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, unsigned vid) const;
+  unsigned seq_maxratio_trimmed(unsigned vid) const;
+  bool trim_commit_ok(const std::array<uint32_t, kShadowWords> &words) const;
 
   Outputs out_;
   uint64_t cycle_ = 0;
   HintModel hint_;
+  TrimModel trim_;
 
   // configuration
-  std::array<uint32_t, 128> shadow_{};
-  std::array<uint32_t, 128> active_{};
+  std::array<uint32_t, kShadowWords> shadow_{};
+  std::array<uint32_t, kShadowWords> active_{};
   std::array<PstateEntry, kNumPstate> table_{};
   EstConfig est_cfg_{};
   bool commit_req_ = false;
@@ -600,6 +616,21 @@ class Model {
   uint64_t settle_length_ = 0;
   bool settle_end_ = false;  // the open settle wait ends in the current cycle
   unsigned settled_visible_ = 0;  // settled P-state of the cycle being stepped
+
+  // Vmin trim
+  std::array<unsigned, kNumPstate> trim_now_{};  // requested trims visible in the cycle being stepped
+  std::array<unsigned, kNumPstate> force_{};     // trims in force
+  unsigned seq_u_ = 0;                           // trim latched by the transition
+  bool adopt_copy_ = false;                      // the adoption copied the table in this cycle
+  bool rise_slot_ = false;                       // this cycle is B+16 of a cap tick not abandoned
+  bool rise_slot_next_ = false;
+  struct TrimLatch {
+    bool valid = false;
+    std::array<TrimFactors, kNumPstate> factor{};
+    std::array<unsigned, kNumPstate> g{};
+  };
+  TrimLatch est_latch_;  // latched at the start of the window being counted
+  unsigned est_v2_used_ = 0, est_vleak_used_ = 0;
 };
 
 // CHECKERS SHARED BY THE TESTBENCH AND THE HARNESS

@@ -612,6 +612,124 @@ int hint_selftest() {
   return failures;
 }
 
+
+// TRIM SELF-TEST BENCH
+// The trim unit alone, aligned from cycle 0 and idle at P4, with a sequencer that puts every trim
+// in force at once and a cap tick every 4,000 cycles.
+struct TrimBench {
+  alb::TrimModel unit;
+  alb::TrimCycle in;
+  uint64_t cycle = 0;
+  alb::TrimResult last;
+  unsigned events = 0;
+
+  TrimBench(uint32_t cfg, uint32_t cfg2) {
+    in.cfg = cfg;
+    in.cfg2 = cfg2;
+    in.aligned = true;
+    in.settled = in.target_pstate = 4;
+    in.clk_gate = false;
+    in.temp = 800;
+    const unsigned vids[16] = {80, 100, 110, 115, 120, 125, 130, 135, 140, 145, 150, 155, 160, 165, 170, 180};
+    for (unsigned p = 0; p < 16; p++) in.vid[p] = vids[p];
+    margin(32);
+  }
+  void margin(unsigned ones) {
+    for (auto &code : in.code) code = ones >= 32 ? 0xFFFFFFFFu : (1u << ones) - 1;
+  }
+  void step() {
+    in.window_pos = cycle % 400;
+    in.rise_slot = cycle % 4000 == 16;
+    last = unit.step(in);
+    events += last.backoff_event;
+    in.level_prev = in.level;
+    in.force = unit.req_all();
+    cycle++;
+  }
+  void run_to(uint64_t target) {
+    while (cycle < target) step();
+  }
+};
+
+int trim_selftest() {
+  int failures = 0;
+
+  // Factors of P4 (VID 120) and P2 against hand-computed values and the real-valued forms
+  alb::TrimFactors p4 = alb::trim_correct(120, 15, 14564, 9709, 298262, 31931);
+  check(failures, p4.v2 == 11151 && p4.vleak == 6586);
+  check(failures, std::abs(p4.v2 - alb::trim_v2_double(120, 15, 14564)) < 2.0);
+  check(failures, std::abs(p4.vleak - alb::trim_vleak_double(15, 9709, 31931)) < 2.0);
+  alb::TrimFactors one = alb::trim_correct(120, 1, 14564, 9709, 298262, 31931);
+  check(failures, one.v2 == 14322 && one.vleak == 9461);
+  alb::TrimFactors p2 = alb::trim_correct(110, 10, 12237, 7478, 354956, 31853);
+  check(failures, p2.v2 == 10113 && p2.vleak == 5634);
+  alb::TrimFactors none = alb::trim_correct(120, 0, 14564, 9709, 298262, 31931);
+  check(failures, none.v2 == 14564 && none.vleak == 9709);
+
+  // TRIM_EN, CLEAN 3, BLANK 0: n_4 steps at E_w+2, the rise at the cap tick's B+16 = 4016
+  const uint32_t cfg = ALB_TRIM_EN | 0xF0u | (15u << ALB_TRIM_MAX_SHIFT) | (2u << ALB_TRIM_BACKOFF_SHIFT) |
+                       (100u << ALB_TRIM_VID_MIN_SHIFT) | (3u << ALB_TRIM_CLEAN_SHIFT);
+  const uint32_t cfg2 = (2u << ALB_TRIM_UP_HYST_SHIFT) | (160u << ALB_TRIM_TEMP_BAND_SHIFT) |
+                        (4u << ALB_TRIM_HOLDOFF_SHIFT);
+  {
+    TrimBench bench(cfg, cfg2);
+    bench.run_to(401);
+    check(failures, bench.unit.clean_count(4) == 0);
+    bench.step();
+    check(failures, bench.unit.clean_count(4) == 1);
+    bench.run_to(1203);
+    check(failures, bench.unit.clean_count(4) == 3);
+    bench.run_to(4016);
+    check(failures, bench.unit.req(4) == 0);
+    bench.step();
+    check(failures, bench.unit.req(4) == 1 && bench.unit.clean_count(4) == 0 && bench.unit.trim_temp(4) == 800);
+    check(failures, bench.unit.count(ALB_TCNT_RISES) == 1);
+    bench.run_to(8018);
+    check(failures, bench.unit.req(4) == 2);
+
+    // Level 1 in cycle 8500: backoff by 2 from 8501, one record with data 4 x 16 + 1, hold-off 4
+    bench.run_to(8500);
+    bench.in.level = 1;
+    bench.step();
+    check(failures, bench.last.backoff_event && bench.last.backoff_data == 0x41);
+    check(failures, bench.unit.req(4) == 0 && bench.unit.holdoff() == 4);
+    bench.in.level = 2;
+    bench.step();
+    check(failures, !bench.last.backoff_event && bench.unit.count(ALB_TCNT_BACKOFFS) == 2);
+    bench.in.level = 0;
+    bench.run_to(8801);
+    check(failures, bench.unit.holdoff() == 3);
+
+    // The hold-off runs out at 10001, the next rise is at 12016, and a window at 20 ones
+    // (headroom -6) from there is a fall
+    bench.run_to(12017);
+    check(failures, bench.unit.req(4) == 1 && bench.unit.holdoff() == 0);
+    bench.margin(20);
+    bench.run_to(12400);
+    bench.margin(32);
+    bench.run_to(12401);
+    check(failures, bench.unit.req(4) == 1);
+    bench.step();
+    check(failures, bench.unit.req(4) == 0 && bench.unit.count(ALB_TCNT_FALLS) == 1);
+    check(failures, bench.unit.last_headroom() == -6 && bench.unit.last_window_state() == 4);
+
+    // A temperature past the band clears, TRIM_EN clear clears and zeroes the hold-off
+    bench.run_to(16018);
+    check(failures, bench.unit.req(4) == 1);
+    bench.in.temp = 961;
+    bench.step();
+    check(failures, bench.unit.req(4) == 0 && bench.unit.count(ALB_TCNT_CLEARS) == 1);
+    bench.in.temp = 800;
+    bench.in.level = 1;
+    bench.step();
+    bench.in.level = 0;
+    bench.in.cfg = cfg & ~ALB_TRIM_EN;
+    bench.step();
+    check(failures, bench.unit.holdoff() == 0 && bench.events == 2);
+  }
+  return failures;
+}
+
 }  // namespace
 
 extern "C" {
@@ -845,6 +963,20 @@ int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 
 // ISSUE HINTS
+// VMIN TRIM
+int alb_model_trim_req(int p) { return static_cast<int>(model.trim().req(static_cast<unsigned>(p))); }
+int alb_model_trim_force(int p) { return static_cast<int>(model.trim_force(static_cast<unsigned>(p))); }
+int alb_model_trim_clean(int p) { return static_cast<int>(model.trim().clean_count(static_cast<unsigned>(p))); }
+int alb_model_trim_holdoff() { return static_cast<int>(model.trim().holdoff()); }
+int alb_model_trim_latched() { return static_cast<int>(model.trim_latched()); }
+long long alb_model_trim_count(int counter) {
+  return static_cast<long long>(model.trim().count(static_cast<unsigned>(counter)));
+}
+int alb_model_trim_headroom() { return model.trim().last_headroom(); }
+int alb_model_trim_window_state() { return model.trim().last_window_state(); }
+int alb_model_est_v2() { return static_cast<int>(model.est_v2_used()); }
+int alb_model_est_vleak() { return static_cast<int>(model.est_vleak_used()); }
+
 int alb_model_pre_stretch() { return model.outputs().pre_stretch; }
 long long alb_model_hint_count(int counter) {
   return static_cast<long long>(model.hint().count(static_cast<unsigned>(counter)));
@@ -1044,6 +1176,7 @@ int alb_model_selftest() {
 
   failures += borrow_selftest();
   failures += hint_selftest();
+  failures += trim_selftest();
   return failures;
 }
 }

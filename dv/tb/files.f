@@ -8,4 +8,5 @@ dv/tb/alb_tb_plants.sv
 dv/tb/tb_top.sv
 dv/model/alb_model.cpp
 dv/model/alb_model_hint.cpp
+dv/model/alb_model_trim.cpp
 dv/model/alb_model_dpi.cpp
