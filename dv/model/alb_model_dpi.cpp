@@ -974,6 +974,13 @@ long long alb_model_trim_count(int counter) {
 }
 int alb_model_trim_headroom() { return model.trim().last_headroom(); }
 int alb_model_trim_window_state() { return model.trim().last_window_state(); }
+void alb_model_trim_correct(int vid, int g, int v2, int vleak, int rsq, int lr, int *v2_out, int *vleak_out) {
+  alb::TrimFactors f = alb::trim_correct(static_cast<unsigned>(vid), static_cast<unsigned>(g), static_cast<unsigned>(v2),
+                                         static_cast<unsigned>(vleak), static_cast<uint32_t>(rsq),
+                                         static_cast<uint32_t>(lr));
+  *v2_out = static_cast<int>(f.v2);
+  *vleak_out = static_cast<int>(f.vleak);
+}
 int alb_model_est_v2() { return static_cast<int>(model.est_v2_used()); }
 int alb_model_est_vleak() { return static_cast<int>(model.est_vleak_used()); }
 

@@ -207,6 +207,8 @@ module tb_top;
   import "DPI-C" function int alb_model_droop_level();
   import "DPI-C" function int alb_model_pst_vid(int p);
   import "DPI-C" function int alb_model_pst_ratio(int p);
+  import "DPI-C" function int alb_model_trim_force(int p);
+  import "DPI-C" function int alb_model_trim_latched();
 
   // CLOCK, RESET AND TIME
   logic                       clk = 1'b0;
@@ -648,9 +650,10 @@ module tb_top;
     return value < 0 ? $sformatf("%0d", value) : $sformatf("+%0d", value);
   endfunction
 
+  // Over the VIDs lowered by the trims in force
   function automatic int maxratio(int vid);
     int ratio = seq_ratio[0];
-    for (int p = 0; p < 16; p++) if (seq_vid[p] <= vid) ratio = seq_ratio[p];
+    for (int p = 0; p < 16; p++) if (seq_vid[p] - alb_model_trim_force(p) <= vid) ratio = seq_ratio[p];
     return ratio;
   endfunction
 
@@ -1000,7 +1003,7 @@ module tb_top;
         invariant("frequency raise while a voltage settle is pending");
       if (reg_req && reg_vid < reg_vid_prev && fll_wait && !fll_lock)
         invariant("voltage lowered while a frequency lock is pending");
-      if (reg_req && int'(reg_vid) < seq_vid[2] && !clk_gate && since_reset > 1)
+      if (reg_req && int'(reg_vid) < seq_vid[2] - alb_model_trim_latched() && !clk_gate && since_reset > 1)
         invariant("VID below every active P-state requested with the clock running");
       if (reg_req && int'(reg_vid) < seq_vid[1] && !retain && since_reset > 1)
         invariant("VID below P1 requested without retention");
@@ -2644,8 +2647,12 @@ module tb_top;
       "hint_random": test_hint_random();
       "patch_arm_locked": test_patch_arm_locked();
       default: begin
-        $error("unknown test %s", test_name);
-        errors++;
+        if (test_name.len() > 5 && test_name.substr(0, 4) == "trim_") begin
+          run_trim_test(test_name);
+        end else begin
+          $error("unknown test %s", test_name);
+          errors++;
+        end
       end
     endcase
     traffic = 1'b0;
@@ -2670,5 +2677,6 @@ module tb_top;
   `include "tb_hint.svh"
   `include "tb_hint_tests.svh"
   `include "tb_patch_lock.svh"
+  `include "tb_trim_tests.svh"
 
 endmodule
