@@ -4,6 +4,7 @@ rtl/hint/alb_hint_cnt.sv
 rtl/hint/alb_hint.sv
 rtl/est/alb_est_counters.sv
 rtl/est/alb_est_mac.sv
+rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv
 rtl/est/alb_est.sv
 rtl/quant/alb_quant.sv
@@ -16,6 +17,7 @@ rtl/arb/alb_arb.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
 rtl/borrow/alb_borrow.sv
+rtl/trim/alb_trim.sv
 rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv

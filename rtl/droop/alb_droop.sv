@@ -11,7 +11,9 @@ module alb_droop
     output logic          o_throttle,
     output droop_level_t  o_level,
     output evt_t          o_evt,
-    output logic          o_sts_droop
+    output logic          o_sts_droop,
+    output margin_codes_t o_code,
+    output logic          o_code_valid
 );
 
   localparam int unsigned REL_W = MARGIN_W + 1;  // threshold plus hysteresis
@@ -45,6 +47,10 @@ module alb_droop
     if (!i_rst_n) code_valid_r <= 1'b0;
     else code_valid_r <= 1'b1;
   end
+
+  // The trim unit takes the codes from here and counts them itself
+  assign o_code       = code_r;
+  assign o_code_valid = code_valid_r;
 
   // COMPARE
   droop_level_t level_r;

@@ -8,6 +8,10 @@ module alb_est
     input  logic          i_win_start,
     input  est_cfg_t      i_cfg,
     input  pstate_table_t i_table,
+    /* verilator lint_off UNUSEDSIGNAL */  // target and adopt are for the trim unit
+    input  trim_seq_t     i_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  trim_fac_t     i_trim_fac,
     input  pstate_t       i_settled,
     input  temp_t         i_temp,
     output power_t        o_p1us,
@@ -34,6 +38,19 @@ module alb_est
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p100;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_util;
+  trim_corr_t                               corr;
+
+  // TRIM CORRECTION
+  alb_est_trim u_trim (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_win_start(i_win_start),
+      .i_force    (i_seq.in_force),
+      .i_vid      (i_seq.vid),
+      .i_table    (i_table),
+      .i_fac      (i_trim_fac),
+      .o_corr     (corr)
+  );
 
   // COUNTERS AND SNAPSHOT
   alb_est_counters u_counters (
@@ -43,6 +60,7 @@ module alb_est
       .i_win_start  (i_win_start),
       .i_cfg        (i_cfg),
       .i_table      (i_table),
+      .i_corr       (corr),
       .i_settled    (i_settled),
       .i_temp       (i_temp),
       .o_window_end (window_end),

@@ -10,6 +10,7 @@ module alb_est_counters
     /* verilator lint_off UNUSEDSIGNAL */  // only V2 and VLEAK of the table are used here
     input  pstate_table_t                                                          i_table,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  trim_corr_t                                                             i_corr,
     input  pstate_t                                                                i_settled,
     input  temp_t                                                                  i_temp,
     output logic                                                                   o_window_end,
@@ -36,6 +37,8 @@ module alb_est_counters
   logic    [       SEG_W-1:0]               segment;
   factor_t                                  v2;
   factor_t                                  vleak;
+  factor_t                                  table_v2;
+  factor_t                                  table_vleak;
 
   logic    [     N_EVENT-1:0][ COUNT_W-1:0] snap_count_r;
   logic    [     N_EVENT-1:0][WEIGHT_W-1:0] snap_weight_r;
@@ -82,8 +85,12 @@ module alb_est_counters
   end
 
   assign segment = temp_r[TEMP_W-1-:SEG_W];
-  assign v2      = i_table[settled_r].v2;
-  assign vleak   = i_table[settled_r].vleak;
+
+  // Corrected factors of the window's P-state, or the table's without a trim
+  assign table_v2    = i_table[settled_r].v2;
+  assign table_vleak = i_table[settled_r].vleak;
+  assign v2          = i_corr.bypass[settled_r] ? table_v2 : i_corr.v2[settled_r];
+  assign vleak       = i_corr.bypass[settled_r] ? table_vleak : i_corr.vleak[settled_r];
 
   // SNAPSHOT BANK
   // Counts, P-state and temperature belong to the window's last cycle. The
@@ -128,5 +135,15 @@ module alb_est_counters
   assign o_k_p100      = snap_k_p100_r;
   assign o_k_p1ms      = snap_k_p1ms_r;
   assign o_k_util      = snap_k_util_r;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_table_factors_untrimmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_window_end && i_corr.bypass[settled_r]
+      |=> snap_v2_r == $past(table_v2) && snap_vleak_r == $past(table_vleak))
+  else $error("window without a trim in force did not take the table factors");
+
+`endif
 
 endmodule

@@ -164,7 +164,7 @@ package alb_pkg;
   localparam int unsigned EVT_DEPTH = 128;
   localparam int unsigned EVT_PTR_W = 7;
   localparam int unsigned EVT_PEND_DEPTH = 2;
-  localparam int unsigned N_EVT_SRC = 11;
+  localparam int unsigned N_EVT_SRC = 12;  // SCHED to HINT, then TRIM
   localparam int unsigned EVT_SRC_W = $clog2(N_EVT_SRC);
 
   typedef enum logic [EVT_CODE_W-1:0] {

@@ -34,6 +34,8 @@ module alb_regs
     output dvfs_cfg_t                         o_dvfs_cfg,
     output borrow_cfg_t                       o_borrow_cfg,
     output hint_cfg_t                         o_hint_cfg,
+    output trim_cfg_t                         o_trim_cfg,
+    output trim_fac_t                         o_trim_fac,
     output pstate_table_t                     o_pstate_table,
     output logic                              o_cfg_committed,
     // PATCH PORT
@@ -75,6 +77,11 @@ module alb_regs
     input  logic          [  HINT_DUTY_W-1:0] i_hint_duty,
     input  hint_cnt_t     [   N_HINT_CNT-1:0] i_hint_cnt,
     input  logic          [   N_HINT_CNT-1:0] i_hint_cnt_ovf,
+    // VMIN TRIM
+    output logic                              o_trim_freeze,
+    output logic                              o_trim_clear,
+    input  trim_stat_t                        i_trim_stat,
+    input  trim_vec_t                         i_trim_force,
     // HISTOGRAM INPUTS
     input  pstate_t                           i_settled,
     input  droop_level_t                      i_droop_level,
@@ -87,7 +94,7 @@ module alb_regs
 
   localparam word_t ID_VALUE = 32'h414C_4250;
   localparam word_t VERSION_VALUE = 32'h0001_0200;
-  localparam word_t STATUS_MASK = 32'h00FF_FFEF;
+  localparam word_t STATUS_MASK = 32'h03FF_FFEF;
 
   // WORD INDICES
   localparam idx_t IdxId = idx_t'('h000 >> 2);
@@ -114,6 +121,11 @@ module alb_regs
   localparam idx_t IdxHintStatus = idx_t'('h054 >> 2);
   localparam idx_t IdxPowerBox = idx_t'('h058 >> 2);
   localparam idx_t IdxCapState = idx_t'('h05C >> 2);
+  localparam idx_t IdxTrimReqLo = idx_t'('h060 >> 2);
+  localparam idx_t IdxTrimReqHi = idx_t'('h064 >> 2);
+  localparam idx_t IdxTrimForceLo = idx_t'('h068 >> 2);
+  localparam idx_t IdxTrimForceHi = idx_t'('h06C >> 2);
+  localparam idx_t IdxTrimStatus = idx_t'('h070 >> 2);
   localparam idx_t IdxPatchCtrl = idx_t'('h300 >> 2);
   localparam idx_t IdxPatchStatus = idx_t'('h304 >> 2);
   localparam idx_t IdxPatchAddr = idx_t'('h308 >> 2);
@@ -127,6 +139,8 @@ module alb_regs
   localparam idx_t IdxHistEnd = IdxHist + idx_t'(2 * N_HIST_BIN);
   localparam idx_t IdxHintCnt = idx_t'('h600 >> 2);
   localparam idx_t IdxHintCntEnd = IdxHintCnt + idx_t'(2 * N_HINT_CNT);
+  localparam idx_t IdxTrimCnt = idx_t'('h680 >> 2);
+  localparam idx_t IdxTrimCntEnd = IdxTrimCnt + idx_t'(2 * N_TRIM_CNT);
 
   // CTRL BITS
   localparam int unsigned CTRL_COMMIT_REQ = 0;
@@ -135,6 +149,10 @@ module alb_regs
   localparam int unsigned CTRL_HIST_CLEAR = 3;
   localparam int unsigned CTRL_HINT_FREEZE = 4;
   localparam int unsigned CTRL_HINT_CLEAR = 5;
+  localparam int unsigned CTRL_TRIM_FREEZE = 6;
+  localparam int unsigned CTRL_TRIM_CLEAR = 7;
+
+  localparam int unsigned TRIMS_PER_WORD = APB_DATA_W / TRIM_W;
 
   // PATCH_CTRL BITS
   localparam int unsigned PCTRL_ARM = 0;
@@ -171,6 +189,8 @@ module alb_regs
   logic                             hist_clear;
   logic                             hint_freeze_r;
   logic                             hint_clear;
+  logic                             trim_freeze_r;
+  logic                             trim_clear;
   logic                             free_start_r;
   word_t                            status_r;
   word_t                            status_set;
@@ -204,12 +224,17 @@ module alb_regs
   logic  [                     5:0] hist_offset;
   logic  [                     5:0] hint_offset;
   word_t                            hint_rdata;
+  logic  [                     3:0] trim_offset;
+  word_t                            trim_rdata;
+  trim_vec_t                        trim_req;
+  trim_vec_t                        trim_force;
 
-  // Protection attributes and byte lanes of the address are ignored, the later slot bits belong to other units, and the REGS
-  // event source is generated here.
+  // Protection attributes and byte lanes of the address are ignored, the later slot bits belong to other units, the REGS
+  // event source is generated here, and the trim STATUS pulses come in through i_sts_set.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             unused;
-  assign unused = ^{i_pprot, i_paddr[1:0], i_slot[SLOT_CMD:1], i_evt[SRC_REGS]};
+  assign unused = ^{i_pprot, i_paddr[1:0], i_slot[SLOT_CMD:1], i_evt[SRC_REGS],
+      i_trim_stat.sts_ovf, i_trim_stat.sts_backoff};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADDRESS DECODE
@@ -219,13 +244,14 @@ module alb_regs
 
   assign dec_index = i_paddr[APB_ADDR_W-1:2];
   assign dec_mapped = in_range(
-      dec_index, IdxId, IdxCapState
+      dec_index, IdxId, IdxTrimStatus
   ) || cfg_dec_hit || in_range(
       dec_index, IdxPatchCtrl, IdxPatchCrcCalc
   ) || in_range(
       dec_index, IdxEvtCount, IdxEvtHi
   ) || (dec_index >= IdxHist && dec_index < IdxHistEnd) ||
-      (dec_index >= IdxHintCnt && dec_index < IdxHintCntEnd);
+      (dec_index >= IdxHintCnt && dec_index < IdxHintCntEnd) ||
+      (dec_index >= IdxTrimCnt && dec_index < IdxTrimCntEnd);
   assign dec_writable = cfg_dec_hit || (dec_index == IdxCtrl) || (dec_index == IdxStatus) ||
       (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
       (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc);
@@ -286,6 +312,7 @@ module alb_regs
   assign commit_fire = i_slot[0] && i_slot_period && commit_req_r;
   assign hist_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_HIST_CLEAR];
   assign hint_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_HINT_CLEAR];
+  assign trim_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_TRIM_CLEAR];
   assign evt_pop_req = rd_en && (index_r == IdxEvtLo);
 
   always_comb begin
@@ -302,6 +329,7 @@ module alb_regs
       commit_req_r     <= 1'b0;
       hist_freeze_r    <= 1'b0;
       hint_freeze_r    <= 1'b0;
+      trim_freeze_r    <= 1'b0;
       free_start_r     <= 1'b0;
       status_r         <= '0;
       irq_en_r         <= '0;
@@ -326,6 +354,7 @@ module alb_regs
       if (wr_en && index_r == IdxCtrl && strb_r[0]) begin
         hist_freeze_r <= wdata_r[CTRL_HIST_FREEZE];
         hint_freeze_r <= wdata_r[CTRL_HINT_FREEZE];
+        trim_freeze_r <= wdata_r[CTRL_TRIM_FREEZE];
       end
       free_start_r <= wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_FREE_START];
 
@@ -374,6 +403,28 @@ module alb_regs
     end
   end
 
+  // Trims of P0 and P1 read 0 whatever drives them
+  always_comb begin
+    trim_req   = i_trim_stat.req;
+    trim_force = i_trim_force;
+    for (int unsigned k = 0; k < PSTATE_ACTIVE_MIN; k++) begin
+      trim_req[k]   = '0;
+      trim_force[k] = '0;
+    end
+  end
+
+  assign trim_offset = 4'(index_r - IdxTrimCnt);
+
+  always_comb begin
+    trim_rdata = '0;
+    if (trim_offset[0]) begin
+      trim_rdata[TRIM_CNT_W-APB_DATA_W-1:0] = i_trim_stat.cnt[trim_offset[2:1]][TRIM_CNT_W-1:APB_DATA_W];
+      trim_rdata[APB_DATA_W-1] = i_trim_stat.cnt_ovf[trim_offset[2:1]];
+    end else begin
+      trim_rdata = i_trim_stat.cnt[trim_offset[2:1]][APB_DATA_W-1:0];
+    end
+  end
+
   always_comb begin
     rdata = '0;
     case (index_r)
@@ -384,6 +435,7 @@ module alb_regs
         rdata[CTRL_COMMIT_REQ]  = commit_req_r;
         rdata[CTRL_HIST_FREEZE] = hist_freeze_r;
         rdata[CTRL_HINT_FREEZE] = hint_freeze_r;
+        rdata[CTRL_TRIM_FREEZE] = trim_freeze_r;
       end
       IdxStatus:       rdata = status_r;
       IdxIrqEn:        rdata = irq_en_r;
@@ -408,6 +460,11 @@ module alb_regs
       end
       IdxPowerBox:     rdata[POWER_W-1:0] = i_p100b;
       IdxCapState:     rdata[$bits(cap_state_t)-1:0] = i_cap_state;
+      IdxTrimReqLo:    rdata = trim_req[TRIMS_PER_WORD-1:0];
+      IdxTrimReqHi:    rdata = trim_req[N_PSTATE-1:TRIMS_PER_WORD];
+      IdxTrimForceLo:  rdata = trim_force[TRIMS_PER_WORD-1:0];
+      IdxTrimForceHi:  rdata = trim_force[N_PSTATE-1:TRIMS_PER_WORD];
+      IdxTrimStatus:   rdata[TRIM_HOLD_W-1:0] = i_trim_stat.holdoff;
       IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
       IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;
       IdxPatchCrc:     rdata = patch_crc_r;
@@ -422,6 +479,7 @@ module alb_regs
         if (cfg_sel_r) rdata = cfg_rdata;
         else if (index_r >= IdxHist && index_r < IdxHistEnd) rdata = hist_rdata;
         else if (index_r >= IdxHintCnt && index_r < IdxHintCntEnd) rdata = hint_rdata;
+        else if (index_r >= IdxTrimCnt && index_r < IdxTrimCntEnd) rdata = trim_rdata;
       end
     endcase
   end
@@ -435,6 +493,8 @@ module alb_regs
   assign o_free_start     = free_start_r;
   assign o_hint_freeze    = hint_freeze_r;
   assign o_hint_clear     = hint_clear;
+  assign o_trim_freeze    = trim_freeze_r;
+  assign o_trim_clear     = trim_clear;
   assign o_patch_data_we  = patch_data_we_r;
   assign o_patch_wdata    = patch_wdata_r;
   assign o_patch_addr_we  = patch_addr_we_r;
@@ -469,6 +529,8 @@ module alb_regs
       .o_dvfs_cfg    (o_dvfs_cfg),
       .o_borrow_cfg  (o_borrow_cfg),
       .o_hint_cfg    (o_hint_cfg),
+      .o_trim_cfg    (o_trim_cfg),
+      .o_trim_fac    (o_trim_fac),
       .o_pstate_table(o_pstate_table)
   );
 
@@ -527,6 +589,15 @@ module alb_regs
 
   a_status_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (status_r & ~STATUS_MASK) == '0);
+
+  a_trim_clear_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trim_clear |=> !o_trim_clear);
+
+  a_trim_low_states_read_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && !write_r && !access_error &&
+      (index_r == IdxTrimReqLo || index_r == IdxTrimForceLo)
+      |-> o_prdata[PSTATE_ACTIVE_MIN*TRIM_W-1:0] == '0);
 
   a_pulses_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

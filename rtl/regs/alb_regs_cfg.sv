@@ -26,6 +26,8 @@ module alb_regs_cfg
     output dvfs_cfg_t                      o_dvfs_cfg,
     output borrow_cfg_t                    o_borrow_cfg,
     output hint_cfg_t                      o_hint_cfg,
+    output trim_cfg_t                      o_trim_cfg,
+    output trim_fac_t                      o_trim_fac,
     output pstate_table_t                  o_pstate_table
 );
 
@@ -53,6 +55,9 @@ module alb_regs_cfg
   localparam idx_t IdxDroopGth = idx_t'('h0D0 >> 2);
   localparam idx_t IdxHintCfg = idx_t'('h0E0 >> 2);
   localparam idx_t IdxHintDuty = idx_t'('h0E4 >> 2);
+  localparam idx_t IdxTrimCfg = idx_t'('h0E8 >> 2);
+  localparam idx_t IdxTrimCfg2 = idx_t'('h0EC >> 2);
+  localparam idx_t IdxTrimTarget = idx_t'('h0F0 >> 2);
   localparam idx_t IdxPst = idx_t'('h100 >> 2);
   localparam idx_t IdxEstW = idx_t'('h180 >> 2);
   localparam idx_t IdxLeak = idx_t'('h1C0 >> 2);
@@ -62,10 +67,14 @@ module alb_regs_cfg
   localparam idx_t IdxTempHyst = idx_t'('h23C >> 2);
   localparam idx_t IdxHeadEdge = idx_t'('h240 >> 2);
   localparam idx_t IdxHeadHyst = idx_t'('h24C >> 2);
+  localparam idx_t IdxTrimRsq = idx_t'('h280 >> 2);
+  localparam idx_t IdxTrimLr = idx_t'('h2C0 >> 2);
 
   localparam int unsigned N_PST_WORDS = 2 * N_PSTATE;
   localparam int unsigned N_EST_W_WORDS = N_EVENT / 2;
   localparam int unsigned N_SINGLE_WORDS = 16;  // 0x080 to 0x0BC
+  localparam int unsigned N_HINT_TRIM_WORDS = 5;  // 0x0E0 to 0x0F0
+  localparam int unsigned N_TRIM_STATES = N_PSTATE - PSTATE_ACTIVE_MIN;
 
   // RESET VALUES
   function automatic droop_cfg_t droop_reset();
@@ -157,6 +166,20 @@ module alb_regs_cfg
       hold_m1: HINT_HOLD_W'(7),
       duty_max: HINT_DUTY_W'(80)
   };
+  localparam trim_cfg_t TRIM_RESET = '{
+      en: 1'b0,
+      mask: '1,
+      max: trim_t'(15),
+      backoff: trim_t'(2),
+      vid_min: vid_t'(100),
+      clean: TRIM_CLEAN_W'(50),
+      blank: TRIM_BLANK_W'(2),
+      up_hyst: TRIM_HYST_W'(2),
+      temp_band: temp_t'(160),
+      holdoff: TRIM_HOLD_W'(100),
+      target: {N_MARGIN{margin_t'(26)}}
+  };
+  localparam trim_fac_t FAC_RESET = default_trim_fac();
   localparam pstate_table_t TABLE_RESET = default_pstate_table();
 
   // SHADOW AND ACTIVE COPIES
@@ -170,8 +193,12 @@ module alb_regs_cfg
   borrow_cfg_t borrow_sh_r, borrow_sh_nxt, borrow_act_r;
   hint_cfg_t hint_sh_r, hint_sh_nxt, hint_act_r;
   pstate_table_t table_sh_r, table_sh_nxt, table_act_r;
+  trim_cfg_t trim_sh_r, trim_sh_nxt, trim_act_r;
+  trim_fac_t fac_sh_r, fac_sh_nxt, fac_act_r;
 
   logic        order_ok;
+  logic        target_ok;
+  logic        check_ok;
   logic        commit_ok;
   logic        committed_r;
   evt_t        evt_r;
@@ -186,8 +213,11 @@ module alb_regs_cfg
 
   function automatic logic cfg_hit(idx_t index);
     return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) ||
-        in_block(index, IdxDroopTh, 2 * N_MARGIN) || in_block(index, IdxHintCfg, 2) ||
-        in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1);
+        in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
+        in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS) ||
+        in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1) ||
+        in_block(index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES) ||
+        in_block(index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES);
   endfunction
 
   assign o_dec_hit = cfg_hit(i_dec_index);
@@ -254,6 +284,26 @@ module alb_regs_cfg
         image[20:16] = hint_sh_r.hold_m1;
       end
       IdxHintDuty: image[HINT_DUTY_W-1:0] = hint_sh_r.duty_max;
+      IdxTrimCfg: begin
+        image[0]     = trim_sh_r.en;
+        image[7:4]   = trim_sh_r.mask;
+        image[11:8]  = trim_sh_r.max;
+        image[15:12] = trim_sh_r.backoff;
+        image[23:16] = trim_sh_r.vid_min;
+        image[31:24] = trim_sh_r.clean;
+      end
+      IdxTrimCfg2: begin
+        image[3:0]   = trim_sh_r.blank;
+        image[8:4]   = trim_sh_r.up_hyst;
+        image[23:12] = trim_sh_r.temp_band;
+        image[31:24] = trim_sh_r.holdoff;
+      end
+      IdxTrimTarget: begin
+        image[5:0]   = trim_sh_r.target[0];
+        image[13:8]  = trim_sh_r.target[1];
+        image[21:16] = trim_sh_r.target[2];
+        image[29:24] = trim_sh_r.target[3];
+      end
       IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
       IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
       IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
@@ -282,6 +332,12 @@ module alb_regs_cfg
         end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
           sub   = 5'(i_index - IdxLeak);
           image = {est_sh_r.leak_slope[sub[3:0]], est_sh_r.leak_base[sub[3:0]]};
+        end else if (in_block(i_index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
+          sub                   = 5'(i_index - IdxTrimRsq);
+          image[TRIM_RSQ_W-1:0] = fac_sh_r.rsq[sub[3:0]];
+        end else if (in_block(i_index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
+          sub                 = 5'(i_index - IdxTrimLr);
+          image[FACTOR_W-1:0] = fac_sh_r.lr[sub[3:0]];
         end else begin
           // Edge blocks are not a power of two long, so they are decoded entry by entry
           for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
@@ -314,6 +370,8 @@ module alb_regs_cfg
     table_sh_nxt  = table_sh_r;
     borrow_sh_nxt = borrow_sh_r;
     hint_sh_nxt   = hint_sh_r;
+    trim_sh_nxt   = trim_sh_r;
+    fac_sh_nxt    = fac_sh_r;
     if (i_we) begin
       case (i_index)
         IdxPolicyCfg: begin
@@ -393,6 +451,26 @@ module alb_regs_cfg
           hint_sh_nxt.hold_m1    = wword[20:16];
         end
         IdxHintDuty: hint_sh_nxt.duty_max = wword[HINT_DUTY_W-1:0];
+        IdxTrimCfg: begin
+          trim_sh_nxt.en      = wword[0];
+          trim_sh_nxt.mask    = wword[7:4];
+          trim_sh_nxt.max     = wword[11:8];
+          trim_sh_nxt.backoff = wword[15:12];
+          trim_sh_nxt.vid_min = wword[23:16];
+          trim_sh_nxt.clean   = wword[31:24];
+        end
+        IdxTrimCfg2: begin
+          trim_sh_nxt.blank     = wword[3:0];
+          trim_sh_nxt.up_hyst   = wword[8:4];
+          trim_sh_nxt.temp_band = wword[23:12];
+          trim_sh_nxt.holdoff   = wword[31:24];
+        end
+        IdxTrimTarget: begin
+          trim_sh_nxt.target[0] = wword[5:0];
+          trim_sh_nxt.target[1] = wword[13:8];
+          trim_sh_nxt.target[2] = wword[21:16];
+          trim_sh_nxt.target[3] = wword[29:24];
+        end
         IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
         IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
         IdxHeadHyst: quant_sh_nxt.head_hyst = wword[19:0];
@@ -419,6 +497,10 @@ module alb_regs_cfg
           end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
             est_sh_nxt.leak_base[sub[3:0]]  = wword[15:0];
             est_sh_nxt.leak_slope[sub[3:0]] = wword[31:16];
+          end else if (in_block(i_index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
+            fac_sh_nxt.rsq[sub[3:0]] = wword[TRIM_RSQ_W-1:0];
+          end else if (in_block(i_index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
+            fac_sh_nxt.lr[sub[3:0]] = wword[FACTOR_W-1:0];
           end else begin
             for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
               if (i_index == IdxUtilEdge + idx_t'(j)) quant_sh_nxt.util_edge[j] = wword[UTIL_W-1:0];
@@ -444,8 +526,21 @@ module alb_regs_cfg
     end
   end
 
-  assign commit_ok = i_commit && order_ok;
-  assign o_cfg_err = i_commit && !order_ok;
+  // TRIM TARGET CHECK
+  // A masked-in target must stay above the level-1 guard threshold plus the
+  // release hysteresis, or every downward trim step would trip the guard set.
+  always_comb begin
+    target_ok = !(trim_sh_r.en && (trim_sh_r.mask == '0));
+    for (int unsigned s = 0; s < N_MARGIN; s++) begin
+      if (trim_sh_r.en && trim_sh_r.mask[s] &&
+          ({1'b0, trim_sh_r.target[s]} <= {1'b0, droop_sh_r.gth[s][0]} + {1'b0, droop_sh_r.hyst}))
+        target_ok = 1'b0;
+    end
+  end
+
+  assign check_ok  = order_ok && target_ok;
+  assign commit_ok = i_commit && check_ok;
+  assign o_cfg_err = i_commit && !check_ok;
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -460,6 +555,8 @@ module alb_regs_cfg
       table_sh_r   <= TABLE_RESET;
       borrow_sh_r  <= BORROW_RESET;
       hint_sh_r    <= HINT_RESET;
+      trim_sh_r    <= TRIM_RESET;
+      fac_sh_r     <= FAC_RESET;
       droop_act_r  <= DROOP_RESET;
       est_act_r    <= EST_RESET;
       quant_act_r  <= QUANT_RESET;
@@ -470,6 +567,8 @@ module alb_regs_cfg
       table_act_r  <= TABLE_RESET;
       borrow_act_r <= BORROW_RESET;
       hint_act_r   <= HINT_RESET;
+      trim_act_r   <= TRIM_RESET;
+      fac_act_r    <= FAC_RESET;
       committed_r  <= 1'b0;
       evt_r        <= '0;
     end else begin
@@ -483,6 +582,8 @@ module alb_regs_cfg
       table_sh_r  <= table_sh_nxt;
       borrow_sh_r <= borrow_sh_nxt;
       hint_sh_r   <= hint_sh_nxt;
+      trim_sh_r   <= trim_sh_nxt;
+      fac_sh_r    <= fac_sh_nxt;
 
       // The active copy takes the shadow as it stood in the commit cycle, so a write that
       // completes in the same cycle goes to the next commit.
@@ -497,11 +598,13 @@ module alb_regs_cfg
         table_act_r  <= table_sh_r;
         borrow_act_r <= borrow_sh_r;
         hint_act_r   <= hint_sh_r;
+        trim_act_r   <= trim_sh_r;
+        fac_act_r    <= fac_sh_r;
       end
 
       committed_r <= commit_ok;
       evt_r.valid <= i_commit;
-      evt_r.code  <= order_ok ? EVT_CFG_COMMIT : EVT_CFG_ERR;
+      evt_r.code  <= check_ok ? EVT_CFG_COMMIT : EVT_CFG_ERR;
       evt_r.data  <= '0;
     end
   end
@@ -518,6 +621,8 @@ module alb_regs_cfg
   assign o_dvfs_cfg     = dvfs_act_r;
   assign o_borrow_cfg   = borrow_act_r;
   assign o_hint_cfg     = hint_act_r;
+  assign o_trim_cfg     = trim_act_r;
+  assign o_trim_fac     = fac_act_r;
   assign o_pstate_table = table_act_r;
 
   // ASSERTIONS
@@ -539,7 +644,21 @@ module alb_regs_cfg
       borrow_act_r
   ) && $stable(
       hint_act_r
+  ) && $stable(
+      trim_act_r
+  ) && $stable(
+      fac_act_r
   ));
+
+  a_refused_keeps_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && !target_ok |=> $stable(trim_act_r) && $stable(droop_act_r)
+      && $stable(table_act_r) && $stable(hint_act_r) && !committed_r)
+  else $error("commit with a bad trim target changed the active copy");
+
+  a_trim_words_unmapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fac_sh_r.rsq[PSTATE_ACTIVE_MIN-1:0] == '0 && fac_sh_r.lr[PSTATE_ACTIVE_MIN-1:0] == '0);
 `endif
 
 endmodule

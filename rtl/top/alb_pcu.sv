@@ -94,6 +94,8 @@ module alb_pcu
   dvfs_cfg_t                        dvfs_cfg;
   borrow_cfg_t                      borrow_cfg;
   hint_cfg_t                        hint_cfg;
+  trim_cfg_t                        trim_cfg;
+  trim_fac_t                        trim_fac;
   pstate_table_t                    pstate_table;
   logic                             cfg_committed;
 
@@ -134,6 +136,15 @@ module alb_pcu
   pstate_t                          settled;
   logic                             dvfs_busy;
   logic                             vtrans;
+
+  // VMIN TRIM
+  margin_codes_t                    margin_code;
+  logic                             margin_code_valid;
+  trim_vec_t                        trim_req;
+  trim_seq_t                        trim_seq;
+  trim_stat_t                       trim_stat;
+  logic                             trim_freeze;
+  logic                             trim_clear;
 
   // PATCH PORT
   logic                             patch_data_we;
@@ -199,7 +210,9 @@ module alb_pcu
       .o_throttle   (o_droop_throttle),
       .o_level      (droop_level),
       .o_evt        (evt[SRC_DROOP]),
-      .o_sts_droop  (sts_droop)
+      .o_sts_droop  (sts_droop),
+      .o_code       (margin_code),
+      .o_code_valid (margin_code_valid)
   );
 
   // ACTIVITY POWER ESTIMATOR
@@ -210,6 +223,8 @@ module alb_pcu
       .i_win_start(win_start),
       .i_cfg      (est_cfg),
       .i_table    (pstate_table),
+      .i_seq      (trim_seq),
+      .i_trim_fac (trim_fac),
       .i_settled  (settled),
       .i_temp     (temp),
       .o_p1us     (p1us),
@@ -344,6 +359,7 @@ module alb_pcu
       .i_cmd_next    (cmd_next),
       .i_droop_level (droop_level),
       .i_brake       (brake_sync),
+      .i_trim        (trim_req),
       .o_reg_req     (o_reg_req),
       .o_reg_vid     (o_reg_vid),
       .o_reg_tag     (o_reg_tag),
@@ -359,6 +375,7 @@ module alb_pcu
       .o_settled     (settled),
       .o_busy        (dvfs_busy),
       .o_vtrans      (vtrans),
+      .o_seq         (trim_seq),
       .o_evt         (dvfs_evt),
       .o_sts_lock_tmo(sts_lock_tmo)
   );
@@ -464,6 +481,36 @@ module alb_pcu
       .o_sts_clip      (sts_hint_clip)
   );
 
+  // VMIN TRIM
+  // The trim unit reads the droop responder's input register and counts the ones itself,
+  // and nothing of it drives the droop path.
+  alb_trim u_trim (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (trim_cfg),
+      .i_hint_en     (hint_cfg.en),
+      .i_duty_max    (hint_cfg.duty_max),
+      .i_code        (margin_code),
+      .i_code_valid  (margin_code_valid),
+      .i_droop_level (droop_level),
+      .i_pre_stretch (o_pre_stretch),
+      .i_win_start   (win_start),
+      .i_slot_bnd    (slot[0]),
+      .i_slot_cap    (slot_cap),
+      .i_slot_cmd    (slot[SLOT_CMD]),
+      .i_busy        (dvfs_busy),
+      .i_settled     (settled),
+      .i_clk_gate    (o_clk_gate),
+      .i_seq         (trim_seq),
+      .i_stale       (limit_active[LIM_STALE]),
+      .i_temp        (temp),
+      .i_cnt_freeze  (trim_freeze),
+      .i_cnt_clear   (trim_clear),
+      .o_trim        (trim_req),
+      .o_stat        (trim_stat),
+      .o_evt         (evt[SRC_TRIM])
+  );
+
   // STATUS SET PULSES
   always_comb begin
     sts_set                         = '0;
@@ -480,6 +527,8 @@ module alb_pcu
     sts_set[STS_HINT_OVF]           = sts_hint_ovf;
     sts_set[STS_HINT_CLIP]          = sts_hint_clip;
     sts_set[STS_LIMIT_LSB+:N_LIMIT] = limit_rise;
+    sts_set[STS_TRIM_OVF]           = trim_stat.sts_ovf;
+    sts_set[STS_TRIM_BACKOFF]       = trim_stat.sts_backoff;
   end
 
   // The registers raise their own commit events inside alb_regs
@@ -534,6 +583,8 @@ module alb_pcu
       .o_dvfs_cfg      (dvfs_cfg),
       .o_borrow_cfg    (borrow_cfg),
       .o_hint_cfg      (hint_cfg),
+      .o_trim_cfg      (trim_cfg),
+      .o_trim_fac      (trim_fac),
       .o_pstate_table  (pstate_table),
       .o_cfg_committed (cfg_committed),
       .o_patch_data_we (patch_data_we),
@@ -572,6 +623,10 @@ module alb_pcu
       .i_hint_duty     (hint_duty),
       .i_hint_cnt      (hint_cnt),
       .i_hint_cnt_ovf  (hint_cnt_ovf),
+      .o_trim_freeze   (trim_freeze),
+      .o_trim_clear    (trim_clear),
+      .i_trim_stat     (trim_stat),
+      .i_trim_force    (trim_seq.in_force),
       .i_settled       (settled),
       .i_droop_level   (droop_level),
       .i_issue_throttle(o_issue_throttle)

@@ -1,6 +1,7 @@
 rtl/pkg/alb_pkg.sv
 rtl/est/alb_est_counters.sv
 rtl/est/alb_est_mac.sv
+rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv
 rtl/est/alb_est.sv
 dv/units/est/est_ref.cpp

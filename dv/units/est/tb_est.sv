@@ -89,6 +89,8 @@ module tb_est;
       .i_win_start(win_start),
       .i_cfg      (cfg),
       .i_table    (ptable),
+      .i_seq      ('0),
+      .i_trim_fac (default_trim_fac()),
       .i_settled  (settled),
       .i_temp     (temp),
       .o_p1us     (p1us),
@@ -590,7 +592,7 @@ module tb_est;
   int box_cut_pos[N_BOX_CUT] = '{71, 72, 64, 68, 73, 70, 200, 1, 100, 300};
 
   task automatic run_box();
-    int before;
+    int checks_before;
     ptable  = default_pstate_table();
     settled = pstate_t'(N_PSTATE - 1);
     temp    = '0;
@@ -606,12 +608,12 @@ module tb_est;
 
     draw_weights();
     for (int c = 0; c < N_BOX_CUT; c++) begin
-      before = box_checks;
+      checks_before = box_checks;
       repeat ($urandom_range(4, 2)) tick(1'b1, 1'b0, 1'b0, 1'b0);
       repeat ((c % 2) ? 0 : $urandom_range(300)) tick(1'b0, 1'b0, 1'b0, 1'b0);
       run_windows(box_cut_windows[c], box_cut_pos[c]);
       $display("tb_est: reset %0d cycles after window start %0d, %0d P100B results before it", 
-               box_cut_pos[c], box_cut_windows[c], box_checks - before);
+               box_cut_pos[c], box_cut_windows[c], box_checks - checks_before);
     end
     repeat (3) tick(1'b1, 1'b0, 1'b0, 1'b0);
   endtask

@@ -1,0 +1,288 @@
+// Estimator factor correction for the trims in force, on its own sequential multiplier.
+module alb_est_trim
+  import alb_pkg::*;
+(
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_win_start,
+    /* verilator lint_off UNUSEDSIGNAL */  // P0 and P1 are never trimmed; VID, ratio unused
+    input  trim_vec_t     i_force,
+    input  vid_col_t      i_vid,
+    input  pstate_table_t i_table,
+    input  trim_fac_t     i_fac,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output trim_corr_t    o_corr
+);
+
+  localparam int unsigned FIRST = PSTATE_ACTIVE_MIN;
+  localparam int unsigned N_LANE = 2;  // even and odd P-states
+  localparam int unsigned MUL_W = 16;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned ROUND_W = PROD_W - 1;  // rounded products stay below 2^31
+  localparam int unsigned FRAC_W = FACTOR_W - 1;
+  localparam int unsigned RSQ_HI_W = TRIM_RSQ_W - MUL_W;
+  localparam int unsigned F2_SUM_W = TRIM_RSQ_W + 1;
+  localparam logic [MUL_W-1:0] UNITY = MUL_W'(1 << FRAC_W);
+  localparam logic [ROUND_W-1:0] HALF = ROUND_W'(1 << (FRAC_W - 1));
+
+  typedef enum logic [2:0] {
+    STEP_IDLE,
+    STEP_ENTER,
+    STEP_SQ,
+    STEP_QLO,
+    STEP_QHI,
+    STEP_V2,
+    STEP_LEAK,
+    STEP_VLEAK
+  } step_e;
+
+  // LATCH OF THE WINDOW START
+  trim_t            [N_PSTATE-1:FIRST]                 trim_r;
+  vid_t             [N_PSTATE-1:FIRST]                 vid_r;
+  factor_t          [N_PSTATE-1:FIRST]                 v2_r;
+  factor_t          [N_PSTATE-1:FIRST]                 vleak_r;
+  logic             [N_PSTATE-1:FIRST][TRIM_RSQ_W-1:0] rsq_r;
+  factor_t          [N_PSTATE-1:FIRST]                 lr_r;
+
+  // LANES
+  step_e            [  N_LANE-1:0]                     step_r;
+  step_e                                               step_nxt;
+  pstate_t          [  N_LANE-1:0]                     state_r;
+  pstate_t                                             state_nxt;
+  logic             [  N_LANE-1:0][       MUL_W-1:0]   hold_r;  // d^2, then q bits 31:16, then V2'
+  logic             [       MUL_W-1:0]                 hold_nxt;
+  trim_t            [  N_LANE-1:0]                     count_r;  // leakage products issued
+  trim_t                                               count_nxt;
+  logic                                                lane_r;  // lane whose slot is this cycle
+  logic                                                busy;
+
+  // MULTIPLIER
+  logic                                                issue;
+  logic             [       MUL_W-1:0]                 issue_a;
+  logic             [       MUL_W-1:0]                 issue_b;
+  logic             [       MUL_W-1:0]                 op_a_r;
+  logic             [       MUL_W-1:0]                 op_b_r;
+  logic             [      PROD_W-1:0]                 prod_r;
+
+  // SLOT TERMS
+  pstate_t                                             state;
+  trim_t                                               trim;
+  vid_t                                                diff;
+  logic             [     ROUND_W-1:0]                 round_sum;
+  factor_t                                             rounded;
+  factor_t                                             gain;
+  logic             [    F2_SUM_W-1:0]                 f2_sum;
+  factor_t                                             f2;
+  logic                                                write;
+  logic                                                advance;
+
+  trim_corr_t                                          corr_r;
+
+  // INPUT LATCH
+  always_ff @(posedge i_clk) begin
+    if (i_win_start) begin
+      for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
+        trim_r[k]  <= i_force[k];
+        vid_r[k]   <= i_vid[k];
+        v2_r[k]    <= i_table[k].v2;
+        vleak_r[k] <= i_table[k].vleak;
+        rsq_r[k]   <= i_fac.rsq[k];
+        lr_r[k]    <= i_fac.lr[k];
+      end
+    end
+  end
+
+  // SLOT OF THE CURRENT LANE
+  assign state     = state_r[lane_r];
+  assign trim      = trim_r[state];
+  assign diff      = (vid_r[state] >= VID_W'(trim)) ? vid_r[state] - VID_W'(trim) : '0;
+  assign round_sum = prod_r[ROUND_W-1:0] + HALF;
+  assign rounded   = round_sum[ROUND_W-1-:FACTOR_W];
+  assign gain      = (rounded > UNITY) ? UNITY : rounded;
+
+  // F2 from q = p0 + p1 x 2^16 with p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16]:
+  // floor((q + 2^16) / 2^17) is floor((p0[31:16] + p1 + 1) / 2).
+  assign f2_sum    = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[TRIM_RSQ_W-1:0]) + 1'b1;
+  assign f2        = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
+
+  always_comb begin
+    step_nxt  = step_r[lane_r];
+    state_nxt = state;
+    hold_nxt  = hold_r[lane_r];
+    count_nxt = count_r[lane_r];
+    issue     = 1'b0;
+    issue_a   = '0;
+    issue_b   = '0;
+    write     = 1'b0;
+    advance   = 1'b0;
+
+    unique case (step_r[lane_r])
+      STEP_ENTER: begin
+        if (trim == '0) begin
+          advance = 1'b1;
+        end else begin
+          issue    = 1'b1;
+          issue_a  = MUL_W'(diff);
+          issue_b  = MUL_W'(diff);
+          step_nxt = STEP_SQ;
+        end
+      end
+      STEP_SQ: begin
+        issue    = 1'b1;
+        issue_a  = prod_r[MUL_W-1:0];
+        issue_b  = rsq_r[state][MUL_W-1:0];
+        hold_nxt = prod_r[MUL_W-1:0];
+        step_nxt = STEP_QLO;
+      end
+      STEP_QLO: begin
+        issue    = 1'b1;
+        issue_a  = hold_r[lane_r];
+        issue_b  = MUL_W'(rsq_r[state][TRIM_RSQ_W-1-:RSQ_HI_W]);
+        hold_nxt = prod_r[PROD_W-1-:MUL_W];
+        step_nxt = STEP_QHI;
+      end
+      STEP_QHI: begin
+        issue    = 1'b1;
+        issue_a  = v2_r[state];
+        issue_b  = f2;
+        step_nxt = STEP_V2;
+      end
+      STEP_V2: begin
+        issue     = 1'b1;
+        issue_a   = UNITY;
+        issue_b   = lr_r[state];
+        hold_nxt  = rounded;
+        count_nxt = trim_t'(1);
+        step_nxt  = STEP_LEAK;
+      end
+      STEP_LEAK: begin
+        issue = 1'b1;
+        if (count_r[lane_r] < trim) begin
+          issue_a   = gain;
+          issue_b   = lr_r[state];
+          count_nxt = count_r[lane_r] + 1'b1;
+        end else begin
+          issue_a  = vleak_r[state];
+          issue_b  = gain;
+          step_nxt = STEP_VLEAK;
+        end
+      end
+      STEP_VLEAK: begin
+        write   = 1'b1;
+        advance = 1'b1;
+      end
+      default: ;
+    endcase
+
+    if (advance) begin
+      if (state >= pstate_t'(N_PSTATE - N_LANE)) begin
+        step_nxt = STEP_IDLE;
+      end else begin
+        state_nxt = state + pstate_t'(N_LANE);
+        step_nxt  = STEP_ENTER;
+      end
+    end
+  end
+
+  // LANE STATE
+  // The lanes take turns on the multiplier, so a lane's product is back in
+  // prod_r exactly at its next slot.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned l = 0; l < N_LANE; l++) begin
+        step_r[l]  <= STEP_IDLE;
+        state_r[l] <= pstate_t'(FIRST + l);
+      end
+      hold_r  <= '0;
+      count_r <= '0;
+      lane_r  <= 1'b0;
+    end else if (i_win_start) begin
+      for (int unsigned l = 0; l < N_LANE; l++) begin
+        step_r[l]  <= STEP_ENTER;
+        state_r[l] <= pstate_t'(FIRST + l);
+      end
+      lane_r <= 1'b0;
+    end else begin
+      step_r[lane_r]  <= step_nxt;
+      state_r[lane_r] <= state_nxt;
+      hold_r[lane_r]  <= hold_nxt;
+      count_r[lane_r] <= count_nxt;
+      lane_r          <= ~lane_r;
+    end
+  end
+
+  assign busy = (step_r[0] != STEP_IDLE) || (step_r[1] != STEP_IDLE);
+
+  // MULTIPLIER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_a_r <= '0;
+      op_b_r <= '0;
+      prod_r <= '0;
+    end else begin
+      if (issue && !i_win_start) begin
+        op_a_r <= issue_a;
+        op_b_r <= issue_b;
+      end
+      prod_r <= op_a_r * op_b_r;
+    end
+  end
+
+  // CORRECTED FACTORS
+  // A state without a trim switches to the table at the latch, one with a
+  // trim when both of its factors are ready.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_r        <= '0;
+      corr_r.bypass <= '1;
+    end else if (i_win_start) begin
+      for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
+        if (i_force[k] == '0) corr_r.bypass[k] <= 1'b1;
+      end
+    end else if (write) begin
+      corr_r.bypass[state] <= 1'b0;
+      corr_r.v2[state]     <= hold_r[lane_r];
+      corr_r.vleak[state]  <= rounded;
+    end
+  end
+
+  assign o_corr = corr_r;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_done_by_window_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_start |-> !busy)
+  else $error("trim correction still running at the window end");
+
+  a_corr_only_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !busy && !i_win_start |=> $stable(o_corr))
+  else $error("corrected factors changed outside the correction run");
+
+  a_corr_held_at_window_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_start |-> $stable(o_corr))
+  else $error("corrected factors changed in the cycle before the snapshot");
+
+  a_untrimmed_low_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_corr.bypass[FIRST-1:0] == '1 && o_corr.v2[FIRST-1:0] == '0
+      && o_corr.vleak[FIRST-1:0] == '0);
+
+  a_corr_at_most_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write |-> hold_r[lane_r] <= v2_r[state] && rounded <= vleak_r[state])
+  else $error("corrected factor above the table entry");
+
+  a_gain_at_most_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_r[lane_r] == STEP_QHI) |-> f2 <= UNITY);
+
+  for (genvar k = FIRST; k < N_PSTATE; k++) begin : g_bypass
+    a_bypass_untrimmed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_win_start && i_force[k] == '0 |=> o_corr.bypass[k])
+    else $error("P%0d without a trim in force not bypassed", k);
+  end
+`endif
+
+endmodule
