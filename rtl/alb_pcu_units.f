@@ -2,6 +2,7 @@ rtl/sched/alb_sched.sv
 rtl/droop/alb_droop.sv
 rtl/hint/alb_hint_cnt.sv
 rtl/hint/alb_hint.sv
+rtl/trim/alb_trim.sv
 rtl/est/alb_est_counters.sv
 rtl/est/alb_est_mac.sv
 rtl/est/alb_est_box.sv
