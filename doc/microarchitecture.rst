@@ -823,7 +823,7 @@ most GTH1_s + HYST of the shadow droop configuration. ``alb_regs`` adds
 the read-only words at 0x060 to 0x070 and 0x680 to 0x69C, CTRL bits 6
 (register) and 7 (pulse in the completing cycle), STATUS bits 24 and 25
 (STATUS_MASK 0x03FF_FFEF), and the twelfth event source: ``N_EVT_SRC``
-becomes ``N_EVT_SRC_TRIM`` (12) and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
+becomes 12 and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
 ``alb_trim``. The source index stays 4 bits.
 
 .. list-table::

@@ -18,7 +18,6 @@ rtl/arb/alb_arb.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
 rtl/borrow/alb_borrow.sv
-rtl/trim/alb_trim.sv
 rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv

@@ -25,20 +25,20 @@ module alb_est
 
   localparam int unsigned OFFSET_W = TEMP_W - unsigned'($clog2(N_LEAK_SEG));
 
-  logic                                     window_end;
-  logic                                     list_busy;
-  logic    [     N_EVENT-1:0][ COUNT_W-1:0] snap_count;
-  logic    [     N_EVENT-1:0][WEIGHT_W-1:0] snap_weight;
-  logic    [            15:0]               snap_base;
-  logic    [            15:0]               snap_slope;
-  logic    [    OFFSET_W-1:0]               snap_offset;
-  factor_t                                  snap_v2;
-  factor_t                                  snap_vleak;
-  logic    [EWMA_SHIFT_W-1:0]               snap_k_p10;
-  logic    [EWMA_SHIFT_W-1:0]               snap_k_p100;
-  logic    [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
-  logic    [EWMA_SHIFT_W-1:0]               snap_k_util;
-  trim_corr_t                               corr;
+  logic                                        window_end;
+  logic                                        list_busy;
+  logic       [     N_EVENT-1:0][ COUNT_W-1:0] snap_count;
+  logic       [     N_EVENT-1:0][WEIGHT_W-1:0] snap_weight;
+  logic       [            15:0]               snap_base;
+  logic       [            15:0]               snap_slope;
+  logic       [    OFFSET_W-1:0]               snap_offset;
+  factor_t                                     snap_v2;
+  factor_t                                     snap_vleak;
+  logic       [EWMA_SHIFT_W-1:0]               snap_k_p10;
+  logic       [EWMA_SHIFT_W-1:0]               snap_k_p100;
+  logic       [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
+  logic       [EWMA_SHIFT_W-1:0]               snap_k_util;
+  trim_corr_t                                  corr;
 
   // TRIM CORRECTION
   alb_est_trim u_trim (

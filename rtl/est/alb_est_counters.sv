@@ -84,7 +84,7 @@ module alb_est_counters
     end
   end
 
-  assign segment = temp_r[TEMP_W-1-:SEG_W];
+  assign segment     = temp_r[TEMP_W-1-:SEG_W];
 
   // Corrected factors of the window's P-state, or the table's without a trim
   assign table_v2    = i_table[settled_r].v2;
@@ -141,7 +141,11 @@ module alb_est_counters
   a_table_factors_untrimmed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_window_end && i_corr.bypass[settled_r]
-      |=> snap_v2_r == $past(table_v2) && snap_vleak_r == $past(table_vleak))
+      |=> snap_v2_r == $past(
+      table_v2
+  ) && snap_vleak_r == $past(
+      table_vleak
+  ))
   else $error("window without a trim in force did not take the table factors");
 
 `endif

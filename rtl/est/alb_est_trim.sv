@@ -21,9 +21,9 @@ module alb_est_trim
   localparam int unsigned ROUND_W = PROD_W - 1;  // rounded products stay below 2^31
   localparam int unsigned FRAC_W = FACTOR_W - 1;
   localparam int unsigned RSQ_HI_W = TRIM_RSQ_W - MUL_W;
-  localparam int unsigned F2_SUM_W = TRIM_RSQ_W + 1;
+  localparam int unsigned P1_W = TRIM_SQ_W + RSQ_HI_W;
+  localparam int unsigned F2_SUM_W = TRIM_Q_W - MUL_W + 1;  // q / 2^16 plus the rounding carry
   localparam logic [MUL_W-1:0] UNITY = MUL_W'(1 << FRAC_W);
-  localparam logic [ROUND_W-1:0] HALF = ROUND_W'(1 << (FRAC_W - 1));
 
   typedef enum logic [2:0] {
     STEP_IDLE,
@@ -37,46 +37,47 @@ module alb_est_trim
   } step_e;
 
   // LATCH OF THE WINDOW START
-  trim_t            [N_PSTATE-1:FIRST]                 trim_r;
-  vid_t             [N_PSTATE-1:FIRST]                 vid_r;
-  factor_t          [N_PSTATE-1:FIRST]                 v2_r;
-  factor_t          [N_PSTATE-1:FIRST]                 vleak_r;
-  logic             [N_PSTATE-1:FIRST][TRIM_RSQ_W-1:0] rsq_r;
-  factor_t          [N_PSTATE-1:FIRST]                 lr_r;
+  trim_t      [N_PSTATE-1:FIRST]                 trim_r;
+  vid_t       [N_PSTATE-1:FIRST]                 vid_r;
+  factor_t    [N_PSTATE-1:FIRST]                 v2_r;
+  factor_t    [N_PSTATE-1:FIRST]                 vleak_r;
+  logic       [N_PSTATE-1:FIRST][TRIM_RSQ_W-1:0] rsq_r;
+  factor_t    [N_PSTATE-1:FIRST]                 lr_r;
 
   // LANES
-  step_e            [  N_LANE-1:0]                     step_r;
-  step_e                                               step_nxt;
-  pstate_t          [  N_LANE-1:0]                     state_r;
-  pstate_t                                             state_nxt;
-  logic             [  N_LANE-1:0][       MUL_W-1:0]   hold_r;  // d^2, then q bits 31:16, then V2'
-  logic             [       MUL_W-1:0]                 hold_nxt;
-  trim_t            [  N_LANE-1:0]                     count_r;  // leakage products issued
-  trim_t                                               count_nxt;
-  logic                                                lane_r;  // lane whose slot is this cycle
-  logic                                                busy;
+  step_e      [      N_LANE-1:0]                 step_r;
+  step_e                                         step_nxt;
+  pstate_t    [      N_LANE-1:0]                 state_r;
+  pstate_t                                       state_nxt;
+  logic       [      N_LANE-1:0][ TRIM_SQ_W-1:0] hold_r;  // d^2, then p0 bits 31:16, then V2'
+  logic       [   TRIM_SQ_W-1:0]                 hold_nxt;
+  trim_t      [      N_LANE-1:0]                 count_r;  // leakage products issued
+  trim_t                                         count_nxt;
+  logic                                          lane_r;  // lane whose slot is this cycle
+  logic                                          busy;
 
   // MULTIPLIER
-  logic                                                issue;
-  logic             [       MUL_W-1:0]                 issue_a;
-  logic             [       MUL_W-1:0]                 issue_b;
-  logic             [       MUL_W-1:0]                 op_a_r;
-  logic             [       MUL_W-1:0]                 op_b_r;
-  logic             [      PROD_W-1:0]                 prod_r;
+  logic                                          issue;
+  logic       [       MUL_W-1:0]                 issue_a;
+  logic       [       MUL_W-1:0]                 issue_b;
+  logic       [       MUL_W-1:0]                 op_a_r;
+  logic       [       MUL_W-1:0]                 op_b_r;
+  logic       [      PROD_W-1:0]                 prod_r;
 
   // SLOT TERMS
-  pstate_t                                             state;
-  trim_t                                               trim;
-  vid_t                                                diff;
-  logic             [     ROUND_W-1:0]                 round_sum;
-  factor_t                                             rounded;
-  factor_t                                             gain;
-  logic             [    F2_SUM_W-1:0]                 f2_sum;
-  factor_t                                             f2;
-  logic                                                write;
-  logic                                                advance;
+  pstate_t                                       state;
+  trim_t                                         trim;
+  vid_t                                          diff;
+  factor_t                                       rounded;
+  factor_t                                       gain;
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 0 drops in the halving
+  logic       [    F2_SUM_W-1:0]                 f2_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [   TRIM_F2_W-1:0]                 f2;
+  logic                                          write;
+  logic                                          advance;
 
-  trim_corr_t                                          corr_r;
+  trim_corr_t                                    corr_r;
 
   // INPUT LATCH
   always_ff @(posedge i_clk) begin
@@ -93,17 +94,16 @@ module alb_est_trim
   end
 
   // SLOT OF THE CURRENT LANE
-  assign state     = state_r[lane_r];
-  assign trim      = trim_r[state];
-  assign diff      = (vid_r[state] >= VID_W'(trim)) ? vid_r[state] - VID_W'(trim) : '0;
-  assign round_sum = prod_r[ROUND_W-1:0] + HALF;
-  assign rounded   = round_sum[ROUND_W-1-:FACTOR_W];
-  assign gain      = (rounded > UNITY) ? UNITY : rounded;
+  assign state   = state_r[lane_r];
+  assign trim    = trim_r[state];
+  assign diff    = (vid_r[state] >= VID_W'(trim)) ? vid_r[state] - VID_W'(trim) : '0;
+  assign rounded = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
+  assign gain    = (rounded > UNITY) ? UNITY : rounded;
 
   // F2 from q = p0 + p1 x 2^16 with p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16]:
   // floor((q + 2^16) / 2^17) is floor((p0[31:16] + p1 + 1) / 2).
-  assign f2_sum    = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[TRIM_RSQ_W-1:0]) + 1'b1;
-  assign f2        = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
+  assign f2_sum  = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
+  assign f2      = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
 
   always_comb begin
     step_nxt  = step_r[lane_r];
@@ -116,7 +116,8 @@ module alb_est_trim
     write     = 1'b0;
     advance   = 1'b0;
 
-    unique case (step_r[lane_r])
+    case (step_r[lane_r])
+      STEP_IDLE: ;
       STEP_ENTER: begin
         if (trim == '0) begin
           advance = 1'b1;
@@ -129,9 +130,9 @@ module alb_est_trim
       end
       STEP_SQ: begin
         issue    = 1'b1;
-        issue_a  = prod_r[MUL_W-1:0];
+        issue_a  = prod_r[TRIM_SQ_W-1:0];
         issue_b  = rsq_r[state][MUL_W-1:0];
-        hold_nxt = prod_r[MUL_W-1:0];
+        hold_nxt = prod_r[TRIM_SQ_W-1:0];
         step_nxt = STEP_QLO;
       end
       STEP_QLO: begin
@@ -171,7 +172,7 @@ module alb_est_trim
         write   = 1'b1;
         advance = 1'b1;
       end
-      default: ;
+      default:   ;
     endcase
 
     if (advance) begin
@@ -250,13 +251,26 @@ module alb_est_trim
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // Cycles since the latch, for the run length
+  int unsigned run_age;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_win_start) run_age <= 0;
+    else if (run_age < TRIM_CORR_CYCLES) run_age <= run_age + 1;
+  end
+
+  a_run_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |-> run_age < TRIM_CORR_CYCLES)
+  else $error("trim correction ran past %0d cycles", TRIM_CORR_CYCLES);
+
   a_done_by_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_start |-> !busy)
   else $error("trim correction still running at the window end");
 
   a_corr_only_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !busy && !i_win_start |=> $stable(o_corr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy && !i_win_start |=> $stable(
+      o_corr
+  ))
   else $error("corrected factors changed outside the correction run");
 
   a_corr_held_at_window_end :

@@ -358,15 +358,7 @@ package alb_pkg;
 
 
   // VMIN TRIM
-  // Declared ahead of the units that use them: alb_trim, and the trim parts of alb_dvfs,
-  // alb_est and alb_regs. N_EVT_SRC becomes N_EVT_SRC_TRIM when alb_trim is wired in.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-package-parameter"
-`pragma diagnostic ignore="-Wunused-package-typedef"
-`pragma diagnostic ignore="-Wunused-package-subroutine"
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned SRC_TRIM = 11;  // event source, after HINT
-  localparam int unsigned N_EVT_SRC_TRIM = 12;
   localparam int unsigned STS_TRIM_OVF = 24;
   localparam int unsigned STS_TRIM_BACKOFF = 25;
   localparam int unsigned TRIM_W = 4;  // trim of one P-state, VID steps
@@ -462,8 +454,6 @@ package alb_pkg;
     f.rsq[15] = 20'd132561;  f.lr[15] = 16'd32214;
     return f;
   endfunction
-  /* verilator lint_on UNUSEDPARAM */
-`pragma diagnostic pop
 
   typedef struct packed {
     logic [INSTANCE_ID_W-1:0] instance_id;

@@ -224,7 +224,7 @@ module alb_regs
   logic  [                     5:0] hist_offset;
   logic  [                     5:0] hint_offset;
   word_t                            hint_rdata;
-  logic  [                     3:0] trim_offset;
+  logic  [                     2:0] trim_offset;
   word_t                            trim_rdata;
   trim_vec_t                        trim_req;
   trim_vec_t                        trim_force;
@@ -413,7 +413,7 @@ module alb_regs
     end
   end
 
-  assign trim_offset = 4'(index_r - IdxTrimCnt);
+  assign trim_offset = 3'(index_r - IdxTrimCnt);
 
   always_comb begin
     trim_rdata = '0;
@@ -460,10 +460,10 @@ module alb_regs
       end
       IdxPowerBox:     rdata[POWER_W-1:0] = i_p100b;
       IdxCapState:     rdata[$bits(cap_state_t)-1:0] = i_cap_state;
-      IdxTrimReqLo:    rdata = trim_req[TRIMS_PER_WORD-1:0];
-      IdxTrimReqHi:    rdata = trim_req[N_PSTATE-1:TRIMS_PER_WORD];
-      IdxTrimForceLo:  rdata = trim_force[TRIMS_PER_WORD-1:0];
-      IdxTrimForceHi:  rdata = trim_force[N_PSTATE-1:TRIMS_PER_WORD];
+      IdxTrimReqLo:    rdata = word_t'(trim_req[TRIMS_PER_WORD-1:0]);
+      IdxTrimReqHi:    rdata = word_t'(trim_req[N_PSTATE-1:TRIMS_PER_WORD]);
+      IdxTrimForceLo:  rdata = word_t'(trim_force[TRIMS_PER_WORD-1:0]);
+      IdxTrimForceHi:  rdata = word_t'(trim_force[N_PSTATE-1:TRIMS_PER_WORD]);
       IdxTrimStatus:   rdata[TRIM_HOLD_W-1:0] = i_trim_stat.holdoff;
       IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
       IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;

@@ -177,7 +177,7 @@ module alb_regs_cfg
       up_hyst: TRIM_HYST_W'(2),
       temp_band: temp_t'(160),
       holdoff: TRIM_HOLD_W'(100),
-      target: {N_MARGIN{margin_t'(26)}}
+      target: '{default: margin_t'(26)}
   };
   localparam trim_fac_t FAC_RESET = default_trim_fac();
   localparam pstate_table_t TABLE_RESET = default_pstate_table();
@@ -212,9 +212,8 @@ module alb_regs_cfg
   endfunction
 
   function automatic logic cfg_hit(idx_t index);
-    return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) ||
-        in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
-        in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS) ||
+    return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) || in_block(
+        index, IdxDroopTh, 2 * N_MARGIN) || in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS) ||
         in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1) ||
         in_block(index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES) ||
         in_block(index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES);
@@ -497,9 +496,13 @@ module alb_regs_cfg
           end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
             est_sh_nxt.leak_base[sub[3:0]]  = wword[15:0];
             est_sh_nxt.leak_slope[sub[3:0]] = wword[31:16];
-          end else if (in_block(i_index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
+          end else if (in_block(
+                  i_index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES
+              )) begin
             fac_sh_nxt.rsq[sub[3:0]] = wword[TRIM_RSQ_W-1:0];
-          end else if (in_block(i_index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
+          end else if (in_block(
+                  i_index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES
+              )) begin
             fac_sh_nxt.lr[sub[3:0]] = wword[FACTOR_W-1:0];
           end else begin
             for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
@@ -651,9 +654,15 @@ module alb_regs_cfg
   ));
 
   a_refused_keeps_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit && !target_ok |=> $stable(trim_act_r) && $stable(droop_act_r)
-      && $stable(table_act_r) && $stable(hint_act_r) && !committed_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && !target_ok |=> $stable(
+      trim_act_r
+  ) && $stable(
+      droop_act_r
+  ) && $stable(
+      table_act_r
+  ) && $stable(
+      hint_act_r
+  ) && !committed_r)
   else $error("commit with a bad trim target changed the active copy");
 
   a_trim_words_unmapped :
