@@ -251,12 +251,14 @@ module alb_est_trim
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Cycles since the latch, for the run length
+  // Cycles since the latch, and the reset of the cycle before
   int unsigned run_age;
+  logic        live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_win_start) run_age <= 0;
     else if (run_age < TRIM_CORR_CYCLES) run_age <= run_age + 1;
+    live_r <= i_rst_n;
   end
 
   a_run_length :
@@ -268,13 +270,16 @@ module alb_est_trim
   else $error("trim correction still running at the window end");
 
   a_corr_only_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy && !i_win_start |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !busy && !i_win_start |=> $stable(
       o_corr
   ))
   else $error("corrected factors changed outside the correction run");
 
   a_corr_held_at_window_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_start |-> $stable(o_corr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_start && live_r |-> $stable(
+      o_corr
+  ))
   else $error("corrected factors changed in the cycle before the snapshot");
 
   a_untrimmed_low_states :

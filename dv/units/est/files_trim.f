@@ -1,0 +1,3 @@
+rtl/pkg/alb_pkg.sv
+rtl/est/alb_est_trim.sv
+dv/units/est/tb_est_trim.sv
