@@ -208,7 +208,7 @@ own assertions stopped M46 and M50 first.
      - e2e
      - killed
    * - M05
-     - alb_dvfs.sv:242
+     - alb_dvfs.sv:271
      - control
      - dvfs_random_1
      - killed
@@ -258,7 +258,7 @@ own assertions stopped M46 and M50 first.
      - dr2_budget_edge
      - killed
    * - M15
-     - alb_dvfs.sv:331
+     - alb_dvfs.sv:376
      - control
      - dvfs_random_1
      - killed
@@ -293,7 +293,7 @@ own assertions stopped M46 and M50 first.
      - parity_fallback
      - killed
    * - M22
-     - alb_dvfs.sv:157
+     - alb_dvfs.sv:172
      - data
      - dvfs_emerg_noack
      - killed

@@ -13,6 +13,7 @@ rtl/policy/alb_policy_patch.sv
 rtl/policy/alb_policy.sv
 rtl/cap/alb_cap.sv
 rtl/arb/alb_arb.sv
+rtl/dvfs/alb_dvfs_force.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
 rtl/borrow/alb_borrow.sv

@@ -1,48 +1,71 @@
-// Ratio bound, request pulse, settle and wait checks of the sequencer, bound into alb_dvfs.
+// Ratio bound, request pulse, settle, wait and trim checks of the sequencer, bound into alb_dvfs.
 module alb_dvfs_check
   import alb_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_reg_ack,
-    input tag_t                   i_reg_ack_tag,
-    input logic                   o_reg_req,
-    input tag_t                   o_reg_tag,
-    input logic                   o_fll_req,
-    input ratio_t                 o_fll_ratio,
-    input tag_t                   o_fll_tag,
-    input logic                   o_clk_gate,
-    input logic                   o_retain,
-    input vid_t    [N_PSTATE-1:0] tab_vid_r,
-    input ratio_t  [N_PSTATE-1:0] tab_ratio_r,
-    input logic    [         1:0] phase_r,
-    input pstate_t                tgt_r,
-    input vid_t                   tgt_vid_r,
-    input ratio_t                 tgt_ratio_r,
-    input vid_t                   settled_vid_r,
-    input ratio_t                 limit_ratio_r,
-    input vid_t                   reg_vid_r,
-    input logic                   vid_wait_r,
-    input logic                   lock_wait_r,
-    input logic                   boot_r,
-    input logic    [   2*VID_W:0] settle_cnt_r,
-    input logic                   redirect,
-    input logic                   adopt_copy,
-    input logic                   engine_done
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic                          i_reg_ack,
+    input tag_t                          i_reg_ack_tag,
+    input logic                          o_reg_req,
+    input tag_t                          o_reg_tag,
+    input logic                          o_fll_req,
+    input ratio_t                        o_fll_ratio,
+    input tag_t                          o_fll_tag,
+    input logic                          o_clk_gate,
+    input logic                          o_retain,
+    input evt_t         [N_DVFS_EVT-1:0] o_evt,
+    input droop_level_t                  i_droop_level,
+    input vid_t         [  N_PSTATE-1:0] tab_vid_r,
+    input ratio_t       [  N_PSTATE-1:0] tab_ratio_r,
+    input logic         [           1:0] phase_r,
+    input pstate_t                       tgt_r,
+    input vid_t                          tgt_vid_r,
+    input ratio_t                        tgt_ratio_r,
+    input trim_t                         tgt_trim_r,
+    input pstate_t                       settled_r,
+    input trim_vec_t                     force_r,
+    input logic                          resync_r,
+    input vid_t                          settled_vid_r,
+    input ratio_t                        limit_ratio_r,
+    input vid_t                          reg_vid_r,
+    input logic                          vid_wait_r,
+    input logic                          lock_wait_r,
+    input logic                          boot_r,
+    input logic         [     2*VID_W:0] settle_cnt_r,
+    input logic                          redirect,
+    input logic                          adopt_copy,
+    input logic                          engine_done
 );
 
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
   localparam logic [1:0] PHASE_RUN = 2'd1;
 
   // RATIO LIMIT OF THE SETTLED VID
-  // The highest P-state whose VID is at most the settled VID sets the limit, P0 when none is.
+  // The highest P-state whose VID less its trim in force is at most the settled VID sets the
+  // limit, P0 when none is.
   ratio_t limit_ratio;
+  vid_t   trimmed_vid [N_PSTATE];
 
   always_comb begin
     limit_ratio = tab_ratio_r[0];
+    for (int unsigned p = 0; p < N_PSTATE; p++) begin
+      trimmed_vid[p] = tab_vid_r[p] - vid_t'(force_r[p]);
+    end
     for (int unsigned p = 1; p < N_PSTATE; p++) begin
-      if (tab_vid_r[p] <= settled_vid_r) limit_ratio = tab_ratio_r[p];
+      if (trimmed_vid[p] <= settled_vid_r) limit_ratio = tab_ratio_r[p];
     end
   end
+
+  function automatic vid_t trimmed_vid_of(input vid_t vid, input trim_t trim);
+    return vid - vid_t'(trim);
+  endfunction
+
+  // STEP LANE EVENTS
+  logic evt_redirect;
+  logic evt_done;
+
+  assign evt_redirect = o_evt[DVFS_EVT_STEP].valid && o_evt[DVFS_EVT_STEP].code == EVT_REDIRECT;
+  assign evt_done = o_evt[DVFS_EVT_STEP].valid && o_evt[DVFS_EVT_STEP].code == EVT_DVFS_DONE;
 
   // WAIT IN FLIGHT
   // A lock wait holds while the target ratio is not below the requested one, a settle wait
@@ -74,6 +97,13 @@ module alb_dvfs_check
   vid_t   reg_vid_q;
   logic   settle_end_q;
   logic   settle_end_next_q;
+  logic [1:0] phase_q;
+  pstate_t tgt_q;
+  trim_t   tgt_trim_q;
+  pstate_t settled_q;
+  trim_vec_t force_q;
+  logic    resync_q;
+  droop_level_t droop_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alive_r <= 1'b0;
@@ -89,6 +119,13 @@ module alb_dvfs_check
     reg_vid_q         <= reg_vid_r;
     settle_end_q      <= settle_end;
     settle_end_next_q <= settle_end_next;
+    phase_q           <= phase_r;
+    tgt_q             <= tgt_r;
+    tgt_trim_q        <= tgt_trim_r;
+    settled_q         <= settled_r;
+    force_q           <= force_r;
+    resync_q          <= resync_r;
+    droop_q           <= i_droop_level;
   end
 
   // PROPERTIES
@@ -106,9 +143,33 @@ module alb_dvfs_check
   logic ok_settle_in_run;
   logic ok_step_event_single;
   logic ok_reg_clear_of_settle_end;
+  logic ok_trim_entry;
+  logic ok_idle_settled;
+  logic ok_force_bound;
+  logic ok_one_transition;
+  logic ok_done_event;
+  logic ok_no_down_in_droop;
 
   always_comb begin
-    ok_target_entry = tgt_vid_r == tab_vid_r[tgt_r] && tgt_ratio_r == tab_ratio_r[tgt_r];
+    ok_target_entry = tgt_vid_r == trimmed_vid_of(tab_vid_r[tgt_r], tgt_trim_r) &&
+        tgt_ratio_r == tab_ratio_r[tgt_r];
+    ok_trim_entry = tgt_trim_r <= tab_vid_r[tgt_r] &&
+        (pstate_mode(tgt_r) == MODE_ACTIVE || tgt_trim_r == '0);
+    ok_idle_settled = phase_r != PHASE_IDLE ||
+        (settled_vid_r == trimmed_vid[settled_r] && o_fll_ratio <= tab_ratio_r[settled_r]);
+    ok_force_bound = force_r[0] == '0 && force_r[1] == '0;
+    for (int unsigned p = 2; p < N_PSTATE; p++) begin
+      if (force_r[p] > tab_vid_r[p]) ok_force_bound = 1'b0;
+    end
+    // A transition in flight keeps its target and trim until a redirect, and ends only with
+    // DVFS_DONE, so a trim move never starts beside another transition.
+    ok_one_transition = !alive_r || phase_q != PHASE_RUN ||
+        ((phase_r == PHASE_RUN) ? (tgt_r == tgt_q && tgt_trim_r == tgt_trim_q) || evt_redirect
+                                 : phase_r == PHASE_IDLE && evt_done && settled_r == tgt_q);
+    ok_done_event = !alive_r || !evt_done || (phase_q == PHASE_RUN && phase_r == PHASE_IDLE);
+    ok_no_down_in_droop = !alive_r ||
+        !(phase_q == PHASE_IDLE && phase_r == PHASE_RUN && !resync_q && tgt_r == settled_q &&
+          tgt_trim_r > force_q[settled_q]) || droop_q == '0;
     ok_settled_bound = settled_vid_r <= reg_vid_r;
     ok_ratio_bound = o_fll_ratio <= limit_ratio;
     ok_reg_pulse = !alive_r || !(o_reg_req && reg_req_q);
@@ -146,6 +207,9 @@ module alb_dvfs_check
       h_tab_ordered : assert (ok_tab_ordered);
       h_target_entry : assert (ok_target_entry);
       h_settled_bound : assert (ok_settled_bound);
+      h_trim_entry : assert (ok_trim_entry);
+      h_idle_settled : assert (ok_idle_settled);
+      h_force_bound : assert (ok_force_bound);
       f_ratio_bound : assert (ok_ratio_bound);
       f_reg_pulse : assert (ok_reg_pulse);
       f_reg_tag : assert (ok_reg_tag);
@@ -156,6 +220,9 @@ module alb_dvfs_check
       f_settle_in_run : assert (ok_settle_in_run);
       f_step_event_single : assert (ok_step_event_single);
       f_reg_clear_of_settle_end : assert (ok_reg_clear_of_settle_end);
+      f_one_transition : assert (ok_one_transition);
+      f_done_event : assert (ok_done_event);
+      f_no_down_in_droop : assert (ok_no_down_in_droop);
     end
   end
 
@@ -165,6 +232,13 @@ module alb_dvfs_check
       c_ratio_raise : cover (o_fll_ratio > fll_ratio_q);
       c_wait : cover (waiting_q && o_fll_req);
       c_abandoned_settle_end : cover (settle_end_next_q && reg_vid_r != tgt_vid_r);
+      c_trim_move :
+      cover (phase_q == PHASE_IDLE && phase_r == PHASE_RUN && tgt_r == settled_q &&
+                           tgt_trim_r != force_q[settled_q]);
+      c_trim_redirect :
+      cover (evt_redirect && o_evt[DVFS_EVT_STEP].data[7:0] ==
+                               {tgt_r, tgt_r} && tgt_trim_r < tgt_trim_q);
+      c_force_down : cover (force_r[settled_r] > force_q[settled_r] && o_reg_req);
     end
   end
 `else
@@ -216,6 +290,30 @@ module alb_dvfs_check
   a_reg_clear_of_settle_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_reg_clear_of_settle_end)
   else $error("dvfs check: VID request in the cycle in which the previous settle wait ends");
+
+  a_trim_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_trim_entry)
+  else $error("dvfs check: latched trim above the target VID or on P0 or P1");
+
+  a_idle_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_idle_settled)
+  else $error("dvfs check: idle with the rail off the settled P-state's trimmed VID");
+
+  a_force_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_force_bound)
+  else $error("dvfs check: trim in force on P0 or P1 or above the VID");
+
+  a_one_transition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_one_transition)
+  else $error("dvfs check: target or trim changed in flight without a redirect");
+
+  a_done_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_done_event)
+  else $error("dvfs check: DVFS_DONE without the end of a transition");
+
+  a_no_down_in_droop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_no_down_in_droop)
+  else $error("dvfs check: downward trim move started at droop level 1 or above");
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Proof harness of the sequencer with free commands, handshakes and table.
+// Proof harness of the sequencer with free commands, handshakes, table and trims.
 module alb_dvfs_formal
   import alb_pkg::*;
 (
@@ -12,6 +12,7 @@ module alb_dvfs_formal
     input  pstate_t                        i_cmd_next,
     input  droop_level_t                   i_droop_level,
     input  logic                           i_brake,
+    input  trim_vec_t                      i_trim,
     input  logic                           i_reg_ack,
     input  tag_t                           i_reg_ack_tag,
     input  logic                           i_fll_lock,
@@ -28,7 +29,8 @@ module alb_dvfs_formal
     output logic                           o_busy,
     output logic                           o_vtrans,
     output evt_t          [N_DVFS_EVT-1:0] o_evt,
-    output logic                           o_sts_lock_tmo
+    output logic                           o_sts_lock_tmo,
+    output trim_seq_t                      o_seq
 );
 
   // RESET
@@ -46,6 +48,16 @@ module alb_dvfs_formal
   always_comb begin
     for (int unsigned p = 1; p < N_PSTATE; p++) begin
       assume (i_table[p].vid >= i_table[p-1].vid && i_table[p].ratio >= i_table[p-1].ratio);
+    end
+  end
+
+  // TRIMS WITHIN THEIR BOUNDS
+  // The trim unit keeps every trim at or below its bound, so never above the VID of the
+  // sequencer's copy, and P0 and P1 untrimmed. Any other sequence of trims is allowed.
+  always_comb begin
+    assume (i_trim[0] == '0 && i_trim[1] == '0);
+    for (int unsigned p = 2; p < N_PSTATE; p++) begin
+      assume (i_trim[p] <= o_seq.vid[p]);
     end
   end
 
@@ -76,6 +88,7 @@ module alb_dvfs_formal
       .i_cmd_next    (i_cmd_next),
       .i_droop_level (i_droop_level),
       .i_brake       (i_brake),
+      .i_trim        (i_trim),
       .o_reg_req     (o_reg_req),
       .o_reg_vid     (o_reg_vid),
       .o_reg_tag     (o_reg_tag),
@@ -92,7 +105,8 @@ module alb_dvfs_formal
       .o_busy        (o_busy),
       .o_vtrans      (o_vtrans),
       .o_evt         (o_evt),
-      .o_sts_lock_tmo(o_sts_lock_tmo)
+      .o_sts_lock_tmo(o_sts_lock_tmo),
+      .o_seq         (o_seq)
   );
 
 endmodule

@@ -13,11 +13,12 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top alb_dvfs_formal alb_pkg.sv alb_dvfs.sv alb_dvfs_check.sv alb_dvfs_bind.sv alb_dvfs_formal.sv
+read_slang -D SYNTHESIS -D FORMAL --top alb_dvfs_formal alb_pkg.sv alb_dvfs_force.sv alb_dvfs.sv alb_dvfs_check.sv alb_dvfs_bind.sv alb_dvfs_formal.sv
 prep -top alb_dvfs_formal
 
 [files]
 rtl/pkg/alb_pkg.sv
+rtl/dvfs/alb_dvfs_force.sv
 rtl/dvfs/alb_dvfs.sv
 formal/dvfs/alb_dvfs_check.sv
 formal/dvfs/alb_dvfs_bind.sv

@@ -14,6 +14,7 @@ module alb_dvfs
     input  pstate_t                        i_cmd_next,
     input  droop_level_t                   i_droop_level,
     input  logic                           i_brake,
+    input  trim_vec_t                      i_trim,
     output logic                           o_reg_req,
     output vid_t                           o_reg_vid,
     output tag_t                           o_reg_tag,
@@ -30,7 +31,8 @@ module alb_dvfs
     output logic                           o_busy,
     output logic                           o_vtrans,
     output evt_t          [N_DVFS_EVT-1:0] o_evt,
-    output logic                           o_sts_lock_tmo
+    output logic                           o_sts_lock_tmo,
+    output trim_seq_t                      o_seq
 );
 
   localparam pstate_table_t DEFAULT_TABLE = default_pstate_table();
@@ -57,26 +59,18 @@ module alb_dvfs
     return ratio;
   endfunction
 
-  function automatic ratio_t reset_max_ratio();
-    vid_column_t   vids;
-    ratio_column_t ratios;
-    for (int unsigned p = 0; p < N_PSTATE; p++) begin
-      vids[p]   = DEFAULT_TABLE[p].vid;
-      ratios[p] = DEFAULT_TABLE[p].ratio;
-    end
-    return max_ratio('0, vids, ratios);
-  endfunction
-
   // STATE
   vid_column_t tab_vid_r;
   ratio_column_t tab_ratio_r;
   phase_e phase_r;
   pstate_t tgt_r;
-  vid_t tgt_vid_r;
+  vid_t tgt_vid_r;  // trimmed VID of the target
   ratio_t tgt_ratio_r;
+  trim_t tgt_trim_r;
   pstate_t settled_r;
   vid_t settled_vid_r;
-  ratio_t limit_ratio_r;  // maxratio of the settled VID in the table copy
+  ratio_t limit_ratio_r;  // maxratio of the settled VID over the trims in force
+  trim_vec_t force_r;
   logic gate_r;
   logic retain_r;
   logic boot_r;  // acknowledges ignored until the first settle wait ends
@@ -107,9 +101,9 @@ module alb_dvfs
   pstate_t tgt_nxt;
   vid_t tgt_vid_nxt;
   ratio_t tgt_ratio_nxt;
+  trim_t tgt_trim_nxt;
   pstate_t settled_nxt;
   vid_t settled_vid_nxt;
-  ratio_t limit_ratio_nxt;
   logic gate_nxt;
   logic retain_nxt;
   logic boot_nxt;
@@ -135,9 +129,8 @@ module alb_dvfs
   ratio_column_t new_ratio;
   logic table_differs;
   ratio_t adopt_ratio;
-  ratio_t tgt_max_ratio;
-  ratio_t reg_max_ratio;
   pmode_e tgt_mode;
+  trim_vec_t trim_req;
 
   always_comb begin
     for (int unsigned p = 0; p < N_PSTATE; p++) begin
@@ -148,9 +141,14 @@ module alb_dvfs
 
   assign table_differs = (new_vid != tab_vid_r) || (new_ratio != tab_ratio_r);
   assign adopt_ratio   = max_ratio(settled_vid_r, new_vid, new_ratio);
-  assign tgt_max_ratio = max_ratio(tgt_vid_r, tab_vid_r, tab_ratio_r);
-  assign reg_max_ratio = max_ratio(reg_vid_r, tab_vid_r, tab_ratio_r);
   assign tgt_mode      = pstate_mode(tgt_r);
+
+  // P0 and P1 never carry a trim
+  always_comb begin
+    for (int unsigned p = 0; p < N_PSTATE; p++) begin
+      trim_req[p] = (pstate_mode(pstate_t'(p)) == MODE_ACTIVE) ? i_trim[p] : '0;
+    end
+  end
 
   // HANDSHAKES
   logic lock_hit;
@@ -189,6 +187,8 @@ module alb_dvfs
   logic step_ungate;
   logic raise_allowed;
   logic cmd_below;
+  logic trim_below;
+  logic trim_move_due;
   logic brake_hit;
 
   // The engine sits on a lock only while the target ratio is not below the
@@ -207,6 +207,13 @@ module alb_dvfs
   assign raise_allowed   = (limit_ratio_r >= tgt_ratio_r) && (i_droop_level == '0) &&
       (i_cmd_next >= tgt_r);
   assign cmd_below = i_cmd < tgt_r;
+  assign trim_below = (phase_r == PH_RUN) && (trim_req[tgt_r] < tgt_trim_r);
+
+  // A downward trim move waits for the droop level to fall back to 0, an upward one does not.
+  assign trim_move_due = (pstate_mode(
+      settled_r
+  ) == MODE_ACTIVE) && (i_cmd == settled_r) && (trim_req[settled_r] != force_r[settled_r]) &&
+      ((trim_req[settled_r] < force_r[settled_r]) || (i_droop_level == '0));
 
   assign brake_hit = i_brake && (fll_ratio_r > brake_ratio_r);
 
@@ -216,6 +223,7 @@ module alb_dvfs
   logic   engine_done;
   logic   engine_held;
   logic   redirect;
+  logic   trim_redirect;
   logic   redirect_fll;
   logic   adopt_fll;
   logic   adopt_copy;
@@ -230,6 +238,7 @@ module alb_dvfs
     tgt_nxt         = tgt_r;
     tgt_vid_nxt     = tgt_vid_r;
     tgt_ratio_nxt   = tgt_ratio_r;
+    tgt_trim_nxt    = tgt_trim_r;
     settled_nxt     = settled_r;
     gate_nxt        = gate_r;
     retain_nxt      = retain_r;
@@ -241,6 +250,7 @@ module alb_dvfs
     engine_done     = 1'b0;
     engine_held     = 1'b0;
     redirect        = 1'b0;
+    trim_redirect   = 1'b0;
     redirect_fll    = 1'b0;
     adopt_fll       = 1'b0;
     adopt_copy      = 1'b0;
@@ -268,11 +278,13 @@ module alb_dvfs
     // Redirect
     if (phase_r == PH_RUN && !engine_done) begin
       redirect = cmd_below || (engine_held && (i_cmd != tgt_r));
+      trim_redirect = !redirect && trim_below;
     end
 
     // A redirect takes the cycle, so no step acts in it. A held raise has taken no step, so
-    // only a lower command cancels one, which keeps the late next command off the port paths.
-    if (cmd_below) begin
+    // only a lower command or a fallen trim cancels one, which keeps the late next command off
+    // the port paths.
+    if (cmd_below || trim_below) begin
       engine_fll = 1'b0;
       engine_vid = 1'b0;
       gate_nxt   = gate_r;
@@ -281,9 +293,16 @@ module alb_dvfs
 
     if (redirect) begin
       tgt_nxt       = i_cmd;
-      tgt_vid_nxt   = tab_vid_r[i_cmd];
+      tgt_vid_nxt   = tab_vid_r[i_cmd] - vid_t'(trim_req[i_cmd]);
       tgt_ratio_nxt = tab_ratio_r[i_cmd];
+      tgt_trim_nxt  = trim_req[i_cmd];
       redirect_fll  = !brake_hit && (tab_ratio_r[i_cmd] < fll_ratio_r);
+    end
+
+    // The ratio already fits the target, so a trim redirect requests none.
+    if (trim_redirect) begin
+      tgt_vid_nxt  = tab_vid_r[tgt_r] - vid_t'(trim_req[tgt_r]);
+      tgt_trim_nxt = trim_req[tgt_r];
     end
 
     if (engine_done) begin
@@ -312,7 +331,7 @@ module alb_dvfs
         phase_nxt = PH_ADOPT;
       end else begin
         adopt_pend_nxt = 1'b0;
-        if ((i_cmd != settled_r) || resync_r) start = 1'b1;
+        if ((i_cmd != settled_r) || resync_r || trim_move_due) start = 1'b1;
       end
     end
 
@@ -320,8 +339,9 @@ module alb_dvfs
     if (start) begin
       phase_nxt     = PH_RUN;
       tgt_nxt       = i_cmd;
-      tgt_vid_nxt   = adopt_copy ? new_vid[i_cmd] : tab_vid_r[i_cmd];
+      tgt_vid_nxt   = adopt_copy ? new_vid[i_cmd] : tab_vid_r[i_cmd] - vid_t'(trim_req[i_cmd]);
       tgt_ratio_nxt = adopt_copy ? new_ratio[i_cmd] : tab_ratio_r[i_cmd];
+      tgt_trim_nxt  = adopt_copy ? '0 : trim_req[i_cmd];
       resync_nxt    = 1'b0;
     end
 
@@ -385,19 +405,32 @@ module alb_dvfs
     end
   end
 
+  // TRIMS IN FORCE
   // Keep the ratio limit of the settled VID in a register, one cycle ahead of the bound it
   // follows, because the table search is too slow in front of the raise decision. No settle is
   // pending outside a transition, so the copy cycle of an adoption never moves the bound.
-  always_comb begin
-    limit_ratio_nxt = limit_ratio_r;
-    if (adopt_copy) begin
-      limit_ratio_nxt = adopt_ratio;
-    end else if (engine_vid) begin
-      if (tgt_vid_r < settled_vid_r) limit_ratio_nxt = tgt_max_ratio;
-    end else if (settle_done) begin
-      limit_ratio_nxt = reg_max_ratio;
-    end
-  end
+  alb_dvfs_force u_force (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tab_vid    (tab_vid_r),
+      .i_tab_ratio  (tab_ratio_r),
+      .i_trim       (trim_req),
+      .i_idle       (phase_r == PH_IDLE),
+      .i_run        (phase_r == PH_RUN),
+      .i_tgt        (tgt_r),
+      .i_tgt_trim   (tgt_trim_r),
+      .i_tgt_vid    (tgt_vid_r),
+      .i_settled    (settled_r),
+      .i_settled_vid(settled_vid_r),
+      .i_reg_vid    (reg_vid_r),
+      .i_vid_wait   (vid_wait_r),
+      .i_vid_req    (engine_vid),
+      .i_settle_done(settle_done),
+      .i_adopt_copy (adopt_copy),
+      .i_adopt_ratio(adopt_ratio),
+      .o_force      (force_r),
+      .o_limit_ratio(limit_ratio_r)
+  );
 
   // EVENTS
   // A lock timeout can meet a redirect, so it has a lane of its own. The step lane's three
@@ -408,6 +441,10 @@ module alb_dvfs
       evt_nxt[DVFS_EVT_STEP].valid = 1'b1;
       evt_nxt[DVFS_EVT_STEP].code  = EVT_REDIRECT;
       evt_nxt[DVFS_EVT_STEP].data  = EVT_DATA_W'({tgt_r, i_cmd});
+    end else if (trim_redirect) begin
+      evt_nxt[DVFS_EVT_STEP].valid = 1'b1;
+      evt_nxt[DVFS_EVT_STEP].code  = EVT_REDIRECT;
+      evt_nxt[DVFS_EVT_STEP].data  = EVT_DATA_W'({tgt_r, tgt_r});
     end else if (adopt_copy) begin
       evt_nxt[DVFS_EVT_STEP].valid = 1'b1;
       evt_nxt[DVFS_EVT_STEP].code  = EVT_TABLE_ADOPT;
@@ -435,9 +472,9 @@ module alb_dvfs
       tgt_r          <= BOOT_PSTATE;
       tgt_vid_r      <= DEFAULT_TABLE[BOOT_PSTATE].vid;
       tgt_ratio_r    <= DEFAULT_TABLE[BOOT_PSTATE].ratio;
+      tgt_trim_r     <= '0;
       settled_r      <= pstate_t'(PSTATE_RET);
       settled_vid_r  <= '0;
-      limit_ratio_r  <= reset_max_ratio();
       gate_r         <= 1'b1;
       retain_r       <= 1'b1;
       boot_r         <= 1'b1;
@@ -464,9 +501,9 @@ module alb_dvfs
       tgt_r          <= tgt_nxt;
       tgt_vid_r      <= tgt_vid_nxt;
       tgt_ratio_r    <= tgt_ratio_nxt;
+      tgt_trim_r     <= tgt_trim_nxt;
       settled_r      <= settled_nxt;
       settled_vid_r  <= settled_vid_nxt;
-      limit_ratio_r  <= limit_ratio_nxt;
       gate_r         <= gate_nxt;
       retain_r       <= retain_nxt;
       boot_r         <= boot_nxt;
@@ -504,19 +541,29 @@ module alb_dvfs
   assign o_evt          = evt_r;
   assign o_sts_lock_tmo = sts_lock_tmo_r;
 
+  assign o_seq.vid      = tab_vid_r;
+  assign o_seq.in_force = force_r;
+  assign o_seq.target   = tgt_r;
+  assign o_seq.adopt    = adopt_copy;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_ratio_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fll_ratio_r <= max_ratio(
-      settled_vid_r, tab_vid_r, tab_ratio_r
-  ))
-  else $error("dvfs: requested ratio above maxratio of the settled VID");
+  function automatic ratio_t trimmed_max_ratio(input vid_t v);
+    ratio_t ratio;
+    vid_t   trimmed;
+    ratio = tab_ratio_r[0];
+    for (int unsigned p = 1; p < N_PSTATE; p++) begin
+      trimmed = tab_vid_r[p] - vid_t'(force_r[p]);
+      if (trimmed <= v) ratio = tab_ratio_r[p];
+    end
+    return ratio;
+  endfunction
 
-  a_settled_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) limit_ratio_r == max_ratio(
-      settled_vid_r, tab_vid_r, tab_ratio_r
+  a_ratio_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fll_ratio_r <= trimmed_max_ratio(
+      settled_vid_r
   ))
-  else $error("dvfs: registered ratio limit differs from the settled VID's entry");
+  else $error("dvfs: requested ratio above the trimmed maxratio of the settled VID");
 
   a_settle_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vid_wait_r |-> phase_r == PH_RUN)
@@ -561,20 +608,39 @@ module alb_dvfs
       i_rst_n
   ) && reg_req_r && reg_vid_r < $past(
       reg_vid_r
-  ) |-> fll_ratio_r <= max_ratio(
-      reg_vid_r, tab_vid_r, tab_ratio_r
+  ) |-> fll_ratio_r <= trimmed_max_ratio(
+      reg_vid_r
   ))
   else $error("dvfs: VID lowered below what the requested ratio needs");
 
   a_step_event_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {redirect, adopt_copy, engine_done}
+      {redirect, trim_redirect, adopt_copy, engine_done}
   ))
   else $error("dvfs: two step-lane events in one cycle");
 
   a_single_transition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r != PH_RUN)
   else $error("dvfs: transition started while one is in flight");
+
+  a_trim_redirect_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_redirect |-> phase_r == PH_RUN &&
+      !start && trim_req[tgt_r] < tgt_trim_r)
+  else $error("dvfs: trim redirect outside a transition");
+
+  // A start toward the settled P-state with a trim above the one in force lowers the rail.
+  // The brake's resync is excluded, because that start is not a trim move.
+  a_no_down_in_droop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start && phase_r == PH_IDLE &&
+      !resync_r && tgt_nxt == settled_r && tgt_trim_nxt > force_r[settled_r] |->
+      i_droop_level == '0)
+  else $error("dvfs: downward trim move started at droop level 1 or above");
+
+  a_target_trim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pstate_mode(
+      tgt_r
+  ) != MODE_ACTIVE |-> tgt_trim_r == '0)
+  else $error("dvfs: trim latched for P0 or P1");
 
   // Judge a voltage move by its target alone, and check the exit from P1 or P0 at the ungate.
   // A brake in the cycle in which the ungate of a raise out of P1 shows holds step 8, so its

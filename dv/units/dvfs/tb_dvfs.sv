@@ -90,6 +90,7 @@ module tb_dvfs;
       .i_cmd_next    (cmd_next),
       .i_droop_level (droop),
       .i_brake       (brake),
+      .i_trim        ('0),
       .o_reg_req     (reg_req),
       .o_reg_vid     (reg_vid),
       .o_reg_tag     (reg_tag),
@@ -106,7 +107,8 @@ module tb_dvfs;
       .o_busy        (busy),
       .o_vtrans      (vtrans),
       .o_evt         (evt),
-      .o_sts_lock_tmo(sts_lock_tmo)
+      .o_sts_lock_tmo(sts_lock_tmo),
+      .o_seq         ()
   );
 
   dvfs_reg_model u_reg (
