@@ -92,13 +92,13 @@ depth.
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 25 s
+     - 63 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 13 s
-     - all 3 reached
+     - 146 s
+     - all 6 reached
    * - sched_prove
      - smtbmc yices
      - k-induction, 20
@@ -256,7 +256,7 @@ DVFS sequencer
    * - Property
      - Statement
    * - ``f_ratio_bound``
-     - The requested FLL ratio never exceeds maxratio of the settled VID in the sequencer's table copy (the ratio of the highest P-state whose VID is at most the settled VID, or P0's ratio when there is none).
+     - The requested FLL ratio never exceeds the trimmed maxratio of the settled VID, over the sequencer's table copy and the trims in force (the ratio of the highest P-state whose VID less its trim in force is at most the settled VID, or P0's ratio when there is none).
    * - ``f_settled_rise``
      - The settled VID rises only in the cycle after a settle wait ends on an acknowledge with the current tag (not during boot) or on its timeout, and then becomes the requested VID.
    * - ``f_reg_pulse``, ``f_reg_tag``, ``f_fll_tag``
@@ -264,21 +264,34 @@ DVFS sequencer
    * - ``f_no_step_in_wait``
      - While a lock or settle wait is pending (a lock wait whose target ratio is not below the requested one, or a settle wait whose target VID is the requested one), the next cycle has no VID request, no gate or retention change and no ratio rise. The brake, a lowering redirect and a lock-timeout retry may still request a ratio that is not higher.
    * - ``f_limit_register``
-     - The registered ratio limit that the raise decision reads equals maxratio of the settled VID in the table copy in every cycle.
+     - The registered ratio limit that the raise decision reads equals the trimmed maxratio of the settled VID in every cycle.
    * - ``f_settle_in_run``
      - A settle wait is pending only while a transition is in flight, so an adoption never meets one.
    * - ``f_step_event_single``
-     - REDIRECT, TABLE_ADOPT and DVFS_DONE are never due in one cycle, so the step lane loses none of them.
+     - REDIRECT (trim redirects included), TABLE_ADOPT and DVFS_DONE are never due in one cycle, so the step lane loses none of them.
    * - ``f_reg_clear_of_settle_end``
      - No VID request falls in the cycle in which the previous settle wait ends by its timeout. The checker marks a wait that goes on through a cycle with one cycle of its timeout left. An acknowledge in the cycle of a new request carries the superseded tag, so only the timeout can end a wait there.
+   * - ``f_one_transition``, ``f_done_event``
+     - While a transition is in flight, its target and latched trim change only with a REDIRECT, and it ends only by going idle with DVFS_DONE and the settled P-state equal to its target. DVFS_DONE comes with nothing else. So a trim move, like any other start, begins only when no transition is in flight.
+   * - ``f_no_down_in_droop``
+     - A transition that starts from idle toward the settled P-state with a latched trim above that state's trim in force (a downward trim move) starts only in a cycle with droop level 0. The brake's resync start is excluded, because it is not a trim move.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the
 sequencer configuration change only in a cycle with ``i_table_commit``
 high or right after reset. Commands, next commands, droop level, brake,
-acknowledges, locks and tags are free. The helpers keep the table copy
-ordered, the target's VID and ratio equal to its entry in the copy, and the
-settled VID at or below the requested one.
+acknowledges, locks and tags are free. The requested trims are free in
+every cycle within the bounds that the trim unit keeps: 0 for P0 and P1,
+and for every other state at most 15 and at most its VID in the table copy.
+The helpers keep the table copy ordered, the target's VID equal to its
+entry in the copy less the latched trim and its ratio equal to its entry,
+the latched trim 0 for P0 and P1, every trim in force at most its VID and 0
+for P0 and P1, the settled VID at or below the requested one, and, while
+idle, the settled VID equal to the settled state's trimmed VID with the
+requested ratio at or below that state's ratio.
+
+The proof runs at the shipped size, with sixteen P-states and 4-bit trims,
+because the trimmed searches did not slow it much.
 
 The table order has no simulation twin. The DVFS unit testbench commits
 tables that the register file would refuse, and the proof does not cover
@@ -625,9 +638,11 @@ Not covered
   (REDIRECT on DVFS, LOCK_TMO on DVFS_LOCK) leave in source order because
   the writer takes the lowest non-empty queue.
 * The sequencer's step order (voltage before frequency and the gate and
-  retention steps) and the single transition in flight rest on the unit's
-  own assertions and its testbench. The proof covers the invariants that
-  the order exists to protect.
+  retention steps) rests on the unit's own assertions and its testbench.
+  The proof covers the invariants that the order exists to protect.
+* The cycles of trim moves, trim redirects and trims in force are not
+  compared with a reference in the unit testbench, which ties the trims to
+  0. Only the invariants above are proved for them.
 * Period-boundary and cap-tick placement within the grid, and the
   PERIOD commit at a sync, are left to simulation. Only the spacing and the
   slot chain are proved.

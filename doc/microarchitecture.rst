@@ -733,6 +733,16 @@ table with zero trims. ``a_ratio_bound`` checks the trimmed invariant, and
 ``a_no_down_in_droop`` that no trim move with u above the trim in force
 starts while the droop level is 1 or above.
 
+``force_r`` and ``limit_ratio_r`` sit in ``alb_dvfs_force``
+(``rtl/dvfs/alb_dvfs_force.sv``), instantiated once in ``alb_dvfs``. It runs
+two trimmed searches on registers and ``i_trim`` only: one for a VID
+request (the lower of the target's V and the settled VID, with f_T raised
+to u) and one for a settle end, a target whose V the rail already holds or
+an idle cycle (the requested or settled VID, with f_T set to u or the idle
+decay). The step decode then selects a finished result, so the compare
+chain adds no depth behind it. The module asserts ``a_settled_limit`` and
+that f_0 and f_1 stay 0.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 6 18 56
