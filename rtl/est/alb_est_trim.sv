@@ -44,6 +44,14 @@ module alb_est_trim
   logic       [N_PSTATE-1:FIRST][TRIM_RSQ_W-1:0] rsq_r;
   factor_t    [N_PSTATE-1:FIRST]                 lr_r;
 
+  // The same, padded with zeros for P0 and P1 so that a state index never leaves the array
+  trim_t      [    N_PSTATE-1:0]                 trim_all;
+  vid_t       [    N_PSTATE-1:0]                 vid_all;
+  factor_t    [    N_PSTATE-1:0]                 v2_all;
+  factor_t    [    N_PSTATE-1:0]                 vleak_all;
+  logic       [    N_PSTATE-1:0][TRIM_RSQ_W-1:0] rsq_all;
+  factor_t    [    N_PSTATE-1:0]                 lr_all;
+
   // LANES
   step_e      [      N_LANE-1:0]                 step_r;
   step_e                                         step_nxt;
@@ -93,17 +101,24 @@ module alb_est_trim
     end
   end
 
+  assign trim_all  = {trim_r, (FIRST * TRIM_W)'(0)};
+  assign vid_all   = {vid_r, (FIRST * VID_W)'(0)};
+  assign v2_all    = {v2_r, (FIRST * FACTOR_W)'(0)};
+  assign vleak_all = {vleak_r, (FIRST * FACTOR_W)'(0)};
+  assign rsq_all   = {rsq_r, (FIRST * TRIM_RSQ_W)'(0)};
+  assign lr_all    = {lr_r, (FIRST * FACTOR_W)'(0)};
+
   // SLOT OF THE CURRENT LANE
-  assign state   = state_r[lane_r];
-  assign trim    = trim_r[state];
-  assign diff    = (vid_r[state] >= VID_W'(trim)) ? vid_r[state] - VID_W'(trim) : '0;
-  assign rounded = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
-  assign gain    = (rounded > UNITY) ? UNITY : rounded;
+  assign state     = state_r[lane_r];
+  assign trim      = trim_all[state];
+  assign diff      = (vid_all[state] >= VID_W'(trim)) ? vid_all[state] - VID_W'(trim) : '0;
+  assign rounded   = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
+  assign gain      = (rounded > UNITY) ? UNITY : rounded;
 
   // F2 from q = p0 + p1 x 2^16 with p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16]:
   // floor((q + 2^16) / 2^17) is floor((p0[31:16] + p1 + 1) / 2).
-  assign f2_sum  = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
-  assign f2      = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
+  assign f2_sum    = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
+  assign f2        = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
 
   always_comb begin
     step_nxt  = step_r[lane_r];
@@ -131,27 +146,27 @@ module alb_est_trim
       STEP_SQ: begin
         issue    = 1'b1;
         issue_a  = prod_r[TRIM_SQ_W-1:0];
-        issue_b  = rsq_r[state][MUL_W-1:0];
+        issue_b  = rsq_all[state][MUL_W-1:0];
         hold_nxt = prod_r[TRIM_SQ_W-1:0];
         step_nxt = STEP_QLO;
       end
       STEP_QLO: begin
         issue    = 1'b1;
         issue_a  = hold_r[lane_r];
-        issue_b  = MUL_W'(rsq_r[state][TRIM_RSQ_W-1-:RSQ_HI_W]);
+        issue_b  = MUL_W'(rsq_all[state][TRIM_RSQ_W-1-:RSQ_HI_W]);
         hold_nxt = prod_r[PROD_W-1-:MUL_W];
         step_nxt = STEP_QHI;
       end
       STEP_QHI: begin
         issue    = 1'b1;
-        issue_a  = v2_r[state];
+        issue_a  = v2_all[state];
         issue_b  = f2;
         step_nxt = STEP_V2;
       end
       STEP_V2: begin
         issue     = 1'b1;
         issue_a   = UNITY;
-        issue_b   = lr_r[state];
+        issue_b   = lr_all[state];
         hold_nxt  = rounded;
         count_nxt = trim_t'(1);
         step_nxt  = STEP_LEAK;
@@ -160,10 +175,10 @@ module alb_est_trim
         issue = 1'b1;
         if (count_r[lane_r] < trim) begin
           issue_a   = gain;
-          issue_b   = lr_r[state];
+          issue_b   = lr_all[state];
           count_nxt = count_r[lane_r] + 1'b1;
         end else begin
-          issue_a  = vleak_r[state];
+          issue_a  = vleak_all[state];
           issue_b  = gain;
           step_nxt = STEP_VLEAK;
         end
@@ -241,9 +256,13 @@ module alb_est_trim
         if (i_force[k] == '0) corr_r.bypass[k] <= 1'b1;
       end
     end else if (write) begin
-      corr_r.bypass[state] <= 1'b0;
-      corr_r.v2[state]     <= hold_r[lane_r];
-      corr_r.vleak[state]  <= rounded;
+      for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
+        if (state == pstate_t'(k)) begin
+          corr_r.bypass[k] <= 1'b0;
+          corr_r.v2[k]     <= hold_r[lane_r];
+          corr_r.vleak[k]  <= rounded;
+        end
+      end
     end
   end
 
@@ -289,7 +308,7 @@ module alb_est_trim
 
   a_corr_at_most_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write |-> hold_r[lane_r] <= v2_r[state] && rounded <= vleak_r[state])
+      write |-> hold_r[lane_r] <= v2_all[state] && rounded <= vleak_all[state])
   else $error("corrected factor above the table entry");
 
   a_gain_at_most_one :
