@@ -101,24 +101,34 @@ module alb_est_trim
     end
   end
 
-  assign trim_all  = {trim_r, (FIRST * TRIM_W)'(0)};
-  assign vid_all   = {vid_r, (FIRST * VID_W)'(0)};
-  assign v2_all    = {v2_r, (FIRST * FACTOR_W)'(0)};
-  assign vleak_all = {vleak_r, (FIRST * FACTOR_W)'(0)};
-  assign rsq_all   = {rsq_r, (FIRST * TRIM_RSQ_W)'(0)};
-  assign lr_all    = {lr_r, (FIRST * FACTOR_W)'(0)};
+  always_comb begin
+    trim_all  = '0;
+    vid_all   = '0;
+    v2_all    = '0;
+    vleak_all = '0;
+    rsq_all   = '0;
+    lr_all    = '0;
+    for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
+      trim_all[k]  = trim_r[k];
+      vid_all[k]   = vid_r[k];
+      v2_all[k]    = v2_r[k];
+      vleak_all[k] = vleak_r[k];
+      rsq_all[k]   = rsq_r[k];
+      lr_all[k]    = lr_r[k];
+    end
+  end
 
   // SLOT OF THE CURRENT LANE
-  assign state     = state_r[lane_r];
-  assign trim      = trim_all[state];
-  assign diff      = (vid_all[state] >= VID_W'(trim)) ? vid_all[state] - VID_W'(trim) : '0;
-  assign rounded   = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
-  assign gain      = (rounded > UNITY) ? UNITY : rounded;
+  assign state   = state_r[lane_r];
+  assign trim    = trim_all[state];
+  assign diff    = (vid_all[state] >= VID_W'(trim)) ? vid_all[state] - VID_W'(trim) : '0;
+  assign rounded = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
+  assign gain    = (rounded > UNITY) ? UNITY : rounded;
 
   // F2 from q = p0 + p1 x 2^16 with p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16]:
   // floor((q + 2^16) / 2^17) is floor((p0[31:16] + p1 + 1) / 2).
-  assign f2_sum    = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
-  assign f2        = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
+  assign f2_sum  = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
+  assign f2      = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
 
   always_comb begin
     step_nxt  = step_r[lane_r];
