@@ -16,6 +16,7 @@ JOBS=(
   "borrow   cover      pass"
   "evlog    prove      pass"
   "dvfs     prove      pass"
+  "trim     prove      pass"
   "dvfs     cover      pass"
   "droop    prove      pass"
   "evlog    drop_rule  pass"
@@ -27,6 +28,7 @@ JOBS=(
   "sched    prove      pass"
   "sched    cover      pass"
   "droop    cover      pass"
+  "trim     cover      pass"
 )
 
 command -v sby >/dev/null || { echo "formal: sby not found"; echo "0 passed, 1 failed"; exit 1; }

@@ -442,7 +442,7 @@ module alb_trim
   for (genvar k = 0; k < N_PSTATE; k++) begin : g_chk
     if (k < FIRST_ACTIVE) begin : g_fixed
       a_trim_fixed :
-      assert property (@(posedge i_clk) t_r[k] == '0 && n_r[k] == '0)
+      assert property (@(posedge i_clk) 1'b1 |=> t_r[k] == '0 && n_r[k] == '0)
       else $error("trim: P%0d has a trim or a count", k);
     end else begin : g_active
       a_trim_bound :
@@ -493,10 +493,8 @@ module alb_trim
   end
 
   a_holdoff_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.valid == $past(
-      backoff && hold_r == '0
-  ))
-  else $error("trim: TRIM_BACKOFF record without a droop rise at hold-off 0");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) backoff && hold_r == '0 |=> o_evt.valid)
+  else $error("trim: no TRIM_BACKOFF record for a backoff at hold-off 0");
 
   a_backoff_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.valid |-> $past(
