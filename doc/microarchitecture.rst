@@ -566,16 +566,22 @@ load on that register and nothing else. No output of ``alb_trim`` goes to
    * - Cycle
      - Work
    * - c+1
-     - ``i_code`` holds the code presented in c: four popcounts, four
-       subtracts of TARGET_s, the masked minimum h(c), loaded into
-       ``hr_r``; the per-cycle conditions of cycle c (settled P-state,
-       ``o_clk_gate``, busy, L, ``o_pre_stretch``, stale, TRIM_EN) are
-       loaded beside it, so both describe cycle c in c+2
+     - ``i_code`` holds the code presented in c: four popcounts and four
+       subtracts of TARGET_s, loaded into ``hs_r`` (one headroom per
+       monitor, the top value 63 for a monitor outside TRIM_MASK); the
+       per-cycle conditions of cycle c (settled P-state, ``o_clk_gate``,
+       busy, L, ``o_pre_stretch``, stale, TRIM_EN) pass through two
+       registers, so both describe cycle c in c+2
+   * - c+2
+     - the minimum h(c) of the four ``hs_r`` is folded into the window
+       accumulators
    * - E_w+1
      - the window accumulators hold cycles S0+400w to S0+400w+398 and
-       ``hr_r`` and the condition registers hold cycle S0+400w+399: window
-       w's state k, fall and clean are decided and t_k and n_k load; the
-       accumulators restart with the cycle S0+400(w+1)
+       ``hs_r`` and the condition registers hold cycle S0+400w+399: H_w < 0
+       and H_w >= TRIM_UP_HYST are tested on the accumulated minimum and on
+       each of the four headrooms of the last cycle, window w's state k,
+       fall and clean are decided and t_k and n_k load; the accumulators
+       restart with the cycle S0+400(w+1)
    * - d = B+16
      - rise judged from the values of d (``i_slot_cmd`` with the cap-tick
        kind latched at ``i_slot_bnd``); t_k, n_k and TT_k load
@@ -593,14 +599,19 @@ load on that register and nothing else. No output of ``alb_trim`` goes to
 
 The blanking keeps ``quiet_r``, the number of whole windows since the
 latest busy cycle (saturating at 15): a window is eligible when it has no
-busy cycle and ``quiet_r`` at its start is at least TRIM_BLANK. The
+busy cycle and ``quiet_r`` at its start is at least TRIM_BLANK. The first
+window start sets ``quiet_r`` to 15, because windows before window 0 count
+as not busy. The popcount and the minimum sit in separate stages, so the
+popcount stage holds no more than a 32-bit count and a 7-bit subtract. The
 registers are ``t_r`` (14 x 4), ``n_r`` (14 x 8), ``tt_r`` (14 x 12),
-``hold_r`` (8), ``quiet_r`` (4), the window accumulators, ``lvl_prev_r``,
+``hs_r`` (4 x 7), ``hold_r`` (8), ``quiet_r`` (4), the window
+accumulators, ``lvl_prev_r``,
 ``hint_en_prev_r``, ``duty_prev_r``, ``cap_kind_r`` and the event
 register; all are reset to 0 (``hint_en_prev_r`` and ``duty_prev_r`` to
 the reset HINT_CFG). The four counters are an ``alb_hint_cnt`` with N = N_TRIM_CNT
 and WIDTH = TRIM_CNT_W (saturating, sticky overflow, clear; the freeze
-masks the increments in ``alb_trim``).
+masks the increments in ``alb_trim``). The parameter CNT_W of ``alb_trim``
+(default TRIM_CNT_W) sets WIDTH, so the proof can run with short counters.
 
 .. list-table::
    :header-rows: 1
