@@ -12,6 +12,7 @@ module dvfs_ref
     input  pstate_t                        i_cmd_next,
     input  droop_level_t                   i_droop_level,
     input  logic                           i_brake,
+    input  trim_vec_t                      i_trim,
     input  logic                           i_reg_ack,
     input  tag_t                           i_reg_ack_tag,
     input  logic                           i_fll_lock,
@@ -29,7 +30,10 @@ module dvfs_ref
     output logic                           o_vtrans,
     output evt_t          [N_DVFS_EVT-1:0] o_evt,
     output logic                           o_sts_lock_tmo,
-    output logic                           o_brake_known    // the brake ratio is defined
+    output logic                           o_brake_known,   // the brake ratio is defined
+    output trim_vec_t                      o_force,
+    output pstate_t                        o_target,
+    output vid_col_t                       o_copy_vid
 );
 
   typedef enum int {
@@ -42,6 +46,21 @@ module dvfs_ref
     int r;
     r = int'(t[0].ratio);
     for (int p = 1; p < N_PSTATE; p++) if (int'(t[p].vid) <= v) r = int'(t[p].ratio);
+    return r;
+  endfunction
+
+  // TRIMS
+  int in_force[N_PSTATE];  // trims in force
+  int trim;  // trim latched with the target
+
+  function automatic int requested(input int p);
+    return p >= 2 ? int'(i_trim[p]) : 0;
+  endfunction
+
+  function automatic int trimmed_max_ratio(input pstate_table_t t, input int v);
+    int r;
+    r = int'(t[0].ratio);
+    for (int p = 1; p < N_PSTATE; p++) if (int'(t[p].vid) - in_force[p] <= v) r = int'(t[p].ratio);
     return r;
   endfunction
 
@@ -88,6 +107,8 @@ module dvfs_ref
       lock_open    = 1'b0;
       lock_start   = 0;
       cycle        = 0;
+      trim         = 0;
+      foreach (in_force[p]) in_force[p] = 0;
       o_reg_req      <= 1'b0;
       o_reg_vid      <= '0;
       o_reg_tag      <= '0;
@@ -102,6 +123,9 @@ module dvfs_ref
       o_evt          <= '0;
       o_sts_lock_tmo <= 1'b0;
       o_brake_known  <= 1'b1;
+      o_force        <= '0;
+      o_target       <= pstate_t'(target);
+      foreach (copy[p]) o_copy_vid[p] <= copy[p].vid;
     end else begin
       automatic int cmd = int'(i_cmd);
       automatic int ratio = int'(o_fll_ratio);
@@ -128,6 +152,12 @@ module dvfs_ref
       automatic phase_e phase_next = phase;
       automatic bit pending_next = pending;
       automatic bit resync_next = resync;
+      automatic int target_old = target;
+      automatic int trim_old = trim;
+      automatic int target_vid_old = target_vid;
+      automatic int settled_vid_old = settled_vid;
+      automatic bit settle_was_open = settle_open;
+      automatic bit trim_move;
 
       if (i_brake && brake_ratio < 0) o_brake_known <= 1'b0;
       brake_acts = i_brake && brake_ratio >= 0 && ratio > brake_ratio;
@@ -151,7 +181,7 @@ module dvfs_ref
         end else if (target != 0 && retain) begin
           retain = 1'b0;
         end else if (ratio < target_ratio) begin
-          if (max_ratio(
+          if (trimmed_max_ratio(
                   copy, settled_vid
               ) >= target_ratio && i_droop_level == '0 && int'(i_cmd_next) >= target)
             fll = target_ratio;
@@ -174,9 +204,21 @@ module dvfs_ref
         end
         step_evt = '{valid: 1'b1, code: EVT_REDIRECT, data: 16'(target * 16 + cmd)};
         target = cmd;
-        target_vid = int'(copy[cmd].vid);
+        trim = requested(cmd);
+        target_vid = int'(copy[cmd].vid) - trim;
         target_ratio = int'(copy[cmd].ratio);
         if (target_ratio < ratio && !brake_acts) fll = target_ratio;
+      end
+
+      // Trim redirect: the step is cancelled and no ratio requested
+      if (phase == RUN && !done && !redirect && requested(target) < trim) begin
+        fll        = -1;
+        vid_req    = 1'b0;
+        gate       = o_clk_gate;
+        retain     = o_retain;
+        step_evt   = '{valid: 1'b1, code: EVT_REDIRECT, data: 16'(target * 16 + target)};
+        trim       = requested(target);
+        target_vid = int'(copy[target].vid) - trim;
       end
 
       if (done) begin
@@ -203,14 +245,17 @@ module dvfs_ref
           phase_next = ADOPT;
         end else begin
           pending_next = 1'b0;
-          if (cmd != settled || resync) start = 1;
+          trim_move = settled >= 2 && cmd == settled && requested(settled) != in_force[settled] &&
+              (requested(settled) < in_force[settled] || i_droop_level == '0);
+          if (cmd != settled || resync || trim_move) start = 1;
         end
       end
 
       if (start != 0) begin
         phase_next   = RUN;
         target       = cmd;
-        target_vid   = int'(start == 2 ? i_table[cmd].vid : copy[cmd].vid);
+        trim         = start == 2 ? 0 : requested(cmd);
+        target_vid   = int'(start == 2 ? i_table[cmd].vid : copy[cmd].vid) - trim;
         target_ratio = int'(start == 2 ? i_table[cmd].ratio : copy[cmd].ratio);
         resync_next  = 1'b0;
       end
@@ -259,6 +304,22 @@ module dvfs_ref
         boot = 1'b0;
       end
 
+      // Trims in in_force, from the target, trim and VIDs of this cycle
+      if (vid_req) begin
+        if (trim_old > in_force[target_old]) in_force[target_old] = trim_old;
+      end else if (settle_ends) begin
+        if (vid == target_vid_old) in_force[target_old] = trim_old;
+      end else if (phase == RUN && !settle_was_open && vid == target_vid_old &&
+                   settled_vid_old == target_vid_old) begin
+        in_force[target_old] = trim_old;
+      end
+      if (phase == IDLE) begin
+        for (int p = 2; p < N_PSTATE; p++) begin
+          if (p != int'(o_settled) && requested(p) < in_force[p]) in_force[p] = requested(p);
+        end
+      end
+      if (copy_now) foreach (in_force[p]) in_force[p] = 0;
+
       brake_ratio = int'(copy[i_brake_pstate].ratio);
       if (copy_now) copy = i_table;
       phase   = phase_next;
@@ -274,6 +335,9 @@ module dvfs_ref
       o_vtrans       <= settle_open;
       o_evt          <= '{lock_evt, step_evt};
       o_sts_lock_tmo <= timeout;
+      foreach (in_force[p]) o_force[p] <= trim_t'(in_force[p]);
+      o_target <= pstate_t'(target);
+      foreach (copy[p]) o_copy_vid[p] <= copy[p].vid;
     end
   end
 

@@ -40,6 +40,8 @@ module tb_dvfs;
   logic preset;
   vid_t preset_vid;
   ratio_t preset_ratio;
+  int trim_rate;  // trim changes per 1000 cycles, 0 ties every trim to 0
+  trim_vec_t trim;
 
   // Arbiter stand-in: the command register loads the minimum of the decision and the ceilings.
   always_comb begin
@@ -78,6 +80,7 @@ module tb_dvfs;
   logic vtrans;
   evt_t [N_DVFS_EVT-1:0] evt;
   logic sts_lock_tmo;
+  trim_seq_t seq;
 
   alb_dvfs u_dut (
       .i_clk         (clk),
@@ -90,7 +93,7 @@ module tb_dvfs;
       .i_cmd_next    (cmd_next),
       .i_droop_level (droop),
       .i_brake       (brake),
-      .i_trim        ('0),
+      .i_trim        (trim),
       .o_reg_req     (reg_req),
       .o_reg_vid     (reg_vid),
       .o_reg_tag     (reg_tag),
@@ -108,7 +111,7 @@ module tb_dvfs;
       .o_vtrans      (vtrans),
       .o_evt         (evt),
       .o_sts_lock_tmo(sts_lock_tmo),
-      .o_seq         ()
+      .o_seq         (seq)
   );
 
   dvfs_reg_model u_reg (
@@ -141,20 +144,44 @@ module tb_dvfs;
   );
 
   // EXACT REFERENCE
-  logic                     ref_reg_req;
-  vid_t                     ref_reg_vid;
-  tag_t                     ref_reg_tag;
-  logic                     ref_fll_req;
-  ratio_t                   ref_fll_ratio;
-  tag_t                     ref_fll_tag;
-  logic                     ref_clk_gate;
-  logic                     ref_retain;
-  pstate_t                  ref_settled;
-  logic                     ref_busy;
-  logic                     ref_vtrans;
-  evt_t    [N_DVFS_EVT-1:0] ref_evt;
-  logic                     ref_sts_lock_tmo;
-  logic                     ref_brake_known;
+  logic                       ref_reg_req;
+  vid_t                       ref_reg_vid;
+  tag_t                       ref_reg_tag;
+  logic                       ref_fll_req;
+  ratio_t                     ref_fll_ratio;
+  tag_t                       ref_fll_tag;
+  logic                       ref_clk_gate;
+  logic                       ref_retain;
+  pstate_t                    ref_settled;
+  logic                       ref_busy;
+  logic                       ref_vtrans;
+  evt_t      [N_DVFS_EVT-1:0] ref_evt;
+  logic                       ref_sts_lock_tmo;
+  logic                       ref_brake_known;
+  trim_vec_t                  ref_force;
+  pstate_t                    ref_target;
+  vid_col_t                   ref_copy_vid;
+
+  // TRIM STIMULUS
+  // Random requested trims within their bounds, all 0 from the cycle after an adoption's copy
+  // as the trim unit clears them. Half of the changes in flight lower the target's trim, so
+  // that transitions meet trim redirects.
+  always @(posedge clk) begin
+    if (!rst_n || trim_rate == 0 || seq.adopt) begin
+      trim <= '0;
+    end else if (int'($urandom_range(999)) < trim_rate) begin
+      automatic trim_vec_t next = trim;
+      automatic int k = 2 + int'($urandom_range(N_PSTATE - 3));
+      automatic int bound = (int'(ref_copy_vid[k]) < 15) ? int'(ref_copy_vid[k]) : 15;
+      if (busy && seq.target >= 2 && $urandom_range(1) == 0) begin
+        k = int'(seq.target);
+        next[k] = trim_t'($urandom_range(int'(trim[k])));
+      end else begin
+        next[k] = trim_t'($urandom_range(bound));
+      end
+      trim <= next;
+    end
+  end
 
   dvfs_ref u_ref (
       .i_clk         (clk),
@@ -167,6 +194,7 @@ module tb_dvfs;
       .i_cmd_next    (cmd_next),
       .i_droop_level (droop),
       .i_brake       (brake),
+      .i_trim        (trim),
       .i_reg_ack     (reg_ack),
       .i_reg_ack_tag (reg_ack_tag),
       .i_fll_lock    (fll_lock),
@@ -184,7 +212,10 @@ module tb_dvfs;
       .o_vtrans      (ref_vtrans),
       .o_evt         (ref_evt),
       .o_sts_lock_tmo(ref_sts_lock_tmo),
-      .o_brake_known (ref_brake_known)
+      .o_brake_known (ref_brake_known),
+      .o_force       (ref_force),
+      .o_target      (ref_target),
+      .o_copy_vid    (ref_copy_vid)
   );
 
   // Every port and event is compared in every cycle from the first reset on, unless the brake
@@ -211,7 +242,8 @@ module tb_dvfs;
       if ({reg_req, reg_vid, reg_tag, fll_req, fll_ratio, fll_tag, clk_gate, retain, settled, busy,
            vtrans, evt, sts_lock_tmo} !== {ref_reg_req, ref_reg_vid, ref_reg_tag, ref_fll_req,
            ref_fll_ratio, ref_fll_tag, ref_clk_gate, ref_retain, ref_settled, ref_busy, ref_vtrans,
-           ref_evt, ref_sts_lock_tmo}) begin
+           ref_evt, ref_sts_lock_tmo} || {seq.in_force, seq.target, seq.vid} !==
+          {ref_force, ref_target, ref_copy_vid}) begin
         ref_mismatches++;
         if (ref_mismatches <= 10)
           fail($sformatf(
@@ -245,6 +277,14 @@ module tb_dvfs;
                ref_evt[DVFS_EVT_LOCK],
                ref_sts_lock_tmo
                ));
+        if (ref_mismatches <= 10 && {seq.in_force, seq.target} !== {ref_force, ref_target})
+          fail($sformatf(
+               "exact reference: trims in force %h target %0d, expected %h target %0d",
+               seq.in_force,
+               seq.target,
+               ref_force,
+               ref_target
+               ));
         else errors++;
       end
     end
@@ -256,6 +296,19 @@ module tb_dvfs;
     r = int'(t[0].ratio);
     for (int p = 1; p < N_PSTATE; p++) if (int'(t[p].vid) <= v) r = int'(t[p].ratio);
     return r;
+  endfunction
+
+  // Ratio of the highest P-state whose VID less its trim in force is at most v
+  function automatic int trimmed_max_ratio(input pstate_table_t t, input int f[N_PSTATE],
+                                           input int v);
+    int r;
+    r = int'(t[0].ratio);
+    for (int p = 1; p < N_PSTATE; p++) if (int'(t[p].vid) - f[p] <= v) r = int'(t[p].ratio);
+    return r;
+  endfunction
+
+  function automatic int trim_of(input trim_vec_t t, input int p);
+    return p >= 2 ? int'(t[p]) : 0;
   endfunction
 
   function automatic int settle_cycles(input dvfs_cfg_t c, input int steps);
@@ -278,6 +331,8 @@ module tb_dvfs;
   int lock_redirects;  // lock timeout and redirect in one cycle
   int adopts;
   int brake_hits;
+  int trim_moves;
+  int trim_redirects;
 
   pstate_table_t sb_table;  // table the sequencer should be working from
   int sb_bound;  // settled VID lower bound
@@ -323,6 +378,10 @@ module tb_dvfs;
   pstate_table_t p_sb_table;  // table copy of the previous cycle
   int sb_out_cycles;  // cycles since reset, counted to 2
   int sb_hold_wait;  // cycles a held raise stays below a higher command
+  int sb_trim;  // trim latched with the target
+  int sb_force[N_PSTATE];  // trims in force
+  int p_trim;
+  trim_vec_t p_trims;  // requested trims of the previous cycle
 
   task automatic fail(input string msg);
     errors++;
@@ -380,6 +439,10 @@ module tb_dvfs;
       p_sb_table      = sb_table;
       sb_out_cycles   = 0;
       sb_hold_wait    = 0;
+      sb_trim         = 0;
+      p_trim          = 0;
+      p_trims         = '0;
+      foreach (sb_force[p]) sb_force[p] = 0;
     end else begin
       // Reset values in the first cycle
       if (!sb_alive) begin
@@ -429,18 +492,20 @@ module tb_dvfs;
         if (sb_boot) steps = 255;
         else if (v > sb_bound) steps = v - sb_bound;
         else steps = sb_last_vid - v;
+        if (sb_trim > sb_force[sb_target]) sb_force[sb_target] = sb_trim;
         if (p_lwait) fail("VID request while an FLL request is unlocked");
         if (sb_vwait && sb_vtimer == 0)
           fail("VID request in the cycle its previous settle wait ends");
         if (sb_vwait && v == int'(p_vid))
           fail("settle wait restarted for the VID already requested");
-        if (v < int'(p_vid) && int'(fll_ratio) > max_ratio(sb_table, v))
+        if (v < int'(p_vid) && int'(fll_ratio) > trimmed_max_ratio(sb_table, sb_force, v))
           fail("VID lowered below what the requested ratio needs");
         if (sb_adopting) fail("VID request during table adoption");
         if (pstate_mode(pstate_t'(p_target)) != MODE_ACTIVE && !p_gate)
           fail("voltage moved toward P1 or P0 with the clock running");
         if (p_target == 0 && !p_retain) fail("voltage moved into P0 without retention");
-        if (v != int'(sb_table[p_target].vid)) fail("VID request is not the target's VID");
+        if (v != int'(sb_table[p_target].vid) - p_trim)
+          fail("VID request is not the target's trimmed VID");
         if (v < sb_bound) sb_bound = v;
         sb_vwait    = 1'b1;
         sb_vtimer   = settle_cycles(cfg, steps);
@@ -468,7 +533,8 @@ module tb_dvfs;
           fail("lock timeout retried with another ratio");
         end else if (p_lwait && fll_ratio == p_ratio && !sb_expect_tmo) begin
           fail("lock wait restarted for the ratio already requested");
-        end else if (sb_adopting && !p_brake_hit && int'(fll_ratio) != adopt_ratio) begin
+        end else if (sb_adopting && !p_brake_hit && !sb_expect_tmo &&
+                     int'(fll_ratio) != adopt_ratio) begin
           fail($sformatf("adoption lowered the ratio to %0d, not %0d", fll_ratio, adopt_ratio));
         end
         sb_lwait = 1'b1;
@@ -487,18 +553,18 @@ module tb_dvfs;
       end
 
       // Frequency bounds against the settled bound and the real rail
-      if (int'(fll_ratio) > max_ratio(sb_table, sb_bound))
+      if (int'(fll_ratio) > trimmed_max_ratio(sb_table, sb_force, sb_bound))
         fail($sformatf(
              "ratio %0d above maxratio %0d of settled VID %0d",
              fll_ratio,
-             max_ratio(
-                 sb_table, sb_bound
+             trimmed_max_ratio(
+                 sb_table, sb_force, sb_bound
              ),
              sb_bound
              ));
-      if (int'(fll_ratio) > max_ratio(sb_table, int'(rail)))
+      if (int'(fll_ratio) > trimmed_max_ratio(sb_table, sb_force, int'(rail)))
         fail($sformatf("ratio %0d above maxratio of rail VID %0d", fll_ratio, rail));
-      if (!clk_gate && int'(fll_freq) > max_ratio(sb_table, int'(rail)))
+      if (!clk_gate && int'(fll_freq) > trimmed_max_ratio(sb_table, sb_force, int'(rail)))
         fail($sformatf("running clock at %0d above maxratio of rail VID %0d", fll_freq, rail));
 
       // Gate and retention order
@@ -514,13 +580,13 @@ module tb_dvfs;
       end
       if (!retain && p_retain) begin
         if (p_target == 0) fail("retention released for P0");
-        if (p_vwait || p_bound != int'(sb_table[p_target].vid))
+        if (p_vwait || p_bound != int'(sb_table[p_target].vid) - p_trim)
           fail("retention released before the voltage settled");
       end
       if (!clk_gate && p_gate) begin
         if (p_target < 2 || p_retain) fail("clock ungated into an idle or retentive state");
         if (p_lwait || p_vwait || int'(p_ratio) != int'(sb_table[p_target].ratio) ||
-            p_bound != int'(sb_table[p_target].vid))
+            p_bound != int'(sb_table[p_target].vid) - p_trim)
           fail("clock ungated before voltage and ratio settled");
       end
 
@@ -529,9 +595,15 @@ module tb_dvfs;
         if (p_pend && !table_same(p_table_in, sb_table)) begin
           sb_adopting = 1'b1;
         end else begin
-          if (p_cmd == p_settled && !sb_resync)
-            fail("transition started with the command at the settled P-state");
+          if (p_cmd == p_settled && !sb_resync && !(p_settled >= 2 && trim_of(
+                  p_trims, int'(p_settled)
+              ) != sb_force[p_settled] && (trim_of(
+                  p_trims, int'(p_settled)
+              ) < sb_force[p_settled] || p_droop == 0)))
+            fail("transition started with the command at the settled P-state and no trim move due");
+          if (p_cmd == p_settled && !sb_resync) trim_moves++;
           sb_target = int'(p_cmd);
+          sb_trim   = trim_of(p_trims, int'(p_cmd));
           sb_resync = 1'b0;
         end
       end
@@ -542,7 +614,9 @@ module tb_dvfs;
         sb_adopting = 1'b0;
         sb_pend     = p_table_commit;
         sb_target   = int'(p_cmd);
-        sb_resync   = 1'b0;
+        sb_trim     = 0;
+        foreach (sb_force[p]) sb_force[p] = 0;
+        sb_resync = 1'b0;
         adopts++;
         if (int'(fll_ratio) > max_ratio(sb_table, sb_bound))
           fail("table adopted with the ratio above what it allows");
@@ -552,8 +626,15 @@ module tb_dvfs;
         automatic int new_target = int'(step.data[3:0]);
         if (!p_busy || p_adopting) fail("redirect while idle or adopting");
         if (old_target != p_target) fail("redirect from a target other than the current one");
-        if (new_target != int'(p_cmd)) fail("redirect to a P-state other than the command");
-        if (new_target > old_target) begin
+        if (new_target == old_target) begin
+          // Trim redirect
+          if (trim_of(p_trims, old_target) >= p_trim) fail("trim redirect with no fallen trim");
+          if (int'(p_cmd) < old_target) fail("trim redirect where the command redirects");
+          if (fll_req && !p_brake_hit && !sb_expect_tmo) fail("trim redirect requested a ratio");
+          trim_redirects++;
+        end else if (new_target != int'(p_cmd)) begin
+          fail("redirect to a P-state other than the command");
+        end else if (new_target > old_target) begin
           if (!(p_droop != 0 || p_cmd_next < pstate_t'(old_target)) ||
               int'(p_ratio) >= int'(sb_table[old_target].ratio) || p_lwait || p_vwait)
             fail("upward redirect of a raise not held at its ratio step");
@@ -562,18 +643,21 @@ module tb_dvfs;
             fail("redirect did not lower the ratio at once");
         end
         sb_target = new_target;
+        sb_trim   = trim_of(p_trims, new_target);
         redirects++;
         if (evt_tmo) lock_redirects++;
       end else if (p_busy && !p_adopting && int'(p_cmd) < p_target && !evt_done) begin
         fail($sformatf("command P%0d below target P%0d did not redirect", p_cmd, p_target));
+      end else if (p_busy && !p_adopting && trim_of(p_trims, p_target) < p_trim && !evt_done) begin
+        fail($sformatf("trim of P%0d below the latched %0d did not redirect", p_target, p_trim));
       end
       if (evt_redirect && evt_done) fail("two events in one cycle");
 
       // A raise held at its ratio step goes to a higher command too
       if (busy && !sb_adopting && !evt_redirect && sb_target >= 2 && int'(cmd) > sb_target &&
           (droop != 0 || int'(cmd_next) < sb_target) && !sb_vwait && !sb_lwait && !retain &&
-          int'(reg_vid) == int'(sb_table[sb_target].vid) &&
-          sb_bound == int'(sb_table[sb_target].vid) &&
+          int'(reg_vid) == int'(sb_table[sb_target].vid) - sb_trim &&
+          sb_bound == int'(sb_table[sb_target].vid) - sb_trim &&
           int'(fll_ratio) < int'(sb_table[sb_target].ratio)) begin
         sb_hold_wait++;
       end else begin
@@ -585,7 +669,7 @@ module tb_dvfs;
           fail($sformatf("done P%0d, expected target P%0d", step.data, sb_target));
         if (busy || int'(settled) != sb_target) fail("done without settled P-state and idle");
         if (int'(fll_ratio) != int'(sb_table[sb_target].ratio) ||
-            int'(reg_vid) != int'(sb_table[sb_target].vid) ||
+            int'(reg_vid) != int'(sb_table[sb_target].vid) - sb_trim ||
             p_bound != int'(reg_vid) || p_vwait || p_lwait)
           fail("done before voltage and ratio reached the target entry");
         if (clk_gate != (sb_target < 2) || retain != (sb_target == 0))
@@ -597,9 +681,14 @@ module tb_dvfs;
       if (settled != p_settled && !evt_done) fail("settled P-state moved without DVFS_DONE");
 
       // Idle progress
-      if (!busy && cmd != settled) begin
+      if (!busy && (cmd != settled || (settled >= 2 && trim_of(
+              trim, int'(settled)
+          ) != sb_force[settled] && (trim_of(
+              trim, int'(settled)
+          ) < sb_force[settled] || droop == 0)))) begin
         sb_idle_wait++;
-        if (sb_idle_wait > 2) fail("idle with the command away from the settled P-state");
+        if (sb_idle_wait > 2)
+          fail("idle with the command away from the settled P-state or a trim move due");
       end else begin
         sb_idle_wait = 0;
       end
@@ -611,11 +700,15 @@ module tb_dvfs;
 
       if (trace)
         $display(
-            "%0d cmd %0d/%0d T %0d busy %0b set %0d | reg %0b %0d t%0d ack %0b t%0d vt %0b/%0b tm %0d bnd %0d rail %0d | fll %0b %0d t%0d lk %0b t%0d lw %0b | g %0b r %0b evt %0b %h %h lock %0b %h",
+            "%0d cmd %0d/%0d T %0d u %0d f %0d/%0d t %0d busy %0b set %0d | reg %0b %0d t%0d ack %0b t%0d vt %0b/%0b tm %0d bnd %0d rail %0d | fll %0b %0d t%0d lk %0b t%0d lw %0b | g %0b r %0b evt %0b %h %h lock %0b %h",
             cycle,
             cmd,
             cmd_next,
             sb_target,
+            sb_trim,
+            sb_force[sb_target],
+            seq.in_force[sb_target],
+            trim[sb_target],
             busy,
             settled,
             reg_req,
@@ -643,11 +736,25 @@ module tb_dvfs;
             lock.data
         );
 
+      // Trims in force for the next cycle: a target whose trimmed VID the rail already holds,
+      // and the decay while idle
+      if (busy && !sb_adopting && !sb_vwait &&
+          int'(reg_vid) == int'(sb_table[sb_target].vid) - sb_trim &&
+          sb_bound == int'(sb_table[sb_target].vid) - sb_trim)
+        sb_force[sb_target] = sb_trim;
+      if (!busy) begin
+        for (int p = 2; p < N_PSTATE; p++) begin
+          if (p != int'(settled) && trim_of(trim, p) < sb_force[p]) sb_force[p] = trim_of(trim, p);
+        end
+      end
+
       // Settle completion takes effect from the next cycle
       p_vwait = sb_vwait;
       p_bound = sb_bound;
       if (sb_vwait) begin
         if ((reg_ack && reg_ack_tag == reg_tag && !sb_boot) || sb_vtimer == 0) begin
+          if (int'(reg_vid) == int'(sb_table[sb_target].vid) - sb_trim)
+            sb_force[sb_target] = sb_trim;
           sb_vwait = 1'b0;
           sb_bound = int'(reg_vid);
           sb_boot  = 1'b0;
@@ -673,6 +780,8 @@ module tb_dvfs;
       p_retain       = retain;
       p_lwait        = sb_lwait;
       p_target       = sb_target;
+      p_trim         = sb_trim;
+      p_trims        = trim;
       p_adopting     = sb_adopting;
       p_brake_hit    = brake_hit;
       p_table_in     = table_act;
@@ -1132,6 +1241,8 @@ module tb_dvfs;
     lock_redirects = 0;
     adopts = 0;
     brake_hits = 0;
+    trim_moves = 0;
+    trim_redirects = 0;
     if (!$value$plusargs("test=%s", name)) name = "boot";
     trace = $test$plusargs("trace");
 
@@ -1154,6 +1265,8 @@ module tb_dvfs;
     if ($value$plusargs("reg_mode=%d", value)) reg_mode = value;
     if ($value$plusargs("fll_lock=%d", value)) fll_lock_cycles = value;
     if ($value$plusargs("fll_mode=%d", value)) fll_mode = value;
+    trim_rate = 0;
+    if ($value$plusargs("trim=%d", value)) trim_rate = value;
 
     table_act    = default_pstate_table();
     table_commit = 1'b0;
@@ -1196,6 +1309,8 @@ module tb_dvfs;
     $display(
         "%s: %0d cycles, %0d done, %0d redirects, %0d lock timeouts, %0d both in one cycle, %0d adoptions, %0d brake requests",
         name, cycle, dones, redirects, lock_tmos, lock_redirects, adopts, brake_hits);
+    if (trim_rate != 0)
+      $display("trims: %0d trim moves, %0d trim redirects", trim_moves, trim_redirects);
     $display(
         "exact reference: %0d cycles compared, %0d requests, %0d events, %0d mismatches, %0d cycles not compared",
         ref_cycles, ref_requests, ref_events, ref_mismatches, ref_skipped);
