@@ -211,6 +211,12 @@ module alb_droop
       level_r
   ) - 1'b1)
   else $error("droop: level released by more than one step");
+
+  // The trim unit sees exactly the code the responder compares, one cycle late
+  a_code_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_valid_r |-> o_code_valid && o_code == shadow_code_r)
+  else $error("droop: code port differs from the code presented the cycle before");
 `endif
 
 endmodule

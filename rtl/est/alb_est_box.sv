@@ -145,10 +145,11 @@ module alb_est_box
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       end_q <= '0;
+      out_q <= '0;
     end else begin
       end_q <= {end_q[LATENCY-1:1], block_end};
+      out_q <= o_p100b;
     end
-    out_q <= o_p100b;
   end
 
   a_block_sum_range :

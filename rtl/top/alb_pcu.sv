@@ -639,4 +639,20 @@ module alb_pcu
   assign o_cmd_emerg      = cmd_emerg;
   assign o_settled_pstate = settled;
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_trim_off_no_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !trim_cfg.en |=> trim_req == '0)
+  else $error("requested trim above 0 after TRIM_EN clear");
+
+  a_trim_off_no_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !trim_cfg.en |=> !evt[SRC_TRIM].valid)
+  else $error("TRIM_BACKOFF logged with TRIM_EN clear");
+
+  a_trim_low_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trim_req[PSTATE_ACTIVE_MIN-1:0] == '0 && trim_seq.in_force[PSTATE_ACTIVE_MIN-1:0] == '0)
+  else $error("P0 or P1 has a trim");
+`endif
+
 endmodule
