@@ -240,18 +240,14 @@ module alb_est_trim
   assign busy = (step_r[0] != STEP_IDLE) || (step_r[1] != STEP_IDLE);
 
   // MULTIPLIER
+  // Operands and product carry no reset, so the full cycle is left to the multiply. A lane
+  // reads the product only in the slot after it issued the operands.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_a_r <= '0;
-      op_b_r <= '0;
-      prod_r <= '0;
-    end else begin
-      if (issue && !i_win_start) begin
-        op_a_r <= issue_a;
-        op_b_r <= issue_b;
-      end
-      prod_r <= op_a_r * op_b_r;
+    if (issue) begin
+      op_a_r <= issue_a;
+      op_b_r <= issue_b;
     end
+    prod_r <= op_a_r * op_b_r;
   end
 
   // CORRECTED FACTORS
