@@ -5,7 +5,7 @@ module alb_est_trim
     input  logic          i_clk,
     input  logic          i_rst_n,
     input  logic          i_win_start,
-    /* verilator lint_off UNUSEDSIGNAL */  // P0 and P1 are never trimmed; VID, ratio unused
+    /* verilator lint_off UNUSEDSIGNAL */  // entries of P0 and P1, table VID and ratio
     input  trim_vec_t     i_force,
     input  vid_col_t      i_vid,
     input  pstate_table_t i_table,
