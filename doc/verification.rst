@@ -1718,6 +1718,30 @@ reset, so a run whose synchronized brake is high in that cycle is not
 compared until its next reset. No shipped test does this. Each test prints
 the cycles, requests and events compared.
 
+The trims reach the sequencer as an input of requested trims. Every run
+ties them to 0 except the three ``dvfs_trim_random`` runs, which take the
+random mix of ``dvfs_random`` and change the trims in about 2 or 6 cycles
+of 100. A change sets the trim of a random active state to a value from 0
+to the smaller of 15 and its VID in the table copy, and half of the changes
+during a transition lower the target's trim, so that trim redirects happen.
+Every trim is 0 from the cycle after an adoption's copy, as the trim unit
+clears them. With trims the reference also latches the target's trim,
+keeps the trims in force by the rules of "Trims" in the specification and
+starts the trim moves and trim redirects, and the testbench compares the
+trims in force, the target and the VID column of the table copy in every
+cycle. The scoreboard keeps its own trims in force and judges VID requests,
+retention release, ungating, DONE and the frequency bounds against the
+trimmed VIDs. It requires a trim redirect when the target's trim falls
+below the latched one, and a trim move within three idle cycles when one
+is due. Each trim run prints its trim moves and trim redirects, about 60 to
+180 and 90 to 480 per run.
+
+One scoreboard check was too strict. During an adoption it expected every
+FLL request to carry the adoption's ratio, also the retry of a lock
+timeout after a later commit had changed the committed table. The retry
+keeps the requested ratio, so that check now leaves the retry to the
+lock-timeout check.
+
 Review against the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
