@@ -1849,7 +1849,7 @@ module tb_top;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
-      'h088: return 32'h41;
+      'h088: return 32'h01000141;
       'h08C: return 32'h00600200;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
@@ -1863,6 +1863,11 @@ module tb_top;
       'h0B4, 'h0B8, 'h0BC: return 0;
       'h0E0: return 32'h0007_8880;
       'h0E4: return 32'h50;
+      'h058, 'h060, 'h064, 'h068, 'h06C, 'h070: return 0;
+      'h05C: return 32'h00F;
+      'h0E8: return 32'h32642FF0;
+      'h0EC: return 32'h640A0022;
+      'h0F0: return 32'h1A1A1A1A;
       'h300, 'h308, 'h310, 'h314, 'h408: return 0;
       'h304: return 32'h8;
       default: begin
@@ -1881,6 +1886,9 @@ module tb_top;
         if (addr == 'h24C) return 200;
         if (addr >= 'h100 && addr < 'h180) return pst_reset(addr);
         if (addr >= 'h600 && addr < 'h658) return 0;
+        if (addr >= 'h288 && addr < 'h2C0) return trim_rsq[(addr-'h280)/4];
+        if (addr >= 'h2C8 && addr < 'h300) return trim_lr[(addr-'h2C0)/4];
+        if (addr >= 'h680 && addr < 'h6A0) return 0;
         return -1;
       end
     endcase
@@ -1938,6 +1946,11 @@ module tb_top;
       apb_read(12'(a), data);
       checked++;
       if (data !== 32'(expected)) mismatch($sformatf("reset value of 0x%03h", a), expected, data);
+    end
+    for (int a = 'h680; a < 'h6A0; a += 4) begin
+      apb_read(12'(a), data);
+      checked++;
+      if (data !== 32'(reset_value(a))) mismatch($sformatf("reset value of 0x%03h", a), 0, data);
     end
     for (int a = 'h600; a < 'h658; a += 4) begin
       apb_read(12'(a), data);

@@ -285,20 +285,20 @@
   // leaves in E_w+4
   task automatic test_trim_fall();
     longint window;
-    int before;
+    int trim_before;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 4));
     wait_trim(4, 2, 20000);
     wait_trim_force(4, 2000);
     phase = "fall";
     window = next_window(alb_model_cycle() + 10);
-    before = alb_model_trim_req(4);
+    trim_before = alb_model_trim_req(4);
     present_margin(2, 24, window + 100);
     present_margin(2, 32, window + 300);
     wait_model_cycle(window + WINDOW_CYCLES + 3);
-    require(alb_model_trim_req(4) == before - 1, "the fall did not lower the trim by one");
+    require(alb_model_trim_req(4) == trim_before - 1, "the fall did not lower the trim by one");
     require(!reg_req, "regulator request before E_w+4 of a fall");
     @(negedge clk);
-    require(reg_req && int'(reg_vid) == trim_vid[4] - before + 1, $sformatf(
+    require(reg_req && int'(reg_vid) == trim_vid[4] - trim_before + 1, $sformatf(
             "upward move request in E_w+4: req %0b VID %0d", reg_req, reg_vid));
     wait_trim_force(4, 2000);
     expect_trim_count(TC_FALLS, 1, "one fall");
@@ -310,7 +310,7 @@
     logic [31:0] data;
     int ones[3] = '{19, 15, 10};
     longint at;
-    int before, backoffs = 0;
+    int trim_before, backoffs = 0;
     trim_setup(4, trim_cfg_word(1, 15, 1), trim_cfg2_word(0, 2));
     apb_write(ALB_IRQ_EN, ALB_ST_TRIM_BACKOFF);
     for (int level = 1; level <= 3; level++) begin
@@ -319,7 +319,7 @@
       wait_trim_force(4, 2000);
       while (alb_model_trim_holdoff() != 0) @(negedge clk);
       apb_write(ALB_STATUS, ALB_ST_TRIM_BACKOFF);
-      before = alb_model_trim_req(4);
+      trim_before = alb_model_trim_req(4);
       at = alb_model_cycle() + 40;
       present_margin(1, ones[level-1], at);
       present_margin(1, 32, at + 3);
@@ -327,8 +327,8 @@
       require(alb_model_droop_level() == level, $sformatf("droop level %0d, expected %0d",
                                                           alb_model_droop_level(), level));
       wait_model_cycle(at + 3);
-      require(alb_model_trim_req(4) == (level == 1 ? before - 1 : 0), $sformatf(
-              "trim %0d after the backoff from %0d", alb_model_trim_req(4), before));
+      require(alb_model_trim_req(4) == (level == 1 ? trim_before - 1 : 0), $sformatf(
+              "trim %0d after the backoff from %0d", alb_model_trim_req(4), trim_before));
       require(alb_model_trim_holdoff() == 2, "hold-off not loaded");
       backoffs++;
       wait_cycles(4);
