@@ -5,6 +5,7 @@ cd "$(dirname "$0")/.."
 BUILD=build/formal
 JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-1200}
 PARALLEL=${FORMAL_JOBS:-4}
+FILTER=${FORMAL_FILTER:-}  # regular expression on JOB_TASK, empty for every job
 
 # Job, task and expected result, longest first, because the jobs run side by side. An xfail
 # group is a known issue, so its counterexample does not fail the run, while an undecided or
@@ -78,6 +79,16 @@ run_job() {
   rc=$?
   echo "$rc $(($(date +%s) - start))" >"$BUILD/$name.result"
 }
+
+if [[ -n $FILTER ]]; then
+  picked=()
+  for entry in "${JOBS[@]}"; do
+    read -r job task _ <<<"$entry"
+    [[ $(job_name "$job" "$task") =~ $FILTER ]] && picked+=("$entry")
+  done
+  ((${#picked[@]} > 0)) || { echo "formal: no job matches $FILTER"; echo "0 passed, 1 failed"; exit 1; }
+  JOBS=("${picked[@]}")
+fi
 
 start_all=$(date +%s)
 for entry in "${JOBS[@]}"; do

@@ -77,7 +77,7 @@ module alb_trim_check
     level_zero_q <= i_droop_level == '0;
     logged_q     <= backoff && hold_r == '0;
     data_q       <= EVT_DATA_W'({i_seq.target, 2'b00, i_droop_level});
-    hold_q       <= hold_r;
+    hold_q       <= o_stat.holdoff;
   end
 
   // PROPERTIES
@@ -117,6 +117,7 @@ module alb_trim_check
     ok_rise_step = !judged || ok_rise_step;
     ok_holdoff = first_r || !i_rst_n || o_stat.holdoff == hold_r;
     ok_rise_tick = !judged || !rise || tick_q;
+    // Judged on the port's count, which ok_holdoff ties to the own count
     ok_rise_holdoff = !judged || !rise || hold_q == '0;
     ok_rise_droop = !judged || !rise || level_zero_q;
     ok_event        = !judged || (o_evt.valid == logged_q &&
