@@ -44,6 +44,14 @@ module alb_est_trim
   logic       [N_PSTATE-1:FIRST][TRIM_RSQ_W-1:0] rsq_r;
   factor_t    [N_PSTATE-1:FIRST]                 lr_r;
 
+  // The same, padded with zeros for P0 and P1 so that a state index never leaves the array
+  trim_t      [    N_PSTATE-1:0]                 trim_all;
+  vid_t       [    N_PSTATE-1:0]                 vid_all;
+  factor_t    [    N_PSTATE-1:0]                 v2_all;
+  factor_t    [    N_PSTATE-1:0]                 vleak_all;
+  logic       [    N_PSTATE-1:0][TRIM_RSQ_W-1:0] rsq_all;
+  factor_t    [    N_PSTATE-1:0]                 lr_all;
+
   // LANES
   step_e      [      N_LANE-1:0]                 step_r;
   step_e                                         step_nxt;
@@ -93,10 +101,27 @@ module alb_est_trim
     end
   end
 
+  always_comb begin
+    trim_all  = '0;
+    vid_all   = '0;
+    v2_all    = '0;
+    vleak_all = '0;
+    rsq_all   = '0;
+    lr_all    = '0;
+    for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
+      trim_all[k]  = trim_r[k];
+      vid_all[k]   = vid_r[k];
+      v2_all[k]    = v2_r[k];
+      vleak_all[k] = vleak_r[k];
+      rsq_all[k]   = rsq_r[k];
+      lr_all[k]    = lr_r[k];
+    end
+  end
+
   // SLOT OF THE CURRENT LANE
   assign state   = state_r[lane_r];
-  assign trim    = trim_r[state];
-  assign diff    = (vid_r[state] >= VID_W'(trim)) ? vid_r[state] - VID_W'(trim) : '0;
+  assign trim    = trim_all[state];
+  assign diff    = (vid_all[state] >= VID_W'(trim)) ? vid_all[state] - VID_W'(trim) : '0;
   assign rounded = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
   assign gain    = (rounded > UNITY) ? UNITY : rounded;
 
@@ -131,27 +156,27 @@ module alb_est_trim
       STEP_SQ: begin
         issue    = 1'b1;
         issue_a  = prod_r[TRIM_SQ_W-1:0];
-        issue_b  = rsq_r[state][MUL_W-1:0];
+        issue_b  = rsq_all[state][MUL_W-1:0];
         hold_nxt = prod_r[TRIM_SQ_W-1:0];
         step_nxt = STEP_QLO;
       end
       STEP_QLO: begin
         issue    = 1'b1;
         issue_a  = hold_r[lane_r];
-        issue_b  = MUL_W'(rsq_r[state][TRIM_RSQ_W-1-:RSQ_HI_W]);
+        issue_b  = MUL_W'(rsq_all[state][TRIM_RSQ_W-1-:RSQ_HI_W]);
         hold_nxt = prod_r[PROD_W-1-:MUL_W];
         step_nxt = STEP_QHI;
       end
       STEP_QHI: begin
         issue    = 1'b1;
-        issue_a  = v2_r[state];
+        issue_a  = v2_all[state];
         issue_b  = f2;
         step_nxt = STEP_V2;
       end
       STEP_V2: begin
         issue     = 1'b1;
         issue_a   = UNITY;
-        issue_b   = lr_r[state];
+        issue_b   = lr_all[state];
         hold_nxt  = rounded;
         count_nxt = trim_t'(1);
         step_nxt  = STEP_LEAK;
@@ -160,10 +185,10 @@ module alb_est_trim
         issue = 1'b1;
         if (count_r[lane_r] < trim) begin
           issue_a   = gain;
-          issue_b   = lr_r[state];
+          issue_b   = lr_all[state];
           count_nxt = count_r[lane_r] + 1'b1;
         end else begin
-          issue_a  = vleak_r[state];
+          issue_a  = vleak_all[state];
           issue_b  = gain;
           step_nxt = STEP_VLEAK;
         end
@@ -241,9 +266,13 @@ module alb_est_trim
         if (i_force[k] == '0) corr_r.bypass[k] <= 1'b1;
       end
     end else if (write) begin
-      corr_r.bypass[state] <= 1'b0;
-      corr_r.v2[state]     <= hold_r[lane_r];
-      corr_r.vleak[state]  <= rounded;
+      for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
+        if (state == pstate_t'(k)) begin
+          corr_r.bypass[k] <= 1'b0;
+          corr_r.v2[k]     <= hold_r[lane_r];
+          corr_r.vleak[k]  <= rounded;
+        end
+      end
     end
   end
 
@@ -289,7 +318,7 @@ module alb_est_trim
 
   a_corr_at_most_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write |-> hold_r[lane_r] <= v2_r[state] && rounded <= vleak_r[state])
+      write |-> hold_r[lane_r] <= v2_all[state] && rounded <= vleak_all[state])
   else $error("corrected factor above the table entry");
 
   a_gain_at_most_one :
