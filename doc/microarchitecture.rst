@@ -566,16 +566,22 @@ load on that register and nothing else. No output of ``alb_trim`` goes to
    * - Cycle
      - Work
    * - c+1
-     - ``i_code`` holds the code presented in c: four popcounts, four
-       subtracts of TARGET_s, the masked minimum h(c), loaded into
-       ``hr_r``; the per-cycle conditions of cycle c (settled P-state,
-       ``o_clk_gate``, busy, L, ``o_pre_stretch``, stale, TRIM_EN) are
-       loaded beside it, so both describe cycle c in c+2
+     - ``i_code`` holds the code presented in c: four popcounts and four
+       subtracts of TARGET_s, loaded into ``hs_r`` (one headroom per
+       monitor, the top value 63 for a monitor outside TRIM_MASK); the
+       per-cycle conditions of cycle c (settled P-state, ``o_clk_gate``,
+       busy, L, ``o_pre_stretch``, stale, TRIM_EN) pass through two
+       registers, so both describe cycle c in c+2
+   * - c+2
+     - the minimum h(c) of the four ``hs_r`` is folded into the window
+       accumulators
    * - E_w+1
      - the window accumulators hold cycles S0+400w to S0+400w+398 and
-       ``hr_r`` and the condition registers hold cycle S0+400w+399: window
-       w's state k, fall and clean are decided and t_k and n_k load; the
-       accumulators restart with the cycle S0+400(w+1)
+       ``hs_r`` and the condition registers hold cycle S0+400w+399: H_w < 0
+       and H_w >= TRIM_UP_HYST are tested on the accumulated minimum and on
+       each of the four headrooms of the last cycle, window w's state k,
+       fall and clean are decided and t_k and n_k load; the accumulators
+       restart with the cycle S0+400(w+1)
    * - d = B+16
      - rise judged from the values of d (``i_slot_cmd`` with the cap-tick
        kind latched at ``i_slot_bnd``); t_k, n_k and TT_k load
@@ -593,14 +599,19 @@ load on that register and nothing else. No output of ``alb_trim`` goes to
 
 The blanking keeps ``quiet_r``, the number of whole windows since the
 latest busy cycle (saturating at 15): a window is eligible when it has no
-busy cycle and ``quiet_r`` at its start is at least TRIM_BLANK. The
+busy cycle and ``quiet_r`` at its start is at least TRIM_BLANK. The first
+window start sets ``quiet_r`` to 15, because windows before window 0 count
+as not busy. The popcount and the minimum sit in separate stages, so the
+popcount stage holds no more than a 32-bit count and a 7-bit subtract. The
 registers are ``t_r`` (14 x 4), ``n_r`` (14 x 8), ``tt_r`` (14 x 12),
-``hold_r`` (8), ``quiet_r`` (4), the window accumulators, ``lvl_prev_r``,
+``hs_r`` (4 x 7), ``hold_r`` (8), ``quiet_r`` (4), the window
+accumulators, ``lvl_prev_r``,
 ``hint_en_prev_r``, ``duty_prev_r``, ``cap_kind_r`` and the event
 register; all are reset to 0 (``hint_en_prev_r`` and ``duty_prev_r`` to
 the reset HINT_CFG). The four counters are an ``alb_hint_cnt`` with N = N_TRIM_CNT
 and WIDTH = TRIM_CNT_W (saturating, sticky overflow, clear; the freeze
-masks the increments in ``alb_trim``).
+masks the increments in ``alb_trim``). The parameter CNT_W of ``alb_trim``
+(default TRIM_CNT_W) sets WIDTH, so the proof can run with short counters.
 
 .. list-table::
    :header-rows: 1
@@ -770,11 +781,22 @@ alb_est and alb_est_trim
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``alb_est_trim`` latches its inputs at every ``i_win_start`` and computes
-the corrected factors of the fourteen active states, one state after the
-other, on its own sequential multiplier (16 x 20 bits for q, 16 x 16 for
-the rest), at most 19 products per state (d^2, q, V2', g leakage steps,
-VLEAK'), so at most 266 products in the 399 cycles. It does not use the
-estimator's MAC. ``alb_est_counters`` takes, at the snapshot of a window
+the corrected factors of the fourteen active states on its own registered
+16 x 16 multiplier. It does not use the estimator's MAC. q is taken as two
+products, p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16], and F2 is then
+floor((p0[31:16] + p1 + 1) / 2), which equals the rounding of q / 2^17.
+A state takes 5 + g products (d^2, p0, p1, V2', g leakage steps, VLEAK')
+in 6 + g slots, the last of which writes its results.
+
+Two lanes share the multiplier in alternate cycles, the even states in one
+and the odd states in the other. A lane's product is back in the product
+register two cycles after its operands were issued, which is the lane's next
+slot, so the rounding and clamp of one product and the operand choice of the
+next fit in one cycle beside the multiply. With every state at a trim of 15
+the last results are written in cycle W+294, well inside the window
+(``a_run_length`` checks 399). A state with no trim in force switches to
+bypass at the latch; a trimmed state updates bypass, V2' and VLEAK' together
+when its last product is rounded. ``alb_est_counters`` takes, at the snapshot of a window
 end, ``i_table[settled_r].v2`` and ``.vleak`` when ``bypass[settled_r]``
 is set, and ``v2[settled_r]`` and ``vleak[settled_r]`` of the correction
 otherwise; nothing else of the operation list changes.
@@ -833,7 +855,7 @@ most GTH1_s + HYST of the shadow droop configuration. ``alb_regs`` adds
 the read-only words at 0x060 to 0x070 and 0x680 to 0x69C, CTRL bits 6
 (register) and 7 (pulse in the completing cycle), STATUS bits 24 and 25
 (STATUS_MASK 0x03FF_FFEF), and the twelfth event source: ``N_EVT_SRC``
-becomes ``N_EVT_SRC_TRIM`` (12) and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
+becomes 12 and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
 ``alb_trim``. The source index stays 4 bits.
 
 .. list-table::
