@@ -41,7 +41,7 @@ module alb_trim
   localparam int unsigned FIRST_ACTIVE = 2;
   localparam int unsigned QUIET_W = TRIM_BLANK_W;
   localparam int unsigned CLEAN_MAX = (1 << TRIM_CLEAN_W) - 1;
-  localparam int unsigned DUTY_RESET = 80;  // DUTY_MAX after reset
+  localparam int unsigned DUTY_RESET = 80;  // reset DUTY_MAX of HINT_DUTY
   localparam headroom_t H_TOP = headroom_t'((1 << (HEADROOM_W - 1)) - 1);  // no monitor counted
 
   localparam int unsigned POP_LEVELS = $clog2(MARGIN_CODE_W);
@@ -68,8 +68,8 @@ module alb_trim
   endfunction
 
   // HEADROOM PER MONITOR
-  // The masked minimum is left to the next stage so the popcount and subtract stand alone; the
-  // window decision then compares the last cycle's four headrooms directly.
+  // The minimum over the monitors is left to the next stage, so the popcount and subtract stand
+  // alone in this one. The window decision compares the last cycle's four headrooms directly.
   headroom_t [N_MARGIN-1:0] hs_r;
 
   always_ff @(posedge i_clk) begin
@@ -118,7 +118,7 @@ module alb_trim
 
   // WINDOW GRID
   logic win_seen_r;  // a window start has been seen
-  logic win_next_r;  // cycle after a window start: restart the accumulators
+  logic win_next_r;  // cycle after a window start, which restarts the accumulators
   logic win_dec_r;  // the same, with a whole window before it
 
   always_ff @(posedge i_clk) begin
