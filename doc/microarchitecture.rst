@@ -744,6 +744,16 @@ table with zero trims. ``a_ratio_bound`` checks the trimmed invariant, and
 ``a_no_down_in_droop`` that no trim move with u above the trim in force
 starts while the droop level is 1 or above.
 
+``force_r`` and ``limit_ratio_r`` sit in ``alb_dvfs_force``
+(``rtl/dvfs/alb_dvfs_force.sv``), instantiated once in ``alb_dvfs``. It runs
+two trimmed searches on registers and ``i_trim`` only: one for a VID
+request (the lower of the target's V and the settled VID, with f_T raised
+to u) and one for a settle end, a target whose V the rail already holds or
+an idle cycle (the requested or settled VID, with f_T set to u or the idle
+decay). The step decode then selects a finished result, so the compare
+chain adds no depth behind it. The module asserts ``a_settled_limit`` and
+that f_0 and f_1 stay 0.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 6 18 56
@@ -771,11 +781,22 @@ alb_est and alb_est_trim
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``alb_est_trim`` latches its inputs at every ``i_win_start`` and computes
-the corrected factors of the fourteen active states, one state after the
-other, on its own sequential multiplier (16 x 20 bits for q, 16 x 16 for
-the rest), at most 19 products per state (d^2, q, V2', g leakage steps,
-VLEAK'), so at most 266 products in the 399 cycles. It does not use the
-estimator's MAC. ``alb_est_counters`` takes, at the snapshot of a window
+the corrected factors of the fourteen active states on its own registered
+16 x 16 multiplier. It does not use the estimator's MAC. q is taken as two
+products, p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16], and F2 is then
+floor((p0[31:16] + p1 + 1) / 2), which equals the rounding of q / 2^17.
+A state takes 5 + g products (d^2, p0, p1, V2', g leakage steps, VLEAK')
+in 6 + g slots, the last of which writes its results.
+
+Two lanes share the multiplier in alternate cycles, the even states in one
+and the odd states in the other. A lane's product is back in the product
+register two cycles after its operands were issued, which is the lane's next
+slot, so the rounding and clamp of one product and the operand choice of the
+next fit in one cycle beside the multiply. With every state at a trim of 15
+the last results are written in cycle W+294, well inside the window
+(``a_run_length`` checks 399). A state with no trim in force switches to
+bypass at the latch; a trimmed state updates bypass, V2' and VLEAK' together
+when its last product is rounded. ``alb_est_counters`` takes, at the snapshot of a window
 end, ``i_table[settled_r].v2`` and ``.vleak`` when ``bypass[settled_r]``
 is set, and ``v2[settled_r]`` and ``vleak[settled_r]`` of the correction
 otherwise; nothing else of the operation list changes.
@@ -834,7 +855,7 @@ most GTH1_s + HYST of the shadow droop configuration. ``alb_regs`` adds
 the read-only words at 0x060 to 0x070 and 0x680 to 0x69C, CTRL bits 6
 (register) and 7 (pulse in the completing cycle), STATUS bits 24 and 25
 (STATUS_MASK 0x03FF_FFEF), and the twelfth event source: ``N_EVT_SRC``
-becomes ``N_EVT_SRC_TRIM`` (12) and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
+becomes 12 and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
 ``alb_trim``. The source index stays 4 bits.
 
 .. list-table::

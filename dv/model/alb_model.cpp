@@ -22,7 +22,7 @@ constexpr unsigned kShadowBase = 0x080;
 constexpr unsigned kBootPstate = 2;
 
 bool sequencer_code(unsigned code) { return code >= ALB_EVT_DVFS_DONE && code <= ALB_EVT_TABLE_ADOPT; }
-constexpr unsigned kShadowEnd = 0x250;
+constexpr unsigned kShadowEnd = 0x300;
 
 unsigned word_index(unsigned addr) { return (addr - kShadowBase) >> 2; }
 
@@ -34,10 +34,12 @@ uint32_t shadow_mask(unsigned addr) {
   if (addr >= 0x200 && addr < 0x220) return 0xFFFF;
   if (addr >= 0x220 && addr < 0x240) return 0xFFF;
   if (addr >= 0x240 && addr < 0x24C) return 0x1FFFFF;
+  if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return 0xFFFFF;
+  if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) return 0xFFFF;
   switch (addr) {
     case ALB_POLICY_CFG: return 0x3FF;
     case ALB_QOS_FLOOR: return 0xF;
-    case ALB_CAP_CFG: return 0xF1;
+    case ALB_CAP_CFG: return 0x01FF01F1;
     case ALB_CAP_GAIN: return 0xFFFFFFFF;
     case ALB_THERM_TEMP: return 0x0FFF0FFF;
     case ALB_THERM_CFG: return 0xFFFF0FFF;
@@ -54,6 +56,9 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_HINT_CFG: return 0x001FFFF1;
     case ALB_HINT_DUTY: return ALB_HINT_AL_MASK;
     case ALB_HEAD_HYST: return 0xFFFFF;
+    case ALB_TRIM_CFG: return 0xFFFFFFF1;
+    case ALB_TRIM_CFG2: return 0xFFFFF1FF;
+    case ALB_TRIM_TARGET: return 0x3F3F3F3F;
     default: return 0;
   }
 }
@@ -76,11 +81,14 @@ uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, unsigned strb) {
 }
 
 bool mapped(unsigned addr) {
-  if (addr <= ALB_HINT_STATUS) return true;
+  if (addr <= ALB_CAP_STATE) return true;
+  if (TrimModel::owns(addr)) return true;
   if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
-  if (addr >= 0x0C0 && addr <= ALB_HINT_DUTY) return true;
+  if (addr >= 0x0C0 && addr <= ALB_TRIM_TARGET) return true;
   if (HintModel::owns(addr)) return true;
-  if (addr >= 0x100 && addr < kShadowEnd) return true;
+  if (addr >= 0x100 && addr < 0x250) return true;
+  if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return true;
+  if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) return true;
   if (addr >= 0x300 && addr <= 0x314) return true;
   if (addr >= 0x400 && addr <= 0x408) return true;
   if (addr >= 0x500 && addr < 0x500 + 8 * 24) return true;
@@ -107,6 +115,8 @@ bool read_only(unsigned addr) {
     case ALB_LEASE_E:
     case ALB_LINK_DROPS:
     case ALB_HINT_STATUS:
+    case ALB_POWER_BOX:
+    case ALB_CAP_STATE:
     case ALB_PATCH_STATUS:
     case ALB_PATCH_CRC_CALC:
     case ALB_EVT_COUNT:
@@ -114,7 +124,7 @@ bool read_only(unsigned addr) {
     case ALB_EVT_HI:
       return true;
     default:
-      return addr >= 0x500;
+      return addr >= 0x500 || TrimModel::owns(addr);
   }
 }
 
@@ -197,6 +207,11 @@ double est_window_double(const EstConfig &config, const EstWindow &window) {
   return std::min(dyn + leak, 1048575.0);
 }
 
+uint32_t box_p100b(uint64_t bx) {
+  bx &= (1ull << 27) - 1;
+  return static_cast<uint32_t>(std::min<uint64_t>((bx * kBoxScale) >> 19, 0xFFFFF));
+}
+
 // CAP CONTROLLER
 namespace {
 
@@ -204,6 +219,8 @@ const uint16_t kCapRecip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302,
                                 21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
 
 }  // namespace
+
+unsigned cap_spread(unsigned n, unsigned j) { return ((j + 1) * n) / 10 - (j * n) / 10; }
 
 int32_t cap_relative_error(uint32_t budget, uint32_t p100) {
   int64_t e = static_cast<int64_t>(budget) - static_cast<int64_t>(p100);
@@ -229,7 +246,10 @@ CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budge
                      cmd < 15 && state.ceiling > cmd;
   int64_t top = policy_held ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
   int64_t integ = state.integrator;
-  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
+  // With MOD set the dead band holds the integrator too; the clamp applies to every hold
+  bool band = config.mod && r >= -static_cast<int64_t>(config.band) && r <= static_cast<int64_t>(config.band);
+  next.band_held = band;
+  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn)) && !band) integ += iterm;
   integ = std::clamp<int64_t>(integ, 0, top);
   next.integrator = static_cast<uint32_t>(integ);
   int64_t u = integ + pterm;
@@ -242,6 +262,25 @@ CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budge
   unsigned sum;
   int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 48;
   int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 48;
+  if (config.mod) {
+    // Ceiling pattern: f as a count n of upper ticks out of ten, placed by the position j. On a
+    // change of base f is c[7:0], as s = c[7:0] is for the dither. The dither register holds.
+    unsigned f;
+    if (c < band_lo || c > band_hi) {
+      next.base = whole;
+      f = c & 0xFF;
+    } else if (whole < state.base) {
+      f = 0;
+    } else if (whole > state.base) {
+      f = 256;
+    } else {
+      f = c & 0xFF;
+    }
+    next.n = (10 * f + 128) >> 8;
+    next.ceiling = std::min<unsigned>(next.base + cap_spread(next.n, state.j), 15);
+    next.j = (state.j + 1) % 10;
+    return next;
+  }
   if (c < band_lo || c > band_hi) {
     next.base = whole;
     sum = c & 0xFF;
@@ -323,7 +362,7 @@ void Model::reset_config() {
   auto set = [this](unsigned addr, uint32_t value) { shadow_[word_index(addr)] = value; };
   set(ALB_POLICY_CFG, 0x021);
   set(ALB_QOS_FLOOR, 0);
-  set(ALB_CAP_CFG, 0x41);
+  set(ALB_CAP_CFG, 0x01000141);
   set(ALB_CAP_GAIN, 0x00600200);
   set(ALB_THERM_TEMP, 0x069005F0);
   set(ALB_THERM_CFG, 0x43280020);
@@ -356,6 +395,13 @@ void Model::reset_config() {
   set(ALB_HEAD_EDGE(1), 0);
   set(ALB_HEAD_EDGE(2), 2000);
   set(ALB_HEAD_HYST, 200);
+  set(ALB_TRIM_CFG, ALB_TRIM_CFG_RESET);
+  set(ALB_TRIM_CFG2, ALB_TRIM_CFG2_RESET);
+  set(ALB_TRIM_TARGET, ALB_TRIM_TARGET_RESET);
+  for (unsigned n = 2; n < 16; n++) {
+    set(ALB_TRIM_RSQ(n), kTrimRsqReset[n]);
+    set(ALB_TRIM_LR(n), kTrimLrReset[n]);
+  }
   active_ = shadow_;
   decode_active();
 }
@@ -396,6 +442,21 @@ bool Model::table_ordered(const uint32_t *words) const {
   return true;
 }
 
+// Target rule of the shadow trim configuration, applied with the shadow TRIM_EN set
+bool Model::trim_commit_ok(const std::array<uint32_t, kShadowWords> &words) const {
+  const TrimConfig config = TrimConfig::decode(words[word_index(ALB_TRIM_CFG)], words[word_index(ALB_TRIM_CFG2)],
+                                               words[word_index(ALB_TRIM_TARGET)]);
+  if (!config.enable) return true;
+  if (config.mask == 0) return false;
+  const unsigned hyst = words[word_index(ALB_DROOP_REL)] & 0x3F;
+  for (unsigned s = 0; s < 4; s++) {
+    if (!(config.mask & (1u << s))) continue;
+    const unsigned gth1 = words[word_index(ALB_DROOP_GTH(s))] & 0x3F;
+    if (config.target[s] <= gth1 + hyst) return false;
+  }
+  return true;
+}
+
 unsigned Model::vmax_ceiling() const {
   unsigned vmax = active_word(ALB_LIMIT_CFG) & 0xFF;
   unsigned ceiling = 0;
@@ -432,6 +493,14 @@ void Model::reset() {
   ewma_p10_ = ewma_p100_ = ewma_p1ms_ = ewma_util_ = 0;
   p1us_ = p10_ = p100_ = p1ms_ = util_ = 0;
   peak_update_ = false;
+  block_sums_.fill(0);
+  block_slot_ = 0;
+  block_acc_ = 0;
+  windows_closed_ = 0;
+  box_pending_ = false;
+  box_due_ = 0;
+  box_next_ = 0;
+  p100b_ = 0;
   therm_outstanding_ = false;
   temp_ = 0;
   temp_since_boundary_ = false;
@@ -486,6 +555,12 @@ void Model::reset() {
   therm_lost_next_ = false;
   seq_reset();
   hint_.reset();
+  trim_.reset();
+  trim_now_.fill(0);
+  adopt_copy_ = false;
+  rise_slot_ = rise_slot_next_ = false;
+  est_latch_ = TrimLatch();
+  est_v2_used_ = est_vleak_used_ = 0;
 }
 
 uint32_t Model::live_word(uint32_t &mask) const {
@@ -543,11 +618,17 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     r.data = hint_.read(addr, active_word(ALB_HINT_DUTY));
     return r;
   }
+  if (TrimModel::owns(addr)) {
+    r.data = trim_.read(addr, force_);
+    r.known = seq_predict_;
+    return r;
+  }
   switch (addr) {
     case ALB_ID: r.data = ALB_ID_VALUE; break;
     case ALB_VERSION: r.data = ALB_VERSION_VALUE; break;
     case ALB_CTRL:
-      r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u) | (hint_.freeze() ? ALB_CTRL_HINT_FREEZE : 0u);
+      r.data = (commit_req_ ? 1u : 0u) | (hist_freeze_ ? 4u : 0u) | (hint_.freeze() ? ALB_CTRL_HINT_FREEZE : 0u) |
+               (trim_.freeze() ? ALB_CTRL_TRIM_FREEZE : 0u);
       break;
     case ALB_TEMP: r.data = temp_; break;
     case ALB_PERIOD: r.data = period_shadow_; break;
@@ -557,6 +638,8 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_POWER_10US: r.data = p10_; break;
     case ALB_POWER_100US: r.data = p100_; break;
     case ALB_POWER_1MS: r.data = p1ms_; break;
+    case ALB_POWER_BOX: r.data = p100b_; break;
+    case ALB_CAP_STATE: r.data = cap_.word(); break;
     case ALB_UTIL: r.data = util_; break;
     case ALB_TEL_DROPS: r.data = tel_drops_; break;
     case ALB_BUDGET_EFF: r.data = budget_eff_; break;
@@ -621,9 +704,10 @@ void Model::apb_write(const Inputs &in) {
       if (strb & 1) hist_freeze_ = (wdata & ALB_CTRL_HIST_FREEZE) != 0;
       if (bits & ALB_CTRL_HIST_CLEAR) hist_clear_ = true;
       hint_.ctrl_write(bits, strb);
+      trim_.ctrl_write(bits, strb);
       break;
     case ALB_STATUS: status_clear_ |= bits; break;
-    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x00FFFFEFu; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x03FFFFEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
     case ALB_PATCH_ADDR:
@@ -737,10 +821,14 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.eshift = (cap_cfg >> 4) & 15;
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
+  cap_config.mod = (cap_cfg >> 8) & 1;
+  cap_config.band = (cap_cfg >> 16) & 0x1FF;
   if (cap) {
-    d.cap_state = cap_step(cap_, cap_config, budget_eff_, p100_, out_.cmd_pstate, out_.cmd_reason);
+    // With MOD set the loop closes on the boxcar visible in cycle B
+    const uint32_t loop_in = cap_config.mod ? p100b_ : p100_;
+    d.cap_state = cap_step(cap_, cap_config, budget_eff_, loop_in, out_.cmd_pstate, out_.cmd_reason);
     if (cap_config.enable) {
-      CapBound bound = cap_bound(cap_config, budget_eff_, p100_);
+      CapBound bound = cap_bound(cap_config, budget_eff_, loop_in);
       cap_ticks_bounded++;
       if (!bound.within) cap_bound_misses++;
       cap_worst_slack_used = std::max(cap_worst_slack_used, std::fabs(bound.fixed - bound.exact) / bound.slack);
@@ -772,6 +860,41 @@ void Model::step(const Inputs &in) {
   instance_id_ = in.instance_id & 0xFF;
   const unsigned level_now = droop_level_;
   const bool brake_now = brake_sync2_;
+
+  // Trim unit inputs of this cycle, taken before any unit moves
+  TrimCycle trim_cycle;
+  trim_cycle.cfg = active_word(ALB_TRIM_CFG);
+  trim_cycle.cfg2 = active_word(ALB_TRIM_CFG2);
+  trim_cycle.target = active_word(ALB_TRIM_TARGET);
+  trim_cycle.hint_en = (active_word(ALB_HINT_CFG) & ALB_HINT_EN) != 0;
+  trim_cycle.duty_max = active_word(ALB_HINT_DUTY) & ALB_HINT_AL_MASK;
+  trim_cycle.code = in.margin_code;
+  trim_cycle.level = droop_level_;
+  trim_cycle.level_prev = droop_level_prev_;
+  trim_cycle.pre_stretch = now.pre_stretch;
+  trim_cycle.stale = (limit_active_ >> kLimStale) & 1;
+  trim_cycle.temp = temp_;
+  trim_now_ = trim_.req_all();
+  rise_slot_ = rise_slot_next_;
+  rise_slot_next_ = false;
+  trim_cycle.rise_slot = rise_slot_;
+  if (seq_predict_) {
+    trim_cycle.busy = busy_ || adopt_run_;
+    trim_cycle.target_pstate = target_;
+    trim_cycle.settled = settled_p_;
+    trim_cycle.clk_gate = gate_;
+    for (unsigned p = 0; p < kNumPstate; p++) trim_cycle.vid[p] = seq_table_[p].vid;
+    trim_cycle.force = force_;
+  } else {
+    // Observed sequencer: trims in force and the target are not known, so the requested ones stand in
+    trim_cycle.busy = vtrans_ || (in.settled_pstate & 15) != out_.cmd_pstate;
+    trim_cycle.target_pstate = in.settled_pstate & 15;
+    trim_cycle.settled = in.settled_pstate & 15;
+    trim_cycle.clk_gate = in.clk_gate;
+    for (unsigned p = 0; p < kNumPstate; p++) trim_cycle.vid[p] = table_[p].vid;
+    trim_cycle.force = trim_now_;
+  }
+  adopt_copy_ = false;
 
   // SEQUENCER PORTS OF THIS CYCLE
   if (seq_predict_) {
@@ -864,10 +987,10 @@ void Model::step(const Inputs &in) {
   // COMMIT
   // The new copy is applied at the end of the step, so that every other unit sees the old one in B.
   bool commit_now = false;
-  std::array<uint32_t, 128> committed{};
+  std::array<uint32_t, kShadowWords> committed{};
   if (period && commit_req_) {
     commit_req_ = false;
-    if (table_ordered(shadow_.data())) {
+    if (table_ordered(shadow_.data()) && trim_commit_ok(shadow_)) {
       commit_now = true;
       committed = shadow_;
       next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_COMMIT, 0, 0});
@@ -933,6 +1056,7 @@ void Model::step(const Inputs &in) {
       prop_throttle_ = decision_.prop_throttle;
       held_raise_ = decision_.held_raise;
       cap_ = decision_.cap_state;
+      rise_slot_next_ = decision_.cap;
       next.issue_throttle = prop_throttle_;
       tel_decision_ = decision_;
       tel_pending_ = true;
@@ -1059,6 +1183,8 @@ void Model::step(const Inputs &in) {
   // ESTIMATOR
   // Counts, P-state and temperature close in the last cycle of a window, and the weights,
   // shifts and table entries are those of the next cycle, so a commit landing between them counts.
+  trim_cycle.aligned = aligned_;
+  trim_cycle.window_pos = window_pos_;
   if (aligned_) {
     if (window_pos_ == 0) {
       next.therm_req = true;
@@ -1066,6 +1192,13 @@ void Model::step(const Inputs &in) {
         PstateEntry entry = table_[window_pstate_];
         window_.v2 = entry.v2;
         window_.vleak = entry.vleak;
+        // A trim in force at the window's first cycle selects the corrected factors of its latch
+        if (est_latch_.valid && window_pstate_ >= 2 && est_latch_.g[window_pstate_] >= 1) {
+          window_.v2 = est_latch_.factor[window_pstate_].v2;
+          window_.vleak = est_latch_.factor[window_pstate_].vleak;
+        }
+        est_v2_used_ = window_.v2;
+        est_vleak_used_ = window_.vleak;
         est_next_ = est_window_fixed(est_cfg_, window_);
         est_k_[0] = est_cfg_.k_p10;
         est_k_[1] = est_cfg_.k_p100;
@@ -1074,6 +1207,28 @@ void Model::step(const Inputs &in) {
         est_result_pending_ = true;
         est_due_ = cycle_ + kEstLatency - 1;
         window_closed_ = false;
+        // Boxcar: a block ends with every window k, k mod 10 = 8
+        const uint64_t k = windows_closed_ - 1;
+        block_acc_ = (block_acc_ + est_next_.p1us) & 0xFFFFFF;
+        if (k % 10 == 8) {
+          block_sums_[block_slot_] = block_acc_;
+          block_slot_ = (block_slot_ + 1) % kBoxBlocks;
+          block_acc_ = 0;
+          uint64_t bx = 0;
+          for (uint32_t sum : block_sums_) bx += sum;
+          box_next_ = box_p100b(bx);
+          box_pending_ = true;
+          box_due_ = cycle_ + kBoxLatency - 1;
+        }
+      }
+      // Trim correction latch of the window that starts
+      est_latch_.valid = true;
+      for (unsigned p = 2; p < kNumPstate; p++) {
+        const unsigned vid = seq_predict_ ? seq_table_[p].vid : table_[p].vid;
+        const unsigned g = seq_predict_ ? force_[p] : trim_now_[p];
+        est_latch_.g[p] = g;
+        est_latch_.factor[p] = trim_correct(vid, g, table_[p].v2, table_[p].vleak,
+                                            active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
       }
     }
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
@@ -1082,6 +1237,7 @@ void Model::step(const Inputs &in) {
       window_.temp = temp_;
       window_pstate_ = settled_visible_;
       window_closed_ = true;
+      windows_closed_++;
       counts_.fill(0);
     }
     window_pos_ = (window_pos_ + 1) % kWindowCycles;
@@ -1101,6 +1257,10 @@ void Model::step(const Inputs &in) {
       util_ = ewma_util_ >> 12;
       peak_update_ = true;
     }
+  }
+  if (box_pending_ && cycle_ == box_due_) {
+    box_pending_ = false;
+    p100b_ = box_next_;
   }
 
   // VOLTAGE-TRANSITION FLAG (from the observed regulator handshake when not predicted)
@@ -1222,6 +1382,14 @@ void Model::step(const Inputs &in) {
 
   // SEQUENCER DECISIONS OF THIS CYCLE
   if (seq_predict_) seq_decide(next, level_now, brake_now);
+
+  // VMIN TRIM
+  // Stepped after the sequencer, which reads the trims of this cycle and may copy a table in it
+  trim_cycle.adopt = adopt_copy_;
+  TrimResult trim_result = trim_.step(trim_cycle);
+  if (trim_result.backoff_event)
+    next_cycle_events_.push_back({kSrcTrim, ALB_EVT_TRIM_BACKOFF, trim_result.backoff_data, ALB_ST_TRIM_BACKOFF});
+  if (trim_result.overflow) status_set_ |= ALB_ST_TRIM_OVF;
 
   // EVENT LOG
   event_log_step(in, pop);
@@ -1458,6 +1626,8 @@ void Model::seq_reset() {
   settle_open_ = settle_end_ = false;
   settle_start_ = settle_length_ = 0;
   settled_visible_ = 0;
+  force_.fill(0);
+  seq_u_ = 0;
 }
 
 void Model::seq_report(int check, int64_t expected, int64_t seen) {
@@ -1471,11 +1641,26 @@ unsigned Model::seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, u
   return ratio;
 }
 
+// maxratio over the copy's VIDs lowered by the trims in force
+unsigned Model::seq_maxratio_trimmed(unsigned vid) const {
+  unsigned ratio = seq_table_[0].ratio;
+  for (unsigned p = 0; p < kNumPstate; p++)
+    if (seq_table_[p].vid - std::min(force_[p], seq_table_[p].vid) <= vid) ratio = seq_table_[p].ratio;
+  return ratio;
+}
+
 void Model::seq_start(unsigned target) {
   busy_ = true;
   start_due_ = false;
+  seq_latch(target, trim_now_[target & 15]);
+}
+
+// Target and trim of a transition; P0 and P1 carry no trim
+void Model::seq_latch(unsigned target, unsigned trim) {
   target_ = target & 15;
+  seq_u_ = target_ >= 2 ? trim : 0;
   target_entry_ = seq_table_[target_];
+  target_entry_.vid -= std::min(seq_u_, target_entry_.vid);
 }
 
 // Compares the sequencer ports of this cycle with the prediction, and finds the ends of the waits.
@@ -1510,6 +1695,8 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
   const unsigned cmd_next = next.cmd_pstate & 15;
   const bool brake_acts = brake_now && req_ratio_ > brake_ratio_;
   const bool was_busy = busy_, was_adopting = adopt_run_;
+  const unsigned target_start = target_, trim_start = seq_u_, vid_start = target_entry_.vid;
+  const bool settle_open_start = settle_open_;
   const unsigned lock_timeout = active_word(ALB_DVFS_LOCK) & 0xFFFF;
   const uint32_t dvfs_cfg = active_word(ALB_DVFS_CFG);
   const unsigned slew = dvfs_cfg & 0xFF, margin = dvfs_cfg >> 16;
@@ -1542,7 +1729,7 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       } else if (target_ != 0 && retain_) {
         step = kRelease;
       } else if (req_ratio_ < e.ratio) {
-        const bool allowed = seq_maxratio(seq_table_, settled_vid_) >= e.ratio && level_now == 0 && cmd_next >= target_;
+        const bool allowed = seq_maxratio_trimmed(settled_vid_) >= e.ratio && level_now == 0 && cmd_next >= target_;
         if (allowed) step = kFll;
         else held = true;
       } else if (target_ >= 2 && gate_) {
@@ -1553,15 +1740,22 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
     }
 
     // Redirect
+    bool redirected = false;
     if (step != kDone && (cmd < target_ || (held && cmd != target_))) {
       next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | cmd, 0});
       if (cmd < target_) step = kNone;
-      target_ = cmd;
-      target_entry_ = seq_table_[cmd];
+      seq_latch(cmd, trim_now_[cmd]);
+      redirected = true;
       if (target_entry_.ratio < req_ratio_) {
         fll_load = true;
         fll_value = target_entry_.ratio;
       }
+    }
+    // Trim redirect: the target's trim fell below the latched one, so the higher VID is requested
+    if (step != kDone && !redirected && trim_now_[target_] < seq_u_) {
+      next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_REDIRECT, (target_ << 4) | target_, 0});
+      step = kNone;
+      seq_latch(target_, trim_now_[target_]);
     }
     if (step == kFll) {
       fll_load = true;
@@ -1579,6 +1773,8 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
         adopt_run_ = false;
         next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, 0});
         seq_start(cmd);
+        seq_latch(cmd, 0);
+        adopt_copy_ = true;
       }
     }
   }
@@ -1610,13 +1806,29 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       adopt_pending_ = false;
     } else {
       if (pending) adopt_pending_ = false;
-      if (cmd != settled_p_ || start_due_) {
+      const unsigned k = settled_p_;
+      const bool trim_due = k >= 2 && cmd == k && trim_now_[k] != force_[k] &&
+                            (trim_now_[k] < force_[k] || level_now == 0);
+      if (cmd != settled_p_ || start_due_ || trim_due) {
         seq_start(cmd);
         started = true;
       }
     }
     if (brake_acts && !started) start_due_ = true;
   }
+
+  // Trims in force of the next cycle
+  std::array<unsigned, kNumPstate> force_next = force_;
+  if (step == kVid) force_next[target_] = std::max(force_[target_], seq_u_);
+  if (was_busy && settle_end_ && requested_vid_ == vid_start) force_next[target_start] = trim_start;
+  if (was_busy && !settle_open_start && requested_vid_ == vid_start && settled_vid_ == vid_start)
+    force_next[target_start] = trim_start;
+  if (!first_cycle_ && !was_busy && !was_adopting)
+    for (unsigned j = 0; j < kNumPstate; j++)
+      if (j != settled_p_) force_next[j] = std::min(force_[j], trim_now_[j]);
+  if (adopt_copy_) force_next.fill(0);
+  force_next[0] = force_next[1] = 0;
+  force_ = force_next;
 
   // Port values of the next cycle
   fll_req_ = fll_load;

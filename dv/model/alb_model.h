@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "alb_model_hint.h"
+#include "alb_model_trim.h"
 #include "alb_pcu_regs.h"
 
 namespace alb {
@@ -22,7 +23,8 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 11;
+constexpr int kNumSource = 12;
+constexpr unsigned kShadowWords = 160;  // 0x080 to 0x2FF
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
 constexpr int kHistBins = 24;
@@ -49,7 +51,8 @@ enum Source {
   kSrcBtport,
   kSrcLease,
   kSrcLink,
-  kSrcHint
+  kSrcHint,
+  kSrcTrim
 };
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
@@ -113,10 +116,13 @@ uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned stat
 // Double-precision references for bounds
 double est_window_double(const EstConfig &config, const EstWindow &window);
 
+// mod and band are CAP_CFG.MOD and CAP_CFG.BAND; left at their defaults the law is the released one
 struct CapConfig {
   bool enable;
   int kp, ki;
   unsigned eshift;
+  bool mod = false;
+  unsigned band = 0;  // dead band of r, Q1.14
 };
 
 struct CapState {
@@ -126,11 +132,28 @@ struct CapState {
   bool sat_lo = false;
   unsigned base = 15;
   unsigned ceiling = 15;
+  unsigned n = 0;  // upper ticks out of ten (MOD set)
+  unsigned j = 0;  // pattern position, the tick number before the next tick
+  bool band_held = false;  // the dead band held the integrator at the latest cap tick
+  // CAP_STATE as the register shows it
+  uint32_t word() const {
+    return (base & 15) | ((n & 15) << 4) | ((j & 15) << 8) | (band_held ? 1u << 12 : 0u);
+  }
 };
 
+// Boxcar constants of the estimator
+constexpr unsigned kBoxBlocks = 10;
+constexpr int kBoxLatency = 72;  // window end to P100B
+constexpr uint32_t kBoxScale = 5243;  // / 2^19
+// P100B from the sum BX of the ten latest block sums
+uint32_t box_p100b(uint64_t bx);
+
+// SPREAD[n][j] of the ceiling pattern: floor((j + 1) n / 10) - floor(j n / 10)
+unsigned cap_spread(unsigned n, unsigned j);
 // Relative cap error r of the specification, Q1.14 of the budget
 int32_t cap_relative_error(uint32_t budget, uint32_t p100);
-// One PI step from the snapshot budget and P100 and the command and its reason in cycle B
+// One PI step from the snapshot budget, the loop input (P100, or P100B with MOD set) and the
+// command and its reason in cycle B
 CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
                   unsigned cmd, unsigned reason);
 
@@ -341,6 +364,19 @@ class Model {
   // Issue hint unit, stepped with the rest
   const HintModel &hint() const { return hint_; }
 
+  // Vmin trim: the trim unit, the sequencer's trims in force, the latched trim of the transition
+  // and the factors of the latest estimator window
+  const TrimModel &trim() const { return trim_; }
+  unsigned trim_force(unsigned p) const { return force_[p & 15]; }
+  unsigned trim_latched() const { return seq_u_; }
+  unsigned est_v2_used() const { return est_v2_used_; }
+  unsigned est_vleak_used() const { return est_vleak_used_; }
+  void deposit_trim(unsigned counter, uint64_t count) { trim_.deposit(counter, count); }
+
+  // Cap state after the write-back of the latest cap tick, and the 100 us boxcar
+  const CapState &cap_state() const { return cap_; }
+  uint32_t power_box() const { return p100b_; }
+
   // Counter start values that a test deposits into the design, mirrored here
   void deposit_hist(unsigned bin, uint64_t count) { hist_[bin % kHistBins] = count & kHistMax; }
   void deposit_evt_drops(unsigned total, unsigned since_overflow) {
@@ -381,15 +417,19 @@ class Model {
   void seq_observe(const Inputs &in);
   void seq_decide(const Outputs &next, unsigned level_now, bool brake_now);
   void seq_start(unsigned target);
+  void seq_latch(unsigned target, unsigned trim);
   unsigned seq_maxratio(const std::array<PstateEntry, kNumPstate> &table, unsigned vid) const;
+  unsigned seq_maxratio_trimmed(unsigned vid) const;
+  bool trim_commit_ok(const std::array<uint32_t, kShadowWords> &words) const;
 
   Outputs out_;
   uint64_t cycle_ = 0;
   HintModel hint_;
+  TrimModel trim_;
 
   // configuration
-  std::array<uint32_t, 128> shadow_{};
-  std::array<uint32_t, 128> active_{};
+  std::array<uint32_t, kShadowWords> shadow_{};
+  std::array<uint32_t, kShadowWords> active_{};
   std::array<PstateEntry, kNumPstate> table_{};
   EstConfig est_cfg_{};
   bool commit_req_ = false;
@@ -458,6 +498,15 @@ class Model {
   uint32_t ewma_p10_ = 0, ewma_p100_ = 0, ewma_p1ms_ = 0, ewma_util_ = 0;
   uint32_t p1us_ = 0, p10_ = 0, p100_ = 0, p1ms_ = 0, util_ = 0;
   bool peak_update_ = false;
+  // 100 us boxcar: block sums of ten windows, the window count since S0 and the pending P100B
+  std::array<uint32_t, kBoxBlocks> block_sums_{};
+  unsigned block_slot_ = 0;  // slot of the next block sum
+  uint32_t block_acc_ = 0;  // P1us of the block's windows so far
+  uint64_t windows_closed_ = 0;  // windows closed since S0 (k of the next result is this - 1)
+  bool box_pending_ = false;
+  uint64_t box_due_ = 0;
+  uint32_t box_next_ = 0;
+  uint32_t p100b_ = 0;
 
   // thermal
   bool therm_outstanding_ = false;
@@ -567,6 +616,21 @@ class Model {
   uint64_t settle_length_ = 0;
   bool settle_end_ = false;  // the open settle wait ends in the current cycle
   unsigned settled_visible_ = 0;  // settled P-state of the cycle being stepped
+
+  // Vmin trim
+  std::array<unsigned, kNumPstate> trim_now_{};  // requested trims visible in the cycle being stepped
+  std::array<unsigned, kNumPstate> force_{};     // trims in force
+  unsigned seq_u_ = 0;                           // trim latched by the transition
+  bool adopt_copy_ = false;                      // the adoption copied the table in this cycle
+  bool rise_slot_ = false;                       // this cycle is B+16 of a cap tick not abandoned
+  bool rise_slot_next_ = false;
+  struct TrimLatch {
+    bool valid = false;
+    std::array<TrimFactors, kNumPstate> factor{};
+    std::array<unsigned, kNumPstate> g{};
+  };
+  TrimLatch est_latch_;  // latched at the start of the window being counted
+  unsigned est_v2_used_ = 0, est_vleak_used_ = 0;
 };
 
 // CHECKERS SHARED BY THE TESTBENCH AND THE HARNESS

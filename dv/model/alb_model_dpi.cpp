@@ -612,6 +612,124 @@ int hint_selftest() {
   return failures;
 }
 
+
+// TRIM SELF-TEST BENCH
+// The trim unit alone, aligned from cycle 0 and idle at P4, with a sequencer that puts every trim
+// in force at once and a cap tick every 4,000 cycles.
+struct TrimBench {
+  alb::TrimModel unit;
+  alb::TrimCycle in;
+  uint64_t cycle = 0;
+  alb::TrimResult last;
+  unsigned events = 0;
+
+  TrimBench(uint32_t cfg, uint32_t cfg2) {
+    in.cfg = cfg;
+    in.cfg2 = cfg2;
+    in.aligned = true;
+    in.settled = in.target_pstate = 4;
+    in.clk_gate = false;
+    in.temp = 800;
+    const unsigned vids[16] = {80, 100, 110, 115, 120, 125, 130, 135, 140, 145, 150, 155, 160, 165, 170, 180};
+    for (unsigned p = 0; p < 16; p++) in.vid[p] = vids[p];
+    margin(32);
+  }
+  void margin(unsigned ones) {
+    for (auto &code : in.code) code = ones >= 32 ? 0xFFFFFFFFu : (1u << ones) - 1;
+  }
+  void step() {
+    in.window_pos = cycle % 400;
+    in.rise_slot = cycle % 4000 == 16;
+    last = unit.step(in);
+    events += last.backoff_event;
+    in.level_prev = in.level;
+    in.force = unit.req_all();
+    cycle++;
+  }
+  void run_to(uint64_t target) {
+    while (cycle < target) step();
+  }
+};
+
+int trim_selftest() {
+  int failures = 0;
+
+  // Factors of P4 (VID 120) and P2 against hand-computed values and the real-valued forms
+  alb::TrimFactors p4 = alb::trim_correct(120, 15, 14564, 9709, 298262, 31931);
+  check(failures, p4.v2 == 11151 && p4.vleak == 6586);
+  check(failures, std::abs(p4.v2 - alb::trim_v2_double(120, 15, 14564)) < 2.0);
+  check(failures, std::abs(p4.vleak - alb::trim_vleak_double(15, 9709, 31931)) < 2.0);
+  alb::TrimFactors one = alb::trim_correct(120, 1, 14564, 9709, 298262, 31931);
+  check(failures, one.v2 == 14322 && one.vleak == 9461);
+  alb::TrimFactors p2 = alb::trim_correct(110, 10, 12237, 7478, 354956, 31853);
+  check(failures, p2.v2 == 10113 && p2.vleak == 5634);
+  alb::TrimFactors none = alb::trim_correct(120, 0, 14564, 9709, 298262, 31931);
+  check(failures, none.v2 == 14564 && none.vleak == 9709);
+
+  // TRIM_EN, CLEAN 3, BLANK 0: n_4 steps at E_w+2, the rise at the cap tick's B+16 = 4016
+  const uint32_t cfg = ALB_TRIM_EN | 0xF0u | (15u << ALB_TRIM_MAX_SHIFT) | (2u << ALB_TRIM_BACKOFF_SHIFT) |
+                       (100u << ALB_TRIM_VID_MIN_SHIFT) | (3u << ALB_TRIM_CLEAN_SHIFT);
+  const uint32_t cfg2 = (2u << ALB_TRIM_UP_HYST_SHIFT) | (160u << ALB_TRIM_TEMP_BAND_SHIFT) |
+                        (4u << ALB_TRIM_HOLDOFF_SHIFT);
+  {
+    TrimBench bench(cfg, cfg2);
+    bench.run_to(401);
+    check(failures, bench.unit.clean_count(4) == 0);
+    bench.step();
+    check(failures, bench.unit.clean_count(4) == 1);
+    bench.run_to(1203);
+    check(failures, bench.unit.clean_count(4) == 3);
+    bench.run_to(4016);
+    check(failures, bench.unit.req(4) == 0);
+    bench.step();
+    check(failures, bench.unit.req(4) == 1 && bench.unit.clean_count(4) == 0 && bench.unit.trim_temp(4) == 800);
+    check(failures, bench.unit.count(ALB_TCNT_RISES) == 1);
+    bench.run_to(8018);
+    check(failures, bench.unit.req(4) == 2);
+
+    // Level 1 in cycle 8500: backoff by 2 from 8501, one record with data 4 x 16 + 1, hold-off 4
+    bench.run_to(8500);
+    bench.in.level = 1;
+    bench.step();
+    check(failures, bench.last.backoff_event && bench.last.backoff_data == 0x41);
+    check(failures, bench.unit.req(4) == 0 && bench.unit.holdoff() == 4);
+    bench.in.level = 2;
+    bench.step();
+    check(failures, !bench.last.backoff_event && bench.unit.count(ALB_TCNT_BACKOFFS) == 2);
+    bench.in.level = 0;
+    bench.run_to(8801);
+    check(failures, bench.unit.holdoff() == 3);
+
+    // The hold-off runs out at 10001, the next rise is at 12016, and a window at 20 ones
+    // (headroom -6) from there is a fall
+    bench.run_to(12017);
+    check(failures, bench.unit.req(4) == 1 && bench.unit.holdoff() == 0);
+    bench.margin(20);
+    bench.run_to(12400);
+    bench.margin(32);
+    bench.run_to(12401);
+    check(failures, bench.unit.req(4) == 1);
+    bench.step();
+    check(failures, bench.unit.req(4) == 0 && bench.unit.count(ALB_TCNT_FALLS) == 1);
+    check(failures, bench.unit.last_headroom() == -6 && bench.unit.last_window_state() == 4);
+
+    // A temperature past the band clears, TRIM_EN clear clears and zeroes the hold-off
+    bench.run_to(16018);
+    check(failures, bench.unit.req(4) == 1);
+    bench.in.temp = 961;
+    bench.step();
+    check(failures, bench.unit.req(4) == 0 && bench.unit.count(ALB_TCNT_CLEARS) == 1);
+    bench.in.temp = 800;
+    bench.in.level = 1;
+    bench.step();
+    bench.in.level = 0;
+    bench.in.cfg = cfg & ~ALB_TRIM_EN;
+    bench.step();
+    check(failures, bench.unit.holdoff() == 0 && bench.events == 2);
+  }
+  return failures;
+}
+
 }  // namespace
 
 extern "C" {
@@ -836,10 +954,36 @@ int alb_model_limit_active() { return static_cast<int>(model.limit_active()); }
 int alb_model_droop_level() { return static_cast<int>(model.droop_level()); }
 int alb_model_period_act() { return static_cast<int>(model.period_act()); }
 
+// CAP_STATE after the write-back of the latest cap tick, and P100B
+int alb_model_cap_state() { return static_cast<int>(model.cap_state().word()); }
+int alb_model_power_box() { return static_cast<int>(model.power_box()); }
+int alb_model_cap_integrator() { return static_cast<int>(model.cap_state().integrator); }
+
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 
 // ISSUE HINTS
+// VMIN TRIM
+int alb_model_trim_req(int p) { return static_cast<int>(model.trim().req(static_cast<unsigned>(p))); }
+int alb_model_trim_force(int p) { return static_cast<int>(model.trim_force(static_cast<unsigned>(p))); }
+int alb_model_trim_clean(int p) { return static_cast<int>(model.trim().clean_count(static_cast<unsigned>(p))); }
+int alb_model_trim_holdoff() { return static_cast<int>(model.trim().holdoff()); }
+int alb_model_trim_latched() { return static_cast<int>(model.trim_latched()); }
+long long alb_model_trim_count(int counter) {
+  return static_cast<long long>(model.trim().count(static_cast<unsigned>(counter)));
+}
+int alb_model_trim_headroom() { return model.trim().last_headroom(); }
+int alb_model_trim_window_state() { return model.trim().last_window_state(); }
+void alb_model_trim_correct(int vid, int g, int v2, int vleak, int rsq, int lr, int *v2_out, int *vleak_out) {
+  alb::TrimFactors f = alb::trim_correct(static_cast<unsigned>(vid), static_cast<unsigned>(g), static_cast<unsigned>(v2),
+                                         static_cast<unsigned>(vleak), static_cast<uint32_t>(rsq),
+                                         static_cast<uint32_t>(lr));
+  *v2_out = static_cast<int>(f.v2);
+  *vleak_out = static_cast<int>(f.vleak);
+}
+int alb_model_est_v2() { return static_cast<int>(model.est_v2_used()); }
+int alb_model_est_vleak() { return static_cast<int>(model.est_vleak_used()); }
+
 int alb_model_pre_stretch() { return model.outputs().pre_stretch; }
 long long alb_model_hint_count(int counter) {
   return static_cast<long long>(model.hint().count(static_cast<unsigned>(counter)));
@@ -958,6 +1102,73 @@ int alb_model_selftest() {
   alb::CapState moved_down = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
   check(failures, moved_down.base == 4 && moved_down.ceiling == 4 && moved_down.dither == 206);
 
+  // Ceiling pattern (MOD set): the spread table of the specification, row by row
+  const char *kSpread[11] = {"0000000000", "0000000001", "0000100001", "0001001001",
+                             "0010100101", "0101010101", "0101101011", "0110110111",
+                             "0111101111", "0111111111", "1111111111"};
+  for (unsigned n = 0; n <= 10; n++)
+    for (unsigned j = 0; j < 10; j++) check(failures, alb::cap_spread(n, j) == unsigned(kSpread[n][j] - '0'));
+  // Boxcar scaling: 1/100 of the sum, and the clamp
+  check(failures, alb::box_p100b(100 * 1765) == 1765);
+  check(failures, alb::box_p100b(176496) == 1765 && alb::box_p100b(176495) == 1764);
+  check(failures, alb::box_p100b(10 * 10 * 0xFFFFFull) == 0xFFFFF);
+  check(failures, alb::box_p100b(104855000) == 1048573 && alb::box_p100b(104857000) == 0xFFFFF);
+  alb::CapConfig pat{true, 512, 96, 4, true, 0x100};
+  band.integrator = 1380u << 8;  // c = 1380: base 5, f = 100, n = 4
+  alb::CapState pat0 = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, pat0.base == 5 && pat0.n == 4 && pat0.j == 1 && pat0.ceiling == 5 && pat0.dither == 200);
+  check(failures, pat0.band_held && pat0.integrator == band.integrator);
+  check(failures, pat0.word() == (5u | (4u << 4) | (1u << 8) | (1u << 12)));
+  band.j = 2;
+  alb::CapState pat2 = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, pat2.ceiling == 6 && pat2.j == 3);
+  band.j = 9;
+  band.integrator = 1590u << 8;  // base moves to 6, f = 54, n = 2, SPREAD[2][9] = 1
+  alb::CapState pat9 = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, pat9.base == 6 && pat9.n == 2 && pat9.j == 0 && pat9.ceiling == 7 && pat9.dither == 200);
+  band.integrator = 1566u << 8;  // above the base inside the base band: f = 256, n = 10
+  alb::CapState pat_up = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, pat_up.base == 5 && pat_up.n == 10 && pat_up.ceiling == 6);
+  band.integrator = 1240u << 8;  // below the base inside the base band: f = 0, n = 0
+  alb::CapState pat_dn = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, pat_dn.base == 5 && pat_dn.n == 0 && pat_dn.ceiling == 5);
+  band.j = 0;
+  // Rounding of n: f = 12 gives 0, f = 13 gives 1, f = 243 gives 9, f = 244 gives 10
+  for (unsigned f : {12u, 13u, 243u, 244u}) {
+    band.integrator = (1280u + f) << 8;
+    alb::CapState rounded = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
+    check(failures, rounded.n == (f == 12 ? 0u : f == 13 ? 1u : f == 243 ? 9u : 10u));
+  }
+  // Dead band: r inside [-BAND, BAND] holds the integrator, one step outside moves it
+  band.integrator = 1380u << 8;
+  int inside_band = 0, outside_band = 0;
+  for (uint32_t power = 18000; power <= 22000; power++) {
+    int32_t r = alb::cap_relative_error(20000, power);
+    alb::CapState s1 = alb::cap_step(band, pat, 20000, power, 5, ALB_RSN_CAP);
+    if (r >= -256 && r <= 256) {
+      inside_band++;
+      check(failures, s1.band_held && s1.integrator == band.integrator);
+    } else if (r == 257 || r == -257) {
+      outside_band++;
+      check(failures, !s1.band_held && s1.integrator != band.integrator);
+    }
+  }
+  check(failures, inside_band > 0 && outside_band > 0);
+  // Held by the band, the integrator is still clamped to top
+  alb::CapState wound = band;
+  wound.ceiling = 9;
+  wound.integrator = 12u << 16;
+  alb::CapState clamped = alb::cap_step(wound, pat, 20000, 20000, 3, ALB_RSN_POLICY);
+  check(failures, clamped.band_held && clamped.integrator == 4u << 16);
+  // MOD clear keeps n and j and clears the band flag; EN clear holds everything
+  alb::CapState moded = pat9;
+  moded.band_held = true;
+  alb::CapState released = alb::cap_step(moded, cap, 20000, 20000, 5, ALB_RSN_CAP);
+  check(failures, released.n == 2 && released.j == 0 && !released.band_held);
+  alb::CapConfig pat_off{false, 512, 96, 4, true, 0x100};
+  alb::CapState pat_held = alb::cap_step(pat0, pat_off, 20000, 10000, 5, ALB_RSN_CAP);
+  check(failures, pat_held.word() == pat0.word() && pat_held.integrator == pat0.integrator);
+
   // Double-precision bound of the relative error and the products
   for (uint32_t budget : {1u, 700u, 5349u, 20000u, 46000u, 0xFFFFFu})
     for (uint32_t power : {0u, 650u, 5000u, 19990u, 47000u, 300000u})
@@ -972,6 +1183,7 @@ int alb_model_selftest() {
 
   failures += borrow_selftest();
   failures += hint_selftest();
+  failures += trim_selftest();
   return failures;
 }
 }

@@ -207,6 +207,8 @@ module tb_top;
   import "DPI-C" function int alb_model_droop_level();
   import "DPI-C" function int alb_model_pst_vid(int p);
   import "DPI-C" function int alb_model_pst_ratio(int p);
+  import "DPI-C" function int alb_model_trim_force(int p);
+  import "DPI-C" function int alb_model_trim_latched();
 
   // CLOCK, RESET AND TIME
   logic                       clk = 1'b0;
@@ -648,9 +650,10 @@ module tb_top;
     return value < 0 ? $sformatf("%0d", value) : $sformatf("+%0d", value);
   endfunction
 
+  // Over the VIDs lowered by the trims in force
   function automatic int maxratio(int vid);
     int ratio = seq_ratio[0];
-    for (int p = 0; p < 16; p++) if (seq_vid[p] <= vid) ratio = seq_ratio[p];
+    for (int p = 0; p < 16; p++) if (seq_vid[p] - alb_model_trim_force(p) <= vid) ratio = seq_ratio[p];
     return ratio;
   endfunction
 
@@ -1000,7 +1003,7 @@ module tb_top;
         invariant("frequency raise while a voltage settle is pending");
       if (reg_req && reg_vid < reg_vid_prev && fll_wait && !fll_lock)
         invariant("voltage lowered while a frequency lock is pending");
-      if (reg_req && int'(reg_vid) < seq_vid[2] && !clk_gate && since_reset > 1)
+      if (reg_req && int'(reg_vid) < seq_vid[2] - alb_model_trim_latched() && !clk_gate && since_reset > 1)
         invariant("VID below every active P-state requested with the clock running");
       if (reg_req && int'(reg_vid) < seq_vid[1] && !retain && since_reset > 1)
         invariant("VID below P1 requested without retention");
@@ -1846,7 +1849,7 @@ module tb_top;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
-      'h088: return 32'h41;
+      'h088: return 32'h01000141;
       'h08C: return 32'h00600200;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
@@ -1860,6 +1863,11 @@ module tb_top;
       'h0B4, 'h0B8, 'h0BC: return 0;
       'h0E0: return 32'h0007_8880;
       'h0E4: return 32'h50;
+      'h058, 'h060, 'h064, 'h068, 'h06C, 'h070: return 0;
+      'h05C: return 32'h00F;
+      'h0E8: return 32'h32642FF0;
+      'h0EC: return 32'h640A0022;
+      'h0F0: return 32'h1A1A1A1A;
       'h300, 'h308, 'h310, 'h314, 'h408: return 0;
       'h304: return 32'h8;
       default: begin
@@ -1878,6 +1886,9 @@ module tb_top;
         if (addr == 'h24C) return 200;
         if (addr >= 'h100 && addr < 'h180) return pst_reset(addr);
         if (addr >= 'h600 && addr < 'h658) return 0;
+        if (addr >= 'h288 && addr < 'h2C0) return trim_rsq[(addr-'h280)/4];
+        if (addr >= 'h2C8 && addr < 'h300) return trim_lr[(addr-'h2C0)/4];
+        if (addr >= 'h680 && addr < 'h6A0) return 0;
         return -1;
       end
     endcase
@@ -1935,6 +1946,11 @@ module tb_top;
       apb_read(12'(a), data);
       checked++;
       if (data !== 32'(expected)) mismatch($sformatf("reset value of 0x%03h", a), expected, data);
+    end
+    for (int a = 'h680; a < 'h6A0; a += 4) begin
+      apb_read(12'(a), data);
+      checked++;
+      if (data !== 32'(reset_value(a))) mismatch($sformatf("reset value of 0x%03h", a), 0, data);
     end
     for (int a = 'h600; a < 'h658; a += 4) begin
       apb_read(12'(a), data);
@@ -2644,8 +2660,12 @@ module tb_top;
       "hint_random": test_hint_random();
       "patch_arm_locked": test_patch_arm_locked();
       default: begin
-        $error("unknown test %s", test_name);
-        errors++;
+        if (test_name.len() > 5 && test_name.substr(0, 4) == "trim_") begin
+          run_trim_test(test_name);
+        end else begin
+          $error("unknown test %s", test_name);
+          errors++;
+        end
       end
     endcase
     traffic = 1'b0;
@@ -2670,5 +2690,6 @@ module tb_top;
   `include "tb_hint.svh"
   `include "tb_hint_tests.svh"
   `include "tb_patch_lock.svh"
+  `include "tb_trim_tests.svh"
 
 endmodule
