@@ -92,12 +92,12 @@ depth.
    * - dvfs_prove
      - smtbmc bitwuzla
      - k-induction, 3
-     - 63 s
+     - 90 s
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
      - cover, 14
-     - 146 s
+     - 108 s
      - all 6 reached
    * - sched_prove
      - smtbmc yices
