@@ -751,8 +751,11 @@ request (the lower of the target's V and the settled VID, with f_T raised
 to u) and one for a settle end, a target whose V the rail already holds or
 an idle cycle (the requested or settled VID, with f_T set to u or the idle
 decay). The step decode then selects a finished result, so the compare
-chain adds no depth behind it. The module asserts ``a_settled_limit`` and
-that f_0 and f_1 stay 0.
+chain adds no depth behind it. Both results carry the ``keep`` attribute.
+Without it, synthesis shares one search between the two and places the
+select in front of it, so the regulator's acknowledge tag reaches the
+subtracts and the limit misses the clock at the slow corner. The module
+asserts ``a_settled_limit`` and that f_0 and f_1 stay 0.
 
 .. list-table::
    :header-rows: 1

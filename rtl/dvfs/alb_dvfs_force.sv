@@ -58,15 +58,17 @@ module alb_dvfs_force
 
   // CANDIDATES
   // Both searches read registers and the requested trims only, so the step decode selects a
-  // finished limit and the compare chain stays off the decision path.
+  // finished limit and the compare chain stays off the decision path. Their results are kept,
+  // because synthesis otherwise shares one search between them and moves the late settle end
+  // in front of its subtracts.
   trim_vec_t force_req;  // a VID request for the target
   trim_vec_t force_hold;  // a settle end, a rail already at V, or an idle cycle
   vid_t      vid_req;
   vid_t      vid_hold;
   logic      keep_target;  // settle end of a VID the target no longer wants
   logic      at_target;  // transition with the rail already at V
-  ratio_t    limit_req;
-  ratio_t    limit_hold;
+  (* keep *)ratio_t    limit_req;
+  (* keep *)ratio_t    limit_hold;
 
   assign keep_target = i_vid_wait && (i_reg_vid != i_tgt_vid);
   assign at_target = i_run && !i_vid_wait && (i_reg_vid == i_tgt_vid) &&
