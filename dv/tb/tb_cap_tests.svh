@@ -17,8 +17,8 @@
   import "DPI-C" function int alb_model_cap_integrator();
 
   localparam int CAP_LOAD = 64;
-  localparam logic [31:0] CAP_CFG_MOD_ON = 32'h0100_0141;  // reset value: EN, ESHIFT 4, MOD, BAND 0x100
-  localparam logic [31:0] CAP_CFG_MOD_OFF = 32'h0100_0041;
+  localparam logic [31:0] CAP_CFG_MOD_ON = 32'h0100_0141;  // EN, ESHIFT 4, MOD, BAND 0x100
+  localparam logic [31:0] CAP_CFG_MOD_OFF = 32'h0100_0041;  // reset value
   // KP = 0 leaves c on the integrator alone, so that a held integrator holds the count; the
   // reset gains (KP 0x200) are run as well and their count reported (see doc/verification.rst)
   localparam logic [31:0] CAP_GAIN_SETTLE = 32'h0060_0000;
@@ -119,6 +119,7 @@
     event_sum = CAP_LOAD;
     apb_write(ALB_POLICY_CFG, 32'h02F);  // POLICY_MIN 15: the ceiling sets the command
     apb_write(ALB_CAP_GAIN, gain);
+    apb_write(ALB_CAP_CFG, CAP_CFG_MOD_ON);
     commit();
     cap_budget(budget_mw);
   endtask
@@ -467,15 +468,16 @@
       apb_read(ALB_POWER_BOX, data);
       require(data == 0, $sformatf("POWER_BOX %0d after reset", data));
       apb_read(ALB_CAP_CFG, data);
-      require(data == CAP_CFG_MOD_ON, $sformatf("CAP_CFG 0x%08h after reset", data));
+      require(data == CAP_CFG_MOD_OFF, $sformatf("CAP_CFG 0x%08h after reset", data));
       wait_cycles(30);
       pulse_sync();
       cap_read(24, s);
-      // reset set j and n to 0, and the tick at S0 stepped once
-      require(s.j == 1, $sformatf("first tick after reset and sync: %s", cap_text(s)));
+      // reset set j and n to 0, and MOD is clear at reset, so the tick at S0 left j alone
+      require(s.j == 0 && s.n == 0, $sformatf("first tick after reset and sync: %s", cap_text(s)));
       wait_boot();
       apb_write(ALB_POLICY_CFG, 32'h02F);
       apb_write(ALB_CAP_GAIN, CAP_GAIN_SETTLE);
+      apb_write(ALB_CAP_CFG, CAP_CFG_MOD_ON);
       commit();
       cap_budget(cap_pick_budget(2 + rep % 3));
     end
@@ -527,6 +529,7 @@
     wait_boot();
     cap_traffic = 1'b1;
     apb_write(ALB_POLICY_CFG, 32'h02F);
+    apb_write(ALB_CAP_CFG, CAP_CFG_MOD_ON);
     commit();
     cap_budget(cap_pick_budget(2));
     repeat (30) cap_sample(s);

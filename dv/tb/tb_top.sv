@@ -1852,7 +1852,7 @@ module tb_top;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
-      'h088: return 32'h01000141;
+      'h088: return 32'h01000041;
       'h08C: return 32'h00600200;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
