@@ -669,7 +669,7 @@ tests check, besides the model:
        not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, the reset
        value, ESHIFT 5 with BAND 0x10 and a KP of 0.
    * - cap_reset_pattern, _1c
-     - Four resets of two to four cycles (_1c: of one cycle) in
+     - Three resets of two to four cycles (_1c: of one cycle) in
        mid-pattern, each with a read of CAP_STATE or POWER_BOX whose setup
        phase is the first cycle after reset. CAP_STATE reads 0x00F,
        POWER_BOX 0 and CAP_CFG 0x01000141, the tick at the sync leaves j at

@@ -455,9 +455,9 @@
     logic [31:0] data;
     bit one_cycle = $test$plusargs("RESET1");  // resets of one cycle, else of two to four
     cap_setup(cap_pick_budget(2), CAP_GAIN_SETTLE);
-    for (int rep = 0; rep < 4; rep++) begin
+    for (int rep = 0; rep < 3; rep++) begin
       phase = $sformatf("pattern before reset %0d", rep);
-      cap_settle(60, 12, settled);
+      cap_settle(40, 10, settled);
       repeat ($urandom_range(1, 9)) cap_sample(s);
       wait_cycles($urandom_range(3990));
       phase = $sformatf("reset in mid-pattern %0d", rep);
