@@ -701,6 +701,22 @@ only reports the reset gains; the model, which follows the specification,
 does the same as the RTL. A KP of 0x40 settled at about nine budgets in ten
 in a closed loop of the model alone.
 
+Results of the cap tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the merged RTL the cap tests, est_seed1 to est_seed3, est_ewma_carry,
+est_boxcar and est_boxcar_reset1 pass under Poppy and Verilator, and so does
+every other line of ``dv/tb/tests.list`` but one run: b16_2000 passes under
+Poppy, but under Verilator it reached the 900 s run limit twice while the
+machine's load average was about 30 (on the release RTL and a lighter load
+it took 304 s), so that run is still open. Under that load the longest cap
+tests took 750 to 810 s under Verilator. In the six cap_pattern runs (three
+seeds, two simulators, so six budgets) the loop settled with KP 0 on counts
+3 to 8 between P2 and P5, the settled boxcar 3 to 19 mW from the budget
+(under 0.6%). With the reset gains at the same budgets the count held in
+four runs and moved 13 and 10 times in 60 ticks in the other two, over the
+counts 6 to 9 at 3657 mW and 7 to 9 at 3339 mW.
+
 Finding of the cap tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
