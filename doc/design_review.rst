@@ -513,15 +513,23 @@ specification and the test or run that covers it. Tests are named as
        several counts within one pattern, the count wanders from 0 to 4 and
        sliding 100 us windows reach 3.3 to 3.5% from the budget.
      - High
-     - With CAP_CFG.MOD set (reset value) the loop closes on a 100 us
-       boxcar of P1us kept as ten 10 us block sums, the ceiling's fraction
-       becomes a count of upper ticks out of ten placed by the cap tick
-       number modulo ten from a fixed spread table, and the integrator
-       holds inside a dead band BAND of the relative error.
-     - harness cap_campaign lines at QoS floors P2, P3 and P4;
-       ``make sweep``; tb_top cap_pattern, cap_mod_off, cap_en_toggle,
-       cap_resync_pattern, cap_budget_j9, cap_base_change, cap_cfg_commit;
-       est unit est_boxcar
+     - The plan's law was built in the RTL and the model. With CAP_CFG.MOD
+       set the loop closes on a 100 us boxcar of P1us kept as ten 10 us
+       block sums, the ceiling's fraction becomes a count of upper ticks
+       out of ten placed by the pattern position from a fixed spread table,
+       and the integrator holds inside a dead band BAND of the relative
+       error. It measured worse than the released law. ``make sweep`` with
+       MOD set finds 263, 243 and 243 budgets over 3% at QoS floors P2, P3
+       and P4 (worst 21.48%), against 15, 8 and 2 (worst 4.64%) with MOD
+       clear. MOD is therefore clear at reset and the released law remains
+       the default. The released law still misses the target at floors P2
+       to P4 (``doc/known_issues.rst``, "Cap target").
+     - ``make sweep`` with and without ``SWEEP_ARGS=--cap-cfg=0x01000141``;
+       harness cap_campaign lines at QoS floors P1 to P4 under the released
+       law (four known failures); tb_top cap_pattern, cap_mod_off,
+       cap_en_toggle, cap_resync_pattern, cap_budget_j9, cap_base_change,
+       cap_cfg_commit, cap_reset_pattern and cap_regs with MOD written by
+       each test; est unit est_boxcar
    * - T-2
      - Cap dithering P3/P4 with three upper ticks in ten and a trim decided
        on whole intervals of four ticks, needing two clean intervals in a

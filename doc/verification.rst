@@ -610,9 +610,11 @@ Cap ceiling pattern tests in tb_top
 
 The cap tests (``dv/tb/tb_cap_tests.svh``) cover the ceiling pattern of
 CAP_CFG.MOD (interface specification, "Ceiling pattern" and "Where requests
-meet"). Every cycle is compared with the model as in the other tests, and the
-model now closes the loop on P100B with MOD set, holds the integrator in the
-dead band and places the count n by the pattern position j. The plant is
+meet"). CAP_CFG resets with MOD clear, so each test writes MOD set itself
+before its first budget. Every cycle is compared with the model as in the
+other tests, and the model closes the loop on P100B with MOD set, holds the
+integrator in the dead band and places the count n by the pattern position
+j. The plant is
 deterministic: 64 events a cycle and a constant temperature, so that the
 power of a window depends on the settled P-state alone (about 2832, 3117,
 3417, 3734 and 4067 mW at P2 to P6 with the reset table), and POLICY_MIN 15,
@@ -666,14 +668,16 @@ tests check, besides the model:
    * - cap_cfg_commit
      - Six commits at a cap tick of CAP_CFG and CAP_GAIN together: BAND
        0x1FF (the band holds at that tick), BAND 0, MOD cleared (j and n do
-       not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, the reset
-       value, ESHIFT 5 with BAND 0x10 and a KP of 0.
+       not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, MOD set
+       with ESHIFT 4 and BAND 0x100, and ESHIFT 5 with BAND 0x10 and a KP
+       of 0.
    * - cap_reset_pattern, _1c
      - Three resets of two to four cycles (_1c: of one cycle) in
        mid-pattern, each with a read of CAP_STATE or POWER_BOX whose setup
        phase is the first cycle after reset. CAP_STATE reads 0x00F,
-       POWER_BOX 0 and CAP_CFG 0x01000141, the tick at the sync leaves j at
-       1, and the loop settles again.
+       POWER_BOX 0 and CAP_CFG 0x01000041 (MOD clear), the tick at the sync
+       leaves j and n at 0, and with MOD written set again the loop settles
+       again.
    * - cap_regs
      - CAP_STATE read at B+12 and B+16, or B+15 and B+19 (the last cycle of
        the old value and the first of the new), and POWER_BOX read 4 and 0,
@@ -681,7 +685,7 @@ tests check, besides the model:
        ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
        POWER_BOX or CAP_CFG in the first cycle after reset.
 
-reg_reset checks the reset values 0x01000141 of CAP_CFG, 0 of POWER_BOX and
+reg_reset checks the reset values 0x01000041 of CAP_CFG, 0 of POWER_BOX and
 0x00F of CAP_STATE.
 
 The model's released path was checked before the RTL of the pattern
@@ -1521,12 +1525,13 @@ measured and printed with the pair's share, counted apart
 the 3% target applies to every other stretch.
 
 The figures below are from ``make test TESTS='cap_campaign.*'`` on the
-design merged with the ceiling pattern law (CAP_CFG.MOD set, the reset
-value). A stretch is counted once, and its worst 100 us average is its
-largest distance from the budget over all samples from 300 us on. Every
-line misses and is marked as a known failure (see "Known failures" below
-and ``doc/known_issues.rst``); no comparison with the model and no bound
-of the double-precision model failed in them.
+merged design under the released cap law (CAP_CFG.MOD clear, the reset
+value), read from the "campaign inst" lines of each log. A stretch is
+counted once, and its worst 100 us average is its largest distance from the
+budget over all samples from 300 us on. Four lines miss and are marked as
+known failures (see "Known failures" below and ``doc/known_issues.rst``).
+No comparison with the model and no bound of the double-precision model
+failed in any line.
 
 .. list-table::
    :header-rows: 1
@@ -1540,90 +1545,95 @@ of the double-precision model failed in them.
    * - cap_campaign_p1
      - 4
      - 2
-     - 5.72%
+     - 2.16%
      - 1 P-state
    * - cap_campaign_p4
      - 5
      - 1
-     - 15.57%
+     - 2.41%
      - 1 P-state
    * - cap_campaign_p64
      - 6
      - 0
-     - 11.26%
-     - 2 P-states
+     - 2.15%
+     - 1 P-state
    * - cap_campaign_p4_all
      - 6
      - 2
-     - 13.68%
+     - 2.46%
      - 1 P-state
    * - cap_campaign_p4_s44
      - 8
      - 0
-     - 11.55%
-     - 2 P-states
+     - 2.70%
+     - 1 P-state
    * - cap_campaign_floor3
      - 7
      - 1
-     - 14.62%
-     - 2 P-states
+     - 2.81%
+     - 1 P-state
    * - cap_campaign_floor3_s51
      - 8
      - 0
-     - 14.41%
-     - 2 P-states
+     - 3.29% (known failure)
+     - 1 P-state
    * - cap_campaign_floor3_s52
      - 5
      - 1
-     - 20.76%
-     - 2 P-states
+     - 2.24%
+     - 1 P-state
    * - cap_campaign_floor3_p1
      - 6
      - 0
-     - 6.64%
+     - 2.06%
      - 1 P-state
    * - cap_campaign_floor3_p64
      - 7
      - 1
-     - 13.20%
-     - 2 P-states
+     - 1.60%
+     - 1 P-state
    * - cap_campaign_floor2
      - 7
      - 1
-     - 12.01%
-     - 2 P-states
+     - 3.51% (known failure)
+     - 1 P-state
    * - cap_campaign_floor2_s62
      - 6
      - 0
-     - 17.38%
-     - 2 P-states
+     - 3.79% (known failure)
+     - 1 P-state
    * - cap_campaign_floor2_s63
      - 8
      - 0
-     - 19.55%
-     - 3 P-states
+     - 2.38%
+     - 1 P-state
    * - cap_campaign_floor2_p1
      - 5
      - 1
-     - 17.09%
-     - 2 P-states
+     - 2.17%
+     - 1 P-state
    * - cap_campaign_floor2_p64
      - 8
      - 0
-     - 10.92%
-     - 2 P-states
+     - 3.82% (known failure)
+     - 1 P-state
    * - cap_campaign_floor1
      - 5
      - 0
-     - 30.69%
-     - 5 P-states
+     - 2.40%
+     - 1 P-state
 
 cap_campaign_floor1 also measured three stretches between the powers at P1
-and P2, counted apart: 16.80%, 20.04% and 12.17% from the budget beside
-half tick shares of 17.60%, 17.66% and 13.05%, each with a span of one
-P-state. Under the released law the five lines of release 1.2 that passed
-measured 2.07 to 2.85%, and cap_campaign_floor3_s51 3.31%. The sixteen
+and P2, counted apart: 14.72%, 19.97% and 36.05% from the budget beside
+half tick shares of 17.60%, 17.67% and 13.05%, each with a span of one
+P-state. Only their span is required, so the line passes. The sixteen
 lines take about 70 s each on an idle machine, and 200 s under load.
+
+With CAP_CFG.MOD set at reset, as it was before the reset value was
+changed, every one of the sixteen lines missed (worst stretches 5.72 to
+30.69%, spans up to 5 P-states), and so did cap_step_p4, cap_step_p64,
+cap_step_p4_hints, borrow_b1_direct, borrow_lender_step and
+borrow_latency4 (3.26 to 4.14%).
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
@@ -1662,11 +1672,16 @@ from its own estimator model (``dv/harness/estimator.cpp``) and
 
 A tick outside a bound fails the test through the same ``require`` as the
 released bound. Each test prints the ticks checked, the misses and the
-largest share of each tolerance used. In the harness runs on the merged
-design (every harness test) no tick was outside a bound; the boxcar used at
+largest share of each tolerance used. The boxcar bound applies at every
+tick. The band and count bounds apply only at ticks stepped with MOD set,
+which under the reset value come only from a test that writes CAP_CFG,
+such as model_random. In the harness runs on the merged design with MOD
+set at reset (every harness test) no tick was outside a bound. The boxcar used at
 most 92% of its tolerance (largest relative error 0.19%) and the count at
-most 97% of its slack (model_random, which also writes CAP_CFG). ``make sweep`` applies the same band and count bound at every cap
-tick of its closed-loop runs.
+most 97% of its slack. In the campaign runs under the released law the
+boxcar used at most 85% of its tolerance. ``make sweep`` applies the same
+band and count bounds at every cap tick of its closed-loop runs with MOD
+set.
 
 Closed-loop cap sweep
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1706,50 +1721,57 @@ the 100 us EWMA and MOD set or clear, so that the input and the modulator
 can be varied apart; it leaves out the plant's transitions and noise and
 the estimator's latency.
 
-Results of ``make sweep`` on the merged model (reset configuration: MOD
-set, BAND 0x100, KP 512, KI 96, ESHIFT 4), 979 budgets:
+Results of ``make sweep`` on the merged model, 979 budgets, for the
+released law at reset (MOD clear) and for the ceiling pattern law with MOD
+set by ``SWEEP_ARGS=--cap-cfg=0x01000141`` (BAND 0x100, KP 512, KI 96,
+ESHIFT 4). Each entry gives the budgets over 3% and the worst sliding
+100 us window.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 14 14 44
+   :widths: 12 12 38 38
 
    * - QoS floor
      - Budgets
-     - Over 3%
-     - Span over 1
-     - Worst sliding 100 us window
+     - Released law (MOD clear)
+     - Ceiling pattern law (MOD set)
    * - P2
      - 325
-     - 263
-     - 149
-     - 21.48%, pair P4/P5, level 0.7, 5,916 mW (70% into the pair), cut,
-       330 us after the step
+     - 15, worst 4.33% (P2/P3)
+     - 263, worst 21.48% (P4/P5, level 0.7, 5,916 mW, 70% into the pair,
+       cut, 330 us after the step)
    * - P3
      - 324
-     - 243
-     - 119
-     - 18.12%, pair P6/P7, level 0.5, 5,984 mW (9% into the pair), cut,
-       321 us after the step
+     - 8, worst 4.64% (P3/P4)
+     - 243, worst 18.12% (P6/P7, level 0.5, 5,984 mW, 9% into the pair,
+       cut, 321 us after the step)
    * - P4
      - 330
-     - 243
-     - 99
-     - 17.88%, pair P6/P7, level 1.0, 11,627 mW (28% into the pair), cut,
-       321 us after the step
+     - 2, worst 3.56% (P4/P5)
+     - 243, worst 17.88% (P6/P7, level 1.0, 11,627 mW, 28% into the pair,
+       cut, 321 us after the step)
 
-The worst window of every pair at every floor is over 3% (4.09% at the
-least, P13/P14 at a P3 floor), so ``make sweep`` exits 1. The law's
-double-precision bound held at every cap tick of every run. With MOD
-cleared (``SWEEP_ARGS=--cap-cfg=0x01000041``, the released law) the same
-budgets give 15, 8 and 2 over 3% with worst 4.33% (P2/P3), 4.64% (P3/P4)
-and 3.56% (P4/P5), each at 300 to 310 us after a cut from P15; these equal
-the figures of the release 1.2 model. At BAND 0x1FF, the field's largest
-value, it gives 265, 242 and 233 over 3% with worst 21.48%, 19.40% and
-17.59%. The tick study
-gives, over the same budgets, worst 4.77% for the EWMA input with the
-dither, 6.63% for the EWMA with the pattern, 26.08% for the boxcar with the
-dither and 26.84% for the boxcar with the pattern (see
-``doc/known_issues.rst`` for the diagnosis).
+Under the released law every worst window lies 300 to 310 us after a cut
+from P15, and the figures equal those of the release 1.2 model. They are
+the cap target miss of this release (see ``doc/known_issues.rst``), and
+``make sweep`` exits 1.
+
+With MOD set the command spans more than one P-state in 149, 119 and 99
+runs, and the worst window of every pair at every floor is over 3% (4.09%
+at the least, P13/P14 at a P3 floor). The law's double-precision bound held
+at every cap tick of every run. At BAND 0x1FF, the field's largest value,
+the sweep with MOD set gives 265, 242 and 233 over 3% with worst 21.48%,
+19.40% and 17.59%. The tick study gives, over the same budgets, worst 4.77%
+for the EWMA input with the dither, 6.63% for the EWMA with the pattern,
+26.08% for the boxcar with the dither and 26.84% for the boxcar with the
+pattern (see ``doc/known_issues.rst`` for the diagnosis). For these reasons
+CAP_CFG resets with MOD clear.
+
+A second law, a two-mode law described in ``doc/known_issues.rst``, was
+tried in the C++ model only and was not built in the RTL. The same sweep at BAND 0x100 gave 9 of 325 budgets over 3% at a P2
+floor (worst 6.86%, P2/P3), 10 of 324 at P3 (4.09%, P3/P4) and 2 of 330 at
+P4 (3.31%, P4/P5), with one span over one P-state at the P2 floor. It is
+not better than the released law overall.
 
 Results
 ~~~~~~~
@@ -2041,39 +2063,34 @@ The released targets with hints on:
 Known failures
 ~~~~~~~~~~~~~~
 
-The sixteen cap campaign tests are marked as known failures in the
-manifest. Under the ceiling pattern law of the amended specification
-(CAP_CFG.MOD set, the reset value, with the released gains) the loop does
-not settle after a step: the count n swings between 0 and 10 in a limit
-cycle of about 150 us, because the 100 us boxcar shows a change of the
-ceiling only over the next ten ticks. The figures of each line are in the
-table above and in the manifest, and the diagnosis with the sweep's
-figures in ``doc/known_issues.rst``.
-
-Three harness tests are marked as known failures in the manifest, one from
+Six harness tests are marked as known failures in the manifest, four from
 the cap target and two for Vmin trim.
 
 - trim_energy_on and trim_hints_on. The design has no Vmin trim yet, so
   the writes of the trim registers return PSLVERR and the tests fail.
 
-- cap_campaign_floor3_s51. Under the released law two stretches whose
-  budget lies 12% and 10% above the power at the P3 floor (5.70 W at a
-  load of 1.0, 3.10 W at 0.5) ended 3.31% and 3.04% from the budget, with
-  the command on P3 and P4, because one tick more or less at P4 in a
-  window moves the average by 3.3%. Under the ceiling pattern law they end
-  6.35% and 5.69% from it, and the worst stretch of the line is 14.41%.
+- cap_campaign_floor2, cap_campaign_floor2_s62 and cap_campaign_floor2_p64.
+  Under the released law one stretch in each, with the budget between the
+  powers at P2 and P3, ends 3.51%, 3.79% and 3.82% from the budget with the
+  command on P2 and P3. One tick more or less at P3 in a window moves the
+  average by about 4%.
 
-Six released harness tests of the cap target fail on the merged design as
-well and are not marked: cap_step_p4 (3.78%), cap_step_p64 (4.06%),
-cap_step_p4_hints (4.14%), borrow_b1_direct (3.26%), borrow_lender_step
-(3.40%) and borrow_latency4 (3.73%).
+- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
+  above the power at the P3 floor (5,695 mW at a load of 1.0, 3,097 mW at
+  0.5) end 3.29% and 3.09% from the budget with the command on P3 and P4,
+  because one tick more or less at P4 in a window moves the average by
+  about 3.3%.
+
+The ceiling pattern law (MOD set) would not help these lines. It misses in
+every campaign line and in the sweep (see "Closed-loop cap sweep" and
+``doc/known_issues.rst``), so it is off at reset.
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures of this section are those of the released cap law (CAP_CFG.MOD
-clear). Under the ceiling pattern law several of these tests miss (see
-"Known failures" above).
+clear, the reset value). With MOD set at reset, six of these tests missed
+(see "Cap step campaign").
 
 Under the released cap law borrow_b1 and borrow_b1_direct missed the
 target. After a budget cut and, 10 us later, a raise to just below the
@@ -2091,12 +2108,12 @@ TESTS='borrow_b1|borrow_b1_direct'``.
   38.0 W, above the warm need at P15 (37.8 to 37.9 W). The loan starts at
   the first exchange after the first CAP command, 10 us after the cut, and
   every lease carries it. The ceiling climbs back from P12 to P15 within
-  60 us, and from 300 us on the 100 us average stays within 0.45% of E with
+  60 us, and from 300 us on the 100 us average stays within 0.44% of E with
   the command at P15.
 - borrow_b1_direct. The raise goes to 37.2 W, 1.5% below the need at P15.
   The ceiling is back at P15 for most ticks 90 us after the raise, and from
   300 us on the cap alternates P14 and P15 and holds the 100 us average
-  within 1.63% of the budget, with the command spanning one P-state.
+  within 1.64% of the budget, with the command spanning one P-state.
 
 The borrow_b1 set-up no longer reaches the case of the issue by itself:
 the faster climb of the new law lifts the uncapped need read at 400 us from
@@ -2115,19 +2132,25 @@ The other cap tests of borrowing pass under the new law, measured by
   R5-2), and is granted at once. All 130 leases from the first loan carry
   the full 3 W, E stays at 38.3 W, and every block average is 1.2% below E
   with the command on P15.
-- borrow_cap_target. The worst 100 us block average is 1.41% from E, the
-  worst sliding 100 us average, sampled every microsecond, 1.45%, and the
+- borrow_cap_target. The worst 100 us block average is 1.50% from E, the
+  worst sliding 100 us average, sampled every microsecond, 1.50%, and the
   command spans P14 to P15 in every block.
 - borrow_lender_step. The lender's policy raises it from P2 to P11 in
   steps of two P-states over the first 50 us after the load step, with the
   reason POLICY and the cap ceiling at P10 to P13, above the command.
   Its surplus falls with P10, to 1.78 W at the fifth exchange and to 0 at
   the sixth, so its first lease with G_out = 0 starts 60 us after the step.
-  It holds its own budget within 1.63%.
+  It holds its own budget within 1.66%.
 - borrow_latency4 and borrow_latency2 now check the 100 us average against
-  E. The worst is 0.52% and 2.01%, with the command on one P-state.
-- cap_step_p4 and cap_step_p64. The worst 100 us average is 1.69% and
-  1.58% from the budget, and the command spans one P-state.
+  E. The worst is 0.52% and 0.53%, with the command on one P-state.
+- cap_step_p4 and cap_step_p64. The worst 100 us average is 1.73% and
+  1.66% from the budget, and the command spans one P-state.
+
+The figures of borrow_b1, borrow_b1_direct, borrow_cap_target,
+borrow_lender_step, borrow_latency4, borrow_latency2, cap_step_p4 and
+cap_step_p64 above were taken again on the merged design, whose harness
+plant for Vmin trim changed the margin monitors and moved them slightly.
+cap_step_p4_hints measures 2.01%.
 
 Running the tests
 -----------------
