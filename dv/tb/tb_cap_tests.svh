@@ -409,7 +409,7 @@
         32'h0000_0141,  // no band
         32'h0100_0041,  // MOD cleared: j and n do not step at the tick of the commit
         32'h0080_0131,  // MOD set again, ESHIFT 3, BAND 0x80
-        32'h0100_0141,  // reset value
+        32'h0100_0141,  // MOD set with the reset BAND
         32'h0010_0151  // ESHIFT 5, BAND 0x10
     };
     logic [31:0] gains[6] = '{
