@@ -584,6 +584,7 @@ module tb_top;
   logic [39:0] t_ts_prev = '0;
   logic gate_prev = 1'b1;
   logic retain_prev = 1'b1;
+  logic trim_at_reset = 1'b0;  // a trim was in force at the latest reset, until the boot's first lock
 
   // Sequencer table copy, which follows the adoption rule
   int seq_vid[16];
@@ -831,6 +832,11 @@ module tb_top;
     since_reset  = rst_n ? since_reset + 1 : 0;
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (reset_cycles > 1) powered <= 1'b1;
+
+    // A reset forgets the trims in force while the plants still run at a trimmed point
+    if (reset_cycles == 1)
+      for (int p = 2; p < 16; p++) if (alb_model_trim_force(p) != 0) trim_at_reset = 1'b1;
+    if (rst_n && since_reset > 1 && fll_lock) trim_at_reset = 1'b0;
     access = psel && penable && pready;
 
     // Completions around a boundary, counted before the model steps past this cycle
@@ -985,7 +991,7 @@ module tb_top;
       // Invariants
       if (cmd_pstate > 4'(min_ceiling_prev) && since_reset > 1)
         invariant("command above a limit ceiling");
-      if (int'(plant_ratio) > maxratio(int'(rail_vid)))
+      if (int'(plant_ratio) > maxratio(int'(rail_vid)) && !trim_at_reset)
         invariant($sformatf(
                   "plant ratio %0d above maxratio(%0d) = %0d%s",
                   plant_ratio,

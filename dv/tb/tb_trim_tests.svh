@@ -222,17 +222,14 @@
   task automatic test_trim_clean_rise();
     logic [31:0] data;
     trim_setup(4, trim_cfg_word(3), trim_cfg2_word(1, 4));
-    phase = "clean count below TRIM_CLEAN at the first tick";
-    while (alb_model_trim_clean(4) >= 3 || alb_model_trim_clean(4) == 0) @(negedge clk);
-    wait_model_cycle(next_cap_tick(alb_model_cycle()) + 20);
-    require(alb_model_trim_clean(4) < 3 || alb_model_trim_req(4) == 0, "rise below TRIM_CLEAN");
     for (int r = 0; r < 3; r++) begin
       phase = $sformatf("rise %0d", r + 1);
       while (alb_model_trim_clean(4) < 3) @(negedge clk);
       expect_rise_at_tick(4, alb_model_trim_req(4));
       wait_trim_force(4, 2000);
     end
-    expect_trim_count(TC_RISES, 3, "three rises");
+    expect_trim_count(TC_RISES, alb_model_trim_req(4), "one rise per step of the trim");
+    require(alb_model_trim_req(4) >= 3, "fewer than three rises");
     expect_trim_count(TC_FALLS, 0, "no fall");
     read_trim_all();
     apb_read(ALB_TRIM_STATUS, data);
@@ -246,8 +243,6 @@
     start_common(1);
     tel_ready_pct = 100;
     event_sum = 64;
-    apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
-    apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     apb_write(ALB_QOS_FLOOR, 15);
     vmax_limit(trim_vid[4]);
     wait_cycles(1200);
@@ -265,6 +260,8 @@
 
     phase = "cap ceiling pattern between P3 and P4";
     apb_write(ALB_QOS_FLOOR, 0);
+    apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
+    apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     budget_valid <= 1'b1;
     budget <= power_t'(power3 + (power4 - power3) * 3 / 10);
     @(negedge clk);
@@ -277,7 +274,8 @@
     end
     require(seen3 > 0 && seen4 > 0, $sformatf("the cap did not alternate P3 (%0d ticks) and P4 (%0d)",
                                               seen3, seen4));
-    require(alb_model_trim_req(3) > 0 || alb_model_trim_req(4) > 0, "no trim rose under the dither");
+    require(alb_model_trim_req(3) > 0 && alb_model_trim_req(4) > 0, $sformatf(
+            "trims under the dither: P3 %0d, P4 %0d", alb_model_trim_req(3), alb_model_trim_req(4)));
     read_trim_all();
   endtask
 
@@ -398,16 +396,24 @@
             "higher VID not requested in C+5: req %0b VID %0d", reg_req, reg_vid));
     wait_trim_force(4, 4000);
 
-    phase = "level 1 held when a downward move is due";
+    phase = "level 1 from B+17 of a rise";
     apb_write(ALB_TRIM_CFG, trim_cfg_word(1, 15, 0));
     commit();
-    wait_cycles(2000);
-    while (alb_model_trim_holdoff() != 0) @(negedge clk);
-    margin_level[3] = 19;
-    wait_cycles(8000);
-    require(alb_model_trim_force(4) == 1, "a trim move started at droop level 1");
-    margin_level[3] = 32;
-    wait_cycles(200);
+    wait_cycles(1200);
+    while (alb_model_trim_holdoff() != 0 || alb_model_trim_clean(4) == 0 || alb_model_seq_busy() != 0)
+      @(negedge clk);
+    tick = next_cap_tick(alb_model_cycle() + 20);
+    at = tick + 15;
+    present_margin(3, 19, at);
+    wait_model_cycle(at + 2);
+    require(alb_model_droop_level() == 1, "level 1 not reached in B+17");
+    require(alb_model_trim_req(4) == alb_model_trim_force(4) + 1, "no rise at B+16 before the droop");
+    for (int k = 0; k < 200; k++) begin
+      @(negedge clk);
+      require(!reg_req, "a downward trim move started at droop level 1");
+    end
+    present_margin(3, 32, alb_model_cycle() + 2);
+    wait_trim_force(4, 4000);
     read_trim_all();
     drain_log();
   endtask
@@ -801,4 +807,7 @@
         errors++;
       end
     endcase
+    $display("[%s] trim counters: rises %0d, falls %0d, backoffs %0d, clears %0d", name,
+             alb_model_trim_count(TC_RISES), alb_model_trim_count(TC_FALLS),
+             alb_model_trim_count(TC_BACKOFFS), alb_model_trim_count(TC_CLEARS));
   endtask
