@@ -613,10 +613,11 @@
   task automatic test_trim_redirect(input logic brake);
     longint tick;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    set_slow_regulator(200);
+    // The settle wait of one step outlasts the next thermal answer
+    set_slow_regulator(2000);
     commit();
     wait_trim(4, 1, 30000);
-    wait_trim_force(4, 4000);
+    wait_trim_force(4, 8000);
     tick = next_cap_tick(alb_model_cycle() + 20);
     wait_model_cycle(tick + 19);
     require(reg_req, "downward move not requested");
@@ -628,13 +629,15 @@
     end else begin
       plant_temp = 12'd1700;
     end
-    wait_command(2, 2000);
-    wait_settled(20000);
+    for (int k = 0; k < 2000 && cmd_pstate != 4'd2; k++) @(negedge clk);
+    require(cmd_pstate == 4'd2 && alb_model_seq_busy() != 0 && alb_model_settle_pending() != 0,
+            "the command did not drop during the trim move's settle wait");
+    wait_settled(40000);
     require(settled_pstate == 4'd2, "the move was not redirected to P2");
     if (brake) pwr_brake = 1'b0;
     else plant_temp = 12'd800;
     wait_cycles(3000);
-    wait_settled(20000);
+    wait_settled(40000);
     read_trim_all();
     drain_log();
   endtask
@@ -679,6 +682,8 @@
     require(alb_model_settle_pending() != 0, "no settle wait open at the reset");
     phase = "reset mid-move";
     reset_with_access(3, ALB_TRIM_FORCE_LO);
+    // The reset restores SLEW_CPS 4, so the plant follows it to keep the settle timeout honest
+    reg_slew = 4;
     wait_cycles(30);
     pulse_sync();
     wait_boot();
