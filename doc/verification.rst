@@ -50,6 +50,25 @@ worked by hand: a lone window, leads 0 and 5 below PRE + 3, a late hint, a
 level hint, the three refusals, the allowance running out with its
 HINT_CLIP record, and a clear and a freeze.
 
+The model also runs the Vmin trim unit (``alb_model_trim.cpp``). It is
+stepped after the model's sequencer in every cycle, from values taken at
+the start of the cycle: the margin codes, the droop level of the cycle and
+the one before, ``o_pre_stretch``, the STALE limit, the latest
+temperature, the active trim and hint configuration, and the sequencer's
+target, busy bit, settled P-state, clock gate, table copy and trims in
+force. It keeps the window accumulators, the clean counts, the trim
+temperatures, the hold-off count and the four counters, and predicts every
+requested trim, the TRIM_BACKOFF records, STATUS bits 24 and 25 and the
+trim registers. The model's sequencer latches the trim of each transition,
+keeps the trims in force, starts trim moves, makes trim redirects and
+forms maxratio over the trimmed VIDs. The estimator latches the corrected
+factors at every window start. A commit that breaks the trim target rule
+is refused. With TRIM_EN clear every trim stays 0 and the model is the
+released one. The self-test adds the corrected factors of P2 and P4 worked
+by hand and a run of the trim unit alone: clean counts, two rises at their
+cap ticks, a backoff with its record and hold-off, a second one inside the
+hold-off, a fall, a clear by the temperature band and TRIM_EN cleared.
+
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
 idle and draining the event log, so every record logged in the run is
@@ -604,6 +623,148 @@ dr7_table_commit then failed on an event-log comparison that did not
 involve hints, from the sequencer windows of the model of that time. With
 the exact sequencer and event-log model every tb_top test passes under
 both simulators in ``make test``.
+
+Vmin trim tests in tb_top
+-------------------------
+
+The trim tests (``dv/tb/tb_trim_tests.svh``) hold the command at one
+P-state with QOS_FLOOR at 15 and the VMAX limit at that state's VID, so the
+sequencer rests there and every window can be at that state. They run at
+PERIOD 1 with TRIM_EN set by a commit, usually with TRIM_CLEAN 1 and
+TRIM_BLANK 0 so that a trim can rise at every cap tick. The margin codes
+come from the testbench knob ``margin_level`` (ones per monitor). At the
+reset value of 32 ones every monitor has a headroom of 6 against the reset
+TRIM_TARGET of 26, so windows are clean unless a test lowers a code. A test
+that needs a code in a given cycle sets the knob just after the clock edge
+that starts the cycle, so the falling-edge driver presents it in that
+cycle.
+
+Every cycle is compared with the model as in the other tests, and with
+trims the model also predicts the trimmed VID requests, the trims in force,
+the trim moves and redirects, the TRIM_BACKOFF records, the corrected
+estimator factors (through POWER_1US and the telemetry), STATUS bits 24 and
+25, ``o_irq`` and the trim registers. The directed tests also check values
+worked out from the stimulus alone:
+
+- the cycle of a rise, by reading TRIM_REQ in B+16 of the cap tick (old
+  value) and by the trim move's VID request in B+19 with VID_k - t_k;
+- the cycle of a fall's upward request (E_w+4), of a backoff (C+3 for a
+  crossing presented in C) and of the higher VID request of a trim redirect
+  (C+5);
+- the cycle of a clear by commit (B+2) and of the request of the table VID
+  that follows (B+4);
+- the trim counters against the number of rises, falls, backoffs and
+  clears that the stimulus makes;
+- the corrected V2 and VLEAK of every state at every trim from 1 to 15,
+  computed by a second implementation of "Trim correction" written in the
+  testbench, against the model.
+
+The trim tests need the trim unit, the trimmed sequencer and the trim
+registers in the design, so they run on a branch that holds all of them.
+With TRIM_EN clear the model keeps every trim at 0, and the released tests
+run unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Test
+     - What it drives
+     - What it checks
+   * - trim_clean_rise
+     - P4, TRIM_CLEAN 3, TRIM_BLANK 1, three rises
+     - each rise at B+17 of a cap tick once the clean count reaches 3, the
+       trim move's request in B+19, TRIM_REQ and TRIM_FORCE, RISES
+   * - trim_dither_rise
+     - fixed activity; the budget set between the measured P3 and P4
+       power so the cap ceiling pattern alternates P3 and P4 (T-2)
+     - both states' trims rise while the command moves between them
+   * - trim_fall
+     - one window with 24 ones on a monitor (headroom -2)
+     - t_k - 1 at E_w+2, the upward request at E_w+4, FALLS
+   * - trim_backoff_levels
+     - crossings to level 1, 2 and 3 with trims in force, IRQ_EN bit 25
+     - t_k lowered by TRIM_BACKOFF or cleared in C+3, the hold-off loaded,
+       the records and their data, STATUS.TRIM_BACKOFF and ``o_irq``
+   * - trim_holdoff
+     - TRIM_HOLDOFF 20 and a second crossing inside the hold-off
+     - the count runs down once per window, no rise while it is above 0,
+       the second backoff counted and not logged, the rise after it
+   * - trim_droop_move
+     - a crossing during a downward move's settle wait (slew 200); a
+       crossing presented in B+15 of a rise with TRIM_BACKOFF 0 (T-3)
+     - the backoff in C+3 and the higher VID requested in C+5; no downward
+       move while the level is 1, and the move once it is 0
+   * - trim_hints_clear
+     - HINT_EN set while trims rise, then HINT_EN cleared, then DUTY_MAX
+       lowered, each by a commit (T-4)
+     - every trim 0 in B+2, the upward move, CLEARS
+   * - trim_stretch_restart
+     - a hint every 150 cycles with PSTATE_MIN 0 (T-4)
+     - the clean count stays 0 and no trim rises while every window has a
+       stretched cycle; rises resume when the hints stop
+   * - trim_bounds
+     - TRIM_MAX 2, then TRIM_VID_MIN 119 and 121 at P4 (VID 120)
+     - the trim stops at TRIM_MAX and follows the lower bound without a
+       count
+   * - trim_temp_band
+     - the plant temperature moved 150 and then 200 from the trim
+       temperature, TRIM_TEMP_BAND 160
+     - no clear inside the band, a clear past it, CLEARS
+   * - trim_stale
+     - a silent thermal sensor, then answers again
+     - every trim 0 while stale, no rise until the sensor answers
+   * - trim_refused_commit
+     - TRIM_EN with TRIM_MASK 0; TARGET_0 equal to GTH1 + HYST; the same
+       with monitor 0 masked out
+     - CFG_ERR and STATUS.CFG_ERR for the first two, TRIM_EN still clear,
+       the third accepted
+   * - trim_disable
+     - TRIM_EN cleared by a commit with a trim of 3 in force
+     - every trim 0 in B+2, the table VID requested in B+4, no hold-off
+       and no rise after
+   * - trim_table_commit
+     - a table commit with trims in force
+     - TABLE_ADOPT clears every requested trim and every trim in force
+   * - trim_redirect_trip, trim_redirect_brake
+     - a thermal trip or the brake during a downward move's settle wait
+     - the redirect to the limit's P-state with that state's trim
+   * - trim_rise_cmd_change
+     - the VMAX limit raised by a commit at a cap tick B
+     - the rise of P4 in the B+16 in which the command first shows P5,
+       and the new trim latched on the return to P4
+   * - trim_reset_move
+     - a reset in a downward move's settle wait with the regulator
+       mid-slew, and a read of TRIM_FORCE_LO in the first cycle after it
+     - the untrimmed boot, every trim 0
+   * - trim_first_access
+     - reads of six trim registers whose setup phase is the first cycle
+       after reset
+     - one wait state, the reset values
+   * - trim_est_factor
+     - the factor table, then P4 trimmed from 1 to 15 at a fixed activity
+       (T-5)
+     - the testbench reference against the model for every state and
+       trim, and POWER_1US and POWER_10US bit for bit
+   * - trim_random, _s2
+     - 40 random steps: P-state pins, trim configuration commits, margin
+       dips to 23 to 25, droop bursts, temperatures, hints, TRIM_CLEAR and
+       TRIM_FREEZE, register traffic
+     - the model compare
+
+Review rows T-2 to T-5 are covered by trim_dither_rise and trim_clean_rise
+(T-2), trim_droop_move, trim_backoff_levels and trim_holdoff (T-3),
+trim_hints_clear and trim_stretch_restart (T-4) and trim_est_factor (T-5).
+
+Where the specification is open, the model and the tests take these
+readings:
+
+- The target rule of a commit (TRIM_MASK 0, or a masked-in TARGET_s not
+  above GTH1 + HYST) refuses a commit only when the shadow TRIM_EN is set,
+  so a released configuration is never refused.
+- A clear by the temperature band counts in CLEARS like the other clears.
+- T is the sequencer's target register in every cycle, so during a table
+  adoption it is the settled P-state.
 
 Estimator and droop responder testbenches
 -----------------------------------------
