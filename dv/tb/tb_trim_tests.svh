@@ -609,35 +609,37 @@
     drain_log();
   endtask
 
-  // A downward trim move redirected by a thermal trip or by the brake
+  // A downward trim move redirected by a thermal trip or by the brake. The thermal plant holds
+  // the request of the cap tick so that a forced answer can land in the move's settle wait.
   task automatic test_trim_redirect(input logic brake);
     longint tick;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    // The settle wait of one step outlasts the next thermal answer
-    set_slow_regulator(2000);
+    set_slow_regulator(200);
     commit();
     wait_trim(4, 1, 30000);
-    wait_trim_force(4, 8000);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    wait_trim_force(4, 4000);
+    tick = next_cap_tick(alb_model_cycle() + 40);
+    wait_model_cycle(tick - 10);
+    therm_hold = !brake;
     wait_model_cycle(tick + 19);
     require(reg_req, "downward move not requested");
-    wait_cycles(40);
+    wait_model_cycle(tick + 60);
     phase = brake ? "brake during the move" : "thermal trip during the move";
     if (brake) begin
       brake_pstate_cfg = 2;
       pwr_brake = 1'b1;
     end else begin
-      plant_temp = 12'd1700;
+      force_therm(12'd1700);
+      therm_hold = 1'b0;
     end
-    for (int k = 0; k < 2000 && cmd_pstate != 4'd2; k++) @(negedge clk);
+    for (int k = 0; k < 100 && cmd_pstate != 4'd2; k++) @(negedge clk);
     require(cmd_pstate == 4'd2 && alb_model_seq_busy() != 0 && alb_model_settle_pending() != 0,
             "the command did not drop during the trim move's settle wait");
-    wait_settled(40000);
+    wait_settled(20000);
     require(settled_pstate == 4'd2, "the move was not redirected to P2");
     if (brake) pwr_brake = 1'b0;
-    else plant_temp = 12'd800;
     wait_cycles(3000);
-    wait_settled(40000);
+    wait_settled(20000);
     read_trim_all();
     drain_log();
   endtask
