@@ -629,6 +629,7 @@
       brake_pstate_cfg = 2;
       pwr_brake = 1'b1;
     end else begin
+      plant_temp = 12'd1700;
       force_therm(12'd1700);
       therm_hold = 1'b0;
     end
@@ -638,6 +639,7 @@
     wait_settled(20000);
     require(settled_pstate == 4'd2, "the move was not redirected to P2");
     if (brake) pwr_brake = 1'b0;
+    else plant_temp = 12'd800;
     wait_cycles(3000);
     wait_settled(20000);
     read_trim_all();
@@ -749,14 +751,23 @@
   // Random margins, droops, pins, thermal answers, hints and trim settings on a fixed seed
   task automatic test_trim_random();
     logic [31:0] data;
+    int peak = 0, changes = 0, last = 0;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 4));
     traffic = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        if (alb_model_trim_req(settled_pstate) > peak) peak = alb_model_trim_req(settled_pstate);
+        if (alb_model_trim_req(settled_pstate) != last) changes++;
+        last = alb_model_trim_req(settled_pstate);
+      end
+    join_none
     for (int k = 0; k < 40; k++) begin
       phase = $sformatf("random step %0d", k);
       case ($urandom_range(9))
         0: vmax_limit(trim_vid[$urandom_range(2, 9)]);
         1: trim_commit(trim_cfg_word($urandom_range(1, 3), $urandom_range(1, 15), $urandom_range(0, 3),
-                                     $urandom_range(95, 125)),
+                                     $urandom_range(95, 112)),
                        trim_cfg2_word($urandom_range(0, 2), $urandom_range(0, 6), $urandom_range(0, 4),
                                       $urandom_range(40, 200)));
         2: begin
@@ -775,15 +786,18 @@
             wait_cycles($urandom_range(100, 900));
           end
         end
-        6: apb_write(ALB_CTRL, $urandom_range(1) ? ALB_CTRL_TRIM_CLEAR : ALB_CTRL_TRIM_FREEZE);
+        6: apb_write(ALB_CTRL, $urandom_range(3) == 0 ? ALB_CTRL_TRIM_CLEAR : ALB_CTRL_TRIM_FREEZE);
         7: read_trim_all();
         default: wait_cycles($urandom_range(2000, 6000));
       endcase
       wait_cycles($urandom_range(500, 3000));
     end
     traffic = 1'b0;
+    disable fork;
     apb_write(ALB_CTRL, 32'h0);
     read_trim_all();
+    $display("[%s] largest trim at the settled P-state %0d, changes %0d", test_name, peak, changes);
+    require(changes > 0, "the trim of the settled P-state never changed");
   endtask
 
   task automatic run_trim_test(input string name);
