@@ -768,10 +768,13 @@ worked out from the stimulus alone:
   computed by a second implementation of "Trim correction" written in the
   testbench, against the model.
 
-The trim tests need the trim unit, the trimmed sequencer and the trim
-registers in the design, so they run on a branch that holds all of them.
-With TRIM_EN clear the model keeps every trim at 0, and the released tests
-run unchanged.
+Two invariants of ``tb_top`` take the trims into account. The bound on the
+plant's ratio is maxratio over VID_j - f_j, with the trims in force from the
+model, and after a reset that finds a trim in force it waits for the boot's
+first lock, because the plants still run at the trimmed point while the
+design has forgotten it. The floor on a requested VID with the clock running
+is VID_2 less the trim latched by the transition. With TRIM_EN clear both
+are the released checks, and the model keeps every trim at 0.
 
 .. list-table::
    :header-rows: 1
@@ -836,8 +839,11 @@ run unchanged.
      - a table commit with trims in force
      - TABLE_ADOPT clears every requested trim and every trim in force
    * - trim_redirect_trip, trim_redirect_brake
-     - a thermal trip or the brake during a downward move's settle wait
-     - the redirect to the limit's P-state with that state's trim
+     - a trip (an answer forced into the cap tick's thermal request, which
+       the plant holds) or the brake, 41 cycles after the downward move's
+       request
+     - the command drops while the move's settle wait is open, and the
+       move is redirected to P2 with P2's trim
    * - trim_rise_cmd_change
      - the VMAX limit raised by a commit at a cap tick B
      - the rise of P4 in the B+16 in which the command first shows P5,
@@ -859,7 +865,7 @@ run unchanged.
      - 40 random steps: P-state pins, trim configuration commits, margin
        dips to 23 to 25, droop bursts, temperatures, hints, TRIM_CLEAR and
        TRIM_FREEZE, register traffic
-     - the model compare
+     - the model compare, and that the trim of the settled P-state changed
 
 Review rows T-2 to T-5 are covered by trim_dither_rise and trim_clean_rise
 (T-2), trim_droop_move, trim_backoff_levels and trim_holdoff (T-3),
@@ -874,6 +880,121 @@ readings:
 - A clear by the temperature band counts in CLEARS like the other clears.
 - T is the sequencer's target register in every cycle, so during a table
   adoption it is the settled P-state.
+
+Results
+~~~~~~~
+
+The trim tests were run under Verilator on a branch that merges the trim
+unit, the trimmed sequencer, the estimator correction and the trim
+registers. All 22 runs pass, with no mismatch against the model. The
+figures below are the model's trim counters at the end of each run (the
+random runs write TRIM_CLEAR and TRIM_FREEZE, so theirs cover only the tail)
+and the cycles and register reads compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 22 20
+
+   * - Test
+     - Rises, falls, backoffs, clears
+     - Cycles compared
+     - Reads compared
+   * - trim_clean_rise
+     - 3, 0, 0, 0
+     - 16,796
+     - 107
+   * - trim_dither_rise
+     - 15, 0, 0, 0
+     - 76,860
+     - 95
+   * - trim_fall
+     - 2, 1, 0, 0
+     - 13,579
+     - 95
+   * - trim_backoff_levels
+     - 5, 0, 3, 0
+     - 24,944
+     - 130
+   * - trim_holdoff
+     - 4, 0, 2, 0
+     - 28,737
+     - 351
+   * - trim_droop_move
+     - 3, 0, 2, 0
+     - 17,244
+     - 93
+   * - trim_hints_clear
+     - 3, 0, 0, 2
+     - 17,808
+     - 97
+   * - trim_stretch_restart
+     - 2, 0, 0, 0
+     - 28,760
+     - 93
+   * - trim_bounds
+     - 2, 0, 0, 0
+     - 30,794
+     - 97
+   * - trim_temp_band
+     - 3, 0, 0, 1
+     - 16,765
+     - 95
+   * - trim_stale
+     - 3, 0, 0, 1
+     - 28,769
+     - 93
+   * - trim_refused_commit
+     - 1, 0, 0, 0
+     - 20,769
+     - 96
+   * - trim_disable
+     - 3, 0, 0, 1
+     - 25,802
+     - 95
+   * - trim_table_commit
+     - 4, 0, 0, 1
+     - 20,784
+     - 93
+   * - trim_redirect_trip
+     - 2, 0, 0, 1
+     - 17,842
+     - 93
+   * - trim_redirect_brake
+     - 2, 0, 0, 0
+     - 17,634
+     - 93
+   * - trim_rise_cmd_change
+     - 2, 0, 0, 0
+     - 13,853
+     - 93
+   * - trim_reset_move
+     - counters reset
+     - 16,948
+     - 94
+   * - trim_first_access
+     - counters reset
+     - 12,964
+     - 99
+   * - trim_est_factor
+     - 15, 0, 0, 0
+     - 65,651
+     - 123
+   * - trim_random
+     - 19, 1, 4, 1
+     - 122,275
+     - 11,177
+   * - trim_random_s2
+     - 22, 1, 3, 2
+     - 108,847
+     - 9,919
+
+The released tb_top lines were run under Verilator with the trim model in
+place and TRIM_EN clear. Before the cap tests were merged, 72 released lines
+ran and all passed except reset_midtraffic, reset_midtraffic_s3, reset_busy
+and hint_random, which stop on the boxcar assertion a_result_at_72 and are
+marked xfail with the cap tests. After the merge a second run was stopped
+for time after 22 lines, all of which passed. The trim tests have not yet
+been run under the team simulator.
 
 Estimator and droop responder testbenches
 -----------------------------------------
