@@ -993,7 +993,10 @@ place and TRIM_EN clear. Before the cap tests were merged, 72 released lines
 ran and all passed except reset_midtraffic, reset_midtraffic_s3, reset_busy
 and hint_random, which stop on the boxcar assertion a_result_at_72 and are
 marked xfail with the cap tests. After the merge a second run was stopped
-for time after 22 lines, all of which passed. The trim tests have not yet
+for time after 22 lines had passed: ten released lines (b16_2000,
+dr10_brake and its second seed, e2e_s2, e2e_s3, tel_drop, quant_hyst,
+hint_flood, hint_random_s2 and borrow_lease_evt), ten cap lines and both
+trim_random lines. The trim tests have not yet
 been run under the team simulator.
 
 Estimator and droop responder testbenches
