@@ -996,8 +996,9 @@ marked xfail with the cap tests. After the merge a second run was stopped
 for time after 22 lines had passed: ten released lines (b16_2000,
 dr10_brake and its second seed, e2e_s2, e2e_s3, tel_drop, quant_hyst,
 hint_flood, hint_random_s2 and borrow_lease_evt), ten cap lines and both
-trim_random lines. The trim tests have not yet
-been run under the team simulator.
+trim_random lines. The 22 trim lines and the model
+self-test also pass under the team simulator. The released lines have not
+been run under it with the trim model.
 
 Estimator and droop responder testbenches
 -----------------------------------------
