@@ -997,8 +997,9 @@ for time after 22 lines had passed: ten released lines (b16_2000,
 dr10_brake and its second seed, e2e_s2, e2e_s3, tel_drop, quant_hyst,
 hint_flood, hint_random_s2 and borrow_lease_evt), ten cap lines and both
 trim_random lines. The 22 trim lines and the model
-self-test also pass under the team simulator. The released lines have not
-been run under it with the trim model.
+self-test also pass under the team simulator. Under the team simulator the 79
+released and cap lines of ``dv/tb/tests.list`` not marked xfail all pass
+with the trim model and TRIM_EN clear.
 
 Estimator and droop responder testbenches
 -----------------------------------------
