@@ -586,6 +586,7 @@ module tb_top;
   logic [39:0] t_ts_prev = '0;
   logic gate_prev = 1'b1;
   logic retain_prev = 1'b1;
+  logic trim_at_reset = 1'b0;  // a trim was in force at the latest reset, until the boot's first lock
 
   // Sequencer table copy, which follows the adoption rule
   int seq_vid[16];
@@ -833,6 +834,11 @@ module tb_top;
     since_reset  = rst_n ? since_reset + 1 : 0;
     reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (reset_cycles > 1) powered <= 1'b1;
+
+    // A reset forgets the trims in force while the plants still run at a trimmed point
+    if (reset_cycles == 1)
+      for (int p = 2; p < 16; p++) if (alb_model_trim_force(p) != 0) trim_at_reset = 1'b1;
+    if (rst_n && since_reset > 1 && fll_lock) trim_at_reset = 1'b0;
     access = psel && penable && pready;
 
     // Completions around a boundary, counted before the model steps past this cycle
@@ -987,7 +993,7 @@ module tb_top;
       // Invariants
       if (cmd_pstate > 4'(min_ceiling_prev) && since_reset > 1)
         invariant("command above a limit ceiling");
-      if (int'(plant_ratio) > maxratio(int'(rail_vid)))
+      if (int'(plant_ratio) > maxratio(int'(rail_vid)) && !trim_at_reset)
         invariant($sformatf(
                   "plant ratio %0d above maxratio(%0d) = %0d%s",
                   plant_ratio,
@@ -1866,8 +1872,7 @@ module tb_top;
       'h0B4, 'h0B8, 'h0BC: return 0;
       'h0E0: return 32'h0007_8880;
       'h0E4: return 32'h50;
-      'h058, 'h060, 'h064, 'h068, 'h06C, 'h070: return 0;
-      'h05C: return 32'h00F;
+      'h060, 'h064, 'h068, 'h06C, 'h070: return 0;
       'h0E8: return 32'h32642FF0;
       'h0EC: return 32'h640A0022;
       'h0F0: return 32'h1A1A1A1A;

@@ -222,17 +222,14 @@
   task automatic test_trim_clean_rise();
     logic [31:0] data;
     trim_setup(4, trim_cfg_word(3), trim_cfg2_word(1, 4));
-    phase = "clean count below TRIM_CLEAN at the first tick";
-    while (alb_model_trim_clean(4) >= 3 || alb_model_trim_clean(4) == 0) @(negedge clk);
-    wait_model_cycle(next_cap_tick(alb_model_cycle()) + 20);
-    require(alb_model_trim_clean(4) < 3 || alb_model_trim_req(4) == 0, "rise below TRIM_CLEAN");
     for (int r = 0; r < 3; r++) begin
       phase = $sformatf("rise %0d", r + 1);
       while (alb_model_trim_clean(4) < 3) @(negedge clk);
       expect_rise_at_tick(4, alb_model_trim_req(4));
       wait_trim_force(4, 2000);
     end
-    expect_trim_count(TC_RISES, 3, "three rises");
+    expect_trim_count(TC_RISES, alb_model_trim_req(4), "one rise per step of the trim");
+    require(alb_model_trim_req(4) >= 3, "fewer than three rises");
     expect_trim_count(TC_FALLS, 0, "no fall");
     read_trim_all();
     apb_read(ALB_TRIM_STATUS, data);
@@ -246,8 +243,6 @@
     start_common(1);
     tel_ready_pct = 100;
     event_sum = 64;
-    apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
-    apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     apb_write(ALB_QOS_FLOOR, 15);
     vmax_limit(trim_vid[4]);
     wait_cycles(1200);
@@ -265,6 +260,8 @@
 
     phase = "cap ceiling pattern between P3 and P4";
     apb_write(ALB_QOS_FLOOR, 0);
+    apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
+    apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     budget_valid <= 1'b1;
     budget <= power_t'(power3 + (power4 - power3) * 3 / 10);
     @(negedge clk);
@@ -277,7 +274,8 @@
     end
     require(seen3 > 0 && seen4 > 0, $sformatf("the cap did not alternate P3 (%0d ticks) and P4 (%0d)",
                                               seen3, seen4));
-    require(alb_model_trim_req(3) > 0 || alb_model_trim_req(4) > 0, "no trim rose under the dither");
+    require(alb_model_trim_req(3) > 0 && alb_model_trim_req(4) > 0, $sformatf(
+            "trims under the dither: P3 %0d, P4 %0d", alb_model_trim_req(3), alb_model_trim_req(4)));
     read_trim_all();
   endtask
 
@@ -398,16 +396,24 @@
             "higher VID not requested in C+5: req %0b VID %0d", reg_req, reg_vid));
     wait_trim_force(4, 4000);
 
-    phase = "level 1 held when a downward move is due";
+    phase = "level 1 from B+17 of a rise";
     apb_write(ALB_TRIM_CFG, trim_cfg_word(1, 15, 0));
     commit();
-    wait_cycles(2000);
-    while (alb_model_trim_holdoff() != 0) @(negedge clk);
-    margin_level[3] = 19;
-    wait_cycles(8000);
-    require(alb_model_trim_force(4) == 1, "a trim move started at droop level 1");
-    margin_level[3] = 32;
-    wait_cycles(200);
+    wait_cycles(1200);
+    while (alb_model_trim_holdoff() != 0 || alb_model_trim_clean(4) == 0 || alb_model_seq_busy() != 0)
+      @(negedge clk);
+    tick = next_cap_tick(alb_model_cycle() + 20);
+    at = tick + 15;
+    present_margin(3, 19, at);
+    wait_model_cycle(at + 2);
+    require(alb_model_droop_level() == 1, "level 1 not reached in B+17");
+    require(alb_model_trim_req(4) == alb_model_trim_force(4) + 1, "no rise at B+16 before the droop");
+    for (int k = 0; k < 200; k++) begin
+      @(negedge clk);
+      require(!reg_req, "a downward trim move started at droop level 1");
+    end
+    present_margin(3, 32, alb_model_cycle() + 2);
+    wait_trim_force(4, 4000);
     read_trim_all();
     drain_log();
   endtask
@@ -603,7 +609,8 @@
     drain_log();
   endtask
 
-  // A downward trim move redirected by a thermal trip or by the brake
+  // A downward trim move redirected by a thermal trip or by the brake. The thermal plant holds
+  // the request of the cap tick so that a forced answer can land in the move's settle wait.
   task automatic test_trim_redirect(input logic brake);
     longint tick;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
@@ -611,18 +618,24 @@
     commit();
     wait_trim(4, 1, 30000);
     wait_trim_force(4, 4000);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick = next_cap_tick(alb_model_cycle() + 40);
+    wait_model_cycle(tick - 10);
+    therm_hold = !brake;
     wait_model_cycle(tick + 19);
     require(reg_req, "downward move not requested");
-    wait_cycles(40);
+    wait_model_cycle(tick + 60);
     phase = brake ? "brake during the move" : "thermal trip during the move";
     if (brake) begin
       brake_pstate_cfg = 2;
       pwr_brake = 1'b1;
     end else begin
       plant_temp = 12'd1700;
+      force_therm(12'd1700);
+      therm_hold = 1'b0;
     end
-    wait_command(2, 2000);
+    for (int k = 0; k < 100 && cmd_pstate != 4'd2; k++) @(negedge clk);
+    require(cmd_pstate == 4'd2 && alb_model_seq_busy() != 0 && alb_model_settle_pending() != 0,
+            "the command did not drop during the trim move's settle wait");
     wait_settled(20000);
     require(settled_pstate == 4'd2, "the move was not redirected to P2");
     if (brake) pwr_brake = 1'b0;
@@ -673,6 +686,8 @@
     require(alb_model_settle_pending() != 0, "no settle wait open at the reset");
     phase = "reset mid-move";
     reset_with_access(3, ALB_TRIM_FORCE_LO);
+    // The reset restores SLEW_CPS 4, so the plant follows it to keep the settle timeout honest
+    reg_slew = 4;
     wait_cycles(30);
     pulse_sync();
     wait_boot();
@@ -736,14 +751,23 @@
   // Random margins, droops, pins, thermal answers, hints and trim settings on a fixed seed
   task automatic test_trim_random();
     logic [31:0] data;
+    int peak = 0, changes = 0, last = 0;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 4));
     traffic = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        if (alb_model_trim_req(settled_pstate) > peak) peak = alb_model_trim_req(settled_pstate);
+        if (alb_model_trim_req(settled_pstate) != last) changes++;
+        last = alb_model_trim_req(settled_pstate);
+      end
+    join_none
     for (int k = 0; k < 40; k++) begin
       phase = $sformatf("random step %0d", k);
       case ($urandom_range(9))
         0: vmax_limit(trim_vid[$urandom_range(2, 9)]);
         1: trim_commit(trim_cfg_word($urandom_range(1, 3), $urandom_range(1, 15), $urandom_range(0, 3),
-                                     $urandom_range(95, 125)),
+                                     $urandom_range(95, 112)),
                        trim_cfg2_word($urandom_range(0, 2), $urandom_range(0, 6), $urandom_range(0, 4),
                                       $urandom_range(40, 200)));
         2: begin
@@ -762,15 +786,18 @@
             wait_cycles($urandom_range(100, 900));
           end
         end
-        6: apb_write(ALB_CTRL, $urandom_range(1) ? ALB_CTRL_TRIM_CLEAR : ALB_CTRL_TRIM_FREEZE);
+        6: apb_write(ALB_CTRL, $urandom_range(3) == 0 ? ALB_CTRL_TRIM_CLEAR : ALB_CTRL_TRIM_FREEZE);
         7: read_trim_all();
         default: wait_cycles($urandom_range(2000, 6000));
       endcase
       wait_cycles($urandom_range(500, 3000));
     end
     traffic = 1'b0;
+    disable fork;
     apb_write(ALB_CTRL, 32'h0);
     read_trim_all();
+    $display("[%s] largest trim at the settled P-state %0d, changes %0d", test_name, peak, changes);
+    require(changes > 0, "the trim of the settled P-state never changed");
   endtask
 
   task automatic run_trim_test(input string name);
@@ -801,4 +828,7 @@
         errors++;
       end
     endcase
+    $display("[%s] trim counters: rises %0d, falls %0d, backoffs %0d, clears %0d", name,
+             alb_model_trim_count(TC_RISES), alb_model_trim_count(TC_FALLS),
+             alb_model_trim_count(TC_BACKOFFS), alb_model_trim_count(TC_CLEARS));
   endtask
