@@ -150,7 +150,6 @@ module alb_est_box
       end_q <= {end_q[LATENCY-1:1], block_end};
       out_q <= o_p100b;
     end
-    rst_q <= !i_rst_n;
   end
 
   a_block_sum_range :
