@@ -78,8 +78,9 @@ assignment target and the assignment operator are never changed.
      - shl_to_shr, shr_to_shl
      - ``<<`` to ``>>`` and back
 
-The first operator match on the line is changed. Line numbers are those of
-the draw. The test of each row was chosen after the draw and before
+The first operator match on the line is changed. A row keeps the line
+number of the draw until a later change moves its text, and the number is
+then updated in the table (the text is the key). The test of each row was chosen after the draw and before
 the first run: the unit's own test where one exists (droop, estimator,
 sequencer), otherwise the top-level test that exercises the feature.
 
@@ -143,8 +144,9 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The table below is the last run of ``make mutants``, in a run of
-``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved equivalent and
+The results of M01 to M50 in the table below are from the last run of
+``make mutants``, before the merge described at the end of this section,
+in a run of ``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved equivalent and
 none waived, in 372 s on three jobs beside the other CI targets. Rows
 whose line moved since the draw were found by their text and applied
 there. Three drawn rows left the table: M27 and M28 did not
@@ -178,6 +180,35 @@ the team simulator, and all eight were killed. The judge stopped M43, M45 and M4
 to M49, the model compare of ``hint_droop`` stopped M44, and the unit's
 own assertions stopped M46 and M50 first.
 
+After the merge of the cap ceiling pattern, the estimator boxcar and trim
+correction, the Vmin trim unit and the trimmed sequencer, every row was
+looked up in the merged RTL by its text, as ``run`` does. No line was gone,
+so no row left the table. 25 rows had moved, and their line numbers were
+updated in the table and below. M36 and M38 still stand on their recorded
+lines, although their text also occurs elsewhere in alb_borrow.
+
+M51 to M66 were then drawn one unit at a time with ``draw --unit UNIT
+--count N``: two rows from cap, eight from trim, four from dvfs and two from
+est. The draw picks from the whole unit, and both cap rows and all four dvfs
+rows landed on lines older than the ceiling pattern and the sequencer's
+trims: the policy hold and integrator top of alb_cap, and the redirect,
+engine select, FLL tag and ADOPT phase code of alb_dvfs. The trim rows run
+against ``trim_ref_s1``, the unit testbench with its reference, the dvfs
+rows against ``dvfs_trim_random_1`` and the est rows, which both fell in
+alb_est_trim, against ``est_trim_seed1``. The cap rows were first given
+``cap_pattern``, which failed on the merged RTL without a fault (its
+settled-loop checks expect MOD set from reset, and MOD is now clear at
+reset), so they were reported as not run. They now run against
+``cap_mod_off``, which writes CAP_CFG with MOD set and passes without a
+fault, and it kills both.
+
+The new rows were run with ``python3 scripts/mutants.py run --ids
+'M5[1-9]|M6[0-6]' --sims poppy --jobs 3``. In that run eleven rows were killed by their test
+(M53 to M55, M57 to M63 and M65), M56, M64 and M66 survived, and M51 and
+M52 were not run. M51 and M52 were then run alone against ``cap_mod_off``,
+which killed both. M64 and M66 now have proofs and M56 is waived (see
+"Equivalent mutants" and "Waived mutant" below).
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -188,7 +219,7 @@ own assertions stopped M46 and M50 first.
      - Test
      - Result
    * - M01
-     - alb_regs_evlog.sv:123
+     - alb_regs_evlog.sv:117
      - control
      - evt_epoch
      - killed
@@ -198,37 +229,37 @@ own assertions stopped M46 and M50 first.
      - limits_rare
      - killed
    * - M03
-     - alb_policy_patch.sv:220
+     - alb_policy_patch.sv:216
      - control
      - parity_fallback
      - killed
    * - M04
-     - alb_btport.sv:101
+     - alb_btport.sv:114
      - control
      - e2e
      - killed
    * - M05
-     - alb_dvfs.sv:271
+     - alb_dvfs.sv:272
      - control
      - dvfs_random_1
      - killed
    * - M06
-     - alb_sched.sv:77
+     - alb_sched.sv:80
      - control
      - resync
      - killed
    * - M07
-     - alb_cap.sv:82
+     - alb_cap.sv:181
      - control
      - cap_floor
      - killed
    * - M08
-     - alb_est_mac.sv:304
+     - alb_est_mac.sv:309
      - control
      - est_seed1
      - killed
    * - M09
-     - alb_droop.sv:71
+     - alb_droop.sv:77
      - control
      - droop_rand_s1
      - killed
@@ -238,7 +269,7 @@ own assertions stopped M46 and M50 first.
      - quant_hyst
      - killed
    * - M11
-     - alb_regs_evlog.sv:205
+     - alb_regs_evlog.sv:196
      - control
      - evt_epoch
      - killed
@@ -253,22 +284,22 @@ own assertions stopped M46 and M50 first.
      - parity_fallback
      - killed
    * - M14
-     - alb_btport.sv:49
+     - alb_btport.sv:57
      - control
      - dr2_budget_edge
      - killed
    * - M15
-     - alb_dvfs.sv:376
+     - alb_dvfs.sv:377
      - control
      - dvfs_random_1
      - killed
    * - M16
-     - alb_policy.sv:156
+     - alb_policy.sv:164
      - data
      - parity_fallback
      - killed
    * - M17
-     - alb_est_mac.sv:290
+     - alb_est_mac.sv:295
      - data
      - est_seed1
      - equivalent
@@ -278,7 +309,7 @@ own assertions stopped M46 and M50 first.
      - limits_rare
      - killed
    * - M19
-     - alb_cap.sv:155
+     - alb_cap.sv:384
      - data
      - e2e
      - killed
@@ -288,7 +319,7 @@ own assertions stopped M46 and M50 first.
      - e2e
      - killed
    * - M21
-     - alb_regs.sv:266
+     - alb_regs.sv:308
      - data
      - parity_fallback
      - killed
@@ -298,27 +329,27 @@ own assertions stopped M46 and M50 first.
      - dvfs_emerg_noack
      - killed
    * - M23
-     - alb_droop.sv:76
+     - alb_droop.sv:82
      - data
      - droop_rand_s1
      - killed
    * - M24
-     - alb_btport.sv:79
+     - alb_btport.sv:91
      - data
      - e2e
      - equivalent
    * - M26
-     - alb_policy.sv:185
+     - alb_policy.sv:198
      - data
      - e2e
      - equivalent
    * - M30
-     - alb_regs_cfg.sv:68
+     - alb_regs_cfg.sv:85
      - data
      - e2e
      - killed
    * - M31
-     - alb_est_mac.sv:237
+     - alb_est_mac.sv:242
      - data
      - est_seed1
      - equivalent
@@ -333,7 +364,7 @@ own assertions stopped M46 and M50 first.
      - policy_evt_collision
      - killed
    * - M35
-     - alb_borrow.sv:374
+     - alb_borrow.sv:388
      - control
      - formal_chk_borrow_s1
      - killed
@@ -343,7 +374,7 @@ own assertions stopped M46 and M50 first.
      - formal_chk_borrow_s1
      - killed
    * - M37
-     - alb_borrow.sv:384
+     - alb_borrow.sv:398
      - control
      - formal_chk_borrow_s1
      - killed
@@ -353,17 +384,17 @@ own assertions stopped M46 and M50 first.
      - formal_chk_borrow_s1
      - killed
    * - M39
-     - alb_borrow.sv:156
+     - alb_borrow.sv:157
      - data
      - formal_chk_borrow_s1
      - killed
    * - M40
-     - alb_borrow.sv:352
+     - alb_borrow.sv:366
      - data
      - formal_chk_borrow_s1
      - killed
    * - M41
-     - alb_borrow.sv:351
+     - alb_borrow.sv:365
      - data
      - formal_chk_borrow_s1
      - killed
@@ -412,17 +443,122 @@ own assertions stopped M46 and M50 first.
      - data
      - formal_chk_hint_s1
      - killed
+   * - M51
+     - alb_cap.sv:185
+     - control
+     - cap_mod_off
+     - killed
+   * - M52
+     - alb_cap.sv:202
+     - data
+     - cap_mod_off
+     - killed
+   * - M53
+     - alb_trim.sv:326
+     - control
+     - trim_ref_s1
+     - killed
+   * - M54
+     - alb_trim.sv:325
+     - control
+     - trim_ref_s1
+     - killed
+   * - M55
+     - alb_trim.sv:328
+     - control
+     - trim_ref_s1
+     - killed
+   * - M56
+     - alb_trim.sv:128
+     - control
+     - trim_ref_s1
+     - survived (waived)
+   * - M57
+     - alb_trim.sv:60
+     - data
+     - trim_ref_s1
+     - killed
+   * - M58
+     - alb_trim.sv:243
+     - data
+     - trim_ref_s1
+     - killed
+   * - M59
+     - alb_trim.sv:306
+     - data
+     - trim_ref_s1
+     - killed
+   * - M60
+     - alb_trim.sv:80
+     - data
+     - trim_ref_s1
+     - killed
+   * - M61
+     - alb_dvfs.sv:294
+     - control
+     - dvfs_trim_random_1
+     - killed
+   * - M62
+     - alb_dvfs.sv:289
+     - control
+     - dvfs_trim_random_1
+     - killed
+   * - M63
+     - alb_dvfs.sv:373
+     - data
+     - dvfs_trim_random_1
+     - killed
+   * - M64
+     - alb_dvfs.sv:48
+     - data
+     - dvfs_trim_random_1
+     - equivalent
+   * - M65
+     - alb_est_trim.sv:171
+     - control
+     - est_trim_seed1
+     - killed
+   * - M66
+     - alb_est_trim.sv:160
+     - data
+     - est_trim_seed1
+     - equivalent
 
-In numbers: 42 killed and 4 proved equivalent (M17, M24, M26, M31). No
-row is waived.
+In numbers: 62 rows, 55 killed, 6 proved equivalent (M17, M24, M26, M31,
+M64, M66) and one waived (M56).
 
 Equivalent mutants
 ------------------
 
-Four data mutants widen a part-select on the right of an assignment to a
-narrower register or cast. The extra bit is cut off again, so the result is
-the same. eqy proves each of them equal to the unchanged unit, with the
-configuration in ``formal/mutants/<ID>/``.
+Five data mutants (M17, M24, M26, M31, M66) widen a part-select on the
+right of an assignment to a narrower register or cast. The extra bit is cut
+off again, so the result is the same. eqy proves each of them equal to the
+unchanged unit, with the configuration in ``formal/mutants/<ID>/``.
+
+M64 moves PH_ADOPT of the sequencer's phase enum from 2 to 3, a code that
+no other phase uses. The phase register is internal and is only compared
+with the named codes, so its encoding cannot be seen outside alb_dvfs. eqy
+matches registers bit by bit, so its proof first has both sides extract
+the phase register as a state machine and recode it one-hot. The FSM passes
+find the same three states on both sides and give ADOPT the same bit, so
+the two versions meet in the same state bits. The extraction keeps only the
+codes the register can reach from reset, so the proof holds from reset, as
+the tests do. The same configuration fails, as it must, on a copy that
+carries M63 as well. The proof of M66 collects each table bus of
+alb_est_trim into one partition, because eqy would otherwise split them
+into about 1,900 partitions of a few bits each.
+
+Waived mutant
+-------------
+
+M56 sets the reset value of win_dec_r in alb_trim to 1. In the first cycle
+after a reset cond_r is still zero, so no window decision can be taken, and
+the only effect is one extra count of quiet_r. The first window start after
+a reset always finds win_seen_r clear and sets quiet_r to all ones in both
+versions, so nothing downstream differs. The row is therefore equivalent
+from reset, but eqy starts each partition in any state, where the two reset
+values differ, and cannot show it. No test can kill it, and it is the only
+waiver of the table.
 
 The EWMA carry test
 -------------------
