@@ -80,9 +80,10 @@ assignment target and the assignment operator are never changed.
 
 The first operator match on the line is changed. A row keeps the line
 number of the draw until a later change moves its text, and the number is
-then updated in the table (the text is the key). The test of each row was chosen after the draw and before
-the first run: the unit's own test where one exists (droop, estimator,
-sequencer), otherwise the top-level test that exercises the feature.
+then updated in the table (the text is the key). The test of each row was
+chosen after the draw and before the first run: the unit's own test where
+one exists (droop, estimator, sequencer), otherwise the top-level test that
+exercises the feature.
 
 Table rules
 -----------
@@ -146,10 +147,10 @@ Results
 
 The results of M01 to M50 in the table below are from the last run of
 ``make mutants``, before the merge described at the end of this section,
-in a run of ``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved equivalent and
-none waived, in 372 s on three jobs beside the other CI targets. Rows
-whose line moved since the draw were found by their text and applied
-there. Three drawn rows left the table: M27 and M28 did not
+in a run of ``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved
+equivalent and none waived, in 372 s on three jobs beside the other CI
+targets. Rows whose line moved since the draw were found by their text
+and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 M25 left the table later, because its line was removed together with slot
@@ -202,19 +203,25 @@ reset), so they were reported as not run. They now run against
 ``cap_mod_off``, which writes CAP_CFG with MOD set and passes without a
 fault, and it kills both.
 
-The new rows were run with ``python3 scripts/mutants.py run --ids
-'M5[1-9]|M6[0-6]' --sims poppy --jobs 3``. In that run eleven rows were killed by their test
-(M53 to M55, M57 to M63 and M65), M56, M64 and M66 survived, and M51 and
-M52 were not run. M51 and M52 were then run alone against ``cap_mod_off``,
-which killed both. M64 and M66 now have proofs and M56 is waived (see
-"Equivalent mutants" and "Waived mutant" below).
+The new rows were run under the team simulator with ``python3
+scripts/mutants.py run --ids 'M5[1-9]|M6[0-6]' --jobs 3``. In that run
+eleven rows were killed by their test (M53 to M55, M57 to M63 and M65),
+M56, M64 and M66 survived, and M51 and M52 were not run. M51 and M52 were
+then run alone against ``cap_mod_off``, which killed both. M64 and M66 now
+have proofs and M56 is waived (see "Equivalent mutants" and "Waived
+mutant" below).
+
+A last run of the sixteen rows with these tests and proofs, with the same
+command, gave 13 killed, 2 proved equivalent and M56 survived as waived, in
+294 s on three jobs. Every kill was a failed compare against the model or
+the unit reference, or an assertion of the unit.
 
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
 
    * - ID
-     - Line at the draw
+     - Line
      - Kind
      - Test
      - Result
