@@ -213,8 +213,8 @@ mutant" below).
 
 A last run of the sixteen rows with these tests and proofs, with the same
 command, gave 13 killed, 2 proved equivalent and M56 survived as waived, in
-294 s on three jobs. Every kill was a failed compare against the model or
-the unit reference, or an assertion of the unit.
+294 s on three jobs. M61, M63 and M65 were run again with ``--keep``, and
+their logs show a failed compare against the unit reference.
 
 .. list-table::
    :header-rows: 1
