@@ -549,8 +549,8 @@ matches registers bit by bit, so its proof first has both sides extract
 the phase register as a state machine and recode it one-hot. The FSM passes
 find the same three states on both sides and give ADOPT the same bit, so
 the two versions meet in the same state bits. The extraction keeps only the
-codes the register can reach from reset, so the proof holds from reset, as
-the tests do. The same configuration fails, as it must, on a copy that
+codes that the logic assigns, which are those reachable from reset, so the
+proof holds from reset, as the tests do. The same configuration fails, as it must, on a copy that
 carries M63 as well. The proof of M66 collects each table bus of
 alb_est_trim into one partition, because eqy would otherwise split them
 into about 1,900 partitions of a few bits each.
@@ -588,5 +588,6 @@ Run time
 
 The last run took 372 s on three jobs, beside the formal proofs and the
 coverage run of ``.ci/run`` on eight cores. Most of it is the proofs of
-M17 and M26, which start first. Rows run two at a time by default
-(``--jobs``), and ``.ci/run`` gives three.
+M17 and M26, which start first. The proofs of M64 and M66 added since take
+about three and five minutes on a shared machine. Rows run two at a time by
+default (``--jobs``), and ``.ci/run`` gives three.
