@@ -145,9 +145,8 @@ the fix for them is to take the row out of the table.
 Results
 -------
 
-The results of M01 to M50 in the table below are from the last run of
-``make mutants``, before the merge described at the end of this section,
-in a run of ``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved
+The last run of ``make mutants`` before the merge described at the end of
+this section was in a run of ``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved
 equivalent and none waived, in 372 s on three jobs beside the other CI
 targets. Rows whose line moved since the draw were found by their text
 and applied there. Three drawn rows left the table: M27 and M28 did not
@@ -215,6 +214,12 @@ A last run of the sixteen rows with these tests and proofs, with the same
 command, gave 13 killed, 2 proved equivalent and M56 survived as waived, in
 294 s on three jobs. M61, M63 and M65 were run again with ``--keep``, and
 their logs show a failed compare against the unit reference.
+
+M01 to M50 were then run again on the merged RTL under the team simulator
+with ``--ids 'M[0-4][0-9]|M50' --jobs 3``. Every test passed without a
+fault, every row was applied on its updated line, and the result of every
+row is the one it had before the merge: 41 killed and 4 proved equivalent,
+in 438 s. The table below holds the results of these two runs.
 
 .. list-table::
    :header-rows: 1
@@ -531,7 +536,7 @@ their logs show a failed compare against the unit reference.
      - est_trim_seed1
      - equivalent
 
-In numbers: 62 rows, 55 killed, 6 proved equivalent (M17, M24, M26, M31,
+In numbers: 61 rows, 54 killed, 6 proved equivalent (M17, M24, M26, M31,
 M64, M66) and one waived (M56).
 
 Equivalent mutants
