@@ -146,10 +146,10 @@ Results
 -------
 
 The last run of ``make mutants`` before the merge described at the end of
-this section was in a run of ``.ci/run`` on a fresh clone: 45 rows, 41 killed, 4 proved
-equivalent and none waived, in 372 s on three jobs beside the other CI
-targets. Rows whose line moved since the draw were found by their text
-and applied there. Three drawn rows left the table: M27 and M28 did not
+this section was in a run of ``.ci/run`` on a fresh clone: 45 rows, 41
+killed, 4 proved equivalent and none waived, in 372 s on three jobs beside
+the other CI targets. Rows whose line moved since the draw were found by
+their text and applied there. Three drawn rows left the table: M27 and M28 did not
 build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 M25 left the table later, because its line was removed together with slot
