@@ -149,8 +149,8 @@ The last run of ``make mutants`` before the merge described at the end of
 this section was in a run of ``.ci/run`` on a fresh clone: 45 rows, 41
 killed, 4 proved equivalent and none waived, in 372 s on three jobs beside
 the other CI targets. Rows whose line moved since the draw were found by
-their text and applied there. Three drawn rows left the table: M27 and M28 did not
-build (they select outside their vector), and the line of M29 was rewritten
+their text and applied there. Three drawn rows left the table: M27 and
+M28 did not build (they select outside their vector), and the line of M29 was rewritten
 by the cap-loop change. M31 to M33 were drawn in their place as data rows.
 M25 left the table later, because its line was removed together with slot
 17 of the slot chain, which no unit used. M34 was drawn in its place as a
@@ -555,8 +555,8 @@ the phase register as a state machine and recode it one-hot. The FSM passes
 find the same three states on both sides and give ADOPT the same bit, so
 the two versions meet in the same state bits. The extraction keeps only the
 codes that the logic assigns, which are those reachable from reset, so the
-proof holds from reset, as the tests do. The same configuration fails, as it must, on a copy that
-carries M63 as well. The proof of M66 collects each table bus of
+proof holds from reset, as the tests do. The same configuration fails, as
+it must, on a copy that carries M63 as well. The proof of M66 collects each table bus of
 alb_est_trim into one partition, because eqy would otherwise split them
 into about 1,900 partitions of a few bits each.
 
