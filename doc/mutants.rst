@@ -149,35 +149,34 @@ The last run of ``make mutants`` before the merge described at the end of
 this section was in a run of ``.ci/run`` on a fresh clone: 45 rows, 41
 killed, 4 proved equivalent and none waived, in 372 s on three jobs beside
 the other CI targets. Rows whose line moved since the draw were found by
-their text and applied there. Three drawn rows left the table: M27 and
-M28 did not build (they select outside their vector), and the line of M29 was rewritten
-by the cap-loop change. M31 to M33 were drawn in their place as data rows.
-M25 left the table later, because its line was removed together with slot
-17 of the slot chain, which no unit used. M34 was drawn in its place as a
-data row, with ``policy_evt_collision`` as its test, because that test makes
-two policy events due in one cycle. M32 left the table when the cap law
-changed, because its line was rewritten with the relative cap error.
+their text and applied there. Three drawn rows left the table: M27 and M28
+did not build (they select outside their vector), and the line of M29 was
+rewritten by the cap-loop change. M31 to M33 were drawn in their place as
+data rows. M25 left the table later, because its line was removed together
+with slot 17 of the slot chain, which no unit used. M34 was drawn in its
+place as a data row, with ``policy_evt_collision`` as its test, because that
+test makes two policy events due in one cycle. M32 left the table when the
+cap law changed, because its line was rewritten with the relative cap error.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them. M33
 survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The
-EWMA carry test" below), which kills it in both simulators.
-M35 to M42 were drawn from alb_borrow alone when the unit was added. Their
-test is ``formal_chk_borrow_s1``, the simulation of two alb_borrow units
-back to back with random inputs, schedule and resets, which checks the
-pair properties of ``doc/formal.rst`` and the unit's own assertions. The
-copy of the repository for each row therefore includes ``formal/``. The
-line of M36 was moved from 354 to 368 after a later change to alb_borrow
-gave its text a second place in the assertions, where the script could
-no longer find it by its text alone.
-M43 to M50 were drawn from the hint unit alone with ``draw --unit hint
---count 8``, four control and four data rows. The six rows in the schedule
-and allowance logic run against ``formal_chk_hint_s1``, the simulation of
-the unit with the judge of ``doc/formal.rst``. M44, in the DROOP_PRE
-count, runs against ``hint_droop`` and M46, in the counters' reset and
-clear, against ``hint_reset``. These eight rows were first run alone
-with ``python3 scripts/mutants.py run --ids '^(M4[3-9]|M50)$'`` under
-the team simulator, and all eight were killed. The judge stopped M43, M45 and M47
-to M49, the model compare of ``hint_droop`` stopped M44, and the unit's
+EWMA carry test" below), which kills it in both simulators. M35 to M42 were
+drawn from alb_borrow alone when the unit was added. Their test is
+``formal_chk_borrow_s1``, the simulation of two alb_borrow units back to
+back with random inputs, schedule and resets, which checks the pair
+properties of ``doc/formal.rst`` and the unit's own assertions. The copy of
+the repository for each row therefore includes ``formal/``. The line of M36
+was moved from 354 to 368 after a later change to alb_borrow gave its text a
+second place in the assertions, where the script could no longer find it by
+its text alone. M43 to M50 were drawn from the hint unit alone with ``draw
+--unit hint --count 8``, four control and four data rows. The six rows in
+the schedule and allowance logic run against ``formal_chk_hint_s1``, the
+simulation of the unit with the judge of ``doc/formal.rst``. M44, in the
+DROOP_PRE count, runs against ``hint_droop`` and M46, in the counters' reset
+and clear, against ``hint_reset``. These eight rows were first run alone
+with ``python3 scripts/mutants.py run --ids '^(M4[3-9]|M50)$'`` under the
+team simulator, and all eight were killed. The judge stopped M43, M45 and
+M47 to M49, the model compare of ``hint_droop`` stopped M44, and the unit's
 own assertions stopped M46 and M50 first.
 
 After the merge of the cap ceiling pattern, the estimator boxcar and trim
@@ -547,17 +546,17 @@ right of an assignment to a narrower register or cast. The extra bit is cut
 off again, so the result is the same. eqy proves each of them equal to the
 unchanged unit, with the configuration in ``formal/mutants/<ID>/``.
 
-M64 moves PH_ADOPT of the sequencer's phase enum from 2 to 3, a code that
-no other phase uses. The phase register is internal and is only compared
-with the named codes, so its encoding cannot be seen outside alb_dvfs. eqy
-matches registers bit by bit, so its proof first has both sides extract
-the phase register as a state machine and recode it one-hot. The FSM passes
-find the same three states on both sides and give ADOPT the same bit, so
-the two versions meet in the same state bits. The extraction keeps only the
-codes that the logic assigns, which are those reachable from reset, so the
-proof holds from reset, as the tests do. The same configuration fails, as
-it must, on a copy that carries M63 as well. The proof of M66 collects each table bus of
-alb_est_trim into one partition, because eqy would otherwise split them
+M64 moves PH_ADOPT of the sequencer's phase enum from 2 to 3, a code that no
+other phase uses. The phase register is internal and is only compared with
+the named codes, so its encoding cannot be seen outside alb_dvfs. eqy
+matches registers bit by bit, so its proof first has both sides extract the
+phase register as a state machine and recode it one-hot. The FSM passes find
+the same three states on both sides and give ADOPT the same bit, so the two
+versions meet in the same state bits. The extraction keeps only the codes
+that the logic assigns, which are those reachable from reset, so the proof
+holds from reset, as the tests do. The same configuration fails, as it must,
+on a copy that carries M63 as well. The proof of M66 collects each table bus
+of alb_est_trim into one partition, because eqy would otherwise split them
 into about 1,900 partitions of a few bits each.
 
 Waived mutant
