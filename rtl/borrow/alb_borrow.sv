@@ -230,7 +230,9 @@ module alb_borrow
   link_amt_t [N_SIDE-1:0] req_amount;
   link_amt_t [N_SIDE-1:0] grant_amount;
   link_amt_t [N_SIDE-1:0] borrowed;
-  link_amt_t              share;
+  link_amt_t              share_half;
+  link_amt_t [N_SIDE-1:0] grant_half;
+  link_amt_t [N_SIDE-1:0] grant_full;
 
   logic      [N_SIDE-1:0] req_got_r;
   logic      [N_SIDE-1:0] req_sent_r;
@@ -255,16 +257,19 @@ module alb_borrow
 
   // GRANT DECISION
   // A REQ judged in T-49 still counts, so the grant takes its amount straight from the input
-  // register.
+  // register. Both bounded amounts are compared from registers, and whether both sides asked,
+  // which waits on the sync through the judging window, only picks one of them.
   always_comb begin
     for (int unsigned s = 0; s < N_SIDE; s++) begin
       req_seen[s]   = req_got_r[s] || req_take[s];
       req_amount[s] = req_got_r[s] ? req_amt_r[s] : link_in_r[s].amount;
     end
-    share = (&req_seen) ? (lend_r >> 1) : lend_r;
+    share_half = lend_r >> 1;
     for (int unsigned s = 0; s < N_SIDE; s++) begin
+      grant_half[s]   = (req_amount[s] < share_half) ? req_amount[s] : share_half;
+      grant_full[s]   = (req_amount[s] < lend_r) ? req_amount[s] : lend_r;
       grant_send[s]   = grant_slot && req_seen[s];
-      grant_amount[s] = (req_amount[s] < share) ? req_amount[s] : share;
+      grant_amount[s] = (&req_seen) ? grant_half[s] : grant_full[s];
       req_send[s]     = ask_slot && ask && side_en_r[s];
       borrowed[s]     = (link_in_r[s].amount < req_r) ? link_in_r[s].amount : req_r;
     end
