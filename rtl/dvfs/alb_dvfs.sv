@@ -156,7 +156,11 @@ module alb_dvfs
   logic settle_hit;
   logic settle_done;
   logic settle_expiring;  // timeout ends in the next cycle
-  logic [VID_W-1:0] settle_steps;
+  logic [VID_W-1:0] steps_up;
+  logic [VID_W-1:0] steps_down;
+  logic [SETTLE_CNT_W-1:0] cycles_boot;
+  logic [SETTLE_CNT_W-1:0] cycles_up;
+  logic [SETTLE_CNT_W-1:0] cycles_down;
   logic [SETTLE_CNT_W-1:0] settle_cycles;
 
   assign lock_hit        = i_fll_lock && (i_fll_lock_tag == fll_tag_r);
@@ -165,13 +169,20 @@ module alb_dvfs
   assign settle_done     = vid_wait_r && (settle_hit || (settle_cnt_r == '0));
   assign settle_expiring = vid_wait_r && (settle_cnt_r == SETTLE_CNT_W'(1'b1));
 
-  // A raise counts from the settled bound, a lowering from the previous request.
+  // A raise counts from the settled bound, a lowering from the previous request. Each case
+  // has its own multiply, and the VID compare only picks a product, because a compare in
+  // front of the multiply does not fit the cycle.
   always_comb begin
-    if (boot_r) settle_steps = '1;
-    else if (tgt_vid_r > settled_vid_r) settle_steps = tgt_vid_r - settled_vid_r;
-    else settle_steps = reg_vid_r - tgt_vid_r;
-    settle_cycles = SETTLE_CNT_W'(settle_steps * i_cfg.slew_cps) +
+    steps_up    = tgt_vid_r - settled_vid_r;
+    steps_down  = reg_vid_r - tgt_vid_r;
+    cycles_boot = SETTLE_CNT_W'({VID_W{1'b1}} * i_cfg.slew_cps) +
         SETTLE_CNT_W'(i_cfg.settle_margin);
+    cycles_up = SETTLE_CNT_W'(steps_up * i_cfg.slew_cps) + SETTLE_CNT_W'(i_cfg.settle_margin);
+    cycles_down = SETTLE_CNT_W'(steps_down * i_cfg.slew_cps) +
+        SETTLE_CNT_W'(i_cfg.settle_margin);
+    if (boot_r) settle_cycles = cycles_boot;
+    else if (tgt_vid_r > settled_vid_r) settle_cycles = cycles_up;
+    else settle_cycles = cycles_down;
   end
 
   // STEP DECODE
