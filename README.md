@@ -7,14 +7,13 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This is release 1.2 (VERSION register 0x00010200): release 1.1 with
-pre-emptive clock stretch from tensor-engine issue hints, a cap law that
-holds the budget after a cut and a raise, and exact cycles for every
-sequencer step and for the event log when it overflows. Hints and
-borrowing are off after reset. The cap gains now act on the error
-relative to the budget, so CAP_GAIN resets to KP 512 and KI 96, and gains
-written for release 1.1 must be chosen again. What is still open is listed in
-`doc/known_issues.rst`.
+This is release 1.3 (VERSION register 0x00010300): release 1.2 with
+closed-loop Vmin trim from the margin monitors and a 100 us boxcar of the
+estimated power with an optional ceiling pattern for the cap. Trim is off
+after reset, and so is the ceiling pattern (CAP_CFG.MOD), because it holds
+the budget worse than the released cap law; the boxcar is readable in
+POWER_BOX. The cap target is still missed on some budgets just above a P2
+or P3 QoS floor. What is open is listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -45,6 +44,11 @@ written for release 1.1 must be chosen again. What is still open is listed in
    droop level, --->| window,   |
    P-state, gate    | allowance |
                     +-----------+
+   margin codes     +-----------+
+   (droop input --->| trim      |--> trims per P-state to dvfs (trimmed
+   register), cap   | clean time|    VIDs, trim moves) and to est (V^2 and
+   tick, windows    | rise, fall|    leakage factors of the lowered rail)
+                    +-----------+
 ```
 
 ## Features
@@ -64,7 +68,11 @@ written for release 1.1 must be chosen again. What is still open is listed in
   boundary, safe fallback.
 - PI cap controller on the error relative to the budget (no divider, a
   16-entry reciprocal table), with anti-windup and a dithered fractional
-  ceiling.
+  ceiling. The estimator also keeps a 100 us boxcar of its 1 us power (ten
+  10 us block sums). With CAP_CFG.MOD set, the loop closes on the boxcar
+  with a dead band and places a count of upper ticks out of ten by the tick
+  number; this mode is off after reset and is not recommended, since it
+  misses the cap target widely (see `doc/known_issues.rst`).
 - Eight hard limits (brake, trip, droop level 3, current limit, thermal
   throttle, peak power, Vmax, stale sensor) that always win, with reason
   codes and a single-writer command register.
@@ -89,6 +97,18 @@ written for release 1.1 must be chosen again. What is still open is listed in
   the stretched cycles, eleven 48-bit counters show what happened to the
   hints, and a flood of clipped hints logs one HINT_CLIP record. Nothing
   flows from it into the droop responder.
+- Vmin trim: a trim unit counts ones in the margin codes beside the droop
+  responder, keeps a clean-time count per active P-state in 1 us windows,
+  raises a state's trim by one VID step at a cap tick after TRIM_CLEAN
+  clean windows, lowers it when a window's smallest headroom is negative,
+  and backs it off or clears it at once at a droop entry, with a hold-off.
+  The sequencer keeps the trim in force per state, requests the trimmed
+  VID, moves the rail by trim moves (never downward at droop level 1 or
+  above) and holds frequency to the ratio the trimmed table allows at the
+  settled VID. The estimator scales V squared exactly and leakage by a
+  ratio per step for the trim in force. Temperature band, stale sensor,
+  table adoption and hint changes clear the trims; four 48-bit counters
+  and a TRIM_BACKOFF record show what happened.
 
 ## Layout
 
