@@ -159,12 +159,6 @@ Verification
   The fifth uncovered branch is the saturation of the utilization sum in
   alb_est_mac, which no test reaches.
 
-* harness trim_energy_on and trim_hints_on fail, because the design has no
-  Vmin trim yet and the writes of the trim registers return PSLVERR.
-  trim_energy_off runs the same load on the same seed. Until the model
-  keeps trims, the harness takes every trim in force as 0 in its frequency
-  check against the rail and in the mean trimmed VID.
-
 Not built
 ---------
 

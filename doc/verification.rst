@@ -1113,14 +1113,19 @@ independently of the model:
   rail with the trims in force in every cycle, that is at most the ratio of
   the highest P-state whose VID less its trim in force is at most the
   rail's actual VID, and a frequency raise at most that ratio of the
-  settled VID. The trims in force come from one function of the lane
-  (``trims_in_force``), which reads 0 for every state while the model keeps
-  no trims, so the check is then the released one.
+  settled VID. The trims in force of a cycle are those that the
+  instance's model predicts for it (``trims_in_force`` of the lane), so
+  with TRIM_EN clear they are 0 and the check is the released one.
 - no VID request during a lock wait, no frequency raise before the settle
   acknowledge or timeout, above the command's ratio or with droop level 1 or
   above, and no gate or retention change during a handshake
+- no VID request at or above the requested VID while the settle wait of an
+  untrimmed request is open. A trimmed request (the model's latched trim
+  above 0) can be cut by a higher VID, from a trim redirect or from a
+  redirect to a lower P-state with a smaller trim, so its wait is exempt
 - the droop outputs against a level model of the margin codes
-- estimator reads against the fixed-point and double-precision models
+- estimator reads against the fixed-point and double-precision models,
+  which follow "Trim correction" of the specification (see below)
 - every cap tick of the model against a double-precision version of the
   cap error (see "Cap step campaign")
 - instances with the same sync history load their commands in the same
@@ -1215,6 +1220,38 @@ with HINT_EN set no hint was taken, or if with HINT_EN clear a hint was
 counted or ``o_pre_stretch`` rose. ``droop_latency`` with hints also
 counts the crossings whose crossing cycle had ``o_pre_stretch`` high, and
 needs 20 of them.
+
+Vmin trim in the harness
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane reads the trims in force of each cycle and the VIDs of the
+sequencer's table copy from its instance's model before the model steps.
+The frequency check against the rail, the mean trimmed VID per P-state and
+the estimator reference use them.
+
+The harness's estimator latches, in the first cycle of every window, the
+trim in force of every active P-state and computes the corrected V2 and
+VLEAK factors by the fixed-point steps of "Trim correction" (the squared
+trimmed VID times TRIM_RSQ, then g sequential products of TRIM_LR), from
+the committed table and the active TRIM_RSQ and TRIM_LR of that cycle. A
+window whose P-state had a trim in force in its first cycle uses them.
+Beside them it keeps V2 x ((VID - g) / VID)^2 and VLEAK x (LR / 2^15)^g in
+real arithmetic for the double-precision results. The boxcar bound of a
+window with corrected factors also holds the distance of the rounded
+factors from the real ones, times the real dynamic and leakage sums.
+
+With ``+trim=on`` a released test writes, in the first cycle, the droop
+thresholds of trim_energy (15, 12 and 9, guard set 16, 13 and 10),
+TRIM_TARGET 7 counts below each nominal margin, TRIM_CFG with TRIM_EN and
+TRIM_CLEAN 1, and TRIM_CFG2 with TRIM_BLANK 1 and TRIM_HOLDOFF 2, the other
+fields at reset, and commits them. At the end it reads the four trim
+counters and the trims in force of every instance, prints them with the
+trim moves seen at the ports (VID requests while the command is the
+settled active P-state, within four cycles of an idle sequencer), the
+cycles settled with a trim in force and the windows with corrected
+factors, and fails if no trim rose. droop_latency pauses its directed
+droops in the second half of every 100 us with trim on, because every
+droop backs the trim off and restarts the clean count.
 
 Harness tests
 ~~~~~~~~~~~~~
@@ -1385,11 +1422,15 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        trimmed VID and the mean rail VID, per instance the mean trim and
        the mean rail below the table over P2 to P15, and with trim on the
        four trim counters and the trims in force at the end. These are
-       measured figures, not targets. trim_energy_on is a known failure
-       (see below).
+       measured figures, not targets (see "Results with Vmin trim").
    * - trim_hints_on
      - trim_energy_on on the same seed with ``+hints=on``, for trims with
-       pre-stretched launches. A known failure (see below).
+       pre-stretched launches.
+   * - droop_latency_trim, b16_shortest_trim, cap_step_p4_trim,
+       est_accuracy_trim
+     - The released target tests on their seeds with ``+trim=on`` (see
+       "Vmin trim in the harness"). Each must also see one trim rise or
+       more.
    * - droop_latency_hints, b16_shortest_hints, cap_step_p4_hints,
        est_accuracy_hints
      - The released target tests on their seeds with ``+hints=on``. The
@@ -1630,7 +1671,8 @@ from its own estimator model (``dv/harness/estimator.cpp``) and
   (a POWER_BOX read, where a test reads the estimator, must equal it too),
   and lie within truncation / 100 + 1 + 3e-5 x real of the real average,
   where truncation is the sum over the boxcar's windows of V2[p] / 2^15 +
-  VLEAK[p] / 2^15 + 2, the floors of the dynamic and leakage terms. The
+  VLEAK[p] / 2^15 + 2, the floors of the dynamic and leakage terms, plus
+  the rounding of corrected factors for a window with a trim in force. The
   fixed P100B is at most that far below the real average and at most
   2.3e-5 times it above (5243 / 2^19 is 1.0000229 / 100).
 - Band. From E as committed at B and that P100B, the relative error in
@@ -2022,6 +2064,123 @@ The released targets with hints on:
        from the double-precision one
      - 43 launches, 484 taken
 
+Results with Vmin trim
+~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below are from ``make test TESTS='trim_energy_o(n|ff)'`` (the
+Verilator runs of trim_energy_on and trim_energy_off), 4,000 us of the
+same phased load on seed 60. They are measured figures, not targets. Both
+runs passed with no mismatch against the model and no harness check
+error, and the estimator's boxcar stayed within its double-precision bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Instance
+     - Energy, trim on
+     - Energy, trim off
+     - Change
+   * - 0 (uncapped)
+     - 128.076 mJ
+     - 139.896 mJ
+     - -8.45%
+   * - 1 (uncapped)
+     - 135.633 mJ
+     - 146.342 mJ
+     - -7.32%
+   * - 2 (22 W budget)
+     - 83.495 mJ
+     - 83.238 mJ
+     - +0.31%
+   * - 3 (17 W budget)
+     - 63.914 mJ
+     - 64.455 mJ
+     - -0.84%
+   * - All four
+     - 411.117 mJ
+     - 433.932 mJ
+     - -5.26%
+
+With trim on the mean trim over the cycles settled at P2 to P15 was 3.61,
+3.68, 2.91 and 3.19 VID steps for instances 0 to 3. The trim counters
+read 5, 5, 21 and 19 rises, one fall each, and no backoff or clear. The
+energy of the capped instances hardly moves, which we take to be because
+the cap holds their power at the budget and the lower VIDs let them run
+at higher P-states. Over all four instances P13 and P14 take 9.3% of the
+settled cycles with trim on against 3.4% with trim off.
+
+The mean trimmed VID (table VID less the trim in force) and the mean rail
+VID per settled P-state, over all four instances, are in the next table.
+P0 to P8 had no trim in force on this seed (P0 and P1 never have one), so
+their trimmed VID is the table VID. With trim off every trimmed VID is
+the table VID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 14 16 16 16 16
+
+   * - P
+     - Table VID
+     - Share on / off
+     - Trimmed VID, on
+     - Rail VID, on
+     - Rail VID, off
+     - Trim, steps
+   * - P9
+     - 145
+     - 3.1% / 9.2%
+     - 143.10
+     - 143.32
+     - 145.07
+     - 1.90
+   * - P10
+     - 150
+     - 15.2% / 9.8%
+     - 146.39
+     - 146.52
+     - 150.08
+     - 3.61
+   * - P11
+     - 155
+     - 12.0% / 14.0%
+     - 151.78
+     - 151.85
+     - 155.11
+     - 3.22
+   * - P12
+     - 160
+     - 10.1% / 10.8%
+     - 156.99
+     - 157.06
+     - 160.02
+     - 3.01
+   * - P13
+     - 165
+     - 6.0% / 2.3%
+     - 162.30
+     - 162.41
+     - 165.09
+     - 2.70
+   * - P14
+     - 170
+     - 3.3% / 1.1%
+     - 168.04
+     - 168.07
+     - 170.18
+     - 1.96
+   * - P15
+     - 180
+     - 47.6% / 47.4%
+     - 176.18
+     - 176.18
+     - 180.00
+     - 3.82
+
+trim_hints_on runs the trim_energy_on load with hints on. It passed, with
+mean trims of 3.11 to 4.16 steps and 43 rises, and its energy (396.511 mJ)
+is not compared with the runs above because the hints change the plant.
+
 Known failures
 ~~~~~~~~~~~~~~
 
@@ -2034,11 +2193,7 @@ ceiling only over the next ten ticks. The figures of each line are in the
 table above and in the manifest, and the diagnosis with the sweep's
 figures in ``doc/known_issues.rst``.
 
-Three harness tests are marked as known failures in the manifest, one from
-the cap target and two for Vmin trim.
-
-- trim_energy_on and trim_hints_on. The design has no Vmin trim yet, so
-  the writes of the trim registers return PSLVERR and the tests fail.
+One more harness test is marked as a known failure in the manifest.
 
 - cap_campaign_floor3_s51. Under the released law two stretches whose
   budget lies 12% and 10% above the power at the P3 floor (5.70 W at a

@@ -1,6 +1,7 @@
 #include "estimator.h"
 
 #include <algorithm>
+#include <cmath>
 
 namespace harness {
 
@@ -25,11 +26,48 @@ void EstimatorModel::reset() {
   slot_ = 0;
   block_ended_ = false;
   box_ = BoxResult();
+  latch_ = TrimLatch();
+  trimmed_ = false;
+}
+
+void EstimatorModel::latch_trims(const Config &config, const std::array<int, kPstates> &trims,
+                                 const std::array<int, kPstates> &vid) {
+  latch_.valid = true;
+  for (int k = 2; k < kPstates; k++) {
+    int g = trims[k];
+    latch_.g[k] = g;
+    if (g < 1) continue;
+    const PstateEntry &entry = config.pstate[k];
+
+    // V2 by the square of the trimmed VID over the table VID, through the reciprocal RSQ
+    uint64_t d = vid[k] >= g ? static_cast<uint64_t>(vid[k] - g) : 0;
+    uint64_t q = d * d * config.trim_rsq[k];
+    uint64_t f2 = std::min<uint64_t>((q + (1ull << 16)) >> 17, 32768);
+    latch_.v2[k] = static_cast<uint32_t>((static_cast<uint64_t>(entry.v2) * f2 + (1u << 14)) >> 15);
+
+    // VLEAK by the ratio per step, one product per step
+    uint64_t gain = 32768;
+    for (int j = 0; j < g; j++) gain = std::min<uint64_t>((gain * config.trim_lr[k] + (1u << 14)) >> 15, 32768);
+    latch_.vleak[k] = static_cast<uint32_t>((static_cast<uint64_t>(entry.vleak) * gain + (1u << 14)) >> 15);
+
+    double ratio = vid[k] > 0 ? static_cast<double>(vid[k] - g) / vid[k] : 0.0;
+    latch_.v2_exact[k] = entry.v2 * ratio * ratio;
+    latch_.vleak_exact[k] = entry.vleak * std::pow(config.trim_lr[k] / 32768.0, g);
+  }
 }
 
 void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEvents> &count,
                             int pstate, int temp) {
   const PstateEntry &entry = config.pstate[pstate];
+  uint64_t v2 = entry.v2, vleak = entry.vleak;
+  double v2_exact = entry.v2, vleak_exact = entry.vleak;
+  trimmed_ = latch_.valid && pstate >= 2 && latch_.g[pstate] >= 1;
+  if (trimmed_) {
+    v2 = latch_.v2[pstate];
+    vleak = latch_.vleak[pstate];
+    v2_exact = latch_.v2_exact[pstate];
+    vleak_exact = latch_.vleak_exact[pstate];
+  }
 
   // FIXED POINT
   uint64_t dynamic_sum = 0, events = 0;
@@ -38,12 +76,12 @@ void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEv
     events += count[i];
   }
   uint64_t scaled = std::min<uint64_t>(dynamic_sum >> 12, 0xFFFFFFFFull);
-  uint64_t dyn = std::min<uint64_t>((scaled * entry.v2) >> 15, 0xFFFFFull);
+  uint64_t dyn = std::min<uint64_t>((scaled * v2) >> 15, 0xFFFFFull);
   int seg = (temp >> 8) & 15, off = temp & 255;
   uint64_t leak_t =
       std::min<uint64_t>(config.leak_base[seg] + ((static_cast<uint64_t>(config.leak_slope[seg]) * off) >> 8),
                          65535);
-  uint64_t leak = (leak_t * entry.vleak) >> 15;
+  uint64_t leak = (leak_t * vleak) >> 15;
   uint32_t p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, 0xFFFFFull));
   uint32_t activity = static_cast<uint32_t>(std::min<uint64_t>(events / 4, 65535));
 
@@ -54,9 +92,10 @@ void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEv
   fixed_ = {p1us, y_p10_ >> 12, y_p100_ >> 12, y_p1ms_ >> 12, y_util_ >> 12};
 
   // DOUBLE PRECISION
-  double dyn_exact = static_cast<double>(dynamic_sum) / 4096.0 * entry.v2 / 32768.0;
-  double leak_exact =
-      (config.leak_base[seg] + config.leak_slope[seg] * off / 256.0) * entry.vleak / 32768.0;
+  double dyn_real = static_cast<double>(dynamic_sum) / 4096.0;
+  double leak_real = config.leak_base[seg] + config.leak_slope[seg] * off / 256.0;
+  double dyn_exact = dyn_real * v2_exact / 32768.0;
+  double leak_exact = leak_real * vleak_exact / 32768.0;
   double p1us_exact = dyn_exact + leak_exact;
   double activity_exact = events / 4.0;
   auto ewma = [](double y, double x, int shift) { return y + (x - y) / (1 << shift); };
@@ -70,7 +109,8 @@ void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEv
   // truncation bound of the window
   block_fixed_ += p1us;
   block_exact_ += p1us_exact;
-  block_trunc_ += entry.v2 / 32768.0 + entry.vleak / 32768.0 + 2.0;
+  block_trunc_ += v2 / 32768.0 + vleak / 32768.0 + 2.0;
+  block_trunc_ += (dyn_real * std::fabs(v2 - v2_exact) + leak_real * std::fabs(vleak - vleak_exact)) / 32768.0;
   block_clamped_ = block_clamped_ || p1us == 0xFFFFFu;
   block_ended_ = windows_ % 10 == 8;
   windows_++;

@@ -22,8 +22,9 @@ struct EstimateDouble {
 // real value (two floors in each term); the boxcar divides the sum of 100 windows by 100 with the
 // constant 5243 / 2^19 (1.0000229 / 100) and one more floor, so
 //   -(truncation / 100 + 1) <= P100B - real <= 2.3e-5 real,
-// taken as |P100B - real| <= truncation / 100 + 1 + 3e-5 real. A block with a clamped P1us
-// (2^20 - 1) is left out (clamped).
+// taken as |P100B - real| <= truncation / 100 + 1 + 3e-5 real. A window with corrected factors adds
+// the distance of its rounded factors from the real ones, times the real dynamic and leakage
+// sums. A block with a clamped P1us (2^20 - 1) is left out (clamped).
 struct BoxResult {
   uint32_t fixed = 0;     // P100B
   double exact = 0;       // sum of the real P1us of the boxcar's windows / 100
@@ -32,13 +33,28 @@ struct BoxResult {
   uint64_t block = 0;     // blocks ended since reset, this one included
 };
 
+// V2 and VLEAK factors of every P-state for one window, corrected for the trims in force in its
+// first cycle: in fixed point by the rule of "Trim correction" and in real arithmetic
+struct TrimLatch {
+  bool valid = false;
+  std::array<int, kPstates> g{};
+  std::array<uint32_t, kPstates> v2{}, vleak{};
+  std::array<double, kPstates> v2_exact{}, vleak_exact{};
+};
+
 // Window power and EWMAs, in fixed point exactly as specified and in double
 // precision without any rounding, fed with the same window inputs
 class EstimatorModel {
  public:
   void reset();
+  // First cycle of a window: the trims in force, the VIDs of the sequencer's table copy and the
+  // active configuration of that cycle
+  void latch_trims(const Config &config, const std::array<int, kPstates> &trims,
+                   const std::array<int, kPstates> &vid);
   void window(const Config &config, const std::array<uint32_t, kEvents> &count, int pstate,
               int temp);
+  // The window just stepped ran with corrected factors
+  bool trimmed() const { return trimmed_; }
   const EstimateFixed &fixed() const { return fixed_; }
   const EstimateDouble &exact() const { return exact_; }
   // The window just stepped ended a block (window k with k mod 10 = 8), and the boxcar it gave
@@ -60,6 +76,8 @@ class EstimatorModel {
   unsigned slot_ = 0;
   bool block_ended_ = false;
   BoxResult box_;
+  TrimLatch latch_;
+  bool trimmed_ = false;
 };
 
 uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift);

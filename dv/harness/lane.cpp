@@ -174,6 +174,7 @@ void Lane::reset_state() {
   req_ratio_ = 50;
   settled_vid_ = 0;
   settle_wait_ = false;
+  req_trimmed_ = false;
   boot_wait_ = true;
   boot_acked_ = false;
   lock_wait_ = false;
@@ -267,6 +268,12 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   bool rst = !in.rst_n;
   // P100B visible in this cycle, and E as committed in it (the model after this cycle's step)
   box_now_ = reference_.model().power_box();
+  if (!reference_.model().sequencer_busy()) idle_cycle_ = cycle;
+  trim_latched_now_ = static_cast<int>(reference_.model().trim_latched());
+  for (int p = 0; p < kPstates; p++) {
+    trims_now_[p] = static_cast<int>(reference_.model().trim_force(p));
+    seq_vid_now_[p] = static_cast<int>(reference_.model().seq_vid(p));
+  }
   for (const std::string &error : reference_.cycle(cycle, gtime, gsync, in, out)) fail(cycle, error);
   e_now_ = reference_.model().budget_eff();
 
@@ -323,7 +330,7 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   track_estimator(cycle, out, in);
   check_cap_law(cycle);
   track_power(in);
-  track_trim(out);
+  track_trim(cycle, out);
 
   if (cmd_trace.empty() || cmd_trace.back().second != cmd_) cmd_trace.push_back({cycle, cmd_});
   prev_cmd_ = cmd_;
@@ -607,8 +614,10 @@ void Lane::check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in)
   // VID request
   if (out.reg_req) {
     if (lock_wait_) fail(cycle, "VID request during an FLL lock wait");
-    if (settle_wait_ && out.reg_vid >= req_vid_)
-      fail(cycle, "VID request while a settle wait is in flight and not lowering");
+    // A trimmed request's wait can be cut by a higher VID, from a trim redirect or from a
+    // redirect to a lower P-state with a smaller trim
+    if (settle_wait_ && out.reg_vid >= req_vid_ && !req_trimmed_)
+      fail(cycle, "VID request while an untrimmed settle wait is in flight and not lowering");
     int slew = active_.slew_cps, margin = active_.settle_margin;
     int a = std::abs(out.reg_vid - settled_vid_) * slew + margin;
     int b = std::abs(out.reg_vid - req_vid_) * slew + margin;
@@ -620,6 +629,7 @@ void Lane::check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in)
     boot_acked_ = false;
     settled_vid_ = std::min(settled_vid_, out.reg_vid);
     req_vid_ = out.reg_vid;
+    req_trimmed_ = trim_latched_now_ > 0;
     settle_wait_ = true;
     settle_req_ = cycle;
     settle_lo_ = cycle + first - 1;
@@ -841,10 +851,12 @@ void Lane::check_cap_law(uint64_t cycle) {
 
 void Lane::track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in) {
   if (!aligned_ || cycle < window_origin_) return;
+  if ((cycle - window_origin_) % kWindowCycles == 0) est_model_.latch_trims(active_, trims_now_, seq_vid_now_);
   for (int i = 0; i < kEvents; i++) counts_[i] += in.event_inc[i];
   if ((cycle - window_origin_) % kWindowCycles != kWindowCycles - 1) return;
 
   est_model_.window(active_, counts_, out.settled, latest_temp_);
+  if (est_model_.trimmed()) trim.windows_corrected++;
   counts_.fill(0);
   est_results_.push_back({cycle + 1 + kEstLatency, est_model_.fixed(), est_model_.exact()});
   while (est_results_.size() > 4) est_results_.pop_front();
@@ -918,17 +930,13 @@ void Lane::track_power(const Inputs &in) {
   }
 }
 
-std::array<int, kPstates> Lane::trims_in_force() const {
-  // The model keeps no trims yet, so every state reads 0 and the rail checks are the released ones
-  std::array<int, kPstates> trims{};
-  return trims;
-}
-
-void Lane::track_trim(const Outputs &out) {
+void Lane::track_trim(uint64_t cycle, const Outputs &out) {
   int state = out.settled;
   trim.cycles[state]++;
-  trim.trimmed_vid[state] += active_.pstate[state].vid - trims_in_force()[state];
+  trim.trimmed_vid[state] += active_.pstate[state].vid - trims_now_[state];
   trim.rail_vid[state] += regulator.vid();
+  if (trims_now_[state] > 0) trim.cycles_in_force++;
+  if (out.reg_req && state >= 2 && out.cmd_pstate == state && cycle <= idle_cycle_ + 4) trim.moves++;
 }
 
 // BACKGROUND TRAFFIC

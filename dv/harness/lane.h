@@ -118,9 +118,14 @@ struct HintStats {
 };
 
 // Plant energy over the whole run and, per settled P-state, the cycles, the table VID less the
-// trim in force and the rail's actual VID, summed over the cycles settled there
+// trim in force and the rail's actual VID, summed over the cycles settled there. Trim moves are
+// counted as VID requests made while the command is the settled active P-state, within four cycles
+// of a cycle in which the model's sequencer was idle.
 struct TrimStats {
   double energy_pj = 0;
+  uint64_t moves = 0;
+  uint64_t cycles_in_force = 0;  // settled at a P-state with a trim in force
+  uint64_t windows_corrected = 0;  // estimator windows with corrected factors
   std::array<uint64_t, kPstates> cycles{};
   std::array<double, kPstates> trimmed_vid{};
   std::array<double, kPstates> rail_vid{};
@@ -196,7 +201,8 @@ class Lane {
   const BudgetRecord *budget_record_at(uint64_t cycle) const;  // latest at or before the cycle
   bool model_sequencer_busy() const { return reference_.model().sequencer_busy(); }
   const alb::Model &model() const { return reference_.model(); }
-  std::array<int, kPstates> trims_in_force() const;  // VID steps per P-state
+  // Trims in force in the cycle being checked, in VID steps per P-state, as the model predicts
+  const std::array<int, kPstates> &trims_in_force() const { return trims_now_; }
 
   // PLANTS
   Regulator regulator;
@@ -233,7 +239,7 @@ class Lane {
   void track_estimator(uint64_t cycle, const Outputs &out, const Inputs &in);
   void track_power(const Inputs &in);
   void track_hints(uint64_t cycle, const Outputs &out, const Inputs &in);
-  void track_trim(const Outputs &out);
+  void track_trim(uint64_t cycle, const Outputs &out);
   void background(uint64_t cycle);
   void start_patch_load();
   void poll_patch();
@@ -301,6 +307,7 @@ class Lane {
   // Sequencer ports
   int req_vid_ = 0, req_ratio_ = 50, settled_vid_ = 0;
   bool settle_wait_ = false, boot_wait_ = false, boot_acked_ = false;
+  bool req_trimmed_ = false;  // the latest VID request carried a trim
   uint64_t settle_req_ = 0, settle_lo_ = 0, settle_hi_ = 0, settle_done_ = 0;
   bool lock_wait_ = false;
   uint64_t lock_req_ = 0;
@@ -323,6 +330,12 @@ class Lane {
   bool stretch_prev_ = false, pre_prev_ = false;
   bool launch_open_ = false;
   uint64_t launch_until_ = 0;
+
+  // Trims in force and the VIDs of the sequencer's table copy, from the model, in this cycle
+  std::array<int, kPstates> trims_now_{};
+  std::array<int, kPstates> seq_vid_now_{};
+  uint64_t idle_cycle_ = 0;  // latest cycle with the model's sequencer idle
+  int trim_latched_now_ = 0;  // trim latched by the model's transition in flight
 
   // Estimator
   EstimatorModel est_model_;

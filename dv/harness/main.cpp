@@ -42,6 +42,10 @@ struct Bench {
   HintMode hint_mode = kHintsNone;
   uint32_t hint_cfg = 0, hint_duty = 0;
 
+  // Vmin trim on a released test: TRIM_EN set with a short clean count and hold-off, so that
+  // trims rise within the test, and the rises and moves reported at the end
+  bool trim_mode = false;
+
   // Test hooks: before the lanes drive, and after (to override plant answers)
   std::function<void(uint64_t)> before;
   std::function<void(int, uint64_t, const Outputs &, Inputs &)> after;
@@ -159,8 +163,95 @@ struct Bench {
     lane.commit();
   }
 
+  // Droop thresholds lowered so that the per-sensor targets, 7 counts below the nominal margins,
+  // lie above GTH1 + HYST
+  void configure_trims(Lane &lane, uint32_t cfg, uint32_t cfg2) {
+    for (int s = 0; s < kMonitors; s++) {
+      lane.write_cfg(ALB_DROOP_TH(s), 15u | 12u << 8 | 9u << 16);
+      lane.write_cfg(ALB_DROOP_GTH(s), 16u | 13u << 8 | 10u << 16);
+    }
+    if (cfg & ALB_TRIM_EN) {
+      const std::array<int, kMonitors> &nominal = lane.margins.settings().nominal;
+      uint32_t target = 0;
+      for (int s = 0; s < kMonitors; s++)
+        target |= static_cast<uint32_t>(nominal[s] - 7) << ALB_TRIM_TARGET_SHIFT(s);
+      lane.write_cfg(ALB_TRIM_TARGET, target);
+      lane.write_cfg(ALB_TRIM_CFG2, cfg2);
+      lane.write_cfg(ALB_TRIM_CFG, cfg);
+    }
+    lane.commit();
+  }
+
+  // TRIM_CLEAN 1, TRIM_BLANK 1 and TRIM_HOLDOFF 2, the other fields at their reset values
+  void start_trims() {
+    uint32_t cfg = (ALB_TRIM_CFG_RESET & ~(0xFFu << ALB_TRIM_CLEAN_SHIFT)) | (1u << ALB_TRIM_CLEAN_SHIFT) |
+                   ALB_TRIM_EN;
+    uint32_t cfg2 = (ALB_TRIM_CFG2_RESET & ~(0xFFu << ALB_TRIM_HOLDOFF_SHIFT) & ~(0xFu << ALB_TRIM_BLANK_SHIFT)) |
+                    (2u << ALB_TRIM_HOLDOFF_SHIFT) | (1u << ALB_TRIM_BLANK_SHIFT);
+    for (auto &lane : lanes) configure_trims(*lane, cfg, cfg2);
+  }
+
+  // Trim counters and trims in force, read from every instance; returns the rises of all
+  uint64_t read_trims() {
+    struct Read {
+      uint32_t counter[ALB_N_TRIM_CNT] = {};  // bits 31:0
+      uint32_t force[2] = {};
+    };
+    // Shared with the callbacks, which can complete after this function if the reads stall
+    auto reads = std::make_shared<std::vector<Read>>(kInstances);
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = *lanes[n];
+      auto done = [&lane, reads](uint32_t *field) {
+        return [&lane, reads, field](uint32_t data, bool error, uint64_t at) {
+          if (error) lane.fail(at, "PSLVERR on a trim register read");
+          *field = data;
+        };
+      };
+      Read &r = (*reads)[n];
+      for (unsigned c = 0; c < ALB_N_TRIM_CNT; c++) lane.read(ALB_TRIM_CNT_LO(c), done(&r.counter[c]));
+      lane.read(ALB_TRIM_FORCE_LO, done(&r.force[0]));
+      lane.read(ALB_TRIM_FORCE_HI, done(&r.force[1]));
+    }
+    auto idle = [this] {
+      for (auto &lane : lanes)
+        if (!lane->apb_idle()) return false;
+      return true;
+    };
+    require(run_until(idle, 2000), "trim register reads did not finish");
+    uint64_t rises = 0;
+    for (int n = 0; n < kInstances; n++) {
+      const Read &r = (*reads)[n];
+      std::string force;
+      for (unsigned k = 2; k < kPstates; k++) force += " " + std::to_string(ALB_TRIM_OF(r.force[k / 8], k));
+      const TrimStats &t = lanes[n]->trim;
+      std::printf("trim: inst %d rises %u falls %u backoffs %u clears %u, %llu trim moves, %llu cycles "
+                  "settled with a trim in force, %llu estimator windows corrected, in force P2..P15%s\n",
+                  n, r.counter[ALB_TCNT_RISES], r.counter[ALB_TCNT_FALLS], r.counter[ALB_TCNT_BACKOFFS],
+                  r.counter[ALB_TCNT_CLEARS], static_cast<unsigned long long>(t.moves),
+                  static_cast<unsigned long long>(t.cycles_in_force),
+                  static_cast<unsigned long long>(t.windows_corrected), force.c_str());
+      rises += r.counter[ALB_TCNT_RISES];
+    }
+    return rises;
+  }
+
+  void report_trims() {
+    // Background traffic stops first, so that the reads are not queued behind it
+    for (auto &lane : lanes) {
+      lane->enable_background_apb(false);
+      lane->enable_patch_loads(false);
+      lane->enable_est_reads(false);
+    }
+    uint64_t rises = read_trims(), moves = 0;
+    for (auto &lane : lanes) moves += lane->trim.moves;
+    metric("trim_rises", static_cast<double>(rises), "count", ">=1");
+    metric("trim_moves", static_cast<double>(moves), "count", "info");
+    require(rises >= 1, "no trim rose, so no trim was in force");
+  }
+
   void step() {
     if (cycle == 0 && hint_mode != kHintsNone) start_hints();
+    if (cycle == 0 && trim_mode) start_trims();
     uint64_t gtime = gtime0 + cycle;
     bool gsync = gsync_at(cycle);
     if (before) before(cycle);
@@ -380,6 +471,7 @@ struct Bench {
 
   int finish() {
     if (hint_mode != kHintsNone) report_hints();
+    if (trim_mode) report_trims();
     drain();
     ModelTally total;
     for (auto &lane : lanes) {
@@ -578,12 +670,15 @@ int test_droop_latency(Bench &bench) {
     lane.regulator.configure({4, 3, 12, false, 0.1});
   }
 
-  // Directed droops on random monitors, brake and current-limit pulses
+  // Directed droops on random monitors, brake and current-limit pulses. With trim on the directed
+  // droops pause in the second half of every 100 us, because each of them backs the trim off and
+  // restarts its clean count, and no trim could rise otherwise.
   bench.before = [&bench](uint64_t cycle) {
+    bool quiet = bench.trim_mode && cycle % us(100) >= us(50);
     for (int n = 0; n < kInstances; n++) {
       Lane &lane = bench.lane(n);
       std::mt19937_64 &rng = lane.rng();
-      if (rng() % 97 == 0) {
+      if (rng() % 97 == 0 && !quiet) {
         int monitor = static_cast<int>(rng() % 4);
         int margin = static_cast<int>(rng() % 26);
         int length = 1 + static_cast<int>(rng() % 12);
@@ -2200,64 +2295,6 @@ int test_hint_launch(Bench &bench) {
   return bench.finish();
 }
 
-// Droop thresholds lowered in both modes, so that per-sensor targets 7 counts below the nominal
-// margins lie above GTH1 + HYST (16 + 2). TRIM_CFG keeps its reset fields but for TRIM_EN. With
-// trim off no trim register is written, as after reset.
-void trim_configure(Lane &lane, bool enable) {
-  for (int s = 0; s < kMonitors; s++) {
-    lane.write_cfg(ALB_DROOP_TH(s), 15u | 12u << 8 | 9u << 16);
-    lane.write_cfg(ALB_DROOP_GTH(s), 16u | 13u << 8 | 10u << 16);
-  }
-  if (enable) {
-    const std::array<int, kMonitors> &nominal = lane.margins.settings().nominal;
-    uint32_t target = 0;
-    for (int s = 0; s < kMonitors; s++)
-      target |= static_cast<uint32_t>(nominal[s] - 7) << ALB_TRIM_TARGET_SHIFT(s);
-    lane.write_cfg(ALB_TRIM_TARGET, target);
-    lane.write_cfg(ALB_TRIM_CFG2, ALB_TRIM_CFG2_RESET);
-    lane.write_cfg(ALB_TRIM_CFG, ALB_TRIM_CFG_RESET | ALB_TRIM_EN);
-  }
-  lane.commit();
-}
-
-// Trim counters and trims in force at the end of a trim_energy run
-void trim_read_back(Bench &bench) {
-  struct Read {
-    uint32_t counter[ALB_N_TRIM_CNT] = {};  // bits 31:0
-    uint32_t force[2] = {};
-  };
-  // Shared with the callbacks, which can complete after this function if the reads stall
-  auto reads = std::make_shared<std::vector<Read>>(kInstances);
-  for (int n = 0; n < kInstances; n++) {
-    Lane &lane = bench.lane(n);
-    auto done = [&lane, reads](uint32_t *field) {
-      return [&lane, reads, field](uint32_t data, bool error, uint64_t at) {
-        if (error) lane.fail(at, "PSLVERR on a trim register read");
-        *field = data;
-      };
-    };
-    Read &r = (*reads)[n];
-    for (unsigned c = 0; c < ALB_N_TRIM_CNT; c++) lane.read(ALB_TRIM_CNT_LO(c), done(&r.counter[c]));
-    lane.read(ALB_TRIM_FORCE_LO, done(&r.force[0]));
-    lane.read(ALB_TRIM_FORCE_HI, done(&r.force[1]));
-  }
-  auto idle = [&bench] {
-    for (int n = 0; n < kInstances; n++)
-      if (!bench.lane(n).apb_idle()) return false;
-    return true;
-  };
-  bench.require(bench.run_until(idle, 2000), "trim register reads did not finish");
-  for (int n = 0; n < kInstances; n++) {
-    const Read &r = (*reads)[n];
-    std::string force;
-    for (unsigned k = 2; k < kPstates; k++)
-      force += " " + std::to_string(ALB_TRIM_OF(r.force[k / 8], k));
-    std::printf("trim: inst %d rises %u falls %u backoffs %u clears %u, in force P2..P15%s\n", n,
-                r.counter[ALB_TCNT_RISES], r.counter[ALB_TCNT_FALLS], r.counter[ALB_TCNT_BACKOFFS],
-                r.counter[ALB_TCNT_CLEARS], force.c_str());
-  }
-}
-
 // Energy of a fixed inference workload with Vmin trim enabled or not on the same seed: compute
 // phases of 500 us to 1 ms between idle spells of 20 to 100 us. Instances 0 and 1 run uncapped and 2
 // and 3 under a binding cap, all warm. Energy and the mean trimmed VID per settled P-state are
@@ -2282,7 +2319,9 @@ int test_trim_energy(Bench &bench, const std::string &mode) {
     activity.compute_min_cycles = 200000;
     activity.compute_max_cycles = 400000;
     lane.activity.configure(activity);
-    trim_configure(lane, trim_on);
+    // TRIM_CFG keeps its reset fields but for TRIM_EN. With trim off no trim register is
+    // written, as after reset.
+    bench.configure_trims(lane, trim_on ? ALB_TRIM_CFG_RESET | ALB_TRIM_EN : 0, ALB_TRIM_CFG2_RESET);
   }
   const double run_us = 4000;
   bench.run(us(run_us));
@@ -2330,7 +2369,7 @@ int test_trim_energy(Bench &bench, const std::string &mode) {
                 all.rail_vid[k] / all.cycles[k]);
     bench.metric(("trim_mean_vid_p" + std::to_string(k)).c_str(), trimmed, "VID", "measured");
   }
-  if (trim_on) trim_read_back(bench);
+  if (trim_on) bench.read_trims();
   return bench.finish();
 }
 
@@ -2653,6 +2692,16 @@ int main(int argc, char **argv) {
   std::printf("harness: test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
   int link_delay = std::atoi(plusarg(argc, argv, "link_delay", "0").c_str());
   std::printf("harness: %d extra register stages on every link\n", link_delay);
+
+  // trim_energy reads +trim itself
+  std::string trim = plusarg(argc, argv, "trim", "");
+  if (test != "trim_energy" && trim == "on") {
+    bench.trim_mode = true;
+    std::printf("harness: Vmin trim enabled, TRIM_CLEAN 1, TRIM_BLANK 1, TRIM_HOLDOFF 2\n");
+  } else if (test != "trim_energy" && !trim.empty() && trim != "off") {
+    std::printf("TEST FAILED: +trim must be on or off\n");
+    return 2;
+  }
 
   std::string hints = plusarg(argc, argv, "hints", "");
   if (hints == "on" || hints == "off") {

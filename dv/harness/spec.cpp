@@ -12,6 +12,13 @@ const PstateEntry kResetTable[kPstates] = {
     {160, 650, 25891, 23014},  {165, 700, 27534, 25240},  {170, 750, 29228, 27604},
     {180, 800, 32768, 32768}};
 
+// TRIM_RSQ and TRIM_LR after reset, for P2 to P15
+const uint32_t kTrimRsqReset[kPstates] = {0,      0,      354956, 324761, 298262, 274878,
+                                          254140, 235664, 219131, 204279, 190887, 178771,
+                                          167772, 157758, 148615, 132561};
+const uint32_t kTrimLrReset[kPstates] = {0,     0,     31853, 31894, 31931, 31965, 31997, 32026,
+                                         32053, 32078, 32101, 32123, 32144, 32163, 32181, 32214};
+
 int bits(uint32_t value, int lsb, int width) {
   return static_cast<int>((value >> lsb) & ((1u << width) - 1u));
 }
@@ -33,9 +40,21 @@ Config::Config() {
     leak_base[g] = 1000 + 300 * g;
     leak_slope[g] = 300;
   }
+  for (int p = 0; p < kPstates; p++) {
+    trim_rsq[p] = kTrimRsqReset[p];
+    trim_lr[p] = kTrimLrReset[p];
+  }
 }
 
 void Config::apply_write(uint32_t addr, uint32_t data) {
+  if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) {
+    trim_rsq[(addr - ALB_TRIM_RSQ(0)) / 4] = data & 0xFFFFFu;
+    return;
+  }
+  if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) {
+    trim_lr[(addr - ALB_TRIM_LR(0)) / 4] = data & 0xFFFFu;
+    return;
+  }
   if (addr >= 0x100 && addr < 0x180) {
     int n = (addr - 0x100) / 8;
     if (addr & 4) {

@@ -52,6 +52,7 @@ struct Config {
   int gth[kMonitors][3];  // guard set
   std::array<int, kEvents> weight;
   std::array<int, 16> leak_base, leak_slope;
+  std::array<uint32_t, kPstates> trim_rsq, trim_lr;  // entries 0 and 1 unused
 
   Config();
   void apply_write(uint32_t addr, uint32_t data);  // shadow register decode

@@ -377,6 +377,7 @@ class Model {
   // and the factors of the latest estimator window
   const TrimModel &trim() const { return trim_; }
   unsigned trim_force(unsigned p) const { return force_[p & 15]; }
+  unsigned seq_vid(unsigned p) const { return seq_table_[p & 15].vid; }
   unsigned trim_latched() const { return seq_u_; }
   unsigned est_v2_used() const { return est_v2_used_; }
   unsigned est_vleak_used() const { return est_vleak_used_; }
