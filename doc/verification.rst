@@ -2177,6 +2177,31 @@ the table VID.
      - 180.00
      - 3.82
 
+The released targets with trim on, from ``make test
+TESTS='.*_trim'`` (Verilator), all passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Target figure
+     - Trim traffic
+   * - droop_latency_trim
+     - 5,773 crossings, stretch at exactly 2 and throttle at exactly 3
+       cycles
+     - 246 rises, 57 trim moves, 6,374 backoffs
+   * - b16_shortest_trim
+     - 8,004 commands, every one at B+16, none missed
+     - 282 rises, 116 trim moves
+   * - cap_step_p4_trim
+     - worst 100 us average 1.65% from budget, span one P-state
+     - 98 rises, 25 trim moves
+   * - est_accuracy_trim
+     - 27,960 reads bit-exact to the fixed-point model, at most 0.232%
+       from the double-precision one
+     - 102 rises, 69 trim moves, 5,143 windows with corrected factors
+
 trim_hints_on runs the trim_energy_on load with hints on. It passed, with
 mean trims of 3.11 to 4.16 steps and 43 rises, and its energy (396.511 mJ)
 is not compared with the runs above because the hints change the plant.
