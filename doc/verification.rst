@@ -2067,7 +2067,7 @@ The released targets with hints on:
 Results with Vmin trim
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are from ``make test TESTS='trim_energy_o(n|ff)'`` (the
+The figures below are from ``make test TESTS='^trim_energy_o(n|ff)$'`` (the
 Verilator runs of trim_energy_on and trim_energy_off), 4,000 us of the
 same phased load on seed 60. They are measured figures, not targets. Both
 runs passed with no mismatch against the model and no harness check
@@ -2178,7 +2178,8 @@ the table VID.
      - 3.82
 
 The released targets with trim on, from ``make test
-TESTS='.*_trim'`` (Verilator), all passed:
+TESTS='^(droop_latency|b16_shortest|cap_step_p4|est_accuracy)_trim$'``
+(Verilator), all passed:
 
 .. list-table::
    :header-rows: 1
