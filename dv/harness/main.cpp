@@ -191,7 +191,7 @@ struct Bench {
     for (auto &lane : lanes) configure_trims(*lane, cfg, cfg2);
   }
 
-  // Trim counters and trims in force, read from every instance; returns the rises of all
+  // Trim counters and trims in force of every instance, and the rises of all four
   uint64_t read_trims() {
     struct Read {
       uint32_t counter[ALB_N_TRIM_CNT] = {};  // bits 31:0
