@@ -2334,7 +2334,7 @@ is abandoned.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010200
+     - 0x00010300
      -
    * - 0x008
      - INSTANCE
