@@ -560,18 +560,6 @@ module alb_dvfs
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The columns go in as arguments, so that the assertions read their sampled values.
-  function automatic ratio_t trimmed_max_ratio(input vid_t v, input vid_column_t vids,
-                                               input trim_vec_t trims, input ratio_column_t ratios);
-    ratio_t ratio;
-    vid_t   trimmed;
-    ratio = ratios[0];
-    for (int unsigned p = 1; p < N_PSTATE; p++) begin
-      trimmed = vids[p] - vid_t'(trims[p]);
-      if (trimmed <= v) ratio = ratios[p];
-    end
-    return ratio;
-  endfunction
-
   a_ratio_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fll_ratio_r <= trimmed_max_ratio(
       settled_vid_r, tab_vid_r, force_r, tab_ratio_r

@@ -28,19 +28,6 @@ module alb_dvfs_force
 
   typedef ratio_t [N_PSTATE-1:0] ratio_column_t;
 
-  // Ratio of the highest P-state whose trimmed VID is at most v, else the ratio of P0.
-  function automatic ratio_t trimmed_max_ratio(input vid_t v, input vid_col_t vids,
-                                               input trim_vec_t trims, input ratio_column_t ratios);
-    ratio_t ratio;
-    vid_t   trimmed;
-    ratio = ratios[0];
-    for (int unsigned p = 1; p < N_PSTATE; p++) begin
-      trimmed = vids[p] - vid_t'(trims[p]);
-      if (trimmed <= v) ratio = ratios[p];
-    end
-    return ratio;
-  endfunction
-
   function automatic ratio_t reset_max_ratio();
     vid_col_t      vids;
     ratio_column_t ratios;

@@ -384,6 +384,7 @@ package alb_pkg;
   typedef logic [TRIM_W-1:0] trim_t;
   typedef trim_t [N_PSTATE-1:0] trim_vec_t;  // entries 0 and 1 are always 0
   typedef vid_t [N_PSTATE-1:0] vid_col_t;
+  typedef ratio_t [N_PSTATE-1:0] ratio_col_t;
   typedef logic signed [HEADROOM_W-1:0] headroom_t;
   typedef logic [TRIM_CNT_W-1:0] trim_cnt_t;
 
@@ -568,6 +569,19 @@ package alb_pkg;
     if (p == pstate_t'(PSTATE_RET)) return MODE_RET;
     if (p == pstate_t'(PSTATE_IDLE)) return MODE_IDLE;
     return MODE_ACTIVE;
+  endfunction
+
+  // Ratio of the highest P-state whose trimmed VID is at most v, else the ratio of P0
+  function automatic ratio_t trimmed_max_ratio(input vid_t v, input vid_col_t vids,
+                                               input trim_vec_t trims, input ratio_col_t ratios);
+    ratio_t ratio;
+    vid_t   trimmed;
+    ratio = ratios[0];
+    for (int unsigned p = 1; p < N_PSTATE; p++) begin
+      trimmed = vids[p] - vid_t'(trims[p]);
+      if (trimmed <= v) ratio = ratios[p];
+    end
+    return ratio;
   endfunction
 
 endpackage
