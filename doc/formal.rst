@@ -1,10 +1,11 @@
 Formal proofs
 =============
 
-Seven units carry properties that random simulation hits least often. They
+Eight units carry properties that random simulation hits least often. They
 are the arbiter's command register, the event log, the DVFS sequencer, the
 slot chain of the scheduler, the droop responder, the borrowing unit,
-which is proved as a pair of instances, and the issue hint unit. Each has
+which is proved as a pair of instances, the issue hint unit and the Vmin
+trim unit. Each has
 its own proof job
 under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
 front end. ``bash scripts/formal.sh`` runs every job (this is the body of
@@ -562,6 +563,51 @@ DUTY_MAX changed in any cycle and random gate, settled P-state, command
 and droop level. It fails unless each unit reaches a taken, a clipped and
 an absorbed hint, a stretch across a window start and a window above its
 DUTY_MAX.
+
+Vmin trim unit
+--------------
+
+The checker ``alb_trim_check`` is written from the ports of alb_trim and
+the section "Vmin trim" of the interface specification. It keeps its own
+hold-off count from the droop levels and window starts it sees, and the
+requested trims of the previous cycle. The job ``trim`` proves it by
+``abc pdr``, so the properties hold at any depth, with the counters at 8
+bits (``CNT_W``); every other width is the shipped one. The cover task
+reaches a rise by step 6 and a trim of 2 by step 8 (depth 16).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_bound``
+     - Every requested trim is at most min(TRIM_MAX, VID_k - TRIM_VID_MIN)
+       of the state (0 below TRIM_VID_MIN), and P0 and P1 are never
+       trimmed.
+   * - ``f_disabled``
+     - With TRIM_EN clear no trim is above 0 in the next cycle.
+   * - ``f_holdoff``
+     - The hold-off count of the unit equals the checker's own.
+   * - ``f_rise_step``
+     - A trim rises by one step at most.
+   * - ``f_rise_tick``
+     - A trim rises only in the cycle after B+16 of a cap tick.
+   * - ``f_rise_holdoff``
+     - No trim rises while the hold-off count is above 0.
+   * - ``f_rise_droop``
+     - No trim rises at a droop level of 1 or above.
+   * - ``f_event``
+     - A TRIM_BACKOFF record leaves only for a droop rise found with the
+       hold-off count at 0.
+
+The rule that no downward trim move starts at a droop level of 1 or above
+belongs to the sequencer and is ``f_no_down_in_droop`` of its proof. A
+commit that changes TRIM_MAX or TRIM_VID_MIN, the clean counts, falls and
+the temperature band are left to the unit testbench (``dv/units/trim``,
+against its own reference) and to tb_top, which compares every trim with
+the model. The same properties run as concurrent assertions in the
+simulation lines ``formal_chk_trim_s1`` and ``_s2``.
 
 Checking the checkers
 ---------------------
