@@ -2692,6 +2692,18 @@ reset, so a run whose synchronized brake is high in that cycle is not
 compared until its next reset. No shipped test does this. Each test prints
 the cycles, requests and events compared.
 
+``dv/units/trim/tb_trim_unit.sv`` drives ``alb_trim`` with random margin
+codes, droop levels, window starts, cap ticks, sequencer states,
+temperatures and configuration commits, and compares in every cycle the
+requested trims, the hold-off count, the four counters with their overflow
+bits, the overflow pulse and the TRIM_BACKOFF records with a reference in
+the testbench that keeps each window as a record and applies the rules of
+"Vmin trim" at the window's end. It runs at the shipped 48-bit counters
+and at 5-bit counters, which saturate within a run (``trim_ref_s1`` to
+``_s4``). The reference was written beside the unit by its designer, from
+the specification, so it is not independent of the RTL in the way the
+C++ model is. tb_top compares every trim with the model as well.
+
 The trims reach the sequencer as an input of requested trims. Every run
 ties them to 0 except the three ``dvfs_trim_random`` runs, which take the
 random mix of ``dvfs_random`` and change the trims in about 2 or 6 cycles
