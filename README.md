@@ -130,7 +130,9 @@ simulators. CI runs `bash .ci/run`, which installs what it needs and runs
 and `make test`. In CI the coverage target makes every test run once under
 each simulator, and `make test REUSE_COVERAGE=1` reports those runs, so no
 test runs twice. A single test runs with `make test TESTS=e2e`. `make
-synth` and `make pnr` run outside CI.
+synth`, `make pnr` and `make sweep` (a closed-loop run of the C++ model
+against the harness plants over about 325 budgets at each of the QoS
+floors P2, P3 and P4) run outside CI.
 
 ## Measured results
 
