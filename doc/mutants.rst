@@ -157,6 +157,8 @@ with slot 17 of the slot chain, which no unit used. M34 was drawn in its
 place as a data row, with ``policy_evt_collision`` as its test, because that
 test makes two policy events due in one cycle. M32 left the table when the
 cap law changed, because its line was rewritten with the relative cap error.
+M22 left the table when the sequencer's settle count was split into one
+multiply per case for timing, because its line is gone.
 Five rows that survived the first run (M02, M07, M18, M20, M29) had their
 test replaced by a top-level test added since, which kills them. M33
 survived ``est_seed1`` and now runs against ``est_ewma_carry`` (see "The
@@ -334,11 +336,6 @@ in 438 s. The table below holds the results of these two runs.
      - data
      - parity_fallback
      - killed
-   * - M22
-     - alb_dvfs.sv:172
-     - data
-     - dvfs_emerg_noack
-     - killed
    * - M23
      - alb_droop.sv:82
      - data
@@ -380,7 +377,7 @@ in 438 s. The table below holds the results of these two runs.
      - formal_chk_borrow_s1
      - killed
    * - M36
-     - alb_borrow.sv:368
+     - alb_borrow.sv:373
      - control
      - formal_chk_borrow_s1
      - killed
@@ -505,7 +502,7 @@ in 438 s. The table below holds the results of these two runs.
      - trim_ref_s1
      - killed
    * - M61
-     - alb_dvfs.sv:294
+     - alb_dvfs.sv:305
      - control
      - dvfs_trim_random_1
      - killed

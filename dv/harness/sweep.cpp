@@ -164,7 +164,7 @@ class ClosedLoop {
       for (int i = 0; i < kEvents; i++) dynamic += activity_.inc(i) * config_.weight[i];
       const double power = dynamic / 4096.0 * kWindowCycles * v * v;
       const double current = power / 1000.0 / std::max(0.2, regulator_.volts());
-      margins_.step(current, kFullCurrent, fll_.ratio(), maxratio(config_, regulator_.vid()), rng_);
+      margins_.step(current, kFullCurrent, fll_.ratio(), regulator_.vid(), thermal_.junction(), rng_);
       for (int s = 0; s < kMonitors; s++) in.margin_code[s] = margins_.code(s);
       for (int i = 0; i < kEvents; i++) in.event_inc[i] = static_cast<unsigned>(activity_.inc(i)) & 15;
       in.therm_ack = thermal_.ack();

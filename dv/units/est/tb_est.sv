@@ -89,6 +89,8 @@ module tb_est;
       .i_win_start(win_start),
       .i_cfg      (cfg),
       .i_table    (ptable),
+      .i_seq      ('0),
+      .i_trim_fac (default_trim_fac()),
       .i_settled  (settled),
       .i_temp     (temp),
       .o_p1us     (p1us),
