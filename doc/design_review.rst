@@ -521,7 +521,8 @@ specification and the test or run that covers it. Tests are named as
        error. It measured worse than the released law. ``make sweep`` with
        MOD set finds 263, 243 and 243 budgets over 3% at QoS floors P2, P3
        and P4 (worst 21.48%), against 15, 8 and 2 (worst 4.64%) with MOD
-       clear. MOD is therefore clear at reset and the released law remains
+       clear on the same plant (17, 6 and 1, worst 5.29%, on the final
+       design). MOD is therefore clear at reset and the released law remains
        the default. The released law still misses the target at floors P2
        to P4 (``doc/known_issues.rst``, "Cap target").
      - ``make sweep`` with and without ``SWEEP_ARGS=--cap-cfg=0x01000141``;

@@ -33,14 +33,18 @@ Cap target
 ----------
 
 * The released cap law (CAP_CFG.MOD clear, the reset value 0x01000041)
-  misses the cap target at low QoS floors. ``make sweep`` finds, of the 979
-  budgets, 15 of 325 over 3% at a P2 floor (worst 4.33%, pair P2/P3), 8 of
-  324 at P3 (4.64%, P3/P4) and 2 of 330 at P4 (3.56%, P4/P5), each 300 to
-  310 us after a cut from P15. These equal the figures of the release 1.2
-  model and stand as the cap target miss of this release. They are above
-  those of the release 1.2 study (3.52% at P3, 2.95% at P4) because every
-  run here is measured from exactly 300 us after a cut from 0.985 times the
-  power at P15 or a raise from near the floor.
+  misses the cap target at low QoS floors. ``make sweep`` on the final
+  design finds, of the 979 budgets, 17 of 325 over 3% at a P2 floor (worst
+  5.29%, pair P2/P3, level 1.0, 4,100 mW, cut, 310 us after the step), 6
+  of 324 at P3 (4.53%, P3/P4, 300 us) and 1 of 330 at P4 (3.55%, P4/P5,
+  310 us), and a command span over one P-state in 5, 2 and 2 runs. These
+  stand as the cap target miss of this release. Before the margin plant of
+  the harness followed the rail (Vmin trim), the same sweep gave 15, 8 and
+  2 over 3% (worst 4.33%, 4.64% and 3.56%), the figures of the release 1.2
+  model; the two laws below were measured against that earlier plant.
+  Every run is measured from exactly 300 us after a cut from 0.985 times
+  the power at P15 or a raise from near the floor, which is why these are
+  above the figures of the release 1.2 study (3.52% at P3, 2.95% at P4).
 * Four harness campaign lines miss under the released law and are marked
   as known failures: cap_campaign_floor2 (one P2/P3 stretch, 3.51%),
   cap_campaign_floor2_s62 (P2/P3, 3.79%), cap_campaign_floor2_p64 (P2/P3,
@@ -121,8 +125,8 @@ Cap target
 * Two laws beyond the released one were tried, and neither meets the
   target. The second has a lower worst window at P3 and P4, but more
   misses at P3 (10 against 8) and a worse window at P2 (6.86% against
-  4.33%), and it exists only in the model. The miss stands with the
-  released law's figures above.
+  4.33%) on the same plant, and it exists only in the model. The miss
+  stands with the released law's figures above.
 * At PERIOD 64 from reset, the first period boundary sees no utilization
   and the policy holds P3 for 160 us, so the first budget after reset is
   met only after about 350 us. The campaign measures steps, not the start.

@@ -2050,11 +2050,14 @@ the 100 us EWMA and MOD set or clear, so that the input and the modulator
 can be varied apart; it leaves out the plant's transitions and noise and
 the estimator's latency.
 
-Results of ``make sweep`` on the merged model, 979 budgets, for the
-released law at reset (MOD clear) and for the ceiling pattern law with MOD
-set by ``SWEEP_ARGS=--cap-cfg=0x01000141`` (BAND 0x100, KP 512, KI 96,
-ESHIFT 4). Each entry gives the budgets over 3% and the worst sliding
-100 us window.
+Results of ``make sweep``, 979 budgets, for the released law at reset
+(MOD clear) and for the ceiling pattern law with MOD set by
+``SWEEP_ARGS=--cap-cfg=0x01000141`` (BAND 0x100, KP 512, KI 96, ESHIFT 4).
+Each entry gives the budgets over 3% and the worst sliding 100 us window.
+Both columns were taken before the margin plant followed the rail (Vmin
+trim). On the final design the released law gives 17, 6 and 1 over 3%
+(worst 5.29% at P2/P3, 4.53% at P3/P4 and 3.55% at P4/P5, 300 to 310 us
+after a cut) with a span over one P-state in 5, 2 and 2 runs.
 
 .. list-table::
    :header-rows: 1
@@ -2081,9 +2084,9 @@ ESHIFT 4). Each entry gives the budgets over 3% and the worst sliding
        cut, 321 us after the step)
 
 Under the released law every worst window lies 300 to 310 us after a cut
-from P15, and the figures equal those of the release 1.2 model. They are
-the cap target miss of this release (see ``doc/known_issues.rst``), and
-``make sweep`` exits 1.
+from P15, and the figures of the earlier plant equal those of the release
+1.2 model. The final figures are the cap target miss of this release (see
+``doc/known_issues.rst``), and ``make sweep`` exits 1.
 
 With MOD set the command spans more than one P-state in 149, 119 and 99
 runs, and the worst window of every pair at every floor is over 3% (4.09%
