@@ -260,6 +260,7 @@
 
     phase = "cap ceiling pattern between P3 and P4";
     apb_write(ALB_QOS_FLOOR, 0);
+    apb_write(ALB_CAP_CFG, 32'h0100_0141);  // MOD set: the ten-tick pattern, clear at reset
     apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
     apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     budget_valid <= 1'b1;
