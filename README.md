@@ -138,51 +138,56 @@ floors P2, P3 and P4) run outside CI.
 
 The targets are the customer's figures. Each result names the test and the
 make target that measured it. The figures are from one run of `.ci/run` on
-a fresh clone of this release.
+a fresh clone of this release, and the sweep, synthesis and layout figures
+from one run of their make targets on the same RTL.
 
 | Target | Result | Measured by |
 |---|---|---|
-| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,299 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,309 crossings at 2 and 3 cycles, 33 of them inside a pre-stretch | harness droop_latency, droop_latency_hints, `make test` |
-| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,615 budget updates running; the same with hints on | harness b16_shortest, b16_shortest_hints, `make test` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | worst 1.69% at PERIOD 10 us and 1.58% at 160 us, 2.25% with hints on; after a cut and a raise to just below the need at P15, 0.45% and 1.63%; step campaign (cuts, raises and load steps in pairs 10 to 200 us apart, PERIOD 1, 4 and 64, borrowing off and on), 21 steps with a P4 floor, worst 2.58%, and 7 with a P3 floor, worst 2.85%, span one P-state in all; missed by 3.31% on one campaign line near the P3 floor (see `doc/known_issues.rst`) | harness cap_step_p4, cap_step_p64, cap_step_p4_hints, borrow_b1, borrow_b1_direct, cap_campaign_*, `make test` |
-| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.193%, and 0.171% with hints on | harness est_accuracy, est_accuracy_hints, `make test` |
-| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.41% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 2.01% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, borrow_latency4, borrow_latency2, `make test` |
-| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 11,360 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases (largest accounted 5,000 mW after a lender reset) | harness conservation check in every harness test, `make test` |
+| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, droop_latency_hints, droop_latency_trim, `make test` |
+| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, b16_shortest_hints, b16_shortest_trim, `make test` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, cap_step_p4_hints, cap_step_p4_trim, borrow_b1, borrow_b1_direct, cap_campaign_*, `make test`; `make sweep` |
+| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, est_accuracy_hints, est_accuracy_trim, `make test` |
+| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, borrow_latency4, borrow_latency2, `make test` |
+| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
 
-Issue hints have no target of their own. On one seed of 1,000 us with a
-launch behind every hint, 24 of 121 droop entries at launches found the
-clock already stretched with hints on, and 133 entries at launches
-occurred with hints off (harness hint_launch_on and hint_launch_off,
-`make test`). PRE, HOLD and the plant were not tuned.
+Issue hints and Vmin trim have no target of their own. On one seed of
+1,000 us with a launch behind every hint, 17 of 117 droop entries at
+launches found the clock already stretched with hints on, and 120 entries
+at launches occurred with hints off (harness hint_launch_on and
+hint_launch_off). With trims on, the plant's energy over 4,000 us of a
+phased load fell by 5.3% over four instances and by 8.5% and 7.3% on the
+two uncapped ones, with mean trims of 2.9 to 3.7 VID steps (harness
+trim_energy_on and trim_energy_off, `make test`). The harness plant's
+margin monitors give the table VIDs a guard band of 10 steps; PRE, HOLD
+and the trim configuration were not tuned.
 
 In every harness test each instance runs beside its own copy of the C++
 transaction-level model, which predicts every command, telemetry record,
-APB response, sequencer request and step, link message, pre-stretch cycle
-and event record to the cycle; the tests above compared them with no
-mismatch. The four instances are joined in a
-chain through their link ports, with 0 to 4 extra register stages on
-every link.
+APB response, sequencer request and step, link message, pre-stretch cycle,
+trim and event record to the cycle; the tests above compared them with no
+mismatch. The four instances are joined in a chain through their link
+ports, with 0 to 4 extra register stages on every link.
 
 Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 277 passed, 0 failed, 1 known failure listed in `doc/known_issues.rst` | `make test` |
+| Unit, top-level and harness tests under both simulators | 388 runs: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators; that test then gained its missing CAP_CFG.MOD write and passes under both, run alone | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer, scheduler, droop responder, two borrowing units back to back with a schedule each, and the hint unit at a reduced size (window, charge and allowance bound) | 16 jobs pass and one expected counterexample (linked instances with different PERIODs), depths in `doc/formal.rst`; a second hint size is run by hand, because it did not always close within the job limit | `make formal` |
-| Line and branch coverage of the RTL | 94.8% of lines, 99.2% of branches (target 90%), 94 of 94 cover points hit; alb_hint 100% of lines and branches; the uncovered lines are `return` statements of constant-table functions that the simulator does not count | `make coverage` |
-| Mutation check, 45 one-line faults | 41 killed, 4 proved equivalent, none waived | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 58,767 cells; no negative setup slack in the timing report (worst +24.3 ps) and +25 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the twelve units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +43.4 ps, worst hold +15.4 ps), each routed netlist equal to its RTL, all from the release RTL in one run | `make pnr` (unit step) |
+| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size and the Vmin trim unit | 19 jobs pass, among them one expected counterexample (linked instances with different PERIODs); the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3; depths in `doc/formal.rst` | `make formal` |
+| Line and branch coverage of the RTL | 95.6% of lines, 99.5% of branches (target 90%), 94 of 94 cover points hit; alb_trim, alb_dvfs_force and alb_est_box 100% of lines and branches, alb_est_trim 96.4% and 100%; trim_dither_rise left out. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
+| Mutation check, 60 one-line faults | 53 killed, 6 proved equivalent, 1 waived (reason in `doc/mutants.rst`) | `make mutants` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 78,453 cells; no negative setup slack in the timing report (worst +31.4 ps) and +27 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the thirteen units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +25.7 ps, worst hold +15.4 ps), each routed netlist equal to its RTL, all from the final RTL in one run | `make pnr` (unit step) |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` |
 
-alb_pcu synthesizes to about 58,800 cells, which is over the 40,000 cells up
-to which a block is laid out whole, so `make pnr` lays out each of the twelve
+alb_pcu synthesizes to about 78,500 cells, which is over the 40,000 cells up
+to which a block is laid out whole, so `make pnr` lays out each of the thirteen
 units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
-tools in `tools/README.rst`. `make synth` and `make pnr` run outside CI.
-The last run of `.ci/run` on a fresh clone of this release took 17.3 minutes
-on eight cores.
+tools in `tools/README.rst`. `make synth`, `make pnr` and `make sweep` run
+outside CI. The last run of `.ci/run` on a fresh clone took 41 minutes on eight
+cores, beside a layout run and a sweep.
 
 Known issues are listed in `doc/known_issues.rst`.
