@@ -2,9 +2,9 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 58,767 cells, which is
+clock (2,500 ps). Synthesis of the full design gives 78,453 cells, which is
 over the 40,000 cells up to which a block is laid out whole. We therefore
-lay out alb_pcu unit by unit. All twelve units go through the OpenROAD flow
+lay out alb_pcu unit by unit. All thirteen units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). The full-size design is synthesized and timed at
 the slow corner, proved equal to its RTL and simulated at gate level.
@@ -90,26 +90,36 @@ repaired and timed in the layout of each unit.
      - Value
      - Target
    * - Cells (registers)
-     - 58,767 (13,214)
+     - 78,453 (17,354)
      - ``make synth``
    * - Cell area, macros included
-     - 11,421.5 um\ :sup:`2`
+     - 14,197.1 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +24.3 ps (``u_est.u_mac.step_r`` to ``u_est.u_mac.diff_r``)
+     - +31.4 ps (into ``u_est.u_trim.prod_r[30]``)
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +25 ps (``i_gsync`` to ``o_prdata``)
+     - +27 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
      - ``make synth``
+
+Vmin trim added about 20,000 cells. Synthesis trades spare time for area
+across the whole design, so three paths that had met the clock missed it
+after the trim units came in, and were restructured with no change of
+cycle: the sequencer's trimmed ratio limit keeps its two candidate
+searches apart (keep attributes) so that the acknowledge tag only picks
+between them, the settle count has one multiply and add per case (boot,
+raise, lower) with the VID compare picking the result, and the borrowing
+unit compares the grant against both the half and the full share from
+registers, so that the late ``i_gsync`` terms only pick one.
 
 Three groups of paths missed the clock in earlier versions of the RTL and
 were fixed there, with the behaviour at every port unchanged:
@@ -151,6 +161,15 @@ routed netlist equal to the unit's RTL. It then synthesizes alb_pcu again
 and runs the gate-level tests. A unit passes when every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC
 or BC, and the equivalence check ends with a proof. Every unit passes.
+
+The run of this release laid out all thirteen units from the final RTL in
+one ``make pnr``: every net routed, router DRC 0, no negative setup or
+hold slack at WC or BC (worst setup +25.7 ps at ``o_seq`` of alb_dvfs,
+WC; worst hold +15.4 ps, alb_policy, BC), every routed netlist equal to
+its RTL, and the gate-level e2e and reset checks passed. alb_trim has
+9,021 nets, setup +42.4 ps and hold +96.4 ps at WC, setup +506.8 ps and
+hold +18.9 ps at BC. The table below holds the per-unit figures of the
+release 1.2 run and was not taken again.
 
 .. list-table::
    :header-rows: 1
@@ -367,7 +386,7 @@ at the time, so they vary between runs.
    * - Full-size synthesis, timing report and equivalence
      - 45 s (synthesis 11 s, equivalence 34 s)
      - ``make synth``
-   * - Whole layout run, twelve units and gate-level tests
+   * - Whole layout run, thirteen units and gate-level tests
      - about 30 min, beside a run of ``.ci/run``
      - ``make pnr``
    * - Layout of alb_regs

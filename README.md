@@ -172,7 +172,7 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 388 runs: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators; that test then gained its missing CAP_CFG.MOD write and passes under both, run alone | `make test` |
+| Unit, top-level and harness tests under both simulators | 393 runs: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators; that test then gained its missing CAP_CFG.MOD write and passes under both, run alone | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size and the Vmin trim unit | 19 jobs pass, among them one expected counterexample (linked instances with different PERIODs); the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3; depths in `doc/formal.rst` | `make formal` |
