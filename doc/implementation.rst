@@ -111,7 +111,7 @@ repaired and timed in the layout of each unit.
      - equivalent
      - ``make synth``
 
-Vmin trim added about 20,000 cells. Synthesis trades spare time for area
+Vmin trim and the cap boxcar added about 20,000 cells. Synthesis trades spare time for area
 across the whole design, so three paths that had met the clock missed it
 after the trim units came in, and were restructured with no change of
 cycle: the sequencer's trimmed ratio limit keeps its two candidate
