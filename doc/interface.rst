@@ -2222,12 +2222,238 @@ GTH1 of s plus HYST (shadow DROOP_GTH and DROOP_REL), because during a trim
 move the guard set applies and would otherwise trip the droop responder at
 every downward step.
 
+Visit counters
+--------------
+
+The visit counters record how often the cluster visited each of the 4,096
+policy states, so that the policy can be retrained offline on real
+traffic. Counting runs in one bank while software reads a finished epoch
+from the other, so no visit is lost to a readout.
+
+Visits
+~~~~~~
+
+A visit is a period boundary B whose decision completes, that is, one
+whose command register loads in B+15 because no restarting sync falls in
+B+1 to B+15. Decision boundaries that are only cap ticks are not visits.
+The visit's index is the 12-bit index that the policy looked up for B (see
+"Quantizer" and "Policy").
+
+A completed period boundary is counted when VISIT_CFG.VISIT_EN is set in
+the active configuration visible in cycle B+15 and the reset sweep (below)
+has ended by cycle B+15. Otherwise it is missed. A boundary abandoned by a
+restarting sync is neither counted nor missed. VISIT_EN is clear after
+reset, so the block behaves as without the counters until software sets it
+and commits.
+
+Banks and entries
+~~~~~~~~~~~~~~~~~
+
+There are two banks, 0 and 1, of 4,096 entries. At any time one bank is
+live and the other is held. Visits are counted only in the live bank, and
+the readout and the clear sweep touch only the held bank. After reset bank
+0 is live.
+
+An entry is a 39-bit word {p, c[5:0], d[31:0]}: the 32-bit count d, six
+check bits c and an overall parity bit p. Entry i of a bank is word i[10:0]
+of the bank's macro i[11]. Each bank therefore takes two one-port macros of
+2,048 words of 39 bits, and a macro's read data appears in the cycle after
+its read request.
+
+The code is a SECDED Hamming code. Data bit k (0 to 31) has the 6-bit column
+H[k], the k-th value in increasing order of the 6-bit values with two or
+more bits set (3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, ... 31, 33, 34,
+35, 36, 37, 38):
+
+* c[j] is the XOR of the d[k] with H[k] bit j set;
+* p is the XOR of all 38 bits of d and c.
+
+A zero count encodes to the all-zero word. A stored word {p, c, d} is
+checked with the syndrome s = c XOR (the check bits computed from d) and q
+= the XOR of all 39 stored bits:
+
+* s = 0 and q = 0: no error;
+* q = 1 and s = 0, s a power of two, or s = H[k] for some k: a single-bit
+  error, corrected (flip d[k] if s = H[k]; otherwise d is correct);
+* any other case (q = 0 with s not 0, or q = 1 with s not a column and not
+  a power of two): a double-bit error, not corrected.
+
+Increment
+~~~~~~~~~
+
+Every counted visit makes one read-modify-write of its entry in the bank
+latched at B, which is the live bank after any swap taken at B (see
+"Epochs"):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - B
+     - the bank is latched
+   * - B+16
+     - read request of the entry
+   * - B+17
+     - the word is checked and corrected
+   * - B+18
+     - the count is incremented: d + 1, or d if d = 2^32 - 1
+       (saturating), or 1 after a double-bit error
+   * - B+19
+     - write request of the new count with its code
+
+A single-bit error is corrected in the written word and counted. A
+double-bit error restarts the count at 1, is counted, sets STATUS.VISIT_ECC
+(readable from B+19) and logs VISIT_ECC stamped B+18 with data {3'b0, bank,
+index[11:0]}. A count already at 2^32 - 1 stays there and the increment is
+counted as saturating.
+
+Boundaries are at least 16 cycles apart even across a restarting sync, so
+the increment of B has written back before the next one reads, and there
+is no bypass.
+
+Sweeps
+~~~~~~
+
+The macros are not reset. A sweep writes the all-zero word to every
+address of its macros, one address a cycle.
+
+* The reset sweep writes address a of all four macros in cycle R+1+a (a =
+  0 to 2,047), where R+1 is the first cycle with ``i_rst_n`` high. It runs
+  from R+1 to R+2048.
+* VISIT_CTRL.CLEAR written in an access completing in cycle c starts the
+  clear sweep of the held bank in s = c+1, except in the cycles B to B+3
+  of a swap taken at B, where it starts in B+4 (on the new held bank).
+  The sweep writes address a of both macros of that bank in cycle s+a and
+  runs from s to s+2047. The bank is latched at s, so the sweep never
+  touches the live bank.
+* A CLEAR written while a sweep runs, or while a deferred clear waits,
+  does nothing more.
+
+A sweep runs in every cycle of those ranges. HELD_CLEAR reads 0 from the
+first cycle of a clear sweep and 1 from the cycle after its last write. It
+reads 1 after the reset sweep, and 0 from B+1 of a taken swap. The held
+epoch fields (below) read 0 from the first cycle of a clear sweep.
+
+Epochs
+~~~~~~
+
+VISIT_CTRL.SWAP written in an access completing in cycle c asks for a swap
+at the first period boundary B >= c+1. SWAP_PEND reads 1 from c+1 to B. At
+B the swap is taken if HELD_CLEAR reads 1 in B and no sweep runs in B;
+otherwise it is refused: nothing changes, the refused count in
+VISIT_STATUS increments (saturating at 0xFFFF, readable from B+1) and
+SWAP_PEND clears. A swap is judged at a period boundary whether or not its
+decision later completes.
+
+A taken swap makes the held bank live for the visit of B and every later
+one, and passes the old live bank to the readout in cycle B+4, after its
+last increment has written back (a restarting sync S' = B0+16 to B0+19 may
+take a swap while the increment of B0 is still in flight, and that
+increment stays in the old bank). From B+4 the readout reads the new held
+bank, its epoch fields show in the registers below, and EPOCH_READY reads 1.
+EPOCH_READY clears at the first cycle of a clear sweep. Software therefore
+sets SWAP, waits for EPOCH_READY, reads the entries and the epoch fields,
+writes CLEAR and waits for HELD_CLEAR before the next SWAP.
+
+Each bank keeps the fields of its epoch. They start at reset (all zero
+in both banks, bank 0's table as visible in R+1), and at a taken swap B
+the new live bank's fields restart in B+4 (all zero, the table as visible
+in B+4). The registers below show the fields of the bank that the readout
+reads: the held bank, and from B+4 of a taken swap the new held bank.
+After a swap taken at B the old bank is live up to cycle B and the new one
+from B+1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - counted
+     - visits counted, 32 bits, saturating; updated in B+16
+   * - missed
+     - completed period boundaries missed (VISIT_EN clear, or the reset
+       sweep not ended), 32 bits, saturating; updated in B+16
+   * - first, last
+     - ``i_gtime`` in cycle B of the first and the latest counted visit, 64
+       bits each, 0 while none; updated in B+16
+   * - table
+     - the policy table at the start: PATCH_STATUS bits 4:2 (fallback,
+       active bank, patch active), and the CRC of the active patch bank
+       (0 when the ROM is in use)
+   * - changes
+     - changes of PATCH_STATUS bits 4:2 between one cycle and the next
+       during the epoch, 16 bits, saturating
+   * - saturating
+     - increments that found 2^32 - 1, 16 bits, saturating; updated in
+       B+18
+   * - single, double
+     - single- and double-bit errors found in the bank's words by its
+       increments (updated in B+18) and by VISIT_DATA reads (updated in the
+       read's completing cycle), 16 bits each, saturating
+   * - (all)
+     - readable from the cycle after the update
+
+A change of PATCH_STATUS bits 4:2 first visible in cycle x counts in the
+epoch that is live in x, except that the epoch starting at B counts no
+change visible in B+1 to B+4, which its start table already shows. So a
+patch switch, a revert or a fallback entry or exit at the boundary of a
+swap is in the new epoch's start table and in neither epoch's changes. The
+CRC of the active patch bank is PATCH_CRC_CALC as visible in the latest
+cycle in which bits 3:2 changed to a state with the patch active.
+
+Readout
+~~~~~~~
+
+VISIT_ADDR (12 bits) selects an entry of the held bank and VISIT_DATA
+returns its count. The entry at VISIT_ADDR is fetched ahead of the read: a
+fetch issued in cycle f reads the macro in f and makes the entry valid from
+f+2. Fetches are issued as follows:
+
+* a VISIT_ADDR write completing in cycle c drops the fetched entry and
+  issues a fetch of the new address in c+1;
+* a VISIT_DATA read that completes in cycle c with a valid entry
+  increments VISIT_ADDR (wrapping from 4,095 to 0) and issues the fetch of
+  the next address in c;
+* in the cycle after a sweep's last write, and in B+4 of a taken swap, the
+  entry at VISIT_ADDR is fetched.
+
+The fetched entry, and a fetch in flight, are dropped at the first cycle of
+a sweep and at a taken swap's boundary B. While a sweep runs, and in B+1 to
+B+3 of a taken swap, no fetch is issued and a VISIT_ADDR write only loads
+the address; the fetch follows at the sweep's end or in B+4.
+
+A VISIT_DATA read whose access phase is in cycle a:
+
+* completes in a with PSLVERR and data 0 if a sweep runs in a (no address
+  change and no fetch);
+* else completes in a if the entry is valid in a, with the corrected count
+  (single-bit error) or the raw count d with PSLVERR (double-bit error),
+  and counts the error in the held epoch;
+* else waits, and the same rules apply in the next cycle.
+
+Back-to-back reads of successive entries therefore complete with no wait
+state once the first fetch is done, and a read in the cycle after a
+VISIT_ADDR write waits two cycles.
+
+Reset and configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset makes bank 0 live, clears SWAP_PEND, the deferred clear, the fetched
+entry, VISIT_ADDR and every epoch field and count, and starts the reset
+sweep. HELD_CLEAR reads 0 during the reset sweep and 1 after it.
+EPOCH_READY reads 0. VISIT_CFG is shadowed and committed like the rest of
+the configuration. VISIT_CTRL, VISIT_ADDR and VISIT_DATA act at once. The
+counters never move the decision path, the command or B+16.
+
 Event log
 ---------
 
-Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}. Each of the twelve
-sources (in order SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS, BTPORT,
-LEASE, LINK, HINT, TRIM) raises at most one event a cycle. DVFS and DVFS_LOCK are the
+Records are 64 bits: {ts[39:0], code[7:0], data[15:0]}. Each of the
+thirteen sources (in order SCHED, DROOP, ARB, DVFS, DVFS_LOCK, POLICY, REGS,
+BTPORT, LEASE, LINK, HINT, TRIM, VISIT) raises at most one event a cycle. DVFS and DVFS_LOCK are the
 sequencer's step and lock lanes. An event is stamped in the cycle given for
 it in this document, and its ts is ``i_gtime[39:0]`` of that cycle.
 
@@ -2302,13 +2528,14 @@ Registers
 ---------
 
 APB4 accesses complete with no wait state, except in the first cycle after
-reset. A read returns the values visible in the cycle in
+reset and for VISIT_DATA reads (see "Visit counters"). A read returns the values visible in the cycle in
 which it completes, and a write is visible from the next cycle. The patch
 lock is judged in the completing cycle. ``o_prdata``, ``o_pslverr`` and
 ``o_irq`` are driven from registers through logic, not straight from a
 register. PSLVERR is returned for an unmapped address, a
-write to a read-only register, PERIOD out of range, and the patch port
-cases above; such writes change nothing. Reads of write-only registers
+write to a read-only register, PERIOD out of range, the patch port
+cases above and the VISIT_DATA cases of "Visit counters"; such writes
+change nothing. Reads of write-only registers
 return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
@@ -2357,7 +2584,7 @@ is abandoned.
        EVT_OVF, [6] HIST_OVF, [7] TEL_DROP, [8] RESYNC, [9] THERM_LOST,
        [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [13] LINK_ERR, [14]
        HINT_OVF, [15] HINT_CLIP, [23:16] limit sticky bits, [24]
-       TRIM_OVF, [25] TRIM_BACKOFF
+       TRIM_OVF, [25] TRIM_BACKOFF, [26] VISIT_ECC
    * - 0x014
      - IRQ_EN
      - RW
@@ -2595,6 +2822,11 @@ is abandoned.
      - 0x1A1A1A1A
      - [5:0] TARGET_0, [13:8] TARGET_1, [21:16] TARGET_2, [29:24] TARGET_3
        (26 each), margin target of each monitor
+   * - 0x0FC
+     - VISIT_CFG
+     - RW shadow
+     - 0
+     - [0] VISIT_EN
    * - 0x100 + 8n
      - PST_A
      - RW shadow
@@ -2736,6 +2968,78 @@ is abandoned.
      - RO
      - 0
      - [15:0] counter bits 47:32, [31] overflow
+   * - 0x700
+     - VISIT_CTRL
+     - W1S
+     - 0
+     - [0] SWAP, [1] CLEAR; reads 0
+   * - 0x704
+     - VISIT_STATUS
+     - RO
+     - 0x1
+     - [0] SWEEP (a sweep runs), [1] HELD_CLEAR, [2] EPOCH_READY, [3]
+       SWAP_PEND, [4] live bank, [31:16] refused swaps (saturating)
+   * - 0x708
+     - VISIT_ADDR
+     - RW
+     - 0
+     - [11:0] entry of the held bank
+   * - 0x70C
+     - VISIT_DATA
+     - RO, reads ahead
+     - 0
+     - count of the entry at VISIT_ADDR (see "Readout")
+   * - 0x710
+     - VISIT_COUNTED
+     - RO
+     - 0
+     - held epoch: visits counted
+   * - 0x714
+     - VISIT_MISSED
+     - RO
+     - 0
+     - held epoch: visits missed
+   * - 0x718
+     - VISIT_FIRST_LO
+     - RO
+     - 0
+     - held epoch: time of the first counted visit, bits 31:0
+   * - 0x71C
+     - VISIT_FIRST_HI
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x720
+     - VISIT_LAST_LO
+     - RO
+     - 0
+     - held epoch: time of the latest counted visit, bits 31:0
+   * - 0x724
+     - VISIT_LAST_HI
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x728
+     - VISIT_TABLE
+     - RO
+     - 0
+     - held epoch: [2:0] table at the start (PATCH_STATUS bits 4:2), [31:16]
+       table changes
+   * - 0x72C
+     - VISIT_CRC
+     - RO
+     - 0
+     - held epoch: CRC of the active patch bank at the start, 0 for the ROM
+   * - 0x730
+     - VISIT_ERRS
+     - RO
+     - 0
+     - held epoch: [15:0] single-bit errors, [31:16] double-bit errors
+   * - 0x734
+     - VISIT_SAT
+     - RO
+     - 0
+     - held epoch: [15:0] saturating increments
 
 CTRL.COMMIT_REQ, FREE_START, HIST_CLEAR, HINT_FREEZE, HINT_CLEAR,
 TRIM_FREEZE and TRIM_CLEAR act at once. STATUS bit 4 and other gaps read 0. The reset value of
@@ -2931,3 +3235,35 @@ Where requests meet
    * - commit at B that sets TRIM_EN
      - windows that started before B+1 are at no state; the first window
        that can count starts after B
+   * - VISIT_CTRL.SWAP written in a period boundary cycle B
+     - judged at the next period boundary
+   * - VISIT_CTRL.SWAP written in B+16 (the read cycle of an increment)
+     - the increment runs in the bank latched at B; the swap is judged at
+       the next period boundary
+   * - VISIT_CTRL.SWAP written while a sweep runs, or in the cycle before
+       a clear sweep starts at the boundary
+     - refused at the boundary if the sweep runs in B or HELD_CLEAR reads 0
+       in B
+   * - VISIT_CTRL.CLEAR in B to B+3 of a taken swap
+     - the clear sweep starts in B+4 on the new held bank
+   * - VISIT_CTRL.CLEAR while a fetch is in flight or an entry is valid
+     - both dropped at the sweep's first cycle; the entry at VISIT_ADDR is
+       fetched again in the cycle after the sweep's last write
+   * - VISIT_ADDR write during a sweep or in B+1 to B+3 of a taken swap
+     - the address loads; no fetch until the sweep ends or B+4
+   * - VISIT_DATA read during a sweep (reset or clear)
+     - PSLVERR, data 0, no fetch, VISIT_ADDR unchanged
+   * - VISIT_DATA read in B+1 to B+3 of a taken swap
+     - waits; completes from B+6 with the entry of the new held bank
+   * - restarting sync S' in B+16 to B+19 with a swap pending
+     - the swap is taken at S'; the increment of B writes back in the old
+       bank, which passes to the readout in S'+4 with B's visit in its
+       epoch
+   * - restarting sync in B+1 to B+15
+     - B is no visit; S' is a period boundary of its own
+   * - patch switch, revert or fallback change at the boundary of a swap
+     - in the new epoch's start table, in neither epoch's changes
+   * - VISIT_CFG commit at B setting VISIT_EN
+     - B itself is counted (VISIT_EN is read in B+15)
+   * - access in the first cycle after reset to VISIT_DATA
+     - completes one cycle late with PSLVERR (reset sweep)

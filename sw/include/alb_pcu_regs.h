@@ -41,6 +41,7 @@
 #define ALB_ST_LIMIT_MASK     (0xFFu << 16)
 #define ALB_ST_TRIM_OVF       (1u << 24)
 #define ALB_ST_TRIM_BACKOFF   (1u << 25)
+#define ALB_ST_VISIT_ECC      (1u << 26)
 
 #define ALB_LIVE              0x018u
 #define ALB_LIVE_CMD_SHIFT        0u
@@ -183,6 +184,37 @@
 #define ALB_PATCH_CRC         0x310u
 #define ALB_PATCH_CRC_CALC    0x314u
 
+/* VISIT COUNTERS (VISIT_CFG is shadowed; the rest act at once) */
+#define ALB_VISIT_CFG         0x0FCu
+#define ALB_VISIT_EN          (1u << 0)
+#define ALB_VISIT_CTRL        0x700u
+#define ALB_VISIT_SWAP        (1u << 0)
+#define ALB_VISIT_CLEAR       (1u << 1)
+#define ALB_VISIT_STATUS      0x704u
+#define ALB_VISIT_STATUS_RESET 0x00000001u
+#define ALB_VISIT_ST_SWEEP    (1u << 0)
+#define ALB_VISIT_ST_HELD_CLEAR (1u << 1)
+#define ALB_VISIT_ST_EPOCH_READY (1u << 2)
+#define ALB_VISIT_ST_SWAP_PEND (1u << 3)
+#define ALB_VISIT_ST_LIVE_BANK (1u << 4)
+#define ALB_VISIT_ST_REFUSED_SHIFT 16u
+#define ALB_VISIT_ADDR        0x708u
+#define ALB_VISIT_DATA        0x70Cu
+#define ALB_VISIT_COUNTED     0x710u
+#define ALB_VISIT_MISSED      0x714u
+#define ALB_VISIT_FIRST_LO    0x718u
+#define ALB_VISIT_FIRST_HI    0x71Cu
+#define ALB_VISIT_LAST_LO     0x720u
+#define ALB_VISIT_LAST_HI     0x724u
+#define ALB_VISIT_TABLE       0x728u
+#define ALB_VISIT_TABLE_START_MASK 0x7u /* PATCH_STATUS bits 4:2 */
+#define ALB_VISIT_TABLE_CHANGES_SHIFT 16u
+#define ALB_VISIT_CRC         0x72Cu
+#define ALB_VISIT_ERRS        0x730u
+#define ALB_VISIT_ERRS_DOUBLE_SHIFT 16u
+#define ALB_VISIT_SAT         0x734u
+#define ALB_VISIT_ENTRIES     4096u
+
 /* EVENT LOG */
 #define ALB_EVT_COUNT         0x400u
 #define ALB_EVT_LO            0x404u
@@ -269,6 +301,7 @@
 #define ALB_EVT_LINK_ERR      0x61u
 #define ALB_EVT_HINT_CLIP     0x70u
 #define ALB_EVT_TRIM_BACKOFF  0x80u /* data: state << 4 | droop level */
+#define ALB_EVT_VISIT_ECC     0x90u /* data: bank << 12 | index */
 
 /* LEASE EVENT DATA: lease flags after [3:0] and before [7:4] the change */
 #define ALB_LEASE_W_IN        (1u << 0)
