@@ -2241,7 +2241,7 @@ The visit's index is the 12-bit index that the policy looked up for B (see
 
 A completed period boundary is counted when VISIT_CFG.VISIT_EN is set in
 the active configuration visible in cycle B+15 and the reset sweep (below)
-has ended by cycle B+15. Otherwise it is missed. A boundary abandoned by a
+writes no address in B+15 or later, that is B+15 >= R+2049. Otherwise it is missed. A boundary abandoned by a
 restarting sync is neither counted nor missed. VISIT_EN is clear after
 reset, so the block behaves as without the counters until software sets it
 and commits.
@@ -2434,9 +2434,15 @@ A VISIT_DATA read whose access phase is in cycle a:
   and counts the error in the held epoch;
 * else waits, and the same rules apply in the next cycle.
 
-Back-to-back reads of successive entries therefore complete with no wait
-state once the first fetch is done, and a read in the cycle after a
-VISIT_ADDR write waits two cycles.
+A read that completes in the boundary cycle B of a taken swap returns the
+entry fetched from the old held bank, and the fetch that it issues in B is
+dropped. Back-to-back reads of successive entries therefore complete with
+no wait state once the first fetch is done, and a read whose setup phase is
+in the cycle after a VISIT_ADDR write has one wait state. A VISIT_ADDR
+write drops the fetched entry and fetches again even when its byte strobes
+leave bits 11:0 unchanged. A clear sweep that starts in B+4 of a taken swap
+holds back that cycle's fetch until the sweep ends, and EPOCH_READY then
+reads 0 from B+4.
 
 Reset and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
