@@ -1,5 +1,4 @@
-// Power cap PI loop on the error relative to the budget, with anti-windup, a dead band, and a
-// dithered ceiling or a ten-tick ceiling pattern on the 100 us boxcar.
+// Power cap PI loop on the error relative to the budget, with anti-windup and a dithered ceiling.
 module alb_cap
   import alb_pkg::*;
 (
@@ -13,7 +12,6 @@ module alb_cap
     input  cap_cfg_t                  i_cfg,
     input  power_t                    i_budget,
     input  power_t                    i_p100,
-    input  power_t                    i_p100b,
     input  pstate_t                   i_cmd_pstate,
     input  logic       [REASON_W-1:0] i_cmd_reason,
     output pstate_t                   o_ceil,
@@ -46,8 +44,6 @@ module alb_cap
   localparam pstate_t CEIL_MAX = '1;
   localparam logic [BAND_W-1:0] BAND = BAND_W'('h30);  // 3/16 P-state
   localparam logic [BAND_W-1:0] BAND_ABOVE = BAND_W'('h130);  // one P-state plus BAND
-  localparam logic [PAT_J_W-1:0] POS_LAST = PAT_J_W'(PAT_LEN - 1);
-  localparam logic [PAT_N_W-1:0] COUNT_ALL = PAT_N_W'(PAT_LEN);
 
   // Pipeline slots of a cap tick
   localparam int unsigned S_ERR = 1;
@@ -87,27 +83,6 @@ module alb_cap
     endcase
   endfunction
 
-  // Ceiling pattern SPREAD[n][j] = floor((j + 1) n / 10) - floor(j n / 10), written as the
-  // specification prints it, j = 0 first (bit 9)
-  localparam logic [PAT_LEN-1:0] SPREAD[PAT_LEN+1] = '{
-      10'b0000000000,
-      10'b0000000001,
-      10'b0000100001,
-      10'b0001001001,
-      10'b0010100101,
-      10'b0101010101,
-      10'b0101101011,
-      10'b0110110111,
-      10'b0111101111,
-      10'b0111111111,
-      10'b1111111111
-  };
-
-  // Smallest fraction f (of 256) with floor((10 f + 128) / 256) >= n, for n = 1 to 10
-  function automatic logic [CEIL_FRAC_W-1:0] count_edge(int unsigned n);
-    return CEIL_FRAC_W'((2 ** CEIL_FRAC_W * n - 2 ** (CEIL_FRAC_W - 1) + PAT_LEN - 1) / PAT_LEN);
-  endfunction
-
   // LOOP STATE
   logic        [        Q_W-1:0] integ_r;
   logic        [CEIL_FRAC_W-1:0] dither_r;
@@ -115,13 +90,9 @@ module alb_cap
   logic                          sat_hi_r;
   logic                          sat_lo_r;
   pstate_t                       ceil_r;
-  logic        [    PAT_J_W-1:0] pos_r;  // pattern position j
-  logic        [    PAT_N_W-1:0] count_r;  // upper ticks n of the latest tick
-  logic                          band_held_r;
 
   // BOUNDARY SNAPSHOT
   power_t                        p100_r;
-  power_t                        p100b_r;
   logic                          limit_r;  // a limit set the command
   logic                          floor_r;  // the QoS floor set the command
   logic        [        Q_W-1:0] top_r;
@@ -144,8 +115,6 @@ module alb_cap
   logic        [CEIL_FRAC_W-1:0] dither_new_r;
   pstate_t                       base_new_r;
   pstate_t                       ceil_new_r;
-  logic                          band_r;  // the dead band holds the integrator at this tick
-  logic        [    PAT_N_W-1:0] count_new_r;
 
   logic                          step;
   logic                          held;
@@ -167,21 +136,9 @@ module alb_cap
   pstate_t                       base_next;
   logic        [  CEIL_FRAC_W:0] dither_sum;
   logic        [     PSTATE_W:0] ceil_sum;
-  power_t                        p_in;
-  logic signed [      ERR_W-1:0] band_ext;
-  logic                          in_band;
-  logic        [    PAT_LEN-1:0] count_up;  // count_up[n-1]: the fraction gives n or more
-  logic        [    PAT_LEN-1:0] spread_col;  // SPREAD[1..10][j], bit n-1
-  logic                          frac_upper;
-  logic        [    PAT_N_W-1:0] frac_count;
-  logic        [    PAT_N_W-1:0] count_next;
-  logic                          upper;
   logic                          show_new;
 
   assign step = i_slot_cap && i_cfg.en;
-
-  // Both powers are taken at B, and MOD as committed at B chooses between them in slot 1.
-  assign p_in = i_cfg.mod ? p100b_r : p100_r;
   assign held = (i_cmd_reason == RSN_POLICY) || (i_cmd_reason == RSN_SAFE)
              || (i_cmd_reason == RSN_BOOT);
 
@@ -189,13 +146,11 @@ module alb_cap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p100_r  <= '0;
-      p100b_r <= '0;
       limit_r <= 1'b0;
       floor_r <= 1'b0;
       top_r   <= TOP_FREE;
     end else if (i_slot[0] && i_slot_cap) begin
       p100_r  <= i_p100;
-      p100b_r <= i_p100b;
       limit_r <= i_cmd_reason >= RSN_BRAKE;
       floor_r <= i_cmd_reason == RSN_FLOOR;
       if (held && (i_cmd_pstate != CEIL_MAX) && (ceil_r > i_cmd_pstate)) begin
@@ -252,21 +207,13 @@ module alb_cap
     end
   end
 
-  // DEAD BAND
-  // With MOD set the integrator also holds while -BAND <= r <= BAND. r stays in the multiplier
-  // operand register from slot 5, so the compare is registered there and read in slot 7. For
-  // a negative r, r >= -BAND is ~r < BAND, which needs no negation.
-  assign band_ext = $signed(ERR_W'(i_cfg.band));
-  assign in_band = mul_a_r[ERR_W-1] ? (~mul_a_r < band_ext) : (mul_a_r <= band_ext);
-
   // INTEGRATOR
   // The clamp at top compares iterm with top minus the integrator, formed a slot earlier, so
-  // the compare runs beside the add instead of after it. A band hold is clamped as the others.
+  // the compare runs beside the add instead of after it.
   assign integ_ext = $signed(SUM_W'(integ_r));
   assign top_ext = $signed(SUM_W'(top_r));
   assign isum = integ_ext + SUM_W'(iterm_r);
-  assign hold = (iterm_r > 0 && (sat_hi_r || limit_r)) || (iterm_r < 0 && (sat_lo_r || floor_r))
-      || band_r;
+  assign hold = (iterm_r > 0 && (sat_hi_r || limit_r)) || (iterm_r < 0 && (sat_lo_r || floor_r));
 
   // DITHER
   // The ceiling dithers between base and base + 1. The base follows c only when c leaves
@@ -288,55 +235,14 @@ module alb_cap
     end
   end
 
-  // CEILING PATTERN
-  // With MOD set, f is c's fraction when c stays on the base or moves it, 0 when c lies below
-  // the base and 256 when it lies above, so that n is 0 or 10 there. n is found from ten edges
-  // on the fraction, and the column of SPREAD at position j comes from the state alone.
-  always_comb begin
-    spread_col = '0;
-    for (int unsigned n = 1; n <= PAT_LEN; n++) begin
-      count_up[n-1] = c[CEIL_FRAC_W-1:0] >= count_edge(n);
-      for (int unsigned j = 0; j < PAT_LEN; j++) begin
-        if (pos_r == PAT_J_W'(j)) spread_col[n-1] = SPREAD[n][PAT_LEN-1-j];
-      end
-    end
-  end
-
-  // count_up is a thermometer code, so exactly one n matches and the select is flat.
-  always_comb begin
-    frac_upper = count_up[PAT_LEN-1] && spread_col[PAT_LEN-1];
-    frac_count = count_up[PAT_LEN-1] ? COUNT_ALL : '0;
-    for (int unsigned n = 1; n < PAT_LEN; n++) begin
-      if (count_up[n-1] && !count_up[n]) begin
-        frac_upper = spread_col[n-1];
-        frac_count = PAT_N_W'(n);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rebase || c[CEIL_Q_W-1:CEIL_FRAC_W] == base_r) begin
-      count_next = frac_count;
-      upper      = frac_upper;
-    end else if (c[CEIL_Q_W-1:CEIL_FRAC_W] < base_r) begin
-      count_next = '0;
-      upper      = 1'b0;  // SPREAD[0][j]
-    end else begin
-      count_next = COUNT_ALL;
-      upper      = 1'b1;  // SPREAD[10][j]
-    end
-  end
-
-  // The ceiling is the base plus the dither carry, or plus the pattern's bit with MOD set.
-  assign ceil_sum = {1'b0, base_next}
-      + (PSTATE_W + 1)'(i_cfg.mod ? upper : dither_sum[CEIL_FRAC_W]);
+  assign ceil_sum = {1'b0, base_next} + (PSTATE_W + 1)'(dither_sum[CEIL_FRAC_W]);
 
   // Datapath registers carry no reset. Each is written on its own slot before any later
   // slot of the same tick reads it.
   always_ff @(posedge i_clk) begin
     if (step) begin
       if (i_slot[S_ERR]) begin
-        err_r    <= $signed({1'b0, i_budget}) - $signed({1'b0, p_in});
+        err_r    <= $signed({1'b0, i_budget}) - $signed({1'b0, p100_r});
         octave_r <= octave;
         mant_r   <= mant;
       end
@@ -351,7 +257,6 @@ module alb_cap
       end
       if (i_slot[S_IPART]) begin
         mul_b_r <= i_cfg.kp;
-        band_r  <= i_cfg.mod && in_band;
       end
       if (i_slot[S_RPART] || i_slot[S_IPART] || i_slot[S_PPART]) begin
         part_lo_r <= mul_b_r * $signed({{(ERR_W - SPLIT_W) {1'b0}}, mul_a_r[SPLIT_W-1:0]});
@@ -390,44 +295,33 @@ module alb_cap
         dither_new_r <= dither_sum[CEIL_FRAC_W-1:0];
         base_new_r   <= base_next;
         ceil_new_r   <= ceil_sum[PSTATE_W] ? CEIL_MAX : ceil_sum[PSTATE_W-1:0];
-        count_new_r  <= count_next;
       end
     end
   end
 
   // WRITE-BACK
   // State moves only at the write-back slot, so a schedule abandoned by a resync leaves
-  // the loop and the pattern position exactly as they were before the boundary. With MOD set
-  // the dither holds, and with MOD clear the position and the count hold.
+  // the loop exactly as it was before the boundary.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      integ_r     <= INTEG_RESET;
-      dither_r    <= '0;
-      base_r      <= CEIL_MAX;
-      sat_hi_r    <= 1'b0;
-      sat_lo_r    <= 1'b0;
-      ceil_r      <= CEIL_MAX;
-      pos_r       <= '0;
-      count_r     <= '0;
-      band_held_r <= 1'b0;
+      integ_r  <= INTEG_RESET;
+      dither_r <= '0;
+      base_r   <= CEIL_MAX;
+      sat_hi_r <= 1'b0;
+      sat_lo_r <= 1'b0;
+      ceil_r   <= CEIL_MAX;
     end else if (step && i_slot[S_WRITE]) begin
-      integ_r     <= integ_new_r[Q_W-1:0];
-      base_r      <= base_new_r;
-      sat_hi_r    <= sat_hi_new_r;
-      sat_lo_r    <= sat_lo_new_r;
-      ceil_r      <= ceil_new_r;
-      band_held_r <= band_r;
-      if (i_cfg.mod) begin
-        pos_r   <= (pos_r == POS_LAST) ? '0 : pos_r + 1'b1;
-        count_r <= count_new_r;
-      end else begin
-        dither_r <= dither_new_r;
-      end
+      integ_r  <= integ_new_r[Q_W-1:0];
+      dither_r <= dither_new_r;
+      base_r   <= base_new_r;
+      sat_hi_r <= sat_hi_new_r;
+      sat_lo_r <= sat_lo_new_r;
+      ceil_r   <= ceil_new_r;
     end
   end
 
   // CAP_STATE, as it stands after the latest write-back
-  assign o_state  = '{band: band_held_r, pos: pos_r, count: count_r, base: base_r};
+  assign o_state  = '{base: base_r};
 
   // CEILING OUTPUT
   assign show_new = step && (|i_slot[S_WRITE:S_SHOW]);
@@ -480,22 +374,11 @@ module alb_cap
       step && i_slot[S_WRITE] |-> integ_new_r >= 0 && integ_new_r <= top_ext)
   else $error("integrator outside 0 to top at write-back");
 
-  // CEILING PATTERN
-  for (genvar n = 0; n <= PAT_LEN; n++) begin : g_spread_check
-    for (genvar j = 0; j < PAT_LEN; j++) begin : g_pos
-      if (int'(SPREAD[n][PAT_LEN-1-j]) != (j + 1) * n / int'(PAT_LEN) - j * n / int'(PAT_LEN))
-      begin : g_bad
-        $fatal(1, "SPREAD[%0d][%0d] differs from its formula", n, j);
-      end
-    end
-  end
-
+  // WRITE-BACK SCHEDULE
   // A tick is stepped and not abandoned when no boundary comes in its cycles B+1 to B+15.
   localparam int unsigned AGE_W = $clog2(S_WRITE + 1);
 
-  logic [  AGE_W-1:0] tick_age_q;  // cycles since the latest cap tick, 0 once past slot 15
-  logic [PAT_J_W-1:0] pos_q;
-  logic               pos_step_q;
+  logic [AGE_W-1:0] tick_age_q;  // cycles since the latest cap tick, 0 once past slot 15
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -505,38 +388,12 @@ module alb_cap
     end else if (tick_age_q != '0) begin
       tick_age_q <= (tick_age_q == AGE_W'(S_WRITE)) ? '0 : tick_age_q + 1'b1;
     end
-    pos_q      <= pos_r;
-    pos_step_q <= step && i_slot[S_WRITE] && i_cfg.mod;
   end
-
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r <= COUNT_ALL && pos_r <= POS_LAST)
-  else $error("pattern count above 10 or position above 9");
-
-  a_count_new_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step && i_slot[S_WRITE] |-> count_new_r <= COUNT_ALL)
-  else $error("pattern count above 10 at write-back");
 
   a_write_per_tick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (step && i_slot[S_WRITE]) == (tick_age_q == AGE_W'(S_WRITE) && !i_slot[0] && i_cfg.en))
   else $error("cap write-back other than at slot 15 of a stepped, not abandoned tick");
-
-  a_pos_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pos_step_q |-> pos_r == ((pos_q == POS_LAST) ? '0 : pos_q + 1'b1))
-  else $error("pattern position did not advance by one at a stepped tick");
-
-  a_pos_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pos_step_q && !rst_q |-> pos_r == pos_q)
-  else $error("pattern position moved outside the write-back of a stepped tick");
-
-  a_band_mod :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step && i_slot[S_WRITE] && !i_cfg.mod |-> !band_r)
-  else $error("dead band held the integrator with MOD clear");
 `endif
 
 endmodule

@@ -114,18 +114,9 @@ package alb_pkg;
   localparam int unsigned ERR_W = 16;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned CEIL_FRAC_W = 8;
-  localparam int unsigned CAP_BAND_W = 9;  // dead band of the relative error, Q1.14
-  localparam int unsigned PAT_LEN = 10;  // cap ticks of one ceiling pattern
-  localparam int unsigned PAT_N_W = 4;  // count of upper ticks, 0 to PAT_LEN
-  localparam int unsigned PAT_J_W = 4;  // pattern position, 0 to PAT_LEN - 1
 
-  // CAP_STATE image: [3:0] base, [7:4] count, [11:8] position, [12] band
-  typedef struct packed {
-    logic               band;   // the dead band held the integrator at the latest tick
-    logic [PAT_J_W-1:0] pos;    // pattern position j
-    logic [PAT_N_W-1:0] count;  // upper ticks n out of PAT_LEN
-    pstate_t            base;
-  } cap_state_t;
+  // CAP_STATE image: [3:0] base
+  typedef struct packed {pstate_t base;} cap_state_t;
 
   // LIMITS AND REASONS
   localparam int unsigned REASON_W = 4;
@@ -515,8 +506,6 @@ package alb_pkg;
     logic signed [GAIN_W-1:0] kp;
     logic signed [GAIN_W-1:0] ki;
     logic [3:0]               eshift;
-    logic                     mod;     // ceiling pattern on the 100 us boxcar
-    logic [CAP_BAND_W-1:0]    band;
   } cap_cfg_t;
 
   typedef struct packed {

@@ -127,14 +127,7 @@ module alb_regs_cfg
       safe_pstate: pstate_t'(2),
       safe_throttle: '0
   };
-  localparam cap_cfg_t CAP_RESET = '{
-      en: 1'b1,
-      kp: GAIN_W'(512),
-      ki: GAIN_W'(96),
-      eshift: 4'd4,
-      mod: 1'b0,
-      band: CAP_BAND_W'('h100)
-  };
+  localparam cap_cfg_t CAP_RESET = '{en: 1'b1, kp: GAIN_W'(512), ki: GAIN_W'(96), eshift: 4'd4};
   localparam arb_cfg_t ARB_RESET = '{
       qos_floor: pstate_t'(0),
       throt_temp: temp_t'(1520),
@@ -230,10 +223,8 @@ module alb_regs_cfg
       image[9:0] = {policy_sh_r.safe_throttle, policy_sh_r.safe_pstate, policy_sh_r.policy_min};
       IdxQosFloor: image[3:0] = arb_sh_r.qos_floor;
       IdxCapCfg: begin
-        image[0]     = cap_sh_r.en;
-        image[7:4]   = cap_sh_r.eshift;
-        image[8]     = cap_sh_r.mod;
-        image[24:16] = cap_sh_r.band;
+        image[0]   = cap_sh_r.en;
+        image[7:4] = cap_sh_r.eshift;
       end
       IdxCapGain: image = {cap_sh_r.ki, cap_sh_r.kp};
       IdxThermTemp: begin
@@ -382,8 +373,6 @@ module alb_regs_cfg
         IdxCapCfg: begin
           cap_sh_nxt.en     = wword[0];
           cap_sh_nxt.eshift = wword[7:4];
-          cap_sh_nxt.mod    = wword[8];
-          cap_sh_nxt.band   = wword[24:16];
         end
         IdxCapGain: begin
           cap_sh_nxt.kp = signed'(wword[15:0]);

@@ -293,7 +293,6 @@ module alb_pcu
       .i_cfg       (cap_cfg),
       .i_budget    (eff),
       .i_p100      (p100),
-      .i_p100b     (p100b),
       .i_cmd_pstate(cmd),
       .i_cmd_reason(cmd_reason),
       .o_ceil      (cap_ceil),
