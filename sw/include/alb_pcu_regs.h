@@ -79,11 +79,6 @@
 #define ALB_CAP_STATE_RESET   0x0000000Fu
 #define ALB_CAP_STATE_BASE_MASK   0xFu
 #define ALB_CAP_STATE_BASE_SHIFT  0u
-#define ALB_CAP_STATE_N_MASK      (0xFu << 4)   /* count n of upper ticks, 0 to 10 */
-#define ALB_CAP_STATE_N_SHIFT     4u
-#define ALB_CAP_STATE_J_MASK      (0xFu << 8)   /* pattern position j, 0 to 9 */
-#define ALB_CAP_STATE_J_SHIFT     8u
-#define ALB_CAP_STATE_BAND        (1u << 12)    /* the band held the integrator */
 #define ALB_TRIM_REQ_LO       0x060u /* t_n in bits 4n+3:4n, n = 0 to 7 */
 #define ALB_TRIM_REQ_HI       0x064u /* t_n in bits 4(n-8)+3:4(n-8), n = 8 to 15 */
 #define ALB_TRIM_FORCE_LO     0x068u /* f_n, n = 0 to 7 */
@@ -96,13 +91,10 @@
 #define ALB_POLICY_CFG        0x080u
 #define ALB_QOS_FLOOR         0x084u
 #define ALB_CAP_CFG           0x088u
-#define ALB_CAP_CFG_RESET     0x01000041u
+#define ALB_CAP_CFG_RESET     0x00000041u
 #define ALB_CAP_EN            (1u << 0)
 #define ALB_CAP_ESHIFT_MASK   (0xFu << 4)
 #define ALB_CAP_ESHIFT_SHIFT  4u
-#define ALB_CAP_MOD           (1u << 8)     /* ceiling pattern on the boxcar */
-#define ALB_CAP_BAND_MASK     (0x1FFu << 16) /* dead band, Q1.14 */
-#define ALB_CAP_BAND_SHIFT    16u
 #define ALB_CAP_GAIN          0x08Cu
 #define ALB_THERM_TEMP        0x090u
 #define ALB_THERM_CFG         0x094u
