@@ -46,8 +46,8 @@ pnr:
 
 # Closed-loop cap sweep of the C++ model against the harness plants, outside CI: about 325 budgets
 # across the P-state pairs at each QoS floor P2, P3 and P4, every sliding 100 us window from 300 us
-# after the step (dv/harness/sweep.cpp). SWEEP_ARGS passes options, for example --band=0x180.
-SWEEP_SRCS := dv/harness/sweep.cpp dv/harness/reference.cpp dv/harness/spec.cpp dv/harness/regulator.cpp dv/harness/fll.cpp \
+# after the step (dv/harness/sweep.cpp). SWEEP_ARGS passes options, for example --floors=3.
+SWEEP_SRCS := dv/harness/sweep.cpp dv/harness/spec.cpp dv/harness/regulator.cpp dv/harness/fll.cpp \
               dv/harness/thermal.cpp dv/harness/margin.cpp dv/harness/activity.cpp \
               dv/model/alb_model.cpp dv/model/alb_model_hint.cpp dv/model/alb_model_trim.cpp
 

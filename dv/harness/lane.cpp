@@ -275,7 +275,6 @@ void Lane::check(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
     seq_vid_now_[p] = static_cast<int>(reference_.model().seq_vid(p));
   }
   for (const std::string &error : reference_.cycle(cycle, gtime, gsync, in, out)) fail(cycle, error);
-  e_now_ = reference_.model().budget_eff();
 
   if (rst) {
     // A synchronous reset shows from the cycle after its first edge
@@ -400,7 +399,6 @@ void Lane::predict_timebase(uint64_t cycle, uint64_t gtime, bool gsync, const Ou
   b.cmd = -1;
   b.settled = -1;
   b.box = box_now_;
-  b.e_model = e_now_;
   boundaries_.push_back(b);
   while (boundaries_.size() > 8) boundaries_.pop_front();
   budget_active_ = budget_pending_;
@@ -797,54 +795,30 @@ const BoxResult *Lane::box_visible(uint64_t cycle) const {
   return found;
 }
 
-// At every cap tick B the boxcar that the model's cap reads is the harness's own fixed-point one,
-// and within its bound of the real average; at B+16 of a tick that stepped with MOD set, the band
-// flag and the count n are within their bounds of the real loop (law_bound).
+// At every cap tick B the model's P100B is the harness's own fixed-point boxcar, and within its
+// bound of the real average
 void Lane::check_cap_law(uint64_t cycle) {
   for (const Boundary &b : boundaries_) {
-    if (!b.cap) continue;
-    if (cycle == b.cycle) {
-      const BoxResult *r = box_visible(cycle);
-      uint32_t expected = r ? r->fixed : 0;
-      law.box_ticks++;
-      if (b.box != expected) {
-        law.box_mismatches++;
-        fail(cycle, "P100B of the model " + std::to_string(b.box) + " at the cap tick, harness boxcar " +
-                        std::to_string(expected));
-      }
-      if (r && !r->clamped) {
-        double off = std::fabs(double(r->fixed) - r->exact);
-        law.box_worst_used = std::max(law.box_worst_used, off / r->tolerance);
-        if (r->exact >= 1000.0) law.box_worst_rel = std::max(law.box_worst_rel, off / r->exact);
-        if (off > r->tolerance) {
-          law.box_misses++;
-          char text[160];
-          std::snprintf(text, sizeof(text), "P100B %u outside its bound of the real boxcar %.2f (tolerance %.2f)",
-                        r->fixed, r->exact, r->tolerance);
-          fail(cycle, text);
-        }
-      }
+    if (!b.cap || cycle != b.cycle) continue;
+    const BoxResult *r = box_visible(cycle);
+    uint32_t expected = r ? r->fixed : 0;
+    law.box_ticks++;
+    if (b.box != expected) {
+      law.box_mismatches++;
+      fail(cycle, "P100B of the model " + std::to_string(b.box) + " at the cap tick, harness boxcar " +
+                      std::to_string(expected));
     }
-    if (cycle != b.cycle + kCmdSlot || b.abandoned) continue;
-    const alb::Model &m = reference_.model();
-    uint32_t cfg = m.active_word(ALB_CAP_CFG);
-    if (!(cfg & ALB_CAP_EN) || !(cfg & ALB_CAP_MOD)) continue;
-    const alb::CapState &st = m.cap_state();
-    LawBound bound = law_bound(b.e_model, b.box, cfg, m.active_word(ALB_CAP_GAIN), st.integrator, st.base,
-                               st.n, st.band_held);
-    law.n_ticks++;
-    law.band_held += st.band_held;
-    law.n_worst_used = std::max(law.n_worst_used, bound.used);
-    if (!bound.band_ok || !bound.n_ok) {
-      law.n_misses += !bound.n_ok;
-      law.band_misses += !bound.band_ok;
-      char text[256];
-      std::snprintf(text, sizeof(text),
-                    "cap law outside its double-precision bound at B %llu: E %u P100B %u r %.1f (slack %.1f) "
-                    "band held %d, integrator 0x%05x base %u n %u, real count %.2f (slack %.2f)",
-                    static_cast<unsigned long long>(b.cycle), b.e_model, b.box, bound.r, bound.r_slack,
-                    st.band_held, st.integrator, st.base, st.n, bound.n_real, bound.n_slack);
-      fail(cycle, text);
+    if (r && !r->clamped) {
+      double off = std::fabs(double(r->fixed) - r->exact);
+      law.box_worst_used = std::max(law.box_worst_used, off / r->tolerance);
+      if (r->exact >= 1000.0) law.box_worst_rel = std::max(law.box_worst_rel, off / r->exact);
+      if (off > r->tolerance) {
+        law.box_misses++;
+        char text[160];
+        std::snprintf(text, sizeof(text), "P100B %u outside its bound of the real boxcar %.2f (tolerance %.2f)",
+                      r->fixed, r->exact, r->tolerance);
+        fail(cycle, text);
+      }
     }
   }
 }

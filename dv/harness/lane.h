@@ -57,8 +57,7 @@ struct Boundary {
   bool emerg;
   bool transferred;          // A has come from a budget transfer since reset
   Lease lease;               // lease in force from B, from the link traffic
-  uint32_t box = 0;          // P100B and E of the model in cycle B, for the law bound
-  uint32_t e_model = 0;
+  uint32_t box = 0;          // P100B of the model in cycle B
 };
 
 // Budgets of a decision boundary, for the conservation check. A reset record marks the start of a
@@ -84,14 +83,12 @@ struct BoxVisible {
   BoxResult box;
 };
 
-// The ceiling pattern law against its double-precision bounds at every cap tick (see law_bound
-// and BoxResult), and the model's P100B against the harness's own fixed-point boxcar
+// The model's P100B at every cap tick against the harness's own fixed-point boxcar and the real
+// average of the same windows (see BoxResult)
 struct LawTally {
   uint64_t box_ticks = 0, box_misses = 0, box_mismatches = 0;
   double box_worst_used = 0;  // largest |P100B - real| / tolerance
   double box_worst_rel = 0;   // largest |P100B - real| / real, real of 1000 mW or more
-  uint64_t n_ticks = 0, n_misses = 0, band_misses = 0, band_held = 0;
-  double n_worst_used = 0;
   uint64_t box_reads = 0;     // POWER_BOX reads compared with the harness's boxcar
 };
 
@@ -342,7 +339,7 @@ class Lane {
   std::array<uint32_t, kEvents> counts_ = {};
   std::deque<EstResult> est_results_;
   std::deque<BoxVisible> box_results_;
-  uint32_t box_now_ = 0, e_now_ = 0;  // the model's P100B and E in the cycle being checked
+  uint32_t box_now_ = 0;  // the model's P100B in the cycle being checked
 
   // Plant power
   std::vector<float> power_ring_;

@@ -562,24 +562,15 @@ struct Bench {
       law.box_mismatches += t.box_mismatches;
       law.box_worst_used = std::max(law.box_worst_used, t.box_worst_used);
       law.box_worst_rel = std::max(law.box_worst_rel, t.box_worst_rel);
-      law.n_ticks += t.n_ticks;
-      law.n_misses += t.n_misses;
-      law.band_misses += t.band_misses;
-      law.band_held += t.band_held;
-      law.n_worst_used = std::max(law.n_worst_used, t.n_worst_used);
       law.box_reads += t.box_reads;
     }
-    std::printf("cap law: %llu cap ticks with P100B against the harness boxcar (%llu differ) and its real "
+    std::printf("cap boxcar: %llu cap ticks with P100B against the harness boxcar (%llu differ) and its real "
                 "average (%llu outside the bound, at most %.0f%% of it used, largest error %.4f%%); %llu "
-                "ticks with the pattern law, band flag (%llu held) and count n against the real loop, %llu "
-                "band and %llu count misses, at most %.0f%% of the count's slack used; %llu POWER_BOX reads\n",
+                "POWER_BOX reads\n",
                 count(law.box_ticks), count(law.box_mismatches), count(law.box_misses),
-                100.0 * law.box_worst_used, 100.0 * law.box_worst_rel, count(law.n_ticks), count(law.band_held),
-                count(law.band_misses), count(law.n_misses), 100.0 * law.n_worst_used, count(law.box_reads));
-    metric("cap_law_bound_misses", static_cast<double>(law.box_misses + law.band_misses + law.n_misses), "count", "0");
+                100.0 * law.box_worst_used, 100.0 * law.box_worst_rel, count(law.box_reads));
+    metric("cap_box_bound_misses", static_cast<double>(law.box_misses), "count", "0");
     require(law.box_misses == 0, "P100B outside the double-precision bound of the boxcar");
-    require(law.band_misses == 0 && law.n_misses == 0,
-            "cap band flag or count n outside the double-precision bound of the loop");
     metric("conservation_boundaries_checked", static_cast<double>(boundaries_checked), "count", ">0");
     metric("conservation_excess_max", static_cast<double>(excess_max), "mW", "accounted");
     if (borrowing) require(boundaries_checked > 0, "no decision boundary checked for conservation");
@@ -2432,7 +2423,7 @@ struct CampaignResult {
 };
 
 // Pair of adjacent P-states whose steady powers at this level hold the budget, from the floor up,
-// and its half tick share, the quantization bound of the ceiling pattern at the pair's lowest budget
+// and its half tick share, the quantization bound of ten cap ticks at the pair's lowest budget
 std::pair<int, double> budget_pair(const Lane &lane, double level, int floor_pstate, double budget) {
   for (int b = std::max(floor_pstate, 1); b < 15; b++) {
     double low = need_at(lane, level, b), high = need_at(lane, level, b + 1);

@@ -1,7 +1,5 @@
 #include "reference.h"
 
-#include <algorithm>
-#include <cmath>
 #include <cstdio>
 
 namespace harness {
@@ -258,28 +256,6 @@ std::vector<std::string> Reference::cycle(uint64_t cycle, uint64_t gtime, bool g
   load_boundary_ = model_.last_boundary();
   if (model_.cycle() != cycle + 1) errors.push_back("model cycle count out of step");
   return errors;
-}
-
-LawBound law_bound(uint32_t budget, uint32_t p100b, uint32_t cap_cfg, uint32_t cap_gain,
-                   uint32_t integrator, unsigned base, unsigned n, bool band_held) {
-  LawBound bound;
-  const int eshift = static_cast<int>((cap_cfg >> 4) & 15);
-  const double band = static_cast<double>((cap_cfg >> 16) & 0x1FF);
-  const double kp = static_cast<int16_t>(cap_gain & 0xFFFF);
-  const double scale = std::ldexp(1.0, -eshift);
-  const double e1 = std::max<double>(budget, 1.0);
-  bound.r = std::clamp((double(budget) - double(p100b)) * 16384.0 / e1, -16384.0, 16383.0);
-  bound.r_slack = alb::kCapRecipError * std::fabs(bound.r) + 2.0;
-  if (band_held) bound.band_ok = std::fabs(bound.r) <= band + bound.r_slack;
-  else bound.band_ok = std::fabs(bound.r) >= band - bound.r_slack;
-
-  const double u = std::clamp(double(integrator) + kp * bound.r * scale, 0.0, double(0xFFFFF));
-  bound.n_real = std::clamp(10.0 * (u / 65536.0 - double(base)), 0.0, 10.0);
-  bound.n_slack = 0.5 + 10.0 * (std::fabs(kp) * bound.r_slack * scale + 1.0 + 256.0) / 65536.0;
-  const double off = std::fabs(double(n) - bound.n_real);
-  bound.n_ok = off <= bound.n_slack && n <= 10;
-  bound.used = off / bound.n_slack;
-  return bound;
 }
 
 }  // namespace harness

@@ -81,26 +81,6 @@ class Reference {
 
 std::string reason_name(int reason);
 
-// Double-precision bound of the ceiling pattern law (CAP_CFG.MOD set) at one cap tick. From the
-// snapshot of B (the effective budget E and the boxcar P100B that the cap read) and the cap state
-// after the tick's write-back (integrator I, base, count n, band flag):
-//  - the relative error in real arithmetic, r = 16384 (E - P100B) / max(E, 1) clamped to
-//    [-16384, 16383], against the band: the band may hold the integrator only if |r| <= BAND +
-//    slack, and must hold it if |r| < BAND - slack, with the slack of the released bound
-//    (3.04% of |r| plus 2, see alb::cap_bound);
-//  - the count n against the real loop output: u = I + KP r 2^-ESHIFT in real arithmetic, x = u /
-//    2^16 - base, the P-states above the base, and n must lie within 0.5 + 10 (|KP| slack
-//    2^-ESHIFT + 1 + 256) / 2^16 of 10 x clamped to [0, 10] (the rounding of n, the bound of the
-//    proportional product and the Q4.8 truncation of c).
-struct LawBound {
-  double r = 0, r_slack = 0;
-  double n_real = 0, n_slack = 0;
-  bool band_ok = true, n_ok = true;
-  double used = 0;  // largest share of a slack used, |n - n_real| / n_slack
-};
-LawBound law_bound(uint32_t budget, uint32_t p100b, uint32_t cap_cfg, uint32_t cap_gain,
-                   uint32_t integrator, unsigned base, unsigned n, bool band_held);
-
 }  // namespace harness
 
 #endif

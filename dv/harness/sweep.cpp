@@ -31,7 +31,6 @@
 #include "activity.h"
 #include "fll.h"
 #include "margin.h"
-#include "reference.h"
 #include "regulator.h"
 #include "spec.h"
 #include "thermal.h"
@@ -73,8 +72,6 @@ struct Job {
   double level = 0.7;
   double place = 0.5;  // of the budget between the two powers
   bool raise = false;  // the step raises the budget (else it cuts it)
-  uint32_t band = 0x100;
-  bool set_band = false;
   int64_t cap_cfg = -1, cap_gain = -1;  // register values written over the reset ones
   bool trace = false;  // print the cap state at every cap tick from the step on
   uint32_t budget = 0, start_budget = 0;
@@ -91,13 +88,9 @@ struct Outcome {
   uint64_t cap_ticks = 0, budgets_taken = 0, seq_mismatches = 0;
   int final_cmd = 0;
   // CAP_STATE at the cap ticks of the measured stretch, when the register exists
-  int n_min = 99, n_max = -1, base_min = 99, base_max = -1;
-  uint64_t band_held = 0, state_reads = 0;
-  // The law against its double-precision bound (law_bound of reference.cpp) at every cap tick
-  uint64_t law_ticks = 0, law_misses = 0;
-  double law_worst_used = 0;
-  std::string law_first;
-  int n_changes = 0;
+  int base_min = 99, base_max = -1;
+  uint64_t state_reads = 0;
+  int base_changes = 0;
   std::string error;
 };
 
@@ -128,9 +121,6 @@ class ClosedLoop {
     apb_.push_back({ALB_UTIL_HYST, 10});
     apb_.push_back({ALB_QOS_FLOOR, static_cast<uint32_t>(job_.floor)});
     uint32_t cap_cfg = job_.cap_cfg >= 0 ? static_cast<uint32_t>(job_.cap_cfg) : model_.shadow_word(ALB_CAP_CFG);
-#ifdef ALB_CAP_STATE
-    if (job_.set_band) cap_cfg = (cap_cfg & ~(0x1FFu << 16)) | (job_.band << 16);
-#endif
     if (cap_cfg != model_.shadow_word(ALB_CAP_CFG)) apb_.push_back({ALB_CAP_CFG, cap_cfg});
     if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
     apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
@@ -218,47 +208,20 @@ class ClosedLoop {
       }
 
       model_.observe(ports.settled, in.instance_id);
-      const uint32_t box_before = model_.power_box();
       model_.step(in);
-      if (model_.boundary_now()) {
-        tick_box_ = box_before;
-        tick_e_ = model_.budget_eff();
-        tick_cycle_ = cycle;
-      }
       while (!model_.seq_mismatches.empty()) {
         o.seq_mismatches++;
         model_.seq_mismatches.pop_front();
       }
       if (model_.boundary_now() && cycle >= from) o.cap_ticks++;  // decision boundaries
 
-      if (cycle == tick_cycle_ + kCmdSlot) {
-        const uint32_t cfg = model_.active_word(ALB_CAP_CFG);
-        if ((cfg & ALB_CAP_EN) && (cfg & ALB_CAP_MOD)) {
-          const alb::CapState &st = model_.cap_state();
-          LawBound bound = law_bound(tick_e_, tick_box_, cfg, model_.active_word(ALB_CAP_GAIN), st.integrator,
-                                     st.base, st.n, st.band_held);
-          o.law_ticks++;
-          o.law_worst_used = std::max(o.law_worst_used, bound.used);
-          if (!bound.n_ok || !bound.band_ok) {
-            o.law_misses++;
-            if (o.law_first.empty()) {
-              char text[256];
-              std::snprintf(text, sizeof(text), "B %llu E %u P100B %u r %.1f band %d I 0x%05x base %u n %u real %.2f",
-                            static_cast<unsigned long long>(tick_cycle_), tick_e_, tick_box_, bound.r,
-                            st.band_held, st.integrator, st.base, st.n, bound.n_real);
-              o.law_first = text;
-            }
-          }
-        }
-      }
       if (job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
         alb::ReadResult st = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
         alb::ReadResult box = model_.apb_peek(ALB_POWER_BOX, false, 0, 0xF);
-        std::printf("trace %7.2f us: E %u P100B %u (%+.2f%%) CAP_STATE base %u n %u j %u band %u, "
+        std::printf("trace %7.2f us: E %u P100B %u (%+.2f%%) CAP_STATE base %u, "
                     "cmd P%u %s, 100 us plant average %.0f mW (%+.2f%%)\n",
                     (cycle - step) / 400.0, job_.budget, box.data & 0xFFFFF,
                     100.0 * ((box.data & 0xFFFFF) - double(job_.budget)) / job_.budget, st.data & 15,
-                    (st.data >> 4) & 15, (st.data >> 8) & 15, (st.data >> 12) & 1,
                     model_.outputs().cmd_pstate, model_.outputs().cmd_reason == ALB_RSN_CAP ? "CAP" : "other",
                     sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
       }
@@ -266,16 +229,12 @@ class ClosedLoop {
       // CAP_STATE after the write-back of each cap tick (B+16), in the measured stretch
       if (cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
         alb::ReadResult r = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
-        int base = r.data & 15, n = (r.data >> 4) & 15;
+        int base = r.data & 15;
         o.state_reads++;
-        o.band_held += (r.data >> 12) & 1;
-        o.n_min = std::min(o.n_min, n);
-        o.n_max = std::max(o.n_max, n);
         o.base_min = std::min(o.base_min, base);
         o.base_max = std::max(o.base_max, base);
-        int code = base * 16 + n;
-        if (last_state >= 0 && code != last_state) o.n_changes++;
-        last_state = code;
+        if (last_state >= 0 && base != last_state) o.base_changes++;
+        last_state = base;
       }
 #endif
 
@@ -336,8 +295,6 @@ class ClosedLoop {
   MarginMonitors margins_;
   Activity activity_;
   uint64_t gtime_ = 0;
-  uint32_t tick_box_ = 0, tick_e_ = 0;
-  uint64_t tick_cycle_ = ~0ull >> 1;
   std::deque<std::pair<uint32_t, uint32_t>> apb_;
   std::deque<uint32_t> budgets_;
   bool budget_busy_ = false;
@@ -356,119 +313,17 @@ const char *arg(int argc, char **argv, const char *name, const char *fallback) {
   return fallback;
 }
 
-// TICK STUDY (--study=1), for a diagnosis only: the cap law of the model (alb::cap_step, the same
-// function the model steps) against a plant at cap-tick resolution, with the loop input taken from
-// a 100 us boxcar or from the 100 us EWMA, so that the input and the modulator (MOD) can be varied
-// apart. Each tick runs at the steady power of its command (the need at 60 C), the boxcar at a
-// tick is the fixed-point P100B of the ten ticks before it and the EWMA the fixed-point P100 after
-// the windows before it. It leaves out the plants' transitions, noise and the estimator's latency.
-struct StudyResult {
-  double worst = 0;
-  int changes = 0;
-};
-
-// hold_n: a what-if outside the specification, the count and the base change only at a tick with
-// j = 0, so that every pattern runs whole
-StudyResult tick_study_run(const Job &job, bool ewma_input, uint32_t cap_cfg, uint32_t cap_gain, bool hold_n) {
-  Config config;
-  alb::CapConfig cc;
-  cc.enable = cap_cfg & 1;
-  cc.eshift = (cap_cfg >> 4) & 15;
-  cc.mod = (cap_cfg >> 8) & 1;
-  cc.band = (cap_cfg >> 16) & 0x1FF;
-  cc.kp = static_cast<int16_t>(cap_gain & 0xFFFF);
-  cc.ki = static_cast<int16_t>(cap_gain >> 16);
-  alb::CapState st;
-  std::deque<uint32_t> blocks(10, 0);
-  uint32_t ewma = 0;
-  unsigned cmd = 2, reason = ALB_RSN_BOOT;
-  std::vector<double> power;
-  const int before = 60, after = 90, from = 30;
-  StudyResult result;
-  int last = -1;
-  for (int t = 0; t < before + after; t++) {
-    uint32_t budget = t < before ? job.start_budget : job.budget;
-    uint64_t bx = 0;
-    for (uint32_t b : blocks) bx += b;
-    uint32_t p100b = static_cast<uint32_t>(std::min<uint64_t>((bx * 5243) >> 19, 0xFFFFF));
-    uint32_t input = ewma_input ? (ewma >> 12) : p100b;
-    alb::CapConfig used = cc;
-    used.mod = cc.mod;
-    const alb::CapState prev = st;
-    st = alb::cap_step(st, used, budget, input, cmd, reason);
-    if (hold_n && cc.mod && prev.j != 0) {
-      st.n = prev.n;
-      st.base = prev.base;
-      st.ceiling = std::min<unsigned>(st.base + alb::cap_spread(st.n, prev.j), 15);
-    }
-    unsigned ceiling = cc.enable ? st.ceiling : 15;
-    unsigned capped = std::min(15u, ceiling);
-    reason = ceiling < 15 ? ALB_RSN_CAP : ALB_RSN_POLICY;
-    cmd = capped;
-    if (static_cast<int>(cmd) < job.floor) {
-      cmd = job.floor;
-      reason = ALB_RSN_FLOOR;
-    }
-    double p = need_at(config, job.level, static_cast<int>(cmd), 60);
-    power.push_back(p);
-    uint32_t p1us = static_cast<uint32_t>(p);
-    blocks.pop_front();
-    blocks.push_back(10 * p1us);
-    for (int w = 0; w < 10; w++) {
-      int64_t diff = (static_cast<int64_t>(p1us) << 12) - static_cast<int64_t>(ewma);
-      ewma = static_cast<uint32_t>(static_cast<int64_t>(ewma) + (diff >> 6));
-    }
-    if (t >= before + from) {
-      int code = static_cast<int>(st.base * 16 + (cc.mod ? st.n : st.ceiling));
-      if (last >= 0 && code != last) result.changes++;
-      last = code;
-      double avg = 0;
-      for (int k = t - 9; k <= t; k++) avg += power[k] / 10.0;
-      result.worst = std::max(result.worst, std::fabs(avg - job.budget) / job.budget);
-    }
-  }
-  return result;
-}
-
 }  // namespace
-
-int study_main(const std::vector<Job> &all, uint32_t cap_cfg, uint32_t cap_gain) {
-  const char *names[6] = {"EWMA input, dither (MOD clear)", "EWMA input, pattern", "boxcar input, dither",
-                          "boxcar input, pattern (MOD set)", "EWMA input, whole patterns", "boxcar input, whole patterns"};
-  for (int variant = 0; variant < 6; variant++) {
-    bool ewma_input = variant < 2 || variant == 4;
-    bool hold_n = variant >= 4;
-    uint32_t cfg = (cap_cfg & ~ALB_CAP_MOD) | ((variant & 1) || hold_n ? ALB_CAP_MOD : 0u);
-    double worst = 0;
-    int over = 0, changes = 0;
-    const Job *where = nullptr;
-    for (const Job &job : all) {
-      StudyResult r = tick_study_run(job, ewma_input, cfg, cap_gain, hold_n);
-      over += r.worst > 0.03;
-      changes += r.changes;
-      if (r.worst >= worst) {
-        worst = r.worst;
-        where = &job;
-      }
-    }
-    std::printf("study: %-33s %zu budgets, %d over 3%%, worst %.2f%% (pair P%d/P%d level %.2f budget %u), "
-                "%.1f changes of state a run from 300 us\n",
-                names[variant], all.size(), over, 100.0 * worst, where ? where->pair : 0, where ? where->pair + 1 : 0,
-                where ? where->level : 0.0, where ? where->budget : 0u, double(changes) / all.size());
-  }
-  return 0;
-}
 
 int main(int argc, char **argv) {
   const std::string floors_arg = arg(argc, argv, "--floors", "2,3,4");
   const int per_floor = std::atoi(arg(argc, argv, "--budgets", "325"));
   const int jobs = std::max(1, std::atoi(arg(argc, argv, "--jobs", "4")));
   const std::string levels_arg = arg(argc, argv, "--levels", "1.0,0.7,0.5,0.35");
-  const char *band_arg = arg(argc, argv, "--band", "");
   const bool report_only = std::atoi(arg(argc, argv, "--report-only", "0")) != 0;
   const char *log_path = arg(argc, argv, "--log", "");
   const int only_pair = std::atoi(arg(argc, argv, "--pair", "-1"));
-  // Register values over the reset ones, for a diagnosis: CAP_CFG (EN, ESHIFT, MOD, BAND) and
+  // Register values over the reset ones, for a diagnosis: CAP_CFG (EN, ESHIFT) and
   // CAP_GAIN (KP, KI)
   const bool trace = std::atoi(arg(argc, argv, "--trace", "0")) != 0;
   const char *cfg_arg = arg(argc, argv, "--cap-cfg", "");
@@ -488,15 +343,6 @@ int main(int argc, char **argv) {
     while (*p && *p != ',') p++;
     if (*p) p++;
   }
-  bool set_band = band_arg[0] != 0;
-  uint32_t band = set_band ? static_cast<uint32_t>(std::strtoul(band_arg, nullptr, 0)) : 0x100;
-#ifndef ALB_CAP_STATE
-  if (set_band) {
-    std::printf("sweep: --band needs CAP_CFG.BAND, which this register map does not have\n");
-    return 2;
-  }
-#endif
-
   // Half tick share of each pair at the lowest budget of the pair, (P(b+1) - P(b)) / (20 P(b)),
   // at the start junction temperature (60 C) and at each level
   Config config;
@@ -531,8 +377,6 @@ int main(int argc, char **argv) {
         job.level = levels[i % levels.size()];
         job.place = (i + 0.5) / per_pair;
         job.raise = (i / levels.size()) % 2 == 1;
-        job.band = band;
-        job.set_band = set_band;
         job.cap_cfg = cap_cfg;
         job.cap_gain = cap_gain;
         job.trace = trace;
@@ -551,14 +395,8 @@ int main(int argc, char **argv) {
     std::printf("sweep: no budget to run\n");
     return 2;
   }
-  if (std::atoi(arg(argc, argv, "--study", "0")) != 0) {
-    uint32_t cfg = cap_cfg >= 0 ? static_cast<uint32_t>(cap_cfg) : ALB_CAP_CFG_RESET;
-    if (set_band) cfg = (cfg & ~ALB_CAP_BAND_MASK) | (band << ALB_CAP_BAND_SHIFT);
-    return study_main(all, cfg, cap_gain >= 0 ? static_cast<uint32_t>(cap_gain) : 0x00600200u);
-  }
   std::printf("sweep: %zu budgets, %d jobs", all.size(), jobs);
   if (cap_cfg >= 0) std::printf(", CAP_CFG 0x%08llx", static_cast<unsigned long long>(cap_cfg));
-  if (set_band) std::printf(", BAND 0x%03x", band);
   if (cap_gain >= 0) std::printf(", CAP_GAIN 0x%08llx", static_cast<unsigned long long>(cap_gain));
   std::printf("\n");
   std::fflush(stdout);
@@ -583,19 +421,13 @@ int main(int argc, char **argv) {
     char line[512];
     std::snprintf(line, sizeof(line),
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
-                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, n %d..%d base %d..%d changes %d band %llu/%llu, "
-                  "law bound %llu ticks %.0f%%%s%s",
+                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, base %d..%d changes %d%s%s",
                   j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
                   j.start_budget, 100.0 * o.worst, o.worst_at, o.worst_avg, o.span, 100.0 * j.half_share,
-                  o.n_min, o.n_max, o.base_min, o.base_max, o.n_changes,
-                  static_cast<unsigned long long>(o.band_held), static_cast<unsigned long long>(o.state_reads),
-                  static_cast<unsigned long long>(o.law_ticks), 100.0 * o.law_worst_used, o.reachable ? "" : " (not reachable)", o.worst > 0.03 && o.reachable ? " MISSED" : "");
+                  o.base_min, o.base_max, o.base_changes, o.reachable ? "" : " (not reachable)",
+                  o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
-    if (o.law_misses)
-      std::printf("sweep: run %zu: %llu of %llu cap ticks outside the law's double-precision bound, first %s\n", k,
-                  static_cast<unsigned long long>(o.law_misses), static_cast<unsigned long long>(o.law_ticks),
-                  o.law_first.c_str());
     if (!o.error.empty() || o.seq_mismatches || o.budgets_taken < 2 || !o.measured || o.cap_ticks == 0) {
       broken++;
       std::printf("sweep: run %zu broken: %s, %llu sequencer mismatches, %llu budgets taken, %llu cap ticks\n",

@@ -39,7 +39,7 @@ uint32_t shadow_mask(unsigned addr) {
   switch (addr) {
     case ALB_POLICY_CFG: return 0x3FF;
     case ALB_QOS_FLOOR: return 0xF;
-    case ALB_CAP_CFG: return 0x01FF01F1;
+    case ALB_CAP_CFG: return 0xF1;
     case ALB_CAP_GAIN: return 0xFFFFFFFF;
     case ALB_THERM_TEMP: return 0x0FFF0FFF;
     case ALB_THERM_CFG: return 0xFFFF0FFF;
@@ -220,8 +220,6 @@ const uint16_t kCapRecip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302,
 
 }  // namespace
 
-unsigned cap_spread(unsigned n, unsigned j) { return ((j + 1) * n) / 10 - (j * n) / 10; }
-
 int32_t cap_relative_error(uint32_t budget, uint32_t p100) {
   int64_t e = static_cast<int64_t>(budget) - static_cast<int64_t>(p100);
   uint32_t e1 = std::max<uint32_t>(budget, 1);
@@ -246,10 +244,7 @@ CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budge
                      cmd < 15 && state.ceiling > cmd;
   int64_t top = policy_held ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
   int64_t integ = state.integrator;
-  // With MOD set the dead band holds the integrator too; the clamp applies to every hold
-  bool band = config.mod && r >= -static_cast<int64_t>(config.band) && r <= static_cast<int64_t>(config.band);
-  next.band_held = band;
-  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn)) && !band) integ += iterm;
+  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
   integ = std::clamp<int64_t>(integ, 0, top);
   next.integrator = static_cast<uint32_t>(integ);
   int64_t u = integ + pterm;
@@ -262,25 +257,6 @@ CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budge
   unsigned sum;
   int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 48;
   int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 48;
-  if (config.mod) {
-    // Ceiling pattern: f as a count n of upper ticks out of ten, placed by the position j. On a
-    // change of base f is c[7:0], as s = c[7:0] is for the dither. The dither register holds.
-    unsigned f;
-    if (c < band_lo || c > band_hi) {
-      next.base = whole;
-      f = c & 0xFF;
-    } else if (whole < state.base) {
-      f = 0;
-    } else if (whole > state.base) {
-      f = 256;
-    } else {
-      f = c & 0xFF;
-    }
-    next.n = (10 * f + 128) >> 8;
-    next.ceiling = std::min<unsigned>(next.base + cap_spread(next.n, state.j), 15);
-    next.j = (state.j + 1) % 10;
-    return next;
-  }
   if (c < band_lo || c > band_hi) {
     next.base = whole;
     sum = c & 0xFF;
@@ -821,14 +797,10 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.eshift = (cap_cfg >> 4) & 15;
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
-  cap_config.mod = (cap_cfg >> 8) & 1;
-  cap_config.band = (cap_cfg >> 16) & 0x1FF;
   if (cap) {
-    // With MOD set the loop closes on the boxcar visible in cycle B
-    const uint32_t loop_in = cap_config.mod ? p100b_ : p100_;
-    d.cap_state = cap_step(cap_, cap_config, budget_eff_, loop_in, out_.cmd_pstate, out_.cmd_reason);
+    d.cap_state = cap_step(cap_, cap_config, budget_eff_, p100_, out_.cmd_pstate, out_.cmd_reason);
     if (cap_config.enable) {
-      CapBound bound = cap_bound(cap_config, budget_eff_, loop_in);
+      CapBound bound = cap_bound(cap_config, budget_eff_, p100_);
       cap_ticks_bounded++;
       if (!bound.within) cap_bound_misses++;
       cap_worst_slack_used = std::max(cap_worst_slack_used, std::fabs(bound.fixed - bound.exact) / bound.slack);

@@ -116,13 +116,10 @@ uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned stat
 // Double-precision references for bounds
 double est_window_double(const EstConfig &config, const EstWindow &window);
 
-// mod and band are CAP_CFG.MOD and CAP_CFG.BAND; left at their defaults the law is the released one
 struct CapConfig {
   bool enable;
   int kp, ki;
   unsigned eshift;
-  bool mod = false;
-  unsigned band = 0;  // dead band of r, Q1.14
 };
 
 struct CapState {
@@ -132,13 +129,8 @@ struct CapState {
   bool sat_lo = false;
   unsigned base = 15;
   unsigned ceiling = 15;
-  unsigned n = 0;  // upper ticks out of ten (MOD set)
-  unsigned j = 0;  // pattern position, the tick number before the next tick
-  bool band_held = false;  // the dead band held the integrator at the latest cap tick
   // CAP_STATE as the register shows it
-  uint32_t word() const {
-    return (base & 15) | ((n & 15) << 4) | ((j & 15) << 8) | (band_held ? 1u << 12 : 0u);
-  }
+  uint32_t word() const { return base & 15; }
 };
 
 // Boxcar constants of the estimator
@@ -148,12 +140,9 @@ constexpr uint32_t kBoxScale = 5243;  // / 2^19
 // P100B from the sum BX of the ten latest block sums
 uint32_t box_p100b(uint64_t bx);
 
-// SPREAD[n][j] of the ceiling pattern: floor((j + 1) n / 10) - floor(j n / 10)
-unsigned cap_spread(unsigned n, unsigned j);
 // Relative cap error r of the specification, Q1.14 of the budget
 int32_t cap_relative_error(uint32_t budget, uint32_t p100);
-// One PI step from the snapshot budget, the loop input (P100, or P100B with MOD set) and the
-// command and its reason in cycle B
+// One PI step from the snapshot budget and P100 and the command and its reason in cycle B
 CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
                   unsigned cmd, unsigned reason);
 

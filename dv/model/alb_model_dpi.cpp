@@ -1101,73 +1101,13 @@ int alb_model_selftest() {
   band.integrator = 1230u << 8;
   alb::CapState moved_down = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
   check(failures, moved_down.base == 4 && moved_down.ceiling == 4 && moved_down.dither == 206);
+  check(failures, moved.word() == 6u && moved_down.word() == 4u);
 
-  // Ceiling pattern (MOD set): the spread table of the specification, row by row
-  const char *kSpread[11] = {"0000000000", "0000000001", "0000100001", "0001001001",
-                             "0010100101", "0101010101", "0101101011", "0110110111",
-                             "0111101111", "0111111111", "1111111111"};
-  for (unsigned n = 0; n <= 10; n++)
-    for (unsigned j = 0; j < 10; j++) check(failures, alb::cap_spread(n, j) == unsigned(kSpread[n][j] - '0'));
   // Boxcar scaling: 1/100 of the sum, and the clamp
   check(failures, alb::box_p100b(100 * 1765) == 1765);
   check(failures, alb::box_p100b(176496) == 1765 && alb::box_p100b(176495) == 1764);
   check(failures, alb::box_p100b(10 * 10 * 0xFFFFFull) == 0xFFFFF);
   check(failures, alb::box_p100b(104855000) == 1048573 && alb::box_p100b(104857000) == 0xFFFFF);
-  alb::CapConfig pat{true, 512, 96, 4, true, 0x100};
-  band.integrator = 1380u << 8;  // c = 1380: base 5, f = 100, n = 4
-  alb::CapState pat0 = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, pat0.base == 5 && pat0.n == 4 && pat0.j == 1 && pat0.ceiling == 5 && pat0.dither == 200);
-  check(failures, pat0.band_held && pat0.integrator == band.integrator);
-  check(failures, pat0.word() == (5u | (4u << 4) | (1u << 8) | (1u << 12)));
-  band.j = 2;
-  alb::CapState pat2 = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, pat2.ceiling == 6 && pat2.j == 3);
-  band.j = 9;
-  band.integrator = 1590u << 8;  // base moves to 6, f = 54, n = 2, SPREAD[2][9] = 1
-  alb::CapState pat9 = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, pat9.base == 6 && pat9.n == 2 && pat9.j == 0 && pat9.ceiling == 7 && pat9.dither == 200);
-  band.integrator = 1566u << 8;  // above the base inside the base band: f = 256, n = 10
-  alb::CapState pat_up = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, pat_up.base == 5 && pat_up.n == 10 && pat_up.ceiling == 6);
-  band.integrator = 1240u << 8;  // below the base inside the base band: f = 0, n = 0
-  alb::CapState pat_dn = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, pat_dn.base == 5 && pat_dn.n == 0 && pat_dn.ceiling == 5);
-  band.j = 0;
-  // Rounding of n: f = 12 gives 0, f = 13 gives 1, f = 243 gives 9, f = 244 gives 10
-  for (unsigned f : {12u, 13u, 243u, 244u}) {
-    band.integrator = (1280u + f) << 8;
-    alb::CapState rounded = alb::cap_step(band, pat, 20000, 20000, 5, ALB_RSN_CAP);
-    check(failures, rounded.n == (f == 12 ? 0u : f == 13 ? 1u : f == 243 ? 9u : 10u));
-  }
-  // Dead band: r inside [-BAND, BAND] holds the integrator, one step outside moves it
-  band.integrator = 1380u << 8;
-  int inside_band = 0, outside_band = 0;
-  for (uint32_t power = 18000; power <= 22000; power++) {
-    int32_t r = alb::cap_relative_error(20000, power);
-    alb::CapState s1 = alb::cap_step(band, pat, 20000, power, 5, ALB_RSN_CAP);
-    if (r >= -256 && r <= 256) {
-      inside_band++;
-      check(failures, s1.band_held && s1.integrator == band.integrator);
-    } else if (r == 257 || r == -257) {
-      outside_band++;
-      check(failures, !s1.band_held && s1.integrator != band.integrator);
-    }
-  }
-  check(failures, inside_band > 0 && outside_band > 0);
-  // Held by the band, the integrator is still clamped to top
-  alb::CapState wound = band;
-  wound.ceiling = 9;
-  wound.integrator = 12u << 16;
-  alb::CapState clamped = alb::cap_step(wound, pat, 20000, 20000, 3, ALB_RSN_POLICY);
-  check(failures, clamped.band_held && clamped.integrator == 4u << 16);
-  // MOD clear keeps n and j and clears the band flag; EN clear holds everything
-  alb::CapState moded = pat9;
-  moded.band_held = true;
-  alb::CapState released = alb::cap_step(moded, cap, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, released.n == 2 && released.j == 0 && !released.band_held);
-  alb::CapConfig pat_off{false, 512, 96, 4, true, 0x100};
-  alb::CapState pat_held = alb::cap_step(pat0, pat_off, 20000, 10000, 5, ALB_RSN_CAP);
-  check(failures, pat_held.word() == pat0.word() && pat_held.integrator == pat0.integrator);
 
   // Double-precision bound of the relative error and the products
   for (uint32_t budget : {1u, 700u, 5349u, 20000u, 46000u, 0xFFFFFu})
