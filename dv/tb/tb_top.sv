@@ -1858,7 +1858,7 @@ module tb_top;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
-      'h088: return 32'h01000041;
+      'h088: return 32'h41;
       'h08C: return 32'h00600200;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
@@ -2667,15 +2667,11 @@ module tb_top;
       "hint_sat": test_hint_sat();
       "hint_random": test_hint_random();
       "patch_arm_locked": test_patch_arm_locked();
-      // Cap ceiling pattern
-      "cap_pattern": test_cap_pattern();
-      "cap_mod_off": test_cap_mod_off();
+      // Cap under a binding budget
       "cap_en_toggle": test_cap_en_toggle();
-      "cap_resync_pattern": test_cap_resync_pattern();
-      "cap_budget_j9": test_cap_budget_j9();
-      "cap_base_change": test_cap_base_change();
+      "cap_resync": test_cap_resync();
       "cap_cfg_commit": test_cap_cfg_commit();
-      "cap_reset_pattern": test_cap_reset_pattern();
+      "cap_reset": test_cap_reset();
       "cap_regs": test_cap_regs();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "trim_") begin

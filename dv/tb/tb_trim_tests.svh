@@ -235,7 +235,7 @@
     apb_read(ALB_TRIM_STATUS, data);
   endtask
 
-  // The cap holds the command between P3 and P4 with the ceiling pattern; both states keep their
+  // The cap holds the command between P3 and P4 with the dither; both states keep their
   // clean counts across the other's ticks and their trims rise
   task automatic test_trim_dither_rise();
     logic [31:0] data;
@@ -258,9 +258,8 @@
     power3 = int'(data);
     require(power4 > power3, "P4 does not draw more than P3");
 
-    phase = "cap ceiling pattern between P3 and P4";
+    phase = "cap dither between P3 and P4";
     apb_write(ALB_QOS_FLOOR, 0);
-    apb_write(ALB_CAP_CFG, 32'h0100_0141);  // MOD set: the ten-tick pattern, clear at reset
     apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
     apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     budget_valid <= 1'b1;
