@@ -1,4 +1,4 @@
-// 100 us boxcar of the 1 us power for the cap loop: ten 10 us block sums and their running sum.
+// 100 us boxcar of the 1 us power: ten 10 us block sums and their running sum.
 module alb_est_box
   import alb_pkg::*;
 (
