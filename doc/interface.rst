@@ -569,8 +569,8 @@ The results of window k (P1us, P10, P100, P1ms, U10) are visible from cycle
 S0+400(k+1)+64 and hold until the next window's results. All are 0 after
 reset. The EWMA states keep their values across a resync.
 
-Beside the EWMAs the estimator keeps a 100 us boxcar of P1us for the cap
-controller. Windows are grouped in blocks, and a block ends with every
+Beside the EWMAs the estimator keeps a 100 us boxcar of P1us, which
+POWER_BOX shows. Windows are grouped in blocks, and a block ends with every
 window k for which k mod 10 = 8, so the first block after reset holds
 windows 0 to 8 and every later one ten windows. The block sum is the sum of
 P1us over the block's windows (24 bits). At the end of the block that ends
@@ -919,106 +919,17 @@ When EN is set again, the held ceiling shows until B+10 of the next cap
 tick.
 The ceiling holds between cap ticks.
 
-Ceiling pattern
-~~~~~~~~~~~~~~~
+A ceiling that moves between two adjacent P-states once per 10 us tick
+places the 100 us average to within half the share of one tick, a
+twentieth of the power step between the two P-states, at best. Between P1
+(gated idle) and P2 of the reset table that half share is over 3% of every
+budget between the two powers, so budgets in that pair cannot be held to
+3% by any modulator with ten ticks in 100 us. For every other pair of the
+reset table it is under 3%: the largest, P2 to P3, is about 2.1% at a
+budget equal to the power at P2.
 
-The rules above are those of CAP_CFG.MOD clear, which is the reset value.
-With MOD set the loop closes on the 100 us boxcar and the ceiling follows a
-pattern of ten cap ticks that every 100 us window holds whole, so that
-every sliding 100 us window of a settled loop would see the same number of
-upper ticks. A first-order dither does not repeat every ten ticks, and with
-it neighbouring windows hold k and k + 1 upper ticks.
-
-MOD stays clear at reset because the pattern law holds the budget worse
-than the rules above. The boxcar shows a change of the ceiling only over
-the next ten ticks, a delay of about five ticks, and with the reset gains
-the loop settles into a limit cycle of about 150 us in which the count
-swings between 0 and 10. No pair of gains that settles within 300 us after
-a cut from P15 avoids it. The figures are in the verification plan and the
-known issues. Three rules change with MOD set and the rest stays as above.
-
-* Input: e = E - P100B, with P100B the boxcar visible in cycle B (see
-  "Estimator") instead of P100.
-* Dead band: the integrator also holds when -BAND <= r <= BAND, with BAND
-  from CAP_CFG (Q1.14, like r). Held by the band, it is still clamped to
-  [0, top] as for the other holds. The band lets the loop settle on one
-  count instead of alternating between two. It should be about half the
-  share of one tick in the relative step between the two P-states, that is
-  a twentieth of that step. The reset value 0x100 (1.56%) is a twentieth
-  of the step from P3 to P4 of the reset table.
-* Pattern: the base and f are formed as above, and at a change of base f
-  is c[7:0], so the new base can show its upper state at once. f becomes a
-  count of upper ticks out of ten, n = floor((10 f + 128) / 256), 0 to 10.
-  CAP_STATE's band bit is 1 when the band held the integrator, whatever
-  other hold applied too. With j the tick
-  number before this tick, the ceiling becomes min(base + SPREAD[n][j],
-  15), and j becomes (j + 1) mod 10.
-
-SPREAD[n][j] = floor((j + 1) n / 10) - floor(j n / 10) spreads n upper
-ticks evenly over the ten (j = 0 first):
-
-.. list-table::
-   :header-rows: 1
-
-   * - n
-     - SPREAD[n][0..9]
-     - n
-     - SPREAD[n][0..9]
-   * - 0
-     - 0000000000
-     - 6
-     - 0101101011
-   * - 1
-     - 0000000001
-     - 7
-     - 0110110111
-   * - 2
-     - 0000100001
-     - 8
-     - 0111101111
-   * - 3
-     - 0001001001
-     - 9
-     - 0111111111
-   * - 4
-     - 0010100101
-     - 10
-     - 1111111111
-   * - 5
-     - 0101010101
-     -
-     -
-
-The pattern position j counts the cap ticks at which the cap steps
-(CAP_CFG.EN set as committed at B) and whose decision is not abandoned.
-Nothing else moves or restarts it:
-
-* A change of base or of n takes effect at the tick that makes it, at the
-  position j that the pattern has reached. The pattern does not restart.
-* While a limit or the QoS floor sets the command, the pattern runs on and
-  the integrator follows the anti-windup rules above.
-* With EN clear, j, n, base and the integrator hold, and the pattern
-  resumes where it stopped when EN is set again.
-* A restarting sync that abandons a decision leaves j as it was before
-  that boundary, and the cap tick at the sync counts as any other.
-* Reset sets j and n to 0.
-* With MOD set the dither register holds, and with MOD clear j and n hold.
-  MOD, BAND and the gains of a commit at B apply to the tick of B.
-
-Once the integrator holds, the boxcar of a steady load is constant,
-because every 100 us window holds one whole pattern, and the error of
-every sliding window is the error of the count the loop settled on, plus
-the plant's own variation. The nearest count is at most half the share of
-one tick (a twentieth of the step between base and base + 1) from the
-budget. Between P1 (gated idle) and P2 of the reset table that half share
-is over 3% of every budget between the two powers, so budgets in that pair
-cannot be held to 3% by any modulator with ten ticks in 100 us, with MOD
-set or clear. For every other pair of the reset table it is under 3%: the
-largest, P2 to P3, is about 2.1% at a budget equal to the power at P2.
-
-CAP_STATE shows n, j, the base and whether the band held the integrator, as
-they stand after the write-back of the latest cap tick, from B+16. The
-released rules keep CAP_STATE.n and j at their held values.
+CAP_STATE shows the base as it stands after the write-back of the latest
+cap tick, from B+16.
 
 Decision value
 --------------
@@ -2441,8 +2352,7 @@ is abandoned.
      - CAP_STATE
      - RO
      - 0x00F
-     - [3:0] base, [7:4] count n, [11:8] pattern position j, [12] the band
-       held the integrator at the latest cap tick
+     - [3:0] base of the dithered ceiling
    * - 0x060
      - TRIM_REQ_LO
      - RO
@@ -2482,10 +2392,9 @@ is abandoned.
    * - 0x088
      - CAP_CFG
      - RW shadow
-     - 0x01000041
-     - [0] EN (1), [7:4] ESHIFT (4), the right shift of the cap products,
-       [8] MOD (0), ceiling pattern on the boxcar, [24:16] BAND (0x100),
-       dead band of the relative error in Q1.14
+     - 0x41
+     - [0] EN (1), [7:4] ESHIFT (4), the right shift of the cap products;
+       the other bits read 0 and ignore writes
    * - 0x08C
      - CAP_GAIN
      - RW shadow
@@ -2846,17 +2755,11 @@ Where requests meet
    * - restarting sync during an exchange or at its cap tick
      - the exchange is abandoned, the lease in force ends at the sync, no
        lease starts there
-   * - budget commit at the cap tick with j = 9
-     - the tick's count comes from the new budget and sets its last
-       position; the next tick starts the pattern again at j = 0
-   * - change of base in mid-pattern
-     - the new base and count apply from that tick at the position j
-       reached; the pattern does not restart
-   * - CAP_CFG commit at a cap tick B that changes MOD, BAND or the gains
+   * - CAP_CFG commit at a cap tick B that changes EN, ESHIFT or the gains
      - the tick of B uses the new values
    * - restarting sync in B+1 to B+15 of a cap tick
-     - the tick is abandoned and j, n, base and the integrator stay; the
-       cap tick at the sync steps with the next position
+     - the tick is abandoned and the integrator, dither, base and ceiling
+       stay; the cap tick at the sync steps from them
    * - hint valid in every cycle
      - each cycle is judged; a level hint that names one issue cycle is
        taken once and absorbed after, and a hint that moves the issue cycle
