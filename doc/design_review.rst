@@ -12,8 +12,8 @@ the four-instance borrowing tests. Rows C-1 to C-4 come from the work on
 the cap law after a budget cut and a raise, R6-1 to R6-5 from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
-T-1 to T-5 from the review of the cap ceiling pattern and the Vmin trim
-plan.
+T-1 to T-5 from the review of the cap ceiling pattern, since removed, and
+the Vmin trim plan.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -513,24 +513,17 @@ specification and the test or run that covers it. Tests are named as
        several counts within one pattern, the count wanders from 0 to 4 and
        sliding 100 us windows reach 3.3 to 3.5% from the budget.
      - High
-     - The plan's law was built in the RTL and the model. With CAP_CFG.MOD
-       set the loop closes on a 100 us boxcar of P1us kept as ten 10 us
-       block sums, the ceiling's fraction becomes a count of upper ticks
-       out of ten placed by the pattern position from a fixed spread table,
-       and the integrator holds inside a dead band BAND of the relative
-       error. It measured worse than the released law. ``make sweep`` with
-       MOD set finds 263, 243 and 243 budgets over 3% at QoS floors P2, P3
-       and P4 (worst 21.48%), against 15, 8 and 2 (worst 4.64%) with MOD
-       clear on the same plant (17, 6 and 1, worst 5.29%, on the final
-       design). MOD is therefore clear at reset and the released law remains
-       the default. The released law still misses the target at floors P2
-       to P4 (``doc/known_issues.rst``, "Cap target").
-     - ``make sweep`` with and without ``SWEEP_ARGS=--cap-cfg=0x01000141``;
-       harness cap_campaign lines at QoS floors P1 to P4 under the released
-       law (four known failures); tb_top cap_pattern, cap_mod_off,
-       cap_en_toggle, cap_resync_pattern, cap_budget_j9, cap_base_change,
-       cap_cfg_commit, cap_reset_pattern and cap_regs with MOD written by
-       each test; est unit est_boxcar
+     - A ceiling pattern was built in the RTL and the model for this case:
+       a loop on a 100 us boxcar of P1us, a count of upper ticks out of ten
+       placed from a fixed spread table, and a dead band. It measured far
+       worse than the dithered law (``make sweep``: 263, 243 and 243 budgets
+       over 3% at QoS floors P2, P3 and P4, worst 21.48%, against 15, 8 and
+       2 for the dither on the same plant), so it was removed with its
+       register fields. The boxcar stays in POWER_BOX. The dithered law
+       still misses the target at floors P2 to P4 (``doc/known_issues.rst``,
+       "Cap target").
+     - ``make sweep`` of the released law; harness cap_campaign lines at QoS
+       floors P1 to P4 (four known failures); est unit est_boxcar
    * - T-2
      - Cap dithering P3/P4 with three upper ticks in ten and a trim decided
        on whole intervals of four ticks, needing two clean intervals in a

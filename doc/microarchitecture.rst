@@ -37,8 +37,7 @@ Units
      - ROM, two patch banks in RAM, loader, CRC-32 check, proposal
    * - Cap controller
      - alb_cap
-     - PI loop with anti-windup and dead band, dithered ceiling or ten-tick
-       ceiling pattern
+     - PI loop with anti-windup, dithered ceiling
    * - Limit arbiter
      - alb_arb
      - thermal monitor, limit ceilings, decision value, command register
@@ -113,8 +112,8 @@ new boundary. The slots are:
 Configuration and budget that a unit uses during a schedule are read from
 the active copies in B+1 or later, because they commit at the end of B.
 Measurements are latched in B. State that must survive to the next
-boundary (bins, proposal, integrator, dither, dither base, pattern position and count,
-ceiling) is written back only
+boundary (bins, proposal, integrator, dither, dither base, ceiling) is written back
+only
 at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
@@ -131,8 +130,7 @@ to 9:
    * - Slot
      - Cap controller
    * - 1
-     - error E - P100, or E - P100B with MOD set; octave and mantissa of
-       max(E, 1)
+     - error E - P100; octave and mantissa of max(E, 1)
    * - 2
      - error shifted by the octave and saturated to 16 bits; reciprocal
        table
@@ -141,44 +139,24 @@ to 9:
    * - 4
      - relative error, clamped to Q1.14
    * - 5, 6
-     - KI and KP partial products; top minus integrator; dead band compare
-       of r (slot 5)
+     - KI and KP partial products; top minus integrator
    * - 6, 7
      - iterm and pterm, each with the ESHIFT shift after its sum
    * - 7
-     - integrator add, hold (the band included) and clamp
+     - integrator add, hold and clamp
    * - 8
      - loop output u
    * - 9
-     - Q4.8 ceiling value, base band, dither sum and pattern count; the
-       ceiling from the dither carry or from SPREAD[n][j]
+     - Q4.8 ceiling value, base band, dither sum; the ceiling from the
+       dither carry
 
 The clamp of the integrator at top compares iterm with top minus the
 integrator, formed in slot 6, so the compare runs beside the add and not
 after it. The saturations of the scaled error and the relative error look
 only at the bits above the result.
 
-Both P100 and P100B are latched at B, and the MOD of the active copy picks
-one in slot 1, so a commit at B sets the input of its own tick. The dead
-band compares r while it sits in the multiplier's operand register in slot
-5, as r <= BAND for r >= 0 and as ~r < BAND for r < 0, so no negation is
-needed, and the flag ``band_r`` joins the other holds in slot 7. Held by
-the band, the integrator is clamped to top like any other hold.
-
-The pattern modulator works in slot 9 beside the dither, on the same c and
-base. The count n = floor((10 f + 128) / 256) is not computed by a
-multiply: ten constant compares of c[7:0] with the smallest fraction of
-each count (13, 39, 64, 90, 116, 141, 167, 192, 218, 244) give a
-thermometer code, and f = 0 (c below the base) and f = 256 (above it) give
-0 and 10 directly. The column SPREAD[1..10][j] is a decode of the position
-register ``pos_r`` alone, so its lookup is off the path from u. The one
-carry bit, the dither's s[8] with MOD clear or SPREAD[n][j] with MOD set,
-goes into the single base + bit add. With MOD clear this is the released
-datapath unchanged. State added to the write-back of slot 15: ``pos_r``
-(j, 4 bits) and ``count_r`` (n, 4 bits), moved only with MOD set, while
-``dither_r`` moves only with MOD clear, and ``band_held_r``. CAP_STATE is
-{band_held_r, pos_r, count_r, base_r}, read from registers that change
-only at slot 15, so it shows the latest tick from B+16.
+CAP_STATE is ``base_r``, which changes only at slot 15, so it shows the
+latest tick from B+16.
 
 The boxcar in ``alb_est_box`` takes P1us and the result strobe of the
 operation list. A phase counter counts results from reset (the block ends
