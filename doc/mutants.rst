@@ -196,18 +196,15 @@ trims: the policy hold and integrator top of alb_cap, and the redirect,
 engine select, FLL tag and ADOPT phase code of alb_dvfs. The trim rows run
 against ``trim_ref_s1``, the unit testbench with its reference, the dvfs
 rows against ``dvfs_trim_random_1`` and the est rows, which both fell in
-alb_est_trim, against ``est_trim_seed1``. The cap rows were first given
-``cap_pattern``, which failed on the merged RTL without a fault (its
-settled-loop checks expect MOD set from reset, and MOD is now clear at
-reset), so they were reported as not run. They now run against
-``cap_mod_off``, which writes CAP_CFG with MOD set and passes without a
-fault, and it kills both.
+alb_est_trim, against ``est_trim_seed1``. The cap rows first ran against
+tests of the cap ceiling pattern, which has since been removed (see below).
 
 The new rows were run under the team simulator with ``python3
 scripts/mutants.py run --ids 'M5[1-9]|M6[0-6]' --jobs 3``. In that run
 eleven rows were killed by their test (M53 to M55, M57 to M63 and M65),
-M56, M64 and M66 survived, and M51 and M52 were not run. M51 and M52 were
-then run alone against ``cap_mod_off``, which killed both. M64 and M66 now
+M56, M64 and M66 survived, and M51 and M52 were not run, because their
+first test failed without a fault. M51 and M52 were then run alone against
+a second test of the ceiling pattern, which killed both. M64 and M66 now
 have proofs and M56 is waived (see "Equivalent mutants" and "Waived
 mutant" below).
 
@@ -221,6 +218,16 @@ with ``--ids 'M[0-4][0-9]|M50' --jobs 3``. Every test passed without a
 fault, every row was applied on its updated line, and the result of every
 row is the one it had before the merge: 41 killed and 4 proved equivalent,
 in 438 s. The table below holds the results of these two runs.
+
+The cap ceiling pattern, its dead band and the fields MOD and BAND of
+CAP_CFG were then removed from alb_cap and the register file. No row's line
+was gone, so no row left the table. M07, M19, M51 and M52 moved in
+alb_cap.sv, and their line numbers were updated in the table and below.
+The pattern tests left the manifest, so M51 and M52 now run against
+``cap_en_toggle``, which runs the cap from reset under a binding budget.
+``python3 scripts/mutants.py run --ids '^(M51|M52)$' --jobs 2`` under the
+team simulator ran the test on the snapshot without a fault and then killed
+both rows, each applied on its new line, in 75 s.
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +269,7 @@ in 438 s. The table below holds the results of these two runs.
      - resync
      - killed
    * - M07
-     - alb_cap.sv:181
+     - alb_cap.sv:141
      - control
      - cap_floor
      - killed
@@ -322,7 +329,7 @@ in 438 s. The table below holds the results of these two runs.
      - limits_rare
      - killed
    * - M19
-     - alb_cap.sv:384
+     - alb_cap.sv:289
      - data
      - e2e
      - killed
@@ -452,14 +459,14 @@ in 438 s. The table below holds the results of these two runs.
      - formal_chk_hint_s1
      - killed
    * - M51
-     - alb_cap.sv:185
+     - alb_cap.sv:142
      - control
-     - cap_mod_off
+     - cap_en_toggle
      - killed
    * - M52
-     - alb_cap.sv:202
+     - alb_cap.sv:157
      - data
-     - cap_mod_off
+     - cap_en_toggle
      - killed
    * - M53
      - alb_trim.sv:326
