@@ -624,32 +624,23 @@ involve hints, from the sequencer windows of the model of that time. With
 the exact sequencer and event-log model every tb_top test passes under
 both simulators in ``make test``.
 
-Cap ceiling pattern tests in tb_top
-----------------------------------
+Cap registers and mode changes in tb_top
+---------------------------------------
 
-The cap tests (``dv/tb/tb_cap_tests.svh``) cover the ceiling pattern of
-CAP_CFG.MOD (interface specification, "Ceiling pattern" and "Where requests
-meet"). CAP_CFG resets with MOD clear, so each test writes MOD set itself
-before its first budget. Every cycle is compared with the model as in the
-other tests, and the model closes the loop on P100B with MOD set, holds the
-integrator in the dead band and places the count n by the pattern position
-j. The plant is
-deterministic: 64 events a cycle and a constant temperature, so that the
-power of a window depends on the settled P-state alone (about 2832, 3117,
-3417, 3734 and 4067 mW at P2 to P6 with the reset table), and POLICY_MIN 15,
-so that the ceiling sets the command at every tick. Budgets are drawn
-between the powers of two P-states at 20 to 80% of the step. CAP_STATE,
-LIVE and POWER_BOX are read at B+24 of every tick, and CAP_STATE, POWER_BOX,
-CAP_CFG, CAP_GAIN, LIVE and POWER_100US at random in the background. The
-tests check, besides the model:
-
-- at every tick the LIVE ceiling is min(base + SPREAD[n][j - 1], 15), with
-  SPREAD written out from its formula, and j steps by one at every stepped
-  tick and by nothing else;
-- in a settled loop, over 30 ticks, the count, base and P100B are constant,
-  the ceiling read from LIVE and the cap_ceil field of the telemetry
-  records repeat every ten ticks, every ten consecutive ticks hold n upper
-  ticks, and the band holds the integrator.
+The cap tests (``dv/tb/tb_cap_tests.svh``) run the cap under a binding
+budget through EN changes, configuration commits, resyncs and resets, and
+read CAP_STATE and POWER_BOX around the cycles their values change
+(interface specification, "Cap controller", "Estimator" and "Where
+requests meet"). Every cycle is compared with the model as in the other
+tests, APB reads included. The plant is deterministic: 64 events a cycle
+and a constant temperature, so that the power of a window depends on the
+settled P-state alone (about 2832, 3117, 3417, 3734 and 4067 mW at P2 to
+P6 with the reset table), and POLICY_MIN 15, so that the ceiling sets the
+command at every tick. Budgets are drawn between the powers of two
+P-states at 20 to 80% of the step, and the reset gains are used. CAP_STATE,
+LIVE and POWER_BOX are read at B+24 of every sampled tick, and CAP_STATE,
+POWER_BOX, CAP_CFG, CAP_GAIN, LIVE and POWER_100US at random in the
+background.
 
 .. list-table::
    :header-rows: 1
@@ -657,91 +648,49 @@ tests check, besides the model:
 
    * - Test
      - What it covers
-   * - cap_pattern, _s2, _s3
-     - A budget between P2 and P3, P3 and P4 or P4 and P5 with KP 0: the
-       loop must settle on one count within 120 ticks, and then the checks
-       of a settled loop hold for 30 ticks. Then the reset gains at the same
-       budget for 60 ticks, whose count moves are printed (see below).
-   * - cap_mod_off
-     - MOD cleared at a commit in a settled pattern: 40 ticks of the
-       released law with n and j held and the band flag clear, then with the
-       reset gains, then MOD set again: the first tick steps on from the
-       held position.
    * - cap_en_toggle
-     - EN cleared at a commit three times in mid-pattern, for 5, 9 and 13
-       ticks: the ceiling reads 15 and n, j, the base and the integrator
-       hold; the tick that sets EN again steps from the held position.
-   * - cap_resync_pattern
+     - EN cleared at a commit three times under the cap, for 5, 9 and 13
+       ticks: the ceiling reads 15, CAP_STATE and the model's integrator
+       hold; EN is then set again for 12 ticks.
+   * - cap_resync
      - Restarting syncs at B+1, B+2, B+8, B+14 and B+15 of a cap tick
-       (the tick is abandoned and the tick at the sync steps once from the
-       position before B) and at B+16, B+500 and B+3999 (two steps).
-   * - cap_budget_j9
-     - Four budget commits at the tick with j = 9, to just above the lower
-       and just below the upper power of the pair: the tick sets the last
-       position and the next starts at j = 0. Then a budget back between the
-       pair must settle.
-   * - cap_base_change, _s2
-     - Budget steps to another pair and load steps of +32 and -16 events a
-       cycle with the reset gains, in mid-pattern: until the base moves and
-       at the tick that moves it, j steps by one from where it was.
+       (the tick is abandoned) and at B+16, B+500 and B+3999.
    * - cap_cfg_commit
-     - Six commits at a cap tick of CAP_CFG and CAP_GAIN together: BAND
-       0x1FF (the band holds at that tick), BAND 0, MOD cleared (j and n do
-       not step at that tick), MOD set with ESHIFT 3 and BAND 0x80, MOD set
-       with ESHIFT 4 and BAND 0x100, and ESHIFT 5 with BAND 0x10 and a KP
-       of 0.
-   * - cap_reset_pattern, _1c
-     - Three resets of two to four cycles (_1c: of one cycle) in
-       mid-pattern, each with a read of CAP_STATE or POWER_BOX whose setup
-       phase is the first cycle after reset. CAP_STATE reads 0x00F,
-       POWER_BOX 0 and CAP_CFG 0x01000041 (MOD clear), the tick at the sync
-       leaves j and n at 0, and with MOD written set again the loop settles
-       again.
+     - Six commits at a cap tick of CAP_CFG and CAP_GAIN together, with
+       ESHIFT 3, 4 and 5, EN clear, a KP of 0 and other gains. Two of the
+       writes set every reserved bit of CAP_CFG, and every write must read
+       back with the reserved bits 0.
+   * - cap_reset, _1c
+     - Three resets of two to four cycles (_1c: of one cycle) under the
+       cap, each with a read of CAP_STATE or POWER_BOX whose setup phase is
+       the first cycle after reset. CAP_STATE reads 0x00F, POWER_BOX 0 and
+       CAP_CFG 0x41, and the cap binds again after a new budget.
    * - cap_regs
      - CAP_STATE read at B+12 and B+16, or B+15 and B+19 (the last cycle of
-       the old value and the first of the new), and POWER_BOX read 4 and 0,
-       or 1 cycle before and 3 after S0+400(k+1)+72 of a block end, on 12
-       ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
+       the old value and the first of the new), with budget steps between
+       pairs so that the base moves at some ticks, and POWER_BOX read 4 and
+       0, or 1 cycle before and 3 after S0+400(k+1)+72 of a block end, on
+       12 ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
        POWER_BOX or CAP_CFG in the first cycle after reset.
 
-reg_reset checks the reset values 0x01000041 of CAP_CFG, 0 of POWER_BOX and
+reg_reset checks the reset values 0x41 of CAP_CFG, 0 of POWER_BOX and
 0x00F of CAP_STATE.
 
-The model's released path was checked before the RTL of the pattern
-existed: with its CAP_CFG reset value set to MOD clear (0x41) for that run
-only, e2e, e2e_s2, cap_floor, b16_2000, resync, reset_midtraffic,
-dr2_budget_edge, est_commit, limits_rare and work_pend passed against the
-release-1.2 RTL under both simulators.
+After the removal of the ceiling pattern, the runner of ``make test``
+(``tools/run_tests.py`` with both simulators and two jobs) with a filter on
+reg_reset, cap_floor, the cap tests above, every trim line of tb_top,
+model_selftest, the estimator unit tests and the harness lines cap_step_p4
+and cap_campaign_p4 gave 78 passed and 2 failed of 80 runs (the harness
+lines under Verilator only, the rest under both simulators). The two
+failures are trim_dither_rise under both simulators, now a known failure
+(see "Vmin trim tests in tb_top"). cap_step_p4 measured 1.73% and
+cap_campaign_p4 2.41% over five stretches, the figures of the release run,
+and no tick of either was outside the double-precision bounds of the cap
+error or the boxcar. Under the team simulator the cap tests took 53 to 92 s
+each.
 
-The reset gains (KP 0x200, KI 0x60, ESHIFT 4) do not settle on one count at
-every budget. Inside the band the integrator holds, but the proportional
-term still moves c by up to KP x BAND / 2^ESHIFT = 8192 (0.125 P-state, 1.25
-counts), and the boxcar of one count gives the other count. Where the held
-integrator puts c near a rounding edge of n the loop alternates between
-neighbouring counts, the boxcar then mixes the two patterns, and the count
-can wander over several values. cap_pattern therefore settles with KP 0 and
-only reports the reset gains; the model, which follows the specification,
-does the same as the RTL. A KP of 0x40 settled at about nine budgets in ten
-in a closed loop of the model alone.
-
-Results of the cap tests
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-On the merged RTL the cap tests, est_seed1 to est_seed3, est_ewma_carry,
-est_boxcar and est_boxcar_reset1 pass under Poppy and Verilator, and so does
-every other line of ``dv/tb/tests.list`` but one run: b16_2000 passes under
-Poppy, but under Verilator it reached the 900 s run limit twice while the
-machine's load average was about 30 (on the release RTL and a lighter load
-it took 304 s), so that run is still open. Under that load the longest cap
-tests took 750 to 810 s under Verilator. In the six cap_pattern runs (three
-seeds, two simulators, so six budgets) the loop settled with KP 0 on counts
-3 to 8 between P2 and P5, the settled boxcar 3 to 19 mW from the budget
-(under 0.6%). With the reset gains at the same budgets the count held in
-four runs and moved 13 and 10 times in 60 ticks in the other two, over the
-counts 6 to 9 at 3657 mW and 7 to 9 at 3339 mW.
-
-Finding of the cap tests
-~~~~~~~~~~~~~~~~~~~~~~~~
+Finding on the boxcar
+~~~~~~~~~~~~~~~~~~~~~
 
 On the first merge of the RTL, the assertion ``a_result_at_72`` of
 ``alb_est_box`` failed whenever ``i_rst_n`` was low for exactly one cycle
@@ -749,8 +698,9 @@ while P100B was not 0, in both simulators. P100B itself was right: it read 0
 from the first cycle after reset in the model, at the port and through
 POWER_BOX, as the specification requires, and the model compare passed. The
 assertion counted the clear at reset as a change outside a block end.
-Resets of two cycles or more passed. It was met by est_boxcar_reset1 and
-cap_reset_pattern_1c, which make such resets on purpose, and by the released
+Resets of two cycles or more passed. It was met by est_boxcar_reset1 and the
+one-cycle variant of the cap reset test (now cap_reset_1c), which make such
+resets on purpose, and by the released
 runs reset_midtraffic, reset_midtraffic_s3, reset_busy, hint_random and
 hint_random_s3, whose random resets of one cycle met a non-zero P100B. The
 assertion was corrected on the RTL branch, and all seven runs pass; the two
@@ -812,8 +762,9 @@ are the released checks, and the model keeps every trim at 0.
        trim move's request in B+19, TRIM_REQ and TRIM_FORCE, RISES
    * - trim_dither_rise
      - fixed activity; the budget set between the measured P3 and P4
-       power so the cap ceiling pattern alternates P3 and P4 (T-2)
-     - both states' trims rise while the command moves between them
+       power so the cap's dither alternates P3 and P4 (T-2)
+     - both states' trims rise while the command moves between them;
+       a known failure under the dithered law (``doc/known_issues.rst``)
    * - trim_fall
      - one window with 24 ones on a monitor (headroom -2)
      - t_k - 1 at E_w+2, the upward request at E_w+4, FALLS
@@ -1250,13 +1201,6 @@ Decisions where the specification is open
 - A PERIOD write is judged on bits 6:0 after byte strobes. Upper bits are
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
-- With CAP_CFG.MOD set, a tick that moves the base out of the base band
-  takes f = c[7:0], the fraction that the released rule puts into s when
-  the dither restarts, so the count after a change of base need not be 0.
-- CAP_STATE[12] is set at a tick stepped with MOD set when -BAND <= r <=
-  BAND, whether or not a saturation, limit or floor hold applied as well. A
-  tick stepped with MOD clear clears it, and with EN clear it holds with
-  the rest of the cap state.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
   not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
   compared.
@@ -1809,9 +1753,9 @@ tick share, the worst error and the span, and the test prints the count of
 measured and unreachable stretches and fails with fewer than four measured.
 
 The half tick share of a pair b, b + 1 is (P(b+1) - P(b)) / (20 P(b)): the
-largest distance of the nearest count of the ceiling pattern from a budget
-of the pair, taken at the pair's lowest budget (specification, "Ceiling
-pattern"). From the reset table and the harness plant (the activity mix,
+largest distance of the nearest count of upper ticks out of ten from a
+budget of the pair, taken at the pair's lowest budget (specification, "Cap
+controller"). From the reset table and the harness plant (the activity mix,
 weights 1024, leakage 1000 + 300 per segment, at activity levels 0.25 to
 1.0 and a junction of 40 to 80 C) it is:
 
@@ -1853,8 +1797,7 @@ measured and printed with the pair's share, counted apart
 the 3% target applies to every other stretch.
 
 The figures below are from ``make test TESTS='cap_campaign.*'`` on the
-merged design under the released cap law (CAP_CFG.MOD clear, the reset
-value), read from the "campaign inst" lines of each log. A stretch is
+merged design under the released cap law, read from the "campaign inst" lines of each log. A stretch is
 counted once, and its worst 100 us average is its largest distance from the
 budget over all samples from 300 us on. Four lines miss and are marked as
 known failures (see "Known failures" below and ``doc/known_issues.rst``).
@@ -1957,12 +1900,6 @@ half tick shares of 17.60%, 17.67% and 13.05%, each with a span of one
 P-state. Only their span is required, so the line passes. The sixteen
 lines take about 70 s each on an idle machine, and 200 s under load.
 
-With CAP_CFG.MOD set at reset, as it was before the reset value was
-changed, every one of the sixteen lines missed (worst stretches 5.72 to
-30.69%, spans up to 5 P-states), and so did cap_step_p4, cap_step_p64,
-cap_step_p4_hints, borrow_b1_direct, borrow_lender_step and
-borrow_latency4 (3.26 to 4.14%).
-
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
 max(E, 1), clamped to [-16384, 16383], and KP and KI times it scaled by
@@ -1973,44 +1910,21 @@ same bound times its gain plus 1. Every harness test fails on a tick
 outside the bound and prints the count of ticks and the largest share of
 the allowed slack used.
 
-The harness bounds the ceiling pattern law (CAP_CFG.MOD set) the same way,
-from its own estimator model (``dv/harness/estimator.cpp``) and
-``law_bound`` in ``dv/harness/reference.cpp``:
-
-- Boxcar. The harness keeps the block sums of its fixed-point P1us and
-  forms P100B as the specification does, and beside it the real average of
-  the double-precision P1us of the same windows. At every cap tick the
-  P100B that the model's cap reads in cycle B must equal the harness's
-  (a POWER_BOX read, where a test reads the estimator, must equal it too),
-  and lie within truncation / 100 + 1 + 3e-5 x real of the real average,
-  where truncation is the sum over the boxcar's windows of V2[p] / 2^15 +
-  VLEAK[p] / 2^15 + 2, the floors of the dynamic and leakage terms, plus
-  the rounding of corrected factors for a window with a trim in force. The
-  fixed P100B is at most that far below the real average and at most
-  2.3e-5 times it above (5243 / 2^19 is 1.0000229 / 100).
-- Band. From E as committed at B and that P100B, the relative error in
-  real arithmetic r = 16384 (E - P100B) / max(E, 1), clamped as r is, with
-  the slack of the released bound (3.04% of |r| plus 2): CAP_STATE's band
-  flag after the tick may be set only if |r| <= BAND + slack, and must be
-  set if |r| < BAND - slack.
-- Count. From the integrator and the base after the write-back (B+16), the
-  real loop output u = I + KP r 2^-ESHIFT and x = u / 2^16 - base, the
-  count n must lie within 0.5 + 10 (|KP| slack 2^-ESHIFT + 1 + 256) / 2^16
-  of 10 x clamped to [0, 10]: half a count for the rounding of n, the bound
-  of the proportional product, and 256 for the Q4.8 truncation of c.
-
-A tick outside a bound fails the test through the same ``require`` as the
-released bound. Each test prints the ticks checked, the misses and the
-largest share of each tolerance used. The boxcar bound applies at every
-tick. The band and count bounds apply only at ticks stepped with MOD set,
-which under the reset value come only from a test that writes CAP_CFG,
-such as model_random. In the harness runs on the merged design with MOD
-set at reset (every harness test) no tick was outside a bound. The boxcar used at
-most 92% of its tolerance (largest relative error 0.19%) and the count at
-most 97% of its slack. In the campaign runs under the released law the
-boxcar used at most 85% of its tolerance. ``make sweep`` applies the same
-band and count bounds at every cap tick of its closed-loop runs with MOD
-set.
+The harness also checks the 100 us boxcar against its own estimator model
+(``dv/harness/estimator.cpp``). It keeps the block sums of its fixed-point
+P1us and forms P100B as the specification does, and beside it the real
+average of the double-precision P1us of the same windows. At every cap tick
+the P100B of the model in cycle B must equal the harness's (a POWER_BOX
+read, where a test reads the estimator, must equal it too), and lie within
+truncation / 100 + 1 + 3e-5 x real of the real average, where truncation is
+the sum over the boxcar's windows of V2[p] / 2^15 + VLEAK[p] / 2^15 + 2,
+the floors of the dynamic and leakage terms, plus the rounding of corrected
+factors for a window with a trim in force. The fixed P100B is at most that
+far below the real average and at most 2.3e-5 times it above (5243 / 2^19
+is 1.0000229 / 100). A tick outside the bound fails the test through the
+same ``require`` as the cap bound, and each test prints the ticks checked,
+the misses and the largest share of the tolerance used. In the campaign
+runs the boxcar used at most 85% of its tolerance.
 
 Closed-loop cap sweep
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2042,68 +1956,43 @@ share is under 3% misses, or a span exceeds one P-state, and 2 if it could
 not run (a sequencer disagreement, a budget not taken, nothing measured).
 
 ``SWEEP_ARGS`` takes ``--floors=2,3,4``, ``--budgets=325`` (per floor),
-``--levels=``, ``--pair=b``, ``--band=0x100``, ``--cap-cfg=`` and
-``--cap-gain=`` (register values), ``--trace=1`` (the cap state at every
-tick) and ``--study=1``, a diagnosis at cap-tick resolution that calls the
-model's cap law function with the loop input taken from the boxcar or from
-the 100 us EWMA and MOD set or clear, so that the input and the modulator
-can be varied apart; it leaves out the plant's transitions and noise and
-the estimator's latency.
+``--levels=``, ``--pair=b``, ``--cap-cfg=`` and ``--cap-gain=`` (register
+values) and ``--trace=1`` (the cap state at every tick).
 
-Results of ``make sweep``, 979 budgets, for the released law at reset
-(MOD clear) and for the ceiling pattern law with MOD set by
-``SWEEP_ARGS=--cap-cfg=0x01000141`` (BAND 0x100, KP 512, KI 96, ESHIFT 4).
-Each entry gives the budgets over 3% and the worst sliding 100 us window.
-Both columns were taken before the margin plant followed the rail (Vmin
-trim). On the final design the released law gives 17, 6 and 1 over 3%
-(worst 5.29% at P2/P3, 4.53% at P3/P4 and 3.55% at P4/P5, 300 to 310 us
-after a cut) with a span over one P-state in 5, 2 and 2 runs.
+Results of ``make sweep``, 979 budgets, for the released law at the reset
+configuration. The run took about 27 minutes with ``SWEEP_JOBS=2`` on a
+loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 38 38
+   :widths: 12 12 20 56
 
    * - QoS floor
      - Budgets
-     - Released law (MOD clear)
-     - Ceiling pattern law (MOD set)
+     - Over 3%
+     - Worst sliding 100 us window
    * - P2
      - 325
-     - 15, worst 4.33% (P2/P3)
-     - 263, worst 21.48% (P4/P5, level 0.7, 5,916 mW, 70% into the pair,
-       cut, 330 us after the step)
+     - 17 (14 in P2/P3)
+     - 5.29% (P2/P3, level 1.0, 4,100 mW, 34% into the pair, cut, 310 us
+       after the step)
    * - P3
      - 324
-     - 8, worst 4.64% (P3/P4)
-     - 243, worst 18.12% (P6/P7, level 0.5, 5,984 mW, 9% into the pair,
-       cut, 321 us after the step)
+     - 6
+     - 4.53% (P3/P4, level 0.7, 4,155 mW, 35% into the pair, cut, 300 us
+       after the step)
    * - P4
      - 330
-     - 2, worst 3.56% (P4/P5)
-     - 243, worst 17.88% (P6/P7, level 1.0, 11,627 mW, 28% into the pair,
-       cut, 321 us after the step)
+     - 1
+     - 3.55% (P4/P5, level 0.35, 2,873 mW, 12% into the pair, cut, 310 us
+       after the step)
 
-Under the released law every worst window lies 300 to 310 us after a cut
-from P15, and the figures of the earlier plant equal those of the release
-1.2 model. The final figures are the cap target miss of this release (see
-``doc/known_issues.rst``), and ``make sweep`` exits 1.
-
-With MOD set the command spans more than one P-state in 149, 119 and 99
-runs, and the worst window of every pair at every floor is over 3% (4.09%
-at the least, P13/P14 at a P3 floor). The law's double-precision bound held
-at every cap tick of every run. At BAND 0x1FF, the field's largest value,
-the sweep with MOD set gives 265, 242 and 233 over 3% with worst 21.48%,
-19.40% and 17.59%. The tick study gives, over the same budgets, worst 4.77%
-for the EWMA input with the dither, 6.63% for the EWMA with the pattern,
-26.08% for the boxcar with the dither and 26.84% for the boxcar with the
-pattern (see ``doc/known_issues.rst`` for the diagnosis). For these reasons
-CAP_CFG resets with MOD clear.
-
-A second law, a two-mode law described in ``doc/known_issues.rst``, was
-tried in the C++ model only and was not built in the RTL. The same sweep at BAND 0x100 gave 9 of 325 budgets over 3% at a P2
-floor (worst 6.86%, P2/P3), 10 of 324 at P3 (4.09%, P3/P4) and 2 of 330 at
-P4 (3.31%, P4/P5), with one span over one P-state at the P2 floor. It is
-not better than the released law overall.
+The command spans more than one P-state in 5, 2 and 2 runs. Every miss lies
+in a pair whose half tick share is under 3%, so ``make sweep`` exits 1.
+These figures are the cap target miss of this release (see
+``doc/known_issues.rst``). Before the margin plant followed the rail (Vmin
+trim), the same sweep gave 15, 8 and 2 over 3% (worst 4.33%, 4.64% and
+3.56%), the figures of the release 1.2 model.
 
 Results
 ~~~~~~~
@@ -2553,16 +2442,8 @@ the cap target.
   because one tick more or less at P4 in a window moves the average by
   about 3.3%.
 
-The ceiling pattern law (MOD set) would not help these lines. It misses in
-every campaign line and in the sweep (see "Closed-loop cap sweep" and
-``doc/known_issues.rst``), so it is off at reset.
-
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures of this section are those of the released cap law (CAP_CFG.MOD
-clear, the reset value). With MOD set at reset, six of these tests missed
-(see "Cap step campaign").
 
 Under the released cap law borrow_b1 and borrow_b1_direct missed the
 target. After a budget cut and, 10 us later, a raise to just below the

@@ -9,11 +9,9 @@ so that frequency never runs ahead of voltage.
 
 This is release 1.3 (VERSION register 0x00010300): release 1.2 with
 closed-loop Vmin trim from the margin monitors and a 100 us boxcar of the
-estimated power with an optional ceiling pattern for the cap. Trim is off
-after reset, and so is the ceiling pattern (CAP_CFG.MOD), because it holds
-the budget worse than the released cap law; the boxcar is readable in
-POWER_BOX. The cap target is still missed on some budgets just above a P2
-or P3 QoS floor. What is open is listed in `doc/known_issues.rst`.
+estimated power, readable in POWER_BOX. Trim is off after reset. The cap
+target is still missed on some budgets just above a P2 or P3 QoS floor.
+What is open is listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -69,10 +67,7 @@ or P3 QoS floor. What is open is listed in `doc/known_issues.rst`.
 - PI cap controller on the error relative to the budget (no divider, a
   16-entry reciprocal table), with anti-windup and a dithered fractional
   ceiling. The estimator also keeps a 100 us boxcar of its 1 us power (ten
-  10 us block sums). With CAP_CFG.MOD set, the loop closes on the boxcar
-  with a dead band and places a count of upper ticks out of ten by the tick
-  number; this mode is off after reset and is not recommended, since it
-  misses the cap target widely (see `doc/known_issues.rst`).
+  10 us block sums), which POWER_BOX shows.
 - Eight hard limits (brake, trip, droop level 3, current limit, thermal
   throttle, peak power, Vmax, stale sensor) that always win, with reason
   codes and a single-writer command register.
@@ -172,7 +167,7 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 393 runs: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators; that test then gained its missing CAP_CFG.MOD write and passes under both, run alone | `make test` |
+| Unit, top-level and harness tests under both simulators | 393 runs of the release run: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators. The ceiling pattern and its tests were removed after that run; the cap, trim, estimator and model self-test lines and the harness lines cap_step_p4 and cap_campaign_p4 were run again (78 of 80 runs passed, trim_dither_rise failed under both simulators and is now a known failure) | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size and the Vmin trim unit | 19 jobs pass, among them one expected counterexample (linked instances with different PERIODs); the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3; depths in `doc/formal.rst` | `make formal` |
