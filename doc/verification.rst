@@ -625,7 +625,7 @@ the exact sequencer and event-log model every tb_top test passes under
 both simulators in ``make test``.
 
 Cap registers and mode changes in tb_top
----------------------------------------
+----------------------------------------
 
 The cap tests (``dv/tb/tb_cap_tests.svh``) run the cap under a binding
 budget through EN changes, configuration commits, resyncs and resets, and
