@@ -174,14 +174,6 @@ Vmin trim
   the specification allows, so the check now applies only to requests that
   carry no trim. Whether the request that tripped the old check carried a
   trim was not confirmed.
-* tb_top trim_dither_rise is marked as a known failure. It sets the
-  budget 30% of the way from the measured power at P3 to that at P4 and
-  expects the cap to alternate P3 and P4 while both trims rise. Under the
-  dithered cap law the trims that rise while the ceiling comes down from
-  P15 lower the power of every state, and the cap settles on P5 and P6
-  (43 rises, none at P3). The design and the model agree in every cycle.
-  The test passed only with the ceiling pattern, which has been removed,
-  and its stimulus has not been reworked for the dithered law.
 * Mutant M56 (the reset value of ``win_dec_r`` in alb_trim) is waived: it
   is equivalent from reset, which no test can show and eqy, which starts
   its partitions in any state, cannot prove. It is the only waiver.

@@ -258,15 +258,25 @@
     power3 = int'(data);
     require(power4 > power3, "P4 does not draw more than P3");
 
+    // Trims are enabled only once the ceiling has come down to P3 and P4, so that trims of the
+    // states passed on the way do not move the dither to another pair
     phase = "cap dither between P3 and P4";
     apb_write(ALB_QOS_FLOOR, 0);
-    apb_write(ALB_TRIM_CFG, trim_cfg_word(2));
-    apb_write(ALB_TRIM_CFG2, trim_cfg2_word(1, 4));
     budget_valid <= 1'b1;
     budget <= power_t'(power3 + (power4 - power3) * 3 / 10);
     @(negedge clk);
     budget_valid <= 1'b0;
     vmax_limit(255);
+    for (int k = 0; k < 60 && !(seen3 > 0 && seen4 > 0); k++) begin
+      wait_model_cycle(next_cap_tick(alb_model_cycle()) + 30);
+      if (settled_pstate == 4'd3) seen3++;
+      if (settled_pstate == 4'd4) seen4++;
+    end
+    require(seen3 > 0 && seen4 > 0, $sformatf("the cap did not reach P3 (%0d ticks) and P4 (%0d)",
+                                              seen3, seen4));
+    seen3 = 0;
+    seen4 = 0;
+    trim_commit(trim_cfg_word(2), trim_cfg2_word(1, 4));
     for (int k = 0; k < 60 && (alb_model_trim_req(3) == 0 || alb_model_trim_req(4) == 0); k++) begin
       wait_model_cycle(next_cap_tick(alb_model_cycle()) + 30);
       if (settled_pstate == 4'd3) seen3++;
