@@ -2,6 +2,7 @@
 """Builds and runs every test listed in dv/**/tests.list under Poppy and Verilator."""
 
 import argparse
+import fcntl
 import hashlib
 import heapq
 import itertools
@@ -10,6 +11,7 @@ import queue
 import re
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 from pathlib import Path
@@ -26,6 +28,14 @@ LARGE_CPP_KIB = 3000
 # Expected seconds of a run before any run has been timed, used only to start long runs first
 FIRST_GUESS = {"harness": 300, "tb_top": 40}
 
+# Words that may end a manifest line: a known issue, a line that runs at release only, and a line
+# whose Verilator run, or whose runs under the other simulators, wait for the release run
+MARKS = ("xfail", "release", "verilator-at-release", "other-at-release")
+
+# Poppy builds compile on one thread, because the runs already fill the cores and the extra
+# threads cost about a third more processor time
+POPPY_OPTIONS = ["--build-threads", "1"]
+
 
 def parse_manifests(pattern):
     tests = []
@@ -35,11 +45,11 @@ def parse_manifests(pattern):
             if not line:
                 continue
             words = line.split()
+            marks = set()
+            while words and words[-1] in MARKS:
+                marks.add(words.pop())
             if len(words) < 4:
                 sys.exit(f"{manifest}:{number}: expected NAME TOP FILELIST SEED")
-            xfail = words[-1] == "xfail"
-            if xfail:
-                words = words[:-1]
             name, top, filelist, seed = words[:4]
             test = {
                 "name": name,
@@ -47,7 +57,8 @@ def parse_manifests(pattern):
                 "filelist": filelist,
                 "seed": int(seed),
                 "plusargs": words[4:],
-                "xfail": xfail,
+                "xfail": "xfail" in marks,
+                "marks": marks,
                 "manifest": str(manifest.relative_to(ROOT)),
             }
             if re.search(pattern, name):
@@ -70,15 +81,28 @@ def run(command, log, timeout, cwd=ROOT):
     return code, time.time() - start
 
 
-def build_key(test):
-    return (test["top"], test["filelist"])
+def build_key(test, instrumented):
+    return (test["top"], test["filelist"], instrumented)
+
+
+def write_atomic(path, text):
+    """Several runners can share one tree (the mutant script starts its base runs side by side),
+    so shared files are replaced whole and never seen half written."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    if path.exists() and path.read_text() == text:
+        return
+    handle, temporary = tempfile.mkstemp(dir=path.parent, prefix=f".{path.name}.")
+    with os.fdopen(handle, "w") as stream:
+        stream.write(text)
+    os.chmod(temporary, 0o644)
+    os.replace(temporary, path)
 
 
 # VERILATOR
 def large_file_rule():
     rule = BUILD / "large_files.mk"
-    rule.parent.mkdir(parents=True, exist_ok=True)
-    rule.write_text(
+    write_atomic(
+        rule,
         "# Written by tools/run_tests.py\n"
         f"LARGE := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
         f"-size +{LARGE_CPP_KIB}k))\n"
@@ -88,8 +112,8 @@ def large_file_rule():
     return rule
 
 
-def verilator_build(key, jobs, coverage, rule):
-    top, filelist = key
+def verilator_build(key, jobs, rule):
+    top, filelist, coverage = key
     harness = top == "harness"
     tag = re.sub(r"[^A-Za-z0-9]", "_", filelist)
     mdir = BUILD / ("cov" if coverage else "verilator") / f"{top}_{tag}"
@@ -105,7 +129,10 @@ def verilator_build(key, jobs, coverage, rule):
     # Toggle coverage is left out, because the report reads lines, branches and cover points
     if coverage:
         command += ["--coverage-line", "--coverage-user"]
-    code, seconds = run(command, mdir / "build.log", 1800)
+    # Another runner in the same tree may be building this folder, so builds take turns
+    with open(mdir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        code, seconds = run(command, mdir / "build.log", 1800)
     return key, code, mdir, seconds
 
 
@@ -122,6 +149,7 @@ def run_verilator(test, mdir, coverage):
         command.append(f"+verilator+coverage+file+{data}")
     code, seconds = run(command, log, 900)
     result = verdict(test, code, log, seconds, "verilator")
+    result["instrumented"] = coverage
     if coverage:
         result["data"] = data
     return result
@@ -135,15 +163,20 @@ def poppy_folder():
     folder.mkdir(parents=True, exist_ok=True)
     for name in SOURCES:
         link = folder / name
-        if not link.is_symlink():
+        # A runner beside this one may make the same link first, which is fine if it leads to
+        # the same place. Any other file there stops the run.
+        try:
             link.symlink_to(ROOT / name)
+        except FileExistsError:
+            if not link.is_symlink() or Path(os.readlink(link)) != ROOT / name:
+                raise
     return folder
 
 
 def run_poppy(test, folder):
     log = folder.parent / f"{test['name']}.log"
-    command = ["poppy", "sim", "-f", test["filelist"], "--top", test["top"],
-               "--seed", str(test["seed"])] + test["plusargs"]
+    command = ["poppy", "sim"] + POPPY_OPTIONS + ["-f", test["filelist"], "--top", test["top"],
+                                                  "--seed", str(test["seed"])] + test["plusargs"]
     code, seconds = run(command, log, 900, cwd=folder)
     return verdict(test, code, log, seconds, "poppy")
 
@@ -178,7 +211,7 @@ def write_verdicts(results, stamp):
         lines.append("\t".join([result["simulator"], test_key(result["test"]),
                                 "1" if result["passed"] else "0", f"{result['seconds']:.1f}",
                                 result["log"]]))
-    (BUILD / "cov" / "verdicts.txt").write_text("\n".join(lines) + "\n")
+    write_atomic(BUILD / "cov" / "verdicts.txt", "\n".join(lines) + "\n")
 
 
 def read_verdicts(stamp):
@@ -205,13 +238,17 @@ def read_times():
     return times
 
 
-def write_times(results, times):
-    for result in results:
-        if result["seconds"] > 0:
-            times[(result["simulator"], result["test"]["name"])] = result["seconds"]
-    (BUILD / "times.txt").write_text(
-        "".join(f"{simulator} {name} {seconds:.1f}\n"
-                for (simulator, name), seconds in sorted(times.items())))
+def write_times(results):
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "times.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        times = read_times()
+        for result in results:
+            if result["seconds"] > 0:
+                times[(result["simulator"], result["test"]["name"])] = result["seconds"]
+        write_atomic(BUILD / "times.txt", "".join(
+            f"{simulator} {name} {seconds:.1f}\n"
+            for (simulator, name), seconds in sorted(times.items())))
 
 
 def write_coverage_index(results, skipped, pattern):
@@ -233,7 +270,7 @@ def write_coverage_index(results, skipped, pattern):
         lines.append(f"{result['test']['name']} {status} {where}")
     if silent:
         print(f"note: the harness wrote no coverage data, {len(silent)} runs left out", flush=True)
-    (BUILD / "cov" / "runs.txt").write_text("\n".join(lines) + "\n")
+    write_atomic(BUILD / "cov" / "runs.txt", "\n".join(lines) + "\n")
 
 
 # SCHEDULING
@@ -266,40 +303,73 @@ def print_result(result):
     state = "PASS" if result["passed"] else "FAIL"
     if test["xfail"]:
         state = "XPASS" if result["passed"] else "XFAIL"
-    note = ""
-    if result.get("reused"):
-        note = "  (instrumented run)" if result["simulator"] == "verilator" else "  (coverage run)"
+    note = "  (coverage run)" if result.get("reused") else ""
     print(f"{state:5} {result['simulator']:9} {test['name']:32} "
           f"{result['seconds']:6.1f} s  {result['log']}{note}", flush=True)
+
+
+def wanted(test, simulator, stage):
+    """Whether a run belongs to the CI set, the release set or both (all)."""
+    if stage == "all":
+        return True
+    marks = test["marks"]
+    later = ("release" in marks
+             or ("verilator-at-release" in marks and simulator == "verilator")
+             or ("other-at-release" in marks and simulator != "verilator"))
+    return later if stage == "release" else not later
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default=".", help="regular expression on test names")
     parser.add_argument("--sims", default="poppy,verilator")
+    parser.add_argument("--set", dest="stage", choices=["ci", "release", "all"], default="all",
+                        help="ci: every run that no mark of its line leaves to the release; "
+                             "release: the runs that ci leaves out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--plain-tops", default="",
+                        help="with --coverage, testbench tops built without instrumentation; "
+                             "their runs count as runs of the other simulators")
     parser.add_argument("--other-sims", action="store_true",
-                        help="with --coverage, also run the other simulators of --sims and keep "
-                             "their results for --reuse-coverage")
+                        help="with --coverage, also make the runs that are not instrumented and "
+                             "keep their results for --reuse-coverage")
     parser.add_argument("--reuse-coverage", action="store_true",
                         help="take results from the coverage run of the same sources")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
     tests = parse_manifests(args.filter)
+    sims = args.sims.split(",")
+    plain_tops = set(filter(None, args.plain_tops.split(",")))
+    if args.coverage and "verilator" not in sims:
+        sims.append("verilator")
+
+    # Every run of the set: harness tests run on Verilator only
+    runs = []
+    for test in tests:
+        for simulator in sims:
+            if simulator == "poppy" and test["top"] == "harness":
+                continue
+            if wanted(test, simulator, args.stage):
+                runs.append((simulator, test))
     if args.list:
-        for test in tests:
-            print(test["name"], test["top"], test["seed"], "xfail" if test["xfail"] else "")
+        for simulator, test in runs:
+            print(simulator, test["name"], test["top"], test["seed"],
+                  "xfail" if test["xfail"] else "")
         return 0
-    if not tests:
+    if not runs:
         print("no tests matched")
         print("0 passed, 1 failed")
         return 1
 
-    sims = args.sims.split(",")
-    use_verilator = "verilator" in sims or args.coverage
-    use_poppy = "poppy" in sims and (args.other_sims or not args.coverage)
+    def instrumented(simulator, test):
+        return args.coverage and simulator == "verilator" and test["top"] not in plain_tops
+
+    if args.coverage:
+        runs = [(simulator, test) for simulator, test in runs
+                if instrumented(simulator, test) or args.other_sims]
+
     stamp = source_stamp() if args.coverage or args.reuse_coverage else ""
     results = []
     skipped = []
@@ -320,32 +390,27 @@ def main():
         pool.submit((1, -expected(simulator, test)),
                     lambda: events.put(("run", function(test, *function_args))))
 
-    # Results of the coverage run stand for a second run of the same sources: the instrumented
-    # Verilator runs, and the runs of the other simulator when the coverage run made them
-    reused = set()
+    # Results of the coverage run stand for a second run of the same sources
     if args.reuse_coverage and not args.coverage:
         verdicts, why = read_verdicts(stamp)
-        wanted = 0
-        for test in tests:
-            for simulator, used in (("verilator", use_verilator), ("poppy", use_poppy)):
-                if not used or (simulator == "poppy" and test["top"] == "harness"):
-                    continue
-                wanted += 1
-                if (simulator, test_key(test)) not in verdicts:
-                    continue
-                passed, seconds, log = verdicts[(simulator, test_key(test))]
-                result = {"test": test, "simulator": simulator, "passed": passed,
-                          "seconds": seconds, "log": log, "reused": True}
-                results.append(result)
-                print_result(result)
-                reused.add((simulator, test["name"]))
-        print(f"{len(reused)} of {wanted} results taken from the coverage run"
+        left = []
+        for simulator, test in runs:
+            if (simulator, test_key(test)) not in verdicts:
+                left.append((simulator, test))
+                continue
+            passed, seconds, log = verdicts[(simulator, test_key(test))]
+            result = {"test": test, "simulator": simulator, "passed": passed,
+                      "seconds": seconds, "log": log, "reused": True}
+            results.append(result)
+            print_result(result)
+        print(f"{len(results)} of {len(runs)} results taken from the coverage run"
               f"{', ' + why if why else ''}", flush=True)
+        runs = left
+
     by_key = {}
-    if use_verilator:
-        for test in tests:
-            if ("verilator", test["name"]) not in reused:
-                by_key.setdefault(build_key(test), []).append(test)
+    for simulator, test in runs:
+        if simulator == "verilator":
+            by_key.setdefault(build_key(test, instrumented(simulator, test)), []).append(test)
 
     # Builds first, the ones with the longest runs before the others
     if by_key:
@@ -354,12 +419,12 @@ def main():
         for key in sorted(by_key, key=lambda k: -sum(expected("verilator", t) for t in by_key[k])):
             outstanding += 1
             pool.submit((0, 0), lambda key=key: events.put(
-                ("build", verilator_build(key, build_jobs, args.coverage, rule))))
-    if use_poppy:
+                ("build", verilator_build(key, build_jobs, rule))))
+    poppy_runs = [test for simulator, test in runs if simulator == "poppy"]
+    if poppy_runs:
         folder = poppy_folder()
-        for test in tests:
-            if test["top"] != "harness" and ("poppy", test["name"]) not in reused:
-                submit_run("poppy", test, run_poppy, folder)
+        for test in poppy_runs:
+            submit_run("poppy", test, run_poppy, folder)
 
     while outstanding:
         kind, payload = events.get()
@@ -369,11 +434,11 @@ def main():
             print_result(payload)
             continue
         key, code, mdir, seconds = payload
-        print(f"build {key[0]} {key[1]}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)",
-              flush=True)
+        print(f"build {key[0]} {key[1]}{' (coverage)' if key[2] else ''}: "
+              f"{'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)", flush=True)
         for test in by_key[key]:
             # The harness is optional for coverage: if it does not build, measure without it
-            if code != 0 and args.coverage and test["top"] == "harness":
+            if code != 0 and key[2] and test["top"] == "harness":
                 if not skipped:
                     skipped.append(f"harness did not build with coverage, see "
                                    f"{(mdir / 'build.log').relative_to(ROOT)}; its tests "
@@ -382,23 +447,24 @@ def main():
                 continue
             if code != 0:
                 result = {"test": test, "simulator": "verilator", "passed": False, "seconds": 0,
-                          "log": str((mdir / "build.log").relative_to(ROOT))}
+                          "log": str((mdir / "build.log").relative_to(ROOT)),
+                          "instrumented": key[2]}
                 results.append(result)
                 print_result(result)
                 continue
-            submit_run("verilator", test, run_verilator, mdir, args.coverage)
+            submit_run("verilator", test, run_verilator, mdir, key[2])
 
-    write_times([r for r in results if not r.get("reused")], times)
+    write_times([r for r in results if not r.get("reused")])
     if args.coverage:
-        instrumented = [r for r in results if r["simulator"] == "verilator"]
-        write_coverage_index(instrumented, skipped, args.filter)
+        measured = [r for r in results if r.get("instrumented")]
+        write_coverage_index(measured, skipped, args.filter)
         write_verdicts(results, stamp)
         # The coverage verdict rests on the instrumented runs alone; make test reports the rest
-        kept = [r for r in results if r["simulator"] != "verilator"]
+        kept = [r for r in results if not r.get("instrumented")]
         if kept:
-            print(f"{len(kept)} runs of the other simulator kept for make test, "
+            print(f"{len(kept)} runs without instrumentation kept for make test, "
                   f"{sum(not r['passed'] for r in kept)} of them failed", flush=True)
-        results = instrumented
+        results = measured
 
     failed = [r for r in results if not r["passed"] and not r["test"]["xfail"]]
     known = [r for r in results if not r["passed"] and r["test"]["xfail"]]

@@ -17,18 +17,24 @@ define tool_check
 	done
 endef
 
-# test: every manifest under both simulators. With REUSE_COVERAGE set, the results of make
-# coverage on the same sources stand for the runs it made.
+# test: the runs of TEST_SET (ci by default) under both simulators. With REUSE_COVERAGE set, the
+# results of make coverage on the same sources stand for the runs it made.
 define tool_test
-	python3 tools/run_tests.py --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)') \
-	  $(if $(REUSE_COVERAGE),--reuse-coverage)
+	python3 tools/run_tests.py --set $(TEST_SET) --sims $(TEST_SIMS) \
+	  $(if $(TESTS),--filter '$(TESTS)') $(if $(REUSE_COVERAGE),--reuse-coverage)
 endef
 
-# coverage: every manifest under Verilator with coverage. With RUN_ALL_SIMS set, the runs of the
-# other simulators of TEST_SIMS are made too and kept for make test REUSE_COVERAGE=1.
+# coverage: the CI set under Verilator with coverage, the tops of UNINSTRUMENTED built plain. With
+# RUN_ALL_SIMS set, every other run of the CI set is made too and kept for make test
+# REUSE_COVERAGE=1.
 define tool_coverage
-	python3 tools/run_tests.py --coverage $(if $(RUN_ALL_SIMS),--sims $(TEST_SIMS) --other-sims) \
-	  && python3 scripts/coverage_report.py
+	python3 tools/run_tests.py --coverage --set ci --plain-tops '$(UNINSTRUMENTED)' \
+	  $(if $(RUN_ALL_SIMS),--sims $(TEST_SIMS) --other-sims) && python3 scripts/coverage_report.py
+endef
+
+# release: the runs that CI leaves out
+define tool_release
+	python3 tools/run_tests.py --set release --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)')
 endef
 
 # mutants: each row's test under the team simulator
