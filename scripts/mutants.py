@@ -379,12 +379,20 @@ def fresh_copy(folder, source):
                         ignore=shutil.ignore_patterns("build", "obj_dir", "__pycache__"))
 
 
+# The proof tool runs make of its own, which must not join the make that started this script
+# (its job server and command-line variables)
+MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKE_TERMOUT",
+                  "MAKE_TERMERR")
+
+
 def command(args, folder, log, timeout):
+    environment = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
+    environment["PWD"] = str(folder)
     with open(log, "w") as handle:
         handle.write(" ".join(args) + "\n")
         handle.flush()
         process = subprocess.Popen(args, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True, env=dict(os.environ, PWD=str(folder)))
+                                   start_new_session=True, env=environment)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -452,17 +460,16 @@ def proof_config(row):
 
 
 def prove(row, timeout):
-    """Runs the row's equivalence proof in its copy, with the unchanged RTL as gold."""
+    """Runs the row's equivalence proof in its copy, with the unchanged RTL as gold. Returns the
+    exit code, None on time-out."""
     config = proof_config(row)
-    if not config.exists():
-        return None
     folder = BUILD / row["id"]
     gold = folder / "gold"
     if gold.exists():
         shutil.rmtree(gold)
     shutil.copytree(BUILD / "base" / "rtl", gold / "rtl")
     args = ["eqy", "-f", "-j", "1", "-d", "eqy", str(config)]
-    return command(args, folder, folder / "eqy.log", timeout) == 0
+    return command(args, folder, folder / "eqy.log", timeout)
 
 
 def run_row(row, sims, timeout, base_built):
@@ -482,18 +489,18 @@ def run_row(row, sims, timeout, base_built):
     start = time.time()
     code = command(test_command(row["test"], sims), folder, folder / "test.log", timeout)
     seconds = time.time() - start
-    proved = proof.result() if proof else None
+    proof_code = proof.result() if proof else None
     if code is None:
         return "timeout", note
     log = folder / "test.log"
     if code == 0:
-        if row["waiver"].strip():
+        if row["waiver"].strip() or not proof:
             return "survived", note
-        if proved:
+        if proof_code == 0:
             return "equivalent", note
-        if proved is False:
-            return "survived", f"{note} equivalence proof failed".strip()
-        return "survived", note
+        how = "timed out" if proof_code is None else f"exit {proof_code}"
+        return "survived", (f"{note} equivalence proof failed ({how}, "
+                            f"{(folder / 'eqy.log').relative_to(ROOT)})").strip()
     if "no tests matched" in log.read_text(errors="replace"):
         return "no test", note
     return "killed", f"{note} ({seconds:.0f} s)".strip()
