@@ -24,6 +24,13 @@ read_slang --top alb_policy \
   rtl/policy/alb_policy.sv
 prep -top alb_policy
 
+# Every partition goes to Yosys's own SAT induction first, which costs a fraction of a solver
+# process started per partition. sby proves what it leaves.
+[strategy sat]
+use sat
+depth 2
+timeout 60
+
 [strategy sby]
 use sby
 depth 2

@@ -10,6 +10,13 @@ read_slang --top alb_est_mac \
   rtl/est/alb_est_mac.sv
 prep -top alb_est_mac
 
+# Every partition goes to Yosys's own SAT induction first, which costs a fraction of a solver
+# process started per partition. sby proves what it leaves.
+[strategy sat]
+use sat
+depth 2
+timeout 60
+
 [strategy sby]
 use sby
 depth 2

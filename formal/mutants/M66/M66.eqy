@@ -21,6 +21,13 @@ group lr_all
 group vid_all
 group trim_all
 
+# Every partition goes to Yosys's own SAT induction first, which costs a fraction of a solver
+# process started per partition. sby proves what it leaves.
+[strategy sat]
+use sat
+depth 2
+timeout 60
+
 [strategy sby]
 use sby
 depth 2
