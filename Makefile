@@ -1,5 +1,5 @@
-# Albufeira-PCU build: lint, elab, formal, mutants, coverage and test run in CI; synth, pnr and
-# sweep outside it.
+# Albufeira-PCU build: lint, elab, formal, mutants, coverage and test run in CI; synth, pnr,
+# release and sweep outside it.
 
 RTL_SIM_FILES := rtl/alb_pcu_sim.f
 RTL_SYN_FILES := rtl/alb_pcu_syn.f
@@ -7,10 +7,12 @@ TOP           := alb_pcu
 FORMAL_JOBS   ?= 4
 MUTANT_JOBS   ?= $(shell nproc)
 SWEEP_JOBS    ?= 3
+TEST_SET      ?= ci
+UNINSTRUMENTED := harness
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal coverage mutants synth pnr sweep check-tools clean
+.PHONY: all lint test elab formal coverage mutants synth pnr release sweep check-tools clean
 
 all: lint test elab
 
@@ -37,6 +39,10 @@ mutants:
 
 coverage:
 	$(tool_coverage)
+
+# The test runs that CI leaves to the release (marks at the end of a manifest line)
+release:
+	$(tool_release)
 
 synth:
 	$(tool_synth)
