@@ -25,6 +25,12 @@ SOURCES = ["rtl", "dv", "formal", "sw"]
 # most of the build on that single file, so files above this size are compiled at -O0.
 LARGE_CPP_KIB = 3000
 
+# Wall-clock limits of a build and a run. They only catch a hang, so they leave room for a shared
+# machine: under a load average of 30 to 50 on eight cores the tb_top coverage build passed
+# 1,800 s and a harness run 900 s.
+BUILD_LIMIT = 3600
+RUN_LIMIT = 1800
+
 # Expected seconds of a run before any run has been timed, used only to start long runs first
 FIRST_GUESS = {"harness": 300, "tb_top": 40}
 
@@ -132,7 +138,7 @@ def verilator_build(key, jobs, rule):
     # Another runner in the same tree may be building this folder, so builds take turns
     with open(mdir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        code, seconds = run(command, mdir / "build.log", 1800)
+        code, seconds = run(command, mdir / "build.log", BUILD_LIMIT)
     return key, code, mdir, seconds
 
 
@@ -147,7 +153,7 @@ def run_verilator(test, mdir, coverage):
     if coverage:
         data.unlink(missing_ok=True)
         command.append(f"+verilator+coverage+file+{data}")
-    code, seconds = run(command, log, 900)
+    code, seconds = run(command, log, RUN_LIMIT)
     result = verdict(test, code, log, seconds, "verilator")
     result["instrumented"] = coverage
     if coverage:
@@ -177,7 +183,7 @@ def run_poppy(test, folder):
     log = folder.parent / f"{test['name']}.log"
     command = ["poppy", "sim"] + POPPY_OPTIONS + ["-f", test["filelist"], "--top", test["top"],
                                                   "--seed", str(test["seed"])] + test["plusargs"]
-    code, seconds = run(command, log, 900, cwd=folder)
+    code, seconds = run(command, log, RUN_LIMIT, cwd=folder)
     return verdict(test, code, log, seconds, "poppy")
 
 
