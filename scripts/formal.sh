@@ -3,7 +3,9 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 BUILD=build/formal
-JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-1200}
+# The limit only catches a hang. It leaves room for a shared machine, where a job that needs a
+# few minutes of processor time passed 1,200 s of wall-clock time under a load average of 30.
+JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-3600}
 PARALLEL=${FORMAL_JOBS:-4}
 FILTER=${FORMAL_FILTER:-}  # regular expression on JOB_TASK, empty for every job
 
