@@ -13,8 +13,11 @@ front end. ``bash scripts/formal.sh`` runs every job (this is the body of
 line per property group with its engine, mode and depth. The jobs are
 independent, so four run side by side (``FORMAL_JOBS``, three in CI
 beside its other targets), the longest first, and each has a wall-clock
-limit of 1,200 s (``FORMAL_JOB_TIMEOUT``). The script exits non-zero when
-a group fails, errors, times out or ends undecided.
+limit of 3,600 s (``FORMAL_JOB_TIMEOUT``). The script exits non-zero when
+a group fails, errors, times out or ends undecided. The limit was 1,200 s
+until a ``.ci/run`` under a load average of 30 to 50 on eight cores, where
+the 19 jobs used 519 processor seconds in 2,194 s and borrow_restart_apart
+reached the limit. The limit only catches a hang.
 
 Structure
 ---------
@@ -157,7 +160,7 @@ depth.
      - all 5 reached
 
 Run alone on a quieter machine, ``hint_prove_lead4`` took 58 s and
-``borrow_prove_long`` 133 s. Each job has a limit of 1,200 s. In a second
+``borrow_prove_long`` 133 s. Each job then had a limit of 1,200 s. In a second
 run of ``.ci/run`` on the same RTL, ``hint_prove_lead4`` was still
 undecided at that limit, so it left the job list of ``make formal`` and
 runs by hand (``sby -f formal/hint/hint.sby prove_lead4``). ``make formal``
