@@ -9,6 +9,7 @@ import itertools
 import os
 import queue
 import re
+import signal
 import subprocess
 import sys
 import tempfile
@@ -77,11 +78,14 @@ def run(command, log, timeout, cwd=ROOT):
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
+        # A build runs make and the compiler below it, so a time-out stops the whole group
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=dict(os.environ, PWD=str(cwd)))
         try:
-            result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, env=dict(os.environ, PWD=str(cwd)))
-            code = result.returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             handle.write(f"\nTIMEOUT after {timeout} s\n")
             code = -1
     return code, time.time() - start
