@@ -16,7 +16,8 @@ T-1 to T-5 from the review of the cap ceiling pattern and the Vmin trim
 plan.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
-``manifest test`` and run by ``make test`` unless another target is named.
+``manifest test`` and run by ``make test``, or by ``make release`` where
+the manifest line says so, unless another target is named.
 
 .. list-table::
    :header-rows: 1

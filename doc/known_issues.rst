@@ -193,9 +193,19 @@ Verification
   that release 1.1 could not explain came from the model's optional
   sequencer records (design review R6-1), and no seed of the present
   testbench reproduces the old draw.
-* In CI the Verilator results of ``make test`` come from the instrumented
-  build of ``make coverage``. The uninstrumented Verilator build runs only
-  when ``make test`` is run alone.
+* In CI the Verilator results of the tb_top and unit lines of ``make
+  test`` come from the instrumented builds of ``make coverage``, and the
+  harness runs from a plain build. The uninstrumented builds of tb_top and
+  the unit testbenches run only when ``make test`` is run alone.
+* No ``.ci/run`` has passed since CI and the release runs were split. The
+  one run on a fresh clone stopped at wall-clock limits on a loaded
+  machine (``doc/verification.rst``, "CI time"), so the sizes of 6,500
+  processor seconds and 30 minutes on eight cores are not yet shown, and
+  the coverage of tb_top and the unit tests without the harness is not
+  yet measured.
+* ``make release`` has not been run since CI and the release runs were
+  split (``doc/verification.rst``, "CI and release runs"). Its runs were
+  last made in the ``.ci/run`` of release 1.3, when every line ran in CI.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a

@@ -114,7 +114,12 @@ is passed to the test runner and may also come from ``MUTANT_SIMS``):
    snapshot, so edits that land in the work tree during a run cannot change
    the testbench under a mutant.
 #. Each distinct test of the table runs on the snapshot, several side by
-   side. A row whose test fails there is reported as not run.
+   side in the same tree. A row whose test fails there is reported as not
+   run. The test runner is safe for this (see ``doc/verification.rst``,
+   "CI and release runs"). Before that was so, two base runs could both
+   try to create the links of the simulator's work folder, and the one
+   that lost stopped with FileExistsError before simulating, so that its
+   rows were reported as not run.
 #. Each row gets a fresh copy. The old text must still be on the recorded
    line. If it has moved and occurs exactly once in the file, the copy is
    changed there and the new line number is reported. Otherwise the row is
@@ -130,7 +135,11 @@ is passed to the test runner and may also come from ``MUTANT_SIMS``):
    mutant's copy as gate. A passing proof makes the row equivalent. Such a
    row is expected to survive, so its proof starts together with its test
    and the rows with a proof start before the others. The proof's result
-   counts only when the test passes.
+   counts only when the test passes. A failed proof is reported with its
+   exit code (or time-out) and the path of its log. eqy runs without the
+   variables of the make that started the script, because it runs make of
+   its own, which would otherwise join the outer make's job server and
+   take its command-line variables.
 
 The rows run side by side, as many as ``--jobs`` (``MUTANT_JOBS`` in
 ``make mutants``, by default the number of cores, and three in CI beside
@@ -541,7 +550,12 @@ Equivalent mutants
 Five data mutants (M17, M24, M26, M31, M66) widen a part-select on the
 right of an assignment to a narrower register or cast. The extra bit is cut
 off again, so the result is the same. eqy proves each of them equal to the
-unchanged unit, with the configuration in ``formal/mutants/<ID>/``.
+unchanged unit, with the configuration in ``formal/mutants/<ID>/``. The
+proofs of M17, M26, M31 and M66 split the unit into 144 to 284
+partitions. Each partition goes to Yosys's SAT induction (eqy strategy
+``sat``, depth 2) first and to sby only if that leaves it unproved. In
+our runs the SAT induction proved every partition, and M26 took 35
+processor seconds instead of 292 with sby alone.
 
 M64 moves PH_ADOPT of the sequencer's phase enum from 2 to 3, a code that no
 other phase uses. The phase register is internal and is only compared with
@@ -587,8 +601,12 @@ on the input exactly and cannot carry.
 Run time
 --------
 
-The last run took 372 s on three jobs, beside the formal proofs and the
-coverage run of ``.ci/run`` on eight cores. Most of it is the proofs of
-M17 and M26, which start first. The proofs of M64 and M66 added since take
-about three and five minutes on a shared machine. Rows run two at a time by
-default (``--jobs``), and ``.ci/run`` gives three.
+In one ``.ci/run`` on a fresh clone, after CI and the release runs were
+split and the proofs above changed, ``make mutants`` took 636 s and 1,463
+processor seconds on three jobs, beside the other CI targets on a shared
+eight-core machine (load average 25 to 49). The release 1.3 run had taken
+2,043 processor seconds. The six proofs took 623 processor seconds, 445 of
+them for M64, whose single partition goes to sby alone, and 94 for M66.
+M17, M24, M26 and M31 took 11 to 30 s each. M64 starts with the first rows
+and sets the wall-clock time of the target. Rows run as many at a time as
+``--jobs`` gives (``MUTANT_JOBS``), and ``.ci/run`` gives three.

@@ -2627,39 +2627,209 @@ cap_step_p4_hints measures 2.01%.
 Running the tests
 -----------------
 
-``make test`` runs every manifest under both simulators. Verilator builds
-each testbench once per file list and runs every seed from that build. A
-test starts as soon as its own build is done, the longest runs first. The
-other simulator compiles with each run, and its runs start at once.
+Every test is one line of a manifest (``dv/**/tests.list``)::
+
+    NAME TOP FILELIST SEED [PLUSARGS...] [MARK...]
+
+Verilator builds each testbench once per file list and runs every seed
+from that build. The team simulator compiles with each run. Harness lines
+run under Verilator only, and every other line runs under both simulators.
+A test starts as soon as its own build is done, the longest runs first.
 ``make test TESTS=REGEX`` runs the matching tests only.
 
-CI runs ``make coverage`` before ``make test``. The instrumented Verilator
-runs of ``make coverage`` are the same tests with the same seeds and
-arguments on the same sources. With ``RUN_ALL_SIMS=1``, ``make coverage``
-also makes the runs of the other simulator, which need no Verilator build
-and so fill the cores while the instrumented builds compile. Its own
-verdict and figures still rest on the instrumented runs alone. CI then
-runs ``make test REUSE_COVERAGE=1``, which takes every result that the
-coverage run made and runs the rest. A reused result is marked
-"(instrumented run)" or "(coverage run)" in the log, and every test still
-has its line and counts in the closing line. Results are matched by a
-hash of the sources, so after an edit every run is made again.
+CI and release runs
+~~~~~~~~~~~~~~~~~~~
+
+CI must finish within its 120-minute limit on a two-core machine, so we
+size it at 6,500 processor seconds or less and 30 minutes or less on eight
+cores. A line without a mark runs in CI. Three marks at the end of a line
+leave some of its runs to ``make release``, which runs outside CI beside
+``make sweep`` before each release:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Mark
+     - Runs left to ``make release``
+   * - ``release``
+     - every run of the line
+   * - ``other-at-release``
+     - the runs of the simulators other than Verilator (the team simulator)
+   * - ``verilator-at-release``
+     - the Verilator run
+   * - ``xfail``
+     - none (it marks a known issue, as before, and may follow the others)
+
+``make test`` makes the CI runs, ``make release`` exactly the runs that
+CI leaves out, and ``make test TEST_SET=all`` every run. ``make mutants``
+runs each row's test whatever its marks. A new test is one new line,
+which runs in CI under both simulators. We mark it when CI would outgrow
+its size otherwise, in this order:
+
+* ``release`` for a measured figure that no target requires (energy,
+  launch counts), a released target repeated with a feature on (the
+  ``_hints`` and ``_trim`` lines), another seed of a line that stays in
+  CI, and the cap step campaign.
+* ``other-at-release`` for a tb_top line that is neither a target, a
+  corner case of the requirements nor the end-to-end test. Verilator
+  still runs it in CI and counts its coverage.
+* ``verilator-at-release`` for a testbench whose Verilator build adds no
+  coverage of the RTL, such as a testbench with the formal checks bound in
+  (``formal/sim_*.f``) that CI already runs without them. The properties
+  must run in the team simulator, so CI keeps that run.
+
+Every released target keeps its own test in CI: the harness tests
+droop_latency, b16_shortest, cap_step_p4, cap_step_p64 and est_accuracy,
+the corner cases (harness corner_droop_vraise, corner_trip_before_fraise,
+corner_stale3 and corner_reset_midslew, tb_top droop_vraise,
+dr4_trip_sweep, stale_sensor, reset_midtraffic and parity_fallback), and
+the tests behind the cap and borrowing figures of the README (borrow_b1,
+borrow_b1_direct, borrow_cap_target, borrow_b1_settled, borrow_latency4 and
+borrow_latency2). The conservation check runs in every harness test.
+
+.. list-table:: Runs of each manifest
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Manifest
+     - In CI (254 runs)
+     - At release only (139 runs)
+   * - ``dv/harness``
+     - 30 lines under Verilator: the targets, corner cases and borrowing
+       tests above, model_random and the other functional harness tests
+     - 31 lines: every cap_campaign line, trim_energy_on and _off,
+       trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
+       ``_trim`` lines of released targets, droop_latency_log and
+       model_random_log
+   * - ``dv/tb``
+     - 102 lines under Verilator; e2e, model_selftest, b16_2000,
+       droop_vraise, dr4_trip_sweep, dr10_brake, stale_sensor,
+       reset_midtraffic, parity_fallback, cap_floor and reg_reset also
+       under the team simulator
+     - e2e_s2, reset_midtraffic_s2 and _s3, resync_s2, hint_random_s2 and
+       _s3 under both simulators, and the other 91 lines under the team
+       simulator
+   * - ``dv/units``
+     - every line under both simulators
+     - none
+   * - ``dv/formal``
+     - every line under the team simulator, and formal_chk_borrow,
+       formal_chk_hint and formal_chk_trim (two seeds each) under Verilator
+     - the Verilator runs of the tb_top, dvfs and droop lines, whose
+       testbenches and seeds CI already runs without the checks bound in
+
+Every run that now waits for ``make release`` was last made in the
+``.ci/run`` of release 1.3, when all 393 runs were part of CI. All of them
+passed there except the five known failures of ``doc/known_issues.rst``
+and trim_dither_rise, whose missing CAP_CFG.MOD write was added after that
+run. ``make release`` itself has not been run yet. Its results will
+replace this paragraph with the date of the run.
 
 ``.ci/run`` starts ``make formal`` and ``make mutants`` on three jobs each
 and runs ``make lint``, ``make elab``, ``make coverage`` and ``make test``
-beside them. It prints the log, wall-clock time and processor time of
-every target at the end, with the test log last. The processor time is
-the better figure on a shared machine, because the wall-clock time of a
-target grows with the load that other jobs put on the cores.
+beside them. The coverage run builds tb_top, the unit testbenches and the
+formal unit checks with instrumentation, and the harness without it, to
+save the cost of the instrumented harness runs. The coverage target must
+then be reached by tb_top and the unit tests alone (see "Coverage"). It also makes every uninstrumented run of the CI set while
+its builds compile, and keeps the results. ``make test REUSE_COVERAGE=1``
+then takes every result that the coverage run made from the same sources
+(marked "(coverage run)") and runs the rest. At the end ``.ci/run``
+prints the log, wall-clock time and processor time (user and system, over
+all processes) of every target, and the sum of processor time over all
+targets. The processor time is the better figure on a shared machine,
+because the wall-clock time of a target grows with the load that other
+jobs put on the cores.
+
+Several test runners may work in one tree at once, as the base runs of
+``make mutants`` do, and they share the team simulator's work folder and
+the table of run times. The runner creates each link of that folder with
+an exclusive create and accepts a link that already leads to the same
+place. Every file that runners share is written to a temporary name and
+renamed. Two runners never build one Verilator folder at the same time.
+A run that cannot start still fails. Every scratch path lies inside the
+clone, so two clones can run CI at once.
+
+CI time
+~~~~~~~
+
+Before the split, the ``.ci/run`` of release 1.3 took 2,038 s on eight
+cores and about 16,000 processor seconds (coverage 13,307, of which 6,247
+for the instrumented harness lines and 3,048 for the other simulator's
+runs, mutants 2,043, formal 639). On two cores that is over two hours.
+
+The figures below are from one ``.ci/run`` on a fresh clone of the branch
+that made the split, before the time limits below were raised, on the
+shared eight-core machine under a load average of 25 to 50 from other
+jobs. They are not the figures of the merged tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 52
+
+   * - Target
+     - Seconds
+     - Processor seconds
+     - Result
+   * - lint
+     - 26
+     - 5
+     - pass
+   * - elab
+     - 1
+     - 0
+     - pass
+   * - formal
+     - 2,193
+     - 519
+     - 18 pass, borrow_restart_apart stopped at the limit of 1,200 s
+   * - mutants
+     - 636
+     - 1,463
+     - 53 killed, 6 equivalent, 1 waived, nothing not run
+   * - coverage
+     - 2,951
+     - 2,462
+     - the tb_top coverage build stopped at the limit of 1,800 s, so its
+       100 runs failed, and b16_shortest stopped at 900 s. The other 152
+       runs passed, and cap_pattern failed as listed.
+   * - test
+     - 2
+     - 0
+     - every result taken from the coverage run
+   * - all
+     - 2,982
+     - 4,449
+     - failed
+
+Every run that failed there reached a wall-clock limit, with the machine
+about four times oversubscribed, and the limits were then raised (3,600 s
+for a build, 1,800 s for a run, 3,600 s for a proof job). The 4,449
+processor seconds lack the tb_top coverage build and its 102 runs. From
+the first tb_top runs of a separate coverage run we estimate (not
+measured) that they add about 2,000 processor seconds, which would give
+about 6,400 in all. The sizes of 6,500 processor seconds and 30 minutes are therefore
+not yet shown by a passing run, and the aim of about 4,500 is not met
+with the present split. The next lines to leave CI, in order, would be
+the tb_top lines outside the targets and corner cases (Verilator runs as
+well, if the coverage target still holds without them), the functional
+harness lines outside the targets (model_random, the borrowing protocol
+lines and dr9_period_skew) and the team simulator's run of b16_2000.
+
 
 Coverage
 --------
 
-``make coverage`` builds every testbench and the harness with line, branch
-and user coverage, runs every test, merges the data and reports the RTL
-under ``rtl/`` (the behavioural RAM models excluded, because the macros are
-black boxes in synthesis). The last run measured 98.1% of lines (408 of 416
-points, 16 excluded) and 99.1% of branches (565 of 570), against a target
+``make coverage`` builds tb_top, the unit testbenches and the formal unit
+checks with line, branch and user coverage, runs the CI set of their
+lines, merges the data and reports the RTL under ``rtl/`` (the behavioural
+RAM models excluded, because the macros are black boxes in synthesis).
+The harness is built plain (``UNINSTRUMENTED`` in the Makefile), and an
+empty ``UNINSTRUMENTED`` measures it again. The figure without the harness
+has not been measured yet, because the one ``.ci/run`` since the change
+stopped in the tb_top build (see "CI time"). With every line of every
+manifest instrumented, the harness included, the last run measured 98.1%
+of lines (408 of 416 points, 16 excluded) and 99.1% of branches (565 of 570), against a target
 of 90% on each, and hit all 94 cover points. alb_borrow alone reaches 100%
 of its lines (45 of 45) and 97.8% of its branches (88 of 90). Every exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The report, with the hit count of every

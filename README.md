@@ -124,29 +124,44 @@ or P3 QoS floor. What is open is listed in `doc/known_issues.rst`.
 
 ## Building and testing
 
-The test command is `make test`, which runs every manifest under both
-simulators. CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint`, `make elab`, `make formal`, `make mutants`, `make coverage`
-and `make test`. In CI the coverage target makes every test run once under
-each simulator, and `make test REUSE_COVERAGE=1` reports those runs, so no
-test runs twice. A single test runs with `make test TESTS=e2e`. `make
-synth`, `make pnr` and `make sweep` (a closed-loop run of the C++ model
-against the harness plants over about 325 budgets at each of the QoS
-floors P2, P3 and P4) run outside CI.
+The test command is `make test`, which makes the CI runs of every manifest
+under both simulators (the harness under Verilator only). A single test
+runs with `make test TESTS=e2e`. CI runs `bash .ci/run`, which installs
+what it needs and runs `make lint`, `make elab`, `make formal`, `make
+mutants`, `make coverage` and `make test`, and prints the wall-clock and
+processor time of each target and the processor time of all of them. In
+CI the coverage target makes every run of the CI set once, and `make test
+REUSE_COVERAGE=1` reports those runs, so no test runs twice.
+
+CI runs every unit test, every tb_top line and the harness tests of the
+released targets, the corner cases and the cap and borrowing figures
+below. `make release` runs what CI leaves out: the cap step campaign, the
+energy and launch-count runs, the released targets with hints or trims
+on, the harness runs with the whole event log compared, six extra seeds
+of tb_top lines, the other simulator's runs of most tb_top lines, and the
+Verilator runs of testbenches that CI already runs without the formal
+checks bound in. A mark at the end of a manifest line
+says which of its runs wait for the release. The list, the marks and the
+date each set was last run are in `doc/verification.rst`, "CI and release
+runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
+closed-loop run of the C++ model against the harness plants over about
+325 budgets at each of the QoS floors P2, P3 and P4) run outside CI,
+before a release.
 
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that measured it. The figures are from one run of `.ci/run` on
-a fresh clone of this release, and the sweep, synthesis and layout figures
-from one run of their make targets on the same RTL.
+make target that runs it now. The test figures are from one run of
+`.ci/run` on a fresh clone of this release, when every manifest line ran in
+CI, and the sweep, synthesis and layout figures from one run of their make
+targets on the same RTL.
 
 | Target | Result | Measured by |
 |---|---|---|
-| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, droop_latency_hints, droop_latency_trim, `make test` |
-| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, b16_shortest_hints, b16_shortest_trim, `make test` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, cap_step_p4_hints, cap_step_p4_trim, borrow_b1, borrow_b1_direct, cap_campaign_*, `make test`; `make sweep` |
-| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, est_accuracy_hints, est_accuracy_trim, `make test` |
+| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
+| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, borrow_b1, borrow_b1_direct, `make test`; cap_step_p4_hints, cap_step_p4_trim, cap_campaign_*, `make release`; `make sweep` |
+| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
 | With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, borrow_latency4, borrow_latency2, `make test` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
 
@@ -154,10 +169,10 @@ Issue hints and Vmin trim have no target of their own. On one seed of
 1,000 us with a launch behind every hint, 17 of 117 droop entries at
 launches found the clock already stretched with hints on, and 120 entries
 at launches occurred with hints off (harness hint_launch_on and
-hint_launch_off). With trims on, the plant's energy over 4,000 us of a
+hint_launch_off, `make release`). With trims on, the plant's energy over 4,000 us of a
 phased load fell by 5.3% over four instances and by 8.5% and 7.3% on the
 two uncapped ones, with mean trims of 2.9 to 3.7 VID steps (harness
-trim_energy_on and trim_energy_off, `make test`). The harness plant's
+trim_energy_on and trim_energy_off, `make release`). The harness plant's
 margin monitors give the table VIDs a guard band of 10 steps; PRE, HOLD
 and the trim configuration were not tuned.
 
@@ -172,7 +187,7 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 393 runs: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators; that test then gained its missing CAP_CFG.MOD write and passes under both, run alone | `make test` |
+| Unit, top-level and harness tests under both simulators, every line then in CI | 393 runs: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators; that test then gained its missing CAP_CFG.MOD write and passes under both, run alone | `make test` and `make release` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size and the Vmin trim unit | 19 jobs pass, among them one expected counterexample (linked instances with different PERIODs); the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3; depths in `doc/formal.rst` | `make formal` |
@@ -187,7 +202,9 @@ to which a block is laid out whole, so `make pnr` lays out each of the thirteen
 units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make synth`, `make pnr` and `make sweep` run
-outside CI. The last run of `.ci/run` on a fresh clone took 41 minutes on eight
-cores, beside a layout run and a sweep.
+outside CI. The last passing run of `.ci/run` on a fresh clone, before CI
+and the release runs were split, took 41 minutes on eight cores beside a
+layout run and a sweep, and about 16,000 processor seconds. The time of CI
+since the split is in `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
