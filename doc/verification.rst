@@ -2805,17 +2805,20 @@ jobs. They are not the figures of the merged tree.
 Every run that failed there reached a wall-clock limit, with the machine
 about four times oversubscribed, and the limits were then raised (3,600 s
 for a build, 1,800 s for a run, 3,600 s for a proof job). The 4,449
-processor seconds lack the tb_top coverage build and its 102 runs. From
-the first tb_top runs of a separate coverage run we estimate (not
-measured) that they add about 2,000 processor seconds, which would give
-about 6,400 in all. The sizes of 6,500 processor seconds and 30 minutes are therefore
-not yet shown by a passing run, and the aim of about 4,500 is not met
-with the present split. The next lines to leave CI, in order, would be
-the tb_top lines outside the targets and corner cases (Verilator runs as
-well, if the coverage target still holds without them), the functional
-harness lines outside the targets (model_random, the borrowing protocol
-lines and dr9_period_skew) and the team simulator's run of b16_2000.
-
+processor seconds lack the tb_top coverage build and its 102 runs. A
+second coverage run on another clone, on three jobs under a load average
+of about 12, built tb_top in 1,637 s. Its 30 harness runs took 1,975 s of
+wall-clock time together (b16_shortest 304 s, borrow_b4 181 s,
+borrow_b1_settled 142 s, droop_latency 122 s, cap_step_p4 and cap_step_p64
+110 s each), and its first eleven tb_top runs 7 to 54 s each. From these
+we estimate (not measured) 7,000 to 7,700 processor seconds for the whole
+of CI. The size of 6,500 processor seconds is therefore not yet met, and
+neither is the aim of about 4,500. The next runs to leave CI, in order,
+are the functional harness lines outside the targets (borrow_b4,
+model_random, borrow_lender_step and the other borrowing protocol lines,
+about 500 s of wall-clock time above), the team simulator's run of
+b16_2000, and the Verilator runs of tb_top lines outside the targets and
+corner cases, once the coverage target is shown to hold without them.
 
 Coverage
 --------
