@@ -33,6 +33,15 @@ module alb_ram_sp #(
         .wd_in  (i_wdata),
         .rd_out (o_rdata)
     );
+  end else if (DEPTH == 2048 && WIDTH == 39) begin : g_macro_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
   end else if (BITS <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;

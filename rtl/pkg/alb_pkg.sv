@@ -164,7 +164,7 @@ package alb_pkg;
   localparam int unsigned EVT_DEPTH = 128;
   localparam int unsigned EVT_PTR_W = 7;
   localparam int unsigned EVT_PEND_DEPTH = 2;
-  localparam int unsigned N_EVT_SRC = 12;  // SCHED to HINT, then TRIM
+  localparam int unsigned N_EVT_SRC = 13;  // SCHED to HINT, then TRIM and VISIT
   localparam int unsigned EVT_SRC_W = $clog2(N_EVT_SRC);
 
   typedef enum logic [EVT_CODE_W-1:0] {
@@ -188,7 +188,8 @@ package alb_pkg;
     EVT_LEASE        = 8'h60,
     EVT_LINK_ERR     = 8'h61,
     EVT_HINT_CLIP    = 8'h70,
-    EVT_TRIM_BACKOFF = 8'h80
+    EVT_TRIM_BACKOFF = 8'h80,
+    EVT_VISIT_ECC    = 8'h90
   } evt_code_e;
 
   typedef struct packed {
@@ -475,6 +476,128 @@ package alb_pkg;
     link_amt_t                g_out;
     logic [11:0]              reserved;
   } tel_rec_t;
+
+
+  // VISIT COUNTERS
+  localparam int unsigned SRC_VISIT = 12;  // event source, after TRIM
+  localparam int unsigned STS_VISIT_ECC = 26;
+  localparam int unsigned VISIT_ENTRIES = POLICY_DEPTH;
+  localparam int unsigned VISIT_ADDR_W = POLICY_IDX_W;
+  localparam int unsigned VISIT_COUNT_W = 32;
+  localparam int unsigned VISIT_CHECK_W = 6;
+  localparam int unsigned VISIT_WORD_W = VISIT_COUNT_W + VISIT_CHECK_W + 1;  // {p, c, d}
+  localparam int unsigned VISIT_SMALL_W = 16;  // refused, changes, saturating and error counts
+  localparam int unsigned VISIT_TABLE_W = 3;  // PATCH_STATUS bits 4:2
+  localparam int unsigned VISIT_TABLE_LSB = 2;
+  localparam int unsigned VISIT_HANDOVER = 4;  // taken swap at B to the readout in B+4
+  localparam int unsigned VISIT_REG_SEL_W = 4;  // word offset inside 0x700 to 0x73C
+
+  // Word offsets of the visit registers from 0x700
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_CTRL = VISIT_REG_SEL_W'(0);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_STATUS = VISIT_REG_SEL_W'(1);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_ADDR = VISIT_REG_SEL_W'(2);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_DATA = VISIT_REG_SEL_W'(3);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_COUNTED = VISIT_REG_SEL_W'(4);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_MISSED = VISIT_REG_SEL_W'(5);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_FIRST_LO = VISIT_REG_SEL_W'(6);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_FIRST_HI = VISIT_REG_SEL_W'(7);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_LAST_LO = VISIT_REG_SEL_W'(8);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_LAST_HI = VISIT_REG_SEL_W'(9);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_TABLE = VISIT_REG_SEL_W'(10);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_CRC = VISIT_REG_SEL_W'(11);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_ERRS = VISIT_REG_SEL_W'(12);
+  localparam logic [VISIT_REG_SEL_W-1:0] VREG_SAT = VISIT_REG_SEL_W'(13);
+  localparam int unsigned N_VREG = 14;
+
+  typedef logic [VISIT_COUNT_W-1:0] visit_count_t;
+  typedef logic [VISIT_WORD_W-1:0] visit_word_t;
+  typedef logic [VISIT_CHECK_W-1:0] visit_check_t;
+  typedef visit_check_t [VISIT_COUNT_W-1:0] visit_columns_t;
+
+  // Active VISIT_CFG
+  typedef struct packed {logic en;} visit_cfg_t;
+
+  // Register file to alb_visit; the write strobes pulse in the access's completing cycle
+  typedef struct packed {
+    logic                       swap;
+    logic                       clear;
+    logic                       addr_we;
+    logic [VISIT_ADDR_W-1:0]    addr_data;
+    logic [VISIT_ADDR_W-1:0]    addr_mask;  // byte strobes of the write
+    logic                       data_rd;    // VISIT_DATA read in its access phase
+    logic [VISIT_REG_SEL_W-1:0] sel;        // register of the access phase
+  } visit_req_t;
+
+  // alb_visit to the register file
+  typedef struct packed {
+    logic                  ready;  // a VISIT_DATA read completes in this cycle
+    logic                  error;  // and returns PSLVERR
+    logic [APB_DATA_W-1:0] rdata;  // image of the selected register
+  } visit_rsp_t;
+
+  typedef struct packed {
+    visit_count_t data;        // corrected count, or the raw count after a double-bit error
+    logic         single_err;
+    logic         double_err;
+  } visit_check_result_t;
+
+  // SECDED CODE
+  // Column of data bit k: the k-th 6-bit value with two or more bits set
+  function automatic visit_columns_t visit_columns();
+    visit_columns_t cols;
+    int unsigned    k;
+    int unsigned    ones;
+    cols = '0;
+    k    = 0;
+    for (int unsigned v = 3; v < 64; v++) begin
+      ones = 0;
+      for (int unsigned j = 0; j < VISIT_CHECK_W; j++) ones += (v >> j) & 1;
+      if (ones >= 2 && k < VISIT_COUNT_W) begin
+        cols[k] = visit_check_t'(v);
+        k++;
+      end
+    end
+    return cols;
+  endfunction
+
+  localparam visit_columns_t VISIT_H = visit_columns();
+
+  function automatic visit_check_t visit_check_bits(input visit_count_t d);
+    visit_check_t c;
+    c = '0;
+    for (int unsigned k = 0; k < VISIT_COUNT_W; k++) begin
+      if (d[k]) c ^= VISIT_H[k];
+    end
+    return c;
+  endfunction
+
+  function automatic visit_word_t visit_encode(input visit_count_t d);
+    visit_check_t c;
+    c = visit_check_bits(d);
+    return {^{c, d}, c, d};
+  endfunction
+
+  function automatic visit_check_result_t visit_decode(input visit_word_t w);
+    visit_check_result_t r;
+    visit_count_t        d;
+    visit_check_t        s;
+    logic                q;
+    logic                column;
+    d      = w[VISIT_COUNT_W-1:0];
+    s      = w[VISIT_WORD_W-2:VISIT_COUNT_W] ^ visit_check_bits(d);
+    q      = ^w;
+    column = 1'b0;
+    for (int unsigned k = 0; k < VISIT_COUNT_W; k++) begin
+      if (s == VISIT_H[k]) begin
+        d[k]   = !d[k];
+        column = 1'b1;
+      end
+    end
+    r.single_err = q && (s == '0 || $onehot(s) || column);
+    r.double_err = !r.single_err && (s != '0 || q);
+    r.data       = r.single_err ? d : w[VISIT_COUNT_W-1:0];
+    return r;
+  endfunction
 
 
   // PER-UNIT ACTIVE CONFIGURATION
