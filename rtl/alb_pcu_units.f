@@ -20,6 +20,7 @@ rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
 rtl/borrow/alb_borrow.sv
 rtl/regs/alb_regs_hist.sv
+rtl/regs/alb_regs_cfg_tables.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv
 rtl/regs/alb_regs.sv

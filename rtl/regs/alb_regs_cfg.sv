@@ -46,7 +46,6 @@ module alb_regs_cfg
   localparam idx_t IdxLimitCfg = idx_t'('h0A0 >> 2);
   localparam idx_t IdxDvfsCfg = idx_t'('h0A4 >> 2);
   localparam idx_t IdxDvfsLock = idx_t'('h0A8 >> 2);
-  localparam idx_t IdxEstK = idx_t'('h0AC >> 2);
   localparam idx_t IdxDroopRel = idx_t'('h0B0 >> 2);
   localparam idx_t IdxBorrowCfg = idx_t'('h0B4 >> 2);
   localparam idx_t IdxBorrowReq = idx_t'('h0B8 >> 2);
@@ -58,23 +57,9 @@ module alb_regs_cfg
   localparam idx_t IdxTrimCfg = idx_t'('h0E8 >> 2);
   localparam idx_t IdxTrimCfg2 = idx_t'('h0EC >> 2);
   localparam idx_t IdxTrimTarget = idx_t'('h0F0 >> 2);
-  localparam idx_t IdxPst = idx_t'('h100 >> 2);
-  localparam idx_t IdxEstW = idx_t'('h180 >> 2);
-  localparam idx_t IdxLeak = idx_t'('h1C0 >> 2);
-  localparam idx_t IdxUtilEdge = idx_t'('h200 >> 2);
-  localparam idx_t IdxUtilHyst = idx_t'('h21C >> 2);
-  localparam idx_t IdxTempEdge = idx_t'('h220 >> 2);
-  localparam idx_t IdxTempHyst = idx_t'('h23C >> 2);
-  localparam idx_t IdxHeadEdge = idx_t'('h240 >> 2);
-  localparam idx_t IdxHeadHyst = idx_t'('h24C >> 2);
-  localparam idx_t IdxTrimRsq = idx_t'('h280 >> 2);
-  localparam idx_t IdxTrimLr = idx_t'('h2C0 >> 2);
 
-  localparam int unsigned N_PST_WORDS = 2 * N_PSTATE;
-  localparam int unsigned N_EST_W_WORDS = N_EVENT / 2;
   localparam int unsigned N_SINGLE_WORDS = 16;  // 0x080 to 0x0BC
   localparam int unsigned N_HINT_TRIM_WORDS = 5;  // 0x0E0 to 0x0F0
-  localparam int unsigned N_TRIM_STATES = N_PSTATE - PSTATE_ACTIVE_MIN;
 
   // RESET VALUES
   function automatic droop_cfg_t droop_reset();
@@ -92,36 +77,7 @@ module alb_regs_cfg
     return c;
   endfunction
 
-  function automatic est_cfg_t est_reset();
-    est_cfg_t c;
-    for (int unsigned i = 0; i < N_EVENT; i++) c.weight[i] = WEIGHT_W'(1024);
-    for (int unsigned g = 0; g < N_LEAK_SEG; g++) begin
-      c.leak_base[g]  = 16'(1000 + 300 * g);
-      c.leak_slope[g] = 16'(300);
-    end
-    c.k_p10  = EWMA_SHIFT_W'(3);
-    c.k_p100 = EWMA_SHIFT_W'(6);
-    c.k_p1ms = EWMA_SHIFT_W'(10);
-    c.k_util = EWMA_SHIFT_W'(3);
-    return c;
-  endfunction
-
-  function automatic quant_cfg_t quant_reset();
-    quant_cfg_t c;
-    for (int unsigned j = 0; j < N_UTIL_EDGE; j++) c.util_edge[j] = UTIL_W'(1000 * (j + 1));
-    for (int unsigned j = 0; j < N_TEMP_EDGE; j++) c.temp_edge[j] = TEMP_W'(640 + 160 * j);
-    c.util_hyst    = UTIL_W'(100);
-    c.temp_hyst    = TEMP_W'(16);
-    c.head_edge[0] = -HEAD_W'(2000);
-    c.head_edge[1] = HEAD_W'(0);
-    c.head_edge[2] = HEAD_W'(2000);
-    c.head_hyst    = (HEAD_W - 1)'(200);
-    return c;
-  endfunction
-
   localparam droop_cfg_t DROOP_RESET = droop_reset();
-  localparam est_cfg_t EST_RESET = est_reset();
-  localparam quant_cfg_t QUANT_RESET = quant_reset();
   localparam policy_cfg_t POLICY_RESET = '{
       policy_min: pstate_t'(1),
       safe_pstate: pstate_t'(2),
@@ -179,24 +135,21 @@ module alb_regs_cfg
       holdoff: TRIM_HOLD_W'(100),
       target: '{default: margin_t'(26)}
   };
-  localparam trim_fac_t FAC_RESET = default_trim_fac();
-  localparam pstate_table_t TABLE_RESET = default_pstate_table();
 
   // SHADOW AND ACTIVE COPIES
   droop_cfg_t droop_sh_r, droop_sh_nxt, droop_act_r;
-  est_cfg_t est_sh_r, est_sh_nxt, est_act_r;
-  quant_cfg_t quant_sh_r, quant_sh_nxt, quant_act_r;
   policy_cfg_t policy_sh_r, policy_sh_nxt, policy_act_r;
   cap_cfg_t cap_sh_r, cap_sh_nxt, cap_act_r;
   arb_cfg_t arb_sh_r, arb_sh_nxt, arb_act_r;
   dvfs_cfg_t dvfs_sh_r, dvfs_sh_nxt, dvfs_act_r;
   borrow_cfg_t borrow_sh_r, borrow_sh_nxt, borrow_act_r;
   hint_cfg_t hint_sh_r, hint_sh_nxt, hint_act_r;
-  pstate_table_t table_sh_r, table_sh_nxt, table_act_r;
   trim_cfg_t trim_sh_r, trim_sh_nxt, trim_act_r;
-  trim_fac_t fac_sh_r, fac_sh_nxt, fac_act_r;
 
   logic        order_ok;
+  logic        tables_dec_hit;
+  logic        tables_hit;
+  word_t       tables_rdata;
   logic        target_ok;
   logic        check_ok;
   logic        commit_ok;
@@ -204,7 +157,7 @@ module alb_regs_cfg
   evt_t        evt_r;
   word_t       image;
   word_t       wword;
-  logic  [4:0] sub;
+  logic  [1:0] sub;
 
   // ADDRESS MAP
   function automatic logic in_block(idx_t index, idx_t base, int unsigned count);
@@ -212,14 +165,12 @@ module alb_regs_cfg
   endfunction
 
   function automatic logic cfg_hit(idx_t index);
-    return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) || in_block(
-        index, IdxDroopTh, 2 * N_MARGIN) || in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS) ||
-        in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1) ||
-        in_block(index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES) ||
-        in_block(index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES);
+    return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) ||
+        in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
+        in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS);
   endfunction
 
-  assign o_dec_hit = cfg_hit(i_dec_index);
+  assign o_dec_hit = cfg_hit(i_dec_index) || tables_dec_hit;
 
   // READ IMAGE
   always_comb begin
@@ -261,9 +212,6 @@ module alb_regs_cfg
         image[31:16] = dvfs_sh_r.settle_margin;
       end
       IdxDvfsLock: image[15:0] = dvfs_sh_r.lock_timeout;
-      IdxEstK: begin
-        image[15:0] = {est_sh_r.k_util, est_sh_r.k_p1ms, est_sh_r.k_p100, est_sh_r.k_p10};
-      end
       IdxDroopRel: begin
         image[5:0]   = droop_sh_r.hyst;
         image[31:16] = droop_sh_r.hold;
@@ -303,74 +251,36 @@ module alb_regs_cfg
         image[21:16] = trim_sh_r.target[2];
         image[29:24] = trim_sh_r.target[3];
       end
-      IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
-      IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
-      IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
       default: begin
         if (in_block(i_index, IdxDroopTh, N_MARGIN)) begin
-          sub          = 5'(i_index - IdxDroopTh);
+          sub          = 2'(i_index - IdxDroopTh);
           image[5:0]   = droop_sh_r.th[sub[1:0]][0];
           image[13:8]  = droop_sh_r.th[sub[1:0]][1];
           image[21:16] = droop_sh_r.th[sub[1:0]][2];
         end else if (in_block(i_index, IdxDroopGth, N_MARGIN)) begin
-          sub          = 5'(i_index - IdxDroopGth);
+          sub          = 2'(i_index - IdxDroopGth);
           image[5:0]   = droop_sh_r.gth[sub[1:0]][0];
           image[13:8]  = droop_sh_r.gth[sub[1:0]][1];
           image[21:16] = droop_sh_r.gth[sub[1:0]][2];
-        end else if (in_block(i_index, IdxPst, N_PST_WORDS)) begin
-          sub = 5'(i_index - IdxPst);
-          if (sub[0]) begin
-            image = {table_sh_r[sub[4:1]].vleak, table_sh_r[sub[4:1]].v2};
-          end else begin
-            image[7:0]   = table_sh_r[sub[4:1]].vid;
-            image[25:16] = table_sh_r[sub[4:1]].ratio;
-          end
-        end else if (in_block(i_index, IdxEstW, N_EST_W_WORDS)) begin
-          sub   = 5'(i_index - IdxEstW);
-          image = {est_sh_r.weight[{sub[3:0], 1'b1}], est_sh_r.weight[{sub[3:0], 1'b0}]};
-        end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
-          sub   = 5'(i_index - IdxLeak);
-          image = {est_sh_r.leak_slope[sub[3:0]], est_sh_r.leak_base[sub[3:0]]};
-        end else if (in_block(i_index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
-          sub                   = 5'(i_index - IdxTrimRsq);
-          image[TRIM_RSQ_W-1:0] = fac_sh_r.rsq[sub[3:0]];
-        end else if (in_block(i_index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES)) begin
-          sub                 = 5'(i_index - IdxTrimLr);
-          image[FACTOR_W-1:0] = fac_sh_r.lr[sub[3:0]];
-        end else begin
-          // Edge blocks are not a power of two long, so they are decoded entry by entry
-          for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
-            if (i_index == IdxUtilEdge + idx_t'(j)) image[UTIL_W-1:0] = quant_sh_r.util_edge[j];
-          end
-          for (int unsigned j = 0; j < N_TEMP_EDGE; j++) begin
-            if (i_index == IdxTempEdge + idx_t'(j)) image[TEMP_W-1:0] = quant_sh_r.temp_edge[j];
-          end
-          for (int unsigned j = 0; j < N_HEAD_EDGE; j++) begin
-            if (i_index == IdxHeadEdge + idx_t'(j)) image[HEAD_W-1:0] = quant_sh_r.head_edge[j];
-          end
         end
       end
     endcase
   end
 
-  assign o_rdata = image;
+  assign o_rdata = tables_hit ? tables_rdata : image;
 
   // SHADOW WRITE
   assign wword   = (image & ~i_wmask) | (i_wdata & i_wmask);
 
   always_comb begin
     droop_sh_nxt  = droop_sh_r;
-    est_sh_nxt    = est_sh_r;
-    quant_sh_nxt  = quant_sh_r;
     policy_sh_nxt = policy_sh_r;
     cap_sh_nxt    = cap_sh_r;
     arb_sh_nxt    = arb_sh_r;
     dvfs_sh_nxt   = dvfs_sh_r;
-    table_sh_nxt  = table_sh_r;
     borrow_sh_nxt = borrow_sh_r;
     hint_sh_nxt   = hint_sh_r;
     trim_sh_nxt   = trim_sh_r;
-    fac_sh_nxt    = fac_sh_r;
     if (i_we) begin
       case (i_index)
         IdxPolicyCfg: begin
@@ -418,12 +328,6 @@ module alb_regs_cfg
           dvfs_sh_nxt.settle_margin = wword[31:16];
         end
         IdxDvfsLock: dvfs_sh_nxt.lock_timeout = wword[15:0];
-        IdxEstK: begin
-          est_sh_nxt.k_p10  = wword[3:0];
-          est_sh_nxt.k_p100 = wword[7:4];
-          est_sh_nxt.k_p1ms = wword[11:8];
-          est_sh_nxt.k_util = wword[15:12];
-        end
         IdxDroopRel: begin
           droop_sh_nxt.hyst = wword[5:0];
           droop_sh_nxt.hold = wword[31:16];
@@ -470,9 +374,6 @@ module alb_regs_cfg
           trim_sh_nxt.target[2] = wword[21:16];
           trim_sh_nxt.target[3] = wword[29:24];
         end
-        IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
-        IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
-        IdxHeadHyst: quant_sh_nxt.head_hyst = wword[19:0];
         default: begin
           if (in_block(i_index, IdxDroopTh, N_MARGIN)) begin
             droop_sh_nxt.th[sub[1:0]][0] = wword[5:0];
@@ -482,52 +383,31 @@ module alb_regs_cfg
             droop_sh_nxt.gth[sub[1:0]][0] = wword[5:0];
             droop_sh_nxt.gth[sub[1:0]][1] = wword[13:8];
             droop_sh_nxt.gth[sub[1:0]][2] = wword[21:16];
-          end else if (in_block(i_index, IdxPst, N_PST_WORDS)) begin
-            if (sub[0]) begin
-              table_sh_nxt[sub[4:1]].v2    = wword[15:0];
-              table_sh_nxt[sub[4:1]].vleak = wword[31:16];
-            end else begin
-              table_sh_nxt[sub[4:1]].vid   = wword[7:0];
-              table_sh_nxt[sub[4:1]].ratio = wword[25:16];
-            end
-          end else if (in_block(i_index, IdxEstW, N_EST_W_WORDS)) begin
-            est_sh_nxt.weight[{sub[3:0], 1'b0}] = wword[15:0];
-            est_sh_nxt.weight[{sub[3:0], 1'b1}] = wword[31:16];
-          end else if (in_block(i_index, IdxLeak, N_LEAK_SEG)) begin
-            est_sh_nxt.leak_base[sub[3:0]]  = wword[15:0];
-            est_sh_nxt.leak_slope[sub[3:0]] = wword[31:16];
-          end else if (in_block(
-                  i_index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES
-              )) begin
-            fac_sh_nxt.rsq[sub[3:0]] = wword[TRIM_RSQ_W-1:0];
-          end else if (in_block(
-                  i_index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES
-              )) begin
-            fac_sh_nxt.lr[sub[3:0]] = wword[FACTOR_W-1:0];
-          end else begin
-            for (int unsigned j = 0; j < N_UTIL_EDGE; j++) begin
-              if (i_index == IdxUtilEdge + idx_t'(j)) quant_sh_nxt.util_edge[j] = wword[UTIL_W-1:0];
-            end
-            for (int unsigned j = 0; j < N_TEMP_EDGE; j++) begin
-              if (i_index == IdxTempEdge + idx_t'(j)) quant_sh_nxt.temp_edge[j] = wword[TEMP_W-1:0];
-            end
-            for (int unsigned j = 0; j < N_HEAD_EDGE; j++) begin
-              if (i_index == IdxHeadEdge + idx_t'(j)) quant_sh_nxt.head_edge[j] = wword[HEAD_W-1:0];
-            end
           end
         end
       endcase
     end
   end
 
-  // TABLE ORDER CHECK
-  always_comb begin
-    order_ok = 1'b1;
-    for (int unsigned n = 1; n < N_PSTATE; n++) begin
-      if (table_sh_r[n].vid < table_sh_r[n-1].vid) order_ok = 1'b0;
-      if (table_sh_r[n].ratio < table_sh_r[n-1].ratio) order_ok = 1'b0;
-    end
-  end
+  // TABLES
+  alb_regs_cfg_tables u_tables (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dec_index   (i_dec_index),
+      .o_dec_hit     (tables_dec_hit),
+      .i_index       (i_index),
+      .o_hit         (tables_hit),
+      .i_we          (i_we && tables_hit),
+      .i_wdata       (i_wdata),
+      .i_wmask       (i_wmask),
+      .o_rdata       (tables_rdata),
+      .i_commit      (commit_ok),
+      .o_order_ok    (order_ok),
+      .o_est_cfg     (o_est_cfg),
+      .o_quant_cfg   (o_quant_cfg),
+      .o_trim_fac    (o_trim_fac),
+      .o_pstate_table(o_pstate_table)
+  );
 
   // TRIM TARGET CHECK
   // A masked-in target must stay above the level-1 guard threshold plus the
@@ -549,60 +429,44 @@ module alb_regs_cfg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       droop_sh_r   <= DROOP_RESET;
-      est_sh_r     <= EST_RESET;
-      quant_sh_r   <= QUANT_RESET;
       policy_sh_r  <= POLICY_RESET;
       cap_sh_r     <= CAP_RESET;
       arb_sh_r     <= ARB_RESET;
       dvfs_sh_r    <= DVFS_RESET;
-      table_sh_r   <= TABLE_RESET;
       borrow_sh_r  <= BORROW_RESET;
       hint_sh_r    <= HINT_RESET;
       trim_sh_r    <= TRIM_RESET;
-      fac_sh_r     <= FAC_RESET;
       droop_act_r  <= DROOP_RESET;
-      est_act_r    <= EST_RESET;
-      quant_act_r  <= QUANT_RESET;
       policy_act_r <= POLICY_RESET;
       cap_act_r    <= CAP_RESET;
       arb_act_r    <= ARB_RESET;
       dvfs_act_r   <= DVFS_RESET;
-      table_act_r  <= TABLE_RESET;
       borrow_act_r <= BORROW_RESET;
       hint_act_r   <= HINT_RESET;
       trim_act_r   <= TRIM_RESET;
-      fac_act_r    <= FAC_RESET;
       committed_r  <= 1'b0;
       evt_r        <= '0;
     end else begin
       droop_sh_r  <= droop_sh_nxt;
-      est_sh_r    <= est_sh_nxt;
-      quant_sh_r  <= quant_sh_nxt;
       policy_sh_r <= policy_sh_nxt;
       cap_sh_r    <= cap_sh_nxt;
       arb_sh_r    <= arb_sh_nxt;
       dvfs_sh_r   <= dvfs_sh_nxt;
-      table_sh_r  <= table_sh_nxt;
       borrow_sh_r <= borrow_sh_nxt;
       hint_sh_r   <= hint_sh_nxt;
       trim_sh_r   <= trim_sh_nxt;
-      fac_sh_r    <= fac_sh_nxt;
 
       // The active copy takes the shadow as it stood in the commit cycle, so a write that
       // completes in the same cycle goes to the next commit.
       if (commit_ok) begin
         droop_act_r  <= droop_sh_r;
-        est_act_r    <= est_sh_r;
-        quant_act_r  <= quant_sh_r;
         policy_act_r <= policy_sh_r;
         cap_act_r    <= cap_sh_r;
         arb_act_r    <= arb_sh_r;
         dvfs_act_r   <= dvfs_sh_r;
-        table_act_r  <= table_sh_r;
         borrow_act_r <= borrow_sh_r;
         hint_act_r   <= hint_sh_r;
         trim_act_r   <= trim_sh_r;
-        fac_act_r    <= fac_sh_r;
       end
 
       committed_r <= commit_ok;
@@ -613,44 +477,34 @@ module alb_regs_cfg
   end
 
   // OUTPUTS
-  assign o_committed    = committed_r;
-  assign o_evt          = evt_r;
-  assign o_droop_cfg    = droop_act_r;
-  assign o_est_cfg      = est_act_r;
-  assign o_quant_cfg    = quant_act_r;
-  assign o_policy_cfg   = policy_act_r;
-  assign o_cap_cfg      = cap_act_r;
-  assign o_arb_cfg      = arb_act_r;
-  assign o_dvfs_cfg     = dvfs_act_r;
-  assign o_borrow_cfg   = borrow_act_r;
-  assign o_hint_cfg     = hint_act_r;
-  assign o_trim_cfg     = trim_act_r;
-  assign o_trim_fac     = fac_act_r;
-  assign o_pstate_table = table_act_r;
+  assign o_committed  = committed_r;
+  assign o_evt        = evt_r;
+  assign o_droop_cfg  = droop_act_r;
+  assign o_policy_cfg = policy_act_r;
+  assign o_cap_cfg    = cap_act_r;
+  assign o_arb_cfg    = arb_act_r;
+  assign o_dvfs_cfg   = dvfs_act_r;
+  assign o_borrow_cfg = borrow_act_r;
+  assign o_hint_cfg   = hint_act_r;
+  assign o_trim_cfg   = trim_act_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_write_mapped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> cfg_hit(i_index));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> cfg_hit(i_index) || tables_hit);
 
   a_committed_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) committed_r |=> !committed_r);
 
   a_active_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit_ok |=> $stable(
-      table_act_r
-  ) && $stable(
       arb_act_r
-  ) && $stable(
-      est_act_r
   ) && $stable(
       borrow_act_r
   ) && $stable(
       hint_act_r
   ) && $stable(
       trim_act_r
-  ) && $stable(
-      fac_act_r
   ));
 
   a_refused_keeps_active :
@@ -659,15 +513,9 @@ module alb_regs_cfg
   ) && $stable(
       droop_act_r
   ) && $stable(
-      table_act_r
-  ) && $stable(
       hint_act_r
   ) && !committed_r)
   else $error("commit with a bad trim target changed the active copy");
-
-  a_trim_words_unmapped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fac_sh_r.rsq[PSTATE_ACTIVE_MIN-1:0] == '0 && fac_sh_r.lr[PSTATE_ACTIVE_MIN-1:0] == '0);
 `endif
 
 endmodule
