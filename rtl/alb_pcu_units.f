@@ -19,6 +19,7 @@ rtl/dvfs/alb_dvfs_force.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
 rtl/borrow/alb_borrow.sv
+rtl/visit/alb_visit.sv
 rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs_cfg_tables.sv
 rtl/regs/alb_regs_cfg.sv

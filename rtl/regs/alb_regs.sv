@@ -36,6 +36,7 @@ module alb_regs
     output hint_cfg_t                         o_hint_cfg,
     output trim_cfg_t                         o_trim_cfg,
     output trim_fac_t                         o_trim_fac,
+    output visit_cfg_t                        o_visit_cfg,
     output pstate_table_t                     o_pstate_table,
     output logic                              o_cfg_committed,
     // PATCH PORT
@@ -82,6 +83,9 @@ module alb_regs
     output logic                              o_trim_clear,
     input  trim_stat_t                        i_trim_stat,
     input  trim_vec_t                         i_trim_force,
+    // VISIT COUNTERS
+    output visit_req_t                        o_visit_req,
+    input  visit_rsp_t                        i_visit_rsp,
     // HISTOGRAM INPUTS
     input  pstate_t                           i_settled,
     input  droop_level_t                      i_droop_level,
@@ -94,7 +98,7 @@ module alb_regs
 
   localparam word_t ID_VALUE = 32'h414C_4250;
   localparam word_t VERSION_VALUE = 32'h0001_0300;
-  localparam word_t STATUS_MASK = 32'h03FF_FFEF;
+  localparam word_t STATUS_MASK = 32'h07FF_FFEF;
 
   // WORD INDICES
   localparam idx_t IdxId = idx_t'('h000 >> 2);
@@ -141,6 +145,11 @@ module alb_regs
   localparam idx_t IdxHintCntEnd = IdxHintCnt + idx_t'(2 * N_HINT_CNT);
   localparam idx_t IdxTrimCnt = idx_t'('h680 >> 2);
   localparam idx_t IdxTrimCntEnd = IdxTrimCnt + idx_t'(2 * N_TRIM_CNT);
+  localparam idx_t IdxVisit = idx_t'('h700 >> 2);
+  localparam idx_t IdxVisitCtrl = IdxVisit + idx_t'(VREG_CTRL);
+  localparam idx_t IdxVisitAddr = IdxVisit + idx_t'(VREG_ADDR);
+  localparam idx_t IdxVisitData = IdxVisit + idx_t'(VREG_DATA);
+  localparam idx_t IdxVisitEnd = IdxVisit + idx_t'(N_VREG);
 
   // CTRL BITS
   localparam int unsigned CTRL_COMMIT_REQ = 0;
@@ -160,9 +169,16 @@ module alb_regs
   localparam int unsigned PCTRL_CANCEL = 2;
   localparam int unsigned PCTRL_ADDR_RST = 3;
 
+  // VISIT_CTRL BITS
+  localparam int unsigned VCTRL_SWAP = 0;
+  localparam int unsigned VCTRL_CLEAR = 1;
+
   // APB PIPELINE
   logic                             enable_r;  // low in the first cycle after reset
-  logic                             pready_r;
+  logic                             acc_r;  // an access is in its access phase
+  logic                             visit_read_r;  // and it is a VISIT_DATA read
+  logic                             pready;
+  logic                             visit_error;
   logic                             decode;
   idx_t                             dec_index;
   logic                             dec_mapped;
@@ -251,10 +267,12 @@ module alb_regs
       dec_index, IdxEvtCount, IdxEvtHi
   ) || (dec_index >= IdxHist && dec_index < IdxHistEnd) ||
       (dec_index >= IdxHintCnt && dec_index < IdxHintCntEnd) ||
-      (dec_index >= IdxTrimCnt && dec_index < IdxTrimCntEnd);
+      (dec_index >= IdxTrimCnt && dec_index < IdxTrimCntEnd) ||
+      (dec_index >= IdxVisit && dec_index < IdxVisitEnd);
   assign dec_writable = cfg_dec_hit || (dec_index == IdxCtrl) || (dec_index == IdxStatus) ||
       (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
-      (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc);
+      (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc) ||
+      (dec_index == IdxVisitCtrl) || (dec_index == IdxVisitAddr);
 
   always_comb begin
     dec_error = !dec_mapped || (i_pwrite && !dec_writable);
@@ -267,29 +285,33 @@ module alb_regs
   end
 
   // HANDSHAKE
-  // Every access spends its setup cycle in decode and completes in the next cycle.
-  assign decode = i_psel && enable_r && !pready_r;
+  // Every access spends its setup cycle in decode and completes in the next cycle, except a
+  // VISIT_DATA read, which waits in its access phase until the counters have its entry.
+  assign decode = i_psel && enable_r && !acc_r;
+  assign pready = acc_r && (!visit_read_r || i_visit_rsp.ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r  <= 1'b0;
-      pready_r  <= 1'b0;
-      index_r   <= '0;
-      write_r   <= 1'b0;
-      wdata_r   <= '0;
-      strb_r    <= '0;
-      error_r   <= 1'b0;
-      cfg_sel_r <= 1'b0;
+      enable_r     <= 1'b0;
+      acc_r        <= 1'b0;
+      visit_read_r <= 1'b0;
+      index_r      <= '0;
+      write_r      <= 1'b0;
+      wdata_r      <= '0;
+      strb_r       <= '0;
+      error_r      <= 1'b0;
+      cfg_sel_r    <= 1'b0;
     end else begin
       enable_r <= 1'b1;
-      pready_r <= decode;
+      acc_r    <= decode || (acc_r && !pready);
       if (decode) begin
-        index_r   <= dec_index;
-        write_r   <= i_pwrite;
-        wdata_r   <= i_pwdata;
-        strb_r    <= i_pstrb;
-        error_r   <= dec_error;
-        cfg_sel_r <= cfg_dec_hit;
+        index_r      <= dec_index;
+        write_r      <= i_pwrite;
+        wdata_r      <= i_pwdata;
+        strb_r       <= i_pstrb;
+        error_r      <= dec_error;
+        cfg_sel_r    <= cfg_dec_hit;
+        visit_read_r <= !i_pwrite && !dec_error && (dec_index == IdxVisitData);
       end
     end
   end
@@ -297,10 +319,11 @@ module alb_regs
   // ACCESS PHASE
   // The patch lock is checked in the completing cycle, so a lock that drops or rises between
   // setup and access is judged as it stands when the access completes.
-  assign access = pready_r && i_psel && i_penable;
+  assign access = pready && i_psel && i_penable;
   assign lock_error = write_r && i_patch_locked && ((index_r == IdxPatchData) ||
       (index_r == IdxPatchAddr) || (index_r == IdxPatchCtrl && strb_r[0] && wdata_r[PCTRL_ARM]));
-  assign access_error = error_r || lock_error;
+  assign visit_error = visit_read_r && i_visit_rsp.error;
+  assign access_error = error_r || lock_error || visit_error;
   assign wr_en = access && write_r && !access_error;
   assign rd_en = access && !write_r && !access_error;
 
@@ -314,6 +337,18 @@ module alb_regs
   assign hint_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_HINT_CLEAR];
   assign trim_clear  = wr_en && (index_r == IdxCtrl) && strb_r[0] && wdata_r[CTRL_TRIM_CLEAR];
   assign evt_pop_req = rd_en && (index_r == IdxEvtLo);
+
+  // VISIT COUNTER PORT
+  always_comb begin
+    o_visit_req           = '0;
+    o_visit_req.swap      = wr_en && (index_r == IdxVisitCtrl) && strb_r[0] && wdata_r[VCTRL_SWAP];
+    o_visit_req.clear     = wr_en && (index_r == IdxVisitCtrl) && strb_r[0] && wdata_r[VCTRL_CLEAR];
+    o_visit_req.addr_we   = wr_en && (index_r == IdxVisitAddr) && (strb_r[1:0] != '0);
+    o_visit_req.addr_data = wdata_r[VISIT_ADDR_W-1:0];
+    o_visit_req.addr_mask = wmask[VISIT_ADDR_W-1:0];
+    o_visit_req.data_rd   = acc_r && visit_read_r && i_psel && i_penable;
+    o_visit_req.sel       = index_r[VISIT_REG_SEL_W-1:0];
+  end
 
   always_comb begin
     status_set               = i_sts_set;
@@ -480,14 +515,16 @@ module alb_regs
         else if (index_r >= IdxHist && index_r < IdxHistEnd) rdata = hist_rdata;
         else if (index_r >= IdxHintCnt && index_r < IdxHintCntEnd) rdata = hint_rdata;
         else if (index_r >= IdxTrimCnt && index_r < IdxTrimCntEnd) rdata = trim_rdata;
+        else if (index_r >= IdxVisit && index_r < IdxVisitEnd) rdata = i_visit_rsp.rdata;
       end
     endcase
   end
 
   // OUTPUTS
-  assign o_prdata         = (pready_r && !write_r && !access_error) ? rdata : '0;
-  assign o_pready         = pready_r;
-  assign o_pslverr        = pready_r && access_error;
+  // A VISIT_DATA read with a double-bit error returns its raw count beside PSLVERR
+  assign o_prdata         = (pready && !write_r && !error_r && !lock_error) ? rdata : '0;
+  assign o_pready         = pready;
+  assign o_pslverr        = pready && access_error;
   assign o_irq            = |(status_r & irq_en_r);
   assign o_period_shadow  = period_r;
   assign o_free_start     = free_start_r;
@@ -531,6 +568,7 @@ module alb_regs
       .o_hint_cfg    (o_hint_cfg),
       .o_trim_cfg    (o_trim_cfg),
       .o_trim_fac    (o_trim_fac),
+      .o_visit_cfg   (o_visit_cfg),
       .o_pstate_table(o_pstate_table)
   );
 
@@ -576,7 +614,11 @@ module alb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
 
   a_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decode |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decode && !(!i_pwrite && !dec_error && dec_index == IdxVisitData) |=> o_pready);
+
+  a_wait_visit_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_r && !o_pready |-> visit_read_r);
 
   a_no_ready_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready ##1 !o_pready);

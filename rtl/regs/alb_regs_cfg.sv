@@ -28,6 +28,7 @@ module alb_regs_cfg
     output hint_cfg_t                      o_hint_cfg,
     output trim_cfg_t                      o_trim_cfg,
     output trim_fac_t                      o_trim_fac,
+    output visit_cfg_t                     o_visit_cfg,
     output pstate_table_t                  o_pstate_table
 );
 
@@ -57,6 +58,7 @@ module alb_regs_cfg
   localparam idx_t IdxTrimCfg = idx_t'('h0E8 >> 2);
   localparam idx_t IdxTrimCfg2 = idx_t'('h0EC >> 2);
   localparam idx_t IdxTrimTarget = idx_t'('h0F0 >> 2);
+  localparam idx_t IdxVisitCfg = idx_t'('h0FC >> 2);
 
   localparam int unsigned N_SINGLE_WORDS = 16;  // 0x080 to 0x0BC
   localparam int unsigned N_HINT_TRIM_WORDS = 5;  // 0x0E0 to 0x0F0
@@ -135,6 +137,7 @@ module alb_regs_cfg
       holdoff: TRIM_HOLD_W'(100),
       target: '{default: margin_t'(26)}
   };
+  localparam visit_cfg_t VISIT_RESET = '0;
 
   // SHADOW AND ACTIVE COPIES
   droop_cfg_t droop_sh_r, droop_sh_nxt, droop_act_r;
@@ -145,6 +148,7 @@ module alb_regs_cfg
   borrow_cfg_t borrow_sh_r, borrow_sh_nxt, borrow_act_r;
   hint_cfg_t hint_sh_r, hint_sh_nxt, hint_act_r;
   trim_cfg_t trim_sh_r, trim_sh_nxt, trim_act_r;
+  visit_cfg_t visit_sh_r, visit_sh_nxt, visit_act_r;
 
   logic        order_ok;
   logic        tables_dec_hit;
@@ -167,7 +171,7 @@ module alb_regs_cfg
   function automatic logic cfg_hit(idx_t index);
     return in_block(index, IdxPolicyCfg, N_SINGLE_WORDS) ||
         in_block(index, IdxDroopTh, 2 * N_MARGIN) ||
-        in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS);
+        in_block(index, IdxHintCfg, N_HINT_TRIM_WORDS) || (index == IdxVisitCfg);
   endfunction
 
   assign o_dec_hit = cfg_hit(i_dec_index) || tables_dec_hit;
@@ -251,6 +255,7 @@ module alb_regs_cfg
         image[21:16] = trim_sh_r.target[2];
         image[29:24] = trim_sh_r.target[3];
       end
+      IdxVisitCfg: image[0] = visit_sh_r.en;
       default: begin
         if (in_block(i_index, IdxDroopTh, N_MARGIN)) begin
           sub          = 2'(i_index - IdxDroopTh);
@@ -281,6 +286,7 @@ module alb_regs_cfg
     borrow_sh_nxt = borrow_sh_r;
     hint_sh_nxt   = hint_sh_r;
     trim_sh_nxt   = trim_sh_r;
+    visit_sh_nxt  = visit_sh_r;
     if (i_we) begin
       case (i_index)
         IdxPolicyCfg: begin
@@ -374,6 +380,7 @@ module alb_regs_cfg
           trim_sh_nxt.target[2] = wword[21:16];
           trim_sh_nxt.target[3] = wword[29:24];
         end
+        IdxVisitCfg: visit_sh_nxt.en = wword[0];
         default: begin
           if (in_block(i_index, IdxDroopTh, N_MARGIN)) begin
             droop_sh_nxt.th[sub[1:0]][0] = wword[5:0];
@@ -436,6 +443,7 @@ module alb_regs_cfg
       borrow_sh_r  <= BORROW_RESET;
       hint_sh_r    <= HINT_RESET;
       trim_sh_r    <= TRIM_RESET;
+      visit_sh_r   <= VISIT_RESET;
       droop_act_r  <= DROOP_RESET;
       policy_act_r <= POLICY_RESET;
       cap_act_r    <= CAP_RESET;
@@ -444,6 +452,7 @@ module alb_regs_cfg
       borrow_act_r <= BORROW_RESET;
       hint_act_r   <= HINT_RESET;
       trim_act_r   <= TRIM_RESET;
+      visit_act_r  <= VISIT_RESET;
       committed_r  <= 1'b0;
       evt_r        <= '0;
     end else begin
@@ -455,6 +464,7 @@ module alb_regs_cfg
       borrow_sh_r <= borrow_sh_nxt;
       hint_sh_r   <= hint_sh_nxt;
       trim_sh_r   <= trim_sh_nxt;
+      visit_sh_r  <= visit_sh_nxt;
 
       // The active copy takes the shadow as it stood in the commit cycle, so a write that
       // completes in the same cycle goes to the next commit.
@@ -467,6 +477,7 @@ module alb_regs_cfg
         borrow_act_r <= borrow_sh_r;
         hint_act_r   <= hint_sh_r;
         trim_act_r   <= trim_sh_r;
+        visit_act_r  <= visit_sh_r;
       end
 
       committed_r <= commit_ok;
@@ -487,6 +498,7 @@ module alb_regs_cfg
   assign o_borrow_cfg = borrow_act_r;
   assign o_hint_cfg   = hint_act_r;
   assign o_trim_cfg   = trim_act_r;
+  assign o_visit_cfg  = visit_act_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -505,6 +517,8 @@ module alb_regs_cfg
       hint_act_r
   ) && $stable(
       trim_act_r
+  ) && $stable(
+      visit_act_r
   ));
 
   a_refused_keeps_active :
@@ -514,6 +528,8 @@ module alb_regs_cfg
       droop_act_r
   ) && $stable(
       hint_act_r
+  ) && $stable(
+      visit_act_r
   ) && !committed_r)
   else $error("commit with a bad trim target changed the active copy");
 `endif

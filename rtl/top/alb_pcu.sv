@@ -96,6 +96,7 @@ module alb_pcu
   hint_cfg_t                        hint_cfg;
   trim_cfg_t                        trim_cfg;
   trim_fac_t                        trim_fac;
+  visit_cfg_t                       visit_cfg;
   pstate_table_t                    pstate_table;
   logic                             cfg_committed;
 
@@ -179,6 +180,11 @@ module alb_pcu
   logic          [    STATUS_W-1:0] sts_set;
   logic          [  APB_DATA_W-1:0] live;
   logic          [  TEL_DROP_W-1:0] tel_drops;
+
+  // VISIT COUNTERS
+  visit_req_t                       visit_req;
+  visit_rsp_t                       visit_rsp;
+  logic                             sts_visit_ecc;
 
   // TIMEBASE AND SCHEDULER
   alb_sched u_sched (
@@ -511,6 +517,25 @@ module alb_pcu
       .o_evt        (evt[SRC_TRIM])
   );
 
+  // VISIT COUNTERS
+  // The counters read the schedule and the policy and drive only the register file, so the
+  // decision path and B+16 are the same with or without them.
+  alb_visit u_visit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot          (slot),
+      .i_slot_period   (slot_period),
+      .i_gtime         (i_gtime),
+      .i_cfg           (visit_cfg),
+      .i_index         (policy_index),
+      .i_patch_status  (patch_status),
+      .i_patch_crc_calc(patch_crc_calc),
+      .i_req           (visit_req),
+      .o_rsp           (visit_rsp),
+      .o_evt           (evt[SRC_VISIT]),
+      .o_sts_ecc       (sts_visit_ecc)
+  );
+
   // STATUS SET PULSES
   always_comb begin
     sts_set                         = '0;
@@ -529,6 +554,7 @@ module alb_pcu
     sts_set[STS_LIMIT_LSB+:N_LIMIT] = limit_rise;
     sts_set[STS_TRIM_OVF]           = trim_stat.sts_ovf;
     sts_set[STS_TRIM_BACKOFF]       = trim_stat.sts_backoff;
+    sts_set[STS_VISIT_ECC]          = sts_visit_ecc;
   end
 
   // The registers raise their own commit events inside alb_regs
@@ -585,6 +611,7 @@ module alb_pcu
       .o_hint_cfg      (hint_cfg),
       .o_trim_cfg      (trim_cfg),
       .o_trim_fac      (trim_fac),
+      .o_visit_cfg     (visit_cfg),
       .o_pstate_table  (pstate_table),
       .o_cfg_committed (cfg_committed),
       .o_patch_data_we (patch_data_we),
@@ -627,6 +654,8 @@ module alb_pcu
       .o_trim_clear    (trim_clear),
       .i_trim_stat     (trim_stat),
       .i_trim_force    (trim_seq.in_force),
+      .o_visit_req     (visit_req),
+      .i_visit_rsp     (visit_rsp),
       .i_settled       (settled),
       .i_droop_level   (droop_level),
       .i_issue_throttle(o_issue_throttle)
