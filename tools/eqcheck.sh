@@ -16,7 +16,7 @@ cp "$synth/ref.v" "$synth/ref.v.boxes" "$eq/in/"
 cp "$netlist" "$eq/in/net.v"
 cp -r "$synth/stages" "$eq/in/stages"
 libs=""
-for lib in "$PWD"/build/synth/libs/*.lib "$FLOW_HOME"/platforms/asap7/lib/NLDM/{fakeram_256x128,fakeram7_128x64}.lib; do
+for lib in "$PWD"/build/synth/libs/*.lib "$FLOW_HOME"/platforms/asap7/lib/NLDM/{fakeram_256x128,fakeram7_128x64,fakeram7_2048x39}.lib; do
   libs="${libs:+$libs, }'$lib'"
 done
 

@@ -6,14 +6,14 @@ root=$PWD
 
 units=("$@")
 if [[ ${#units[@]} -eq 0 ]]; then
-  units=(alb_est alb_regs alb_cap alb_dvfs alb_arb alb_sched alb_droop alb_quant alb_policy alb_btport alb_borrow alb_hint alb_trim)
+  units=(alb_est alb_regs alb_cap alb_dvfs alb_arb alb_sched alb_droop alb_quant alb_policy alb_btport alb_borrow alb_hint alb_trim alb_visit)
 fi
 laypnr=${LAYPNR:-$(command -v laypnr)}
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
 
 # Corner libraries as the flow reads them, which takes the 2021 SIMPLE
 # library at the fast corner and not the 2025 one beside it.
-macro_libs="$lib_dir/fakeram_256x128.lib $lib_dir/fakeram7_128x64.lib"
+macro_libs="$lib_dir/fakeram_256x128.lib $lib_dir/fakeram7_128x64.lib $lib_dir/fakeram7_2048x39.lib"
 wc_libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2*.lib* | grep -v 250407) $macro_libs"
 bc_libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_FF_nldm_2*.lib* | grep -v 250407) $macro_libs"
 status=0

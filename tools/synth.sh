@@ -18,7 +18,7 @@ for lib in "$lib_dir"/asap7sc7p5t_{SEQ_RVT_SS_nldm_220123,INVBUF_RVT_SS_nldm_220
   fi
   libs+=("$lib_cache/$base")
 done
-libs+=("$lib_dir/fakeram_256x128.lib" "$lib_dir/fakeram7_128x64.lib")
+libs+=("$lib_dir/fakeram_256x128.lib" "$lib_dir/fakeram7_128x64.lib" "$lib_dir/fakeram7_2048x39.lib")
 
 # NETLIST AND REFERENCE
 start=$(date +%s)
