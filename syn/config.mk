@@ -37,6 +37,12 @@ ifeq ($(DESIGN_NAME),alb_policy)
 export CORE_UTILIZATION = 30
 endif
 
+# The visit unit holds four 2048x39 macros, each 167 um tall, which need a die
+# taller than their own height plus the halo.
+ifeq ($(DESIGN_NAME),alb_visit)
+export CORE_UTILIZATION = 30
+endif
+
 # Small units such as alb_arb have more ports than a die of their cell area
 # has pin places on every second track, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

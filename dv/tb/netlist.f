@@ -5,6 +5,7 @@
 rtl/pkg/alb_pkg.sv
 rtl/common/macros/fakeram_256x128.sv
 rtl/common/macros/fakeram7_128x64.sv
+rtl/common/macros/fakeram7_2048x39.sv
 build/synth/alb_pcu.v
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v
 -v ${FLOW_HOME}/platforms/asap7/verilog/stdcell/asap7sc7p5t_INVBUF_RVT_TT_201020.v
