@@ -2353,7 +2353,8 @@ last increment has written back (a restarting sync S' = B0+16 to B0+19 may
 take a swap while the increment of B0 is still in flight, and that
 increment stays in the old bank). From B+4 the readout reads the new held
 bank, its epoch fields show in the registers below, and EPOCH_READY reads 1.
-EPOCH_READY clears at the first cycle of a clear sweep. Software therefore
+EPOCH_READY clears at the first cycle of a clear sweep, so it stays 0 in
+B+4 when a CLEAR written in B to B+3 starts its sweep there. Software therefore
 sets SWAP, waits for EPOCH_READY, reads the entries and the epoch fields,
 writes CLEAR and waits for HELD_CLEAR before the next SWAP.
 
@@ -2421,7 +2422,8 @@ f+2. Fetches are issued as follows:
   entry at VISIT_ADDR is fetched.
 
 The fetched entry, and a fetch in flight, are dropped at the first cycle of
-a sweep and at a taken swap's boundary B. While a sweep runs, and in B+1 to
+a sweep and at a taken swap's boundary B, where a fetch issued in B itself
+is dropped too. While a sweep runs, and in B+1 to
 B+3 of a taken swap, no fetch is issued and a VISIT_ADDR write only loads
 the address; the fetch follows at the sweep's end or in B+4.
 
@@ -2435,8 +2437,9 @@ A VISIT_DATA read whose access phase is in cycle a:
 * else waits, and the same rules apply in the next cycle.
 
 Back-to-back reads of successive entries therefore complete with no wait
-state once the first fetch is done, and a read in the cycle after a
-VISIT_ADDR write waits two cycles.
+state once the first fetch is done, and a read whose setup phase is in the
+cycle after a VISIT_ADDR write has one wait state. A VISIT_ADDR write whose
+byte strobes cover none of bits 11:0 changes nothing and issues no fetch.
 
 Reset and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2530,8 +2533,8 @@ Registers
 APB4 accesses complete with no wait state, except in the first cycle after
 reset and for VISIT_DATA reads (see "Visit counters"). A read returns the values visible in the cycle in
 which it completes, and a write is visible from the next cycle. The patch
-lock is judged in the completing cycle. ``o_prdata``, ``o_pslverr`` and
-``o_irq`` are driven from registers through logic, not straight from a
+lock is judged in the completing cycle. ``o_pready``, ``o_prdata``,
+``o_pslverr`` and ``o_irq`` are driven from registers through logic, not straight from a
 register. PSLVERR is returned for an unmapped address, a
 write to a read-only register, PERIOD out of range, the patch port
 cases above and the VISIT_DATA cases of "Visit counters"; such writes
