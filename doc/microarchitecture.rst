@@ -1,7 +1,7 @@
 Albufeira-PCU microarchitecture
 ===============================
 
-The block is split into thirteen units under ``alb_pcu``. We keep three kinds of
+The block is split into fourteen units under ``alb_pcu``. We keep three kinds of
 work apart so that none can delay another. The fast path (droop responder,
 limit ceilings, command register, brake path of the sequencer) runs every
 cycle at fixed latency. The decision path runs on fixed slots after each
@@ -60,15 +60,19 @@ Units
      - headroom from the margin codes, clean-time counts, rises, falls,
        backoffs and clears of the requested trims, trim counters and
        TRIM_BACKOFF event
+   * - Visit counters
+     - alb_visit
+     - per-state visit counts in two SECDED-coded RAM banks, increment,
+       sweeps, swaps, epoch fields, readout and VISIT_ECC event
    * - Registers and event log
      - alb_regs
-     - APB4 slave, shadow and active configuration, status, event FIFO,
-       residency histograms
+     - APB4 slave, shadow and active configuration (alb_regs_cfg and
+       alb_regs_cfg_tables), status, event FIFO, residency histograms
 
 Shared pieces are ``alb_pkg`` (types, widths, configuration structs, codes),
 ``alb_sync`` (two-flop synchronizer), ``alb_ram_sp`` (one-port RAM wrapper
-that maps 256 x 128 and 128 x 64 arrays to the ASAP7 fakeram macros) and the
-generated policy ROM table.
+that maps 256 x 128, 128 x 64 and 2048 x 39 arrays to the ASAP7 fakeram
+macros) and the generated policy ROM table.
 
 Slot chain
 ----------
@@ -962,6 +966,139 @@ bits 24 and 25 of ``i_sts_set`` are ``o_stat.sts_ovf`` and
 ``o_stat.sts_backoff``. ``rtl/trim/alb_trim.sv`` and
 ``rtl/est/alb_est_trim.sv`` join the file lists.
 
+Visit counters
+--------------
+
+``alb_visit`` sits beside the policy engine. It reads the slot strobes, the
+quantizer's index, PATCH_STATUS bits 4:2, PATCH_CRC_CALC, ``i_gtime`` and
+the active VISIT_CFG, and drives only its four RAMs and the register file.
+Nothing of it reaches the decision path, so B+16 and the command do not
+depend on it. The parameter ``ENTRIES`` (4,096) sets the bank size, and the
+sweep length is ``ENTRIES / 2``. The formal proof runs it at 16 entries,
+where ``alb_ram_sp`` keeps the 8 x 39 arrays in flops.
+
+Banks. Bank b, half h is ``g_bank[b].g_half[h].u_ram``, an ``alb_ram_sp``
+of 2,048 x 39 (fakeram7_2048x39). Entry i is word i[10:0] of half i[11].
+The words are {p, c, d} in the SECDED code of the specification, encoded
+and checked by ``visit_encode`` and ``visit_decode`` in ``alb_pkg``.
+
+Increment. The counters keep their own copies of what a visit needs, so
+the next boundary can overwrite the latches while an increment runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - B
+     - ``bnd_bank_r`` takes the live bank after the swap decision of B,
+       ``bnd_time_r`` takes ``i_gtime``
+   * - B+4
+     - ``index_r`` takes the index, in the slot in which the policy reads it
+   * - B+15
+     - the command slot of a period boundary decides counted (VISIT_EN set
+       and the reset sweep over) or missed
+   * - B+16
+     - read request; counted, missed, first and last of the epoch of
+       ``bnd_bank_r`` update
+   * - B+17
+     - ``visit_decode`` of the word, registered with its error flags
+   * - B+18
+     - d + 1 with saturation, or 1 after a double-bit error; saturating and
+       error counts update; ``evt_r`` shows VISIT_ECC
+   * - B+19
+     - write request of ``visit_encode`` of the new count
+
+Sweeps. One counter serves both sweeps. Its reset values (running, all
+four macros, address 0) make the reset sweep write address 0 in R+1. A
+clear sweep latches ``!live_r`` at its start. HELD_CLEAR is a register set
+at the end of the last sweep cycle and cleared by a clear start and by a
+taken swap.
+
+Swaps. A taken swap flips ``live_r`` at the end of B and starts a phase
+counter that reads 1 to 4 in B+1 to B+4. Phase 3 moves ``view_r`` (the
+bank of the readout and of the epoch registers) to the old live bank,
+sets EPOCH_READY and starts a CLEAR that arrived in B to B+3. Phase 4
+restarts the new live bank's fields with the table visible in B+4 and
+fetches the entry at VISIT_ADDR.
+
+Readout. VISIT_ADDR lives in ``addr_r``. A fetch reads the RAM of
+``view_r``, and in the next cycle ``visit_decode`` of the read data is
+registered as the entry with its error flags. A swap taken in the cycle,
+a VISIT_ADDR write, a clear start, a running sweep and phases 1 to 3 clear
+the entry and cancel a fetch in flight. The entry is fetched again one
+cycle after an address write, after a sweep's last write and in phase 4.
+
+Request multiplexers. Each RAM takes, in this order, the sweep, the
+write-back, the increment's read and the fetch. Assertions check that at
+most one of them asks in any cycle, that a clear sweep never runs on the
+live bank or meets an increment, that one increment is in flight at a
+time and none at a decision's completion, that each counted visit is
+written back to its own bank and entry three cycles after its read, and
+that the readout always holds an entry or has one on the way outside
+sweeps and swaps.
+
+Register port. ``alb_regs`` sends ``visit_req_t``: SWAP, CLEAR and
+VISIT_ADDR write pulses in the completing cycle, the address with its byte
+mask, the VISIT_DATA read in its access phase and the word offset of the
+access. ``alb_visit`` returns ``visit_rsp_t``: the image of that register,
+and for VISIT_DATA whether the read completes (a sweep runs or the entry
+is valid) and whether it returns PSLVERR. The APB handshake holds
+``acc_r`` through the access phase and raises ``o_pready`` when the
+access is not a VISIT_DATA read or the counters report it complete, so
+every other register keeps its single access cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``i_slot``, ``i_slot_period``
+     - in
+     - logic
+     - slot strobes of ``alb_sched``; slots 0, 4 and 15 of period
+       boundaries are used
+   * - ``i_gtime``
+     - in
+     - logic [63:0]
+     - global time, sampled at B
+   * - ``i_cfg``
+     - in
+     - visit_cfg_t
+     - active VISIT_CFG, read in B+15
+   * - ``i_index``
+     - in
+     - policy_idx_t
+     - index of the quantizer, sampled at B+4
+   * - ``i_patch_status``, ``i_patch_crc_calc``
+     - in
+     - patch_status_t, logic [31:0]
+     - table state of the policy engine, every cycle
+   * - ``i_req``
+     - in
+     - visit_req_t
+     - register requests, above
+   * - ``o_rsp``
+     - out
+     - visit_rsp_t
+     - register image and VISIT_DATA completion, from registers through
+       logic
+   * - ``o_evt``, ``o_sts_ecc``
+     - out
+     - evt_t, logic
+     - VISIT_ECC and the STATUS bit 26 pulse, in B+18
+
+``alb_regs_cfg`` adds VISIT_CFG (0x0FC). Its copies of the estimator
+configuration (EST_K included), the quantizer edges, the P-state table and
+the trim factors moved to ``alb_regs_cfg_tables``, which also makes the
+table order check. The commit strobe and the refusal stay in
+``alb_regs_cfg``. STATUS_MASK becomes 0x07FF_FFEF and ``N_EVT_SRC`` 13,
+with ``i_evt[SRC_VISIT]`` from ``alb_visit``.
+
 Storage
 -------
 
@@ -980,6 +1117,12 @@ Storage
    * - event FIFO
      - 128 x 64
      - alb_ram_sp, fakeram7_128x64
+   * - visit counts
+     - 2 x 4,096 x 39
+     - four alb_ram_sp, fakeram7_2048x39
+   * - visit epoch fields
+     - 2 x 291
+     - flops
    * - window counters and snapshot bank
      - 2 x 32 x 16
      - flops
