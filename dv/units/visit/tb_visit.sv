@@ -526,6 +526,49 @@ module tb_visit;
     read_data(value, error, waits);
     if (error || value != 0) fail("read after the sweep");
 
+    // SWAP WITH A READ WAITING IN B+1 AND TABLE CHANGES AROUND THE BOUNDARY
+    for (int k = 0; k < 20; k++) boundary(16 + $urandom_range(20));
+    write_addr(7);
+    read_data(value, error, waits);
+    write_ctrl(1'b1, 1'b0);
+    steps(5);
+    step(1'b1, 1'b1);  // swap taken in this cycle B
+    pstat[VISIT_TABLE_LSB+:VISIT_TABLE_W] = pstat[VISIT_TABLE_LSB+:VISIT_TABLE_W] ^ 3'b001;
+    step();
+    pstat[VISIT_TABLE_LSB+:VISIT_TABLE_W] = pstat[VISIT_TABLE_LSB+:VISIT_TABLE_W] ^ 3'b010;
+    waits = 0;
+    forever begin
+      req.sel     = VREG_DATA;
+      req.data_rd = 1'b1;
+      #1;
+      if (rsp.ready) break;
+      waits++;
+      step();
+    end
+    if (waits != 5 || rsp.error || rsp.rdata != 32'(m_count[m_view][8]))
+      fail($sformatf("read from B+1: %0d waits, data %0d, expected entry 8 = %0d", waits,
+                     rsp.rdata, m_count[m_view][8]));
+    step();
+    pstat[VISIT_TABLE_LSB+:VISIT_TABLE_W] = pstat[VISIT_TABLE_LSB+:VISIT_TABLE_W] ^ 3'b100;
+    steps(30);
+    check_epoch("held epoch after a swap with table changes");
+
+    // CLEAR IN B+1 OF A TAKEN SWAP STARTS IN B+4
+    write_ctrl(1'b0, 1'b1);
+    while (!m_held_clear) boundary(40);
+    for (int k = 0; k < 20; k++) boundary(16 + $urandom_range(20));
+    write_ctrl(1'b1, 1'b0);
+    steps(5);
+    step(1'b1, 1'b1);
+    write_ctrl(1'b0, 1'b1);  // in B: deferred
+    steps(2);
+    check_status("B+3 with a deferred clear");
+    step();
+    check_status("B+4 with a deferred clear");
+    while (!m_held_clear) boundary(40);
+    check_epoch("cleared after a deferred clear");
+    read_bank("cleared after a deferred clear");
+
     steps(50);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
