@@ -74,6 +74,7 @@ module alb_est_mac
   // SEQUENCER
   logic                           busy_r;
   logic        [      STEP_W-1:0] step_r;
+  logic        [      STEP_W-1:0] step_nxt;
   logic        [     INDEX_W-1:0] index;
   logic                           in_products;
 
@@ -102,6 +103,7 @@ module alb_est_mac
   // EWMA
   logic                           ewma_issue;
   ewma_e                          ewma_sel;
+  ewma_e                          ewma_sel_r;
   logic        [         Y_W-1:0] ewma_x;
   logic        [         Y_W-1:0] ewma_y;
   logic        [EWMA_SHIFT_W-1:0] ewma_k;
@@ -126,16 +128,20 @@ module alb_est_mac
   // STEP COUNTER
   // The list is padded to a fixed length so that the results always land
   // EST_LATENCY cycles after the window end.
+  always_comb begin
+    step_nxt = step_r;
+    if (i_start) step_nxt = '0;
+    else if (busy_r) step_nxt = step_r + 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       step_r <= '0;
-    end else if (i_start) begin
-      busy_r <= 1'b1;
-      step_r <= '0;
-    end else if (busy_r) begin
-      busy_r <= (step_r != STEP_W'(STEP_COMMIT));
-      step_r <= step_r + 1'b1;
+    end else begin
+      if (i_start) busy_r <= 1'b1;
+      else if (busy_r) busy_r <= (step_r != STEP_W'(STEP_COMMIT));
+      step_r <= step_nxt;
     end
   end
 
@@ -239,7 +245,15 @@ module alb_est_mac
   // The arithmetic shift rounds the signed difference toward minus infinity.
   assign ewma_issue = busy_r && (step_r >= STEP_W'(STEP_EWMA))
       && (step_r < STEP_W'(STEP_EWMA + N_EWMA));
-  assign ewma_sel = ewma_e'(step_r[1:0] - 2'(STEP_EWMA));
+
+  // The operand select is decoded from the next step a cycle ahead, so the 32-bit operand
+  // multiplexer is driven from a register and the subtract and shift keep the cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ewma_sel_r <= ewma_e'(-2'(STEP_EWMA));
+    else ewma_sel_r <= ewma_e'(step_nxt[1:0] - 2'(STEP_EWMA));
+  end
+
+  assign ewma_sel = ewma_sel_r;
 
   always_comb begin
     ewma_x = {p1us_r, EWMA_FRAC_W'(0)};
@@ -337,6 +351,11 @@ module alb_est_mac
   a_carry_before_high_add :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (prod_dest_r == DEST_ACC_ADD_HI) |-> !acc_carry_r);
+
+  a_ewma_sel_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ewma_sel_r == ewma_e'(step_r[1:0] - 2'(STEP_EWMA)))
+  else $error("estimator: EWMA select out of step");
 `endif
 
 endmodule
