@@ -341,6 +341,8 @@ module tb_visit;
         bad++;
       end
     end
+    reg_image(VREG_ADDR, value);
+    if (value != 0) fail($sformatf("%s: VISIT_ADDR %0d after 4,096 reads, expected 0", where, value));
     if (bad > 0) $display("%s: %0d entries wrong", where, bad);
     $display("%s: bank %0d read, %0d visits counted, %0d missed, %0d refused swaps", where, m_view,
              m_epoch[m_view].counted, m_epoch[m_view].missed, m_refused);
