@@ -59,6 +59,7 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_TRIM_CFG: return 0xFFFFFFF1;
     case ALB_TRIM_CFG2: return 0xFFFFF1FF;
     case ALB_TRIM_TARGET: return 0x3F3F3F3F;
+    case ALB_VISIT_CFG: return ALB_VISIT_EN;
     default: return 0;
   }
 }
@@ -85,6 +86,7 @@ bool mapped(unsigned addr) {
   if (TrimModel::owns(addr)) return true;
   if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
   if (addr >= 0x0C0 && addr <= ALB_TRIM_TARGET) return true;
+  if (addr == ALB_VISIT_CFG || VisitModel::owns(addr)) return true;
   if (HintModel::owns(addr)) return true;
   if (addr >= 0x100 && addr < 0x250) return true;
   if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return true;
@@ -96,6 +98,7 @@ bool mapped(unsigned addr) {
 }
 
 bool read_only(unsigned addr) {
+  if (VisitModel::owns(addr)) return VisitModel::read_only(addr);
   switch (addr) {
     case ALB_ID:
     case ALB_VERSION:
@@ -556,6 +559,7 @@ void Model::reset() {
   seq_reset();
   hint_.reset();
   trim_.reset();
+  visit_.reset();
   trim_now_.fill(0);
   adopt_copy_ = false;
   rise_slot_ = rise_slot_next_ = false;
@@ -623,6 +627,12 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     r.known = seq_predict_;
     return r;
   }
+  if (VisitModel::owns(addr)) {
+    const VisitRead visit = visit_.read(addr);
+    r.data = visit.data;
+    r.slverr = visit.slverr;
+    return r;
+  }
   switch (addr) {
     case ALB_ID: r.data = ALB_ID_VALUE; break;
     case ALB_VERSION: r.data = ALB_VERSION_VALUE; break;
@@ -683,6 +693,10 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
   return r;
 }
 
+bool Model::apb_ready(unsigned addr, bool write) const {
+  return write || (addr & 0xFFC) != ALB_VISIT_DATA || visit_.data_ready();
+}
+
 void Model::apb_write(const Inputs &in) {
   unsigned addr = in.apb_addr & 0xFFC;
   ReadResult check = apb_peek(addr, true, in.apb_wdata, in.apb_strb);
@@ -707,7 +721,7 @@ void Model::apb_write(const Inputs &in) {
       trim_.ctrl_write(bits, strb);
       break;
     case ALB_STATUS: status_clear_ |= bits; break;
-    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x03FFFFEFu; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x07FFFFEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
     case ALB_PATCH_ADDR:
@@ -1390,6 +1404,26 @@ void Model::step(const Inputs &in) {
   if (trim_result.backoff_event)
     next_cycle_events_.push_back({kSrcTrim, ALB_EVT_TRIM_BACKOFF, trim_result.backoff_data, ALB_ST_TRIM_BACKOFF});
   if (trim_result.overflow) status_set_ |= ALB_ST_TRIM_OVF;
+
+  // VISIT COUNTERS
+  // Stepped after every change of the patch state, which it takes as visible in the next cycle
+  VisitCycle visit_cycle;
+  visit_cycle.cycle = cycle_;
+  visit_cycle.gtime = in.gtime;
+  visit_cycle.period = period;
+  visit_cycle.load = load && tel_decision_.period;
+  visit_cycle.index = tel_decision_.index;
+  visit_cycle.enable = (active_word(ALB_VISIT_CFG) & ALB_VISIT_EN) != 0;
+  visit_cycle.access = in.apb_access;
+  visit_cycle.write = in.apb_write;
+  visit_cycle.addr = in.apb_addr;
+  visit_cycle.wdata = in.apb_wdata;
+  visit_cycle.strb = in.apb_strb;
+  visit_cycle.patch_bits = (patch_active_ ? 1u : 0u) | (active_bank_ << 1) | (fallback_ ? 4u : 0u);
+  visit_cycle.patch_crc = patch_crc_calc_;
+  const VisitResult visit_result = visit_.step(visit_cycle);
+  if (visit_result.ecc_event)
+    raise_event(kSrcVisit, ALB_EVT_VISIT_ECC, visit_result.ecc_data, in.gtime, ALB_ST_VISIT_ECC);
 
   // EVENT LOG
   event_log_step(in, pop);

@@ -10,6 +10,7 @@
 
 #include "alb_model_hint.h"
 #include "alb_model_trim.h"
+#include "alb_model_visit.h"
 #include "alb_pcu_regs.h"
 
 namespace alb {
@@ -23,7 +24,7 @@ constexpr int kCrcCheckCycles = 264;
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
-constexpr int kNumSource = 12;
+constexpr int kNumSource = 13;
 constexpr unsigned kShadowWords = 160;  // 0x080 to 0x2FF
 constexpr int kEvtDepth = 128;
 constexpr int kPendDepth = 2;
@@ -52,7 +53,8 @@ enum Source {
   kSrcLease,
   kSrcLink,
   kSrcHint,
-  kSrcTrim
+  kSrcTrim,
+  kSrcVisit
 };
 
 enum Limit { kLimBrake, kLimTrip, kLimDroop, kLimIlim, kLimThrottle, kLimPeak, kLimVmax, kLimStale };
@@ -310,6 +312,8 @@ class Model {
   const Outputs &outputs() const { return out_; }
   // Expected result of an APB access whose access phase is the current cycle
   ReadResult apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb) const;
+  // Whether that access completes in the current cycle (VISIT_DATA reads may wait)
+  bool apb_ready(unsigned addr, bool write) const;
   // Advance one cycle with the inputs presented in it
   void step(const Inputs &in);
 
@@ -383,6 +387,10 @@ class Model {
   unsigned est_vleak_used() const { return est_vleak_used_; }
   void deposit_trim(unsigned counter, uint64_t count) { trim_.deposit(counter, count); }
 
+  // Visit counters, and words that a test deposits into the design's macros
+  const VisitModel &visit() const { return visit_; }
+  void deposit_visit(unsigned bank, unsigned entry, uint64_t word) { visit_.deposit(bank, entry, word); }
+
   // Cap state after the write-back of the latest cap tick, and the 100 us boxcar
   const CapState &cap_state() const { return cap_; }
   uint32_t power_box() const { return p100b_; }
@@ -436,6 +444,7 @@ class Model {
   uint64_t cycle_ = 0;
   HintModel hint_;
   TrimModel trim_;
+  VisitModel visit_;
 
   // configuration
   std::array<uint32_t, kShadowWords> shadow_{};

@@ -994,6 +994,44 @@ void alb_model_deposit_hint(int counter, long long count) {
   model.deposit_hint(static_cast<unsigned>(counter), static_cast<uint64_t>(count));
 }
 
+// VISIT COUNTERS
+int alb_model_apb_ready(int addr, int write) { return model.apb_ready(static_cast<unsigned>(addr), write != 0); }
+long long alb_model_visit_word(int bank, int entry) {
+  return static_cast<long long>(model.visit().word(static_cast<unsigned>(bank), static_cast<unsigned>(entry)));
+}
+void alb_model_visit_deposit(int bank, int entry, long long word) {
+  model.deposit_visit(static_cast<unsigned>(bank), static_cast<unsigned>(entry), static_cast<uint64_t>(word));
+}
+long long alb_model_visit_encode(int count) {
+  return static_cast<long long>(alb::visit_encode(static_cast<uint32_t>(count)));
+}
+// 0 live bank, 1 readout bank, 2 sweep, 3 reset sweep, 4 HELD_CLEAR, 5 EPOCH_READY, 6 SWAP_PEND,
+// 7 increment in flight, 8 VISIT_ADDR, 9 entry valid
+int alb_model_visit_state(int what) {
+  const alb::VisitModel &v = model.visit();
+  switch (what) {
+    case 0: return static_cast<int>(v.live());
+    case 1: return static_cast<int>(v.readout());
+    case 2: return v.sweep();
+    case 3: return v.reset_sweep();
+    case 4: return v.held_clear();
+    case 5: return v.epoch_ready();
+    case 6: return v.swap_pending();
+    case 7: return v.increment_busy();
+    case 8: return static_cast<int>(v.address());
+    case 9: return v.entry_valid();
+    default: return -1;
+  }
+}
+// 0 increments, 1 missed, 2 swaps taken, 3 swaps refused, 4 sweeps, 5 VISIT_DATA reads, 6 errors found
+long long alb_model_visit_total(int what) {
+  const alb::VisitModel &v = model.visit();
+  const uint64_t totals[7] = {v.increments, v.missed_total, v.swaps_taken, v.swaps_refused, v.sweeps, v.data_reads, v.errors_found};
+  return what >= 0 && what < 7 ? static_cast<long long>(totals[what]) : -1;
+}
+// Counted visits of a bank's current epoch
+long long alb_model_visit_counted(int bank) { return model.visit().epoch(static_cast<unsigned>(bank)).counted; }
+
 // SELF-TEST AGAINST HAND-COMPUTED VALUES
 int alb_model_selftest() {
   int failures = 0;
@@ -1184,6 +1222,7 @@ int alb_model_selftest() {
   failures += borrow_selftest();
   failures += hint_selftest();
   failures += trim_selftest();
+  failures += alb::visit_selftest();
   return failures;
 }
 }
