@@ -819,7 +819,11 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
       d.prop_throttle = policy_entry_throttle(entry);
       d.prop_reason = ALB_RSN_POLICY;
       d.held_raise = std::max(policy_entry_delta(entry), 0);
+      d.policy_lookup = true;
     }
+    d.safe = safe;
+    d.safe_throttle = safe_throttle;
+    d.work_pend = in.work_pend;
     if (in.work_pend) d.prop = std::max(d.prop, 2u);
   } else if (held_raise_ > 0) {
     // A raise follows the ceiling up at every cap tick, a lowering waits for the period
@@ -851,6 +855,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
 
   unsigned floor = active_word(ALB_QOS_FLOOR) & 15;
+  d.floor = floor;
   unsigned capped = std::min(d.prop, d.ceiling);
   d.reason = d.ceiling < d.prop ? ALB_RSN_CAP : d.prop_reason;
   d.value = capped;
@@ -1061,6 +1066,22 @@ void Model::step(const Inputs &in) {
         break;
       }
       raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
+    }
+    if (decision_age_ == 4 && decision_.policy_lookup && fallback_) {
+      // The lookup takes the patch state of B+4, so a CRC failure shown in B+1 to B+4 applies
+      Decision &d = decision_;
+      d.policy_lookup = false;
+      d.prop = d.work_pend ? std::max(d.safe, 2u) : d.safe;
+      d.prop_throttle = d.safe_throttle;
+      d.prop_reason = ALB_RSN_SAFE;
+      d.held_raise = 0;
+      const unsigned capped = std::min(d.prop, d.ceiling);
+      d.reason = d.ceiling < d.prop ? ALB_RSN_CAP : d.prop_reason;
+      d.value = capped;
+      if (d.floor > capped) {
+        d.value = d.floor;
+        d.reason = ALB_RSN_FLOOR;
+      }
     }
     if (decision_age_ == 15) {
       load = true;

@@ -301,6 +301,11 @@ struct Decision {
   unsigned g_in = 0, g_out = 0;
   bool parity_event = false;
   unsigned index = 0;
+  // Lookup outside fallback of an entry that is not faulty, which a fallback first visible in
+  // B+1 to B+4 still turns into the safe proposal
+  bool policy_lookup = false;
+  unsigned safe = 0, safe_throttle = 0, floor = 0;
+  bool work_pend = false;
 };
 
 class Model {
