@@ -1006,7 +1006,8 @@ long long alb_model_visit_encode(int count) {
   return static_cast<long long>(alb::visit_encode(static_cast<uint32_t>(count)));
 }
 // 0 live bank, 1 readout bank, 2 sweep, 3 reset sweep, 4 HELD_CLEAR, 5 EPOCH_READY, 6 SWAP_PEND,
-// 7 increment in flight, 8 VISIT_ADDR, 9 entry valid
+// 7 increment in flight, 8 VISIT_ADDR, 9 entry valid, 10 and 11 entry and bank of the latest
+// completed period boundary
 int alb_model_visit_state(int what) {
   const alb::VisitModel &v = model.visit();
   switch (what) {
@@ -1020,6 +1021,8 @@ int alb_model_visit_state(int what) {
     case 7: return v.increment_busy();
     case 8: return static_cast<int>(v.address());
     case 9: return v.entry_valid();
+    case 10: return static_cast<int>(v.last_index());
+    case 11: return static_cast<int>(v.last_bank());
     default: return -1;
   }
 }

@@ -98,6 +98,9 @@ class VisitModel {
   unsigned address() const { return addr_; }
   bool entry_valid() const { return entry_valid_; }
   bool increment_busy() const { return inc_.live; }
+  // Entry and bank of the latest completed period boundary
+  unsigned last_index() const { return inc_.index; }
+  unsigned last_bank() const { return inc_.bank; }
   const VisitEpoch &epoch(unsigned bank) const { return epoch_[bank & 1]; }
 
   // Totals since construction, for test reports

@@ -1120,6 +1120,8 @@ module tb_top;
     for (int s = 0; s < N_MARGIN; s++) margin_history[0][s] = 6'($countones(margin_code[s]));
     brake_prev  = pwr_brake;
 
+    visit_cycle_check();
+
     // Step the model with the inputs of this cycle
     min_ceiling = 15;
     for (int l = 0; l < 8; l++)
@@ -2680,6 +2682,8 @@ module tb_top;
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "trim_") begin
           run_trim_test(test_name);
+        end else if (test_name.len() > 6 && test_name.substr(0, 5) == "visit_") begin
+          run_visit_test(test_name);
         end else begin
           $error("unknown test %s", test_name);
           errors++;
@@ -2710,5 +2714,6 @@ module tb_top;
   `include "tb_patch_lock.svh"
   `include "tb_cap_tests.svh"
   `include "tb_trim_tests.svh"
+  `include "tb_visit_tests.svh"
 
 endmodule
