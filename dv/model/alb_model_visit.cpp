@@ -231,7 +231,7 @@ VisitResult VisitModel::step(const VisitCycle &c) {
       entry_valid_ = false;
       fetch_now = true;
     }
-    if (c.write && addr == ALB_VISIT_ADDR) {
+    if (c.write && addr == ALB_VISIT_ADDR && (c.strb & 3) != 0) {
       addr_ = merge_strobes(addr_, c.wdata, c.strb) % kVisitEntries;
       drop_entry();
       fetch_now = false;
