@@ -13,7 +13,7 @@ the cap law after a budget cut and a raise, R6-1 to R6-5 from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
 T-1 to T-5 from the review of the cap ceiling pattern and the Vmin trim
-plan.
+plan, and V-1 to V-5 from the review of the per-state visit counters.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test`` unless another target is named.
@@ -583,3 +583,58 @@ specification and the test or run that covers it. Tests are named as
      - tb_top trim_est_factor (bit-exact against the fixed-point model at
        g = 1 to 15 for every state); harness est_accuracy and the cap
        campaign with trims on
+   * - V-1
+     - CLEAR at W, then VISIT_ADDR at W+2: the fetch of entry 0 and the
+       sweep's write of word 1 or 2 meet on one macro with no arbiter. If
+       the fetch wins, a word keeps its old count in a bank reported clear.
+       The same holds for an access in the first cycle after reset, during
+       the reset sweep.
+     - High
+     - While any sweep runs, a VISIT_ADDR write only loads the address and
+       VISIT_DATA gives PSLVERR without a fetch; one request multiplexer per
+       held macro, sweep first; proof with APB unconstrained.
+     - tb_top visit_sweep_access, visit_first_access, visit_clear_fetch;
+       ``make formal`` visit proof (no two requesters on a macro)
+   * - V-2
+     - A bulk read wraps to entry 0 and fetches the count 1,234 of epoch N;
+       CLEAR and a swap follow, and the first VISIT_DATA of the next
+       readout returns 1,234 from a bank that was cleared and is now live.
+     - Medium
+     - The fetched entry is dropped when a sweep starts or a swap is taken,
+       and the entry at VISIT_ADDR is fetched again after the sweep and in
+       B+4 of the swap.
+     - tb_top visit_wrap, visit_clear_fetch
+   * - V-3
+     - CLEAR at W, then SWAP at W+2 on a bank already clear, PERIOD 1: the
+       swap is taken with most of the sweep still to run, which then zeroes
+       either the new live bank's increments or unread entries of the held
+       bank.
+     - High
+     - The clear flag drops when a sweep starts and rises when it ends, so
+       a swap is refused while any sweep runs; the sweep latches its bank at
+       its start; proof that the sweep never drives the live bank.
+     - tb_top visit_refuse, visit_random; ``make formal`` visit proof (the
+       sweep never on the live bank)
+   * - V-4
+     - A restarting sync at B+16 with SWAP pending takes the swap while the
+       increment of B is in flight: its write-back lands in a bank already
+       handed to the readout and meets a fetch, or the visit of B moves
+       into the next epoch.
+     - Medium
+     - The bank of a visit is latched with its index at B; the old bank
+       passes to the readout, to CLEAR and to EPOCH_READY in B+4 of the
+       swap, after its last increment has written back.
+     - tb_top visit_resync_swap (restart at B+16 to B+21, epoch fields and
+       held bank against the model)
+   * - V-5
+     - The planned proof that every completed decision adds one to one
+       entry is false for a saturated entry, a double-bit error (restart at
+       1) and a decision during the reset sweep, and cannot close under
+       induction from macros that are not reset.
+     - Low
+     - Restated: after the reset sweep each counted decision changes exactly
+       one entry of the bank latched at B, to min(count + 1, 2^32 - 1) or
+       to 1 on a double-bit error, and no other entry; during the sweep
+       none, and the decision is counted as missed.
+     - ``make formal`` visit proof at 16 entries; tb_top visit_saturate,
+       visit_ecc, visit_sweep_edge

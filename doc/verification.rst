@@ -69,6 +69,27 @@ by hand and a run of the trim unit alone: clean counts, two rises at their
 cap ticks, a backoff with its record and hold-off, a second one inside the
 hold-off, a fall, a clear by the temperature band and TRIM_EN cleared.
 
+The model also runs the visit counters (``alb_model_visit.cpp``). It is
+stepped after the patch state of the cycle is known and before the event
+log, from the period boundary of the cycle, the load in B+15 of a period
+boundary with the index that the policy looked up, the active VISIT_EN and
+the APB access of the cycle. It keeps the 39-bit words of both banks with
+its own SECDED encoder and decoder, the increment (read in B+16, count in
+B+18, write-back in B+19), both sweeps, the swap, the fetch ahead of
+VISIT_DATA and the epoch fields of each bank. It predicts every visit
+register, whether a VISIT_DATA access phase completes, its PSLVERR,
+STATUS.VISIT_ECC and the VISIT_ECC records. A testbench that writes a word
+into a macro model, or flips bits of one, passes the new word to the model
+(``alb_model_visit_deposit``). With VISIT_EN clear every completed period
+boundary only counts as missed, so the released tests see the released
+model. The self-test adds the code (the columns, words worked by hand and
+every single- and double-bit flip of six counts) and a run of one instance
+worked by hand: a boundary inside the reset sweep, a visit and its
+write-back, a single-bit error corrected by an increment, a swap with its
+status and epoch fields, the wait states of a read in B+4 and after a
+VISIT_ADDR write, a double-bit error with its record, a refused swap, and
+CLEAR with a swap refused during its sweep.
+
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
 idle and draining the event log, so every record logged in the run is
@@ -1023,6 +1044,100 @@ trim_random lines. The 22 trim lines and the model
 self-test also pass under the team simulator. Under the team simulator the 79
 released and cap lines of ``dv/tb/tests.list`` not marked xfail all pass
 with the trim model and TRIM_EN clear.
+
+Visit counter tests in tb_top
+-----------------------------
+
+The visit tests (``dv/tb/tb_visit_tests.svh``) run at PERIOD 1 with
+VISIT_EN set by a commit, so every grid step is a visit. Every cycle is
+compared with the model as in the other tests, which covers every visit
+register read, PSLVERR, STATUS bit 26, ``o_irq`` and the VISIT_ECC records.
+We add three checks:
+
+- ``o_pready`` in every access phase of a VISIT_DATA read, so the wait
+  states are compared cycle by cycle;
+- every word of the four macro models against the model's words, read
+  through the design hierarchy
+  (``u_visit.g_bank[b].g_half[h].u_ram.g_macro_2048x39.u_macro.mem``), after
+  each readout and at the end of every test;
+- a readout of the whole held bank (4,096 VISIT_DATA reads back to back)
+  after each epoch, whose counts must add up to VISIT_COUNTED when the epoch
+  has no error, deposit or saturation.
+
+Errors and counts near 2^32 - 1 are written into the macro models with the
+testbench's own SECDED encoder, which is written apart from the model's.
+The directed tests also check values worked out from the stimulus alone,
+such as the cycle in which a read completes, the status bits in a given
+cycle and the refused-swap count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Covers
+   * - visit_epochs
+     - three epochs of mixed activity, temperature and budget, each swapped,
+       read out whole and cleared, with register traffic beside them
+   * - visit_swap_edges
+     - SWAP written in B (judged at the next boundary), in B+16 (the
+       increment of B stays in the old bank) and in B-1; a VISIT_DATA read
+       in B+2 and a VISIT_ADDR write in B+2 of a taken swap, both completing
+       in B+6
+   * - visit_refuse
+     - V-3: a swap refused with the held bank not clear, CLEAR at W and
+       SWAP at W+2 on a clear bank, CLEAR completing in B-1 with a swap
+       pending, and a swap taken when the sweep's last write is in B-1
+   * - visit_sweep_access
+     - V-1: CLEAR at W and VISIT_ADDR at W+2, VISIT_DATA during the clear
+       sweep and during the reset sweep, the cleared bank read back whole
+   * - visit_wrap
+     - V-2: a read that wraps to entry 0 holding 1,234, CLEAR and a swap,
+       then a read without a new VISIT_ADDR that returns the new held
+       bank's count
+   * - visit_resync_swap
+     - V-4: a restarting sync at B+16 to B+19 with a swap pending, and at
+       B+20 and B+21; the visit of B stays in the old epoch
+   * - visit_resync
+     - restarts in B+1, B+7 and B+15 (B is no visit) and at B+16 (the visit
+       counts)
+   * - visit_patch
+     - a patch switch and a revert inside an epoch, a switch, a revert and
+       a fallback entry at the boundary of a swap (in the new epoch's start
+       table, in neither epoch's changes)
+   * - visit_saturate
+     - counts of 2^32 - 2 and of 2^32 - 1 with a flipped bit deposited at
+       the visited entry
+   * - visit_ecc
+     - single- and double-bit errors in both banks, on the increment and on
+       the readout, with STATUS.VISIT_ECC, ``o_irq`` and the records
+   * - visit_reset_mid
+     - a reset in B+17 of an increment and a reset during a clear sweep,
+       with accesses in the first cycle after each reset
+   * - visit_first_access
+     - VISIT_DATA and VISIT_STATUS in the first cycle after reset, the reset
+       values in the reset sweep, a swap taken at a first sync in R+2049
+   * - visit_sweep_edge
+     - a first sync whose B+15 is the sweep's last cycle R+2048 (missed) or
+       R+2049 (counted)
+   * - visit_enable
+     - VISIT_EN set by a commit at B (B counts) and cleared by one at B2
+       (B2 is missed)
+   * - visit_clear_fetch
+     - CLEAR during a bulk read with an entry valid and with a fetch in
+       flight, and CLEAR in B, B+2 and B+3 of a taken swap (the sweep
+       starts in B+4 on the new held bank)
+   * - visit_read_at_swap
+     - a VISIT_DATA read in the boundary cycle of a taken swap, with an
+       entry valid
+   * - visit_random
+     - random SWAP, CLEAR, VISIT_ADDR, VISIT_DATA bursts, VISIT_CFG commits,
+       writes across 0x700 to 0x734, bit flips in both banks, restarting
+       syncs and a reset in mid-traffic
+
+Two cover groups count the VISIT_DATA outcomes (no wait state, waited,
+PSLVERR in a sweep, PSLVERR on a double-bit error) and the swap outcomes
+(taken, refused).
 
 Estimator and droop responder testbenches
 -----------------------------------------
