@@ -397,12 +397,25 @@
 
   // TESTS
 
+  // Macros compared in every cycle from B+15 to B+21 of the next boundary, so that the
+  // write-back of the increment is seen in exactly B+19
+  task automatic visit_watch_increment();
+    longint b;
+    wait_offset(300);
+    b = alb_model_last_boundary() + 1000;
+    for (longint c = b + 15; c <= b + 21; c++) begin
+      wait_model_cycle(c);
+      visit_compare_macros($sformatf("%s, B+%0d", phase, c - b));
+    end
+  endtask
+
   // Three epochs of mixed activity at PERIOD 1, each read out whole, then cleared
   task automatic test_visit_epochs();
     visit_start(1);
     traffic = 1'b1;
     visit_traffic = 1'b1;
     budget_pct = 2;
+    visit_watch_increment();
     for (int epoch = 0; epoch < 3; epoch++) begin
       for (int k = 0; k < 4; k++) begin
         activity_max = $urandom_range(15);
@@ -412,6 +425,7 @@
         phase = $sformatf("epoch %0d phase %0d", epoch, k);
         wait_cycles(5000);
       end
+      visit_watch_increment();
       phase = $sformatf("epoch %0d readout", epoch);
       visit_swap_wait();
       visit_readout(1'b1);
@@ -547,6 +561,7 @@
       apb_xfer(1'b0, ALB_VISIT_DATA, '0, 4'h0, data, err);
       require(err && data == 0, "VISIT_DATA read in the clear sweep without PSLVERR");
       wait_cycles($urandom_range(100, 300));
+      visit_compare_macros($sformatf("%s, inside the sweep", phase));
     end
     apb_write(ALB_VISIT_ADDR, 32'd4000);
     apb_read(ALB_VISIT_ADDR, data);
@@ -564,6 +579,7 @@
       apb_xfer(1'b0, ALB_VISIT_DATA, '0, 4'h0, data, err);
       require(err, "VISIT_DATA read in the reset sweep without PSLVERR");
       wait_cycles($urandom_range(200, 400));
+      visit_compare_macros($sformatf("%s, inside the sweep", phase));
     end
     apb_read(ALB_VISIT_ADDR, data);
     require(data == 32'd17, "VISIT_ADDR changed in the reset sweep");
