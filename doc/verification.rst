@@ -1059,7 +1059,10 @@ We add three checks:
 - every word of the four macro models against the model's words, read
   through the design hierarchy
   (``u_visit.g_bank[b].g_half[h].u_ram.g_macro_2048x39.u_macro.mem``), after
-  each readout and at the end of every test;
+  each readout, at the end of every test, in every cycle from B+15 to B+21
+  of four visits of visit_epochs (so the write-back is seen in exactly
+  B+19) and at points inside a clear sweep and a reset sweep (so the
+  sweep's address order is seen);
 - a readout of the whole held bank (4,096 VISIT_DATA reads back to back)
   after each epoch, whose counts must add up to VISIT_COUNTED when the epoch
   has no error, deposit or saturation.
