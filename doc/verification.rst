@@ -1142,6 +1142,144 @@ Two cover groups count the VISIT_DATA outcomes (no wait state, waited,
 PSLVERR in a sweep, PSLVERR on a double-bit error) and the swap outcomes
 (taken, refused).
 
+Results
+~~~~~~~
+
+``make test TESTS=visit`` on the branch that merges the visit unit runs the
+18 lines of ``tb_top`` and the two lines of the unit testbench under both
+simulators, and all 40 runs pass with no mismatch against the model. The
+figures below are from the Verilator runs: the visits that the model
+counted (over every reset of the run), the swaps taken and refused, the
+VISIT_DATA reads compared (each with its wait states) and the cycles
+compared.
+
+On the same branch, with VISIT_EN clear as after reset, 16 released lines
+of ``tb_top`` and the model self-test were run under both simulators with
+``make test`` and a filter, and all 34 runs pass: e2e, e2e_s2, reg_reset,
+status_irq, evt_burst, evt_pop_full, parity_fallback, parity_crc, resync,
+reset_midtraffic, hint_random, trim_random, trim_first_access, cap_regs,
+borrow_first_cycle and patch_arm_locked. The other released lines were not
+run on that branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 16 18 16
+
+   * - Test
+     - Visits
+     - Swaps taken, refused
+     - VISIT_DATA reads
+     - Cycles compared
+     - Run time (s)
+   * - visit_epochs
+     - 100
+     - 3, 0
+     - 12,288
+     - 104,941
+     - 30.3
+   * - visit_swap_edges
+     - 47
+     - 4, 0
+     - 16,386
+     - 51,952
+     - 15.5
+   * - visit_refuse
+     - 25
+     - 2, 3
+     - 4,096
+     - 29,944
+     - 8.2
+   * - visit_sweep_access
+     - 33
+     - 1, 0
+     - 12,298
+     - 48,053
+     - 14.5
+   * - visit_wrap
+     - 17
+     - 2, 0
+     - 4,099
+     - 21,750
+     - 6.9
+   * - visit_resync_swap
+     - 59
+     - 6, 0
+     - 8,192
+     - 57,936
+     - 18.0
+   * - visit_resync
+     - 81
+     - 6, 0
+     - 24,576
+     - 84,095
+     - 23.8
+   * - visit_patch
+     - 58
+     - 6, 0
+     - 4,096
+     - 62,935
+     - 18.3
+   * - visit_saturate
+     - 35
+     - 2, 0
+     - 8,194
+     - 39,976
+     - 11.2
+   * - visit_ecc
+     - 39
+     - 2, 0
+     - 8,198
+     - 44,017
+     - 12.5
+   * - visit_reset_mid
+     - 17
+     - 1, 0
+     - 8,193
+     - 55,693
+     - 14.3
+   * - visit_first_access
+     - 4
+     - 1, 0
+     - 3
+     - 9,951
+     - 3.3
+   * - visit_sweep_edge
+     - 5
+     - 2, 0
+     - 0
+     - 10,618
+     - 2.4
+   * - visit_enable
+     - 8
+     - 2, 0
+     - 8,192
+     - 47,997
+     - 13.8
+   * - visit_clear_fetch
+     - 72
+     - 5, 0
+     - 20,783
+     - 76,931
+     - 20.9
+   * - visit_read_at_swap
+     - 13
+     - 1, 0
+     - 4,098
+     - 17,951
+     - 5.6
+   * - visit_random
+     - 66
+     - 4, 3
+     - 13,449
+     - 95,007
+     - 28.4
+   * - visit_random_s2
+     - 16
+     - 4, 2
+     - 9,316
+     - 99,874
+     - 26.4
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
