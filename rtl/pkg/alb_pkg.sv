@@ -593,7 +593,7 @@ package alb_pkg;
         column = 1'b1;
       end
     end
-    r.single_err = q && (s == '0 || $onehot(s) || column);
+    r.single_err = q && (s == '0 || $countones(s) == 1 || column);
     r.double_err = !r.single_err && (s != '0 || q);
     r.data       = r.single_err ? d : w[VISIT_COUNT_W-1:0];
     return r;
