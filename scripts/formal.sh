@@ -13,6 +13,7 @@ FILTER=${FORMAL_FILTER:-}  # regular expression on JOB_TASK, empty for every job
 JOBS=(
   "borrow   restart_apart xfail"
   "borrow   prove_long pass"
+  "visit    prove      pass"
   "borrow   prove_direct pass"
   "borrow   cover      pass"
   "evlog    prove      pass"
@@ -23,6 +24,7 @@ JOBS=(
   "evlog    drop_rule  pass"
   "evlog    cover      pass"
   "hint     prove      pass"
+  "visit    cover      pass"
   "hint     cover      pass"
   "arb      prove      pass"
   "arb      cover      pass"
