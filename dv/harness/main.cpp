@@ -2373,6 +2373,114 @@ int test_trim_energy(Bench &bench, const std::string &mode) {
   return bench.finish();
 }
 
+// Visit counters over 1,500 us of phased inference load at PERIOD 1, with VISIT_EN set on every
+// instance and budgets from uncapped to tightly capped. After the run each instance swaps, and
+// every entry of its held bank is read through VISIT_DATA and compared with the count that the
+// model accumulated at that index. The number of distinct states visited per instance is a
+// measured figure, not a target.
+int test_visit_counts(Bench &bench) {
+  bench.sync_interval = 400 * kGridCycles;
+  common_setup(bench);
+  const uint32_t budgets[kInstances] = {60000, 30000, 22000, 17000};
+  const double junctions[kInstances] = {45, 60, 75, 90};
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_PERIOD, 1);
+    lane.write_cfg(ALB_VISIT_CFG, ALB_VISIT_EN);
+    lane.commit();
+    lane.send_budget(budgets[n]);
+    lane.thermal.set_junction(junctions[n]);
+    lane.thermal.set_sink(junctions[n] - 5);
+    Activity::Settings activity;
+    activity.idle_min = 1000;
+    activity.idle_max = 8000;
+    activity.compute_min = 0.3;
+    activity.compute_min_cycles = 4000;
+    activity.compute_max_cycles = 40000;
+    lane.activity.configure(activity);
+  }
+  const double run_us = 1500;
+  bench.run(bench.first_sync + us(run_us));
+
+  // Swap at the next period boundary and wait for the epoch to reach the readout
+  std::vector<char> ready(kInstances, 0);
+  for (int n = 0; n < kInstances; n++) bench.lane(n).write(ALB_VISIT_CTRL, ALB_VISIT_SWAP);
+  for (int poll = 0; poll < 100; poll++) {
+    for (int n = 0; n < kInstances; n++) {
+      if (ready[n]) continue;
+      char *flag = &ready[n];
+      Lane &lane = bench.lane(n);
+      lane.read(ALB_VISIT_STATUS, [flag, &lane](uint32_t data, bool error, uint64_t at) {
+        if (error) lane.fail(at, "PSLVERR on VISIT_STATUS");
+        if (data & ALB_VISIT_ST_EPOCH_READY) *flag = 1;
+      });
+    }
+    bench.run(30);
+  }
+  for (int n = 0; n < kInstances; n++) bench.require(ready[n], "swap not taken within 3,000 cycles");
+
+  // Expected counts from the model's held bank, then every entry read from VISIT_DATA
+  struct Readout {
+    std::vector<uint32_t> expected, read;
+    uint32_t counted = 0;
+    unsigned errors = 0;
+    unsigned done = 0;
+  };
+  auto readouts = std::make_shared<std::vector<Readout>>(kInstances);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    Readout &r = (*readouts)[n];
+    const alb::VisitModel &model = lane.model().visit();
+    r.expected.resize(alb::kVisitEntries);
+    r.read.assign(alb::kVisitEntries, 0);
+    for (unsigned i = 0; i < alb::kVisitEntries; i++)
+      r.expected[i] = alb::visit_decode(model.word(model.readout(), i)).count;
+    lane.read(ALB_VISIT_COUNTED, [&r](uint32_t data, bool, uint64_t) { r.counted = data; });
+    lane.write(ALB_VISIT_ADDR, 0);
+    for (unsigned i = 0; i < alb::kVisitEntries; i++) {
+      lane.read(ALB_VISIT_DATA, [&r, i](uint32_t data, bool error, uint64_t) {
+        r.read[i] = data;
+        r.errors += error;
+        r.done++;
+      });
+    }
+  }
+  auto idle = [&bench] {
+    for (int n = 0; n < kInstances; n++)
+      if (!bench.lane(n).apb_idle()) return false;
+    return true;
+  };
+  bench.require(bench.run_until(idle, 4 * alb::kVisitEntries + 200), "held bank reads did not finish");
+
+  uint64_t states_all = 0;
+  for (int n = 0; n < kInstances; n++) {
+    const Readout &r = (*readouts)[n];
+    unsigned states = 0, mismatches = 0;
+    uint64_t sum = 0, expected_sum = 0;
+    for (unsigned i = 0; i < alb::kVisitEntries; i++) {
+      if (r.read[i] != r.expected[i] && mismatches++ < 4)
+        std::printf("visit: inst %d entry %u read %u, model %u\n", n, i, r.read[i], r.expected[i]);
+      states += r.read[i] != 0;
+      sum += r.read[i];
+      expected_sum += r.expected[i];
+    }
+    states_all += states;
+    std::printf("visit: inst %d budget %u mW, %u entries read (%u PSLVERR), %llu visits in %u states, "
+                "VISIT_COUNTED %u, model %llu, %u entries differ\n",
+                n, budgets[n], r.done, r.errors, static_cast<unsigned long long>(sum), states,
+                r.counted, static_cast<unsigned long long>(expected_sum), mismatches);
+    bench.metric(("visit_states_inst" + std::to_string(n)).c_str(), states, "states", "measured");
+    bench.metric(("visit_counted_inst" + std::to_string(n)).c_str(), static_cast<double>(sum), "visits",
+                 "info");
+    bench.require(r.done == alb::kVisitEntries && r.errors == 0, "held bank not read in full");
+    bench.require(mismatches == 0, "held bank count differs from the model");
+    bench.require(sum == r.counted, "entries do not add up to VISIT_COUNTED");
+    bench.require(states > 1, "fewer than two states visited");
+  }
+  bench.metric("visit_states_total", static_cast<double>(states_all), "states", "measured");
+  return bench.finish();
+}
+
 int test_soak(Bench &bench, uint64_t cycles) {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
@@ -2752,6 +2860,7 @@ int main(int argc, char **argv) {
   if (test == "borrow_b5") return test_borrow_b5(bench);
   if (test == "hint_launch") return test_hint_launch(bench);
   if (test == "trim_energy") return test_trim_energy(bench, plusarg(argc, argv, "trim", "off"));
+  if (test == "visit_counts") return test_visit_counts(bench);
   if (test == "soak_random") return test_soak(bench, us(20000));
   std::printf("TEST FAILED: unknown test '%s'\n", test.c_str());
   return 2;
