@@ -1,0 +1,2 @@
+-f dv/units/visit/files.f
+-f formal/visit/sim.f
