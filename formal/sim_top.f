@@ -4,3 +4,4 @@
 -f formal/arb/sim.f
 -f formal/dvfs/sim.f
 -f formal/evlog/sim.f
+-f formal/visit/sim.f
