@@ -1,12 +1,11 @@
 Formal proofs
 =============
 
-Eight units carry properties that random simulation hits least often. They
+Nine units carry properties that random simulation hits least often. They
 are the arbiter's command register, the event log, the DVFS sequencer, the
 slot chain of the scheduler, the droop responder, the borrowing unit,
-which is proved as a pair of instances, the issue hint unit and the Vmin
-trim unit. Each has
-its own proof job
+which is proved as a pair of instances, the issue hint unit, the Vmin
+trim unit and the visit counters. Each has its own proof job
 under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
 front end. ``bash scripts/formal.sh`` runs every job (this is the body of
 ``make formal``), writes everything under ``build/formal/`` and prints one
@@ -51,7 +50,8 @@ These are the figures of the run of ``make formal`` inside one run of
 ``.ci/run`` on a fresh clone, on an 8-core machine that also ran the
 coverage builds, the mutants and a layout run. Three jobs ran side by side,
 the longest first, and the 18 jobs of that run took 574 s in all. The job
-list now has 17 jobs (see below).
+list now has 21 jobs (see below, and the trim and visit sections for the
+jobs added since).
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -164,10 +164,10 @@ runs by hand (``sby -f formal/hint/hint.sby prove_lead4``). ``make formal``
 keeps ``hint_prove`` at the smaller size, which closed in 11 to 14 s in
 every run.
 
-Only the hint unit has size parameters, and its proof runs at a reduced
-size (see "Issue hint unit"). Every other proof runs at the shipped sizes
-(16 P-states, 11 event sources with two-entry queues, a 128-record FIFO, a
-1,000-cycle grid and 400-cycle windows). The long counters of the scheduler
+The hint unit, the counters of the trim unit and the visit counters run at
+reduced sizes (see their sections). Every other proof runs at the shipped
+sizes (16 P-states, 11 event sources with two-entry queues, a 128-record
+FIFO, a 1,000-cycle grid and 400-cycle windows). The long counters of the scheduler
 are covered by helper invariants rather than by depth.
 
 Limit arbiter
@@ -609,6 +609,139 @@ against its own reference) and to tb_top, which compares every trim with
 the model. The same properties run as concurrent assertions in the
 simulation lines ``formal_chk_trim_s1`` and ``_s2``.
 
+Visit counters
+--------------
+
+The job ``visit`` proves alb_visit at 16 entries (``ENTRIES``), so each
+of the four macros holds 8 words and a sweep takes 8 cycles. The checker
+``alb_visit_check`` is written from the section "Visit counters" of the
+interface specification and sees the unit's macro pins, its four
+requesters per macro, the live bank and the counted and missed fields of
+both epochs. It follows every completed decision from its boundary B,
+with the bank that is live in B+1 and the index that the policy reads in
+B+4, through the read in B+16 to the write-back in B+19. It decodes the
+word read in B+17 with a SECDED code of its own and keeps its own count of
+the reset sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_inc_read``
+     - In B+16 of a counted decision the increment reads the entry's
+       address in the entry's macro of the bank latched at B.
+   * - ``f_inc_write``
+     - In B+19 the increment writes that address with the code of
+       min(d + 1, 2^32 - 1), where d is the corrected count of the word
+       read in B+17, or with the code of 1 when that word has a
+       double-bit error.
+   * - ``f_write_origin``, ``f_write_zero``
+     - Every other macro write comes from the sweep requester and writes
+       the zero word.
+   * - ``f_sweep_not_live``
+     - Outside the reset sweep no write other than a due write-back lands
+       on the live bank or on the bank of a counted decision between B+16
+       and B+19.
+   * - ``f_reset_sweep``
+     - In R+1+a (a = 0 to 7) every macro is written at address a with the
+       zero word.
+   * - ``f_epoch``
+     - B+17 shows, in the bank latched at B, one more counted visit and
+       the same missed count when the decision is counted, and one more
+       missed visit and the same counted count otherwise (saturating at
+       2^32 - 1). A decision whose B+15 falls in the reset sweep is
+       missed.
+   * - ``f_one_requester``
+     - No macro has two of its requesters (sweep, increment read,
+       write-back, readout fetch) in one cycle.
+   * - ``f_live_at_bnd``
+     - The live bank changes only in the cycle after a period boundary.
+
+Together these give the statement of the plan as restated after review:
+after the reset sweep every completed decision with VISIT_EN set changes
+exactly one entry of the bank latched at its boundary, to min(count + 1,
+2^32 - 1) or to 1 on a double-bit error, and no other entry of either
+bank; a decision during the reset sweep changes no entry and is counted
+as missed; the sweep never drives the live bank; and no cycle drives one
+macro from two requesters. Entries of the held bank are changed only by
+a sweep writing zero.
+
+Environment:
+
+* The register side (``i_req``) is free in every cycle, including
+  combinations that the register file never sends, such as SWAP, CLEAR,
+  a VISIT_ADDR write and a VISIT_DATA read in one cycle. VISIT_EN, the
+  index, the table state, the CRC and the global time are free as well.
+* The slot strobes come from a chain in the harness. Slot k (1 to 15) is
+  high k cycles after the latest boundary and slot 16 also in the cycle of
+  a restart at B+16, as ``f_slot_chain`` of the scheduler's proof states.
+  Boundaries come in any cycle. One inside the chain of another is a
+  restarting sync and therefore a period boundary, and a cap tick alone
+  comes 17 cycles or more after the latest boundary.
+* The chain runs on through resets of the unit, which the scheduler does
+  not do. At 16 entries the reset sweep lasts 8 cycles, shorter than a
+  schedule, and only this way can a decision complete inside it. A
+  decision that runs across a reset counts in bank 0, which the reset
+  makes live, as the unit counts it.
+* ``formal/visit/alb_ram_sp.sv`` stands in for the RAM wrapper. A read
+  returns a free word and holds it until the next read. This stands for a
+  stored word that may have been upset at any time since it was written,
+  so clean, corrected and uncorrectable words and counts at or near
+  saturation are all in the proof, and no memory is. The properties
+  therefore speak of the word read in B+17. That this word is the entry's
+  stored word follows from the wrapper being a plain one-port RAM and from
+  ``f_write_origin`` and ``f_sweep_not_live``, which keep every other
+  writer off the entry from B+16 to B+19.
+
+The proof is by k-induction with ``smtbmc yices`` at depth 24: the base
+case runs 24 steps from reset, which reaches the first write-back (step
+21), and the induction step closes at 24 or below, so the properties hold
+at any depth at this size. Three helpers are proved with them.
+``h_view`` keeps the readout bank on the held bank except in B+1 to B+3 of
+a taken swap. ``h_add`` and ``h_write`` hold the count of a due write-back
+in B+18 and B+19 to the expected one, so that the two encoders are
+compared in a single step. Without those two the induction step had not
+finished after 3 minutes. ``abc pdr`` had not converged after 13 minutes
+on an earlier form of the harness and is not used. The cover task
+(depth 40) reaches a readout fetch by step 10, a clear sweep by step 11,
+a swap taken with an increment in flight and a decision missed in the
+reset sweep by step 19, and a write-back, a corrected word, an
+uncorrectable word and a saturated count by step 21.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 24 10 30
+
+   * - Group
+     - Engine
+     - Mode, depth
+     - Time
+     - Result
+   * - visit_prove
+     - smtbmc yices
+     - k-induction, 24
+     - 183 s
+     - pass
+   * - visit_cover
+     - smtbmc yices
+     - cover, 40
+     - 12 s
+     - all 8 reached
+
+These times are from ``make formal FORMAL_FILTER='^visit'`` on an 8-core
+machine whose load average was about 30 from other runs, with the two
+jobs side by side.
+
+The live bank in ``f_sweep_not_live`` is the unit's own register. The
+checker has no reference of the swap rule, so when a swap is taken or
+refused, the deferred CLEAR, the readout data and its wait states and
+PSLVERR, the epoch fields other than the counts, and the VISIT_ECC event
+are left to the unit testbench (``dv/units/visit``), to tb_top against the
+model and to the harness. The shipped size of 4,096 entries is not proved.
+It runs in simulation (below).
+
 Checking the checkers
 ---------------------
 
@@ -645,19 +778,60 @@ unit that change its schedule or allowance (M43, M45 and M47 to M50 of
 ``doc/mutants.rst``). ``prove`` found a counterexample for every one, by
 step 6, and still passed with M44 and M46, which change only the counters.
 
+The visit proof was run on copies of alb_visit with one-line faults, 13
+in all. Eight ended in a counterexample from reset: a clear sweep that
+latches the live bank (``f_sweep_not_live``), a decision counted while the
+reset sweep runs and a VISIT_ADDR fetch issued during a sweep
+(``f_one_requester``), a missed decision not counted during the reset
+sweep (``f_epoch``), an increment that wraps past 2^32 - 1 and one that
+adds one to the raw count of an uncorrectable word (``h_add``), a
+write-back into the bank live in B+17 instead of the one latched at B
+(``f_inc_write``), and a readout bank that moves one cycle late after a
+swap (``h_view``). A bank latched before the swap decision of B failed the
+induction step on ``f_epoch`` and so ended undecided, which
+``make formal`` reports as a failure. Its counterexample from reset needs
+a swap after the reset sweep and a decision after that, and a bounded run
+to 30 steps found it on ``f_inc_read`` at step 26.
+Three faults passed and were found to change nothing that the unit does
+or shows. Dropping ``!sweep_r`` from the swap condition leaves it
+unchanged, because HELD_CLEAR is low in every cycle of a sweep, and
+dropping it from the VISIT_DATA read leaves that unchanged, because no
+entry is valid during a sweep. A read that asks for both macros of the
+bank adds a read of the other macro of the live bank, which nothing reads
+back. One more, a fetch condition rewritten around the read, was
+equivalent for the same reason as the second.
+
 Simulation twins
 ----------------
 
 The concurrent forms run in any testbench that compiles the checkers and
 their binds. The file lists are:
 
-* ``formal/sim_top.f`` adds all five checkers to the top-level testbench.
+* ``formal/sim_top.f`` adds the first five checkers and the visit judge to
+  the top-level testbench.
 * ``formal/sim_dvfs.f`` and ``formal/sim_droop.f`` add one checker to the
   unit testbench of its unit.
 * ``formal/sim_borrow.f`` builds ``tb_borrow_pair`` with the pair checker,
   run as ``formal_chk_borrow_s1`` and ``formal_chk_borrow_s2``.
 * ``formal/sim_hint.f`` builds ``tb_hint`` with the hint judge, run as
   ``formal_chk_hint_s1`` and ``formal_chk_hint_s2``.
+* ``formal/visit/sim.f`` binds the visit judge into every alb_visit.
+  ``formal/sim_top.f`` adds it to tb_top, run by ``formal_chk_e2e`` and the
+  ``formal_chk_visit_*`` lines on four tb_top visit tests.
+  ``formal/sim_visit_unit.f`` adds it to the visit unit testbench
+  (``formal_chk_visit_unit_s1`` and ``_s2``).
+* ``formal/sim_visit.f`` builds ``tb_visit_twin``, which drives one
+  alb_visit at the proof size of 16 entries (flops) and one at the shipped
+  4,096 (the macro model) for 300,000 cycles, run as
+  ``formal_chk_visit_s1`` and ``formal_chk_visit_s2``. Boundaries come
+  every 17 to 96 cycles with restarting syncs anywhere up to B+20, most
+  indices fall on a few entries, and SWAP, CLEAR, VISIT_ADDR writes,
+  VISIT_DATA reads held until they complete and random register requests
+  arrive in random cycles, with resets of 1 to 4 cycles. About one cycle in
+  300 a stored word gets one or two flipped bits or the code of a count
+  within 2 of saturation, written into the macro model. The test fails
+  unless each size reaches a write-back, a corrected and an uncorrectable
+  word, a saturated count, a missed decision and a swap.
 
 In simulation the event log tracks an event whenever ``i_gtime[3:0]`` is 5,
 from the source given by ``i_gtime[6:4]``. The RAM-word helper is off
