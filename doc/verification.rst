@@ -1879,6 +1879,18 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
      - The campaign with the QoS floor at P1, at PERIOD 4, borrowing off. Its
        budgets near the floor lie between the powers at P1 and P2, a pair
        that the specification does not hold to 3% (see "Cap step campaign").
+   * - visit_counts
+     - 1,500 us of inference phases at PERIOD 1 (compute phases of 4,000 to
+       40,000 cycles at a level of 0.3 to 1.0 between idle spells of 1,000
+       to 8,000 cycles), VISIT_EN set and committed in the first cycle, with
+       budgets of 60, 30, 22 and 17 W and junctions at 45 to 90 degC. Each
+       instance then sets SWAP, polls VISIT_STATUS until EPOCH_READY, reads
+       VISIT_COUNTED, writes VISIT_ADDR 0 and reads all 4,096 entries
+       through VISIT_DATA. Every entry must equal the count of the model's
+       held bank at that index, no read may return PSLVERR, and the entries
+       must add up to VISIT_COUNTED. The number of distinct states visited
+       per instance is reported as a measured figure (see "Results with
+       visit counters").
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -2649,6 +2661,54 @@ TESTS='^(droop_latency|b16_shortest|cap_step_p4|est_accuracy)_trim$'``
 trim_hints_on runs the trim_energy_on load with hints on. It passed, with
 mean trims of 3.11 to 4.16 steps and 43 rises, and its energy (396.511 mJ)
 is not compared with the runs above because the hints change the plant.
+
+Results with visit counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below are from ``make test TESTS='^visit_counts$'`` (the
+Verilator run of visit_counts on seed 70). The numbers of states are
+measured figures, not targets. Each instance counted 599 visits, one per
+period boundary from the commit of VISIT_EN to the swap, and every one of
+the 4,096 entries of each held bank equalled the model's count at its
+index, with no PSLVERR. The 16,817 APB accesses of the run, the entry
+reads among them, were also compared with the model access by access, with
+no mismatch, and no harness check failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Instance
+     - Budget
+     - Junction
+     - Visits
+     - States visited
+   * - 0
+     - 60 W
+     - 45 degC
+     - 599
+     - 21
+   * - 1
+     - 30 W
+     - 60 degC
+     - 599
+     - 33
+   * - 2
+     - 22 W
+     - 75 degC
+     - 599
+     - 38
+   * - 3
+     - 17 W
+     - 90 degC
+     - 599
+     - 63
+
+The instances differ in both budget and junction temperature, so the
+figures show one load spread over four operating points, not the effect
+of either alone. The run takes 611,799 cycles. Its Verilator run time was
+60 s in that run and 42 to 201 s in three earlier runs of the same seed,
+depending on the load of the shared machine.
 
 Known failures
 ~~~~~~~~~~~~~~
