@@ -2707,8 +2707,8 @@ no mismatch, and no harness check failed.
 The instances differ in both budget and junction temperature, so the
 figures show one load spread over four operating points, not the effect
 of either alone. The run takes 611,799 cycles. Its Verilator run time was
-60 s in that run and 42 to 201 s in three earlier runs of the same seed,
-depending on the load of the shared machine.
+60 s in that run and 42 and 201 s in two earlier runs of the same test and
+seed, depending on the load of the shared machine.
 
 Known failures
 ~~~~~~~~~~~~~~
