@@ -656,8 +656,10 @@ the reset sweep.
    * - ``f_one_requester``
      - No macro has two of its requesters (sweep, increment read,
        write-back, readout fetch) in one cycle.
-   * - ``f_live_at_bnd``
-     - The live bank changes only in the cycle after a period boundary.
+   * - ``f_swap_asked``
+     - The live bank changes only in the cycle after a period boundary B
+       with a SWAP pending (written in an access completing before B) and
+       no sweep writing in B.
 
 Together these give the statement of the plan as restated after review:
 after the reset sweep every completed decision with VISIT_EN set changes
@@ -666,7 +668,7 @@ exactly one entry of the bank latched at its boundary, to min(count + 1,
 bank; a decision during the reset sweep changes no entry and is counted
 as missed; the sweep never drives the live bank; and no cycle drives one
 macro from two requesters. Entries of the held bank are changed only by
-a sweep writing zero.
+a sweep writing zero, and no swap is taken while a sweep runs.
 
 Environment:
 
@@ -698,9 +700,10 @@ Environment:
 The proof is by k-induction with ``smtbmc yices`` at depth 24: the base
 case runs 24 steps from reset, which reaches the first write-back (step
 21), and the induction step closes at 24 or below, so the properties hold
-at any depth at this size. Three helpers are proved with them.
+at any depth at this size. Four helpers are proved with them.
 ``h_view`` keeps the readout bank on the held bank except in B+1 to B+3 of
-a taken swap. ``h_add`` and ``h_write`` hold the count of a due write-back
+a taken swap, and ``h_asked`` ties the unit's pending SWAP to the
+checker's own. ``h_add`` and ``h_write`` hold the count of a due write-back
 in B+18 and B+19 to the expected one, so that the two encoders are
 compared in a single step. Without those two the induction step had not
 finished after 3 minutes. ``abc pdr`` had not converged after 13 minutes
@@ -722,25 +725,27 @@ uncorrectable word and a saturated count by step 21.
    * - visit_prove
      - smtbmc yices
      - k-induction, 24
-     - 183 s
+     - 81 s
      - pass
    * - visit_cover
      - smtbmc yices
      - cover, 40
-     - 12 s
+     - 13 s
      - all 8 reached
 
 These times are from ``make formal FORMAL_FILTER='^visit'`` on an 8-core
 machine whose load average was about 30 from other runs, with the two
-jobs side by side.
+jobs side by side. An earlier run of the same jobs, before ``f_swap_asked``
+and ``h_asked`` were added, took 183 s for the proof on the same machine.
 
-The live bank in ``f_sweep_not_live`` is the unit's own register. The
-checker has no reference of the swap rule, so when a swap is taken or
-refused, the deferred CLEAR, the readout data and its wait states and
-PSLVERR, the epoch fields other than the counts, and the VISIT_ECC event
-are left to the unit testbench (``dv/units/visit``), to tb_top against the
-model and to the harness. The shipped size of 4,096 entries is not proved.
-It runs in simulation (below).
+The live bank in ``f_sweep_not_live`` is the unit's own register, and the
+checker keeps only the SWAP request and the sweeps' writes of the swap
+rule. That a swap is refused unless HELD_CLEAR reads 1, the deferred
+CLEAR, the readout data, its wait states and PSLVERR, the epoch fields
+other than the counts, and the VISIT_ECC event are left to the unit
+testbench (``dv/units/visit``), to tb_top against the model and to the
+harness. The shipped size of 4,096 entries is not proved. It runs in
+simulation (below).
 
 Checking the checkers
 ---------------------
@@ -778,28 +783,32 @@ unit that change its schedule or allowance (M43, M45 and M47 to M50 of
 ``doc/mutants.rst``). ``prove`` found a counterexample for every one, by
 step 6, and still passed with M44 and M46, which change only the counters.
 
-The visit proof was run on copies of alb_visit with one-line faults, 13
-in all. Eight ended in a counterexample from reset: a clear sweep that
-latches the live bank (``f_sweep_not_live``), a decision counted while the
-reset sweep runs and a VISIT_ADDR fetch issued during a sweep
-(``f_one_requester``), a missed decision not counted during the reset
-sweep (``f_epoch``), an increment that wraps past 2^32 - 1 and one that
-adds one to the raw count of an uncorrectable word (``h_add``), a
-write-back into the bank live in B+17 instead of the one latched at B
-(``f_inc_write``), and a readout bank that moves one cycle late after a
-swap (``h_view``). A bank latched before the swap decision of B failed the
-induction step on ``f_epoch`` and so ended undecided, which
-``make formal`` reports as a failure. Its counterexample from reset needs
-a swap after the reset sweep and a decision after that, and a bounded run
-to 30 steps found it on ``f_inc_read`` at step 26.
-Three faults passed and were found to change nothing that the unit does
-or shows. Dropping ``!sweep_r`` from the swap condition leaves it
-unchanged, because HELD_CLEAR is low in every cycle of a sweep, and
-dropping it from the VISIT_DATA read leaves that unchanged, because no
-entry is valid during a sweep. A read that asks for both macros of the
-bank adds a read of the other macro of the live bank, which nothing reads
-back. One more, a fetch condition rewritten around the read, was
-equivalent for the same reason as the second.
+The visit proof was run on copies of alb_visit with one-line faults, 14
+in all, the first 13 before ``f_swap_asked`` was added. Nine ended in a
+counterexample from reset:
+
+* a swap taken at a boundary with no SWAP pending (``f_swap_asked``);
+* a clear sweep that latches the live bank (``f_sweep_not_live``);
+* a decision counted while the reset sweep runs, and a VISIT_ADDR fetch
+  issued during a sweep (``f_one_requester``);
+* a missed decision not counted during the reset sweep (``f_epoch``);
+* an increment that wraps past 2^32 - 1, and one that adds one to the raw
+  count of an uncorrectable word (``h_add``);
+* a write-back into the bank live in B+17 instead of the one latched at B
+  (``f_inc_write``);
+* a readout bank that moves one cycle late after a swap (``h_view``).
+
+A bank latched before the swap decision of B failed the induction step on
+``f_epoch`` and so ended undecided, which ``make formal`` reports as a
+failure. Its counterexample from reset needs a swap after the reset sweep
+and a decision after that, and a bounded run to 30 steps found it on
+``f_inc_read`` at step 26. Four faults passed, and each was found to
+change nothing that the unit does or shows. Dropping ``!sweep_r`` from the
+swap condition changes nothing, because HELD_CLEAR is low in every cycle
+of a sweep. Dropping it from the VISIT_DATA read, or rewriting the fetch
+condition around the read, changes nothing, because no entry is valid
+during a sweep. A read that asks for both macros of the bank adds a read
+of the other macro of the live bank, which nothing reads back.
 
 Simulation twins
 ----------------

@@ -13,6 +13,7 @@ module alb_visit_check
     input logic         [SLOT_CMD:0]                         i_slot,
     input logic                                              i_slot_period,
     input logic                                              i_visit_en,
+    input logic                                              i_swap,
     input policy_idx_t                                       i_index,
     // macro pins and requesters, [bank][half]
     input logic         [N_BANK-1:0][N_HALF-1:0]             ram_en,
@@ -29,6 +30,7 @@ module alb_visit_check
     input logic                                              live_r,
     input logic                                              view_r,
     input logic         [       2:0]                         phase_r,
+    input logic                                              swap_pend_r,
     input visit_count_t [N_BANK-1:0]                         counted,
     input visit_count_t [N_BANK-1:0]                         missed,
     // count of the write-back in B+18 and B+19, for the helpers
@@ -121,17 +123,23 @@ module alb_visit_check
   logic alive_r;
   logic bnd_q;
   logic live_q;
+  logic asked_r;
+  logic asked_q;
+  logic sweeping;
+  logic sweeping_q;
   visit_count_t [N_BANK-1:0] counted_q;
   visit_count_t [N_BANK-1:0] missed_q;
 
   always @(posedge i_clk) first_r <= 1'b0;
 
   always_ff @(posedge i_clk) begin
-    alive_r   <= i_rst_n;
-    bnd_q     <= i_slot[0] && i_slot_period;
-    live_q    <= live_r;
-    counted_q <= counted;
-    missed_q  <= missed;
+    alive_r    <= i_rst_n;
+    bnd_q      <= i_slot[0] && i_slot_period;
+    live_q     <= live_r;
+    asked_q    <= asked_r;
+    sweeping_q <= sweeping;
+    counted_q  <= counted;
+    missed_q   <= missed;
   end
 
   // OWN RESET SWEEP
@@ -147,6 +155,15 @@ module alb_visit_check
       if (reset_addr_r == word_addr_t'(HALF - 1)) reset_sweep_r <= 1'b0;
       reset_addr_r <= reset_addr_r + 1'b1;
     end
+  end
+
+  // OWN SWAP REQUEST
+  // SWAP written in cycle c is judged at the first period boundary from c+1 on.
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) asked_r <= 1'b0;
+    else if (i_swap) asked_r <= 1'b1;
+    else if (i_slot[0] && i_slot_period) asked_r <= 1'b0;
   end
 
   // DECISION OF THE LATEST PERIOD BOUNDARY
@@ -227,9 +244,10 @@ module alb_visit_check
   logic ok_inc_read;
   logic ok_inc_write;
   logic ok_epoch;
-  logic ok_live_at_bnd;
+  logic ok_swap_asked;
   logic hold_view;
   logic hold_add;
+  logic hold_asked;
   logic hold_write;
   logic add_due;
   visit_count_t add_count;
@@ -256,12 +274,14 @@ module alb_visit_check
     ok_write_origin = 1'b1;
     ok_inc_read = 1'b1;
     ok_inc_write = 1'b1;
+    sweeping = 1'b0;
     for (int unsigned b = 0; b < N_BANK; b++) begin
       for (int unsigned h = 0; h < N_HALF; h++) begin
         logic wb;
         logic sweep_write;
         wb = write_due && write_bank == b[0] && write_index[ENTRY_W-1] == h[0];
         sweep_write = ram_en[b][h] && ram_we[b][h] && !wb && !reset_sweep_r;
+        if (ram_en[b][h] && ram_we[b][h] && !wb) sweeping = 1'b1;
 
         if ($countones(
                 {hit_sweep[b][h], hit_read[b][h], hit_write[b][h], hit_fetch[b][h]}
@@ -311,13 +331,17 @@ module alb_visit_check
       end
     end
 
-    ok_live_at_bnd = !alive_r || !i_rst_n || live_r == live_q || bnd_q;
+    // A swap is taken only at a period boundary with a SWAP pending and no sweep running
+    ok_swap_asked = !alive_r || !i_rst_n || live_r == live_q || (bnd_q && asked_q && !sweeping_q);
 
     // Helpers: the count of a due write-back in B+18 and B+19 is already the one expected, so
     // the code of the written word is compared in a single step
     add_count = next_count(word_r, add_single, add_double);
     hold_add = !add_due || add_result == add_count;
     hold_write = !write_due || write_count_r == write_count;
+
+    // Helper: the unit's pending SWAP is the checker's own
+    hold_asked = swap_pend_r == asked_r;
 
     // Helper: the readout reads the held bank except in B+1 to B+3 of a taken swap
     hold_view = (phase_r >= 3'd1 && phase_r <= 3'd3) ? view_r == live_r : view_r != live_r;
@@ -330,9 +354,10 @@ module alb_visit_check
     ok_inc_read = first_r || ok_inc_read;
     ok_inc_write = first_r || ok_inc_write;
     ok_epoch = first_r || ok_epoch;
-    ok_live_at_bnd = first_r || ok_live_at_bnd;
+    ok_swap_asked = first_r || ok_swap_asked;
     hold_view = first_r || hold_view;
     hold_add = first_r || hold_add;
+    hold_asked = first_r || hold_asked;
     hold_write = first_r || hold_write;
   end
 
@@ -347,9 +372,10 @@ module alb_visit_check
     f_inc_read : assert (ok_inc_read);
     f_inc_write : assert (ok_inc_write);
     f_epoch : assert (ok_epoch);
-    f_live_at_bnd : assert (ok_live_at_bnd);
+    f_swap_asked : assert (ok_swap_asked);
     h_view : assert (hold_view);
     h_add : assert (hold_add);
+    h_asked : assert (hold_asked);
     h_write : assert (hold_write);
   end
 
@@ -410,9 +436,9 @@ module alb_visit_check
   assert property (@(posedge i_clk) ok_epoch)
   else $error("visit check: counted or missed field of bank %0d out of step", epoch_bank);
 
-  a_live_at_bnd :
-  assert property (@(posedge i_clk) ok_live_at_bnd)
-  else $error("visit check: live bank changed away from a period boundary");
+  a_swap_asked :
+  assert property (@(posedge i_clk) ok_swap_asked)
+  else $error("visit check: live bank changed without a pending SWAP at a boundary free of sweeps");
 
   h_view :
   assert property (@(posedge i_clk) hold_view)
@@ -420,6 +446,10 @@ module alb_visit_check
     $error(
         "visit check: readout bank %0d with live bank %0d in phase %0d", view_r, live_r, phase_r
     );
+
+  h_asked :
+  assert property (@(posedge i_clk) hold_asked)
+  else $error("visit check: SWAP pending %0d, expected %0d", swap_pend_r, asked_r);
 
   h_add :
   assert property (@(posedge i_clk) hold_add)
