@@ -238,6 +238,17 @@ The pattern tests left the manifest, so M51 and M52 now run against
 team simulator ran the test on the snapshot without a fault and then killed
 both rows, each applied on its new line, in 75 s.
 
+The rows of alb_visit were drawn from that unit alone with ``draw --unit
+visit --count 8`` and its replacements. Four of the drawn data rows did not
+build (they index a bit above their vector) and left the table before the
+table was committed, so the unit's share is M75 to M80, four control and
+two data rows. M75 to M79 run against ``visit_unit_s1``, the unit's own
+testbench. M80, which keeps bit 11 of VISIT_ADDR on a write that clears it,
+survived ``visit_unit_s1`` and ``visit_sweep_access`` and runs against
+``visit_random``, whose random VISIT_ADDR writes and reads are compared with
+the model. The rows were run alone under the team simulator with ``python3
+scripts/mutants.py run --ids ROWS --sims poppy``.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
