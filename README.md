@@ -47,6 +47,11 @@ What is open is listed in `doc/known_issues.rst`.
    register), cap   | clean time|    VIDs, trim moves) and to est (V^2 and
    tick, windows    | rise, fall|    leakage factors of the lowered rail)
                     +-----------+
+   policy index,    +-----------+
+   B..B+15, patch ->| visit     |--> counts per policy state in two banks
+   state, i_gtime   | 2 x 2     |    of SECDED-coded RAM (live and held),
+                    | macros    |    read through the visit registers
+                    +-----------+
 ```
 
 ## Features
@@ -104,6 +109,17 @@ What is open is listed in `doc/known_issues.rst`.
   ratio per step for the trim in force. Temperature band, stale sensor,
   table adoption and hint changes clear the trims; four 48-bit counters
   and a TRIM_BACKOFF record show what happened.
+- Visit counters: with VISIT_EN set, every period boundary whose decision
+  completes adds one to a 32-bit saturating count at the policy index it
+  looked up, in the live one of two banks of 4,096 entries (two 2048 x 39
+  one-port macros each, with a SECDED code per entry). A swap at a period
+  boundary hands the live bank to the readout once its last increment has
+  written back, software reads it entry by entry through VISIT_ADDR and
+  VISIT_DATA with the next entry fetched ahead, and CLEAR sweeps it. Each
+  epoch keeps its counted and missed visits, the times of its first and
+  last visit, the policy table at its start and its changes, saturating
+  increments and corrected and uncorrected errors. Both banks are swept
+  after reset, and nothing of it reaches the decision path.
 
 ## Layout
 
