@@ -150,6 +150,30 @@ Verification
   The fifth uncovered branch is the saturation of the utilization sum in
   alb_est_mac, which no test reaches.
 
+Visit counters
+--------------
+
+* The visit proof (``make formal``, k-induction at depth 24) runs alb_visit
+  at 16 entries with a RAM model that returns a free word on every read.
+  It shows that each write-back is correct for the word read, that every
+  other write is a sweep's zero and that no sweep writes the live bank,
+  but not that the word read is the one stored, which rests on the
+  wrapper being a plain RAM. The HELD_CLEAR part of the swap rule, the
+  deferred CLEAR, the readout data and wait states, the other epoch fields
+  and VISIT_ECC are checked in simulation only, and the 4,096-entry size
+  is simulated, not proved.
+* In the proof the slot chain keeps running through a reset of the unit,
+  which the scheduler does not do, because at 16 entries the sweep is
+  shorter than a schedule and a decision during the reset sweep could not
+  be reached otherwise.
+* The unit testbench ``dv/units/visit`` was written by the unit's
+  designer, so its expectations are not independent of the RTL. The
+  tb_top visit tests and the harness line ``visit_counts`` compare with
+  the C++ model, which was written from the specification.
+* Most tb_top VISIT_DATA reads find their entry already fetched, because
+  the APB driver leaves an idle cycle between accesses. Reads that wait
+  are reached only by directed tests.
+
 Vmin trim
 ---------
 
@@ -192,6 +216,5 @@ Not built
 ---------
 
 * Of the later hardware work of the requirements, budget borrowing,
-  pre-emptive stretch from issue hints and closed-loop Vmin trim are
-  built. Per-state visit counters for policy retraining and authenticated
-  patch tables are not.
+  pre-emptive stretch from issue hints, closed-loop Vmin trim and per-state
+  visit counters are built. Authenticated patch tables are not.
