@@ -27,6 +27,7 @@ module alb_est_mac
 
   // WIDTHS
   localparam int unsigned MUL_W = 16;
+  localparam int unsigned PART_W = MUL_W / 2;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned INDEX_W = $clog2(N_EVENT);
   localparam int unsigned D_W = COUNT_W + WEIGHT_W + INDEX_W;  // exact weighted sum
@@ -45,11 +46,12 @@ module alb_est_mac
   // OPERATION LIST
   // S_W is at most 32, so the clamp of s at 2^32-1 can never bind and s is
   // a plain slice of the accumulator.
+  localparam int unsigned MUL_LATENCY = 3;  // operands, partial products, product
   localparam int unsigned STEP_SLOPE = N_EVENT;
-  localparam int unsigned STEP_V2_LO = N_EVENT + 2;  // D settles in the accumulator
+  localparam int unsigned STEP_V2_LO = N_EVENT + MUL_LATENCY;  // D settles in the accumulator
   localparam int unsigned STEP_V2_HI = STEP_V2_LO + 1;
   localparam int unsigned STEP_LEAK = STEP_V2_HI + 1;
-  localparam int unsigned STEP_DYN = STEP_V2_HI + 3;
+  localparam int unsigned STEP_DYN = STEP_V2_HI + MUL_LATENCY + 1;
   localparam int unsigned STEP_P1US = STEP_DYN + 1;
   localparam int unsigned STEP_EWMA = STEP_P1US + 1;
   localparam int unsigned N_EWMA = 4;
@@ -85,6 +87,9 @@ module alb_est_mac
   logic        [       MUL_W-1:0] mul_a_r;
   logic        [       MUL_W-1:0] mul_b_r;
   dest_e                          mul_dest_r;
+  logic        [MUL_W+PART_W-1:0] part_lo_r;
+  logic        [MUL_W+PART_W-1:0] part_hi_r;
+  dest_e                          part_dest_r;
   logic        [      PROD_W-1:0] prod_r;
   dest_e                          prod_dest_r;
   logic        [       ACC_W-1:0] acc_r;
@@ -184,21 +189,27 @@ module alb_est_mac
     end
   end
 
-  // MULTIPLY STAGE
+  // MULTIPLY STAGES
+  // A full 16x16 product does not fit one cycle, so the two 16x8 halves are registered and
+  // summed in the next.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul_dest_r  <= DEST_NONE;
+      part_dest_r <= DEST_NONE;
       prod_dest_r <= DEST_NONE;
     end else begin
       mul_dest_r  <= op_dest;
-      prod_dest_r <= mul_dest_r;
+      part_dest_r <= mul_dest_r;
+      prod_dest_r <= part_dest_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mul_a_r <= op_a;
-    mul_b_r <= op_b;
-    prod_r  <= mul_a_r * mul_b_r;
+    mul_a_r   <= op_a;
+    mul_b_r   <= op_b;
+    part_lo_r <= (MUL_W + PART_W)'(mul_a_r) * (MUL_W + PART_W)'(mul_b_r[PART_W-1:0]);
+    part_hi_r <= (MUL_W + PART_W)'(mul_a_r) * (MUL_W + PART_W)'(mul_b_r[MUL_W-1:PART_W]);
+    prod_r    <= PROD_W'(part_lo_r) + (PROD_W'(part_hi_r) << PART_W);
   end
 
   // ACCUMULATE STAGE
@@ -351,6 +362,22 @@ module alb_est_mac
   a_carry_before_high_add :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (prod_dest_r == DEST_ACC_ADD_HI) |-> !acc_carry_r);
+
+  // Each read of a multiplier result waits for the operations in flight
+  a_acc_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && (step_r == STEP_W'(STEP_V2_LO) || step_r == STEP_W'(STEP_DYN)) |->
+      !(mul_dest_r inside {DEST_ACC_LOAD, DEST_ACC_ADD, DEST_ACC_ADD_HI})
+      && !(part_dest_r inside {DEST_ACC_LOAD, DEST_ACC_ADD, DEST_ACC_ADD_HI})
+      && !(prod_dest_r inside {DEST_ACC_LOAD, DEST_ACC_ADD, DEST_ACC_ADD_HI}))
+  else $error("estimator: accumulator read with a product in flight");
+
+  a_leak_terms_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && (step_r == STEP_W'(STEP_LEAK) || step_r == STEP_W'(STEP_P1US)) |->
+      !(mul_dest_r inside {DEST_LT, DEST_LEAK}) && !(part_dest_r inside {DEST_LT, DEST_LEAK})
+      && !(prod_dest_r inside {DEST_LT, DEST_LEAK}))
+  else $error("estimator: leakage term read with a product in flight");
 
   a_ewma_sel_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
