@@ -15,8 +15,10 @@ module alb_est_trim
 );
 
   localparam int unsigned FIRST = PSTATE_ACTIVE_MIN;
-  localparam int unsigned N_LANE = 2;  // even and odd P-states
+  localparam int unsigned N_LANE = 3;  // P-states by their index mod 3
+  localparam int unsigned LANE_W = $clog2(N_LANE);
   localparam int unsigned MUL_W = 16;
+  localparam int unsigned PART_W = MUL_W / 2;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned ROUND_W = PROD_W - 1;  // rounded products stay below 2^31
   localparam int unsigned FRAC_W = FACTOR_W - 1;
@@ -61,7 +63,7 @@ module alb_est_trim
   logic       [   TRIM_SQ_W-1:0]                 hold_nxt;
   trim_t      [      N_LANE-1:0]                 count_r;  // leakage products issued
   trim_t                                         count_nxt;
-  logic                                          lane_r;  // lane whose slot is this cycle
+  logic       [      LANE_W-1:0]                 lane_r;  // lane whose slot is this cycle
   logic                                          busy;
 
   // MULTIPLIER
@@ -70,6 +72,8 @@ module alb_est_trim
   logic       [       MUL_W-1:0]                 issue_b;
   logic       [       MUL_W-1:0]                 op_a_r;
   logic       [       MUL_W-1:0]                 op_b_r;
+  logic       [MUL_W+PART_W-1:0]                 part_lo_r;
+  logic       [MUL_W+PART_W-1:0]                 part_hi_r;
   logic       [      PROD_W-1:0]                 prod_r;
 
   // SLOT TERMS
@@ -221,33 +225,41 @@ module alb_est_trim
       end
       hold_r  <= '0;
       count_r <= '0;
-      lane_r  <= 1'b0;
+      lane_r  <= '0;
     end else if (i_win_start) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
         step_r[l]  <= STEP_ENTER;
         state_r[l] <= pstate_t'(FIRST + l);
       end
-      lane_r <= 1'b0;
+      lane_r <= '0;
     end else begin
       step_r[lane_r]  <= step_nxt;
       state_r[lane_r] <= state_nxt;
       hold_r[lane_r]  <= hold_nxt;
       count_r[lane_r] <= count_nxt;
-      lane_r          <= ~lane_r;
+      lane_r          <= (lane_r == LANE_W'(N_LANE - 1)) ? '0 : lane_r + 1'b1;
     end
   end
 
-  assign busy = (step_r[0] != STEP_IDLE) || (step_r[1] != STEP_IDLE);
+  always_comb begin
+    busy = 1'b0;
+    for (int unsigned l = 0; l < N_LANE; l++) begin
+      if (step_r[l] != STEP_IDLE) busy = 1'b1;
+    end
+  end
 
   // MULTIPLIER
-  // Operands and product carry no reset, so the full cycle is left to the multiply. A lane
-  // reads the product only in the slot after it issued the operands.
+  // Operands and products carry no reset, so the full cycle is left to the multiply. The two
+  // 16x8 halves are registered and summed in the next cycle, because a full 16x16 product does
+  // not fit one. A lane reads the product only in the slot after it issued the operands.
   always_ff @(posedge i_clk) begin
     if (issue) begin
       op_a_r <= issue_a;
       op_b_r <= issue_b;
     end
-    prod_r <= op_a_r * op_b_r;
+    part_lo_r <= (MUL_W + PART_W)'(op_a_r) * (MUL_W + PART_W)'(op_b_r[PART_W-1:0]);
+    part_hi_r <= (MUL_W + PART_W)'(op_a_r) * (MUL_W + PART_W)'(op_b_r[MUL_W-1:PART_W]);
+    prod_r    <= PROD_W'(part_lo_r) + (PROD_W'(part_hi_r) << PART_W);
   end
 
   // CORRECTED FACTORS
@@ -277,8 +289,25 @@ module alb_est_trim
 `ifndef SYNTHESIS
   // ASSERTIONS
   // Cycles since the latch, and the reset of the cycle before
-  int unsigned run_age;
-  logic        live_r;
+  int unsigned                          run_age;
+  logic                                 live_r;
+
+  // Issuing lane of each multiplier stage, the product last
+  logic        [N_LANE-1:0]             issued_r;
+  logic        [N_LANE-1:0][LANE_W-1:0] issuer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) issued_r <= '0;
+    else issued_r <= {issued_r[N_LANE-2:0], issue};
+    issuer_r[0] <= lane_r;
+    for (int unsigned k = 1; k < N_LANE; k++) issuer_r[k] <= issuer_r[k-1];
+  end
+
+  a_product_of_own_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_win_start && step_r[lane_r] != STEP_IDLE && step_r[lane_r] != STEP_ENTER |->
+      issued_r[N_LANE-1] && issuer_r[N_LANE-1] == lane_r)
+  else $error("trim correction read a product it did not issue");
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_win_start) run_age <= 0;
