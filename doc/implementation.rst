@@ -2,7 +2,7 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 78,453 cells, which is
+clock (2,500 ps). Synthesis of the full design gives 82,874 cells, which is
 over the 40,000 cells up to which a block is laid out whole. We therefore
 lay out alb_pcu unit by unit. All thirteen units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
@@ -90,22 +90,22 @@ repaired and timed in the layout of each unit.
      - Value
      - Target
    * - Cells (registers)
-     - 78,453 (17,354)
+     - 82,874 (18,452)
      - ``make synth``
    * - Cell area, macros included
-     - 14,197.1 um\ :sup:`2`
+     - 28,334.4 um\ :sup:`2`
      - ``make synth``
    * - Macros
-     - 2 fakeram_256x128, 1 fakeram7_128x64
+     - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +31.4 ps (into ``u_est.u_trim.prod_r[30]``)
+     - +42.1 ps (into ``u_est.u_mac.diff_r[22]``)
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +27 ps (``u_regs.index_r`` to ``o_prdata``)
+     - +5 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
@@ -151,6 +151,26 @@ paths are in the estimator's MAC (+24.3 ps in the timing report) and, by
 the layout estimate, the path from ``i_gsync`` through the register file's
 read to ``o_prdata`` (+25 ps). These figures were measured by ``make
 synth`` on the release RTL.
+
+The visit counter brought the design to about 82,000 cells, and the two
+estimator multipliers then missed the clock by their 16x16 products alone
+(-33.6 ps into ``u_est.u_mac.prod_r[30]`` and -22.6 ps into
+``u_est.u_trim.prod_r[30]``). Both now register two 16x8 partial products
+and add them in the next cycle, with the results at the same cycles:
+
+* The MAC's operation list starts V2 one step later and shifts the rest
+  with it, which its spare steps before the commit allow. Assertions check
+  that no product bound for the accumulator or the leakage terms is still
+  in flight when the list reads them.
+* The trim correction runs three lanes instead of two, so a lane's product
+  is back exactly at its next slot. The longest run (trim 15 in every
+  active state) ends about 315 cycles after the latch, within the 399 the
+  corrected factors are given, and an assertion checks that every slot
+  reads the product of its own lane.
+
+After these changes ``make synth`` reports no negative slack. The worst path
+is the EWMA difference (``u_est.u_mac.diff_r``, +42.1 ps), and by the layout
+estimate the register read to ``o_prdata`` (+5 ps).
 
 Layout
 ------

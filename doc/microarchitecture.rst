@@ -826,20 +826,22 @@ alb_est and alb_est_trim
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``alb_est_trim`` latches its inputs at every ``i_win_start`` and computes
-the corrected factors of the fourteen active states on its own registered
+the corrected factors of the fourteen active states on its own two-stage
 16 x 16 multiplier. It does not use the estimator's MAC. q is taken as two
 products, p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16], and F2 is then
 floor((p0[31:16] + p1 + 1) / 2), which equals the rounding of q / 2^17.
 A state takes 5 + g products (d^2, p0, p1, V2', g leakage steps, VLEAK')
 in 6 + g slots, the last of which writes its results.
 
-Two lanes share the multiplier in alternate cycles, the even states in one
-and the odd states in the other. A lane's product is back in the product
-register two cycles after its operands were issued, which is the lane's next
-slot, so the rounding and clamp of one product and the operand choice of the
-next fit in one cycle beside the multiply. With every state at a trim of 15
-the last results are written in cycle W+294, well inside the window
-(``a_run_length`` checks 399). A state with no trim in force switches to
+Three lanes share the multiplier in turn, each taking the states of one
+residue of the index mod 3. The multiplier registers its operands, then two
+16x8 partial products, and adds them into the product register, so a lane's
+product is back three cycles after its operands were issued, which is the
+lane's next slot. The rounding and clamp of one product and the operand
+choice of the next therefore fit in one cycle beside the multiplier stages
+(``a_product_of_own_lane`` checks the lane of every product read). With
+every state at a trim of 15 the last results are written in cycle W+314,
+well inside the window (``a_run_length`` checks 399). A state with no trim in force switches to
 bypass at the latch; a trimmed state updates bypass, V2' and VLEAK' together
 when its last product is rounded. ``alb_est_counters`` takes, at the snapshot of a window
 end, ``i_table[settled_r].v2`` and ``.vleak`` when ``bypass[settled_r]``
