@@ -238,6 +238,12 @@ The pattern tests left the manifest, so M51 and M52 now run against
 team simulator ran the test on the snapshot without a fault and then killed
 both rows, each applied on its new line, in 75 s.
 
+M31 left the table when the estimator's EWMA operand select was decoded
+a cycle ahead into a register for timing, because its line is gone, and
+its proof folder went with it. The multiplier of alb_est_mac and alb_est_trim
+was then split into two registered 16 x 8 partial products. Fourteen rows
+had moved and their line numbers were updated in the table.
+
 The rows of alb_visit were drawn from that unit alone with ``draw --unit
 visit --count 8`` and its replacements. Four of the drawn data rows did not
 build (they index a bit above their vector) and left the table before the
