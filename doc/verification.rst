@@ -2881,40 +2881,49 @@ droop_latency, b16_shortest, cap_step_p4, cap_step_p64 and est_accuracy,
 the corner cases (harness corner_droop_vraise, corner_trip_before_fraise,
 corner_stale3 and corner_reset_midslew, tb_top droop_vraise,
 dr4_trip_sweep, stale_sensor, reset_midtraffic and parity_fallback), and
-the tests behind the cap and borrowing figures of the README (borrow_b1,
-borrow_b1_direct, borrow_cap_target, borrow_b1_settled, borrow_latency4 and
-borrow_latency2). The conservation check runs in every harness test.
+the tests behind the borrowing figures of the README (borrow_cap_target,
+borrow_b1_settled, borrow_latency4 and borrow_latency2). The conservation
+check runs in every harness test. The visit counters keep their unit
+testbench, the simulation twin of their proof, the harness readout
+visit_counts and every tb_top visit line under Verilator, with
+visit_epochs and visit_random also under the team simulator.
 
 .. list-table:: Runs of each manifest
    :header-rows: 1
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (254 runs)
-     - At release only (139 runs)
+     - In CI (266 runs)
+     - At release only (170 runs)
    * - ``dv/harness``
-     - 30 lines under Verilator: the targets, corner cases and borrowing
-       tests above, model_random and the other functional harness tests
-     - 31 lines: every cap_campaign line, trim_energy_on and _off,
+     - 19 lines under Verilator: the targets, corner cases and borrowing
+       figures above, dr9_period_skew, reset_sync_edges,
+       sync_cycle_access, the two patch_ctrl lines and visit_counts
+     - 43 lines: every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
-       ``_trim`` lines of released targets, droop_latency_log and
-       model_random_log
+       ``_trim`` lines of released targets, droop_latency_log,
+       model_random and model_random_log, borrow_b1, borrow_b1_direct and
+       the borrowing protocol lines (borrow_lender_step, borrow_two_ask,
+       borrow_all_capped, borrow_reset_each, borrow_realign,
+       borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 102 lines under Verilator; e2e, model_selftest, b16_2000,
-       droop_vraise, dr4_trip_sweep, dr10_brake, stale_sensor,
-       reset_midtraffic, parity_fallback, cap_floor and reg_reset also
-       under the team simulator
-     - e2e_s2, reset_midtraffic_s2 and _s3, resync_s2, hint_random_s2 and
-       _s3 under both simulators, and the other 91 lines under the team
-       simulator
+     - 110 lines under Verilator; e2e, model_selftest, droop_vraise,
+       dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
+       parity_fallback, cap_floor, reg_reset, visit_epochs and
+       visit_random also under the team simulator
+     - b16_2000, cap_cfg_commit, cap_reset_1c, e2e_s2, reset_midtraffic_s2
+       and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
+       and the other lines under the team simulator
    * - ``dv/units``
      - every line under both simulators
      - none
    * - ``dv/formal``
      - every line under the team simulator, and formal_chk_borrow,
-       formal_chk_hint and formal_chk_trim (two seeds each) under Verilator
-     - the Verilator runs of the tb_top, dvfs and droop lines, whose
-       testbenches and seeds CI already runs without the checks bound in
+       formal_chk_hint, formal_chk_trim and formal_chk_visit (two seeds
+       each) under Verilator
+     - the Verilator runs of the tb_top, dvfs, droop and visit unit lines,
+       whose testbenches and seeds CI already runs without the checks
+       bound in
 
 Every run that now waits for ``make release`` was last made in the
 ``.ci/run`` of release 1.3, when all 393 runs were part of CI. All of them

@@ -7,11 +7,14 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This is release 1.3 (VERSION register 0x00010300): release 1.2 with
-closed-loop Vmin trim from the margin monitors and a 100 us boxcar of the
-estimated power, readable in POWER_BOX. Trim is off after reset. The cap
-target is still missed on some budgets just above a P2 or P3 QoS floor.
-What is open is listed in `doc/known_issues.rst`.
+This tree is release 1.3 (VERSION register 0x00010300) with two changes
+that are not yet a release: per-state visit counters for policy
+retraining, off after reset, and the removal of the cap ceiling pattern
+(CAP_CFG.MOD and BAND), which held the budget worse than the dithered law
+that stays. Vmin trim is off after reset, and the 100 us boxcar of the
+estimated power is readable in POWER_BOX. The cap target is still missed
+on some budgets just above a P2 or P3 QoS floor. What is open is listed in
+`doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -144,14 +147,16 @@ processor time of each target and the processor time of all of them. In
 CI the coverage target makes every run of the CI set once, and `make test
 REUSE_COVERAGE=1` reports those runs, so no test runs twice.
 
-CI runs every unit test, every tb_top line and the harness tests of the
-released targets, the corner cases and the cap and borrowing figures
-below. `make release` runs what CI leaves out: the cap step campaign, the
-energy and launch-count runs, the released targets with hints or trims
-on, the harness runs with the whole event log compared, six extra seeds
-of tb_top lines, the other simulator's runs of most tb_top lines, and the
-Verilator runs of testbenches that CI already runs without the formal
-checks bound in. A mark at the end of a manifest line
+CI runs every unit test, the tb_top lines but for a few long or extra
+ones, and the harness tests of the released targets, the corner cases and
+the borrowing figures below, plus the harness visit readout. `make
+release` runs what CI leaves out: the cap step campaign, the energy and
+launch-count runs, the released targets with hints or trims on, the
+harness runs with the whole event log compared, the borrowing protocol,
+B-1 and random harness runs, tb_top b16_2000 and two long cap lines, six
+extra seeds of tb_top lines, the other simulator's runs of most tb_top
+lines, and the Verilator runs of testbenches that CI already runs without
+the formal checks bound in. A mark at the end of a manifest line
 says which of its runs wait for the release. The list, the marks and the
 date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
