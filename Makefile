@@ -42,6 +42,7 @@ coverage:
 
 # The test runs that CI leaves to the release (marks at the end of a manifest line)
 release:
+	FORMAL_SET=release FORMAL_JOBS=$(FORMAL_JOBS) bash scripts/formal.sh
 	$(tool_release)
 
 synth:

@@ -2881,8 +2881,8 @@ droop_latency, b16_shortest, cap_step_p4, cap_step_p64 and est_accuracy,
 the corner cases (harness corner_droop_vraise, corner_trip_before_fraise,
 corner_stale3 and corner_reset_midslew, tb_top droop_vraise,
 dr4_trip_sweep, stale_sensor, reset_midtraffic and parity_fallback), and
-the tests behind the borrowing figures of the README (borrow_cap_target,
-borrow_b1_settled, borrow_latency4 and borrow_latency2). The conservation
+the tests behind two of the borrowing figures of the README
+(borrow_cap_target and borrow_b1_settled). The conservation
 check runs in every harness test. The visit counters keep their unit
 testbench, the simulation twin of their proof, the harness readout
 visit_counts and every tb_top visit line under Verilator, with
@@ -2893,25 +2893,26 @@ visit_epochs and visit_random also under the team simulator.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (266 runs)
-     - At release only (170 runs)
+     - In CI (260 runs)
+     - At release only (176 runs)
    * - ``dv/harness``
-     - 19 lines under Verilator: the targets, corner cases and borrowing
+     - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
        sync_cycle_access, the two patch_ctrl lines and visit_counts
      - 43 lines: every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
        ``_trim`` lines of released targets, droop_latency_log,
-       model_random and model_random_log, borrow_b1, borrow_b1_direct and
-       the borrowing protocol lines (borrow_lender_step, borrow_two_ask,
+       model_random and model_random_log, borrow_b1, borrow_b1_direct,
+       borrow_latency4, borrow_latency2 and the borrowing protocol lines (borrow_lender_step, borrow_two_ask,
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 110 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 106 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs and
        visit_random also under the team simulator
-     - b16_2000, cap_cfg_commit, cap_reset_1c, e2e_s2, reset_midtraffic_s2
+     - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
+       cap_reset, cap_reset_1c, e2e_s2, reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
        and the other lines under the team simulator
    * - ``dv/units``

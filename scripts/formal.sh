@@ -8,12 +8,14 @@ BUILD=build/formal
 JOB_TIMEOUT=${FORMAL_JOB_TIMEOUT:-3600}
 PARALLEL=${FORMAL_JOBS:-4}
 FILTER=${FORMAL_FILTER:-}  # regular expression on JOB_TASK, empty for every job
+SET=${FORMAL_SET:-ci}  # ci, release (the jobs that CI leaves out) or all
 
 # Job, task and expected result, longest first, because the jobs run side by side. An xfail
 # group is a known issue, so its counterexample does not fail the run, while an undecided or
-# erroring one still does.
+# erroring one still does. A job marked release runs in make release and not in CI: the known
+# counterexample of linked instances with different PERIODs takes ten minutes to find.
 JOBS=(
-  "borrow   restart_apart xfail"
+  "borrow   restart_apart xfail release"
   "borrow   prove_long pass"
   "visit    prove      pass"
   "borrow   prove_direct pass"
@@ -84,6 +86,17 @@ run_job() {
   echo "$rc $(($(date +%s) - start))" >"$BUILD/$name.result"
 }
 
+picked=()
+for entry in "${JOBS[@]}"; do
+  read -r _ _ _ stage <<<"$entry"
+  case $SET in
+    ci) [[ $stage == release ]] || picked+=("$entry") ;;
+    release) [[ $stage == release ]] && picked+=("$entry") ;;
+    *) picked+=("$entry") ;;
+  esac
+done
+JOBS=("${picked[@]}")
+
 if [[ -n $FILTER ]]; then
   picked=()
   for entry in "${JOBS[@]}"; do
@@ -96,7 +109,7 @@ fi
 
 start_all=$(date +%s)
 for entry in "${JOBS[@]}"; do
-  read -r job task expect <<<"$entry"
+  read -r job task expect _ <<<"$entry"
   rm -f "$BUILD/$(job_name "$job" "$task").result"
   while (($(jobs -rp | wc -l) >= PARALLEL)); do wait -n; done
   run_job "$job" "$task" &
@@ -107,7 +120,7 @@ passed=0
 failed=0
 
 for entry in "${JOBS[@]}"; do
-  read -r job task expect <<<"$entry"
+  read -r job task expect _ <<<"$entry"
   sby_file=formal/$job/$job.sby
   name=$(job_name "$job" "$task")
 

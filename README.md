@@ -149,11 +149,13 @@ REUSE_COVERAGE=1` reports those runs, so no test runs twice.
 
 CI runs every unit test, the tb_top lines but for a few long or extra
 ones, and the harness tests of the released targets, the corner cases and
-the borrowing figures below, plus the harness visit readout. `make
+two of the borrowing figures below, plus the harness visit readout. `make
 release` runs what CI leaves out: the cap step campaign, the energy and
 launch-count runs, the released targets with hints or trims on, the
 harness runs with the whole event log compared, the borrowing protocol,
-B-1 and random harness runs, tb_top b16_2000 and two long cap lines, six
+B-1, long-link and random harness runs, tb_top b16_2000, hint_flood and
+five long cap lines, the proof job that shows the known counterexample of
+linked instances with different PERIODs, six
 extra seeds of tb_top lines, the other simulator's runs of most tb_top
 lines, and the Verilator runs of testbenches that CI already runs without
 the formal checks bound in. A mark at the end of a manifest line
@@ -178,7 +180,7 @@ targets on the same RTL.
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
 | 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, borrow_b1, borrow_b1_direct, `make test`; cap_step_p4_hints, cap_step_p4_trim, cap_campaign_*, `make release`; `make sweep` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
-| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, borrow_latency4, borrow_latency2, `make test` |
+| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
 
 Issue hints and Vmin trim have no target of their own. On one seed of
