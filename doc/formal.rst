@@ -7,7 +7,7 @@ slot chain of the scheduler, the droop responder, the borrowing unit,
 which is proved as a pair of instances, the issue hint unit, the Vmin
 trim unit and the visit counters. Each has its own proof job
 under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
-front end. ``bash scripts/formal.sh`` runs every job (this is the body of
+front end. ``bash scripts/formal.sh`` runs the jobs (this is the body of
 ``make formal``), writes everything under ``build/formal/`` and prints one
 line per property group with its engine, mode and depth. The jobs are
 independent, so four run side by side (``FORMAL_JOBS``, three in CI
@@ -17,6 +17,12 @@ a group fails, errors, times out or ends undecided. The limit was 1,200 s
 until a ``.ci/run`` under a load average of 30 to 50 on eight cores, where
 the 19 jobs used 519 processor seconds in 2,194 s and borrow_restart_apart
 reached the limit. The limit only catches a hang.
+
+One job is marked for the release. borrow_restart_apart shows the known
+counterexample of linked instances with different PERIODs (see "Budget
+borrowing" below) and needs about ten minutes of one core to reach it at
+depth 70, so ``make formal`` and CI leave it out and ``make release`` runs
+it (``FORMAL_SET=release``; ``FORMAL_SET=all`` runs every job).
 
 Structure
 ---------

@@ -4,8 +4,8 @@ Known issues
 Each line is a failing test, a missed target, a check that was not run, a
 feature not yet built or a weakness found by a probe or by reasoning, with
 its reason. The tests of ``make test`` that are marked as known failures
-(``xfail``) are each listed below, and one job of ``make formal`` is an
-expected counterexample.
+(``xfail``) are each listed below, and one proof job, which ``make
+release`` runs, is an expected counterexample.
 
 Implementation
 --------------
@@ -89,8 +89,9 @@ Borrowing
 * Linked instances must run the same PERIOD. With different PERIODs a sync
   can restart one neighbour and not the other, the restarting one abandons
   the exchange while the other completes it, and a borrower keeps a GRANT
-  that no G_out backs for one lease. ``make formal`` borrow_restart_apart
-  shows the counterexample and is listed as an expected failure. The design
+  that no G_out backs for one lease. The proof job borrow_restart_apart
+  (``make release``) shows the counterexample and is listed as an expected
+  failure. The design
   does not detect the case.
 * The harness conservation check skips a boundary whose decision was
   abandoned by a restarting sync or cut off by a reset before its
