@@ -2893,8 +2893,8 @@ visit_epochs and visit_random also under the team simulator.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (260 runs)
-     - At release only (176 runs)
+     - In CI (249 runs)
+     - At release only (187 runs)
    * - ``dv/harness``
      - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -2907,22 +2907,24 @@ visit_epochs and visit_random also under the team simulator.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 106 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 104 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs and
        visit_random also under the team simulator
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
-       cap_reset, cap_reset_1c, e2e_s2, reset_midtraffic_s2
+       cap_reset, cap_reset_1c, trim_random_s2, visit_random_s2, e2e_s2,
+       reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
        and the other lines under the team simulator
    * - ``dv/units``
      - every line under both simulators
      - none
    * - ``dv/formal``
-     - every line under the team simulator, and formal_chk_borrow,
-       formal_chk_hint, formal_chk_trim and formal_chk_visit (two seeds
-       each) under Verilator
-     - the Verilator runs of the tb_top, dvfs, droop and visit unit lines,
+     - the first seed of every line under the team simulator, and
+       formal_chk_borrow_s1, formal_chk_hint_s1, formal_chk_trim_s1 and
+       formal_chk_visit_s1 under Verilator
+     - the second seeds (the _s2 lines) under both simulators, and the
+       Verilator runs of the tb_top, dvfs, droop and visit unit lines,
        whose testbenches and seeds CI already runs without the checks
        bound in
 
