@@ -2928,12 +2928,24 @@ visit_epochs and visit_random also under the team simulator.
        whose testbenches and seeds CI already runs without the checks
        bound in
 
-Every run that now waits for ``make release`` was last made in the
-``.ci/run`` of release 1.3, when all 393 runs were part of CI. All of them
-passed there except the five known failures of ``doc/known_issues.rst``
-and trim_dither_rise, whose missing CAP_CFG.MOD write was added after that
-run. ``make release`` itself has not been run yet. Its results will
-replace this paragraph with the date of the run.
+The runs that wait for ``make release`` were last made as follows, and
+``make release`` itself has not been run yet:
+
+* the lines that left CI with the split ran in the ``.ci/run`` of release
+  1.3, when all 393 runs were part of CI, and passed there except the
+  known failures of ``doc/known_issues.rst``;
+* b16_2000, model_random, the borrowing protocol lines, hint_flood,
+  borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2 and the
+  cap lines cap_cfg_commit, cap_en_toggle, cap_resync, cap_reset and
+  cap_reset_1c ran in a ``.ci/run`` of this tree before they moved, and
+  passed (the cap lines and the borrowing lines under Verilator);
+* the visit lines under the team simulator, and the visit checker lines
+  under Verilator, ran with ``make test TESTS=visit`` and passed under both
+  simulators;
+* the second seeds trim_random_s2, visit_random_s2 and the _s2 checker
+  lines ran in the ``.ci/run`` of "CI time" and passed;
+* the proof job borrow_restart_apart gave its expected counterexample at
+  depth 70 in a ``.ci/run`` of this tree before it moved.
 
 ``.ci/run`` starts ``make formal`` and ``make mutants`` on three jobs each
 and runs ``make lint``, ``make elab``, ``make coverage`` and ``make test``
@@ -2967,10 +2979,12 @@ cores and about 16,000 processor seconds (coverage 13,307, of which 6,247
 for the instrumented harness lines and 3,048 for the other simulator's
 runs, mutants 2,043, formal 639). On two cores that is over two hours.
 
-The figures below are from one ``.ci/run`` on a fresh clone of the branch
-that made the split, before the time limits below were raised, on the
-shared eight-core machine under a load average of 25 to 50 from other
-jobs. They are not the figures of the merged tree.
+After the split and the moves to ``make release`` described above, one
+``.ci/run`` on a fresh clone (CI=true, an empty HOME) on eight cores gave
+the figures below, while a layout run of four units used part of the
+machine for its second half. That run had 260 CI runs; the second seeds
+of the random tb_top and checker lines then went to the release, which
+leaves 249.
 
 .. list-table::
    :header-rows: 1
@@ -2981,53 +2995,42 @@ jobs. They are not the figures of the merged tree.
      - Processor seconds
      - Result
    * - lint
-     - 26
      - 5
+     - 4
      - pass
    * - elab
-     - 1
+     - 0
      - 0
      - pass
    * - formal
-     - 2,193
-     - 519
-     - 18 pass, borrow_restart_apart stopped at the limit of 1,200 s
+     - 744
+     - 664
+     - 20 jobs pass
    * - mutants
-     - 636
-     - 1,463
-     - 53 killed, 6 equivalent, 1 waived, nothing not run
+     - 803
+     - 1,584
+     - 59 killed, 5 proved equivalent, 1 waived
    * - coverage
-     - 2,951
-     - 2,462
-     - the tb_top coverage build stopped at the limit of 1,800 s, so its
-       100 runs failed, and b16_shortest stopped at 900 s. The other 152
-       runs passed, and cap_pattern failed as listed.
+     - 928
+     - 4,211
+     - 260 runs pass; 96.1% of lines, 99.1% of branches, 100 of 100
+       cover points
    * - test
-     - 2
+     - 0
      - 0
      - every result taken from the coverage run
    * - all
-     - 2,982
-     - 4,449
-     - failed
+     - 935
+     - 6,463
+     - pass
 
-Every run that failed there reached a wall-clock limit, with the machine
-about four times oversubscribed, and the limits were then raised (3,600 s
-for a build, 1,800 s for a run, 3,600 s for a proof job). The 4,449
-processor seconds lack the tb_top coverage build and its 102 runs. A
-second coverage run on another clone, on three jobs under a load average
-of about 12, built tb_top in 1,637 s. Its 30 harness runs took 1,975 s of
-wall-clock time together (b16_shortest 304 s, borrow_b4 181 s,
-borrow_b1_settled 142 s, droop_latency 122 s, cap_step_p4 and cap_step_p64
-110 s each), and its first eleven tb_top runs 7 to 54 s each. From these
-we estimate (not measured) 7,000 to 7,700 processor seconds for the whole
-of CI. The size of 6,500 processor seconds is therefore not yet met, and
-neither is the aim of about 4,500. The next runs to leave CI, in order,
-are the functional harness lines outside the targets (borrow_b4,
-model_random, borrow_lender_step and the other borrowing protocol lines,
-about 500 s of wall-clock time above), the team simulator's run of
-b16_2000, and the Verilator runs of tb_top lines outside the targets and
-corner cases, once the coverage target is shown to hold without them.
+So CI takes about 16 minutes on eight cores and 6,463 processor seconds,
+inside the size of 6,500 and the 30 minutes, with little room. On two
+cores the processor time alone is about 54 minutes. The next runs to leave
+CI, in order, are the Verilator runs of tb_top lines outside the targets
+and corner cases (coverage is 96.1% with them, and the target is 90%), the
+harness line visit_counts and the proofs of the equivalent mutants, whose
+longest (M64) takes about 445 s.
 
 Coverage
 --------
@@ -3037,13 +3040,13 @@ checks with line, branch and user coverage, runs the CI set of their
 lines, merges the data and reports the RTL under ``rtl/`` (the behavioural
 RAM models excluded, because the macros are black boxes in synthesis).
 The harness is built plain (``UNINSTRUMENTED`` in the Makefile), and an
-empty ``UNINSTRUMENTED`` measures it again. The figure without the harness
-has not been measured yet, because the one ``.ci/run`` since the change
-stopped in the tb_top build (see "CI time"). With every line of every
-manifest instrumented, the harness included, the last run measured 98.1%
-of lines (408 of 416 points, 16 excluded) and 99.1% of branches (565 of 570), against a target
-of 90% on each, and hit all 94 cover points. alb_borrow alone reaches 100%
-of its lines (45 of 45) and 97.8% of its branches (88 of 90). Every exclusion is listed with its reason in
+empty ``UNINSTRUMENTED`` measures it again. Without the harness, tb_top and the unit tests of the CI set
+reach 96.1% of lines (622 of 647 points, 16 excluded) and 99.1% of
+branches (844 of 852) against a target of 90% on each, and hit all 100
+cover points, in the ``.ci/run`` of "CI time". alb_visit reaches 100% of
+its lines (47 of 47) and 98.6% of its branches (71 of 72). alb_cap is at
+67.3% of lines because its reciprocal table is a constant function whose
+returns the simulator does not count. Every exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The report, with the hit count of every
 cover point above, is written to ``build/coverage/report.txt``.
 

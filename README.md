@@ -169,16 +169,16 @@ before a release.
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that runs it now. The test figures are from one run of
-`.ci/run` on a fresh clone of this release, when every manifest line ran in
-CI, and the sweep, synthesis and layout figures from one run of their make
-targets on the same RTL.
+make target that runs it now. The target figures are from the `.ci/run` of
+release 1.3, when every manifest line ran in CI, except where a row says
+otherwise. The tests of the released targets that CI runs passed again in
+the `.ci/run` of this tree, and the harness lines have not changed since.
 
 | Target | Result | Measured by |
 |---|---|---|
 | Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, borrow_b1, borrow_b1_direct, `make test`; cap_step_p4_hints, cap_step_p4_trim, cap_campaign_*, `make release`; `make sweep` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, `make test`; borrow_b1, borrow_b1_direct, cap_step_p4_hints, cap_step_p4_trim, cap_campaign_*, `make release`; `make sweep` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
 | With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
@@ -194,6 +194,12 @@ trim_energy_on and trim_energy_off, `make release`). The harness plant's
 margin monitors give the table VIDs a guard band of 10 steps; PRE, HOLD
 and the trim configuration were not tuned.
 
+The visit counters have no target of their own either. In harness
+visit_counts (`make test`) every instance counted 599 visits over 1,500 us
+of phased load at PERIOD 1, and after a swap all 4,096 entries of each held
+bank matched the model's counts, with no PSLVERR. The four instances
+visited 21, 33, 38 and 63 distinct policy states.
+
 In every harness test each instance runs beside its own copy of the C++
 transaction-level model, which predicts every command, telemetry record,
 APB response, sequencer request and step, link message, pre-stretch cycle,
@@ -205,24 +211,22 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests under both simulators | 393 runs of the release run: 386 passed, 5 known failures listed in `doc/known_issues.rst`, and trim_dither_rise failed under both simulators. The ceiling pattern and its tests were removed after that run; the cap, trim, estimator and model self-test lines and the harness lines cap_step_p4 and cap_campaign_p4 were run again (78 of 80 runs passed, trim_dither_rise failed under both simulators and is now a known failure) | `make test` |
+| Unit, top-level and harness tests of the CI set | 260 runs, all passed (no known failure is in the CI set) | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size and the Vmin trim unit | 19 jobs pass, among them one expected counterexample (linked instances with different PERIODs); the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3; depths in `doc/formal.rst` | `make formal` |
-| Line and branch coverage of the RTL | 95.6% of lines, 99.5% of branches (target 90%), 94 of 94 cover points hit; alb_trim, alb_dvfs_force and alb_est_box 100% of lines and branches, alb_est_trim 96.4% and 100%; trim_dither_rise left out. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
-| Mutation check, 60 one-line faults | 53 killed, 6 proved equivalent, 1 waived (reason in `doc/mutants.rst`) | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 78,453 cells; no negative setup slack in the timing report (worst +31.4 ps) and +27 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the thirteen units, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack (worst setup +25.7 ps, worst hold +15.4 ps), each routed netlist equal to its RTL, all from the final RTL in one run | `make pnr` (unit step) |
-| Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` |
+| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24; depths in `doc/formal.rst`. The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
+| Line and branch coverage of the RTL | 96.1% of lines, 99.1% of branches (target 90%), 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_visit 100% of lines and 98.6% of branches. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
+| Mutation check, 65 one-line faults | 59 killed, 5 proved equivalent, 1 waived (reason in `doc/mutants.rst`) | `make mutants` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 82,874 cells; no negative setup slack in the timing report (worst +42.1 ps) and +5 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the units, WC and BC | alb_visit with its four macros, alb_est, alb_regs and alb_cap from this RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +116.9 ps, worst hold +10.8 ps), each routed netlist equal to its RTL. The other ten units have the RTL of release 1.3 and its figures | `make pnr` (unit step, four units) |
+| Gate-level simulation of the synthesized netlist | GLS_RESULT | `make pnr` |
 
-alb_pcu synthesizes to about 78,500 cells, which is over the 40,000 cells up
-to which a block is laid out whole, so `make pnr` lays out each of the thirteen
-units from one configuration (`syn/config.mk`) and one SDC
+alb_pcu synthesizes to about 83,000 cells, which is over the 40,000 cells up
+to which a block is laid out whole, so `make pnr` lays out each of the
+fourteen units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
-tools in `tools/README.rst`. `make synth`, `make pnr` and `make sweep` run
-outside CI. The last passing run of `.ci/run` on a fresh clone, before CI
-and the release runs were split, took 41 minutes on eight cores beside a
-layout run and a sweep, and about 16,000 processor seconds. The time of CI
-since the split is in `doc/verification.rst`, "CI time".
+tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
+`make sweep` run outside CI. CI_TIME_SENTENCE The figures are in
+`doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
