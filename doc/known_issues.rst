@@ -11,9 +11,17 @@ Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 78,500 cells. Paths between units are timed only against the port
+  about 83,000 cells. Paths between units are timed only against the port
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
+* Of the fourteen units, only alb_visit, alb_est, alb_regs and alb_cap
+  were laid out from this RTL (``tools/pnr.sh`` with those four units),
+  because they are the ones whose RTL changed since release 1.3. The
+  other ten keep the layout figures of release 1.3, from the same RTL, so
+  the layout is not from one run of ``make pnr`` over every unit.
+* alb_regs.sv is 650 lines with its ports and assertions, just past the
+  600 lines of logic at which a file is split. Its configuration copies
+  were split off into alb_regs_cfg and alb_regs_cfg_tables.
 * Hold is repaired to 20 ps past zero at the unit ports, against a 20 ps
   minimum input delay. This margin was chosen, not measured.
 * Only the synthesized netlist, not a routed one, is simulated at gate
