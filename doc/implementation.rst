@@ -182,8 +182,53 @@ and runs the gate-level tests. A unit passes when every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC
 or BC, and the equivalence check ends with a proof. Every unit passes.
 
-The run of this release laid out all thirteen units from the final RTL in
-one ``make pnr``: every net routed, router DRC 0, no negative setup or
+For this tree the four units whose RTL changed since release 1.3 were
+laid out again from the final RTL, with ``bash tools/pnr.sh alb_visit
+alb_est alb_regs alb_cap`` (the unit step of ``make pnr`` for those
+units). Each passes: every net routed, router DRC 0, no negative setup or
+hold slack at WC or BC, and each routed netlist equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Unit
+     - Nets
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+   * - alb_visit (four macros)
+     - 9,812
+     - +177.5
+     - +73.9
+     - +736.3
+     - +10.8
+   * - alb_est
+     - 44,747
+     - +411.7
+     - +88.5
+     - +1,121.4
+     - +17.1
+   * - alb_regs
+     - 73,615
+     - +116.9
+     - +75.2
+     - +641.5
+     - +16.3
+   * - alb_cap
+     - 3,549
+     - +558.1
+     - +87.8
+     - +811.1
+     - +19.2
+
+The layout of alb_visit took 266 s, of alb_est 365 s, of alb_regs 322 s
+and of alb_cap 67 s, beside a run of ``.ci/run``. The other ten units have
+the RTL of release 1.3.
+
+The run of release 1.3 laid out all thirteen units of that release from its
+final RTL in one ``make pnr``: every net routed, router DRC 0, no negative setup or
 hold slack at WC or BC (worst setup +25.7 ps at ``o_seq`` of alb_dvfs,
 WC; worst hold +15.4 ps, alb_policy, BC), every routed netlist equal to
 its RTL, and the gate-level e2e and reset checks passed. alb_trim has
