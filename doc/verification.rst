@@ -3024,9 +3024,15 @@ leaves 249.
      - 6,463
      - pass
 
-So CI takes about 16 minutes on eight cores and 6,463 processor seconds,
-inside the size of 6,500 and the 30 minutes, with little room. On two
-cores the processor time alone is about 54 minutes. The next runs to leave
+The next ``.ci/run``, on a fresh clone of the tree with the second seeds
+moved (249 CI runs), on an otherwise idle machine, passed in 601 s and
+4,365 processor seconds: lint 3, elab 0, formal 469 (456 s), mutants
+1,020 (518 s), coverage 2,873 (595 s, 96.1% of lines, 99.1% of branches,
+100 of 100 cover points), test 0. The processor time of the first run is
+higher because its jobs shared the cores with the layout run. So CI takes
+10 to 16 minutes on eight cores and 4,400 to 6,500 processor seconds,
+inside the size of 6,500 and the 30 minutes; on two cores the processor
+time alone is 37 to 54 minutes. The next runs to leave
 CI, in order, are the Verilator runs of tb_top lines outside the targets
 and corner cases (coverage is 96.1% with them, and the target is 90%), the
 harness line visit_counts and the proofs of the equivalent mutants, whose

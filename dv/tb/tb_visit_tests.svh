@@ -140,6 +140,8 @@
     return {^{check, count}, check, count};
   endfunction
 
+  // The macros are reached through the RTL hierarchy, which a netlist does not keep
+`ifdef TB_RTL_DEPOSIT
   function automatic logic [38:0] visit_macro(input int bank, input int entry);
     logic [10:0] word = 11'(entry);
     case ({bank[0], entry[11]})
@@ -161,6 +163,16 @@
     endcase
     alb_model_visit_deposit(bank, entry, longint'(value));
   endtask
+`else
+  function automatic logic [38:0] visit_macro(input int bank, input int entry);
+    $error("visit macro access needs the RTL hierarchy");
+    return '0;
+  endfunction
+
+  task automatic visit_poke(input int bank, input int entry, input logic [38:0] value);
+    require(1'b0, "visit macro deposit needs the RTL hierarchy");
+  endtask
+`endif
 
   task automatic visit_flip(input int bank, input int entry, input int bit_a, input int bit_b = -1);
     logic [38:0] value = visit_macro(bank, entry);
