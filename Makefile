@@ -49,7 +49,8 @@ pnr:
 # after the step (dv/harness/sweep.cpp). SWEEP_ARGS passes options, for example --band=0x180.
 SWEEP_SRCS := dv/harness/sweep.cpp dv/harness/reference.cpp dv/harness/spec.cpp dv/harness/regulator.cpp dv/harness/fll.cpp \
               dv/harness/thermal.cpp dv/harness/margin.cpp dv/harness/activity.cpp \
-              dv/model/alb_model.cpp dv/model/alb_model_hint.cpp dv/model/alb_model_trim.cpp
+              dv/model/alb_model.cpp dv/model/alb_model_hint.cpp dv/model/alb_model_trim.cpp \
+              dv/model/alb_model_pred.cpp
 
 build/sweep/sweep: $(SWEEP_SRCS) $(wildcard dv/harness/*.h dv/model/*.h sw/include/*.h)
 	mkdir -p build/sweep

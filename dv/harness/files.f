@@ -15,5 +15,6 @@ dv/harness/lease.cpp
 dv/model/alb_model.cpp
 dv/model/alb_model_hint.cpp
 dv/model/alb_model_trim.cpp
+dv/model/alb_model_pred.cpp
 -CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2

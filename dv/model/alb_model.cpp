@@ -186,6 +186,8 @@ EstResult est_window_fixed(const EstConfig &config, const EstWindow &window) {
   EstResult result;
   result.p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, 0xFFFFF));
   result.activity = static_cast<uint32_t>(std::min<uint64_t>(total / 4, 65535));
+  result.s = static_cast<uint32_t>(scaled);
+  result.lt = static_cast<uint32_t>(lt);
   return result;
 }
 
@@ -482,6 +484,9 @@ void Model::reset() {
   prop_throttle_ = 0;
   held_raise_ = 0;
   cap_ = CapState();
+  pred_.reset();
+  pred_cap_ = PredCapState();
+  pred_started_ = false;
   decision_ = Decision();
   decision_age_ = -1;
   tel_pending_ = false;
@@ -567,7 +572,7 @@ uint32_t Model::live_word(uint32_t &mask) const {
   unsigned settled = seq_predict_ ? settled_p_ : settled_seen_;
   uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled & 15) << 8) |
                   ((droop_level_ & 3) << 12) | (fallback_ ? 1u << 15 : 0u) | (aligned_ ? 1u << 16 : 0u) |
-                  (((active_word(ALB_CAP_CFG) & 1) ? cap_.ceiling & 15 : 15u) << 20) |
+                  (((active_word(ALB_CAP_CFG) & 1) ? (cap_law_ == kLawPredict ? pred_cap_.ceiling : cap_.ceiling) & 15 : 15u) << 20) |
                   ((limit_active_ & 0xFF) << 24);
   mask = 0xFFFFFFFFu;
   if (seq_predict_) {
@@ -767,6 +772,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   d.prop_throttle = prop_throttle_;
   d.held_raise = held_raise_;
   d.cap_state = cap_;
+  d.pred_state = pred_cap_;
   unsigned settled = settled_visible_;
 
   uint32_t pcfg = active_word(ALB_POLICY_CFG);
@@ -835,6 +841,15 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
     }
   }
   d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
+  if (cap_law_ == kLawPredict) {
+    PredCapConfig pred_config;
+    pred_config.enable = cap_config.enable;
+    pred_config.kp = cap_config.kp;
+    pred_config.ki = cap_config.ki;
+    pred_config.eshift = cap_config.eshift;
+    if (cap) d.pred_state = pred_cap_step(pred_cap_, pred_config, budget_eff_, pred_.table(), pred_.ppb(), p100b_);
+    d.ceiling = cap_config.enable ? d.pred_state.ceiling : 15;
+  }
 
   unsigned floor = active_word(ALB_QOS_FLOOR) & 15;
   unsigned capped = std::min(d.prop, d.ceiling);
@@ -848,6 +863,36 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   decision_age_ = 0;
 }
 
+// PREDICTION HOOKS
+std::array<unsigned, kPredStates> Model::table_ratios() const {
+  std::array<unsigned, kPredStates> ratio{};
+  for (unsigned q = 0; q < kPredStates; q++) ratio[q] = seq_predict_ ? seq_table_[q].ratio : table_[q].ratio;
+  return ratio;
+}
+
+// The window closing now, with the factors that it would use for every state
+void Model::pred_window(unsigned pstate) {
+  PredWindow w;
+  w.cycle = cycle_;
+  w.index = windows_closed_ - 1;
+  w.s = est_next_.s;
+  w.lt = est_next_.lt;
+  w.p1us = est_next_.p1us;
+  w.pstate = pstate;
+  w.k_act = (active_word(ALB_EST_K) >> 16) & 15;
+  w.corr = pred_cap_.corr;
+  w.ratio = table_ratios();
+  for (unsigned q = 0; q < kPredStates; q++) {
+    w.v2[q] = table_[q].v2;
+    w.vleak[q] = table_[q].vleak;
+    if (est_latch_.valid && q >= 2 && est_latch_.g[q] >= 1) {
+      w.v2[q] = est_latch_.factor[q].v2;
+      w.vleak[q] = est_latch_.factor[q].vleak;
+    }
+  }
+  pred_.window(w);
+}
+
 // CYCLE STEP
 void Model::step(const Inputs &in) {
   if (!in.rst_n) {
@@ -856,6 +901,10 @@ void Model::step(const Inputs &in) {
     return;
   }
   const Outputs now = out_;
+  if (!pred_started_) {
+    pred_.start_recip(cycle_, table_ratios());
+    pred_started_ = true;
+  }
   Outputs next = now;
   instance_id_ = in.instance_id & 0xFF;
   const unsigned level_now = droop_level_;
@@ -967,6 +1016,7 @@ void Model::step(const Inputs &in) {
   if (in.gsync) period_act_ = period_shadow_;
   if (restart) {
     if (decision_.live) decision_.live = false;
+    pred_cap_.j = 0;
     next_cycle_events_.push_back({kSrcSched, ALB_EVT_RESYNC, 0, ALB_ST_RESYNC});
   }
   bool boundary = grid && (period || cap);
@@ -1056,6 +1106,7 @@ void Model::step(const Inputs &in) {
       prop_throttle_ = decision_.prop_throttle;
       held_raise_ = decision_.held_raise;
       cap_ = decision_.cap_state;
+      pred_cap_ = decision_.pred_state;
       rise_slot_next_ = decision_.cap;
       next.issue_throttle = prop_throttle_;
       tel_decision_ = decision_;
@@ -1200,6 +1251,7 @@ void Model::step(const Inputs &in) {
         est_v2_used_ = window_.v2;
         est_vleak_used_ = window_.vleak;
         est_next_ = est_window_fixed(est_cfg_, window_);
+        pred_window(window_pstate_);
         est_k_[0] = est_cfg_.k_p10;
         est_k_[1] = est_cfg_.k_p100;
         est_k_[2] = est_cfg_.k_p1ms;
@@ -1231,6 +1283,7 @@ void Model::step(const Inputs &in) {
                                             active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
       }
     }
+    pred_.observe(window_pos_, trim_cycle.busy, trim_cycle.clk_gate, trim_cycle.settled);
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
     if (window_pos_ == kWindowCycles - 1) {
       window_.count = counts_;
@@ -1262,6 +1315,7 @@ void Model::step(const Inputs &in) {
     box_pending_ = false;
     p100b_ = box_next_;
   }
+  pred_.advance(cycle_);
 
   // VOLTAGE-TRANSITION FLAG (from the observed regulator handshake when not predicted)
   uint32_t dvfs_cfg = active_word(ALB_DVFS_CFG);
@@ -1395,8 +1449,10 @@ void Model::step(const Inputs &in) {
   event_log_step(in, pop);
 
   if (commit_now) {
+    const std::array<unsigned, kPredStates> ratio_before = table_ratios();
     active_ = committed;
     decode_active();
+    if (!seq_predict_ && table_ratios() != ratio_before) pred_.adopt(cycle_, table_ratios());
     adopt_pending_ = true;
     adopt_from_ = cycle_ + 2;
   }
@@ -1771,6 +1827,7 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       } else {
         seq_table_ = table_;
         adopt_run_ = false;
+        pred_.adopt(cycle_, table_ratios());
         next_cycle_events_.push_back({kSrcDvfs, ALB_EVT_TABLE_ADOPT, 0, 0});
         seq_start(cmd);
         seq_latch(cmd, 0);

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "alb_model_hint.h"
+#include "alb_model_pred.h"
 #include "alb_model_trim.h"
 #include "alb_pcu_regs.h"
 
@@ -107,6 +108,7 @@ struct EstWindow {
 struct EstResult {
   uint32_t p1us;
   uint32_t activity;
+  uint32_t s = 0, lt = 0;  // scaled weighted count and leakage PWL of the window
 };
 
 // Fixed-point window power, bit-exact to the specification
@@ -290,6 +292,7 @@ struct Decision {
   unsigned prop = 2, prop_reason = ALB_RSN_POLICY, prop_throttle = 0;
   int held_raise = 0;  // delta of the last period entry, re-applied at other boundaries if > 0
   CapState cap_state;
+  PredCapState pred_state;
   unsigned ceiling = 15;
   unsigned value = 2, reason = 0;
   uint64_t ts = 0;
@@ -337,6 +340,12 @@ class Model {
   bool settle_pending() const { return vtrans_ && !vtrans_end_; }
   // Predicts the sequencer from the command stream instead of taking its ports as observed
   void set_sequencer_prediction(bool on) { seq_predict_ = on; }
+  // Cap law: the released dither law or the predicted-power ceiling
+  enum CapLaw { kLawReleased, kLawPredict };
+  void set_cap_law(CapLaw law) { cap_law_ = law; }
+  CapLaw cap_law() const { return cap_law_; }
+  const Predictor &predictor() const { return pred_; }
+  const PredCapState &pred_state() const { return pred_cap_; }
   bool sequencer_prediction() const { return seq_predict_; }
   unsigned settled_pstate() const { return settled_p_; }
   // Sequencer ports predicted for the current cycle, so that the model can stand in for the
@@ -416,6 +425,8 @@ class Model {
   void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
   uint32_t live_word(uint32_t &mask) const;
   void start_decision(const Inputs &in, bool period, bool cap);
+  std::array<unsigned, kPredStates> table_ratios() const;
+  void pred_window(unsigned pstate);
   void apb_write(const Inputs &in);
   void event_log_step(const Inputs &in, bool pop);
   unsigned vmax_ceiling() const;
@@ -464,6 +475,10 @@ class Model {
   unsigned prop_ = 2, prop_reason_ = ALB_RSN_POLICY, prop_throttle_ = 0;
   int held_raise_ = 0;
   CapState cap_;
+  CapLaw cap_law_ = kLawReleased;
+  Predictor pred_;
+  PredCapState pred_cap_;
+  bool pred_started_ = false;
   Decision decision_;
   int decision_age_ = -1;
   bool tel_pending_ = false;

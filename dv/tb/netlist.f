@@ -17,4 +17,5 @@ dv/tb/tb_reset_x.sv
 dv/model/alb_model.cpp
 dv/model/alb_model_hint.cpp
 dv/model/alb_model_trim.cpp
+dv/model/alb_model_pred.cpp
 dv/model/alb_model_dpi.cpp

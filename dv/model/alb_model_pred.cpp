@@ -1,0 +1,212 @@
+#include "alb_model_pred.h"
+
+#include <algorithm>
+
+#include "alb_model.h"
+
+namespace alb {
+
+// TABLE ARITHMETIC
+uint32_t pred_recip(unsigned ratio) {
+  ratio &= 1023;
+  if (ratio <= 64) return 65535;
+
+  // Restoring division of 2^22: bits 22 to 16 of the dividend leave a remainder of 64, below the
+  // divisor, so only the 16 quotient bits below them are run
+  uint32_t rem = 64, q = 0;
+  for (int i = 15; i >= 0; i--) {
+    rem <<= 1;
+    q <<= 1;
+    if (rem >= ratio) {
+      rem -= ratio;
+      q |= 1;
+    }
+  }
+  return q;
+}
+
+uint32_t pred_factor(unsigned ratio, unsigned v2) {
+  uint64_t product = static_cast<uint64_t>(ratio & 1023) * (v2 & 0xFFFF);
+  return static_cast<uint32_t>(std::min<uint64_t>((product + 512) >> 10, 0xFFFF));
+}
+
+uint32_t pred_window_activity(uint32_t s, uint32_t rr) {
+  uint64_t product = static_cast<uint64_t>(s) * (rr & 0xFFFF);
+  return static_cast<uint32_t>(std::min<uint64_t>(product >> 12, 0xFFFFFF));
+}
+
+uint32_t pred_ewma(uint32_t state, uint32_t input, unsigned shift) {
+  int64_t diff = (static_cast<int64_t>(input) << 8) - static_cast<int64_t>(state);
+  int64_t next = static_cast<int64_t>(state) + (diff >> shift);
+  return static_cast<uint32_t>(next);
+}
+
+uint32_t pred_power(uint32_t a, uint32_t f, uint32_t lt, uint32_t vleak, bool dynamic) {
+  uint64_t dyn = dynamic ? (static_cast<uint64_t>(a & 0xFFFFFF) * (f & 0xFFFF)) >> 15 : 0;
+  uint64_t leak = (static_cast<uint64_t>(lt & 0xFFFF) * (vleak & 0xFFFF)) >> 15;
+  return static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, 0xFFFFF));
+}
+
+unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high) {
+  if (e_eff < low || high <= low) return 0;
+  int64_t lhs = 20 * static_cast<int64_t>(e_eff - low);
+  int64_t step = static_cast<int64_t>(high - low);
+  unsigned n = 0;
+  for (int k = 1; k <= 10; k++) n += lhs >= (2 * k - 1) * step;
+  return n;
+}
+
+// CAP LAW
+PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
+                           const PredTable &table, uint32_t ppb, uint32_t p100b) {
+  PredCapState next = state;
+  next.ceiling = 15;
+  if (!config.enable || !table.valid) return next;
+
+  // Correction
+  int64_t error = std::clamp<int64_t>(static_cast<int64_t>(ppb) - static_cast<int64_t>(p100b), -32768, 32767);
+  int64_t pterm = (static_cast<int64_t>(config.kp) * error) >> config.eshift;
+  int64_t iterm = (static_cast<int64_t>(config.ki) * error) >> config.eshift;
+  int64_t limit = static_cast<int64_t>(budget >> kCorrClampShift) << kCorrFraction;
+  int64_t corr = std::clamp<int64_t>(static_cast<int64_t>(state.corr) + iterm, -limit, limit);
+  int64_t eff = static_cast<int64_t>(budget) + ((corr + pterm) >> kCorrFraction);
+  next.corr = static_cast<int32_t>(corr);
+  next.error = static_cast<int32_t>(error);
+  next.e_eff = static_cast<uint32_t>(std::clamp<int64_t>(eff, 0, 0xFFFFF));
+
+  // Pair and count
+  unsigned lo = 0;
+  for (unsigned q = 0; q < kPredStates; q++)
+    if (table.pp[q] <= next.e_eff) lo = q;
+  unsigned n = 0;
+  if (lo < 15) n = pred_count(next.e_eff, table.pp[lo], table.pp[lo + 1]);
+  next.lo = lo;
+  next.n = n;
+  next.ceiling = lo < 15 && state.j < n ? lo + 1 : lo;
+  next.j = (state.j + 1) % 10;
+  return next;
+}
+
+// ESTIMATOR SIDE
+void Predictor::reset() {
+  rr_.fill(0);
+  rr_next_.fill(0);
+  rr_ready_ = rr_pending_ = false;
+  rr_due_ = 0;
+  win_ok_ = win_closed_ok_ = false;
+  win_p_ = win_closed_p_ = 0;
+  act_ = 0;
+  act_seen_ = false;
+  table_ = PredTable();
+  work_.fill(0);
+  move_pending_ = false;
+  move_due_ = 0;
+  block_sums_.fill(0);
+  block_slot_ = 0;
+  block_acc_ = 0;
+  ppb_ = ppb_next_ = 0;
+  ppb_pending_ = false;
+  ppb_due_ = 0;
+  trace_ = PredTrace();
+}
+
+void Predictor::start_recip(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio) {
+  for (unsigned q = 0; q < kPredStates; q++) rr_next_[q] = pred_recip(ratio[q]);
+  rr_ready_ = false;
+  rr_pending_ = true;
+  rr_due_ = cycle + kRecipRun - 1;
+}
+
+void Predictor::adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio) {
+  table_.valid = false;
+  move_pending_ = false;
+  start_recip(cycle + 1, ratio);
+}
+
+void Predictor::observe(unsigned window_pos, bool busy, bool gated, unsigned settled) {
+  if (window_pos == 0) {
+    win_ok_ = !busy && !gated;
+    win_p_ = settled;
+  } else {
+    win_ok_ = win_ok_ && !busy && !gated && settled == win_p_;
+  }
+  if (window_pos == kWindowCycles - 1) {
+    win_closed_ok_ = win_ok_;
+    win_closed_p_ = win_p_;
+  }
+}
+
+void Predictor::window(const PredWindow &w) {
+  trace_.window_used = trace_.formed = trace_.first = false;
+  trace_.cycle = w.cycle;
+  const unsigned p = w.pstate & 15;
+  const bool used = win_closed_ok_ && win_closed_p_ == p && p >= 2 && rr_ready_;
+
+  // Activity
+  if (used) {
+    const uint32_t a_window = pred_window_activity(w.s, rr_[p]);
+    trace_.window_used = true;
+    trace_.first = !act_seen_;
+    trace_.s = w.s;
+    trace_.rr = rr_[p];
+    trace_.ratio = w.ratio[p];
+    trace_.a_window = a_window;
+    act_ = act_seen_ ? pred_ewma(act_, a_window, w.k_act) : a_window << 8;
+    act_seen_ = true;
+  }
+
+  // PPB: the corrected prediction of the window's state, or its measured power
+  uint32_t x = w.p1us;
+  if (used && table_.valid) {
+    int64_t v = static_cast<int64_t>(table_.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
+    x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
+  }
+  block_acc_ = (block_acc_ + x) & 0xFFFFFF;
+  if (w.index % 10 == 8) {
+    block_sums_[block_slot_] = block_acc_;
+    block_slot_ = (block_slot_ + 1) % 10;
+    block_acc_ = 0;
+    uint64_t bx = 0;
+    for (uint32_t sum : block_sums_) bx += sum;
+    ppb_next_ = box_p100b(bx);
+    ppb_pending_ = true;
+    ppb_due_ = w.cycle + kPredBoxLatency - 1;
+  }
+
+  // Table, formed in the working copy
+  if (!rr_ready_ || !act_seen_) return;
+  const uint32_t a = act_ >> 8;
+  trace_.formed = true;
+  trace_.a = a;
+  trace_.lt = w.lt;
+  for (unsigned q = 0; q < kPredStates; q++) {
+    const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);
+    work_[q] = pred_power(a, f, w.lt, w.vleak[q], q >= 2);
+    trace_.f[q] = f;
+    trace_.vleak[q] = w.vleak[q];
+    trace_.ratio_q[q] = w.ratio[q];
+    trace_.v2_q[q] = w.v2[q];
+    trace_.pp[q] = work_[q];
+  }
+  move_pending_ = true;
+  move_due_ = w.cycle + kPredMoveLatency - 1;
+}
+
+void Predictor::advance(uint64_t cycle) {
+  if (rr_pending_ && cycle == rr_due_) {
+    rr_ = rr_next_;
+    rr_pending_ = false;
+    rr_ready_ = true;
+  }
+  if (ppb_pending_ && cycle == ppb_due_) {
+    ppb_pending_ = false;
+    ppb_ = ppb_next_;
+  }
+  if (move_pending_ && cycle == move_due_) {
+    move_pending_ = false;
+    table_.pp = work_;
+    table_.valid = true;
+  }
+}
+
+}  // namespace alb

@@ -1,0 +1,131 @@
+#ifndef ALB_MODEL_PRED_H
+#define ALB_MODEL_PRED_H
+
+#include <array>
+#include <cstdint>
+
+namespace alb {
+
+// PREDICTION CONSTANTS
+constexpr unsigned kPredStates = 16;
+constexpr unsigned kRecipCycles = 17;                      // per state on the divider
+constexpr unsigned kRecipRun = kPredStates * kRecipCycles;  // divider run, start to RR in use
+constexpr int kPredMoveLatency = 128;                       // block end to the table in use
+constexpr int kPredBoxLatency = 72;                         // window end to PPB, as P100B
+constexpr unsigned kCorrFraction = 8;                       // fraction bits of I
+constexpr unsigned kCorrClampShift = 3;                     // |I| <= E / 8
+
+// Arithmetic of the table, bit-exact
+uint32_t pred_recip(unsigned ratio);                // RR = min(floor(2^22 / ratio), 65535)
+uint32_t pred_factor(unsigned ratio, unsigned v2);  // F = floor((ratio x V2' + 2^9) / 2^10), 16 bits
+uint32_t pred_window_activity(uint32_t s, uint32_t rr);
+uint32_t pred_ewma(uint32_t state, uint32_t input, unsigned shift);
+uint32_t pred_power(uint32_t a, uint32_t f, uint32_t lt, uint32_t vleak, bool dynamic);
+// Count of upper ticks out of ten by ten compares
+unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high);
+
+struct PredTable {
+  std::array<uint32_t, kPredStates> pp{};
+  bool valid = false;
+};
+
+// Cap state of the predicted-power law
+struct PredCapState {
+  int32_t corr = 0;  // I, signed mW with kCorrFraction fraction bits
+  unsigned lo = 15, n = 0, j = 0;
+  unsigned ceiling = 15;
+  uint32_t e_eff = 0;  // E' of the latest tick
+  int32_t error = 0;   // PPB - P100B of the latest tick, saturated to 16 bits
+  uint32_t word() const { return (lo & 15) | ((n & 15) << 4) | ((j & 15) << 8); }
+};
+
+struct PredCapConfig {
+  bool enable = true;
+  int kp = 0, ki = 0;
+  unsigned eshift = 0;
+};
+
+// One cap tick from the snapshot of B
+PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
+                           const PredTable &table, uint32_t ppb, uint32_t p100b);
+
+// One window's estimate as the estimator forms it in S0+400(k+1)
+struct PredWindow {
+  uint64_t cycle = 0;
+  uint64_t index = 0;  // k
+  uint32_t s = 0, lt = 0, p1us = 0;
+  unsigned pstate = 0;
+  unsigned k_act = 0;
+  int32_t corr = 0;  // I visible in the cycle
+  std::array<unsigned, kPredStates> ratio{}, v2{}, vleak{};  // factors of window k for each state
+};
+
+// What the double-precision model needs of one window and one table
+struct PredTrace {
+  uint64_t cycle = 0;  // the latest window's estimate
+  bool window_used = false;  // the latest window entered the activity
+  uint32_t s = 0, rr = 0, a_window = 0;
+  unsigned ratio = 0;
+  bool first = false;  // it loaded the EWMA
+  bool formed = false;  // the latest window ended a block and formed a table
+  uint32_t a = 0, lt = 0;
+  std::array<uint32_t, kPredStates> f{}, vleak{}, pp{};
+  std::array<unsigned, kPredStates> ratio_q{}, v2_q{};
+};
+
+// Estimator side: qualifying windows, activity EWMA, RR, the PP table and the PPB boxcar
+class Predictor {
+ public:
+  Predictor() { reset(); }
+  void reset();
+  // Divider run from this cycle; RR is replaced in cycle + kRecipRun - 1
+  void start_recip(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio);
+  // A table adoption in this cycle: valid clears, a pending move is dropped, RR is formed again
+  void adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio);
+  // Once per aligned cycle, after the window's estimate of the cycle, with the position of the cycle
+  void observe(unsigned window_pos, bool busy, bool gated, unsigned settled);
+  void window(const PredWindow &w);
+  // Last call of a cycle: what falls due in it is visible from the next one
+  void advance(uint64_t cycle);
+
+  const PredTable &table() const { return table_; }
+  uint32_t ppb() const { return ppb_; }
+  uint32_t activity() const { return act_ >> 8; }
+  bool recip_ready() const { return rr_ready_; }
+  uint32_t recip(unsigned q) const { return rr_[q % kPredStates]; }
+  const PredTrace &trace() const { return trace_; }
+
+ private:
+  // Divider
+  std::array<uint32_t, kPredStates> rr_{}, rr_next_{};
+  bool rr_ready_ = false, rr_pending_ = false;
+  uint64_t rr_due_ = 0;
+
+  // Window qualification
+  bool win_ok_ = false, win_closed_ok_ = false;
+  unsigned win_p_ = 0, win_closed_p_ = 0;
+
+  // Activity
+  uint32_t act_ = 0;  // 24.8
+  bool act_seen_ = false;
+
+  // Table
+  PredTable table_;
+  std::array<uint32_t, kPredStates> work_{};
+  bool move_pending_ = false;
+  uint64_t move_due_ = 0;
+
+  // PPB
+  std::array<uint32_t, 10> block_sums_{};
+  unsigned block_slot_ = 0;
+  uint32_t block_acc_ = 0;
+  uint32_t ppb_ = 0, ppb_next_ = 0;
+  bool ppb_pending_ = false;
+  uint64_t ppb_due_ = 0;
+
+  PredTrace trace_;
+};
+
+}  // namespace alb
+
+#endif
