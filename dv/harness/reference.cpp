@@ -12,6 +12,66 @@ std::string reason_name(int reason) {
   return kNames[reason & 15];
 }
 
+void PredReference::miss(const char *what, double fixed, double real) {
+  misses++;
+  if (!first.empty()) return;
+  char text[160];
+  std::snprintf(text, sizeof(text), "%s fixed %.3f real %.3f", what, fixed, real);
+  first = text;
+}
+
+void PredReference::step(const alb::Model &model) {
+  const alb::PredTrace &t = model.predictor().trace();
+  if (t.cycle == last_cycle_ || t.cycle == 0) return;
+  last_cycle_ = t.cycle;
+  if (t.window_used) {
+    const double x = double(t.s) * 1024.0 / double(t.ratio);
+    const unsigned shift = (model.active_word(ALB_EST_K) >> 16) & 15;
+    a_real_ = seen_ ? a_real_ + (x - a_real_) / std::ldexp(1.0, static_cast<int>(shift)) : x;
+    seen_ = true;
+    windows++;
+    const double a = model.predictor().activity();
+    const double slack = 0.0005 * a_real_ + 3.0;
+    worst_a = std::max(worst_a, std::fabs(a - a_real_) / slack);
+    if (std::fabs(a - a_real_) > slack) miss("activity", a, a_real_);
+  }
+  if (t.formed) {
+    tables++;
+    for (unsigned q = 0; q < alb::kPredStates; q++) {
+      const double dyn = q >= 2 ? a_real_ * t.ratio_q[q] * t.v2_q[q] / std::ldexp(1.0, 25) : 0.0;
+      const double real = std::min(dyn + double(t.lt) * t.vleak[q] / 32768.0, 1048575.0);
+      const double slack = 0.001 * real + 3.0;
+      worst_pp = std::max(worst_pp, std::fabs(t.pp[q] - real) / slack);
+      if (std::fabs(t.pp[q] - real) > slack) miss("PP", t.pp[q], real);
+    }
+  }
+}
+
+void PredReference::tick(uint32_t budget, uint32_t ppb, uint32_t p100b, const alb::PredTable &table,
+                         const alb::PredCapState &before, const alb::PredCapState &after, int kp, int ki,
+                         unsigned eshift) {
+  if (!table.valid) return;
+  ticks++;
+  const double e = std::clamp(double(ppb) - double(p100b), -32768.0, 32767.0);
+  const double scale = std::ldexp(1.0, -static_cast<int>(eshift) - 8);
+  const double limit = std::floor(budget / 8.0);
+  const double corr = std::clamp(before.corr / 256.0 + ki * e * scale, -limit, limit);
+  const double corr_fixed = after.corr / 256.0;
+  worst_corr = std::max(worst_corr, std::fabs(corr_fixed - corr) * 256.0);
+  if (std::fabs(corr_fixed - corr) > 1.0 / 256.0) miss("I", corr_fixed, corr);
+  corr_real_ = std::clamp(corr_real_ + ki * e * scale, -limit, limit);
+  drift = std::max(drift, std::fabs(corr_fixed - corr_real_));
+
+  const double eff = std::clamp(budget + corr + kp * e * scale, 0.0, 1048575.0);
+  if (std::fabs(after.e_eff - eff) > 1.0 + 2.0 / 256.0) miss("E'", after.e_eff, eff);
+  if (after.lo < 15 && table.pp[after.lo] <= after.e_eff) {
+    const double low = table.pp[after.lo], high = table.pp[after.lo + 1];
+    const double n = std::clamp(10.0 * (after.e_eff - low) / (high - low), 0.0, 10.0);
+    worst_n = std::max(worst_n, std::fabs(after.n - n) / 0.5);
+    if (std::fabs(after.n - n) > 0.5) miss("n", after.n, n);
+  }
+}
+
 void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs &out) {
   alb::Inputs &m = inputs_;
   m.rst_n = in.rst_n;

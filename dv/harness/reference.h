@@ -81,6 +81,39 @@ class Reference {
 
 std::string reason_name(int reason);
 
+// Double-precision model of the predicted-power law. The activity is kept as a real EWMA of
+// s x 1024 / ratio over the windows that the estimator used; every table formed is recomputed
+// from it with the same temperature and factors; at every cap tick the correction, E' and n are
+// recomputed in real arithmetic from the fixed-point error PPB - P100B and the state before the
+// tick. Each check has its bound:
+//  - a: 0.05% of the real activity plus 3 units (the reciprocal's floor, the window floor and the
+//    EWMA floor);
+//  - PP: 0.1% of the real power plus 3 mW (a, the rounding of F and the two floors);
+//  - I: 1/256 mW (the floor of the product); E': 1 mW plus 2/256 (the two products and the
+//    floor to whole mW);
+//  - n: 0.5 of the real count 10 (E' - PP[lo]) / (PP[hi] - PP[lo]) clamped to [0, 10].
+class PredReference {
+ public:
+  // After every model step: takes a new window or table from the predictor's trace
+  void step(const alb::Model &model);
+  // At B+16 of a cap tick, with the snapshot of B (budget, PPB, P100B, table) and the state
+  // before and after the tick
+  void tick(uint32_t budget, uint32_t ppb, uint32_t p100b, const alb::PredTable &table, const alb::PredCapState &before,
+            const alb::PredCapState &after, int kp, int ki, unsigned eshift);
+
+  uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
+  double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0;  // share of each bound used
+  double drift = 0;  // largest |I - I_real| with I_real integrated in real arithmetic since reset
+  std::string first;
+
+ private:
+  void miss(const char *what, double fixed, double real);
+  double a_real_ = 0;
+  bool seen_ = false;
+  uint64_t last_cycle_ = 0;
+  double corr_real_ = 0;
+};
+
 // Double-precision bound of the ceiling pattern law (CAP_CFG.MOD set) at one cap tick. From the
 // snapshot of B (the effective budget E and the boxcar P100B that the cap read) and the cap state
 // after the tick's write-back (integrator I, base, count n, band flag):

@@ -77,6 +77,14 @@ struct Job {
   bool set_band = false;
   int64_t cap_cfg = -1, cap_gain = -1;  // register values written over the reset ones
   bool trace = false;  // print the cap state at every cap tick from the step on
+  bool predict = false;  // the predicted-power law instead of the released one
+  int64_t est_k = -1;
+  // Hold and load cases: register writes with the start budget and with the step, and the highest state
+  // that the case lets the command reach
+  const char *name = "";
+  std::vector<std::pair<uint32_t, uint32_t>> start_writes, step_writes;
+  int top = 15;
+  double start_level = -1;  // a load step: the level before the step, with the budget held
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
 };
@@ -98,6 +106,9 @@ struct Outcome {
   double law_worst_used = 0;
   std::string law_first;
   int n_changes = 0;
+  // Predicted-power law against its double-precision model
+  harness::PredReference pred;
+  int32_t corr_min = 0, corr_max = 0;
   std::string error;
 };
 
@@ -105,6 +116,7 @@ class ClosedLoop {
  public:
   explicit ClosedLoop(const Job &job) : job_(job), rng_(0x5eed0000ull + 7919ull * job.index) {
     model_.set_sequencer_prediction(true);
+    if (job.predict) model_.set_cap_law(alb::Model::kLawPredict);
     thermal_.set_junction(60);
     thermal_.set_sink(55);
     Activity::Settings settings;
@@ -133,6 +145,8 @@ class ClosedLoop {
 #endif
     if (cap_cfg != model_.shadow_word(ALB_CAP_CFG)) apb_.push_back({ALB_CAP_CFG, cap_cfg});
     if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
+    if (job_.est_k >= 0) apb_.push_back({ALB_EST_K, static_cast<uint32_t>(job_.est_k)});
+    for (const auto &w : job_.start_writes) apb_.push_back(w);
     apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
 
 #ifdef ALB_CAP_STATE
@@ -189,10 +203,17 @@ class ClosedLoop {
 
       // Stimulus: level and budgets
       if (cycle == start) {
-        activity_.set_level(job_.level, 120);
+        activity_.set_level(job_.start_level >= 0 ? job_.start_level : job_.level, 120);
         budgets_.push_back(job_.start_budget);
       }
-      if (cycle == step) budgets_.push_back(job_.budget);
+      if (cycle == step) {
+        if (job_.start_level >= 0) activity_.set_level(job_.level, 120);
+        budgets_.push_back(job_.budget);
+        if (!job_.step_writes.empty()) {
+          for (const auto &w : job_.step_writes) apb_.push_back(w);
+          apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
+        }
+      }
       if (!budget_busy_ && !budgets_.empty() && !rst) {
         budget_value_ = budgets_.front();
         budgets_.pop_front();
@@ -219,11 +240,18 @@ class ClosedLoop {
 
       model_.observe(ports.settled, in.instance_id);
       const uint32_t box_before = model_.power_box();
+      const uint32_t ppb_before = model_.predictor().ppb();
+      const alb::PredTable table_before = model_.predictor().table();
+      const alb::PredCapState pred_before = model_.pred_state();
       model_.step(in);
+      if (job_.predict) o.pred.step(model_);
       if (model_.boundary_now()) {
         tick_box_ = box_before;
         tick_e_ = model_.budget_eff();
         tick_cycle_ = cycle;
+        tick_ppb_ = ppb_before;
+        tick_table_ = table_before;
+        tick_pred_ = pred_before;
       }
       while (!model_.seq_mismatches.empty()) {
         o.seq_mismatches++;
@@ -231,7 +259,31 @@ class ClosedLoop {
       }
       if (model_.boundary_now() && cycle >= from) o.cap_ticks++;  // decision boundaries
 
-      if (cycle == tick_cycle_ + kCmdSlot) {
+      if (job_.predict && cycle == tick_cycle_ + kCmdSlot) {
+        const uint32_t cfg = model_.active_word(ALB_CAP_CFG), gain = model_.active_word(ALB_CAP_GAIN);
+        if (cfg & ALB_CAP_EN)
+          o.pred.tick(tick_e_, tick_ppb_, tick_box_, tick_table_, tick_pred_, model_.pred_state(),
+                      static_cast<int16_t>(gain & 0xFFFF), static_cast<int16_t>(gain >> 16), (cfg >> 4) & 15);
+        if (cycle >= from) {
+          const alb::PredCapState &st = model_.pred_state();
+          o.n_min = std::min<int>(o.n_min, st.n);
+          o.n_max = std::max<int>(o.n_max, st.n);
+          o.base_min = std::min<int>(o.base_min, st.lo);
+          o.base_max = std::max<int>(o.base_max, st.lo);
+          o.corr_min = std::min(o.corr_min, st.corr);
+          o.corr_max = std::max(o.corr_max, st.corr);
+          o.state_reads++;
+        }
+      }
+      if (job_.predict && job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
+        const alb::PredCapState &st = model_.pred_state();
+        std::printf("trace %7.2f us: E %u E' %u I %+.2f PPB %u P100B %u lo %u n %u j %u PP[lo] %u PP[hi] %u, cmd P%u, "
+                    "100 us plant average %.0f mW (%+.2f%%)\n",
+                    (cycle - step) / 400.0, tick_e_, st.e_eff, st.corr / 256.0, tick_ppb_, tick_box_, st.lo, st.n,
+                    st.j, tick_table_.pp[st.lo], tick_table_.pp[std::min(st.lo + 1, 15u)], model_.outputs().cmd_pstate,
+                    sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
+      }
+      if (!job_.predict && cycle == tick_cycle_ + kCmdSlot) {
         const uint32_t cfg = model_.active_word(ALB_CAP_CFG);
         if ((cfg & ALB_CAP_EN) && (cfg & ALB_CAP_MOD)) {
           const alb::CapState &st = model_.cap_state();
@@ -251,7 +303,7 @@ class ClosedLoop {
           }
         }
       }
-      if (job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
+      if (!job_.predict && job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
         alb::ReadResult st = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
         alb::ReadResult box = model_.apb_peek(ALB_POWER_BOX, false, 0, 0xF);
         std::printf("trace %7.2f us: E %u P100B %u (%+.2f%%) CAP_STATE base %u n %u j %u band %u, "
@@ -264,7 +316,7 @@ class ClosedLoop {
       }
 #ifdef ALB_CAP_STATE
       // CAP_STATE after the write-back of each cap tick (B+16), in the measured stretch
-      if (cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
+      if (!job_.predict && cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
         alb::ReadResult r = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
         int base = r.data & 15, n = (r.data >> 4) & 15;
         o.state_reads++;
@@ -301,7 +353,7 @@ class ClosedLoop {
       if (cycle >= from) {
         const double avg = sum_ / kPowerWindow;
         const double low = need_at(config_, job_.level, job_.floor, thermal_.junction());
-        const double top = need_at(config_, job_.level, 15, thermal_.junction());
+        const double top = need_at(config_, job_.level, job_.top, thermal_.junction());
         o.reachable = o.reachable && job_.budget > low && job_.budget < top;
         const double error = std::fabs(avg - job_.budget) / job_.budget;
         o.windows++;
@@ -338,6 +390,9 @@ class ClosedLoop {
   uint64_t gtime_ = 0;
   uint32_t tick_box_ = 0, tick_e_ = 0;
   uint64_t tick_cycle_ = ~0ull >> 1;
+  uint32_t tick_ppb_ = 0;
+  alb::PredTable tick_table_;
+  alb::PredCapState tick_pred_;
   std::deque<std::pair<uint32_t, uint32_t>> apb_;
   std::deque<uint32_t> budgets_;
   bool budget_busy_ = false;
@@ -459,6 +514,105 @@ int study_main(const std::vector<Job> &all, uint32_t cap_cfg, uint32_t cap_gain)
   return 0;
 }
 
+// Predicted-power law: the gains and shifts of a run that does not give its own
+constexpr uint32_t kPredictCapCfg = 0x00000081u;   // EN, ESHIFT 8
+constexpr uint32_t kPredictCapGain = 0x19990000u;  // KP 0, KI 6553
+constexpr uint32_t kPredictEstK = 0x00013A63u;     // activity shift 1 over the released shifts
+
+// Holds before a step: a limit, the QoS floor or the proposal at lo or hi of the budget's pair.
+// Each case runs at every level and two places in the pair of the step.
+std::vector<Job> hold_jobs(const std::vector<double> &levels) {
+  Config config;
+  struct Case {
+    const char *name;
+    int floor, from_pair;
+    double from_place;
+    int to_pair;
+    std::vector<std::pair<uint32_t, uint32_t>> start, step;
+    int top;
+  };
+  std::vector<std::pair<uint32_t, uint32_t>> lower_policy, restore_policy;
+  for (int j = 0; j < 7; j++) {
+    lower_policy.push_back({ALB_UTIL_EDGE(j), 0xFFFFu});
+    restore_policy.push_back({ALB_UTIL_EDGE(j), 100u * (j + 1)});
+  }
+  std::vector<std::pair<uint32_t, uint32_t>> policy_lo = lower_policy, policy_hi = lower_policy;
+  policy_lo.push_back({ALB_POLICY_CFG, 0x028});
+  policy_hi.push_back({ALB_POLICY_CFG, 0x029});
+  restore_policy.push_back({ALB_POLICY_CFG, 0x021});
+  const std::vector<Case> cases = {
+      {"vmax_lo_cut_p5", 4, 14, 0.5, 5, {{ALB_LIMIT_CFG, 0x52AA}}, {}, 14},
+      {"vmax_lo_cut_p9", 4, 14, 0.5, 9, {{ALB_LIMIT_CFG, 0x52AA}}, {}, 14},
+      {"floor_hi_raise_p6", 4, 3, 0.5, 6, {}, {}, 15},
+      {"floor_lo_raise_p7", 4, 4, 0.1, 7, {}, {}, 15},
+      {"proposal_lo_cut_p5", 4, 8, 0.5, 5, policy_lo, restore_policy, 15},
+      {"proposal_lo_raise_p11", 4, 8, 0.5, 11, policy_lo, restore_policy, 15},
+      {"proposal_hi_cut_p5", 4, 8, 0.5, 5, policy_hi, restore_policy, 15},
+      {"proposal_hi_raise_p11", 4, 8, 0.5, 11, policy_hi, restore_policy, 15},
+  };
+  std::vector<Job> all;
+  for (const Case &c : cases)
+    for (double level : levels)
+      for (double place : {0.3, 0.7}) {
+        Job job;
+        job.index = static_cast<int>(all.size());
+        job.name = c.name;
+        job.floor = c.floor;
+        job.pair = c.to_pair;
+        job.level = level;
+        job.place = place;
+        job.p_low = need_at(config, level, c.to_pair, 60);
+        job.p_high = need_at(config, level, c.to_pair + 1, 60);
+        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+        job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+        const double from_low = need_at(config, level, c.from_pair, 60);
+        const double from_high = need_at(config, level, c.from_pair + 1, 60);
+        job.start_budget = static_cast<uint32_t>(from_low + c.from_place * (from_high - from_low));
+        job.raise = job.budget > job.start_budget;
+        job.start_writes = c.start;
+        job.step_writes = c.step;
+        job.top = c.top;
+        all.push_back(job);
+      }
+  return all;
+}
+
+// Load steps with the budget held: the level moves at the step, and the budget lies in a pair at
+// the level after it
+std::vector<Job> load_jobs() {
+  Config config;
+  struct Case {
+    const char *name;
+    double from, to;
+    int pair;
+  };
+  const std::vector<Case> cases = {
+      {"load_up_p3", 0.35, 1.0, 3},   {"load_up_p6", 0.35, 1.0, 6},   {"load_up_p10", 0.5, 1.0, 10},
+      {"load_down_p3", 1.0, 0.35, 3}, {"load_down_p6", 1.0, 0.35, 6}, {"load_down_p10", 1.0, 0.5, 10},
+      {"load_small_up_p5", 0.5, 0.7, 5}, {"load_small_down_p5", 0.7, 0.5, 5},
+  };
+  std::vector<Job> all;
+  for (const Case &c : cases)
+    for (int floor : {2, 3})
+      for (double place : {0.2, 0.5, 0.8}) {
+        Job job;
+        job.index = static_cast<int>(all.size());
+        job.name = c.name;
+        job.floor = floor;
+        job.pair = c.pair;
+        job.level = c.to;
+        job.start_level = c.from;
+        job.place = place;
+        job.p_low = need_at(config, c.to, c.pair, 60);
+        job.p_high = need_at(config, c.to, c.pair + 1, 60);
+        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+        job.budget = job.start_budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+        job.raise = c.to < c.from;
+        all.push_back(job);
+      }
+  return all;
+}
+
 int main(int argc, char **argv) {
   const std::string floors_arg = arg(argc, argv, "--floors", "2,3,4");
   const int per_floor = std::atoi(arg(argc, argv, "--budgets", "325"));
@@ -473,8 +627,22 @@ int main(int argc, char **argv) {
   const bool trace = std::atoi(arg(argc, argv, "--trace", "0")) != 0;
   const char *cfg_arg = arg(argc, argv, "--cap-cfg", "");
   const char *gain_arg = arg(argc, argv, "--cap-gain", "");
-  const int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
-  const int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
+  int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
+  int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
+  const std::string law = arg(argc, argv, "--law", "released");
+  const char *est_k_arg = arg(argc, argv, "--est-k", "");
+  int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
+  const std::string cases_arg = arg(argc, argv, "--cases", "grid");
+  if (law != "released" && law != "predict") {
+    std::printf("sweep: --law is released or predict\n");
+    return 2;
+  }
+  const bool predict = law == "predict";
+  if (predict) {
+    if (cap_cfg < 0) cap_cfg = kPredictCapCfg;
+    if (cap_gain < 0) cap_gain = kPredictCapGain;
+    if (est_k < 0) est_k = kPredictEstK;
+  }
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -547,6 +715,24 @@ int main(int argc, char **argv) {
       }
     }
   }
+  if (cases_arg == "holds") all = hold_jobs(levels);
+  if (cases_arg == "load") all = load_jobs();
+  const int only_run = std::atoi(arg(argc, argv, "--run", "-1"));
+  if (only_run >= 0 && only_run < static_cast<int>(all.size())) all = {all[only_run]};
+  const std::string only_name = arg(argc, argv, "--name", "");
+  if (!only_name.empty()) {
+    std::vector<Job> kept;
+    for (const Job &job : all)
+      if (std::strstr(job.name, only_name.c_str())) kept.push_back(job);
+    all = kept;
+  }
+  for (Job &job : all) {
+    job.predict = predict;
+    job.cap_cfg = cap_cfg;
+    job.cap_gain = cap_gain;
+    job.est_k = est_k;
+    job.trace = trace;
+  }
   if (all.empty()) {
     std::printf("sweep: no budget to run\n");
     return 2;
@@ -556,7 +742,8 @@ int main(int argc, char **argv) {
     if (set_band) cfg = (cfg & ~ALB_CAP_BAND_MASK) | (band << ALB_CAP_BAND_SHIFT);
     return study_main(all, cfg, cap_gain >= 0 ? static_cast<uint32_t>(cap_gain) : 0x00600200u);
   }
-  std::printf("sweep: %zu budgets, %d jobs", all.size(), jobs);
+  std::printf("sweep: %s law, %zu budgets, %d jobs", law.c_str(), all.size(), jobs);
+  if (est_k >= 0) std::printf(", EST_K 0x%05llx", static_cast<unsigned long long>(est_k));
   if (cap_cfg >= 0) std::printf(", CAP_CFG 0x%08llx", static_cast<unsigned long long>(cap_cfg));
   if (set_band) std::printf(", BAND 0x%03x", band);
   if (cap_gain >= 0) std::printf(", CAP_GAIN 0x%08llx", static_cast<unsigned long long>(cap_gain));
@@ -580,8 +767,13 @@ int main(int argc, char **argv) {
   for (size_t k = 0; k < all.size(); k++) {
     const Job &j = all[k];
     const Outcome &o = outcomes[k];
-    char line[512];
-    std::snprintf(line, sizeof(line),
+    char line[640];
+    int used = 0;
+    if (j.name[0]) used = std::snprintf(line, sizeof(line), "%s ", j.name);
+    if (j.predict)
+      used += std::snprintf(line + used, sizeof(line) - used, "I %+.1f..%+.1f mW, ", o.corr_min / 256.0,
+                            o.corr_max / 256.0);
+    std::snprintf(line + used, sizeof(line) - used,
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
                   "at %.0f us (%.0f mW), span %d, bound %.2f%%, n %d..%d base %d..%d changes %d band %llu/%llu, "
                   "law bound %llu ticks %.0f%%%s%s",
@@ -592,6 +784,9 @@ int main(int argc, char **argv) {
                   static_cast<unsigned long long>(o.law_ticks), 100.0 * o.law_worst_used, o.reachable ? "" : " (not reachable)", o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
+    if (o.pred.misses)
+      std::printf("sweep: run %zu: %llu checks outside the double-precision bound of the predicted law, first %s\n",
+                  k, static_cast<unsigned long long>(o.pred.misses), o.pred.first.c_str());
     if (o.law_misses)
       std::printf("sweep: run %zu: %llu of %llu cap ticks outside the law's double-precision bound, first %s\n", k,
                   static_cast<unsigned long long>(o.law_misses), static_cast<unsigned long long>(o.law_ticks),
@@ -604,6 +799,52 @@ int main(int argc, char **argv) {
     }
   }
   if (log) std::fclose(log);
+
+  // Double-precision bounds of the predicted law
+  if (predict) {
+    uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
+    double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0, drift = 0;
+    for (const Outcome &o : outcomes) {
+      windows += o.pred.windows;
+      tables += o.pred.tables;
+      ticks += o.pred.ticks;
+      misses += o.pred.misses;
+      worst_a = std::max(worst_a, o.pred.worst_a);
+      worst_pp = std::max(worst_pp, o.pred.worst_pp);
+      worst_corr = std::max(worst_corr, o.pred.worst_corr);
+      worst_n = std::max(worst_n, o.pred.worst_n);
+      drift = std::max(drift, o.pred.drift);
+    }
+    std::printf("sweep: double-precision bounds: %llu windows (a), %llu tables (PP), %llu cap ticks (I, E', n), "
+                "%llu outside; largest share of a bound used: a %.0f%%, PP %.0f%%, I %.0f%%, n %.0f%%; "
+                "I against a real integrator %.3f mW\n",
+                static_cast<unsigned long long>(windows), static_cast<unsigned long long>(tables),
+                static_cast<unsigned long long>(ticks), static_cast<unsigned long long>(misses), 100.0 * worst_a,
+                100.0 * worst_pp, 100.0 * worst_corr, 100.0 * worst_n, drift);
+    if (misses) broken++;
+  }
+
+  // Summary per hold or load case
+  if (cases_arg == "holds" || cases_arg == "load") {
+    bool missed = false;
+    for (size_t k = 0; k < all.size();) {
+      const char *name = all[k].name;
+      double worst = 0;
+      int over = 0, runs = 0, span = 0;
+      for (; k < all.size() && std::strcmp(all[k].name, name) == 0; k++) {
+        runs++;
+        if (!outcomes[k].reachable) continue;
+        worst = std::max(worst, outcomes[k].worst);
+        over += outcomes[k].worst > 0.03;
+        span = std::max(span, outcomes[k].span);
+      }
+      missed = missed || over > 0 || span > 1;
+      std::printf("sweep case %-22s %d runs, %d over 3%%, worst %.2f%%, largest span %d\n", name, runs, over,
+                  100.0 * worst, span);
+    }
+    if (broken) return 2;
+    return missed && !report_only ? 1 : 0;
+  }
 
   // Summary per floor and per pair
   bool missed_meetable = false;
