@@ -698,6 +698,94 @@ arithmetic with the same g, p and windows.
      - 132561
      - 32214
 
+Power prediction
+~~~~~~~~~~~~~~~~
+
+Beside the window power the estimator keeps a table PP[q] of the power
+that the cluster would draw at each P-state q with the present activity and
+temperature, and the cap controller places its ceiling from it. The events
+of a window scale with the core clock, so the scaled weighted count s of a
+window, divided by the FLL ratio of its P-state, is an activity per core
+cycle that does not depend on the P-state. The division is done once per
+table adoption by a divider that forms a reciprocal of every ratio, and the
+window path only multiplies.
+
+In this section R[q] is the FLL ratio of P-state q in the sequencer's table
+copy, and s, lt, p and P1us are those of window k under "Estimator".
+
+Reciprocals. RR[q] = min(floor(2^22 / R[q]), 65535) for every q (16 bits;
+a ratio of 64 or less gives 65535). A restoring divider forms them, P0
+first, in 17 cycles a state. A run that starts in cycle c replaces all
+sixteen RR at once, and they are in use from cycle c+272. A run starts in
+the first cycle after reset and in the cycle in which TABLE_ADOPT is
+stamped. From that cycle until its run is in use, RR is incomplete.
+
+Used windows. Window k is used for the prediction if, in each of its 400
+cycles, the settled P-state was the same active state p (P2 to P15), the
+cluster clock was ungated and no transition was in flight (LIVE.IN_FLIGHT
+clear, which covers a table adoption), and RR is complete in cycle
+S0+400(k+1). A window that is not used leaves the activity alone.
+
+Activity. For a used window:
+
+* a_k = min(floor(s x RR[p] / 2^12), 2^24-1), the window's count scaled to
+  an FLL ratio of 1,024
+* the first used window after reset loads A = a_k x 2^8, and every later
+  one gives A + floor((a_k x 2^8 - A) / 2^K), in signed arithmetic with
+  the division rounded toward minus infinity, where K is EST_K.k_act as
+  visible in S0+400(k+1)
+* a = floor(A / 2^8)
+
+A is 32 bits with 8 fraction bits. It is 0 after reset and keeps its value
+across a resync and a table adoption.
+
+Table. At every window end S0+400(k+1) at which RR is complete and A has
+taken a window since reset, the estimator forms the table in a working copy
+after window k's update of A. It uses a, lt of window k, R[q], and the
+factors V2'[q] and VLEAK'[q] that window k would use if it ran at q (under
+"Trim correction", the corrected factors of window k's latch for an active
+q with g_q >= 1, else the table entries visible in S0+400(k+1)):
+
+* F[q] = min(floor((R[q] x V2'[q] + 2^9) / 2^10), 65535)
+* dyn[q] = floor(a x F[q] / 2^15) for q = 2 to 15, and 0 for P0 and P1,
+  whose clock is gated
+* leak[q] = floor(lt x VLEAK'[q] / 2^15)
+* PP[q] = min(dyn[q] + leak[q], 2^20-1), milliwatts
+
+Every product is exact before the stated rounding. The working copy moves
+to the table that the cap controller reads in one cycle, S0+400(k+1)+191,
+and the new table is visible from S0+400(k+1)+192. A snapshot in any
+cycle therefore holds one whole table. The list takes two 16 x 16 products
+for a_k, four for each state (F, a in two halves, the leakage) and fits
+well inside the 400 cycles of a window with the window's own list.
+
+The valid bit of the table is cleared by reset and by a table adoption,
+and set by the next move. An adoption in the cycle before TABLE_ADOPT is
+stamped clears it from the stamp cycle on and drops a move that has not
+happened. PP reads 0 after reset, and an adoption leaves the old values
+readable until the next move. A resync changes nothing here.
+
+Predicted boxcar. Beside P100B the estimator keeps PPB over the same
+windows and blocks, with each window's P1us replaced by its corrected
+prediction where the window was used:
+
+* x_k = min(max(PP[p] - floor(I / 2^8), 0), 2^20-1) if window k is used
+  and the valid bit is 1 in cycle S0+400(k+1), with PP and the cap
+  controller's correction I as visible in that cycle
+* x_k = P1us of window k otherwise (a window in transition, gated, at P0
+  or P1, or before the first table)
+
+The block sums (24 bits), BX (27 bits) and PPB = min(floor(BX x 5243 /
+2^19), 2^20-1) are formed from x_k exactly as P100B from P1us, and PPB is
+visible from S0+400(k+1)+72 together with P100B. A window in transition or
+gated enters the same value in both, so it adds no error. PPB is 0 after
+reset and keeps its value across a resync.
+
+The double-precision model takes the same used windows, RR as 2^22 /
+R[q], the activity EWMA and the table in real arithmetic with the same
+temperature and factors. The fixed-point activity stays within 0.05% plus
+3 counts of it and every PP[q] within 0.1% plus 3 mW.
+
 Quantizer
 ---------
 
@@ -818,207 +906,77 @@ inactive one, so they never meet.
 Cap controller
 --------------
 
-The cap steps at every cap tick, from the snapshot of B. The snapshot
-includes the budget E, P100, and the command (cmd) and its reason in cycle
-B. c0 is the controller's own ceiling register before this tick, which
-holds its value while CAP_CFG.EN is clear.
+The cap controller bounds the proposal with a P-state ceiling that it sets
+at every cap tick from the prediction of "Power prediction". It picks the
+two adjacent P-states lo and hi = lo + 1 whose predicted powers enclose the
+budget and a count n of the next ten ticks at hi, so that the prediction
+averaged over ten ticks meets the budget to within half a tick's share of
+the step between the two. A correction I is added to the budget first. I
+integrates the error of the prediction against the estimate over the same
+windows, PPB - P100B, so the 100 us average meets the budget in steady
+state and a step of the budget needs no integration at all.
 
-The error is taken relative to the budget, so that one gain pair fits a
-cluster whose power per P-state is small as well as one whose power per
-P-state is large. No divider is used. The budget is split into an octave n
-and a 4-bit mantissa m, and a table gives the reciprocal of the mantissa:
+At a cap tick B the controller reads the snapshot of B: the effective
+budget E committed at B, the table PP and its valid bit, PPB and P100B,
+all as visible in cycle B, and CAP_CFG and CAP_GAIN as committed at B. Its
+state is the correction I (32 bits signed, milliwatts with 8 fraction
+bits), lo, n and the pattern position j. With CAP_CFG.EN set and the valid
+bit 1 the tick computes, in this order:
 
-* e = E - P100 (signed)
-* E1 = max(E, 1); n is the position of the most significant 1 of E1 (0 to
-  19); m = floor(E1 x 2^4 / 2^n) mod 16, the four bits below the leading 1
-* es = e x 2^(14-n) if n <= 14, else floor(e / 2^(n-14)); e16 = es
-  saturated to [-32768, 32767]
-* r = floor(e16 x RECIP[m] / 2^15), then clamped to [-16384, 16383]
+* e = PPB - P100B, saturated to [-32768, 32767]
+* pterm = floor(KP x e / 2^ESHIFT) and iterm = floor(KI x e / 2^ESHIFT),
+  signed 16 x 16 products with arithmetic shifts, in units of 2^-8 mW
+* L = floor(E / 8) x 2^8, and I becomes clamp(I + iterm, -L, L)
+* E' = clamp(E + floor((I + pterm) / 2^8), 0, 2^20-1) with the new I
+* lo = the highest q with PP[q] <= E', or 0 if there is none
+* n = 0 if lo = 15 or PP[lo] > E'; otherwise n is the number of k from 1
+  to 10 with 20 (E' - PP[lo]) >= (2k - 1)(PP[lo+1] - PP[lo]), which is
+  10 (E' - PP[lo]) / (PP[lo+1] - PP[lo]) rounded half up, from ten
+  parallel compares
+* the ceiling is lo + 1 if j < n, else lo
+* j becomes (j + 1) mod 10
 
-r is the relative error in Q1.14 (16384 is an error equal to the budget).
-RECIP[m] is round(2^15 / (1 + (2m + 1) / 32)):
+The n upper ticks form one run at the start of every ten, so the pattern
+repeats every 100 us, every sliding 100 us window of a settled pattern
+holds n upper ticks, and the rail moves twice per 100 us. A new lo or n
+applies from the tick that computes it, at the position j reached. A budget
+committed at B sets lo and n at the tick of B.
 
-.. list-table::
-   :header-rows: 1
+The error e compares the prediction with the estimate over the same
+windows, so a step of E, lo or n moves PPB and P100B alike. It keeps its
+meaning whichever of the cap, the policy, the QoS floor or a limit sets the
+command, so I moves at every tick with no hold for a saturated limiter,
+and the clamp to an eighth of the budget bounds it. In steady state P100B
+equals PPB, and PPB lies within half a tick's share of the step PP[lo+1] -
+PP[lo] of E. This assumes that the activity per core cycle is the same at
+lo and hi. Where it differs, the tables formed after windows at lo and at
+hi differ, n moves between ticks and e does not show the offset. The double-precision model recomputes I, E' and n at every
+tick in real arithmetic from the same e, table and state. I is within
+1/256 mW of it, E' within 1 mW plus 2/256 and n within 0.5 of the real
+count.
 
-   * - m
-     - RECIP[m]
-     - m
-     - RECIP[m]
-   * - 0
-     - 31775
-     - 8
-     - 21400
-   * - 1
-     - 29959
-     - 9
-     - 20560
-   * - 2
-     - 28340
-     - 10
-     - 19784
-   * - 3
-     - 26887
-     - 11
-     - 19065
-   * - 4
-     - 25575
-     - 12
-     - 18396
-   * - 5
-     - 24385
-     - 13
-     - 17772
-   * - 6
-     - 23302
-     - 14
-     - 17190
-   * - 7
-     - 22310
-     - 15
-     - 16644
+Holds and restarts:
 
-The PI step then works in Q4.16 P-states (0x10000 is one P-state):
+* With CAP_CFG.EN clear the ceiling seen by the decision is 15, and I,
+  lo, n and j hold. A tick with EN set again steps from the held values.
+* With EN set and the valid bit 0 the ceiling is 15, and I, lo, n and j
+  hold. This covers the time from reset to the first table, so a budget
+  written before the first sync cannot hold the cluster in P0.
+* A restarting sync in B+1 to B+15 abandons the tick of B, so I, lo, n
+  and j stay as they were before B. At every restarting sync j becomes 0,
+  and the cap tick at the sync steps with j = 0.
+* Reset sets I to 0, lo to 15, n and j to 0, and the ceiling to 15.
 
-* pterm = floor(KP x r / 2^ESHIFT), iterm = floor(KI x r / 2^ESHIFT)
-  (signed 16 x 16 products, arithmetic shifts)
-* block_up = sat_hi or (the command's reason in cycle B is a limit, code 8
-  or above)
-* block_dn = sat_lo or (the command's reason in cycle B is FLOOR)
-* top = (cmd + 1) x 2^16 if the reason is POLICY, SAFE or BOOT, cmd is
-  below 15 and c0 is above cmd, else 0xFFFFF
-* I = integrator + iterm unless (iterm > 0 and block_up) or (iterm < 0 and
-  block_dn), then clamped to [0, top]; the integrator becomes I
-* u = I + pterm; sat_hi becomes (u >= 0xF0000), sat_lo becomes (u <= 0)
-* c = floor(clamp(u, 0, 0xFFFFF) / 2^8) (Q4.8 P-state)
+CAP_STATE and CAP_CORR show lo, n, j and I as they stand after the
+write-back of the latest cap tick, from B+16, and CAP_STATE shows the
+valid bit as visible in the cycle of the read. The ceiling holds between
+cap ticks.
 
-The ceiling dithers c over two adjacent P-states, base and base + 1. With b
-the base before this tick:
-
-* if c < 256 b - 48 or c > 256 (b + 1) + 48, the base becomes c[11:8] and
-  s = c[7:0], so the dither restarts;
-* otherwise the base stays, f is 0 if c[11:8] < b, 256 if c[11:8] > b,
-  else c[7:0], and s = dither + f;
-* the ceiling becomes min(base + s[8], 15) and dither becomes s[7:0].
-
-The integrator moves at every cap tick, whichever of the cap and the
-policy set the command, except upward while a limit sets it. While the
-policy holds the command below the ceiling, the integrator is kept at most
-one P-state above the command, so a raise of the proposal meets a ceiling
-near the command and not one wound up during the ramp. When the ceiling itself sets the command, the reason may read
-POLICY (the ceiling equals the proposal) and the integrator is not clamped.
-The base band keeps the ceiling on two adjacent P-states while c moves less
-than 3/16 P-state across an integer. On a change of base the ceiling is the
-new base, because a dither sum carried over from the old base would place
-it a further P-state up.
-
-The integrator resets to 0xF0000, dither, sat_hi and sat_lo to 0, and the
-base and the ceiling to 15. With CAP_CFG.EN clear the ceiling seen by the
-decision is 15 and the state holds.
-When EN is set again, the held ceiling shows until B+10 of the next cap
-tick.
-The ceiling holds between cap ticks.
-
-Ceiling pattern
-~~~~~~~~~~~~~~~
-
-The rules above are those of CAP_CFG.MOD clear, which is the reset value.
-With MOD set the loop closes on the 100 us boxcar and the ceiling follows a
-pattern of ten cap ticks that every 100 us window holds whole, so that
-every sliding 100 us window of a settled loop would see the same number of
-upper ticks. A first-order dither does not repeat every ten ticks, and with
-it neighbouring windows hold k and k + 1 upper ticks.
-
-MOD stays clear at reset because the pattern law holds the budget worse
-than the rules above. The boxcar shows a change of the ceiling only over
-the next ten ticks, a delay of about five ticks, and with the reset gains
-the loop settles into a limit cycle of about 150 us in which the count
-swings between 0 and 10. No pair of gains that settles within 300 us after
-a cut from P15 avoids it. The figures are in the verification plan and the
-known issues. Three rules change with MOD set and the rest stays as above.
-
-* Input: e = E - P100B, with P100B the boxcar visible in cycle B (see
-  "Estimator") instead of P100.
-* Dead band: the integrator also holds when -BAND <= r <= BAND, with BAND
-  from CAP_CFG (Q1.14, like r). Held by the band, it is still clamped to
-  [0, top] as for the other holds. The band lets the loop settle on one
-  count instead of alternating between two. It should be about half the
-  share of one tick in the relative step between the two P-states, that is
-  a twentieth of that step. The reset value 0x100 (1.56%) is a twentieth
-  of the step from P3 to P4 of the reset table.
-* Pattern: the base and f are formed as above, and at a change of base f
-  is c[7:0], so the new base can show its upper state at once. f becomes a
-  count of upper ticks out of ten, n = floor((10 f + 128) / 256), 0 to 10.
-  CAP_STATE's band bit is 1 when the band held the integrator, whatever
-  other hold applied too. With j the tick
-  number before this tick, the ceiling becomes min(base + SPREAD[n][j],
-  15), and j becomes (j + 1) mod 10.
-
-SPREAD[n][j] = floor((j + 1) n / 10) - floor(j n / 10) spreads n upper
-ticks evenly over the ten (j = 0 first):
-
-.. list-table::
-   :header-rows: 1
-
-   * - n
-     - SPREAD[n][0..9]
-     - n
-     - SPREAD[n][0..9]
-   * - 0
-     - 0000000000
-     - 6
-     - 0101101011
-   * - 1
-     - 0000000001
-     - 7
-     - 0110110111
-   * - 2
-     - 0000100001
-     - 8
-     - 0111101111
-   * - 3
-     - 0001001001
-     - 9
-     - 0111111111
-   * - 4
-     - 0010100101
-     - 10
-     - 1111111111
-   * - 5
-     - 0101010101
-     -
-     -
-
-The pattern position j counts the cap ticks at which the cap steps
-(CAP_CFG.EN set as committed at B) and whose decision is not abandoned.
-Nothing else moves or restarts it:
-
-* A change of base or of n takes effect at the tick that makes it, at the
-  position j that the pattern has reached. The pattern does not restart.
-* While a limit or the QoS floor sets the command, the pattern runs on and
-  the integrator follows the anti-windup rules above.
-* With EN clear, j, n, base and the integrator hold, and the pattern
-  resumes where it stopped when EN is set again.
-* A restarting sync that abandons a decision leaves j as it was before
-  that boundary, and the cap tick at the sync counts as any other.
-* Reset sets j and n to 0.
-* With MOD set the dither register holds, and with MOD clear j and n hold.
-  MOD, BAND and the gains of a commit at B apply to the tick of B.
-
-Once the integrator holds, the boxcar of a steady load is constant,
-because every 100 us window holds one whole pattern, and the error of
-every sliding window is the error of the count the loop settled on, plus
-the plant's own variation. The nearest count is at most half the share of
-one tick (a twentieth of the step between base and base + 1) from the
-budget. Between P1 (gated idle) and P2 of the reset table that half share
-is over 3% of every budget between the two powers, so budgets in that pair
-cannot be held to 3% by any modulator with ten ticks in 100 us, with MOD
-set or clear. For every other pair of the reset table it is under 3%: the
-largest, P2 to P3, is about 2.1% at a budget equal to the power at P2.
-
-CAP_STATE shows n, j, the base and whether the band held the integrator, as
-they stand after the write-back of the latest cap tick, from B+16. The
-released rules keep CAP_STATE.n and j at their held values.
+Between P1 (gated idle) and P2 of the reset table half a tick's share is
+over 3% of every budget between the two powers, so budgets in that pair
+cannot be held to 3% by a pattern of ten ticks in 100 us. For every other
+pair of the reset table it is under 3%; the largest, P2 to P3, is about
+2.1% at a budget equal to the power at P2.
 
 Decision value
 --------------
@@ -2441,8 +2399,8 @@ is abandoned.
      - CAP_STATE
      - RO
      - 0x00F
-     - [3:0] base, [7:4] count n, [11:8] pattern position j, [12] the band
-       held the integrator at the latest cap tick
+     - [3:0] lo, [7:4] count n, [11:8] pattern position j, [12] valid bit
+       of the predicted table
    * - 0x060
      - TRIM_REQ_LO
      - RO
@@ -2469,6 +2427,12 @@ is abandoned.
      - RO
      - 0
      - [7:0] hold-off count, windows
+   * - 0x074
+     - CAP_CORR
+     - RO
+     - 0
+     - [31:0] correction I, two's complement, milliwatts with 8 fraction
+       bits
    * - 0x080
      - POLICY_CFG
      - RW shadow
@@ -2482,15 +2446,13 @@ is abandoned.
    * - 0x088
      - CAP_CFG
      - RW shadow
-     - 0x01000041
-     - [0] EN (1), [7:4] ESHIFT (4), the right shift of the cap products,
-       [8] MOD (0), ceiling pattern on the boxcar, [24:16] BAND (0x100),
-       dead band of the relative error in Q1.14
+     - 0x081
+     - [0] EN (1), [7:4] ESHIFT (8), the right shift of the cap products
    * - 0x08C
      - CAP_GAIN
      - RW shadow
-     - 0x00600200
-     - [15:0] KP (512), [31:16] KI (96), both signed
+     - 0x19990000
+     - [15:0] KP (0), [31:16] KI (6553), both signed
    * - 0x090
      - THERM_TEMP
      - RW shadow
@@ -2531,9 +2493,9 @@ is abandoned.
    * - 0x0AC
      - EST_K
      - RW shadow
-     - 0x3A63
+     - 0x13A63
      - [3:0] k_p10 (3), [7:4] k_p100 (6), [11:8] k_p1ms (10), [15:12]
-       k_util (3)
+       k_util (3), [19:16] k_act (1), the shift of the activity EWMA
    * - 0x0B0
      - DROOP_REL
      - RW shadow
@@ -2736,6 +2698,11 @@ is abandoned.
      - RO
      - 0
      - [15:0] counter bits 47:32, [31] overflow
+   * - 0x700 + 4q
+     - PRED
+     - RO
+     - 0
+     - [19:0] PP[q] of the table in use, q = 0 to 15
 
 CTRL.COMMIT_REQ, FREE_START, HIST_CLEAR, HINT_FREEZE, HINT_CLEAR,
 TRIM_FREEZE and TRIM_CLEAR act at once. STATUS bit 4 and other gaps read 0. The reset value of
@@ -2846,17 +2813,35 @@ Where requests meet
    * - restarting sync during an exchange or at its cap tick
      - the exchange is abandoned, the lease in force ends at the sync, no
        lease starts there
-   * - budget commit at the cap tick with j = 9
-     - the tick's count comes from the new budget and sets its last
-       position; the next tick starts the pattern again at j = 0
-   * - change of base in mid-pattern
-     - the new base and count apply from that tick at the position j
-       reached; the pattern does not restart
-   * - CAP_CFG commit at a cap tick B that changes MOD, BAND or the gains
-     - the tick of B uses the new values
+   * - budget commit at a cap tick B
+     - E of the tick is the new budget; lo, n and the ceiling of B follow
+       from it
+   * - table move in cycle B-1 or in cycle B of a cap tick
+     - B reads the new table after a move in B-1 and the old one after a
+       move in B; never part of each
+   * - restarting sync whose phase puts B inside the forming of a table
+     - B reads the whole table visible in B; the window grid and the
+       forming do not move
+   * - table adoption while a table is formed (TABLE_ADOPT stamped in
+       S0+400(k+1) to S0+400(k+1)+192)
+     - the move is dropped and the valid bit reads 0 from the stamp cycle;
+       no table until RR is complete again and a window end follows
+   * - trim in force changed while a table is formed
+     - the table keeps the factors of window k's latch; the change reaches
+       the table formed at the end of the first window whose latch holds it
+   * - CAP_CFG.EN cleared at B
+     - the ceiling of B is 15; I, lo, n and j hold; the table and PPB go on
+   * - CAP_CFG.EN set again at B
+     - the tick of B steps from the held I, lo, n and j
+   * - CAP_CFG or CAP_GAIN commit at a cap tick B
+     - the tick of B uses the new gains and shift
+   * - valid bit 0 at a cap tick (after reset or an adoption)
+     - ceiling 15; I, lo, n and j hold
    * - restarting sync in B+1 to B+15 of a cap tick
-     - the tick is abandoned and j, n, base and the integrator stay; the
-       cap tick at the sync steps with the next position
+     - the tick is abandoned and I, lo, n and j stay; j becomes 0 and the
+       cap tick at the sync steps with j = 0
+   * - restarting sync outside a tick's schedule
+     - j becomes 0; the cap tick at the sync steps with j = 0
    * - hint valid in every cycle
      - each cycle is judged; a level hint that names one issue cycle is
        taken once and absorbed after, and a hint that moves the issue cycle
