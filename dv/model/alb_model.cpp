@@ -374,6 +374,11 @@ void Model::reset_config() {
   set(ALB_DVFS_CFG, 0x00280004);
   set(ALB_DVFS_LOCK, 0x07D0);
   set(ALB_EST_K, 0x3A63);
+  if (cap_law_ == kLawPredict) {
+    set(ALB_CAP_CFG, kPredCapCfgReset);
+    set(ALB_CAP_GAIN, kPredCapGainReset);
+    set(ALB_EST_K, kPredEstKReset);
+  }
   set(ALB_DROOP_REL, 0x00400002);
   set(ALB_HINT_CFG, 0x00078880);
   set(ALB_HINT_DUTY, 0x50);
@@ -599,6 +604,12 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
   ReadResult r;
   addr &= 0xFFC;
   r.known = true;
+  if (cap_law_ == kLawPredict && (addr == kCapCorrAddr || (addr >= kPredAddr && addr < kPredAddr + 4 * kPredStates))) {
+    if (write) r.slverr = true;
+    else if (addr == kCapCorrAddr) r.data = static_cast<uint32_t>(pred_cap_.corr);
+    else r.data = pred_.table().pp[(addr - kPredAddr) / 4];
+    return r;
+  }
   if (!mapped(addr)) {
     r.slverr = true;
     return r;
@@ -644,7 +655,9 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_POWER_100US: r.data = p100_; break;
     case ALB_POWER_1MS: r.data = p1ms_; break;
     case ALB_POWER_BOX: r.data = p100b_; break;
-    case ALB_CAP_STATE: r.data = cap_.word(); break;
+    case ALB_CAP_STATE:
+      r.data = cap_law_ == kLawPredict ? pred_cap_.word() | (pred_.table().valid ? kCapStateValid : 0u) : cap_.word();
+      break;
     case ALB_UTIL: r.data = util_; break;
     case ALB_TEL_DROPS: r.data = tel_drops_; break;
     case ALB_BUDGET_EFF: r.data = budget_eff_; break;
@@ -696,6 +709,8 @@ void Model::apb_write(const Inputs &in) {
   unsigned strb = in.apb_strb;
   if (addr >= kShadowBase && addr < kShadowEnd) {
     uint32_t mask = shadow_mask(addr);
+    if (cap_law_ == kLawPredict && addr == ALB_EST_K) mask = kPredEstKMask;
+    if (cap_law_ == kLawPredict && addr == ALB_CAP_CFG) mask = kPredCapCfgMask;
     if (mask == 0) return;
     uint32_t &word = shadow_[word_index(addr)];
     word = merge_strobes(word, wdata, strb) & mask;
@@ -880,7 +895,7 @@ void Model::pred_window(unsigned pstate) {
   w.p1us = est_next_.p1us;
   w.pstate = pstate;
   w.k_act = (active_word(ALB_EST_K) >> 16) & 15;
-  w.corr = pred_cap_.corr;
+  w.corr = pred_corr_visible_;
   w.ratio = table_ratios();
   for (unsigned q = 0; q < kPredStates; q++) {
     w.v2[q] = table_[q].v2;
@@ -901,6 +916,7 @@ void Model::step(const Inputs &in) {
     return;
   }
   const Outputs now = out_;
+  pred_corr_visible_ = pred_cap_.corr;
   if (!pred_started_) {
     pred_.start_recip(cycle_, table_ratios());
     pred_started_ = true;

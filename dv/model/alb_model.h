@@ -342,7 +342,10 @@ class Model {
   void set_sequencer_prediction(bool on) { seq_predict_ = on; }
   // Cap law: the released dither law or the predicted-power ceiling
   enum CapLaw { kLawReleased, kLawPredict };
-  void set_cap_law(CapLaw law) { cap_law_ = law; }
+  void set_cap_law(CapLaw law) {
+    cap_law_ = law;
+    reset();
+  }
   CapLaw cap_law() const { return cap_law_; }
   const Predictor &predictor() const { return pred_; }
   const PredCapState &pred_state() const { return pred_cap_; }
@@ -479,6 +482,7 @@ class Model {
   Predictor pred_;
   PredCapState pred_cap_;
   bool pred_started_ = false;
+  int32_t pred_corr_visible_ = 0;  // I at the start of the cycle, before a write-back in it
   Decision decision_;
   int decision_age_ = -1;
   bool tel_pending_ = false;

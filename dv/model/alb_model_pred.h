@@ -10,10 +10,20 @@ namespace alb {
 constexpr unsigned kPredStates = 16;
 constexpr unsigned kRecipCycles = 17;                      // per state on the divider
 constexpr unsigned kRecipRun = kPredStates * kRecipCycles;  // divider run, start to RR in use
-constexpr int kPredMoveLatency = 128;                       // block end to the table in use
+constexpr int kPredMoveLatency = 192;                       // window end to the table in use
 constexpr int kPredBoxLatency = 72;                         // window end to PPB, as P100B
 constexpr unsigned kCorrFraction = 8;                       // fraction bits of I
 constexpr unsigned kCorrClampShift = 3;                     // |I| <= E / 8
+
+// Registers of the predicted law, and the reset values that go with it
+constexpr unsigned kCapCorrAddr = 0x074;  // CAP_CORR, I
+constexpr unsigned kPredAddr = 0x700;     // PRED(q) at kPredAddr + 4q, PP[q]
+constexpr uint32_t kCapStateValid = 1u << 12;
+constexpr uint32_t kPredCapCfgReset = 0x00000081u;   // EN, ESHIFT 8
+constexpr uint32_t kPredCapGainReset = 0x19990000u;  // KP 0, KI 6553
+constexpr uint32_t kPredEstKReset = 0x00013A63u;     // k_act 1 over the released shifts
+constexpr uint32_t kPredCapCfgMask = 0x000000F1u;
+constexpr uint32_t kPredEstKMask = 0x000FFFFFu;
 
 // Arithmetic of the table, bit-exact
 uint32_t pred_recip(unsigned ratio);                // RR = min(floor(2^22 / ratio), 65535)
@@ -67,13 +77,13 @@ struct PredTrace {
   uint32_t s = 0, rr = 0, a_window = 0;
   unsigned ratio = 0;
   bool first = false;  // it loaded the EWMA
-  bool formed = false;  // the latest window ended a block and formed a table
+  bool formed = false;  // the latest window formed a table
   uint32_t a = 0, lt = 0;
   std::array<uint32_t, kPredStates> f{}, vleak{}, pp{};
   std::array<unsigned, kPredStates> ratio_q{}, v2_q{};
 };
 
-// Estimator side: qualifying windows, activity EWMA, RR, the PP table and the PPB boxcar
+// Estimator side: used windows, activity EWMA, RR, the PP table and the PPB boxcar
 class Predictor {
  public:
   Predictor() { reset(); }
