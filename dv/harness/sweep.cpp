@@ -15,6 +15,7 @@
 // measured, a sequencer disagreement).
 
 #include <algorithm>
+#include <array>
 #include <atomic>
 #include <cmath>
 #include <cstdio>
@@ -57,12 +58,16 @@ double leak_table(const Config &config, double counts) {
 
 // Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
 // counter mix, the harness's power formula, leakage at the junction temperature
+// Share of the events at P15 that do not follow the core clock (--fixed-share), one per run
+double fixed_share = 0;
+
 double need_at(const Config &config, double level, int p, double junction) {
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
   double v = config.pstate[p].vid / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
-  double dynamic = p >= 2 ? 15.0 * level * ratio * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
+  const double events = ratio * (1.0 - fixed_share + fixed_share / std::max(ratio, 1e-3));
+  double dynamic = p >= 2 ? 15.0 * level * events * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
   return dynamic + leak_table(config, junction * 16.0) * v * v * v;
 }
 
@@ -85,6 +90,9 @@ struct Job {
   std::vector<std::pair<uint32_t, uint32_t>> start_writes, step_writes;
   int top = 15;
   double start_level = -1;  // a load step: the level before the step, with the budget held
+  // Share of the events at P15 that do not follow the core clock: the generator's events are
+  // scaled by (1 - share) + share x 800 / ratio, in the estimator's inputs and the plant alike
+  double fixed_share = 0;
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
 };
@@ -174,13 +182,19 @@ class ClosedLoop {
       const bool clock_on = !ports.clk_gate && !ports.retain && !rst;
       activity_.step(fll_.ratio() / kRatioFull, clock_on, out.pre_stretch || out.droop_stretch, rng_);
       const double v = regulator_.vid() / static_cast<double>(kVidFull);
+      const double event_scale = 1.0 - job_.fixed_share + job_.fixed_share * kRatioFull / std::max(1.0, fll_.ratio());
+      for (int i = 0; i < kEvents; i++) {
+        residue_[i] += clock_on ? activity_.inc(i) * event_scale : 0.0;
+        events_[i] = std::min(15, static_cast<int>(residue_[i]));
+        residue_[i] -= events_[i];
+      }
       double dynamic = 0;
-      for (int i = 0; i < kEvents; i++) dynamic += activity_.inc(i) * config_.weight[i];
+      for (int i = 0; i < kEvents; i++) dynamic += events_[i] * config_.weight[i];
       const double power = dynamic / 4096.0 * kWindowCycles * v * v;
       const double current = power / 1000.0 / std::max(0.2, regulator_.volts());
       margins_.step(current, kFullCurrent, fll_.ratio(), regulator_.vid(), thermal_.junction(), rng_);
       for (int s = 0; s < kMonitors; s++) in.margin_code[s] = margins_.code(s);
-      for (int i = 0; i < kEvents; i++) in.event_inc[i] = static_cast<unsigned>(activity_.inc(i)) & 15;
+      for (int i = 0; i < kEvents; i++) in.event_inc[i] = static_cast<unsigned>(events_[i]) & 15;
       in.therm_ack = thermal_.ack();
       in.therm_temp = static_cast<unsigned>(thermal_.temp()) & 0xFFF;
       in.work_pend = activity_.work_pending();
@@ -397,6 +411,8 @@ class ClosedLoop {
   std::deque<uint32_t> budgets_;
   bool budget_busy_ = false;
   uint32_t budget_value_ = 0;
+  std::array<double, kEvents> residue_{};
+  std::array<int, kEvents> events_{};
   std::vector<double> ring_;
   double sum_ = 0;
   int pos_ = 0;
@@ -514,11 +530,6 @@ int study_main(const std::vector<Job> &all, uint32_t cap_cfg, uint32_t cap_gain)
   return 0;
 }
 
-// Predicted-power law: the gains and shifts of a run that does not give its own
-constexpr uint32_t kPredictCapCfg = 0x00000081u;   // EN, ESHIFT 8
-constexpr uint32_t kPredictCapGain = 0x19990000u;  // KP 0, KI 6553
-constexpr uint32_t kPredictEstK = 0x00013A63u;     // activity shift 1 over the released shifts
-
 // Holds before a step: a limit, the QoS floor or the proposal at lo or hi of the budget's pair.
 // Each case runs at every level and two places in the pair of the step.
 std::vector<Job> hold_jobs(const std::vector<double> &levels) {
@@ -630,6 +641,7 @@ int main(int argc, char **argv) {
   int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
   int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
   const std::string law = arg(argc, argv, "--law", "released");
+  fixed_share = std::atof(arg(argc, argv, "--fixed-share", "0"));
   const char *est_k_arg = arg(argc, argv, "--est-k", "");
   int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
@@ -638,11 +650,6 @@ int main(int argc, char **argv) {
     return 2;
   }
   const bool predict = law == "predict";
-  if (predict) {
-    if (cap_cfg < 0) cap_cfg = kPredictCapCfg;
-    if (cap_gain < 0) cap_gain = kPredictCapGain;
-    if (est_k < 0) est_k = kPredictEstK;
-  }
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -727,6 +734,7 @@ int main(int argc, char **argv) {
     all = kept;
   }
   for (Job &job : all) {
+    job.fixed_share = fixed_share;
     job.predict = predict;
     job.cap_cfg = cap_cfg;
     job.cap_gain = cap_gain;
@@ -743,10 +751,15 @@ int main(int argc, char **argv) {
     return study_main(all, cfg, cap_gain >= 0 ? static_cast<uint32_t>(cap_gain) : 0x00600200u);
   }
   std::printf("sweep: %s law, %zu budgets, %d jobs", law.c_str(), all.size(), jobs);
-  if (est_k >= 0) std::printf(", EST_K 0x%05llx", static_cast<unsigned long long>(est_k));
-  if (cap_cfg >= 0) std::printf(", CAP_CFG 0x%08llx", static_cast<unsigned long long>(cap_cfg));
+  {
+    alb::Model reset_model;
+    if (predict) reset_model.set_cap_law(alb::Model::kLawPredict);
+    const auto shown = [](int64_t given, uint32_t reset) { return given >= 0 ? static_cast<uint32_t>(given) : reset; };
+    std::printf(", CAP_CFG 0x%08x, CAP_GAIN 0x%08x, EST_K 0x%05x%s", shown(cap_cfg, reset_model.shadow_word(ALB_CAP_CFG)),
+                shown(cap_gain, reset_model.shadow_word(ALB_CAP_GAIN)), shown(est_k, reset_model.shadow_word(ALB_EST_K)),
+                cap_cfg < 0 && cap_gain < 0 && est_k < 0 ? " (reset values)" : "");
+  }
   if (set_band) std::printf(", BAND 0x%03x", band);
-  if (cap_gain >= 0) std::printf(", CAP_GAIN 0x%08llx", static_cast<unsigned long long>(cap_gain));
   std::printf("\n");
   std::fflush(stdout);
 
