@@ -17,7 +17,7 @@ constexpr unsigned kCorrClampShift = 3;                     // |I| <= E / 8
 
 // Registers of the predicted law, and the reset values that go with it
 constexpr unsigned kCapCorrAddr = 0x074;  // CAP_CORR, I
-constexpr unsigned kPredAddr = 0x700;     // PRED(q) at kPredAddr + 4q, PP[q]
+constexpr unsigned kPredAddr = 0x780;     // PRED(q) at kPredAddr + 4q, PP[q]
 constexpr uint32_t kCapStateValid = 1u << 12;
 constexpr uint32_t kPredCapCfgReset = 0x00000081u;   // EN, ESHIFT 8
 constexpr uint32_t kPredCapGainReset = 0x19990000u;  // KP 0, KI 6553

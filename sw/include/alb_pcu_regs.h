@@ -41,6 +41,7 @@
 #define ALB_ST_LIMIT_MASK     (0xFFu << 16)
 #define ALB_ST_TRIM_OVF       (1u << 24)
 #define ALB_ST_TRIM_BACKOFF   (1u << 25)
+#define ALB_ST_VISIT_ECC      (1u << 26)
 
 #define ALB_LIVE              0x018u
 #define ALB_LIVE_CMD_SHIFT        0u
@@ -79,11 +80,6 @@
 #define ALB_CAP_STATE_RESET   0x0000000Fu
 #define ALB_CAP_STATE_BASE_MASK   0xFu
 #define ALB_CAP_STATE_BASE_SHIFT  0u
-#define ALB_CAP_STATE_N_MASK      (0xFu << 4)   /* count n of upper ticks, 0 to 10 */
-#define ALB_CAP_STATE_N_SHIFT     4u
-#define ALB_CAP_STATE_J_MASK      (0xFu << 8)   /* pattern position j, 0 to 9 */
-#define ALB_CAP_STATE_J_SHIFT     8u
-#define ALB_CAP_STATE_BAND        (1u << 12)    /* the band held the integrator */
 #define ALB_TRIM_REQ_LO       0x060u /* t_n in bits 4n+3:4n, n = 0 to 7 */
 #define ALB_TRIM_REQ_HI       0x064u /* t_n in bits 4(n-8)+3:4(n-8), n = 8 to 15 */
 #define ALB_TRIM_FORCE_LO     0x068u /* f_n, n = 0 to 7 */
@@ -96,13 +92,10 @@
 #define ALB_POLICY_CFG        0x080u
 #define ALB_QOS_FLOOR         0x084u
 #define ALB_CAP_CFG           0x088u
-#define ALB_CAP_CFG_RESET     0x01000041u
+#define ALB_CAP_CFG_RESET     0x00000041u
 #define ALB_CAP_EN            (1u << 0)
 #define ALB_CAP_ESHIFT_MASK   (0xFu << 4)
 #define ALB_CAP_ESHIFT_SHIFT  4u
-#define ALB_CAP_MOD           (1u << 8)     /* ceiling pattern on the boxcar */
-#define ALB_CAP_BAND_MASK     (0x1FFu << 16) /* dead band, Q1.14 */
-#define ALB_CAP_BAND_SHIFT    16u
 #define ALB_CAP_GAIN          0x08Cu
 #define ALB_THERM_TEMP        0x090u
 #define ALB_THERM_CFG         0x094u
@@ -182,6 +175,37 @@
 #define ALB_PATCH_DATA        0x30Cu
 #define ALB_PATCH_CRC         0x310u
 #define ALB_PATCH_CRC_CALC    0x314u
+
+/* VISIT COUNTERS (VISIT_CFG is shadowed; the rest act at once) */
+#define ALB_VISIT_CFG         0x0FCu
+#define ALB_VISIT_EN          (1u << 0)
+#define ALB_VISIT_CTRL        0x700u
+#define ALB_VISIT_SWAP        (1u << 0)
+#define ALB_VISIT_CLEAR       (1u << 1)
+#define ALB_VISIT_STATUS      0x704u
+#define ALB_VISIT_STATUS_RESET 0x00000001u
+#define ALB_VISIT_ST_SWEEP    (1u << 0)
+#define ALB_VISIT_ST_HELD_CLEAR (1u << 1)
+#define ALB_VISIT_ST_EPOCH_READY (1u << 2)
+#define ALB_VISIT_ST_SWAP_PEND (1u << 3)
+#define ALB_VISIT_ST_LIVE_BANK (1u << 4)
+#define ALB_VISIT_ST_REFUSED_SHIFT 16u
+#define ALB_VISIT_ADDR        0x708u
+#define ALB_VISIT_DATA        0x70Cu
+#define ALB_VISIT_COUNTED     0x710u
+#define ALB_VISIT_MISSED      0x714u
+#define ALB_VISIT_FIRST_LO    0x718u
+#define ALB_VISIT_FIRST_HI    0x71Cu
+#define ALB_VISIT_LAST_LO     0x720u
+#define ALB_VISIT_LAST_HI     0x724u
+#define ALB_VISIT_TABLE       0x728u
+#define ALB_VISIT_TABLE_START_MASK 0x7u /* PATCH_STATUS bits 4:2 */
+#define ALB_VISIT_TABLE_CHANGES_SHIFT 16u
+#define ALB_VISIT_CRC         0x72Cu
+#define ALB_VISIT_ERRS        0x730u
+#define ALB_VISIT_ERRS_DOUBLE_SHIFT 16u
+#define ALB_VISIT_SAT         0x734u
+#define ALB_VISIT_ENTRIES     4096u
 
 /* EVENT LOG */
 #define ALB_EVT_COUNT         0x400u
@@ -269,6 +293,7 @@
 #define ALB_EVT_LINK_ERR      0x61u
 #define ALB_EVT_HINT_CLIP     0x70u
 #define ALB_EVT_TRIM_BACKOFF  0x80u /* data: state << 4 | droop level */
+#define ALB_EVT_VISIT_ECC     0x90u /* data: bank << 12 | index */
 
 /* LEASE EVENT DATA: lease flags after [3:0] and before [7:4] the change */
 #define ALB_LEASE_W_IN        (1u << 0)
