@@ -467,7 +467,7 @@ class Model {
   unsigned prop_ = 2, prop_reason_ = ALB_RSN_POLICY, prop_throttle_ = 0;
   int held_raise_ = 0;
   CapState cap_;
-  CapLaw cap_law_ = kLawReleased;
+  CapLaw cap_law_ = kLawPredict;
   Predictor pred_;
   PredCapState pred_cap_;
   bool pred_started_ = false;

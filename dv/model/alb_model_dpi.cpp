@@ -955,9 +955,11 @@ int alb_model_droop_level() { return static_cast<int>(model.droop_level()); }
 int alb_model_period_act() { return static_cast<int>(model.period_act()); }
 
 // CAP_STATE after the write-back of the latest cap tick, and P100B
-int alb_model_cap_state() { return static_cast<int>(model.cap_state().word()); }
+int alb_model_cap_state() {
+  return static_cast<int>(model.pred_state().word() | (model.predictor().table().valid ? alb::kCapStateValid : 0u));
+}
 int alb_model_power_box() { return static_cast<int>(model.power_box()); }
-int alb_model_cap_integrator() { return static_cast<int>(model.cap_state().integrator); }
+int alb_model_cap_integrator() { return static_cast<int>(model.pred_state().corr); }
 
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
