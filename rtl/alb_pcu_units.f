@@ -7,6 +7,8 @@ rtl/est/alb_est_counters.sv
 rtl/est/alb_est_mac.sv
 rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv
+rtl/est/alb_est_recip.sv
+rtl/est/alb_est_pred.sv
 rtl/est/alb_est.sv
 rtl/quant/alb_quant.sv
 rtl/policy/alb_policy_rom.sv

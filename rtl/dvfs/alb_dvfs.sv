@@ -32,7 +32,8 @@ module alb_dvfs
     output logic                           o_vtrans,
     output evt_t          [N_DVFS_EVT-1:0] o_evt,
     output logic                           o_sts_lock_tmo,
-    output trim_seq_t                      o_seq
+    output trim_seq_t                      o_seq,
+    output ratio_col_t                     o_table_ratio
 );
 
   localparam pstate_table_t DEFAULT_TABLE = default_pstate_table();
@@ -553,6 +554,7 @@ module alb_dvfs
   assign o_sts_lock_tmo = sts_lock_tmo_r;
 
   assign o_seq.vid      = tab_vid_r;
+  assign o_table_ratio  = tab_ratio_r;
   assign o_seq.in_force = force_r;
   assign o_seq.target   = tgt_r;
   assign o_seq.adopt    = adopt_copy;

@@ -1,4 +1,4 @@
-// Activity power estimator: 1 us window counts to power, activity, their EWMAs and a boxcar.
+// Activity power estimator: window power, its EWMAs and boxcar, and the predicted power table.
 module alb_est
   import alb_pkg::*;
 (
@@ -8,18 +8,25 @@ module alb_est
     input  logic          i_win_start,
     input  est_cfg_t      i_cfg,
     input  pstate_table_t i_table,
-    /* verilator lint_off UNUSEDSIGNAL */  // target and adopt are for the trim unit
+    /* verilator lint_off UNUSEDSIGNAL */  // the target is for the trim unit
     input  trim_seq_t     i_seq,
     /* verilator lint_on UNUSEDSIGNAL */
     input  trim_fac_t     i_trim_fac,
+    input  ratio_col_t    i_table_ratio,  // ratios of the sequencer's table copy
     input  pstate_t       i_settled,
+    input  logic          i_busy,
+    input  logic          i_gated,
     input  temp_t         i_temp,
+    input  corr_t         i_cap_corr,
     output power_t        o_p1us,
     output power_t        o_p10,
     output power_t        o_p100,
     output power_t        o_p1ms,
     output util_t         o_util,
     output power_t        o_p100b,
+    output power_t        o_ppb,
+    output pred_table_t   o_pp,
+    output logic          o_pp_valid,
     output logic          o_result
 );
 
@@ -39,6 +46,9 @@ module alb_est
   logic       [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
   logic       [EWMA_SHIFT_W-1:0]               snap_k_util;
   trim_corr_t                                  corr;
+  logic       [            31:0]               list_s;
+  logic       [            15:0]               list_lt;
+  power_t                                      box_in;
 
   // TRIM CORRECTION
   alb_est_trim u_trim (
@@ -94,6 +104,8 @@ module alb_est
       .i_k_p1ms     (snap_k_p1ms),
       .i_k_util     (snap_k_util),
       .o_busy       (list_busy),
+      .o_s          (list_s),
+      .o_lt         (list_lt),
       .o_p1us       (o_p1us),
       .o_p10        (o_p10),
       .o_p100       (o_p100),
@@ -102,13 +114,46 @@ module alb_est
       .o_result     (o_result)
   );
 
-  // 100 US BOXCAR
+  // POWER PREDICTION
+  alb_est_pred u_pred (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_win_start (i_win_start),
+      .i_window_end(window_end),
+      .i_busy      (i_busy),
+      .i_gated     (i_gated),
+      .i_settled   (i_settled),
+      .i_seq       (i_seq),
+      .i_ratio     (i_table_ratio),
+      .i_table     (i_table),
+      .i_corr      (corr),
+      .i_k_act     (i_cfg.k_act),
+      .i_result    (o_result),
+      .i_s         (list_s),
+      .i_lt        (list_lt),
+      .i_p1us      (o_p1us),
+      .i_cap_corr  (i_cap_corr),
+      .o_pp        (o_pp),
+      .o_valid     (o_pp_valid),
+      .o_box_in    (box_in)
+  );
+
+  // 100 US BOXCARS
   alb_est_box u_box (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_result(o_result),
       .i_p1us  (o_p1us),
       .o_p100b (o_p100b)
+  );
+
+  // PPB takes the corrected prediction of a used window and the measured power of any other.
+  alb_est_box u_pred_box (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_result(o_result),
+      .i_p1us  (box_in),
+      .o_p100b (o_ppb)
   );
 
 `ifndef SYNTHESIS

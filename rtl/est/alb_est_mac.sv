@@ -17,6 +17,8 @@ module alb_est_mac
     input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_p1ms,
     input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_util,
     output logic                                                             o_busy,
+    output logic    [                                    31:0]               o_s,
+    output logic    [                                    15:0]               o_lt,
     output power_t                                                           o_p1us,
     output power_t                                                           o_p10,
     output power_t                                                           o_p100,
@@ -97,6 +99,7 @@ module alb_est_mac
   power_t                         dyn_r;
   power_t                         p1us_r;
   util_t                          activity_r;
+  logic        [         S_W-1:0] s_r;  // scaled weighted count, for the prediction
   logic        [       POWER_W:0] p1us_full;
 
   // EWMA
@@ -225,6 +228,7 @@ module alb_est_mac
   assign p1us_full = (POWER_W + 1)'(dyn_r) + (POWER_W + 1)'(leak_r);
 
   always_ff @(posedge i_clk) begin
+    if (busy_r && step_r == STEP_W'(STEP_V2_HI)) s_r <= acc_r[DYN_SHIFT+:S_W];
     if (busy_r && step_r == STEP_W'(STEP_DYN)) begin
       dyn_r <= (|acc_r[ACC_W-1:FACTOR_FRAC_W+POWER_W]) ? '1 : acc_r[FACTOR_FRAC_W+:POWER_W];
     end
@@ -318,6 +322,8 @@ module alb_est_mac
   end
 
   assign o_busy   = busy_r;
+  assign o_s      = 32'(s_r);
+  assign o_lt     = lt_r;
   assign o_p1us   = out_p1us_r;
   assign o_p10    = out_p10_r;
   assign o_p100   = out_p100_r;

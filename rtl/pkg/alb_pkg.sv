@@ -110,13 +110,32 @@ package alb_pkg;
     policy_entry_t entry;
   } patch_entry_t;
 
+  // POWER PREDICTION
+  localparam int unsigned RECIP_W = 16;  // RR, 2^22 / ratio
+  localparam int unsigned ACT_W = 24;  // activity per core cycle, scaled to a ratio of 1,024
+  localparam int unsigned ACT_FRAC_W = 8;  // fraction bits of the activity EWMA
+  localparam int unsigned PRED_MOVE = 191;  // window end to the move of the working copy
+
+  typedef power_t [N_PSTATE-1:0] pred_table_t;
+
   // CAP CONTROLLER
   localparam int unsigned ERR_W = 16;
   localparam int unsigned GAIN_W = 16;
-  localparam int unsigned CEIL_FRAC_W = 8;
+  localparam int unsigned CORR_W = 32;  // correction I, signed mW
+  localparam int unsigned CORR_FRAC_W = 8;
+  localparam int unsigned CORR_CLAMP_SHIFT = 3;  // |I| at most E / 8
+  localparam int unsigned PAT_LEN = 10;  // cap ticks in one pattern
+  localparam int unsigned PAT_W = 4;  // count n and position j
 
-  // CAP_STATE image: [3:0] base
-  typedef struct packed {pstate_t base;} cap_state_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+
+  // CAP_STATE image: [3:0] lo, [7:4] n, [11:8] j, [12] valid bit of the table
+  typedef struct packed {
+    logic             valid;
+    logic [PAT_W-1:0] pos;
+    logic [PAT_W-1:0] count;
+    pstate_t          lo;
+  } cap_state_t;
 
   // LIMITS AND REASONS
   localparam int unsigned REASON_W = 4;
@@ -607,6 +626,7 @@ package alb_pkg;
     logic [EWMA_SHIFT_W-1:0]          k_p100;
     logic [EWMA_SHIFT_W-1:0]          k_p1ms;
     logic [EWMA_SHIFT_W-1:0]          k_util;
+    logic [EWMA_SHIFT_W-1:0]          k_act;
   } est_cfg_t;
 
   typedef struct packed {

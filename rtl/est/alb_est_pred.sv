@@ -1,0 +1,384 @@
+// Power prediction per P-state from the activity per core cycle, and the input of the PPB boxcar.
+module alb_est_pred
+  import alb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_win_start,
+    input logic i_window_end,
+    input logic i_busy,  // a transition is in flight
+    input logic i_gated,
+    input pstate_t i_settled,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the adoption strobe is used here
+    input trim_seq_t i_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ratio_col_t i_ratio,
+    input pstate_table_t i_table,
+    input trim_corr_t i_corr,
+    input logic [EWMA_SHIFT_W-1:0] i_k_act,
+    input logic i_result,  // the window's list results show
+    input logic [31:0] i_s,  // scaled weighted count of the window
+    input logic [15:0] i_lt,  // leakage PWL at the window's temperature
+    input power_t i_p1us,
+    input corr_t i_cap_corr,
+    output pred_table_t o_pp,
+    output logic o_valid,
+    output power_t o_box_in  // PPB input of the window, with i_result
+);
+
+  // WIDTHS
+  localparam int unsigned MUL_W = 16;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned STEP_W = 7;
+  localparam int unsigned A_W = ACT_W + ACT_FRAC_W;  // activity EWMA state, 24.8
+  localparam int unsigned AK_SUM_W = PROD_W - 2;  // s_hi x RR x 2^4 plus the low product's top
+  localparam int unsigned FACTOR_FRAC_W = FACTOR_W - 1;
+  localparam int unsigned F_SHIFT = 10;
+  localparam int unsigned F_SUM_W = RATIO_W + FACTOR_W - F_SHIFT + 1;
+  localparam int unsigned PP_SUM_W = ACT_W + 2;  // dynamic plus leakage before saturation
+  localparam int unsigned X_W = POWER_W + 5;  // PP - I / 2^8, signed
+  localparam int unsigned PH_W = 3;
+
+  // OPERATION LIST
+  // Step 0 is the cycle after the window's results show, S0+400(k+1)+65, and the working copy
+  // moves in step 126, S0+400(k+1)+191. Each state takes five issue slots: F, the
+  // leakage, a gap for F to reach the operand register, and a in two halves.
+  localparam int unsigned STEP_AK_LO = 0;
+  localparam int unsigned STEP_AK_HI = 1;
+  localparam int unsigned STEP_DIFF = 4;  // a_k written in step 3
+  localparam int unsigned STEP_EWMA = 5;
+  localparam int unsigned STEP_STATES = 6;
+  localparam int unsigned STATE_SLOTS = 5;
+  localparam int unsigned STEP_MOVE = PRED_MOVE - EST_LATENCY - 1;
+  localparam int unsigned PH_F = 0;
+  localparam int unsigned PH_LEAK = 1;
+  localparam int unsigned PH_LO = 3;
+  localparam int unsigned PH_HI = 4;
+
+  typedef enum logic [2:0] {
+    DEST_NONE,
+    DEST_AK_LO,
+    DEST_AK_HI,
+    DEST_F,
+    DEST_LEAK,
+    DEST_LO,
+    DEST_HI
+  } dest_e;
+
+  // WINDOW QUALIFICATION
+  logic ok_r;  // every cycle so far at one idle, ungated state
+  pstate_t win_p_r;
+  logic used;
+  logic seen_r;  // a window has entered the activity since reset
+  logic load_r;  // this window is the first to enter it
+
+  // SNAPSHOT OF THE WINDOW END
+  ratio_col_t ratio_r;
+  factor_t [N_PSTATE-1:0] v2_r;
+  factor_t [N_PSTATE-1:0] vleak_r;
+  pstate_t p_r;
+  logic used_r;
+  logic [EWMA_SHIFT_W-1:0] k_r;
+  logic move_ok_r;  // a table is formed and its move not dropped
+  logic box_pred_r;  // PPB takes the corrected prediction
+  power_t pp_p_r;
+  corr_t cap_corr_r;
+  logic signed [X_W-1:0] x_r;
+
+  // RECIPROCALS
+  logic [N_PSTATE-1:0][RECIP_W-1:0] recip;
+  logic recip_ready;
+
+  // SEQUENCER
+  logic busy_r;
+  logic [STEP_W-1:0] step_r;
+  logic in_states_r;
+  pstate_t q_r;
+  logic [PH_W-1:0] ph_r;
+
+  // MULTIPLIER
+  logic [MUL_W-1:0] op_a;
+  logic [MUL_W-1:0] op_b;
+  dest_e op_dest;
+  logic [MUL_W-1:0] mul_a_r;
+  logic [MUL_W-1:0] mul_b_r;
+  dest_e mul_dest_r;
+  pstate_t mul_q_r;
+  logic [PROD_W-1:0] prod_r;
+  dest_e prod_dest_r;
+  pstate_t prod_q_r;
+
+  // ACTIVITY AND TABLE
+  logic [PROD_W-DYN_SHIFT-1:0] ak_lo_r;  // s_lo x RR / 2^12
+  logic [ACT_W-1:0] ak_r;
+  logic [AK_SUM_W-1:0] ak_sum;
+  logic signed [A_W:0] act_diff;
+  logic [A_W-1:0] diff_r;
+  logic [A_W-1:0] act_r;
+  logic [F_SUM_W-1:0] f_sum;
+  factor_t f_r;
+  logic [16:0] leak_r;
+  logic [PP_SUM_W-1:0] part_r;
+  logic [PP_SUM_W-1:0] pp_sum;
+  pred_table_t work_r;
+  pred_table_t table_r;
+  logic valid_r;
+  logic move;
+
+  // RECIPROCALS
+  alb_est_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_adopt(i_seq.adopt),
+      .i_ratio(i_ratio),
+      .o_recip(recip),
+      .o_ready(recip_ready)
+  );
+
+  // WINDOW QUALIFICATION
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ok_r    <= 1'b0;
+      win_p_r <= '0;
+    end else if (i_win_start) begin
+      ok_r    <= !i_busy && !i_gated;
+      win_p_r <= i_settled;
+    end else begin
+      ok_r <= ok_r && !i_busy && !i_gated && (i_settled == win_p_r);
+    end
+  end
+
+  assign used = ok_r && (win_p_r >= pstate_t'(PSTATE_ACTIVE_MIN)) && recip_ready;
+
+  // SNAPSHOT OF THE WINDOW END
+  // Factors of every state as the window would use them if it ran there, and the PPB term of
+  // its own state from the table and correction visible in this cycle.
+  always_ff @(posedge i_clk) begin
+    if (i_window_end) begin
+      ratio_r    <= i_ratio;
+      p_r        <= win_p_r;
+      k_r        <= i_k_act;
+      pp_p_r     <= table_r[win_p_r];
+      cap_corr_r <= i_cap_corr;
+      for (int unsigned q = 0; q < N_PSTATE; q++) begin
+        v2_r[q]    <= i_corr.bypass[q] ? i_table[q].v2 : i_corr.v2[q];
+        vleak_r[q] <= i_corr.bypass[q] ? i_table[q].vleak : i_corr.vleak[q];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r     <= 1'b0;
+      box_pred_r <= 1'b0;
+      move_ok_r  <= 1'b0;
+      seen_r     <= 1'b0;
+      load_r     <= 1'b0;
+    end else begin
+      if (i_window_end) begin
+        used_r     <= used;
+        box_pred_r <= used && valid_r;
+        load_r     <= !seen_r;
+        if (used) seen_r <= 1'b1;
+      end
+      // An adoption drops a move that has not happened, including one of this cycle.
+      if (i_seq.adopt) begin
+        move_ok_r <= 1'b0;
+      end else if (i_window_end) begin
+        move_ok_r <= recip_ready && (used || seen_r);
+      end
+    end
+  end
+
+  // PPB INPUT
+  always_ff @(posedge i_clk) begin
+    x_r <= $signed({5'b0, pp_p_r}) - X_W'(cap_corr_r >>> CORR_FRAC_W);
+  end
+
+  always_comb begin
+    o_box_in = i_p1us;
+    if (box_pred_r) begin
+      if (x_r < 0) o_box_in = '0;
+      else if (|x_r[X_W-2:POWER_W]) o_box_in = '1;
+      else o_box_in = x_r[POWER_W-1:0];
+    end
+  end
+
+  // SEQUENCER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r      <= 1'b0;
+      step_r      <= '0;
+      in_states_r <= 1'b0;
+      q_r         <= '0;
+      ph_r        <= '0;
+    end else if (i_result) begin
+      busy_r      <= 1'b1;
+      step_r      <= '0;
+      in_states_r <= 1'b0;
+    end else if (busy_r) begin
+      busy_r <= step_r != STEP_W'(STEP_MOVE);
+      step_r <= step_r + 1'b1;
+      if (step_r == STEP_W'(STEP_STATES - 1)) begin
+        in_states_r <= 1'b1;
+        q_r         <= '0;
+        ph_r        <= '0;
+      end else if (in_states_r) begin
+        ph_r <= (ph_r == PH_W'(STATE_SLOTS - 1)) ? '0 : ph_r + 1'b1;
+        if (ph_r == PH_W'(STATE_SLOTS - 1)) begin
+          q_r <= q_r + 1'b1;
+          if (q_r == pstate_t'(N_PSTATE - 1)) in_states_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // OPERAND SELECT
+  always_comb begin
+    op_a    = '0;
+    op_b    = '0;
+    op_dest = DEST_NONE;
+    if (busy_r && step_r == STEP_W'(STEP_AK_LO)) begin
+      op_a    = i_s[MUL_W-1:0];
+      op_b    = recip[p_r];
+      op_dest = DEST_AK_LO;
+    end else if (busy_r && step_r == STEP_W'(STEP_AK_HI)) begin
+      op_a    = i_s[PROD_W-1:MUL_W];
+      op_b    = recip[p_r];
+      op_dest = DEST_AK_HI;
+    end else if (in_states_r) begin
+      case (ph_r)
+        PH_W'(PH_F): begin
+          op_a    = MUL_W'(ratio_r[q_r]);
+          op_b    = v2_r[q_r];
+          op_dest = DEST_F;
+        end
+        PH_W'(PH_LEAK): begin
+          op_a    = i_lt;
+          op_b    = vleak_r[q_r];
+          op_dest = DEST_LEAK;
+        end
+        PH_W'(PH_LO): begin
+          op_a    = act_r[ACT_FRAC_W+:MUL_W];
+          op_b    = f_r;
+          op_dest = DEST_LO;
+        end
+        PH_W'(PH_HI): begin
+          op_a    = MUL_W'(act_r[A_W-1:ACT_FRAC_W+MUL_W]);
+          op_b    = f_r;
+          op_dest = DEST_HI;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // MULTIPLY STAGES
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_dest_r  <= DEST_NONE;
+      prod_dest_r <= DEST_NONE;
+    end else begin
+      mul_dest_r  <= op_dest;
+      prod_dest_r <= mul_dest_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_a_r  <= op_a;
+    mul_b_r  <= op_b;
+    mul_q_r  <= q_r;
+    prod_r   <= mul_a_r * mul_b_r;
+    prod_q_r <= mul_q_r;
+  end
+
+  // WRITE STAGE
+  // s x RR / 2^12 is (s_hi x RR) x 2^4 plus bits 31:12 of s_lo x RR.
+  assign ak_sum = {prod_r[AK_SUM_W-5:0], 4'b0} + AK_SUM_W'(ak_lo_r);
+
+  // (R x V2 + 2^9) / 2^10 rounds half up by adding bit 9 to the quotient
+  assign f_sum = F_SUM_W'(prod_r[RATIO_W+FACTOR_W-1:F_SHIFT]) + F_SUM_W'(prod_r[F_SHIFT-1]);
+  assign pp_sum = part_r + (prod_q_r >= pstate_t'(PSTATE_ACTIVE_MIN)
+      ? {prod_r[PP_SUM_W-2:0], 1'b0} : '0);
+
+  always_ff @(posedge i_clk) begin
+    case (prod_dest_r)
+      DEST_AK_LO: ak_lo_r <= prod_r[PROD_W-1:DYN_SHIFT];
+      DEST_AK_HI: ak_r <= (|ak_sum[AK_SUM_W-1:ACT_W]) ? '1 : ak_sum[ACT_W-1:0];
+      DEST_F:     f_r <= f_sum[FACTOR_W] ? '1 : f_sum[FACTOR_W-1:0];
+      DEST_LEAK:  leak_r <= prod_r[PROD_W-1:FACTOR_FRAC_W];
+      DEST_LO: begin
+        part_r <= PP_SUM_W'(leak_r) + ((prod_q_r >= pstate_t'(PSTATE_ACTIVE_MIN))
+            ? PP_SUM_W'(prod_r[PROD_W-1:FACTOR_FRAC_W]) : '0);
+      end
+      DEST_HI:    work_r[prod_q_r] <= (|pp_sum[PP_SUM_W-1:POWER_W]) ? '1 : pp_sum[POWER_W-1:0];
+      DEST_NONE:  ;
+      default:    ;
+    endcase
+  end
+
+  // ACTIVITY EWMA
+  // The difference is shifted arithmetically, which rounds toward minus infinity.
+  assign act_diff = $signed({1'b0, ak_r, ACT_FRAC_W'(0)}) - $signed({1'b0, act_r});
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && step_r == STEP_W'(STEP_DIFF)) diff_r <= A_W'(unsigned'(act_diff >>> k_r));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r <= '0;
+    end else if (busy_r && step_r == STEP_W'(STEP_EWMA) && used_r) begin
+      // The first used window after reset loads the state.
+      act_r <= load_r ? {ak_r, ACT_FRAC_W'(0)} : act_r + diff_r;
+    end
+  end
+
+  // TABLE MOVE
+  assign move = busy_r && step_r == STEP_W'(STEP_MOVE) && move_ok_r && !i_seq.adopt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_r <= '0;
+      valid_r <= 1'b0;
+    end else begin
+      if (move) table_r <= work_r;
+      if (i_seq.adopt) valid_r <= 1'b0;
+      else if (move) valid_r <= 1'b1;
+    end
+  end
+
+  assign o_pp    = table_r;
+  assign o_valid = valid_r;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  if (STEP_STATES + STATE_SLOTS * N_PSTATE + 3 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W)
+  begin : g_list_check
+    $fatal(1, "prediction list does not fit before the move");
+  end
+
+  // The working copy is complete before the move, and the table changes only at a move.
+  a_move_after_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move |-> !in_states_r
+      && prod_dest_r == DEST_NONE && mul_dest_r == DEST_NONE)
+  else $error("table moved while its working copy is written");
+
+  a_table_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) table_r != $past(
+      table_r
+  ) |-> $past(
+      move
+  ))
+  else $error("predicted table changed other than by a move");
+
+  a_valid_rises_by_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(valid_r) |-> $past(move))
+  else $error("table valid bit set without a move");
+
+  a_window_end_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !busy_r)
+  else $error("window end while the prediction list runs");
+`endif
+
+endmodule
