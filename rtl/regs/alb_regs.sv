@@ -65,6 +65,8 @@ module alb_regs
     input  power_t                            i_p1ms,
     input  power_t                            i_p100b,
     input  cap_state_t                        i_cap_state,
+    input  corr_t                             i_cap_corr,
+    input  pred_table_t                       i_pp,
     input  util_t                             i_util,
     input  logic          [   TEL_DROP_W-1:0] i_tel_drops,
     input  power_t                            i_eff,
@@ -130,6 +132,7 @@ module alb_regs
   localparam idx_t IdxTrimForceLo = idx_t'('h068 >> 2);
   localparam idx_t IdxTrimForceHi = idx_t'('h06C >> 2);
   localparam idx_t IdxTrimStatus = idx_t'('h070 >> 2);
+  localparam idx_t IdxCapCorr = idx_t'('h074 >> 2);
   localparam idx_t IdxPatchCtrl = idx_t'('h300 >> 2);
   localparam idx_t IdxPatchStatus = idx_t'('h304 >> 2);
   localparam idx_t IdxPatchAddr = idx_t'('h308 >> 2);
@@ -150,6 +153,8 @@ module alb_regs
   localparam idx_t IdxVisitAddr = IdxVisit + idx_t'(VREG_ADDR);
   localparam idx_t IdxVisitData = IdxVisit + idx_t'(VREG_DATA);
   localparam idx_t IdxVisitEnd = IdxVisit + idx_t'(N_VREG);
+  localparam idx_t IdxPred = idx_t'('h780 >> 2);
+  localparam idx_t IdxPredEnd = IdxPred + idx_t'(N_PSTATE);
 
   // CTRL BITS
   localparam int unsigned CTRL_COMMIT_REQ = 0;
@@ -260,7 +265,7 @@ module alb_regs
 
   assign dec_index = i_paddr[APB_ADDR_W-1:2];
   assign dec_mapped = in_range(
-      dec_index, IdxId, IdxTrimStatus
+      dec_index, IdxId, IdxCapCorr
   ) || cfg_dec_hit || in_range(
       dec_index, IdxPatchCtrl, IdxPatchCrcCalc
   ) || in_range(
@@ -268,7 +273,8 @@ module alb_regs
   ) || (dec_index >= IdxHist && dec_index < IdxHistEnd) ||
       (dec_index >= IdxHintCnt && dec_index < IdxHintCntEnd) ||
       (dec_index >= IdxTrimCnt && dec_index < IdxTrimCntEnd) ||
-      (dec_index >= IdxVisit && dec_index < IdxVisitEnd);
+      (dec_index >= IdxVisit && dec_index < IdxVisitEnd) ||
+      (dec_index >= IdxPred && dec_index < IdxPredEnd);
   assign dec_writable = cfg_dec_hit || (dec_index == IdxCtrl) || (dec_index == IdxStatus) ||
       (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
       (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc) ||
@@ -500,6 +506,7 @@ module alb_regs
       IdxTrimForceLo:  rdata = word_t'(trim_force[TRIMS_PER_WORD-1:0]);
       IdxTrimForceHi:  rdata = word_t'(trim_force[N_PSTATE-1:TRIMS_PER_WORD]);
       IdxTrimStatus:   rdata[TRIM_HOLD_W-1:0] = i_trim_stat.holdoff;
+      IdxCapCorr:      rdata = unsigned'(i_cap_corr);
       IdxPatchStatus:  rdata[$bits(patch_status_t)-1:0] = i_patch_status;
       IdxPatchAddr:    rdata[PATCH_ADDR_W+1:0] = i_patch_addr;
       IdxPatchCrc:     rdata = patch_crc_r;
@@ -516,6 +523,7 @@ module alb_regs
         else if (index_r >= IdxHintCnt && index_r < IdxHintCntEnd) rdata = hint_rdata;
         else if (index_r >= IdxTrimCnt && index_r < IdxTrimCntEnd) rdata = trim_rdata;
         else if (index_r >= IdxVisit && index_r < IdxVisitEnd) rdata = i_visit_rsp.rdata;
+        else if (index_r >= IdxPred && index_r < IdxPredEnd) rdata = word_t'(i_pp[index_r[3:0]]);
       end
     endcase
   end

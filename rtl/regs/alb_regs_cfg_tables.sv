@@ -55,6 +55,7 @@ module alb_regs_cfg_tables
     c.k_p100 = EWMA_SHIFT_W'(6);
     c.k_p1ms = EWMA_SHIFT_W'(10);
     c.k_util = EWMA_SHIFT_W'(3);
+    c.k_act  = EWMA_SHIFT_W'(1);
     return c;
   endfunction
 
@@ -106,7 +107,9 @@ module alb_regs_cfg_tables
     sub   = '0;
     case (i_index)
       IdxEstK: begin
-        image[15:0] = {est_sh_r.k_util, est_sh_r.k_p1ms, est_sh_r.k_p100, est_sh_r.k_p10};
+        image[19:0] = {
+          est_sh_r.k_act, est_sh_r.k_util, est_sh_r.k_p1ms, est_sh_r.k_p100, est_sh_r.k_p10
+        };
       end
       IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
       IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
@@ -165,6 +168,7 @@ module alb_regs_cfg_tables
           est_sh_nxt.k_p100 = wword[7:4];
           est_sh_nxt.k_p1ms = wword[11:8];
           est_sh_nxt.k_util = wword[15:12];
+          est_sh_nxt.k_act  = wword[19:16];
         end
         IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
         IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];

@@ -106,6 +106,9 @@ module alb_pcu
   power_t                           p100;
   power_t                           p1ms;
   power_t                           p100b;
+  power_t                           ppb;
+  pred_table_t                      pp;
+  logic                             pp_valid;
   util_t                            util;
   logic                             est_result;
   temp_t                            temp;
@@ -123,6 +126,7 @@ module alb_pcu
   logic                             fallback;
   pstate_t                          cap_ceil;
   cap_state_t                       cap_state;
+  corr_t                            cap_corr;
 
   // COMMAND AND ACTUATION
   pstate_t                          cmd;
@@ -143,6 +147,7 @@ module alb_pcu
   logic                             margin_code_valid;
   trim_vec_t                        trim_req;
   trim_seq_t                        trim_seq;
+  ratio_col_t                       table_ratio;
   trim_stat_t                       trim_stat;
   logic                             trim_freeze;
   logic                             trim_clear;
@@ -223,23 +228,30 @@ module alb_pcu
 
   // ACTIVITY POWER ESTIMATOR
   alb_est u_est (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_event_inc(i_event_inc),
-      .i_win_start(win_start),
-      .i_cfg      (est_cfg),
-      .i_table    (pstate_table),
-      .i_seq      (trim_seq),
-      .i_trim_fac (trim_fac),
-      .i_settled  (settled),
-      .i_temp     (temp),
-      .o_p1us     (p1us),
-      .o_p10      (p10),
-      .o_p100     (p100),
-      .o_p1ms     (p1ms),
-      .o_util     (util),
-      .o_p100b    (p100b),
-      .o_result   (est_result)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event_inc  (i_event_inc),
+      .i_win_start  (win_start),
+      .i_cfg        (est_cfg),
+      .i_table      (pstate_table),
+      .i_seq        (trim_seq),
+      .i_trim_fac   (trim_fac),
+      .i_table_ratio(table_ratio),
+      .i_settled    (settled),
+      .i_busy       (dvfs_busy),
+      .i_gated      (o_clk_gate),
+      .i_temp       (temp),
+      .i_cap_corr   (cap_corr),
+      .o_p1us       (p1us),
+      .o_p10        (p10),
+      .o_p100       (p100),
+      .o_p1ms       (p1ms),
+      .o_util       (util),
+      .o_p100b      (p100b),
+      .o_ppb        (ppb),
+      .o_pp         (pp),
+      .o_pp_valid   (pp_valid),
+      .o_result     (est_result)
   );
 
   // STATE QUANTIZER
@@ -292,17 +304,20 @@ module alb_pcu
 
   // CAP CONTROLLER
   alb_cap u_cap (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_slot      (slot),
-      .i_slot_cap  (slot_cap),
-      .i_cfg       (cap_cfg),
-      .i_budget    (eff),
-      .i_p100      (p100),
-      .i_cmd_pstate(cmd),
-      .i_cmd_reason(cmd_reason),
-      .o_ceil      (cap_ceil),
-      .o_state     (cap_state)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_slot    (slot),
+      .i_slot_cap(slot_cap),
+      .i_restart (restart),
+      .i_cfg     (cap_cfg),
+      .i_budget  (eff),
+      .i_pp      (pp),
+      .i_pp_valid(pp_valid),
+      .i_ppb     (ppb),
+      .i_p100b   (p100b),
+      .o_ceil    (cap_ceil),
+      .o_state   (cap_state),
+      .o_corr    (cap_corr)
   );
 
   // POWER BRAKE SYNCHRONIZER
@@ -381,6 +396,7 @@ module alb_pcu
       .o_busy        (dvfs_busy),
       .o_vtrans      (vtrans),
       .o_seq         (trim_seq),
+      .o_table_ratio (table_ratio),
       .o_evt         (dvfs_evt),
       .o_sts_lock_tmo(sts_lock_tmo)
   );
@@ -637,6 +653,8 @@ module alb_pcu
       .i_p1ms          (p1ms),
       .i_p100b         (p100b),
       .i_cap_state     (cap_state),
+      .i_cap_corr      (cap_corr),
+      .i_pp            (pp),
       .i_util          (util),
       .i_tel_drops     (tel_drops),
       .i_eff           (eff),

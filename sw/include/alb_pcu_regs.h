@@ -78,25 +78,34 @@
 #define ALB_POWER_BOX_RESET   0x00000000u
 #define ALB_CAP_STATE         0x05Cu
 #define ALB_CAP_STATE_RESET   0x0000000Fu
-#define ALB_CAP_STATE_BASE_MASK   0xFu
-#define ALB_CAP_STATE_BASE_SHIFT  0u
+#define ALB_CAP_STATE_LO_MASK     0xFu
+#define ALB_CAP_STATE_LO_SHIFT    0u
+#define ALB_CAP_STATE_N_MASK      (0xFu << 4)
+#define ALB_CAP_STATE_N_SHIFT     4u
+#define ALB_CAP_STATE_J_MASK      (0xFu << 8)
+#define ALB_CAP_STATE_J_SHIFT     8u
+#define ALB_CAP_STATE_VALID       (1u << 12)
 #define ALB_TRIM_REQ_LO       0x060u /* t_n in bits 4n+3:4n, n = 0 to 7 */
 #define ALB_TRIM_REQ_HI       0x064u /* t_n in bits 4(n-8)+3:4(n-8), n = 8 to 15 */
 #define ALB_TRIM_FORCE_LO     0x068u /* f_n, n = 0 to 7 */
 #define ALB_TRIM_FORCE_HI     0x06Cu /* f_n, n = 8 to 15 */
 #define ALB_TRIM_STATUS       0x070u
 #define ALB_TRIM_HOLDOFF_LEFT_MASK 0xFFu
+#define ALB_CAP_CORR          0x074u /* I, two's complement mW with 8 fraction bits */
 #define ALB_TRIM_OF(word, n)  (((word) >> (4u * ((unsigned)(n) & 7u))) & 0xFu)
 
 /* SHADOWED CONFIGURATION (committed at a period boundary) */
 #define ALB_POLICY_CFG        0x080u
 #define ALB_QOS_FLOOR         0x084u
 #define ALB_CAP_CFG           0x088u
-#define ALB_CAP_CFG_RESET     0x00000041u
+#define ALB_CAP_CFG_RESET     0x00000081u
 #define ALB_CAP_EN            (1u << 0)
 #define ALB_CAP_ESHIFT_MASK   (0xFu << 4)
 #define ALB_CAP_ESHIFT_SHIFT  4u
 #define ALB_CAP_GAIN          0x08Cu
+#define ALB_CAP_GAIN_RESET    0x19990000u
+#define ALB_CAP_KP_MASK       0xFFFFu
+#define ALB_CAP_KI_SHIFT      16u
 #define ALB_THERM_TEMP        0x090u
 #define ALB_THERM_CFG         0x094u
 #define ALB_ILIM_CFG          0x098u
@@ -105,6 +114,8 @@
 #define ALB_DVFS_CFG          0x0A4u
 #define ALB_DVFS_LOCK         0x0A8u
 #define ALB_EST_K             0x0ACu
+#define ALB_EST_K_RESET       0x00013A63u
+#define ALB_EST_K_ACT_SHIFT   16u
 #define ALB_DROOP_REL         0x0B0u
 #define ALB_BORROW_CFG        0x0B4u
 #define ALB_BORROW_EN         (1u << 0)
@@ -205,6 +216,9 @@
 #define ALB_VISIT_ERRS        0x730u
 #define ALB_VISIT_ERRS_DOUBLE_SHIFT 16u
 #define ALB_VISIT_SAT         0x734u
+
+/* PREDICTED POWER TABLE */
+#define ALB_PRED(q)           (0x780u + 4u * ((unsigned)(q) & 15u)) /* PP[q], [19:0] */
 #define ALB_VISIT_ENTRIES     4096u
 
 /* EVENT LOG */
