@@ -16,14 +16,15 @@
   import "DPI-C" function int alb_model_cap_integrator();
 
   localparam int CAP_LOAD = 64;
-  localparam logic [31:0] CAP_CFG_RESET = 32'h0000_0041;  // EN, ESHIFT 4
-  localparam logic [31:0] CAP_GAIN_RESET = 32'h0060_0200;
+  localparam logic [31:0] CAP_CFG_RESET = 32'h0000_0081;  // EN, ESHIFT 8
+  localparam logic [31:0] CAP_GAIN_RESET = 32'h1999_0000;
   int cap_power[7] = '{0, 0, 2832, 3117, 3417, 3734, 4067};
 
   // Background reads of the cap registers, for the tests of this file only
   logic cap_traffic = 1'b0;
   logic [11:0] cap_traffic_addr[] = '{ALB_CAP_STATE, ALB_POWER_BOX, ALB_CAP_CFG, ALB_LIVE,
-                                      ALB_POWER_100US, ALB_CAP_GAIN};
+                                      ALB_POWER_100US, ALB_CAP_GAIN, ALB_CAP_CORR,
+                                      ALB_PRED0 + 12'h08, ALB_PRED0 + 12'h0C, ALB_PRED0 + 12'h10};
   initial begin
     logic [31:0] data;
     forever begin
@@ -59,7 +60,7 @@
     apb_read(ALB_CAP_STATE, data);
     s.word = data;
     s.base = int'(data[3:0]);
-    require(data[31:4] == '0, $sformatf("CAP_STATE reserved bits set: 0x%08h", data));
+    require(data[31:13] == '0, $sformatf("CAP_STATE reserved bits set: 0x%08h", data));
     apb_read(ALB_LIVE, data);
     s.ceil = int'(data[23:20]);
     apb_read(ALB_POWER_BOX, data);

@@ -24,6 +24,8 @@ module tb_top;
   localparam logic [11:0] ALB_TEL_DROPS = 12'h040;
   localparam logic [11:0] ALB_POWER_BOX = 12'h058;
   localparam logic [11:0] ALB_CAP_STATE = 12'h05C;
+  localparam logic [11:0] ALB_CAP_CORR = 12'h074;
+  localparam logic [11:0] ALB_PRED0 = 12'h780;
   localparam logic [11:0] ALB_POLICY_CFG = 12'h080;
   localparam logic [11:0] ALB_QOS_FLOOR = 12'h084;
   localparam logic [11:0] ALB_CAP_CFG = 12'h088;
@@ -520,6 +522,11 @@ module tb_top;
       ALB_UTIL,
       ALB_QOS_FLOOR,
       ALB_CAP_GAIN,
+      ALB_CAP_STATE,
+      ALB_CAP_CORR,
+      ALB_PRED0,
+      12'h794,
+      12'h7BC,
       ALB_PATCH_STATUS,
       ALB_PATCH_CRC,
       ALB_PATCH_CRC_CALC,

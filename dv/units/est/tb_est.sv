@@ -80,7 +80,15 @@ module tb_est;
   power_t        p1ms;
   util_t         util;
   power_t        p100b;
+  power_t        ppb;
+  pred_table_t   pp;
+  logic          pp_valid;
   logic          result;
+  ratio_col_t    table_ratio;
+
+  always_comb begin
+    for (int unsigned q = 0; q < N_PSTATE; q++) table_ratio[q] = ptable[q].ratio;
+  end
 
   alb_est dut (
       .i_clk      (clk),
@@ -91,14 +99,21 @@ module tb_est;
       .i_table    (ptable),
       .i_seq      ('0),
       .i_trim_fac (default_trim_fac()),
+      .i_table_ratio(table_ratio),
       .i_settled  (settled),
+      .i_busy     (1'b0),
+      .i_gated    (1'b0),
       .i_temp     (temp),
+      .i_cap_corr ('0),
       .o_p1us     (p1us),
       .o_p10      (p10),
       .o_p100     (p100),
       .o_p1ms     (p1ms),
       .o_util     (util),
       .o_p100b    (p100b),
+      .o_ppb      (ppb),
+      .o_pp       (pp),
+      .o_pp_valid (pp_valid),
       .o_result   (result)
   );
 
