@@ -28,7 +28,8 @@ Units
    * - Activity power estimator
      - alb_est
      - window counters, snapshot bank, one pipelined 16x16 MAC, leakage
-       PWL, EWMAs, 100 us boxcar (alb_est_box)
+       PWL, EWMAs, 100 us boxcars P100B and PPB (alb_est_box), predicted
+       power table (alb_est_pred, alb_est_recip)
    * - State quantizer
      - alb_quant
      - bins with hysteresis, policy index
@@ -37,7 +38,8 @@ Units
      - ROM, two patch banks in RAM, loader, CRC-32 check, proposal
    * - Cap controller
      - alb_cap
-     - PI loop with anti-windup, dithered ceiling
+     - correction of the prediction, pair and count from the predicted
+       table, ten-tick ceiling pattern
    * - Limit arbiter
      - alb_arb
      - thermal monitor, limit ceilings, decision value, command register
@@ -116,17 +118,16 @@ new boundary. The slots are:
 Configuration and budget that a unit uses during a schedule are read from
 the active copies in B+1 or later, because they commit at the end of B.
 Measurements are latched in B. State that must survive to the next
-boundary (bins, proposal, integrator, dither, dither base, ceiling) is written back
-only
-at slot 15, so an abandoned decision leaves it untouched. Between a unit's
+boundary (bins, proposal, the correction I, lo, n, j, ceiling) is written
+back only at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
 
-The cap controller needs three products (the error by the reciprocal of
-the budget's mantissa, then the relative error by KI and by KP) and has one
-multiplier. Each product takes two slots, 16x8 partial products and then
-their sum, and a new product starts every slot, so the chain fits slots 1
-to 9:
+The cap controller takes the predicted table, its valid bit, PPB and P100B
+in slot 0 (``pp_r``, 16 x 20 flops), so a table move in B or later is not
+seen by the tick of B. The correction needs two products, KI x e and KP x e,
+each formed as two 16x8 partial products in one slot and their sum with the
+ESHIFT shift in the next. The chain fits slots 1 to 9:
 
 .. list-table::
    :header-rows: 1
@@ -134,33 +135,34 @@ to 9:
    * - Slot
      - Cap controller
    * - 1
-     - error E - P100; octave and mantissa of max(E, 1)
+     - e = PPB - P100B saturated to 16 bits; budget E latched; the fifteen
+       steps PP[q+1] - PP[q]
    * - 2
-     - error shifted by the octave and saturated to 16 bits; reciprocal
-       table
+     - partial products of e by KI and by KP; L = floor(E / 8) x 2^8
    * - 3
-     - partial products of the error and the reciprocal
-   * - 4
-     - relative error, clamped to Q1.14
-   * - 5, 6
-     - KI and KP partial products; top minus integrator
-   * - 6, 7
      - iterm and pterm, each with the ESHIFT shift after its sum
+   * - 4
+     - I + iterm; L + pterm and pterm - L beside it
+   * - 5
+     - clamp of I to [-L, L], and I + pterm for the clamped I, chosen from
+       the three sums of slot 4
+   * - 6
+     - E' = E + floor((I + pterm) / 2^8), clamped to 0 to 2^20 - 1
    * - 7
-     - integrator add, hold and clamp
+     - sixteen compares E' - PP[q] in parallel; lo, E' - PP[lo] and the
+       step of lo
    * - 8
-     - loop output u
+     - 20 (E' - PP[lo]) and (2k - 1) x step for k = 1 to 10, as shifts and
+       adds (at most three terms)
    * - 9
-     - Q4.8 ceiling value, base band, dither sum; the ceiling from the
-       dither carry
+     - ten compares, n as the length of their thermometer code, ceiling lo
+       + 1 when j < n, else lo (15 while EN or the valid bit is clear)
 
-The clamp of the integrator at top compares iterm with top minus the
-integrator, formed in slot 6, so the compare runs beside the add and not
-after it. The saturations of the scaled error and the relative error look
-only at the bits above the result.
-
-CAP_STATE is ``base_r``, which changes only at slot 15, so it shows the
-latest tick from B+16.
+The clamp compares I + iterm with L and -L while slot 5 adds pterm, so no
+compare follows an add in one slot. CAP_STATE shows ``lo_r``, ``count_r``
+and ``pos_r``, which change only at slot 15, and the valid bit of the
+estimator as it stands. ``pos_r`` clears on ``i_restart`` of the scheduler,
+which carries no slot 15, so a restart and a write-back never meet.
 
 The boxcar in ``alb_est_box`` takes P1us and the result strobe of the
 operation list. A phase counter counts results from reset (the block ends
@@ -194,6 +196,11 @@ stages after the result cycle R, one add or one multiply each:
 The low 16 bits of BX[15:0] x 5243 cannot carry into bit 19 of the
 product, so they are dropped. BX stays the sum of the ten block registers,
 which start at 0, so a block that has not ended counts 0.
+
+A second instance of ``alb_est_box`` forms PPB on the same result strobe.
+Its input is the corrected prediction of the window when the window was
+used and the table valid at its end, and P1us otherwise, so both boxcars
+cover the same windows and blocks.
 
 Fast path
 ---------
@@ -886,6 +893,59 @@ otherwise; nothing else of the operation list changes.
      - trim_corr_t
      - ``o_corr``, read at the window end with the P-state of the window's
        last cycle
+
+alb_est_pred and alb_est_recip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alb_est_recip`` forms RR for the sixteen ratios of the sequencer's copy
+on a restoring divider. A state takes 17 cycles, one to load the divisor
+with the remainder 64 that bits 22 to 16 of 2^22 leave, and sixteen that
+take one quotient bit each. The results collect in a work register and all
+sixteen RR change together in the last cycle of the run, c+271. A run
+starts in the first cycle out of reset and in the cycle after the
+adoption's copy strobe ``o_seq.adopt`` (the TABLE_ADOPT stamp cycle), and a
+new adoption restarts a run in progress.
+
+``alb_est_pred`` qualifies each window with one flag, cleared by any cycle
+in flight, gated or at another settled P-state than the window's first.
+At the window end it latches the flag, the window's P-state, k_act, the
+ratio column and the factors V2' and VLEAK' of every state (the trim
+correction's or the table's, as ``bypass`` says), PP of the window's state
+and the correction I. The list then runs on a 16x16 multiplier of its own
+with a registered operand and product stage, so it never meets the MAC's
+list. Step 0 is S0+400(k+1)+65, after the window's s and lt are in the
+MAC's registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Prediction
+   * - 0, 1
+     - s[15:0] x RR[p] and s[24:16] x RR[p]
+   * - 3
+     - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
+       24 bits
+   * - 4, 5
+     - EWMA difference with its arithmetic shift, then the add (or the load
+       of the first used window)
+   * - 6 + 5q
+     - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
+       product to bits 25:10
+   * - 7 + 5q
+     - lt x VLEAK'[q]
+   * - 9 + 5q, 10 + 5q
+     - a[15:0] x F[q] and a[23:16] x F[q]; leak plus the low part, then PP
+       = that plus twice the high part, saturated to 2^20 - 1
+   * - 126
+     - the working copy moves to the table, S0+400(k+1)+191
+
+The last state writes its entry in step 87. The move takes place only if
+RR was complete at the window end and the activity has taken a window, and
+a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
+valid bit. PPB's input is clamp(PP[p] - floor(I / 2^8)) from the values
+latched at the window end, formed two cycles later and taken by the boxcar
+with the result strobe.
 
 alb_regs and alb_regs_cfg
 ~~~~~~~~~~~~~~~~~~~~~~~~~
