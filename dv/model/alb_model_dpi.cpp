@@ -799,6 +799,11 @@ void alb_model_set_hint(int hint) { inputs.issue_hint = static_cast<uint32_t>(hi
 
 void alb_model_predict_seq(int on) { model.set_sequencer_prediction(on != 0); }
 
+// Resets the model, as set_cap_law does
+void alb_model_cap_law(int predict) {
+  model.set_cap_law(predict ? alb::Model::kLawPredict : alb::Model::kLawReleased);
+}
+
 void alb_model_observe(int settled, int instance_id) {
   model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
 }
