@@ -64,6 +64,9 @@ module alb_cap
 
   // PIPELINE
   power_t budget_r;
+  logic signed [GAIN_W-1:0] ki_r;
+  logic signed [GAIN_W-1:0] kp_r;
+  logic [3:0] eshift_r;
   logic signed [DIFF_W-1:0] step_r[N_PSTATE];  // PP[q+1] - PP[q], 0 above P15
   logic signed [ERR_W-1:0] err_r;
   logic signed [PART_LO_W-1:0] ipart_lo_r;
@@ -160,8 +163,13 @@ module alb_cap
   // slot of the same tick reads it.
   always_ff @(posedge i_clk) begin
     if (i_slot_cap) begin
+      // The gains are copied a slot ahead of the products so that the configuration
+      // registers, which fan out across the block, do not drive the multipliers.
       if (i_slot[S_ERR]) begin
         budget_r <= i_budget;
+        ki_r     <= i_cfg.ki;
+        kp_r     <= i_cfg.kp;
+        eshift_r <= i_cfg.eshift;
         if (err_full > DIFF_W'(E16_MAX)) err_r <= E16_MAX;
         else if (err_full < DIFF_W'(E16_MIN)) err_r <= E16_MIN;
         else err_r <= $signed(err_full[ERR_W-1:0]);
@@ -172,16 +180,16 @@ module alb_cap
       end
 
       if (i_slot[S_PART]) begin
-        ipart_lo_r <= i_cfg.ki * $signed({{(ERR_W - SPLIT_W) {1'b0}}, err_r[SPLIT_W-1:0]});
-        ipart_hi_r <= i_cfg.ki * $signed({{SPLIT_W{err_r[ERR_W-1]}}, err_r[ERR_W-1:SPLIT_W]});
-        ppart_lo_r <= i_cfg.kp * $signed({{(ERR_W - SPLIT_W) {1'b0}}, err_r[SPLIT_W-1:0]});
-        ppart_hi_r <= i_cfg.kp * $signed({{SPLIT_W{err_r[ERR_W-1]}}, err_r[ERR_W-1:SPLIT_W]});
+        ipart_lo_r <= ki_r * $signed({{(ERR_W - SPLIT_W) {1'b0}}, err_r[SPLIT_W-1:0]});
+        ipart_hi_r <= ki_r * $signed({{SPLIT_W{err_r[ERR_W-1]}}, err_r[ERR_W-1:SPLIT_W]});
+        ppart_lo_r <= kp_r * $signed({{(ERR_W - SPLIT_W) {1'b0}}, err_r[SPLIT_W-1:0]});
+        ppart_hi_r <= kp_r * $signed({{SPLIT_W{err_r[ERR_W-1]}}, err_r[ERR_W-1:SPLIT_W]});
         limit_r    <= $signed(SUM_W'({budget_r[POWER_W-1:CORR_CLAMP_SHIFT], CORR_FRAC_W'(0)}));
       end
 
       if (i_slot[S_TERM]) begin
-        iterm_r <= iprod >>> i_cfg.eshift;
-        pterm_r <= pprod >>> i_cfg.eshift;
+        iterm_r <= iprod >>> eshift_r;
+        pterm_r <= pprod >>> eshift_r;
       end
 
       if (i_slot[S_ISUM]) begin
