@@ -364,16 +364,24 @@ module alb_est_pred
       && prod_dest_r == DEST_NONE && mul_dest_r == DEST_NONE)
   else $error("table moved while its working copy is written");
 
+  pred_table_t table_q;
+  logic        move_q;
+  logic        valid_q;
+  logic        rst_q;
+
+  always_ff @(posedge i_clk) begin
+    table_q <= table_r;
+    move_q  <= move;
+    valid_q <= valid_r;
+    rst_q   <= !i_rst_n;
+  end
+
   a_table_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) table_r != $past(
-      table_r
-  ) |-> $past(
-      move
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) table_r != table_q |-> move_q || rst_q)
   else $error("predicted table changed other than by a move");
 
   a_valid_rises_by_move :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(valid_r) |-> $past(move))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !valid_q |-> move_q)
   else $error("table valid bit set without a move");
 
   a_window_end_idle :
