@@ -237,6 +237,7 @@ module tb_est;
 
   task automatic draw_shifts();
     int kind = $urandom_range(9);
+    cfg.k_act = 4'($urandom);
     if (kind < 2) begin
       cfg.k_p10  = 4'd3;
       cfg.k_p100 = 4'd6;
@@ -553,6 +554,7 @@ module tb_est;
       cfg.leak_slope[g] = '0;
     end
     cfg.k_util = EWMA_SHIFT_W'(3);
+    cfg.k_act  = EWMA_SHIFT_W'(1);
     if (ptable[N_PSTATE-1].v2 != factor_t'(16'h8000)) fail("V2 of P15 is not 1.0");
 
     for (int k = 1; k < N_SHIFT; k++) begin
@@ -708,6 +710,7 @@ module tb_est;
 
     if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
 
+    cfg.k_act = EWMA_SHIFT_W'(1);
     cycle     = 0;
     errors    = 0;
     rst_n     = 1'b0;
