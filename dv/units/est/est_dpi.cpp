@@ -1,3 +1,8 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+
+#include "alb_model_pred.h"
 #include "est_ref.h"
 
 namespace {
@@ -10,6 +15,15 @@ bool block_end = false;
 est_ref::Real real_model;
 est_ref::Result fixed_result;
 est_ref::RealResult real_result;
+
+// Prediction of the fixed-point model, stepped once per cycle by the testbench
+alb::Predictor predictor;
+std::array<unsigned, alb::kPredStates> pred_ratio{};
+uint64_t pred_cycle = 0;
+uint64_t pred_windows = 0;
+unsigned pred_pos = 0;
+bool pred_started = false;
+uint64_t pred_used = 0, pred_moves = 0;
 
 }  // namespace
 
@@ -112,5 +126,65 @@ double est_dpi_real(int which) {
     default: return real_result.util;
   }
 }
+
+// PREDICTION
+void est_pred_reset() {
+  predictor.reset();
+  pred_windows = 0;
+  pred_pos = 0;
+  pred_started = false;
+}
+
+void est_pred_set_ratio(int pstate, int ratio) {
+  pred_ratio[pstate & 15] = static_cast<unsigned>(ratio) & 1023;
+}
+
+// The window set up for est_dpi_window closes in this cycle; no trim is in force here, so every
+// state takes its table factors.
+void est_pred_window(int k_act, int pstate) {
+  uint64_t d = 0;
+  for (int i = 0; i < est_ref::kEvents; i++) d += static_cast<uint64_t>(window.count[i]) * config.weight[i];
+  const unsigned seg = (window.temp >> 8) & 15, off = window.temp & 0xFF;
+  const uint32_t lt = config.leak_base[seg] + ((static_cast<uint32_t>(config.leak_slope[seg]) * off) >> 8);
+  alb::PredWindow w;
+  w.cycle = pred_cycle;
+  w.index = pred_windows++;
+  w.s = static_cast<uint32_t>(std::min<uint64_t>(d >> 12, 0xFFFFFFFFu));
+  w.lt = std::min<uint32_t>(lt, 65535);
+  w.p1us = fixed_result.p1us;
+  w.pstate = static_cast<unsigned>(pstate) & 15;
+  w.k_act = static_cast<unsigned>(k_act) & 15;
+  w.corr = 0;
+  w.ratio = pred_ratio;
+  for (unsigned q = 0; q < alb::kPredStates; q++) {
+    w.v2[q] = config.v2[q];
+    w.vleak[q] = config.vleak[q];
+  }
+  predictor.window(w);
+  if (predictor.trace().window_used) pred_used++;
+}
+
+// Inputs of this cycle, after any window end in it
+void est_pred_cycle(int aligned, int win_start, int settled) {
+  if (!pred_started) {
+    predictor.start_recip(pred_cycle, pred_ratio);
+    pred_started = true;
+  }
+  if (aligned) {
+    pred_pos = win_start ? 0 : pred_pos + 1;
+    predictor.observe(pred_pos, false, false, static_cast<unsigned>(settled) & 15);
+  }
+  const bool valid = predictor.table().valid;
+  const auto pp = predictor.table().pp;
+  predictor.advance(pred_cycle);
+  if (predictor.table().valid && (!valid || predictor.table().pp != pp)) pred_moves++;
+  pred_cycle++;
+}
+
+int est_pred_pp(int q) { return static_cast<int>(predictor.table().pp[q & 15]); }
+int est_pred_valid() { return predictor.table().valid ? 1 : 0; }
+int est_pred_ppb() { return static_cast<int>(predictor.ppb()); }
+// item: 0 used windows, 1 table moves that changed it
+int est_pred_cover(int item) { return static_cast<int>(item == 0 ? pred_used : pred_moves); }
 
 }  // extern "C"

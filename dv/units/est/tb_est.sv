@@ -41,6 +41,24 @@ module tb_est;
   import "DPI-C" function int est_dpi_block_end();
   import "DPI-C" function int est_dpi_p100b();
   import "DPI-C" function int est_dpi_box_cover(input int item);
+  import "DPI-C" function void est_pred_reset();
+  import "DPI-C" function void est_pred_set_ratio(
+    input int pstate,
+    input int ratio
+  );
+  import "DPI-C" function void est_pred_window(
+    input int k_act,
+    input int pstate
+  );
+  import "DPI-C" function void est_pred_cycle(
+    input int aligned,
+    input int win_start,
+    input int settled
+  );
+  import "DPI-C" function int est_pred_pp(input int q);
+  import "DPI-C" function int est_pred_valid();
+  import "DPI-C" function int est_pred_ppb();
+  import "DPI-C" function int est_pred_cover(input int item);
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
   localparam int OUT_P1US = 0;
@@ -84,11 +102,7 @@ module tb_est;
   pred_table_t   pp;
   logic          pp_valid;
   logic          result;
-  ratio_col_t    table_ratio;
-
-  always_comb begin
-    for (int unsigned q = 0; q < N_PSTATE; q++) table_ratio[q] = ptable[q].ratio;
-  end
+  ratio_col_t    table_ratio;  // the sequencer's copy, taken from the table in reset
 
   alb_est dut (
       .i_clk      (clk),
@@ -410,7 +424,28 @@ module tb_est;
     end
   endtask
 
+  // PREDICTED TABLE
+  // The table, its valid bit and PPB against the fixed-point model in every cycle. No transition
+  // or gating reaches this bench, so a window is used when its P-state held in all its cycles.
+  int pred_checks = 0;
+
+  task automatic check_pred();
+    pred_checks++;
+    if (pp_valid !== (est_pred_valid() != 0)) begin
+      fail($sformatf("table valid bit %b, fixed-point model %0d", pp_valid, est_pred_valid()));
+    end
+    for (int q = 0; q < N_PSTATE; q++) begin
+      if (pp[q] !== power_t'(est_pred_pp(q))) begin
+        fail($sformatf("PP[%0d] is %0d, fixed-point model %0d", q, pp[q], est_pred_pp(q)));
+      end
+    end
+    if (ppb !== power_t'(est_pred_ppb())) begin
+      fail($sformatf("PPB is %0d, fixed-point model %0d", ppb, est_pred_ppb()));
+    end
+  endtask
+
   task automatic check_outputs();
+    check_pred();
     check_box();
     if (!rst_prev) begin
       reset_checks++;
@@ -449,14 +484,24 @@ module tb_est;
     if (!rst_n) begin
       aligned = 1'b0;
       est_dpi_reset();
+      est_pred_reset();
+      for (int q = 0; q < N_PSTATE; q++) begin
+        table_ratio[q] = ptable[q].ratio;
+        est_pred_set_ratio(q, int'(ptable[q].ratio));
+      end
       for (int j = 0; j < N_OUT; j++) shift_max[j] = 0;
     end else if (win_start) begin
-      if (aligned) finish_window();
+      if (aligned) begin
+        int last_settled = prev_settled;
+        finish_window();
+        est_pred_window(int'(cfg.k_act), last_settled);
+      end
       aligned = 1'b1;
       for (int i = 0; i < N_EVENT; i++) window_count[i] = int'(event_inc[i]);
     end else if (aligned) begin
       for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
     end
+    if (rst_n) est_pred_cycle(int'(aligned), int'(win_start), int'(settled));
     prev_settled = int'(settled);
     prev_temp    = int'(temp);
   endtask
@@ -761,6 +806,8 @@ module tb_est;
         "tb_est: %0d windows checked bit for bit (%0d values, %0d hold cycles, %0d reset cycles)",
         windows_checked, exact_checks, hold_checks, reset_checks);
     $display("tb_est: %0d lists cut by reset", lists_cut);
+    $display("tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d used windows, %0d table moves",
+             pred_checks, est_pred_cover(0), est_pred_cover(1));
     $display("tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
              box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
