@@ -32,7 +32,25 @@ Implementation
 Cap target
 ----------
 
-* The cap law misses the cap target at low QoS floors. ``make sweep`` on
+* The predicted-power cap law of the specification ("Power prediction"
+  and "Cap controller") is not built in the design yet. The design, and
+  the model unless ``Model::set_cap_law`` selects the new law, run the
+  released dither law, whose miss is listed next. In the model the new law
+  meets the target on every budget of ``make sweep`` (0 of 979 over 3%,
+  worst 1.89%, ``SWEEP_ARGS=--law=predict``, see the verification plan),
+  and the campaign lines below were not run with it.
+* When the activity per core cycle depends on the P-state, the correction
+  of the predicted-power law does not remove the offset that this leaves.
+  The tables formed after windows at lo and at hi differ, the count n moves
+  between two values from tick to tick, and PPB - P100B stays near 0
+  because each window is predicted from a table formed after windows at its
+  own state. With a tenth of the events at P15 not following the clock,
+  ``make sweep`` with ``--fixed-share=0.1 --budgets=48`` (144 budgets)
+  gives 6, 4 and 2 over 3% at floors P2, P3 and P4 under the new law
+  (worst 4.69%, P2/P3), against 3, 1 and 0 under the released law (worst
+  4.20%). The harness plants scale every event with the core clock,
+  so no campaign line shows it.
+* The released cap law misses the cap target at low QoS floors. ``make sweep`` on
   the final design finds, of the 979 budgets, 17 of 325 over 3% at a P2
   floor (worst 5.29%, pair P2/P3, level 1.0, 4,100 mW, cut, 310 us after
   the step), 6 of 324 at P3 (4.53%, P3/P4, 300 us) and 1 of 330 at P4

@@ -1937,8 +1937,9 @@ plant models: regulator, FLL, thermal network and sensor, activity
 generator and margin monitors, borrowing off. The model's outputs and its
 predicted sequencer ports drive the plants, and the plants' answers are its
 inputs of the cycle, as the harness gives them to the design, so the model
-steps exactly as it does beside the design. The only change to the model
-is an accessor of its predicted sequencer ports. Each run starts from reset
+steps exactly as it does beside the design. The only changes to the model
+are an accessor of its predicted sequencer ports and the law selector
+below. Each run starts from reset
 with the campaign's set-up (utilization edges 100 to 700, the QoS floor,
 PERIOD 4, reset cap configuration unless ``SWEEP_ARGS`` overrides it),
 holds a start budget for 600 us and steps to the budget under test. It
@@ -1993,6 +1994,132 @@ These figures are the cap target miss of this release (see
 ``doc/known_issues.rst``). Before the margin plant followed the rail (Vmin
 trim), the same sweep gave 15, 8 and 2 over 3% (worst 4.33%, 4.64% and
 3.56%), the figures of the release 1.2 model.
+
+Predicted-power law in the sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The predicted-power law of "Power prediction" and "Cap controller" in
+the specification is in the model beside the released law.
+``Model::set_cap_law`` selects it (``alb_model_cap_law`` through DPI), and
+with it the model takes the law's reset values of CAP_CFG, CAP_GAIN and
+EST_K and its registers CAP_STATE, CAP_CORR and PRED. The released law
+stays the model's default until the design carries the new law. The sweep
+takes ``--law=released`` (the default) or ``--law=predict``, and runs both
+laws on the same budgets, seeds and plants.
+
+Further ``SWEEP_ARGS``:
+
+* ``--cases=holds`` replaces the budget grid by 64 runs in which the
+  command is held at lo or hi of the budget's pair before a step: Vmax at
+  P14 (VMAX 170) with the budget halfway between the powers at P14 and P15,
+  then a cut into P5/P6 or P9/P10; a P4 floor with the budget in P3/P4, then
+  a raise into P6/P7; a P4 floor with the budget 10% into P4/P5, then a raise
+  into P7/P8; the proposal held at P8 or P9 (POLICY_MIN 8 or 9 with every
+  utilization edge at 0xFFFF) with the budget in P8/P9, then the edges and
+  POLICY_MIN restored with a cut into P5/P6 or a raise into P11/P12. Each
+  case runs at the four levels and at 30% and 70% into the pair of the step.
+* ``--cases=load`` runs 48 load steps with the budget held: the level moves
+  at the step (0.35 to 1.0, 1.0 to 0.35, 0.5 to 1.0, 1.0 to 0.5, 0.5 to 0.7
+  and back), with the budget at 20%, 50% and 80% into a pair at the level
+  after the step, at floors P2 and P3.
+* ``--fixed-share=x`` scales the generator's events by (1 - x) + x 800 /
+  ratio, in the estimator's inputs and in the plant's power alike, so that
+  a share x of the events at P15 does not follow the core clock. The
+  activity per core cycle then depends on the P-state. The budget grid is
+  placed with the same scaling.
+* ``--est-k=`` writes EST_K, ``--run=i`` and ``--name=`` pick runs, and
+  ``--trace=1`` prints E, E', I, PPB, P100B, lo, n, j and the two table
+  entries at every tick.
+
+With ``--law=predict`` the sweep runs the double-precision model of the law
+(``PredReference`` in ``dv/harness/reference.cpp``) beside every run. It
+recomputes the activity at every used window, every table formed and I,
+E' and n at every cap tick, and the sweep exits 2 if any check leaves its
+bound (the bounds are given in the specification).
+
+Results of ``make sweep``, 979 budgets, with ``SWEEP_ARGS=--law=released``
+and ``SWEEP_ARGS=--law=predict`` at the reset values (KP 0, KI 6553,
+ESHIFT 8, k_act 1):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 38 38
+
+   * - QoS floor
+     - Budgets
+     - Released law, over 3% and worst window
+     - Predicted-power law, over 3% and worst window
+   * - P2
+     - 325
+     - 17, 5.29% (P2/P3, cut, 310 us)
+     - 0, 1.89% (P2/P3, level 1.0, 4,100 mW, cut, 300 us)
+   * - P3
+     - 324
+     - 6, 4.53% (P3/P4, cut, 300 us)
+     - 0, 1.56% (P3/P4, level 1.0, 5,116 mW, cut, 899 us)
+   * - P4
+     - 330
+     - 1, 3.55% (P4/P5, cut, 310 us)
+     - 0, 1.46% (P4/P5, level 0.7, 5,015 mW, cut, 300 us)
+
+Under the predicted-power law no command spans more than one P-state in a
+100 us block (5, 2 and 2 runs under the released law), and ``make sweep``
+exits 0. Of the double-precision checks, none left its bound over 1,470,891 used windows,
+1,503,002 tables and 149,787 cap ticks, and the largest shares of a bound
+used were 48% (a), 57% (PP), 100% (I, which is a floor of exactly 1/256
+mW) and 100% (n, a count rounded half up). I stayed within 0.222 mW of an
+integrator run in real arithmetic from reset.
+
+The hold and load cases, each over 3% and the worst window:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``SWEEP_ARGS``
+     - Released law
+     - Predicted-power law
+   * - ``--cases=holds`` (64 runs)
+     - 0, 2.63% (Vmax at P14, cut into P5/P6)
+     - 0, 1.12% (proposal at P8 or P9, cut into P5/P6)
+   * - ``--cases=load`` (48 runs)
+     - 0, 2.41% (0.5 to 0.7, P5/P6)
+     - 0, 1.61% (1.0 to 0.35, P3/P4)
+   * - ``--fixed-share=0.1 --budgets=48`` (144 runs)
+     - 3, 1 and 0 at P2, P3 and P4; 4.20%, 3.67% and 1.76%
+     - 6, 4 and 2 at P2, P3 and P4; 4.69%, 4.03% and 3.59%
+
+We chose the reset values with ``--cases=load``, where the correction
+matters most, because the plant of the budget grid has no error of
+prediction for the correction to remove. With ESHIFT 8, KI sets the share
+of PPB - P100B added to I at every tick (KI 6553 is 0.1). The worst
+windows of the 48 load steps were 1.77% at KI 3277 (0.05), 1.61% at KI
+6553 and 2.17% at KI 13107 (0.2), with none over 3%. At KI 6553 the
+activity shift gave 1.55% at k_act 0, 1.61% at 1 and 1.58% at 2, and KP
+6553 gave 1.58%. A loop whose error is a boxcar of ten ticks settles
+fastest near a gain of 0.1 a tick, without overshoot. KP stays 0, because
+a proportional term on the boxcar error improved nothing that we measured,
+and k_act stays 1, which halves the noise of one window in the table at
+the cost of one window of delay after a load step. These scans ran before
+the merge of the ceiling pattern removal, on the same law.
+
+The table is formed at every window end, not at every block end. With the
+table formed once a block, a load step left up to ten windows predicted
+with the old activity, so I wound by up to 12% of the budget and unwound
+over the next 200 us. Two of the 48 load steps missed (3.86% and 3.83%,
+0.35 to 1.0 with the budget halfway into P3/P4), and both met the target
+with the table formed at every window end.
+
+With ``--fixed-share=0.1`` the predicted-power law is worse than the
+released law (last row above; every worst window is 12.5% into the pair,
+level 1.0, about 300 us after a cut). The tables formed
+after windows at lo and at hi then differ by the difference in activity per
+core cycle, so n moves between two values from tick to tick while PPB -
+P100B stays near 0 and I does not remove the offset (see
+``doc/known_issues.rst``).
+
+The harness campaign lines were not run with the new law, because the
+design does not carry it yet.
 
 Results
 ~~~~~~~
