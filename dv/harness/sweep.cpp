@@ -10,9 +10,10 @@
 // outputs and its predicted sequencer ports drive the plants, and the plants' answers are its
 // inputs of the cycle. Nothing of the model is changed or bypassed.
 //
-// make sweep runs it; exit 0 when every pair whose half tick share is under 3% met the target,
-// 1 when one missed, 2 when the sweep could not run (no cap tick, no budget taken, nothing
-// measured, a sequencer disagreement).
+// --law=predict selects the model's predicted-power law and checks it against its double-precision
+// model at every window and cap tick. make sweep runs it; exit 0 when every pair whose half tick
+// share is under 3% met the target, 1 when one missed, 2 when the sweep could not run (no cap tick,
+// no budget taken, nothing measured, a sequencer disagreement, a double-precision bound left).
 
 #include <algorithm>
 #include <array>
