@@ -865,7 +865,8 @@ otherwise; nothing else of the operation list changes.
      - in
      - trim_seq_t
      - ``o_seq`` of ``alb_dvfs``; ``vid`` and ``in_force`` are used,
-       latched at ``i_win_start``
+       latched at ``i_win_start``, and ``adopt`` starts the divider and
+       clears the table's valid bit
    * - ``alb_est``: ``i_trim_fac``
      - in
      - trim_fac_t
@@ -946,6 +947,36 @@ a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
 valid bit. PPB's input is clamp(PP[p] - floor(I / 2^8)) from the values
 latched at the window end, formed two cycles later and taken by the boxcar
 with the result strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``alb_est``: ``i_table_ratio``
+     - in
+     - ratio_col_t
+     - ``o_table_ratio`` of ``alb_dvfs``, the ratios of the sequencer's copy
+   * - ``alb_est``: ``i_busy``, ``i_gated``
+     - in
+     - logic
+     - ``o_busy`` of ``alb_dvfs`` (LIVE.IN_FLIGHT) and ``o_clk_gate``, sampled
+       in every cycle of a window
+   * - ``alb_est``: ``i_cap_corr``
+     - in
+     - corr_t
+     - correction I of ``alb_cap``, latched at the window end for PPB
+   * - ``alb_est``: ``o_pp``, ``o_pp_valid``
+     - out
+     - pred_table_t, logic
+     - registers: the table in use, changed only at a move, and its valid bit
+   * - ``alb_est``: ``o_ppb``
+     - out
+     - power_t
+     - register: PPB, visible from S0+400(k+1)+72 like P100B
 
 alb_regs and alb_regs_cfg
 ~~~~~~~~~~~~~~~~~~~~~~~~~
