@@ -45,6 +45,7 @@ module alb_est
   logic       [EWMA_SHIFT_W-1:0]               snap_k_p100;
   logic       [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
   logic       [EWMA_SHIFT_W-1:0]               snap_k_util;
+  logic       [EWMA_SHIFT_W-1:0]               snap_k_act;
   trim_corr_t                                  corr;
   logic       [            31:0]               list_s;
   logic       [            15:0]               list_lt;
@@ -84,7 +85,8 @@ module alb_est
       .o_k_p10      (snap_k_p10),
       .o_k_p100     (snap_k_p100),
       .o_k_p1ms     (snap_k_p1ms),
-      .o_k_util     (snap_k_util)
+      .o_k_util     (snap_k_util),
+      .o_k_act      (snap_k_act)
   );
 
   // OPERATION LIST
@@ -123,11 +125,11 @@ module alb_est
       .i_busy      (i_busy),
       .i_gated     (i_gated),
       .i_settled   (i_settled),
-      .i_seq       (i_seq),
+      .i_adopt     (i_seq.adopt),
       .i_ratio     (i_table_ratio),
       .i_table     (i_table),
       .i_corr      (corr),
-      .i_k_act     (i_cfg.k_act),
+      .i_k_act     (snap_k_act),
       .i_result    (o_result),
       .i_s         (list_s),
       .i_lt        (list_lt),

@@ -6,9 +6,7 @@ module alb_est_counters
     input  logic                                                                   i_rst_n,
     input  event_incs_t                                                            i_event_inc,
     input  logic                                                                   i_win_start,
-    /* verilator lint_off UNUSEDSIGNAL */  // the activity shift is for the prediction
     input  est_cfg_t                                                               i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // only V2 and VLEAK of the table are used here
     input  pstate_table_t                                                          i_table,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,7 +24,8 @@ module alb_est_counters
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p10,
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p100,
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p1ms,
-    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_util
+    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_util,
+    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_act
 );
 
   localparam int unsigned SEG_W = unsigned'($clog2(N_LEAK_SEG));
@@ -53,6 +52,7 @@ module alb_est_counters
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p100_r;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p1ms_r;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_util_r;
+  logic    [EWMA_SHIFT_W-1:0]               snap_k_act_r;
 
   // WINDOW COUNTERS
   // Nothing is counted before the first window start. The boundary cycle's
@@ -111,6 +111,7 @@ module alb_est_counters
       snap_k_p100_r <= '0;
       snap_k_p1ms_r <= '0;
       snap_k_util_r <= '0;
+      snap_k_act_r  <= '0;
     end else if (o_window_end) begin
       snap_count_r  <= count_r;
       snap_weight_r <= i_cfg.weight;
@@ -123,6 +124,7 @@ module alb_est_counters
       snap_k_p100_r <= i_cfg.k_p100;
       snap_k_p1ms_r <= i_cfg.k_p1ms;
       snap_k_util_r <= i_cfg.k_util;
+      snap_k_act_r  <= i_cfg.k_act;
     end
   end
 
@@ -137,6 +139,7 @@ module alb_est_counters
   assign o_k_p100      = snap_k_p100_r;
   assign o_k_p1ms      = snap_k_p1ms_r;
   assign o_k_util      = snap_k_util_r;
+  assign o_k_act       = snap_k_act_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -9,13 +9,11 @@ module alb_est_pred
     input logic i_busy,  // a transition is in flight
     input logic i_gated,
     input pstate_t i_settled,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the adoption strobe is used here
-    input trim_seq_t i_seq,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_adopt,  // table copy of an adoption in this cycle
     input ratio_col_t i_ratio,
     input pstate_table_t i_table,
     input trim_corr_t i_corr,
-    input logic [EWMA_SHIFT_W-1:0] i_k_act,
+    input logic [EWMA_SHIFT_W-1:0] i_k_act,  // snapshot of the window end
     input logic i_result,  // the window's list results show
     input logic [31:0] i_s,  // scaled weighted count of the window
     input logic [15:0] i_lt,  // leakage PWL at the window's temperature
@@ -78,7 +76,6 @@ module alb_est_pred
   factor_t [N_PSTATE-1:0] vleak_r;
   pstate_t p_r;
   logic used_r;
-  logic [EWMA_SHIFT_W-1:0] k_r;
   logic move_ok_r;  // a table is formed and its move not dropped
   logic box_pred_r;  // PPB takes the corrected prediction
   power_t pp_p_r;
@@ -129,7 +126,7 @@ module alb_est_pred
   alb_est_recip u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_adopt(i_seq.adopt),
+      .i_adopt(i_adopt),
       .i_ratio(i_ratio),
       .o_recip(recip),
       .o_ready(recip_ready)
@@ -157,7 +154,6 @@ module alb_est_pred
     if (i_window_end) begin
       ratio_r    <= i_ratio;
       p_r        <= win_p_r;
-      k_r        <= i_k_act;
       pp_p_r     <= table_r[win_p_r];
       cap_corr_r <= i_cap_corr;
       for (int unsigned q = 0; q < N_PSTATE; q++) begin
@@ -182,7 +178,7 @@ module alb_est_pred
         if (used) seen_r <= 1'b1;
       end
       // An adoption drops a move that has not happened, including one of this cycle.
-      if (i_seq.adopt) begin
+      if (i_adopt) begin
         move_ok_r <= 1'b0;
       end else if (i_window_end) begin
         move_ok_r <= recip_ready && (used || seen_r);
@@ -322,7 +318,7 @@ module alb_est_pred
   assign act_diff = $signed({1'b0, ak_r, ACT_FRAC_W'(0)}) - $signed({1'b0, act_r});
 
   always_ff @(posedge i_clk) begin
-    if (busy_r && step_r == STEP_W'(STEP_DIFF)) diff_r <= A_W'(unsigned'(act_diff >>> k_r));
+    if (busy_r && step_r == STEP_W'(STEP_DIFF)) diff_r <= A_W'(unsigned'(act_diff >>> i_k_act));
   end
 
   always_ff @(posedge i_clk) begin
@@ -335,7 +331,7 @@ module alb_est_pred
   end
 
   // TABLE MOVE
-  assign move = busy_r && step_r == STEP_W'(STEP_MOVE) && move_ok_r && !i_seq.adopt;
+  assign move = busy_r && step_r == STEP_W'(STEP_MOVE) && move_ok_r && !i_adopt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,7 +339,7 @@ module alb_est_pred
       valid_r <= 1'b0;
     end else begin
       if (move) table_r <= work_r;
-      if (i_seq.adopt) valid_r <= 1'b0;
+      if (i_adopt) valid_r <= 1'b0;
       else if (move) valid_r <= 1'b1;
     end
   end
