@@ -129,15 +129,15 @@ module alb_cap
   // PRODUCTS
   // Each product is formed from two byte products in one slot and their sum in the next,
   // because the whole 16x16 product with its shift misses the clock.
-  assign iprod = $signed({ipart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ipart_lo_r);
-  assign pprod = $signed({ppart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ppart_lo_r);
+  assign iprod    = $signed({ipart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ipart_lo_r);
+  assign pprod    = $signed({ppart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ppart_lo_r);
 
   // CORRECTION
   // The clamp to [-L, L] selects between three sums formed beside it, so the slot holds one
   // add and the compares run in parallel.
-  assign isum = $signed(SUM_W'(corr_r)) + SUM_W'(iterm_r);
-  assign total = isum_r + SUM_W'(pterm_r);
-  assign eff_sum = EFF_W'($signed({1'b0, budget_r})) + EFF_W'(total_r >>> CORR_FRAC_W);
+  assign isum     = $signed(SUM_W'(corr_r)) + SUM_W'(iterm_r);
+  assign total    = isum_r + SUM_W'(pterm_r);
+  assign eff_sum  = EFF_W'($signed({1'b0, budget_r})) + EFF_W'(total_r >>> CORR_FRAC_W);
 
   // PAIR
   always_comb begin
