@@ -909,13 +909,15 @@ new adoption restarts a run in progress.
 
 ``alb_est_pred`` qualifies each window with one flag, cleared by any cycle
 in flight, gated or at another settled P-state than the window's first.
-At the window end it latches the flag, the window's P-state, k_act, the
-ratio column and the factors V2' and VLEAK' of every state (the trim
+At the window end it latches the flag, the window's P-state, the ratio
+column and the factors V2' and VLEAK' of every state (the trim
 correction's or the table's, as ``bypass`` says), PP of the window's state
 and the correction I. The list then runs on a 16x16 multiplier of its own
 with a registered operand and product stage, so it never meets the MAC's
 list. Step 0 is S0+400(k+1)+65, after the window's s and lt are in the
-MAC's registers.
+MAC's registers. k_act comes from the snapshot bank of
+``alb_est_counters``, which takes it at the window end with the other
+shifts.
 
 .. list-table::
    :header-rows: 1
