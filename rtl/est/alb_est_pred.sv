@@ -39,19 +39,20 @@ module alb_est_pred
 
   // OPERATION LIST
   // Step 0 is the cycle after the window's results show, S0+400(k+1)+65, and the working copy
-  // moves in step 126, S0+400(k+1)+191. Each state takes five issue slots: F, the
-  // leakage, a gap for F to reach the operand register, and a in two halves.
+  // moves in step 126, S0+400(k+1)+191. A product is written three steps after its issue.
+  // Each state takes six issue slots: F, the leakage, two gaps for F to reach the operand
+  // register, and a in two halves.
   localparam int unsigned STEP_AK_LO = 0;
   localparam int unsigned STEP_AK_HI = 1;
-  localparam int unsigned STEP_DIFF = 4;  // a_k written in step 3
-  localparam int unsigned STEP_EWMA = 5;
-  localparam int unsigned STEP_STATES = 6;
-  localparam int unsigned STATE_SLOTS = 5;
+  localparam int unsigned STEP_DIFF = 5;  // a_k written in step 4
+  localparam int unsigned STEP_EWMA = 6;
+  localparam int unsigned STEP_STATES = 7;
+  localparam int unsigned STATE_SLOTS = 6;
   localparam int unsigned STEP_MOVE = PRED_MOVE - EST_LATENCY - 1;
   localparam int unsigned PH_F = 0;
   localparam int unsigned PH_LEAK = 1;
-  localparam int unsigned PH_LO = 3;
-  localparam int unsigned PH_HI = 4;
+  localparam int unsigned PH_LO = 4;
+  localparam int unsigned PH_HI = 5;
 
   typedef enum logic [2:0] {
     DEST_NONE,
@@ -101,6 +102,10 @@ module alb_est_pred
   logic [MUL_W-1:0] mul_b_r;
   dest_e mul_dest_r;
   pstate_t mul_q_r;
+  logic [MUL_W+MUL_W/2-1:0] part_lo_r;  // mul_a x mul_b[7:0]
+  logic [MUL_W+MUL_W/2-1:0] part_hi_r;  // mul_a x mul_b[15:8]
+  dest_e part_dest_r;
+  pstate_t part_q_r;
   logic [PROD_W-1:0] prod_r;
   dest_e prod_dest_r;
   pstate_t prod_q_r;
@@ -273,19 +278,26 @@ module alb_est_pred
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul_dest_r  <= DEST_NONE;
+      part_dest_r <= DEST_NONE;
       prod_dest_r <= DEST_NONE;
     end else begin
       mul_dest_r  <= op_dest;
-      prod_dest_r <= mul_dest_r;
+      part_dest_r <= mul_dest_r;
+      prod_dest_r <= part_dest_r;
     end
   end
 
+  // The product is two 16x8 products in one stage and their sum in the next, because the
+  // whole 16x16 product misses the clock by a few picoseconds at the slow corner.
   always_ff @(posedge i_clk) begin
-    mul_a_r  <= op_a;
-    mul_b_r  <= op_b;
-    mul_q_r  <= q_r;
-    prod_r   <= mul_a_r * mul_b_r;
-    prod_q_r <= mul_q_r;
+    mul_a_r   <= op_a;
+    mul_b_r   <= op_b;
+    mul_q_r   <= q_r;
+    part_lo_r <= mul_a_r * MUL_W'(mul_b_r[MUL_W/2-1:0]);
+    part_hi_r <= mul_a_r * MUL_W'(mul_b_r[MUL_W-1:MUL_W/2]);
+    part_q_r  <= mul_q_r;
+    prod_r    <= {part_hi_r, (MUL_W / 2)'(0)} + PROD_W'(part_lo_r);
+    prod_q_r  <= part_q_r;
   end
 
   // WRITE STAGE
@@ -349,7 +361,7 @@ module alb_est_pred
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  if (STEP_STATES + STATE_SLOTS * N_PSTATE + 3 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W)
+  if (STEP_STATES + STATE_SLOTS * N_PSTATE + 4 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W)
   begin : g_list_check
     $fatal(1, "prediction list does not fit before the move");
   end
@@ -357,7 +369,7 @@ module alb_est_pred
   // The working copy is complete before the move, and the table changes only at a move.
   a_move_after_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) move |-> !in_states_r
-      && prod_dest_r == DEST_NONE && mul_dest_r == DEST_NONE)
+      && prod_dest_r == DEST_NONE && part_dest_r == DEST_NONE && mul_dest_r == DEST_NONE)
   else $error("table moved while its working copy is written");
 
   pred_table_t table_q;
