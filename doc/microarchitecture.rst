@@ -913,8 +913,9 @@ At the window end it latches the flag, the window's P-state, the ratio
 column and the factors V2' and VLEAK' of every state (the trim
 correction's or the table's, as ``bypass`` says), PP of the window's state
 and the correction I. The list then runs on a 16x16 multiplier of its own
-with a registered operand and product stage, so it never meets the MAC's
-list. Step 0 is S0+400(k+1)+65, after the window's s and lt are in the
+with a registered operand stage, two 16x8 partial products in the next
+stage and their sum in the one after, so it never meets the MAC's list and
+a product is written three steps after its issue. Step 0 is S0+400(k+1)+65, after the window's s and lt are in the
 MAC's registers. k_act comes from the snapshot bank of
 ``alb_est_counters``, which takes it at the window end with the other
 shifts.
@@ -926,24 +927,24 @@ shifts.
      - Prediction
    * - 0, 1
      - s[15:0] x RR[p] and s[24:16] x RR[p]
-   * - 3
+   * - 4
      - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
        24 bits
-   * - 4, 5
+   * - 5, 6
      - EWMA difference with its arithmetic shift, then the add (or the load
        of the first used window)
-   * - 6 + 5q
+   * - 7 + 6q
      - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
        product to bits 25:10
-   * - 7 + 5q
+   * - 8 + 6q
      - lt x VLEAK'[q]
-   * - 9 + 5q, 10 + 5q
+   * - 11 + 6q, 12 + 6q
      - a[15:0] x F[q] and a[23:16] x F[q]; leak plus the low part, then PP
        = that plus twice the high part, saturated to 2^20 - 1
    * - 126
      - the working copy moves to the table, S0+400(k+1)+191
 
-The last state writes its entry in step 87. The move takes place only if
+The last state writes its entry in step 105. The move takes place only if
 RR was complete at the window end and the activity has taken a window, and
 a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
 valid bit. PPB's input is clamp(PP[p] - floor(I / 2^8)) from the values
