@@ -27,7 +27,7 @@ What is open is listed in `doc/known_issues.rst`.
               | B..B+16 | +---------+  | ROM+patch|       |           |
               +----+----+              +-----+----+       |           |
                    | slots  +---------+      |            |           |
-                   +------->| cap PI  |------+            |           |
+                   +------->| cap     |------+            |           |
                             +----+----+      |            |           |
    i_pwr_brake -> sync --------->+-----------v------------v--+        |
    i_reg_ilim ------------------>| arb: limits, command reg  |<-------+
@@ -60,14 +60,17 @@ What is open is listed in `doc/known_issues.rst`.
   after its boundary.
 - Activity power estimator: 32 window counters, one pipelined 16x16 MAC,
   V squared scaling, a 16-segment leakage PWL, EWMAs at 10 us, 100 us and
-  1 ms.
+  1 ms, and a table of the power predicted at every P-state from the
+  activity per core cycle, formed at every window end and moved in one
+  cycle.
 - Quantizer with hysteresis, 4,096-entry generated policy ROM with parity,
   two APB-loaded patch banks with a CRC-32 check and a switch at a period
   boundary, safe fallback.
-- PI cap controller on the error relative to the budget (no divider, a
-  16-entry reciprocal table), with anti-windup and a dithered fractional
-  ceiling. The estimator also keeps a 100 us boxcar of its 1 us power (ten
-  10 us block sums), which POWER_BOX shows.
+- Cap controller on the predicted power: the two P-states whose predicted
+  powers enclose the budget and a run of n upper ticks in every ten, so the
+  ceiling pattern repeats every 100 us. A correction integrates the error of
+  the prediction against the measured power over the same 100 us boxcar
+  windows (PPB against P100B, which POWER_BOX shows).
 - Eight hard limits (brake, trip, droop level 3, current limit, thermal
   throttle, peak power, Vmax, stale sensor) that always win, with reason
   codes and a single-writer command register.
