@@ -16,5 +16,6 @@ dv/model/alb_model.cpp
 dv/model/alb_model_hint.cpp
 dv/model/alb_model_trim.cpp
 dv/model/alb_model_visit.cpp
+dv/model/alb_model_pred.cpp
 -CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2

@@ -24,7 +24,8 @@ module alb_est_counters
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p10,
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p100,
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p1ms,
-    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_util
+    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_util,
+    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_act
 );
 
   localparam int unsigned SEG_W = unsigned'($clog2(N_LEAK_SEG));
@@ -51,6 +52,7 @@ module alb_est_counters
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p100_r;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p1ms_r;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_util_r;
+  logic    [EWMA_SHIFT_W-1:0]               snap_k_act_r;
 
   // WINDOW COUNTERS
   // Nothing is counted before the first window start. The boundary cycle's
@@ -109,6 +111,7 @@ module alb_est_counters
       snap_k_p100_r <= '0;
       snap_k_p1ms_r <= '0;
       snap_k_util_r <= '0;
+      snap_k_act_r  <= '0;
     end else if (o_window_end) begin
       snap_count_r  <= count_r;
       snap_weight_r <= i_cfg.weight;
@@ -121,6 +124,7 @@ module alb_est_counters
       snap_k_p100_r <= i_cfg.k_p100;
       snap_k_p1ms_r <= i_cfg.k_p1ms;
       snap_k_util_r <= i_cfg.k_util;
+      snap_k_act_r  <= i_cfg.k_act;
     end
   end
 
@@ -135,6 +139,7 @@ module alb_est_counters
   assign o_k_p100      = snap_k_p100_r;
   assign o_k_p1ms      = snap_k_p1ms_r;
   assign o_k_util      = snap_k_util_r;
+  assign o_k_act       = snap_k_act_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -41,6 +41,24 @@ module tb_est;
   import "DPI-C" function int est_dpi_block_end();
   import "DPI-C" function int est_dpi_p100b();
   import "DPI-C" function int est_dpi_box_cover(input int item);
+  import "DPI-C" function void est_pred_reset();
+  import "DPI-C" function void est_pred_set_ratio(
+    input int pstate,
+    input int ratio
+  );
+  import "DPI-C" function void est_pred_window(
+    input int k_act,
+    input int pstate
+  );
+  import "DPI-C" function void est_pred_cycle(
+    input int aligned,
+    input int win_start,
+    input int settled
+  );
+  import "DPI-C" function int est_pred_pp(input int q);
+  import "DPI-C" function int est_pred_valid();
+  import "DPI-C" function int est_pred_ppb();
+  import "DPI-C" function int est_pred_cover(input int item);
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
   localparam int OUT_P1US = 0;
@@ -80,7 +98,11 @@ module tb_est;
   power_t        p1ms;
   util_t         util;
   power_t        p100b;
+  power_t        ppb;
+  pred_table_t   pp;
+  logic          pp_valid;
   logic          result;
+  ratio_col_t    table_ratio;  // the sequencer's copy, taken from the table in reset
 
   alb_est dut (
       .i_clk      (clk),
@@ -91,14 +113,21 @@ module tb_est;
       .i_table    (ptable),
       .i_seq      ('0),
       .i_trim_fac (default_trim_fac()),
+      .i_table_ratio(table_ratio),
       .i_settled  (settled),
+      .i_busy     (1'b0),
+      .i_gated    (1'b0),
       .i_temp     (temp),
+      .i_cap_corr ('0),
       .o_p1us     (p1us),
       .o_p10      (p10),
       .o_p100     (p100),
       .o_p1ms     (p1ms),
       .o_util     (util),
       .o_p100b    (p100b),
+      .o_ppb      (ppb),
+      .o_pp       (pp),
+      .o_pp_valid (pp_valid),
       .o_result   (result)
   );
 
@@ -222,6 +251,7 @@ module tb_est;
 
   task automatic draw_shifts();
     int kind = $urandom_range(9);
+    cfg.k_act = 4'($urandom);
     if (kind < 2) begin
       cfg.k_p10  = 4'd3;
       cfg.k_p100 = 4'd6;
@@ -394,7 +424,28 @@ module tb_est;
     end
   endtask
 
+  // PREDICTED TABLE
+  // The table, its valid bit and PPB against the fixed-point model in every cycle. No transition
+  // or gating reaches this bench, so a window is used when its P-state held in all its cycles.
+  int pred_checks = 0;
+
+  task automatic check_pred();
+    pred_checks++;
+    if (pp_valid !== (est_pred_valid() != 0)) begin
+      fail($sformatf("table valid bit %b, fixed-point model %0d", pp_valid, est_pred_valid()));
+    end
+    for (int q = 0; q < N_PSTATE; q++) begin
+      if (pp[q] !== power_t'(est_pred_pp(q))) begin
+        fail($sformatf("PP[%0d] is %0d, fixed-point model %0d", q, pp[q], est_pred_pp(q)));
+      end
+    end
+    if (ppb !== power_t'(est_pred_ppb())) begin
+      fail($sformatf("PPB is %0d, fixed-point model %0d", ppb, est_pred_ppb()));
+    end
+  endtask
+
   task automatic check_outputs();
+    check_pred();
     check_box();
     if (!rst_prev) begin
       reset_checks++;
@@ -433,14 +484,24 @@ module tb_est;
     if (!rst_n) begin
       aligned = 1'b0;
       est_dpi_reset();
+      est_pred_reset();
+      for (int q = 0; q < N_PSTATE; q++) begin
+        table_ratio[q] = ptable[q].ratio;
+        est_pred_set_ratio(q, int'(ptable[q].ratio));
+      end
       for (int j = 0; j < N_OUT; j++) shift_max[j] = 0;
     end else if (win_start) begin
-      if (aligned) finish_window();
+      if (aligned) begin
+        int last_settled = prev_settled;
+        finish_window();
+        est_pred_window(int'(cfg.k_act), last_settled);
+      end
       aligned = 1'b1;
       for (int i = 0; i < N_EVENT; i++) window_count[i] = int'(event_inc[i]);
     end else if (aligned) begin
       for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
     end
+    if (rst_n) est_pred_cycle(int'(aligned), int'(win_start), int'(settled));
     prev_settled = int'(settled);
     prev_temp    = int'(temp);
   endtask
@@ -538,6 +599,7 @@ module tb_est;
       cfg.leak_slope[g] = '0;
     end
     cfg.k_util = EWMA_SHIFT_W'(3);
+    cfg.k_act  = EWMA_SHIFT_W'(1);
     if (ptable[N_PSTATE-1].v2 != factor_t'(16'h8000)) fail("V2 of P15 is not 1.0");
 
     for (int k = 1; k < N_SHIFT; k++) begin
@@ -693,6 +755,7 @@ module tb_est;
 
     if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
 
+    cfg.k_act = EWMA_SHIFT_W'(1);
     cycle     = 0;
     errors    = 0;
     rst_n     = 1'b0;
@@ -743,6 +806,8 @@ module tb_est;
         "tb_est: %0d windows checked bit for bit (%0d values, %0d hold cycles, %0d reset cycles)",
         windows_checked, exact_checks, hold_checks, reset_checks);
     $display("tb_est: %0d lists cut by reset", lists_cut);
+    $display("tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d used windows, %0d table moves",
+             pred_checks, est_pred_cover(0), est_pred_cover(1));
     $display("tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
              box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
