@@ -964,6 +964,20 @@ int alb_model_cap_state() { return static_cast<int>(model.cap_state().word()); }
 int alb_model_power_box() { return static_cast<int>(model.power_box()); }
 int alb_model_cap_integrator() { return static_cast<int>(model.cap_state().integrator); }
 
+// Predicted-power cap state after the latest cap tick, and the table in use
+void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *valid) {
+  const alb::PredCapState &state = model.pred_state();
+  *corr = state.corr;
+  *lo = static_cast<int>(state.lo);
+  *n = static_cast<int>(state.n);
+  *j = static_cast<int>(state.j);
+  *ceiling = static_cast<int>(state.ceiling);
+  *valid = model.predictor().table().valid;
+}
+int alb_model_pred_pp(int q) { return static_cast<int>(model.predictor().table().pp[q & 15]); }
+int alb_model_pred_ppb() { return static_cast<int>(model.predictor().ppb()); }
+int alb_model_pred_activity() { return static_cast<int>(model.predictor().activity()); }
+
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 
