@@ -2676,6 +2676,8 @@ module tb_top;
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "trim_") begin
           run_trim_test(test_name);
+        end else if (test_name.len() > 5 && test_name.substr(0, 4) == "pred_") begin
+          run_pred_test(test_name);
         end else begin
           $error("unknown test %s", test_name);
           errors++;
@@ -2706,5 +2708,6 @@ module tb_top;
   `include "tb_patch_lock.svh"
   `include "tb_cap_tests.svh"
   `include "tb_trim_tests.svh"
+  `include "tb_pred_tests.svh"
 
 endmodule

@@ -1,0 +1,692 @@
+  // PREDICTED-POWER CAP LAW TESTS
+
+  localparam logic [11:0] ALB_CAP_CORR = 12'h074;
+  localparam logic [11:0] ALB_PRED0 = 12'h780;
+  localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
+  localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
+  localparam logic [31:0] PRED_CAP_GAIN = 32'h1999_0000;  // KP 0, KI 6553
+  localparam logic [31:0] PRED_EST_K = 32'h0001_3A63;
+  localparam int PRED_TICK = 4000;
+  localparam int PRED_WINDOW = 400;
+  localparam int PRED_VISIBLE = 192;  // window end to the moved table
+  localparam int PRED_SETTLE_TICKS = 30;  // 300 us
+  localparam int PRED_LOW_BUDGET = 250;  // between PP[0] and PP[1] at 800 from the sensor
+
+  import "DPI-C" function void alb_model_cap_law(int predict);
+  import "DPI-C" function void alb_model_pred_cap(
+    output int corr,
+    output int lo,
+    output int n,
+    output int j,
+    output int ceiling,
+    output int valid
+  );
+  import "DPI-C" function int alb_model_pred_pp(int q);
+
+  // Load that follows the cluster clock: pred_load events per cycle for every 50 of FLL ratio, so
+  // that the activity per core cycle is the same at every P-state and the prediction is exact to
+  // its rounding. pred_fixed adds events that do not scale, which biases the prediction. The
+  // ratio is that of the model's settled P-state, so that a design that strays from the model
+  // still sees the load that the case was written for.
+  int pred_load = 0;
+  int pred_fixed = 0;
+
+  always @(negedge clk) begin
+    int settled;
+    settled = alb_model_settled();
+    if (pred_load > 0)
+      event_sum <= settled < 2 ? 0 : alb_model_pst_ratio(settled) * pred_load / 50 + pred_fixed;
+  end
+
+  // CHECK STATE
+  logic pred_enabled = 1'b1;  // CAP_CFG.EN as committed
+  logic pred_law_on = 1'b1;  // lo and n recomputed from PRED; off while KP is not 0
+  logic pred_adopting = 1'b0;  // an adoption may clear the valid bit between B and the read
+  logic pred_settle = 1'b0;  // P100B within 3% of E from 300 us after a step
+  int pred_since_step = 0;
+  int pred_corr_limit_pct = 0;  // |I| bound in percent of E, 0 for the clamp alone
+  int pred_law_checks = 0;
+  int pred_settle_checks = 0;
+  int pred_ticks = 0;
+  real pred_worst = 0.0;
+  real pred_corr_peak = 0.0;
+
+  typedef struct {
+    longint b;
+    int lo;
+    int n;
+    int j;
+    logic valid;
+    int corr;  // I, 2^-8 mW
+    int ceiling;  // LIVE.CAP_CEIL
+    int budget;  // BUDGET_EFF
+    int box;  // POWER_BOX
+    int cmd;
+  } pred_sample_t;
+
+  function automatic string pred_text(pred_sample_t s);
+    return $sformatf("lo %0d n %0d j %0d valid %0b I %0d/256 ceiling %0d E %0d P100B %0d", s.lo,
+                     s.n, s.j, s.valid, s.corr, s.ceiling, s.budget, s.box);
+  endfunction
+
+  function automatic logic pred_model_valid();
+    int corr, lo, n, j, ceiling, valid;
+    alb_model_pred_cap(corr, lo, n, j, ceiling, valid);
+    return valid != 0;
+  endfunction
+
+  // Budget at a share of the predicted step from lo to lo + 1, from the table in use
+  function automatic int pred_pick(int lo, int share_pct);
+    int low = alb_model_pred_pp(lo), high = alb_model_pred_pp(lo + 1);
+    return low + (high - low) * share_pct / 100;
+  endfunction
+
+  // First cycle after the given one from which a table moved at a window end is visible
+  function automatic longint pred_next_move(input longint after);
+    longint s0 = alb_model_s0();
+    if (after < s0 + PRED_WINDOW + PRED_VISIBLE) return s0 + PRED_WINDOW + PRED_VISIBLE;
+    return s0 + ((after - s0 - PRED_VISIBLE) / PRED_WINDOW + 1) * PRED_WINDOW + PRED_VISIBLE;
+  endfunction
+
+  function automatic logic pred_move_in(input longint first, input longint last);
+    return pred_next_move(first) <= last;
+  endfunction
+
+  // Ceiling law from the table, the budget and the new I, with KP 0
+  function automatic void pred_law(input int budget_mw, input int corr, input int pp[16],
+                                   output int lo, output int n);
+    longint e_eff = longint'(budget_mw) + (longint'(corr) >>> 8);
+    if (e_eff < 0) e_eff = 0;
+    if (e_eff > 20'hFFFFF) e_eff = 20'hFFFFF;
+    lo = 0;
+    for (int q = 0; q < 16; q++) if (longint'(pp[q]) <= e_eff) lo = q;
+    n = 0;
+    if (lo < 15 && longint'(pp[lo]) <= e_eff)
+      for (int k = 1; k <= 10; k++)
+      if (20 * (e_eff - pp[lo]) >= (2 * k - 1) * longint'(pp[lo+1] - pp[lo])) n++;
+  endfunction
+
+  // REGISTER ACCESS
+  task automatic pred_read_table(output int pp[16]);
+    logic [31:0] data;
+    for (int q = 0; q < 16; q++) begin
+      apb_read(ALB_PRED0 + 12'(4 * q), data);
+      require(data[31:20] == '0, $sformatf("PRED(%0d) above 20 bits: 0x%08h", q, data));
+      pp[q] = int'(data[19:0]);
+    end
+  endtask
+
+  // State after the tick of b, read from B+16
+  task automatic pred_read_state(input longint b, output pred_sample_t s);
+    logic [31:0] data;
+    require(alb_model_cycle() <= b + 14, $sformatf("CAP_STATE read of B+16 missed, B = %0d", b));
+    s.b = b;
+    apb_read_in(ALB_CAP_STATE, data, b + 16);
+    s.cmd = int'(cmd_pstate);
+    require(data[31:13] == '0, $sformatf("CAP_STATE reserved bits set: 0x%08h", data));
+    s.lo = int'(data[3:0]);
+    s.n = int'(data[7:4]);
+    s.j = int'(data[11:8]);
+    s.valid = data[12];
+    apb_read(ALB_CAP_CORR, data);
+    s.corr = int'(data);
+    apb_read(ALB_LIVE, data);
+    s.ceiling = int'(data[23:20]);
+    apb_read(ALB_BUDGET_EFF, data);
+    s.budget = int'(data[19:0]);
+    apb_read(ALB_POWER_BOX, data);
+    s.box = int'(data[19:0]);
+  endtask
+
+  // CHECKS FROM THE SPECIFICATION
+  task automatic pred_check(input pred_sample_t s, input logic have_table, input int pp[16]);
+    int lo, n;
+    longint limit = longint'(s.budget / 8) * 256;
+    real err;
+    require(s.n <= 10 && s.j <= 9, $sformatf("CAP_STATE out of range: %s", pred_text(s)));
+    require(longint'(s.corr) <= limit && longint'(s.corr) >= -limit, $sformatf(
+            "I outside the clamp of E / 8: %s", pred_text(s)));
+    if ($itor(s.corr < 0 ? -s.corr : s.corr) / 256.0 > pred_corr_peak)
+      pred_corr_peak = $itor(s.corr < 0 ? -s.corr : s.corr) / 256.0;
+    if (pred_corr_limit_pct > 0)
+      require(longint'(s.corr < 0 ? -s.corr : s.corr) * 100 <=
+                  longint'(s.budget) * 256 * pred_corr_limit_pct,
+              $sformatf("I above %0d%% of E with an exact prediction: %s", pred_corr_limit_pct,
+                        pred_text(s)));
+
+    // Ceiling from the state
+    if (!pred_enabled || (!s.valid && !pred_adopting))
+      require(s.ceiling == 15, $sformatf("ceiling not 15 with EN %0b and the table invalid: %s",
+                                         pred_enabled, pred_text(s)));
+    else if (s.valid && s.lo == 15)
+      require(s.ceiling == 15 && s.n == 0, $sformatf("lo 15 with a pattern: %s", pred_text(s)));
+    else if (s.valid)
+      require(s.ceiling == ((s.j + 9) % 10 < s.n ? s.lo + 1 : s.lo), $sformatf(
+              "ceiling off the pattern position: %s", pred_text(s)));
+
+    // lo and n from the table that B read
+    if (have_table && pred_enabled && s.valid && pred_law_on && !pred_adopting) begin
+      pred_law(s.budget, s.corr, pp, lo, n);
+      require(s.lo == lo && s.n == n, $sformatf(
+              "lo %0d n %0d from the table, E and I, CAP_STATE shows %s", lo, n, pred_text(s)));
+      pred_law_checks++;
+    end
+
+    // Target after a step
+    if (pred_settle && pred_since_step > PRED_SETTLE_TICKS && s.lo < 15 && s.budget > 0) begin
+      err = $itor(s.box - s.budget) / $itor(s.budget);
+      if (err < 0) err = -err;
+      if (err > pred_worst) pred_worst = err;
+      pred_settle_checks++;
+      require(err <= 0.03, $sformatf("P100B %.2f%% from E %0d ticks after the step: %s",
+                                     100.0 * err, pred_since_step, pred_text(s)));
+    end
+  endtask
+
+  // One cap tick at b, with a restarting sync in b when asked. The table that b reads is taken
+  // before b or after B+16, whichever span holds no move.
+  task automatic pred_tick_at(input longint b, input logic sync, output pred_sample_t s);
+    int pp[16];
+    logic have_table = 1'b0;
+    longint start;
+    if (pred_law_on && !pred_move_in(b - 150, b) && alb_model_cycle() < b - 150) begin
+      wait_model_cycle(b - 150);
+      start = alb_model_cycle();
+      pred_read_table(pp);
+      have_table = alb_model_cycle() < b && !pred_move_in(start, b);
+    end
+    if (sync) begin
+      require(alb_model_cycle() <= b, $sformatf("sync cycle %0d passed", b));
+      wait_model_cycle(b);
+      gsync = 1'b1;
+      @(negedge clk);
+      gsync = 1'b0;
+    end
+    wait_model_cycle(b + 1);
+    require(alb_model_last_boundary() == b, $sformatf(
+            "no cap tick in cycle %0d (latest boundary %0d)", b, alb_model_last_boundary()));
+    pred_read_state(b, s);
+    if (pred_law_on && !have_table) begin
+      pred_read_table(pp);
+      have_table = !pred_move_in(b, alb_model_cycle());
+    end
+    pred_since_step++;
+    pred_ticks++;
+    pred_check(s, have_table, pp);
+  endtask
+
+  task automatic pred_tick(output pred_sample_t s);
+    pred_tick_at(alb_model_last_boundary() + PRED_TICK, 1'b0, s);
+  endtask
+
+  task automatic pred_ticks_run(input int count);
+    pred_sample_t s;
+    repeat (count) pred_tick(s);
+  endtask
+
+  // STIMULUS
+  task automatic pred_budget(input int mw);
+    @(negedge clk);
+    budget <= power_t'(mw);
+    budget_valid <= 1'b1;
+    @(negedge clk);
+    budget_valid <= 1'b0;
+    pred_since_step = 0;
+  endtask
+
+  // Configuration written after the reads of a tick, so that the next tick commits it
+  task automatic pred_gains(input int kp, input int ki);
+    apb_write(ALB_CAP_GAIN, (32'(ki) << 16) | 32'(kp & 16'hFFFF));
+    commit();
+    pred_law_on = kp == 0;
+  endtask
+
+  // Configuration before the sync: the commit request and the budget are taken at S0
+  task automatic pred_config_early(input int floor, input int budget_mw);
+    apb_write(ALB_POLICY_CFG, 32'h02F);  // POLICY_MIN 15: the ceiling sets the command
+    apb_write(ALB_QOS_FLOOR, floor);
+    commit();
+    pred_budget(budget_mw);
+  endtask
+
+  task automatic pred_wait_valid(input int ticks);
+    pred_sample_t s;
+    for (int t = 0; t < ticks && !pred_model_valid(); t++) pred_tick(s);
+    require(pred_model_valid(), $sformatf("no predicted table after %0d cap ticks", ticks));
+  endtask
+
+  task automatic pred_start(input int load);
+    alb_model_cap_law(1);
+    max_cycles = 2_000_000;
+    pred_load = load;
+    start_common(4);
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    commit();
+    pred_wait_valid(10);
+  endtask
+
+  // TESTS
+  // A cut from no cap to P3/P4 and a raise to P6/P7 with an exact prediction, then a cut and a
+  // raise with a biased one and KP set, I read at every tick
+  task automatic test_pred_c1();
+    pred_sample_t s;
+    pred_start(12);
+    tel_ready_pct = 70;
+    phase = "C-1 budget above P15";
+    repeat (4) pred_tick(s);
+    require(s.lo == 15 && s.ceiling == 15, $sformatf("cap binding at the reset budget: %s",
+                                                    pred_text(s)));
+    pred_settle = 1'b1;
+    pred_corr_limit_pct = 2;
+    phase = "C-1 cut to P3/P4";
+    pred_budget(pred_pick(3, 30));
+    pred_ticks_run(33);
+    phase = "C-1 raise to P6/P7";
+    pred_budget(pred_pick(6, 60));
+    pred_ticks_run(33);
+
+    // A share of the events that does not scale with the clock, and a proportional term
+    pred_settle = 1'b0;
+    pred_corr_limit_pct = 0;
+    pred_fixed = 24;
+    phase = "C-1 cut to P2/P3 with a biased prediction and KP";
+    pred_gains(3277, 6553);
+    pred_budget(pred_pick(2, 50));
+    pred_ticks_run(20);
+    pred_gains(0, 6553);
+  endtask
+
+  // A limit, the floor or the proposal holds the command at lo or hi, then the hold ends with a
+  // budget step. The prediction is exact, so I must stay small throughout.
+  task automatic test_pred_c2();
+    pred_sample_t s;
+    string hold = "vmax";
+    int held = 0;
+    void'($value$plusargs("HOLD=%s", hold));
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_corr_limit_pct = 2;
+    phase = $sformatf("C-2 %s hold", hold);
+    pred_budget(pred_pick(3, 40));
+    case (hold)
+      "vmax": vmax_limit(115);  // P3, lo of the pair
+      "floor": begin
+        apb_write(ALB_QOS_FLOOR, 4);
+        commit();
+      end
+      default: begin
+        // Utilization bin 0 gives delta -1, so the proposal sits at POLICY_MIN = lo
+        for (int j = 0; j < 7; j++) apb_write(ALB_UTIL_EDGE0 + 12'(4 * j), 32'hFFFF);
+        apb_write(ALB_POLICY_CFG, 32'h023);
+        commit();
+      end
+    endcase
+    for (int t = 0; t < 25; t++) begin
+      pred_tick(s);
+      if (t > 2 && s.valid && s.lo == 3 && s.n > 0 && s.n < 10)
+        case (hold)
+          "floor": held += int'(s.ceiling == 3 && s.cmd == 4);
+          default: held += int'(s.ceiling == 4 && s.cmd == 3);
+        endcase
+    end
+    require(held > 0, $sformatf("the %s never overrode the pattern of P3/P4", hold));
+    phase = $sformatf("C-2 step after the %s hold", hold);
+    case (hold)
+      "vmax": begin
+        vmax_limit(255);
+        pred_budget(pred_pick(5, 50));
+      end
+      "floor": begin
+        apb_write(ALB_QOS_FLOOR, 0);
+        commit();
+        pred_budget(pred_pick(2, 50));
+      end
+      default: begin
+        apb_write(ALB_POLICY_CFG, 32'h02F);
+        commit();
+        pred_budget(pred_pick(6, 30));
+      end
+    endcase
+    pred_settle = 1'b1;
+    pred_ticks_run(36);
+    $display("[%s] ticks overridden by the %s: %0d", test_name, hold, held);
+  endtask
+
+  // Budget written before the first sync, and again before the sync that realigns a reset
+  // instance. Until the first table the ceiling is 15 and the cap state holds its reset value.
+  task automatic test_pred_c3();
+    pred_sample_t s;
+    int floor = $test$plusargs("FLOOR1") ? 1 : 0;
+    int early_ticks, low;
+    logic [31:0] data;
+    alb_model_cap_law(1);
+    max_cycles = 2_000_000;
+    pred_load = 12;
+    foreach (margin_level[m]) margin_level[m] = 32;
+    tel_ready_pct = 80;
+    for (int rep = 0; rep < 2; rep++) begin
+      phase = $sformatf("C-3 budget before the sync, floor %0d, %s", floor,
+                        rep == 0 ? "power-up" : "reset in mid-pattern");
+      if (rep == 0) begin
+        do_reset(5);
+        @(negedge clk);
+        check_enable = 1'b1;
+      end else begin
+        wait_cycles($urandom_range(3999));
+        reset_with_access($urandom_range(1, 4), ALB_CAP_STATE);
+        apb_read(ALB_CAP_STATE, data);
+        require(data == 32'h00F, $sformatf("CAP_STATE 0x%08h after reset", data));
+        apb_read(ALB_CAP_CORR, data);
+        require(data == 0, $sformatf("CAP_CORR 0x%08h after reset", data));
+      end
+      pred_since_step = 0;
+      pred_settle = 1'b0;
+      pred_config_early(floor, PRED_LOW_BUDGET);
+      wait_cycles(40);
+      pulse_sync();
+
+      // Boot and the first table, from the tick at S0 on
+      early_ticks = 0;
+      pred_tick_at(alb_model_last_boundary(), 1'b0, s);
+      while (!s.valid && early_ticks < 12) begin
+        early_ticks++;
+        require(s.ceiling == 15 && s.lo == 15 && s.n == 0 && s.j == 0 && s.corr == 0 && s.cmd >= 2,
+                $sformatf("before the first table: %s, command P%0d", pred_text(s), s.cmd));
+        pred_tick(s);
+      end
+      require(s.valid, "no table after the first sync");
+      $display("[%s] first table at cap tick %0d", test_name, early_ticks);
+
+      // Low budget: the pattern of P0/P1, or P1 held by the floor
+      low = 0;
+      for (int t = 0; t < 12; t++) begin
+        pred_tick(s);
+        low += int'(s.lo == 0 && s.valid);
+        require(int'(s.cmd) >= floor, $sformatf("command P%0d below the floor", s.cmd));
+      end
+      require(low > 0, "the budget below PP[1] never set lo to 0");
+
+      phase = $sformatf("C-3 raise to P3/P4, floor %0d", floor);
+      pred_settle = 1'b1;
+      pred_budget(pred_pick(3, 40));
+      pred_ticks_run(34);
+    end
+  endtask
+
+  // Restarting syncs that put B inside the forming of a table, S0+400(k+1)+d for d up to 192,
+  // each after a load step in the window before, so that the table moved at d = 191 differs
+  task automatic test_pred_c4();
+    pred_sample_t s;
+    int offsets[9] = '{0, 1, 2, 72, 191, 192, 190, 100, 0};
+    longint s0, w, restart;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(12);
+    offsets[8] = $urandom_range(3, 189);
+    for (int rep = 0; rep < 9; rep++) begin
+      int d = offsets[rep];
+      s0 = alb_model_s0();
+      restart = alb_model_last_boundary();
+      w = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 - s0) / PRED_WINDOW + 1);
+      // Not a full boundary of the running grid, and not inside a tick's schedule
+      while ((w + d - restart) % PRED_TICK < 40) w += PRED_WINDOW;
+      phase = $sformatf("C-4 restarting sync at S0+400(k+1)+%0d", d);
+      wait_model_cycle(w - 250);
+      pred_load = pred_load == 12 ? 14 : 12;
+      pred_tick_at(w + d, 1'b1, s);
+      require(s.j == 1 || !s.valid, $sformatf("j after the tick at a restarting sync: %s",
+                                              pred_text(s)));
+      pred_ticks_run(5);
+    end
+  endtask
+
+  // CAP_CFG.EN cleared and set under a binding cap: the ceiling is 15 and I, lo, n and j hold
+  // while the table goes on; the first tick with EN set steps from the held state
+  task automatic test_pred_en();
+    pred_sample_t held, s;
+    int table_before[16], table_after[16];
+    logic moved;
+    pred_start(12);
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(12);
+    for (int rep = 0; rep < 3; rep++) begin
+      phase = $sformatf("EN cleared %0d", rep);
+      repeat ($urandom_range(1, 6)) pred_tick(held);
+      apb_write(ALB_CAP_CFG, PRED_CAP_CFG & ~32'h1);
+      commit();
+      pred_enabled = 1'b0;
+      pred_read_table(table_before);
+      for (int t = 0; t < 4 + 2 * rep; t++) begin
+        pred_tick(s);
+        require(s.lo == held.lo && s.n == held.n && s.j == held.j && s.corr == held.corr,
+                $sformatf("EN clear: state moved from %s to %s", pred_text(held), pred_text(s)));
+        if (t == 1) begin
+          pred_load = pred_load == 12 ? 13 : 12;
+          pred_budget(pred_pick(3, 30 + 20 * rep));
+        end
+      end
+      pred_read_table(table_after);
+      moved = 1'b0;
+      for (int q = 2; q < 16; q++) if (table_after[q] != table_before[q]) moved = 1'b1;
+      require(moved, "the table did not follow a load step with EN clear");
+      phase = $sformatf("EN set again %0d", rep);
+      apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
+      commit();
+      pred_enabled = 1'b1;
+      pred_tick(s);
+      require(s.j == (held.j + 1) % 10 || !s.valid, $sformatf(
+              "first tick with EN set: %s, held %s", pred_text(s), pred_text(held)));
+      pred_ticks_run(10);
+    end
+  endtask
+
+  // Trims rising at P3 and P4 under a binding cap, then cleared at once: the table takes the
+  // corrected factors of each window's latch
+  task automatic test_pred_trim();
+    pred_sample_t s;
+    pred_start(12);
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(10);
+    phase = "trims rise under the cap";
+    trim_commit(trim_cfg_word(2), trim_cfg2_word(1, 4));
+    // A trim lowers the power of its state, so the pair can move up and leave P3 untrimmed
+    for (int t = 0; t < 30 && alb_model_trim_force(3) + alb_model_trim_force(4) < 4; t++)
+      pred_tick(s);
+    require(alb_model_trim_force(3) + alb_model_trim_force(4) >= 4, $sformatf(
+            "trims in force under the cap: P3 %0d, P4 %0d", alb_model_trim_force(3),
+            alb_model_trim_force(4)));
+    pred_ticks_run(8);
+    $display("[%s] trims in force: P3 %0d, P4 %0d, P5 %0d, pair P%0d/P%0d", test_name,
+             alb_model_trim_force(3), alb_model_trim_force(4), alb_model_trim_force(5), s.lo,
+             s.lo + 1);
+    read_trim_all();
+    phase = "trims cleared under the cap";
+    apb_write(ALB_CTRL, ALB_CTRL_TRIM_CLEAR);
+    pred_ticks_run(12);
+    read_trim_all();
+  endtask
+
+  // Table adoptions under a binding cap: one stamped inside the forming of a table, one outside
+  // it after a resync, and one followed by a restarting sync whose tick finds the valid bit 0
+  task automatic test_pred_adopt();
+    pred_sample_t s, held;
+    int pp[16], ratio;
+    logic [31:0] data;
+    longint stamp, s0, w;
+    int in_forming = 0, out_forming = 0;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(5, 50));
+    pred_ticks_run(12);
+    for (int rep = 0; rep < 4; rep++) begin
+      phase = $sformatf("table adoption %0d", rep);
+      if (rep == 1) begin
+        // Ticks 250 cycles past a window end, so that the adoption lands outside the forming
+        s0 = alb_model_s0();
+        w = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 - s0) / PRED_WINDOW + 1);
+        while ((w + 250 - alb_model_last_boundary()) % PRED_TICK < 40) w += PRED_WINDOW;
+        pred_tick_at(w + 250, 1'b1, s);
+        pred_ticks_run(3);
+      end
+      pred_tick(held);
+      pred_read_table(pp);
+      ratio = rep % 2 ? 300 : 290;
+      write_entry(5, 125, ratio);
+      commit();
+      pred_adopting = 1'b1;
+      for (int k = 0; k < 12000 && pred_model_valid(); k++) @(negedge clk);
+      require(!pred_model_valid(), "no table adoption after the commit");
+      stamp = alb_model_cycle() - 1;
+      apb_read(ALB_CAP_STATE, data);
+      require(!data[12], $sformatf("CAP_STATE 0x%08h after TABLE_ADOPT", data));
+      held.lo = int'(data[3:0]);
+      held.n = int'(data[7:4]);
+      apb_read(ALB_CAP_CORR, data);
+      held.corr = int'(data);
+      apb_read(ALB_PRED0 + 12'(4 * 5), data);
+      require(int'(data) == pp[5], $sformatf(
+              "PRED(5) %0d right after the adoption, %0d before", data, pp[5]));
+      if ((stamp - alb_model_s0()) % PRED_WINDOW <= PRED_VISIBLE) in_forming++;
+      else out_forming++;
+      $display("[%s] adoption %0d stamped %0d cycles after a window end", test_name, rep,
+               (stamp - alb_model_s0()) % PRED_WINDOW);
+      if (rep == 2) begin
+        phase = "restarting sync while the table is invalid";
+        pred_tick_at(alb_model_cycle() + 60, 1'b1, s);
+        require(!s.valid && s.ceiling == 15 && s.lo == held.lo && s.n == held.n && s.j == 0 &&
+                    s.corr == held.corr, $sformatf(
+                "tick with the table invalid: %s, before %s", pred_text(s), pred_text(held)));
+      end
+      for (int k = 0; k < 3000 && !pred_model_valid(); k++) @(negedge clk);
+      require(pred_model_valid(), "no table after the adoption");
+      pred_tick(s);
+      pred_adopting = 1'b0;
+      pred_ticks_run(8);
+    end
+    $display("[%s] adoptions inside the forming %0d, outside %0d", test_name,
+             in_forming, out_forming);
+    require(in_forming > 0 && out_forming > 0, "adoptions not both inside and outside the forming");
+  endtask
+
+  // Resets in mid-pattern, each with an access in the first cycle after it
+  task automatic test_pred_reset();
+    pred_sample_t s;
+    logic [31:0] data;
+    int corr, lo, n, j, ceiling, valid, next_budget;
+    logic [11:0] first[3] = '{ALB_CAP_STATE, ALB_CAP_CORR, ALB_PRED0};
+    pred_start(12);
+    pred_budget(pred_pick(3, 50));
+    for (int rep = 0; rep < 4; rep++) begin
+      phase = $sformatf("pattern before reset %0d", rep);
+      pred_ticks_run($urandom_range(12, 18));
+      alb_model_pred_cap(corr, lo, n, j, ceiling, valid);
+      require(n > 0 && n < 10, $sformatf("no pattern before the reset: n %0d", n));
+      next_budget = pred_pick(3, 20 + 20 * rep);
+      wait_cycles($urandom_range(3990));
+      phase = $sformatf("reset %0d in mid-pattern, j %0d of n %0d", rep, j, n);
+      reset_with_access(rep == 3 ? 1 : $urandom_range(2, 4),
+                        first[rep%3] + 12'(rep == 2 ? 4 * $urandom_range(15) : 0));
+      apb_read(ALB_CAP_STATE, data);
+      require(data == 32'h00F, $sformatf("CAP_STATE 0x%08h after reset", data));
+      apb_read(ALB_CAP_CORR, data);
+      require(data == 0, $sformatf("CAP_CORR 0x%08h after reset", data));
+      for (int q = 0; q < 16; q++) begin
+        apb_read(ALB_PRED0 + 12'(4 * q), data);
+        require(data == 0, $sformatf("PRED(%0d) 0x%08h after reset", q, data));
+      end
+      apb_read(ALB_CAP_CFG, data);
+      require(data == PRED_CAP_CFG, $sformatf("CAP_CFG 0x%08h after reset", data));
+      apb_read(ALB_CAP_GAIN, data);
+      require(data == PRED_CAP_GAIN, $sformatf("CAP_GAIN 0x%08h after reset", data));
+      apb_read(ALB_EST_K, data);
+      require(data == PRED_EST_K, $sformatf("EST_K 0x%08h after reset", data));
+      pred_config_early(0, next_budget);
+      wait_cycles(30);
+      pulse_sync();
+      wait_boot();
+      pred_wait_valid(10);
+    end
+    pred_ticks_run(15);
+  endtask
+
+  // Reads around the cycles in which the values change: CAP_STATE and CAP_CORR at B+15 and B+16,
+  // PRED in the move cycle and the one after; writes to the read-only registers; CAP_CFG and
+  // EST_K field masks, and a change of the activity shift
+  task automatic test_pred_regs();
+    pred_sample_t s;
+    logic [31:0] data, prev;
+    longint b, w;
+    int q;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(6);
+    phase = "writes to the read-only cap registers";
+    apb_write(ALB_CAP_CORR, 32'h1234_5678);
+    apb_write(ALB_CAP_STATE, 32'h0000_0FFF);
+    apb_write(ALB_PRED0 + 12'h3C, 32'h000F_FFFF);
+    apb_write(ALB_CAP_CFG, 32'hFFFF_FFFF);
+    apb_read(ALB_CAP_CFG, data);
+    require(data == 32'h0000_00F1, $sformatf("CAP_CFG reads 0x%08h after all ones", data));
+    apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
+    apb_write(ALB_EST_K, 32'hFFFF_FFFF);
+    apb_read(ALB_EST_K, data);
+    require(data == 32'h000F_FFFF, $sformatf("EST_K reads 0x%08h after all ones", data));
+    apb_write(ALB_EST_K, PRED_EST_K | 32'h0002_0000);  // k_act 3
+    commit();
+    for (int rep = 0; rep < 10; rep++) begin
+      phase = $sformatf("CAP_STATE and CAP_CORR around B+16, %0d", rep);
+      if (rep == 5) pred_budget(pred_pick(4, 30));
+      b = alb_model_last_boundary() + PRED_TICK;
+      apb_read_in(rep % 2 ? ALB_CAP_CORR : ALB_CAP_STATE, prev, b + (rep % 2 ? 12 : 15));
+      apb_read_in(rep % 2 ? ALB_CAP_CORR : ALB_CAP_STATE, data, b + (rep % 2 ? 16 : 18));
+      phase = $sformatf("PRED around its move, %0d", rep);
+      w = alb_model_s0() + PRED_WINDOW * ((alb_model_cycle() + 20 - alb_model_s0()) / PRED_WINDOW
+          + 1);
+      q = $urandom_range(2, 15);
+      apb_read_in(ALB_PRED0 + 12'(4 * q), prev, w + (rep % 2 ? 189 : 191));
+      apb_read_in(ALB_PRED0 + 12'(4 * q), data, w + (rep % 2 ? 192 : 194));
+      pred_tick(s);
+    end
+    phase = "k_act back to its reset value";
+    apb_write(ALB_EST_K, PRED_EST_K);
+    commit();
+    pred_ticks_run(4);
+    phase = "reads in the first cycle after reset";
+    wait_cycles($urandom_range(2000));
+    reset_with_access(2, ALB_CAP_CORR);
+    wait_cycles(5);
+    reset_with_access(1, ALB_PRED0 + 12'(4 * $urandom_range(15)));
+    wait_cycles(30);
+    pulse_sync();
+    wait_boot();
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    commit();
+    pred_wait_valid(10);
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(8);
+  endtask
+
+  task automatic run_pred_test(input string name);
+    case (name)
+      "pred_c1_cut_raise": test_pred_c1();
+      "pred_c2_hold_step": test_pred_c2();
+      "pred_c3_early_budget": test_pred_c3();
+      "pred_c4_resync_forming": test_pred_c4();
+      "pred_en_toggle": test_pred_en();
+      "pred_trim": test_pred_trim();
+      "pred_adopt": test_pred_adopt();
+      "pred_reset": test_pred_reset();
+      "pred_regs": test_pred_regs();
+      default: begin
+        $error("unknown test %s", name);
+        errors++;
+      end
+    endcase
+    pred_load = 0;
+    $display(
+        "[%s] cap ticks %0d, law checks %0d, target checks %0d (worst %.2f%%), largest |I| %.1f mW",
+        name, pred_ticks, pred_law_checks, pred_settle_checks, 100.0 * pred_worst,
+        pred_corr_peak);
+  endtask
