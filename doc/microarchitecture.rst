@@ -1,7 +1,7 @@
 Albufeira-PCU microarchitecture
 ===============================
 
-The block is split into thirteen units under ``alb_pcu``. We keep three kinds of
+The block is split into fourteen units under ``alb_pcu``. We keep three kinds of
 work apart so that none can delay another. The fast path (droop responder,
 limit ceilings, command register, brake path of the sequencer) runs every
 cycle at fixed latency. The decision path runs on fixed slots after each
@@ -28,7 +28,8 @@ Units
    * - Activity power estimator
      - alb_est
      - window counters, snapshot bank, one pipelined 16x16 MAC, leakage
-       PWL, EWMAs, 100 us boxcar (alb_est_box)
+       PWL, EWMAs, 100 us boxcars P100B and PPB (alb_est_box), predicted
+       power table (alb_est_pred, alb_est_recip)
    * - State quantizer
      - alb_quant
      - bins with hysteresis, policy index
@@ -37,7 +38,8 @@ Units
      - ROM, two patch banks in RAM, loader, CRC-32 check, proposal
    * - Cap controller
      - alb_cap
-     - PI loop with anti-windup, dithered ceiling
+     - correction of the prediction, pair and count from the predicted
+       table, ten-tick ceiling pattern
    * - Limit arbiter
      - alb_arb
      - thermal monitor, limit ceilings, decision value, command register
@@ -59,15 +61,19 @@ Units
      - headroom from the margin codes, clean-time counts, rises, falls,
        backoffs and clears of the requested trims, trim counters and
        TRIM_BACKOFF event
+   * - Visit counters
+     - alb_visit
+     - per-state visit counts in two SECDED-coded RAM banks, increment,
+       sweeps, swaps, epoch fields, readout and VISIT_ECC event
    * - Registers and event log
      - alb_regs
-     - APB4 slave, shadow and active configuration, status, event FIFO,
-       residency histograms
+     - APB4 slave, shadow and active configuration (alb_regs_cfg and
+       alb_regs_cfg_tables), status, event FIFO, residency histograms
 
 Shared pieces are ``alb_pkg`` (types, widths, configuration structs, codes),
 ``alb_sync`` (two-flop synchronizer), ``alb_ram_sp`` (one-port RAM wrapper
-that maps 256 x 128 and 128 x 64 arrays to the ASAP7 fakeram macros) and the
-generated policy ROM table.
+that maps 256 x 128, 128 x 64 and 2048 x 39 arrays to the ASAP7 fakeram
+macros) and the generated policy ROM table.
 
 Slot chain
 ----------
@@ -112,17 +118,16 @@ new boundary. The slots are:
 Configuration and budget that a unit uses during a schedule are read from
 the active copies in B+1 or later, because they commit at the end of B.
 Measurements are latched in B. State that must survive to the next
-boundary (bins, proposal, integrator, dither, dither base, ceiling) is written back
-only
-at slot 15, so an abandoned decision leaves it untouched. Between a unit's
+boundary (bins, proposal, the correction I, lo, n, j, ceiling) is written
+back only at slot 15, so an abandoned decision leaves it untouched. Between a unit's
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
 
-The cap controller needs three products (the error by the reciprocal of
-the budget's mantissa, then the relative error by KI and by KP) and has one
-multiplier. Each product takes two slots, 16x8 partial products and then
-their sum, and a new product starts every slot, so the chain fits slots 1
-to 9:
+The cap controller takes the predicted table, its valid bit, PPB and P100B
+in slot 0 (``pp_r``, 16 x 20 flops), so a table move in B or later is not
+seen by the tick of B. The correction needs two products, KI x e and KP x e,
+each formed as two 16x8 partial products in one slot and their sum with the
+ESHIFT shift in the next. The chain fits slots 1 to 9:
 
 .. list-table::
    :header-rows: 1
@@ -130,33 +135,34 @@ to 9:
    * - Slot
      - Cap controller
    * - 1
-     - error E - P100; octave and mantissa of max(E, 1)
+     - e = PPB - P100B saturated to 16 bits; budget E latched; the fifteen
+       steps PP[q+1] - PP[q]
    * - 2
-     - error shifted by the octave and saturated to 16 bits; reciprocal
-       table
+     - partial products of e by KI and by KP; L = floor(E / 8) x 2^8
    * - 3
-     - partial products of the error and the reciprocal
-   * - 4
-     - relative error, clamped to Q1.14
-   * - 5, 6
-     - KI and KP partial products; top minus integrator
-   * - 6, 7
      - iterm and pterm, each with the ESHIFT shift after its sum
+   * - 4
+     - I + iterm; L + pterm and pterm - L beside it
+   * - 5
+     - clamp of I to [-L, L], and I + pterm for the clamped I, chosen from
+       the three sums of slot 4
+   * - 6
+     - E' = E + floor((I + pterm) / 2^8), clamped to 0 to 2^20 - 1
    * - 7
-     - integrator add, hold and clamp
+     - sixteen compares E' - PP[q] in parallel; lo, E' - PP[lo] and the
+       step of lo
    * - 8
-     - loop output u
+     - 20 (E' - PP[lo]) and (2k - 1) x step for k = 1 to 10, as shifts and
+       adds (at most three terms)
    * - 9
-     - Q4.8 ceiling value, base band, dither sum; the ceiling from the
-       dither carry
+     - ten compares, n as the length of their thermometer code, ceiling lo
+       + 1 when j < n, else lo (15 while EN or the valid bit is clear)
 
-The clamp of the integrator at top compares iterm with top minus the
-integrator, formed in slot 6, so the compare runs beside the add and not
-after it. The saturations of the scaled error and the relative error look
-only at the bits above the result.
-
-CAP_STATE is ``base_r``, which changes only at slot 15, so it shows the
-latest tick from B+16.
+The clamp compares I + iterm with L and -L while slot 5 adds pterm, so no
+compare follows an add in one slot. CAP_STATE shows ``lo_r``, ``count_r``
+and ``pos_r``, which change only at slot 15, and the valid bit of the
+estimator as it stands. ``pos_r`` clears on ``i_restart`` of the scheduler,
+which carries no slot 15, so a restart and a write-back never meet.
 
 The boxcar in ``alb_est_box`` takes P1us and the result strobe of the
 operation list. A phase counter counts results from reset (the block ends
@@ -190,6 +196,11 @@ stages after the result cycle R, one add or one multiply each:
 The low 16 bits of BX[15:0] x 5243 cannot carry into bit 19 of the
 product, so they are dropped. BX stays the sum of the ten block registers,
 which start at 0, so a block that has not ended counts 0.
+
+A second instance of ``alb_est_box`` forms PPB on the same result strobe.
+Its input is the corrected prediction of the window when the window was
+used and the table valid at its end, and P1us otherwise, so both boxcars
+cover the same windows and blocks.
 
 Fast path
 ---------
@@ -883,6 +894,59 @@ otherwise; nothing else of the operation list changes.
      - ``o_corr``, read at the window end with the P-state of the window's
        last cycle
 
+alb_est_pred and alb_est_recip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alb_est_recip`` forms RR for the sixteen ratios of the sequencer's copy
+on a restoring divider. A state takes 17 cycles, one to load the divisor
+with the remainder 64 that bits 22 to 16 of 2^22 leave, and sixteen that
+take one quotient bit each. The results collect in a work register and all
+sixteen RR change together in the last cycle of the run, c+271. A run
+starts in the first cycle out of reset and in the cycle after the
+adoption's copy strobe ``o_seq.adopt`` (the TABLE_ADOPT stamp cycle), and a
+new adoption restarts a run in progress.
+
+``alb_est_pred`` qualifies each window with one flag, cleared by any cycle
+in flight, gated or at another settled P-state than the window's first.
+At the window end it latches the flag, the window's P-state, k_act, the
+ratio column and the factors V2' and VLEAK' of every state (the trim
+correction's or the table's, as ``bypass`` says), PP of the window's state
+and the correction I. The list then runs on a 16x16 multiplier of its own
+with a registered operand and product stage, so it never meets the MAC's
+list. Step 0 is S0+400(k+1)+65, after the window's s and lt are in the
+MAC's registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Prediction
+   * - 0, 1
+     - s[15:0] x RR[p] and s[24:16] x RR[p]
+   * - 3
+     - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
+       24 bits
+   * - 4, 5
+     - EWMA difference with its arithmetic shift, then the add (or the load
+       of the first used window)
+   * - 6 + 5q
+     - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
+       product to bits 25:10
+   * - 7 + 5q
+     - lt x VLEAK'[q]
+   * - 9 + 5q, 10 + 5q
+     - a[15:0] x F[q] and a[23:16] x F[q]; leak plus the low part, then PP
+       = that plus twice the high part, saturated to 2^20 - 1
+   * - 126
+     - the working copy moves to the table, S0+400(k+1)+191
+
+The last state writes its entry in step 87. The move takes place only if
+RR was complete at the window end and the activity has taken a window, and
+a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
+valid bit. PPB's input is clamp(PP[p] - floor(I / 2^8)) from the values
+latched at the window end, formed two cycles later and taken by the boxcar
+with the result strobe.
+
 alb_regs and alb_regs_cfg
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -940,6 +1004,139 @@ bits 24 and 25 of ``i_sts_set`` are ``o_stat.sts_ovf`` and
 ``o_stat.sts_backoff``. ``rtl/trim/alb_trim.sv`` and
 ``rtl/est/alb_est_trim.sv`` join the file lists.
 
+Visit counters
+--------------
+
+``alb_visit`` sits beside the policy engine. It reads the slot strobes, the
+quantizer's index, PATCH_STATUS bits 4:2, PATCH_CRC_CALC, ``i_gtime`` and
+the active VISIT_CFG, and drives only its four RAMs and the register file.
+Nothing of it reaches the decision path, so B+16 and the command do not
+depend on it. The parameter ``ENTRIES`` (4,096) sets the bank size, and the
+sweep length is ``ENTRIES / 2``. The formal proof runs it at 16 entries,
+where ``alb_ram_sp`` keeps the 8 x 39 arrays in flops.
+
+Banks. Bank b, half h is ``g_bank[b].g_half[h].u_ram``, an ``alb_ram_sp``
+of 2,048 x 39 (fakeram7_2048x39). Entry i is word i[10:0] of half i[11].
+The words are {p, c, d} in the SECDED code of the specification, encoded
+and checked by ``visit_encode`` and ``visit_decode`` in ``alb_pkg``.
+
+Increment. The counters keep their own copies of what a visit needs, so
+the next boundary can overwrite the latches while an increment runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - B
+     - ``bnd_bank_r`` takes the live bank after the swap decision of B,
+       ``bnd_time_r`` takes ``i_gtime``
+   * - B+4
+     - ``index_r`` takes the index, in the slot in which the policy reads it
+   * - B+15
+     - the command slot of a period boundary decides counted (VISIT_EN set
+       and the reset sweep over) or missed
+   * - B+16
+     - read request; counted, missed, first and last of the epoch of
+       ``bnd_bank_r`` update
+   * - B+17
+     - ``visit_decode`` of the word, registered with its error flags
+   * - B+18
+     - d + 1 with saturation, or 1 after a double-bit error; saturating and
+       error counts update; ``evt_r`` shows VISIT_ECC
+   * - B+19
+     - write request of ``visit_encode`` of the new count
+
+Sweeps. One counter serves both sweeps. Its reset values (running, all
+four macros, address 0) make the reset sweep write address 0 in R+1. A
+clear sweep latches ``!live_r`` at its start. HELD_CLEAR is a register set
+at the end of the last sweep cycle and cleared by a clear start and by a
+taken swap.
+
+Swaps. A taken swap flips ``live_r`` at the end of B and starts a phase
+counter that reads 1 to 4 in B+1 to B+4. Phase 3 moves ``view_r`` (the
+bank of the readout and of the epoch registers) to the old live bank,
+sets EPOCH_READY and starts a CLEAR that arrived in B to B+3. Phase 4
+restarts the new live bank's fields with the table visible in B+4 and
+fetches the entry at VISIT_ADDR.
+
+Readout. VISIT_ADDR lives in ``addr_r``. A fetch reads the RAM of
+``view_r``, and in the next cycle ``visit_decode`` of the read data is
+registered as the entry with its error flags. A swap taken in the cycle,
+a VISIT_ADDR write, a clear start, a running sweep and phases 1 to 3 clear
+the entry and cancel a fetch in flight. The entry is fetched again one
+cycle after an address write, after a sweep's last write and in phase 4.
+
+Request multiplexers. Each RAM takes, in this order, the sweep, the
+write-back, the increment's read and the fetch. Assertions check that at
+most one of them asks in any cycle, that a clear sweep never runs on the
+live bank or meets an increment, that one increment is in flight at a
+time and none at a decision's completion, that each counted visit is
+written back to its own bank and entry three cycles after its read, and
+that the readout always holds an entry or has one on the way outside
+sweeps and swaps.
+
+Register port. ``alb_regs`` sends ``visit_req_t``: SWAP, CLEAR and
+VISIT_ADDR write pulses in the completing cycle, the address with its byte
+mask, the VISIT_DATA read in its access phase and the word offset of the
+access. ``alb_visit`` returns ``visit_rsp_t``: the image of that register,
+and for VISIT_DATA whether the read completes (a sweep runs or the entry
+is valid) and whether it returns PSLVERR. The APB handshake holds
+``acc_r`` through the access phase and raises ``o_pready`` when the
+access is not a VISIT_DATA read or the counters report it complete, so
+every other register keeps its single access cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``i_slot``, ``i_slot_period``
+     - in
+     - logic
+     - slot strobes of ``alb_sched``; slots 0, 4 and 15 of period
+       boundaries are used
+   * - ``i_gtime``
+     - in
+     - logic [63:0]
+     - global time, sampled at B
+   * - ``i_cfg``
+     - in
+     - visit_cfg_t
+     - active VISIT_CFG, read in B+15
+   * - ``i_index``
+     - in
+     - policy_idx_t
+     - index of the quantizer, sampled at B+4
+   * - ``i_patch_status``, ``i_patch_crc_calc``
+     - in
+     - patch_status_t, logic [31:0]
+     - table state of the policy engine, every cycle
+   * - ``i_req``
+     - in
+     - visit_req_t
+     - register requests, above
+   * - ``o_rsp``
+     - out
+     - visit_rsp_t
+     - register image and VISIT_DATA completion, from registers through
+       logic
+   * - ``o_evt``, ``o_sts_ecc``
+     - out
+     - evt_t, logic
+     - VISIT_ECC and the STATUS bit 26 pulse, in B+18
+
+``alb_regs_cfg`` adds VISIT_CFG (0x0FC). Its copies of the estimator
+configuration (EST_K included), the quantizer edges, the P-state table and
+the trim factors moved to ``alb_regs_cfg_tables``, which also makes the
+table order check. The commit strobe and the refusal stay in
+``alb_regs_cfg``. STATUS_MASK becomes 0x07FF_FFEF and ``N_EVT_SRC`` 13,
+with ``i_evt[SRC_VISIT]`` from ``alb_visit``.
+
 Storage
 -------
 
@@ -958,6 +1155,12 @@ Storage
    * - event FIFO
      - 128 x 64
      - alb_ram_sp, fakeram7_128x64
+   * - visit counts
+     - 2 x 4,096 x 39
+     - four alb_ram_sp, fakeram7_2048x39
+   * - visit epoch fields
+     - 2 x 291
+     - flops
    * - window counters and snapshot bank
      - 2 x 32 x 16
      - flops

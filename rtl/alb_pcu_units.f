@@ -7,6 +7,8 @@ rtl/est/alb_est_counters.sv
 rtl/est/alb_est_mac.sv
 rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv
+rtl/est/alb_est_recip.sv
+rtl/est/alb_est_pred.sv
 rtl/est/alb_est.sv
 rtl/quant/alb_quant.sv
 rtl/policy/alb_policy_rom.sv
@@ -19,7 +21,9 @@ rtl/dvfs/alb_dvfs_force.sv
 rtl/dvfs/alb_dvfs.sv
 rtl/btport/alb_btport.sv
 rtl/borrow/alb_borrow.sv
+rtl/visit/alb_visit.sv
 rtl/regs/alb_regs_hist.sv
+rtl/regs/alb_regs_cfg_tables.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv
 rtl/regs/alb_regs.sv

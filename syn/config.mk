@@ -11,9 +11,11 @@ export SDC_FILE      = $(SYN_DIR)/constraints.sdc
 
 # RAM MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
@@ -32,6 +34,12 @@ export PLACE_DENSITY     ?= 0.60
 # The policy unit is mostly its two patch RAMs, each 84 um tall, so its die
 # is sized to take them standing side by side.
 ifeq ($(DESIGN_NAME),alb_policy)
+export CORE_UTILIZATION = 30
+endif
+
+# The visit unit holds four 2048x39 macros, each 167 um tall, which need a die
+# taller than their own height plus the halo.
+ifeq ($(DESIGN_NAME),alb_visit)
 export CORE_UTILIZATION = 30
 endif
 

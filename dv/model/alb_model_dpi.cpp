@@ -960,9 +960,11 @@ int alb_model_droop_level() { return static_cast<int>(model.droop_level()); }
 int alb_model_period_act() { return static_cast<int>(model.period_act()); }
 
 // CAP_STATE after the write-back of the latest cap tick, and P100B
-int alb_model_cap_state() { return static_cast<int>(model.cap_state().word()); }
+int alb_model_cap_state() {
+  return static_cast<int>(model.pred_state().word() | (model.predictor().table().valid ? alb::kCapStateValid : 0u));
+}
 int alb_model_power_box() { return static_cast<int>(model.power_box()); }
-int alb_model_cap_integrator() { return static_cast<int>(model.cap_state().integrator); }
+int alb_model_cap_integrator() { return static_cast<int>(model.pred_state().corr); }
 
 // Predicted-power cap state after the latest cap tick, and the table in use
 void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *valid) {

@@ -96,6 +96,7 @@ module alb_pcu
   hint_cfg_t                        hint_cfg;
   trim_cfg_t                        trim_cfg;
   trim_fac_t                        trim_fac;
+  visit_cfg_t                       visit_cfg;
   pstate_table_t                    pstate_table;
   logic                             cfg_committed;
 
@@ -105,6 +106,9 @@ module alb_pcu
   power_t                           p100;
   power_t                           p1ms;
   power_t                           p100b;
+  power_t                           ppb;
+  pred_table_t                      pp;
+  logic                             pp_valid;
   util_t                            util;
   logic                             est_result;
   temp_t                            temp;
@@ -122,6 +126,7 @@ module alb_pcu
   logic                             fallback;
   pstate_t                          cap_ceil;
   cap_state_t                       cap_state;
+  corr_t                            cap_corr;
 
   // COMMAND AND ACTUATION
   pstate_t                          cmd;
@@ -142,6 +147,7 @@ module alb_pcu
   logic                             margin_code_valid;
   trim_vec_t                        trim_req;
   trim_seq_t                        trim_seq;
+  ratio_col_t                       table_ratio;
   trim_stat_t                       trim_stat;
   logic                             trim_freeze;
   logic                             trim_clear;
@@ -180,6 +186,11 @@ module alb_pcu
   logic          [  APB_DATA_W-1:0] live;
   logic          [  TEL_DROP_W-1:0] tel_drops;
 
+  // VISIT COUNTERS
+  visit_req_t                       visit_req;
+  visit_rsp_t                       visit_rsp;
+  logic                             sts_visit_ecc;
+
   // TIMEBASE AND SCHEDULER
   alb_sched u_sched (
       .i_clk          (i_clk),
@@ -217,23 +228,30 @@ module alb_pcu
 
   // ACTIVITY POWER ESTIMATOR
   alb_est u_est (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_event_inc(i_event_inc),
-      .i_win_start(win_start),
-      .i_cfg      (est_cfg),
-      .i_table    (pstate_table),
-      .i_seq      (trim_seq),
-      .i_trim_fac (trim_fac),
-      .i_settled  (settled),
-      .i_temp     (temp),
-      .o_p1us     (p1us),
-      .o_p10      (p10),
-      .o_p100     (p100),
-      .o_p1ms     (p1ms),
-      .o_util     (util),
-      .o_p100b    (p100b),
-      .o_result   (est_result)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event_inc  (i_event_inc),
+      .i_win_start  (win_start),
+      .i_cfg        (est_cfg),
+      .i_table      (pstate_table),
+      .i_seq        (trim_seq),
+      .i_trim_fac   (trim_fac),
+      .i_table_ratio(table_ratio),
+      .i_settled    (settled),
+      .i_busy       (dvfs_busy),
+      .i_gated      (o_clk_gate),
+      .i_temp       (temp),
+      .i_cap_corr   (cap_corr),
+      .o_p1us       (p1us),
+      .o_p10        (p10),
+      .o_p100       (p100),
+      .o_p1ms       (p1ms),
+      .o_util       (util),
+      .o_p100b      (p100b),
+      .o_ppb        (ppb),
+      .o_pp         (pp),
+      .o_pp_valid   (pp_valid),
+      .o_result     (est_result)
   );
 
   // STATE QUANTIZER
@@ -286,17 +304,20 @@ module alb_pcu
 
   // CAP CONTROLLER
   alb_cap u_cap (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_slot      (slot),
-      .i_slot_cap  (slot_cap),
-      .i_cfg       (cap_cfg),
-      .i_budget    (eff),
-      .i_p100      (p100),
-      .i_cmd_pstate(cmd),
-      .i_cmd_reason(cmd_reason),
-      .o_ceil      (cap_ceil),
-      .o_state     (cap_state)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_slot    (slot),
+      .i_slot_cap(slot_cap),
+      .i_restart (restart),
+      .i_cfg     (cap_cfg),
+      .i_budget  (eff),
+      .i_pp      (pp),
+      .i_pp_valid(pp_valid),
+      .i_ppb     (ppb),
+      .i_p100b   (p100b),
+      .o_ceil    (cap_ceil),
+      .o_state   (cap_state),
+      .o_corr    (cap_corr)
   );
 
   // POWER BRAKE SYNCHRONIZER
@@ -375,6 +396,7 @@ module alb_pcu
       .o_busy        (dvfs_busy),
       .o_vtrans      (vtrans),
       .o_seq         (trim_seq),
+      .o_table_ratio (table_ratio),
       .o_evt         (dvfs_evt),
       .o_sts_lock_tmo(sts_lock_tmo)
   );
@@ -510,6 +532,25 @@ module alb_pcu
       .o_evt        (evt[SRC_TRIM])
   );
 
+  // VISIT COUNTERS
+  // The counters read the schedule and the policy and drive only the register file, so the
+  // decision path and B+16 are the same with or without them.
+  alb_visit u_visit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot          (slot),
+      .i_slot_period   (slot_period),
+      .i_gtime         (i_gtime),
+      .i_cfg           (visit_cfg),
+      .i_index         (policy_index),
+      .i_patch_status  (patch_status),
+      .i_patch_crc_calc(patch_crc_calc),
+      .i_req           (visit_req),
+      .o_rsp           (visit_rsp),
+      .o_evt           (evt[SRC_VISIT]),
+      .o_sts_ecc       (sts_visit_ecc)
+  );
+
   // STATUS SET PULSES
   always_comb begin
     sts_set                         = '0;
@@ -528,6 +569,7 @@ module alb_pcu
     sts_set[STS_LIMIT_LSB+:N_LIMIT] = limit_rise;
     sts_set[STS_TRIM_OVF]           = trim_stat.sts_ovf;
     sts_set[STS_TRIM_BACKOFF]       = trim_stat.sts_backoff;
+    sts_set[STS_VISIT_ECC]          = sts_visit_ecc;
   end
 
   // The registers raise their own commit events inside alb_regs
@@ -584,6 +626,7 @@ module alb_pcu
       .o_hint_cfg      (hint_cfg),
       .o_trim_cfg      (trim_cfg),
       .o_trim_fac      (trim_fac),
+      .o_visit_cfg     (visit_cfg),
       .o_pstate_table  (pstate_table),
       .o_cfg_committed (cfg_committed),
       .o_patch_data_we (patch_data_we),
@@ -610,6 +653,8 @@ module alb_pcu
       .i_p1ms          (p1ms),
       .i_p100b         (p100b),
       .i_cap_state     (cap_state),
+      .i_cap_corr      (cap_corr),
+      .i_pp            (pp),
       .i_util          (util),
       .i_tel_drops     (tel_drops),
       .i_eff           (eff),
@@ -626,6 +671,8 @@ module alb_pcu
       .o_trim_clear    (trim_clear),
       .i_trim_stat     (trim_stat),
       .i_trim_force    (trim_seq.in_force),
+      .o_visit_req     (visit_req),
+      .i_visit_rsp     (visit_rsp),
       .i_settled       (settled),
       .i_droop_level   (droop_level),
       .i_issue_throttle(o_issue_throttle)

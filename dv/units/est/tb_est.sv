@@ -80,7 +80,15 @@ module tb_est;
   power_t        p1ms;
   util_t         util;
   power_t        p100b;
+  power_t        ppb;
+  pred_table_t   pp;
+  logic          pp_valid;
   logic          result;
+  ratio_col_t    table_ratio;
+
+  always_comb begin
+    for (int unsigned q = 0; q < N_PSTATE; q++) table_ratio[q] = ptable[q].ratio;
+  end
 
   alb_est dut (
       .i_clk      (clk),
@@ -91,14 +99,21 @@ module tb_est;
       .i_table    (ptable),
       .i_seq      ('0),
       .i_trim_fac (default_trim_fac()),
+      .i_table_ratio(table_ratio),
       .i_settled  (settled),
+      .i_busy     (1'b0),
+      .i_gated    (1'b0),
       .i_temp     (temp),
+      .i_cap_corr ('0),
       .o_p1us     (p1us),
       .o_p10      (p10),
       .o_p100     (p100),
       .o_p1ms     (p1ms),
       .o_util     (util),
       .o_p100b    (p100b),
+      .o_ppb      (ppb),
+      .o_pp       (pp),
+      .o_pp_valid (pp_valid),
       .o_result   (result)
   );
 
@@ -222,6 +237,7 @@ module tb_est;
 
   task automatic draw_shifts();
     int kind = $urandom_range(9);
+    cfg.k_act = 4'($urandom);
     if (kind < 2) begin
       cfg.k_p10  = 4'd3;
       cfg.k_p100 = 4'd6;
@@ -538,6 +554,7 @@ module tb_est;
       cfg.leak_slope[g] = '0;
     end
     cfg.k_util = EWMA_SHIFT_W'(3);
+    cfg.k_act  = EWMA_SHIFT_W'(1);
     if (ptable[N_PSTATE-1].v2 != factor_t'(16'h8000)) fail("V2 of P15 is not 1.0");
 
     for (int k = 1; k < N_SHIFT; k++) begin
@@ -693,6 +710,7 @@ module tb_est;
 
     if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
 
+    cfg.k_act = EWMA_SHIFT_W'(1);
     cycle     = 0;
     errors    = 0;
     rst_n     = 1'b0;
