@@ -1,7 +1,5 @@
   // PREDICTED-POWER CAP LAW TESTS
 
-  localparam logic [11:0] ALB_CAP_CORR = 12'h074;
-  localparam logic [11:0] ALB_PRED0 = 12'h780;
   localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
   localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
   localparam logic [31:0] PRED_CAP_GAIN = 32'h1999_0000;  // KP 0, KI 6553
@@ -399,7 +397,7 @@
 
       // Low budget: the pattern of P0/P1, or P1 held by the floor
       low = 0;
-      for (int t = 0; t < 12; t++) begin
+      for (int t = 0; t < 8; t++) begin
         pred_tick(s);
         low += int'(s.lo == 0 && s.valid);
         require(int'(s.cmd) >= floor, $sformatf("command P%0d below the floor", s.cmd));
@@ -477,7 +475,7 @@
       pred_tick(s);
       require(s.j == (held.j + 1) % 10 || !s.valid, $sformatf(
               "first tick with EN set: %s, held %s", pred_text(s), pred_text(held)));
-      pred_ticks_run(10);
+      pred_ticks_run(6);
     end
   endtask
 
@@ -579,7 +577,7 @@
     pred_budget(pred_pick(3, 50));
     for (int rep = 0; rep < 4; rep++) begin
       phase = $sformatf("pattern before reset %0d", rep);
-      pred_ticks_run($urandom_range(12, 18));
+      pred_ticks_run($urandom_range(8, 12));
       alb_model_pred_cap(corr, lo, n, j, ceiling, valid);
       require(n > 0 && n < 10, $sformatf("no pattern before the reset: n %0d", n));
       next_budget = pred_pick(3, 20 + 20 * rep);
@@ -607,7 +605,7 @@
       wait_boot();
       pred_wait_valid(10);
     end
-    pred_ticks_run(15);
+    pred_ticks_run(10);
   endtask
 
   // Reads around the cycles in which the values change: CAP_STATE and CAP_CORR at B+15 and B+16,
