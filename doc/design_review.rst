@@ -8,8 +8,11 @@ event log, the harness measurements and the top-level tests, and R4-1 to
 R4-8 from the comparison of the design with the reference model and the
 review of the unit testbenches against the specification. Rows B-1 to B-5
 come from the review of the budget borrowing plan, and R5-1 and R5-2 from
-the four-instance borrowing tests. Rows C-1 to C-4 come from the work on
-the cap law after a budget cut and a raise, R6-1 to R6-5 from the exact
+the four-instance borrowing tests. Rows D-1 to D-4 come from the work on
+the dithered cap law of release 1.3 after a budget cut and a raise, and
+C-1 to C-4 from the review of the predicted-power law that replaced it.
+The fixes of D-1 to D-4 left the design with that law, and the harness
+tests that cover them run on the new one. R6-1 to R6-5 come from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
 T-1 to T-5 from the review of the cap ceiling pattern, since removed, and
@@ -199,7 +202,7 @@ specification and the test or run that covers it. Tests are named as
        holds; the ceiling dithers in a band of two P-states; P100 shift 6
        and gains KP 256, KI 48. The proposal still only bounds from below
        what the cap bounds from above, and limits still win. The
-       integrator rule and the gains were changed again by C-1 and C-2.
+       integrator rule and the gains were changed again by D-1 and D-2.
      - harness cap_step_p4, cap_step_p64
    * - R3-3
      - Reset in mid-traffic while the FLL runs at a high ratio: the FLL is
@@ -292,7 +295,7 @@ specification and the test or run that covers it. Tests are named as
      - harness borrow_b1_settled (E steady, 100 us average within 3% of E
        from 300 us, no oscillation wider than one P-state) and
        borrow_cap_target; tb_top borrow_ask; harness borrow_b1, the same
-       case right after a budget cut (passes since C-1).
+       case right after a budget cut (passes since D-1).
    * - B-2
      - One instance reset and realigned by a sync that is on the grid,
        period and cap tick of its neighbour keeps a tag count that differs
@@ -344,7 +347,7 @@ specification and the test or run that covers it. Tests are named as
      - An instance counts as capped in an exchange when the reason was CAP
        in any cycle since the previous exchange's T-66.
      - harness borrow_b1_settled
-   * - C-1
+   * - D-1
      - A budget cut and, 10 us later, a raise to just below the need at
        P15: the ceiling falls to P11 and the integrator rises only on ticks
        where the ceiling sets the command, with a small error near the top
@@ -356,7 +359,7 @@ specification and the test or run that covers it. Tests are named as
        the policy holds the command below the ceiling.
      - harness borrow_b1, borrow_b1_direct, cap_campaign_p1, cap_campaign_p4,
        cap_campaign_p64, cap_campaign_p4_all, cap_campaign_floor3
-   * - C-2
+   * - D-2
      - Gains in milliwatts: a cluster at about 0.5 W per P-state (low
        activity, low P-states) converges about 15 times slower than one at
        7 W per P-state, so a step at low power needs more than 600 us.
@@ -366,7 +369,7 @@ specification and the test or run that covers it. Tests are named as
        512, KI 96.
      - harness cap_campaign lines at loads of 0.25 to 1.0; the
        double-precision bound of the relative error at every cap tick
-   * - C-3
+   * - D-3
      - c moves from 5.9 to 6.14, the base moves to 6 carrying a dither sum
        near 1, and the command goes P7 and then P5 in one 100 us block
        (span 2).
@@ -374,7 +377,7 @@ specification and the test or run that covers it. Tests are named as
      - The dither restarts on a change of base, and the base band widens
        to 3/16 P-state.
      - span checks of the harness cap_campaign lines
-   * - C-4
+   * - D-4
      - A large cut drives the ceiling down to the proposal, so the reason
        reads POLICY, and the released clamp to one P-state above the
        command cuts the integrator from 9.7 to 3.0, leaving a climb of
@@ -382,6 +385,63 @@ specification and the test or run that covers it. Tests are named as
      - Medium
      - The clamp applies only while the ceiling is above the command.
      - model self-test; harness cap_campaign cuts
+   * - C-1
+     - Level 0.7, floor P2, a cut from 32,707 mW to 4,336 mW: the
+       prediction places the ceiling on P3/P4 at once, but a correction
+       that integrates E - P100B sums about -154,000 mW ticks over the ten
+       ticks by which the boxcar lags, and at a gain of 0.01 a tick the
+       ceiling falls to P2/P3 and the 100 us average is 31% low at 300 us.
+       Any gain that removes a 5% bias of the prediction within 300 us
+       winds up in this way.
+     - High
+     - I integrates PPB - P100B, where PPB is the boxcar of the corrected
+       prediction PP[p] - I for the state each window ran at, over the same
+       windows and blocks as P100B. A step of E, lo or n moves both alike.
+       I is signed with 8 fraction bits, and the reset gain is KI 6553 at
+       ESHIFT 8 (0.1 a tick) with KP 0.
+     - tb_top pred_c1_cut_raise (CAP_STATE, CAP_CORR and the whole PRED
+       table read at every tick, lo and n recomputed from them);
+       ``make sweep`` with ``SWEEP_ARGS=--law=predict``
+   * - C-2
+     - A limit (Vmax at P14 with E between PP[14] and PP[15]), the QoS
+       floor (P4 with E just above PP[4]) or the proposal at lo or hi: the
+       reason alternates with the pattern, an integrator of the budget
+       error held on the ticks that the cap does not set winds by a whole
+       step, and a later cut lands on P5/P6 (60% over) or a raise stays 10%
+       low.
+     - High
+     - The error is the predictor's, not the budget's, so I moves at every
+       tick whoever sets the command and needs no hold. This is the
+       anti-windup. I is clamped to plus or minus floor(E / 8) mW.
+     - tb_top pred_c2_vmax_lo, pred_c2_floor_hi and pred_c2_prop_lo (25
+       held ticks with I within 2% of E, then a budget step and the
+       target from 300 us); ``make sweep`` with ``--cases=holds``
+   * - C-3
+     - After reset, with a table that has no PP[q] at or below E' and a
+       budget written before the first sync: lo = 0, n = 0, the ceiling
+       is P0 and the boot goes to P0. Every later window is gated, so no
+       prediction is ever formed and the cluster stays in P0.
+     - High
+     - A valid bit of the table, cleared by reset and by a table adoption
+       and set by the next move. While it is clear the ceiling is 15 and I,
+       lo, n and j hold. PP reads 0 after reset, and the bit shows in
+       CAP_STATE.
+     - tb_top pred_c3_early_budget and pred_c3_early_budget_floor1 (budget
+       before the first sync at QOS_FLOOR 0 and 1, then a reset in
+       mid-pattern with the budget written again before the realigning
+       sync), pred_adopt, pred_reset
+   * - C-4
+     - After a restarting sync whose phase puts the snapshot of a cap tick
+       inside the rewrite of PP, a load step gives a snapshot with new
+       PP[0..3] and old PP[4..15]. With E' = 5,940 mW lo becomes P6 instead
+       of P3 for one tick.
+     - Low
+     - The table is formed in a working copy and moved to the one that the
+       cap reads in one cycle, S0+400(k+1)+191, so a snapshot holds one
+       whole table whatever the phase of the ticks.
+     - tb_top pred_c4_resync_forming (restarting syncs at S0+400(k+1)+d,
+       d from 0 to 192, each after a load step, the table compared at every
+       tick), pred_regs (PRED read in the move cycle and the one after)
    * - R6-1
      - A raise completes in the cycle a limit lowers the command (tb_top
        dr5_emerg_raise on an earlier random draw): the model accepted
