@@ -10,7 +10,6 @@
   localparam int PRED_SETTLE_TICKS = 30;  // 300 us
   localparam int PRED_LOW_BUDGET = 250;  // between PP[0] and PP[1] at 800 from the sensor
 
-  import "DPI-C" function void alb_model_cap_law(int predict);
   import "DPI-C" function void alb_model_pred_cap(
     output int corr,
     output int lo,
@@ -44,6 +43,7 @@
   int pred_since_step = 0;
   int pred_corr_limit_pct = 0;  // |I| bound in percent of E, 0 for the clamp alone
   int pred_law_checks = 0;
+  int pred_ties = 0;  // law checks with E' on a compare of lo or n
   int pred_settle_checks = 0;
   int pred_ticks = 0;
   real pred_worst = 0.0;
@@ -99,9 +99,12 @@
     lo = 0;
     for (int q = 0; q < 16; q++) if (longint'(pp[q]) <= e_eff) lo = q;
     n = 0;
+    if (longint'(pp[lo]) == e_eff) pred_ties++;
     if (lo < 15 && longint'(pp[lo]) <= e_eff)
-      for (int k = 1; k <= 10; k++)
-      if (20 * (e_eff - pp[lo]) >= (2 * k - 1) * longint'(pp[lo+1] - pp[lo])) n++;
+      for (int k = 1; k <= 10; k++) begin
+        if (20 * (e_eff - pp[lo]) >= (2 * k - 1) * longint'(pp[lo+1] - pp[lo])) n++;
+        if (20 * (e_eff - pp[lo]) == (2 * k - 1) * longint'(pp[lo+1] - pp[lo])) pred_ties++;
+      end
   endfunction
 
   // REGISTER ACCESS
@@ -254,7 +257,6 @@
   endtask
 
   task automatic pred_start(input int load);
-    alb_model_cap_law(1);
     max_cycles = 2_000_000;
     pred_load = load;
     start_common(4);
@@ -357,7 +359,6 @@
     int floor = $test$plusargs("FLOOR1") ? 1 : 0;
     int early_ticks, low;
     logic [31:0] data;
-    alb_model_cap_law(1);
     max_cycles = 2_000_000;
     pred_load = 12;
     foreach (margin_level[m]) margin_level[m] = 32;
@@ -616,10 +617,38 @@
     logic [31:0] data, prev;
     longint b, w;
     int q;
-    pred_start(12);
+    int lo, step, ties;
+    max_cycles = 2_000_000;
+    pred_load = 12;
+    start_common(4);
     tel_ready_pct = 80;
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    apb_write(ALB_CAP_GAIN, 32'h0);  // I stays 0 from reset, so E' = E
+    commit();
+    pred_wait_valid(10);
+
+    // Budgets on the compares: E = PP[lo] + step / 4 puts 20 (E' - PP[lo]) on 5 step (k = 3)
+    phase = "budgets on the compares of lo and n";
+    lo = 2;
+    for (int q = 13; q >= 2; q--) begin
+      step = alb_model_pred_pp(q + 1) - alb_model_pred_pp(q);
+      if (step % 4 == 0) lo = q;
+    end
+    step = alb_model_pred_pp(lo + 1) - alb_model_pred_pp(lo);
+    ties = pred_ties;
+    pred_budget(alb_model_pred_pp(lo) + step / 4);
+    pred_ticks_run(5);
+    pred_budget(alb_model_pred_pp(lo));
+    pred_ticks_run(3);
+    pred_tick(s);
+    require(s.corr == 0, $sformatf("I moved with KI 0: %s", pred_text(s)));
+    $display("[%s] ticks on a compare in P%0d/P%0d (step %0d mW): %0d", test_name, lo, lo + 1,
+             step, pred_ties - ties);
+    require(pred_ties > ties, "no tick with E' on a compare");
+    pred_gains(0, 6553);
     pred_budget(pred_pick(3, 50));
-    pred_ticks_run(6);
+    pred_ticks_run(4);
+
     phase = "writes to the read-only cap registers";
     apb_write(ALB_CAP_CORR, 32'h1234_5678);
     apb_write(ALB_CAP_STATE, 32'h0000_0FFF);
