@@ -977,8 +977,6 @@ void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *v
   *valid = model.predictor().table().valid;
 }
 int alb_model_pred_pp(int q) { return static_cast<int>(model.predictor().table().pp[q & 15]); }
-int alb_model_pred_ppb() { return static_cast<int>(model.predictor().ppb()); }
-int alb_model_pred_activity() { return static_cast<int>(model.predictor().activity()); }
 
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
