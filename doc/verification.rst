@@ -706,6 +706,214 @@ hint_random_s3, whose random resets of one cycle met a non-zero P100B. The
 assertion was corrected on the RTL branch, and all seven runs pass; the two
 one-cycle runs stay in the manifests.
 
+Predicted-power cap law in tb_top
+---------------------------------
+
+The tests of ``dv/tb/tb_pred_tests.svh`` run the cap law of "Power
+prediction" and "Cap controller" in the interface specification, compared
+with the model in every cycle as every tb_top test is. Their load follows
+the cluster clock: a cycle carries 12 events (13 or 14 after a load step)
+for every 50 of the FLL ratio of the model's settled P-state, and none
+with the clock gated. The activity per core cycle is then the same at
+every P-state, and the prediction is exact up to its rounding. The ratio
+is taken from the model, so that a design that strays from it still sees
+the load that the case was written for. The last part of
+pred_c1_cut_raise adds 24 events a cycle that do not follow the clock,
+which biases the prediction. The temperature is constant (800 from the
+sensor), PERIOD is 4, POLICY_MIN is 15 so that the ceiling sets the
+command, and the reset gains are used unless a test says otherwise.
+Budgets are placed at a share of the step between two entries of the
+model's table, which is stimulus only.
+
+At every cap tick B that a test samples, it reads CAP_STATE in B+16, then
+CAP_CORR, LIVE, BUDGET_EFF and POWER_BOX, and all sixteen PRED registers
+in a span that holds no table move, before B or after B+16. The model
+checks every read. The testbench also checks, from the specification
+alone:
+
+- the ceiling in LIVE is 15 while CAP_CFG.EN is clear or the valid bit is
+  0, and 15 with n = 0 when lo is 15. Otherwise it is lo + 1 exactly when
+  the position before the tick, (j - 1) mod 10, is below n;
+- I lies within plus or minus floor(E / 8) x 2^8;
+- with KP 0, lo and n formed from the PRED values, BUDGET_EFF and the new
+  I (E' = E + floor(I / 2^8), the highest q with PP[q] <= E', then the ten
+  compares) equal CAP_STATE;
+- where a test asks for it, POWER_BOX lies within 3% of E at every tick
+  from the 31st after a budget step (300 us), and I within 2% of E. With an
+  exact prediction I has nothing to remove, so a larger I would show an
+  integrator of some other error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it covers
+   * - pred_c1_cut_raise
+     - Review row C-1. From the reset budget (lo 15), a cut into P3/P4 at
+       30% of the step and a raise into P6/P7 at 60%, for 33 ticks each
+       with the 3% and 2% checks, then 20 ticks of a cut into P2/P3 with
+       the biased load and KP 3277 (0.05).
+   * - pred_c2_vmax_lo, pred_c2_floor_hi, pred_c2_prop_lo
+     - Review row C-2. The budget 40% into P3/P4 with the command held for
+       25 ticks at lo by the Vmax limit (VMAX 115), at hi by QOS_FLOOR 4,
+       or at lo by the proposal (POLICY_MIN 3 and every utilization edge at
+       0xFFFF, so the policy lowers). At least one tick must find the
+       pattern overridden. The hold then ends with a budget step (a raise
+       into P5/P6, a cut into P2/P3 and a raise into P6/P7), and 36 ticks
+       follow with the 3% check. I stays within 2% of E throughout.
+   * - pred_c3_early_budget, pred_c3_early_budget_floor1
+     - Review row C-3. A budget of 250 mW (below PP[1]), POLICY_CFG, and
+       QOS_FLOOR 0 or 1 with COMMIT_REQ, all written before the first sync,
+       so that S0 commits them. Until the first table every tick reads the
+       valid bit 0, ceiling 15, lo 15, n, j and I 0, and a command of P2 or
+       above. Then 12 ticks at the low budget, in which lo must reach 0 and
+       the command stays at or above the floor, and a raise into P3/P4 for
+       34 ticks. The same follows a reset of one to four cycles in
+       mid-pattern, with CAP_STATE read in the first cycle after it and the
+       budget and configuration written again before the realigning sync.
+   * - pred_c4_resync_forming
+     - Review row C-4. Nine restarting syncs at S0+400(k+1)+d for d = 0,
+       1, 2, 72, 191, 192, 190, 100 and one drawn from 3 to 189, each 250
+       cycles after a load step (12 to 14 events per 50 of ratio, or back),
+       so that the table moved at +191 differs from the one before. The
+       tick at the sync must read the old table whole for d up to 191 and
+       the new one for 192 (through the check of lo and n), and j reads 1
+       after it. Five ticks follow each sync.
+   * - pred_en_toggle
+     - EN cleared at a commit three times, for 4, 6 and 8 ticks. The
+       ceiling is 15, CAP_STATE and CAP_CORR hold, and a load and budget
+       step while EN is clear must change the PRED table. The first tick
+       with EN set again must step j from the held value.
+   * - pred_trim
+     - Trims enabled under the cap (TRIM_CLEAN 2, TRIM_BLANK 1, hold-off 4)
+       until the trims in force at P3 and P4 add up to four steps or more,
+       then TRIM_CLEAR. The table takes the corrected factors (through the
+       PRED reads).
+   * - pred_adopt
+     - Four table adoptions under a cap in P5/P6, the ratio of P5 moved
+       between 300 and 290. Right after TABLE_ADOPT, CAP_STATE reads the
+       valid bit 0 and PRED(5) its old value. The test requires one
+       adoption stamped inside the forming of a table (the first, with the
+       ticks on the window grid) and one outside it (after a resync 250
+       cycles past a window end). After the third a
+       restarting sync puts a cap tick inside the time without a table:
+       ceiling 15, lo, n and I held, and j 0.
+   * - pred_reset
+     - Four resets in mid-pattern (n of 1 to 9), of one to four cycles,
+       with CAP_STATE, CAP_CORR or a PRED register read in the first cycle
+       after reset. CAP_STATE must read 0x00F, CAP_CORR and every PRED 0,
+       and CAP_CFG, CAP_GAIN and EST_K their reset values.
+   * - pred_regs
+     - CAP_STATE or CAP_CORR read at B+15 and B+18, or B+12 and B+16, and a
+       PRED register at S0+400(k+1)+191 and +194, or +189 and +192, on ten
+       ticks with k_act 3. Writes to CAP_CORR, CAP_STATE and PRED (PSLVERR),
+       CAP_CFG and EST_K written with all ones (they read back 0xF1 and
+       0xFFFFF), and reads in the first cycle after reset.
+
+Results
+~~~~~~~
+
+The twelve lines were run with ``tools/run_tests.py --sims poppy,verilator
+--filter '^pred_' --jobs 2`` (the runner of ``make test``) on the design
+that carries the predicted-power law. All 24 runs passed, with no mismatch
+against the model and no failed check of the list above. The figures below
+are from the Verilator runs. The team simulator's differ only in the
+largest I and the worst target figure, by a few hundredths, because the
+random APB gaps differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 22 28
+
+   * - Test
+     - Ticks read
+     - lo and n recomputed
+     - Target checks, worst
+     - Largest abs(I)
+   * - pred_c1_cut_raise
+     - 92
+     - 71
+     - 6, 0.04%
+     - 32.1 mW (biased load)
+   * - pred_c2_vmax_lo
+     - 63
+     - 62
+     - 6, 0.02%
+     - 0.8 mW
+   * - pred_c2_floor_hi
+     - 63
+     - 62
+     - 6, 0.00%
+     - 0.5 mW
+   * - pred_c2_prop_lo
+     - 63
+     - 62
+     - 6, 0.00%
+     - 0.7 mW
+   * - pred_c3_early_budget
+     - 88
+     - 86
+     - 8, 0.04%
+     - 0.5 mW
+   * - pred_c3_early_budget_floor1
+     - 88
+     - 86
+     - 8, 0.04%
+     - 0.3 mW
+   * - pred_c4_resync_forming
+     - 68
+     - 67
+     - none
+     - 5.6 mW
+   * - pred_en_toggle
+     - 64
+     - 45
+     - none
+     - 24.1 mW
+   * - pred_trim
+     - 37
+     - 36
+     - none
+     - 5.5 mW
+   * - pred_adopt
+     - 59
+     - 53
+     - none
+     - 0.7 mW
+   * - pred_reset
+     - 56
+     - 55
+     - none
+     - 0.4 mW
+   * - pred_regs
+     - 39
+     - 37
+     - none
+     - 0.6 mW
+
+In the C-2 lines the Vmax limit overrode the pattern on 8 ticks, the floor
+on 14 and the proposal on 8. An integrator of E - P100B would have moved I
+by about 30 mW a tick during those holds (a tenth of the 310 mW between E
+and the held P3), far past the 2% bound, while I stayed under 1 mW. In both
+C-3 lines the tick at S0 read the valid bit 0 with the command at P2 or
+above, and the first table was in use at the next tick, after power-up and
+after the reset. pred_adopt stamped its adoptions 3, 253, 288 and 366
+cycles after a window end, so one fell inside the forming of a table. In
+pred_trim the trims rose at P4 only (12 steps in force), and the pair
+stayed P3/P4. pred_regs held 9 ticks with E' on a compare, on the pair
+P3/P4 (a step of 776 mW).
+
+To check that the compares are reached, we ran pred_c1_cut_raise and
+pred_regs under the team simulator on a copy of the tree whose model
+counted k with a strict compare (20 (E' - PP[lo]) > (2k - 1) step).
+pred_c1_cut_raise passed, because none of its ticks fell on a compare.
+pred_regs failed at its first tie, on the CAP_STATE read and the command,
+and for that reason holds the ticks on a compare with KI 0.
+
+Under Verilator the lines took 41 to 88 s each on a loaded machine, and 12
+to 24 s under the team simulator.
+
 Vmin trim tests in tb_top
 -------------------------
 
