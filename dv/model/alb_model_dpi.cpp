@@ -966,6 +966,18 @@ int alb_model_cap_state() {
 int alb_model_power_box() { return static_cast<int>(model.power_box()); }
 int alb_model_cap_integrator() { return static_cast<int>(model.pred_state().corr); }
 
+// Predicted-power cap state after the latest cap tick, and the table in use
+void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *valid) {
+  const alb::PredCapState &state = model.pred_state();
+  *corr = state.corr;
+  *lo = static_cast<int>(state.lo);
+  *n = static_cast<int>(state.n);
+  *j = static_cast<int>(state.j);
+  *ceiling = static_cast<int>(state.ceiling);
+  *valid = model.predictor().table().valid;
+}
+int alb_model_pred_pp(int q) { return static_cast<int>(model.predictor().table().pp[q & 15]); }
+
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 

@@ -2687,6 +2687,8 @@ module tb_top;
           run_trim_test(test_name);
         end else if (test_name.len() > 6 && test_name.substr(0, 5) == "visit_") begin
           run_visit_test(test_name);
+        end else if (test_name.len() > 5 && test_name.substr(0, 4) == "pred_") begin
+          run_pred_test(test_name);
         end else begin
           $error("unknown test %s", test_name);
           errors++;
@@ -2718,5 +2720,6 @@ module tb_top;
   `include "tb_cap_tests.svh"
   `include "tb_trim_tests.svh"
   `include "tb_visit_tests.svh"
+  `include "tb_pred_tests.svh"
 
 endmodule
