@@ -56,7 +56,7 @@ pnr:
 SWEEP_SRCS := dv/harness/sweep.cpp dv/harness/reference.cpp dv/harness/spec.cpp dv/harness/regulator.cpp dv/harness/fll.cpp \
               dv/harness/thermal.cpp dv/harness/margin.cpp dv/harness/activity.cpp \
               dv/model/alb_model.cpp dv/model/alb_model_hint.cpp dv/model/alb_model_trim.cpp \
-              dv/model/alb_model_visit.cpp
+              dv/model/alb_model_visit.cpp \
               dv/model/alb_model_pred.cpp
 
 build/sweep/sweep: $(SWEEP_SRCS) $(wildcard dv/harness/*.h dv/model/*.h sw/include/*.h)
