@@ -722,9 +722,12 @@ stamped. From that cycle until its run is in use, RR is incomplete.
 
 Used windows. Window k is used for the prediction if, in each of its 400
 cycles, the settled P-state was the same active state p (P2 to P15), the
-cluster clock was ungated and no transition was in flight (LIVE.IN_FLIGHT
-clear, which covers a table adoption), and RR is complete in cycle
-S0+400(k+1). A window that is not used leaves the activity alone.
+cluster clock was ungated and not stretched (o_droop_stretch and
+o_pre_stretch low), and no transition was in flight (LIVE.IN_FLIGHT clear,
+which covers a table adoption), and RR is complete in cycle S0+400(k+1). A
+stretched cycle halves the progress of the cores, so a window that holds
+one would understate the activity per core cycle. A window that is not
+used leaves the activity alone.
 
 Activity. For a used window:
 

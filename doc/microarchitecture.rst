@@ -908,7 +908,10 @@ adoption's copy strobe ``o_seq.adopt`` (the TABLE_ADOPT stamp cycle), and a
 new adoption restarts a run in progress.
 
 ``alb_est_pred`` qualifies each window with one flag, cleared by any cycle
-in flight, gated or at another settled P-state than the window's first.
+in flight, gated, stretched or at another settled P-state than the
+window's first. The stretch input is the OR of the registered
+``o_droop_stretch`` and ``o_pre_stretch`` at the top level, so the droop
+responder only gains a fan-out.
 At the window end it latches the flag, the window's P-state, the ratio
 column and the factors V2' and VLEAK' of every state (the trim
 correction's or the table's, as ``bypass`` says), PP of the window's state

@@ -1306,7 +1306,9 @@ void Model::step(const Inputs &in) {
                                             active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
       }
     }
-    pred_.observe(window_pos_, trim_cycle.busy, trim_cycle.clk_gate, trim_cycle.settled);
+    // A stretched cycle runs the cores at half rate, so its window would understate the activity
+    pred_.observe(window_pos_, trim_cycle.busy, trim_cycle.clk_gate, now.droop_stretch || now.pre_stretch,
+                  trim_cycle.settled);
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
     if (window_pos_ == kWindowCycles - 1) {
       window_.count = counts_;

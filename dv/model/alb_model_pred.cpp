@@ -123,12 +123,13 @@ void Predictor::adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &r
   start_recip(cycle + 1, ratio);
 }
 
-void Predictor::observe(unsigned window_pos, bool busy, bool gated, unsigned settled) {
+void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled) {
+  const bool idle = !busy && !gated && !stretched;
   if (window_pos == 0) {
-    win_ok_ = !busy && !gated;
+    win_ok_ = idle;
     win_p_ = settled;
   } else {
-    win_ok_ = win_ok_ && !busy && !gated && settled == win_p_;
+    win_ok_ = win_ok_ && idle && settled == win_p_;
   }
   if (window_pos == kWindowCycles - 1) {
     win_closed_ok_ = win_ok_;

@@ -93,7 +93,7 @@ class Predictor {
   // A table adoption in this cycle: valid clears, a pending move is dropped, RR is formed again
   void adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio);
   // Once per aligned cycle, after the window's estimate of the cycle, with the position of the cycle
-  void observe(unsigned window_pos, bool busy, bool gated, unsigned settled);
+  void observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled);
   void window(const PredWindow &w);
   // Last call of a cycle: what falls due in it is visible from the next one
   void advance(uint64_t cycle);

@@ -8,6 +8,7 @@ module alb_est_pred
     input logic i_window_end,
     input logic i_busy,  // a transition is in flight
     input logic i_gated,
+    input logic i_stretch,  // cluster clock stretched in this cycle
     input pstate_t i_settled,
     input logic i_adopt,  // table copy of an adoption in this cycle
     input ratio_col_t i_ratio,
@@ -65,6 +66,7 @@ module alb_est_pred
   } dest_e;
 
   // WINDOW QUALIFICATION
+  logic idle;  // no transition, gate or stretch in this cycle
   logic ok_r;  // every cycle so far at one idle, ungated state
   pstate_t win_p_r;
   logic used;
@@ -138,15 +140,17 @@ module alb_est_pred
   );
 
   // WINDOW QUALIFICATION
+  assign idle = !i_busy && !i_gated && !i_stretch;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ok_r    <= 1'b0;
       win_p_r <= '0;
     end else if (i_win_start) begin
-      ok_r    <= !i_busy && !i_gated;
+      ok_r    <= idle;
       win_p_r <= i_settled;
     end else begin
-      ok_r <= ok_r && !i_busy && !i_gated && (i_settled == win_p_r);
+      ok_r <= ok_r && idle && (i_settled == win_p_r);
     end
   end
 

@@ -141,6 +141,7 @@ module alb_pcu
   pstate_t                          settled;
   logic                             dvfs_busy;
   logic                             vtrans;
+  logic                             clk_stretch;
 
   // VMIN TRIM
   margin_codes_t                    margin_code;
@@ -227,6 +228,8 @@ module alb_pcu
   );
 
   // ACTIVITY POWER ESTIMATOR
+  assign clk_stretch = o_droop_stretch || o_pre_stretch;
+
   alb_est u_est (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -240,6 +243,7 @@ module alb_pcu
       .i_settled    (settled),
       .i_busy       (dvfs_busy),
       .i_gated      (o_clk_gate),
+      .i_stretch    (clk_stretch),
       .i_temp       (temp),
       .i_cap_corr   (cap_corr),
       .o_p1us       (p1us),

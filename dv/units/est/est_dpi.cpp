@@ -172,7 +172,7 @@ void est_pred_cycle(int aligned, int win_start, int settled) {
   }
   if (aligned) {
     pred_pos = win_start ? 0 : pred_pos + 1;
-    predictor.observe(pred_pos, false, false, static_cast<unsigned>(settled) & 15);
+    predictor.observe(pred_pos, false, false, false, static_cast<unsigned>(settled) & 15);
   }
   const bool valid = predictor.table().valid;
   const auto pp = predictor.table().pp;

@@ -117,6 +117,7 @@ module tb_est;
       .i_settled  (settled),
       .i_busy     (1'b0),
       .i_gated    (1'b0),
+      .i_stretch  (1'b0),
       .i_temp     (temp),
       .i_cap_corr ('0),
       .o_p1us     (p1us),
