@@ -2579,6 +2579,32 @@ and k_act stays 1, which halves the noise of one window in the table at
 the cost of one window of delay after a load step. These scans ran before
 the merge of the ceiling pattern removal, on the same law.
 
+With windows that hold a stretched cycle left out of the used windows,
+harness line cap_step_p4_hints under Verilator moved from 5.6% to 10.4%
+(commands up to P9..P14) down to 3.39%, still over 3%, with a span of two
+P-states. Every 100 us average then lies below its budget. We then tried a
+slower activity shift, k_act 3, in the model and the design. It left
+cap_step_p4_hints at 3.40% and slowed the answer to a load step, so
+k_act stays 1. The sweep figures of the model with the stretch exclusion
+at both shifts were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Sweep, ``--law=predict``
+     - k_act 1, over 3% and worst window
+     - k_act 3, over 3% and worst window
+   * - ``--budgets=40`` (119 budgets)
+     - not run
+     - 0, 1.44% (P2/P3, level 0.5, cut)
+   * - ``--cases=load`` (48 runs)
+     - 0, 1.61% (1.0 to 0.35, P3/P4)
+     - 0, 2.75% (0.35 to 1.0, P6/P7)
+
+No run left a double-precision bound and no command spanned more than one
+P-state in a 100 us block.
+
 The table is formed at every window end, not at every block end. With the
 table formed once a block, a load step left up to ten windows predicted
 with the old activity, so I wound by up to 12% of the budget and unwound
