@@ -2596,7 +2596,7 @@ at both shifts were:
      - k_act 1, over 3% and worst window
      - k_act 3, over 3% and worst window
    * - ``--budgets=40`` (119 budgets)
-     - not run
+     - 0, 1.44% (P2/P3, level 0.5, cut)
      - 0, 1.44% (P2/P3, level 0.5, cut)
    * - ``--cases=load`` (48 runs)
      - 0, 1.61% (1.0 to 0.35, P3/P4)
