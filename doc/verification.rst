@@ -727,6 +727,214 @@ hint_random_s3, whose random resets of one cycle met a non-zero P100B. The
 assertion was corrected on the RTL branch, and all seven runs pass; the two
 one-cycle runs stay in the manifests.
 
+Predicted-power cap law in tb_top
+---------------------------------
+
+The tests of ``dv/tb/tb_pred_tests.svh`` run the cap law of "Power
+prediction" and "Cap controller" in the interface specification, compared
+with the model in every cycle as every tb_top test is. Their load follows
+the cluster clock: a cycle carries 12 events (13 or 14 after a load step)
+for every 50 of the FLL ratio of the model's settled P-state, and none
+with the clock gated. The activity per core cycle is then the same at
+every P-state, and the prediction is exact up to its rounding. The ratio
+is taken from the model, so that a design that strays from it still sees
+the load that the case was written for. The last part of
+pred_c1_cut_raise adds 24 events a cycle that do not follow the clock,
+which biases the prediction. The temperature is constant (800 from the
+sensor), PERIOD is 4, POLICY_MIN is 15 so that the ceiling sets the
+command, and the reset gains are used unless a test says otherwise.
+Budgets are placed at a share of the step between two entries of the
+model's table, which is stimulus only.
+
+At every cap tick B that a test samples, it reads CAP_STATE in B+16, then
+CAP_CORR, LIVE, BUDGET_EFF and POWER_BOX, and all sixteen PRED registers
+in a span that holds no table move, before B or after B+16. The model
+checks every read. The testbench also checks, from the specification
+alone:
+
+- the ceiling in LIVE is 15 while CAP_CFG.EN is clear or the valid bit is
+  0, and 15 with n = 0 when lo is 15. Otherwise it is lo + 1 exactly when
+  the position before the tick, (j - 1) mod 10, is below n;
+- I lies within plus or minus floor(E / 8) x 2^8;
+- with KP 0, lo and n formed from the PRED values, BUDGET_EFF and the new
+  I (E' = E + floor(I / 2^8), the highest q with PP[q] <= E', then the ten
+  compares) equal CAP_STATE;
+- where a test asks for it, POWER_BOX lies within 3% of E at every tick
+  from the 31st after a budget step (300 us), and I within 2% of E. With an
+  exact prediction I has nothing to remove, so a larger I would show an
+  integrator of some other error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it covers
+   * - pred_c1_cut_raise
+     - Review row C-1. From the reset budget (lo 15), a cut into P3/P4 at
+       30% of the step and a raise into P6/P7 at 60%, for 33 ticks each
+       with the 3% and 2% checks, then 20 ticks of a cut into P2/P3 with
+       the biased load and KP 3277 (0.05).
+   * - pred_c2_vmax_lo, pred_c2_floor_hi, pred_c2_prop_lo
+     - Review row C-2. The budget 40% into P3/P4 with the command held for
+       25 ticks at lo by the Vmax limit (VMAX 115), at hi by QOS_FLOOR 4,
+       or at lo by the proposal (POLICY_MIN 3 and every utilization edge at
+       0xFFFF, so the policy lowers). At least one tick must find the
+       pattern overridden. The hold then ends with a budget step (a raise
+       into P5/P6, a cut into P2/P3 and a raise into P6/P7), and 36 ticks
+       follow with the 3% check. I stays within 2% of E throughout.
+   * - pred_c3_early_budget, pred_c3_early_budget_floor1
+     - Review row C-3. A budget of 250 mW (below PP[1]), POLICY_CFG, and
+       QOS_FLOOR 0 or 1 with COMMIT_REQ, all written before the first sync,
+       so that S0 commits them. Until the first table every tick reads the
+       valid bit 0, ceiling 15, lo 15, n, j and I 0, and a command of P2 or
+       above. Then 12 ticks at the low budget, in which lo must reach 0 and
+       the command stays at or above the floor, and a raise into P3/P4 for
+       34 ticks. The same follows a reset of one to four cycles in
+       mid-pattern, with CAP_STATE read in the first cycle after it and the
+       budget and configuration written again before the realigning sync.
+   * - pred_c4_resync_forming
+     - Review row C-4. Nine restarting syncs at S0+400(k+1)+d for d = 0,
+       1, 2, 72, 191, 192, 190, 100 and one drawn from 3 to 189, each 250
+       cycles after a load step (12 to 14 events per 50 of ratio, or back),
+       so that the table moved at +191 differs from the one before. The
+       tick at the sync must read the old table whole for d up to 191 and
+       the new one for 192 (through the check of lo and n), and j reads 1
+       after it. Five ticks follow each sync.
+   * - pred_en_toggle
+     - EN cleared at a commit three times, for 4, 6 and 8 ticks. The
+       ceiling is 15, CAP_STATE and CAP_CORR hold, and a load and budget
+       step while EN is clear must change the PRED table. The first tick
+       with EN set again must step j from the held value.
+   * - pred_trim
+     - Trims enabled under the cap (TRIM_CLEAN 2, TRIM_BLANK 1, hold-off 4)
+       until the trims in force at P3 and P4 add up to four steps or more,
+       then TRIM_CLEAR. The table takes the corrected factors (through the
+       PRED reads).
+   * - pred_adopt
+     - Four table adoptions under a cap in P5/P6, the ratio of P5 moved
+       between 300 and 290. Right after TABLE_ADOPT, CAP_STATE reads the
+       valid bit 0 and PRED(5) its old value. The test requires one
+       adoption stamped inside the forming of a table (the first, with the
+       ticks on the window grid) and one outside it (after a resync 250
+       cycles past a window end). After the third a
+       restarting sync puts a cap tick inside the time without a table:
+       ceiling 15, lo, n and I held, and j 0.
+   * - pred_reset
+     - Four resets in mid-pattern (n of 1 to 9), of one to four cycles,
+       with CAP_STATE, CAP_CORR or a PRED register read in the first cycle
+       after reset. CAP_STATE must read 0x00F, CAP_CORR and every PRED 0,
+       and CAP_CFG, CAP_GAIN and EST_K their reset values.
+   * - pred_regs
+     - CAP_STATE or CAP_CORR read at B+15 and B+18, or B+12 and B+16, and a
+       PRED register at S0+400(k+1)+191 and +194, or +189 and +192, on ten
+       ticks with k_act 3. Writes to CAP_CORR, CAP_STATE and PRED (PSLVERR),
+       CAP_CFG and EST_K written with all ones (they read back 0xF1 and
+       0xFFFFF), and reads in the first cycle after reset.
+
+Results
+~~~~~~~
+
+The twelve lines were run with ``tools/run_tests.py --sims poppy,verilator
+--filter '^pred_' --jobs 2`` (the runner of ``make test``) on the design
+that carries the predicted-power law. All 24 runs passed, with no mismatch
+against the model and no failed check of the list above. The figures below
+are from the Verilator runs. The team simulator's differ only in the
+largest I and the worst target figure, by a few hundredths, because the
+random APB gaps differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 22 28
+
+   * - Test
+     - Ticks read
+     - lo and n recomputed
+     - Target checks, worst
+     - Largest abs(I)
+   * - pred_c1_cut_raise
+     - 92
+     - 71
+     - 6, 0.04%
+     - 32.1 mW (biased load)
+   * - pred_c2_vmax_lo
+     - 63
+     - 62
+     - 6, 0.02%
+     - 0.8 mW
+   * - pred_c2_floor_hi
+     - 63
+     - 62
+     - 6, 0.00%
+     - 0.5 mW
+   * - pred_c2_prop_lo
+     - 63
+     - 62
+     - 6, 0.00%
+     - 0.7 mW
+   * - pred_c3_early_budget
+     - 88
+     - 86
+     - 8, 0.04%
+     - 0.5 mW
+   * - pred_c3_early_budget_floor1
+     - 88
+     - 86
+     - 8, 0.04%
+     - 0.3 mW
+   * - pred_c4_resync_forming
+     - 68
+     - 67
+     - none
+     - 5.6 mW
+   * - pred_en_toggle
+     - 64
+     - 45
+     - none
+     - 24.1 mW
+   * - pred_trim
+     - 37
+     - 36
+     - none
+     - 5.5 mW
+   * - pred_adopt
+     - 59
+     - 53
+     - none
+     - 0.7 mW
+   * - pred_reset
+     - 56
+     - 55
+     - none
+     - 0.4 mW
+   * - pred_regs
+     - 39
+     - 37
+     - none
+     - 0.6 mW
+
+In the C-2 lines the Vmax limit overrode the pattern on 8 ticks, the floor
+on 14 and the proposal on 8. An integrator of E - P100B would have moved I
+by about 30 mW a tick during those holds (a tenth of the 310 mW between E
+and the held P3), far past the 2% bound, while I stayed under 1 mW. In both
+C-3 lines the tick at S0 read the valid bit 0 with the command at P2 or
+above, and the first table was in use at the next tick, after power-up and
+after the reset. pred_adopt stamped its adoptions 3, 253, 288 and 366
+cycles after a window end, so one fell inside the forming of a table. In
+pred_trim the trims rose at P4 only (12 steps in force), and the pair
+stayed P3/P4. pred_regs held 9 ticks with E' on a compare, on the pair
+P3/P4 (a step of 776 mW).
+
+To check that the compares are reached, we ran pred_c1_cut_raise and
+pred_regs under the team simulator on a copy of the tree whose model
+counted k with a strict compare (20 (E' - PP[lo]) > (2k - 1) step).
+pred_c1_cut_raise passed, because none of its ticks fell on a compare.
+pred_regs failed at its first tie, on the CAP_STATE read and the command,
+and for that reason holds the ticks on a compare with KI 0.
+
+Under Verilator the lines took 41 to 88 s each on a loaded machine, and 12
+to 24 s under the team simulator.
+
 Vmin trim tests in tb_top
 -------------------------
 
@@ -2205,8 +2413,9 @@ plant models: regulator, FLL, thermal network and sensor, activity
 generator and margin monitors, borrowing off. The model's outputs and its
 predicted sequencer ports drive the plants, and the plants' answers are its
 inputs of the cycle, as the harness gives them to the design, so the model
-steps exactly as it does beside the design. The only change to the model
-is an accessor of its predicted sequencer ports. Each run starts from reset
+steps exactly as it does beside the design. The only changes to the model
+are an accessor of its predicted sequencer ports and the law selector
+below. Each run starts from reset
 with the campaign's set-up (utilization edges 100 to 700, the QoS floor,
 PERIOD 4, reset cap configuration unless ``SWEEP_ARGS`` overrides it),
 holds a start budget for 600 us and steps to the budget under test. It
@@ -2261,6 +2470,158 @@ These figures are the cap target miss of this release (see
 ``doc/known_issues.rst``). Before the margin plant followed the rail (Vmin
 trim), the same sweep gave 15, 8 and 2 over 3% (worst 4.33%, 4.64% and
 3.56%), the figures of the release 1.2 model.
+
+Predicted-power law in the sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The predicted-power law of "Power prediction" and "Cap controller" in
+the specification is in the model beside the released law.
+``Model::set_cap_law`` selects it (``alb_model_cap_law`` through DPI), and
+with it the model takes the law's reset values of CAP_CFG, CAP_GAIN and
+EST_K and its registers CAP_STATE, CAP_CORR and PRED. The released law
+stays the model's default until the design carries the new law. The sweep
+takes ``--law=released`` (the default) or ``--law=predict``, and runs both
+laws on the same budgets, seeds and plants.
+
+Further ``SWEEP_ARGS``:
+
+* ``--cases=holds`` replaces the budget grid by 64 runs in which the
+  command is held at lo or hi of the budget's pair before a step: Vmax at
+  P14 (VMAX 170) with the budget halfway between the powers at P14 and P15,
+  then a cut into P5/P6 or P9/P10; a P4 floor with the budget in P3/P4, then
+  a raise into P6/P7; a P4 floor with the budget 10% into P4/P5, then a raise
+  into P7/P8; the proposal held at P8 or P9 (POLICY_MIN 8 or 9 with every
+  utilization edge at 0xFFFF) with the budget in P8/P9, then the edges and
+  POLICY_MIN restored with a cut into P5/P6 or a raise into P11/P12. Each
+  case runs at the four levels and at 30% and 70% into the pair of the step.
+* ``--cases=load`` runs 48 load steps with the budget held: the level moves
+  at the step (0.35 to 1.0, 1.0 to 0.35, 0.5 to 1.0, 1.0 to 0.5, 0.5 to 0.7
+  and back), with the budget at 20%, 50% and 80% into a pair at the level
+  after the step, at floors P2 and P3.
+* ``--fixed-share=x`` scales the generator's events by (1 - x) + x 800 /
+  ratio, in the estimator's inputs and in the plant's power alike, so that
+  a share x of the events at P15 does not follow the core clock. The
+  activity per core cycle then depends on the P-state. The budget grid is
+  placed with the same scaling.
+* ``--est-k=`` writes EST_K, ``--run=i`` and ``--name=`` pick runs, and
+  ``--trace=1`` prints E, E', I, PPB, P100B, lo, n, j and the two table
+  entries at every tick.
+
+With ``--law=predict`` the sweep runs the double-precision model of the law
+(``PredReference`` in ``dv/harness/reference.cpp``) beside every run. It
+recomputes the activity at every used window, every table formed and I,
+E' and n at every cap tick, and the sweep exits 2 if any check leaves its
+bound (the bounds are given in the specification).
+
+Results of ``make sweep``, 979 budgets, with ``SWEEP_ARGS=--law=released``
+and ``SWEEP_ARGS=--law=predict`` at the reset values (KP 0, KI 6553,
+ESHIFT 8, k_act 1):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 38 38
+
+   * - QoS floor
+     - Budgets
+     - Released law, over 3% and worst window
+     - Predicted-power law, over 3% and worst window
+   * - P2
+     - 325
+     - 17, 5.29% (P2/P3, cut, 310 us)
+     - 0, 1.89% (P2/P3, level 1.0, 4,100 mW, cut, 300 us)
+   * - P3
+     - 324
+     - 6, 4.53% (P3/P4, cut, 300 us)
+     - 0, 1.56% (P3/P4, level 1.0, 5,116 mW, cut, 899 us)
+   * - P4
+     - 330
+     - 1, 3.55% (P4/P5, cut, 310 us)
+     - 0, 1.46% (P4/P5, level 0.7, 5,015 mW, cut, 300 us)
+
+Under the predicted-power law no command spans more than one P-state in a
+100 us block (5, 2 and 2 runs under the released law), and ``make sweep``
+exits 0. Of the double-precision checks, none left its bound over 1,470,891 used windows,
+1,503,002 tables and 149,787 cap ticks, and the largest shares of a bound
+used were 48% (a), 57% (PP), 100% (I, which is a floor of exactly 1/256
+mW) and 100% (n, a count rounded half up). I stayed within 0.222 mW of an
+integrator run in real arithmetic from reset.
+
+The hold and load cases, each over 3% and the worst window:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``SWEEP_ARGS``
+     - Released law
+     - Predicted-power law
+   * - ``--cases=holds`` (64 runs)
+     - 0, 2.63% (Vmax at P14, cut into P5/P6)
+     - 0, 1.12% (proposal at P8 or P9, cut into P5/P6)
+   * - ``--cases=load`` (48 runs)
+     - 0, 2.41% (0.5 to 0.7, P5/P6)
+     - 0, 1.61% (1.0 to 0.35, P3/P4)
+   * - ``--fixed-share=0.1 --budgets=48`` (144 runs)
+     - 3, 1 and 0 at P2, P3 and P4; 4.20%, 3.67% and 1.76%
+     - 6, 4 and 2 at P2, P3 and P4; 4.69%, 4.03% and 3.59%
+
+We chose the reset values with ``--cases=load``, where the correction
+matters most, because the plant of the budget grid has no error of
+prediction for the correction to remove. With ESHIFT 8, KI sets the share
+of PPB - P100B added to I at every tick (KI 6553 is 0.1). The worst
+windows of the 48 load steps were 1.77% at KI 3277 (0.05), 1.61% at KI
+6553 and 2.17% at KI 13107 (0.2), with none over 3%. At KI 6553 the
+activity shift gave 1.55% at k_act 0, 1.61% at 1 and 1.58% at 2, and KP
+6553 gave 1.58%. A loop whose error is a boxcar of ten ticks settles
+fastest near a gain of 0.1 a tick, without overshoot. KP stays 0, because
+a proportional term on the boxcar error improved nothing that we measured,
+and k_act stays 1, which halves the noise of one window in the table at
+the cost of one window of delay after a load step. These scans ran before
+the merge of the ceiling pattern removal, on the same law.
+
+With windows that hold a stretched cycle left out of the used windows,
+harness line cap_step_p4_hints under Verilator moved from 5.6% to 10.4%
+(commands up to P9..P14) down to 3.39%, still over 3%, with a span of two
+P-states. Every 100 us average then lies below its budget. We then tried a
+slower activity shift, k_act 3, in the model and the design. It left
+cap_step_p4_hints at 3.40% and slowed the answer to a load step, so
+k_act stays 1. The sweep figures of the model with the stretch exclusion
+at both shifts were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Sweep, ``--law=predict``
+     - k_act 1, over 3% and worst window
+     - k_act 3, over 3% and worst window
+   * - ``--budgets=40`` (119 budgets)
+     - 0, 1.44% (P2/P3, level 0.5, cut)
+     - 0, 1.44% (P2/P3, level 0.5, cut)
+   * - ``--cases=load`` (48 runs)
+     - 0, 1.61% (1.0 to 0.35, P3/P4)
+     - 0, 2.75% (0.35 to 1.0, P6/P7)
+
+No run left a double-precision bound and no command spanned more than one
+P-state in a 100 us block.
+
+The table is formed at every window end, not at every block end. With the
+table formed once a block, a load step left up to ten windows predicted
+with the old activity, so I wound by up to 12% of the budget and unwound
+over the next 200 us. Two of the 48 load steps missed (3.86% and 3.83%,
+0.35 to 1.0 with the budget halfway into P3/P4), and both met the target
+with the table formed at every window end.
+
+With ``--fixed-share=0.1`` the predicted-power law is worse than the
+released law (last row above; every worst window is 12.5% into the pair,
+level 1.0, about 300 us after a cut). The tables formed
+after windows at lo and at hi then differ by the difference in activity per
+core cycle, so n moves between two values from tick to tick while PPB -
+P100B stays near 0 and I does not remove the offset (see
+``doc/known_issues.rst``).
+
+The harness campaign lines were not run with the new law, because the
+design does not carry it yet.
 
 Results
 ~~~~~~~

@@ -10,11 +10,13 @@
 // outputs and its predicted sequencer ports drive the plants, and the plants' answers are its
 // inputs of the cycle. Nothing of the model is changed or bypassed.
 //
-// make sweep runs it; exit 0 when every pair whose half tick share is under 3% met the target,
-// 1 when one missed, 2 when the sweep could not run (no cap tick, no budget taken, nothing
-// measured, a sequencer disagreement).
+// --law=predict selects the model's predicted-power law and checks it against its double-precision
+// model at every window and cap tick. make sweep runs it; exit 0 when every pair whose half tick
+// share is under 3% met the target, 1 when one missed, 2 when the sweep could not run (no cap tick,
+// no budget taken, nothing measured, a sequencer disagreement, a double-precision bound left).
 
 #include <algorithm>
+#include <array>
 #include <atomic>
 #include <cmath>
 #include <cstdio>
@@ -31,6 +33,7 @@
 #include "activity.h"
 #include "fll.h"
 #include "margin.h"
+#include "reference.h"
 #include "regulator.h"
 #include "spec.h"
 #include "thermal.h"
@@ -56,12 +59,16 @@ double leak_table(const Config &config, double counts) {
 
 // Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
 // counter mix, the harness's power formula, leakage at the junction temperature
+// Share of the events at P15 that do not follow the core clock (--fixed-share), one per run
+double fixed_share = 0;
+
 double need_at(const Config &config, double level, int p, double junction) {
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
   double v = config.pstate[p].vid / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
-  double dynamic = p >= 2 ? 15.0 * level * ratio * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
+  const double events = ratio * (1.0 - fixed_share + fixed_share / std::max(ratio, 1e-3));
+  double dynamic = p >= 2 ? 15.0 * level * events * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
   return dynamic + leak_table(config, junction * 16.0) * v * v * v;
 }
 
@@ -74,6 +81,17 @@ struct Job {
   bool raise = false;  // the step raises the budget (else it cuts it)
   int64_t cap_cfg = -1, cap_gain = -1;  // register values written over the reset ones
   bool trace = false;  // print the cap state at every cap tick from the step on
+  bool predict = false;  // the predicted-power law instead of the released one
+  int64_t est_k = -1;
+  // Hold and load cases: register writes with the start budget and with the step, and the highest state
+  // that the case lets the command reach
+  const char *name = "";
+  std::vector<std::pair<uint32_t, uint32_t>> start_writes, step_writes;
+  int top = 15;
+  double start_level = -1;  // a load step: the level before the step, with the budget held
+  // Share of the events at P15 that do not follow the core clock: the generator's events are
+  // scaled by (1 - share) + share x 800 / ratio, in the estimator's inputs and the plant alike
+  double fixed_share = 0;
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
 };
@@ -88,9 +106,12 @@ struct Outcome {
   uint64_t cap_ticks = 0, budgets_taken = 0, seq_mismatches = 0;
   int final_cmd = 0;
   // CAP_STATE at the cap ticks of the measured stretch, when the register exists
-  int base_min = 99, base_max = -1;
+  int n_min = 99, n_max = -1, base_min = 99, base_max = -1;
   uint64_t state_reads = 0;
   int base_changes = 0;
+  // Predicted-power law against its double-precision model
+  harness::PredReference pred;
+  int32_t corr_min = 0, corr_max = 0;
   std::string error;
 };
 
@@ -98,6 +119,7 @@ class ClosedLoop {
  public:
   explicit ClosedLoop(const Job &job) : job_(job), rng_(0x5eed0000ull + 7919ull * job.index) {
     model_.set_sequencer_prediction(true);
+    if (job.predict) model_.set_cap_law(alb::Model::kLawPredict);
     thermal_.set_junction(60);
     thermal_.set_sink(55);
     Activity::Settings settings;
@@ -123,6 +145,8 @@ class ClosedLoop {
     uint32_t cap_cfg = job_.cap_cfg >= 0 ? static_cast<uint32_t>(job_.cap_cfg) : model_.shadow_word(ALB_CAP_CFG);
     if (cap_cfg != model_.shadow_word(ALB_CAP_CFG)) apb_.push_back({ALB_CAP_CFG, cap_cfg});
     if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
+    if (job_.est_k >= 0) apb_.push_back({ALB_EST_K, static_cast<uint32_t>(job_.est_k)});
+    for (const auto &w : job_.start_writes) apb_.push_back(w);
     apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
 
 #ifdef ALB_CAP_STATE
@@ -150,13 +174,19 @@ class ClosedLoop {
       const bool clock_on = !ports.clk_gate && !ports.retain && !rst;
       activity_.step(fll_.ratio() / kRatioFull, clock_on, out.pre_stretch || out.droop_stretch, rng_);
       const double v = regulator_.vid() / static_cast<double>(kVidFull);
+      const double event_scale = 1.0 - job_.fixed_share + job_.fixed_share * kRatioFull / std::max(1.0, fll_.ratio());
+      for (int i = 0; i < kEvents; i++) {
+        residue_[i] += clock_on ? activity_.inc(i) * event_scale : 0.0;
+        events_[i] = std::min(15, static_cast<int>(residue_[i]));
+        residue_[i] -= events_[i];
+      }
       double dynamic = 0;
-      for (int i = 0; i < kEvents; i++) dynamic += activity_.inc(i) * config_.weight[i];
+      for (int i = 0; i < kEvents; i++) dynamic += events_[i] * config_.weight[i];
       const double power = dynamic / 4096.0 * kWindowCycles * v * v;
       const double current = power / 1000.0 / std::max(0.2, regulator_.volts());
       margins_.step(current, kFullCurrent, fll_.ratio(), regulator_.vid(), thermal_.junction(), rng_);
       for (int s = 0; s < kMonitors; s++) in.margin_code[s] = margins_.code(s);
-      for (int i = 0; i < kEvents; i++) in.event_inc[i] = static_cast<unsigned>(activity_.inc(i)) & 15;
+      for (int i = 0; i < kEvents; i++) in.event_inc[i] = static_cast<unsigned>(events_[i]) & 15;
       in.therm_ack = thermal_.ack();
       in.therm_temp = static_cast<unsigned>(thermal_.temp()) & 0xFFF;
       in.work_pend = activity_.work_pending();
@@ -179,10 +209,17 @@ class ClosedLoop {
 
       // Stimulus: level and budgets
       if (cycle == start) {
-        activity_.set_level(job_.level, 120);
+        activity_.set_level(job_.start_level >= 0 ? job_.start_level : job_.level, 120);
         budgets_.push_back(job_.start_budget);
       }
-      if (cycle == step) budgets_.push_back(job_.budget);
+      if (cycle == step) {
+        if (job_.start_level >= 0) activity_.set_level(job_.level, 120);
+        budgets_.push_back(job_.budget);
+        if (!job_.step_writes.empty()) {
+          for (const auto &w : job_.step_writes) apb_.push_back(w);
+          apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
+        }
+      }
       if (!budget_busy_ && !budgets_.empty() && !rst) {
         budget_value_ = budgets_.front();
         budgets_.pop_front();
@@ -208,14 +245,51 @@ class ClosedLoop {
       }
 
       model_.observe(ports.settled, in.instance_id);
+      const uint32_t box_before = model_.power_box();
+      const uint32_t ppb_before = model_.predictor().ppb();
+      const alb::PredTable table_before = model_.predictor().table();
+      const alb::PredCapState pred_before = model_.pred_state();
       model_.step(in);
+      if (job_.predict) o.pred.step(model_);
+      if (model_.boundary_now()) {
+        tick_box_ = box_before;
+        tick_e_ = model_.budget_eff();
+        tick_cycle_ = cycle;
+        tick_ppb_ = ppb_before;
+        tick_table_ = table_before;
+        tick_pred_ = pred_before;
+      }
       while (!model_.seq_mismatches.empty()) {
         o.seq_mismatches++;
         model_.seq_mismatches.pop_front();
       }
       if (model_.boundary_now() && cycle >= from) o.cap_ticks++;  // decision boundaries
 
-      if (job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
+      if (job_.predict && cycle == tick_cycle_ + kCmdSlot) {
+        const uint32_t cfg = model_.active_word(ALB_CAP_CFG), gain = model_.active_word(ALB_CAP_GAIN);
+        if (cfg & ALB_CAP_EN)
+          o.pred.tick(tick_e_, tick_ppb_, tick_box_, tick_table_, tick_pred_, model_.pred_state(),
+                      static_cast<int16_t>(gain & 0xFFFF), static_cast<int16_t>(gain >> 16), (cfg >> 4) & 15);
+        if (cycle >= from) {
+          const alb::PredCapState &st = model_.pred_state();
+          o.n_min = std::min<int>(o.n_min, st.n);
+          o.n_max = std::max<int>(o.n_max, st.n);
+          o.base_min = std::min<int>(o.base_min, st.lo);
+          o.base_max = std::max<int>(o.base_max, st.lo);
+          o.corr_min = std::min(o.corr_min, st.corr);
+          o.corr_max = std::max(o.corr_max, st.corr);
+          o.state_reads++;
+        }
+      }
+      if (job_.predict && job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
+        const alb::PredCapState &st = model_.pred_state();
+        std::printf("trace %7.2f us: E %u E' %u I %+.2f PPB %u P100B %u lo %u n %u j %u PP[lo] %u PP[hi] %u, cmd P%u, "
+                    "100 us plant average %.0f mW (%+.2f%%)\n",
+                    (cycle - step) / 400.0, tick_e_, st.e_eff, st.corr / 256.0, tick_ppb_, tick_box_, st.lo, st.n,
+                    st.j, tick_table_.pp[st.lo], tick_table_.pp[std::min(st.lo + 1, 15u)], model_.outputs().cmd_pstate,
+                    sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
+      }
+      if (!job_.predict && job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
         alb::ReadResult st = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
         alb::ReadResult box = model_.apb_peek(ALB_POWER_BOX, false, 0, 0xF);
         std::printf("trace %7.2f us: E %u P100B %u (%+.2f%%) CAP_STATE base %u, "
@@ -227,7 +301,7 @@ class ClosedLoop {
       }
 #ifdef ALB_CAP_STATE
       // CAP_STATE after the write-back of each cap tick (B+16), in the measured stretch
-      if (cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
+      if (!job_.predict && cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
         alb::ReadResult r = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
         int base = r.data & 15;
         o.state_reads++;
@@ -260,7 +334,7 @@ class ClosedLoop {
       if (cycle >= from) {
         const double avg = sum_ / kPowerWindow;
         const double low = need_at(config_, job_.level, job_.floor, thermal_.junction());
-        const double top = need_at(config_, job_.level, 15, thermal_.junction());
+        const double top = need_at(config_, job_.level, job_.top, thermal_.junction());
         o.reachable = o.reachable && job_.budget > low && job_.budget < top;
         const double error = std::fabs(avg - job_.budget) / job_.budget;
         o.windows++;
@@ -295,10 +369,17 @@ class ClosedLoop {
   MarginMonitors margins_;
   Activity activity_;
   uint64_t gtime_ = 0;
+  uint32_t tick_box_ = 0, tick_e_ = 0;
+  uint64_t tick_cycle_ = ~0ull >> 1;
+  uint32_t tick_ppb_ = 0;
+  alb::PredTable tick_table_;
+  alb::PredCapState tick_pred_;
   std::deque<std::pair<uint32_t, uint32_t>> apb_;
   std::deque<uint32_t> budgets_;
   bool budget_busy_ = false;
   uint32_t budget_value_ = 0;
+  std::array<double, kEvents> residue_{};
+  std::array<int, kEvents> events_{};
   std::vector<double> ring_;
   double sum_ = 0;
   int pos_ = 0;
@@ -315,6 +396,100 @@ const char *arg(int argc, char **argv, const char *name, const char *fallback) {
 
 }  // namespace
 
+// Holds before a step: a limit, the QoS floor or the proposal at lo or hi of the budget's pair.
+// Each case runs at every level and two places in the pair of the step.
+std::vector<Job> hold_jobs(const std::vector<double> &levels) {
+  Config config;
+  struct Case {
+    const char *name;
+    int floor, from_pair;
+    double from_place;
+    int to_pair;
+    std::vector<std::pair<uint32_t, uint32_t>> start, step;
+    int top;
+  };
+  std::vector<std::pair<uint32_t, uint32_t>> lower_policy, restore_policy;
+  for (int j = 0; j < 7; j++) {
+    lower_policy.push_back({ALB_UTIL_EDGE(j), 0xFFFFu});
+    restore_policy.push_back({ALB_UTIL_EDGE(j), 100u * (j + 1)});
+  }
+  std::vector<std::pair<uint32_t, uint32_t>> policy_lo = lower_policy, policy_hi = lower_policy;
+  policy_lo.push_back({ALB_POLICY_CFG, 0x028});
+  policy_hi.push_back({ALB_POLICY_CFG, 0x029});
+  restore_policy.push_back({ALB_POLICY_CFG, 0x021});
+  const std::vector<Case> cases = {
+      {"vmax_lo_cut_p5", 4, 14, 0.5, 5, {{ALB_LIMIT_CFG, 0x52AA}}, {}, 14},
+      {"vmax_lo_cut_p9", 4, 14, 0.5, 9, {{ALB_LIMIT_CFG, 0x52AA}}, {}, 14},
+      {"floor_hi_raise_p6", 4, 3, 0.5, 6, {}, {}, 15},
+      {"floor_lo_raise_p7", 4, 4, 0.1, 7, {}, {}, 15},
+      {"proposal_lo_cut_p5", 4, 8, 0.5, 5, policy_lo, restore_policy, 15},
+      {"proposal_lo_raise_p11", 4, 8, 0.5, 11, policy_lo, restore_policy, 15},
+      {"proposal_hi_cut_p5", 4, 8, 0.5, 5, policy_hi, restore_policy, 15},
+      {"proposal_hi_raise_p11", 4, 8, 0.5, 11, policy_hi, restore_policy, 15},
+  };
+  std::vector<Job> all;
+  for (const Case &c : cases)
+    for (double level : levels)
+      for (double place : {0.3, 0.7}) {
+        Job job;
+        job.index = static_cast<int>(all.size());
+        job.name = c.name;
+        job.floor = c.floor;
+        job.pair = c.to_pair;
+        job.level = level;
+        job.place = place;
+        job.p_low = need_at(config, level, c.to_pair, 60);
+        job.p_high = need_at(config, level, c.to_pair + 1, 60);
+        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+        job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+        const double from_low = need_at(config, level, c.from_pair, 60);
+        const double from_high = need_at(config, level, c.from_pair + 1, 60);
+        job.start_budget = static_cast<uint32_t>(from_low + c.from_place * (from_high - from_low));
+        job.raise = job.budget > job.start_budget;
+        job.start_writes = c.start;
+        job.step_writes = c.step;
+        job.top = c.top;
+        all.push_back(job);
+      }
+  return all;
+}
+
+// Load steps with the budget held: the level moves at the step, and the budget lies in a pair at
+// the level after it
+std::vector<Job> load_jobs() {
+  Config config;
+  struct Case {
+    const char *name;
+    double from, to;
+    int pair;
+  };
+  const std::vector<Case> cases = {
+      {"load_up_p3", 0.35, 1.0, 3},   {"load_up_p6", 0.35, 1.0, 6},   {"load_up_p10", 0.5, 1.0, 10},
+      {"load_down_p3", 1.0, 0.35, 3}, {"load_down_p6", 1.0, 0.35, 6}, {"load_down_p10", 1.0, 0.5, 10},
+      {"load_small_up_p5", 0.5, 0.7, 5}, {"load_small_down_p5", 0.7, 0.5, 5},
+  };
+  std::vector<Job> all;
+  for (const Case &c : cases)
+    for (int floor : {2, 3})
+      for (double place : {0.2, 0.5, 0.8}) {
+        Job job;
+        job.index = static_cast<int>(all.size());
+        job.name = c.name;
+        job.floor = floor;
+        job.pair = c.pair;
+        job.level = c.to;
+        job.start_level = c.from;
+        job.place = place;
+        job.p_low = need_at(config, c.to, c.pair, 60);
+        job.p_high = need_at(config, c.to, c.pair + 1, 60);
+        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+        job.budget = job.start_budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+        job.raise = c.to < c.from;
+        all.push_back(job);
+      }
+  return all;
+}
+
 int main(int argc, char **argv) {
   const std::string floors_arg = arg(argc, argv, "--floors", "2,3,4");
   const int per_floor = std::atoi(arg(argc, argv, "--budgets", "325"));
@@ -328,8 +503,18 @@ int main(int argc, char **argv) {
   const bool trace = std::atoi(arg(argc, argv, "--trace", "0")) != 0;
   const char *cfg_arg = arg(argc, argv, "--cap-cfg", "");
   const char *gain_arg = arg(argc, argv, "--cap-gain", "");
-  const int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
-  const int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
+  int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
+  int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
+  const std::string law = arg(argc, argv, "--law", "released");
+  fixed_share = std::atof(arg(argc, argv, "--fixed-share", "0"));
+  const char *est_k_arg = arg(argc, argv, "--est-k", "");
+  int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
+  const std::string cases_arg = arg(argc, argv, "--cases", "grid");
+  if (law != "released" && law != "predict") {
+    std::printf("sweep: --law is released or predict\n");
+    return 2;
+  }
+  const bool predict = law == "predict";
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -391,13 +576,38 @@ int main(int argc, char **argv) {
       }
     }
   }
+  if (cases_arg == "holds") all = hold_jobs(levels);
+  if (cases_arg == "load") all = load_jobs();
+  const int only_run = std::atoi(arg(argc, argv, "--run", "-1"));
+  if (only_run >= 0 && only_run < static_cast<int>(all.size())) all = {all[only_run]};
+  const std::string only_name = arg(argc, argv, "--name", "");
+  if (!only_name.empty()) {
+    std::vector<Job> kept;
+    for (const Job &job : all)
+      if (std::strstr(job.name, only_name.c_str())) kept.push_back(job);
+    all = kept;
+  }
+  for (Job &job : all) {
+    job.fixed_share = fixed_share;
+    job.predict = predict;
+    job.cap_cfg = cap_cfg;
+    job.cap_gain = cap_gain;
+    job.est_k = est_k;
+    job.trace = trace;
+  }
   if (all.empty()) {
     std::printf("sweep: no budget to run\n");
     return 2;
   }
-  std::printf("sweep: %zu budgets, %d jobs", all.size(), jobs);
-  if (cap_cfg >= 0) std::printf(", CAP_CFG 0x%08llx", static_cast<unsigned long long>(cap_cfg));
-  if (cap_gain >= 0) std::printf(", CAP_GAIN 0x%08llx", static_cast<unsigned long long>(cap_gain));
+  std::printf("sweep: %s law, %zu budgets, %d jobs", law.c_str(), all.size(), jobs);
+  {
+    alb::Model reset_model;
+    if (predict) reset_model.set_cap_law(alb::Model::kLawPredict);
+    const auto shown = [](int64_t given, uint32_t reset) { return given >= 0 ? static_cast<uint32_t>(given) : reset; };
+    std::printf(", CAP_CFG 0x%08x, CAP_GAIN 0x%08x, EST_K 0x%05x%s", shown(cap_cfg, reset_model.shadow_word(ALB_CAP_CFG)),
+                shown(cap_gain, reset_model.shadow_word(ALB_CAP_GAIN)), shown(est_k, reset_model.shadow_word(ALB_EST_K)),
+                cap_cfg < 0 && cap_gain < 0 && est_k < 0 ? " (reset values)" : "");
+  }
   std::printf("\n");
   std::fflush(stdout);
 
@@ -418,8 +628,13 @@ int main(int argc, char **argv) {
   for (size_t k = 0; k < all.size(); k++) {
     const Job &j = all[k];
     const Outcome &o = outcomes[k];
-    char line[512];
-    std::snprintf(line, sizeof(line),
+    char line[640];
+    int used = 0;
+    if (j.name[0]) used = std::snprintf(line, sizeof(line), "%s ", j.name);
+    if (j.predict)
+      used += std::snprintf(line + used, sizeof(line) - used, "I %+.1f..%+.1f mW, ", o.corr_min / 256.0,
+                            o.corr_max / 256.0);
+    std::snprintf(line + used, sizeof(line) - used,
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
                   "at %.0f us (%.0f mW), span %d, bound %.2f%%, base %d..%d changes %d%s%s",
                   j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
@@ -428,6 +643,9 @@ int main(int argc, char **argv) {
                   o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
+    if (o.pred.misses)
+      std::printf("sweep: run %zu: %llu checks outside the double-precision bound of the predicted law, first %s\n",
+                  k, static_cast<unsigned long long>(o.pred.misses), o.pred.first.c_str());
     if (!o.error.empty() || o.seq_mismatches || o.budgets_taken < 2 || !o.measured || o.cap_ticks == 0) {
       broken++;
       std::printf("sweep: run %zu broken: %s, %llu sequencer mismatches, %llu budgets taken, %llu cap ticks\n",
@@ -436,6 +654,52 @@ int main(int argc, char **argv) {
     }
   }
   if (log) std::fclose(log);
+
+  // Double-precision bounds of the predicted law
+  if (predict) {
+    uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
+    double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0, drift = 0;
+    for (const Outcome &o : outcomes) {
+      windows += o.pred.windows;
+      tables += o.pred.tables;
+      ticks += o.pred.ticks;
+      misses += o.pred.misses;
+      worst_a = std::max(worst_a, o.pred.worst_a);
+      worst_pp = std::max(worst_pp, o.pred.worst_pp);
+      worst_corr = std::max(worst_corr, o.pred.worst_corr);
+      worst_n = std::max(worst_n, o.pred.worst_n);
+      drift = std::max(drift, o.pred.drift);
+    }
+    std::printf("sweep: double-precision bounds: %llu windows (a), %llu tables (PP), %llu cap ticks (I, E', n), "
+                "%llu outside; largest share of a bound used: a %.0f%%, PP %.0f%%, I %.0f%%, n %.0f%%; "
+                "I against a real integrator %.3f mW\n",
+                static_cast<unsigned long long>(windows), static_cast<unsigned long long>(tables),
+                static_cast<unsigned long long>(ticks), static_cast<unsigned long long>(misses), 100.0 * worst_a,
+                100.0 * worst_pp, 100.0 * worst_corr, 100.0 * worst_n, drift);
+    if (misses) broken++;
+  }
+
+  // Summary per hold or load case
+  if (cases_arg == "holds" || cases_arg == "load") {
+    bool missed = false;
+    for (size_t k = 0; k < all.size();) {
+      const char *name = all[k].name;
+      double worst = 0;
+      int over = 0, runs = 0, span = 0;
+      for (; k < all.size() && std::strcmp(all[k].name, name) == 0; k++) {
+        runs++;
+        if (!outcomes[k].reachable) continue;
+        worst = std::max(worst, outcomes[k].worst);
+        over += outcomes[k].worst > 0.03;
+        span = std::max(span, outcomes[k].span);
+      }
+      missed = missed || over > 0 || span > 1;
+      std::printf("sweep case %-22s %d runs, %d over 3%%, worst %.2f%%, largest span %d\n", name, runs, over,
+                  100.0 * worst, span);
+    }
+    if (broken) return 2;
+    return missed && !report_only ? 1 : 0;
+  }
 
   // Summary per floor and per pair
   bool missed_meetable = false;

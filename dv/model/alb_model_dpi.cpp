@@ -799,6 +799,11 @@ void alb_model_set_hint(int hint) { inputs.issue_hint = static_cast<uint32_t>(hi
 
 void alb_model_predict_seq(int on) { model.set_sequencer_prediction(on != 0); }
 
+// Resets the model, as set_cap_law does
+void alb_model_cap_law(int predict) {
+  model.set_cap_law(predict ? alb::Model::kLawPredict : alb::Model::kLawReleased);
+}
+
 void alb_model_observe(int settled, int instance_id) {
   model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
 }
@@ -955,9 +960,23 @@ int alb_model_droop_level() { return static_cast<int>(model.droop_level()); }
 int alb_model_period_act() { return static_cast<int>(model.period_act()); }
 
 // CAP_STATE after the write-back of the latest cap tick, and P100B
-int alb_model_cap_state() { return static_cast<int>(model.cap_state().word()); }
+int alb_model_cap_state() {
+  return static_cast<int>(model.pred_state().word() | (model.predictor().table().valid ? alb::kCapStateValid : 0u));
+}
 int alb_model_power_box() { return static_cast<int>(model.power_box()); }
-int alb_model_cap_integrator() { return static_cast<int>(model.cap_state().integrator); }
+int alb_model_cap_integrator() { return static_cast<int>(model.pred_state().corr); }
+
+// Predicted-power cap state after the latest cap tick, and the table in use
+void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *valid) {
+  const alb::PredCapState &state = model.pred_state();
+  *corr = state.corr;
+  *lo = static_cast<int>(state.lo);
+  *n = static_cast<int>(state.n);
+  *j = static_cast<int>(state.j);
+  *ceiling = static_cast<int>(state.ceiling);
+  *valid = model.predictor().table().valid;
+}
+int alb_model_pred_pp(int q) { return static_cast<int>(model.predictor().table().pp[q & 15]); }
 
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
