@@ -576,9 +576,9 @@
       phase = $sformatf("B-5 case %0d", k);
       case (k)
         1: transfer(20000);
-        2: apb_write(ALB_CAP_CFG, 32'h40);
+        2: apb_write(ALB_CAP_CFG, 32'h80);
         3: begin
-          apb_write(ALB_CAP_CFG, 32'h41);
+          apb_write(ALB_CAP_CFG, 32'h81);
           apb_write(ALB_BORROW_CFG, ALB_WEST_EN | ALB_EAST_EN);
         end
         default: apb_write(ALB_BORROW_CFG, ALB_LEND_EN | ALB_WEST_EN | ALB_EAST_EN);
