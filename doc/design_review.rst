@@ -11,8 +11,8 @@ come from the review of the budget borrowing plan, and R5-1 and R5-2 from
 the four-instance borrowing tests. Rows D-1 to D-4 come from the work on
 the dithered cap law of release 1.3 after a budget cut and a raise, and
 C-1 to C-4 from the review of the predicted-power law that replaced it.
-The fixes of D-1 to D-4 left the design with that law, and the harness
-tests that cover them run on the new one. R6-1 to R6-5 come from the exact
+The dithered law is no longer in the design, so the fixes of D-1 to D-4
+left with it, and so did the coverage of those rows. R6-1 to R6-5 come from the exact
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
 T-1 to T-5 from the review of the cap ceiling pattern, since removed, and
@@ -40,7 +40,9 @@ the manifest line says so, unless another target is named.
        decision boundary at a period boundary or cap tick, dithered
        fractional ceiling.
      - harness cap_step_p4, cap_step_p64 (they met the target only after
-       the change of row R3-2)
+       the change of row R3-2). The dithered ceiling was later replaced by
+       the predicted-power pattern of rows C-1 to C-4, and no run of these
+       lines with it is recorded.
    * - DR-2
      - A budget written just before boundary B is read by the snapshot at B
        before it commits, so the first decision to use it is one boundary
@@ -204,8 +206,11 @@ the manifest line says so, unless another target is named.
        holds; the ceiling dithers in a band of two P-states; P100 shift 6
        and gains KP 256, KI 48. The proposal still only bounds from below
        what the cap bounds from above, and limits still win. The
-       integrator rule and the gains were changed again by D-1 and D-2.
-     - harness cap_step_p4, cap_step_p64
+       integrator rule and the gains were changed again by D-1 and D-2,
+       and the whole law was then replaced (C-1 to C-4). The ROM rule, the
+       held raise and the ceiling above the proposal stay.
+     - harness cap_step_p4, cap_step_p64 (no run with the predicted-power
+       law is recorded)
    * - R3-3
      - Reset in mid-traffic while the FLL runs at a high ratio: the FLL is
        not reset with the block, the boot assumes the reset ratio and lowers
@@ -297,7 +302,9 @@ the manifest line says so, unless another target is named.
      - harness borrow_b1_settled (E steady, 100 us average within 3% of E
        from 300 us, no oscillation wider than one P-state) and
        borrow_cap_target; tb_top borrow_ask; harness borrow_b1, the same
-       case right after a budget cut (passes since D-1).
+       case right after a budget cut (passed under the dithered law since
+       D-1). No run of these harness lines with the predicted-power law is
+       recorded.
    * - B-2
      - One instance reset and realigned by a sync that is on the grid,
        period and cap tick of its neighbour keeps a tag count that differs
@@ -359,8 +366,12 @@ the manifest line says so, unless another target is named.
      - The integrator moves at every cap tick unless a limit sets the
        command, and is clamped to one P-state above the command only while
        the policy holds the command below the ceiling.
-     - harness borrow_b1, borrow_b1_direct, cap_campaign_p1, cap_campaign_p4,
-       cap_campaign_p64, cap_campaign_p4_all, cap_campaign_floor3
+     - None now. The dithered law was replaced by the predicted-power law
+       (C-1 to C-4), and this fix left with it. Harness borrow_b1,
+       borrow_b1_direct and the cap_campaign lines covered it under the
+       old law. They stay in the manifest and now run the new law, but no
+       run of them with it is recorded. A cut followed by a raise under the new law
+       is covered by C-1.
    * - D-2
      - Gains in milliwatts: a cluster at about 0.5 W per P-state (low
        activity, low P-states) converges about 15 times slower than one at
@@ -369,8 +380,12 @@ the manifest line says so, unless another target is named.
      - The error is taken relative to the budget through its octave and a
        16-entry reciprocal table, with no divider; CAP_GAIN resets to KP
        512, KI 96.
-     - harness cap_campaign lines at loads of 0.25 to 1.0; the
-       double-precision bound of the relative error at every cap tick
+     - None now. The relative error and its reciprocal table left the
+       design with the dithered law. The new law's gains act on PPB -
+       P100B in milliwatts, with I clamped to a share of E (C-1, C-2).
+       The model still computes the old law's relative error beside the
+       new law, and the harness still bounds it at every tick, but nothing
+       in the design uses it.
    * - D-3
      - c moves from 5.9 to 6.14, the base moves to 6 carrying a dither sum
        near 1, and the command goes P7 and then P5 in one 100 us block
@@ -378,7 +393,9 @@ the manifest line says so, unless another target is named.
      - Medium
      - The dither restarts on a change of base, and the base band widens
        to 3/16 P-state.
-     - span checks of the harness cap_campaign lines
+     - None now. The base, the base band and the dither left the design
+       with the dithered law. The span check of every harness cap line
+       and of ``make sweep`` applies to the new law.
    * - D-4
      - A large cut drives the ceiling down to the proposal, so the reason
        reads POLICY, and the released clamp to one P-state above the
@@ -386,7 +403,9 @@ the manifest line says so, unless another target is named.
        about 150 us.
      - Medium
      - The clamp applies only while the ceiling is above the command.
-     - model self-test; harness cap_campaign cuts
+     - None now. The clamp left the design with the dithered law. The
+       model keeps the old law beside the new one (``Model::set_cap_law``),
+       and the model self-test still checks it.
    * - C-1
      - Level 0.7, floor P2, a cut from 32,707 mW to 4,336 mW: the
        prediction places the ceiling on P3/P4 at once, but a correction
@@ -401,9 +420,17 @@ the manifest line says so, unless another target is named.
        windows and blocks as P100B. A step of E, lo or n moves both alike.
        I is signed with 8 fraction bits, and the reset gain is KI 6553 at
        ESHIFT 8 (0.1 a tick) with KP 0.
-     - tb_top pred_c1_cut_raise (CAP_STATE, CAP_CORR and the whole PRED
-       table read at every tick, lo and n recomputed from them);
-       ``make sweep`` with ``SWEEP_ARGS=--law=predict``
+     - tb_top pred_c1_cut_raise: from the reset budget, a cut into P3/P4
+       and a raise into P6/P7, 33 ticks each. At every tick CAP_STATE,
+       CAP_CORR, BUDGET_EFF, POWER_BOX and all sixteen PRED are read and
+       compared with the model, the ceiling in LIVE is checked against j
+       and n, lo and n are recomputed from PRED, E and I,
+       I must stay within 2% of E, and POWER_BOX within 3% of E from the
+       31st tick after each step. Then a cut into P2/P3 with a biased load
+       and KP 3277. ``make sweep SWEEP_ARGS=--law=predict`` (979 budgets
+       at floors P2 to P4, every sliding 100 us window of the plant
+       power). No run of the harness cap_campaign lines with this law is
+       recorded.
    * - C-2
      - A limit (Vmax at P14 with E between PP[14] and PP[15]), the QoS
        floor (P4 with E just above PP[4]) or the proposal at lo or hi: the
@@ -415,9 +442,14 @@ the manifest line says so, unless another target is named.
      - The error is the predictor's, not the budget's, so I moves at every
        tick whoever sets the command and needs no hold. This is the
        anti-windup. I is clamped to plus or minus floor(E / 8) mW.
-     - tb_top pred_c2_vmax_lo, pred_c2_floor_hi and pred_c2_prop_lo (25
-       held ticks with I within 2% of E, then a budget step and the
-       target from 300 us); ``make sweep`` with ``--cases=holds``
+     - tb_top pred_c2_vmax_lo (VMAX 115 holds lo), pred_c2_floor_hi
+       (QOS_FLOOR 4 holds hi) and pred_c2_prop_lo (the proposal at lo),
+       with the budget 40% into P3/P4: 25 ticks in which at least one tick
+       must find the pattern overridden and I must stay within 2% of E,
+       then the hold ends with a budget step and 36 ticks follow with
+       POWER_BOX within 3% of E from the 31st. ``make sweep
+       SWEEP_ARGS="--law=predict --cases=holds"`` (64 runs with Vmax, the
+       floor or the proposal at lo or hi before a step).
    * - C-3
      - After reset, with a table that has no PP[q] at or below E' and a
        budget written before the first sync: lo = 0, n = 0, the ceiling
@@ -428,10 +460,20 @@ the manifest line says so, unless another target is named.
        and set by the next move. While it is clear the ceiling is 15 and I,
        lo, n and j hold. PP reads 0 after reset, and the bit shows in
        CAP_STATE.
-     - tb_top pred_c3_early_budget and pred_c3_early_budget_floor1 (budget
-       before the first sync at QOS_FLOOR 0 and 1, then a reset in
-       mid-pattern with the budget written again before the realigning
-       sync), pred_adopt, pred_reset
+     - tb_top pred_c3_early_budget and pred_c3_early_budget_floor1: a
+       budget below PP[1] and QOS_FLOOR 0 or 1 written before the first
+       sync. Until the first table every tick must read the valid bit 0,
+       ceiling 15, lo 15, n, j and I 0 with a command of P2 or above; then
+       lo must reach 0 with the command at or above the floor, and a raise
+       into P3/P4 is held to 3% (POWER_BOX). The same follows a reset of
+       one to four cycles in mid-pattern, with CAP_STATE read in the first
+       cycle after it and the budget written again before the realigning
+       sync. pred_adopt: after each of four adoptions CAP_STATE reads the
+       valid bit 0 and PRED(5) its old value, and a cap tick at a
+       restarting sync with the bit 0 gives ceiling 15 with lo, n and I
+       held. pred_reset: four resets in mid-pattern with an access in the
+       first cycle after each, and every cap register at its reset
+       value.
    * - C-4
      - After a restarting sync whose phase puts the snapshot of a cap tick
        inside the rewrite of PP, a load step gives a snapshot with new
@@ -441,9 +483,14 @@ the manifest line says so, unless another target is named.
      - The table is formed in a working copy and moved to the one that the
        cap reads in one cycle, S0+400(k+1)+191, so a snapshot holds one
        whole table whatever the phase of the ticks.
-     - tb_top pred_c4_resync_forming (restarting syncs at S0+400(k+1)+d,
-       d from 0 to 192, each after a load step, the table compared at every
-       tick), pred_regs (PRED read in the move cycle and the one after)
+     - tb_top pred_c4_resync_forming: nine restarting syncs at
+       S0+400(k+1)+d for d = 0, 1, 2, 72, 100, 190, 191, 192 and one drawn
+       from 3 to 189, each 250 cycles after a load step. The tick at the
+       sync must find lo and n of the whole old table up to d = 191 and of
+       the new one at 192, and j reads 1 after it. pred_regs: PRED read at
+       +189 and +192, or +191 and +194, of a window end, on both sides of
+       the move. est est_seed1 to est_seed3 compare PP, its valid bit and
+       PPB with the fixed-point model in every cycle.
    * - R6-1
      - A raise completes in the cycle a limit lowers the command (tb_top
        dr5_emerg_raise on an earlier random draw): the model accepted
@@ -582,10 +629,13 @@ the manifest line says so, unless another target is named.
        over 3% at QoS floors P2, P3 and P4, worst 21.48%, against 15, 8 and
        2 for the dither on the same plant), so it was removed with its
        register fields. The boxcar stays in POWER_BOX. The dithered law
-       still misses the target at floors P2 to P4 (``doc/known_issues.rst``,
-       "Cap target").
-     - ``make sweep`` of the released law; harness cap_campaign lines at QoS
-       floors P1 to P4 (four known failures); est unit est_boxcar
+       was in turn replaced by the predicted-power law, whose pattern is
+       one run of n upper ticks in every ten and whose correction works on
+       the boxcar (C-1 to C-4).
+     - ``make sweep`` of the dithered law and of the predicted-power law
+       (``SWEEP_ARGS=--law=predict``); est unit est_boxcar. The harness
+       cap_campaign lines at QoS floors P1 to P4 covered the dithered law,
+       and no run of them with the new one is recorded.
    * - T-2
      - Cap dithering P3/P4 with three upper ticks in ten and a trim decided
        on whole intervals of four ticks, needing two clean intervals in a
@@ -597,8 +647,13 @@ the manifest line says so, unless another target is named.
        leaves every count alone, only a failure at the state restarts its
        count; rises are judged at B+16 of every cap tick once the count
        reaches TRIM_CLEAN.
-     - tb_top trim_dither_rise, trim_clean_rise; harness trim_cap_mean
-       (mean trim with the cap binding)
+     - tb_top trim_clean_rise, and trim_dither_rise (both trims rise while
+       the cap moves the command between P3 and P4), which passed under
+       the dithered law and has no recorded run with the predicted-power
+       law;
+       harness trim_energy_on (mean trimmed VID per P-state, two of the
+       four instances capped) and cap_step_p4_trim (the cap target with
+       trims on, one rise or more required)
    * - T-3
      - Long decision interval: a downward move starts, a launch during its
        settle wait crosses the guard threshold to level 3, the DROOP limit
