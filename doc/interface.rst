@@ -355,7 +355,8 @@ telemetry traffic can move it.
      - telemetry record visible
 
 The snapshot in cycle B takes the values visible in cycle B of the 10 us
-utilization, the 100 us power, the latest temperature, the settled P-state
+utilization, the 100 us power, the boxcars P100B and PPB, the predicted
+table PP with its valid bit, the latest temperature, the settled P-state
 and ``i_work_pend``, and the budget and configuration as committed at B.
 A write that completes in cycle B (APB access phase or budget transfer in
 cycle B) is not part of the commit at B.
@@ -711,7 +712,9 @@ table adoption by a divider that forms a reciprocal of every ratio, and the
 window path only multiplies.
 
 In this section R[q] is the FLL ratio of P-state q in the sequencer's table
-copy, and s, lt, p and P1us are those of window k under "Estimator".
+copy, as it stands in the cycle in which a reciprocal run starts and, for
+the table of window k, in cycle S0+400(k+1). s, lt, p and P1us are those
+of window k under "Estimator".
 
 Reciprocals. RR[q] = min(floor(2^22 / R[q]), 65535) for every q (16 bits;
 a ratio of 64 or less gives 65535). A restoring divider forms them, P0
@@ -970,10 +973,15 @@ Holds and restarts:
   and the cap tick at the sync steps with j = 0.
 * Reset sets I to 0, lo to 15, n and j to 0, and the ceiling to 15.
 
+A cap tick with EN clear or the valid bit 0 also sets the ceiling to 15,
+and the ceiling holds between cap ticks. A decision boundary that is not a
+cap tick therefore uses 15 while EN is clear and the ceiling of the latest
+cap tick otherwise. If EN is cleared and set again with no cap tick in
+between, that is the ceiling of the last tick before the clear.
+
 CAP_STATE and CAP_CORR show lo, n, j and I as they stand after the
 write-back of the latest cap tick, from B+16, and CAP_STATE shows the
-valid bit as visible in the cycle of the read. The ceiling holds between
-cap ticks.
+valid bit as visible in the cycle of the read.
 
 Between P1 (gated idle) and P2 of the reset table half a tick's share is
 over 3% of every budget between the two powers, so budgets in that pair
@@ -2564,7 +2572,8 @@ is abandoned.
      -
      - [3:0] command, [7:4] reason, [11:8] settled P-state, [13:12] droop
        level, [14] sequencer busy, [15] policy fallback, [16] aligned,
-       [23:20] cap ceiling, [31:24] active limits
+       [23:20] cap ceiling (15 while the committed CAP_CFG.EN is clear),
+       [31:24] active limits
    * - 0x01C
      - TEMP
      - RO
@@ -3129,14 +3138,23 @@ Where requests meet
      - the exchange is abandoned, the lease in force ends at the sync, no
        lease starts there
    * - budget commit at a cap tick B
-     - E of the tick is the new budget; lo, n and the ceiling of B follow
-       from it
+     - E of the tick is the new budget; the clamp of I, E', lo, n and the
+       ceiling of B follow from it
+   * - budget commit at a period boundary that is not a cap tick
+     - the decision uses the ceiling of the latest cap tick; the new E
+       enters at the next cap tick
    * - table move in cycle B-1 or in cycle B of a cap tick
      - B reads the new table after a move in B-1 and the old one after a
        move in B; never part of each
-   * - restarting sync whose phase puts B inside the forming of a table
-     - B reads the whole table visible in B; the window grid and the
-       forming do not move
+   * - restarting sync at B = S0+400(k+1)+d with d = 0 to 191, inside
+       the forming of window k's table
+     - B reads, whole, the table in use before the move (that of window
+       k - 1 where one was formed); window k's table moves at
+       S0+400(k+1)+191 as planned and is in use from S0+400(k+1)+192. The
+       window grid and the forming do not move; j becomes 0 and the tick
+       at the sync steps with j = 0
+   * - restarting sync at B = S0+400(k+1)+d with d = 192 to 399
+     - B reads window k's table
    * - table adoption while a table is formed (TABLE_ADOPT stamped in
        S0+400(k+1) to S0+400(k+1)+192)
      - the move is dropped and the valid bit reads 0 from the stamp cycle;
@@ -3152,6 +3170,25 @@ Where requests meet
      - the tick of B uses the new gains and shift
    * - valid bit 0 at a cap tick (after reset or an adoption)
      - ceiling 15; I, lo, n and j hold
+   * - CAP_CFG.EN cleared at a period boundary B that is not a cap tick
+     - the decision of B and of every boundary while EN is clear uses
+       ceiling 15; the next cap tick holds I, lo, n and j and sets the
+       ceiling to 15
+   * - CAP_CFG.EN set again at a period boundary B that is not a cap tick
+     - the decision of B uses the ceiling of the latest cap tick, 15 if a
+       tick ran while EN was clear; the next cap tick steps from the held
+       I, lo, n and j
+   * - reset during a cap tick's schedule, the forming of a table or a
+       reciprocal run
+     - the tick is abandoned and the run, the working copy and a pending
+       move are dropped. I, lo, n, j and the ceiling take their reset
+       values (0, 15, 0, 0, 15), PP, PPB and A are 0 and the valid bit is
+       0. A new run starts in the first cycle after reset, and the first
+       table is formed at the first window end at which RR is complete and
+       A has taken a used window
+   * - access to CAP_STATE, CAP_CORR or PRED in the first cycle after
+       reset
+     - one wait state, then 0x00F, 0 and 0
    * - restarting sync in B+1 to B+15 of a cap tick
      - the tick is abandoned and I, lo, n and j stay; j becomes 0 and the
        cap tick at the sync steps with j = 0
