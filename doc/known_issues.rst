@@ -15,11 +15,15 @@ Implementation
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
 * Of the fourteen units, only alb_visit, alb_est, alb_regs and alb_cap
-  were laid out from this RTL (``tools/pnr.sh`` with those four units),
-  because they are the ones whose RTL changed since release 1.3. The
-  other ten keep the layout figures of release 1.3, from the same RTL, so
-  the layout is not from one run of ``make pnr`` over every unit.
-* alb_regs.sv is 650 lines with its ports and assertions, just past the
+  were laid out again after release 1.3 (``tools/pnr.sh`` with those four
+  units), and the other ten keep the layout figures of release 1.3, so the
+  layout is not from one run of ``make pnr`` over every unit.
+* The synthesis and layout figures are of the tree before the
+  predicted-power cap law was merged. That merge rewrote alb_cap, added
+  the prediction and the reciprocal divider to alb_est, changed alb_regs
+  and added the table's ratio port to alb_dvfs. No run of ``make synth``
+  or ``make pnr`` on this RTL is recorded.
+* alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
   were split off into alb_regs_cfg and alb_regs_cfg_tables.
 * Hold is repaired to 20 ps past zero at the unit ports, against a 20 ps
@@ -41,51 +45,63 @@ Implementation
 Cap target
 ----------
 
-* The predicted-power cap law of the specification ("Power prediction"
-  and "Cap controller") is not built in the design yet. The design, and
-  the model unless ``Model::set_cap_law`` selects the new law, run the
-  released dither law, whose miss is listed next. In the model the new law
-  meets the target on every budget of ``make sweep`` (0 of 979 over 3%,
-  worst 1.89%, ``SWEEP_ARGS=--law=predict``, see the verification plan),
-  and the campaign lines below were not run with it.
 * When the activity per core cycle depends on the P-state, the correction
   of the predicted-power law does not remove the offset that this leaves.
   The tables formed after windows at lo and at hi differ, the count n moves
   between two values from tick to tick, and PPB - P100B stays near 0
   because each window is predicted from a table formed after windows at its
   own state. With a tenth of the events at P15 not following the clock,
-  ``make sweep`` with ``--fixed-share=0.1 --budgets=48`` (144 budgets)
-  gives 6, 4 and 2 over 3% at floors P2, P3 and P4 under the new law
-  (worst 4.69%, P2/P3), against 3, 1 and 0 under the released law (worst
-  4.20%). The harness plants scale every event with the core clock,
-  so no campaign line shows it.
-* The released cap law misses the cap target at low QoS floors. ``make sweep`` on
-  the final design finds, of the 979 budgets, 17 of 325 over 3% at a P2
-  floor (worst 5.29%, pair P2/P3, level 1.0, 4,100 mW, cut, 310 us after
-  the step), 6 of 324 at P3 (4.53%, P3/P4, 300 us) and 1 of 330 at P4
-  (3.55%, P4/P5, 310 us), and a command span over one P-state in 5, 2 and
-  2 runs. These stand as the cap target miss of this release. Before the
-  margin plant of the harness followed the rail (Vmin trim), the same sweep
-  gave 15, 8 and 2 over 3% (worst 4.33%, 4.64% and 3.56%), the figures of
-  the release 1.2 model. Every run is measured from exactly 300 us after a
-  cut from 0.985 times the power at P15 or a raise from near the floor,
-  which is why these are above the figures of the release 1.2 study (3.52%
-  at P3, 2.95% at P4). The first-order dither does not repeat every ten
-  cap ticks, so neighbouring sliding 100 us windows hold k and k + 1 upper
-  ticks.
-* Four harness campaign lines miss and are marked as known failures:
-  cap_campaign_floor2 (one P2/P3 stretch, 3.51%), cap_campaign_floor2_s62
-  (P2/P3, 3.79%), cap_campaign_floor2_p64 (P2/P3, 3.82%) and
-  cap_campaign_floor3_s51 (two P3/P4 stretches at budgets 12% and 10%
-  above the power at the P3 floor, 3.29% and 3.09%). The command spans one
-  P-state in each, and one tick more or less of the upper P-state in a
-  window moves the average by 3.2 to 4.2% in these pairs.
+  ``make sweep SWEEP_ARGS="--law=predict --fixed-share=0.1 --budgets=48"``
+  (144 budgets) gives 6, 4 and 2 over 3% at floors P2, P3 and P4 (worst
+  4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut), against
+  3, 1 and 0 for the dithered law that it replaced on the same budgets
+  (worst 4.20%). The harness plants scale every event with the core clock,
+  so no campaign line shows it. The figures are in ``doc/verification.rst``,
+  "Predicted-power law in the sweep".
+* Harness cap_step_p4_hints (``make release``) misses the target: the
+  worst 100 us average is 3.39% from the budget, with a command span of
+  two P-states, and every 100 us average lies below the budget. Two
+  attempts are recorded in ``doc/verification.rst``, "Predicted-power law
+  in the sweep". Leaving windows with a stretched cluster clock out of the
+  used windows brought the line down to 3.39% from 5.6 to 10.4% (commands
+  up to P9 to P14), and a slower activity shift (k_act 3) left it at 3.40%
+  and slowed the answer to a load step, so k_act stays 1. The manifest
+  line is not marked as a known failure, so ``make release`` fails on it.
+* Four harness campaign lines are marked as known failures from the
+  dithered law: cap_campaign_floor2 (one P2/P3 stretch, 3.51%),
+  cap_campaign_floor2_s62 (P2/P3, 3.79%), cap_campaign_floor2_p64 (P2/P3,
+  3.82%) and cap_campaign_floor3_s51 (two P3/P4 stretches, 3.29% and
+  3.09%). No run of them with the predicted-power law is recorded, so
+  whether they still miss is not known. The model of the law meets the
+  target on all 979 budgets of ``make sweep SWEEP_ARGS=--law=predict``
+  (worst 1.89%).
+* No run of the other harness cap lines (cap_step_p4, cap_step_p64, the
+  cap_campaign lines, the borrowing cap lines and cap_step_p4_trim) with the
+  predicted-power law is recorded in ``doc/verification.rst``. Their
+  figures there, and in the README where so marked, are from the dithered
+  law.
+* The harness tests do not run the double-precision model of the
+  predicted-power law (activity, table, I, E' and n), which runs in ``make
+  sweep`` only. They bound the boxcar against the real average of the
+  same windows, and they still bound the relative error of the dithered
+  law, which the model computes beside the new law and nothing in the
+  design uses. I, lo, n, j and PP are exact integer arithmetic, and
+  tb_top compares them with the design through CAP_STATE, CAP_CORR and
+  PRED.
+* ``make sweep`` without ``SWEEP_ARGS=--law=predict`` no longer runs the
+  dithered law. The sweep selects a law only for ``--law=predict``, and
+  the model's own default is now the predicted-power law, so the default
+  ``--law=released`` runs the new law at its reset values but without its
+  double-precision checks, and labels the run as the released law. The
+  released-law figures in ``doc/verification.rst`` were taken on a tree
+  whose model defaulted to the dithered law, and cannot be taken again in
+  this tree without a change of the sweep.
 * Budgets between the powers at P1 and P2 (a QoS floor of P1) are out of
-  reach of any modulator of ten ticks per 100 us. The half tick share of
+  reach of any pattern of ten ticks per 100 us. The half tick share of
   that pair is 10.7 to 53.5% of the budget (44.3% at level 1.0 and 60 C),
-  and 4.77% for P0/P1 with a floor of P0. cap_campaign_floor1 measures
-  three such stretches and requires only their span, which is one P-state
-  in each:
+  and 4.77% for P0/P1 with a floor of P0. Under the dithered law
+  cap_campaign_floor1 measured three such stretches and requires only their
+  span, which was one P-state in each:
 
   - 545 mW at level 0.35, 14.72% from the budget beside a half tick share
     of 17.60%;
@@ -93,21 +109,16 @@ Cap target
   - 387 mW at level 0.25, 36.05% beside 13.05%.
 
   The last two lie above their half tick share, and we have not analysed
-  why. The line's other five stretches are within 2.40%. The
-  specification's "Cap controller" gives P2/P3 as about 2.1%. With the
-  harness plant's leakage it is 1.62 to 2.11% (2.29% with the dynamic power
-  only).
+  why. The specification's "Cap controller" gives P2/P3 as about 2.1%.
+  With the harness plant's leakage it is 1.62 to 2.11% (2.29% with the
+  dynamic power only).
 * At PERIOD 64 from reset, the first period boundary sees no utilization
   and the policy holds P3 for 160 us, so the first budget after reset is
   met only after about 350 us. The campaign measures steps, not the start.
-* The double-precision model bounds the relative error and the two
-  products at every cap tick, and the boxcar against the real average of
-  the same windows. The integrator and the dither are exact integer
-  arithmetic and are compared bit for bit with the design.
-* The borrow_b1 set-up no longer reaches the case of a budget just below
-  the need at P15 on its own, because the faster climb raises the need it
-  measures. borrow_b1_direct raises to 1.5% below the need at P15 to keep
-  that case covered.
+* Under the dithered law the borrow_b1 set-up no longer reached the case
+  of a budget just below the need at P15 on its own, because the faster
+  climb raised the need it measures. borrow_b1_direct raises to 1.5% below
+  the need at P15 to keep that case covered.
 
 Borrowing
 ---------
