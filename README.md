@@ -8,13 +8,18 @@ limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
 This tree is release 1.3 (VERSION register 0x00010300) with two changes
-that are not yet a release: per-state visit counters for policy
-retraining, off after reset, and the removal of the cap ceiling pattern
-(CAP_CFG.MOD and BAND), which held the budget worse than the dithered law
-that stays. Vmin trim is off after reset, and the 100 us boxcar of the
-estimated power is readable in POWER_BOX. The cap target is still missed
-on some budgets just above a P2 or P3 QoS floor. What is open is listed in
-`doc/known_issues.rst`.
+that are not yet a release. Per-state visit counters for policy retraining
+are added, off after reset. The cap law of release 1.3, a PI loop with a
+dithered fractional ceiling, is replaced by a predicted-power law: the
+estimator keeps a table of the power that the cluster would draw at every
+P-state, and the cap controller sets its P-state ceiling from that table,
+with a correction that integrates the error of the prediction. The ceiling
+pattern of CAP_CFG.MOD and BAND is gone with the old law. Vmin trim is off
+after reset, and the 100 us boxcar of the estimated power is readable in
+POWER_BOX. The new law has been measured in the top-level tests and in the
+closed-loop sweep of the model. Of the harness cap lines only
+cap_step_p4_hints has a recorded run with it, and it misses the cap target. What
+is open is listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -22,15 +27,17 @@ on some budgets just above a P2 or P3 QoS floor. What is open is listed in
             +----v----+   +----v----+        |      +-----v----+ +---v-----+
             | droop   |   | est     |        |      | btport   | | regs    |
             | 2/3 cyc |   | MAC,PWL |        |      | mailbox, | | config, |
-            +--+---+--+   | EWMAs   |        |      | telemetry| | events, |
-   o_droop_*<--+   |      +----+----+        |      +-----+----+ | hist    |
-                   |           |             |            |      +----+----+
+            +--+---+--+   | EWMAs,  |        |      | telemetry| | events, |
+   o_droop_*<--+   |      | PP table|        |      +-----+----+ | hist    |
+                   |      +----+----+        |            |      +----+----+
    i_gtime,   +----v----+ +----v----+  +-----v----+       |           |
    i_gsync -->| sched   | | quant   |->| policy   |       |   active config
               | B..B+16 | +---------+  | ROM+patch|       |           |
               +----+----+              +-----+----+       |           |
                    | slots  +---------+      |            |           |
                    +------->| cap     |------+            |           |
+                            | PP pair,|      |            |           |
+                            | n, corr |      |            |           |
                             +----+----+      |            |           |
    i_pwr_brake -> sync --------->+-----------v------------v--+        |
    i_reg_ilim ------------------>| arb: limits, command reg  |<-------+
@@ -78,7 +85,11 @@ on some budgets just above a P2 or P3 QoS floor. What is open is listed in
   powers enclose the budget and a run of n upper ticks in every ten, so the
   ceiling pattern repeats every 100 us. A correction integrates the error of
   the prediction against the measured power over the same 100 us boxcar
-  windows (PPB against P100B, which POWER_BOX shows).
+  windows (PPB against P100B, which POWER_BOX shows), so it needs no hold
+  when a limit, the QoS floor or the policy sets the command. Until the
+  first table after reset or a table adoption the ceiling is P15.
+  CAP_STATE, CAP_CORR and PRED show the pattern, the correction and the
+  table.
 - Eight hard limits (brake, trip, droop level 3, current limit, thermal
   throttle, peak power, Vmax, stale sensor) that always win, with reason
   codes and a single-writer command register.
@@ -167,7 +178,8 @@ date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
 closed-loop run of the C++ model against the harness plants over about
 325 budgets at each of the QoS floors P2, P3 and P4) run outside CI,
-before a release.
+before a release. The law of this tree is swept with `make sweep
+SWEEP_ARGS=--law=predict`, which also runs its double-precision model.
 
 ## Measured results
 
@@ -175,15 +187,17 @@ The targets are the customer's figures. Each result names the test and the
 make target that runs it now. The target figures are from the `.ci/run` of
 release 1.3, when every manifest line ran in CI, except where a row says
 otherwise. The tests of the released targets that CI runs passed again in
-the `.ci/run` of this tree, and the harness lines have not changed since.
+a `.ci/run` of this tree before the predicted-power law was merged. Every
+figure below is from before that merge, except the figures of the cap row
+that are marked as of the new law.
 
 | Target | Result | Measured by |
 |---|---|---|
 | Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | met in the released tests: 1.73% at PERIOD 10 us, 1.66% at 160 us, 2.01% with hints on, 1.65% with trims on, 0.44% and 1.64% after a cut and a raise to just below the need at P15. Step campaign (PERIOD 1, 4 and 64, borrowing off and on, span one P-state in all): 29 steps with a P4 floor, worst 2.70%; with a P3 floor 25 steps within 2.81% and two missed by 3.29% and 3.09%; with a P2 floor 13 steps within 2.38% and three missed by 3.51 to 3.82%. Missed: the closed-loop model sweep of 979 budgets finds 17, 6 and 1 over 3% at floors P2, P3 and P4 (worst 5.29%). See `doc/known_issues.rst` | harness cap_step_p4, cap_step_p64, `make test`; borrow_b1, borrow_b1_direct, cap_step_p4_hints, cap_step_p4_trim, cap_campaign_*, `make release`; `make sweep` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | New law, model in closed loop with the harness plants: every sliding 100 us window of 979 budgets at floors P2, P3 and P4 within 3% (worst 1.89%, 1.56% and 1.46%), command span one P-state; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%, and 48 load steps within 1.61%. New law in the design: the twelve tb_top pred lines pass against the model, with the estimator's 100 us boxcar within 0.04% of the budget from 300 us after each step under a load that scales with the clock. Missed with the new law: harness cap_step_p4_hints, 3.39% with a span of two P-states; with a tenth of the events not following the clock the sweep finds 6, 4 and 2 budgets over 3% at floors P2, P3 and P4, of 48 each (worst 4.69%). The other harness cap lines were last measured under the dithered law, and no run of them with the new one is recorded. See `doc/known_issues.rst` | `make sweep SWEEP_ARGS=--law=predict`, with `--cases=holds`, `--cases=load` and `--fixed-share=0.1 --budgets=48`; tb_top pred_c1_cut_raise to pred_regs, `make test`; harness cap_step_p4_hints, `make release` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
-| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_latency4, borrow_latency2, `make release` |
+| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | under the dithered law, with no recorded run under the new one: worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
 
 Issue hints and Vmin trim have no target of their own. On one seed of
@@ -221,7 +235,7 @@ Other checks:
 | Line and branch coverage of the RTL | 96.1% of lines, 99.1% of branches (target 90%), 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_visit 100% of lines and 98.6% of branches. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
 | Mutation check, 65 one-line faults | 59 killed, 5 proved equivalent, 1 waived (reason in `doc/mutants.rst`) | `make mutants` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 82,874 cells; no negative setup slack in the timing report (worst +42.1 ps) and +5 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the units, WC and BC | alb_visit with its four macros, alb_est, alb_regs and alb_cap from this RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +116.9 ps, worst hold +10.8 ps), each routed netlist equal to its RTL. The other ten units have the RTL of release 1.3 and its figures | `make pnr` (unit step, four units) |
+| Layout of the units, WC and BC | alb_visit with its four macros, alb_est, alb_regs and alb_cap from the RTL before the predicted-power law, whose merge changed alb_est, alb_regs and alb_cap again and added a port to alb_dvfs: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +116.9 ps, worst hold +10.8 ps), each routed netlist equal to its RTL. The other ten units have the RTL of release 1.3 and its figures | `make pnr` (unit step, four units) |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
 
 alb_pcu synthesizes to about 83,000 cells, which is over the 40,000 cells up
