@@ -170,24 +170,24 @@ Verification
   test`` come from the instrumented builds of ``make coverage``, and the
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
-* No ``.ci/run`` has passed since CI and the release runs were split. The
-  one run on a fresh clone stopped at wall-clock limits on a loaded
-  machine (``doc/verification.rst``, "CI time"), so the sizes of 6,500
-  processor seconds and 30 minutes on eight cores are not yet shown, and
-  the coverage of tb_top and the unit tests without the harness is not
-  yet measured.
+* No ``.ci/run`` of the tree with the predicted-power law is recorded.
+  The last one, on the tree before that merge, passed in 601 s on eight
+  cores (``doc/verification.rst``, "CI time").
 * ``make release`` has not been run since CI and the release runs were
   split (``doc/verification.rst``, "CI and release runs"). Its runs were
   last made in the ``.ci/run`` of release 1.3, when every line ran in CI.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
-  function. The 24 uncovered lines of ``make coverage`` are such returns,
+  function. In the last recorded ``make coverage``, made before the
+  predicted-power law was merged, the 24 uncovered lines are such returns,
   in the reciprocal table of alb_cap (16) and in a function of alb_arb (8),
   and four of the five uncovered branches are returns in alb_borrow and
-  alb_quant. The branches of the reciprocal table's case are all covered.
-  The fifth uncovered branch is the saturation of the utilization sum in
-  alb_est_mac, which no test reaches.
+  alb_quant. The branches of the reciprocal table's case are all covered,
+  and the table has since left alb_cap with the dithered law. The fifth
+  uncovered branch is the saturation of the utilization sum in
+  alb_est_mac, which no test reaches. Coverage of the new cap controller,
+  the prediction and the divider is not yet measured.
 
 Visit counters
 --------------
