@@ -648,9 +648,10 @@ the manifest line says so, unless another target is named.
        count; rises are judged at B+16 of every cap tick once the count
        reaches TRIM_CLEAN.
      - tb_top trim_clean_rise, and trim_dither_rise (both trims rise while
-       the cap moves the command between P3 and P4), which passed under
-       the dithered law and has no recorded run with the predicted-power
-       law;
+       the cap moves the command between P3 and P4), which passes with
+       the predicted-power law under the team simulator (``make release
+       TESTS='^trim_dither_rise$' TEST_SIMS=poppy``, not run under
+       Verilator);
        harness trim_energy_on (mean trimmed VID per P-state, two of the
        four instances capped) and cap_step_p4_trim (the cap target with
        trims on, one rise or more required)

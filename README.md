@@ -18,8 +18,8 @@ pattern of CAP_CFG.MOD and BAND is gone with the old law. Vmin trim is off
 after reset, and the 100 us boxcar of the estimated power is readable in
 POWER_BOX. The new law has been measured in the top-level tests and in the
 closed-loop sweep of the model. Of the harness cap lines only
-cap_step_p4_hints has a recorded run with it, and it misses the cap target. What
-is open is listed in `doc/known_issues.rst`.
+cap_step_p4_hints has a recorded run with it, and it misses the cap
+target. What is open is listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -228,7 +228,7 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set | 249 runs, all passed (no known failure is in the CI set) | `make test` |
+| Unit, top-level and harness tests of the CI set | 249 runs, all passed (no known failure is in the CI set), before the predicted-power law was merged; since the merge tb_top reg_reset fails on the new reset values (see `doc/known_issues.rst`) | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24; depths in `doc/formal.rst`. The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
