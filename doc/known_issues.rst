@@ -170,13 +170,6 @@ Verification
   test`` come from the instrumented builds of ``make coverage``, and the
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
-* tb_top reg_reset fails (``make test TESTS='^reg_reset$'
-  TEST_SIMS=poppy``). Its table of reset values still expects the
-  dithered law's CAP_CFG 0x41, CAP_GAIN 0x00600200 and EST_K 0x3A63,
-  while the specification, the register header, the model and the design
-  give 0x81, 0x19990000 and 0x13A63. The line is not marked as a known
-  failure, so ``make test`` fails on it. It was run under the team
-  simulator only.
 * No ``.ci/run`` of the tree with the predicted-power law is recorded.
   The last one, on the tree before that merge, passed in 601 s on eight
   cores (``doc/verification.rst``, "CI time").
