@@ -2,7 +2,7 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 82,874 cells, which is
+clock (2,500 ps). Synthesis of the full design gives 97,135 cells, which is
 over the 40,000 cells up to which a block is laid out whole. We therefore
 lay out alb_pcu unit by unit. All thirteen units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
@@ -90,22 +90,22 @@ repaired and timed in the layout of each unit.
      - Value
      - Target
    * - Cells (registers)
-     - 82,874 (18,452)
+     - 97,135 (22,231)
      - ``make synth``
    * - Cell area, macros included
-     - 28,334.4 um\ :sup:`2`
+     - 30,629.2 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +42.1 ps (into ``u_est.u_mac.diff_r[22]``)
+     - +6.8 ps (``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``)
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +5 ps (``u_regs.index_r`` to ``o_prdata``)
+     - +13 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
@@ -168,9 +168,19 @@ and add them in the next cycle, with the results at the same cycles:
   corrected factors are given, and an assertion checks that every slot
   reads the product of its own lane.
 
-After these changes ``make synth`` reports no negative slack. The worst path
-is the EWMA difference (``u_est.u_mac.diff_r``, +42.1 ps), and by the layout
+After these changes ``make synth`` reported no negative slack. The worst path
+was the EWMA difference (``u_est.u_mac.diff_r``, +42.1 ps), and by the layout
 estimate the register read to ``o_prdata`` (+5 ps).
+
+The predicted-power cap law added about 14,000 cells, mostly in the
+prediction unit with its own multiplier and two copies of the table, the
+reciprocal divider, the second boxcar and the cap controller. No path
+misses the clock with it, so no RTL was changed for timing. The worst path
+now runs from ``i_gsync`` into the sequencer's trimmed target VID
+(``u_dvfs.tgt_vid_r[7]``, +6.8 ps). None of the ten worst endpoints of the
+report lies in the estimator, the cap controller or the register file, so
+every path that ends there has at least +89 ps. By the layout estimate the
+register read to ``o_prdata`` is still the latest path (+13 ps).
 
 Layout
 ------
@@ -409,9 +419,9 @@ Gate-level simulation
 in the simulator with the ASAP7 cell models and no timing checks. Every
 register starts unknown. ``dv/tb/netlist.f`` replaces the RTL in the
 top-level file list with the netlist and the behavioral RAM models. The
-netlist of this tree (82,874 cells, with the visit unit) passed both
-tests below with ``bash tools/gls.sh`` after ``make synth``, e2e in 23 s
-and the reset check in 6 s. The tb_top visit tests reach the RAM models
+netlist of this tree (97,135 cells, with the predicted-power cap law)
+passed both tests below with ``bash tools/gls.sh`` after ``make synth``,
+e2e in 47 s and the reset check in 9 s. The tb_top visit tests reach the RAM models
 through the RTL hierarchy, so they run on the RTL only.
 
 .. list-table::
@@ -425,13 +435,13 @@ through the RTL hierarchy, so they run on the RTL only.
    * - e2e (``tb_top``, seed 1)
      - the top-level end-to-end test against the C++ reference model
      - passed
-     - 22 s
+     - 47 s
    * - reset_x (``tb_reset_x``)
      - from unknown values, every control output is known after 4 reset
        cycles, in 2 cycles of reset and 16 after it, and request and ready
        outputs are low in reset
      - passed
-     - 6 s
+     - 9 s
 
 The reset check covers ``o_pready``, ``o_pslverr``, ``o_irq``, every
 request, tag, VID and ratio output, the clock gate, retention, droop and
@@ -453,7 +463,7 @@ at the time, so they vary between runs.
      - Wall time
      - Target
    * - Full-size synthesis, timing report and equivalence
-     - 45 s (synthesis 11 s, equivalence 34 s)
+     - 240 s (synthesis 44 s, equivalence 195 s)
      - ``make synth``
    * - Whole layout run, thirteen units and gate-level tests
      - about 30 min, beside a run of ``.ci/run``
