@@ -29,9 +29,9 @@ Implementation
 * Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
   ``o_prdata`` by only a few picoseconds by the layout estimate. At the top
   level both ends of that path are registers.
-* The full-size synthesis meets 2.5 ns with little margin: +42 ps in the
-  timing report at the EWMA difference of the estimator and +5 ps by the
-  layout estimate (``make synth``). Synthesis trades spare time
+* The full-size synthesis meets 2.5 ns with little margin: +6.8 ps in the
+  timing report from ``i_gsync`` into the sequencer's target VID and +13 ps
+  by the layout estimate (``make synth``). Synthesis trades spare time
   for area across the whole design, so a change in one unit moves the
   slack of others by tens of picoseconds. Five paths were restructured to
   get there (the sequencer's trimmed ratio limit and settle count, the

@@ -220,11 +220,11 @@ Other checks:
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24; depths in `doc/formal.rst`. The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
 | Line and branch coverage of the RTL | 96.1% of lines, 99.1% of branches (target 90%), 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_visit 100% of lines and 98.6% of branches. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
 | Mutation check, 65 one-line faults | 59 killed, 5 proved equivalent, 1 waived (reason in `doc/mutants.rst`) | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 82,874 cells; no negative setup slack in the timing report (worst +42.1 ps) and +5 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 97,135 cells; no negative setup slack in the timing report (worst +6.8 ps) and +13 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
 | Layout of the units, WC and BC | alb_visit with its four macros, alb_est, alb_regs and alb_cap from this RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +116.9 ps, worst hold +10.8 ps), each routed netlist equal to its RTL. The other ten units have the RTL of release 1.3 and its figures | `make pnr` (unit step, four units) |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
 
-alb_pcu synthesizes to about 83,000 cells, which is over the 40,000 cells up
+alb_pcu synthesizes to about 97,000 cells, which is over the 40,000 cells up
 to which a block is laid out whole, so `make pnr` lays out each of the
 fourteen units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
