@@ -2272,13 +2272,13 @@ measured and printed with the pair's share, counted apart
 ``_wide_pair_half_share`` in the metrics) and only its span is required;
 the 3% target applies to every other stretch.
 
-The figures below are from ``make test TESTS='cap_campaign.*'`` on the
-merged design under the released cap law, read from the "campaign inst" lines of each log. A stretch is
-counted once, and its worst 100 us average is its largest distance from the
-budget over all samples from 300 us on. Four lines miss and are marked as
-known failures (see "Known failures" below and ``doc/known_issues.rst``).
-No comparison with the model and no bound of the double-precision model
-failed in any line.
+The figures below are from ``make test TEST_SET=all TESTS='^cap_campaign'``
+on the design with the predicted-power law, read from the "campaign inst"
+lines of each log. A stretch is counted once, and its worst 100 us average
+is its largest distance from the budget over all samples from 300 us on.
+Every line passes, and none is marked as a known failure. No comparison
+with the model and no bound of the double-precision model failed in any
+line.
 
 .. list-table::
    :header-rows: 1
@@ -2292,89 +2292,99 @@ failed in any line.
    * - cap_campaign_p1
      - 4
      - 2
-     - 2.16%
+     - 0.97%
      - 1 P-state
    * - cap_campaign_p4
      - 5
      - 1
-     - 2.41%
+     - 0.94%
      - 1 P-state
    * - cap_campaign_p64
-     - 6
-     - 0
-     - 2.15%
+     - 5
+     - 1
+     - 0.79%
      - 1 P-state
    * - cap_campaign_p4_all
      - 6
      - 2
-     - 2.46%
+     - 1.20%
      - 1 P-state
    * - cap_campaign_p4_s44
      - 8
      - 0
-     - 2.70%
+     - 1.00%
      - 1 P-state
    * - cap_campaign_floor3
      - 7
      - 1
-     - 2.81%
+     - 0.65%
      - 1 P-state
    * - cap_campaign_floor3_s51
      - 8
      - 0
-     - 3.29% (known failure)
+     - 0.91%
      - 1 P-state
    * - cap_campaign_floor3_s52
      - 5
      - 1
-     - 2.24%
+     - 0.94%
      - 1 P-state
    * - cap_campaign_floor3_p1
      - 6
      - 0
-     - 2.06%
+     - 0.93%
      - 1 P-state
    * - cap_campaign_floor3_p64
      - 7
      - 1
-     - 1.60%
+     - 1.33%
      - 1 P-state
    * - cap_campaign_floor2
      - 7
      - 1
-     - 3.51% (known failure)
+     - 0.96%
      - 1 P-state
    * - cap_campaign_floor2_s62
      - 6
      - 0
-     - 3.79% (known failure)
+     - 1.61%
      - 1 P-state
    * - cap_campaign_floor2_s63
      - 8
      - 0
-     - 2.38%
+     - 1.06%
      - 1 P-state
    * - cap_campaign_floor2_p1
      - 5
      - 1
-     - 2.17%
+     - 1.51%
      - 1 P-state
    * - cap_campaign_floor2_p64
      - 8
      - 0
-     - 3.82% (known failure)
+     - 1.15%
      - 1 P-state
    * - cap_campaign_floor1
      - 5
      - 0
-     - 2.40%
+     - 0.94%
      - 1 P-state
 
 cap_campaign_floor1 also measured three stretches between the powers at P1
-and P2, counted apart: 14.72%, 19.97% and 36.05% from the budget beside
-half tick shares of 17.60%, 17.67% and 13.05%, each with a span of one
-P-state. Only their span is required, so the line passes. The sixteen
-lines take about 70 s each on an idle machine, and 200 s under load.
+and P2, counted apart: 6.76%, 12.09% and 11.78% from the budget beside
+half tick shares of 17.60%, 17.67% and 13.05%, with spans of one, zero and
+zero P-states. Only their span is required, so the line passes. Each of
+the sixteen lines took 40 to 82 s in that run, at a load average of 15 to
+17 on eight cores.
+
+cap_campaign_p64 measured one stretch fewer than under the released law.
+From 1,272 us the borrowing instance 1 stayed at E = A = 664 mW, below the
+power at its P4 floor (2,139 mW at level 0.25), with no loan, so the
+stretch was not reachable. We take this to be because the new law puts the
+ceiling below the floor at the tick that takes the budget, so the command
+has the reason FLOOR and never CAP, and the instance never counts as
+capped for a request (specification, "Budget borrowing"). The line keeps
+no trace of the reasons that would confirm it.
 
 At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
 error in double precision: the exact relative error 16384 (E - P100) /
@@ -2620,8 +2630,8 @@ core cycle, so n moves between two values from tick to tick while PPB -
 P100B stays near 0 and I does not remove the offset (see
 ``doc/known_issues.rst``).
 
-The harness campaign lines were not run with the new law, because the
-design does not carry it yet.
+The harness campaign lines ran with the new law once the design carried
+it, and all sixteen meet the target (see "Cap step campaign").
 
 Results
 ~~~~~~~
@@ -2885,7 +2895,8 @@ inside the window resumes at full rate when the window closes, which we
 take to be why most entries still find the clock running. PRE, HOLD and
 the plant were not tuned.
 
-The released targets with hints on:
+The released targets with hints on, from ``make test TEST_SET=all
+TESTS='_hints$'`` on the design with the predicted-power law:
 
 .. list-table::
    :header-rows: 1
@@ -2895,20 +2906,35 @@ The released targets with hints on:
      - Target figure
      - Hint traffic
    * - droop_latency_hints
-     - 14,309 crossings, stretch at exactly 2 and throttle at exactly 3
-       cycles, 33 of them with ``o_pre_stretch`` high in the crossing
+     - 14,320 crossings, stretch at exactly 2 and throttle at exactly 3
+       cycles, 38 of them with ``o_pre_stretch`` high in the crossing
        cycle
-     - 139 launches, 1,582 hints taken, DROOP_PRE 34
+     - 143 launches, 1,641 hints taken, DROOP_PRE 37
    * - b16_shortest_hints
-     - 8,004 commands, every one at B+16, none missed
-     - 144 launches, 1,674 taken
+     - 8,004 commands, every one at B+16, none missed (the test fails, see
+       below)
+     - 143 launches, 1,753 taken
    * - cap_step_p4_hints
-     - worst 100 us average 2.25% from budget, span one P-state
-     - 386 launches, 4,880 taken
+     - worst 100 us average 3.39% from budget, span two P-states (missed)
+     - 386 launches, 4,893 taken
    * - est_accuracy_hints
-     - 27,960 reads bit-exact to the fixed-point model, at most 0.171%
+     - 27,960 reads bit-exact to the fixed-point model, at most 0.173%
        from the double-precision one
-     - 43 launches, 484 taken
+     - 38 launches, 403 taken
+
+Two of these lines fail, and neither is marked as a known failure in the
+manifest:
+
+- cap_step_p4_hints misses the cap target. Instance 2 reaches 3.39% from
+  its budget after the raise to 26 W (3.20% before it), and instance 3
+  spans P11 to P13 in the last 100 us before the first step (see also
+  "Predicted-power law in the sweep").
+- b16_shortest_hints meets its B+16 target but stops on "hint counter reads
+  did not finish". The harness reads the hint counters before the drain at
+  the end of the test stops the background APB traffic and the patch loads,
+  and then waits at most 20,000 cycles for the APB queues of all four
+  instances to be empty at once. All 44 counter reads completed, and the 12
+  compared with the ports agreed.
 
 Results with Vmin trim
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3023,9 +3049,9 @@ the table VID.
      - 180.00
      - 3.82
 
-The released targets with trim on, from ``make test
-TESTS='^(droop_latency|b16_shortest|cap_step_p4|est_accuracy)_trim$'``
-(Verilator), all passed:
+The released targets with trim on, from ``make test TEST_SET=all
+TESTS='^(droop_latency|b16_shortest|cap_step_p4|est_accuracy)_trim$'`` on
+the design with the predicted-power law, all passed:
 
 .. list-table::
    :header-rows: 1
@@ -3035,15 +3061,15 @@ TESTS='^(droop_latency|b16_shortest|cap_step_p4|est_accuracy)_trim$'``
      - Target figure
      - Trim traffic
    * - droop_latency_trim
-     - 5,773 crossings, stretch at exactly 2 and throttle at exactly 3
+     - 5,789 crossings, stretch at exactly 2 and throttle at exactly 3
        cycles
-     - 246 rises, 57 trim moves, 6,374 backoffs
+     - 239 rises, 64 trim moves, 6,391 backoffs
    * - b16_shortest_trim
      - 8,004 commands, every one at B+16, none missed
-     - 282 rises, 116 trim moves
+     - 249 rises, 156 trim moves
    * - cap_step_p4_trim
-     - worst 100 us average 1.65% from budget, span one P-state
-     - 98 rises, 25 trim moves
+     - worst 100 us average 0.82% from budget, span one P-state
+     - 80 rises, 48 trim moves
    * - est_accuracy_trim
      - 27,960 reads bit-exact to the fixed-point model, at most 0.232%
        from the double-precision one
@@ -3104,83 +3130,99 @@ seed, depending on the load of the shared machine.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four harness tests are marked as known failures in the manifest, all from
-the cap target.
+No harness line is marked as a known failure. The four campaign lines that
+were marked under the released law pass under the predicted-power law
+(``make test TEST_SET=all TESTS='^cap_campaign'``), and their marks were
+removed. The stretches that missed before now end as follows:
 
-- cap_campaign_floor2, cap_campaign_floor2_s62 and cap_campaign_floor2_p64.
-  Under the released law one stretch in each, with the budget between the
-  powers at P2 and P3, ends 3.51%, 3.79% and 3.82% from the budget with the
-  command on P2 and P3. One tick more or less at P3 in a window moves the
-  average by about 4%.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 17 17
 
-- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
-  above the power at the P3 floor (5,695 mW at a load of 1.0, 3,097 mW at
-  0.5) end 3.29% and 3.09% from the budget with the command on P3 and P4,
-  because one tick more or less at P4 in a window moves the average by
-  about 3.3%.
+   * - Test
+     - Stretch
+     - Released law
+     - Predicted-power law
+   * - cap_campaign_floor2
+     - P2/P3, the worst of two
+     - 3.51%
+     - 0.47%
+   * - cap_campaign_floor2_s62
+     - P2/P3, the worst of two
+     - 3.79%
+     - 1.61%
+   * - cap_campaign_floor2_p64
+     - P2/P3
+     - 3.82%
+     - 0.62%
+   * - cap_campaign_floor3_s51
+     - P3/P4, 5,695 mW at level 1.0
+     - 3.29%
+     - 0.41%
+   * - cap_campaign_floor3_s51
+     - P3/P4, 3,098 mW at level 0.5
+     - 3.09%
+     - 0.73%
+
+Two release lines fail and carry no mark: cap_step_p4_hints, which misses
+the cap target at 3.39%, and b16_shortest_hints, which stops on the wait
+for its hint counter reads (see "Results with issue hints").
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Under the released cap law borrow_b1 and borrow_b1_direct missed the
-target. After a budget cut and, 10 us later, a raise to just below the
-need at P15, the ceiling had fallen to P11, and the integrator rose only on
-the ticks where the ceiling set the command, with a small error near the
-top P-state. The 100 us average stayed more than 3% below the new budget
-until 460 to 470 us after the raise (5.3% and 3.7% below at 300 to
-330 us). The cap law now takes the error relative to the budget and
-integrates at every tick unless a limit holds the command (see the
-interface specification, "Cap controller"), and both tests pass with
-their xfail removed. The figures below are from ``make test
-TESTS='borrow_b1|borrow_b1_direct'``.
+borrow_b1 and borrow_b1_direct take a budget cut and, 10 us later, a raise
+to just below the need at P15. An earlier integrator law let the ceiling
+fall to P11 by the raise, and the 100 us average stayed more than 3% below
+the new budget until 460 to 470 us after it. Under the predicted-power
+law the ceiling is formed from the prediction at the tick that takes the
+budget, so it stands at P15 from the first decision after the raise. The
+figures below are from ``make test TEST_SET=all
+TESTS='^(borrow_b1|borrow_b1_direct|borrow_lender_step|borrow_latency4|borrow_latency2)$'``
+and, for the CI lines, ``make test
+TESTS='^(cap_step_p4|cap_step_p64|borrow_b1_settled|borrow_cap_target)$'``,
+on the design with the predicted-power law. Every line passed.
 
 - borrow_b1. The uncapped need is read as 37.8 W, so A is 35.0 W and E
-  38.0 W, above the warm need at P15 (37.8 to 37.9 W). The loan starts at
-  the first exchange after the first CAP command, 10 us after the cut, and
-  every lease carries it. The ceiling climbs back from P12 to P15 within
-  60 us, and from 300 us on the 100 us average stays within 0.44% of E with
-  the command at P15.
+  38.0 W, above the warm need at P15 (37.8 W). The loan starts at the
+  first exchange after the first CAP command, 10 us after the cut, and
+  every lease carries it. The command is P15 at every decision from the
+  loan on, and from 300 us the 100 us average stays within 0.42% of E.
 - borrow_b1_direct. The raise goes to 37.2 W, 1.5% below the need at P15.
-  The ceiling is back at P15 for most ticks 90 us after the raise, and from
-  300 us on the cap alternates P14 and P15 and holds the 100 us average
-  within 1.64% of the budget, with the command spanning one P-state.
+  The ceiling is P15 on nine ticks of ten and P14 on the tenth, and from
+  300 us on the 100 us average stays within 0.10% of the budget, with the
+  command spanning one P-state.
 
-The borrow_b1 set-up no longer reaches the case of the issue by itself:
-the faster climb of the new law lifts the uncapped need read at 400 us from
-37.2 W to 37.8 W, which places E above the warm need. borrow_b1_direct was
-changed for this reason to raise to 1.5% below the need at P15, and the
-campaign below places a fifth of its budgets within the top 5% of the
-range.
-
-The other cap tests of borrowing pass under the new law, measured by
-``make test TESTS='cap_step_p4|cap_step_p64|borrow_b1_settled|borrow_cap_target|borrow_lender_step|borrow_latency4|borrow_latency2'``:
+The borrow_b1 set-up alone does not reach the case of a budget just below
+the need at P15, because the uncapped need that it reads places E above the
+warm need. borrow_b1_direct therefore raises to 1.5% below the need at P15,
+and the campaign places a fifth of its budgets within the top 5% of the
+range. The other cap lines of borrowing and the cap step lines gave:
 
 - borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and E
-  38.3 W. Capped at A, the borrower holds its average 0.27% from A on P14
+  38.3 W. Capped at A, the borrower holds its average 0.14% from A on P14
   and P15. It asks at the first exchange after the commit, because a CAP
   decision anywhere since the previous exchange counts (design review
   R5-2), and is granted at once. All 130 leases from the first loan carry
-  the full 3 W, E stays at 38.3 W, and every block average is 1.2% below E
-  with the command on P15.
-- borrow_cap_target. The worst 100 us block average is 1.50% from E, the
-  worst sliding 100 us average, sampled every microsecond, 1.50%, and the
+  the full 3 W, E stays at 38.3 W, and every block average is 1.18 to
+  1.25% below E with the command on P15.
+- borrow_cap_target. The worst 100 us block average is 0.38% from E, the
+  worst sliding 100 us average, sampled every microsecond, 0.38%, and the
   command spans P14 to P15 in every block.
-- borrow_lender_step. The lender's policy raises it from P2 to P11 in
-  steps of two P-states over the first 50 us after the load step, with the
-  reason POLICY and the cap ceiling at P10 to P13, above the command.
-  Its surplus falls with P10, to 1.78 W at the fifth exchange and to 0 at
-  the sixth, so its first lease with G_out = 0 starts 60 us after the step.
-  It holds its own budget within 1.66%.
-- borrow_latency4 and borrow_latency2 now check the 100 us average against
-  E. The worst is 0.52% and 0.53%, with the command on one P-state.
-- cap_step_p4 and cap_step_p64. The worst 100 us average is 1.73% and
-  1.66% from the budget, and the command spans one P-state.
+- borrow_lender_step. The lender's policy raises it from P2 to P9 in
+  steps of one or two P-states over the first 40 us after the load step,
+  with the reason POLICY. The cap ceiling is P9 from the second exchange,
+  and the command first has the reason CAP 50 us after the step. The
+  surplus falls to 1.82 W at the fifth exchange and to 0 at the sixth, so
+  the first lease with G_out = 0 starts 60 us after the step. The lender
+  holds its own budget within 0.09%.
+- borrow_latency4 and borrow_latency2. The worst 100 us average is 0.49%
+  from E in both, with the command on P15.
+- cap_step_p4 and cap_step_p64. The worst 100 us average is 0.80% and
+  0.77% from the budget, and the command spans one P-state.
 
-The figures of borrow_b1, borrow_b1_direct, borrow_cap_target,
-borrow_lender_step, borrow_latency4, borrow_latency2, cap_step_p4 and
-cap_step_p64 above were taken again on the merged design, whose harness
-plant for Vmin trim changed the margin monitors and moved them slightly.
-cap_step_p4_hints measures 2.01%.
+With hints on, cap_step_p4 misses (see "Results with issue hints"), and
+with Vmin trim on it measures 0.82% (see "Results with Vmin trim").
 
 Running the tests
 -----------------
@@ -3254,13 +3296,13 @@ visit_epochs and visit_random also under the team simulator.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (249 runs)
+     - In CI (273 runs)
      - At release only (187 runs)
    * - ``dv/harness``
      - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
        sync_cycle_access, the two patch_ctrl lines and visit_counts
-     - 43 lines: every cap_campaign line, trim_energy_on and _off,
+     - 45 lines: every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
        ``_trim`` lines of released targets, droop_latency_log,
        model_random and model_random_log, borrow_b1, borrow_b1_direct,
@@ -3268,10 +3310,11 @@ visit_epochs and visit_random also under the team simulator.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 104 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 116 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
-       parity_fallback, cap_floor, reg_reset, visit_epochs and
-       visit_random also under the team simulator
+       parity_fallback, cap_floor, reg_reset, visit_epochs,
+       visit_random and the twelve pred lines also under the team
+       simulator
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, trim_random_s2, visit_random_s2, e2e_s2,
        reset_midtraffic_s2
