@@ -2277,8 +2277,11 @@ on the design with the predicted-power law, read from the "campaign inst"
 lines of each log. A stretch is counted once, and its worst 100 us average
 is its largest distance from the budget over all samples from 300 us on.
 Every line passes, and none is marked as a known failure. No comparison
-with the model and no bound of the double-precision model failed in any
-line.
+with the model failed in any line, and the boxcar stayed within its
+double-precision bound. The harness does not run the double-precision
+model of the predicted-power law (only ``make sweep`` does). It checks the
+law through the commands and register reads that it compares with the
+fixed-point model, and does not bound I, E' or n in real arithmetic.
 
 .. list-table::
    :header-rows: 1
@@ -2394,7 +2397,9 @@ the exact value plus 2 (the reciprocal table is off by at most 3.03%, and
 the two floors by less than one unit each), and each product within the
 same bound times its gain plus 1. Every harness test fails on a tick
 outside the bound and prints the count of ticks and the largest share of
-the allowed slack used.
+the allowed slack used. This error is that of the released law, which the
+model still computes beside the predicted-power law, so the check no
+longer bears on the ceiling that the design sets.
 
 The harness also checks the 100 us boxcar against its own estimator model
 (``dv/harness/estimator.cpp``). It keeps the block sums of its fixed-point
@@ -3441,6 +3446,84 @@ CI, in order, are the Verilator runs of tb_top lines outside the targets
 and corner cases (coverage is 96.1% with them, and the target is 90%), the
 harness line visit_counts and the proofs of the equivalent mutants, whose
 longest (M64) takes about 445 s.
+
+The twelve pred lines of tb_top joined the CI set with the predicted-power
+law, after both runs above, and add 24 runs (273 in all). We timed them
+with ``make test TESTS='^pred_'`` (both simulators, no instrumentation) and
+with the runner of ``make coverage`` on those lines alone
+(``tools/run_tests.py --coverage --set ci --sims verilator --filter
+'^pred_'``), at a load average of 13 to 17 on eight cores, with the tb_top
+builds already made. The processor seconds of each run, with its child
+processes, were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Team simulator
+     - Verilator
+     - Verilator, instrumented
+   * - pred_c1_cut_raise
+     - 14
+     - 137
+     - 142
+   * - pred_c2_vmax_lo
+     - 12
+     - 98
+     - 103
+   * - pred_c2_floor_hi
+     - 15
+     - 96
+     - 104
+   * - pred_c2_prop_lo
+     - 15
+     - 90
+     - 105
+   * - pred_c3_early_budget
+     - 18
+     - 115
+     - 126
+   * - pred_c3_early_budget_floor1
+     - 19
+     - 115
+     - 129
+   * - pred_c4_resync_forming
+     - 19
+     - 93
+     - 97
+   * - pred_en_toggle
+     - 18
+     - 95
+     - 99
+   * - pred_trim
+     - 10
+     - 61
+     - 59
+   * - pred_adopt
+     - 17
+     - 94
+     - 94
+   * - pred_reset
+     - 15
+     - 92
+     - 90
+   * - pred_regs
+     - 14
+     - 89
+     - 84
+   * - All twelve
+     - 186
+     - 1,175
+     - 1,230
+
+CI makes the instrumented Verilator runs and the team simulator's runs, so
+the pred lines add about 1,420 processor seconds, and more for the longer
+tb_top builds, which were not timed apart. With the 4,365 of the idle run
+above, CI comes to about 5,780 processor seconds, inside the size of
+6,500. With the 6,463 of the run that shared the machine it would come to
+about 7,880, over the size. No full ``.ci/run`` has been made with the
+pred lines yet.
 
 Coverage
 --------
