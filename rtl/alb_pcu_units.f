@@ -4,6 +4,7 @@ rtl/hint/alb_hint_cnt.sv
 rtl/hint/alb_hint.sv
 rtl/trim/alb_trim.sv
 rtl/est/alb_est_counters.sv
+rtl/est/alb_est_mul.sv
 rtl/est/alb_est_mac.sv
 rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv

@@ -29,7 +29,6 @@ module alb_est_mac
 
   // WIDTHS
   localparam int unsigned MUL_W = 16;
-  localparam int unsigned PART_W = MUL_W / 2;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned INDEX_W = $clog2(N_EVENT);
   localparam int unsigned D_W = COUNT_W + WEIGHT_W + INDEX_W;  // exact weighted sum
@@ -89,8 +88,6 @@ module alb_est_mac
   logic        [       MUL_W-1:0] mul_a_r;
   logic        [       MUL_W-1:0] mul_b_r;
   dest_e                          mul_dest_r;
-  logic        [MUL_W+PART_W-1:0] part_lo_r;
-  logic        [MUL_W+PART_W-1:0] part_hi_r;
   dest_e                          part_dest_r;
   logic        [      PROD_W-1:0] prod_r;
   dest_e                          prod_dest_r;
@@ -193,8 +190,6 @@ module alb_est_mac
   end
 
   // MULTIPLY STAGES
-  // A full 16x16 product does not fit one cycle, so the two 16x8 halves are registered and
-  // summed in the next.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul_dest_r  <= DEST_NONE;
@@ -208,12 +203,18 @@ module alb_est_mac
   end
 
   always_ff @(posedge i_clk) begin
-    mul_a_r   <= op_a;
-    mul_b_r   <= op_b;
-    part_lo_r <= (MUL_W + PART_W)'(mul_a_r) * (MUL_W + PART_W)'(mul_b_r[PART_W-1:0]);
-    part_hi_r <= (MUL_W + PART_W)'(mul_a_r) * (MUL_W + PART_W)'(mul_b_r[MUL_W-1:PART_W]);
-    prod_r    <= PROD_W'(part_lo_r) + (PROD_W'(part_hi_r) << PART_W);
+    mul_a_r <= op_a;
+    mul_b_r <= op_b;
   end
+
+  alb_est_mul #(
+      .MUL_W(MUL_W)
+  ) u_mul (
+      .i_clk (i_clk),
+      .i_a   (mul_a_r),
+      .i_b   (mul_b_r),
+      .o_prod(prod_r)
+  );
 
   // ACCUMULATE STAGE
   assign lt_full = (LT_W + 1)'(i_leak_base) + (LT_W + 1)'(prod_r >> LT_FRAC_W);

@@ -104,8 +104,6 @@ module alb_est_pred
   logic [MUL_W-1:0] mul_b_r;
   dest_e mul_dest_r;
   pstate_t mul_q_r;
-  logic [MUL_W+MUL_W/2-1:0] part_lo_r;  // mul_a x mul_b[7:0]
-  logic [MUL_W+MUL_W/2-1:0] part_hi_r;  // mul_a x mul_b[15:8]
   dest_e part_dest_r;
   pstate_t part_q_r;
   logic [PROD_W-1:0] prod_r;
@@ -291,18 +289,22 @@ module alb_est_pred
     end
   end
 
-  // The product is two 16x8 products in one stage and their sum in the next, because the
-  // whole 16x16 product misses the clock by a few picoseconds at the slow corner.
   always_ff @(posedge i_clk) begin
-    mul_a_r   <= op_a;
-    mul_b_r   <= op_b;
-    mul_q_r   <= q_r;
-    part_lo_r <= mul_a_r * MUL_W'(mul_b_r[MUL_W/2-1:0]);
-    part_hi_r <= mul_a_r * MUL_W'(mul_b_r[MUL_W-1:MUL_W/2]);
-    part_q_r  <= mul_q_r;
-    prod_r    <= {part_hi_r, (MUL_W / 2)'(0)} + PROD_W'(part_lo_r);
-    prod_q_r  <= part_q_r;
+    mul_a_r  <= op_a;
+    mul_b_r  <= op_b;
+    mul_q_r  <= q_r;
+    part_q_r <= mul_q_r;
+    prod_q_r <= part_q_r;
   end
+
+  alb_est_mul #(
+      .MUL_W(MUL_W)
+  ) u_mul (
+      .i_clk (i_clk),
+      .i_a   (mul_a_r),
+      .i_b   (mul_b_r),
+      .o_prod(prod_r)
+  );
 
   // WRITE STAGE
   // s x RR / 2^12 is (s_hi x RR) x 2^4 plus bits 31:12 of s_lo x RR.

@@ -18,7 +18,6 @@ module alb_est_trim
   localparam int unsigned N_LANE = 3;  // P-states by their index mod 3
   localparam int unsigned LANE_W = $clog2(N_LANE);
   localparam int unsigned MUL_W = 16;
-  localparam int unsigned PART_W = MUL_W / 2;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned ROUND_W = PROD_W - 1;  // rounded products stay below 2^31
   localparam int unsigned FRAC_W = FACTOR_W - 1;
@@ -72,8 +71,6 @@ module alb_est_trim
   logic       [       MUL_W-1:0]                 issue_b;
   logic       [       MUL_W-1:0]                 op_a_r;
   logic       [       MUL_W-1:0]                 op_b_r;
-  logic       [MUL_W+PART_W-1:0]                 part_lo_r;
-  logic       [MUL_W+PART_W-1:0]                 part_hi_r;
   logic       [      PROD_W-1:0]                 prod_r;
 
   // SLOT TERMS
@@ -249,18 +246,24 @@ module alb_est_trim
   end
 
   // MULTIPLIER
-  // Operands and products carry no reset, so the full cycle is left to the multiply. The two
-  // 16x8 halves are registered and summed in the next cycle, because a full 16x16 product does
-  // not fit one. A lane reads the product only in the slot after it issued the operands.
+  // The operand registers carry no reset, which leaves the whole cycle to the rounding of one
+  // product and the choice of the next operands. A lane reads the product only in the slot
+  // after it issued the operands.
   always_ff @(posedge i_clk) begin
     if (issue) begin
       op_a_r <= issue_a;
       op_b_r <= issue_b;
     end
-    part_lo_r <= (MUL_W + PART_W)'(op_a_r) * (MUL_W + PART_W)'(op_b_r[PART_W-1:0]);
-    part_hi_r <= (MUL_W + PART_W)'(op_a_r) * (MUL_W + PART_W)'(op_b_r[MUL_W-1:PART_W]);
-    prod_r    <= PROD_W'(part_lo_r) + (PROD_W'(part_hi_r) << PART_W);
   end
+
+  alb_est_mul #(
+      .MUL_W(MUL_W)
+  ) u_mul (
+      .i_clk (i_clk),
+      .i_a   (op_a_r),
+      .i_b   (op_b_r),
+      .o_prod(prod_r)
+  );
 
   // CORRECTED FACTORS
   // A state without a trim switches to the table at the latch, one with a

@@ -4,6 +4,7 @@
 -CFLAGS -I${PWD}/dv/model
 rtl/pkg/alb_pkg.sv
 rtl/est/alb_est_counters.sv
+rtl/est/alb_est_mul.sv
 rtl/est/alb_est_mac.sv
 rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv

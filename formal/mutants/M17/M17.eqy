@@ -1,12 +1,14 @@
 [gold]
 read_slang --top alb_est_mac \
   gold/rtl/pkg/alb_pkg.sv \
+  gold/rtl/est/alb_est_mul.sv \
   gold/rtl/est/alb_est_mac.sv
 prep -top alb_est_mac
 
 [gate]
 read_slang --top alb_est_mac \
   rtl/pkg/alb_pkg.sv \
+  rtl/est/alb_est_mul.sv \
   rtl/est/alb_est_mac.sv
 prep -top alb_est_mac
 

@@ -1,12 +1,14 @@
 [gold]
 read_slang --top alb_est_trim \
   gold/rtl/pkg/alb_pkg.sv \
+  gold/rtl/est/alb_est_mul.sv \
   gold/rtl/est/alb_est_trim.sv
 prep -top alb_est_trim
 
 [gate]
 read_slang --top alb_est_trim \
   rtl/pkg/alb_pkg.sv \
+  rtl/est/alb_est_mul.sv \
   rtl/est/alb_est_trim.sv
 prep -top alb_est_trim
 
