@@ -29,7 +29,8 @@ Units
      - alb_est
      - window counters, snapshot bank, one pipelined 16x16 MAC, leakage
        PWL, EWMAs, 100 us boxcars P100B and PPB (alb_est_box), predicted
-       power table (alb_est_pred, alb_est_recip)
+       power table (alb_est_pred, alb_est_recip), two-stage multiplier
+       (alb_est_mul)
    * - State quantizer
      - alb_quant
      - bins with hysteresis, policy index
@@ -833,16 +834,16 @@ alb_est and alb_est_trim
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``alb_est_trim`` latches its inputs at every ``i_win_start`` and computes
-the corrected factors of the fourteen active states on its own two-stage
-16 x 16 multiplier. It does not use the estimator's MAC. q is taken as two
+the corrected factors of the fourteen active states on its own instance of
+``alb_est_mul``. It does not use the estimator's MAC. q is taken as two
 products, p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16], and F2 is then
 floor((p0[31:16] + p1 + 1) / 2), which equals the rounding of q / 2^17.
 A state takes 5 + g products (d^2, p0, p1, V2', g leakage steps, VLEAK')
 in 6 + g slots, the last of which writes its results.
 
 Three lanes share the multiplier in turn, each taking the states of one
-residue of the index mod 3. The multiplier registers its operands, then two
-16x8 partial products, and adds them into the product register, so a lane's
+residue of the index mod 3. The operand registers load only on an issue,
+and ``alb_est_mul`` takes two more cycles to the product, so a lane's
 product is back three cycles after its operands were issued, which is the
 lane's next slot. The rounding and clamp of one product and the operand
 choice of the next therefore fit in one cycle beside the multiplier stages
@@ -985,6 +986,40 @@ with the result strobe.
      - out
      - power_t
      - register: PPB, visible from S0+400(k+1)+72 like P100B
+
+alb_est_mul
+~~~~~~~~~~~
+
+The MAC, the trim correction and the prediction each have one instance of
+``alb_est_mul``, an unsigned 16 x 16 multiplier in two stages (parameter
+``MUL_W``, 16 in every instance). A full product does not fit one cycle at
+the slow corner, so the first stage registers the two 16 x 8 partial
+products of the operands and the second adds them into the product
+register. Each user keeps its operand registers
+and the destination and state tags that travel beside the product, so a
+product appears three cycles after its operands were chosen, one cycle in
+the user's operand register and two in the multiplier. None of the stages
+has a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``i_a``, ``i_b``
+     - in
+     - logic [15:0]
+     - operands, from the user's operand registers in cycle c
+   * - ``o_prod``
+     - out
+     - logic [31:0]
+     - register: ``i_a`` x ``i_b`` of cycle c, visible in cycle c+2
+
+The assertion ``a_product`` compares each product with the whole product of
+the operands two cycles before.
 
 alb_regs and alb_regs_cfg
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -255,6 +255,14 @@ survived ``visit_unit_s1`` and ``visit_sweep_access`` and runs against
 the model. The rows were run alone under the team simulator with ``python3
 scripts/mutants.py run --ids ROWS --sims poppy``.
 
+The multiply stages of alb_est_mac, alb_est_pred and alb_est_trim then
+moved into one module, alb_est_mul, which each of them instantiates. No
+row's line was gone. Seven rows had moved (M08, M17, M33, M65 to M67 and
+M73), and their line numbers were updated in the table. The text of M65
+occurs several times in alb_est_trim, so the script finds that row only on
+its recorded line. The proofs of M17 and M66 now read alb_est_mul.sv with
+their unit.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
