@@ -182,6 +182,15 @@ report lies in the estimator, the cap controller or the register file, so
 every path that ends there has at least +89 ps. By the layout estimate the
 register read to ``o_prdata`` is still the latest path (+13 ps).
 
+The MAC, the trim correction and the prediction then had three copies of
+the same split multiplier, and these now share one module,
+``alb_est_mul``, instantiated behind each unit's operand registers. The
+logic and the cycle of every product are unchanged. The product registers
+are now named ``u_est.u_mac.u_mul.prod_r`` and likewise under ``u_trim``
+and ``u_pred``. ``make synth`` gives the same figures as above (97,135
+cells, worst +6.8 ps into ``u_dvfs.tgt_vid_r[7]``), and the netlist is
+equal to the RTL. The layout of alb_est has not been run again since.
+
 Layout
 ------
 
