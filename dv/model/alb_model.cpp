@@ -1,7 +1,6 @@
 #include "alb_model.h"
 
 #include <algorithm>
-#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 
@@ -48,7 +47,7 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_LIMIT_CFG: return 0xFFFF;
     case ALB_DVFS_CFG: return 0xFFFF00FF;
     case ALB_DVFS_LOCK: return 0xFFFF;
-    case ALB_EST_K: return 0xFFFF;
+    case ALB_EST_K: return 0xFFFFF;
     case ALB_DROOP_REL: return 0xFFFF003F;
     case ALB_BORROW_CFG: return 0xF;
     case ALB_BORROW_REQ: return 0xFFFFFFFF;
@@ -217,84 +216,6 @@ uint32_t box_p100b(uint64_t bx) {
   return static_cast<uint32_t>(std::min<uint64_t>((bx * kBoxScale) >> 19, 0xFFFFF));
 }
 
-// CAP CONTROLLER
-namespace {
-
-const uint16_t kCapRecip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
-                                21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
-
-}  // namespace
-
-int32_t cap_relative_error(uint32_t budget, uint32_t p100) {
-  int64_t e = static_cast<int64_t>(budget) - static_cast<int64_t>(p100);
-  uint32_t e1 = std::max<uint32_t>(budget, 1);
-  int n = 31 - __builtin_clz(e1);
-  unsigned m = static_cast<unsigned>((static_cast<uint64_t>(e1) << 4) >> n) & 15u;
-  int64_t es = n <= 14 ? e * (int64_t{1} << (14 - n)) : e >> (n - 14);
-  int64_t e16 = std::clamp<int64_t>(es, -32768, 32767);
-  int64_t r = (e16 * kCapRecip[m]) >> 15;
-  return static_cast<int32_t>(std::clamp<int64_t>(r, -16384, 16383));
-}
-
-CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
-                  unsigned cmd, unsigned reason) {
-  CapState next = state;
-  if (!config.enable) return next;  // the state holds, and the decision sees a ceiling of 15
-  int64_t r = cap_relative_error(budget, p100);
-  int64_t pterm = (config.kp * r) >> config.eshift;
-  int64_t iterm = (config.ki * r) >> config.eshift;
-  bool block_up = state.sat_hi || reason >= ALB_RSN_BRAKE;
-  bool block_dn = state.sat_lo || reason == ALB_RSN_FLOOR;
-  bool policy_held = (reason == ALB_RSN_POLICY || reason == ALB_RSN_SAFE || reason == ALB_RSN_BOOT) &&
-                     cmd < 15 && state.ceiling > cmd;
-  int64_t top = policy_held ? static_cast<int64_t>(cmd + 1) << 16 : 0xFFFFF;
-  int64_t integ = state.integrator;
-  if (!((iterm > 0 && block_up) || (iterm < 0 && block_dn))) integ += iterm;
-  integ = std::clamp<int64_t>(integ, 0, top);
-  next.integrator = static_cast<uint32_t>(integ);
-  int64_t u = integ + pterm;
-  next.sat_hi = u >= 0xF0000;
-  next.sat_lo = u <= 0;
-  unsigned c = static_cast<unsigned>(std::clamp<int64_t>(u, 0, 0xFFFFF) >> 8);
-
-  // Base band, and a dither that restarts when the base moves
-  unsigned whole = (c >> 8) & 15;
-  unsigned sum;
-  int64_t band_lo = 256 * static_cast<int64_t>(state.base) - 48;
-  int64_t band_hi = 256 * (static_cast<int64_t>(state.base) + 1) + 48;
-  if (c < band_lo || c > band_hi) {
-    next.base = whole;
-    sum = c & 0xFF;
-  } else if (whole < state.base) {
-    sum = state.dither;
-  } else if (whole > state.base) {
-    sum = state.dither + 256;
-  } else {
-    sum = state.dither + (c & 0xFF);
-  }
-  next.ceiling = std::min<unsigned>(next.base + ((sum >> 8) & 1), 15);
-  next.dither = sum & 0xFF;
-  return next;
-}
-
-CapBound cap_bound(const CapConfig &config, uint32_t budget, uint32_t p100) {
-  CapBound bound;
-  double e1 = std::max<double>(budget, 1.0);
-  bound.exact = std::clamp((double(budget) - double(p100)) * 16384.0 / e1, -16384.0, 16383.0);
-  bound.fixed = cap_relative_error(budget, p100);
-  double scale = std::ldexp(1.0, -static_cast<int>(config.eshift));
-  bound.slack = kCapRecipError * std::fabs(bound.exact) + 2.0;
-  bound.pterm_exact = config.kp * bound.exact * scale;
-  bound.iterm_exact = config.ki * bound.exact * scale;
-  bound.pterm_fixed = static_cast<double>((config.kp * static_cast<int64_t>(bound.fixed)) >> config.eshift);
-  bound.iterm_fixed = static_cast<double>((config.ki * static_cast<int64_t>(bound.fixed)) >> config.eshift);
-  bool r_ok = std::fabs(bound.fixed - bound.exact) <= bound.slack;
-  bool p_ok = std::fabs(bound.pterm_fixed - bound.pterm_exact) <= std::abs(config.kp) * bound.slack * scale + 1.0;
-  bool i_ok = std::fabs(bound.iterm_fixed - bound.iterm_exact) <= std::abs(config.ki) * bound.slack * scale + 1.0;
-  bound.within = r_ok && p_ok && i_ok;
-  return bound;
-}
-
 // QUANTIZER
 unsigned quant_bin(int64_t value, const int64_t *edges, int n_edges, int64_t hyst, unsigned bin) {
   unsigned up = 0, dn = 0;
@@ -344,7 +265,7 @@ void Model::reset_config() {
   set(ALB_POLICY_CFG, 0x021);
   set(ALB_QOS_FLOOR, 0);
   set(ALB_CAP_CFG, ALB_CAP_CFG_RESET);
-  set(ALB_CAP_GAIN, 0x00600200);
+  set(ALB_CAP_GAIN, ALB_CAP_GAIN_RESET);
   set(ALB_THERM_TEMP, 0x069005F0);
   set(ALB_THERM_CFG, 0x43280020);
   set(ALB_ILIM_CFG, 0x0FA00006);
@@ -352,12 +273,7 @@ void Model::reset_config() {
   set(ALB_LIMIT_CFG, 0x52FF);
   set(ALB_DVFS_CFG, 0x00280004);
   set(ALB_DVFS_LOCK, 0x07D0);
-  set(ALB_EST_K, 0x3A63);
-  if (cap_law_ == kLawPredict) {
-    set(ALB_CAP_CFG, kPredCapCfgReset);
-    set(ALB_CAP_GAIN, kPredCapGainReset);
-    set(ALB_EST_K, kPredEstKReset);
-  }
+  set(ALB_EST_K, ALB_EST_K_RESET);
   set(ALB_DROOP_REL, 0x00400002);
   set(ALB_HINT_CFG, 0x00078880);
   set(ALB_HINT_DUTY, 0x50);
@@ -467,7 +383,6 @@ void Model::reset() {
   prop_reason_ = ALB_RSN_POLICY;
   prop_throttle_ = 0;
   held_raise_ = 0;
-  cap_ = CapState();
   pred_.reset();
   pred_cap_ = PredCapState();
   pred_started_ = false;
@@ -557,7 +472,7 @@ uint32_t Model::live_word(uint32_t &mask) const {
   unsigned settled = seq_predict_ ? settled_p_ : settled_seen_;
   uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled & 15) << 8) |
                   ((droop_level_ & 3) << 12) | (fallback_ ? 1u << 15 : 0u) | (aligned_ ? 1u << 16 : 0u) |
-                  (((active_word(ALB_CAP_CFG) & 1) ? (cap_law_ == kLawPredict ? pred_cap_.ceiling : cap_.ceiling) & 15 : 15u) << 20) |
+                  (((active_word(ALB_CAP_CFG) & 1) ? pred_cap_.ceiling & 15 : 15u) << 20) |
                   ((limit_active_ & 0xFF) << 24);
   mask = 0xFFFFFFFFu;
   if (seq_predict_) {
@@ -584,7 +499,7 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
   ReadResult r;
   addr &= 0xFFC;
   r.known = true;
-  if (cap_law_ == kLawPredict && (addr == kCapCorrAddr || (addr >= kPredAddr && addr < kPredAddr + 4 * kPredStates))) {
+  if (addr == kCapCorrAddr || (addr >= kPredAddr && addr < kPredAddr + 4 * kPredStates)) {
     if (write) r.slverr = true;
     else if (addr == kCapCorrAddr) r.data = static_cast<uint32_t>(pred_cap_.corr);
     else r.data = pred_.table().pp[(addr - kPredAddr) / 4];
@@ -642,7 +557,7 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     case ALB_POWER_1MS: r.data = p1ms_; break;
     case ALB_POWER_BOX: r.data = p100b_; break;
     case ALB_CAP_STATE:
-      r.data = cap_law_ == kLawPredict ? pred_cap_.word() | (pred_.table().valid ? kCapStateValid : 0u) : cap_.word();
+      r.data = pred_cap_.word() | (pred_.table().valid ? kCapStateValid : 0u);
       break;
     case ALB_UTIL: r.data = util_; break;
     case ALB_TEL_DROPS: r.data = tel_drops_; break;
@@ -699,8 +614,6 @@ void Model::apb_write(const Inputs &in) {
   unsigned strb = in.apb_strb;
   if (addr >= kShadowBase && addr < kShadowEnd) {
     uint32_t mask = shadow_mask(addr);
-    if (cap_law_ == kLawPredict && addr == ALB_EST_K) mask = kPredEstKMask;
-    if (cap_law_ == kLawPredict && addr == ALB_CAP_CFG) mask = kPredCapCfgMask;
     if (mask == 0) return;
     uint32_t &word = shadow_[word_index(addr)];
     word = merge_strobes(word, wdata, strb) & mask;
@@ -776,7 +689,6 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   d.prop_reason = prop_reason_;
   d.prop_throttle = prop_throttle_;
   d.held_raise = held_raise_;
-  d.cap_state = cap_;
   d.pred_state = pred_cap_;
   unsigned settled = settled_visible_;
 
@@ -829,32 +741,15 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
     if (in.work_pend) d.prop = std::max(d.prop, 2u);
   }
 
-  CapConfig cap_config;
+  PredCapConfig cap_config;
   uint32_t cap_cfg = active_word(ALB_CAP_CFG);
   uint32_t gain = active_word(ALB_CAP_GAIN);
   cap_config.enable = cap_cfg & 1;
   cap_config.eshift = (cap_cfg >> 4) & 15;
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
-  if (cap) {
-    d.cap_state = cap_step(cap_, cap_config, budget_eff_, p100_, out_.cmd_pstate, out_.cmd_reason);
-    if (cap_config.enable) {
-      CapBound bound = cap_bound(cap_config, budget_eff_, p100_);
-      cap_ticks_bounded++;
-      if (!bound.within) cap_bound_misses++;
-      cap_worst_slack_used = std::max(cap_worst_slack_used, std::fabs(bound.fixed - bound.exact) / bound.slack);
-    }
-  }
-  d.ceiling = cap_config.enable ? d.cap_state.ceiling : 15;
-  if (cap_law_ == kLawPredict) {
-    PredCapConfig pred_config;
-    pred_config.enable = cap_config.enable;
-    pred_config.kp = cap_config.kp;
-    pred_config.ki = cap_config.ki;
-    pred_config.eshift = cap_config.eshift;
-    if (cap) d.pred_state = pred_cap_step(pred_cap_, pred_config, budget_eff_, pred_.table(), pred_.ppb(), p100b_);
-    d.ceiling = cap_config.enable ? d.pred_state.ceiling : 15;
-  }
+  if (cap) d.pred_state = pred_cap_step(pred_cap_, cap_config, budget_eff_, pred_.table(), pred_.ppb(), p100b_);
+  d.ceiling = cap_config.enable ? d.pred_state.ceiling : 15;
 
   unsigned floor = active_word(ALB_QOS_FLOOR) & 15;
   d.floor = floor;
@@ -1128,7 +1023,6 @@ void Model::step(const Inputs &in) {
       prop_reason_ = decision_.prop_reason;
       prop_throttle_ = decision_.prop_throttle;
       held_raise_ = decision_.held_raise;
-      cap_ = decision_.cap_state;
       pred_cap_ = decision_.pred_state;
       rise_slot_next_ = decision_.cap;
       next.issue_throttle = prop_throttle_;

@@ -120,45 +120,12 @@ uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned stat
 // Double-precision references for bounds
 double est_window_double(const EstConfig &config, const EstWindow &window);
 
-struct CapConfig {
-  bool enable;
-  int kp, ki;
-  unsigned eshift;
-};
-
-struct CapState {
-  uint32_t integrator = 0xF0000;
-  unsigned dither = 0;
-  bool sat_hi = false;
-  bool sat_lo = false;
-  unsigned base = 15;
-  unsigned ceiling = 15;
-  // CAP_STATE as the register shows it
-  uint32_t word() const { return base & 15; }
-};
-
 // Boxcar constants of the estimator
 constexpr unsigned kBoxBlocks = 10;
 constexpr int kBoxLatency = 72;  // window end to P100B
 constexpr uint32_t kBoxScale = 5243;  // / 2^19
 // P100B from the sum BX of the ten latest block sums
 uint32_t box_p100b(uint64_t bx);
-
-// Relative cap error r of the specification, Q1.14 of the budget
-int32_t cap_relative_error(uint32_t budget, uint32_t p100);
-// One PI step from the snapshot budget and P100 and the command and its reason in cycle B
-CapState cap_step(const CapState &state, const CapConfig &config, uint32_t budget, uint32_t p100,
-                  unsigned cmd, unsigned reason);
-
-// Double-precision bound of the relative error and the two cap products. The reciprocal table
-// is off by at most 3.04% of the error, and each floor by at most one unit of r.
-constexpr double kCapRecipError = 0.0304;
-struct CapBound {
-  double exact = 0, fixed = 0, slack = 0;
-  double pterm_exact = 0, pterm_fixed = 0, iterm_exact = 0, iterm_fixed = 0;
-  bool within = true;
-};
-CapBound cap_bound(const CapConfig &config, uint32_t budget, uint32_t p100);
 
 struct Bins {
   unsigned util = 0, temp = 0, head = 0;
@@ -282,7 +249,6 @@ struct Decision {
   Bins bins;
   unsigned prop = 2, prop_reason = ALB_RSN_POLICY, prop_throttle = 0;
   int held_raise = 0;  // delta of the last period entry, re-applied at other boundaries if > 0
-  CapState cap_state;
   PredCapState pred_state;
   unsigned ceiling = 15;
   unsigned value = 2, reason = 0;
@@ -338,13 +304,6 @@ class Model {
   bool settle_pending() const { return vtrans_ && !vtrans_end_; }
   // Predicts the sequencer from the command stream instead of taking its ports as observed
   void set_sequencer_prediction(bool on) { seq_predict_ = on; }
-  // Cap law: the released dither law or the predicted-power ceiling
-  enum CapLaw { kLawReleased, kLawPredict };
-  void set_cap_law(CapLaw law) {
-    cap_law_ = law;
-    reset();
-  }
-  CapLaw cap_law() const { return cap_law_; }
   const Predictor &predictor() const { return pred_; }
   const PredCapState &pred_state() const { return pred_cap_; }
   bool sequencer_prediction() const { return seq_predict_; }
@@ -397,8 +356,7 @@ class Model {
   const VisitModel &visit() const { return visit_; }
   void deposit_visit(unsigned bank, unsigned entry, uint64_t word) { visit_.deposit(bank, entry, word); }
 
-  // Cap state after the write-back of the latest cap tick, and the 100 us boxcar
-  const CapState &cap_state() const { return cap_; }
+  // 100 us boxcar
   uint32_t power_box() const { return p100b_; }
 
   // Counter start values that a test deposits into the design, mirrored here
@@ -409,12 +367,6 @@ class Model {
   }
   void deposit_tel_drops(unsigned drops) { tel_drops_ = drops & 0xFF; }
   void deposit_hint(unsigned counter, uint64_t count) { hint_.deposit(counter, count); }
-
-  // Cap ticks checked against the double-precision bound, misses, and the largest share of the
-  // allowed slack that the relative error used
-  uint64_t cap_ticks_bounded = 0;
-  uint64_t cap_bound_misses = 0;
-  double cap_worst_slack_used = 0;
 
   // Event FIFO, oldest first (sequencer events only when predicted)
   std::deque<EventRecord> expected_events;
@@ -480,8 +432,6 @@ class Model {
   Bins bins_;
   unsigned prop_ = 2, prop_reason_ = ALB_RSN_POLICY, prop_throttle_ = 0;
   int held_raise_ = 0;
-  CapState cap_;
-  CapLaw cap_law_ = kLawPredict;
   Predictor pred_;
   PredCapState pred_cap_;
   bool pred_started_ = false;

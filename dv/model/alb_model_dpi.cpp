@@ -799,11 +799,6 @@ void alb_model_set_hint(int hint) { inputs.issue_hint = static_cast<uint32_t>(hi
 
 void alb_model_predict_seq(int on) { model.set_sequencer_prediction(on != 0); }
 
-// Resets the model, as set_cap_law does
-void alb_model_cap_law(int predict) {
-  model.set_cap_law(predict ? alb::Model::kLawPredict : alb::Model::kLawReleased);
-}
-
 void alb_model_observe(int settled, int instance_id) {
   model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
 }
@@ -964,7 +959,7 @@ int alb_model_cap_state() {
   return static_cast<int>(model.pred_state().word() | (model.predictor().table().valid ? alb::kCapStateValid : 0u));
 }
 int alb_model_power_box() { return static_cast<int>(model.power_box()); }
-int alb_model_cap_integrator() { return static_cast<int>(model.pred_state().corr); }
+int alb_model_cap_corr() { return static_cast<int>(model.pred_state().corr); }
 
 // Predicted-power cap state after the latest cap tick, and the table in use
 void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *valid) {
@@ -1099,80 +1094,62 @@ int alb_model_selftest() {
   double real = alb::est_window_double(config, window);
   check(failures, real > 1765.0 && real < 1766.5);
 
-  // Relative error: octave, mantissa, reciprocal and clamps
-  check(failures, alb::cap_relative_error(20000, 19000) == 820);
-  check(failures, alb::cap_relative_error(1000, 900) == 1625);
-  check(failures, alb::cap_relative_error(0, 500) == -16384);
-  check(failures, alb::cap_relative_error(0xFFFFF, 0) == 16383);
-  check(failures, alb::cap_relative_error(40000, 100000) == -16384);
-  check(failures, alb::cap_relative_error(5, 0) == 15984);
-  check(failures, alb::cap_relative_error(70000, 70001) == -1);
-
-  // Cap step from reset with 1 W headroom on 20 W, policy holding P2 below the ceiling
-  alb::CapConfig cap{true, 512, 96, 4};
-  alb::CapState state = alb::cap_step(alb::CapState(), cap, 20000, 19000, 2, ALB_RSN_BOOT);
-  check(failures, state.integrator == 3u << 16);
-  check(failures, !state.sat_hi && !state.sat_lo);
-  check(failures, state.base == 3 && state.ceiling == 3 && state.dither == 102);
-
-  // The same step with the cap setting the command, or the ceiling equal to a policy command
-  alb::CapState capped = alb::cap_step(alb::CapState(), cap, 20000, 19000, 9, ALB_RSN_CAP);
-  check(failures, capped.integrator == 983040 + 4920);
-  check(failures, capped.sat_hi && !capped.sat_lo);
-  check(failures, capped.base == 15 && capped.ceiling == 15 && capped.dither == 121);
-  alb::CapState at_ceiling;
-  at_ceiling.ceiling = 9;
-  alb::CapState policy_eq = alb::cap_step(at_ceiling, cap, 20000, 19000, 9, ALB_RSN_POLICY);
-  check(failures, policy_eq.integrator == 983040 + 4920 && policy_eq.ceiling == 15);
-  alb::CapState limited = alb::cap_step(alb::CapState(), cap, 20000, 19000, 9, ALB_RSN_TRIP);
-  check(failures, limited.integrator == 983040 && limited.dither == 102);
-  alb::CapState floored = alb::cap_step(alb::CapState(), cap, 20000, 21000, 9, ALB_RSN_FLOOR);
-  check(failures, floored.integrator == 983040 && floored.base == 14 && floored.ceiling == 14);
-  alb::CapState top = alb::cap_step(alb::CapState(), cap, 20000, 19000, 15, ALB_RSN_POLICY);
-  check(failures, top.integrator == 983040 + 4920);
-
-  // Large overshoot: the relative error clamps at the budget
-  alb::CapState low = alb::cap_step(alb::CapState(), cap, 10000, 30000, 9, ALB_RSN_CAP);
-  check(failures, low.integrator == 983040 - 98304);
-  check(failures, low.ceiling == 5 && low.base == 5 && low.dither == 128 && !low.sat_lo);
-  alb::CapState low_policy = alb::cap_step(alb::CapState(), cap, 10000, 30000, 2, ALB_RSN_POLICY);
-  check(failures, low_policy.integrator == 3u << 16 && low_policy.ceiling == 0 && low_policy.sat_lo);
-  alb::CapConfig off{false, 512, 96, 4};
-  alb::CapState held = alb::cap_step(low, off, 30000, 10000, 9, ALB_RSN_CAP);
-  check(failures, held.ceiling == 5 && held.integrator == low.integrator);
-
-  // Base band around P5, zero error so that c follows the integrator
-  alb::CapState band;
-  band.base = 5;
-  band.ceiling = 5;
-  band.dither = 200;
-  band.integrator = 1240u << 8;
-  alb::CapState below = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, below.base == 5 && below.ceiling == 5 && below.dither == 200);
-  band.integrator = 1566u << 8;
-  alb::CapState above = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, above.base == 5 && above.ceiling == 6 && above.dither == 200);
-  band.integrator = 1380u << 8;
-  alb::CapState inside = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, inside.base == 5 && inside.ceiling == 6 && inside.dither == 44);
-  band.integrator = 1590u << 8;
-  alb::CapState moved = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, moved.base == 6 && moved.ceiling == 6 && moved.dither == 54);
-  band.integrator = 1230u << 8;
-  alb::CapState moved_down = alb::cap_step(band, cap, 20000, 20000, 5, ALB_RSN_CAP);
-  check(failures, moved_down.base == 4 && moved_down.ceiling == 4 && moved_down.dither == 206);
-  check(failures, moved.word() == 6u && moved_down.word() == 4u);
-
   // Boxcar scaling: 1/100 of the sum, and the clamp
   check(failures, alb::box_p100b(100 * 1765) == 1765);
   check(failures, alb::box_p100b(176496) == 1765 && alb::box_p100b(176495) == 1764);
   check(failures, alb::box_p100b(10 * 10 * 0xFFFFFull) == 0xFFFFF);
   check(failures, alb::box_p100b(104855000) == 1048573 && alb::box_p100b(104857000) == 0xFFFFF);
 
-  // Double-precision bound of the relative error and the products
-  for (uint32_t budget : {1u, 700u, 5349u, 20000u, 46000u, 0xFFFFFu})
-    for (uint32_t power : {0u, 650u, 5000u, 19990u, 47000u, 300000u})
-      check(failures, alb::cap_bound(cap, budget, power).within);
+  // Predicted-power table arithmetic
+  check(failures, alb::pred_recip(64) == 65535 && alb::pred_recip(65) == 64527);
+  check(failures, alb::pred_recip(250) == 16777 && alb::pred_recip(800) == 5242);
+  check(failures, alb::pred_recip(1023) == 4100);
+  check(failures, alb::pred_factor(250, 14564) == 3556 && alb::pred_factor(800, 32768) == 25600);
+  check(failures, alb::pred_window_activity(8192, 5242) == 10484);
+  check(failures, alb::pred_ewma(0, 100, 1) == 12800 && alb::pred_ewma(12800, 0, 1) == 6400);
+  check(failures, alb::pred_ewma(1, 0, 1) == 0);
+  check(failures, alb::pred_power(4096, 25600, 2000, 32768, true) == 5200);
+  check(failures, alb::pred_power(4096, 25600, 2000, 32768, false) == 2000);
+  check(failures, alb::pred_power(0xFFFFFF, 0xFFFF, 0, 0, true) == 0xFFFFF);
+
+  // Count of upper ticks, rounded half up
+  check(failures, alb::pred_count(3300, 3000, 4000) == 3 && alb::pred_count(3250, 3000, 4000) == 3);
+  check(failures, alb::pred_count(3249, 3000, 4000) == 2 && alb::pred_count(4000, 3000, 4000) == 10);
+  check(failures, alb::pred_count(2999, 3000, 4000) == 0);
+
+  // Cap ticks on a table of 1000 + 500q mW, KI 0.1 at ESHIFT 8
+  alb::PredTable table;
+  for (unsigned q = 0; q < alb::kPredStates; q++) table.pp[q] = 1000 + 500 * q;
+  table.valid = true;
+  const alb::PredCapConfig pred{true, 0, 6553, 8};
+  alb::PredCapState settled = alb::pred_cap_step(alb::PredCapState(), pred, 4200, table, 4000, 4000);
+  check(failures, settled.corr == 0 && settled.e_eff == 4200);
+  check(failures, settled.lo == 6 && settled.n == 4 && settled.ceiling == 7 && settled.j == 1);
+  check(failures, settled.word() == 0x146u);
+  alb::PredCapState under = alb::pred_cap_step(alb::PredCapState(), pred, 4200, table, 5000, 4000);
+  check(failures, under.corr == 25597 && under.e_eff == 4299 && under.lo == 6 && under.n == 6);
+  alb::PredCapState over = alb::pred_cap_step(alb::PredCapState(), pred, 4200, table, 4000, 5000);
+  check(failures, over.corr == -25598 && over.e_eff == 4100 && over.lo == 6 && over.n == 2);
+  alb::PredCapState clamped = alb::pred_cap_step(alb::PredCapState(), pred, 4200, table, 200000, 0);
+  check(failures, clamped.error == 32767 && clamped.corr == 134400 && clamped.e_eff == 4725);
+  check(failures, clamped.lo == 7 && clamped.n == 5);
+  alb::PredCapState last = settled;
+  last.j = 9;
+  last = alb::pred_cap_step(last, pred, 4200, table, 4000, 4000);
+  check(failures, last.ceiling == 6 && last.j == 0);
+  alb::PredCapState top = alb::pred_cap_step(alb::PredCapState(), pred, 9000, table, 4000, 4000);
+  check(failures, top.lo == 15 && top.n == 0 && top.ceiling == 15);
+  alb::PredCapState bottom = alb::pred_cap_step(alb::PredCapState(), pred, 500, table, 4000, 4000);
+  check(failures, bottom.lo == 0 && bottom.n == 0 && bottom.ceiling == 0);
+
+  // EN clear or no valid table: the ceiling is 15 and the state holds
+  const alb::PredCapConfig off{false, 0, 6553, 8};
+  alb::PredCapState held = alb::pred_cap_step(under, off, 4200, table, 9000, 4000);
+  check(failures, held.ceiling == 15 && held.corr == under.corr && held.lo == 6 && held.j == under.j);
+  alb::PredTable empty = table;
+  empty.valid = false;
+  held = alb::pred_cap_step(under, pred, 4200, empty, 9000, 4000);
+  check(failures, held.ceiling == 15 && held.corr == under.corr && held.n == 6 && held.j == under.j);
 
   // Quantizer hysteresis
   const int64_t edges[3] = {-2000, 0, 2000};

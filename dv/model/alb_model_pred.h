@@ -15,15 +15,10 @@ constexpr int kPredBoxLatency = 72;                         // window end to PPB
 constexpr unsigned kCorrFraction = 8;                       // fraction bits of I
 constexpr unsigned kCorrClampShift = 3;                     // |I| <= E / 8
 
-// Registers of the predicted law, and the reset values that go with it
+// Registers of the prediction
 constexpr unsigned kCapCorrAddr = 0x074;  // CAP_CORR, I
 constexpr unsigned kPredAddr = 0x780;     // PRED(q) at kPredAddr + 4q, PP[q]
 constexpr uint32_t kCapStateValid = 1u << 12;
-constexpr uint32_t kPredCapCfgReset = 0x00000081u;   // EN, ESHIFT 8
-constexpr uint32_t kPredCapGainReset = 0x19990000u;  // KP 0, KI 6553
-constexpr uint32_t kPredEstKReset = 0x00013A63u;     // k_act 1 over the released shifts
-constexpr uint32_t kPredCapCfgMask = 0x000000F1u;
-constexpr uint32_t kPredEstKMask = 0x000FFFFFu;
 
 // Arithmetic of the table, bit-exact
 uint32_t pred_recip(unsigned ratio);                // RR = min(floor(2^22 / ratio), 65535)

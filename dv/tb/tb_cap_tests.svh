@@ -13,7 +13,7 @@
 
   import "DPI-C" function int alb_model_cap_state();
   import "DPI-C" function int alb_model_power_box();
-  import "DPI-C" function int alb_model_cap_integrator();
+  import "DPI-C" function int alb_model_cap_corr();
 
   localparam int CAP_LOAD = 64;
   localparam logic [31:0] CAP_CFG_RESET = 32'h0000_0081;  // EN, ESHIFT 8
@@ -37,14 +37,14 @@
   end
 
   typedef struct {
-    int base;
+    int lo;  // CAP_STATE.LO
     int ceil;  // LIVE.CAP_CEIL
     int box;  // POWER_BOX
     logic [31:0] word;
   } cap_sample_t;
 
   function automatic string cap_text(cap_sample_t s);
-    return $sformatf("base %0d ceiling %0d P100B %0d", s.base, s.ceil, s.box);
+    return $sformatf("lo %0d ceiling %0d P100B %0d", s.lo, s.ceil, s.box);
   endfunction
 
   // Until the model has stepped the next decision boundary (every one is a cap tick at PERIOD 4)
@@ -59,7 +59,7 @@
     wait_offset(offset);
     apb_read(ALB_CAP_STATE, data);
     s.word = data;
-    s.base = int'(data[3:0]);
+    s.lo = int'(data[3:0]);
     require(data[31:13] == '0, $sformatf("CAP_STATE reserved bits set: 0x%08h", data));
     apb_read(ALB_LIVE, data);
     s.ceil = int'(data[23:20]);
@@ -99,11 +99,11 @@
   endtask
 
   // TESTS
-  // EN cleared and set under a binding cap: the ceiling is 15 while EN is clear, the base and
-  // the integrator hold, and the loop steps on from them when EN is set again
+  // EN cleared and set under a binding cap: the ceiling is 15 while EN is clear, lo and the
+  // correction hold, and the loop steps on from them when EN is set again
   task automatic test_cap_en_toggle();
     cap_sample_t held, s;
-    int integ;
+    int corr;
     cap_setup(cap_pick_budget(2));
     cap_traffic = 1'b1;
     repeat (40) cap_sample(s);
@@ -115,13 +115,13 @@
       wait_next_tick();
       cap_read(24, held);
       require(held.ceil == 15, $sformatf("ceiling %0d with EN clear", held.ceil));
-      integ = alb_model_cap_integrator();
+      corr = alb_model_cap_corr();
       for (int t = 0; t < 5 + rep * 4; t++) begin
         cap_sample(s);
-        require(s.base == held.base && s.ceil == 15, $sformatf(
+        require(s.lo == held.lo && s.ceil == 15, $sformatf(
                 "EN clear: cap state moved from %s to %s", cap_text(held), cap_text(s)));
       end
-      require(alb_model_cap_integrator() == integ, "model integrator moved with EN clear");
+      require(alb_model_cap_corr() == corr, "model correction moved with EN clear");
       phase = $sformatf("EN set again %0d", rep);
       apb_write(ALB_CAP_CFG, CAP_CFG_RESET);
       commit();
@@ -166,7 +166,7 @@
         32'h0000_0040,  // EN clear
         32'h0000_0051,  // ESHIFT 5
         32'h01FF_0141,  // reserved bits 8 and 24:16
-        32'h0000_0041  // reset value
+        32'h0000_0041  // ESHIFT 4
     };
     logic [31:0] gains[6] = '{
         32'h0060_0000,
@@ -238,7 +238,7 @@
     cap_setup(cap_pick_budget(3));
     // Two reads of one master are at least three cycles apart, so the last cycle of the old
     // value and the first of the new one are read on alternate ticks. The budget moves between
-    // pairs so that the base changes at some of the ticks.
+    // pairs so that lo changes at some of the ticks.
     for (int rep = 0; rep < 12; rep++) begin
       phase = $sformatf("CAP_STATE around B+16, %0d", rep);
       if (rep % 3 == 0) cap_budget(cap_pick_budget(2 + $urandom_range(3)));
@@ -255,7 +255,7 @@
       apb_read_in(ALB_POWER_BOX, prev, t_box - (rep % 2 ? 4 : 1));
       apb_read_in(ALB_POWER_BOX, data, t_box + (rep % 2 ? 0 : 3));
     end
-    $display("[%s] CAP_STATE.base changed across B+16 in %0d of 12 ticks", test_name, changes);
+    $display("[%s] CAP_STATE.LO changed across B+16 in %0d of 12 ticks", test_name, changes);
     phase = "reads in the first cycle after reset";
     wait_cycles($urandom_range(2000));
     reset_with_access(2, ALB_CAP_STATE);
