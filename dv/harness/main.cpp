@@ -542,18 +542,6 @@ struct Bench {
                 count(boundaries_checked), count(boundaries_skipped), static_cast<long long>(excess_max),
                 count(excess_max_cycle), count(boundaries_lost_grant), count(boundaries_low_alloc),
                 count(conservation_errors));
-    uint64_t cap_ticks = 0, cap_misses = 0;
-    double cap_slack = 0;
-    for (auto &lane : lanes) {
-      cap_ticks += lane->model().cap_ticks_bounded;
-      cap_misses += lane->model().cap_bound_misses;
-      cap_slack = std::max(cap_slack, lane->model().cap_worst_slack_used);
-    }
-    std::printf("cap: %llu cap ticks of the fixed-point law against the double-precision bound, %llu "
-                "outside it, at most %.0f%% of the allowed slack used\n",
-                count(cap_ticks), count(cap_misses), 100.0 * cap_slack);
-    metric("cap_double_bound_misses", static_cast<double>(cap_misses), "count", "0");
-    require(cap_misses == 0, "cap error outside the double-precision bound");
     LawTally law;
     for (auto &lane : lanes) {
       const LawTally &t = lane->law;

@@ -10,10 +10,10 @@
 // outputs and its predicted sequencer ports drive the plants, and the plants' answers are its
 // inputs of the cycle. Nothing of the model is changed or bypassed.
 //
-// --law=predict selects the model's predicted-power law and checks it against its double-precision
-// model at every window and cap tick. make sweep runs it; exit 0 when every pair whose half tick
-// share is under 3% met the target, 1 when one missed, 2 when the sweep could not run (no cap tick,
-// no budget taken, nothing measured, a sequencer disagreement, a double-precision bound left).
+// Every run is checked against the double-precision model of the cap law at every window and cap
+// tick. Exit 0 when every pair whose half tick share is under 3% met the target, 1 when one missed,
+// 2 when the sweep could not run (no cap tick, no budget taken, nothing measured, a sequencer
+// disagreement, a double-precision bound left).
 
 #include <algorithm>
 #include <array>
@@ -81,7 +81,6 @@ struct Job {
   bool raise = false;  // the step raises the budget (else it cuts it)
   int64_t cap_cfg = -1, cap_gain = -1;  // register values written over the reset ones
   bool trace = false;  // print the cap state at every cap tick from the step on
-  bool predict = false;  // the predicted-power law instead of the released one
   int64_t est_k = -1;
   // Hold and load cases: register writes with the start budget and with the step, and the highest state
   // that the case lets the command reach
@@ -105,11 +104,10 @@ struct Outcome {
   uint64_t windows = 0;
   uint64_t cap_ticks = 0, budgets_taken = 0, seq_mismatches = 0;
   int final_cmd = 0;
-  // CAP_STATE at the cap ticks of the measured stretch, when the register exists
-  int n_min = 99, n_max = -1, base_min = 99, base_max = -1;
+  // Cap state at the cap ticks of the measured stretch
+  int n_min = 99, n_max = -1, lo_min = 99, lo_max = -1;
   uint64_t state_reads = 0;
-  int base_changes = 0;
-  // Predicted-power law against its double-precision model
+  // Cap law against its double-precision model
   harness::PredReference pred;
   int32_t corr_min = 0, corr_max = 0;
   std::string error;
@@ -119,7 +117,6 @@ class ClosedLoop {
  public:
   explicit ClosedLoop(const Job &job) : job_(job), rng_(0x5eed0000ull + 7919ull * job.index) {
     model_.set_sequencer_prediction(true);
-    if (job.predict) model_.set_cap_law(alb::Model::kLawPredict);
     thermal_.set_junction(60);
     thermal_.set_sink(55);
     Activity::Settings settings;
@@ -149,9 +146,6 @@ class ClosedLoop {
     for (const auto &w : job_.start_writes) apb_.push_back(w);
     apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
 
-#ifdef ALB_CAP_STATE
-    int last_state = -1;
-#endif
     uint64_t block_start = from;
     int block_low = 15, block_high = 0;
     for (uint64_t cycle = 0; cycle < end; cycle++) {
@@ -250,7 +244,7 @@ class ClosedLoop {
       const alb::PredTable table_before = model_.predictor().table();
       const alb::PredCapState pred_before = model_.pred_state();
       model_.step(in);
-      if (job_.predict) o.pred.step(model_);
+      o.pred.step(model_);
       if (model_.boundary_now()) {
         tick_box_ = box_before;
         tick_e_ = model_.budget_eff();
@@ -265,7 +259,7 @@ class ClosedLoop {
       }
       if (model_.boundary_now() && cycle >= from) o.cap_ticks++;  // decision boundaries
 
-      if (job_.predict && cycle == tick_cycle_ + kCmdSlot) {
+      if (cycle == tick_cycle_ + kCmdSlot) {
         const uint32_t cfg = model_.active_word(ALB_CAP_CFG), gain = model_.active_word(ALB_CAP_GAIN);
         if (cfg & ALB_CAP_EN)
           o.pred.tick(tick_e_, tick_ppb_, tick_box_, tick_table_, tick_pred_, model_.pred_state(),
@@ -274,14 +268,14 @@ class ClosedLoop {
           const alb::PredCapState &st = model_.pred_state();
           o.n_min = std::min<int>(o.n_min, st.n);
           o.n_max = std::max<int>(o.n_max, st.n);
-          o.base_min = std::min<int>(o.base_min, st.lo);
-          o.base_max = std::max<int>(o.base_max, st.lo);
+          o.lo_min = std::min<int>(o.lo_min, st.lo);
+          o.lo_max = std::max<int>(o.lo_max, st.lo);
           o.corr_min = std::min(o.corr_min, st.corr);
           o.corr_max = std::max(o.corr_max, st.corr);
           o.state_reads++;
         }
       }
-      if (job_.predict && job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
+      if (job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
         const alb::PredCapState &st = model_.pred_state();
         std::printf("trace %7.2f us: E %u E' %u I %+.2f PPB %u P100B %u lo %u n %u j %u PP[lo] %u PP[hi] %u, cmd P%u, "
                     "100 us plant average %.0f mW (%+.2f%%)\n",
@@ -289,28 +283,6 @@ class ClosedLoop {
                     st.j, tick_table_.pp[st.lo], tick_table_.pp[std::min(st.lo + 1, 15u)], model_.outputs().cmd_pstate,
                     sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
       }
-      if (!job_.predict && job_.trace && cycle >= step && cycle == model_.last_boundary() + kCmdSlot) {
-        alb::ReadResult st = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
-        alb::ReadResult box = model_.apb_peek(ALB_POWER_BOX, false, 0, 0xF);
-        std::printf("trace %7.2f us: E %u P100B %u (%+.2f%%) CAP_STATE base %u, "
-                    "cmd P%u %s, 100 us plant average %.0f mW (%+.2f%%)\n",
-                    (cycle - step) / 400.0, job_.budget, box.data & 0xFFFFF,
-                    100.0 * ((box.data & 0xFFFFF) - double(job_.budget)) / job_.budget, st.data & 15,
-                    model_.outputs().cmd_pstate, model_.outputs().cmd_reason == ALB_RSN_CAP ? "CAP" : "other",
-                    sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
-      }
-#ifdef ALB_CAP_STATE
-      // CAP_STATE after the write-back of each cap tick (B+16), in the measured stretch
-      if (!job_.predict && cycle >= from && cycle == model_.last_boundary() + kCmdSlot) {
-        alb::ReadResult r = model_.apb_peek(ALB_CAP_STATE, false, 0, 0xF);
-        int base = r.data & 15;
-        o.state_reads++;
-        o.base_min = std::min(o.base_min, base);
-        o.base_max = std::max(o.base_max, base);
-        if (last_state >= 0 && base != last_state) o.base_changes++;
-        last_state = base;
-      }
-#endif
 
       // Plant power with leakage, as Lane::track_power
       const double leak = leak_table(config_, thermal_.junction() * 16.0) * v * v * v;
@@ -505,16 +477,10 @@ int main(int argc, char **argv) {
   const char *gain_arg = arg(argc, argv, "--cap-gain", "");
   int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
   int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
-  const std::string law = arg(argc, argv, "--law", "released");
   fixed_share = std::atof(arg(argc, argv, "--fixed-share", "0"));
   const char *est_k_arg = arg(argc, argv, "--est-k", "");
   int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
-  if (law != "released" && law != "predict") {
-    std::printf("sweep: --law is released or predict\n");
-    return 2;
-  }
-  const bool predict = law == "predict";
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -589,7 +555,6 @@ int main(int argc, char **argv) {
   }
   for (Job &job : all) {
     job.fixed_share = fixed_share;
-    job.predict = predict;
     job.cap_cfg = cap_cfg;
     job.cap_gain = cap_gain;
     job.est_k = est_k;
@@ -599,10 +564,9 @@ int main(int argc, char **argv) {
     std::printf("sweep: no budget to run\n");
     return 2;
   }
-  std::printf("sweep: %s law, %zu budgets, %d jobs", law.c_str(), all.size(), jobs);
+  std::printf("sweep: %zu budgets, %d jobs", all.size(), jobs);
   {
     alb::Model reset_model;
-    if (predict) reset_model.set_cap_law(alb::Model::kLawPredict);
     const auto shown = [](int64_t given, uint32_t reset) { return given >= 0 ? static_cast<uint32_t>(given) : reset; };
     std::printf(", CAP_CFG 0x%08x, CAP_GAIN 0x%08x, EST_K 0x%05x%s", shown(cap_cfg, reset_model.shadow_word(ALB_CAP_CFG)),
                 shown(cap_gain, reset_model.shadow_word(ALB_CAP_GAIN)), shown(est_k, reset_model.shadow_word(ALB_EST_K)),
@@ -631,15 +595,14 @@ int main(int argc, char **argv) {
     char line[640];
     int used = 0;
     if (j.name[0]) used = std::snprintf(line, sizeof(line), "%s ", j.name);
-    if (j.predict)
-      used += std::snprintf(line + used, sizeof(line) - used, "I %+.1f..%+.1f mW, ", o.corr_min / 256.0,
-                            o.corr_max / 256.0);
+    used += std::snprintf(line + used, sizeof(line) - used, "I %+.1f..%+.1f mW, ", o.corr_min / 256.0,
+                          o.corr_max / 256.0);
     std::snprintf(line + used, sizeof(line) - used,
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
-                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, base %d..%d changes %d%s%s",
+                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, lo %d..%d%s%s",
                   j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
                   j.start_budget, 100.0 * o.worst, o.worst_at, o.worst_avg, o.span, 100.0 * j.half_share,
-                  o.base_min, o.base_max, o.base_changes, o.reachable ? "" : " (not reachable)",
+                  o.lo_min, o.lo_max, o.reachable ? "" : " (not reachable)",
                   o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
@@ -655,29 +618,27 @@ int main(int argc, char **argv) {
   }
   if (log) std::fclose(log);
 
-  // Double-precision bounds of the predicted law
-  if (predict) {
-    uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
-    double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0, drift = 0;
-    for (const Outcome &o : outcomes) {
-      windows += o.pred.windows;
-      tables += o.pred.tables;
-      ticks += o.pred.ticks;
-      misses += o.pred.misses;
-      worst_a = std::max(worst_a, o.pred.worst_a);
-      worst_pp = std::max(worst_pp, o.pred.worst_pp);
-      worst_corr = std::max(worst_corr, o.pred.worst_corr);
-      worst_n = std::max(worst_n, o.pred.worst_n);
-      drift = std::max(drift, o.pred.drift);
-    }
-    std::printf("sweep: double-precision bounds: %llu windows (a), %llu tables (PP), %llu cap ticks (I, E', n), "
-                "%llu outside; largest share of a bound used: a %.0f%%, PP %.0f%%, I %.0f%%, n %.0f%%; "
-                "I against a real integrator %.3f mW\n",
-                static_cast<unsigned long long>(windows), static_cast<unsigned long long>(tables),
-                static_cast<unsigned long long>(ticks), static_cast<unsigned long long>(misses), 100.0 * worst_a,
-                100.0 * worst_pp, 100.0 * worst_corr, 100.0 * worst_n, drift);
-    if (misses) broken++;
+  // Double-precision bounds of the cap law
+  uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
+  double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0, drift = 0;
+  for (const Outcome &o : outcomes) {
+    windows += o.pred.windows;
+    tables += o.pred.tables;
+    ticks += o.pred.ticks;
+    misses += o.pred.misses;
+    worst_a = std::max(worst_a, o.pred.worst_a);
+    worst_pp = std::max(worst_pp, o.pred.worst_pp);
+    worst_corr = std::max(worst_corr, o.pred.worst_corr);
+    worst_n = std::max(worst_n, o.pred.worst_n);
+    drift = std::max(drift, o.pred.drift);
   }
+  std::printf("sweep: double-precision bounds: %llu windows (a), %llu tables (PP), %llu cap ticks (I, E', n), "
+              "%llu outside; largest share of a bound used: a %.0f%%, PP %.0f%%, I %.0f%%, n %.0f%%; "
+              "I against a real integrator %.3f mW\n",
+              static_cast<unsigned long long>(windows), static_cast<unsigned long long>(tables),
+              static_cast<unsigned long long>(ticks), static_cast<unsigned long long>(misses), 100.0 * worst_a,
+              100.0 * worst_pp, 100.0 * worst_corr, 100.0 * worst_n, drift);
+  if (misses) broken++;
 
   // Summary per hold or load case
   if (cases_arg == "holds" || cases_arg == "load") {
