@@ -235,8 +235,8 @@
     apb_read(ALB_TRIM_STATUS, data);
   endtask
 
-  // The cap holds the command between P3 and P4 with the dither; both states keep their
-  // clean counts across the other's ticks and their trims rise
+  // The cap moves the command between P3 and P4 with its ceiling pattern; both states keep
+  // their clean counts across the other's ticks and their trims rise
   task automatic test_trim_dither_rise();
     logic [31:0] data;
     int power3, power4, seen3 = 0, seen4 = 0;
@@ -259,8 +259,8 @@
     require(power4 > power3, "P4 does not draw more than P3");
 
     // Trims are enabled only once the ceiling has come down to P3 and P4, so that trims of the
-    // states passed on the way do not move the dither to another pair
-    phase = "cap dither between P3 and P4";
+    // states passed on the way do not move the pattern to another pair
+    phase = "cap pattern between P3 and P4";
     apb_write(ALB_QOS_FLOOR, 0);
     budget_valid <= 1'b1;
     budget <= power_t'(power3 + (power4 - power3) * 3 / 10);
@@ -285,7 +285,7 @@
     require(seen3 > 0 && seen4 > 0, $sformatf("the cap did not alternate P3 (%0d ticks) and P4 (%0d)",
                                               seen3, seen4));
     require(alb_model_trim_req(3) > 0 && alb_model_trim_req(4) > 0, $sformatf(
-            "trims under the dither: P3 %0d, P4 %0d", alb_model_trim_req(3), alb_model_trim_req(4)));
+            "trims under the cap pattern: P3 %0d, P4 %0d", alb_model_trim_req(3), alb_model_trim_req(4)));
     read_trim_all();
   endtask
 
