@@ -120,8 +120,10 @@ bool is_msg(const alb::LinkMsg &m, bool grant, unsigned tag, unsigned amount) {
   return m.valid && m.grant == grant && m.tag == tag && m.amount == amount;
 }
 
-// Borrower setup: a negative proportional gain puts the cap ceiling at 0 whenever E is above P100,
-// so the command's reason is CAP from the first decision on.
+// Borrower set-up. A negative proportional gain held the ceiling of the released cap law at 0 from
+// the first decision on. The predicted-power law keeps the ceiling at 15 until the estimator has
+// formed a table, which these instances at P0 with no events never do, so the cases that need a
+// capped borrower fail.
 const std::vector<std::pair<unsigned, uint32_t>> kCapped = {{ALB_CAP_CFG, 0x01}, {ALB_CAP_GAIN, 0x00008000}};
 
 std::vector<std::pair<unsigned, uint32_t>> with(std::vector<std::pair<unsigned, uint32_t>> base,
