@@ -37,6 +37,20 @@ wrong tags, second messages on a side, LINK_ERR once per run and its
 re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
 during an exchange, the clamps of E, a capped lender, a lender whose
 mailbox was never written, a FREE_START instance and a reset in mid-lease.
+With the predicted-power law 33 checks of these cases fail. Their capped
+borrower is set up with KP -32768, which held the ceiling of the released
+cap law at 0 from the first decision. The predicted-power law keeps the
+ceiling at 15 until the estimator has formed a table, and the chained
+instances sit at P0 with no events, so they never form one and no borrower
+is capped.
+
+The self-test also checks the cap law against values worked by hand from
+the specification: the reciprocals, factors, window activity, activity
+EWMA and predicted powers of the table, the count of upper ticks on both
+sides of a rounding tie, and cap ticks on a table of 1,000 + 500q mW with
+no error, with a positive and a negative error, with I at its clamp, at
+the wrap of j, above PP[15], below PP[0], with CAP_CFG.EN clear and with
+the valid bit 0.
 
 The model also runs the issue-hint unit (``alb_model_hint.cpp``, a class
 that the main model owns and steps once a cycle). It takes
@@ -671,7 +685,7 @@ background.
      - What it covers
    * - cap_en_toggle
      - EN cleared at a commit three times under the cap, for 5, 9 and 13
-       ticks: the ceiling reads 15, CAP_STATE and the model's integrator
+       ticks: the ceiling reads 15, CAP_STATE and the model's correction I
        hold; EN is then set again for 12 ticks.
    * - cap_resync
      - Restarting syncs at B+1, B+2, B+8, B+14 and B+15 of a cap tick
@@ -685,30 +699,29 @@ background.
      - Three resets of two to four cycles (_1c: of one cycle) under the
        cap, each with a read of CAP_STATE or POWER_BOX whose setup phase is
        the first cycle after reset. CAP_STATE reads 0x00F, POWER_BOX 0 and
-       CAP_CFG 0x41, and the cap binds again after a new budget.
+       CAP_CFG 0x081, and the cap binds again after a new budget.
    * - cap_regs
      - CAP_STATE read at B+12 and B+16, or B+15 and B+19 (the last cycle of
        the old value and the first of the new), with budget steps between
-       pairs so that the base moves at some ticks, and POWER_BOX read 4 and
+       pairs so that lo moves at some ticks, and POWER_BOX read 4 and
        0, or 1 cycle before and 3 after S0+400(k+1)+72 of a block end, on
        12 ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
        POWER_BOX or CAP_CFG in the first cycle after reset.
 
-reg_reset checks the reset values 0x41 of CAP_CFG, 0 of POWER_BOX and
-0x00F of CAP_STATE.
+reg_reset checks the reset values 0x081 of CAP_CFG, 0x19990000 of CAP_GAIN,
+0x13A63 of EST_K, 0 of POWER_BOX and 0x00F of CAP_STATE.
 
-After the removal of the ceiling pattern, the runner of ``make test``
-(``tools/run_tests.py`` with both simulators and two jobs) with a filter on
-reg_reset, cap_floor, the cap tests above, every trim line of tb_top,
-model_selftest, the estimator unit tests and the harness lines cap_step_p4
-and cap_campaign_p4 gave 78 passed and 2 failed of 80 runs (the harness
-lines under Verilator only, the rest under both simulators). The two
-failures are trim_dither_rise under both simulators, now a known failure
-(see "Vmin trim tests in tb_top"). cap_step_p4 measured 1.73% and
-cap_campaign_p4 2.41% over five stretches, the figures of the release run,
-and no tick of either was outside the double-precision bounds of the cap
-error or the boxcar. Under the team simulator the cap tests took 53 to 92 s
-each.
+With the predicted-power law in the design and the model, ``make test
+TEST_SET=all TEST_SIMS=verilator TESTS='^(pred_|cap_|e2e)'`` ran the cap
+tests above, cap_floor, the three e2e lines, the twelve lines of
+"Predicted-power cap law in tb_top" and the twenty harness cap lines. 41 of
+the 42 runs passed. The failure is cap_step_p4_hints, on its cap target
+(see "Known failures"). Under Verilator the cap tests above took 81 to
+316 s each on a loaded machine. Under both simulators, ``make test
+TEST_SET=all`` passed reg_reset, trim_dither_rise and, with
+``TESTS='^est_'``, the estimator unit tests and the harness and tb_top
+lines of that prefix (21 runs). model_selftest failed under both on its
+borrowing cases (see the model's self-test above).
 
 Finding on the boxcar
 ~~~~~~~~~~~~~~~~~~~~~
@@ -991,9 +1004,8 @@ are the released checks, and the model keeps every trim at 0.
        trim move's request in B+19, TRIM_REQ and TRIM_FORCE, RISES
    * - trim_dither_rise
      - fixed activity; the budget set between the measured P3 and P4
-       power so the cap's dither alternates P3 and P4 (T-2)
-     - both states' trims rise while the command moves between them;
-       a known failure under the dithered law (``doc/known_issues.rst``)
+       power so that the cap's ceiling pattern alternates P3 and P4 (T-2)
+     - both states' trims rise while the command moves between them
    * - trim_fall
      - one window with 24 ones on a monitor (headroom -2)
      - t_k - 1 at E_w+2, the upward request at E_w+4, FALLS
@@ -1190,6 +1202,11 @@ and the cycles and register reads compared.
      - 22, 1, 3, 2
      - 108,847
      - 9,919
+
+The cap law of these runs was the released one. With the predicted-power
+law, trim_dither_rise passes under both simulators (``make test
+TEST_SET=all TESTS='^trim_dither_rise$'``): one rise at P3 and one at P4,
+in 52,816 cycles and 95 reads under Verilator.
 
 The released tb_top lines were run under Verilator with the trim model in
 place and TRIM_EN clear. Before the cap tests were merged, 72 released lines
@@ -1841,8 +1858,8 @@ independently of the model:
 - the droop outputs against a level model of the margin codes
 - estimator reads against the fixed-point and double-precision models,
   which follow "Trim correction" of the specification (see below)
-- every cap tick of the model against a double-precision version of the
-  cap error (see "Cap step campaign")
+- P100B of the model at every cap tick against the harness's own boxcar
+  and its double-precision bound (see "Cap step campaign")
 - instances with the same sync history load their commands in the same
   cycles
 
@@ -2272,13 +2289,14 @@ measured and printed with the pair's share, counted apart
 ``_wide_pair_half_share`` in the metrics) and only its span is required;
 the 3% target applies to every other stretch.
 
-The figures below are from ``make test TESTS='cap_campaign.*'`` on the
-merged design under the released cap law, read from the "campaign inst" lines of each log. A stretch is
+The figures below are from ``make test TEST_SET=all TEST_SIMS=verilator
+TESTS='^(pred_|cap_|e2e)'`` with the predicted-power law in the design and
+the model, read from the "campaign inst" lines of each log. A stretch is
 counted once, and its worst 100 us average is its largest distance from the
-budget over all samples from 300 us on. Four lines miss and are marked as
-known failures (see "Known failures" below and ``doc/known_issues.rst``).
-No comparison with the model and no bound of the double-precision model
-failed in any line.
+budget over all samples from 300 us on. Every line passes, with no
+mismatch against the model and no boxcar check outside its bound. The four
+lines marked xfail in the manifest, for misses of the released law, now
+pass (see "Known failures" below).
 
 .. list-table::
    :header-rows: 1
@@ -2292,101 +2310,91 @@ failed in any line.
    * - cap_campaign_p1
      - 4
      - 2
-     - 2.16%
+     - 0.97%
      - 1 P-state
    * - cap_campaign_p4
      - 5
      - 1
-     - 2.41%
+     - 0.94%
      - 1 P-state
    * - cap_campaign_p64
-     - 6
-     - 0
-     - 2.15%
+     - 5
+     - 1
+     - 0.79%
      - 1 P-state
    * - cap_campaign_p4_all
      - 6
      - 2
-     - 2.46%
+     - 1.20%
      - 1 P-state
    * - cap_campaign_p4_s44
      - 8
      - 0
-     - 2.70%
+     - 1.00%
      - 1 P-state
    * - cap_campaign_floor3
      - 7
      - 1
-     - 2.81%
+     - 0.65%
      - 1 P-state
    * - cap_campaign_floor3_s51
      - 8
      - 0
-     - 3.29% (known failure)
+     - 0.91% (marked xfail)
      - 1 P-state
    * - cap_campaign_floor3_s52
      - 5
      - 1
-     - 2.24%
+     - 0.94%
      - 1 P-state
    * - cap_campaign_floor3_p1
      - 6
      - 0
-     - 2.06%
+     - 0.93%
      - 1 P-state
    * - cap_campaign_floor3_p64
      - 7
      - 1
-     - 1.60%
+     - 1.33%
      - 1 P-state
    * - cap_campaign_floor2
      - 7
      - 1
-     - 3.51% (known failure)
+     - 0.96% (marked xfail)
      - 1 P-state
    * - cap_campaign_floor2_s62
      - 6
      - 0
-     - 3.79% (known failure)
+     - 1.61% (marked xfail)
      - 1 P-state
    * - cap_campaign_floor2_s63
      - 8
      - 0
-     - 2.38%
+     - 1.06%
      - 1 P-state
    * - cap_campaign_floor2_p1
      - 5
      - 1
-     - 2.17%
+     - 1.51%
      - 1 P-state
    * - cap_campaign_floor2_p64
      - 8
      - 0
-     - 3.82% (known failure)
+     - 1.15% (marked xfail)
      - 1 P-state
    * - cap_campaign_floor1
      - 5
      - 0
-     - 2.40%
+     - 0.94%
      - 1 P-state
 
 cap_campaign_floor1 also measured three stretches between the powers at P1
-and P2, counted apart: 14.72%, 19.97% and 36.05% from the budget beside
-half tick shares of 17.60%, 17.67% and 13.05%, each with a span of one
-P-state. Only their span is required, so the line passes. The sixteen
-lines take about 70 s each on an idle machine, and 200 s under load.
+and P2, counted apart: 6.76%, 12.09% and 11.78% from the budget beside
+half tick shares of 17.60%, 17.67% and 13.05%, with spans of one P-state
+or less. Only their span is required. The sixteen lines took 56 to 78 s
+each under Verilator, two at a time on a shared machine.
 
-At every cap tick with CAP_CFG.EN set, the model also evaluates the cap
-error in double precision: the exact relative error 16384 (E - P100) /
-max(E, 1), clamped to [-16384, 16383], and KP and KI times it scaled by
-2^-ESHIFT. The fixed-point r of the specification must lie within 3.04% of
-the exact value plus 2 (the reciprocal table is off by at most 3.03%, and
-the two floors by less than one unit each), and each product within the
-same bound times its gain plus 1. Every harness test fails on a tick
-outside the bound and prints the count of ticks and the largest share of
-the allowed slack used.
-
-The harness also checks the 100 us boxcar against its own estimator model
+The harness checks the 100 us boxcar against its own estimator model
 (``dv/harness/estimator.cpp``). It keeps the block sums of its fixed-point
 P1us and forms P100B as the specification does, and beside it the real
 average of the double-precision P1us of the same windows. At every cap tick
@@ -2397,10 +2405,10 @@ the sum over the boxcar's windows of V2[p] / 2^15 + VLEAK[p] / 2^15 + 2,
 the floors of the dynamic and leakage terms, plus the rounding of corrected
 factors for a window with a trim in force. The fixed P100B is at most that
 far below the real average and at most 2.3e-5 times it above (5243 / 2^19
-is 1.0000229 / 100). A tick outside the bound fails the test through the
-same ``require`` as the cap bound, and each test prints the ticks checked,
-the misses and the largest share of the tolerance used. In the campaign
-runs the boxcar used at most 85% of its tolerance.
+is 1.0000229 / 100). A tick outside the bound fails the test, and each
+test prints the ticks checked, the misses and the largest share of the
+tolerance used. In the campaign runs the boxcar used at most 85% of its
+tolerance.
 
 Closed-loop cap sweep
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2413,9 +2421,8 @@ plant models: regulator, FLL, thermal network and sensor, activity
 generator and margin monitors, borrowing off. The model's outputs and its
 predicted sequencer ports drive the plants, and the plants' answers are its
 inputs of the cycle, as the harness gives them to the design, so the model
-steps exactly as it does beside the design. The only changes to the model
-are an accessor of its predicted sequencer ports and the law selector
-below. Each run starts from reset
+steps exactly as it does beside the design. The only change to the model
+is an accessor of its predicted sequencer ports. Each run starts from reset
 with the campaign's set-up (utilization edges 100 to 700, the QoS floor,
 PERIOD 4, reset cap configuration unless ``SWEEP_ARGS`` overrides it),
 holds a start budget for 600 us and steps to the budget under test. It
@@ -2430,60 +2437,15 @@ floor. The run prints the half tick share of every pair, each miss, and per
 floor and per pair the worst window; the full list goes to
 ``build/sweep/sweep.log``. It exits 1 if a budget of a pair whose half tick
 share is under 3% misses, or a span exceeds one P-state, and 2 if it could
-not run (a sequencer disagreement, a budget not taken, nothing measured).
+not run (a sequencer disagreement, a budget not taken, nothing measured) or
+a check of the double-precision model below left its bound.
 
 ``SWEEP_ARGS`` takes ``--floors=2,3,4``, ``--budgets=325`` (per floor),
-``--levels=``, ``--pair=b``, ``--cap-cfg=`` and ``--cap-gain=`` (register
-values) and ``--trace=1`` (the cap state at every tick).
-
-Results of ``make sweep``, 979 budgets, for the released law at the reset
-configuration. The run took about 27 minutes with ``SWEEP_JOBS=2`` on a
-loaded machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 12 20 56
-
-   * - QoS floor
-     - Budgets
-     - Over 3%
-     - Worst sliding 100 us window
-   * - P2
-     - 325
-     - 17 (14 in P2/P3)
-     - 5.29% (P2/P3, level 1.0, 4,100 mW, 34% into the pair, cut, 310 us
-       after the step)
-   * - P3
-     - 324
-     - 6
-     - 4.53% (P3/P4, level 0.7, 4,155 mW, 35% into the pair, cut, 300 us
-       after the step)
-   * - P4
-     - 330
-     - 1
-     - 3.55% (P4/P5, level 0.35, 2,873 mW, 12% into the pair, cut, 310 us
-       after the step)
-
-The command spans more than one P-state in 5, 2 and 2 runs. Every miss lies
-in a pair whose half tick share is under 3%, so ``make sweep`` exits 1.
-These figures are the cap target miss of this release (see
-``doc/known_issues.rst``). Before the margin plant followed the rail (Vmin
-trim), the same sweep gave 15, 8 and 2 over 3% (worst 4.33%, 4.64% and
-3.56%), the figures of the release 1.2 model.
-
-Predicted-power law in the sweep
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The predicted-power law of "Power prediction" and "Cap controller" in
-the specification is in the model beside the released law.
-``Model::set_cap_law`` selects it (``alb_model_cap_law`` through DPI), and
-with it the model takes the law's reset values of CAP_CFG, CAP_GAIN and
-EST_K and its registers CAP_STATE, CAP_CORR and PRED. The released law
-stays the model's default until the design carries the new law. The sweep
-takes ``--law=released`` (the default) or ``--law=predict``, and runs both
-laws on the same budgets, seeds and plants.
-
-Further ``SWEEP_ARGS``:
+``--levels=``, ``--pair=b``, ``--cap-cfg=``, ``--cap-gain=`` and
+``--est-k=`` (register values), ``--run=i`` and ``--name=`` (to pick runs)
+and ``--trace=1``, which prints E, E', I, PPB, P100B, lo, n, j and the two
+table entries at every tick. Three more options replace or change the
+budget grid:
 
 * ``--cases=holds`` replaces the budget grid by 64 runs in which the
   command is held at lo or hi of the budget's pair before a step: Vmax at
@@ -2503,19 +2465,24 @@ Further ``SWEEP_ARGS``:
   a share x of the events at P15 does not follow the core clock. The
   activity per core cycle then depends on the P-state. The budget grid is
   placed with the same scaling.
-* ``--est-k=`` writes EST_K, ``--run=i`` and ``--name=`` pick runs, and
-  ``--trace=1`` prints E, E', I, PPB, P100B, lo, n, j and the two table
-  entries at every tick.
 
-With ``--law=predict`` the sweep runs the double-precision model of the law
+The sweep runs the double-precision model of the cap law
 (``PredReference`` in ``dv/harness/reference.cpp``) beside every run. It
 recomputes the activity at every used window, every table formed and I,
-E' and n at every cap tick, and the sweep exits 2 if any check leaves its
-bound (the bounds are given in the specification).
+E' and n at every cap tick (the bounds are given in the specification).
 
-Results of ``make sweep``, 979 budgets, with ``SWEEP_ARGS=--law=released``
-and ``SWEEP_ARGS=--law=predict`` at the reset values (KP 0, KI 6553,
-ESHIFT 8, k_act 1):
+Sweep results
+~~~~~~~~~~~~~
+
+The law was chosen on the figures below, measured by ``make sweep`` on the
+tree before the law changed. The model then held the released law (the
+integrator, base band and 8-bit dither) beside the predicted-power law, and
+the sweep ran either one on the same budgets, seeds and plants. The
+released law is no longer in the model or in the sweep, so its column
+cannot be measured again and stands as the comparison that decided the
+change. ``make sweep`` now runs the predicted-power law alone.
+
+979 budgets at the reset values (KP 0, KI 6553, ESHIFT 8, k_act 1):
 
 .. list-table::
    :header-rows: 1
@@ -2540,11 +2507,13 @@ ESHIFT 8, k_act 1):
 
 Under the predicted-power law no command spans more than one P-state in a
 100 us block (5, 2 and 2 runs under the released law), and ``make sweep``
-exits 0. Of the double-precision checks, none left its bound over 1,470,891 used windows,
-1,503,002 tables and 149,787 cap ticks, and the largest shares of a bound
-used were 48% (a), 57% (PP), 100% (I, which is a floor of exactly 1/256
-mW) and 100% (n, a count rounded half up). I stayed within 0.222 mW of an
-integrator run in real arithmetic from reset.
+exits 0. The released law missed in pairs whose half tick share is under
+3%, so the sweep exited 1 on it. Of the double-precision checks, none left
+its bound over 1,470,891 used windows, 1,503,002 tables and 149,787 cap
+ticks, and the largest shares of a bound used were 48% (a), 57% (PP), 100%
+(I, which is a floor of exactly 1/256 mW) and 100% (n, a count rounded half
+up). I stayed within 0.222 mW of an integrator run in real arithmetic from
+reset.
 
 The hold and load cases, each over 3% and the worst window:
 
@@ -2592,7 +2561,7 @@ at both shifts were:
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Sweep, ``--law=predict``
+   * - ``make sweep``
      - k_act 1, over 3% and worst window
      - k_act 3, over 3% and worst window
    * - ``--budgets=40`` (119 budgets)
@@ -2603,7 +2572,11 @@ at both shifts were:
      - 0, 2.75% (0.35 to 1.0, P6/P7)
 
 No run left a double-precision bound and no command spanned more than one
-P-state in a 100 us block.
+P-state in a 100 us block. After the released law was taken out of the
+model and the sweep, ``make sweep SWEEP_JOBS=2`` with
+``SWEEP_ARGS='--budgets=40'`` and with ``SWEEP_ARGS='--cases=load'`` gave
+the k_act 1 column again, and every run of both logs was the same as on the
+tree before, figure for figure.
 
 The table is formed at every window end, not at every block end. With the
 table formed once a block, a load step left up to ten windows predicted
@@ -2620,8 +2593,8 @@ core cycle, so n moves between two values from tick to tick while PPB -
 P100B stays near 0 and I does not remove the offset (see
 ``doc/known_issues.rst``).
 
-The harness campaign lines were not run with the new law, because the
-design does not carry it yet.
+With the predicted-power law in the design every harness campaign line
+passes (see "Cap step campaign").
 
 Results
 ~~~~~~~
@@ -3104,33 +3077,33 @@ seed, depending on the load of the shared machine.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four harness tests are marked as known failures in the manifest, all from
-the cap target.
+No harness line is marked as a known failure.
 
-- cap_campaign_floor2, cap_campaign_floor2_s62 and cap_campaign_floor2_p64.
-  Under the released law one stretch in each, with the budget between the
-  powers at P2 and P3, ends 3.51%, 3.79% and 3.82% from the budget with the
-  command on P2 and P3. One tick more or less at P3 in a window moves the
-  average by about 4%.
+cap_campaign_floor2, cap_campaign_floor2_s62, cap_campaign_floor2_p64 and
+cap_campaign_floor3_s51 were marked as known failures while the design
+carried the released cap law, under which one stretch of P2/P3 in each of
+the first three ended 3.51%, 3.79% and 3.82% from the budget, and two
+stretches of P3/P4 in the last 3.29% and 3.09%. With the predicted-power
+law they pass (see "Cap step campaign"), and their marks were removed.
 
-- cap_campaign_floor3_s51. Two stretches whose budget lies 12% and 10%
-  above the power at the P3 floor (5,695 mW at a load of 1.0, 3,097 mW at
-  0.5) end 3.29% and 3.09% from the budget with the command on P3 and P4,
-  because one tick more or less at P4 in a window moves the average by
-  about 3.3%.
+cap_step_p4_hints, which is not marked, fails with the predicted-power
+law: the worst 100 us average is 3.39% from the budget and the command
+spans two P-states (see "Sweep results").
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Under the released cap law borrow_b1 and borrow_b1_direct missed the
-target. After a budget cut and, 10 us later, a raise to just below the
-need at P15, the ceiling had fallen to P11, and the integrator rose only on
-the ticks where the ceiling set the command, with a small error near the
-top P-state. The 100 us average stayed more than 3% below the new budget
-until 460 to 470 us after the raise (5.3% and 3.7% below at 300 to
-330 us). The cap law now takes the error relative to the budget and
-integrates at every tick unless a limit holds the command (see the
-interface specification, "Cap controller"), and both tests pass with
+This section records runs of the released cap law, which the
+predicted-power law has replaced. Of the lines named here only the cap step
+lines were run again for the change of law (last paragraph). Under the
+released law borrow_b1 and borrow_b1_direct first missed the target. After
+a budget cut and, 10 us later, a raise to just below the need at P15, the
+ceiling had fallen to P11, and the integrator rose only on the ticks where
+the ceiling set the command, with a small error near the top P-state. The
+100 us average stayed more than 3% below the new budget until 460 to 470 us
+after the raise (5.3% and 3.7% below at 300 to 330 us). The released law
+was then changed to take the error relative to the budget and to integrate
+at every tick unless a limit held the command, and both tests passed with
 their xfail removed. The figures below are from ``make test
 TESTS='borrow_b1|borrow_b1_direct'``.
 
@@ -3146,13 +3119,13 @@ TESTS='borrow_b1|borrow_b1_direct'``.
   within 1.64% of the budget, with the command spanning one P-state.
 
 The borrow_b1 set-up no longer reaches the case of the issue by itself:
-the faster climb of the new law lifts the uncapped need read at 400 us from
+the faster climb of that law lifts the uncapped need read at 400 us from
 37.2 W to 37.8 W, which places E above the warm need. borrow_b1_direct was
 changed for this reason to raise to 1.5% below the need at P15, and the
 campaign below places a fifth of its budgets within the top 5% of the
 range.
 
-The other cap tests of borrowing pass under the new law, measured by
+The other cap tests of borrowing passed under that law, measured by
 ``make test TESTS='cap_step_p4|cap_step_p64|borrow_b1_settled|borrow_cap_target|borrow_lender_step|borrow_latency4|borrow_latency2'``:
 
 - borrow_b1_settled. The warm need at P15 is 37.8 W, so A is 35.3 W and E
@@ -3181,6 +3154,11 @@ borrow_lender_step, borrow_latency4, borrow_latency2, cap_step_p4 and
 cap_step_p64 above were taken again on the merged design, whose harness
 plant for Vmin trim changed the margin monitors and moved them slightly.
 cap_step_p4_hints measures 2.01%.
+
+With the predicted-power law, cap_step_p4 and cap_step_p64 measure 0.80%
+and 0.77% with the command on one P-state, and cap_step_p4_hints 3.39%
+with a span of two P-states (``make test TEST_SET=all TEST_SIMS=verilator
+TESTS='^(pred_|cap_|e2e)'``).
 
 Running the tests
 -----------------
