@@ -385,10 +385,8 @@ struct Bench {
   void drain() {
     before = nullptr;
     after = nullptr;
+    stop_background_apb();
     for (auto &lane : lanes) {
-      lane->enable_background_apb(false);
-      lane->enable_patch_loads(false);
-      lane->enable_est_reads(false);
       lane->set_brake(false);
       lane->set_ilim(false);
     }
@@ -408,8 +406,19 @@ struct Bench {
     require(run_until(drained, 8 * Lane::kDrainReads), "event log drain did not finish");
   }
 
-  // Counter reads, checked against the harness's own counts, and the launch figures
+  void stop_background_apb() {
+    for (auto &lane : lanes) {
+      lane->enable_background_apb(false);
+      lane->enable_patch_loads(false);
+      lane->enable_est_reads(false);
+    }
+  }
+
+  // Counter reads, checked against the harness's own counts, and the launch figures. The
+  // background accesses stop first, because with them running the four ports need not be idle
+  // together within the wait.
   void report_hints() {
+    stop_background_apb();
     for (auto &lane : lanes) lane->read_hint_counters();
     auto idle = [this] {
       for (auto &lane : lanes)
