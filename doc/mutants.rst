@@ -102,6 +102,8 @@ Table rules
   KIND``, so the control and data halves stay even.
 - Rows for a unit added later are drawn from that unit alone with ``draw
   --unit UNIT --count N``, half control and half data as before.
+- Rows for a file added later to an existing unit are drawn from that file
+  alone with ``draw --file rtl/UNIT/FILE.sv --count N``, in the same way.
 
 Running
 -------

@@ -249,9 +249,11 @@ def mutations(code, kind):
     return found
 
 
-def unit_files(unit=None):
+def unit_files(unit=None, only_file=None):
     files = []
     for path in sorted((ROOT / "rtl").glob(f"{unit or '*'}/*.sv")):
+        if only_file and path.relative_to(ROOT).as_posix() != only_file:
+            continue
         relative = path.relative_to(ROOT).as_posix()
         if any(relative.startswith(prefix) for prefix in EXCLUDED):
             continue
@@ -311,7 +313,7 @@ def interleave_units(candidates):
     return order
 
 
-def draw(count, only_kind, unit=None):
+def draw(count, only_kind, unit=None, only_file=None):
     if TABLE.exists():
         lines = TABLE.read_text().splitlines()
         if len(lines) < 2 or lines[0] != BANNER or lines[1] != "\t".join(COLUMNS):
@@ -322,7 +324,11 @@ def draw(count, only_kind, unit=None):
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
     pools = {"control": [], "data": []}
-    for relative in unit_files(unit):
+    files = unit_files(unit, only_file)
+    if only_file and not files:
+        print(f"{only_file} is not a unit file of rtl/")
+        return 1
+    for relative in files:
         for number, kind in logic_lines(ROOT / relative):
             pools[kind].append(f"{relative}:{number}")
 
@@ -576,6 +582,8 @@ def main():
     draw_parser.add_argument("--kind", choices=["control", "data"],
                              help="draw only this kind, to replace rows that left the table")
     draw_parser.add_argument("--unit", help="draw only from rtl/UNIT/, for a unit added later")
+    draw_parser.add_argument("--file", help="draw only from this file of rtl/, for a file added "
+                             "to a unit later")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--ids", default="", help="regular expression on row ids")
     run_parser.add_argument("--sims", default=os.environ.get("MUTANT_SIMS", ""),
@@ -587,7 +595,7 @@ def main():
     args = parser.parse_args()
 
     if args.command == "draw":
-        return draw(args.count, args.kind, args.unit)
+        return draw(args.count, args.kind, args.unit, args.file)
     if args.command == "list":
         for relative in unit_files():
             for number, kind in logic_lines(ROOT / relative):
