@@ -1867,8 +1867,8 @@ module tb_top;
       'h028, 'h044: return 32'hFFFFF;
       'h080: return 32'h021;
       'h084: return 0;
-      'h088: return 32'h41;
-      'h08C: return 32'h00600200;
+      'h088: return 32'h81;
+      'h08C: return 32'h19990000;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
       'h098: return 32'h0FA00006;
@@ -1876,12 +1876,12 @@ module tb_top;
       'h0A0: return 32'h52FF;
       'h0A4: return 32'h00280004;
       'h0A8: return 32'h07D0;
-      'h0AC: return 32'h3A63;
+      'h0AC: return 32'h13A63;
       'h0B0: return 32'h00400002;
       'h0B4, 'h0B8, 'h0BC: return 0;
       'h0E0: return 32'h0007_8880;
       'h0E4: return 32'h50;
-      'h060, 'h064, 'h068, 'h06C, 'h070: return 0;
+      'h060, 'h064, 'h068, 'h06C, 'h070, 'h074: return 0;
       'h0E8: return 32'h32642FF0;
       'h0EC: return 32'h640A0022;
       'h0F0: return 32'h1A1A1A1A;
@@ -1906,6 +1906,7 @@ module tb_top;
         if (addr >= 'h288 && addr < 'h2C0) return trim_rsq[(addr-'h280)/4];
         if (addr >= 'h2C8 && addr < 'h300) return trim_lr[(addr-'h2C0)/4];
         if (addr >= 'h680 && addr < 'h6A0) return 0;
+        if (addr >= 'h780 && addr < 'h7C0) return 0;
         return -1;
       end
     endcase
@@ -1970,6 +1971,11 @@ module tb_top;
       if (data !== 32'(reset_value(a))) mismatch($sformatf("reset value of 0x%03h", a), 0, data);
     end
     for (int a = 'h600; a < 'h658; a += 4) begin
+      apb_read(12'(a), data);
+      checked++;
+      if (data !== 32'(reset_value(a))) mismatch($sformatf("reset value of 0x%03h", a), 0, data);
+    end
+    for (int a = 'h780; a < 'h7C0; a += 4) begin
       apb_read(12'(a), data);
       checked++;
       if (data !== 32'(reset_value(a))) mismatch($sformatf("reset value of 0x%03h", a), 0, data);
