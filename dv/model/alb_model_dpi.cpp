@@ -34,8 +34,13 @@ struct Chain {
   std::deque<std::vector<std::array<uint32_t, 2>>> history;
   std::vector<std::array<uint32_t, 2>> inject;
 
+  // The borrowing cases cap the borrower from the first decision with the released law's negative
+  // gain (kCapped below), so the chain runs that law.
   explicit Chain(size_t count, unsigned stages = 0) : nodes(count), delay(stages), inject(count) {
-    for (size_t i = 0; i < count; i++) nodes[i].in.instance_id = static_cast<unsigned>(i);
+    for (size_t i = 0; i < count; i++) {
+      nodes[i].in.instance_id = static_cast<unsigned>(i);
+      nodes[i].model.set_cap_law(alb::Model::kLawReleased);
+    }
   }
   uint64_t cycle() const { return nodes[0].model.cycle(); }
 
