@@ -695,6 +695,63 @@
     pred_ticks_run(8);
   endtask
 
+  // Prediction errors beyond the 16-bit error range in both directions, with the activity frozen
+  // by k_act 15 while the load moves: I runs into both clamps, and a full proportional term at
+  // ESHIFT 0 takes E' below zero
+  task automatic test_pred_clamps();
+    pred_sample_t s;
+    int floor_ticks = 0;
+    pred_start(12);
+    tel_ready_pct = 80;
+    phase = "weights raised sixteenfold";
+    for (int j = 0; j < 16; j++) apb_write(12'h180 + 12'(4 * j), 32'h4000_4000);
+    commit();
+    pred_ticks_run(4);
+    pred_budget(pred_pick(5, 50));
+    pred_ticks_run(6);
+
+    phase = "load dropped under a frozen activity";
+    apb_write(ALB_EST_K, PRED_EST_K | 32'h000E_0000);
+    commit();
+    pred_ticks_run(1);
+    pred_load = 1;
+    pred_ticks_run(14);
+    pred_tick(s);
+    require(s.corr == s.budget / 8 * 256, $sformatf("I not at its upper clamp: %s",
+                                                   pred_text(s)));
+
+    phase = "load raised under a frozen activity";
+    apb_write(ALB_EST_K, PRED_EST_K);
+    commit();
+    pred_ticks_run(4);
+    apb_write(ALB_EST_K, PRED_EST_K | 32'h000E_0000);
+    commit();
+    pred_ticks_run(1);
+    pred_load = 14;
+    pred_ticks_run(14);
+    pred_tick(s);
+    require(s.corr == -(s.budget / 8 * 256), $sformatf("I not at its lower clamp: %s",
+                                                      pred_text(s)));
+
+    phase = "full proportional term at ESHIFT 0";
+    apb_write(ALB_CAP_CFG, 32'h01);
+    pred_gains(32767, 6553);
+    for (int t = 0; t < 12; t++) begin
+      pred_tick(s);
+      floor_ticks += int'(s.valid && s.lo == 0 && s.n == 0);
+    end
+    require(floor_ticks > 0, "E' never fell below PP[0]");
+
+    phase = "gains, shift, weights and load back";
+    apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
+    apb_write(ALB_EST_K, PRED_EST_K);
+    for (int j = 0; j < 16; j++) apb_write(12'h180 + 12'(4 * j), 32'h0400_0400);
+    pred_gains(0, 6553);
+    pred_load = 12;
+    pred_ticks_run(10);
+    $display("[%s] ticks with E' below PP[0]: %0d", test_name, floor_ticks);
+  endtask
+
   task automatic run_pred_test(input string name);
     case (name)
       "pred_c1_cut_raise": test_pred_c1();
@@ -706,6 +763,7 @@
       "pred_adopt": test_pred_adopt();
       "pred_reset": test_pred_reset();
       "pred_regs": test_pred_regs();
+      "pred_clamps": test_pred_clamps();
       default: begin
         $error("unknown test %s", name);
         errors++;

@@ -1,0 +1,49 @@
+# The mutant resets load_r to 1. load_r is read only at the activity update of a used window, and
+# used_r is set only at a window end, which also writes load_r, so the reset value is never read.
+# Both registers are left unmatched and start at their reset values, the state after any reset,
+# and sby's PDR engine proves that load_r agrees whenever used_r is set.
+[gold]
+read_slang --top alb_est_pred \
+  gold/rtl/pkg/alb_pkg.sv \
+  gold/rtl/est/alb_est_recip.sv \
+  gold/rtl/est/alb_est_pred.sv
+prep -top alb_est_pred
+setattr -set init 1'b0 alb_est_pred/w:used_r alb_est_pred/w:load_r
+
+[gate]
+read_slang --top alb_est_pred \
+  rtl/pkg/alb_pkg.sv \
+  rtl/est/alb_est_recip.sv \
+  rtl/est/alb_est_pred.sv
+prep -top alb_est_pred
+setattr -set init 1'b0 alb_est_pred/w:used_r
+setattr -set init 1'b1 alb_est_pred/w:load_r
+
+[match *]
+gold-nomatch load_r
+gate-nomatch load_r
+gold-nomatch used_r
+gate-nomatch used_r
+
+# The table buses would otherwise be split into one partition per bit slice
+[collect *]
+group o_pp
+group table_r
+group work_r
+group v2_r
+group vleak_r
+group ratio_r
+group recip_r
+group o_recip
+group i_ratio
+group i_table
+group i_corr
+
+[strategy sat]
+use sat
+depth 2
+timeout 60
+
+[strategy sby]
+use sby
+engine abc pdr
