@@ -257,6 +257,42 @@ survived ``visit_unit_s1`` and ``visit_sweep_access`` and runs against
 the model. The rows were run alone under the team simulator with ``python3
 scripts/mutants.py run --ids ROWS --sims poppy``.
 
+When the predicted-power cap law was merged, M07, M19, M51 and M52 left the
+table, because their lines in alb_cap went with the dither law. M74, drawn
+from the step counter of alb_est_mac with the law, left it before its first
+run, because that line was rewritten for the split product. M67 to M73 were
+drawn with the law from est, borrow, dvfs and cap. That draw gave
+alb_est_recip no row, so M81 to M84 were drawn from that file alone with
+``draw --file rtl/est/alb_est_recip.sv --count 4``, two control and two data
+rows, with ``est_seed1`` as their test.
+
+M67 to M73, M81 to M84 and the older rows of the estimator (M08, M17, M33,
+M65, M66) were then run on the merged RTL under the team simulator with
+``python3 scripts/mutants.py run --ids '^M(08|17|33|6[5-9]|7[0-3]|8[1-4])$'
+--sims poppy --jobs 2`` in 196 s. Eight rows were killed (M08, M33, M65,
+M67 to M69, M71 and M81), M17, M66 and M83 were proved equivalent, and M70,
+M72, M73, M82 and M84 survived:
+
+- M72 compares 20 (E' - PP[lo]) with 17 instead of 15 times the step for
+  k = 8, which changes n only where E' lies between 75% and 85% of the
+  step. ``cap_floor`` never ticks there. ``pred_reset`` puts its last budget
+  at 80% of the step above P3 and fails on M72 at the CAP_STATE read and at
+  its own check of lo and n, so the row now runs against ``pred_reset``.
+- M70 widens a cast in the block sum of alb_est_box and M83 a part-select
+  in the divider's shift. Both results are cut back to the same width, and
+  eqy proves both as it does M17.
+- M73 resets load_r of alb_est_pred to 1, and M84 counts the divider's bit
+  counter down (0, 31, 30 to 16), which reaches 16 after as many cycles.
+  Both are equivalent from reset only (see "Equivalent mutants").
+- M82 resets ready_r of the divider to 1 and is waived (see "Waived
+  mutants").
+
+The five rows were run again with their proofs and the new test of M72 with
+``--ids '^M(70|72|73|82|84)$' --jobs 1``, which gave M72 killed, M70, M73
+and M84 proved equivalent and M82 survived as waived, in 318 s. Every other
+row of the table keeps the result of the last ``.ci/run`` before the
+merge.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -287,7 +323,7 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - e2e
      - killed
    * - M05
-     - alb_dvfs.sv:272
+     - alb_dvfs.sv:284
      - control
      - dvfs_random_1
      - killed
@@ -296,13 +332,8 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - control
      - resync
      - killed
-   * - M07
-     - alb_cap.sv:141
-     - control
-     - cap_floor
-     - killed
    * - M08
-     - alb_est_mac.sv:309
+     - alb_est_mac.sv:338
      - control
      - est_seed1
      - killed
@@ -337,7 +368,7 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - dr2_budget_edge
      - killed
    * - M15
-     - alb_dvfs.sv:377
+     - alb_dvfs.sv:389
      - control
      - dvfs_random_1
      - killed
@@ -347,7 +378,7 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - parity_fallback
      - killed
    * - M17
-     - alb_est_mac.sv:295
+     - alb_est_mac.sv:324
      - data
      - est_seed1
      - equivalent
@@ -356,18 +387,13 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - data
      - limits_rare
      - killed
-   * - M19
-     - alb_cap.sv:289
-     - data
-     - e2e
-     - killed
    * - M20
      - alb_quant.sv:81
      - data
      - e2e
      - killed
    * - M21
-     - alb_regs.sv:308
+     - alb_regs.sv:337
      - data
      - parity_fallback
      - killed
@@ -387,17 +413,12 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - e2e
      - equivalent
    * - M30
-     - alb_regs_cfg.sv:85
+     - alb_regs_cfg.sv:72
      - data
      - e2e
      - killed
-   * - M31
-     - alb_est_mac.sv:242
-     - data
-     - est_seed1
-     - equivalent
    * - M33
-     - alb_est_mac.sv:245
+     - alb_est_mac.sv:274
      - data
      - est_ewma_carry
      - killed
@@ -407,7 +428,7 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - policy_evt_collision
      - killed
    * - M35
-     - alb_borrow.sv:388
+     - alb_borrow.sv:393
      - control
      - formal_chk_borrow_s1
      - killed
@@ -417,7 +438,7 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - formal_chk_borrow_s1
      - killed
    * - M37
-     - alb_borrow.sv:398
+     - alb_borrow.sv:403
      - control
      - formal_chk_borrow_s1
      - killed
@@ -432,12 +453,12 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - formal_chk_borrow_s1
      - killed
    * - M40
-     - alb_borrow.sv:366
+     - alb_borrow.sv:371
      - data
      - formal_chk_borrow_s1
      - killed
    * - M41
-     - alb_borrow.sv:365
+     - alb_borrow.sv:370
      - data
      - formal_chk_borrow_s1
      - killed
@@ -486,16 +507,6 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - data
      - formal_chk_hint_s1
      - killed
-   * - M51
-     - alb_cap.sv:142
-     - control
-     - cap_en_toggle
-     - killed
-   * - M52
-     - alb_cap.sv:157
-     - data
-     - cap_en_toggle
-     - killed
    * - M53
      - alb_trim.sv:326
      - control
@@ -542,39 +553,124 @@ scripts/mutants.py run --ids ROWS --sims poppy``.
      - dvfs_trim_random_1
      - killed
    * - M62
-     - alb_dvfs.sv:289
+     - alb_dvfs.sv:301
      - control
      - dvfs_trim_random_1
      - killed
    * - M63
-     - alb_dvfs.sv:373
+     - alb_dvfs.sv:385
      - data
      - dvfs_trim_random_1
      - killed
    * - M64
-     - alb_dvfs.sv:48
+     - alb_dvfs.sv:49
      - data
      - dvfs_trim_random_1
      - equivalent
    * - M65
-     - alb_est_trim.sv:171
+     - alb_est_trim.sv:175
      - control
      - est_trim_seed1
      - killed
    * - M66
-     - alb_est_trim.sv:160
+     - alb_est_trim.sv:164
      - data
      - est_trim_seed1
      - equivalent
+   * - M67
+     - alb_est_trim.sv:207
+     - control
+     - est_trim_seed1
+     - killed
+   * - M68
+     - alb_borrow.sv:264
+     - control
+     - formal_chk_borrow_s1
+     - killed
+   * - M69
+     - alb_dvfs.sv:177
+     - data
+     - dvfs_random_1
+     - killed
+   * - M70
+     - alb_est_box.sv:66
+     - data
+     - est_boxcar
+     - equivalent
+   * - M71
+     - alb_cap.sv:243
+     - control
+     - cap_floor
+     - killed
+   * - M72
+     - alb_cap.sv:237
+     - data
+     - pred_reset
+     - killed
+   * - M73
+     - alb_est_pred.sv:181
+     - control
+     - cap_floor
+     - equivalent
+   * - M75
+     - alb_visit.sv:283
+     - control
+     - visit_unit_s1
+     - killed
+   * - M76
+     - alb_visit.sv:282
+     - control
+     - visit_unit_s1
+     - killed
+   * - M77
+     - alb_visit.sv:291
+     - control
+     - visit_unit_s1
+     - killed
+   * - M78
+     - alb_visit.sv:325
+     - control
+     - visit_unit_s1
+     - killed
+   * - M79
+     - alb_visit.sv:497
+     - data
+     - visit_unit_s1
+     - killed
+   * - M80
+     - alb_visit.sv:326
+     - data
+     - visit_random
+     - killed
+   * - M81
+     - alb_est_recip.sv:73
+     - control
+     - est_seed1
+     - killed
+   * - M82
+     - alb_est_recip.sv:51
+     - control
+     - est_seed1
+     - survived (waived)
+   * - M83
+     - alb_est_recip.sv:37
+     - data
+     - est_seed1
+     - equivalent
+   * - M84
+     - alb_est_recip.sv:66
+     - data
+     - est_seed1
+     - equivalent
 
-In numbers: 61 rows, 54 killed, 6 proved equivalent (M17, M24, M26, M31,
-M64, M66) and one waived (M56).
+In numbers: 72 rows, 61 killed, 9 proved equivalent (M17, M24, M26, M64,
+M66, M70, M73, M83, M84) and two waived (M56, M82), which is the limit.
 
 Equivalent mutants
 ------------------
 
-Five data mutants (M17, M24, M26, M31, M66) widen a part-select on the
-right of an assignment to a narrower register or cast. The extra bit is cut
+Seven data mutants (M17, M24, M26, M31, M66, M70, M83) widen a part-select
+or a cast on the right of an assignment to a narrower register or wire. The extra bit is cut
 off again, so the result is the same. eqy proves each of them equal to the
 unchanged unit, with the configuration in ``formal/mutants/<ID>/``. The
 proofs of M17, M26, M31 and M66 split the unit into 144 to 284
@@ -596,8 +692,27 @@ on a copy that carries M63 as well. The proof of M66 collects each table bus
 of alb_est_trim into one partition, because eqy would otherwise split them
 into about 1,900 partitions of a few bits each.
 
-Waived mutant
--------------
+M73 and M84 are equivalent from reset only. M73 resets load_r of
+alb_est_pred to 1. load_r is read only by the activity update of a used
+window, and used_r, which marks the window as used, is set only at a window
+end, which also writes load_r, so the reset value is never read. M84 counts
+the divider's bit counter down from 0 (0, 31, 30 to 16), which reaches 16
+after as many cycles as the count up, and nothing else reads the counter.
+Matched bit by bit, both registers differ from the first cycle, so each
+proof leaves its registers unmatched (load_r and used_r, or bit_r) and gives
+them their own reset value on each side as the initial value, which is the
+state after any reset. Every other register starts in any state. Depth-2
+induction cannot close such a partition, because the two registers may
+differ for any number of cycles before they are read, so those partitions
+go to sby's PDR engine (``abc pdr``), which finds the invariant by itself:
+load_r agrees whenever used_r is set, and the two counts stay each other's
+negative modulo 32. Each configuration fails, as it must, on a copy that
+also carries a real fault on the same register (load_r set at every window
+end, or the counter stepped by 2). The proofs of M73 and M84 took 117 and
+54 processor seconds, and the PDR runs about 2 s of each.
+
+Waived mutants
+--------------
 
 M56 sets the reset value of win_dec_r in alb_trim to 1. In the first cycle
 after a reset cond_r is still zero, so no window decision can be taken, and
@@ -605,8 +720,17 @@ the only effect is one extra count of quiet_r. The first window start after
 a reset always finds win_seen_r clear and sets quiet_r to all ones in both
 versions, so nothing downstream differs. The row is therefore equivalent
 from reset, but eqy starts each partition in any state, where the two reset
-values differ, and cannot show it. No test can kill it, and it is the only
-waiver of the table.
+values differ, and cannot show it. No test can kill it.
+
+M82 sets the reset value of ready_r in alb_est_recip to 1, so the
+reciprocals count as complete during the first run after a reset, while
+they still read 0. ready_r is read only at a window end. After a reset the
+first window starts at the aligning sync, and the first window end comes
+400 cycles later, after the 272 cycles of the run, so no window can be used
+with incomplete reciprocals. The row is equivalent at the block's ports,
+but the unit takes the window start as a free input, so no proof of the
+unit can show it, and no test of the specified behaviour can kill it.
+With M56 it is the second waiver, which is the limit of the table.
 
 The EWMA carry test
 -------------------
