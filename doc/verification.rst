@@ -831,6 +831,16 @@ alone:
        ticks with k_act 3. Writes to CAP_CORR, CAP_STATE and PRED (PSLVERR),
        CAP_CFG and EST_K written with all ones (they read back 0xF1 and
        0xFFFFF), and reads in the first cycle after reset.
+   * - pred_clamps
+     - The weights raised sixteenfold and the activity frozen with k_act 15
+       while the load drops to 1 and then rises to 14 events per 50 of
+       ratio, so that PPB - P100B passes the 16-bit error range both ways.
+       I must sit at +floor(E / 8) x 2^8 after the drop and at the negative
+       clamp after the rise. Then KP 32767 at ESHIFT 0 must take E' below
+       zero, so that at least one tick reads lo 0 and n 0 with a valid
+       table. The line covers the three clamps of alb_cap that no other
+       test reaches, and it runs under Verilator in CI and under the team
+       simulator at release.
 
 Results
 ~~~~~~~
@@ -934,6 +944,13 @@ and for that reason holds the ticks on a compare with KI 0.
 
 Under Verilator the lines took 41 to 88 s each on a loaded machine, and 12
 to 24 s under the team simulator.
+
+pred_clamps was added later and run with ``tools/run_tests.py --sims poppy
+--filter '^pred_clamps$'`` and in the coverage run of "Coverage". It passed
+in both simulators with no mismatch against the model. I reached both
+clamps, and E' fell below PP[0] on 11 ticks (70 ticks read, 57 with lo and
+n recomputed, largest abs(I) 7,939 mW). It took 26 s under the team
+simulator.
 
 Vmin trim tests in tb_top
 -------------------------
@@ -3249,13 +3266,22 @@ testbench, the simulation twin of their proof, the harness readout
 visit_counts and every tb_top visit line under Verilator, with
 visit_epochs and visit_random also under the team simulator.
 
+The twelve pred lines other than pred_clamps carry ``verilator-at-release``
+although their testbench is tb_top. Without their Verilator runs the rest
+of the CI set reaches the same lines, branches and cover points (taken
+from the coverage data of "Coverage"), while those runs take 66 to 158
+processor seconds each with coverage. The team simulator keeps their
+checks in CI at about 18 processor seconds a line. pred_clamps is needed for three lines of
+alb_cap, so it keeps its Verilator run and leaves the other simulator's to
+the release.
+
 .. list-table:: Runs of each manifest
    :header-rows: 1
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (249 runs)
-     - At release only (187 runs)
+     - In CI (262 runs)
+     - At release only (200 runs)
    * - ``dv/harness``
      - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -3268,15 +3294,17 @@ visit_epochs and visit_random also under the team simulator.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 104 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 105 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs and
-       visit_random also under the team simulator
+       visit_random also under the team simulator, and the twelve pred
+       lines other than pred_clamps under the team simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, trim_random_s2, visit_random_s2, e2e_s2,
        reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
-       and the other lines under the team simulator
+       the twelve pred lines other than pred_clamps under Verilator, and
+       the other lines under the team simulator
    * - ``dv/units``
      - every line under both simulators
      - none
@@ -3399,6 +3427,21 @@ and corner cases (coverage is 96.1% with them, and the target is 90%), the
 harness line visit_counts and the proofs of the equivalent mutants, whose
 longest (M64) takes about 445 s.
 
+On the tree with the predicted-power law, the coverage run of "Coverage"
+(273 runs, before pred_clamps and the marks above, with the other
+simulator's runs, on three jobs) took 2,719 s and 5,207 processor seconds,
+while other jobs kept the load average of the eight cores between 16 and
+33. Measured afterwards with ``/usr/bin/time`` at a load average of about
+8, the Verilator runs of the thirteen pred lines with
+coverage took 1,480 processor seconds (pred_clamps 120) and their runs
+under the team simulator 230. Unmarked, the twelve pred lines of the
+merge would add about 1,570 processor seconds to the coverage target, and
+CI would come to about 6,450 on an idle machine. With the marks, CI keeps
+about 330 of them. ``make mutants`` gains seven rows and the proofs of M70,
+M73, M83 and M84 (224 processor seconds, see ``doc/mutants.rst``), so we
+expect about 5,100 processor seconds for ``.ci/run`` on an idle machine. No
+``.ci/run`` has been made on this tree yet.
+
 Coverage
 --------
 
@@ -3411,11 +3454,87 @@ empty ``UNINSTRUMENTED`` measures it again. Without the harness, tb_top and the 
 reach 96.1% of lines (622 of 647 points, 16 excluded) and 99.1% of
 branches (844 of 852) against a target of 90% on each, and hit all 100
 cover points, in the ``.ci/run`` of "CI time". alb_visit reaches 100% of
-its lines (47 of 47) and 98.6% of its branches (71 of 72). alb_cap is at
-67.3% of lines because its reciprocal table is a constant function whose
-returns the simulator does not count. Every exclusion is listed with its reason in
-``dv/coverage/exclusions.txt``. The report, with the hit count of every
-cover point above, is written to ``build/coverage/report.txt``.
+its lines (47 of 47) and 98.6% of its branches (71 of 72). Every exclusion
+is listed with its reason in ``dv/coverage/exclusions.txt``. The report,
+with the hit count of every cover point above, is written to
+``build/coverage/report.txt``.
+
+On the tree with the predicted-power law we ran the commands of ``make
+coverage`` with three jobs and the other simulator's runs, as ``.ci/run``
+does (``tools/run_tests.py --coverage --set ci --plain-tops harness --sims
+poppy,verilator --other-sims --jobs 3``, then ``scripts/coverage_report.py``).
+reg_reset and model_selftest failed on stale expected values (the reset
+values of CAP_CFG, CAP_GAIN and EST_K, and a self-test of the borrowing
+model that relied on the released cap law) and were left out. The other
+runs reached 96.8% of lines (655 of 677) and 98.5% of branches (892 of
+906), and alb_cap only 88.9% of its lines, because no test reached the
+error clamp at +2^15 - 1 mW, the clamp of I at -E / 8 or E' below zero.
+After the two fixes and the new line pred_clamps, their three Verilator
+runs were made on the same instrumented build and merged with the others,
+which gave 98.5% of lines (667 of 677) and 99.0% of branches (897 of 906).
+The changed units measured as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - File
+     - Lines before
+     - Branches before
+     - Lines after
+     - Branches after
+   * - alb_cap
+     - 88.9% (24/27)
+     - 100% (38/38)
+     - 100% (27/27)
+     - 100% (38/38)
+   * - alb_est
+     - no points
+     - no points
+     - no points
+     - no points
+   * - alb_est_pred
+     - 97.6% (41/42)
+     - 97.9% (47/48)
+     - 97.6% (41/42)
+     - 97.9% (47/48)
+   * - alb_est_recip
+     - 100% (8/8)
+     - 100% (16/16)
+     - 100% (8/8)
+     - 100% (16/16)
+   * - alb_est_mac
+     - 100% (39/39)
+     - 97.8% (45/46)
+     - 100% (39/39)
+     - 97.8% (45/46)
+   * - alb_est_counters
+     - 100% (6/6)
+     - 100% (14/14)
+     - 100% (6/6)
+     - 100% (14/14)
+   * - alb_regs
+     - 100% (56/56)
+     - 95.2% (40/42)
+     - 100% (56/56)
+     - 100% (42/42)
+   * - alb_regs_cfg
+     - 96.2% (51/53)
+     - 93.8% (15/16)
+     - 100% (53/53)
+     - 100% (16/16)
+   * - alb_regs_cfg_tables
+     - 80.0% (28/35)
+     - 92.3% (24/26)
+     - 100% (35/35)
+     - 100% (26/26)
+
+The gaps of the register files before were reg_reset's writes and reads,
+which the failing run did not count. Two points of alb_est_pred stay
+unreached, and neither can be reached. The saturation of F (line 320) never
+binds, because a 10-bit ratio times a 16-bit V2' gives at most 65,471
+after the rounding, below the clamp of 65,535. The default item of the
+write-stage case (line 328) is a code that no destination uses.
 
 Unit testbenches of the policy engine and the sequencer
 -------------------------------------------------------
