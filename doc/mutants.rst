@@ -708,8 +708,9 @@ go to sby's PDR engine (``abc pdr``), which finds the invariant by itself:
 load_r agrees whenever used_r is set, and the two counts stay each other's
 negative modulo 32. Each configuration fails, as it must, on a copy that
 also carries a real fault on the same register (load_r set at every window
-end, or the counter stepped by 2). The proofs of M73 and M84 took 117 and
-54 processor seconds, and the PDR runs about 2 s of each.
+end, or the counter stepped by 2). In ``make mutants`` the proofs of M73
+and M84 take 127 and 46 processor seconds, of which each PDR run takes
+about 2 s, and those of M70 and M83 take 10 and 41.
 
 Waived mutants
 --------------

@@ -214,12 +214,12 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set | 249 runs, all passed (no known failure is in the CI set) | `make test` |
+| Unit, top-level and harness tests of the CI set | 262 runs, all passed in the coverage run of this tree, reg_reset, model_selftest and pred_clamps in reruns after their fixes (no known failure is in the CI set) | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24; depths in `doc/formal.rst`. The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
-| Line and branch coverage of the RTL | 96.1% of lines, 99.1% of branches (target 90%), 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_visit 100% of lines and 98.6% of branches. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
-| Mutation check, 65 one-line faults | 59 killed, 5 proved equivalent, 1 waived (reason in `doc/mutants.rst`) | `make mutants` |
+| Line and branch coverage of the RTL | 98.5% of lines, 99.0% of branches (target 90%), 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_cap 100% of lines and branches, alb_est_pred 97.6% and 97.9%. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
+| Mutation check, 72 one-line faults | 61 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the estimator and cap rows on this tree, the others in the last run before the predicted-power law | `make mutants` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 82,874 cells; no negative setup slack in the timing report (worst +42.1 ps) and +5 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
 | Layout of the units, WC and BC | alb_visit with its four macros, alb_est, alb_regs and alb_cap from this RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +116.9 ps, worst hold +10.8 ps), each routed netlist equal to its RTL. The other ten units have the RTL of release 1.3 and its figures | `make pnr` (unit step, four units) |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
