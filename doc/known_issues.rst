@@ -238,7 +238,13 @@ Vmin trim
   trim was not confirmed.
 * Mutant M56 (the reset value of ``win_dec_r`` in alb_trim) is waived: it
   is equivalent from reset, which no test can show and eqy, which starts
-  its partitions in any state, cannot prove. It is the only waiver.
+  its partitions in any state, cannot prove.
+* Mutant M82 (the reset value of ``ready_r`` in alb_est_recip) is waived:
+  it is equivalent at the block's ports, because the first window end after
+  a reset comes after the reciprocal run, but the unit takes the window
+  start as a free input, so no proof of the unit shows it. With M56 the
+  table holds two waivers, which is its limit, so the next survivor must be
+  killed or proved.
 
 Not built
 ---------
