@@ -947,10 +947,11 @@ to 24 s under the team simulator.
 
 pred_clamps was added later and run with ``tools/run_tests.py --sims poppy
 --filter '^pred_clamps$'`` and in the coverage run of "Coverage". It passed
-in both simulators with no mismatch against the model. I reached both
-clamps, and E' fell below PP[0] on 11 ticks (70 ticks read, 57 with lo and
-n recomputed, largest abs(I) 7,939 mW). It took 26 s under the team
-simulator.
+in both simulators with no mismatch against the model. The correction I
+reached both clamps, and E' fell below PP[0] on 11 ticks (70 ticks read,
+57 with lo and n recomputed, largest abs(I) 7,939 mW). It took 18 to 26 s
+under the team simulator and 120 processor seconds under Verilator with
+coverage.
 
 Vmin trim tests in tb_top
 -------------------------
