@@ -720,31 +720,42 @@ sixteen RR at once, and they are in use from cycle c+272. A run starts in
 the first cycle after reset and in the cycle in which TABLE_ADOPT is
 stamped. From that cycle until its run is in use, RR is incomplete.
 
-Used windows. Window k is used for the prediction if, in each of its 400
-cycles, the settled P-state was the same active state p (P2 to P15), the
-cluster clock was ungated and not stretched (o_droop_stretch and
-o_pre_stretch low), and no transition was in flight (LIVE.IN_FLIGHT clear,
+Steady and used windows. Window k is steady if, in each of its 400 cycles,
+the settled P-state was the same active state p (P2 to P15), the cluster
+clock was ungated and no transition was in flight (LIVE.IN_FLIGHT clear,
 which covers a table adoption), and RR is complete in cycle S0+400(k+1). A
-stretched cycle halves the progress of the cores, so a window that holds
-one would understate the activity per core cycle. A window that is not
-used leaves the activity alone.
+steady window is clean if o_droop_stretch and o_pre_stretch were low in
+each of its cycles, and a steady, clean window is used. A stretched cycle
+halves the progress of the cores, so a stretched window would understate
+the activity per core cycle.
 
-Activity. For a used window:
+A used window k enters the activity at the next window end, S0+400(k+2),
+and only if window k+1 is clean, whatever else window k+1 is. A launch
+ends an idle gap, and its stretch (o_pre_stretch ahead of a hinted step,
+or o_droop_stretch after the current step) starts within a few hundred
+cycles of the end of the gap. A window that holds the end of the gap but
+not the stretch would pull the activity down for a gap that the launch has
+already closed, so it is left out with the launch's own window. A window
+that does not enter leaves the activity alone.
+
+Activity. For a used window k that enters at S0+400(k+2):
 
 * a_k = min(floor(s x RR[p] / 2^12), 2^24-1), the window's count scaled to
-  an FLL ratio of 1,024
-* the first used window after reset loads A = a_k x 2^8, and every later
-  one gives A + floor((a_k x 2^8 - A) / 2^K), in signed arithmetic with
-  the division rounded toward minus infinity, where K is EST_K.k_act as
-  visible in S0+400(k+1)
+  an FLL ratio of 1,024, with RR as complete in S0+400(k+1)
+* the first window to enter after reset loads A = a_k x 2^8, and every
+  later one gives A + floor((a_k x 2^8 - A) / 2^K), in signed arithmetic
+  with the division rounded toward minus infinity, where K is EST_K.k_act
+  as visible in S0+400(k+2)
 * a = floor(A / 2^8)
 
 A is 32 bits with 8 fraction bits. It is 0 after reset and keeps its value
-across a resync and a table adoption.
+across a resync and a table adoption. A used window whose next window end
+has not come when a reset arrives never enters.
 
 Table. At every window end S0+400(k+1) at which RR is complete and A has
 taken a window since reset, the estimator forms the table in a working copy
-after window k's update of A. It uses a, lt of window k, R[q], and the
+after the update of A at this window end (by window k-1, if it enters). It
+uses a, lt of window k, R[q], and the
 factors V2'[q] and VLEAK'[q] that window k would use if it ran at q (under
 "Trim correction", the corrected factors of window k's latch for an active
 q with g_q >= 1, else the table entries visible in S0+400(k+1)):
@@ -772,19 +783,23 @@ Predicted boxcar. Beside P100B the estimator keeps PPB over the same
 windows and blocks, with each window's P1us replaced by its corrected
 prediction where the window was used:
 
-* x_k = min(max(PP[p] - floor(I / 2^8), 0), 2^20-1) if window k is used
-  and the valid bit is 1 in cycle S0+400(k+1), with PP and the cap
-  controller's correction I as visible in that cycle
+* x_k = min(max(PP[p] - floor(I / 2^8), 0), 2^20-1) if window k is steady
+  (clean or not) and the valid bit is 1 in cycle S0+400(k+1), with PP and
+  the cap controller's correction I as visible in that cycle
 * x_k = P1us of window k otherwise (a window in transition, gated, at P0
   or P1, or before the first table)
 
 The block sums (24 bits), BX (27 bits) and PPB = min(floor(BX x 5243 /
 2^19), 2^20-1) are formed from x_k exactly as P100B from P1us, and PPB is
 visible from S0+400(k+1)+72 together with P100B. A window in transition or
-gated enters the same value in both, so it adds no error. PPB is 0 after
-reset and keeps its value across a resync.
+gated enters the same value in both, so it adds no error. A stretched
+window at one state enters its prediction, because the power that a launch
+and its idle gap cost at that state is an error of the prediction that the
+correction must remove. Entered as measured, it would leave the 100 us
+average below the budget by that cost. PPB is 0 after reset and keeps its
+value across a resync.
 
-The double-precision model takes the same used windows, RR as 2^22 /
+The double-precision model takes the same entering windows, RR as 2^22 /
 R[q], the activity EWMA and the table in real arithmetic with the same
 temperature and factors. The fixed-point activity stays within 0.05% plus
 3 counts of it and every PP[q] within 0.1% plus 3 mW.

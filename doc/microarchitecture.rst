@@ -909,12 +909,17 @@ starts in the first cycle out of reset and in the cycle after the
 adoption's copy strobe ``o_seq.adopt`` (the TABLE_ADOPT stamp cycle), and a
 new adoption restarts a run in progress.
 
-``alb_est_pred`` qualifies each window with one flag, cleared by any cycle
-in flight, gated, stretched or at another settled P-state than the
-window's first. The stretch input is the OR of the registered
-``o_droop_stretch`` and ``o_pre_stretch`` at the top level, so the droop
-responder only gains a fan-out.
-At the window end it latches the flag, the window's P-state, the ratio
+``alb_est_pred`` qualifies each window with two flags. The held flag is
+cleared by any cycle in flight, gated or at another settled P-state than
+the window's first, and the clean flag by any stretched cycle. The stretch
+input is the OR of the registered ``o_droop_stretch`` and
+``o_pre_stretch`` at the top level, so the droop responder only gains a
+fan-out. A used window (held, clean, active, RR complete) sets a pending
+bit at its end, and the next window end lets it enter the activity if that
+window was clean. The a_k of the pending window is still in its register
+in steps 0 and 1 of the next list, before step 4 writes the new one, so
+the delay costs no register.
+At the window end it latches the entry bit, the window's P-state, the ratio
 column and the factors V2' and VLEAK' of every state (the trim
 correction's or the table's, as ``bypass`` says), PP of the window's state
 and the correction I. The list then runs on a 16x16 multiplier of its own
@@ -931,13 +936,12 @@ shifts.
    * - Step
      - Prediction
    * - 0, 1
-     - s[15:0] x RR[p] and s[24:16] x RR[p]
+     - s[15:0] x RR[p] and s[24:16] x RR[p]; beside them the EWMA difference
+       of the previous window's a_k with its arithmetic shift, then the add
+       (or the load of the first entering window), if that window enters
    * - 4
      - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
        24 bits
-   * - 5, 6
-     - EWMA difference with its arithmetic shift, then the add (or the load
-       of the first used window)
    * - 7 + 6q
      - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
        product to bits 25:10
@@ -950,10 +954,11 @@ shifts.
      - the working copy moves to the table, S0+400(k+1)+191
 
 The last state writes its entry in step 105. The move takes place only if
-RR was complete at the window end and the activity has taken a window, and
+RR was complete at the window end and the activity has taken a window (at
+this window end or earlier), and
 a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
-valid bit. PPB's input is clamp(PP[p] - floor(I / 2^8)) from the values
-latched at the window end, formed two cycles later and taken by the boxcar
+valid bit. PPB's input for a held window, clean or not, is clamp(PP[p] -
+floor(I / 2^8)) from the values latched at the window end, formed two cycles later and taken by the boxcar
 with the result strobe.
 
 .. list-table::

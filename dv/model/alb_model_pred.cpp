@@ -93,7 +93,11 @@ void Predictor::reset() {
   rr_next_.fill(0);
   rr_ready_ = rr_pending_ = false;
   rr_due_ = 0;
-  win_ok_ = win_closed_ok_ = false;
+  win_held_ = win_closed_held_ = false;
+  win_clean_ = win_closed_clean_ = false;
+  pend_used_ = false;
+  pend_s_ = pend_rr_ = pend_a_ = 0;
+  pend_ratio_ = 0;
   win_p_ = win_closed_p_ = 0;
   act_ = 0;
   act_seen_ = false;
@@ -124,44 +128,56 @@ void Predictor::adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &r
 }
 
 void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled) {
-  const bool idle = !busy && !gated && !stretched;
+  const bool held = !busy && !gated;
   if (window_pos == 0) {
-    win_ok_ = idle;
+    win_held_ = held;
+    win_clean_ = !stretched;
     win_p_ = settled;
   } else {
-    win_ok_ = win_ok_ && idle && settled == win_p_;
+    win_held_ = win_held_ && held && settled == win_p_;
+    win_clean_ = win_clean_ && !stretched;
   }
   if (window_pos == kWindowCycles - 1) {
-    win_closed_ok_ = win_ok_;
+    win_closed_held_ = win_held_;
+    win_closed_clean_ = win_clean_;
     win_closed_p_ = win_p_;
   }
 }
 
 void Predictor::window(const PredWindow &w) {
   trace_.window_used = trace_.formed = trace_.first = false;
+  trace_.dropped = pend_used_ && !win_closed_clean_;
   trace_.cycle = w.cycle;
   const unsigned p = w.pstate & 15;
-  const bool used = win_closed_ok_ && win_closed_p_ == p && p >= 2 && rr_ready_;
+  const bool steady = win_closed_held_ && win_closed_p_ == p && p >= 2 && rr_ready_;
+  const bool used = steady && win_closed_clean_;
 
-  // Activity
-  if (used) {
-    const uint32_t a_window = pred_window_activity(w.s, rr_[p]);
+  // Activity: the previous used window enters unless this one holds a stretched cycle
+  if (pend_used_ && win_closed_clean_) {
     trace_.window_used = true;
     trace_.first = !act_seen_;
-    trace_.s = w.s;
-    trace_.rr = rr_[p];
-    trace_.ratio = w.ratio[p];
-    trace_.a_window = a_window;
-    act_ = act_seen_ ? pred_ewma(act_, a_window, w.k_act) : a_window << 8;
+    trace_.s = pend_s_;
+    trace_.rr = pend_rr_;
+    trace_.ratio = pend_ratio_;
+    trace_.a_window = pend_a_;
+    act_ = act_seen_ ? pred_ewma(act_, pend_a_, w.k_act) : pend_a_ << 8;
     act_seen_ = true;
+  }
+  pend_used_ = used;
+  if (used) {
+    pend_s_ = w.s;
+    pend_rr_ = rr_[p];
+    pend_ratio_ = w.ratio[p];
+    pend_a_ = pred_window_activity(w.s, rr_[p]);
   }
 
   // PPB: the corrected prediction of the window's state, or its measured power
   uint32_t x = w.p1us;
-  if (used && table_.valid) {
+  if (steady && table_.valid) {
     int64_t v = static_cast<int64_t>(table_.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
     x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
   }
+  trace_.box_stretched = steady && table_.valid && !win_closed_clean_;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
   if (w.index % 10 == 8) {
     block_sums_[block_slot_] = block_acc_;

@@ -73,7 +73,9 @@ struct PredWindow {
 // What the double-precision model needs of one window and one table
 struct PredTrace {
   uint64_t cycle = 0;  // the latest window's estimate
-  bool window_used = false;  // the latest window entered the activity
+  bool window_used = false;  // a window entered the activity at the latest window end
+  bool dropped = false;      // a used window was left out for a stretch in the latest one
+  bool box_stretched = false;  // the latest window held a stretch and entered PPB as predicted
   uint32_t s = 0, rr = 0, a_window = 0;
   unsigned ratio = 0;
   bool first = false;  // it loaded the EWMA
@@ -112,8 +114,14 @@ class Predictor {
   uint64_t rr_due_ = 0;
 
   // Window qualification
-  bool win_ok_ = false, win_closed_ok_ = false;
+  bool win_held_ = false, win_closed_held_ = false;    // one active state, no transition, ungated
+  bool win_clean_ = false, win_closed_clean_ = false;  // no stretched cycle
   unsigned win_p_ = 0, win_closed_p_ = 0;
+
+  // Used window waiting for the next one to show no stretch
+  bool pend_used_ = false;
+  uint32_t pend_s_ = 0, pend_rr_ = 0, pend_a_ = 0;
+  unsigned pend_ratio_ = 0;
 
   // Activity
   uint32_t act_ = 0;  // 24.8

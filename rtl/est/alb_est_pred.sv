@@ -45,8 +45,8 @@ module alb_est_pred
   // register, and a in two halves.
   localparam int unsigned STEP_AK_LO = 0;
   localparam int unsigned STEP_AK_HI = 1;
-  localparam int unsigned STEP_DIFF = 5;  // a_k written in step 4
-  localparam int unsigned STEP_EWMA = 6;
+  localparam int unsigned STEP_DIFF = 0;  // a of the previous window, before step 4 rewrites it
+  localparam int unsigned STEP_EWMA = 1;
   localparam int unsigned STEP_STATES = 7;
   localparam int unsigned STATE_SLOTS = 6;
   localparam int unsigned STEP_MOVE = PRED_MOVE - EST_LATENCY - 1;
@@ -66,19 +66,23 @@ module alb_est_pred
   } dest_e;
 
   // WINDOW QUALIFICATION
-  logic idle;  // no transition, gate or stretch in this cycle
-  logic ok_r;  // every cycle so far at one idle, ungated state
+  logic held;  // no transition or gate in this cycle
+  logic held_r;  // every cycle so far held at one state
+  logic clean_r;  // no stretched cycle so far
   pstate_t win_p_r;
+  logic steady;
   logic used;
+  logic enter;  // the previous window enters the activity at this window end
+  logic pend_r;  // the previous window was used
   logic seen_r;  // a window has entered the activity since reset
-  logic load_r;  // this window is the first to enter it
+  logic load_r;  // the entering window is the first
 
   // SNAPSHOT OF THE WINDOW END
   ratio_col_t ratio_r;
   factor_t [N_PSTATE-1:0] v2_r;
   factor_t [N_PSTATE-1:0] vleak_r;
   pstate_t p_r;
-  logic used_r;
+  logic enter_r;
   logic move_ok_r;  // a table is formed and its move not dropped
   logic box_pred_r;  // PPB takes the corrected prediction
   power_t pp_p_r;
@@ -140,21 +144,28 @@ module alb_est_pred
   );
 
   // WINDOW QUALIFICATION
-  assign idle = !i_busy && !i_gated && !i_stretch;
+  assign held = !i_busy && !i_gated;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ok_r    <= 1'b0;
+      held_r  <= 1'b0;
+      clean_r <= 1'b0;
       win_p_r <= '0;
     end else if (i_win_start) begin
-      ok_r    <= idle;
+      held_r  <= held;
+      clean_r <= !i_stretch;
       win_p_r <= i_settled;
     end else begin
-      ok_r <= ok_r && idle && (i_settled == win_p_r);
+      held_r  <= held_r && held && (i_settled == win_p_r);
+      clean_r <= clean_r && !i_stretch;
     end
   end
 
-  assign used = ok_r && (win_p_r >= pstate_t'(PSTATE_ACTIVE_MIN)) && recip_ready;
+  // A used window waits one window for its activity, and a stretch in the next window drops it.
+  // The idle gap that a launch ends lies in the window before the launch's stretch.
+  assign steady = held_r && (win_p_r >= pstate_t'(PSTATE_ACTIVE_MIN)) && recip_ready;
+  assign used   = steady && clean_r;
+  assign enter  = pend_r && clean_r;
 
   // SNAPSHOT OF THE WINDOW END
   // Factors of every state as the window would use them if it ran there, and the PPB term of
@@ -174,23 +185,25 @@ module alb_est_pred
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r     <= 1'b0;
+      enter_r    <= 1'b0;
+      pend_r     <= 1'b0;
       box_pred_r <= 1'b0;
       move_ok_r  <= 1'b0;
       seen_r     <= 1'b0;
       load_r     <= 1'b0;
     end else begin
       if (i_window_end) begin
-        used_r     <= used;
-        box_pred_r <= used && valid_r;
+        enter_r    <= enter;
+        pend_r     <= used;
+        box_pred_r <= steady && valid_r;
         load_r     <= !seen_r;
-        if (used) seen_r <= 1'b1;
+        if (enter) seen_r <= 1'b1;
       end
       // An adoption drops a move that has not happened, including one of this cycle.
       if (i_adopt) begin
         move_ok_r <= 1'b0;
       end else if (i_window_end) begin
-        move_ok_r <= recip_ready && (used || seen_r);
+        move_ok_r <= recip_ready && (enter || seen_r);
       end
     end
   end
@@ -330,7 +343,8 @@ module alb_est_pred
   end
 
   // ACTIVITY EWMA
-  // The difference is shifted arithmetically, which rounds toward minus infinity.
+  // ak_r still holds a of the previous window in steps 0 and 1. The difference is shifted
+  // arithmetically, which rounds toward minus infinity.
   assign act_diff = $signed({1'b0, ak_r, ACT_FRAC_W'(0)}) - $signed({1'b0, act_r});
 
   always_ff @(posedge i_clk) begin
@@ -340,8 +354,8 @@ module alb_est_pred
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_r <= '0;
-    end else if (busy_r && step_r == STEP_W'(STEP_EWMA) && used_r) begin
-      // The first used window after reset loads the state.
+    end else if (busy_r && step_r == STEP_W'(STEP_EWMA) && enter_r) begin
+      // The first entering window after reset loads the state.
       act_r <= load_r ? {ak_r, ACT_FRAC_W'(0)} : act_r + diff_r;
     end
   end
@@ -395,6 +409,16 @@ module alb_est_pred
   a_valid_rises_by_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !valid_q |-> move_q)
   else $error("table valid bit set without a move");
+
+  // The activity changes only in the EWMA step of a list whose previous window enters.
+  logic [A_W-1:0] act_q;
+
+  always_ff @(posedge i_clk) act_q <= act_r;
+
+  a_activity_by_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || rst_q) act_r != act_q
+      |-> $past(busy_r && step_r == STEP_W'(STEP_EWMA) && enter_r))
+  else $error("activity changed outside the EWMA step of an entering window");
 
   a_window_end_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !busy_r)

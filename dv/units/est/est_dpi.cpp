@@ -23,7 +23,7 @@ uint64_t pred_cycle = 0;
 uint64_t pred_windows = 0;
 unsigned pred_pos = 0;
 bool pred_started = false;
-uint64_t pred_used = 0, pred_moves = 0;
+uint64_t pred_used = 0, pred_moves = 0, pred_dropped = 0, pred_box_stretched = 0;
 
 }  // namespace
 
@@ -162,17 +162,19 @@ void est_pred_window(int k_act, int pstate) {
   }
   predictor.window(w);
   if (predictor.trace().window_used) pred_used++;
+  if (predictor.trace().dropped) pred_dropped++;
+  if (predictor.trace().box_stretched) pred_box_stretched++;
 }
 
 // Inputs of this cycle, after any window end in it
-void est_pred_cycle(int aligned, int win_start, int settled) {
+void est_pred_cycle(int aligned, int win_start, int settled, int busy, int stretch) {
   if (!pred_started) {
     predictor.start_recip(pred_cycle, pred_ratio);
     pred_started = true;
   }
   if (aligned) {
     pred_pos = win_start ? 0 : pred_pos + 1;
-    predictor.observe(pred_pos, false, false, false, static_cast<unsigned>(settled) & 15);
+    predictor.observe(pred_pos, busy != 0, false, stretch != 0, static_cast<unsigned>(settled) & 15);
   }
   const bool valid = predictor.table().valid;
   const auto pp = predictor.table().pp;
@@ -184,7 +186,15 @@ void est_pred_cycle(int aligned, int win_start, int settled) {
 int est_pred_pp(int q) { return static_cast<int>(predictor.table().pp[q & 15]); }
 int est_pred_valid() { return predictor.table().valid ? 1 : 0; }
 int est_pred_ppb() { return static_cast<int>(predictor.ppb()); }
-// item: 0 used windows, 1 table moves that changed it
-int est_pred_cover(int item) { return static_cast<int>(item == 0 ? pred_used : pred_moves); }
+// item: 0 windows entered into the activity, 1 table moves that changed it, 2 used windows left
+// out for a stretch in the next one, 3 stretched windows entered into PPB as predicted
+int est_pred_cover(int item) {
+  switch (item) {
+    case 0: return static_cast<int>(pred_used);
+    case 1: return static_cast<int>(pred_moves);
+    case 2: return static_cast<int>(pred_dropped);
+    default: return static_cast<int>(pred_box_stretched);
+  }
+}
 
 }  // extern "C"

@@ -53,7 +53,9 @@ module tb_est;
   import "DPI-C" function void est_pred_cycle(
     input int aligned,
     input int win_start,
-    input int settled
+    input int settled,
+    input int busy,
+    input int stretch
   );
   import "DPI-C" function int est_pred_pp(input int q);
   import "DPI-C" function int est_pred_valid();
@@ -91,6 +93,8 @@ module tb_est;
   est_cfg_t      cfg;
   pstate_table_t ptable;
   pstate_t       settled;
+  logic          busy;
+  logic          stretch;
   temp_t         temp;
   power_t        p1us;
   power_t        p10;
@@ -115,9 +119,9 @@ module tb_est;
       .i_trim_fac (default_trim_fac()),
       .i_table_ratio(table_ratio),
       .i_settled  (settled),
-      .i_busy     (1'b0),
+      .i_busy     (busy),
       .i_gated    (1'b0),
-      .i_stretch  (1'b0),
+      .i_stretch  (stretch),
       .i_temp     (temp),
       .i_cap_corr ('0),
       .o_p1us     (p1us),
@@ -147,6 +151,8 @@ module tb_est;
   int unsigned window_count                                        [N_EVENT];
   int          prev_settled;
   int          prev_temp;
+  int          stretch_left;
+  int          busy_left;
 
   bit          pending;
   int          due_cycle;
@@ -317,6 +323,16 @@ module tb_est;
         default: event_inc[i] = 4'($urandom);
       endcase
     end
+  endtask
+
+  // Stretch and transition bursts, so that windows are held, held and stretched, or neither
+  task automatic drive_flags();
+    if (stretch_left == 0 && $urandom_range(999) == 0) stretch_left = $urandom_range(64, 1);
+    if (busy_left == 0 && $urandom_range(3999) == 0) busy_left = $urandom_range(200, 1);
+    stretch = stretch_left != 0;
+    busy    = busy_left != 0;
+    if (stretch_left != 0) stretch_left--;
+    if (busy_left != 0) busy_left--;
   endtask
 
   // SCOREBOARD
@@ -502,7 +518,7 @@ module tb_est;
     end else if (aligned) begin
       for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
     end
-    if (rst_n) est_pred_cycle(int'(aligned), int'(win_start), int'(settled));
+    if (rst_n) est_pred_cycle(int'(aligned), int'(win_start), int'(settled), int'(busy), int'(stretch));
     prev_settled = int'(settled);
     prev_temp    = int'(temp);
   endtask
@@ -516,6 +532,7 @@ module tb_est;
     rst_n     = !reset;
     win_start = start;
     drive_activity();
+    drive_flags();
     if (force_config || $urandom_range(1999) == 0) draw_config_part();
     if (force_state || $urandom_range(99) == 0) draw_state();
     account();
@@ -764,6 +781,10 @@ module tb_est;
     win_start = 1'b0;
     event_inc = '0;
     settled   = '0;
+    busy      = 1'b0;
+    stretch   = 1'b0;
+    busy_left = 0;
+    stretch_left = 0;
     temp      = '0;
     level16   = 0;
     pending   = 1'b0;
@@ -807,8 +828,10 @@ module tb_est;
         "tb_est: %0d windows checked bit for bit (%0d values, %0d hold cycles, %0d reset cycles)",
         windows_checked, exact_checks, hold_checks, reset_checks);
     $display("tb_est: %0d lists cut by reset", lists_cut);
-    $display("tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d used windows, %0d table moves",
+    $display("tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d windows entered into the activity, %0d table moves",
              pred_checks, est_pred_cover(0), est_pred_cover(1));
+    $display("tb_est: %0d used windows left out for a stretch in the next one, %0d stretched windows entered into PPB as predicted",
+             est_pred_cover(2), est_pred_cover(3));
     $display("tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
              box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
@@ -816,6 +839,10 @@ module tb_est;
     $display(
         "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k-12) mW, U10 2 + 2^(k-12))");
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
+    if (!$test$plusargs("carry") && !$test$plusargs("box")
+        && (est_pred_cover(0) == 0 || est_pred_cover(2) == 0 || est_pred_cover(3) == 0)) begin
+      fail("no window entered, was left out for a stretch, or entered PPB stretched");
+    end
     if (errors == 0 && windows_checked > 0) begin
       $display("TEST PASSED");
       $finish;
