@@ -2503,6 +2503,10 @@ Further ``SWEEP_ARGS``:
   a share x of the events at P15 does not follow the core clock. The
   activity per core cycle then depends on the P-state. The budget grid is
   placed with the same scaling.
+* ``--hints=1`` runs the hint plant of the harness's ``_hints`` lines (see
+  "Issue hints"): HINT_CFG and HINT_DUTY as written there, a level hint
+  ahead of every launch, a bubble of 200 engine cycles every 8,000, and the
+  engine slowed by a stretch.
 * ``--est-k=`` writes EST_K, ``--run=i`` and ``--name=`` pick runs, and
   ``--trace=1`` prints E, E', I, PPB, P100B, lo, n, j and the two table
   entries at every tick.

@@ -92,6 +92,7 @@ struct Job {
   // Share of the events at P15 that do not follow the core clock: the generator's events are
   // scaled by (1 - share) + share x 800 / ratio, in the estimator's inputs and the plant alike
   double fixed_share = 0;
+  bool hints = false;  // the hint plant of the harness's _hints lines
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
 };
@@ -125,6 +126,7 @@ class ClosedLoop {
     Activity::Settings settings;
     settings.phases = false;
     activity_.configure(settings);
+    if (job.hints) activity_.set_hints(true, true, 8000);
     ring_.assign(kPowerWindow, 0.0);
   }
 
@@ -147,6 +149,11 @@ class ClosedLoop {
     if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
     if (job_.est_k >= 0) apb_.push_back({ALB_EST_K, static_cast<uint32_t>(job_.est_k)});
     for (const auto &w : job_.start_writes) apb_.push_back(w);
+    if (job_.hints) {
+      apb_.push_back({ALB_HINT_CFG, ALB_HINT_EN | (8u << ALB_HINT_STEP_MIN_SHIFT) | (4u << ALB_HINT_PSTATE_MIN_SHIFT) |
+                                        (12u << ALB_HINT_PRE_SHIFT) | (31u << ALB_HINT_HOLD_SHIFT)});
+      apb_.push_back({ALB_HINT_DUTY, 120});
+    }
     apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
 
 #ifdef ALB_CAP_STATE
@@ -190,6 +197,10 @@ class ClosedLoop {
       in.therm_ack = thermal_.ack();
       in.therm_temp = static_cast<unsigned>(thermal_.temp()) & 0xFFF;
       in.work_pend = activity_.work_pending();
+      const Activity::Hint &hint = activity_.hint();
+      in.issue_hint = (hint.valid ? ALB_HINT_VALID : 0u) |
+                      ((static_cast<uint32_t>(hint.lead) & ALB_HINT_LEAD_MASK) << ALB_HINT_LEAD_SHIFT) |
+                      (static_cast<uint32_t>(hint.step) & ALB_HINT_STEP_MASK);
       in.tel_ready = true;
 
       // Sequencer ports as the design would drive them, and the plants' answers
@@ -510,6 +521,7 @@ int main(int argc, char **argv) {
   const char *est_k_arg = arg(argc, argv, "--est-k", "");
   int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
+  const bool hints = std::atoi(arg(argc, argv, "--hints", "0")) != 0;
   if (law != "released" && law != "predict") {
     std::printf("sweep: --law is released or predict\n");
     return 2;
@@ -594,6 +606,7 @@ int main(int argc, char **argv) {
     job.cap_gain = cap_gain;
     job.est_k = est_k;
     job.trace = trace;
+    job.hints = hints;
   }
   if (all.empty()) {
     std::printf("sweep: no budget to run\n");
