@@ -730,10 +730,10 @@ halves the progress of the cores, so a stretched window would understate
 the activity per core cycle.
 
 A used window k enters the activity at the next window end, S0+400(k+2),
-and only if window k+1 is clean, whatever else window k+1 is. A launch
-ends an idle gap, and its stretch (o_pre_stretch ahead of a hinted step,
-or o_droop_stretch after the current step) starts within a few hundred
-cycles of the end of the gap. A window that holds the end of the gap but
+and only if window k+1 is clean, whether window k+1 is steady or not. A
+launch ends an idle gap, and its stretch (o_pre_stretch ahead of a hinted
+step, or o_droop_stretch after the current step) starts within a few
+hundred cycles of the end of the gap. A window that holds the end of the gap but
 not the stretch would pull the activity down for a gap that the launch has
 already closed, so it is left out with the launch's own window. A window
 that does not enter leaves the activity alone.
@@ -781,7 +781,7 @@ readable until the next move. A resync changes nothing here.
 
 Predicted boxcar. Beside P100B the estimator keeps PPB over the same
 windows and blocks, with each window's P1us replaced by its corrected
-prediction where the window was used:
+prediction where the window was steady:
 
 * x_k = min(max(PP[p] - floor(I / 2^8), 0), 2^20-1) if window k is steady
   (clean or not) and the valid bit is 1 in cycle S0+400(k+1), with PP and
