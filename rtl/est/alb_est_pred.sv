@@ -416,8 +416,9 @@ module alb_est_pred
   always_ff @(posedge i_clk) act_q <= act_r;
 
   a_activity_by_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_r != act_q
-      |-> rst_q || $past(busy_r && step_r == STEP_W'(STEP_EWMA) && enter_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_r != act_q |-> rst_q || $past(
+      busy_r && step_r == STEP_W'(STEP_EWMA) && enter_r
+  ))
   else $error("activity changed outside the EWMA step of an entering window");
 
   a_window_end_idle :

@@ -518,7 +518,8 @@ module tb_est;
     end else if (aligned) begin
       for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
     end
-    if (rst_n) est_pred_cycle(int'(aligned), int'(win_start), int'(settled), int'(busy), int'(stretch));
+    if (rst_n)
+      est_pred_cycle(int'(aligned), int'(win_start), int'(settled), int'(busy), int'(stretch));
     prev_settled = int'(settled);
     prev_temp    = int'(temp);
   endtask
@@ -770,25 +771,28 @@ module tb_est;
     int windows;
     int pre_cycles;
     int cut;
+    bit windows_run;
+    bit pred_reached;
 
     if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
+    windows_run = 1'b0;
 
-    cfg.k_act = EWMA_SHIFT_W'(1);
-    cycle     = 0;
-    errors    = 0;
-    rst_n     = 1'b0;
-    rst_prev  = 1'b0;
-    win_start = 1'b0;
-    event_inc = '0;
-    settled   = '0;
-    busy      = 1'b0;
-    stretch   = 1'b0;
-    busy_left = 0;
+    cfg.k_act    = EWMA_SHIFT_W'(1);
+    cycle        = 0;
+    errors       = 0;
+    rst_n        = 1'b0;
+    rst_prev     = 1'b0;
+    win_start    = 1'b0;
+    event_inc    = '0;
+    settled      = '0;
+    busy         = 1'b0;
+    stretch      = 1'b0;
+    busy_left    = 0;
     stretch_left = 0;
-    temp      = '0;
-    level16   = 0;
-    pending   = 1'b0;
-    aligned   = 1'b0;
+    temp         = '0;
+    level16      = 0;
+    pending      = 1'b0;
+    aligned      = 1'b0;
     for (int j = 0; j < N_OUT; j++) held[j] = 0;
     draw_weights();
     draw_leak();
@@ -800,6 +804,7 @@ module tb_est;
     if ($test$plusargs("carry")) run_carry();
     else if ($test$plusargs("box")) run_box();
     else begin
+      windows_run = 1'b1;
       for (int segment = 0; segment < N_SEGMENT; segment++) begin
         repeat ($urandom_range(
             6, 2
@@ -839,8 +844,8 @@ module tb_est;
     $display(
         "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k-12) mW, U10 2 + 2^(k-12))");
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
-    if (!$test$plusargs("carry") && !$test$plusargs("box")
-        && (est_pred_cover(0) == 0 || est_pred_cover(2) == 0 || est_pred_cover(3) == 0)) begin
+    pred_reached = est_pred_cover(0) != 0 && est_pred_cover(2) != 0 && est_pred_cover(3) != 0;
+    if (windows_run && !pred_reached) begin
       fail("no window entered, was left out for a stretch, or entered PPB stretched");
     end
     if (errors == 0 && windows_checked > 0) begin
