@@ -1486,6 +1486,13 @@ updates at each shift. The clamps of s at 2^32-1 and of A at 65535 cannot be
 reached with 16-bit weights and at most 15 events a cycle, because D / 2^12
 stays below 3.1 million and A below 48,000.
 
+The testbench also compares the predicted table, its valid bit and PPB with
+the fixed-point model in every cycle. It drives bursts of stretched cycles
+(1 to 64 cycles, about one start in 1,000 cycles) and of transitions in
+flight (1 to 200 cycles, about one in 4,000), and a random test fails
+unless a window entered the activity, a used window was left out for a
+stretch in the next one, and a stretched window entered PPB as predicted.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -2608,6 +2615,117 @@ at both shifts were:
 
 No run left a double-precision bound and no command spanned more than one
 P-state in a 100 us block.
+
+We then traced cap_step_p4_hints per window and per cap tick from the
+model that the harness compares with the design, on seed 3. Two causes
+came out of the trace, and neither lies in the plant or its measurement.
+Over the worst window the mean of P1us was 25,117.9 mW and the plant's own
+average 25,119.1 mW, stretched windows included, because the plant keeps
+the event rate of a stretched cycle.
+
+* The worst window, 3.39% below 26,000 mW on instance 2, 489 us after the
+  second step, held lo 11 and n 0 at every tick, with E' 72 mW above
+  PP[11]. Its 100 windows were 93 used windows at 25,759 mW on average and
+  7 stretched windows at 16,604 mW, each with a launch after a bubble. The
+  stretched windows entered their measured power in PPB and in P100B
+  alike, so PPB - P100B stayed within 41 mW and I between -8 and -15 mW,
+  while they alone cost 2.5% of the budget. The rounding of n cost 0.3%
+  and the used windows 0.6%.
+* The span of two P-states came from the window before a launch. On
+  instance 3 a window that held the start of a bubble but not its stretch
+  (P1us 16,187 mW against 27,200 mW) was used, and at k_act 1 it cut the
+  activity from 51,150 to 40,165. The tick that read the table two windows
+  later found PP[12] 2.6% low and n 5 instead of 3, and the command went
+  to P13 for one tick.
+
+The law now enters PP[p] - I in PPB for every window held at one active
+state, stretched or not, and lets a used window enter the activity at the
+next window end only if that window is clean (specification, "Power
+prediction"). The sweep with the hint plant, ``make sweep
+SWEEP_ARGS='--law=predict --hints=1 --floors=4 --budgets=22
+--levels=1.0,0.85'``, measured the two changes of the model alone and
+together. The first change alone raised I to the cost of the launches but
+kept the glitches of the table, and the second alone kept the cost hidden
+from I.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Law, ``--hints=1`` (22 budgets)
+     - Over 3%, worst window
+     - Spans over one P-state
+   * - Before the change
+     - 13, 4.09% (P4/P5, level 0.85, cut)
+     - 17
+   * - Stretched windows in PPB as predicted, alone
+     - 12, 6.49% (P12/P13, level 1.0, cut)
+     - 19
+   * - Window before a stretch left out, alone
+     - 1, 3.27% (P13/P14, level 0.85, cut)
+     - 0
+   * - Both
+     - 0, 1.49% (P8/P9, level 1.0, cut)
+     - 0
+
+With both changes in the model and the design, the sweeps and harness
+lines gave the figures below. The sweeps ran with ``SWEEP_JOBS=2`` and
+left no double-precision bound. Their earlier column repeats the figures
+recorded above, of the stretch exclusion at k_act 1 for ``--budgets=40``
+and ``--cases=load`` and of the first hold cases for ``--cases=holds``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Sweep, ``make sweep SWEEP_ARGS=...``
+     - Before, over 3% and worst window
+     - After, over 3% and worst window
+   * - ``--law=predict --budgets=40`` (119 budgets)
+     - 0, 1.44% (P2/P3, level 0.5, cut)
+     - 0, 1.52% (P4/P5, level 1.0, 7,039 mW, cut)
+   * - ``--law=predict --cases=load`` (48 runs)
+     - 0, 1.61% (1.0 to 0.35, P3/P4)
+     - 0, 1.62% (1.0 to 0.35, P3/P4)
+   * - ``--law=predict --cases=holds`` (64 runs)
+     - 0, 1.12% (proposal at P8 or P9, cut into P5/P6)
+     - 0, 1.12% (proposal at P8 or P9, cut into P5/P6)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Harness line, Verilator
+     - Before
+     - After
+   * - cap_step_p4_hints
+     - 3.39%, span two P-states (fails)
+     - 1.44%, span one P-state
+   * - cap_step_p4
+     - not recorded under this law
+     - 0.80%, span one P-state
+   * - cap_step_p64
+     - not recorded under this law
+     - 0.78%, span one P-state
+   * - cap_step_p4_trim
+     - not recorded under this law
+     - 0.80%, span one P-state
+
+The harness lines are from ``make test TEST_SET=all TEST_SIMS=verilator
+TESTS='^cap_step_p(4|64)(_hints|_trim)?$'``, and every one passed with no
+mismatch against the model. In cap_step_p4_hints the 100 us averages at
+the ends of the steps now lie on both sides of their budgets. In the hint
+sweep the largest I of a run from 300 us after its step was between 218
+and 1,297 mW, the cost of the launches at that run's P-states, far inside
+the clamp of an eighth of the budget.
+
+After the change ``make sweep SWEEP_JOBS=2 SWEEP_ARGS=--law=predict`` (979
+budgets) gave the same worst windows as the table of the 979 budgets above:
+none over 3%, 1.89%, 1.56% and 1.46% at floors P2, P3 and P4, and no span
+over one P-state. None of 1,469,914 entering windows, 1,502,023 tables and
+149,787 cap ticks left its double-precision bound, and I stayed within
+0.233 mW of a real integrator. The harness cap campaign lines were not run
+again after the change.
 
 The table is formed at every window end, not at every block end. With the
 table formed once a block, a load step left up to ten windows predicted
