@@ -427,7 +427,7 @@ the manifest line says so, unless another target is named.
        and n, lo and n are recomputed from PRED, E and I,
        I must stay within 2% of E, and POWER_BOX within 3% of E from the
        31st tick after each step. Then a cut into P2/P3 with a biased load
-       and KP 3277. ``make sweep SWEEP_ARGS=--law=predict`` (979 budgets
+       and KP 3277. ``make sweep`` (979 budgets
        at floors P2 to P4, every sliding 100 us window of the plant
        power). No run of the harness cap_campaign lines with this law is
        recorded.
@@ -448,7 +448,7 @@ the manifest line says so, unless another target is named.
        must find the pattern overridden and I must stay within 2% of E,
        then the hold ends with a budget step and 36 ticks follow with
        POWER_BOX within 3% of E from the 31st. ``make sweep
-       SWEEP_ARGS="--law=predict --cases=holds"`` (64 runs with Vmax, the
+       SWEEP_ARGS="--cases=holds"`` (64 runs with Vmax, the
        floor or the proposal at lo or hi before a step).
    * - C-3
      - After reset, with a table that has no PP[q] at or below E' and a
@@ -633,7 +633,7 @@ the manifest line says so, unless another target is named.
        one run of n upper ticks in every ten and whose correction works on
        the boxcar (C-1 to C-4).
      - ``make sweep`` of the dithered law and of the predicted-power law
-       (``SWEEP_ARGS=--law=predict``); est unit est_boxcar. The harness
+       (``make sweep``); est unit est_boxcar. The harness
        cap_campaign lines at QoS floors P1 to P4 covered the dithered law,
        and no run of them with the new one is recorded.
    * - T-2

@@ -51,7 +51,7 @@ Cap target
   between two values from tick to tick, and PPB - P100B stays near 0
   because each window is predicted from a table formed after windows at its
   own state. With a tenth of the events at P15 not following the clock,
-  ``make sweep SWEEP_ARGS="--law=predict --fixed-share=0.1 --budgets=48"``
+  ``make sweep SWEEP_ARGS="--fixed-share=0.1 --budgets=48"``
   (144 budgets) gives 6, 4 and 2 over 3% at floors P2, P3 and P4 (worst
   4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut), against
   3, 1 and 0 for the dithered law that it replaced on the same budgets
@@ -73,7 +73,7 @@ Cap target
   3.82%) and cap_campaign_floor3_s51 (two P3/P4 stretches, 3.29% and
   3.09%). No run of them with the predicted-power law is recorded, so
   whether they still miss is not known. The model of the law meets the
-  target on all 979 budgets of ``make sweep SWEEP_ARGS=--law=predict``
+  target on all 979 budgets of ``make sweep``
   (worst 1.89%).
 * No run of the other harness cap lines (cap_step_p4, cap_step_p64, the
   cap_campaign lines, the borrowing cap lines and cap_step_p4_trim) with the

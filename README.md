@@ -178,8 +178,7 @@ date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
 closed-loop run of the C++ model against the harness plants over about
 325 budgets at each of the QoS floors P2, P3 and P4) run outside CI,
-before a release. The law of this tree is swept with `make sweep
-SWEEP_ARGS=--law=predict`, which also runs its double-precision model.
+before a release. The sweep also runs the double-precision model of the cap law.
 
 ## Measured results
 
@@ -195,7 +194,7 @@ that are marked as of the new law.
 |---|---|---|
 | Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | New law, model in closed loop with the harness plants: every sliding 100 us window of 979 budgets at floors P2, P3 and P4 within 3% (worst 1.89%, 1.56% and 1.46%), command span one P-state; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%, and 48 load steps within 1.61%. New law in the design: the twelve tb_top pred lines pass against the model, with the estimator's 100 us boxcar within 0.04% of the budget from 300 us after each step under a load that scales with the clock. Missed with the new law: harness cap_step_p4_hints, 3.39% with a span of two P-states; with a tenth of the events not following the clock the sweep finds 6, 4 and 2 budgets over 3% at floors P2, P3 and P4, of 48 each (worst 4.69%). The other harness cap lines were last measured under the dithered law, and no run of them with the new one is recorded. See `doc/known_issues.rst` | `make sweep SWEEP_ARGS=--law=predict`, with `--cases=holds`, `--cases=load` and `--fixed-share=0.1 --budgets=48`; tb_top pred_c1_cut_raise to pred_regs, `make test`; harness cap_step_p4_hints, `make release` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | New law, model in closed loop with the harness plants: every sliding 100 us window of 979 budgets at floors P2, P3 and P4 within 3% (worst 1.89%, 1.56% and 1.46%), command span one P-state; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%, and 48 load steps within 1.61%. New law in the design: the twelve tb_top pred lines pass against the model, with the estimator's 100 us boxcar within 0.04% of the budget from 300 us after each step under a load that scales with the clock. Missed with the new law: harness cap_step_p4_hints, 3.39% with a span of two P-states; with a tenth of the events not following the clock the sweep finds 6, 4 and 2 budgets over 3% at floors P2, P3 and P4, of 48 each (worst 4.69%). The other harness cap lines were last measured under the dithered law, and no run of them with the new one is recorded. See `doc/known_issues.rst` | `make sweep`, with `--cases=holds`, `--cases=load` and `--fixed-share=0.1 --budgets=48`; tb_top pred_c1_cut_raise to pred_regs, `make test`; harness cap_step_p4_hints, `make release` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
 | With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | under the dithered law, with no recorded run under the new one: worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
