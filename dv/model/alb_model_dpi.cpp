@@ -69,6 +69,17 @@ struct Chain {
     in.apb_strb = 0xF;
   }
   uint32_t read(size_t i, unsigned addr) const { return nodes[i].model.apb_peek(addr, false, 0, 0).data; }
+
+  // Full load at P2 from reset on
+  void run_flat_out(size_t i) {
+    alb::Inputs &in = nodes[i].in;
+    in.settled_pstate = 2;
+    in.clk_gate = false;
+    in.work_pend = true;
+    in.margin_code.fill(0xFFFFFFFFu);
+    in.event_inc.fill(15);
+  }
+
   alb::LinkMsg out(size_t i, int side) const {
     const alb::Outputs &o = nodes[i].model.outputs();
     return alb::LinkMsg::unpack(side == alb::kSideWest ? o.link_w : o.link_e);
@@ -120,11 +131,22 @@ bool is_msg(const alb::LinkMsg &m, bool grant, unsigned tag, unsigned amount) {
   return m.valid && m.grant == grant && m.tag == tag && m.amount == amount;
 }
 
-// Borrower set-up. A negative proportional gain held the ceiling of the released cap law at 0 from
-// the first decision on. The predicted-power law keeps the ceiling at 15 until the estimator has
-// formed a table, which these instances at P0 with no events never do, so the cases that need a
-// capped borrower fail.
-const std::vector<std::pair<unsigned, uint32_t>> kCapped = {{ALB_CAP_CFG, 0x01}, {ALB_CAP_GAIN, 0x00008000}};
+// Capped borrower. Flat out at P2 with the reset weights and no temperature, every window has
+// s = 48000 and a = 327679, so from S0+592 the table holds PP[1] = 171, PP[2] = 18157 and
+// PP[3] = 26379 mW, while the window power is 18153 mW. The prediction and the estimate differ by
+// rounding only, so I stays under 1 mW and E' = E. The tick at S0 has no table yet, and from the
+// tick at S0+4000 on U10 is above the top edge and the proposal is P4. The first exchange with a
+// capped borrower therefore ends at S0+8000 with tag 2. E' of 1000 to 4000 gives lo = 1 and n = 0
+// to 2, and E' = 20000 gives lo = 2 and n = 2.
+// A budget near 0xFFFFF needs every weight at 0xFFFF. Then a saturates at 2^24-1, PP[2] = 918243
+// and PP[3] to PP[15] saturate, so lo = 2, n = 10 and the ceiling is 3.
+// No temperature is ever acknowledged, so the stale-sensor limit (ceiling 4) is active from the
+// third period boundary on. A cap ceiling of at most 3 keeps the reason CAP.
+std::vector<std::pair<unsigned, uint32_t>> heaviest_weights() {
+  std::vector<std::pair<unsigned, uint32_t>> weights;
+  for (unsigned j = 0; j < 16; j++) weights.push_back({ALB_EST_W(j), 0xFFFFFFFFu});
+  return weights;
+}
 
 std::vector<std::pair<unsigned, uint32_t>> with(std::vector<std::pair<unsigned, uint32_t>> base,
                                                  std::initializer_list<std::pair<unsigned, uint32_t>> more) {
@@ -137,22 +159,26 @@ int borrow_selftest() {
   constexpr uint32_t kBorrowAll = ALB_BORROW_EN | ALB_BORROW_WEST_EN | ALB_BORROW_EAST_EN;
   constexpr uint32_t kLendAll = ALB_LEND_EN | ALB_BORROW_WEST_EN | ALB_BORROW_EAST_EN;
 
-  // Lone grant over the longest link: borrower west of the lender, R 3000,
-  // S = min(20000 - 0 - 100, 5000)
+  // Lone grant over the longest link: borrower west of the lender, R 3000, and S = LEND_MAX = 5000
+  // because the lender draws at most its P0 leakage of 87 mW
   {
     Chain chain(2, 4);
-    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 3000}}),
+    chain.run_flat_out(0);
+    uint64_t s = chain.start({{{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 3000}},
                               {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 100u | (5000u << 16)}}},
                              {1000, 20000});
-    uint64_t t = s + 4000;
+    // Not capped yet at the first exchange
+    chain.run_to(s + 4000 - 64);
+    check(failures, !chain.out(0, alb::kSideEast).valid && !chain.out(0, alb::kSideWest).valid);
+    uint64_t t = s + 8000;
     chain.run_to(t - 64);
-    check(failures, is_msg(chain.out(0, alb::kSideEast), false, 1, 3000));
-    check(failures, is_msg(chain.out(0, alb::kSideWest), false, 1, 3000));
+    check(failures, is_msg(chain.out(0, alb::kSideEast), false, 2, 3000));
+    check(failures, is_msg(chain.out(0, alb::kSideWest), false, 2, 3000));
     check(failures, !chain.out(1, alb::kSideWest).valid);
     chain.step();
     check(failures, !chain.out(0, alb::kSideEast).valid);
     chain.run_to(t - 48);
-    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 1, 3000));
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 2, 3000));
     check(failures, !chain.out(1, alb::kSideEast).valid);
     chain.run_to(t);
     check(failures, chain.read(1, ALB_BUDGET_EFF) == 20000 && chain.read(0, ALB_BUDGET_EFF) == 1000);
@@ -171,23 +197,25 @@ int borrow_selftest() {
     check(failures, lender.budget == 17000 && lender.alloc == 20000 && lender.g_in == 0 && lender.g_out == 3000);
     const alb::TelRecord &borrower = chain.nodes[0].model.outputs().tel;
     check(failures, borrower.budget == 4000 && borrower.alloc == 1000 && borrower.g_in == 3000 && borrower.g_out == 0);
-    // The loan is used (HYST 0 and P100 = 0 is not above A), so the borrower asks again only for CAP,
-    // and it still is capped: the lease is renewed with tag 2.
+    // The borrower still is capped, and with P100 far above A it also uses its loan, so the lease
+    // is renewed with tag 3
     chain.run_to(t + 4000 - 48);
-    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 2, 3000));
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 3, 3000));
   }
 
-  // Two requesters: S = min(20000, 4999), floor(S/2) = 2499
+  // Two requesters: S = LEND_MAX = 4999, floor(S/2) = 2499
   {
     Chain chain(3, 2);
-    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_EAST_EN}, {ALB_BORROW_REQ, 3000}}),
+    chain.run_flat_out(0);
+    chain.run_flat_out(2);
+    uint64_t s = chain.start({{{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_EAST_EN}, {ALB_BORROW_REQ, 3000}},
                               {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 4999u << 16}},
-                              with(kCapped, {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_WEST_EN}, {ALB_BORROW_REQ, 1000}})},
+                              {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_WEST_EN}, {ALB_BORROW_REQ, 1000}}},
                              {1000, 20000, 1000});
-    uint64_t t = s + 4000;
+    uint64_t t = s + 8000;
     chain.run_to(t - 48);
-    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 1, 2499));
-    check(failures, is_msg(chain.out(1, alb::kSideEast), true, 1, 1000));
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 2, 2499));
+    check(failures, is_msg(chain.out(1, alb::kSideEast), true, 2, 1000));
     chain.run_to(t + 1);
     check(failures, chain.read(1, ALB_LEASE_W) == 2499u << 16 && chain.read(1, ALB_LEASE_E) == 1000u << 16);
     check(failures, chain.read(1, ALB_BUDGET_EFF) == 20000 - 3499);
@@ -291,11 +319,13 @@ int borrow_selftest() {
     check(failures, chain.read(0, ALB_LINK_DROPS) == (6u | (3u << 16)));
   }
 
-  // Grant windows, borrower alone with hand-made grants on its west side
+  // Grant windows, borrower alone with hand-made grants on its west side. Exchange k ends at
+  // s + 4000(k+1) with tag (k+1) mod 4, from the first one with the borrower capped.
   {
     Chain chain(1);
-    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_WEST_EN},
-                                              {ALB_BORROW_REQ, 2000u | (0xFFFFu << 16)}})},
+    chain.run_flat_out(0);
+    uint64_t s = chain.start({{{ALB_BORROW_CFG, ALB_BORROW_EN | ALB_BORROW_WEST_EN},
+                               {ALB_BORROW_REQ, 2000u | (0xFFFFu << 16)}}},
                              {1000});
     auto grant_at = [&](uint64_t t, unsigned tag, uint64_t port, unsigned amount) {
       chain.run_to(port);
@@ -303,28 +333,28 @@ int borrow_selftest() {
       chain.run_to(t + 1);
       return chain.read(0, ALB_LEASE_W);
     };
-    uint64_t t1 = s + 4000;
-    check(failures, grant_at(t1, 1, t1 - 49, 500) == 0);
+    uint64_t t1 = s + 8000;
+    check(failures, grant_at(t1, 2, t1 - 49, 500) == 0);
     uint64_t t2 = t1 + 4000;
-    check(failures, grant_at(t2, 2, t2 - 48, 2500) == 2000);
+    check(failures, grant_at(t2, 3, t2 - 48, 2500) == 2000);
     check(failures, chain.read(0, ALB_BUDGET_EFF) == 3000);
     uint64_t t3 = t2 + 4000;
-    check(failures, grant_at(t3, 3, t3 - 34, 800) == 800);
+    check(failures, grant_at(t3, 0, t3 - 34, 800) == 800);
     uint64_t t4 = t3 + 4000;
-    check(failures, grant_at(t4, 0, t4 - 33, 800) == 0);
+    check(failures, grant_at(t4, 1, t4 - 33, 800) == 0);
     check(failures, chain.read(0, ALB_BUDGET_EFF) == 1000);
     check(failures, chain.read(0, ALB_LINK_DROPS) == 2);
     // GRANT on the east side, to which no REQ was sent
     uint64_t t5 = t4 + 4000;
     chain.run_to(t5 - 40);
-    chain.inject[0][alb::kSideEast] = grant_bits(1, 800);
+    chain.inject[0][alb::kSideEast] = grant_bits(2, 800);
     chain.run_to(t5 + 1);
     check(failures, chain.read(0, ALB_LEASE_E) == 0 && chain.read(0, ALB_LINK_DROPS) == (2u | (1u << 16)));
 
     // Reset clears the lease and the counters, and a message in the first cycle after reset is
     // counted from the third
     uint64_t t6 = t5 + 4000;
-    grant_at(t6, 2, t6 - 40, 600);
+    grant_at(t6, 3, t6 - 40, 600);
     check(failures, chain.read(0, ALB_LEASE_W) == 600);
     chain.run_to(t6 + 100);
     chain.nodes[0].in.rst_n = false;
@@ -346,10 +376,11 @@ int borrow_selftest() {
   // E clamps at 0 when A falls below G_out inside a lease, and at 0xFFFFF
   {
     Chain chain(2);
-    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}, {ALB_PERIOD, 1}}),
+    chain.run_flat_out(0);
+    uint64_t s = chain.start({with(heaviest_weights(), {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}, {ALB_PERIOD, 1}}),
                               {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}, {ALB_PERIOD, 1}}},
                              {0xFFFFF - 500, 2000});
-    uint64_t t = s + 4000;
+    uint64_t t = s + 8000;
     chain.run_to(t + 1);
     check(failures, chain.read(1, ALB_BUDGET_EFF) == 500 && chain.read(0, ALB_BUDGET_EFF) == 0xFFFFF);
     chain.nodes[1].in.budget_valid = true;
@@ -362,23 +393,28 @@ int borrow_selftest() {
   // A lender whose mailbox was never written grants 0, and FREE_START alone takes no part
   {
     Chain chain(2);
-    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}}),
+    chain.run_flat_out(0);
+    uint64_t s = chain.start({{{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}},
                               {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}}},
                              {1000, -1});
-    chain.run_to(s + 4000 - 48);
-    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 1, 0));
-    chain.run_to(s + 4001);
+    chain.run_to(s + 8000 - 48);
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 2, 0));
+    chain.run_to(s + 8001);
     check(failures, chain.read(1, ALB_LEASE_W) == 0 && chain.read(0, ALB_BUDGET_EFF) == 1000);
     check(failures, chain.count(1, ALB_EVT_LEASE) == 0);
   }
-  // A lender whose command's reason is CAP has no surplus
+  // A lender whose command's reason is CAP has no surplus. Its own power stays at or below 18153 mW,
+  // so without the reason term it would lend min(20000 - 18153, 1500).
   {
     Chain chain(1);
-    uint64_t s = chain.start({with(kCapped, {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}})}, {20000});
-    chain.run_to(s + 4000 - 64);
-    chain.inject[0][alb::kSideEast] = req_bits(1, 900);
-    chain.run_to(s + 4000 - 48);
-    check(failures, is_msg(chain.out(0, alb::kSideEast), true, 1, 0));
+    chain.run_flat_out(0);
+    uint64_t s = chain.start({{{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}}}, {20000});
+    chain.run_to(s + 8000 - 64);
+    check(failures, ((chain.read(0, ALB_LIVE) >> ALB_LIVE_REASON_SHIFT) & 15) == ALB_RSN_CAP);
+    check(failures, std::max(chain.read(0, ALB_POWER_10US), chain.read(0, ALB_POWER_100US)) <= 18153);
+    chain.inject[0][alb::kSideEast] = req_bits(2, 900);
+    chain.run_to(s + 8000 - 48);
+    check(failures, is_msg(chain.out(0, alb::kSideEast), true, 2, 0));
   }
   {
     Chain chain(1);
