@@ -109,6 +109,7 @@ module alb_est_mac
   logic                           ewma_issue;
   ewma_e                          ewma_sel;
   ewma_e                          ewma_sel_r;
+  logic        [      N_EWMA-1:0] ewma_hot_r;  // one-hot copy of the select for the multiplexer
   logic        [         Y_W-1:0] ewma_x;
   logic        [         Y_W-1:0] ewma_y;
   logic        [EWMA_SHIFT_W-1:0] ewma_k;
@@ -263,10 +264,19 @@ module alb_est_mac
       && (step_r < STEP_W'(STEP_EWMA + N_EWMA));
 
   // The operand select is decoded from the next step a cycle ahead, so the 32-bit operand
-  // multiplexer is driven from a register and the subtract and shift keep the cycle.
+  // multiplexer is driven from a register and the subtract and shift keep the cycle. The
+  // multiplexer takes a one-hot copy, because synthesis merges the encoded select with the step
+  // counter, whose load then slows the decode.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ewma_sel_r <= ewma_e'(-2'(STEP_EWMA));
-    else ewma_sel_r <= ewma_e'(step_nxt[1:0] - 2'(STEP_EWMA));
+    if (!i_rst_n) begin
+      ewma_sel_r <= ewma_e'(-2'(STEP_EWMA));
+      for (int unsigned e = 0; e < N_EWMA; e++) ewma_hot_r[e] <= -2'(STEP_EWMA) == 2'(e);
+    end else begin
+      ewma_sel_r <= ewma_e'(step_nxt[1:0] - 2'(STEP_EWMA));
+      for (int unsigned e = 0; e < N_EWMA; e++) begin
+        ewma_hot_r[e] <= step_nxt[1:0] - 2'(STEP_EWMA) == 2'(e);
+      end
+    end
   end
 
   assign ewma_sel = ewma_sel_r;
@@ -275,13 +285,13 @@ module alb_est_mac
     ewma_x = {p1us_r, EWMA_FRAC_W'(0)};
     ewma_y = y_p10_r;
     ewma_k = i_k_p10;
-    if (ewma_sel == EWMA_P100) begin
+    if (ewma_hot_r[EWMA_P100]) begin
       ewma_y = y_p100_r;
       ewma_k = i_k_p100;
-    end else if (ewma_sel == EWMA_P1MS) begin
+    end else if (ewma_hot_r[EWMA_P1MS]) begin
       ewma_y = y_p1ms_r;
       ewma_k = i_k_p1ms;
-    end else if (ewma_sel == EWMA_UTIL) begin
+    end else if (ewma_hot_r[EWMA_UTIL]) begin
       ewma_x = Y_W'({activity_r, EWMA_FRAC_W'(0)});
       ewma_y = Y_W'(y_util_r);
       ewma_k = i_k_util;
@@ -390,6 +400,11 @@ module alb_est_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ewma_sel_r == ewma_e'(step_r[1:0] - 2'(STEP_EWMA)))
   else $error("estimator: EWMA select out of step");
+
+  a_ewma_hot_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ewma_hot_r == (N_EWMA'(1'b1) << ewma_sel_r))
+  else $error("estimator: one-hot EWMA select disagrees with the encoded one");
 `endif
 
 endmodule
