@@ -84,8 +84,9 @@ module alb_cap
   power_t eff_r;
   pstate_t lo_new_r;
   logic pair_ok_r;  // PP[lo] <= E' and lo below 15
-  power_t gap_r;  // E' - PP[lo]
-  power_t span_r;  // PP[lo+1] - PP[lo]
+  power_t gap_all_r[N_PSTATE];  // E' - PP[q], low bits
+  power_t gap_pick;  // E' - PP[lo]
+  power_t span_pick;  // PP[lo+1] - PP[lo]
   logic [MULT_W-1:0] gap20_r;
   logic [MULT_W-1:0] mult_r[PAT_LEN];  // (2k - 1) x span, k = 1 to 10
   logic [PAT_W-1:0] count_new_r;
@@ -148,6 +149,12 @@ module alb_cap
       if (fits[q]) lo = pstate_t'(q);
     end
   end
+
+  // PAIR SELECT
+  // Every gap is registered at the pair slot and the one of lo is picked in the next, because
+  // the compares, the choice of lo and a 16-way select of the gap miss the clock in one slot.
+  assign gap_pick  = gap_all_r[lo_new_r];
+  assign span_pick = step_r[lo_new_r][POWER_W-1:0];
 
   // COUNT
   // The compares form a thermometer code, so n is the number of ones.
@@ -220,23 +227,22 @@ module alb_cap
       if (i_slot[S_PAIR]) begin
         lo_new_r  <= lo;
         pair_ok_r <= fits[lo] && (lo != CEIL_MAX);
-        gap_r     <= gap_q[lo][POWER_W-1:0];
-        span_r    <= step_r[lo][POWER_W-1:0];
+        for (int unsigned q = 0; q < N_PSTATE; q++) gap_all_r[q] <= gap_q[q][POWER_W-1:0];
       end
 
       // Constant multiples as shifts and adds
       if (i_slot[S_MULT]) begin
-        gap20_r   <= {gap_r, 4'b0} + {2'b0, gap_r, 2'b0};
-        mult_r[0] <= MULT_W'(span_r);
-        mult_r[1] <= MULT_W'({span_r, 1'b0}) + MULT_W'(span_r);
-        mult_r[2] <= MULT_W'({span_r, 2'b0}) + MULT_W'(span_r);
-        mult_r[3] <= MULT_W'({span_r, 3'b0}) - MULT_W'(span_r);
-        mult_r[4] <= MULT_W'({span_r, 3'b0}) + MULT_W'(span_r);
-        mult_r[5] <= MULT_W'({span_r, 3'b0}) + MULT_W'({span_r, 1'b0}) + MULT_W'(span_r);
-        mult_r[6] <= MULT_W'({span_r, 3'b0}) + MULT_W'({span_r, 2'b0}) + MULT_W'(span_r);
-        mult_r[7] <= MULT_W'({span_r, 4'b0}) - MULT_W'(span_r);
-        mult_r[8] <= MULT_W'({span_r, 4'b0}) + MULT_W'(span_r);
-        mult_r[9] <= MULT_W'({span_r, 4'b0}) + MULT_W'({span_r, 1'b0}) + MULT_W'(span_r);
+        gap20_r   <= {gap_pick, 4'b0} + {2'b0, gap_pick, 2'b0};
+        mult_r[0] <= MULT_W'(span_pick);
+        mult_r[1] <= MULT_W'({span_pick, 1'b0}) + MULT_W'(span_pick);
+        mult_r[2] <= MULT_W'({span_pick, 2'b0}) + MULT_W'(span_pick);
+        mult_r[3] <= MULT_W'({span_pick, 3'b0}) - MULT_W'(span_pick);
+        mult_r[4] <= MULT_W'({span_pick, 3'b0}) + MULT_W'(span_pick);
+        mult_r[5] <= MULT_W'({span_pick, 3'b0}) + MULT_W'({span_pick, 1'b0}) + MULT_W'(span_pick);
+        mult_r[6] <= MULT_W'({span_pick, 3'b0}) + MULT_W'({span_pick, 2'b0}) + MULT_W'(span_pick);
+        mult_r[7] <= MULT_W'({span_pick, 4'b0}) - MULT_W'(span_pick);
+        mult_r[8] <= MULT_W'({span_pick, 4'b0}) + MULT_W'(span_pick);
+        mult_r[9] <= MULT_W'({span_pick, 4'b0}) + MULT_W'({span_pick, 1'b0}) + MULT_W'(span_pick);
       end
 
       if (i_slot[S_CEIL]) begin
