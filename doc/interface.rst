@@ -777,9 +777,13 @@ for a_k, four for each state (F, a in two halves, the leakage) and fits
 well inside the 400 cycles of a window with the window's own list.
 
 The valid bit of the table is cleared by reset and by a table adoption,
-and set by the next move. An adoption in the cycle before TABLE_ADOPT is
-stamped clears it from the stamp cycle on and drops a move that has not
-happened. PP reads 0 after reset, and an adoption leaves the old values
+and set by the next move. An adoption takes place in the cycle before
+TABLE_ADOPT is stamped. It clears the valid bit from the stamp cycle on and
+drops every move due in its own cycle or later. With TABLE_ADOPT stamped
+in S0+400(k+1)+192 or earlier the table formed at S0+400(k+1) is therefore
+never moved and PRED keeps the old values, while a stamp in
+S0+400(k+1)+193 or later finds the new table moved and leaves it readable.
+PP reads 0 after reset, and an adoption leaves the table that it finds
 readable until the next move. A resync changes nothing here.
 
 Predicted boxcar. Beside P100B the estimator keeps PPB over the same
@@ -3172,8 +3176,13 @@ Where requests meet
      - B reads window k's table
    * - table adoption while a table is formed (TABLE_ADOPT stamped in
        S0+400(k+1) to S0+400(k+1)+192)
-     - the move is dropped and the valid bit reads 0 from the stamp cycle;
-       no table until RR is complete again and a window end follows
+     - the move is dropped, also one due in the adoption's own cycle
+       (stamp at +192); PRED keeps the old values and the valid bit reads 0
+       from the stamp cycle; no table until RR is complete again and a
+       window end follows
+   * - TABLE_ADOPT stamped in S0+400(k+1)+193
+     - the move has taken place; PRED shows the new table, and the valid
+       bit reads 1 in +192 and 0 from +193
    * - trim in force changed while a table is formed
      - the table keeps the factors of window k's latch; the change reaches
        the table formed at the end of the first window whose latch holds it

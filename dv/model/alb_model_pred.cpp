@@ -105,6 +105,9 @@ void Predictor::reset() {
   work_.fill(0);
   move_pending_ = false;
   move_due_ = 0;
+  before_move_.fill(0);
+  moved_ = false;
+  moved_cycle_ = 0;
   block_sums_.fill(0);
   block_slot_ = 0;
   block_acc_ = 0;
@@ -122,6 +125,8 @@ void Predictor::start_recip(uint64_t cycle, const std::array<unsigned, kPredStat
 }
 
 void Predictor::adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio) {
+  // advance() has already taken a move due in this cycle, and the adoption drops it
+  if (moved_ && moved_cycle_ == cycle) table_.pp = before_move_;
   table_.valid = false;
   move_pending_ = false;
   start_recip(cycle + 1, ratio);
@@ -221,6 +226,9 @@ void Predictor::advance(uint64_t cycle) {
   }
   if (move_pending_ && cycle == move_due_) {
     move_pending_ = false;
+    before_move_ = table_.pp;
+    moved_ = true;
+    moved_cycle_ = cycle;
     table_.pp = work_;
     table_.valid = true;
   }

@@ -87,7 +87,8 @@ class Predictor {
   void reset();
   // Divider run from this cycle; RR is replaced in cycle + kRecipRun - 1
   void start_recip(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio);
-  // A table adoption in this cycle: valid clears, a pending move is dropped, RR is formed again
+  // A table adoption in this cycle: valid clears, a move of this cycle or later is dropped, RR is
+  // formed again
   void adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio);
   // Once per aligned cycle, after the window's estimate of the cycle, with the position of the cycle
   void observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled);
@@ -127,6 +128,9 @@ class Predictor {
   std::array<uint32_t, kPredStates> work_{};
   bool move_pending_ = false;
   uint64_t move_due_ = 0;
+  std::array<uint32_t, kPredStates> before_move_{};  // table of the latest move's cycle
+  bool moved_ = false;
+  uint64_t moved_cycle_ = 0;
 
   // PPB
   std::array<uint32_t, 10> block_sums_{};
