@@ -2535,9 +2535,15 @@ return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
 after the cycle its event is stamped. The PERIOD range check applies to bits
-6:0 after byte strobes, and bits 31:7 are ignored. LIVE shows a cap tick's
-new ceiling from B+10, and the old one again from B+16 if the decision
-is abandoned.
+6:0 after byte strobes, and bits 31:7 are ignored.
+
+LIVE's cap ceiling field shows the ceiling that a cap tick B computes in
+B+10 to B+15, and the ceiling written back by the latest completed tick in
+every other cycle. A tick abandoned by a restarting sync in B+10 to B+15
+shows its ceiling up to B+15 and the old one again from B+16, and a tick
+abandoned in B+1 to B+9 shows none. The field reads 15 in every cycle in
+which the active CAP_CFG.EN is clear, that is from B+1 of a commit that
+clears it.
 
 .. list-table::
    :header-rows: 1

@@ -453,7 +453,7 @@ void Model::reset() {
   hist_ovf_.fill(false);
   hist_clear_ = false;
   settled_seen_ = settled_prev_ = 0;
-  cap_tick_seen_ = false;
+  tick_ceiling_shown_ = false;
   lock_wait_ = false;
   lock_tmo_next_ = false;
   therm_lost_next_ = false;
@@ -470,18 +470,18 @@ void Model::reset() {
 
 uint32_t Model::live_word(uint32_t &mask) const {
   unsigned settled = seq_predict_ ? settled_p_ : settled_seen_;
+  unsigned ceiling = pred_cap_.ceiling;
+  if (tick_ceiling_shown_ && cycle_ <= tick_ceiling_end_) ceiling = tick_ceiling_;
+  if (!(active_word(ALB_CAP_CFG) & 1)) ceiling = 15;
   uint32_t word = (out_.cmd_pstate & 15) | ((out_.cmd_reason & 15) << 4) | ((settled & 15) << 8) |
                   ((droop_level_ & 3) << 12) | (fallback_ ? 1u << 15 : 0u) | (aligned_ ? 1u << 16 : 0u) |
-                  (((active_word(ALB_CAP_CFG) & 1) ? pred_cap_.ceiling & 15 : 15u) << 20) |
-                  ((limit_active_ & 0xFF) << 24);
+                  ((ceiling & 15) << 20) | ((limit_active_ & 0xFF) << 24);
   mask = 0xFFFFFFFFu;
   if (seq_predict_) {
     if (busy_ || adopt_run_) word |= ALB_LIVE_IN_FLIGHT;
   } else {
     mask &= ~ALB_LIVE_IN_FLIGHT;
   }
-  // The ceiling register may move anywhere between B and the load at B+15.
-  if (cap_tick_seen_ && cycle_ - cap_tick_cycle_ <= 16) mask &= ~(0xFu << ALB_LIVE_CAP_CEIL_SHIFT);
   return word;
 }
 
@@ -923,10 +923,6 @@ void Model::step(const Inputs &in) {
   }
   bool boundary = grid && (period || cap);
   boundary_now_ = boundary;
-  if (cap) {
-    cap_tick_seen_ = true;
-    cap_tick_cycle_ = cycle_;
-  }
   if (grid) {
     grid_pos_ = 1;
     period_step_ = (period ? 0 : period_step_) + 1;
@@ -999,6 +995,12 @@ void Model::step(const Inputs &in) {
         break;
       }
       raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
+    }
+    // The tick's ceiling shows from B+10 and stays to B+15 even if a restarting sync abandons it
+    if (decision_age_ == 9 && decision_.cap) {
+      tick_ceiling_ = decision_.pred_state.ceiling;
+      tick_ceiling_end_ = cycle_ + 6;
+      tick_ceiling_shown_ = true;
     }
     if (decision_age_ == 4 && decision_.policy_lookup && fallback_) {
       // The lookup takes the patch state of B+4, so a CRC failure shown in B+1 to B+4 applies

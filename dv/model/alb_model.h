@@ -561,8 +561,9 @@ class Model {
   unsigned instance_id_ = 0;
   unsigned settled_seen_ = 0;
   unsigned settled_prev_ = 0;
-  uint64_t cap_tick_cycle_ = 0;
-  bool cap_tick_seen_ = false;
+  unsigned tick_ceiling_ = 15;  // a cap tick's new ceiling, shown in LIVE from B+10 to B+15
+  uint64_t tick_ceiling_end_ = 0;
+  bool tick_ceiling_shown_ = false;
 
   // lock timeout, from the observed FLL handshake
   bool lock_wait_ = false;
