@@ -123,10 +123,8 @@ Each cycle the testbench compares with the model:
   link inputs fed to the model from the same ports;
 - every field of a valid telemetry record, including alloc, g_in and g_out;
 - ``o_pslverr`` of every access, and the read data of every register the
-  model predicts, LIVE's busy and settled fields and EVT_COUNT (record count
-  and drop count) included (the cap ceiling field of LIVE is left out from
-  B to B+16 of a cap tick, where the specification leaves its update cycle
-  open);
+  model predicts, LIVE's busy, settled and cap ceiling fields and
+  EVT_COUNT (record count and drop count) included;
 - the nine sequencer ports listed above, in every cycle out of reset;
 - each EVT_LO read against the oldest record in the model's FIFO in that
   cycle (code, data and low timestamp byte, or 0 when the model's FIFO is
@@ -854,6 +852,36 @@ alone:
        table. The line covers the three clamps of alb_cap that no other
        test reaches, and it runs under Verilator in CI and under the team
        simulator at release.
+   * - pred_adopt_move
+     - Eight table adoptions with TABLE_ADOPT stamped at S0+400(k+1)+190,
+       +191, +192 and +193, twice each. A restarting sync places the next
+       cap tick B so that the commit at B, with the sequencer idle, stamps
+       the adoption in B+4 at the wanted offset, and the load steps 650
+       cycles before the window end, in the window that enters the activity
+       there, so that the table formed there differs from the one in use. The ratio of P15 alternates between 800 and
+       790, so no ratio drop delays the adoption. CAP_STATE is read in the
+       cycle before the stamp (valid bit 1) or in the stamp cycle (valid
+       bit 0), and PRED after it. For stamps up to +192 all sixteen PRED
+       values must equal those read before the window end, and for +193 at
+       least one must differ. Three cap ticks follow each adoption once
+       the valid bit is 1 again.
+   * - pred_live_ceiling
+     - LIVE read at every third cycle from B to B+17 of a cap tick, the
+       start rotating over three ticks, so that every cycle of the span is
+       read. Each tick also reads LIVE at B-3 and B+20, which tell whether
+       the ceiling moved and which way. Thirty ticks of a P3/P4 pattern,
+       six budget steps between P2/P3 and P7/P8, and six commits that clear
+       and set CAP_CFG.EN in turn. The test requires a read in each of the
+       18 cycles for a cut and a raise of the ceiling by the law, and for a
+       commit that clears EN and one that sets it.
+   * - pred_live_resync, pred_live_resync_late
+     - Twelve cap ticks that move the ceiling (budgets alternating between
+       P2/P3 and P7/P8), each followed by a restarting sync S' at B+1, +3,
+       +5 or +9, or with +LATE at B+10, +11, +12 or +15. LIVE is read at
+       every third cycle from B-3 to S'+20, starting one cycle later every
+       four ticks. The first line covers a tick cut before its ceiling
+       shows, the second one that shows its ceiling up to B+15 and the old
+       one from B+16. The second is a known failure (see the known issues).
 
 Results
 ~~~~~~~

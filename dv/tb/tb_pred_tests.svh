@@ -431,7 +431,7 @@
       // Not a full boundary of the running grid, and not inside a tick's schedule
       while ((w + d - restart) % PRED_TICK < 40) w += PRED_WINDOW;
       phase = $sformatf("C-4 restarting sync at S0+400(k+1)+%0d", d);
-      wait_model_cycle(w - 250);
+      wait_model_cycle(w - 650);
       pred_load = pred_load == 12 ? 14 : 12;
       pred_tick_at(w + d, 1'b1, s);
       require(s.j == 1 || !s.valid, $sformatf("j after the tick at a restarting sync: %s",
@@ -752,6 +752,187 @@
     $display("[%s] ticks with E' below PP[0]: %0d", test_name, floor_ticks);
   endtask
 
+  // Read whose access phase must land in the given cycle
+  task automatic pred_read_at(input logic [11:0] addr, input longint target,
+                              output logic [31:0] data);
+    require(alb_model_cycle() <= target - 2, $sformatf(
+            "read of 0x%03h in cycle %0d missed (model at %0d)", addr, target, alb_model_cycle()));
+    apb_read_in(addr, data, target);
+  endtask
+
+  // Table adoptions stamped at S0+400(k+1)+d for d = 190 to 193. A restart at a chosen phase puts
+  // the next tick B so that B + 4, the stamp of an adoption committed at B while idle, falls there.
+  // The window that enters the activity at that window end holds a load step, so the table formed
+  // there differs from the one in use. CAP_STATE is read in the cycle before the stamp, or in the stamp cycle, and PRED after it.
+  task automatic test_pred_adopt_move();
+    pred_sample_t s;
+    int offsets[4] = '{190, 191, 192, 193};
+    int table_before[16], table_after[16];
+    logic [31:0] data;
+    longint s0, restart, b, w, stamp;
+    int d, q, differ;
+    logic in_stamp;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(12);
+    for (int rep = 0; rep < 8; rep++) begin
+      d = offsets[rep%4];
+      in_stamp = rep >= 4;
+      phase = $sformatf("restart for an adoption at S0+400(k+1)+%0d", d);
+      s0 = alb_model_s0();
+      restart = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 - s0) / PRED_WINDOW + 1) + d - 4;
+      while ((restart - alb_model_last_boundary()) % PRED_TICK < 40) restart += PRED_WINDOW;
+      pred_tick_at(restart, 1'b1, s);
+      b = restart + PRED_TICK;
+      stamp = b + 4;
+      w = stamp - d;
+
+      phase = $sformatf("adoption stamped at S0+400(k+1)+%0d, reads %s", d,
+                        in_stamp ? "in the stamp cycle" : "before the stamp");
+      write_entry(15, 180, rep % 2 ? 800 : 790);
+      commit();
+      wait_model_cycle(w - 650);
+      pred_load = pred_load == 12 ? 14 : 12;
+      wait_model_cycle(w - 200);
+      pred_read_table(table_before);
+      require(pred_model_valid() && alb_model_seq_busy() == 0, $sformatf(
+              "valid bit %0b, sequencer busy %0d before the adoption", pred_model_valid(),
+              alb_model_seq_busy()));
+      pred_adopting = 1'b1;
+      q = $urandom_range(2, 15);
+      if (in_stamp) begin
+        pred_read_at(ALB_CAP_STATE, stamp, data);
+        require(!data[12], $sformatf("CAP_STATE 0x%08h in the stamp cycle", data));
+        pred_read_at(ALB_PRED0 + 12'(4 * q), stamp + 3, data);
+      end else begin
+        pred_read_at(ALB_CAP_STATE, stamp - 1, data);
+        require(data[12], $sformatf("CAP_STATE 0x%08h in the cycle before the stamp", data));
+        pred_read_at(ALB_PRED0 + 12'(4 * q), stamp + 2, data);
+      end
+      pred_read_table(table_after);
+      apb_read(ALB_CAP_STATE, data);
+      require(!data[12], $sformatf("CAP_STATE 0x%08h after the stamp", data));
+
+      // From the stamp on the table stays as it was unless the move came first
+      differ = 0;
+      for (int k = 0; k < 16; k++) differ += int'(table_after[k] != table_before[k]);
+      if (d <= 192)
+        require(differ == 0, $sformatf("PRED changed in %0d states after an adoption stamped at +%0d",
+                                       differ, d));
+      else
+        require(differ > 0, "the table moved at +191 equals the one before the load step");
+      $display("[%s] adoption stamped at +%0d: %0d PRED values changed", test_name, d, differ);
+
+      phase = $sformatf("cap ticks after the adoption at +%0d", d);
+      for (int k = 0; k < 3000 && !pred_model_valid(); k++) @(negedge clk);
+      require(pred_model_valid(), "no table after the adoption");
+      pred_adopting = 1'b0;
+      pred_ticks_run(3);
+    end
+  endtask
+
+  // LIVE read in each cycle from B to B+17 of cap ticks that move the ceiling, a third of the
+  // cycles per tick. The changes come from the pattern, from budget cuts and raises, and from
+  // commits that clear and set CAP_CFG.EN.
+  typedef enum int {
+    LIVE_CUT,
+    LIVE_RAISE,
+    LIVE_EN_CLEAR,
+    LIVE_EN_SET
+  } pred_live_kind_t;
+  int pred_live_hits[4][18];
+
+  // Reads at B-3, at every third cycle from B+first to B+17, and at B+20. A tick that commits EN
+  // counts as that kind, any other by the direction of the change.
+  task automatic pred_live_tick(input int first, input logic en_commit);
+    longint b = alb_model_last_boundary() + PRED_TICK;
+    logic [31:0] data;
+    int ceiling_before, ceiling_after;
+    pred_live_kind_t kind;
+    pred_read_at(ALB_LIVE, b - 3, data);
+    ceiling_before = int'(data[23:20]);
+    for (int offset = first; offset <= 17; offset += 3) pred_read_at(ALB_LIVE, b + offset, data);
+    pred_read_at(ALB_LIVE, b + 20, data);
+    ceiling_after = int'(data[23:20]);
+    if (ceiling_before == ceiling_after) return;
+    if (en_commit) kind = pred_enabled ? LIVE_EN_SET : LIVE_EN_CLEAR;
+    else kind = ceiling_after < ceiling_before ? LIVE_CUT : LIVE_RAISE;
+    for (int offset = first; offset <= 17; offset += 3) pred_live_hits[kind][offset]++;
+  endtask
+
+  task automatic test_pred_live();
+    string names[4] = '{"cut", "raise", "commit clearing EN", "commit setting EN"};
+    int missing;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(10);
+
+    phase = "LIVE around the ticks of a pattern";
+    for (int t = 0; t < 30; t++) pred_live_tick(t % 3, 1'b0);
+
+    phase = "LIVE around budget cuts and raises";
+    for (int t = 0; t < 6; t++) begin
+      pred_budget(t % 2 ? pred_pick(7, 50) : pred_pick(2, 50));
+      pred_live_tick(t % 3, 1'b0);
+    end
+
+    phase = "LIVE around commits of CAP_CFG.EN";
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(3);
+    for (int t = 0; t < 6; t++) begin
+      apb_write(ALB_CAP_CFG, t % 2 ? PRED_CAP_CFG : PRED_CAP_CFG & ~32'h1);
+      commit();
+      pred_enabled = t % 2 == 1;
+      pred_live_tick(t % 3, 1'b1);
+    end
+    pred_ticks_run(3);
+
+    missing = 0;
+    for (int k = 0; k < 4; k++)
+      for (int offset = 0; offset <= 17; offset++)
+        if (pred_live_hits[k][offset] == 0) begin
+          $display("[%s] no LIVE read in B+%0d of a tick with a %s", test_name, offset, names[k]);
+          missing++;
+        end
+    require(missing == 0, $sformatf("%0d cycles of B to B+17 not read around a change", missing));
+  endtask
+
+  // Restarting syncs at B+o of cap ticks that move the ceiling, with LIVE read at every third
+  // cycle from B to S'+20. A sync in B+1 to B+9 cuts the tick before its ceiling shows, and with
+  // +LATE one in B+10 to B+15 lets it show up to B+15.
+  task automatic test_pred_live_resync();
+    int early[4] = '{1, 3, 5, 9};
+    int late[4] = '{10, 12, 15, 11};
+    logic [31:0] data;
+    longint b, restart;
+    int o;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(10);
+    for (int rep = 0; rep < 12; rep++) begin
+      o = $test$plusargs("LATE") ? late[rep%4] : early[rep%4];
+      phase = $sformatf("LIVE around a restarting sync at B+%0d", o);
+      pred_budget(rep % 2 ? pred_pick(7, 50) : pred_pick(2, 50));
+      b = alb_model_last_boundary() + PRED_TICK;
+      restart = b + o;
+      fork
+        begin
+          wait_model_cycle(restart);
+          gsync = 1'b1;
+          @(negedge clk);
+          gsync = 1'b0;
+        end
+        for (longint c = b - 3 + rep / 4; c <= restart + 20; c += 3) pred_read_at(ALB_LIVE, c, data);
+      join
+      require(alb_model_last_boundary() == restart, $sformatf(
+              "no restart in cycle %0d (latest boundary %0d)", restart, alb_model_last_boundary()));
+      pred_ticks_run(2);
+    end
+  endtask
+
   task automatic run_pred_test(input string name);
     case (name)
       "pred_c1_cut_raise": test_pred_c1();
@@ -764,6 +945,9 @@
       "pred_reset": test_pred_reset();
       "pred_regs": test_pred_regs();
       "pred_clamps": test_pred_clamps();
+      "pred_adopt_move": test_pred_adopt_move();
+      "pred_live_ceiling": test_pred_live();
+      "pred_live_resync": test_pred_live_resync();
       default: begin
         $error("unknown test %s", name);
         errors++;
