@@ -780,9 +780,10 @@ The valid bit of the table is cleared by reset and by a table adoption,
 and set by the next move. An adoption takes place in the cycle before
 TABLE_ADOPT is stamped. It clears the valid bit from the stamp cycle on and
 drops every move due in its own cycle or later. With TABLE_ADOPT stamped
-in S0+400(k+1)+192 or earlier the table formed at S0+400(k+1) is therefore
-never moved and PRED keeps the old values, while a stamp in
-S0+400(k+1)+193 or later finds the new table moved and leaves it readable.
+in S0+400(k+1) to S0+400(k+1)+192 the table formed at S0+400(k+1) is
+therefore never moved and PRED keeps the old values, while a stamp in
+S0+400(k+1)+193 to S0+400(k+1)+399 finds the new table moved and leaves it
+readable.
 PP reads 0 after reset, and an adoption leaves the table that it finds
 readable until the next move. A resync changes nothing here.
 
