@@ -886,10 +886,13 @@ alone:
 Results
 ~~~~~~~
 
-The twelve lines were run with ``tools/run_tests.py --sims poppy,verilator
+The sixteen lines were run with ``tools/run_tests.py --sims poppy,verilator
 --filter '^pred_' --jobs 2`` (the runner of ``make test``) on the design
-that carries the predicted-power law. All 24 runs passed, with no mismatch
-against the model and no failed check of the list above. The figures below
+that carries the predicted-power law. All 32 runs passed, with no mismatch
+against the model and no failed check of the list above, except the two of
+pred_live_resync_late, a known failure. Under both simulators it reads the
+written-back ceiling in LIVE from the restarting sync on, where the model
+expects the tick's ceiling up to B+15. The figures below
 are from the Verilator runs. The team simulator's differ only in the
 largest I and the worst target figure, by a few hundredths, because the
 random APB gaps differ.
@@ -963,6 +966,21 @@ random APB gaps differ.
      - 37
      - none
      - 0.6 mW
+   * - pred_adopt_move
+     - 46
+     - 45
+     - none
+     - 3.8 mW
+   * - pred_live_ceiling
+     - 18
+     - 17
+     - none
+     - 0.4 mW
+   * - pred_live_resync
+     - 36
+     - 35
+     - none
+     - 0.3 mW
 
 In the C-2 lines the Vmax limit overrode the pattern on 8 ticks, the floor
 on 14 and the proposal on 8. An integrator of E - P100B would have moved I
@@ -974,7 +992,17 @@ after the reset. pred_adopt stamped its adoptions 3, 253, 288 and 366
 cycles after a window end, so one fell inside the forming of a table. In
 pred_trim the trims rose at P4 only (12 steps in force), and the pair
 stayed P3/P4. pred_regs held 9 ticks with E' on a compare, on the pair
-P3/P4 (a step of 776 mW).
+P3/P4 (a step of 776 mW). In pred_adopt_move no PRED value changed after
+the stamps at +190, +191 and +192, and 14 of the 16 changed after the
+stamp at +193. The ticks read by pred_live_ceiling and pred_live_resync
+count only those sampled for the checks above, not the ticks around which
+LIVE was read.
+
+To check that the two new lines reach what they were written for, we ran
+them under the team simulator on copies of the tree whose model moved the
+table in the adoption's own cycle, or showed a tick's ceiling in LIVE only
+from B+16. pred_adopt_move failed on the PRED reads after the stamp at
++192, and pred_live_ceiling on LIVE reads from B+10 to B+15.
 
 To check that the compares are reached, we ran pred_c1_cut_raise and
 pred_regs under the team simulator on a copy of the tree whose model
