@@ -1011,8 +1011,8 @@ pred_c1_cut_raise passed, because none of its ticks fell on a compare.
 pred_regs failed at its first tie, on the CAP_STATE read and the command,
 and for that reason holds the ticks on a compare with KI 0.
 
-Under Verilator the lines took 41 to 88 s each on a loaded machine, and 12
-to 24 s under the team simulator.
+In the latest run the lines took 27 to 198 s each under Verilator on a
+loaded machine, and 11 to 32 s under the team simulator.
 
 pred_clamps was added later and run with ``tools/run_tests.py --sims poppy
 --filter '^pred_clamps$'`` and in the coverage run of "Coverage". It passed
