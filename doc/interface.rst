@@ -2542,9 +2542,7 @@ LIVE's cap ceiling field shows the ceiling that a cap tick B computes in
 B+10 to B+15, and the ceiling written back by the latest completed tick in
 every other cycle. A tick abandoned by a restarting sync in B+10 to B+15
 shows its ceiling up to B+15 and the old one again from B+16, and a tick
-abandoned in B+1 to B+9 shows none. The field reads 15 in every cycle in
-which the active CAP_CFG.EN is clear, that is from B+1 of a commit that
-clears it.
+abandoned in B+1 to B+9 shows none.
 
 .. list-table::
    :header-rows: 1
