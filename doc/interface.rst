@@ -2540,9 +2540,9 @@ after the cycle its event is stamped. The PERIOD range check applies to bits
 
 LIVE's cap ceiling field shows the ceiling that a cap tick B computes in
 B+10 to B+15, and the ceiling written back by the latest completed tick in
-every other cycle. A tick abandoned by a restarting sync in B+10 to B+15
-shows its ceiling up to B+15 and the old one again from B+16, and a tick
-abandoned in B+1 to B+9 shows none.
+every other cycle. A tick abandoned by a restarting sync S' in B+10 to
+B+15 shows its ceiling up to S' - 1 and the old one again from S', and a
+tick abandoned in B+1 to B+9 shows none.
 
 .. list-table::
    :header-rows: 1

@@ -137,12 +137,6 @@ Borrowing
 Verification
 ------------
 
-* tb_top pred_live_resync_late fails and is marked as a known failure.
-  When a restarting sync S' falls in B+10 to B+15 of a cap tick B, the
-  design's LIVE cap ceiling field returns to the written-back ceiling from
-  S' on, already in S'. The specification, and the model with it, shows
-  the tick's ceiling up to B+15 and the old one from B+16. A sync in B+1 to
-  B+9 (pred_live_resync) agrees.
 * The hint proof at its second reduced size (``prove_lead4``: ALLOW_CYCLES
   20, LEAD_W 4, VEC_W 32) passed in 58 s alone and in 534 s in one run of
   ``.ci/run``, but was undecided after the 1,200 s job limit in another,

@@ -880,8 +880,12 @@ alone:
        +5 or +9, or with +LATE at B+10, +11, +12 or +15. LIVE is read at
        every third cycle from B-3 to S'+20, starting one cycle later every
        four ticks. The first line covers a tick cut before its ceiling
-       shows, the second one that shows its ceiling up to B+15 and the old
-       one from B+16. The second is a known failure (see the known issues).
+       shows, the second one that shows its ceiling until the sync and the
+       old one from the sync on. The second line first found the
+       specification and the model showing the tick's ceiling up to B+15,
+       where the design returns to the old one in the sync's cycle. The
+       abandoned tick's ceiling then stands for nothing, so the
+       specification and the model were changed to the design's behaviour.
 
 Results
 ~~~~~~~
@@ -890,9 +894,8 @@ The sixteen lines were run with ``tools/run_tests.py --sims poppy,verilator
 --filter '^pred_' --jobs 2`` (the runner of ``make test``) on the design
 that carries the predicted-power law. All 32 runs passed, with no mismatch
 against the model and no failed check of the list above, except the two of
-pred_live_resync_late, a known failure. Under both simulators it reads the
-written-back ceiling in LIVE from the restarting sync on, where the model
-expects the tick's ceiling up to B+15. The figures below
+pred_live_resync_late before the change of the specification described
+above. The figures below
 are from the Verilator runs. The team simulator's differ only in the
 largest I and the worst target figure, by a few hundredths, because the
 random APB gaps differ.

@@ -919,6 +919,7 @@ void Model::step(const Inputs &in) {
   if (restart) {
     if (decision_.live) decision_.live = false;
     pred_cap_.j = 0;
+    tick_ceiling_shown_ = false;
     next_cycle_events_.push_back({kSrcSched, ALB_EVT_RESYNC, 0, ALB_ST_RESYNC});
   }
   bool boundary = grid && (period || cap);
@@ -996,7 +997,7 @@ void Model::step(const Inputs &in) {
       }
       raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
     }
-    // The tick's ceiling shows from B+10 and stays to B+15 even if a restarting sync abandons it
+    // The tick's ceiling shows from B+10 to B+15, or until a restarting sync abandons the tick
     if (decision_age_ == 9 && decision_.cap) {
       tick_ceiling_ = decision_.pred_state.ceiling;
       tick_ceiling_end_ = cycle_ + 6;

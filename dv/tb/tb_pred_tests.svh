@@ -901,7 +901,7 @@
 
   // Restarting syncs at B+o of cap ticks that move the ceiling, with LIVE read at every third
   // cycle from B to S'+20. A sync in B+1 to B+9 cuts the tick before its ceiling shows, and with
-  // +LATE one in B+10 to B+15 lets it show up to B+15.
+  // +LATE one in B+10 to B+15 lets it show until the sync.
   task automatic test_pred_live_resync();
     int early[4] = '{1, 3, 5, 9};
     int late[4] = '{10, 12, 15, 11};
