@@ -777,9 +777,14 @@ for a_k, four for each state (F, a in two halves, the leakage) and fits
 well inside the 400 cycles of a window with the window's own list.
 
 The valid bit of the table is cleared by reset and by a table adoption,
-and set by the next move. An adoption in the cycle before TABLE_ADOPT is
-stamped clears it from the stamp cycle on and drops a move that has not
-happened. PP reads 0 after reset, and an adoption leaves the old values
+and set by the next move. An adoption takes place in the cycle before
+TABLE_ADOPT is stamped. It clears the valid bit from the stamp cycle on and
+drops every move due in its own cycle or later. With TABLE_ADOPT stamped
+in S0+400(k+1) to S0+400(k+1)+192 the table formed at S0+400(k+1) is
+therefore never moved and PRED keeps the old values, while a stamp in
+S0+400(k+1)+193 to S0+400(k+1)+399 finds the new table moved and leaves it
+readable.
+PP reads 0 after reset, and an adoption leaves the table that it finds
 readable until the next move. A resync changes nothing here.
 
 Predicted boxcar. Beside P100B the estimator keeps PPB over the same
@@ -2531,9 +2536,13 @@ return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
 after the cycle its event is stamped. The PERIOD range check applies to bits
-6:0 after byte strobes, and bits 31:7 are ignored. LIVE shows a cap tick's
-new ceiling from B+10, and the old one again from B+16 if the decision
-is abandoned.
+6:0 after byte strobes, and bits 31:7 are ignored.
+
+LIVE's cap ceiling field shows the ceiling that a cap tick B computes in
+B+10 to B+15, and the ceiling written back by the latest completed tick in
+every other cycle. A tick abandoned by a restarting sync S' in B+10 to
+B+15 shows its ceiling up to S' - 1 and the old one again from S', and a
+tick abandoned in B+1 to B+9 shows none.
 
 .. list-table::
    :header-rows: 1
@@ -3172,8 +3181,13 @@ Where requests meet
      - B reads window k's table
    * - table adoption while a table is formed (TABLE_ADOPT stamped in
        S0+400(k+1) to S0+400(k+1)+192)
-     - the move is dropped and the valid bit reads 0 from the stamp cycle;
-       no table until RR is complete again and a window end follows
+     - the move is dropped, also one due in the adoption's own cycle
+       (stamp at +192); PRED keeps the old values and the valid bit reads 0
+       from the stamp cycle; no table until RR is complete again and a
+       window end follows
+   * - TABLE_ADOPT stamped in S0+400(k+1)+193
+     - the move has taken place; PRED shows the new table, and the valid
+       bit reads 1 in +192 and 0 from +193
    * - trim in force changed while a table is formed
      - the table keeps the factors of window k's latch; the change reaches
        the table formed at the end of the first window whose latch holds it

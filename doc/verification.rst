@@ -123,10 +123,8 @@ Each cycle the testbench compares with the model:
   link inputs fed to the model from the same ports;
 - every field of a valid telemetry record, including alloc, g_in and g_out;
 - ``o_pslverr`` of every access, and the read data of every register the
-  model predicts, LIVE's busy and settled fields and EVT_COUNT (record count
-  and drop count) included (the cap ceiling field of LIVE is left out from
-  B to B+16 of a cap tick, where the specification leaves its update cycle
-  open);
+  model predicts, LIVE's busy, settled and cap ceiling fields and
+  EVT_COUNT (record count and drop count) included;
 - the nine sequencer ports listed above, in every cycle out of reset;
 - each EVT_LO read against the oldest record in the model's FIFO in that
   cycle (code, data and low timestamp byte, or 0 when the model's FIFO is
@@ -854,14 +852,50 @@ alone:
        table. The line covers the three clamps of alb_cap that no other
        test reaches, and it runs under Verilator in CI and under the team
        simulator at release.
+   * - pred_adopt_move
+     - Eight table adoptions with TABLE_ADOPT stamped at S0+400(k+1)+190,
+       +191, +192 and +193, twice each. A restarting sync places the next
+       cap tick B so that the commit at B, with the sequencer idle, stamps
+       the adoption in B+4 at the wanted offset, and the load steps 650
+       cycles before the window end, in the window that enters the activity
+       there, so that the table formed there differs from the one in use. The ratio of P15 alternates between 800 and
+       790, so no ratio drop delays the adoption. CAP_STATE is read in the
+       cycle before the stamp (valid bit 1) or in the stamp cycle (valid
+       bit 0), and PRED after it. For stamps up to +192 all sixteen PRED
+       values must equal those read before the window end, and for +193 at
+       least one must differ. Three cap ticks follow each adoption once
+       the valid bit is 1 again.
+   * - pred_live_ceiling
+     - LIVE read at every third cycle from B to B+17 of a cap tick, the
+       start rotating over three ticks, so that every cycle of the span is
+       read. Each tick also reads LIVE at B-3 and B+20, which tell whether
+       the ceiling moved and which way. Thirty ticks of a P3/P4 pattern,
+       six budget steps between P2/P3 and P7/P8, and six commits that clear
+       and set CAP_CFG.EN in turn. The test requires a read in each of the
+       18 cycles for a cut and a raise of the ceiling by the law, and for a
+       commit that clears EN and one that sets it.
+   * - pred_live_resync, pred_live_resync_late
+     - Twelve cap ticks that move the ceiling (budgets alternating between
+       P2/P3 and P7/P8), each followed by a restarting sync S' at B+1, +3,
+       +5 or +9, or with +LATE at B+10, +11, +12 or +15. LIVE is read at
+       every third cycle from B-3 to S'+20, starting one cycle later every
+       four ticks. The first line covers a tick cut before its ceiling
+       shows, the second one that shows its ceiling until the sync and the
+       old one from the sync on. The second line first found the
+       specification and the model showing the tick's ceiling up to B+15,
+       where the design returns to the old one in the sync's cycle. The
+       abandoned tick's ceiling then stands for nothing, so the
+       specification and the model were changed to the design's behaviour.
 
 Results
 ~~~~~~~
 
-The twelve lines were run with ``tools/run_tests.py --sims poppy,verilator
+The sixteen lines were run with ``tools/run_tests.py --sims poppy,verilator
 --filter '^pred_' --jobs 2`` (the runner of ``make test``) on the design
-that carries the predicted-power law. All 24 runs passed, with no mismatch
-against the model and no failed check of the list above. The figures below
+that carries the predicted-power law. All 32 runs passed, with no mismatch
+against the model and no failed check of the list above, except the two of
+pred_live_resync_late before the change of the specification described
+above. The figures below
 are from the Verilator runs. The team simulator's differ only in the
 largest I and the worst target figure, by a few hundredths, because the
 random APB gaps differ.
@@ -935,6 +969,21 @@ random APB gaps differ.
      - 37
      - none
      - 0.6 mW
+   * - pred_adopt_move
+     - 46
+     - 45
+     - none
+     - 3.8 mW
+   * - pred_live_ceiling
+     - 18
+     - 17
+     - none
+     - 0.4 mW
+   * - pred_live_resync
+     - 36
+     - 35
+     - none
+     - 0.3 mW
 
 In the C-2 lines the Vmax limit overrode the pattern on 8 ticks, the floor
 on 14 and the proposal on 8. An integrator of E - P100B would have moved I
@@ -946,7 +995,17 @@ after the reset. pred_adopt stamped its adoptions 3, 253, 288 and 366
 cycles after a window end, so one fell inside the forming of a table. In
 pred_trim the trims rose at P4 only (12 steps in force), and the pair
 stayed P3/P4. pred_regs held 9 ticks with E' on a compare, on the pair
-P3/P4 (a step of 776 mW).
+P3/P4 (a step of 776 mW). In pred_adopt_move no PRED value changed after
+the stamps at +190, +191 and +192, and 14 of the 16 changed after the
+stamp at +193. The ticks read by pred_live_ceiling and pred_live_resync
+count only those sampled for the checks above, not the ticks around which
+LIVE was read.
+
+To check that the two new lines reach what they were written for, we ran
+them under the team simulator on copies of the tree whose model moved the
+table in the adoption's own cycle, or showed a tick's ceiling in LIVE only
+from B+16. pred_adopt_move failed on the PRED reads after the stamp at
++192, and pred_live_ceiling on LIVE reads from B+10 to B+15.
 
 To check that the compares are reached, we ran pred_c1_cut_raise and
 pred_regs under the team simulator on a copy of the tree whose model
@@ -955,8 +1014,8 @@ pred_c1_cut_raise passed, because none of its ticks fell on a compare.
 pred_regs failed at its first tie, on the CAP_STATE read and the command,
 and for that reason holds the ticks on a compare with KI 0.
 
-Under Verilator the lines took 41 to 88 s each on a loaded machine, and 12
-to 24 s under the team simulator.
+In the latest run the lines took 27 to 198 s each under Verilator on a
+loaded machine, and 11 to 32 s under the team simulator.
 
 pred_clamps was added later and run with ``tools/run_tests.py --sims poppy
 --filter '^pred_clamps$'`` and in the coverage run of "Coverage". It passed
