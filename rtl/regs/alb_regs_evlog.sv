@@ -217,15 +217,28 @@ module alb_regs_evlog
   end
 
   // DROP SUMS
-  for (genvar w = 0; w < 2; w++) begin : g_drop_sum
-    logic [EVT_DATA_W:0] drops_sum;
-    logic [EVT_DATA_W:0] ovf_sum;
+  // The event inputs arrive late, so only the low DROP_SUM_W bits of a count are added after
+  // them. One cycle adds at most N_EVT_SRC drops, so the low sum carries at most once, and that
+  // carry picks an upper part incremented ahead of time or saturates the count.
+  function automatic data_t add_drops(data_t count, logic [DROP_SUM_W-1:0] drops);
+    logic [DROP_SUM_W:0] low;
+    logic [EVT_DATA_W-DROP_SUM_W-1:0] high;
 
-    assign drops_sum = {1'b0, drops_r} + (EVT_DATA_W + 1)'(drop_sum[w]);
-    assign ovf_sum = (w == 1 && take_ovf) ? (EVT_DATA_W + 1)'(drop_sum[w]) :
-        {1'b0, ovf_cnt_r} + (EVT_DATA_W + 1)'(drop_sum[w]);
-    assign drops_nxt[w] = drops_sum[EVT_DATA_W] ? '1 : drops_sum[EVT_DATA_W-1:0];
-    assign ovf_cnt_nxt[w] = ovf_sum[EVT_DATA_W] ? '1 : ovf_sum[EVT_DATA_W-1:0];
+    low  = {1'b0, count[DROP_SUM_W-1:0]} + (DROP_SUM_W + 1)'(drops);
+    high = count[EVT_DATA_W-1:DROP_SUM_W];
+    if (!low[DROP_SUM_W]) return {high, low[DROP_SUM_W-1:0]};
+    if (&high) return '1;
+    return {high + 1'b1, low[DROP_SUM_W-1:0]};
+  endfunction
+
+  for (genvar w = 0; w < 2; w++) begin : g_drop_sum
+    data_t ovf_base;
+
+    // An OVERFLOW record written in this cycle restarts its count
+    assign ovf_base = (w == 1 && take_ovf) ? '0 : ovf_cnt_r;
+
+    assign drops_nxt[w] = add_drops(drops_r, drop_sum[w]);
+    assign ovf_cnt_nxt[w] = add_drops(ovf_base, drop_sum[w]);
   end
 
   // OUTPUTS
