@@ -246,6 +246,54 @@ The layout of alb_visit took 266 s, of alb_est 365 s, of alb_regs 322 s
 and of alb_cap 67 s, beside a run of ``.ci/run``. The other ten units have
 the RTL of release 1.3.
 
+The merge of the predicted-power law changed alb_regs again (the
+``CAP_CORR`` word and the 16-entry ``PRED`` read path). In the ``make pnr``
+run of that tree, alb_regs missed setup at WC by 5.1 ps into
+``u_evlog.drops_r[0]``, and every other unit passed. The path starts at an
+event valid bit of ``i_evt`` with its 750 ps input delay. The same bit
+reaches the pending queue counters through little logic, so hold repair puts
+11 buffers (411 ps at WC) on the input, ahead of the drop count and the
+16-bit saturating add. The merge added only 8 registers to the unit, and its
+clock tree kept five levels (9,649 sinks against 9,641). At BC the register
+that sets the hold chain is clocked 140.4 ps after the port against 128.7 ps
+before the merge, and the drop path was already the tightest WC path of the
+unit before (+116.9 ps).
+
+We now add each cycle's drops, at most 13, to the low four bits of the drop
+and overflow counts only. The upper twelve bits are incremented from the
+registers ahead of the event inputs and picked by the low carry, which also
+saturates the count. Every register holds the same value in every cycle as
+before, and the routed netlist is proved equal to the RTL. The unit step of
+``make pnr`` (``bash tools/pnr.sh alb_regs``) gives the second row below.
+The drop path now has +422.1 ps at WC, and the worst WC setup path runs from
+``i_patch_locked`` into the residency histograms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 15 15 15
+
+   * - alb_regs
+     - Nets
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+   * - Full-width drop adds
+     - 76,385
+     - -5.1
+     - +43.8
+     - +645.7
+     - +14.8
+   * - Drops added to the low bits
+     - 76,256
+     - +151.9
+     - +76.9
+     - +638.9
+     - +17.1
+
+Both runs routed every net with no router DRC violation. The second took
+317 s of layout beside other runs.
+
 The run of release 1.3 laid out all thirteen units of that release from its
 final RTL in one ``make pnr``: every net routed, router DRC 0, no negative setup or
 hold slack at WC or BC (worst setup +25.7 ps at ``o_seq`` of alb_dvfs,
