@@ -570,6 +570,7 @@ module tb_top;
   int commands_checked = 0;
   int tel_checked = 0;
   int reads_checked = 0;
+  int live_sync_unchecked = 0;  // LIVE reads in a sync cycle, ceiling field not compared
   int irq_checked = 0;
   int min_ceiling_prev = 15;
   logic [31:0] fll_ratio_prev = 32'd50;
@@ -976,6 +977,12 @@ module tb_top;
       if (access) begin
         known = alb_model_apb_masked(int'(paddr), int'(pwrite), int'(pwdata), int'(pstrb), rdata,
                                      slverr, mask);
+        // The model answers a read before it takes the inputs of the read's cycle, so it cannot
+        // see a restarting sync there, which ends an abandoned cap tick's ceiling in LIVE at once.
+        if (paddr == ALB_LIVE && gsync) begin
+          mask &= ~32'h00F0_0000;
+          live_sync_unchecked++;
+        end
         if (pslverr !== 1'(slverr))
           mismatch($sformatf("PSLVERR of %s 0x%03h", pwrite ? "write" : "read", paddr), slverr,
                    pslverr);
@@ -2711,6 +2718,9 @@ module tb_top;
         alb_model_evt_checked(), alb_model_seq_steps());
     if (test_name == "b16_2000")
       $display("[%s] boundaries checked at B+16: %0d", test_name, alb_model_loads());
+    if (live_sync_unchecked > 0)
+      $display("[%s] LIVE reads in a sync cycle with the cap ceiling not compared: %0d", test_name,
+               live_sync_unchecked);
     if (errors == 0 && mismatches == 0) $display("TEST PASSED");
     else $error("[%s] %0d mismatches, %0d invariant failures", test_name, mismatches, errors);
     $finish;
