@@ -1,7 +1,7 @@
-# The mutant resets load_r to 1. load_r is read only at the activity update of a used window, and
-# used_r is set only at a window end, which also writes load_r, so the reset value is never read.
-# Both registers are left unmatched and start at their reset values, the state after any reset,
-# and sby's PDR engine proves that load_r agrees whenever used_r is set.
+# The mutant resets load_r to 1. load_r is read only at the activity update of an entering window,
+# and enter_r is set only at a window end, which also writes load_r, so the reset value is never
+# read. Both registers are left unmatched and start at their reset values, the state after any
+# reset, and sby's PDR engine proves that load_r agrees whenever enter_r is set.
 [gold]
 read_slang --top alb_est_pred \
   gold/rtl/pkg/alb_pkg.sv \
@@ -9,7 +9,7 @@ read_slang --top alb_est_pred \
   gold/rtl/est/alb_est_mul.sv \
   gold/rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
-setattr -set init 1'b0 alb_est_pred/w:used_r alb_est_pred/w:load_r
+setattr -set init 1'b0 alb_est_pred/w:enter_r alb_est_pred/w:load_r
 
 [gate]
 read_slang --top alb_est_pred \
@@ -18,14 +18,14 @@ read_slang --top alb_est_pred \
   rtl/est/alb_est_mul.sv \
   rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
-setattr -set init 1'b0 alb_est_pred/w:used_r
+setattr -set init 1'b0 alb_est_pred/w:enter_r
 setattr -set init 1'b1 alb_est_pred/w:load_r
 
 [match *]
 gold-nomatch load_r
 gate-nomatch load_r
-gold-nomatch used_r
-gate-nomatch used_r
+gold-nomatch enter_r
+gate-nomatch enter_r
 
 # The table buses would otherwise be split into one partition per bit slice
 [collect *]
