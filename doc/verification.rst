@@ -37,12 +37,13 @@ wrong tags, second messages on a side, LINK_ERR once per run and its
 re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
 during an exchange, the clamps of E, a capped lender, a lender whose
 mailbox was never written, a FREE_START instance and a reset in mid-lease.
-With the predicted-power law 33 checks of these cases fail. Their capped
-borrower is set up with KP -32768, which held the ceiling of the released
-cap law at 0 from the first decision. The predicted-power law keeps the
-ceiling at 15 until the estimator has formed a table, and the chained
-instances sit at P0 with no events, so they never form one and no borrower
-is capped.
+A capped borrower runs flat out at P2 from reset, so the estimator forms
+its table from the first used window and every active state's predicted
+power lies above its budget. The tick at the first sync has no table yet,
+so the first exchange with a capped borrower is the second one. The case
+near the top of the budget range also sets every event weight to its
+maximum. model_selftest passes under both simulators (``make test
+TESTS='^model_selftest$'``).
 
 The self-test also checks the cap law against values worked by hand from
 the specification: the reciprocals, factors, window activity, activity
@@ -709,17 +710,11 @@ background.
 reg_reset checks the reset values 0x081 of CAP_CFG, 0x19990000 of CAP_GAIN,
 0x13A63 of EST_K, 0 of POWER_BOX and 0x00F of CAP_STATE.
 
-With the predicted-power law in the design and the model, ``make test
-TEST_SET=all TEST_SIMS=verilator TESTS='^(pred_|cap_|e2e)'`` ran the cap
-tests above, cap_floor, the three e2e lines, the twelve lines of
-"Predicted-power cap law in tb_top" and the twenty harness cap lines. 41 of
-the 42 runs passed. The failure is cap_step_p4_hints, on its cap target
-(see "Known failures"). Under Verilator the cap tests above took 81 to
-316 s each on a loaded machine. Under both simulators, ``make test
-TEST_SET=all`` passed reg_reset, trim_dither_rise and, with
-``TESTS='^est_'``, the estimator unit tests and the harness and tb_top
-lines of that prefix (21 runs). model_selftest failed under both on its
-borrowing cases (see the model's self-test above).
+In the run of ``make test TEST_SET=all TEST_SIMS=verilator`` on commit
+214ec03, the six cap tests above, cap_floor, the tb_top borrowing lines and
+every harness line passed (68 runs). Under Verilator the cap tests above
+took 66 to 207 s each. reg_reset, with the reset values above, and
+model_selftest pass under both simulators in ``make test``.
 
 Finding on the boxcar
 ~~~~~~~~~~~~~~~~~~~~~
@@ -799,7 +794,7 @@ alone:
        QOS_FLOOR 0 or 1 with COMMIT_REQ, all written before the first sync,
        so that S0 commits them. Until the first table every tick reads the
        valid bit 0, ceiling 15, lo 15, n, j and I 0, and a command of P2 or
-       above. Then 12 ticks at the low budget, in which lo must reach 0 and
+       above. Then 8 ticks at the low budget, in which lo must reach 0 and
        the command stays at or above the floor, and a raise into P3/P4 for
        34 ticks. The same follows a reset of one to four cycles in
        mid-pattern, with CAP_STATE read in the first cycle after it and the
@@ -886,6 +881,11 @@ alone:
        where the design returns to the old one in the sync's cycle. The
        abandoned tick's ceiling then stands for nothing, so the
        specification and the model were changed to the design's behaviour.
+       The model answers a read before it takes the inputs of the read's
+       cycle, so it cannot see a sync in that cycle. tb_top therefore does
+       not compare the ceiling field of LIVE in a read cycle that carries
+       the sync, and prints the number of such reads at the end of the
+       test (see ``doc/known_issues.rst``).
 
 Results
 ~~~~~~~
@@ -895,7 +895,11 @@ The sixteen lines were run with ``tools/run_tests.py --sims poppy,verilator
 that carries the predicted-power law. All 32 runs passed, with no mismatch
 against the model and no failed check of the list above, except the two of
 pred_live_resync_late before the change of the specification described
-above. The figures below
+above. After that change the line failed again under the team simulator,
+on LIVE reads made in the cycle of the sync at B+10 and B+11, which the
+model cannot answer. The comparison of the ceiling field in those reads
+was then dropped as described above, and no run of the two LIVE resync
+lines after that is recorded here. The figures below
 are from the Verilator runs. The team simulator's differ only in the
 largest I and the worst target figure, by a few hundredths, because the
 random APB gaps differ.
@@ -1288,15 +1292,15 @@ in 52,816 cycles and 95 reads under Verilator.
 The released tb_top lines were run under Verilator with the trim model in
 place and TRIM_EN clear. Before the cap tests were merged, 72 released lines
 ran and all passed except reset_midtraffic, reset_midtraffic_s3, reset_busy
-and hint_random, which stop on the boxcar assertion a_result_at_72 and are
-marked xfail with the cap tests. After the merge a second run was stopped
+and hint_random, which then stopped on the boxcar assertion a_result_at_72
+and pass since its correction (see "Finding on the boxcar"). After the merge a second run was stopped
 for time after 22 lines had passed: ten released lines (b16_2000,
 dr10_brake and its second seed, e2e_s2, e2e_s3, tel_drop, quant_hyst,
 hint_flood, hint_random_s2 and borrow_lease_evt), ten cap lines and both
 trim_random lines. The 22 trim lines and the model
 self-test also pass under the team simulator. Under the team simulator the 79
-released and cap lines of ``dv/tb/tests.list`` not marked xfail all pass
-with the trim model and TRIM_EN clear.
+released and cap lines of ``dv/tb/tests.list`` that were not then marked
+as known failures all passed with the trim model and TRIM_EN clear.
 
 Visit counter tests in tb_top
 -----------------------------
@@ -2373,9 +2377,12 @@ measured and printed with the pair's share, counted apart
 ``_wide_pair_half_share`` in the metrics) and only its span is required;
 the 3% target applies to every other stretch.
 
-The figures below are from ``make test TEST_SET=all TESTS='^cap_campaign'``
-on the design with the predicted-power law, read from the "campaign inst"
-lines of each log. A stretch is counted once, and its worst 100 us average
+The figures below are from ``make test TEST_SET=all TEST_SIMS=verilator``
+with the harness lines named in ``TESTS``, on the tree with the prediction
+fix for launch windows and for the window before a stretch (commit
+214ec03), read from the "campaign inst" lines of each log. The RTL that
+lands differs from that tree only by three timing restructurings that were
+proved or tested cycle-identical (see ``doc/implementation.rst``). A stretch is counted once, and its worst 100 us average
 is its largest distance from the budget over all samples from 300 us on.
 Every line passes, and none is marked as a known failure. No comparison
 with the model failed in any line, and the boxcar stayed within its
@@ -2411,7 +2418,7 @@ fixed-point model, and does not bound I, E' or n in real arithmetic.
    * - cap_campaign_p4_all
      - 6
      - 2
-     - 1.20%
+     - 1.16%
      - 1 P-state
    * - cap_campaign_p4_s44
      - 8
@@ -2426,22 +2433,22 @@ fixed-point model, and does not bound I, E' or n in real arithmetic.
    * - cap_campaign_floor3_s51
      - 8
      - 0
-     - 0.91%
+     - 0.90%
      - 1 P-state
    * - cap_campaign_floor3_s52
      - 5
      - 1
-     - 0.94%
+     - 0.92%
      - 1 P-state
    * - cap_campaign_floor3_p1
      - 6
      - 0
-     - 0.93%
+     - 0.94%
      - 1 P-state
    * - cap_campaign_floor3_p64
      - 7
      - 1
-     - 1.33%
+     - 1.40%
      - 1 P-state
    * - cap_campaign_floor2
      - 7
@@ -2466,7 +2473,7 @@ fixed-point model, and does not bound I, E' or n in real arithmetic.
    * - cap_campaign_floor2_p64
      - 8
      - 0
-     - 1.15%
+     - 1.05%
      - 1 P-state
    * - cap_campaign_floor1
      - 5
@@ -2478,11 +2485,10 @@ cap_campaign_floor1 also measured three stretches between the powers at P1
 and P2, counted apart: 6.76%, 12.09% and 11.78% from the budget beside
 half tick shares of 17.60%, 17.67% and 13.05%, with spans of one, zero and
 zero P-states. Only their span is required, so the line passes. Each of
-the sixteen lines took 40 to 82 s in that run, at a load average of 15 to
-17 on eight cores.
+the sixteen lines took 49 to 67 s in that run.
 
-cap_campaign_p64 measured one stretch fewer than under the released law.
-From 1,272 us the borrowing instance 1 stayed at E = A = 664 mW, below the
+cap_campaign_p64 measures one stretch fewer than it did under the cap law
+of release 1.3. From 1,272 us the borrowing instance 1 stayed at E = A = 664 mW, below the
 power at its P4 floor (2,139 mW at level 0.25), with no loan, so the
 stretch was not reachable. We take this to be because the new law puts the
 ceiling below the floor at the tick that takes the budget, so the command
@@ -2786,8 +2792,8 @@ budgets) gave the same worst windows as the table of the 979 budgets above:
 none over 3%, 1.89%, 1.56% and 1.46% at floors P2, P3 and P4, and no span
 over one P-state. None of 1,469,914 entering windows, 1,502,023 tables and
 149,787 cap ticks left its double-precision bound, and I stayed within
-0.233 mW of a real integrator. The harness cap campaign lines were not run
-again after the change.
+0.233 mW of a real integrator. The sixteen harness cap campaign lines
+were run after the change and all pass (see "Cap step campaign").
 
 The table is formed at every window end, not at every block end. With the
 table formed once a block, a load step left up to ten windows predicted
@@ -2797,15 +2803,14 @@ over the next 200 us. Two of the 48 load steps missed (3.86% and 3.83%,
 with the table formed at every window end.
 
 With ``--fixed-share=0.1`` the predicted-power law is worse than the
-released law (last row above; every worst window is 12.5% into the pair,
-level 1.0, about 300 us after a cut). The tables formed
+law of release 1.3 (last row above; every worst window is 12.5% into the
+pair, level 1.0, about 300 us after a cut). This run was made before the
+change for launch windows and was not repeated after it. The tables formed
 after windows at lo and at hi then differ by the difference in activity per
 core cycle, so n moves between two values from tick to tick while PPB -
 P100B stays near 0 and I does not remove the offset (see
 ``doc/known_issues.rst``).
 
-The harness campaign lines ran with the new law once the design carried
-it, and all sixteen meet the target (see "Cap step campaign").
 
 Results
 ~~~~~~~
@@ -3070,7 +3075,9 @@ take to be why most entries still find the clock running. PRE, HOLD and
 the plant were not tuned.
 
 The released targets with hints on, from ``make test TEST_SET=all
-TESTS='_hints$'`` on the design with the predicted-power law:
+TEST_SIMS=verilator`` on the tree with the prediction fix for launch
+windows (commit 214ec03). Every line passed with no mismatch against the
+model.
 
 .. list-table::
    :header-rows: 1
@@ -3085,30 +3092,24 @@ TESTS='_hints$'`` on the design with the predicted-power law:
        cycle
      - 143 launches, 1,641 hints taken, DROOP_PRE 37
    * - b16_shortest_hints
-     - 8,004 commands, every one at B+16, none missed (the test fails, see
-       below)
-     - 143 launches, 1,753 taken
+     - 8,004 commands, every one at B+16, none missed
+     - 142 launches, 1,733 taken
    * - cap_step_p4_hints
-     - worst 100 us average 3.39% from budget, span two P-states (missed)
-     - 386 launches, 4,893 taken
+     - worst 100 us average 1.44% from budget, span one P-state
+     - 386 launches, 4,892 taken
    * - est_accuracy_hints
      - 27,960 reads bit-exact to the fixed-point model, at most 0.173%
        from the double-precision one
      - 38 launches, 403 taken
 
-Two of these lines fail, and neither is marked as a known failure in the
-manifest:
-
-- cap_step_p4_hints misses the cap target. Instance 2 reaches 3.39% from
-  its budget after the raise to 26 W (3.20% before it), and instance 3
-  spans P11 to P13 in the last 100 us before the first step (see also
-  "Predicted-power law in the sweep").
-- b16_shortest_hints meets its B+16 target but stops on "hint counter reads
-  did not finish". The harness reads the hint counters before the drain at
-  the end of the test stops the background APB traffic and the patch loads,
-  and then waits at most 20,000 cycles for the APB queues of all four
-  instances to be empty at once. All 44 counter reads completed, and the 12
-  compared with the ports agreed.
+Before the prediction fix cap_step_p4_hints missed the cap target at
+3.39% with a span of two P-states (see "Closed-loop cap sweep" for the
+trace and the fix). b16_shortest_hints once stopped on "hint counter reads
+did not finish", because the harness read the hint counters while the
+background APB traffic and the patch loads still ran and then waited at
+most 20,000 cycles for the APB queues of all four instances to be empty at
+once. The background accesses now stop before the counter reads, and the
+line passes.
 
 Results with Vmin trim
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3223,9 +3224,15 @@ the table VID.
      - 180.00
      - 3.82
 
-The released targets with trim on, from ``make test TEST_SET=all
-TESTS='^(droop_latency|b16_shortest|cap_step_p4|est_accuracy)_trim$'`` on
-the design with the predicted-power law, all passed:
+The energy table and the VID table above were taken under the cap law of
+release 1.3 and were not taken again. In the run of ``make test
+TEST_SET=all TEST_SIMS=verilator`` on commit 214ec03, under the
+predicted-power law, trim_energy_on and trim_energy_off passed with a total
+of 410.918 mJ against 418.916 mJ (-1.9%), instance 1 -8.1% and the other three
++0.3% to +4.1%, and mean trims of 3.42 to 4.26 steps. We have not
+analysed why the energy of instance 0 no longer falls with trim on.
+
+The released targets with trim on, from the same run, all passed:
 
 .. list-table::
    :header-rows: 1
@@ -3237,31 +3244,33 @@ the design with the predicted-power law, all passed:
    * - droop_latency_trim
      - 5,789 crossings, stretch at exactly 2 and throttle at exactly 3
        cycles
-     - 239 rises, 64 trim moves, 6,391 backoffs
+     - 245 rises, 63 trim moves, 6,402 backoffs
    * - b16_shortest_trim
      - 8,004 commands, every one at B+16, none missed
-     - 249 rises, 156 trim moves
+     - 258 rises, 161 trim moves
    * - cap_step_p4_trim
-     - worst 100 us average 0.82% from budget, span one P-state
-     - 80 rises, 48 trim moves
+     - worst 100 us average 0.80% from budget, span one P-state
+     - 80 rises, 46 trim moves
    * - est_accuracy_trim
      - 27,960 reads bit-exact to the fixed-point model, at most 0.232%
        from the double-precision one
      - 102 rises, 69 trim moves, 5,143 windows with corrected factors
 
-trim_hints_on runs the trim_energy_on load with hints on. It passed, with
-mean trims of 3.11 to 4.16 steps and 43 rises, and its energy (396.511 mJ)
+trim_hints_on runs the trim_energy_on load with hints on. In the same run
+it passed, with mean trims of 3.39 to 3.59 steps and 43 rises, and its
+energy (391.517 mJ)
 is not compared with the runs above because the hints change the plant.
 
 Results with visit counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are from ``make test TESTS='^visit_counts$'`` (the
-Verilator run of visit_counts on seed 70). The numbers of states are
+The figures below are from the Verilator run of visit_counts on seed 70 in
+``make test TEST_SET=all TEST_SIMS=verilator`` on commit 214ec03, under the
+predicted-power law. The numbers of states are
 measured figures, not targets. Each instance counted 599 visits, one per
 period boundary from the commit of VISIT_EN to the swap, and every one of
 the 4,096 entries of each held bank equalled the model's count at its
-index, with no PSLVERR. The 16,817 APB accesses of the run, the entry
+index, with no PSLVERR. The 16,779 APB accesses of the run, the entry
 reads among them, were also compared with the model access by access, with
 no mismatch, and no harness check failed.
 
@@ -3278,22 +3287,22 @@ no mismatch, and no harness check failed.
      - 60 W
      - 45 degC
      - 599
-     - 21
+     - 22
    * - 1
      - 30 W
      - 60 degC
      - 599
-     - 33
+     - 25
    * - 2
      - 22 W
      - 75 degC
      - 599
-     - 38
+     - 25
    * - 3
      - 17 W
      - 90 degC
      - 599
-     - 63
+     - 45
 
 The instances differ in both budget and junction temperature, so the
 figures show one load spread over four operating points, not the effect
@@ -3304,10 +3313,12 @@ seed, depending on the load of the shared machine.
 Known failures
 ~~~~~~~~~~~~~~
 
-No harness line is marked as a known failure. The four campaign lines that
-were marked under the released law pass under the predicted-power law
-(``make test TEST_SET=all TESTS='^cap_campaign'``), and their marks were
-removed. The stretches that missed before now end as follows:
+No manifest line is marked as a known failure, and every harness line
+passed in the run of ``make test TEST_SET=all TEST_SIMS=verilator`` on
+commit 214ec03 (68 runs with the tb_top cap and borrowing lines). Four
+campaign lines were marked as known failures under the cap law of release
+1.3. Their marks were removed, and the stretches that missed then end as
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -3315,7 +3326,7 @@ removed. The stretches that missed before now end as follows:
 
    * - Test
      - Stretch
-     - Released law
+     - Release 1.3 law
      - Predicted-power law
    * - cap_campaign_floor2
      - P2/P3, the worst of two
@@ -3328,7 +3339,7 @@ removed. The stretches that missed before now end as follows:
    * - cap_campaign_floor2_p64
      - P2/P3
      - 3.82%
-     - 0.62%
+     - 0.63%
    * - cap_campaign_floor3_s51
      - P3/P4, 5,695 mW at level 1.0
      - 3.29%
@@ -3336,11 +3347,10 @@ removed. The stretches that missed before now end as follows:
    * - cap_campaign_floor3_s51
      - P3/P4, 3,098 mW at level 0.5
      - 3.09%
-     - 0.73%
+     - 0.67%
 
-Two release lines fail and carry no mark: cap_step_p4_hints, which misses
-the cap target at 3.39%, and b16_shortest_hints, which stops on the wait
-for its hint counter reads (see "Results with issue hints").
+cap_step_p4_hints and b16_shortest_hints, which failed before the
+prediction fix and the harness fix, pass (see "Results with issue hints").
 
 Cap target after a cut and a raise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3351,11 +3361,8 @@ fall to P11 by the raise, and the 100 us average stayed more than 3% below
 the new budget until 460 to 470 us after it. Under the predicted-power
 law the ceiling is formed from the prediction at the tick that takes the
 budget, so it stands at P15 from the first decision after the raise. The
-figures below are from ``make test TEST_SET=all
-TESTS='^(borrow_b1|borrow_b1_direct|borrow_lender_step|borrow_latency4|borrow_latency2)$'``
-and, for the CI lines, ``make test
-TESTS='^(cap_step_p4|cap_step_p64|borrow_b1_settled|borrow_cap_target)$'``,
-on the design with the predicted-power law. Every line passed.
+figures below are from ``make test TEST_SET=all TEST_SIMS=verilator`` on
+commit 214ec03, with these lines named in ``TESTS``. Every line passed.
 
 - borrow_b1. The uncapped need is read as 37.8 W, so A is 35.0 W and E
   38.0 W, above the warm need at P15 (37.8 W). The loan starts at the
@@ -3393,15 +3400,11 @@ range. The other cap lines of borrowing and the cap step lines gave:
 - borrow_latency4 and borrow_latency2. The worst 100 us average is 0.49%
   from E in both, with the command on P15.
 - cap_step_p4 and cap_step_p64. The worst 100 us average is 0.80% and
-  0.77% from the budget, and the command spans one P-state.
+  0.78% from the budget, and the command spans one P-state.
 
-With hints on, cap_step_p4 misses (see "Results with issue hints"), and
-with Vmin trim on it measures 0.82% (see "Results with Vmin trim").
-
-With the predicted-power law, cap_step_p4 and cap_step_p64 measure 0.80%
-and 0.77% with the command on one P-state, and cap_step_p4_hints 3.39%
-with a span of two P-states (``make test TEST_SET=all TEST_SIMS=verilator
-TESTS='^(pred_|cap_|e2e)'``).
+With hints on, cap_step_p4 measures 1.44% with a span of one P-state (see
+"Results with issue hints"), and with Vmin trim on 0.80% (see "Results
+with Vmin trim").
 
 Running the tests
 -----------------
@@ -3470,8 +3473,8 @@ testbench, the simulation twin of their proof, the harness readout
 visit_counts and every tb_top visit line under Verilator, with
 visit_epochs and visit_random also under the team simulator.
 
-The twelve pred lines other than pred_clamps carry ``verilator-at-release``
-although their testbench is tb_top. Without their Verilator runs the rest
+The sixteen pred lines other than pred_clamps carry
+``verilator-at-release`` although their testbench is tb_top. Without their Verilator runs the rest
 of the CI set reaches the same lines, branches and cover points (taken
 from the coverage data of "Coverage"), while those runs take 66 to 158
 processor seconds each with coverage. The team simulator keeps their
@@ -3484,8 +3487,8 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (262 runs)
-     - At release only (200 runs)
+     - In CI (266 runs)
+     - At release only (204 runs)
    * - ``dv/harness``
      - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -3501,13 +3504,13 @@ the release.
      - 105 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs and
-       visit_random also under the team simulator, and the twelve pred
+       visit_random also under the team simulator, and the sixteen pred
        lines other than pred_clamps under the team simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, trim_random_s2, visit_random_s2, e2e_s2,
        reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
-       the twelve pred lines other than pred_clamps under Verilator, and
+       the sixteen pred lines other than pred_clamps under Verilator, and
        the other lines under the team simulator
    * - ``dv/units``
      - every line under both simulators
@@ -3631,8 +3634,8 @@ and corner cases (coverage is 96.1% with them, and the target is 90%), the
 harness line visit_counts and the proofs of the equivalent mutants, whose
 longest (M64) takes about 445 s.
 
-The twelve pred lines of tb_top came with the predicted-power law, after
-both runs above. We timed them
+The first twelve pred lines of tb_top came with the predicted-power law,
+after both runs above. We timed them
 with ``make test TESTS='^pred_'`` (both simulators, no instrumentation) and
 with the runner of ``make coverage`` on those lines alone
 (``tools/run_tests.py --coverage --set ci --sims verilator --filter
@@ -3713,8 +3716,13 @@ merge would add about 1,570 processor seconds to the coverage target, and
 CI would come to about 6,450 on an idle machine. With the marks, CI keeps
 about 330 of them. ``make mutants`` gains seven rows and the proofs of M70,
 M73, M83 and M84 (224 processor seconds, see ``doc/mutants.rst``), so we
-expect about 5,100 processor seconds for ``.ci/run`` on an idle machine. No
-``.ci/run`` has been made on this tree yet.
+expect about 5,100 processor seconds for ``.ci/run`` on an idle machine.
+
+The last full ``.ci/run`` was made on the tree before the predicted-power
+law: 601 s and 4,365 processor seconds on eight idle cores, as above, and a
+later one on the same tree, 952 s and 4,720 processor seconds, under the
+load of other jobs. No ``.ci/run`` has been made on this tree yet. Its
+figures will be added here when it has run.
 
 Coverage
 --------
