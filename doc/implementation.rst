@@ -2,9 +2,9 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives 97,135 cells, which is
-over the 40,000 cells up to which a block is laid out whole. We therefore
-lay out alb_pcu unit by unit. All thirteen units go through the OpenROAD flow
+clock (2,500 ps). Synthesis of the full design gives about 99,000 cells,
+which is over the 40,000 cells up to which a block is laid out whole. We
+therefore lay out alb_pcu unit by unit. All fourteen units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``). The full-size design is synthesized and timed at
 the slow corner, proved equal to its RTL and simulated at gate level.
@@ -76,11 +76,18 @@ Full-size synthesis
 
 ``make synth`` synthesizes alb_pcu at the slow corner (RVT cells, SS
 libraries), writes the timing report to ``build/synth/synth.log`` and
-proves the netlist equal to the RTL. No path has negative setup slack in the
-static timing report of the netlist, before any layout sizing, and
-synthesis also meets the clock by its own estimate of the layout (wires,
-clock tree and port buffers). The report does not time hold, which is
-repaired and timed in the layout of each unit.
+proves the netlist equal to the RTL. Synthesis builds the netlist against a
+setup uncertainty of 150 ps, the 50 ps of the SDC and a guard band of
+100 ps, and then reads the SDC again, so that the report times the netlist
+against the constraints alone. The guard band is needed because area
+recovery leaves many paths within a few picoseconds of the period (see
+below). The report does not time hold, which is repaired and timed in the
+layout of each unit.
+
+The figures below are of the tree before the event log's drop count was
+split, with the guard band and the other two restructurings of this tree in
+place. ``make synth`` on the final RTL was running when this was written,
+and its figures are not recorded here.
 
 .. list-table::
    :header-rows: 1
@@ -90,22 +97,22 @@ repaired and timed in the layout of each unit.
      - Value
      - Target
    * - Cells (registers)
-     - 97,135 (22,231)
+     - 99,265 (22,516)
      - ``make synth``
    * - Cell area, macros included
-     - 30,629.2 um\ :sup:`2`
+     - 30,783.6 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +6.8 ps (``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``)
+     - +50.3 ps
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +13 ps (``u_regs.index_r`` to ``o_prdata``)
+     - +28 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
@@ -174,22 +181,40 @@ estimate the register read to ``o_prdata`` (+5 ps).
 
 The predicted-power cap law added about 14,000 cells, mostly in the
 prediction unit with its own multiplier and two copies of the table, the
-reciprocal divider, the second boxcar and the cap controller. No path
-misses the clock with it, so no RTL was changed for timing. The worst path
-now runs from ``i_gsync`` into the sequencer's trimmed target VID
-(``u_dvfs.tgt_vid_r[7]``, +6.8 ps). None of the ten worst endpoints of the
-report lies in the estimator, the cap controller or the register file, so
-every path that ends there has at least +89 ps. By the layout estimate the
-register read to ``o_prdata`` is still the latest path (+13 ps).
+reciprocal divider, the second boxcar and the cap controller. The first
+build with it met the clock by +6.8 ps, from ``i_gsync`` into the
+sequencer's trimmed target VID.
 
 The MAC, the trim correction and the prediction then had three copies of
 the same split multiplier, and these now share one module,
 ``alb_est_mul``, instantiated behind each unit's operand registers. The
 logic and the cycle of every product are unchanged. The product registers
 are now named ``u_est.u_mac.u_mul.prod_r`` and likewise under ``u_trim``
-and ``u_pred``. ``make synth`` gives the same figures as above (97,135
-cells, worst +6.8 ps into ``u_dvfs.tgt_vid_r[7]``), and the netlist is
-equal to the RTL. The layout of alb_est has not been run again since.
+and ``u_pred``. ``make synth`` then gave the same figures (97,135 cells,
+worst +6.8 ps), and the netlist was equal to the RTL.
+
+Later builds without the guard band showed negative slack that moved
+between unrelated paths from build to build, while the layout estimate of
+synthesis said that the clock was met (+7, +4 and 0 ps):
+
+* -110 ps in the estimator's MAC (``alb_est_mac``);
+* -56 ps in the cap controller (``alb_cap``);
+* -93 ps from the sequencer (``alb_dvfs``) into the trim unit
+  (``alb_trim``).
+
+We took these as a sign that area recovery leaves too little margin,
+rather than as three separate faults, and responded with two changes of
+the RTL and the guard band:
+
+* The EWMA operand multiplexer of ``alb_est_mac`` takes a one-hot copy of
+  its select.
+* ``alb_cap`` registers every gap of the tick's compares at the pair slot,
+  and picks the one of lo in the next slot.
+
+The third restructuring of this tree, the split drop count of the event
+log, is described under "Layout". Each of the three was proved or tested to
+leave the behaviour unchanged in every cycle, so the test figures measured
+on the tree before them (commit 214ec03) stand for the final RTL.
 
 Layout
 ------
@@ -199,17 +224,20 @@ fill, times it at both corners on the extracted parasitics, and proves the
 routed netlist equal to the unit's RTL. It then synthesizes alb_pcu again
 and runs the gate-level tests. A unit passes when every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC
-or BC, and the equivalence check ends with a proof. Every unit passes.
+or BC, and the equivalence check ends with a proof.
 
-For this tree the four units whose RTL changed since release 1.3 were
-laid out again from the final RTL, with ``bash tools/pnr.sh alb_visit
-alb_est alb_regs alb_cap`` (the unit step of ``make pnr`` for those
-units). Each passes: every net routed, router DRC 0, no negative setup or
-hold slack at WC or BC, and each routed netlist equal to its RTL.
+A full ``make pnr`` of all fourteen units on the final RTL was running
+when this was written, and its figures are not recorded here. The last
+full run that finished was made on the tree before the three timing
+restructurings of "Full-size synthesis" (commit 214ec03). Every unit routed
+every net with no router DRC violation, and every routed netlist was
+proved equal to its RTL. Every unit met setup and hold at WC and BC except
+alb_regs, which missed setup at WC by 5.1 ps. The gate-level e2e and
+reset_x tests passed on the synthesized netlist of that run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 18 18 18 18
+   :widths: 16 10 12 12 12 12 10 10
 
    * - Unit
      - Nets
@@ -217,56 +245,146 @@ hold slack at WC or BC, and each routed netlist equal to its RTL.
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
-   * - alb_visit (four macros)
+     - Router DRC
+     - Equal to RTL
+   * - alb_est
+     - 70,920
+     - +380.7
+     - +88.6
+     - +1,096.0
+     - +16.3
+     - 0
+     - yes
+   * - alb_regs
+     - 76,385
+     - -5.1
+     - +43.8
+     - +645.7
+     - +14.8
+     - 0
+     - yes
+   * - alb_cap
+     - 14,659
+     - +544.9
+     - +54.7
+     - +768.3
+     - +18.5
+     - 0
+     - yes
+   * - alb_dvfs
+     - 8,538
+     - +25.0
+     - +90.5
+     - +507.5
+     - +20.0
+     - 0
+     - yes
+   * - alb_arb
+     - 1,993
+     - +453.1
+     - +80.3
+     - +710.1
+     - +20.8
+     - 0
+     - yes
+   * - alb_sched
+     - 493
+     - +519.0
+     - +97.7
+     - +745.1
+     - +19.8
+     - 0
+     - yes
+   * - alb_droop
+     - 2,690
+     - +796.6
+     - +90.8
+     - +1,269.9
+     - +19.6
+     - 0
+     - yes
+   * - alb_quant
+     - 3,219
+     - +535.7
+     - +84.5
+     - +1,136.1
+     - +19.6
+     - 0
+     - yes
+   * - alb_policy
+     - 5,064
+     - +599.1
+     - +97.7
+     - +786.7
+     - +15.4
+     - 0
+     - yes
+   * - alb_btport
+     - 2,997
+     - +711.1
+     - +83.7
+     - +1,230.8
+     - +19.9
+     - 0
+     - yes
+   * - alb_borrow
+     - 4,592
+     - +297.0
+     - +91.5
+     - +1,020.6
+     - +19.6
+     - 0
+     - yes
+   * - alb_hint
+     - 5,907
+     - +43.4
+     - +84.9
+     - +518.2
+     - +18.5
+     - 0
+     - yes
+   * - alb_trim
+     - 9,021
+     - +42.4
+     - +96.4
+     - +506.8
+     - +18.9
+     - 0
+     - yes
+   * - alb_visit
      - 9,812
      - +177.5
      - +73.9
      - +736.3
      - +10.8
-   * - alb_est
-     - 44,747
-     - +411.7
-     - +88.5
-     - +1,121.4
-     - +17.1
-   * - alb_regs
-     - 73,615
-     - +116.9
-     - +75.2
-     - +641.5
-     - +16.3
-   * - alb_cap
-     - 3,549
-     - +558.1
-     - +87.8
-     - +811.1
-     - +19.2
+     - 0
+     - yes
 
-The layout of alb_visit took 266 s, of alb_est 365 s, of alb_regs 322 s
-and of alb_cap 67 s, beside a run of ``.ci/run``. The other ten units have
-the RTL of release 1.3.
+The worst slacks of the units that met were +25.0 ps for setup at WC
+(alb_dvfs at ``o_seq`` against its port budget, followed by alb_trim at
+``o_stat`` with +42.4 ps and alb_hint at ``o_sts_ovf`` with +43.4 ps),
++54.7 ps for hold at WC (alb_cap), +506.8 ps for setup at BC (alb_trim)
+and +10.8 ps for hold at BC (alb_visit). At the top level both ends of
+each of these output paths are registers.
 
-The merge of the predicted-power law changed alb_regs again (the
-``CAP_CORR`` word and the 16-entry ``PRED`` read path). In the ``make pnr``
-run of that tree, alb_regs missed setup at WC by 5.1 ps into
-``u_evlog.drops_r[0]``, and every other unit passed. The path starts at an
-event valid bit of ``i_evt`` with its 750 ps input delay. The same bit
-reaches the pending queue counters through little logic, so hold repair puts
-11 buffers (411 ps at WC) on the input, ahead of the drop count and the
-16-bit saturating add. The merge added only 8 registers to the unit, and its
-clock tree kept five levels (9,649 sinks against 9,641). At BC the register
-that sets the hold chain is clocked 140.4 ps after the port against 128.7 ps
-before the merge, and the drop path was already the tightest WC path of the
-unit before (+116.9 ps).
+The alb_regs miss was 5.1 ps at WC into ``u_evlog.drops_r[0]``. The path
+starts at an event valid bit of ``i_evt`` with its 750 ps input delay. The
+same bit reaches the pending queue counters through little logic, so hold
+repair puts 11 buffers (411 ps at WC) on the input, ahead of the drop
+count and the 16-bit saturating add. The merge of the predicted-power law
+added only 8 registers to the unit, and its clock tree kept five levels
+(9,649 sinks against 9,641). At BC the register that sets the hold chain
+is clocked 140.4 ps after the port against 128.7 ps before the merge, and
+the drop path was already the tightest WC path of the unit before.
 
 We now add each cycle's drops, at most 13, to the low four bits of the drop
 and overflow counts only. The upper twelve bits are incremented from the
 registers ahead of the event inputs and picked by the low carry, which also
 saturates the count. Every register holds the same value in every cycle as
 before, and the routed netlist is proved equal to the RTL. The unit step of
-``make pnr`` (``bash tools/pnr.sh alb_regs``) gives the second row below.
-The drop path now has +422.1 ps at WC, and the worst WC setup path runs from
-``i_patch_locked`` into the residency histograms.
+``make pnr`` (``bash tools/pnr.sh alb_regs``) on that RTL gives the second
+row below. The drop path now has +422.1 ps at WC, and the worst WC setup
+path runs from ``i_patch_locked`` into the residency histograms.
 
 .. list-table::
    :header-rows: 1
@@ -294,180 +412,11 @@ The drop path now has +422.1 ps at WC, and the worst WC setup path runs from
 Both runs routed every net with no router DRC violation. The second took
 317 s of layout beside other runs.
 
-The run of release 1.3 laid out all thirteen units of that release from its
-final RTL in one ``make pnr``: every net routed, router DRC 0, no negative setup or
-hold slack at WC or BC (worst setup +25.7 ps at ``o_seq`` of alb_dvfs,
-WC; worst hold +15.4 ps, alb_policy, BC), every routed netlist equal to
-its RTL, and the gate-level e2e and reset checks passed. alb_trim has
-9,021 nets, setup +42.4 ps and hold +96.4 ps at WC, setup +506.8 ps and
-hold +18.9 ps at BC. The table below holds the per-unit figures of the
-release 1.2 run and was not taken again.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 9 10 10 9 9 9 9 6 10 7
-
-   * - Unit
-     - Cells
-     - Synthesis area (um\ :sup:`2`)
-     - Layout area (um\ :sup:`2`)
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - Router DRC
-     - Nets, all routed
-     - Equal to RTL
-   * - alb_regs
-     - 32,479
-     - 4,937.0
-     - 7,403
-     - 204.4
-     - 35.4
-     - 681.3
-     - 17.1
-     - 0
-     - 62,138
-     - yes
-   * - alb_borrow
-     - 2,274
-     - 324.1
-     - 494
-     - 297.0
-     - 91.5
-     - 1,020.6
-     - 19.6
-     - 0
-     - 4,592
-     - yes
-   * - alb_est
-     - 9,549
-     - 1,345.6
-     - 2,307
-     - 450.4
-     - 95.5
-     - 1,120.0
-     - 18.4
-     - 0
-     - 22,183
-     - yes
-   * - alb_dvfs
-     - 3,240
-     - 430.2
-     - 648
-     - 63.7
-     - 94.9
-     - 916.0
-     - 19.6
-     - 0
-     - 6,214
-     - yes
-   * - alb_policy
-     - 2,282
-     - 3,089.5
-     - 3,416
-     - 599.1
-     - 97.7
-     - 786.7
-     - 15.4
-     - 0
-     - 5,064
-     - yes
-   * - alb_cap
-     - 2,205
-     - 297.1
-     - 387
-     - 544.5
-     - 88.4
-     - 815.9
-     - 18.8
-     - 0
-     - 3,537
-     - yes
-   * - alb_quant
-     - 1,415
-     - 203.8
-     - 316
-     - 535.7
-     - 84.5
-     - 1,136.1
-     - 19.6
-     - 0
-     - 3,219
-     - yes
-   * - alb_arb
-     - 839
-     - 103.6
-     - 174
-     - 453.1
-     - 80.3
-     - 710.1
-     - 20.8
-     - 0
-     - 1,993
-     - yes
-   * - alb_btport
-     - 1,050
-     - 150.1
-     - 293
-     - 711.1
-     - 83.7
-     - 1,230.8
-     - 19.9
-     - 0
-     - 2,997
-     - yes
-   * - alb_droop
-     - 731
-     - 114.0
-     - 215
-     - 775.3
-     - 90.8
-     - 1,254.9
-     - 20.1
-     - 0
-     - 2,413
-     - yes
-   * - alb_sched
-     - 307
-     - 38.4
-     - 54
-     - 519.0
-     - 97.7
-     - 745.1
-     - 19.8
-     - 0
-     - 493
-     - yes
-   * - alb_hint
-     - 3,818
-     - 478.2
-     - 647
-     - 43.4
-     - 84.9
-     - 518.2
-     - 18.5
-     - 0
-     - 5,907
-     - yes
-
-Every figure in the table was measured by ``make pnr``. Cells and
-synthesis area are those of the unit's own synthesis. Layout area is the
-cell area after routing, hold buffers and macros included. The router's
-antenna check and the final report show no antenna, slew, capacitance or
-fanout violation in any unit.
-
-Every unit was laid out from the release RTL in one run of ``make pnr``.
-The tightest setup path in the layout is the output path of alb_hint to
-``o_sts_ovf`` against its port budget, with 43.4 ps to spare at WC,
-followed by alb_dvfs with 63.7 ps. At the top level both ends of the first
-are registers.
-
 Hold sets most of the layout area. Every unit input has a 20 ps minimum
 delay against a clock tree of about 70 ps, and the 50 ps uncertainty also
-applies to hold. Hold repair therefore pads most register inputs, and the
-layout area of alb_est and alb_regs is 1.5 to 1.7 times their synthesis
-area.
+applies to hold. Hold repair therefore pads most register inputs. In the
+run of release 1.2 the layout area of alb_est and alb_regs was 1.5 to 1.7
+times their synthesis area.
 
 Gate-level simulation
 ---------------------
@@ -475,11 +424,12 @@ Gate-level simulation
 ``make pnr`` runs the synthesized alb_pcu (the netlist of ``make synth``)
 in the simulator with the ASAP7 cell models and no timing checks. Every
 register starts unknown. ``dv/tb/netlist.f`` replaces the RTL in the
-top-level file list with the netlist and the behavioral RAM models. The
-netlist of this tree (97,135 cells, with the predicted-power cap law)
-passed both tests below with ``bash tools/gls.sh`` after ``make synth``,
-e2e in 47 s and the reset check in 9 s. The tb_top visit tests reach the RAM models
-through the RTL hierarchy, so they run on the RTL only.
+top-level file list with the netlist and the behavioral RAM models. In
+the ``make pnr`` run of commit 214ec03, whose netlist (97,531 cells) was
+built before the guard band, both tests below passed, e2e in 25 s and the
+reset check in 6 s. The run on the final RTL was in progress when this was
+written. The tb_top visit tests reach the RAM models through the RTL
+hierarchy, so they run on the RTL only.
 
 .. list-table::
    :header-rows: 1
@@ -492,13 +442,13 @@ through the RTL hierarchy, so they run on the RTL only.
    * - e2e (``tb_top``, seed 1)
      - the top-level end-to-end test against the C++ reference model
      - passed
-     - 47 s
+     - 25 s
    * - reset_x (``tb_reset_x``)
      - from unknown values, every control output is known after 4 reset
        cycles, in 2 cycles of reset and 16 after it, and request and ready
        outputs are low in reset
      - passed
-     - 9 s
+     - 6 s
 
 The reset check covers ``o_pready``, ``o_pslverr``, ``o_irq``, every
 request, tag, VID and ratio output, the clock gate, retention, droop and
@@ -510,7 +460,9 @@ Run times
 ---------
 
 All times are wall times on 8 cores that were shared with simulation runs
-at the time, so they vary between runs.
+at the time, so they vary between runs. The layout figures are from the
+``make pnr`` run of commit 214ec03 and the synthesis figures from a ``make
+synth`` run of this tree with the guard band.
 
 .. list-table::
    :header-rows: 1
@@ -519,26 +471,26 @@ at the time, so they vary between runs.
    * - Step
      - Wall time
      - Target
-   * - Full-size synthesis, timing report and equivalence
-     - 240 s (synthesis 44 s, equivalence 195 s)
+   * - Full-size synthesis and equivalence
+     - synthesis 20 s, equivalence 59 s
      - ``make synth``
-   * - Whole layout run, thirteen units and gate-level tests
-     - about 30 min, beside a run of ``.ci/run``
+   * - Whole layout run, fourteen units and gate-level tests
+     - about 22 min, the sum of its steps
      - ``make pnr``
    * - Layout of alb_regs
-     - 248 s
+     - 230 s
      - ``make pnr``
-   * - Layout of alb_arb
-     - 295 s
+   * - Layout of alb_est
+     - 171 s
      - ``make pnr``
    * - Layout of each other unit
-     - 70 s to 143 s
+     - 57 s to 75 s
      - ``make pnr``
    * - Equivalence of one routed unit
-     - 1 s (alb_btport) to 57 s (alb_dvfs)
+     - 0 s (alb_sched) to 19 s (alb_dvfs)
      - ``make pnr``
    * - Gate-level tests
-     - 28 s
+     - 31 s
      - ``make pnr``
 
 Not done
