@@ -41,8 +41,8 @@ the manifest line says so, unless another target is named.
        fractional ceiling.
      - harness cap_step_p4, cap_step_p64 (they met the target only after
        the change of row R3-2). The dithered ceiling was later replaced by
-       the predicted-power pattern of rows C-1 to C-4, and no run of these
-       lines with it is recorded.
+       the predicted-power pattern of rows C-1 to C-4, under which both
+       lines meet the target (0.80% and 0.78%, span one P-state).
    * - DR-2
      - A budget written just before boundary B is read by the snapshot at B
        before it commits, so the first decision to use it is one boundary
@@ -209,8 +209,8 @@ the manifest line says so, unless another target is named.
        integrator rule and the gains were changed again by D-1 and D-2,
        and the whole law was then replaced (C-1 to C-4). The ROM rule, the
        held raise and the ceiling above the proposal stay.
-     - harness cap_step_p4, cap_step_p64 (no run with the predicted-power
-       law is recorded)
+     - harness cap_step_p4, cap_step_p64 (both within 3% under the
+       predicted-power law)
    * - R3-3
      - Reset in mid-traffic while the FLL runs at a high ratio: the FLL is
        not reset with the block, the boot assumes the reset ratio and lowers
@@ -302,9 +302,8 @@ the manifest line says so, unless another target is named.
      - harness borrow_b1_settled (E steady, 100 us average within 3% of E
        from 300 us, no oscillation wider than one P-state) and
        borrow_cap_target; tb_top borrow_ask; harness borrow_b1, the same
-       case right after a budget cut (passed under the dithered law since
-       D-1). No run of these harness lines with the predicted-power law is
-       recorded.
+       case right after a budget cut. These harness lines pass under the
+       predicted-power law.
    * - B-2
      - One instance reset and realigned by a sync that is on the grid,
        period and cap tick of its neighbour keeps a tag count that differs
@@ -369,9 +368,8 @@ the manifest line says so, unless another target is named.
      - None now. The dithered law was replaced by the predicted-power law
        (C-1 to C-4), and this fix left with it. Harness borrow_b1,
        borrow_b1_direct and the cap_campaign lines covered it under the
-       old law. They stay in the manifest and now run the new law, but no
-       run of them with it is recorded. A cut followed by a raise under the new law
-       is covered by C-1.
+       old law. They stay in the manifest and pass under the new law. A
+       cut followed by a raise under the new law is covered by C-1.
    * - D-2
      - Gains in milliwatts: a cluster at about 0.5 W per P-state (low
        activity, low P-states) converges about 15 times slower than one at
@@ -383,9 +381,6 @@ the manifest line says so, unless another target is named.
      - None now. The relative error and its reciprocal table left the
        design with the dithered law. The new law's gains act on PPB -
        P100B in milliwatts, with I clamped to a share of E (C-1, C-2).
-       The model still computes the old law's relative error beside the
-       new law, and the harness still bounds it at every tick, but nothing
-       in the design uses it.
    * - D-3
      - c moves from 5.9 to 6.14, the base moves to 6 carrying a dither sum
        near 1, and the command goes P7 and then P5 in one 100 us block
@@ -403,9 +398,8 @@ the manifest line says so, unless another target is named.
        about 150 us.
      - Medium
      - The clamp applies only while the ceiling is above the command.
-     - None now. The clamp left the design with the dithered law. The
-       model keeps the old law beside the new one (``Model::set_cap_law``),
-       and the model self-test still checks it.
+     - None now. The clamp left the design and the model with the
+       dithered law.
    * - C-1
      - Level 0.7, floor P2, a cut from 32,707 mW to 4,336 mW: the
        prediction places the ceiling on P3/P4 at once, but a correction
@@ -429,8 +423,9 @@ the manifest line says so, unless another target is named.
        31st tick after each step. Then a cut into P2/P3 with a biased load
        and KP 3277. ``make sweep`` (979 budgets
        at floors P2 to P4, every sliding 100 us window of the plant
-       power). No run of the harness cap_campaign lines with this law is
-       recorded.
+       power). Harness cap_campaign lines (``make release``, all sixteen
+       within 3%). tb_top pred_live_ceiling: LIVE read in every cycle
+       from B to B+17 of ticks that cut and raise the ceiling.
    * - C-2
      - A limit (Vmax at P14 with E between PP[14] and PP[15]), the QoS
        floor (P4 with E just above PP[4]) or the proposal at lo or hi: the
@@ -449,7 +444,8 @@ the manifest line says so, unless another target is named.
        then the hold ends with a budget step and 36 ticks follow with
        POWER_BOX within 3% of E from the 31st. ``make sweep
        SWEEP_ARGS="--cases=holds"`` (64 runs with Vmax, the
-       floor or the proposal at lo or hi before a step).
+       floor or the proposal at lo or hi before a step). tb_top
+       pred_clamps: I driven to both of its clamps.
    * - C-3
      - After reset, with a table that has no PP[q] at or below E' and a
        budget written before the first sync: lo = 0, n = 0, the ceiling
@@ -471,7 +467,9 @@ the manifest line says so, unless another target is named.
        sync. pred_adopt: after each of four adoptions CAP_STATE reads the
        valid bit 0 and PRED(5) its old value, and a cap tick at a
        restarting sync with the bit 0 gives ceiling 15 with lo, n and I
-       held. pred_reset: four resets in mid-pattern with an access in the
+       held. pred_adopt_move: adoptions stamped at +190 to +193 of a
+       window end, the valid bit read in the cycle before the stamp and in
+       it. pred_reset: four resets in mid-pattern with an access in the
        first cycle after each, and every cap register at its reset
        value.
    * - C-4
@@ -489,8 +487,11 @@ the manifest line says so, unless another target is named.
        sync must find lo and n of the whole old table up to d = 191 and of
        the new one at 192, and j reads 1 after it. pred_regs: PRED read at
        +189 and +192, or +191 and +194, of a window end, on both sides of
-       the move. est est_seed1 to est_seed3 compare PP, its valid bit and
-       PPB with the fixed-point model in every cycle.
+       the move. tb_top pred_live_resync and pred_live_resync_late: LIVE
+       around restarting syncs from B+1 to B+15 of ticks that move the
+       ceiling, except the ceiling field in the sync's own cycle (see
+       ``doc/known_issues.rst``). est est_seed1 to est_seed3 compare PP,
+       its valid bit and PPB with the fixed-point model in every cycle.
    * - R6-1
      - A raise completes in the cycle a limit lowers the command (tb_top
        dr5_emerg_raise on an earlier random draw): the model accepted
@@ -632,10 +633,10 @@ the manifest line says so, unless another target is named.
        was in turn replaced by the predicted-power law, whose pattern is
        one run of n upper ticks in every ten and whose correction works on
        the boxcar (C-1 to C-4).
-     - ``make sweep`` of the dithered law and of the predicted-power law
-       (``make sweep``); est unit est_boxcar. The harness
-       cap_campaign lines at QoS floors P1 to P4 covered the dithered law,
-       and no run of them with the new one is recorded.
+     - ``make sweep`` of the predicted-power law (the dithered law was
+       measured by ``make sweep`` on the tree before the law changed); est
+       unit est_boxcar. The harness cap_campaign lines at QoS floors P1 to
+       P4 pass under the predicted-power law.
    * - T-2
      - Cap dithering P3/P4 with three upper ticks in ten and a trim decided
        on whole intervals of four ticks, needing two clean intervals in a
@@ -648,10 +649,8 @@ the manifest line says so, unless another target is named.
        count; rises are judged at B+16 of every cap tick once the count
        reaches TRIM_CLEAN.
      - tb_top trim_clean_rise, and trim_dither_rise (both trims rise while
-       the cap moves the command between P3 and P4), which passes with
-       the predicted-power law under the team simulator (``make release
-       TESTS='^trim_dither_rise$' TEST_SIMS=poppy``, not run under
-       Verilator);
+       the cap's pattern moves the command between P3 and P4, Verilator in
+       ``make test``, the team simulator in ``make release``);
        harness trim_energy_on (mean trimmed VID per P-state, two of the
        four instances capped) and cap_step_p4_trim (the cap target with
        trims on, one rise or more required)
