@@ -277,7 +277,7 @@ M72, M73, M82 and M84 survived:
   k = 8, which changes n only where E' lies between 75% and 85% of the
   step. ``cap_floor`` never ticks there. ``pred_reset`` puts its last budget
   at 80% of the step above P3 and fails on M72 at the CAP_STATE read and at
-  its own check of lo and n, so the row now runs against ``pred_reset``.
+  its own check of lo and n, so the row then ran against ``pred_reset``.
 - M70 widens a cast in the block sum of alb_est_box and M83 a part-select
   in the divider's shift. Both results are cut back to the same width, and
   eqy proves both as it does M17.
@@ -300,6 +300,16 @@ M73), and their line numbers were updated in the table. The text of M65
 occurs several times in alb_est_trim, so the script finds that row only on
 its recorded line. The proofs of M17, M66 and M73 now read alb_est_mul.sv with
 their unit.
+
+Two timing restructurings followed. alb_cap now registers every gap of the
+tick's compares at the pair slot, and the line of M72 went with that
+change, so M72 left the table. M85 was drawn in its place with ``draw
+--file rtl/cap/alb_cap.sv --count 1 --kind data`` and runs against
+``cap_floor``. The one-hot EWMA select of alb_est_mac and the gap
+registers moved the lines of M08, M17, M33 and M71, and their line numbers
+were updated in the table. The final ``make mutants`` of this tree runs in
+CI and was not run here. M85 has no result yet, and every other row keeps
+the result of the last run that included it.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +351,7 @@ their unit.
      - resync
      - killed
    * - M08
-     - alb_est_mac.sv:338
+     - alb_est_mac.sv:349
      - control
      - est_seed1
      - killed
@@ -386,7 +396,7 @@ their unit.
      - parity_fallback
      - killed
    * - M17
-     - alb_est_mac.sv:324
+     - alb_est_mac.sv:335
      - data
      - est_seed1
      - equivalent
@@ -426,7 +436,7 @@ their unit.
      - e2e
      - killed
    * - M33
-     - alb_est_mac.sv:274
+     - alb_est_mac.sv:285
      - data
      - est_ewma_carry
      - killed
@@ -606,14 +616,9 @@ their unit.
      - est_boxcar
      - equivalent
    * - M71
-     - alb_cap.sv:243
+     - alb_cap.sv:249
      - control
      - cap_floor
-     - killed
-   * - M72
-     - alb_cap.sv:237
-     - data
-     - pred_reset
      - killed
    * - M73
      - alb_est_pred.sv:181
@@ -670,9 +675,15 @@ their unit.
      - data
      - est_seed1
      - equivalent
+   * - M85
+     - alb_cap.sv:253
+     - data
+     - cap_floor
+     - not run yet
 
-In numbers: 72 rows, 61 killed, 9 proved equivalent (M17, M24, M26, M64,
-M66, M70, M73, M83, M84) and two waived (M56, M82), which is the limit.
+In numbers: 72 rows, 60 killed, 9 proved equivalent (M17, M24, M26, M64,
+M66, M70, M73, M83, M84), two waived (M56, M82), which is the limit, and
+M85 not run yet.
 
 Equivalent mutants
 ------------------
