@@ -1,28 +1,37 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target, a check that was not run, a
+Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. The tests of ``make test`` that are marked as known failures
-(``xfail``) are each listed below, and one proof job, which ``make
-release`` runs, is an expected counterexample.
+its reason. No manifest line is marked as a known failure. One proof job,
+which ``make release`` runs, is an expected counterexample.
 
 Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 83,000 cells. Paths between units are timed only against the port
+  about 99,000 cells. Paths between units are timed only against the port
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
-* Of the fourteen units, only alb_visit, alb_est, alb_regs and alb_cap
-  were laid out again after release 1.3 (``tools/pnr.sh`` with those four
-  units), and the other ten keep the layout figures of release 1.3, so the
-  layout is not from one run of ``make pnr`` over every unit.
-* The synthesis and layout figures are of the tree before the
-  predicted-power cap law was merged. That merge rewrote alb_cap, added
-  the prediction and the reciprocal divider to alb_est, changed alb_regs
-  and added the table's ratio port to alb_dvfs. No run of ``make synth``
-  or ``make pnr`` on this RTL is recorded.
+* The full ``make pnr`` of the fourteen units on the final RTL was running
+  when these notes were written, and its figures are not recorded. The
+  last full run that finished, on commit 214ec03, routed every unit with no
+  router DRC violation and proved every routed netlist equal to its RTL,
+  but alb_regs missed setup at WC by 5.1 ps. The drop count of the event
+  log was split for it, and the unit step of ``make pnr`` on alb_regs alone
+  then met +151.9 ps at WC. alb_est and alb_cap have not been laid out
+  with their final RTL (``doc/implementation.rst``).
+* Without a guard band, synthesis of the full design met the clock only by
+  its own layout estimate (+7, +4 and 0 ps in three builds), while the
+  timing report of the netlist showed negative slack that moved between
+  unrelated paths from build to build (-110 ps in alb_est_mac, -56 ps in
+  alb_cap, -93 ps from alb_dvfs into alb_trim). Synthesis now builds with a
+  100 ps setup guard band on the clock uncertainty and reports against the
+  SDC alone. With it the tree before the event log change gave +50.3 ps in
+  the timing report and +28 ps by the layout estimate (``make synth``).
+  ``make synth`` on the final RTL was running when these notes were
+  written. The margin rests on the guard band, because area recovery trades
+  spare time for area across the whole design.
 * alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
   were split off into alb_regs_cfg and alb_regs_cfg_tables.
@@ -33,14 +42,6 @@ Implementation
 * Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
   ``o_prdata`` by only a few picoseconds by the layout estimate. At the top
   level both ends of that path are registers.
-* The full-size synthesis meets 2.5 ns with little margin: +6.8 ps in the
-  timing report from ``i_gsync`` into the sequencer's target VID and +13 ps
-  by the layout estimate (``make synth``). Synthesis trades spare time
-  for area across the whole design, so a change in one unit moves the
-  slack of others by tens of picoseconds. Five paths were restructured to
-  get there (the sequencer's trimmed ratio limit and settle count, the
-  borrowing grant compare and the two estimator multipliers), without a
-  change of cycle at the ports.
 
 Cap target
 ----------
@@ -52,73 +53,50 @@ Cap target
   because each window is predicted from a table formed after windows at its
   own state. With a tenth of the events at P15 not following the clock,
   ``make sweep SWEEP_ARGS="--fixed-share=0.1 --budgets=48"``
-  (144 budgets) gives 6, 4 and 2 over 3% at floors P2, P3 and P4 (worst
-  4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut), against
-  3, 1 and 0 for the dithered law that it replaced on the same budgets
-  (worst 4.20%). The harness plants scale every event with the core clock,
-  so no campaign line shows it. The figures are in ``doc/verification.rst``,
-  "Predicted-power law in the sweep".
-* Harness cap_step_p4_hints (``make release``) misses the target: the
-  worst 100 us average is 3.39% from the budget, with a command span of
-  two P-states, and every 100 us average lies below the budget. Two
-  attempts are recorded in ``doc/verification.rst``, "Predicted-power law
-  in the sweep". Leaving windows with a stretched cluster clock out of the
-  used windows brought the line down to 3.39% from 5.6 to 10.4% (commands
-  up to P9 to P14), and a slower activity shift (k_act 3) left it at 3.40%
-  and slowed the answer to a load step, so k_act stays 1. The manifest
-  line is not marked as a known failure, so ``make release`` fails on it.
-* Four harness campaign lines are marked as known failures from the
-  dithered law: cap_campaign_floor2 (one P2/P3 stretch, 3.51%),
-  cap_campaign_floor2_s62 (P2/P3, 3.79%), cap_campaign_floor2_p64 (P2/P3,
-  3.82%) and cap_campaign_floor3_s51 (two P3/P4 stretches, 3.29% and
-  3.09%). No run of them with the predicted-power law is recorded, so
-  whether they still miss is not known. The model of the law meets the
-  target on all 979 budgets of ``make sweep``
-  (worst 1.89%).
-* No run of the other harness cap lines (cap_step_p4, cap_step_p64, the
-  cap_campaign lines, the borrowing cap lines and cap_step_p4_trim) with the
-  predicted-power law is recorded in ``doc/verification.rst``. Their
-  figures there, and in the README where so marked, are from the dithered
-  law.
+  (144 budgets) gave 6, 4 and 2 over 3% at floors P2, P3 and P4 (worst
+  4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut). This was
+  measured before the change for launch windows and the window before a
+  stretch, and was not repeated after it. The harness plants scale every
+  event with the core clock, so no harness line shows it.
+* The harness plant keeps the event rate of a stretched cycle, so it does
+  not exercise the reason why stretched windows are left out of the used
+  windows (a stretched cycle halves the progress of the cores, and the
+  window would understate the activity per core cycle). With the harness
+  plant the rule only removes the glitches of the table that the trace of
+  cap_step_p4_hints showed.
+* A used window enters the activity only if the next window is clean,
+  which assumes that a launch's stretch starts within a few hundred cycles
+  of the end of its idle gap. A load whose stretch starts more than a
+  window after the end of the gap would let the window that holds the end
+  of the gap enter and pull the activity down. No plant makes such a load.
 * The harness tests do not run the double-precision model of the
   predicted-power law (activity, table, I, E' and n), which runs in ``make
   sweep`` only. They bound the boxcar against the real average of the
-  same windows, and they still bound the relative error of the dithered
-  law, which the model computes beside the new law and nothing in the
-  design uses. I, lo, n, j and PP are exact integer arithmetic, and
+  same windows. I, lo, n, j and PP are exact integer arithmetic, and
   tb_top compares them with the design through CAP_STATE, CAP_CORR and
   PRED.
-* ``make sweep`` without ``SWEEP_ARGS=--law=predict`` no longer runs the
-  dithered law. The sweep selects a law only for ``--law=predict``, and
-  the model's own default is now the predicted-power law, so the default
-  ``--law=released`` runs the new law at its reset values but without its
-  double-precision checks, and labels the run as the released law. The
-  released-law figures in ``doc/verification.rst`` were taken on a tree
-  whose model defaulted to the dithered law, and cannot be taken again in
-  this tree without a change of the sweep.
 * Budgets between the powers at P1 and P2 (a QoS floor of P1) are out of
   reach of any pattern of ten ticks per 100 us. The half tick share of
   that pair is 10.7 to 53.5% of the budget (44.3% at level 1.0 and 60 C),
-  and 4.77% for P0/P1 with a floor of P0. Under the dithered law
-  cap_campaign_floor1 measured three such stretches and requires only their
-  span, which was one P-state in each:
+  and 4.77% for P0/P1 with a floor of P0. Harness cap_campaign_floor1
+  (``make release``) measures three such stretches and requires only their
+  span:
 
-  - 545 mW at level 0.35, 14.72% from the budget beside a half tick share
-    of 17.60%;
-  - 387 mW at level 0.35, 19.97% beside 17.67%;
-  - 387 mW at level 0.25, 36.05% beside 13.05%.
+  - 545 mW at level 0.35, 6.76% from the budget beside a half tick share
+    of 17.60%, span one P-state;
+  - 387 mW at level 0.35, 12.09% beside 17.67%, span zero;
+  - 387 mW at level 0.25, 11.78% beside 13.05%, span zero.
 
-  The last two lie above their half tick share, and we have not analysed
-  why. The specification's "Cap controller" gives P2/P3 as about 2.1%.
-  With the harness plant's leakage it is 1.62 to 2.11% (2.29% with the
-  dynamic power only).
+  The specification's "Cap controller" gives P2/P3 as about 2.1%. With the
+  harness plant's leakage it is 1.62 to 2.11% (2.29% with the dynamic
+  power only).
 * At PERIOD 64 from reset, the first period boundary sees no utilization
   and the policy holds P3 for 160 us, so the first budget after reset is
   met only after about 350 us. The campaign measures steps, not the start.
-* Under the dithered law the borrow_b1 set-up no longer reached the case
-  of a budget just below the need at P15 on its own, because the faster
-  climb raised the need it measures. borrow_b1_direct raises to 1.5% below
-  the need at P15 to keep that case covered.
+* The borrow_b1 set-up alone does not reach the case of a budget just below
+  the need at P15, because the uncapped need that it reads places E above
+  the warm need. borrow_b1_direct raises to 1.5% below the need at P15 to
+  keep that case covered.
 
 Borrowing
 ---------
@@ -128,8 +106,7 @@ Borrowing
   the exchange while the other completes it, and a borrower keeps a GRANT
   that no G_out backs for one lease. The proof job borrow_restart_apart
   (``make release``) shows the counterexample and is listed as an expected
-  failure. The design
-  does not detect the case.
+  failure. The design does not detect the case.
 * The harness conservation check skips a boundary whose decision was
   abandoned by a restarting sync or cut off by a reset before its
   telemetry (one boundary in the suite).
@@ -137,13 +114,30 @@ Borrowing
 Verification
 ------------
 
+* The model answers an APB read before it takes the inputs of the read's
+  cycle, so it cannot see a restarting sync in that cycle, which ends an
+  abandoned cap tick's ceiling in LIVE at once. tb_top therefore does not
+  compare the ceiling field of LIVE in a read cycle that carries the sync,
+  and prints the number of such reads. The ceiling in the sync's own cycle
+  is checked by no test. The lines that reach it are pred_live_resync and
+  pred_live_resync_late, and no run of them with this exception is
+  recorded in ``doc/verification.rst``.
+* The test figures of ``doc/verification.rst`` and the README were
+  measured on commit 214ec03. The final RTL adds three timing
+  restructurings (a one-hot EWMA select in alb_est_mac, registered gaps in
+  alb_cap and a split drop count in alb_regs_evlog), each proved or tested
+  to leave every cycle unchanged, and the harness lines were not run again
+  on it.
+* The final ``make mutants`` of this tree runs in CI and was not run for
+  these notes. M85, drawn from alb_cap when the line of M72 went, has no
+  result yet, and the other rows keep the result of the last run that
+  included them (``doc/mutants.rst``).
 * The hint proof at its second reduced size (``prove_lead4``: ALLOW_CYCLES
   20, LEAD_W 4, VEC_W 32) passed in 58 s alone and in 534 s in one run of
   ``.ci/run``, but was undecided after the 1,200 s job limit in another,
   on the same RTL. It is not in ``make formal`` and runs by hand. The job
   in ``make formal`` proves the same properties at ALLOW_CYCLES 12, LEAD_W
   3 and VEC_W 16.
-
 * The sequencer unit reference does not compare a run whose brake is high
   in the first cycle after reset, because the specification gives no brake
   ratio there. This cannot happen at the top level.
@@ -170,24 +164,24 @@ Verification
   test`` come from the instrumented builds of ``make coverage``, and the
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
-* No ``.ci/run`` of the tree with the predicted-power law is recorded.
-  The last one, on the tree before that merge, passed in 601 s on eight
-  cores (``doc/verification.rst``, "CI time").
-* ``make release`` has not been run since CI and the release runs were
-  split (``doc/verification.rst``, "CI and release runs"). Its runs were
-  last made in the ``.ci/run`` of release 1.3, when every line ran in CI.
+* No ``.ci/run`` of this tree has been made yet. The last full one, on the
+  tree before the predicted-power law, passed in 601 s and 4,365 processor
+  seconds on eight idle cores, and a later one on the same tree in 952 s
+  and 4,720 processor seconds under load (``doc/verification.rst``, "CI
+  time").
+* ``make release`` has not been run as one target since CI and the
+  release runs were split. Its harness lines and the tb_top cap lines ran
+  in ``make test TEST_SET=all TEST_SIMS=verilator`` on commit 214ec03, and
+  its other runs were last made as ``doc/verification.rst``, "CI and
+  release runs", lists.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
-  function. In the last recorded ``make coverage``, made before the
-  predicted-power law was merged, the 24 uncovered lines are such returns,
-  in the reciprocal table of alb_cap (16) and in a function of alb_arb (8),
-  and four of the five uncovered branches are returns in alb_borrow and
-  alb_quant. The branches of the reciprocal table's case are all covered,
-  and the table has since left alb_cap with the dithered law. The fifth
-  uncovered branch is the saturation of the utilization sum in
-  alb_est_mac, which no test reaches. Coverage of the new cap controller,
-  the prediction and the divider is not yet measured.
+  function. The coverage of the predicted-power law was measured before the
+  three timing restructurings: 98.5% of lines and 99.0% of branches. Two
+  points of alb_est_pred cannot be reached, and the saturation of the
+  utilization sum in alb_est_mac is reached by no test. The coverage of the
+  final RTL is measured by the ``make coverage`` of its ``.ci/run``.
 
 Visit counters
 --------------
@@ -227,11 +221,15 @@ Vmin trim
   table VIDs, never gives a clean window, so no trim rises. The harness
   trim tests lower the droop thresholds and the targets to let the trim
   find the plant's guard band of 10 VID steps. The reset values suit a
-  part whose monitors read well above the targets; a user chooses them
+  part whose monitors read well above the targets. A user chooses them
   from the part's own margins.
 * The hold-off is one count for every state, not one per state, so a
   backoff at one state also holds the rises of the others for
   TRIM_HOLDOFF windows.
+* Under the predicted-power law, harness trim_energy_on uses 1.9% less
+  energy than trim_energy_off over the four instances, against 5.3% under
+  the cap law of release 1.3, and instance 0 uses 0.3% more with trims on.
+  We have not analysed why.
 * tb_est_trim, the unit test of the estimator's trim correction, was
   written by the correction's designer from the specification's
   arithmetic. It is not independent of the RTL. The top-level tests
