@@ -9,17 +9,13 @@ so that frequency never runs ahead of voltage.
 
 This tree is release 1.3 (VERSION register 0x00010300) with two changes
 that are not yet a release. Per-state visit counters for policy retraining
-are added, off after reset. The cap law of release 1.3, a PI loop with a
-dithered fractional ceiling, is replaced by a predicted-power law: the
-estimator keeps a table of the power that the cluster would draw at every
-P-state, and the cap controller sets its P-state ceiling from that table,
-with a correction that integrates the error of the prediction. The ceiling
-pattern of CAP_CFG.MOD and BAND is gone with the old law. Vmin trim is off
-after reset, and the 100 us boxcar of the estimated power is readable in
-POWER_BOX. The new law has been measured in the top-level tests and in the
-closed-loop sweep of the model. Of the harness cap lines only
-cap_step_p4_hints has a recorded run with it, and it misses the cap
-target. What is open is listed in `doc/known_issues.rst`.
+are added, off after reset. The cap law of release 1.3 is replaced by a
+predicted-power law: the estimator keeps a table of the power that the
+cluster would draw at every P-state, and the cap controller sets its
+P-state ceiling from that table, with a correction that integrates the
+error of the prediction. Vmin trim is off after reset, and the 100 us
+boxcar of the estimated power is readable in POWER_BOX. What is open is
+listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -178,48 +174,50 @@ date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
 closed-loop run of the C++ model against the harness plants over about
 325 budgets at each of the QoS floors P2, P3 and P4) run outside CI,
-before a release. The sweep also runs the double-precision model of the cap law.
+before a release. Only the sweep runs the double-precision model of the
+cap law.
 
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that runs it now. The target figures are from the `.ci/run` of
-release 1.3, when every manifest line ran in CI, except where a row says
-otherwise. The tests of the released targets that CI runs passed again in
-a `.ci/run` of this tree before the predicted-power law was merged. Every
-figure below is from before that merge, except the figures of the cap row
-that are marked as of the new law.
+make target that runs it. The harness figures and those of the tb_top cap
+and borrowing lines are from one run of `make test TEST_SET=all
+TEST_SIMS=verilator` on commit 214ec03, in which all 68 runs passed. The
+final RTL differs from that commit only by three timing restructurings,
+each proved or tested to leave every cycle unchanged (see
+`doc/implementation.rst`). A line marked `make release` runs outside CI.
 
 | Target | Result | Measured by |
 |---|---|---|
-| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,773 (246 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
-| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,238 budget updates running; the same with hints on, and with trims on (282 rises, 116 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | New law, model in closed loop with the harness plants: every sliding 100 us window of 979 budgets at floors P2, P3 and P4 within 3% (worst 1.89%, 1.56% and 1.46%), command span one P-state; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%, and 48 load steps within 1.61%. New law in the design: the twelve tb_top pred lines pass against the model, with the estimator's 100 us boxcar within 0.04% of the budget from 300 us after each step under a load that scales with the clock. Missed with the new law: harness cap_step_p4_hints, 3.39% with a span of two P-states; with a tenth of the events not following the clock the sweep finds 6, 4 and 2 budgets over 3% at floors P2, P3 and P4, of 48 each (worst 4.69%). The other harness cap lines were last measured under the dithered law, and no run of them with the new one is recorded. See `doc/known_issues.rst` | `make sweep`, with `--cases=holds`, `--cases=load` and `--fixed-share=0.1 --budgets=48`; tb_top pred_c1_cut_raise to pred_regs, `make test`; harness cap_step_p4_hints, `make release` |
+| Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,789 (245 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
+| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,455 budget updates running; the same with hints on, and with trims on (258 rises, 161 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 0.80% (PERIOD 4) and 0.78% (PERIOD 64) from the budget, span one P-state; 1.44% with hints on and 0.80% with trims on. Sixteen campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing: every measured stretch within 3% (worst 1.61%), span one P-state. Budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`) | harness cap_step_p4 and cap_step_p64, `make test`; cap_step_p4_hints, cap_step_p4_trim and the cap_campaign lines, `make release` |
+| The same, with the C++ model in closed loop with the harness plants | 979 budgets at floors P2, P3 and P4: none over 3% (worst 1.89%, 1.56% and 1.46%), no span over one P-state, no double-precision bound left; 48 load steps within 1.62%; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%; 119 budgets within 1.52%; with the hint plant, 22 budgets within 1.49%. With a tenth of the events not following the clock the law misses on some budgets (see `doc/known_issues.rst`) | `make sweep`, with `--cases=load`, `--cases=holds`, `--budgets=40` and `--hints=1` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
-| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | under the dithered law, with no recorded run under the new one: worst 1.50% with the need above A + R, 1.26% in the B-1 case (need between A and A + R), 0.52% and 0.53% over long links, span one P-state | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_latency4, borrow_latency2, `make release` |
-| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 18,083 decision boundaries checked over the harness tests with the chain joined, no excess outside the bounded cases | harness conservation check in every harness test, `make test` |
+| With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | Worst 0.38% with the need above A + R and 1.25% in the B-1 case (need between A and A + R), 0.42% and 0.10% after a cut and a raise, 0.49% over long links, span one P-state or less | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2, `make release` |
+| With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 16,244 decision boundaries checked over the 50 harness lines of that run, with the chain joined, and no excess outside the bounded cases | harness conservation check in every harness test, `make test` and `make release` |
 
 Issue hints and Vmin trim have no target of their own. On one seed of
-1,000 us with a launch behind every hint, 17 of 117 droop entries at
-launches found the clock already stretched with hints on, and 120 entries
-at launches occurred with hints off (harness hint_launch_on and
-hint_launch_off, `make release`). With trims on, the plant's energy over 4,000 us of a
-phased load fell by 5.3% over four instances and by 8.5% and 7.3% on the
-two uncapped ones, with mean trims of 2.9 to 3.7 VID steps (harness
+1,000 us with a launch behind every hint, 9 of 108 droop entries at
+launches found the clock already stretched with hints on, against 114
+entries at launches with hints off (harness hint_launch_on and
+hint_launch_off, `make release`). With trims on, the plant's energy over
+4,000 us of a phased load fell by 1.9% over four instances and by 8.1% on
+instance 1, with mean trims of 3.4 to 4.3 VID steps (harness
 trim_energy_on and trim_energy_off, `make release`). The harness plant's
-margin monitors give the table VIDs a guard band of 10 steps; PRE, HOLD
+margin monitors give the table VIDs a guard band of 10 steps. PRE, HOLD
 and the trim configuration were not tuned.
 
 The visit counters have no target of their own either. In harness
 visit_counts (`make test`) every instance counted 599 visits over 1,500 us
 of phased load at PERIOD 1, and after a swap all 4,096 entries of each held
 bank matched the model's counts, with no PSLVERR. The four instances
-visited 21, 33, 38 and 63 distinct policy states.
+visited 22, 25, 25 and 45 distinct policy states.
 
 In every harness test each instance runs beside its own copy of the C++
 transaction-level model, which predicts every command, telemetry record,
 APB response, sequencer request and step, link message, pre-stretch cycle,
-trim and event record to the cycle; the tests above compared them with no
+trim and event record to the cycle. The tests above compared them with no
 mismatch. The four instances are joined in a chain through their link
 ports, with 0 to 4 extra register stages on every link.
 
@@ -227,23 +225,25 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set | 262 runs, all passed in the coverage run of this tree, reg_reset, model_selftest and pred_clamps in reruns after their fixes (no known failure is in the CI set) | `make test` |
-| Lint (Verilator -Wall, slang) | no warning | `make lint` |
-| Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24; depths in `doc/formal.rst`. The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
-| Line and branch coverage of the RTL | 98.5% of lines, 99.0% of branches (target 90%), 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_cap 100% of lines and branches, alb_est_pred 97.6% and 97.9%. The uncovered lines are mostly `return` statements of constant-table functions that the simulator does not count | `make coverage` |
-| Mutation check, 72 one-line faults | 61 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the estimator and cap rows on this tree, the others in the last run before the predicted-power law | `make mutants` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns | 97,135 cells; no negative setup slack in the timing report (worst +6.8 ps) and +13 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the units, WC and BC | alb_visit with its four macros, alb_est, alb_regs and alb_cap from the RTL before the predicted-power law, whose merge changed alb_est, alb_regs and alb_cap again and added a port to alb_dvfs: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +116.9 ps, worst hold +10.8 ps), each routed netlist equal to its RTL. The other ten units have the RTL of release 1.3 and its figures | `make pnr` (unit step, four units) |
-| Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
+| Unit, top-level and harness tests of the CI set (266 runs) | No `.ci/run` of this tree has been made yet. reg_reset and model_selftest pass under both simulators with the reset values and the capped borrowers of the predicted-power law | `make test` |
+| Lint (Verilator -Wall, slang) | no warning in the last `.ci/run`, on the tree before the predicted-power law | `make lint` |
+| Elaboration rules (no latch, loop, undriven or multiply driven net) | pass in the last `.ci/run`, on the tree before the predicted-power law | `make elab` |
+| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs passed in the last `.ci/run`, on the tree before the predicted-power law; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
+| Line and branch coverage of the RTL | 98.5% of lines, 99.0% of branches (target 90%), from tb_top and the unit tests alone, on the predicted-power law before the three timing restructurings; alb_cap 100% of lines and branches, alb_est_pred 97.6% and 97.9%. 100 of 100 cover points were hit in the last `.ci/run`, on the tree before the law | `make coverage` |
+| Mutation check, 72 one-line faults | 60 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`), M85 not run yet. Each row's result is from the last run that included it, and the run of this tree is made in CI | `make mutants` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 100 ps setup guard band | Tree before the event log change: 99,265 cells; worst setup slack +50.3 ps in the timing report and +28 ps by the synthesis layout estimate; netlist equal to the RTL. The run on the final RTL was in progress when this was written | `make synth` |
+| Layout of the fourteen units, WC and BC | One run on commit 214ec03: every net routed, no router DRC violation, every routed netlist equal to its RTL, no negative setup or hold slack except alb_regs at WC setup (-5.1 ps); the other units' worst setup +25.0 ps (WC) and worst hold +10.8 ps (BC). alb_regs with the split drop count, laid out alone: +151.9 ps at WC. The run on the final RTL was in progress when this was written | `make pnr`; `make pnr` unit step for alb_regs |
+| Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass on the netlist of commit 214ec03 | `make pnr` (gate-level step) |
 
-alb_pcu synthesizes to about 97,000 cells, which is over the 40,000 cells up
+alb_pcu synthesizes to about 99,000 cells, which is over the 40,000 cells up
 to which a block is laid out whole, so `make pnr` lays out each of the
 fourteen units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
-`make sweep` run outside CI. The last `.ci/run` on a fresh clone took 601 s
-(10 minutes) on eight cores and 4,365 processor seconds. The figures are in
+`make sweep` run outside CI. The last `.ci/run` on a fresh clone, made on
+the tree before the predicted-power law, took 601 s (10 minutes) and 4,365
+processor seconds on eight idle cores, and a later one on the same tree
+952 s and 4,720 processor seconds under load. The figures are in
 `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
