@@ -150,11 +150,12 @@ ESHIFT shift in the next. The chain fits slots 1 to 9:
    * - 6
      - E' = E + floor((I + pterm) / 2^8), clamped to 0 to 2^20 - 1
    * - 7
-     - sixteen compares E' - PP[q] in parallel; lo, E' - PP[lo] and the
-       step of lo
+     - sixteen compares E' - PP[q] in parallel; lo, and every difference
+       E' - PP[q] registered
    * - 8
-     - 20 (E' - PP[lo]) and (2k - 1) x step for k = 1 to 10, as shifts and
-       adds (at most three terms)
+     - E' - PP[lo] and the step of lo picked by lo; 20 (E' - PP[lo]) and
+       (2k - 1) x step for k = 1 to 10, as shifts and adds (at most three
+       terms)
    * - 9
      - ten compares, n as the length of their thermometer code, ceiling lo
        + 1 when j < n, else lo (15 while EN or the valid bit is clear)
