@@ -167,8 +167,9 @@ B-1, long-link and random harness runs, tb_top b16_2000, hint_flood and
 five long cap lines, the proof job that shows the known counterexample of
 linked instances with different PERIODs, six
 extra seeds of tb_top lines, the other simulator's runs of most tb_top
-lines, and the Verilator runs of testbenches that CI already runs without
-the formal checks bound in. A mark at the end of a manifest line
+lines, the Verilator runs of the tb_top pred lines but for pred_clamps
+(their checks run in CI under the other simulator), and the Verilator runs
+of testbenches that CI already runs without the formal checks bound in. A mark at the end of a manifest line
 says which of its runs wait for the release. The list, the marks and the
 date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
