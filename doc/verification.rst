@@ -3074,6 +3074,12 @@ inside the window resumes at full rate when the window closes, which we
 take to be why most entries still find the clock running. PRE, HOLD and
 the plant were not tuned.
 
+The table above is from the cap law of release 1.3. In the run of ``make
+test TEST_SET=all TEST_SIMS=verilator`` on commit 214ec03, under the
+predicted-power law, hint_launch_on counted 169 launches and 9 of its 108
+droop entries at launches with ``o_pre_stretch`` high, and hint_launch_off
+159 launches and 114 entries, none with it high. Both passed.
+
 The released targets with hints on, from ``make test TEST_SET=all
 TEST_SIMS=verilator`` on the tree with the prediction fix for launch
 windows (commit 214ec03). Every line passed with no mismatch against the
