@@ -127,8 +127,9 @@ Verification
   restructurings (a one-hot EWMA select in alb_est_mac, registered gaps in
   alb_cap and a split drop count in alb_regs_evlog), each proved or tested
   to leave every cycle unchanged. The harness lines were not run again on
-  it, and the proofs of ``make formal``, the event log's among them, were
-  last run in the ``.ci/run`` of the tree before the predicted-power law.
+  it. The last recorded run of the proofs of ``make formal``, the event
+  log's among them, is the ``.ci/run`` of the tree before the
+  predicted-power law.
 * The final ``make mutants`` of this tree runs in CI and was not run for
   these notes. M85, drawn from alb_cap when the line of M72 went, has no
   result yet, and the other rows keep the result of the last run that
