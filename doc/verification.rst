@@ -3535,7 +3535,11 @@ The runs that wait for ``make release`` were last made as follows, and
 
 * the lines that left CI with the split ran in the ``.ci/run`` of release
   1.3, when all 393 runs were part of CI, and passed there except the
-  known failures of ``doc/known_issues.rst``;
+  known failures of that release;
+* the harness release lines and the tb_top cap lines cap_cfg_commit,
+  cap_en_toggle, cap_resync, cap_reset and cap_reset_1c ran again under
+  Verilator in ``make test TEST_SET=all TEST_SIMS=verilator`` on commit
+  214ec03, and passed;
 * b16_2000, model_random, the borrowing protocol lines, hint_flood,
   borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2 and the
   cap lines cap_cfg_commit, cap_en_toggle, cap_resync, cap_reset and
