@@ -226,14 +226,11 @@ and runs the gate-level tests. A unit passes when every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC
 or BC, and the equivalence check ends with a proof.
 
-A full ``make pnr`` of all fourteen units on the final RTL was running
-when this was written, and its figures are not recorded here. The last
-full run that finished was made on the tree before the three timing
-restructurings of "Full-size synthesis" (commit 214ec03). Every unit routed
-every net with no router DRC violation, and every routed netlist was
-proved equal to its RTL. Every unit met setup and hold at WC and BC except
-alb_regs, which missed setup at WC by 5.1 ps. The gate-level e2e and
-reset_x tests passed on the synthesized netlist of that run.
+``make pnr`` on the final RTL laid out all fourteen units in one run.
+Every unit passes: every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at WC or BC, and every routed
+netlist is proved equal to its RTL. The gate-level tests of the same run
+passed (see "Gate-level simulation").
 
 .. list-table::
    :header-rows: 1
@@ -248,43 +245,43 @@ reset_x tests passed on the synthesized netlist of that run.
      - Router DRC
      - Equal to RTL
    * - alb_est
-     - 70,920
-     - +380.7
-     - +88.6
-     - +1,096.0
-     - +16.3
+     - 67,203
+     - +405.6
+     - +89.4
+     - +1,105.3
+     - +17.6
      - 0
      - yes
    * - alb_regs
-     - 76,385
-     - -5.1
-     - +43.8
-     - +645.7
-     - +14.8
+     - 75,761
+     - +147.6
+     - +48.5
+     - +632.6
+     - +17.1
      - 0
      - yes
    * - alb_cap
-     - 14,659
-     - +544.9
-     - +54.7
-     - +768.3
-     - +18.5
+     - 16,131
+     - +503.8
+     - +51.9
+     - +753.9
+     - +18.6
      - 0
      - yes
    * - alb_dvfs
-     - 8,538
-     - +25.0
-     - +90.5
-     - +507.5
-     - +20.0
+     - 8,543
+     - +29.8
+     - +89.0
+     - +512.6
+     - +20.5
      - 0
      - yes
    * - alb_arb
-     - 1,993
-     - +453.1
-     - +80.3
-     - +710.1
-     - +20.8
+     - 1,921
+     - +458.9
+     - +80.4
+     - +712.8
+     - +20.3
      - 0
      - yes
    * - alb_sched
@@ -296,76 +293,81 @@ reset_x tests passed on the synthesized netlist of that run.
      - 0
      - yes
    * - alb_droop
-     - 2,690
-     - +796.6
-     - +90.8
-     - +1,269.9
-     - +19.6
+     - 2,741
+     - +765.9
+     - +95.3
+     - +1,253.9
+     - +20.2
      - 0
      - yes
    * - alb_quant
-     - 3,219
-     - +535.7
-     - +84.5
-     - +1,136.1
-     - +19.6
+     - 3,184
+     - +544.1
+     - +84.8
+     - +1,136.2
+     - +19.7
      - 0
      - yes
    * - alb_policy
-     - 5,064
-     - +599.1
-     - +97.7
-     - +786.7
-     - +15.4
+     - 5,058
+     - +841.5
+     - +80.1
+     - +896.8
+     - +11.1
      - 0
      - yes
    * - alb_btport
-     - 2,997
-     - +711.1
-     - +83.7
-     - +1,230.8
-     - +19.9
+     - 2,982
+     - +721.9
+     - +88.8
+     - +1,233.3
+     - +20.7
      - 0
      - yes
    * - alb_borrow
-     - 4,592
-     - +297.0
-     - +91.5
-     - +1,020.6
-     - +19.6
+     - 4,521
+     - +309.0
+     - +90.3
+     - +1,026.7
+     - +18.3
      - 0
      - yes
    * - alb_hint
-     - 5,907
-     - +43.4
-     - +84.9
-     - +518.2
-     - +18.5
+     - 5,895
+     - +56.9
+     - +93.7
+     - +526.4
+     - +16.8
      - 0
      - yes
    * - alb_trim
-     - 9,021
-     - +42.4
-     - +96.4
-     - +506.8
-     - +18.9
+     - 9,247
+     - +30.0
+     - +96.7
+     - +507.4
+     - +19.0
      - 0
      - yes
    * - alb_visit
-     - 9,812
-     - +177.5
-     - +73.9
-     - +736.3
-     - +10.8
+     - 10,671
+     - +211.3
+     - +79.2
+     - +713.5
+     - +18.2
      - 0
      - yes
 
-The worst slacks of the units that met were +25.0 ps for setup at WC
-(alb_dvfs at ``o_seq`` against its port budget, followed by alb_trim at
-``o_stat`` with +42.4 ps and alb_hint at ``o_sts_ovf`` with +43.4 ps),
-+54.7 ps for hold at WC (alb_cap), +506.8 ps for setup at BC (alb_trim)
-and +10.8 ps for hold at BC (alb_visit). At the top level both ends of
-each of these output paths are registers.
+The worst slacks are +29.8 ps for setup at WC (alb_dvfs at ``o_seq``
+against its port budget, followed by alb_trim at ``o_stat`` with +30.0 ps
+and alb_hint at ``o_sts_ovf`` with +56.9 ps), +48.5 ps for hold at WC
+(alb_regs), +507.4 ps for setup at BC (alb_trim) and +11.1 ps for hold at
+BC (alb_policy, at the data input of a patch RAM). At the top level both
+ends of each of these output paths are registers.
+
+The full run before, on commit 214ec03, without the three timing
+restructurings of "Full-size synthesis", routed every unit with no router
+DRC violation and proved every routed netlist equal to its RTL, and every
+unit met setup and hold except alb_regs.
 
 The alb_regs miss was 5.1 ps at WC into ``u_evlog.drops_r[0]``. The path
 starts at an event valid bit of ``i_evt`` with its 750 ps input delay. The
@@ -410,7 +412,9 @@ path runs from ``i_patch_locked`` into the residency histograms.
      - +17.1
 
 Both runs routed every net with no router DRC violation. The second took
-317 s of layout beside other runs.
+317 s of layout beside other runs. In the full run on the final RTL
+alb_regs has +147.6 ps of setup slack at WC, into the residency
+histograms.
 
 Hold sets most of the layout area. Every unit input has a 20 ps minimum
 delay against a clock tree of about 70 ps, and the 50 ps uncertainty also
@@ -425,11 +429,10 @@ Gate-level simulation
 in the simulator with the ASAP7 cell models and no timing checks. Every
 register starts unknown. ``dv/tb/netlist.f`` replaces the RTL in the
 top-level file list with the netlist and the behavioral RAM models. In
-the ``make pnr`` run of commit 214ec03, whose netlist (97,531 cells) was
-built before the guard band, both tests below passed, e2e in 25 s and the
-reset check in 6 s. The run on the final RTL was in progress when this was
-written. The tb_top visit tests reach the RAM models through the RTL
-hierarchy, so they run on the RTL only.
+the ``make pnr`` run of the final RTL, whose synthesis step builds with the
+guard band, both tests below passed on the netlist of alb_pcu, e2e in 25 s
+and the reset check in 7 s. The tb_top visit tests reach the RAM models
+through the RTL hierarchy, so they run on the RTL only.
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +451,7 @@ hierarchy, so they run on the RTL only.
        cycles, in 2 cycles of reset and 16 after it, and request and ready
        outputs are low in reset
      - passed
-     - 6 s
+     - 7 s
 
 The reset check covers ``o_pready``, ``o_pslverr``, ``o_irq``, every
 request, tag, VID and ratio output, the clock gate, retention, droop and
@@ -461,7 +464,7 @@ Run times
 
 All times are wall times on 8 cores that were shared with simulation runs
 at the time, so they vary between runs. The layout figures are from the
-``make pnr`` run of commit 214ec03 and the synthesis figures from a ``make
+``make pnr`` run of the final RTL and the synthesis figures from a ``make
 synth`` run of this tree with the guard band.
 
 .. list-table::
@@ -475,22 +478,22 @@ synth`` run of this tree with the guard band.
      - synthesis 20 s, equivalence 59 s
      - ``make synth``
    * - Whole layout run, fourteen units and gate-level tests
-     - about 22 min, the sum of its steps
+     - about 20 min, the sum of its steps
      - ``make pnr``
    * - Layout of alb_regs
-     - 230 s
+     - 166 s
      - ``make pnr``
    * - Layout of alb_est
-     - 171 s
+     - 105 s
      - ``make pnr``
    * - Layout of each other unit
-     - 57 s to 75 s
+     - 56 s to 75 s
      - ``make pnr``
    * - Equivalence of one routed unit
-     - 0 s (alb_sched) to 19 s (alb_dvfs)
+     - 0 s (alb_btport) to 20 s (alb_dvfs)
      - ``make pnr``
    * - Gate-level tests
-     - 31 s
+     - 32 s
      - ``make pnr``
 
 Not done
