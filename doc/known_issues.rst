@@ -13,14 +13,6 @@ Implementation
   about 99,000 cells. Paths between units are timed only against the port
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
-* The full ``make pnr`` of the fourteen units on the final RTL was running
-  when these notes were written, and its figures are not recorded. The
-  last full run that finished, on commit 214ec03, routed every unit with no
-  router DRC violation and proved every routed netlist equal to its RTL,
-  but alb_regs missed setup at WC by 5.1 ps. The drop count of the event
-  log was split for it, and the unit step of ``make pnr`` on alb_regs alone
-  then met +151.9 ps at WC. alb_est and alb_cap have not been laid out
-  with their final RTL (``doc/implementation.rst``).
 * Without a guard band, synthesis of the full design met the clock only by
   its own layout estimate (+7, +4 and 0 ps in three builds), while the
   timing report of the netlist showed negative slack that moved between
@@ -30,7 +22,8 @@ Implementation
   SDC alone. With it the tree before the event log change gave +50.3 ps in
   the timing report and +28 ps by the layout estimate (``make synth``).
   ``make synth`` on the final RTL was running when these notes were
-  written. The margin rests on the guard band, because area recovery trades
+  written, so its timing report and equivalence check are not recorded
+  here. The margin rests on the guard band, because area recovery trades
   spare time for area across the whole design.
 * alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
