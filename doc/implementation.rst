@@ -84,10 +84,7 @@ recovery leaves many paths within a few picoseconds of the period (see
 below). The report does not time hold, which is repaired and timed in the
 layout of each unit.
 
-The figures below are of the tree before the event log's drop count was
-split, with the guard band and the other two restructurings of this tree in
-place. ``make synth`` on the final RTL was running when this was written,
-and its figures are not recorded here.
+The figures below are from ``make synth`` on the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -97,22 +94,23 @@ and its figures are not recorded here.
      - Value
      - Target
    * - Cells (registers)
-     - 99,265 (22,516)
+     - 99,424 (22,516)
      - ``make synth``
    * - Cell area, macros included
-     - 30,783.6 um\ :sup:`2`
+     - 30,783.2 um\ :sup:`2`
      - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
      - ``make synth``
    * - Worst setup slack, WC, timing report
-     - +50.3 ps
+     - +33.4 ps (``u_est.u_mac.ewma_hot_r[1]`` into
+       ``u_est.u_mac.diff_r[25]``)
      - ``make synth``
    * - Total negative slack, WC, timing report
      - 0
      - ``make synth``
    * - Setup slack by the synthesis layout estimate
-     - +28 ps (``u_regs.index_r`` to ``o_prdata``)
+     - +6 ps (``u_regs.index_r`` to ``o_prdata``)
      - ``make synth``
    * - Netlist against RTL
      - equivalent
@@ -212,7 +210,10 @@ the RTL and the guard band:
   and picks the one of lo in the next slot.
 
 The third restructuring of this tree, the split drop count of the event
-log, is described under "Layout". Each of the three was proved or tested to
+log, is described under "Layout". With the guard band, the tree before
+that change gave 99,265 cells, +50.3 ps in the timing report and +28 ps by
+the layout estimate, and the final RTL gives the figures of the table
+above. Each of the three was proved or tested to
 leave the behaviour unchanged in every cycle, so the test figures measured
 on the tree before them (commit 214ec03) stand for the final RTL.
 
@@ -464,8 +465,7 @@ Run times
 
 All times are wall times on 8 cores that were shared with simulation runs
 at the time, so they vary between runs. The layout figures are from the
-``make pnr`` run of the final RTL and the synthesis figures from a ``make
-synth`` run of this tree with the guard band.
+``make pnr`` and ``make synth`` runs of the final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -475,7 +475,7 @@ synth`` run of this tree with the guard band.
      - Wall time
      - Target
    * - Full-size synthesis and equivalence
-     - synthesis 20 s, equivalence 59 s
+     - synthesis 19 s, equivalence 50 s
      - ``make synth``
    * - Whole layout run, fourteen units and gate-level tests
      - about 20 min, the sum of its steps

@@ -19,12 +19,11 @@ Implementation
   unrelated paths from build to build (-110 ps in alb_est_mac, -56 ps in
   alb_cap, -93 ps from alb_dvfs into alb_trim). Synthesis now builds with a
   100 ps setup guard band on the clock uncertainty and reports against the
-  SDC alone. With it the tree before the event log change gave +50.3 ps in
-  the timing report and +28 ps by the layout estimate (``make synth``).
-  ``make synth`` on the final RTL was running when these notes were
-  written, so its timing report and equivalence check are not recorded
-  here. The margin rests on the guard band, because area recovery trades
-  spare time for area across the whole design.
+  SDC alone. With it the final RTL gives +33.4 ps in the timing report
+  and only +6 ps by the layout estimate, from the register file's read to
+  ``o_prdata`` (``make synth``). The margin rests on the guard band,
+  because area recovery trades spare time for area across the whole
+  design.
 * alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
   were split off into alb_regs_cfg and alb_regs_cfg_tables.
