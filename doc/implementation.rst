@@ -210,12 +210,13 @@ the RTL and the guard band:
   and picks the one of lo in the next slot.
 
 The third restructuring of this tree, the split drop count of the event
-log, is described under "Layout". With the guard band, the tree before
-that change gave 99,265 cells, +50.3 ps in the timing report and +28 ps by
-the layout estimate, and the final RTL gives the figures of the table
-above. Each of the three was proved or tested to
-leave the behaviour unchanged in every cycle, so the test figures measured
-on the tree before them (commit 214ec03) stand for the final RTL.
+log, is described under "Layout". Each of the three was proved or tested
+to leave the behaviour unchanged in every cycle, so the test figures
+measured on the tree before them (commit 214ec03) stand for the final RTL.
+
+With the guard band, the tree before the event log change gave 99,265
+cells, +50.3 ps in the timing report and +28 ps by the layout estimate.
+The final RTL gives the figures of the table above.
 
 Layout
 ------
