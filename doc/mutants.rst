@@ -307,9 +307,15 @@ change, so M72 left the table. M85 was drawn in its place with ``draw
 --file rtl/cap/alb_cap.sv --count 1 --kind data`` and runs against
 ``cap_floor``. The one-hot EWMA select of alb_est_mac and the gap
 registers moved the lines of M08, M17, M33 and M71, and their line numbers
-were updated in the table. The final ``make mutants`` of this tree runs in
-CI and was not run here. M85 has no result yet, and every other row keeps
-the result of the last run that included it.
+were updated in the table. The proof of M73 failed after the prediction
+change that lets a used window enter the activity one window later, because
+the activity update is now qualified by enter_r. Its configuration now
+leaves enter_r unmatched in place of used_r, with the same argument. The
+rows of the changed lines were run again with ``python3 scripts/mutants.py
+run --ids '^M(71|73|85|08|17|33)$' --sims poppy``: M08, M33, M71 and M85
+were killed and M17 and M73 proved equivalent. Every other row keeps the
+result of the last run that included it, and the full ``make mutants`` of
+this tree runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -679,11 +685,10 @@ the result of the last run that included it.
      - alb_cap.sv:253
      - data
      - cap_floor
-     - not run yet
+     - killed
 
-In numbers: 72 rows, 60 killed, 9 proved equivalent (M17, M24, M26, M64,
-M66, M70, M73, M83, M84), two waived (M56, M82), which is the limit, and
-M85 not run yet.
+In numbers: 72 rows, 61 killed, 9 proved equivalent (M17, M24, M26, M64,
+M66, M70, M73, M83, M84) and two waived (M56, M82), which is the limit.
 
 Equivalent mutants
 ------------------

@@ -898,8 +898,11 @@ pred_live_resync_late before the change of the specification described
 above. After that change the line failed again under the team simulator,
 on LIVE reads made in the cycle of the sync at B+10 and B+11, which the
 model cannot answer. The comparison of the ceiling field in those reads
-was then dropped as described above, and no run of the two LIVE resync
-lines after that is recorded here. The figures below
+was then dropped as described above. With that change pred_live_resync,
+pred_live_resync_late, pred_live_ceiling, pred_adopt_move, resync, e2e and
+reg_reset passed under both simulators (``make test TEST_SET=all
+TESTS='^(pred_live|pred_adopt_move$|resync$|e2e$|reg_reset$)'``), each
+LIVE resync line leaving four reads in a sync cycle uncompared. The figures below
 are from the Verilator runs. The team simulator's differ only in the
 largest I and the worst target figure, by a few hundredths, because the
 random APB gaps differ.

@@ -231,7 +231,7 @@ Other checks:
 | Elaboration rules (no latch, loop, undriven or multiply driven net) | pass in the last `.ci/run`, on the tree before the predicted-power law | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs passed in the last `.ci/run`, on the tree before the predicted-power law; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
 | Line and branch coverage of the RTL | 98.5% of lines, 99.0% of branches (target 90%), from tb_top and the unit tests alone, on the predicted-power law before the three timing restructurings; alb_cap 100% of lines and branches, alb_est_pred 97.6% and 97.9%. 100 of 100 cover points were hit in the last `.ci/run`, on the tree before the law | `make coverage` |
-| Mutation check, 72 one-line faults | 60 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`), M85 not run yet. Each row's result is from the last run that included it, and the run of this tree is made in CI | `make mutants` |
+| Mutation check, 72 one-line faults | 61 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`). Each row's result is from the last run that included it, and the run of this tree is made in CI | `make mutants` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 100 ps setup guard band | 99,424 cells; no negative setup slack in the timing report (worst +33.4 ps, in the estimator's EWMA difference) and +6 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
 | Layout of the fourteen units, WC and BC | One run on the final RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +29.8 ps at WC and +507.4 ps at BC, worst hold +48.5 ps at WC and +11.1 ps at BC), every routed netlist equal to its RTL | `make pnr` |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
