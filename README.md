@@ -185,7 +185,7 @@ make target that runs it. The harness figures and those of the tb_top cap
 and borrowing lines are from one run of `make test TEST_SET=all
 TEST_SIMS=verilator` on commit 214ec03, in which all 68 runs passed. The
 final RTL differs from that commit only by three timing restructurings,
-each proved or tested to leave every cycle unchanged (see
+each tested to leave every cycle unchanged (see
 `doc/implementation.rst`). A line marked `make release` runs outside CI.
 
 | Target | Result | Measured by |
