@@ -512,10 +512,17 @@ def run_row(row, sims, timeout, base_built):
     return "killed", f"{note} ({seconds:.0f} s)".strip()
 
 
-def run(ids, sims, jobs, timeout, keep):
+def run(ids, sims, jobs, timeout, keep, proof_rows):
     rows = read_table()
     if ids:
         rows = [row for row in rows if re.fullmatch(ids, row["id"])]
+    proved = [row for row in rows if proof_config(row).exists() and not row["waiver"].strip()]
+    if proof_rows == "skip":
+        rows = [row for row in rows if row not in proved]
+        print(f"{len(proved)} rows with an equivalence proof are left to the release run: "
+              + " ".join(row["id"] for row in proved))
+    elif proof_rows == "only":
+        rows = proved
     if not rows:
         print("no rows selected")
         return 1
@@ -591,6 +598,9 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
+    run_parser.add_argument("--proof-rows", choices=["all", "skip", "only"], default="all",
+                            help="rows with an equivalence proof: run them with the rest, leave "
+                            "them out, or run only them")
     commands.add_parser("list", help="show the candidate lines without drawing")
     args = parser.parse_args()
 
@@ -602,7 +612,7 @@ def main():
                 code = (ROOT / relative).read_text().splitlines()[number - 1]
                 print(f"{kind:7} {relative}:{number}: {code.strip()}")
         return 0
-    return run(args.ids, args.sims, args.jobs, args.timeout, args.keep)
+    return run(args.ids, args.sims, args.jobs, args.timeout, args.keep, args.proof_rows)
 
 
 if __name__ == "__main__":
