@@ -32,14 +32,20 @@ define tool_coverage
 	  $(if $(RUN_ALL_SIMS),--sims $(TEST_SIMS) --other-sims) && python3 scripts/coverage_report.py
 endef
 
-# release: the runs that CI leaves out
+# release: the runs that CI leaves out, and the mutant rows with an equivalence proof
 define tool_release
-	python3 tools/run_tests.py --set release --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)')
+	status=0; \
+	python3 tools/run_tests.py --set release --sims $(TEST_SIMS) $(if $(TESTS),--filter '$(TESTS)') \
+	  || status=1; \
+	python3 scripts/mutants.py run --sims $(MUTANT_SIMS) --jobs $(MUTANT_JOBS) --proof-rows only \
+	  || status=1; \
+	exit $$status
 endef
 
-# mutants: each row's test under the team simulator
+# mutants: each row's test under the team simulator; the rows with an equivalence proof run at
+# release
 define tool_mutants
-	python3 scripts/mutants.py run --sims $(MUTANT_SIMS) --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --sims $(MUTANT_SIMS) --jobs $(MUTANT_JOBS) --proof-rows skip
 endef
 
 # elab: no latch, combinational loop, undriven or multiply driven net
