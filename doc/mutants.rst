@@ -143,6 +143,12 @@ is passed to the test runner and may also come from ``MUTANT_SIMS``):
    its own, which would otherwise join the outer make's job server and
    take its command-line variables.
 
+``make mutants`` leaves the rows with a proof out (``--proof-rows skip``)
+and names them, and ``make release`` runs them alone (``--proof-rows
+only``). In the ``.ci/run`` of the tree with the predicted-power law,
+``make mutants`` took 1,464 processor seconds with these rows and 484
+without them, in the next ``.ci/run``.
+
 The rows run side by side, as many as ``--jobs`` (``MUTANT_JOBS`` in
 ``make mutants``, by default the number of cores, and three in CI beside
 its other targets).
@@ -717,22 +723,23 @@ of alb_est_trim into one partition, because eqy would otherwise split them
 into about 1,900 partitions of a few bits each.
 
 M73 and M84 are equivalent from reset only. M73 resets load_r of
-alb_est_pred to 1. load_r is read only by the activity update of a used
-window, and used_r, which marks the window as used, is set only at a window
-end, which also writes load_r, so the reset value is never read. M84 counts
+alb_est_pred to 1. load_r is read only by the activity update of an
+entering window, and enter_r, which marks the window as entering, is set
+only at a window end, which also writes load_r, so the reset value is never
+read. M84 counts
 the divider's bit counter down from 0 (0, 31, 30 to 16), which reaches 16
 after as many cycles as the count up, and nothing else reads the counter.
 Matched bit by bit, both registers differ from the first cycle, so each
-proof leaves its registers unmatched (load_r and used_r, or bit_r) and gives
+proof leaves its registers unmatched (load_r and enter_r, or bit_r) and gives
 them their own reset value on each side as the initial value, which is the
 state after any reset. Every other register starts in any state. Depth-2
 induction cannot close such a partition, because the two registers may
 differ for any number of cycles before they are read, so those partitions
 go to sby's PDR engine (``abc pdr``), which finds the invariant by itself:
-load_r agrees whenever used_r is set, and the two counts stay each other's
+load_r agrees whenever enter_r is set, and the two counts stay each other's
 negative modulo 32. Each configuration fails, as it must, on a copy that
 also carries a real fault on the same register (load_r set at every window
-end, or the counter stepped by 2). In ``make mutants`` the proofs of M73
+end, or the counter stepped by 2). The proofs of M73
 and M84 take 127 and 46 processor seconds, of which each PDR run takes
 about 2 s, and those of M70 and M83 take 10 and 41.
 

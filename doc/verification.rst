@@ -3454,7 +3454,9 @@ leave some of its runs to ``make release``, which runs outside CI beside
 
 ``make test`` makes the CI runs, ``make release`` exactly the runs that
 CI leaves out, and ``make test TEST_SET=all`` every run. ``make mutants``
-runs each row's test whatever its marks. A new test is one new line,
+runs each row's test whatever its marks, except the rows with an
+equivalence proof, whose test and proof run in ``make release``
+(``scripts/mutants.py run --proof-rows only``). A new test is one new line,
 which runs in CI under both simulators. We mark it when CI would outgrow
 its size otherwise, in this order:
 
@@ -3496,13 +3498,13 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (266 runs)
-     - At release only (204 runs)
+     - In CI (264 runs)
+     - At release only (206 runs)
    * - ``dv/harness``
-     - 17 lines under Verilator: the targets, corner cases and borrowing
+     - 16 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
-       sync_cycle_access, the two patch_ctrl lines and visit_counts
-     - 45 lines: every cap_campaign line, trim_energy_on and _off,
+       sync_cycle_access and the two patch_ctrl lines
+     - 46 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
        ``_trim`` lines of released targets, droop_latency_log,
        model_random and model_random_log, borrow_b1, borrow_b1_direct,
@@ -3516,7 +3518,8 @@ the release.
        visit_random also under the team simulator, and the sixteen pred
        lines other than pred_clamps under the team simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
-       cap_reset, cap_reset_1c, trim_random_s2, visit_random_s2, e2e_s2,
+       cap_reset, cap_reset_1c, dr10_brake_s22, trim_random_s2,
+       visit_random_s2, e2e_s2,
        reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
        the sixteen pred lines other than pred_clamps under Verilator, and
@@ -3641,11 +3644,10 @@ moved (249 CI runs), on an otherwise idle machine, passed in 601 s and
 higher because its jobs shared the cores with the layout run. So CI takes
 10 to 16 minutes on eight cores and 4,400 to 6,500 processor seconds,
 inside the size of 6,500 and the 30 minutes; on two cores the processor
-time alone is 37 to 54 minutes. The next runs to leave
-CI, in order, are the Verilator runs of tb_top lines outside the targets
-and corner cases (coverage is 96.1% with them, and the target is 90%), the
-harness line visit_counts and the proofs of the equivalent mutants, whose
-longest (M64) takes about 445 s.
+time alone is 37 to 54 minutes. The harness line visit_counts and the
+proofs of the equivalent mutants have since left CI (below). The next runs
+to leave it are the Verilator runs of tb_top lines outside the targets and
+corner cases.
 
 The first twelve pred lines of tb_top came with the predicted-power law,
 after both runs above. We timed them
@@ -3731,11 +3733,22 @@ about 330 of them. ``make mutants`` gains seven rows and the proofs of M70,
 M73, M83 and M84 (224 processor seconds, see ``doc/mutants.rst``), so we
 expect about 5,100 processor seconds for ``.ci/run`` on an idle machine.
 
-The last full ``.ci/run`` was made on the tree before the predicted-power
-law: 601 s and 4,365 processor seconds on eight idle cores, as above, and a
-later one on the same tree, 952 s and 4,720 processor seconds, under the
-load of other jobs. No ``.ci/run`` has been made on this tree yet. Its
-figures will be added here when it has run.
+Two ``.ci/run`` were made on fresh clones of the tree with the
+predicted-power law, on an otherwise idle machine. The first, with every
+mutant row in ``make mutants`` and the lines of the manifests as they came
+with the law, passed in 1,125 s and 7,236 processor seconds: lint 4, elab
+0, formal 583, mutants 1,464, coverage 5,185. That is over the size of
+6,500, so the rows with an equivalence proof moved to ``make release``
+(see ``doc/mutants.rst``), and dr10_brake_s22 and the harness line
+visit_counts moved there too. The second run, on the tree that lands,
+passed in 905 s and 5,425 processor seconds: lint 3, elab 0, formal 466
+(411 s), mutants 484 (265 s), coverage 4,472 (900 s, 264 runs, 98.5% of
+lines, 98.8% of branches, 100 of 100 cover points), test 0. On two cores
+the processor time alone is about 45 minutes.
+
+Before the law, the ``.ci/run`` above took 601 s and 4,365 processor
+seconds on eight idle cores, and a later one on the same tree 952 s and
+4,720 processor seconds under the load of other jobs.
 
 Coverage
 --------

@@ -226,12 +226,12 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set (266 runs) | No `.ci/run` of this tree has been made yet. reg_reset and model_selftest pass under both simulators with the reset values and the capped borrowers of the predicted-power law | `make test` |
-| Lint (Verilator -Wall, slang) | no warning in the last `.ci/run`, on the tree before the predicted-power law | `make lint` |
-| Elaboration rules (no latch, loop, undriven or multiply driven net) | pass in the last `.ci/run`, on the tree before the predicted-power law | `make elab` |
-| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs passed in the last `.ci/run`, on the tree before the predicted-power law; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
-| Line and branch coverage of the RTL | 98.5% of lines, 99.0% of branches (target 90%), from tb_top and the unit tests alone, on the predicted-power law before the three timing restructurings; alb_cap 100% of lines and branches, alb_est_pred 97.6% and 97.9%. 100 of 100 cover points were hit in the last `.ci/run`, on the tree before the law | `make coverage` |
-| Mutation check, 72 one-line faults | 61 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`). Each row's result is from the last run that included it, and the run of this tree is made in CI | `make mutants` |
+| Unit, top-level and harness tests of the CI set (264 runs) | all passed in `.ci/run` on a fresh clone of this tree (no known failure is in the CI set) | `make test` |
+| Lint (Verilator -Wall, slang) | no warning | `make lint` |
+| Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
+| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
+| Line and branch coverage of the RTL | 98.5% of lines (673 of 683 points), 98.8% of branches (895 of 906) against a target of 90%, 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_cap 100% of lines and branches, alb_est_pred 97.7% and 97.9%. The uncovered points are mostly `return` statements in functions, which the simulator does not count | `make coverage` |
+| Mutation check, 72 one-line faults | 61 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`), all rows run on this tree; the nine rows with an equivalence proof run in `make release` | `make mutants`, `make release` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 100 ps setup guard band | 99,424 cells; no negative setup slack in the timing report (worst +33.4 ps, in the estimator's EWMA difference) and +6 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
 | Layout of the fourteen units, WC and BC | One run on the final RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +29.8 ps at WC and +507.4 ps at BC, worst hold +48.5 ps at WC and +11.1 ps at BC), every routed netlist equal to its RTL | `make pnr` |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
@@ -241,10 +241,8 @@ to which a block is laid out whole, so `make pnr` lays out each of the
 fourteen units from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
-`make sweep` run outside CI. The last `.ci/run` on a fresh clone, made on
-the tree before the predicted-power law, took 601 s (10 minutes) and 4,365
-processor seconds on eight idle cores, and a later one on the same tree
-952 s and 4,720 processor seconds under load. The figures are in
-`doc/verification.rst`, "CI time".
+`make sweep` run outside CI. `.ci/run` on a fresh clone of this tree took
+905 s (15 minutes) and 5,425 processor seconds on eight otherwise idle
+cores. The figures are in `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
