@@ -261,7 +261,7 @@ testbench. M80, which keeps bit 11 of VISIT_ADDR on a write that clears it,
 survived ``visit_unit_s1`` and ``visit_sweep_access`` and runs against
 ``visit_random``, whose random VISIT_ADDR writes and reads are compared with
 the model. The rows were run alone under the team simulator with ``python3
-scripts/mutants.py run --ids ROWS --sims poppy``.
+scripts/mutants.py run --ids ROWS``, as ``make mutants`` runs them.
 
 When the predicted-power cap law was merged, M07, M19, M51 and M52 left the
 table, because their lines in alb_cap went with the dither law. M74, drawn
@@ -275,7 +275,7 @@ rows, with ``est_seed1`` as their test.
 M67 to M73, M81 to M84 and the older rows of the estimator (M08, M17, M33,
 M65, M66) were then run on the merged RTL under the team simulator with
 ``python3 scripts/mutants.py run --ids '^M(08|17|33|6[5-9]|7[0-3]|8[1-4])$'
---sims poppy --jobs 2`` in 196 s. Eight rows were killed (M08, M33, M65,
+--jobs 2`` in 196 s. Eight rows were killed (M08, M33, M65,
 M67 to M69, M71 and M81), M17, M66 and M83 were proved equivalent, and M70,
 M72, M73, M82 and M84 survived:
 
@@ -317,8 +317,8 @@ were updated in the table. The proof of M73 failed after the prediction
 change that lets a used window enter the activity one window later, because
 the activity update is now qualified by enter_r. Its configuration now
 leaves enter_r unmatched in place of used_r, with the same argument. The
-rows of the changed lines were run again with ``python3 scripts/mutants.py
-run --ids '^M(71|73|85|08|17|33)$' --sims poppy``: M08, M33, M71 and M85
+rows of the changed lines were run again under the team simulator with
+``python3 scripts/mutants.py run --ids '^M(71|73|85|08|17|33)$'``: M08, M33, M71 and M85
 were killed and M17 and M73 proved equivalent. Every other row keeps the
 result of the last run that included it, and the full ``make mutants`` of
 this tree runs in CI.

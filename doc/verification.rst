@@ -890,8 +890,8 @@ alone:
 Results
 ~~~~~~~
 
-The sixteen lines were run with ``tools/run_tests.py --sims poppy,verilator
---filter '^pred_' --jobs 2`` (the runner of ``make test``) on the design
+The sixteen lines were run under both simulators with ``make test
+TEST_SET=all TESTS='^pred_'`` on the design
 that carries the predicted-power law. All 32 runs passed, with no mismatch
 against the model and no failed check of the list above, except the two of
 pred_live_resync_late before the change of the specification described
@@ -1024,8 +1024,9 @@ and for that reason holds the ticks on a compare with KI 0.
 In the latest run the lines took 27 to 198 s each under Verilator on a
 loaded machine, and 11 to 32 s under the team simulator.
 
-pred_clamps was added later and run with ``tools/run_tests.py --sims poppy
---filter '^pred_clamps$'`` and in the coverage run of "Coverage". It passed
+pred_clamps was added later and run under the team simulator with ``make
+test TEST_SET=all TESTS='^pred_clamps$'`` and in the coverage run of
+"Coverage". It passed
 in both simulators with no mismatch against the model. The correction I
 reached both clamps, and E' fell below PP[0] on 11 ticks (70 ticks read,
 57 with lo and n recomputed, largest abs(I) 7,939 mW). It took 18 to 26 s
@@ -3769,8 +3770,7 @@ with the hit count of every cover point above, is written to
 
 On the tree with the predicted-power law we ran the commands of ``make
 coverage`` with three jobs and the other simulator's runs, as ``.ci/run``
-does (``tools/run_tests.py --coverage --set ci --plain-tops harness --sims
-poppy,verilator --other-sims --jobs 3``, then ``scripts/coverage_report.py``).
+does (``make coverage RUN_ALL_SIMS=1`` with three jobs).
 reg_reset and model_selftest failed on stale expected values (the reset
 values of CAP_CFG, CAP_GAIN and EST_K, and a self-test of the borrowing
 model that relied on the released cap law) and were left out. The other
