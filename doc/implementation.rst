@@ -210,9 +210,10 @@ the RTL and the guard band:
   and picks the one of lo in the next slot.
 
 The third restructuring of this tree, the split drop count of the event
-log, is described under "Layout". Each of the three was proved or tested
-to leave the behaviour unchanged in every cycle, so the test figures
-measured on the tree before them (commit 214ec03) stand for the final RTL.
+log, is described under "Layout". The unit, tb_top and harness lines that
+reach them passed on the final RTL, and the 42 harness lines of the
+targets gave the same figures as on the tree before them (commit
+214ec03).
 
 With the guard band, the tree before the event log change gave 99,265
 cells, +50.3 ps in the timing report and +28 ps by the layout estimate.

@@ -113,14 +113,8 @@ Verification
   and prints the number of such reads. The ceiling in the sync's own cycle
   is checked by no test. The lines that reach it are pred_live_resync and
   pred_live_resync_late, which leave four such reads each uncompared.
-* The test figures of ``doc/verification.rst`` and the README were
-  measured on commit 214ec03. The final RTL adds three timing
-  restructurings (a one-hot EWMA select in alb_est_mac, registered gaps in
-  alb_cap and a split drop count in alb_regs_evlog), each tested to leave
-  every cycle unchanged by the unit and tb_top lines that reach it. The harness lines were not run again on
-  it. The last recorded run of the proofs of ``make formal``, the event
-  log's among them, is the ``.ci/run`` of the tree before the
-  predicted-power law.
+* The last recorded run of the proofs of ``make formal`` on the final
+  RTL is its ``.ci/run`` (``doc/verification.rst``, "CI time").
 * The hint proof at its second reduced size (``prove_lead4``: ALLOW_CYCLES
   20, LEAD_W 4, VEC_W 32) passed in 58 s alone and in 534 s in one run of
   ``.ci/run``, but was undecided after the 1,200 s job limit in another,
@@ -153,24 +147,19 @@ Verification
   test`` come from the instrumented builds of ``make coverage``, and the
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
-* No ``.ci/run`` of this tree has been made yet. The last full one, on the
-  tree before the predicted-power law, passed in 601 s and 4,365 processor
-  seconds on eight idle cores, and a later one on the same tree in 952 s
-  and 4,720 processor seconds under load (``doc/verification.rst``, "CI
-  time").
 * ``make release`` has not been run as one target since CI and the
-  release runs were split. Its harness lines and the tb_top cap lines ran
-  in ``make test TEST_SET=all TEST_SIMS=verilator`` on commit 214ec03, and
-  its other runs were last made as ``doc/verification.rst``, "CI and
-  release runs", lists.
+  release runs were split. Its harness lines ran in ``make test
+  TEST_SET=all TEST_SIMS=verilator`` on the final tree, the mutant rows with
+  a proof in the ``.ci/run`` before they moved to it, and its other runs
+  were last made as ``doc/verification.rst``, "CI and release runs",
+  lists.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
-  function. The coverage of the predicted-power law was measured before the
-  three timing restructurings: 98.5% of lines and 99.0% of branches. Two
-  points of alb_est_pred cannot be reached, and the saturation of the
-  utilization sum in alb_est_mac is reached by no test. The coverage of the
-  final RTL is measured by the ``make coverage`` of its ``.ci/run``.
+  function. In the ``.ci/run`` of the final RTL coverage was 98.5% of
+  lines and 98.8% of branches. Two points of alb_est_pred cannot be
+  reached, and the saturation of the utilization sum in alb_est_mac is
+  reached by no test.
 
 Visit counters
 --------------

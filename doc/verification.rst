@@ -2384,9 +2384,11 @@ the 3% target applies to every other stretch.
 The figures below are from ``make test TEST_SET=all TEST_SIMS=verilator``
 with the harness lines named in ``TESTS``, on the tree with the prediction
 fix for launch windows and for the window before a stretch (commit
-214ec03), read from the "campaign inst" lines of each log. The RTL that
-lands differs from that tree only by three timing restructurings that were
-proved or tested cycle-identical (see ``doc/implementation.rst``). A stretch is counted once, and its worst 100 us average
+214ec03), read from the "campaign inst" lines of each log. The 42 harness
+lines of the cap, borrowing, hint, trim and visit figures were run again
+in the same way on the tree that lands, after three timing restructurings
+(see ``doc/implementation.rst``), and every line passed with the same
+figures. A stretch is counted once, and its worst 100 us average
 is its largest distance from the budget over all samples from 300 us on.
 Every line passes, and none is marked as a known failure. No comparison
 with the model failed in any line, and the boxcar stayed within its

@@ -181,12 +181,10 @@ cap law.
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that runs it. The harness figures and those of the tb_top cap
-and borrowing lines are from one run of `make test TEST_SET=all
-TEST_SIMS=verilator` on commit 214ec03, in which all 68 runs passed. The
-final RTL differs from that commit only by three timing restructurings,
-each tested to leave every cycle unchanged (see
-`doc/implementation.rst`). A line marked `make release` runs outside CI.
+make target that runs it. The harness figures are from `make test
+TEST_SET=all TEST_SIMS=verilator` with the 42 harness lines below named in
+`TESTS`, on this tree, in which every line passed. A line marked `make
+release` runs outside CI.
 
 | Target | Result | Measured by |
 |---|---|---|
