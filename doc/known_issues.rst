@@ -46,9 +46,9 @@ Cap target
   own state. With a tenth of the events at P15 not following the clock,
   ``make sweep SWEEP_ARGS="--fixed-share=0.1 --budgets=48"``
   (144 budgets) gave 6, 4 and 2 over 3% at floors P2, P3 and P4 (worst
-  4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut). This was
-  measured before the change for launch windows and the window before a
-  stretch, and was not repeated after it. The harness plants scale every
+  4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut), before
+  and after the change for launch windows and the window before a
+  stretch. The harness plants scale every
   event with the core clock, so no harness line shows it.
 * The harness plant keeps the event rate of a stretched cycle, so it does
   not exercise the reason why stretched windows are left out of the used

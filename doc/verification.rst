@@ -2810,8 +2810,10 @@ with the table formed at every window end.
 
 With ``--fixed-share=0.1`` the predicted-power law is worse than the
 law of release 1.3 (last row above; every worst window is 12.5% into the
-pair, level 1.0, about 300 us after a cut). This run was made before the
-change for launch windows and was not repeated after it. The tables formed
+pair, level 1.0, about 300 us after a cut). The run was repeated on the
+tree that lands, after the change for launch windows, and gave the same
+6, 4 and 2 budgets over 3% and worst windows of 4.69%, 4.03% and 3.59%.
+The tables formed
 after windows at lo and at hi then differ by the difference in activity per
 core cycle, so n moves between two values from tick to tick while PPB -
 P100B stays near 0 and I does not remove the offset (see
