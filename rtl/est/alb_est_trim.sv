@@ -63,6 +63,10 @@ module alb_est_trim
   trim_t      [      N_LANE-1:0]                 count_r;  // leakage products issued
   trim_t                                         count_nxt;
   logic       [      LANE_W-1:0]                 lane_r;  // lane whose slot is this cycle
+  step_e                                         step_cur;
+  pstate_t                                       state_cur;
+  logic       [   TRIM_SQ_W-1:0]                 hold_cur;
+  trim_t                                         count_cur;
   logic                                          busy;
 
   // MULTIPLIER
@@ -119,8 +123,26 @@ module alb_est_trim
     end
   end
 
+  // LANE SELECT
+  // lane_r counts 0 to 2 in a 2-bit register. The select compares it with each lane, so a
+  // value of 3 would read lane 0 and no read can pass the end of the lane arrays.
+  always_comb begin
+    step_cur  = step_r[0];
+    state_cur = state_r[0];
+    hold_cur  = hold_r[0];
+    count_cur = count_r[0];
+    for (int unsigned l = 1; l < N_LANE; l++) begin
+      if (lane_r == LANE_W'(l)) begin
+        step_cur  = step_r[l];
+        state_cur = state_r[l];
+        hold_cur  = hold_r[l];
+        count_cur = count_r[l];
+      end
+    end
+  end
+
   // SLOT OF THE CURRENT LANE
-  assign state   = state_r[lane_r];
+  assign state   = state_cur;
   assign trim    = trim_all[state];
   assign diff    = (vid_all[state] >= VID_W'(trim)) ? vid_all[state] - VID_W'(trim) : '0;
   assign rounded = prod_r[ROUND_W-1:FRAC_W] + FACTOR_W'(prod_r[FRAC_W-1]);
@@ -128,21 +150,21 @@ module alb_est_trim
 
   // F2 from q = p0 + p1 x 2^16 with p0 = d^2 x RSQ[15:0] and p1 = d^2 x RSQ[19:16]:
   // floor((q + 2^16) / 2^17) is floor((p0[31:16] + p1 + 1) / 2).
-  assign f2_sum  = F2_SUM_W'(hold_r[lane_r]) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
+  assign f2_sum  = F2_SUM_W'(hold_cur) + F2_SUM_W'(prod_r[P1_W-1:0]) + 1'b1;
   assign f2      = (f2_sum[F2_SUM_W-1:MUL_W] != '0) ? UNITY : f2_sum[MUL_W:1];
 
   always_comb begin
-    step_nxt  = step_r[lane_r];
+    step_nxt  = step_cur;
     state_nxt = state;
-    hold_nxt  = hold_r[lane_r];
-    count_nxt = count_r[lane_r];
+    hold_nxt  = hold_cur;
+    count_nxt = count_cur;
     issue     = 1'b0;
     issue_a   = '0;
     issue_b   = '0;
     write     = 1'b0;
     advance   = 1'b0;
 
-    case (step_r[lane_r])
+    case (step_cur)
       STEP_IDLE: ;
       STEP_ENTER: begin
         if (trim == '0) begin
@@ -163,7 +185,7 @@ module alb_est_trim
       end
       STEP_QLO: begin
         issue    = 1'b1;
-        issue_a  = hold_r[lane_r];
+        issue_a  = hold_cur;
         issue_b  = MUL_W'(rsq_all[state][TRIM_RSQ_W-1-:RSQ_HI_W]);
         hold_nxt = prod_r[PROD_W-1-:MUL_W];
         step_nxt = STEP_QHI;
@@ -184,10 +206,10 @@ module alb_est_trim
       end
       STEP_LEAK: begin
         issue = 1'b1;
-        if (count_r[lane_r] < trim) begin
+        if (count_cur < trim) begin
           issue_a   = gain;
           issue_b   = lr_all[state];
-          count_nxt = count_r[lane_r] + 1'b1;
+          count_nxt = count_cur + 1'b1;
         end else begin
           issue_a  = vleak_all[state];
           issue_b  = gain;
@@ -230,11 +252,15 @@ module alb_est_trim
       end
       lane_r <= '0;
     end else begin
-      step_r[lane_r]  <= step_nxt;
-      state_r[lane_r] <= state_nxt;
-      hold_r[lane_r]  <= hold_nxt;
-      count_r[lane_r] <= count_nxt;
-      lane_r          <= (lane_r == LANE_W'(N_LANE - 1)) ? '0 : lane_r + 1'b1;
+      for (int unsigned l = 0; l < N_LANE; l++) begin
+        if (lane_r == LANE_W'(l)) begin
+          step_r[l]  <= step_nxt;
+          state_r[l] <= state_nxt;
+          hold_r[l]  <= hold_nxt;
+          count_r[l] <= count_nxt;
+        end
+      end
+      lane_r <= (lane_r == LANE_W'(N_LANE - 1)) ? '0 : lane_r + 1'b1;
     end
   end
 
@@ -280,7 +306,7 @@ module alb_est_trim
       for (int unsigned k = FIRST; k < N_PSTATE; k++) begin
         if (state == pstate_t'(k)) begin
           corr_r.bypass[k] <= 1'b0;
-          corr_r.v2[k]     <= hold_r[lane_r];
+          corr_r.v2[k]     <= hold_cur;
           corr_r.vleak[k]  <= rounded;
         end
       end
@@ -308,7 +334,7 @@ module alb_est_trim
 
   a_product_of_own_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_win_start && step_r[lane_r] != STEP_IDLE && step_r[lane_r] != STEP_ENTER |->
+      !i_win_start && step_cur != STEP_IDLE && step_cur != STEP_ENTER |->
       issued_r[N_LANE-1] && issuer_r[N_LANE-1] == lane_r)
   else $error("trim correction read a product it did not issue");
 
@@ -346,12 +372,15 @@ module alb_est_trim
 
   a_corr_at_most_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write |-> hold_r[lane_r] <= v2_all[state] && rounded <= vleak_all[state])
+      write |-> hold_cur <= v2_all[state] && rounded <= vleak_all[state])
   else $error("corrected factor above the table entry");
 
+  a_lane_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_r < LANE_W'(N_LANE))
+  else $error("lane counter past the last lane");
+
   a_gain_at_most_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (step_r[lane_r] == STEP_QHI) |-> f2 <= UNITY);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (step_cur == STEP_QHI) |-> f2 <= UNITY);
 
   for (genvar k = FIRST; k < N_PSTATE; k++) begin : g_bypass
     a_bypass_untrimmed :
