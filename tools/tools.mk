@@ -48,13 +48,16 @@ define tool_mutants
 	python3 scripts/mutants.py run --sims $(MUTANT_SIMS) --jobs $(MUTANT_JOBS) --proof-rows skip
 endef
 
-# elab: no latch, combinational loop, undriven or multiply driven net
+# elab: no latch, combinational loop, undriven or multiply driven net, and no warning that
+# tools/elab_waivers.txt does not waive
 define tool_elab
 	mkdir -p build/elab
 	$(GATESYN) lint --top alb_pcu --rules chip --no-latches \
 	  --ours syn/alb_macros_bb.sv --empty-blackboxes \
 	  --lists build/elab/ -f $(RTL_SYN_FILES) > build/elab/elab.log 2>&1; \
-	  status=$$?; cat build/elab/elab.log; exit $$status
+	  status=$$?; cat build/elab/elab.log; \
+	  bash tools/elab_warnings.sh build/elab/elab.log tools/elab_waivers.txt || status=1; \
+	  exit $$status
 endef
 
 # synth: full-size netlist at the slow corner, proved against the RTL
