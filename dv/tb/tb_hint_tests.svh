@@ -891,6 +891,8 @@
     traffic = 1'b1;
     traffic_writes = 1'b1;
     hint_traffic = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     budget_pct = 1;
     for (int round = 0; round < 14; round++) begin
       int action = $urandom_range(9);

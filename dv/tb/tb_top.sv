@@ -50,6 +50,8 @@ module tb_top;
   localparam logic [11:0] ALB_EVT_LO = 12'h404;
   localparam logic [11:0] ALB_EVT_HI = 12'h408;
   localparam logic [11:0] ALB_HIST_LO0 = 12'h500;
+  localparam logic [11:0] ALB_VISIT_ADDR = 12'h708;
+  localparam logic [11:0] ALB_VISIT_DATA = 12'h70C;
   localparam logic [31:0] ALB_CTRL_COMMIT_REQ = 32'h1;
   localparam logic [31:0] ALB_CTRL_FREE_START = 32'h2;
   localparam logic [31:0] ALB_CTRL_HIST_FREEZE = 32'h4;
@@ -297,6 +299,7 @@ module tb_top;
   power_t budget_value = 20'd3000;
   logic traffic = 1'b0;
   logic traffic_writes = 1'b0;
+  logic traffic_visit = 1'b0;  // VISIT_ADDR writes and VISIT_DATA reads in the random bursts
   logic check_enable = 1'b0;
   logic droop_quiet = 1'b1;
   int reg_slew = 4;
@@ -445,16 +448,29 @@ module tb_top;
 
   // APB MASTER
   logic apb_busy = 1'b0;
+  logic apb_held = 1'b0;  // PSEL stays high into a setup phase driven at this negedge
+  int back_to_back_pct = 0;  // transfers of a random burst that follow with no idle cycle
+
+  typedef struct {
+    logic write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } apb_op_t;
+  typedef apb_op_t apb_ops_t[$];
 
   task automatic apb_acquire();
     while (apb_busy) @(negedge clk);
     apb_busy = 1'b1;
   endtask
 
-  // Called at a negedge with the bus held: setup in the next cycle, access in the one after
+  // Called at a negedge with the bus held: setup in the next cycle, access in the one after. With
+  // hold set PSEL stays high, and the caller must start the next apb_cycle at the same negedge.
   task automatic apb_cycle(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                           input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    @(negedge clk);
+                           input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                           input logic hold = 1'b0);
+    if (apb_held) apb_held = 1'b0;
+    else @(negedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -467,8 +483,27 @@ module tb_top;
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
+    apb_held = hold;
+    if (!hold) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
+  endtask
+
+  // One bus tenure. Each transfer after the first follows back to back with back_to_back_pct
+  // percent, else after one to four idle cycles.
+  task automatic apb_run(input apb_ops_t ops, output logic [31:0] rdata[$]);
+    logic [31:0] data;
+    logic err, hold;
+    rdata = {};
+    apb_acquire();
+    foreach (ops[k]) begin
+      hold = k + 1 < ops.size() && $urandom_range(99) < back_to_back_pct;
+      apb_cycle(ops[k].write, ops[k].addr, ops[k].data, ops[k].strb, data, err, hold);
+      rdata.push_back(data);
+      if (!hold) repeat ($urandom_range(3)) @(negedge clk);
+    end
+    apb_busy = 1'b0;
   endtask
 
   task automatic apb_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
@@ -541,12 +576,38 @@ module tb_top;
       ALB_THERM_CFG
   };
 
+  // Random burst of one to four picks: a background read or write, an EVT_LO pop, or a
+  // VISIT_ADDR write followed by VISIT_DATA reads
+  function automatic apb_ops_t traffic_burst();
+    apb_ops_t ops;
+    int picks = $urandom_range(1, 4);
+    for (int k = 0; k < picks; k++) begin
+      int pick = $urandom_range(19);
+      if (pick < 2 && traffic_writes) begin
+        case ($urandom_range(3))
+          0: ops.push_back(apb_op_t'{1'b1, ALB_STATUS, $urandom(), 4'hF});
+          1: ops.push_back(apb_op_t'{1'b1, ALB_IRQ_EN, $urandom(), 4'hF});
+          2: ops.push_back(apb_op_t'{1'b1, ALB_CTRL, $urandom_range(1) ? ALB_CTRL_HIST_FREEZE : 32'h0, 4'hF});
+          default: ops.push_back(apb_op_t'{1'b1, ALB_CTRL, ALB_CTRL_HIST_CLEAR, 4'hF});
+        endcase
+      end else if (pick < 5 && traffic_visit) begin
+        ops.push_back(apb_op_t'{1'b1, ALB_VISIT_ADDR, 32'($urandom_range(4095)), 4'hF});
+        repeat ($urandom_range(1, 3)) ops.push_back(apb_op_t'{1'b0, ALB_VISIT_DATA, '0, 4'h0});
+      end else if (pick < 8) ops.push_back(apb_op_t'{1'b0, ALB_EVT_LO, '0, 4'h0});
+      else ops.push_back(apb_op_t'{1'b0, traffic_addr[$urandom_range(traffic_addr.size()-1)], '0, 4'h0});
+    end
+    return ops;
+  endfunction
+
   initial begin
     logic [31:0] data;
+    logic [31:0] burst_data[$];
     forever begin
       @(negedge clk);
       if (traffic && rst_n) begin
-        if (traffic_writes && $urandom_range(9) == 0) begin
+        if (back_to_back_pct > 0) begin
+          apb_run(traffic_burst(), burst_data);
+        end else if (traffic_writes && $urandom_range(9) == 0) begin
           case ($urandom_range(
               3
           ))
@@ -571,6 +632,12 @@ module tb_top;
   int tel_checked = 0;
   int reads_checked = 0;
   int live_sync_unchecked = 0;  // LIVE reads in a sync cycle, ceiling field not compared
+  int apb_transfers = 0;
+  int apb_back_to_back = 0;  // setup phases in the cycle after a completed access phase
+  int apb_wait_cycles = 0;  // of the access phase in progress
+  int visit_reads_waited = 0;
+  int pops_meeting_write = 0;
+  logic access_prev = 1'b0;
   int irq_checked = 0;
   int min_ceiling_prev = 15;
   logic [31:0] fll_ratio_prev = 32'd50;
@@ -837,6 +904,8 @@ module tb_top;
     int brake_ratio;
     longint seq_cycle, seq_expected, seq_seen;
     int seq_check;
+    int fifo_before;
+    logic popped;
 
     cycle <= cycle + 1;
     since_reset  = rst_n ? since_reset + 1 : 0;
@@ -848,6 +917,17 @@ module tb_top;
       for (int p = 2; p < 16; p++) if (alb_model_trim_force(p) != 0) trim_at_reset = 1'b1;
     if (rst_n && since_reset > 1 && fll_lock) trim_at_reset = 1'b0;
     access = psel && penable && pready;
+
+    // Bus counts
+    if (apb_held) invariant("APB bus held with no transfer to follow");
+    if (psel && !penable && access_prev && rst_n) apb_back_to_back++;
+    if (psel && penable && !pready && since_reset > 2) apb_wait_cycles++;
+    if (access && rst_n) begin
+      apb_transfers++;
+      if (!pwrite && paddr == ALB_VISIT_DATA && apb_wait_cycles > 0) visit_reads_waited++;
+    end
+    if (access || !rst_n) apb_wait_cycles = 0;
+    access_prev = access && rst_n;
 
     // Completions around a boundary, counted before the model steps past this cycle
     rel = alb_model_cycle() - alb_model_last_boundary();
@@ -1153,7 +1233,11 @@ module tb_top;
     alb_model_set_seq_out(int'(fll_ratio), int'(clk_gate), int'(retain));
     alb_model_set_link(int'(u_dut.i_link_w), int'(u_dut.i_link_e));
     alb_model_set_hint(int'(issue_hint));
+    fifo_before = alb_model_fifo_count();
+    popped = rst_n && access && !pwrite && paddr == ALB_EVT_LO && fifo_before > 0;
     alb_model_step();
+    // The pop's record leaves, so an unchanged count means the writer took the cycle too
+    if (popped && alb_model_fifo_count() == fifo_before) pops_meeting_write++;
     while (alb_model_seq_mismatch(
         seq_cycle, seq_check, seq_expected, seq_seen
     ) != 0)
@@ -1384,6 +1468,8 @@ module tb_top;
     start_common(period_steps);
     traffic = 1'b1;
     traffic_writes = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     budget_pct = 1;
     tel_ready_pct = 80;
     for (int phase_index = 0; phase_index < 12; phase_index++) begin
@@ -1402,6 +1488,8 @@ module tb_top;
   task automatic test_b16();
     start_common(1);
     traffic = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     budget_pct = 2;
     for (int k = 0; k < 2000; k += 50) begin
       activity_max = $urandom_range(15);
@@ -1531,6 +1619,8 @@ module tb_top;
     end
     traffic = 1'b1;
     traffic_writes = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     budget_pct = 5;
     for (int k = 0; k < 6; k++) begin
       phase = $sformatf("reset %0d", k);
@@ -1723,8 +1813,11 @@ module tb_top;
   // All sources at once, every cycle, until the log is full and every queue drops
   task automatic test_evt_burst();
     logic [31:0] data;
+    logic [31:0] popped[$];
+    apb_ops_t pops;
     int overflow_records = 0;
     start_common(4);
+    back_to_back_pct = 50;
     tel_ready_pct = 100;
     brake_pstate_cfg = 15;
     apb_write(ALB_QOS_FLOOR, 15);
@@ -1761,11 +1854,13 @@ module tb_top;
       require(data[31:16] != 0, "no drop counted after the burst");
       apb_read(ALB_STATUS, data);
       require((data & ALB_ST_EVT_OVF) != 0, "STATUS.EVT_OVF not set");
-      // Pop a few while the streams are quiet, then drain
-      for (int k = 0; k < 200; k++) begin
-        apb_read(ALB_EVT_LO, data);
-        if (data[23:16] == 8'(ALB_EVT_OVERFLOW)) overflow_records++;
-        if (k % 40 == 0) apb_read(ALB_EVT_COUNT, data);
+      // Pop a few while the streams are quiet, in bursts with and without idle cycles, then drain
+      for (int k = 0; k < 200; k += pops.size()) begin
+        pops = {};
+        repeat ($urandom_range(1, 4)) pops.push_back(apb_op_t'{1'b0, ALB_EVT_LO, '0, 4'h0});
+        apb_run(pops, popped);
+        foreach (popped[n]) if (popped[n][23:16] == 8'(ALB_EVT_OVERFLOW)) overflow_records++;
+        if ((k + pops.size()) / 40 != k / 40) apb_read(ALB_EVT_COUNT, data);
       end
       drain_log();
       apb_read(ALB_EVT_COUNT, data);
@@ -1844,6 +1939,8 @@ module tb_top;
   task automatic test_resync();
     start_common(4);
     traffic = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     wait_cycles(5000);
     for (int k = 0; k < 12; k++) begin
       phase = $sformatf("resync %0d", k);
@@ -2718,6 +2815,9 @@ module tb_top;
         alb_model_evt_checked(), alb_model_seq_steps());
     if (test_name == "b16_2000")
       $display("[%s] boundaries checked at B+16: %0d", test_name, alb_model_loads());
+    $display(
+        "[%s] APB transfers %0d, back to back %0d, VISIT_DATA reads waited %0d, EVT_LO pops meeting a record write %0d",
+        test_name, apb_transfers, apb_back_to_back, visit_reads_waited, pops_meeting_write);
     if (live_sync_unchecked > 0)
       $display("[%s] LIVE reads in a sync cycle with the cap ceiling not compared: %0d", test_name,
                live_sync_unchecked);

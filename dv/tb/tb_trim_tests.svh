@@ -764,6 +764,8 @@
     int peak = 0, changes = 0, last = 0;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 4));
     traffic = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     fork
       forever begin
         @(negedge clk);

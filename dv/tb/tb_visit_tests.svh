@@ -3,8 +3,6 @@
   localparam logic [11:0] ALB_VISIT_CFG = 12'h0FC;
   localparam logic [11:0] ALB_VISIT_CTRL = 12'h700;
   localparam logic [11:0] ALB_VISIT_STATUS = 12'h704;
-  localparam logic [11:0] ALB_VISIT_ADDR = 12'h708;
-  localparam logic [11:0] ALB_VISIT_DATA = 12'h70C;
   localparam logic [11:0] ALB_VISIT_COUNTED = 12'h710;
   localparam logic [11:0] ALB_VISIT_MISSED = 12'h714;
   localparam logic [11:0] ALB_VISIT_FIRST_LO = 12'h718;
@@ -101,9 +99,12 @@
     if (rst_n && since_reset == 1) visit_r1 = alb_model_cycle();
     visit_gtime_offset = longint'(gtime) - alb_model_cycle();
     if (!(check_enable && powered)) return;
+    if (psel && penable && since_reset > 2) begin
+      ready = alb_model_apb_ready(int'(paddr), int'(pwrite));
+      if (pready !== 1'(ready))
+        mismatch($sformatf("PREADY of an access phase to 0x%03h", paddr), ready, pready);
+    end
     if (psel && penable && !pwrite && paddr == ALB_VISIT_DATA && since_reset > 2) begin
-      ready = alb_model_apb_ready(int'(paddr), 0);
-      if (pready !== 1'(ready)) mismatch("PREADY of a VISIT_DATA access phase", ready, pready);
       if (pready) begin
         cov_visit_read = !pslverr ? (visit_wait_now == 0 ? 0 : 1) :
             (alb_model_visit_state(VS_SWEEP) != 0 ? 2 : 3);
@@ -1049,6 +1050,8 @@
     traffic_writes = 1'b1;
     visit_traffic = 1'b1;
     visit_traffic_data = 1'b1;
+    traffic_visit = 1'b1;
+    back_to_back_pct = 50;
     budget_pct = 2;
     for (int step = 0; step < 40; step++) begin
       int action = $urandom_range(11);
