@@ -28,9 +28,12 @@ void ApbDriver::drive(Inputs &in, bool in_reset) {
   in.penable = false;
   if (in_reset) {
     state_ = kIdle;
+    idle_left_ = 0;
     return;
   }
-  if (state_ == kIdle && !queue_.empty()) {
+  if (state_ == kIdle && idle_left_ > 0) {
+    idle_left_--;
+  } else if (state_ == kIdle && !queue_.empty()) {
     current_ = queue_.front();
     queue_.pop_front();
     state_ = kSetup;
@@ -49,6 +52,8 @@ void ApbDriver::drive(Inputs &in, bool in_reset) {
 void ApbDriver::sample(const Outputs &out, uint64_t cycle, bool in_reset) {
   if (in_reset || state_ != kAccess || !out.pready) return;
   state_ = kIdle;
+  if (back_to_back_pct_ < 100 && static_cast<int>(rng_() % 100) >= back_to_back_pct_)
+    idle_left_ = 1 + static_cast<int>(rng_() % 3);
   if (current_.done) current_.done(out.prdata, out.pslverr, cycle);
 }
 
@@ -922,6 +927,11 @@ void Lane::background(uint64_t cycle) {
   if (!background_apb_ || apb_.depth() > 2) return;
   std::uniform_int_distribution<int> pick(0, 99);
   if (pick(rng_) > 10) return;
+  if (visit_reads_ && pick(rng_) < 20) {
+    write(ALB_VISIT_ADDR, static_cast<uint32_t>(rng_() % ALB_VISIT_ENTRIES));
+    for (int k = 1 + static_cast<int>(rng_() % 3); k > 0; k--) read(ALB_VISIT_DATA, nullptr);
+    return;
+  }
 
   switch (pick(rng_) % 8) {
     case 0:

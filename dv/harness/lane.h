@@ -38,12 +38,21 @@ class ApbDriver {
   size_t depth() const { return queue_.size(); }
   void drive(Inputs &in, bool in_reset);
   void sample(const Outputs &out, uint64_t cycle, bool in_reset);
+  // A queued transfer follows the last one back to back with this share, else after 1 to 3 idle
+  // cycles. Without it every queued transfer follows back to back.
+  void mix_idle(int back_to_back_pct, uint64_t seed) {
+    back_to_back_pct_ = back_to_back_pct;
+    rng_.seed(seed);
+  }
 
  private:
   enum State { kIdle, kSetup, kAccess };
   State state_ = kIdle;
   ApbOp current_;
   std::deque<ApbOp> queue_;
+  int back_to_back_pct_ = 100;
+  int idle_left_ = 0;
+  std::mt19937_64 rng_;
 };
 
 struct Boundary {
@@ -149,6 +158,9 @@ class Lane {
   void set_tel_ready_rate(double rate) { tel_ready_rate_ = rate; }
   void enable_est_reads(bool enable) { est_reads_ = enable; }
   void enable_background_apb(bool enable) { background_apb_ = enable; }
+  // VISIT_ADDR writes followed by VISIT_DATA reads in the background traffic
+  void enable_visit_reads(bool enable) { visit_reads_ = enable; }
+  void mix_idle(int back_to_back_pct) { apb_.mix_idle(back_to_back_pct, rng_()); }
   void enable_patch_loads(bool enable) { patch_loads_ = enable; }
   // Share of patch entries changed or made faulty, and of loads armed with a wrong CRC
   void set_patch_variation(double changed, double faulty, double bad_crc) {
@@ -268,7 +280,7 @@ class Lane {
   bool budget_busy_ = false;
   uint32_t budget_value_ = 0;
   double tel_ready_rate_ = 1.0;
-  bool est_reads_ = false, background_apb_ = false, patch_loads_ = false;
+  bool est_reads_ = false, background_apb_ = false, patch_loads_ = false, visit_reads_ = false;
   int patch_stage_ = 0;
   double patch_changed_ = 0, patch_faulty_ = 0, patch_bad_crc_ = 0;
   bool patch_crc_wrong_ = false;

@@ -506,6 +506,10 @@ struct Bench {
       total.event_mismatches += t.event_mismatches;
       total.overflow_records += t.overflow_records;
       total.events_dropped += t.events_dropped;
+      total.apb_ready_checked += t.apb_ready_checked;
+      total.apb_back_to_back += t.apb_back_to_back;
+      total.visit_reads_waited += t.visit_reads_waited;
+      total.pops_meeting_write += t.pops_meeting_write;
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("model: %llu commands compared (%llu scheduled at B+16, %llu lowered by a limit), "
@@ -516,6 +520,10 @@ struct Bench {
                 "accesses compared, %llu and %llu mismatches\n",
                 count(total.cycles), count(total.telemetry), count(total.apb),
                 count(total.other_mismatches), count(total.apb_mismatches));
+    std::printf("model: %llu APB access phases with PREADY compared, %llu transfers back to back, "
+                "%llu VISIT_DATA reads waited, %llu EVT_LO pops meeting a record write\n",
+                count(total.apb_ready_checked), count(total.apb_back_to_back),
+                count(total.visit_reads_waited), count(total.pops_meeting_write));
     std::string reasons;
     for (int r = 0; r < 16; r++)
       if (total.by_reason[r])
@@ -718,7 +726,10 @@ int test_b16_shortest(Bench &bench) {
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
     lane.write_cfg(ALB_PERIOD, 1);
+    lane.write_cfg(ALB_VISIT_CFG, ALB_VISIT_EN);
     lane.enable_background_apb(true);
+    lane.enable_visit_reads(true);
+    lane.mix_idle(50);
     lane.enable_patch_loads(true);
     lane.set_tel_ready_rate(n == 3 ? 0.3 : 1.0);
   }

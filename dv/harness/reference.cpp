@@ -269,6 +269,30 @@ void Reference::compare_apb(const Inputs &in, const Outputs &out,
   errors.push_back(text);
 }
 
+// PREADY of every access phase from the third cycle out of reset, whose wait states the model
+// gives, and the counts of the bus
+void Reference::compare_ready(const Inputs &in, const Outputs &out, std::vector<std::string> &errors) {
+  const unsigned addr = in.paddr & 0xFFC;
+  if (in.psel && !in.penable && access_prev_) tally_.apb_back_to_back++;
+  access_prev_ = in.psel && in.penable && out.pready;
+  if (!(in.psel && in.penable) || since_reset_ <= 2) return;
+  const bool ready = model_.apb_ready(addr, in.pwrite);
+  tally_.apb_ready_checked++;
+  if (out.pready != ready) {
+    tally_.apb_mismatches++;
+    char text[128];
+    std::snprintf(text, sizeof(text), "PREADY of an access phase to 0x%03x differs from the model: expected %d, seen %d",
+                  addr, ready, out.pready);
+    errors.push_back(text);
+  }
+  if (!out.pready) {
+    wait_cycles_++;
+    return;
+  }
+  if (!in.pwrite && addr == ALB_VISIT_DATA && wait_cycles_ > 0) tally_.visit_reads_waited++;
+  wait_cycles_ = 0;
+}
+
 // The model compares the sequencer ports while it steps, so they are only counted here.
 void Reference::count_sequencer(const Outputs &out, bool in_reset) {
   if (!in_reset) {
@@ -296,12 +320,24 @@ std::vector<std::string> Reference::cycle(uint64_t cycle, uint64_t gtime, bool g
     count_sequencer(out, !in.rst_n);
   }
   if (!in.rst_n) reset_seen_ = true;
+  since_reset_ = in.rst_n ? since_reset_ + 1 : 0;
+  if (in.rst_n && reset_seen_) {
+    compare_ready(in, out, errors);
+  } else {
+    access_prev_ = false;
+    wait_cycles_ = 0;
+  }
+  const unsigned held = model_.fifo_count();
+  const bool pop = in.rst_n && reset_seen_ && in.psel && in.penable && out.pready && !in.pwrite &&
+                   (in.paddr & 0xFFC) == ALB_EVT_LO && held > 0;
 
   // Step with the inputs of this cycle
   feed(gtime, gsync, in, out);
   unsigned loads_before = model_.boundaries_loaded();
   unsigned steps_before = model_.sequencer_steps();
   model_.step(inputs_);
+  // The pop's record leaves, so an unchanged count means the writer took the cycle too
+  if (pop && model_.fifo_count() == held) tally_.pops_meeting_write++;
   tally_.sequencer_steps += model_.sequencer_steps() - steps_before;
   while (!model_.seq_mismatches.empty()) {
     alb::SeqMismatch m = model_.seq_mismatches.front();

@@ -37,6 +37,10 @@ struct ModelTally {
   uint64_t link_cycles = 0;       // cycles of o_link_w and o_link_e compared, per side
   uint64_t lease_records = 0;     // LEASE and LINK_ERR records read from the design's log
   uint64_t link_err_records = 0;
+  uint64_t apb_ready_checked = 0;  // access phases whose PREADY was compared
+  uint64_t apb_back_to_back = 0;   // setup phases in the cycle after a completed access phase
+  uint64_t visit_reads_waited = 0;
+  uint64_t pops_meeting_write = 0;  // EVT_LO pops in a cycle in which the model writes a record
 };
 
 // Transaction-level model of one instance, stepped with the port traffic of that instance
@@ -63,6 +67,7 @@ class Reference {
   void compare_outputs(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
   void compare_apb(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
   void count_sequencer(const Outputs &out, bool in_reset);
+  void compare_ready(const Inputs &in, const Outputs &out, std::vector<std::string> &errors);
 
   int instance_;
   alb::Model model_;
@@ -72,6 +77,9 @@ class Reference {
   int settled_prev_ = 0;
   alb::Inputs inputs_;
   bool reset_seen_ = false;
+  uint64_t since_reset_ = 0;  // 1 in the first cycle after reset
+  bool access_prev_ = false;
+  int wait_cycles_ = 0;        // of the access phase in progress
   bool load_due_ = false;    // the model loads a decision for this cycle
   uint64_t load_boundary_ = 0;
   bool tel_held_ = false;  // the record of the cycle before was not taken
