@@ -448,8 +448,11 @@ module tb_top;
 
   // APB MASTER
   logic apb_busy = 1'b0;
-  logic apb_held = 1'b0;  // PSEL stays high into a setup phase driven at this negedge
+  logic apb_held = 1'b0;  // the next setup phase goes out at this negedge, with no idle cycle
   int back_to_back_pct = 0;  // transfers of a random burst that follow with no idle cycle
+  logic log_watch = 1'b0;  // pops go out for records foreseen in the next cycle
+  int log_level = 0;  // droop level and sequencer busy bit of the cycle that ended last
+  int log_busy = 0;
 
   typedef struct {
     logic write;
@@ -490,18 +493,28 @@ module tb_top;
     end
   endtask
 
-  // One bus tenure. Each transfer after the first follows back to back with back_to_back_pct
-  // percent, else after one to four idle cycles.
+  // A burst of transfers. Each one after the first follows back to back with back_to_back_pct
+  // percent, else after one to four idle cycles, in which other agents can take the bus. A record
+  // that watch_log foresees gets a pop at once.
   task automatic apb_run(input apb_ops_t ops, output logic [31:0] rdata[$]);
     logic [31:0] data;
     logic err, hold;
     rdata = {};
     apb_acquire();
-    foreach (ops[k]) begin
+    for (int k = 0; k < ops.size(); k++) begin
       hold = k + 1 < ops.size() && $urandom_range(99) < back_to_back_pct;
       apb_cycle(ops[k].write, ops[k].addr, ops[k].data, ops[k].strb, data, err, hold);
       rdata.push_back(data);
-      if (!hold) repeat ($urandom_range(3)) @(negedge clk);
+      if (log_foreseen()) begin
+        ops.insert(k + 1, apb_op_t'{1'b0, ALB_EVT_LO, '0, 4'h0});
+        apb_held = 1'b1;
+      end else if (!hold && k + 1 < ops.size()) begin
+        apb_busy = 1'b0;
+        repeat ($urandom_range(3)) @(negedge clk);
+        apb_acquire();
+      end else if (!hold) begin
+        repeat ($urandom_range(3)) @(negedge clk);
+      end
     end
     apb_busy = 1'b0;
   endtask
@@ -581,6 +594,7 @@ module tb_top;
   function automatic apb_ops_t traffic_burst();
     apb_ops_t ops;
     int picks = $urandom_range(1, 4);
+    int pops = 0;
     for (int k = 0; k < picks; k++) begin
       int pick = $urandom_range(19);
       if (pick < 2 && traffic_writes) begin
@@ -593,19 +607,58 @@ module tb_top;
       end else if (pick < 5 && traffic_visit) begin
         ops.push_back(apb_op_t'{1'b1, ALB_VISIT_ADDR, 32'($urandom_range(4095)), 4'hF});
         repeat ($urandom_range(1, 3)) ops.push_back(apb_op_t'{1'b0, ALB_VISIT_DATA, '0, 4'h0});
-      end else if (pick < 8) ops.push_back(apb_op_t'{1'b0, ALB_EVT_LO, '0, 4'h0});
-      else ops.push_back(apb_op_t'{1'b0, traffic_addr[$urandom_range(traffic_addr.size()-1)], '0, 4'h0});
+      end else begin
+        logic [11:0] addr = pick < 8 ? ALB_EVT_LO : traffic_addr[$urandom_range(traffic_addr.size()-1)];
+        // One record stays in the log, for the pops of watch_log to meet a write
+        if (addr == ALB_EVT_LO && alb_model_fifo_count() <= pops + 1) addr = ALB_EVT_COUNT;
+        pops += int'(addr == ALB_EVT_LO);
+        ops.push_back(apb_op_t'{1'b0, addr, '0, 4'h0});
+      end
     end
     return ops;
   endfunction
 
+  // Pops timed to records that the testbench can foresee: a droop level change is stamped in the
+  // cycle it shows, DVFS_DONE in the first cycle with the sequencer idle, RESYNC in the cycle after
+  // the sync, and a boundary B stamps the commit and patch records in B+1 and TEL_DROP in B+17.
+  // Such a record is written in the cycle after its stamp, so a setup phase that goes out in the
+  // stamp cycle lands the pop on that write, and the pop meets it whenever the log holds a record.
+  function automatic logic log_foreseen();
+    longint offset = alb_model_cycle() - alb_model_last_boundary();
+    return log_watch && traffic && rst_n &&
+        (alb_model_droop_level() != log_level || alb_model_seq_busy() < log_busy || gsync ||
+         offset == 1 || offset == 17);
+  endfunction
+
+  task automatic watch_log();
+    logic [31:0] data[$];
+    apb_ops_t pops;
+    log_watch = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (log_foreseen() && !apb_busy && !psel) begin
+        pops = {};
+        repeat ($urandom_range(1, 3)) pops.push_back(apb_op_t'{1'b0, ALB_EVT_LO, '0, 4'h0});
+        apb_held = 1'b1;
+        apb_run(pops, data);
+      end
+    end
+  endtask
+
   initial begin
     logic [31:0] data;
     logic [31:0] burst_data[$];
+    logic watching = 1'b0;
     forever begin
       @(negedge clk);
       if (traffic && rst_n) begin
         if (back_to_back_pct > 0) begin
+          if (!watching) begin
+            watching = 1'b1;
+            fork
+              watch_log();
+            join_none
+          end
           apb_run(traffic_burst(), burst_data);
         end else if (traffic_writes && $urandom_range(9) == 0) begin
           case ($urandom_range(
@@ -638,6 +691,8 @@ module tb_top;
   int visit_reads_waited = 0;
   int pops_meeting_write = 0;
   logic access_prev = 1'b0;
+  logic apb_open = 1'b0;  // a transfer is set up or waiting
+  logic [48:0] apb_request = '0;
   int irq_checked = 0;
   int min_ceiling_prev = 15;
   logic [31:0] fll_ratio_prev = 32'd50;
@@ -918,8 +973,13 @@ module tb_top;
     if (rst_n && since_reset > 1 && fll_lock) trim_at_reset = 1'b0;
     access = psel && penable && pready;
 
-    // Bus counts
+    // Bus rules and counts. A setup phase or a waiting access phase is followed by an access
+    // phase of the same transfer.
     if (apb_held) invariant("APB bus held with no transfer to follow");
+    if (rst_n && apb_open && !(psel && penable && {pwrite, paddr, pwdata, pstrb} == apb_request))
+      invariant("APB access phase that does not continue its transfer");
+    apb_open = rst_n && psel && !(penable && pready);
+    apb_request = {pwrite, paddr, pwdata, pstrb};
     if (psel && !penable && access_prev && rst_n) apb_back_to_back++;
     if (psel && penable && !pready && since_reset > 2) apb_wait_cycles++;
     if (access && rst_n) begin
@@ -1233,6 +1293,8 @@ module tb_top;
     alb_model_set_seq_out(int'(fll_ratio), int'(clk_gate), int'(retain));
     alb_model_set_link(int'(u_dut.i_link_w), int'(u_dut.i_link_e));
     alb_model_set_hint(int'(issue_hint));
+    log_level = alb_model_droop_level();
+    log_busy = alb_model_seq_busy();
     fifo_before = alb_model_fifo_count();
     popped = rst_n && access && !pwrite && paddr == ALB_EVT_LO && fifo_before > 0;
     alb_model_step();
