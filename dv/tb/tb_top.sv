@@ -495,7 +495,7 @@ module tb_top;
 
   // A burst of transfers. Each one after the first follows back to back with back_to_back_pct
   // percent, else after one to four idle cycles, in which other agents can take the bus. A record
-  // that watch_log foresees gets a pop at once.
+  // that watch_log foresees at a back-to-back junction gets a pop at once.
   task automatic apb_run(input apb_ops_t ops, output logic [31:0] rdata[$]);
     logic [31:0] data;
     logic err, hold;
@@ -505,9 +505,10 @@ module tb_top;
       hold = k + 1 < ops.size() && $urandom_range(99) < back_to_back_pct;
       apb_cycle(ops[k].write, ops[k].addr, ops[k].data, ops[k].strb, data, err, hold);
       rdata.push_back(data);
-      if (log_foreseen()) begin
+      // Only a held bus takes the pop. Dropping PSEL and raising it again in one time step is
+      // left to the order of the simulator, and Verilator keeps it low.
+      if (hold && log_foreseen()) begin
         ops.insert(k + 1, apb_op_t'{1'b0, ALB_EVT_LO, '0, 4'h0});
-        apb_held = 1'b1;
       end else if (!hold && k + 1 < ops.size()) begin
         apb_busy = 1'b0;
         repeat ($urandom_range(3)) @(negedge clk);
@@ -976,6 +977,7 @@ module tb_top;
     // Bus rules and counts. A setup phase or a waiting access phase is followed by an access
     // phase of the same transfer.
     if (apb_held) invariant("APB bus held with no transfer to follow");
+    if (penable && !psel) invariant("PENABLE high with PSEL low");
     if (rst_n && apb_open && !(psel && penable && {pwrite, paddr, pwdata, pstrb} == apb_request))
       invariant("APB access phase that does not continue its transfer");
     apb_open = rst_n && psel && !(penable && pready);
