@@ -160,6 +160,16 @@ Verification
   lines and 98.8% of branches. Two points of alb_est_pred cannot be
   reached, and the saturation of the utilization sum in alb_est_mac is
   reached by no test.
+* The random tb_top lines reach EVT_LO pops that meet a record write
+  mostly through pops timed to records the testbench foresees from the
+  model's droop level, sequencer busy bit and boundary position. resync
+  and visit_random meet one or two writes a run, because they log only 21
+  and 33 records. The harness line b16_shortest keeps no record in the log
+  for its pops and times none of them.
+* A process that drops PSEL and raises it again in one time step keeps it
+  low under Verilator and high under the team simulator. The tb_top driver
+  therefore raises PSEL in the cycle after a completed access phase only
+  when it held the bus, and flags PENABLE without PSEL.
 
 Visit counters
 --------------

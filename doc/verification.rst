@@ -126,6 +126,9 @@ Each cycle the testbench compares with the model:
 - ``o_pslverr`` of every access, and the read data of every register the
   model predicts, LIVE's busy, settled and cap ceiling fields and
   EVT_COUNT (record count and drop count) included;
+- ``o_pready`` in every access phase from the third cycle out of reset,
+  so the wait states of VISIT_DATA reads and the absence of any other wait
+  state are compared;
 - the nine sequencer ports listed above, in every cycle out of reset;
 - each EVT_LO read against the oldest record in the model's FIFO in that
   cycle (code, data and low timestamp byte, or 0 when the model's FIFO is
@@ -166,6 +169,216 @@ ratio drop is seen, or 3,000 cycles have passed.
 A failure prints the case (cycle, offset from the last boundary, test phase,
 the stimulus pins, the command, settled state, rail and ratios, expected and
 seen) before ``$error``, because the simulator may stop at the first error.
+
+Bus traffic
+-----------
+
+The APB driver of ``tb_top`` serves one agent at a time. A directed
+transfer starts its setup phase at the next falling edge and is followed by
+one to four idle cycles, so directed timing does not move when the random
+traffic changes.
+
+The random lines issue their background traffic in bursts of one to four
+picks instead. Each transfer of a burst after the first follows the one
+before back to back with a probability of 50%, with PSEL held high from the
+completing access phase into the next setup phase, and otherwise after one
+to four idle cycles. In those idle cycles the burst gives up the bus, so
+the directed agents and the other random threads can take it. The draws
+come from the seed of the test. A pick is one of:
+
+- a read of a register that the model predicts, from the background list;
+- a STATUS W1C, IRQ_EN or CTRL histogram write (10%, where the line has
+  writes);
+- an EVT_LO pop (15%);
+- a VISIT_ADDR write to a random entry followed by one to three VISIT_DATA
+  reads (15%).
+
+A VISIT_DATA read set up in the cycle after its VISIT_ADDR write waits one
+cycle for the fetch, so the random lines reach the wait states of the
+readout.
+
+A pop meets a record write only if the log holds a record and the write
+falls in the pop's cycle, and in these lines records are rare (20 to 150 a
+run). Two rules make the meeting reachable:
+
+- A random pop is replaced by an EVT_COUNT read when the model's FIFO would
+  be left empty, so one record stays in the log between pops.
+- Pops are timed to writes that the testbench can foresee from the ports
+  and the model's predicted state. A droop level change is stamped in the
+  cycle it shows, DVFS_DONE in the first cycle with the sequencer idle,
+  RESYNC in the cycle after a sync, the commit and patch records in B+1
+  and TEL_DROP in B+17. Each is written in the cycle after its stamp unless
+  another record goes first. In the stamp cycle the burst in progress, or
+  a watcher when the bus is free, sends out the setup phase of a pop at
+  once, so its access phase is the write cycle.
+
+These lines opt in: e2e, b16_2000, reset_midtraffic (with reset_busy),
+resync, hint_random, trim_random and visit_random, each with its other
+seeds. evt_burst and evt_epoch pop the first 200 records after each burst
+in bursts of one to four EVT_LO reads with the same mix of back-to-back and
+idle junctions. The harness line b16_shortest mixes its queued transfers in
+the same way (see "Harness tests").
+
+Every test checks the transfer rules of APB4. A setup phase, and an access
+phase with PREADY low, must be followed by an access phase with the same
+address, direction, data and strobes, and a held bus must carry the next
+setup phase. PREADY itself is compared with the model (see "Checks").
+
+Each run prints four counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Count
+     - Definition
+   * - transfers
+     - access phases completed out of reset
+   * - back to back
+     - setup phases in the cycle after a completed access phase
+   * - waited reads
+     - VISIT_DATA reads with PREADY low in one or more cycles of their
+       access phase, counting only cycles from the third cycle out of
+       reset (the wait of a read set up in the first cycle after reset is
+       a reset case, not a fetch)
+   * - pops meeting a write
+     - EVT_LO reads that complete in a cycle with one or more records held
+       at its start, so that they pop, and in which a record is also
+       written into the FIFO. The write is not visible at the ports, so it
+       is taken from the model, whose FIFO is compared record by record.
+       A pop meets a write when the model's record count after the cycle
+       equals the count at its start.
+
+Results
+~~~~~~~
+
+The table gives the counts of one run of each line under Verilator on the
+seed of its manifest line, and b16_shortest summed over its four instances.
+The share is the back-to-back count over the transfers. Before these
+changes the random traffic had no back-to-back transfer, and a waited
+VISIT_DATA read or a pop meeting a write came only from the directed tests
+(visit_random's readouts were already back to back).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 18 28
+
+   * - Line
+     - Transfers
+     - Back to back
+     - Waited reads
+     - Pops meeting a write
+   * - e2e
+     - 18,445
+     - 34%
+     - 1,033
+     - 28
+   * - reset_midtraffic
+     - 17,054
+     - 34%
+     - 867
+     - 9
+   * - resync
+     - 12,029
+     - 37%
+     - 1,022
+     - 1
+   * - hint_random
+     - 20,064
+     - 24%
+     - 715
+     - 29
+   * - trim_random
+     - 23,522
+     - 37%
+     - 1,937
+     - 6
+   * - visit_random
+     - 26,049
+     - 64%
+     - 555
+     - 2
+   * - evt_burst
+     - 518
+     - 23%
+     - 0
+     - 14
+   * - b16_shortest (harness)
+     - 2,352,138
+     - 48%
+     - 19,140
+     - 26
+
+Every line reaches both cases except evt_burst, whose bursts hold pops
+only and which reads no visit register, so it has no waited read. Its pops
+meet writes while the log is full, as the specification's full-FIFO case
+describes. resync and visit_random meet few writes because their runs log
+only 21 and 33 records, most of them in cycles that the testbench does not
+foresee. Under the team simulator the counts differ because its random
+draws differ (e2e 28 against 27 pops meeting a write, reset_midtraffic 9
+against 6, visit_random 2 against 4).
+
+Run times of the affected lines, in seconds, before and after the change,
+on the shared machine (load averages from 3 to 40, so differences of a
+third are within the noise). The team simulator runs only e2e,
+reset_midtraffic and visit_random of these lines in CI, and the others were
+not timed under it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Line
+     - Verilator before
+     - Verilator after
+     - Team simulator before
+     - Team simulator after
+   * - e2e
+     - 72.0
+     - 62.1
+     - 15.2
+     - 19.7
+   * - reset_midtraffic
+     - 70.0
+     - 68.0
+     - 35.4
+     - 17.3
+   * - resync
+     - 43.7
+     - 38.1
+     - not timed
+     - not timed
+   * - hint_random
+     - 67.8
+     - 61.0
+     - not timed
+     - not timed
+   * - trim_random
+     - 79.5
+     - 79.9
+     - not timed
+     - not timed
+   * - visit_random
+     - 62.1
+     - 63.1
+     - 37.2
+     - 20.8
+   * - evt_burst
+     - 7.3
+     - 7.5
+     - not timed
+     - not timed
+   * - b16_shortest
+     - 337.4
+     - 388.9
+     - Verilator only
+     - Verilator only
+
+b16_shortest took 15% longer, within the noise, while it completed 2.35
+million transfers instead of 3.08 million, because its patch loads now
+wait in idle gaps too. The Verilator build of ``tb_top`` took 1,376 s
+before and 671 s and 1,028 s in two builds after, which shows the spread
+of the machine's load.
 
 Tests
 -----
@@ -318,8 +531,10 @@ Tests
      - A sync every cycle, a droop level change every cycle and a limit
        rising every cycle for 300 cycles, twice. The FIFO must be full, the
        drop counter non-zero and EVT_OVF set. The log is then drained with
-       every record, the OVERFLOW records and the counts compared. evt_epoch
-       starts the global time below a 2^40 boundary.
+       every record, the OVERFLOW records and the counts compared. The
+       first 200 records go in bursts of one to four pops, half of them
+       back to back (see "Bus traffic"). evt_epoch starts the global time
+       below a 2^40 boundary.
    * - evt_pop_full
      - Three rounds of a full log read back to back or with gaps of up to
        four cycles while syncs, droop level changes and limits raise events,
@@ -1900,6 +2115,7 @@ the model:
 - ``o_pslverr`` of every APB access, and the read data of every register
   whose value the model fixes in that cycle, under the model's mask
   (EVT_COUNT, STATUS.EVT_OVF and the sequencer busy bit of LIVE included)
+- ``o_pready`` in every access phase from the third cycle out of reset
 - the nine sequencer ports in every cycle, as in ``tb_top`` (see
   "Sequencer timing")
 - each record popped through EVT_LO and the EVT_HI read after it, where the
@@ -1920,7 +2136,14 @@ too). Each test prints how many commands, telemetry records, APB accesses,
 regulator and FLL requests, gate and retention changes, settled P-state
 changes and event records (and of those, sequencer records) were compared,
 and fails if no decision, no sequencer request or no event record was
-compared.
+compared. It also prints the bus counts of "Bus traffic": access phases
+with PREADY compared, transfers back to back, waited VISIT_DATA reads and
+pops meeting a record write, summed over the instances.
+
+Each instance's APB driver keeps a queue. Without idle mixing, a queued
+transfer always follows the one before back to back, and the bus idles
+only when the queue is empty. b16_shortest mixes in idle gaps (see
+"Harness tests").
 
 Plant and invariant checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2099,7 +2322,10 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - b16_shortest
      - 2,000 consecutive periods at PERIOD 1 with background APB traffic,
        patch loads and switches and budget updates. One instance takes
-       telemetry 30% of the time.
+       telemetry 30% of the time. Visit counting runs, and the background
+       traffic adds VISIT_ADDR writes followed by one to three VISIT_DATA
+       reads. A queued transfer follows the one before back to back with a
+       probability of 50%, else after one to three idle cycles.
    * - cap_step_p4, cap_step_p64
      - Load and budget steps at PERIOD 4 and 64. The 100 us average power
        must stay within 3% of budget from 300 us after each step, and the
