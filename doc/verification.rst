@@ -208,9 +208,10 @@ run). Two rules make the meeting reachable:
   cycle it shows, DVFS_DONE in the first cycle with the sequencer idle,
   RESYNC in the cycle after a sync, the commit and patch records in B+1
   and TEL_DROP in B+17. Each is written in the cycle after its stamp unless
-  another record goes first. In the stamp cycle the burst in progress, or
-  a watcher when the bus is free, sends out the setup phase of a pop at
-  once, so its access phase is the write cycle.
+  another record goes first. In the stamp cycle a burst that holds the bus
+  at a back-to-back junction, or a watcher when the bus is free, sends
+  out the setup phase of a pop at once, so its access phase is the write
+  cycle.
 
 These lines opt in: e2e, b16_2000, reset_midtraffic (with reset_busy),
 resync, hint_random, trim_random and visit_random, each with its other
