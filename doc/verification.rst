@@ -317,7 +317,13 @@ describes. resync and visit_random meet few writes because their runs log
 only 21 and 33 records, most of them in cycles that the testbench does not
 foresee. Under the team simulator the counts differ because its random
 draws differ (e2e 28 against 27 pops meeting a write, reset_midtraffic 9
-against 6, visit_random 2 against 4).
+against 6, visit_random 2 against 4). The other seeds of these lines
+(e2e_s2, e2e_s3, reset_midtraffic_s2, reset_midtraffic_s3, reset_busy,
+resync_s2, hint_random_s2, hint_random_s3, trim_random_s2, visit_random_s2
+and evt_epoch) pass under the team simulator, with 404 to 1,905 waited
+reads and 2 to 28 pops meeting a write each, evt_epoch again without
+waited reads. They and b16_2000 were not run under Verilator, and b16_2000
+was not run at all.
 
 Run times of the affected lines, in seconds, before and after the change,
 on the shared machine (load averages from 3 to 40, so differences of a

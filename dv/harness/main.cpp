@@ -217,7 +217,8 @@ struct Bench {
         if (!lane->apb_idle()) return false;
       return true;
     };
-    require(run_until(idle, 2000), "trim register reads did not finish");
+    // A whole patch load can be queued ahead of the reads, with idle cycles between its writes
+    require(run_until(idle, 20000), "trim register reads did not finish");
     uint64_t rises = 0;
     for (int n = 0; n < kInstances; n++) {
       const Read &r = (*reads)[n];
