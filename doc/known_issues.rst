@@ -164,8 +164,9 @@ Verification
   mostly through pops timed to records the testbench foresees from the
   model's droop level, sequencer busy bit and boundary position. resync
   and visit_random meet one or two writes a run, because they log only 21
-  and 33 records. The harness line b16_shortest keeps no record in the log
-  for its pops and times none of them.
+  and 33 records, and in its one run b16_2000 (team simulator only) met
+  none. The harness line b16_shortest keeps no record in the log for its
+  pops and times none of them.
 * A process that drops PSEL and raises it again in one time step keeps it
   low under Verilator and high under the team simulator. The tb_top driver
   therefore raises PSEL in the cycle after a completed access phase only

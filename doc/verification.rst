@@ -322,8 +322,15 @@ against 6, visit_random 2 against 4). The other seeds of these lines
 resync_s2, hint_random_s2, hint_random_s3, trim_random_s2, visit_random_s2
 and evt_epoch) pass under the team simulator, with 404 to 1,905 waited
 reads and 2 to 28 pops meeting a write each, evt_epoch again without
-waited reads. They and b16_2000 were not run under Verilator, and b16_2000
-was not run at all.
+waited reads. b16_2000 passes under the team simulator with 406,509
+transfers, 36% back to back and 33,168 waited reads, but no pop met a
+write. The other seeds and b16_2000 were not run under Verilator.
+b16_shortest_hints passes. b16_shortest_trim waits up to 20,000 cycles for
+its final trim register reads, because a whole patch load with idle gaps
+can be queued ahead of them, and then passes. Of the other harness lines,
+which now compare PREADY too, droop_latency, sync_cycle_access,
+reset_sync_edges, patch_ctrl_apart and patch_ctrl_together pass, and the
+rest were not run.
 
 Run times of the affected lines, in seconds, before and after the change,
 on the shared machine (load averages from 3 to 40, so differences of a
