@@ -190,6 +190,7 @@ package alb_pkg;
     EVT_CRC_FAIL     = 8'h31,
     EVT_PATCH_SWITCH = 8'h32,
     EVT_PATCH_REVERT = 8'h33,
+    EVT_AUTH_FAIL    = 8'h34,
     EVT_DVFS_DONE    = 8'h40,
     EVT_LOCK_TMO     = 8'h42,
     EVT_REDIRECT     = 8'h43,
@@ -608,6 +609,49 @@ package alb_pkg;
     r.data       = r.single_err ? d : w[VISIT_COUNT_W-1:0];
     return r;
   endfunction
+
+
+  // AUTHENTICATED PATCH TABLES
+  localparam int unsigned STS_AUTH_FAIL = 27;
+  localparam int unsigned AUTH_KEY_W = 256;
+  localparam int unsigned AUTH_TAG_W = 256;  // HMAC-SHA-256 tag
+  localparam int unsigned AUTH_VERSION_W = 32;
+  localparam int unsigned AUTH_FAIL_COUNT_W = 8;
+  localparam int unsigned AUTH_ENGINE_CYCLES = 4694;  // engine start to done
+  localparam int unsigned AUTH_RESULT_CYCLES = 4960;  // ARM write to tag result
+  localparam int unsigned AUTH_REASON_LSB = 12;  // AUTH_FAIL data: reason, then version[11:0]
+
+  typedef enum logic [1:0] {
+    AUTH_RSN_NONE    = 2'd0,
+    AUTH_RSN_TAG     = 2'd1,
+    AUTH_RSN_VERSION = 2'd2,
+    AUTH_RSN_KEY     = 2'd3
+  } auth_reason_e;
+
+  typedef enum logic [1:0] {
+    AUTH_RES_NONE = 2'd0,
+    AUTH_RES_PASS = 2'd1,
+    AUTH_RES_FAIL = 2'd2
+  } auth_result_e;
+
+  // Phase of a check that includes a tag check
+  typedef enum logic [1:0] {
+    AUTH_PHASE_CRC   = 2'd0,  // CRC read, or no check
+    AUTH_PHASE_WAIT  = 2'd1,  // CRC matched
+    AUTH_PHASE_START = 2'd2,  // engine start pulse
+    AUTH_PHASE_TAG   = 2'd3   // engine running
+  } auth_phase_e;
+
+  typedef struct packed {
+    logic [AUTH_FAIL_COUNT_W-1:0] fail_count;  // saturating
+    auth_reason_e                 reason;      // of the last failure
+    auth_result_e                 result;      // of the last tag check
+    logic                         flag;        // active table authenticated
+    logic                         running;     // tag check running
+    logic                         key_valid;
+    logic                         lock;        // AUTH_CTRL.LOCK
+    logic                         required;    // strap or LOCK
+  } auth_status_t;
 
 
   // PER-UNIT ACTIVE CONFIGURATION
