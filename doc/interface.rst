@@ -84,7 +84,8 @@ Ports
      - in
      - 3
      -
-     - accepted and ignored
+     - bit 1 marks a non-secure access (see AUTH_CTRL and AUTH_FLOOR); bits
+       0 and 2 are ignored
    * - o_pready
      - out
      - 1
@@ -275,6 +276,27 @@ Ports
      - 4
      - 0
      - P-state the sequencer last completed
+   * - i_auth_key
+     - in
+     - 256
+     -
+     - patch authentication key from the key manager, key byte 0 in bits
+       255:248
+   * - i_auth_key_valid
+     - in
+     - 1
+     -
+     - the key is valid
+   * - i_auth_required
+     - in
+     - 1
+     -
+     - strap: authentication required
+   * - i_auth_floor
+     - in
+     - 32
+     -
+     - rollback floor from the fuse-backed counter
 
 Reset
 -----
@@ -296,6 +318,8 @@ first ``i_gsync``, and every configuration register holds its reset value in
 both its shadow and its active copy. Every requested trim and every trim in
 force is 0 (see "Vmin trim"). The power brake synchronizer is reset
 too, so a brake held through reset takes effect as stated under "Limits".
+What a reset does to the patch table's authentication is given under
+"Authenticated patch tables".
 
 Timebase and decision schedule
 ------------------------------
@@ -928,6 +952,218 @@ after the ARM write's access cycle A, in cycle A+264.
 
 The lookup reads only the active bank and loads and checks touch only the
 inactive one, so they never meet.
+
+Authenticated patch tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Authentication protects the policy against a compromised loader. While it
+is required, a patch table enters the policy only with a tag that was made
+with a key which the APB side never sees, and only with a version at or
+above the rollback floor. The ROM is trusted, and REVERT to it stays
+allowed.
+
+Authentication is required in a cycle when ``i_auth_required`` is high or
+AUTH_CTRL.LOCK is set in that cycle. With ``i_auth_required`` low and LOCK
+clear the patch table behaves exactly as described above. The
+authentication registers can then be written and read, but they change
+nothing in the policy, the event log or STATUS, and AUTH_FLOOR rises only
+by writes.
+
+The block expects this of the chip:
+
+* ``i_auth_required`` is a strap, held from reset on. The block is not
+  verified with a strap that changes while ``i_rst_n`` is high.
+* ``i_auth_key`` and ``i_auth_key_valid`` come from the chip's key manager.
+  They are read only in the key-copy cycle A+265 of a check (below).
+* ``i_auth_floor`` is the chip's fuse-backed anti-rollback counter. It is
+  read in every cycle and may only rise. A floor that survives a reset is
+  kept there, not in the block.
+
+Message and tag
+^^^^^^^^^^^^^^^
+
+The tag is HMAC-SHA-256, as defined in FIPS 198-1 "The Keyed-Hash Message
+Authentication Code (HMAC)", section 4, over the SHA-256 hash function of
+FIPS 180-4 "Secure Hash Standard", section 6.2. The key is the 32 bytes of
+``i_auth_key``, key byte 0 in bits 255:248 and byte 31 in bits 7:0. Being
+shorter than the 64-byte block, it is padded with zero bytes as FIPS 198-1
+section 4 describes.
+
+The message is 4,160 bytes: a 64-byte header, then the 4,096 entry bytes
+of the inactive bank in index order, the bytes that the CRC covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Message bytes
+     - Content
+   * - 0 to 3
+     - 0x41, 0x4C, 0x42, 0x54 ("ALBT")
+   * - 4 to 7
+     - PATCH_VERSION, most significant byte first
+   * - 8 to 11
+     - PATCH_CRC (the expected CRC register), most significant byte first
+   * - 12 to 63
+     - 0
+   * - 64 + i, i = 0 to 4,095
+     - entry i, which is bits 8 i[3:0] + 7 to 8 i[3:0] of bank word i[11:4]
+
+The tag is the 32-byte HMAC output. PATCH_TAGk holds tag bytes 4k to 4k+3,
+byte 4k in bits 31:24, so PATCH_TAG0 to PATCH_TAG7 are the eight words of
+the final SHA-256 hash value, H0 to H7. The block computes 69 compressions
+(67 for the inner hash, 2 for the outer), which sets the check's length.
+
+Example: with ``i_auth_key`` = 0x000102...1F (key bytes 0 to 31 equal to
+their index), every entry 0, PATCH_VERSION 1 and PATCH_CRC 0xC71C0011 (the
+CRC of that table), the tag words PATCH_TAG0 to PATCH_TAG7 are
+0xB2014E79, 0x4C686BCD, 0x5571DD28, 0x6D3751B3, 0xD08110B1, 0xDD4110E7,
+0x1D0B2286 and 0xA0A2DAC6.
+
+Check, result and switch
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A check includes the tag check when authentication is required in cycle
+A+1, the cycle after the ARM write's access cycle A. Put otherwise, it does
+when the strap is high or LOCK was written in an earlier access than the
+ARM. A check without the tag check is a CRC-only check and runs as
+described under "Patch table".
+
+A check with the tag check runs as follows.
+
+* The CRC part is unchanged. PATCH_CRC_CALC shows the CRC in A+264. On a
+  mismatch the switch is refused as above (fallback, CRC_FAIL stamped A+264,
+  STATUS.CRC_ERR, PATCH_STATUS bit 6) and the tag check does not start.
+* On a match nothing else changes in A+264: PATCH_STATUS keeps state 1 and
+  bits 5 and 6 at 0. In A+265 the block copies the key from ``i_auth_key``
+  and samples ``i_auth_key_valid``. It then reads the inactive bank again
+  and computes the tag. AUTH_STATUS.RUNNING reads 1 from A+265 to A+4959.
+* The result is visible in cycle A+4960. The check passes when
+  ``i_auth_key_valid`` was high in A+265, the computed tag equals
+  PATCH_TAG0 to PATCH_TAG7, and PATCH_VERSION is at or above the effective
+  floor (below) of cycle A+4959. Otherwise it fails with the reason of the
+  first condition in the order KEY, TAG, VERSION that does not hold. With
+  the key invalid the check still runs its full length.
+* On a pass, PATCH_STATUS shows state 2 and bit 5 and AUTH_STATUS.RESULT
+  reads 1 (pass) from A+4960. The bank switches at the first period
+  boundary B >= A+4961, with everything a CRC switch does (the lookup of B
+  uses the new bank, fallback is cleared, PATCH_SWITCH stamped B+1,
+  STATUS.PATCH_SWITCH). In addition the new bank's authenticated flag is set
+  and AUTH_FLOOR becomes the larger of AUTH_FLOOR and PATCH_VERSION, both
+  from B+1.
+* On a fail, PATCH_STATUS shows state 0 and bit 6 from A+4960, AUTH_STATUS
+  shows RESULT 2 (fail) and the reason, and the failure count rises by one.
+  AUTH_FAIL is stamped A+4960 and STATUS.AUTH_FAIL is set. The table in use
+  stays in use and fallback does not change, because the refused table never
+  ran.
+* At the boundary B of a switch the version is compared again with the
+  effective floor of cycle B. If the floor has risen above PATCH_VERSION
+  since the pass, the switch is refused with reason VERSION: no switch,
+  PATCH_STATUS state 0, bit 5 cleared and bit 6 set, AUTH_STATUS RESULT 2
+  with reason VERSION and the count raised, all from B+1, and AUTH_FAIL
+  stamped B+1 with STATUS.AUTH_FAIL.
+
+AUTH_FAIL carries data[15:12] = reason and data[11:0] = PATCH_VERSION[11:0].
+The reason codes are 1 TAG, 2 VERSION and 3 KEY (0 is none). An ARM clears
+AUTH_STATUS.RESULT to 0 from A+2, as it clears PATCH_STATUS bits 5 and 6.
+The reason field keeps the reason of the latest failure, and the failure
+count counts failures of every reason, saturating at 255. Neither is
+cleared by an ARM.
+
+Requests during a check. CANCEL and REVERT act on a check with the tag
+check as on a CRC-only check, in every cycle of it.
+
+* Written in an access cycle W from A+1 to A+262, they drop the check before
+  the CRC result, as above.
+* Written in A+263, the CRC result still shows in A+264. A mismatch is
+  handled as above. After a match the tag check is dropped and no tag
+  result is shown.
+* Written in A+264 to A+4958, they drop the tag check. No tag result, no
+  event and no count follow, and AUTH_STATUS.RUNNING reads 0 from W+2.
+* Written in A+4959, they come too late. The result shows in A+4960 with
+  its event and count, and then the request acts on the state that the
+  result left: CANCEL drops a pending switch, and REVERT drops it and
+  reverts at the first period boundary at or after A+4960.
+
+A drop, the end of a check and a reset clear every register of the block
+that holds the key, a padded key, a hash state or the computed tag.
+
+Locks. In every cycle from A+1 to the last cycle in which PATCH_STATUS
+reads state 1 or 2, writes of PATCH_DATA, PATCH_ADDR and a second ARM give
+PSLVERR, as above. When the check includes the tag check, writes of
+PATCH_CRC, PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7 give PSLVERR in the
+same cycles and change nothing, so the values that were checked are the
+values that switch in. During a CRC-only check these registers stay
+writable, and PATCH_CRC is compared as it stands at the result.
+
+Authenticated flag
+^^^^^^^^^^^^^^^^^^
+
+The bank in use carries an authenticated flag. A switch whose check passed
+a tag check sets it, and every other switch clears it. AUTH_STATUS.AUTH
+shows the flag while a bank is in use and reads 0 while the ROM is.
+
+Two rules keep an unauthenticated table out of the policy once
+authentication is required. They are conditions on the state, not pending
+requests, so CANCEL, ARM and a failed check cannot drop them.
+
+* The lookup of a period boundary B reads the patch bank only if, in cycle
+  B+4, a bank is in use and its flag is set or authentication is not
+  required. Otherwise the lookup uses the ROM entry. Fallback applies as
+  visible in B+4 either way.
+* At a period boundary B at which authentication is required, a bank is in
+  use, its flag is clear and no switch is taken, the block reverts to the
+  ROM as REVERT does: PATCH_STATUS bit 2 reads 0 from B+1, fallback is
+  cleared and PATCH_REVERT (data 0) is stamped B+1. A check, a pending
+  switch and a pending REVERT are left in place. A pending REVERT taken at
+  the same boundary makes one revert with one PATCH_REVERT. Because the ROM
+  is in use afterwards, this revert happens once.
+
+Rollback floor
+^^^^^^^^^^^^^^
+
+The effective floor in a cycle is the larger of AUTH_FLOOR and
+``i_auth_floor`` in that cycle, compared as unsigned 32-bit numbers.
+AUTH_FLOOR is 0 after reset and never falls. It is raised in two ways:
+
+* a switch at boundary B sets it to the larger of itself and the switched
+  table's PATCH_VERSION from B+1;
+* a secure write accepted in access cycle W sets it to the larger of itself
+  and the written value from W+2. A write whose value, after byte strobes,
+  is below AUTH_FLOOR as it reads in W gives PSLVERR and changes nothing.
+
+A raise between a pass and its switch that puts PATCH_VERSION below the
+effective floor of the switch's boundary refuses the switch with reason
+VERSION, as described above.
+
+LOCK
+^^^^
+
+AUTH_CTRL.LOCK makes authentication required until the next reset. A
+secure write of LOCK = 1 accepted in access cycle W acts in cycle W+1 and
+LOCK reads 1 from W+2. In W+1 it drops a CRC-only check and the pending
+switch of a CRC-only check, as a CANCEL written in W would. A pending REVERT
+stays. An ARM written after W includes the tag check. With a bank in use
+that switched in without a tag check, the two rules of "Authenticated flag"
+then move the lookup to the ROM: every lookup from cycle W+2 on uses the
+ROM entry, and the revert is taken at the first period boundary at or after
+W+2.
+
+AUTH_CTRL and AUTH_FLOOR take only secure writes, with ``i_pprot[1]`` = 0
+in the access. A write with ``i_pprot[1]`` = 1 gives PSLVERR and changes
+nothing. Every register can be read by any access.
+
+Reset
+^^^^^
+
+A reset drops a check with or without the tag check and clears every
+register that holds key material. The banks keep their contents. The patch
+state returns to its reset value (ROM in use, bank 1 marked active, no
+fallback, authenticated flag clear), so a table that was authenticated
+before the reset is used again only after a new check. PATCH_VERSION,
+PATCH_TAG0 to PATCH_TAG7 and AUTH_FLOOR read 0, LOCK is clear, and
+AUTH_STATUS shows no result, no reason and a failure count of 0. The
+effective floor after a reset is ``i_auth_floor``.
 
 Cap controller
 --------------
@@ -2530,8 +2766,9 @@ lock is judged in the completing cycle. ``o_pready``, ``o_prdata``,
 ``o_pslverr`` and ``o_irq`` are driven from registers through logic, not straight from a
 register. PSLVERR is returned for an unmapped address, a
 write to a read-only register, PERIOD out of range, the patch port
-cases above and the VISIT_DATA cases of "Visit counters"; such writes
-change nothing. Reads of write-only registers
+cases above, the cases of "Authenticated patch tables" and the VISIT_DATA
+cases of "Visit counters"; such writes change nothing. The authentication
+cases are judged in the completing cycle, like the patch lock. Reads of write-only registers
 return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
@@ -2584,7 +2821,7 @@ tick abandoned in B+1 to B+9 shows none.
        EVT_OVF, [6] HIST_OVF, [7] TEL_DROP, [8] RESYNC, [9] THERM_LOST,
        [10] EMERG, [11] PATCH_SWITCH, [12] DROOP, [13] LINK_ERR, [14]
        HINT_OVF, [15] HINT_CLIP, [23:16] limit sticky bits, [24]
-       TRIM_OVF, [25] TRIM_BACKOFF, [26] VISIT_ECC
+       TRIM_OVF, [25] TRIM_BACKOFF, [26] VISIT_ECC, [27] AUTH_FAIL
    * - 0x014
      - IRQ_EN
      - RW
@@ -2927,6 +3164,36 @@ tick abandoned in B+1 to B+9 shows none.
      - RO
      - 0
      - CRC-32 of the last check
+   * - 0x320
+     - PATCH_VERSION
+     - RW
+     - 0
+     - version of the table in the inactive bank, message bytes 4 to 7
+   * - 0x324
+     - AUTH_CTRL
+     - RW, secure writes
+     - 0
+     - [0] LOCK (W1S, cleared only by reset)
+   * - 0x328
+     - AUTH_FLOOR
+     - RW, secure writes
+     - 0
+     - rollback floor, only rises
+   * - 0x32C
+     - AUTH_STATUS
+     - RO
+     - strap in [0]
+     - [0] REQUIRED (strap or LOCK), [1] LOCK, [2] KEY_VALID
+       (``i_auth_key_valid`` of the cycle before), [3] RUNNING (tag check
+       running), [4] AUTH (bank in use and its authenticated flag), [6:5]
+       RESULT of the last check (0 none, 1 pass, 2 fail), [9:8] REASON of
+       the latest failure (0 none, 1 TAG, 2 VERSION, 3 KEY), [23:16]
+       FAIL_COUNT (saturating at 255)
+   * - 0x340 + 4k
+     - PATCH_TAG
+     - RW
+     - 0
+     - expected tag bytes 4k to 4k+3, byte 4k in bits 31:24, k = 0 to 7
    * - 0x400
      - EVT_COUNT
      - RO
@@ -3129,9 +3396,93 @@ Where requests meet
      - dropped in the first idle cycle, which may start a transition
    * - settle acknowledge with the current tag in the cycle of the timeout
      - one end of the wait
-   * - PARITY and CRC_FAIL due in one cycle
-     - PARITY is stamped B+9 and CRC_FAIL one cycle later; no other pair of
-       policy events can fall in one cycle
+   * - POLICY events due in one cycle
+     - stamped one a cycle in the order PARITY, CRC_FAIL, PATCH_SWITCH,
+       PATCH_REVERT, AUTH_FAIL, each STATUS bit with its own event's stamp.
+       The pairs that can meet are PARITY (B+9) with CRC_FAIL (A+264) or
+       AUTH_FAIL (A+4960), and PATCH_REVERT of the authenticated-flag rule
+       (B+1) with CRC_FAIL (A+264) or AUTH_FAIL (A+4960 or a refusal's B+1).
+       AUTH_STATUS and PATCH_STATUS show a result in its own cycle whatever
+       its event's stamp
+   * - PATCH_CTRL.ARM written in a boundary cycle B with authentication
+       required
+     - CRC result at B+264, tag result at B+4960, switch at the first
+       period boundary at or after B+4961
+   * - LOCK written in an earlier access than an ARM
+     - the check includes the tag check
+   * - LOCK written in W from A+1 to A+262 of a CRC-only check
+     - the check is dropped in W+1 and no result is shown
+   * - LOCK written in W from A+263 on, while a CRC-only check shows state
+       1 or 2
+     - the CRC result shows in A+264 if W = A+263; a pending switch is
+       dropped in W+1
+   * - LOCK written in B-1, with the switch of a CRC-only check due at the
+       period boundary B
+     - the switch is not taken
+   * - LOCK written in B-2 or earlier, with a bank in use whose flag is
+       clear
+     - revert at B, PATCH_REVERT stamped B+1
+   * - LOCK written in B-1 to B+2, with a bank in use whose flag is clear
+     - the lookup of B uses the ROM; PATCH_STATUS shows the bank in use
+       until the revert at the next period boundary
+   * - LOCK with a bank in use whose flag is clear, then CANCEL, an ARM that
+       will fail its tag check, or nothing, before the next period boundary
+     - the revert is taken at that boundary in every case; a check started
+       by the ARM runs on
+   * - ARM whose request cycle A+1 is a period boundary at which the
+       authenticated-flag revert is due
+     - the revert is taken and the check starts; an ARM drops only a
+       pending REVERT
+   * - period boundary with the authenticated-flag revert due while a tag
+       check runs
+     - the revert is taken and the check runs on; a pass switches at a
+       later boundary
+   * - switch refused with reason VERSION at a period boundary B at which a
+       bank is in use whose flag is clear, with authentication required
+     - the revert is taken at B; PATCH_REVERT is stamped B+1 and AUTH_FAIL
+       B+2
+   * - LOCK written while a check with the tag check runs or its switch is
+       pending, or LOCK written again
+     - LOCK stays set; nothing else changes
+   * - CANCEL or REVERT written in A+263 of a check with the tag check
+     - the CRC result shows in A+264; after a match the tag check is
+       dropped, after a mismatch the refusal stands
+   * - CANCEL or REVERT written in A+264 (request in the key-copy cycle)
+       or up to A+4958
+     - the tag check is dropped; no tag result, no AUTH_FAIL, no count
+   * - CANCEL or REVERT written in A+4959
+     - too late: the result shows in A+4960 with its event, then the
+       request acts on the pending switch as above
+   * - AUTH_FLOOR written in W up to A+4957 during a check with the tag
+       check
+     - the new floor takes part in the comparison of A+4959
+   * - AUTH_FLOOR written in A+4958 or later and up to B-2, where B is the
+       boundary of the pending switch, or ``i_auth_floor`` risen by B
+     - compared at B; a version below the effective floor of B is refused
+       with reason VERSION
+   * - AUTH_FLOOR written in B-1, with a switch at the period boundary B
+     - the switch is taken; from B+1 AUTH_FLOOR is the largest of its old
+       value, the written value and the table's PATCH_VERSION
+   * - write of PATCH_CRC, PATCH_VERSION or PATCH_TAGk during a check with
+       the tag check
+     - PSLVERR from A+1 to the last cycle of state 1 or 2: up to B for a
+       switch at B, up to A+4959 for a failure, up to W+1 for a drop
+       written in W
+   * - write of PATCH_CRC, PATCH_VERSION or PATCH_TAGk during a CRC-only
+       check
+     - accepted; PATCH_CRC is compared as it stands in the result cycle
+   * - write of AUTH_CTRL or AUTH_FLOOR with ``i_pprot[1]`` = 1
+     - PSLVERR, nothing changes
+   * - secure write of AUTH_FLOOR below AUTH_FLOOR, after byte strobes
+     - PSLVERR, nothing changes; a write of the same value is accepted
+   * - ``i_auth_key_valid`` low only in A+265
+     - the check fails with reason KEY at A+4960
+   * - ``i_auth_key_valid`` high only in A+265
+     - the key is valid for this check
+   * - reset during a check with the tag check
+     - the check is dropped, key material is cleared, and the block leaves
+       reset with the ROM in use and the values given under "Reset" of
+       "Authenticated patch tables"
    * - thermal acknowledge in the cycle of a new request
      - answers the old request if one is outstanding, else ignored; the new
        request is then outstanding
