@@ -1027,7 +1027,9 @@ A check includes the tag check when authentication is required in cycle
 A+1, the cycle after the ARM write's access cycle A. Put otherwise, it does
 when the strap is high or LOCK was written in an earlier access than the
 ARM. A check without the tag check is a CRC-only check and runs as
-described under "Patch table".
+described under "Patch table". AUTH_STATUS.RUNNING reads 1 while a check
+with the tag check runs, from A+2 to the last cycle in which PATCH_STATUS
+reads state 1.
 
 A check with the tag check runs as follows.
 
@@ -1037,7 +1039,7 @@ A check with the tag check runs as follows.
 * On a match nothing else changes in A+264: PATCH_STATUS keeps state 1 and
   bits 5 and 6 at 0. In A+265 the block copies the key from ``i_auth_key``
   and samples ``i_auth_key_valid``. It then reads the inactive bank again
-  and computes the tag. AUTH_STATUS.RUNNING reads 1 from A+265 to A+4959.
+  and computes the tag.
 * The result is visible in cycle A+4960. The check passes when
   ``i_auth_key_valid`` was high in A+265, the computed tag equals
   PATCH_TAG0 to PATCH_TAG7, and PATCH_VERSION is at or above the effective
@@ -1079,7 +1081,8 @@ check as on a CRC-only check, in every cycle of it.
   handled as above. After a match the tag check is dropped and no tag
   result is shown.
 * Written in A+264 to A+4958, they drop the tag check. No tag result, no
-  event and no count follow, and AUTH_STATUS.RUNNING reads 0 from W+2.
+  event and no count follow, and PATCH_STATUS state and AUTH_STATUS.RUNNING
+  read 0 from W+2.
 * Written in A+4959, they come too late. The result shows in A+4960 with
   its event and count, and then the request acts on the state that the
   result left: CANCEL drops a pending switch, and REVERT drops it and
@@ -1122,15 +1125,17 @@ requests, so CANCEL, ARM and a failed check cannot drop them.
 Rollback floor
 ^^^^^^^^^^^^^^
 
-The effective floor in a cycle is the larger of AUTH_FLOOR and
-``i_auth_floor`` in that cycle, compared as unsigned 32-bit numbers.
-AUTH_FLOOR is 0 after reset and never falls. It is raised in two ways:
+The effective floor in a cycle is the largest of AUTH_FLOOR,
+``i_auth_floor`` and the value of an AUTH_FLOOR write that acts in that
+cycle, compared as unsigned 32-bit numbers. AUTH_FLOOR is 0 after reset and
+never falls. It is raised in two ways:
 
 * a switch at boundary B sets it to the larger of itself and the switched
   table's PATCH_VERSION from B+1;
-* a secure write accepted in access cycle W sets it to the larger of itself
-  and the written value from W+2. A write whose value, after byte strobes,
-  is below AUTH_FLOOR as it reads in W gives PSLVERR and changes nothing.
+* a secure write accepted in access cycle W acts in W+1, like a PATCH_CTRL
+  write, and sets it to the larger of itself and the written value from
+  W+2. A write whose value, after byte strobes, is below AUTH_FLOOR as it
+  reads in W gives PSLVERR and changes nothing.
 
 A raise between a pass and its switch that puts PATCH_VERSION below the
 effective floor of the switch's boundary refuses the switch with reason
@@ -1140,14 +1145,15 @@ LOCK
 ^^^^
 
 AUTH_CTRL.LOCK makes authentication required until the next reset. A
-secure write of LOCK = 1 accepted in access cycle W acts in cycle W+1 and
-LOCK reads 1 from W+2. In W+1 it drops a CRC-only check and the pending
-switch of a CRC-only check, as a CANCEL written in W would. A pending REVERT
-stays. An ARM written after W includes the tag check. With a bank in use
-that switched in without a tag check, the two rules of "Authenticated flag"
-then move the lookup to the ROM: every lookup from cycle W+2 on uses the
-ROM entry, and the revert is taken at the first period boundary at or after
-W+2.
+secure write of LOCK = 1 accepted in access cycle W acts in cycle W+1, like
+a PATCH_CTRL write: authentication is required from W+1, and LOCK reads 1
+from W+2. In W+1 it drops a CRC-only check and the pending switch of a
+CRC-only check, as a CANCEL written in W would. A pending REVERT stays. An
+ARM written after W includes the tag check. With a bank in use that
+switched in without a tag check, the two rules of "Authenticated flag" then
+move the lookup to the ROM: every lookup whose cycle B+4 is W+1 or later
+uses the ROM entry, and the revert is taken at the first period boundary at
+or after W+1.
 
 AUTH_CTRL and AUTH_FLOOR take only secure writes, with ``i_pprot[1]`` = 0
 in the access. A write with ``i_pprot[1]`` = 1 gives PSLVERR and changes
@@ -3418,11 +3424,12 @@ Where requests meet
        dropped in W+1
    * - LOCK written in B-1, with the switch of a CRC-only check due at the
        period boundary B
-     - the switch is not taken
-   * - LOCK written in B-2 or earlier, with a bank in use whose flag is
+     - the switch is not taken; with a bank in use whose flag is clear the
+       revert is taken at B
+   * - LOCK written in B-1 or earlier, with a bank in use whose flag is
        clear
      - revert at B, PATCH_REVERT stamped B+1
-   * - LOCK written in B-1 to B+2, with a bank in use whose flag is clear
+   * - LOCK written in B to B+3, with a bank in use whose flag is clear
      - the lookup of B uses the ROM; PATCH_STATUS shows the bank in use
        until the revert at the next period boundary
    * - LOCK with a bank in use whose flag is clear, then CANCEL, an ARM that
@@ -3453,16 +3460,16 @@ Where requests meet
    * - CANCEL or REVERT written in A+4959
      - too late: the result shows in A+4960 with its event, then the
        request acts on the pending switch as above
-   * - AUTH_FLOOR written in W up to A+4957 during a check with the tag
+   * - AUTH_FLOOR written in W up to A+4958 during a check with the tag
        check
      - the new floor takes part in the comparison of A+4959
-   * - AUTH_FLOOR written in A+4958 or later and up to B-2, where B is the
-       boundary of the pending switch, or ``i_auth_floor`` risen by B
+   * - AUTH_FLOOR written from A+4959 up to B-1, where B is the boundary of
+       the pending switch, or ``i_auth_floor`` risen by B
      - compared at B; a version below the effective floor of B is refused
        with reason VERSION
-   * - AUTH_FLOOR written in B-1, with a switch at the period boundary B
-     - the switch is taken; from B+1 AUTH_FLOOR is the largest of its old
-       value, the written value and the table's PATCH_VERSION
+   * - AUTH_FLOOR written in B-1 at or below PATCH_VERSION, with a switch
+       at the period boundary B
+     - the switch is taken; AUTH_FLOOR is PATCH_VERSION from B+1
    * - write of PATCH_CRC, PATCH_VERSION or PATCH_TAGk during a check with
        the tag check
      - PSLVERR from A+1 to the last cycle of state 1 or 2: up to B for a
