@@ -12,6 +12,8 @@ rtl/est/alb_est_recip.sv
 rtl/est/alb_est_pred.sv
 rtl/est/alb_est.sv
 rtl/quant/alb_quant.sv
+rtl/auth/alb_auth_sha.sv
+rtl/auth/alb_auth.sv
 rtl/policy/alb_policy_rom.sv
 rtl/policy/alb_policy_crc.sv
 rtl/policy/alb_policy_patch.sv
@@ -27,5 +29,6 @@ rtl/regs/alb_regs_hist.sv
 rtl/regs/alb_regs_cfg_tables.sv
 rtl/regs/alb_regs_cfg.sv
 rtl/regs/alb_regs_evlog.sv
+rtl/regs/alb_regs_auth.sv
 rtl/regs/alb_regs.sv
 rtl/top/alb_pcu.sv

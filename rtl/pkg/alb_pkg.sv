@@ -621,6 +621,10 @@ package alb_pkg;
   localparam int unsigned AUTH_RESULT_CYCLES = 4960;  // ARM write to tag result
   localparam int unsigned AUTH_REASON_LSB = 12;  // AUTH_FAIL data: reason, then version[11:0]
 
+  typedef logic [AUTH_KEY_W-1:0] auth_key_t;
+  typedef logic [AUTH_TAG_W-1:0] auth_tag_t;
+  typedef logic [AUTH_VERSION_W-1:0] auth_version_t;
+
   typedef enum logic [1:0] {
     AUTH_RSN_NONE    = 2'd0,
     AUTH_RSN_TAG     = 2'd1,

@@ -27,6 +27,19 @@ module alb_policy
     output patch_status_t                    o_patch_status,
     output logic          [PATCH_ADDR_W+1:0] o_patch_addr,
     output logic          [       CRC_W-1:0] o_patch_crc_calc,
+    // AUTHENTICATION
+    input  logic                             i_auth_required,
+    input  auth_key_t                        i_auth_key,
+    input  logic                             i_auth_key_valid,
+    input  auth_version_t                    i_auth_floor_fuse,
+    input  auth_version_t                    i_patch_version,
+    input  auth_tag_t                        i_patch_tag,
+    input  logic                             i_auth_lock_set,
+    input  logic                             i_auth_floor_we,
+    input  auth_version_t                    i_auth_floor_wdata,
+    output auth_version_t                    o_auth_floor,
+    output logic                             o_tag_locked,
+    output auth_status_t                     o_auth_status,
     // PROPOSAL
     output pstate_t                          o_prop,
     output logic          [    REASON_W-1:0] o_prop_reason,
@@ -36,7 +49,8 @@ module alb_policy
     output evt_t                             o_evt,
     output logic                             o_sts_parity,
     output logic                             o_sts_crc,
-    output logic                             o_sts_switch
+    output logic                             o_sts_switch,
+    output logic                             o_sts_auth_fail
 );
 
   localparam int unsigned SLOT_SNAP = 0;
@@ -52,11 +66,12 @@ module alb_policy
   localparam pstate_t PSTATE_WORK = pstate_t'(PSTATE_ACTIVE_MIN);
 
   // Event kinds, in output priority order
-  localparam int unsigned N_KIND = 4;
+  localparam int unsigned N_KIND = 5;
   localparam int unsigned KIND_PARITY = 0;
   localparam int unsigned KIND_CRC = 1;
   localparam int unsigned KIND_SWITCH = 2;
   localparam int unsigned KIND_REVERT = 3;
+  localparam int unsigned KIND_AUTH = 4;
 
   // SLOT STROBES
   logic                             snap_en;
@@ -79,45 +94,59 @@ module alb_policy
   logic          [PATCH_WORD_W-1:0] lookup_word;
   typedef patch_entry_t [PATCH_LANES-1:0] patch_lanes_t;
 
-  patch_lanes_t                                   lookup_entries;
-  logic                                           patch_valid_r;
-  policy_entry_t                                  patch_entry_r;
-  logic          [THROTTLE_W-1:0]                 throttle_sel_r;
-  logic          [           2:0]                 delta_sel_r;
-  logic                                           faulty_r;
-  logic signed   [    STEP_W-1:0]                 stepped;
-  pstate_t                                        clamped_r;
-  logic                                           safe;
-  pstate_t                                        chosen;
+  patch_lanes_t                                     lookup_entries;
+  logic                                             patch_valid_r;
+  policy_entry_t                                    patch_entry_r;
+  logic          [  THROTTLE_W-1:0]                 throttle_sel_r;
+  logic          [             2:0]                 delta_sel_r;
+  logic                                             faulty_r;
+  logic signed   [      STEP_W-1:0]                 stepped;
+  pstate_t                                          clamped_r;
+  logic                                             safe;
+  pstate_t                                          chosen;
 
   // PROPOSAL
-  pstate_t                                        prop_r;
-  logic          [  REASON_W-1:0]                 reason_r;
-  logic          [THROTTLE_W-1:0]                 throttle_r;
-  pstate_t                                        prop_wb_r;
-  logic          [  REASON_W-1:0]                 reason_wb_r;
-  logic          [THROTTLE_W-1:0]                 throttle_wb_r;
+  pstate_t                                          prop_r;
+  logic          [    REASON_W-1:0]                 reason_r;
+  logic          [  THROTTLE_W-1:0]                 throttle_r;
+  pstate_t                                          prop_wb_r;
+  logic          [    REASON_W-1:0]                 reason_wb_r;
+  logic          [  THROTTLE_W-1:0]                 throttle_wb_r;
 
   // PATCH PORT
-  logic                                           patch_active;
-  logic                                           patch_fallback;
-  logic                                           crc_fail_now;
-  logic          [EVT_DATA_W-1:0]                 crc_result;
-  logic                                           switch_now;
-  logic                                           switch_bank;
-  logic                                           revert_now;
+  logic                                             patch_active;
+  logic                                             patch_fallback;
+  logic                                             crc_fail_now;
+  logic          [  EVT_DATA_W-1:0]                 crc_result;
+  logic                                             switch_now;
+  logic                                             switch_bank;
+  logic                                             revert_now;
+  logic                                             auth_fail_now;
+  logic          [  EVT_DATA_W-1:0]                 auth_fail_data;
+
+  // AUTHENTICATION ENGINE
+  logic                                             engine_start;
+  logic                                             engine_drop;
+  logic                                             engine_read;
+  logic          [PATCH_ADDR_W-1:0]                 engine_addr;
+  logic          [PATCH_WORD_W-1:0]                 engine_word;
+  logic                                             engine_busy;
+  logic                                             engine_done;
+  logic                                             engine_tag_ok;
+  logic                                             engine_key_ok;
 
   // EVENTS
-  logic          [    N_KIND-1:0]                 arrive;
-  logic          [    N_KIND-1:0]                 pend_r;
-  logic          [    N_KIND-1:0]                 ready;
-  logic          [    N_KIND-1:0]                 pick;
-  logic          [    N_KIND-1:0][EVT_DATA_W-1:0] arrive_data;
-  logic          [    N_KIND-1:0][EVT_DATA_W-1:0] pend_data_r;
-  logic          [    N_KIND-1:0][EVT_DATA_W-1:0] ready_data;
-  evt_t                                           evt_nxt;
-  evt_t                                           evt_r;
-  logic          [ KIND_SWITCH:0]                 stamped_r;  // REVERT has no status bit
+  logic          [      N_KIND-1:0]                 arrive;
+  logic          [      N_KIND-1:0]                 pend_r;
+  logic          [      N_KIND-1:0]                 ready;
+  logic          [      N_KIND-1:0]                 pick;
+  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] arrive_data;
+  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] pend_data_r;
+  logic          [      N_KIND-1:0][EVT_DATA_W-1:0] ready_data;
+  evt_t                                             evt_nxt;
+  evt_t                                             evt_r;
+  logic          [   KIND_SWITCH:0]                 stamped_r;  // REVERT has no status bit
+  logic                                             auth_stamped_r;
 
   assign snap_en = i_slot[SLOT_SNAP] && i_slot_period;
   assign read_en = i_slot[SLOT_READ] && i_slot_period;
@@ -239,32 +268,74 @@ module alb_policy
 
   // PATCH TABLE
   alb_policy_patch u_patch (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_period_bnd    (snap_en),
-      .i_lookup_read   (read_en),
-      .i_lookup_addr   (i_index[POLICY_IDX_W-1:4]),
-      .o_lookup_word   (lookup_word),
-      .o_active        (patch_active),
-      .o_fallback      (patch_fallback),
-      .i_patch_data_we (i_patch_data_we),
-      .i_patch_wdata   (i_patch_wdata),
-      .i_patch_addr_we (i_patch_addr_we),
-      .i_patch_addr    (i_patch_addr),
-      .i_patch_arm     (i_patch_arm),
-      .i_patch_revert  (i_patch_revert),
-      .i_patch_cancel  (i_patch_cancel),
-      .i_patch_addr_rst(i_patch_addr_rst),
-      .i_patch_crc_exp (i_patch_crc_exp),
-      .o_patch_locked  (o_patch_locked),
-      .o_patch_status  (o_patch_status),
-      .o_patch_addr    (o_patch_addr),
-      .o_patch_crc_calc(o_patch_crc_calc),
-      .o_crc_fail_now  (crc_fail_now),
-      .o_crc_result    (crc_result),
-      .o_switch_now    (switch_now),
-      .o_switch_bank   (switch_bank),
-      .o_revert_now    (revert_now)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_period_bnd      (snap_en),
+      .i_lookup_read     (read_en),
+      .i_lookup_addr     (i_index[POLICY_IDX_W-1:4]),
+      .o_lookup_word     (lookup_word),
+      .o_active          (patch_active),
+      .o_fallback        (patch_fallback),
+      .i_patch_data_we   (i_patch_data_we),
+      .i_patch_wdata     (i_patch_wdata),
+      .i_patch_addr_we   (i_patch_addr_we),
+      .i_patch_addr      (i_patch_addr),
+      .i_patch_arm       (i_patch_arm),
+      .i_patch_revert    (i_patch_revert),
+      .i_patch_cancel    (i_patch_cancel),
+      .i_patch_addr_rst  (i_patch_addr_rst),
+      .i_patch_crc_exp   (i_patch_crc_exp),
+      .o_patch_locked    (o_patch_locked),
+      .o_patch_status    (o_patch_status),
+      .o_patch_addr      (o_patch_addr),
+      .o_patch_crc_calc  (o_patch_crc_calc),
+      .o_crc_fail_now    (crc_fail_now),
+      .o_crc_result      (crc_result),
+      .o_switch_now      (switch_now),
+      .o_switch_bank     (switch_bank),
+      .o_revert_now      (revert_now),
+      .i_auth_required   (i_auth_required),
+      .i_auth_key_valid  (i_auth_key_valid),
+      .i_auth_floor_fuse (i_auth_floor_fuse),
+      .i_patch_version   (i_patch_version),
+      .i_auth_lock_set   (i_auth_lock_set),
+      .i_auth_floor_we   (i_auth_floor_we),
+      .i_auth_floor_wdata(i_auth_floor_wdata),
+      .o_auth_floor      (o_auth_floor),
+      .o_tag_locked      (o_tag_locked),
+      .o_auth_status     (o_auth_status),
+      .o_auth_fail_now   (auth_fail_now),
+      .o_auth_fail_data  (auth_fail_data),
+      .o_engine_start    (engine_start),
+      .o_engine_drop     (engine_drop),
+      .i_engine_read     (engine_read),
+      .i_engine_addr     (engine_addr),
+      .o_engine_word     (engine_word),
+      .i_engine_done     (engine_done),
+      .i_engine_tag_ok   (engine_tag_ok),
+      .i_engine_key_ok   (engine_key_ok)
+  );
+
+  // AUTHENTICATION ENGINE
+  // Version, CRC and tag come straight from their registers, which are locked for the whole
+  // check.
+  alb_auth u_auth (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (engine_start),
+      .i_drop     (engine_drop),
+      .i_key      (i_auth_key),
+      .i_key_valid(i_auth_key_valid),
+      .i_version  (i_patch_version),
+      .i_crc      (i_patch_crc_exp),
+      .i_tag_exp  (i_patch_tag),
+      .o_bank_read(engine_read),
+      .o_bank_addr(engine_addr),
+      .i_bank_word(engine_word),
+      .o_busy     (engine_busy),
+      .o_done     (engine_done),
+      .o_tag_ok   (engine_tag_ok),
+      .o_key_ok   (engine_key_ok)
   );
 
   assign o_fallback = patch_fallback;
@@ -276,10 +347,12 @@ module alb_policy
   assign arrive[KIND_CRC] = crc_fail_now;
   assign arrive[KIND_SWITCH] = switch_now;
   assign arrive[KIND_REVERT] = revert_now;
+  assign arrive[KIND_AUTH] = auth_fail_now;
   assign arrive_data[KIND_PARITY] = EVT_DATA_W'(index_r);
   assign arrive_data[KIND_CRC] = crc_result;
   assign arrive_data[KIND_SWITCH] = EVT_DATA_W'(switch_bank);
   assign arrive_data[KIND_REVERT] = '0;
+  assign arrive_data[KIND_AUTH] = auth_fail_data;
 
   always_comb begin
     ready = pend_r | arrive;
@@ -297,17 +370,21 @@ module alb_policy
     if (pick[KIND_REVERT]) begin
       evt_nxt = '{valid: 1'b1, code: EVT_PATCH_REVERT, data: ready_data[KIND_REVERT]};
     end
+    if (pick[KIND_AUTH])
+      evt_nxt = '{valid: 1'b1, code: EVT_AUTH_FAIL, data: ready_data[KIND_AUTH]};
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r    <= '0;
-      evt_r     <= '0;
-      stamped_r <= '0;
+      pend_r         <= '0;
+      evt_r          <= '0;
+      stamped_r      <= '0;
+      auth_stamped_r <= 1'b0;
     end else begin
-      pend_r    <= ready & ~pick;
-      evt_r     <= evt_nxt;
-      stamped_r <= pick[KIND_SWITCH:0];
+      pend_r         <= ready & ~pick;
+      evt_r          <= evt_nxt;
+      stamped_r      <= pick[KIND_SWITCH:0];
+      auth_stamped_r <= pick[KIND_AUTH];
     end
   end
 
@@ -324,6 +401,7 @@ module alb_policy
   assign o_sts_parity = stamped_r[KIND_PARITY];
   assign o_sts_crc = stamped_r[KIND_CRC];
   assign o_sts_switch = stamped_r[KIND_SWITCH];
+  assign o_sts_auth_fail = auth_stamped_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -343,6 +421,21 @@ module alb_policy
   a_prop_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !moved_r |-> prop_r == prop_before_r)
   else $error("policy: proposal moved outside its slots");
+
+  // The engine reads its bank only inside its own check, on held inputs
+  a_engine_read_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_read |-> engine_busy)
+  else $error("policy: engine bank read while idle");
+
+  a_engine_inputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_busy |-> $stable(
+      i_patch_version
+  ) && $stable(
+      i_patch_crc_exp
+  ) && $stable(
+      i_patch_tag
+  ))
+  else $error("policy: version, CRC or tag changed during the tag check");
 
   a_prop_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -64,6 +64,11 @@ module alb_pcu
     input  link_msg_t                         i_link_w,
     output link_msg_t                         o_link_e,
     input  link_msg_t                         i_link_e,
+    // PATCH AUTHENTICATION
+    input  auth_key_t                         i_auth_key,
+    input  logic                              i_auth_key_valid,
+    input  logic                              i_auth_required,
+    input  auth_version_t                     i_auth_floor,
     // COMMAND OBSERVATION
     output logic                              o_cmd_valid,
     output pstate_t                           o_cmd_pstate,
@@ -167,6 +172,14 @@ module alb_pcu
   logic                             patch_locked;
   patch_status_t                    patch_status;
   logic          [PATCH_ADDR_W+1:0] patch_addr;
+  auth_version_t                    patch_version;
+  auth_tag_t                        patch_tag;
+  logic                             auth_lock_set;
+  logic                             auth_floor_we;
+  auth_version_t                    auth_floor_wdata;
+  auth_version_t                    auth_floor;
+  logic                             tag_locked;
+  auth_status_t                     auth_status;
 
   // EVENTS AND STATUS
   evt_t          [   N_EVT_SRC-1:0] evt;
@@ -179,6 +192,7 @@ module alb_pcu
   logic                             sts_parity;
   logic                             sts_crc;
   logic                             sts_switch;
+  logic                             sts_auth_fail;
   logic                             sts_tel_drop;
   logic                             sts_link_err;
   logic                             sts_hint_ovf;
@@ -275,35 +289,48 @@ module alb_pcu
 
   // POLICY ENGINE
   alb_policy u_policy (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_slot          (slot),
-      .i_slot_period   (slot_period),
-      .i_cfg           (policy_cfg),
-      .i_index         (policy_index),
-      .i_settled       (settled),
-      .i_work_pend     (i_work_pend),
-      .i_patch_data_we (patch_data_we),
-      .i_patch_wdata   (patch_wdata),
-      .i_patch_addr_we (patch_addr_we),
-      .i_patch_addr    (patch_addr_wdata),
-      .i_patch_arm     (patch_arm),
-      .i_patch_revert  (patch_revert),
-      .i_patch_cancel  (patch_cancel),
-      .i_patch_addr_rst(patch_addr_rst),
-      .i_patch_crc_exp (patch_crc_exp),
-      .o_patch_locked  (patch_locked),
-      .o_patch_status  (patch_status),
-      .o_patch_addr    (patch_addr),
-      .o_patch_crc_calc(patch_crc_calc),
-      .o_prop          (prop),
-      .o_prop_reason   (prop_reason),
-      .o_prop_throttle (prop_throttle),
-      .o_fallback      (fallback),
-      .o_evt           (evt[SRC_POLICY]),
-      .o_sts_parity    (sts_parity),
-      .o_sts_crc       (sts_crc),
-      .o_sts_switch    (sts_switch)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_slot            (slot),
+      .i_slot_period     (slot_period),
+      .i_cfg             (policy_cfg),
+      .i_index           (policy_index),
+      .i_settled         (settled),
+      .i_work_pend       (i_work_pend),
+      .i_patch_data_we   (patch_data_we),
+      .i_patch_wdata     (patch_wdata),
+      .i_patch_addr_we   (patch_addr_we),
+      .i_patch_addr      (patch_addr_wdata),
+      .i_patch_arm       (patch_arm),
+      .i_patch_revert    (patch_revert),
+      .i_patch_cancel    (patch_cancel),
+      .i_patch_addr_rst  (patch_addr_rst),
+      .i_patch_crc_exp   (patch_crc_exp),
+      .o_patch_locked    (patch_locked),
+      .o_patch_status    (patch_status),
+      .o_patch_addr      (patch_addr),
+      .o_patch_crc_calc  (patch_crc_calc),
+      .i_auth_required   (i_auth_required),
+      .i_auth_key        (i_auth_key),
+      .i_auth_key_valid  (i_auth_key_valid),
+      .i_auth_floor_fuse (i_auth_floor),
+      .i_patch_version   (patch_version),
+      .i_patch_tag       (patch_tag),
+      .i_auth_lock_set   (auth_lock_set),
+      .i_auth_floor_we   (auth_floor_we),
+      .i_auth_floor_wdata(auth_floor_wdata),
+      .o_auth_floor      (auth_floor),
+      .o_tag_locked      (tag_locked),
+      .o_auth_status     (auth_status),
+      .o_prop            (prop),
+      .o_prop_reason     (prop_reason),
+      .o_prop_throttle   (prop_throttle),
+      .o_fallback        (fallback),
+      .o_evt             (evt[SRC_POLICY]),
+      .o_sts_parity      (sts_parity),
+      .o_sts_crc         (sts_crc),
+      .o_sts_switch      (sts_switch),
+      .o_sts_auth_fail   (sts_auth_fail)
   );
 
   // CAP CONTROLLER
@@ -574,6 +601,7 @@ module alb_pcu
     sts_set[STS_TRIM_OVF]           = trim_stat.sts_ovf;
     sts_set[STS_TRIM_BACKOFF]       = trim_stat.sts_backoff;
     sts_set[STS_VISIT_ECC]          = sts_visit_ecc;
+    sts_set[STS_AUTH_FAIL]          = sts_auth_fail;
   end
 
   // The registers raise their own commit events inside alb_regs
@@ -596,6 +624,13 @@ module alb_pcu
     live[23:20] = cap_ceil;
     live[31:24] = limit_active;
   end
+
+  // TEMPORARY AUTH REGISTER TIES
+  assign patch_version = '0;
+  assign patch_tag = '0;
+  assign auth_lock_set = 1'b0;
+  assign auth_floor_we = 1'b0;
+  assign auth_floor_wdata = '0;
 
   // REGISTERS, EVENT LOG AND HISTOGRAMS
   alb_regs u_regs (
