@@ -53,6 +53,15 @@ module alb_regs
     input  patch_status_t                     i_patch_status,
     input  logic          [ PATCH_ADDR_W+1:0] i_patch_addr,
     input  logic          [        CRC_W-1:0] i_patch_crc_calc,
+    // PATCH AUTHENTICATION
+    output auth_version_t                     o_patch_version,
+    output auth_tag_t                         o_patch_tag,
+    output logic                              o_auth_lock_set,
+    output logic                              o_auth_floor_we,
+    output auth_version_t                     o_auth_floor_wdata,
+    input  auth_version_t                     i_auth_floor,
+    input  logic                              i_tag_locked,
+    input  auth_status_t                      i_auth_status,
     // EVENTS, STATUS AND MEASUREMENTS
     input  evt_t          [    N_EVT_SRC-1:0] i_evt,
     input  logic          [     STATUS_W-1:0] i_sts_set,
@@ -100,7 +109,7 @@ module alb_regs
 
   localparam word_t ID_VALUE = 32'h414C_4250;
   localparam word_t VERSION_VALUE = 32'h0001_0300;
-  localparam word_t STATUS_MASK = 32'h07FF_FFEF;
+  localparam word_t STATUS_MASK = 32'h0FFF_FFEF;
 
   // WORD INDICES
   localparam idx_t IdxId = idx_t'('h000 >> 2);
@@ -195,6 +204,7 @@ module alb_regs
   logic  [          APB_STRB_W-1:0] strb_r;
   logic                             error_r;
   logic                             cfg_sel_r;
+  logic                             auth_sel_r;
   logic                             access;
   logic                             lock_error;
   logic                             access_error;
@@ -233,6 +243,10 @@ module alb_regs
   logic                             cfg_dec_hit;
   word_t                            cfg_rdata;
   logic                             cfg_err;
+  logic                             auth_dec_hit;
+  logic                             auth_dec_error;
+  word_t                            auth_rdata;
+  logic                             auth_error;
   evt_t                             cfg_evt;
   evt_t  [           N_EVT_SRC-1:0] evt_all;
   logic  [           EVT_REC_W-1:0] evt_head;
@@ -250,11 +264,12 @@ module alb_regs
   trim_vec_t                        trim_req;
   trim_vec_t                        trim_force;
 
-  // Protection attributes and byte lanes of the address are ignored, the later slot bits belong to other units, the REGS
-  // event source is generated here, and the trim STATUS pulses come in through i_sts_set.
+  // Only the non-secure bit of the protection attributes is used, byte lanes of the address are
+  // ignored, the later slot bits belong to other units, the REGS event source is generated here,
+  // and the trim STATUS pulses come in through i_sts_set.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             unused;
-  assign unused = ^{i_pprot, i_paddr[1:0], i_slot[SLOT_CMD:1], i_evt[SRC_REGS],
+  assign unused = ^{i_pprot[2], i_pprot[0], i_paddr[1:0], i_slot[SLOT_CMD:1], i_evt[SRC_REGS],
       i_trim_stat.sts_ovf, i_trim_stat.sts_backoff};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -266,7 +281,7 @@ module alb_regs
   assign dec_index = i_paddr[APB_ADDR_W-1:2];
   assign dec_mapped = in_range(
       dec_index, IdxId, IdxCapCorr
-  ) || cfg_dec_hit || in_range(
+  ) || cfg_dec_hit || auth_dec_hit || in_range(
       dec_index, IdxPatchCtrl, IdxPatchCrcCalc
   ) || in_range(
       dec_index, IdxEvtCount, IdxEvtHi
@@ -275,13 +290,13 @@ module alb_regs
       (dec_index >= IdxTrimCnt && dec_index < IdxTrimCntEnd) ||
       (dec_index >= IdxVisit && dec_index < IdxVisitEnd) ||
       (dec_index >= IdxPred && dec_index < IdxPredEnd);
-  assign dec_writable = cfg_dec_hit || (dec_index == IdxCtrl) || (dec_index == IdxStatus) ||
-      (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
+  assign dec_writable = cfg_dec_hit || auth_dec_hit || (dec_index == IdxCtrl) ||
+      (dec_index == IdxStatus) || (dec_index == IdxIrqEn) || (dec_index == IdxPeriod) || (dec_index == IdxPatchCtrl) ||
       (dec_index == IdxPatchAddr) || (dec_index == IdxPatchData) || (dec_index == IdxPatchCrc) ||
       (dec_index == IdxVisitCtrl) || (dec_index == IdxVisitAddr);
 
   always_comb begin
-    dec_error = !dec_mapped || (i_pwrite && !dec_writable);
+    dec_error = !dec_mapped || (i_pwrite && !dec_writable) || auth_dec_error;
     if (i_pwrite && dec_index == IdxPeriod && i_pstrb[0]) begin
       if (i_pwdata[PERIOD_W-1:0] < PERIOD_W'(PERIOD_MIN) ||
           i_pwdata[PERIOD_W-1:0] > PERIOD_W'(PERIOD_MAX))
@@ -307,6 +322,7 @@ module alb_regs
       strb_r       <= '0;
       error_r      <= 1'b0;
       cfg_sel_r    <= 1'b0;
+      auth_sel_r   <= 1'b0;
     end else begin
       enable_r <= 1'b1;
       acc_r    <= decode || (acc_r && !pready);
@@ -317,6 +333,7 @@ module alb_regs
         strb_r       <= i_pstrb;
         error_r      <= dec_error;
         cfg_sel_r    <= cfg_dec_hit;
+        auth_sel_r   <= auth_dec_hit;
         visit_read_r <= !i_pwrite && !dec_error && (dec_index == IdxVisitData);
       end
     end
@@ -326,10 +343,11 @@ module alb_regs
   // The patch lock is checked in the completing cycle, so a lock that drops or rises between
   // setup and access is judged as it stands when the access completes.
   assign access = pready && i_psel && i_penable;
-  assign lock_error = write_r && i_patch_locked && ((index_r == IdxPatchData) ||
-      (index_r == IdxPatchAddr) || (index_r == IdxPatchCtrl && strb_r[0] && wdata_r[PCTRL_ARM]));
+  assign lock_error = write_r && ((i_patch_locked && ((index_r == IdxPatchData) ||
+      (index_r == IdxPatchAddr) || (index_r == IdxPatchCtrl && strb_r[0] && wdata_r[PCTRL_ARM]))) ||
+      (i_tag_locked && (index_r == IdxPatchCrc)));
   assign visit_error = visit_read_r && i_visit_rsp.error;
-  assign access_error = error_r || lock_error || visit_error;
+  assign access_error = error_r || lock_error || visit_error || auth_error;
   assign wr_en = access && write_r && !access_error;
   assign rd_en = access && !write_r && !access_error;
 
@@ -519,6 +537,7 @@ module alb_regs
       IdxEvtHi:        rdata = evt_hi_r;
       default: begin
         if (cfg_sel_r) rdata = cfg_rdata;
+        else if (auth_sel_r) rdata = auth_rdata;
         else if (index_r >= IdxHist && index_r < IdxHistEnd) rdata = hist_rdata;
         else if (index_r >= IdxHintCnt && index_r < IdxHintCntEnd) rdata = hint_rdata;
         else if (index_r >= IdxTrimCnt && index_r < IdxTrimCntEnd) rdata = trim_rdata;
@@ -578,6 +597,33 @@ module alb_regs
       .o_trim_fac    (o_trim_fac),
       .o_visit_cfg   (o_visit_cfg),
       .o_pstate_table(o_pstate_table)
+  );
+
+  // PATCH AUTHENTICATION
+  alb_regs_auth u_auth (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dec_index    (dec_index),
+      .i_dec_write    (i_pwrite),
+      .i_dec_nonsecure(i_pprot[1]),
+      .o_dec_hit      (auth_dec_hit),
+      .o_dec_error    (auth_dec_error),
+      .i_sel          (auth_sel_r),
+      .i_index        (index_r),
+      .i_write        (write_r),
+      .i_we           (wr_en && auth_sel_r),
+      .i_wdata        (wdata_r),
+      .i_wmask        (wmask),
+      .o_rdata        (auth_rdata),
+      .o_error        (auth_error),
+      .o_patch_version(o_patch_version),
+      .o_patch_tag    (o_patch_tag),
+      .o_lock_set     (o_auth_lock_set),
+      .o_floor_we     (o_auth_floor_we),
+      .o_floor_wdata  (o_auth_floor_wdata),
+      .i_floor        (i_auth_floor),
+      .i_tag_locked   (i_tag_locked),
+      .i_status       (i_auth_status)
   );
 
   // EVENT LOG
