@@ -1103,7 +1103,7 @@ Authenticated flag
 ^^^^^^^^^^^^^^^^^^
 
 The bank in use carries an authenticated flag. A switch whose check passed
-a tag check sets it, and every other switch clears it. AUTH_STATUS.AUTH
+a tag check sets it, and every other switch clears it. AUTH_STATUS.FLAG
 shows the flag while a bank is in use and reads 0 while the ROM is.
 
 Two rules keep an unauthenticated table out of the policy once
@@ -3191,10 +3191,10 @@ tick abandoned in B+1 to B+9 shows none.
      - strap in [0]
      - [0] REQUIRED (strap or LOCK), [1] LOCK, [2] KEY_VALID
        (``i_auth_key_valid`` of the cycle before), [3] RUNNING (tag check
-       running), [4] AUTH (bank in use and its authenticated flag), [6:5]
+       running), [4] FLAG (bank in use and its authenticated flag), [6:5]
        RESULT of the last check (0 none, 1 pass, 2 fail), [9:8] REASON of
-       the latest failure (0 none, 1 TAG, 2 VERSION, 3 KEY), [23:16]
-       FAIL_COUNT (saturating at 255)
+       the latest failure (0 none, 1 TAG, 2 VERSION, 3 KEY), [23:16] FAILS
+       (failures counted, saturating at 255)
    * - 0x340 + 4k
      - PATCH_TAG
      - RW

@@ -52,10 +52,10 @@ module alb_regs_auth
   localparam int unsigned AST_LOCK = 1;
   localparam int unsigned AST_KEY_VALID = 2;
   localparam int unsigned AST_RUNNING = 3;
-  localparam int unsigned AST_AUTH = 4;
+  localparam int unsigned AST_FLAG = 4;
   localparam int unsigned AST_RESULT_LSB = 5;
   localparam int unsigned AST_REASON_LSB = 8;
-  localparam int unsigned AST_COUNT_LSB = 16;
+  localparam int unsigned AST_FAILS_LSB = 16;
 
   logic                           dec_tag;
   logic                           dec_secure_only;
@@ -125,10 +125,10 @@ module alb_regs_auth
       o_rdata[AST_LOCK]                             = i_status.lock;
       o_rdata[AST_KEY_VALID]                        = i_status.key_valid;
       o_rdata[AST_RUNNING]                          = i_status.running;
-      o_rdata[AST_AUTH]                             = i_status.flag;
+      o_rdata[AST_FLAG]                             = i_status.flag;
       o_rdata[AST_RESULT_LSB+:$bits(auth_result_e)] = i_status.result;
       o_rdata[AST_REASON_LSB+:$bits(auth_reason_e)] = i_status.reason;
-      o_rdata[AST_COUNT_LSB+:AUTH_FAIL_COUNT_W]     = i_status.fail_count;
+      o_rdata[AST_FAILS_LSB+:AUTH_FAIL_COUNT_W]     = i_status.fail_count;
     end
     if (sel_tag) o_rdata = tag_r[tag_sel];
   end

@@ -42,6 +42,7 @@
 #define ALB_ST_TRIM_OVF       (1u << 24)
 #define ALB_ST_TRIM_BACKOFF   (1u << 25)
 #define ALB_ST_VISIT_ECC      (1u << 26)
+#define ALB_ST_AUTH_FAIL      (1u << 27)
 
 #define ALB_LIVE              0x018u
 #define ALB_LIVE_CMD_SHIFT        0u
@@ -187,6 +188,35 @@
 #define ALB_PATCH_CRC         0x310u
 #define ALB_PATCH_CRC_CALC    0x314u
 
+/* PATCH AUTHENTICATION (AUTH_CTRL and AUTH_FLOOR take secure writes only) */
+#define ALB_PATCH_VERSION     0x320u
+#define ALB_AUTH_CTRL         0x324u
+#define ALB_AUTH_LOCK         (1u << 0)
+#define ALB_AUTH_FLOOR        0x328u
+#define ALB_AUTH_STATUS       0x32Cu
+#define ALB_AUTH_ST_REQUIRED  (1u << 0)
+#define ALB_AUTH_ST_LOCK      (1u << 1)
+#define ALB_AUTH_ST_KEY_VALID (1u << 2)
+#define ALB_AUTH_ST_RUNNING   (1u << 3)
+#define ALB_AUTH_ST_FLAG      (1u << 4)
+#define ALB_AUTH_ST_RESULT_SHIFT  5u
+#define ALB_AUTH_ST_RESULT_MASK   0x3u /* after the shift, as the two below */
+#define ALB_AUTH_ST_REASON_SHIFT  8u
+#define ALB_AUTH_ST_REASON_MASK   0x3u
+#define ALB_AUTH_ST_FAILS_SHIFT   16u
+#define ALB_AUTH_ST_FAILS_MASK    0xFFu
+#define ALB_AUTH_RES_NONE     0u
+#define ALB_AUTH_RES_PASS     1u
+#define ALB_AUTH_RES_FAIL     2u
+#define ALB_AUTH_RSN_NONE     0u
+#define ALB_AUTH_RSN_TAG      1u
+#define ALB_AUTH_RSN_VERSION  2u
+#define ALB_AUTH_RSN_KEY      3u
+#define ALB_PATCH_TAG(k)      (0x340u + 4u * (unsigned)(k)) /* k = 0 to 7, tag bytes 4k to 4k+3 */
+#define ALB_PATCH_TAG_WORDS   8u
+#define ALB_AUTH_HEADER_MAGIC 0x414C4254u /* header bytes 0 to 3, "ALBT" */
+#define ALB_AUTH_HEADER_BYTES 64u
+
 /* VISIT COUNTERS (VISIT_CFG is shadowed; the rest act at once) */
 #define ALB_VISIT_CFG         0x0FCu
 #define ALB_VISIT_EN          (1u << 0)
@@ -298,6 +328,7 @@
 #define ALB_EVT_CRC_FAIL      0x31u
 #define ALB_EVT_PATCH_SWITCH  0x32u
 #define ALB_EVT_PATCH_REVERT  0x33u
+#define ALB_EVT_AUTH_FAIL     0x34u /* data: reason << 12 | PATCH_VERSION[11:0] */
 #define ALB_EVT_DVFS_DONE     0x40u
 #define ALB_EVT_LOCK_TMO      0x42u
 #define ALB_EVT_REDIRECT      0x43u
