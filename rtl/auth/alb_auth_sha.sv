@@ -25,7 +25,7 @@ module alb_auth_sha
 
   typedef logic [WORD_W-1:0] word_t;
 
-  // Initial hash value, FIPS 180-4 section 5.3.3
+  // Initial hash value, Secure Hash Standard, section 5.3.3
   localparam logic [CHAIN_WORDS-1:0][WORD_W-1:0] IV = {
     32'h5BE0_CD19,
     32'h1F83_D9AB,
@@ -37,7 +37,7 @@ module alb_auth_sha
     32'h6A09_E667
   };
 
-  // Round constants, FIPS 180-4 section 4.2.2
+  // Round constants, Secure Hash Standard, section 4.2.2
   function automatic word_t round_constant(logic [ROUND_W-1:0] index);
     case (index)
       6'd0:    return 32'h428A_2F98;
@@ -107,7 +107,7 @@ module alb_auth_sha
     endcase
   endfunction
 
-  // Functions of FIPS 180-4 section 4.1.2
+  // Functions of the Secure Hash Standard, section 4.1.2
   function automatic word_t rotr(word_t x, int unsigned n);
     return (x >> n) | (x << (WORD_W - n));
   endfunction
@@ -182,8 +182,6 @@ module alb_auth_sha
   end
 
   // ROUND
-  // a = ahead + S1(e) + Ch(e,f,g) + S0(a) + Maj(a,b,c) and e = d + ahead + S1(e) + Ch(e,f,g),
-  // each as one carry-save tree and one carry-propagate add
   always_comb begin
     logic [2*WORD_W-1:0] t1_partial;
     logic [2*WORD_W-1:0] a_partial;
