@@ -1217,6 +1217,148 @@ table order check. The commit strobe and the refusal stay in
 ``alb_regs_cfg``. STATUS_MASK becomes 0x07FF_FFEF and ``N_EVT_SRC`` 13,
 with ``i_evt[SRC_VISIT]`` from ``alb_visit``.
 
+Authentication engine
+---------------------
+
+``alb_auth`` computes the HMAC-SHA-256 tag of a patch table and compares
+it with PATCH_TAG0..7. HMAC follows The Keyed-Hash Message Authentication
+Code (HMAC), section 4, and the compression follows the Secure Hash
+Standard, section 6.2. It sits in ``alb_policy`` as ``u_auth`` beside the
+patch unit, which starts and drops it, holds its version, CRC and tag
+inputs and lends it the bank port of the inactive bank. The engine is a
+sequencer around one compression core, ``alb_auth_sha``.
+
+Compression core. The core does one round per cycle. We form h + K[t] +
+W[t] of the next round one cycle ahead in ``ahead_r``, from g (which
+becomes h) or from H7 of the chaining source in the load cycle. A round
+then adds ``ahead_r``, Sigma1(e) and Ch(e,f,g), plus d for the new e and
+Sigma0(a) and Maj(a,b,c) for the new a. Each of the two sums is one
+carry-save tree and one 32-bit carry-propagate add. The message schedule
+rolls through the 16-word ``window_r``. In every shift the new top word is
+sigma1, sigma0 and two window words in one carry-save tree and one add.
+The round constants are a case table indexed by ``index_r``. The chaining
+update takes its own cycle with eight adds in parallel.
+
+A compression takes 66 slots:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Slot
+     - Step
+   * - 0
+     - working variables load from the chaining source, ``ahead_r`` takes
+       round 0
+   * - 1 to 64
+     - rounds 0 to 63
+   * - 65
+     - chaining update into ``chain_r``
+   * - 0 to 63
+     - the window shifts (W[t+1] is at the bottom during round t)
+   * - 50, 54, 58, 62
+     - bank read of the next block's word q = 0 to 3 (table blocks only)
+   * - 51, 55, 59, 63
+     - message words 4q to 4q+3 of the next block replace the top four
+       window words
+
+From slot 48 on the schedule words that a shift produces are never used,
+so the next block enters the window there. After slot 63 the window holds
+that block's words 0 to 15 in order, and it stands still in slots 64 and
+65, so the next load finds them with no gap.
+
+Message blocks. The hash reads 69 blocks. The chaining source is the
+initial hash value for blocks 0 and 67 and ``chain_r`` for the others.
+Block 67 therefore leaves ``chain_r`` untouched until its chaining update,
+which keeps the inner digest there for block 68 to read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Block
+     - Words
+   * - 0
+     - key XOR 0x36 bytes, formed from ``key_r`` as it enters the window
+   * - 1
+     - header: 0x414C4254, PATCH_VERSION, PATCH_CRC, 13 zero words
+   * - 2 to 65
+     - table block b = n - 2, bank words 4b to 4b+3; message word 4q+k is
+       bits 32k+31:32k of bank word 4b+q with its bytes reversed
+   * - 66
+     - inner padding: 0x80000000, 14 zero words, 33,792
+   * - 67
+     - key XOR 0x5C bytes
+   * - 68
+     - inner digest from ``chain_r``, 0x80000000, 6 zero words, 768
+
+Schedule. Engine cycle 0 carries the start pulse, in which ``key_r`` copies
+``i_key`` and ``key_ok_r`` samples ``i_key_valid``. Cycles 1 to 16 preload
+block 0 into the window with slots 48 to 63. Slot s of compression n (n = 0
+to 68) falls in engine cycle 17 + 66n + s, so the last chaining update is
+in cycle 4570. The tag is compared in cycle 4571 and the result registered,
+and the engine then waits with its datapath cleared until ``o_done`` in
+cycle 4694.
+
+Bank reads. Compression n (1 to 64) reads bank word 4(n-1)+q in cycle
+17 + 66n + 50 + 4q, so the reads run in ascending address order from cycle
+133 to cycle 4303, one read for each of the 256 words. The read data is
+used in the cycle it arrives, so the engine keeps no copy of a bank word.
+
+Cleared registers. The registers below hold key material, the chaining
+value, the working variables, the schedule or the computed tag. Every one
+is cleared by reset, by a drop and in every cycle from engine cycle 4571
+to 4694, so each reads zero from the cycle after ``o_done``, after a drop
+and after reset. Names are relative to ``alb_auth`` (``u_policy.u_auth`` at
+the top level).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``key_r``
+     - 256
+     - key copied at start
+   * - ``u_sha.chain_r``
+     - 256
+     - chaining value, inner digest, computed tag
+   * - ``u_sha.a_r`` to ``u_sha.h_r``
+     - 8 x 32
+     - working variables
+   * - ``u_sha.ahead_r``
+     - 32
+     - h + K[t] + W[t] of the next round
+   * - ``u_sha.window_r``
+     - 16 x 32
+     - message schedule and the padded key blocks
+
+``tag_ok_r`` and ``key_ok_r`` hold the two result bits from the compare
+to ``o_done`` and are cleared with it and by a drop. ``o_done``,
+``o_tag_ok`` and ``o_key_ok`` are gated by ``i_drop`` in the done cycle,
+because a drop in cycle 4694 must still suppress the result.
+
+Area. The engine has 1,344 flops, of which 1,312 are the registers in the
+table above. We keep no padded key, no message buffer and no digest
+buffer:
+
+- the key XOR ipad and opad words are formed as they enter the window;
+- a bank word is read once, in the cycle before its four words enter the
+  window, and used as it arrives;
+- a block enters the top of the schedule window as the previous block's
+  last rounds free it, so one 512-bit window serves both;
+- the inner digest waits in ``chain_r`` while block 67 chains from the
+  initial hash value.
+
+The unit synthesized alone at the ASAP7 slow corner and 2.5 ns gives 6,811
+cells and 979.5 um2, with 40% of the area in flops. The slowest paths are
+the round adds into ``e_r`` and ``a_r`` and the ahead add into
+``ahead_r``, with 77 ps of setup slack. ``i_drop`` clears about 1,300
+flops in the cycle it arrives, so it has a wide fanout, with 320 ps of
+slack from an input delay of 30% of the period.
+
 Storage
 -------
 
