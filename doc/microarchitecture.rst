@@ -1359,6 +1359,68 @@ the round adds into ``e_r`` and ``a_r`` and the ahead add into
 flops in the cycle it arrives, so it has a wide fanout, with 320 ps of
 slack from an input delay of 30% of the period.
 
+Authentication registers
+------------------------
+
+``alb_regs_auth`` holds PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7 in
+flops, decodes 0x320 to 0x32C and 0x340 to 0x35C and forms their read
+data. ``alb_regs`` hands it the decode index, the write bit and
+``i_pprot[1]`` in the setup cycle and the registered access in the
+completing cycle, in the same way as ``alb_regs_cfg``.
+
+* Errors. A write of AUTH_STATUS and a non-secure write of AUTH_CTRL or
+  AUTH_FLOOR are decode errors, found in the setup cycle. An AUTH_FLOOR
+  value below ``i_auth_floor`` and a write under ``i_tag_locked`` are
+  judged in the completing cycle, like the patch lock. The PATCH_CRC case
+  sits in ``lock_error`` of ``alb_regs``, beside the PATCH_DATA lock.
+* Requests. The LOCK pulse and the floor write (with the value after byte
+  strobes) leave from flops in the cycle after the access, like the
+  PATCH_CTRL pulses. We keep them registered because ``o_tag_locked`` of
+  the patch unit depends on the LOCK pulse, and a pulse taken from the
+  completing cycle would close a loop through the PSLVERR logic.
+* State. LOCK, AUTH_FLOOR and the status fields have one owner, the patch
+  unit. AUTH_CTRL, AUTH_FLOOR and AUTH_STATUS read its ``o_auth_status``
+  and ``o_auth_floor``, and the register file keeps no copy.
+* STATUS bit 27 comes from ``o_sts_auth_fail`` of ``alb_policy`` through
+  ``i_sts_set``, and STATUS_MASK becomes 0x0FFF_FFEF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - Port of ``alb_regs``
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``o_patch_version``
+     - out
+     - auth_version_t
+     - PATCH_VERSION, from the cycle after a write
+   * - ``o_patch_tag``
+     - out
+     - auth_tag_t
+     - PATCH_TAG7 to PATCH_TAG0, PATCH_TAG0 in bits 255:224
+   * - ``o_auth_lock_set``
+     - out
+     - logic
+     - accepted secure write of LOCK = 1, pulse in W+1
+   * - ``o_auth_floor_we``, ``o_auth_floor_wdata``
+     - out
+     - logic, auth_version_t
+     - accepted secure AUTH_FLOOR write and its value, pulse in W+1
+   * - ``i_auth_floor``
+     - in
+     - auth_version_t
+     - AUTH_FLOOR of the patch unit
+   * - ``i_tag_locked``
+     - in
+     - logic
+     - PATCH_CRC, PATCH_VERSION and PATCH_TAGk writes give PSLVERR
+   * - ``i_auth_status``
+     - in
+     - auth_status_t
+     - LOCK, the strap and the result fields of AUTH_STATUS
+
 Storage
 -------
 
