@@ -87,7 +87,6 @@ module alb_policy_patch
   auth_result_e result_r;
   auth_reason_e reason_r;
   logic [AUTH_FAIL_COUNT_W-1:0] fail_count_r;
-  logic strap_r;
   logic key_valid_r;
 
   // LOADER STATE
@@ -327,10 +326,8 @@ module alb_policy_patch
       result_r     <= AUTH_RES_NONE;
       reason_r     <= AUTH_RSN_NONE;
       fail_count_r <= '0;
-      strap_r      <= 1'b0;
       key_valid_r  <= 1'b0;
     end else begin
-      strap_r     <= i_auth_required;
       key_valid_r <= i_auth_key_valid;
       if (i_auth_lock_set) lock_r <= 1'b1;
 
@@ -340,7 +337,7 @@ module alb_policy_patch
         floor_r <= i_auth_floor_wdata;
       end
 
-      if (arm_req && required) begin
+      if (arm_req) begin
         result_r <= AUTH_RES_NONE;
       end else if (tag_result && tag_pass) begin
         result_r <= AUTH_RES_PASS;
@@ -468,7 +465,7 @@ module alb_policy_patch
           running: (state_r == PATCH_CHECK) && tag_check_r,
           key_valid: key_valid_r,
           lock: lock_r,
-          required: strap_r || lock_r
+          required: i_auth_required || lock_r
       };
   assign o_auth_fail_now = auth_fail;
   assign o_auth_fail_data = {
