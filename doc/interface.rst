@@ -3451,6 +3451,14 @@ Where requests meet
    * - LOCK written while a check with the tag check runs or its switch is
        pending, or LOCK written again
      - LOCK stays set; nothing else changes
+   * - period boundary in A+4960, the cycle in which a pass first shows
+     - no switch at it; the switch is taken at the next period boundary
+   * - CANCEL or REVERT whose request cycle is the period boundary B of the
+       switch after a pass
+     - the switch is not taken, as for a CRC-only check; REVERT reverts at B
+   * - CANCEL whose request cycle is a period boundary at which the
+       authenticated-flag revert is due
+     - the revert is taken
    * - CANCEL or REVERT written in A+263 of a check with the tag check
      - the CRC result shows in A+264; after a match the tag check is
        dropped, after a mismatch the refusal stands
