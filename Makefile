@@ -58,7 +58,7 @@ SWEEP_SRCS := dv/harness/sweep.cpp dv/harness/reference.cpp dv/harness/spec.cpp 
               dv/harness/thermal.cpp dv/harness/margin.cpp dv/harness/activity.cpp \
               dv/model/alb_model.cpp dv/model/alb_model_hint.cpp dv/model/alb_model_trim.cpp \
               dv/model/alb_model_visit.cpp \
-              dv/model/alb_model_pred.cpp
+              dv/model/alb_model_pred.cpp dv/model/alb_model_auth.cpp
 
 build/sweep/sweep: $(SWEEP_SRCS) $(wildcard dv/harness/*.h dv/model/*.h sw/include/*.h)
 	mkdir -p build/sweep

@@ -91,6 +91,8 @@ bool mapped(unsigned addr) {
   if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return true;
   if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) return true;
   if (addr >= 0x300 && addr <= 0x314) return true;
+  if (addr >= kPatchVersionAddr && addr <= kAuthStatusAddr) return true;
+  if (addr >= kPatchTagAddr && addr < kPatchTagAddr + 32) return true;
   if (addr >= 0x400 && addr <= 0x408) return true;
   if (addr >= 0x500 && addr < 0x500 + 8 * 24) return true;
   return false;
@@ -121,6 +123,7 @@ bool read_only(unsigned addr) {
     case ALB_CAP_STATE:
     case ALB_PATCH_STATUS:
     case ALB_PATCH_CRC_CALC:
+    case kAuthStatusAddr:
     case ALB_EVT_COUNT:
     case ALB_EVT_LO:
     case ALB_EVT_HI:
@@ -257,7 +260,12 @@ unsigned Lease::flags() const {
 }
 
 // MODEL
-Model::Model() { reset(); }
+// Banks are not cleared at reset, so only the constructor forgets them
+Model::Model() {
+  for (auto &b : bank_) b.fill(0);
+  for (auto &b : word_loaded_) b.fill(false);
+  reset();
+}
 
 void Model::reset_config() {
   shadow_.fill(0);
@@ -424,8 +432,8 @@ void Model::reset() {
   settled_vid_ = 0;
   requested_vid_ = 0;
   boot_wait_ = true;
-  for (auto &b : bank_) b.fill(0);
-  for (auto &b : word_loaded_) b.fill(false);
+  // A word written just before the reset may or may not have reached the macro
+  if (bank_write_cycle_ + 2 >= cycle_) word_loaded_[bank_write_bank_][bank_write_addr_] = false;
   crc_known_ = true;
   patch_addr_ = patch_lane_ = 0;
   patch_word_.fill(0);
@@ -435,7 +443,18 @@ void Model::reset() {
   fallback_ = check_ok_ = check_fail_ = false;
   patch_crc_ = patch_crc_calc_ = 0;
   tel_drops_ = 0;
+  auth_lock_ = false;
+  auth_floor_ = 0;
+  patch_version_ = 0;
+  patch_tag_.fill(0);
+  tag_check_ = tag_running_ = false;
+  tag_calc_.fill(0);
+  tag_key_valid_ = false;
+  auth_flag_ = false;
+  check_crc_match_ = false;
+  auth_last_ = auth_reason_ = auth_fail_count_ = 0;
   next_cycle_events_.clear();
+  policy_due_.clear();
   stamped_.clear();
   for (auto &q : pend_) q.clear();
   drops_since_overflow_ = 0;
@@ -495,7 +514,7 @@ void Model::raise_event(int source, unsigned code, unsigned data, uint64_t ts, u
 }
 
 // APB
-ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb) const {
+ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb, unsigned prot) const {
   ReadResult r;
   addr &= 0xFFC;
   r.known = true;
@@ -519,6 +538,13 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
     if (addr == ALB_PATCH_DATA && (strb != 0xF || patch_locked)) r.slverr = true;
     if (addr == ALB_PATCH_ADDR && patch_locked) r.slverr = true;
     if (addr == ALB_PATCH_CTRL && (strb & 1) && (wdata & ALB_PATCH_ARM) && patch_locked) r.slverr = true;
+
+    // Authentication registers
+    const bool secure = (prot & 2) == 0;
+    const bool tag_register = addr >= kPatchTagAddr && addr < kPatchTagAddr + 32;
+    if ((addr == ALB_PATCH_CRC || addr == kPatchVersionAddr || tag_register) && tag_locked()) r.slverr = true;
+    if ((addr == kAuthCtrlAddr || addr == kAuthFloorAddr) && !secure) r.slverr = true;
+    if (addr == kAuthFloorAddr && merge_strobes(auth_floor_, wdata, strb) < auth_floor_) r.slverr = true;
     return r;
   }
   if (addr >= kShadowBase && addr < kShadowEnd) {
@@ -579,6 +605,10 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
       r.data = patch_state_ | (patch_active_ ? 4u : 0u) | (active_bank_ << 3) | (fallback_ ? 16u : 0u) |
                (check_ok_ ? 32u : 0u) | (check_fail_ ? 64u : 0u);
       break;
+    case kPatchVersionAddr: r.data = patch_version_; break;
+    case kAuthCtrlAddr: r.data = auth_lock_ ? kAuthLock : 0u; break;
+    case kAuthFloorAddr: r.data = auth_floor_; break;
+    case kAuthStatusAddr: r.data = auth_status_word(); break;
     case ALB_INSTANCE: r.data = instance_id_; break;
     case ALB_STATUS: r.data = status_; break;
     case ALB_IRQ_EN: r.data = irq_en_; break;
@@ -594,6 +624,8 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
         unsigned bin = (addr - 0x500) >> 3;
         r.data = (addr & 4) ? static_cast<uint32_t>((hist_[bin] >> 32) & 0xFFFF) | (hist_ovf_[bin] ? ALB_HIST_OVF : 0u)
                             : static_cast<uint32_t>(hist_[bin]);
+      } else if (addr >= kPatchTagAddr && addr < kPatchTagAddr + 32) {
+        r.data = patch_tag_[(addr - kPatchTagAddr) / 4];
       } else {
         r.known = false;
       }
@@ -602,13 +634,20 @@ ReadResult Model::apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned s
   return r;
 }
 
+uint32_t Model::auth_status_word() const {
+  const bool running = tag_check_ && patch_state_ == 1;
+  return (auth_required() ? 1u : 0u) | (auth_lock_ ? 2u : 0u) | (key_valid_seen_ ? 4u : 0u) |
+         (running ? 8u : 0u) | (patch_active_ && auth_flag_ ? 16u : 0u) | (auth_last_ << 5) |
+         (auth_reason_ << 8) | (auth_fail_count_ << 16);
+}
+
 bool Model::apb_ready(unsigned addr, bool write) const {
   return write || (addr & 0xFFC) != ALB_VISIT_DATA || visit_.data_ready();
 }
 
 void Model::apb_write(const Inputs &in) {
   unsigned addr = in.apb_addr & 0xFFC;
-  ReadResult check = apb_peek(addr, true, in.apb_wdata, in.apb_strb);
+  ReadResult check = apb_peek(addr, true, in.apb_wdata, in.apb_strb, in.apb_prot);
   if (check.slverr) return;
   uint32_t wdata = in.apb_wdata;
   unsigned strb = in.apb_strb;
@@ -630,9 +669,17 @@ void Model::apb_write(const Inputs &in) {
       trim_.ctrl_write(bits, strb);
       break;
     case ALB_STATUS: status_clear_ |= bits; break;
-    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x07FFFFEFu; break;
+    case ALB_IRQ_EN: irq_en_ = merge_strobes(irq_en_, wdata, strb) & 0x0FFFFFEFu; break;
     case ALB_PERIOD: period_shadow_ = merge_strobes(period_shadow_, wdata, strb) & 0x7F; break;
     case ALB_PATCH_CRC: patch_crc_ = merge_strobes(patch_crc_, wdata, strb); break;
+    case kPatchVersionAddr: patch_version_ = merge_strobes(patch_version_, wdata, strb); break;
+    case kAuthFloorAddr: auth_floor_ = std::max(auth_floor_, merge_strobes(auth_floor_, wdata, strb)); break;
+    case kAuthCtrlAddr:
+      if (bits & kAuthLock) {
+        lock_request_ = true;
+        lock_set();
+      }
+      break;
     case ALB_PATCH_ADDR:
       if (strb & 1) {
         patch_addr_ = wdata & 0xFF;
@@ -645,6 +692,9 @@ void Model::apb_write(const Inputs &in) {
         auto &bank = bank_[active_bank_ ^ 1];
         for (unsigned b = 0; b < 16; b++) bank[patch_addr_ * 16 + b] = (patch_word_[b / 4] >> (8 * (b % 4))) & 0xFF;
         word_loaded_[active_bank_ ^ 1][patch_addr_] = true;
+        bank_write_cycle_ = cycle_;
+        bank_write_bank_ = active_bank_ ^ 1;
+        bank_write_addr_ = patch_addr_;
         patch_addr_ = (patch_addr_ + 1) & 0xFF;
         patch_lane_ = 0;
       } else {
@@ -653,21 +703,72 @@ void Model::apb_write(const Inputs &in) {
       break;
     }
     case ALB_PATCH_CTRL:
-      // Bits written together act in the order CANCEL, REVERT, ARM, and the newest wins
-      if (bits & ALB_PATCH_CANCEL) patch_state_ = 0;
-      if (bits & ALB_PATCH_REVERT) patch_state_ = 3;
-      if (bits & ALB_PATCH_ARM) {
-        patch_state_ = 1;
-        arm_cycle_ = cycle_;
-        check_ok_ = check_fail_ = false;
-      }
-      if (bits & ALB_PATCH_ADDR_RST) {
-        patch_addr_ = 0;
-        patch_lane_ = 0;
+      patch_request(in, bits);
+      request_bits_ = bits;
+      break;
+    default:
+      if (addr >= kPatchTagAddr && addr < kPatchTagAddr + 32) {
+        uint32_t &word = patch_tag_[(addr - kPatchTagAddr) / 4];
+        word = merge_strobes(word, wdata, strb);
       }
       break;
-    default: break;
   }
+}
+
+// Bits written together act in the order CANCEL, REVERT, ARM, and the newest wins
+void Model::patch_request(const Inputs &in, uint32_t bits) {
+  if (bits & ALB_PATCH_CANCEL) patch_state_ = 0;
+  if (bits & ALB_PATCH_REVERT) patch_state_ = 3;
+  if (bits & ALB_PATCH_ARM) {
+    patch_state_ = 1;
+    arm_cycle_ = cycle_;
+    check_ok_ = check_fail_ = false;
+    auth_last_ = kAuthResultNone;
+    tag_check_ = in.auth_required || auth_lock_;
+  }
+  if (patch_state_ != 1) tag_running_ = false;
+  if (bits & ALB_PATCH_ADDR_RST) {
+    patch_addr_ = 0;
+    patch_lane_ = 0;
+  }
+}
+
+// A check or switch that began without a tag check may not finish once LOCK is set
+void Model::lock_set() {
+  auth_lock_ = true;
+  if ((patch_state_ == 1 || patch_state_ == 2) && !tag_check_) patch_state_ = 0;
+}
+
+// TAG RESULT
+void Model::auth_result(const Inputs &in) {
+  tag_running_ = false;
+  bool tag_ok = true;
+  for (unsigned k = 0; k < 8; k++) tag_ok = tag_ok && digest_word(tag_calc_, k) == patch_tag_[k];
+  tag_calc_.fill(0);
+
+  unsigned reason = kAuthReasonNone;
+  if (!tag_key_valid_) reason = kAuthReasonKey;
+  else if (!tag_ok) reason = kAuthReasonTag;
+  else if (patch_version_ < std::max(auth_floor_, in.auth_floor)) reason = kAuthReasonVersion;
+
+  if (reason == kAuthReasonNone) {
+    patch_state_ = 2;
+    check_ok_ = true;
+    check_fail_ = false;
+    auth_last_ = kAuthResultPass;
+    return;
+  }
+  patch_state_ = 0;
+  check_ok_ = false;
+  check_fail_ = true;
+  auth_fail(reason);
+}
+
+void Model::auth_fail(unsigned reason) {
+  auth_last_ = kAuthResultFail;
+  auth_reason_ = reason;
+  auth_fail_count_ = std::min(auth_fail_count_ + 1, kAuthFailCountMax);
+  next_cycle_events_.push_back({kSrcPolicy, kEvtAuthFail, (reason << 12) | (patch_version_ & 0xFFF), kStAuthFail});
 }
 
 // DECISION START
@@ -711,29 +812,14 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
     if (patch_active_) {
       uint8_t patch = bank_[active_bank_][d.index];
       if (patch & 0x80) entry = patch & 0x3F;
+      d.patch_entry = (patch & 0x80) != 0;
     }
-    d.held_raise = 0;
-    if (policy_entry_faulty(entry)) {
-      d.prop = safe;
-      d.prop_throttle = safe_throttle;
-      d.prop_reason = ALB_RSN_SAFE;
-      d.parity_event = true;
-    } else if (fallback_) {
-      d.prop = safe;
-      d.prop_throttle = safe_throttle;
-      d.prop_reason = ALB_RSN_SAFE;
-    } else {
-      int value = static_cast<int>(settled) + policy_entry_delta(entry);
-      d.prop = static_cast<unsigned>(std::min(std::max(value, static_cast<int>(policy_min)), 15));
-      d.prop_throttle = policy_entry_throttle(entry);
-      d.prop_reason = ALB_RSN_POLICY;
-      d.held_raise = std::max(policy_entry_delta(entry), 0);
-      d.policy_lookup = true;
-    }
+    d.settled = settled;
+    d.policy_min = policy_min;
     d.safe = safe;
     d.safe_throttle = safe_throttle;
     d.work_pend = in.work_pend;
-    if (in.work_pend) d.prop = std::max(d.prop, 2u);
+    apply_entry(d, entry);
   } else if (held_raise_ > 0) {
     // A raise follows the ceiling up at every cap tick, a lowering waits for the period
     int value = static_cast<int>(settled) + held_raise_;
@@ -762,6 +848,31 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   }
   decision_ = d;
   decision_age_ = 0;
+}
+
+// Proposal of a period boundary's entry, with the fallback as it stands
+void Model::apply_entry(Decision &d, uint8_t entry) const {
+  d.held_raise = 0;
+  d.parity_event = false;
+  d.policy_lookup = false;
+  if (policy_entry_faulty(entry)) {
+    d.prop = d.safe;
+    d.prop_throttle = d.safe_throttle;
+    d.prop_reason = ALB_RSN_SAFE;
+    d.parity_event = true;
+  } else if (fallback_) {
+    d.prop = d.safe;
+    d.prop_throttle = d.safe_throttle;
+    d.prop_reason = ALB_RSN_SAFE;
+  } else {
+    int value = static_cast<int>(d.settled) + policy_entry_delta(entry);
+    d.prop = static_cast<unsigned>(std::min(std::max(value, static_cast<int>(d.policy_min)), 15));
+    d.prop_throttle = policy_entry_throttle(entry);
+    d.prop_reason = ALB_RSN_POLICY;
+    d.held_raise = std::max(policy_entry_delta(entry), 0);
+    d.policy_lookup = true;
+  }
+  if (d.work_pend) d.prop = std::max(d.prop, 2u);
 }
 
 // PREDICTION HOOKS
@@ -796,6 +907,9 @@ void Model::pred_window(unsigned pstate) {
 
 // CYCLE STEP
 void Model::step(const Inputs &in) {
+  strap_ = in.auth_required;
+  fuse_floor_ = in.auth_floor;
+  key_valid_seen_ = in.auth_key_valid;
   if (!in.rst_n) {
     reset();
     cycle_++;
@@ -893,7 +1007,10 @@ void Model::step(const Inputs &in) {
   next.budget_ready = true;
 
   // Events raised for this cycle by the previous one
-  for (auto &e : next_cycle_events_) raise_event(e[0], e[1], e[2], in.gtime, e[3]);
+  for (auto &e : next_cycle_events_) {
+    if (e[0] == kSrcPolicy) policy_due_.push_back({e[1], e[2], e[3]});
+    else raise_event(e[0], e[1], e[2], in.gtime, e[3]);
+  }
   next_cycle_events_.clear();
 
   // TIMEBASE
@@ -957,16 +1074,29 @@ void Model::step(const Inputs &in) {
   // BUDGET BORROWING
   borrow_step(in, next, cap, restart, boundary);
   if (period) {
-    if (patch_state_ == 2 && cycle_ >= arm_cycle_ + kCrcCheckCycles + 1) {
+    const uint64_t switch_from = arm_cycle_ + (tag_check_ ? kAuthResultCycles : kCrcCheckCycles) + 1;
+    bool due = patch_state_ == 2 && cycle_ >= switch_from;
+    if (due && tag_check_ && patch_version_ < std::max(auth_floor_, in.auth_floor)) {
+      // The floor rose between the pass and this boundary
+      patch_state_ = 0;
+      check_ok_ = false;
+      check_fail_ = true;
+      auth_fail(kAuthReasonVersion);
+      due = false;
+    }
+    if (due) {
       active_bank_ ^= 1;
       patch_active_ = true;
       fallback_ = false;
       patch_state_ = 0;
+      auth_flag_ = tag_check_;
+      if (tag_check_) auth_floor_ = std::max(auth_floor_, patch_version_);
       next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_SWITCH, active_bank_, ALB_ST_PATCH_SWITCH});
-    } else if (patch_state_ == 3) {
+    } else if (patch_state_ == 3 || (patch_active_ && !auth_flag_ && auth_required())) {
+      // With AUTH required a table without a passing tag check reverts as if REVERT had been written
       patch_active_ = false;
       fallback_ = false;
-      patch_state_ = 0;
+      if (patch_state_ == 3) patch_state_ = 0;
       next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_PATCH_REVERT, 0, 0});
     }
   }
@@ -986,22 +1116,26 @@ void Model::step(const Inputs &in) {
   bool load = false;
   if (decision_.live) {
     decision_age_++;
-    if (decision_age_ == 9 && decision_.parity_event) {
-      // A CRC_FAIL raised in this cycle is stamped one cycle after PARITY
-      for (auto it = stamped_.begin(); it != stamped_.end(); ++it) {
-        if (it->first != kSrcPolicy || it->second.code != ALB_EVT_CRC_FAIL) continue;
-        next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, it->second.data, ALB_ST_CRC_ERR});
-        stamped_.erase(it);
-        status_set_ &= ~ALB_ST_CRC_ERR;
-        break;
-      }
-      raise_event(kSrcPolicy, ALB_EVT_PARITY, decision_.index, in.gtime, ALB_ST_PARITY_ERR);
-    }
+    if (decision_age_ == 9 && decision_.parity_event)
+      policy_due_.push_back({ALB_EVT_PARITY, decision_.index, ALB_ST_PARITY_ERR});
     // The tick's ceiling shows from B+10 to B+15, or until a restarting sync abandons the tick
     if (decision_age_ == 9 && decision_.cap) {
       tick_ceiling_ = decision_.pred_state.ceiling;
       tick_ceiling_end_ = cycle_ + 6;
       tick_ceiling_shown_ = true;
+    }
+    if (decision_age_ == 4 && decision_.patch_entry && auth_required() && !auth_flag_) {
+      // LOCK set in B to B+3 moves this lookup to the ROM
+      Decision &d = decision_;
+      d.patch_entry = false;
+      apply_entry(d, policy_rom_entry(d.index));
+      const unsigned capped = std::min(d.prop, d.ceiling);
+      d.reason = d.ceiling < d.prop ? ALB_RSN_CAP : d.prop_reason;
+      d.value = capped;
+      if (d.floor > capped) {
+        d.value = d.floor;
+        d.reason = ALB_RSN_FLOOR;
+      }
     }
     if (decision_age_ == 4 && decision_.policy_lookup && fallback_) {
       // The lookup takes the patch state of B+4, so a CRC failure shown in B+1 to B+4 applies
@@ -1041,6 +1175,24 @@ void Model::step(const Inputs &in) {
     start_decision(in, period, cap);
     if (commit_now) std::swap(active_, committed);
     last_boundary_ = cycle_;
+  }
+
+  // POLICY EVENTS
+  // Policy events due in one cycle are stamped one a cycle, in a fixed order of their codes
+  if (!policy_due_.empty()) {
+    auto rank = [](const std::array<unsigned, 3> &event) {
+      switch (event[0]) {
+        case ALB_EVT_PARITY: return 0;
+        case ALB_EVT_CRC_FAIL: return 1;
+        case ALB_EVT_PATCH_SWITCH: return 2;
+        case ALB_EVT_PATCH_REVERT: return 3;
+        default: return 4;
+      }
+    };
+    auto first = std::min_element(policy_due_.begin(), policy_due_.end(),
+                                  [&rank](const auto &a, const auto &b) { return rank(a) < rank(b); });
+    raise_event(kSrcPolicy, (*first)[0], (*first)[1], in.gtime, (*first)[2]);
+    policy_due_.erase(first);
   }
 
   // COMMAND REGISTER
@@ -1325,7 +1477,20 @@ void Model::step(const Inputs &in) {
     raise_event(kSrcHint, ALB_EVT_HINT_CLIP, hint_result.clip_data, in.gtime, ALB_ST_HINT_CLIP);
   next.pre_stretch = hint_.pre_stretch();
 
+  // TAG CHECK
+  // The result is taken ahead of this cycle's write, so that a CANCEL or REVERT in A+4959 acts on it
+  if (tag_running_ && cycle_ + 1 == arm_cycle_ + kAuthResultCycles) auth_result(in);
+  if (patch_state_ == 1 && tag_check_ && !tag_running_ && cycle_ == arm_cycle_ + kAuthStartCycles &&
+      check_crc_match_) {
+    tag_running_ = true;
+    tag_key_valid_ = in.auth_key_valid;
+    tag_calc_ = auth_tag(in.auth_key, patch_version_, patch_crc_, bank_[active_bank_ ^ 1].data());
+  }
+
   // APB
+  const unsigned state_before_write = patch_state_;
+  request_bits_ = 0;
+  lock_request_ = false;
   bool pop = false;
   if (in.apb_access) {
     unsigned addr = in.apb_addr & 0xFFC;
@@ -1337,23 +1502,28 @@ void Model::step(const Inputs &in) {
   if (hint_result.overflow && !hint_.cleared()) status_set_ |= ALB_ST_HINT_OVF;
 
   // PATCH CHECK
-  if (patch_state_ == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {
+  // A request written in this cycle acts after the result, so it is taken again on the result's state
+  if (state_before_write == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {
+    patch_state_ = 1;
     auto &bank = bank_[active_bank_ ^ 1];
     patch_crc_calc_ = crc32(bank.data(), bank.size());
     // Banks are not cleared at reset, so the CRC of a bank not loaded in full is unknown
     const auto &loaded = word_loaded_[active_bank_ ^ 1];
     crc_known_ = std::all_of(loaded.begin(), loaded.end(), [](bool word) { return word; });
-    if (patch_crc_calc_ == patch_crc_) {
+    check_crc_match_ = patch_crc_calc_ == patch_crc_;
+    if (check_crc_match_ && !tag_check_) {
       patch_state_ = 2;
       check_ok_ = true;
       check_fail_ = false;
-    } else {
+    } else if (!check_crc_match_) {
       patch_state_ = 0;
       check_ok_ = false;
       check_fail_ = true;
       fallback_ = true;
       next_cycle_events_.push_back({kSrcPolicy, ALB_EVT_CRC_FAIL, patch_crc_calc_ & 0xFFFF, ALB_ST_CRC_ERR});
     }
+    if (request_bits_ != 0) patch_request(in, request_bits_);
+    if (lock_request_) lock_set();
   }
 
   // SEQUENCER DECISIONS OF THIS CYCLE

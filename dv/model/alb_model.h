@@ -1,6 +1,7 @@
 #ifndef ALB_MODEL_H
 #define ALB_MODEL_H
 
+#include <algorithm>
 #include <array>
 #include <cstddef>
 #include <cstdint>
@@ -8,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "alb_model_auth.h"
 #include "alb_model_hint.h"
 #include "alb_model_pred.h"
 #include "alb_model_trim.h"
@@ -22,6 +24,19 @@ constexpr int kWindowCycles = 400;
 constexpr int kCapTickSteps = 4;
 constexpr int kEstLatency = 64;
 constexpr int kCrcCheckCycles = 264;
+constexpr int kAuthStartCycles = 265;    // ARM to the engine's start and key copy
+constexpr int kAuthResultCycles = 4960;  // ARM to the visible tag result
+constexpr unsigned kAuthFailCountMax = 255;
+constexpr unsigned kPatchVersionAddr = 0x320;
+constexpr unsigned kAuthCtrlAddr = 0x324;
+constexpr unsigned kAuthFloorAddr = 0x328;
+constexpr unsigned kAuthStatusAddr = 0x32C;
+constexpr unsigned kPatchTagAddr = 0x340;  // PATCH_TAGk at kPatchTagAddr + 4k
+constexpr uint32_t kAuthLock = 1u << 0;
+constexpr uint32_t kStAuthFail = 1u << 27;
+constexpr unsigned kEvtAuthFail = 0x34;
+enum AuthReason { kAuthReasonNone, kAuthReasonTag, kAuthReasonVersion, kAuthReasonKey };
+enum AuthResult { kAuthResultNone, kAuthResultPass, kAuthResultFail };
 constexpr int kNumPstate = 16;
 constexpr int kNumEvent = 32;
 constexpr int kNumMargin = 4;
@@ -175,6 +190,13 @@ struct Inputs {
   uint32_t link_e = 0;
   // i_issue_hint in this cycle, issue_hint_t bits
   uint32_t issue_hint = 0;
+  // i_pprot of the access, secure while bit 1 is clear
+  unsigned apb_prot = 0;
+  // Authentication ports: strap, key sideload and the fuse floor
+  bool auth_required = false;
+  AuthKey auth_key{};
+  bool auth_key_valid = false;
+  uint32_t auth_floor = 0;
 };
 
 struct TelRecord {
@@ -263,6 +285,8 @@ struct Decision {
   // B+1 to B+4 still turns into the safe proposal
   bool policy_lookup = false;
   unsigned safe = 0, safe_throttle = 0, floor = 0;
+  bool patch_entry = false;  // the entry came from the patch bank
+  unsigned settled = 0, policy_min = 0;
   bool work_pend = false;
 };
 
@@ -274,7 +298,7 @@ class Model {
   // Outputs shown in the current cycle
   const Outputs &outputs() const { return out_; }
   // Expected result of an APB access whose access phase is the current cycle
-  ReadResult apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb) const;
+  ReadResult apb_peek(unsigned addr, bool write, uint32_t wdata, unsigned strb, unsigned prot = 0) const;
   // Whether that access completes in the current cycle (VISIT_DATA reads may wait)
   bool apb_ready(unsigned addr, bool write) const;
   // Advance one cycle with the inputs presented in it
@@ -359,6 +383,19 @@ class Model {
   // 100 us boxcar
   uint32_t power_box() const { return p100b_; }
 
+  // Authenticated patch tables, as visible in the current cycle
+  bool auth_required() const { return strap_ || auth_lock_; }
+  bool tag_locked() const { return tag_check_ && (patch_state_ == 1 || patch_state_ == 2); }
+  bool tag_running() const { return tag_running_; }
+  bool auth_flag() const { return auth_flag_; }
+  uint32_t auth_floor() const { return auth_floor_; }
+  uint32_t auth_floor_effective() const { return std::max(auth_floor_, fuse_floor_); }
+  uint32_t auth_status_word() const;
+  unsigned auth_fail_count() const { return auth_fail_count_; }
+  // Bank contents in table order, for tags that a test computes
+  const std::array<uint8_t, kAuthTableBytes> &bank(unsigned which) const { return bank_[which & 1]; }
+  unsigned active_bank() const { return active_bank_; }
+
   // Counter start values that a test deposits into the design, mirrored here
   void deposit_hist(unsigned bin, uint64_t count) { hist_[bin % kHistBins] = count & kHistMax; }
   void deposit_evt_drops(unsigned total, unsigned since_overflow) {
@@ -377,6 +414,11 @@ class Model {
  private:
   // helpers
   void reset_config();
+  void auth_result(const Inputs &in);  // in the cycle before the result shows
+  void auth_fail(unsigned reason);
+  void apply_entry(Decision &d, uint8_t entry) const;
+  void patch_request(const Inputs &in, uint32_t bits);
+  void lock_set();
   void decode_active();
   bool table_ordered(const uint32_t *words) const;
   void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
@@ -527,12 +569,35 @@ class Model {
   bool check_ok_ = false, check_fail_ = false;
   uint64_t arm_cycle_ = 0;
   uint32_t patch_crc_ = 0, patch_crc_calc_ = 0;
-  std::array<std::array<bool, 256>, 2> word_loaded_{};  // words written since reset, per bank
+  std::array<std::array<bool, 256>, 2> word_loaded_{};  // words written since construction, per bank
+  uint64_t bank_write_cycle_ = 0;
+  unsigned bank_write_bank_ = 0, bank_write_addr_ = 0;
   bool crc_known_ = true;  // the last check read a bank loaded in full
   unsigned tel_drops_ = 0;
 
+  // authentication
+  bool strap_ = false;  // i_auth_required of the previous cycle
+  uint32_t fuse_floor_ = 0;  // i_auth_floor of the previous cycle
+  bool key_valid_seen_ = false;
+  bool auth_lock_ = false;
+  uint32_t auth_floor_ = 0;
+  uint32_t patch_version_ = 0;
+  std::array<uint32_t, 8> patch_tag_{};
+  bool tag_check_ = false;  // the check or switch under way includes a tag check
+  bool check_crc_match_ = false;
+  uint32_t request_bits_ = 0;  // PATCH_CTRL bits accepted in the cycle being stepped
+  bool lock_request_ = false;  // LOCK written in the cycle being stepped
+  bool tag_running_ = false;  // engine start to result
+  Digest tag_calc_{};
+  bool tag_key_valid_ = false;  // i_auth_key_valid in the start cycle
+  bool auth_flag_ = false;  // the active bank switched in after a passing tag check
+  unsigned auth_last_ = 0;  // last tag result: 0 none, 1 pass, 2 fail
+  unsigned auth_reason_ = 0;
+  unsigned auth_fail_count_ = 0;
+
   // events
   std::vector<std::array<unsigned, 4>> next_cycle_events_;  // source, code, data, status bits
+  std::vector<std::array<unsigned, 3>> policy_due_;  // code, data, status bits
   std::vector<std::pair<int, EventRecord>> stamped_;  // events stamped in the current cycle
   std::array<std::deque<EventRecord>, kNumSource> pend_;
   unsigned drops_since_overflow_ = 0;

@@ -15,6 +15,24 @@ alb::LogChecker log_checker;
 std::deque<alb::Finding> findings;
 alb::Finding finding_shown;  // keeps the text of the latest finding alive for the caller
 
+// Authentication ports and i_pprot, kept across alb_model_reset because a test sets them rarely.
+// i_pprot starts at 3'b010, the value that tb_top has always driven.
+struct AuthPorts {
+  bool required = false;
+  alb::AuthKey key{};
+  bool key_valid = false;
+  uint32_t floor = 0;
+  unsigned prot = 2;
+} auth_ports;
+
+void apply_auth_ports() {
+  inputs.auth_required = auth_ports.required;
+  inputs.auth_key = auth_ports.key;
+  inputs.auth_key_valid = auth_ports.key_valid;
+  inputs.auth_floor = auth_ports.floor;
+  inputs.apb_prot = auth_ports.prot;
+}
+
 int check(int &failures, bool condition) {
   if (!condition) failures++;
   return condition;
@@ -768,6 +786,293 @@ int trim_selftest() {
   return failures;
 }
 
+// AUTHENTICATION SELF-TEST BENCH
+// One instance started by a sync, strap high and a valid key, with a table of random bytes
+// loaded into bank 0. Periods are 4,000 cycles unless given.
+struct AuthBench {
+  alb::Model model;
+  alb::Inputs in;
+  std::array<uint8_t, alb::kAuthTableBytes> table{};
+  uint32_t crc = 0;
+  unsigned period = 4000;
+
+  explicit AuthBench(unsigned steps = 4) : period(1000 * steps) {
+    in.margin_code.fill(0xFFFFFFFFu);
+    in.auth_required = true;
+    in.auth_key_valid = true;
+    for (unsigned i = 0; i < alb::kAuthKeyBytes; i++) in.auth_key[i] = static_cast<uint8_t>(0xA5 ^ (7 * i));
+    step();
+    in.rst_n = true;
+    step();
+    write(ALB_PERIOD, steps);
+    step();
+    in.gsync = true;
+    step();
+    uint32_t draw = 12345;
+    for (auto &entry : table) {
+      draw = draw * 1103515245u + 12345u;
+      entry = static_cast<uint8_t>(draw >> 16);
+    }
+    load(0);
+  }
+  void step() {
+    in.gtime = model.cycle();
+    model.step(in);
+    in.apb_access = in.apb_write = false;
+    in.apb_prot = 0;
+    in.gsync = false;
+  }
+  void run_to(uint64_t cycle) {
+    while (model.cycle() < cycle) step();
+  }
+  void write(unsigned addr, uint32_t data, unsigned prot = 0) {
+    in.apb_access = in.apb_write = true;
+    in.apb_addr = addr;
+    in.apb_wdata = data;
+    in.apb_strb = 0xF;
+    in.apb_prot = prot;
+  }
+  void write_at(uint64_t cycle, unsigned addr, uint32_t data) {
+    run_to(cycle);
+    write(addr, data);
+    step();
+  }
+  // Loads the table turned by the given number of entries into the inactive bank
+  void load(unsigned turn) {
+    std::rotate(table.begin(), table.begin() + turn % alb::kAuthTableBytes, table.end());
+    crc = alb::crc32(table.data(), table.size());
+    write(ALB_PATCH_ADDR, 0);
+    step();
+    for (unsigned word = 0; word < 1024; word++) {
+      uint32_t value = 0;
+      for (unsigned b = 0; b < 4; b++) value |= static_cast<uint32_t>(table[4 * word + b]) << (8 * b);
+      write(ALB_PATCH_DATA, value);
+      step();
+    }
+  }
+  // Header and tag registers for the table, then ARM; returns the ARM cycle
+  uint64_t arm(uint32_t version, unsigned bad_word = 8) {
+    alb::Digest tag = alb::auth_tag(in.auth_key, version, crc, table.data());
+    write(ALB_PATCH_CRC, crc);
+    step();
+    write(alb::kPatchVersionAddr, version);
+    step();
+    for (unsigned k = 0; k < 8; k++) {
+      write(alb::kPatchTagAddr + 4 * k, alb::digest_word(tag, k) ^ (k == bad_word ? 0x100u : 0u));
+      step();
+    }
+    uint64_t at = model.cycle();
+    write(ALB_PATCH_CTRL, ALB_PATCH_ARM);
+    step();
+    return at;
+  }
+  uint32_t read(unsigned addr) const { return model.apb_peek(addr, false, 0, 0).data; }
+  bool refused(unsigned addr, uint32_t data, unsigned prot) const {
+    return model.apb_peek(addr, true, data, 0xF, prot).slverr;
+  }
+  unsigned state() const { return read(ALB_PATCH_STATUS) & 3; }
+  unsigned result() const { return (read(alb::kAuthStatusAddr) >> 5) & 3; }
+  unsigned reason() const { return (read(alb::kAuthStatusAddr) >> 8) & 3; }
+  unsigned fails() const { return (read(alb::kAuthStatusAddr) >> 16) & 0xFF; }
+  uint64_t next_period(uint64_t from) const {
+    uint64_t start = model.s0();
+    return start + (from > start ? (from - start + period - 1) / period * period : 0);
+  }
+  bool logged(unsigned code, uint64_t at, unsigned data) const {
+    for (const auto &record : model.expected_events)
+      if (record.code == code && record.ts == at && record.data == data) return true;
+    return false;
+  }
+};
+
+int auth_selftest() {
+  int failures = 0;
+
+  // Tag of an all-zero table, version 1, key bytes equal to their index
+  {
+    alb::AuthKey key;
+    for (unsigned i = 0; i < alb::kAuthKeyBytes; i++) key[i] = static_cast<uint8_t>(i);
+    const std::array<uint8_t, alb::kAuthTableBytes> zero{};
+    const uint32_t words[8] = {0xB2014E79, 0x4C686BCD, 0x5571DD28, 0x6D3751B3,
+                               0xD08110B1, 0xDD4110E7, 0x1D0B2286, 0xA0A2DAC6};
+    check(failures, alb::crc32(zero.data(), zero.size()) == 0xC71C0011u);
+    const alb::Digest tag = alb::auth_tag(key, 1, 0xC71C0011u, zero.data());
+    for (unsigned k = 0; k < 8; k++) check(failures, alb::digest_word(tag, k) == words[k]);
+  }
+
+  // Pass and switch
+  {
+    AuthBench bench;
+    uint64_t a = bench.arm(5);
+    bench.run_to(a + 264);
+    check(failures, bench.state() == 1 && (bench.read(ALB_PATCH_STATUS) & 0x60) == 0);
+    check(failures, bench.read(ALB_PATCH_CRC_CALC) == bench.crc);
+    check(failures, bench.refused(ALB_PATCH_CRC, 0, 0) && bench.refused(alb::kPatchVersionAddr, 0, 0));
+    check(failures, bench.refused(alb::kPatchTagAddr + 28, 0, 0));
+    bench.run_to(a + 265);
+    check(failures, !bench.model.tag_running());
+    bench.step();
+    check(failures, bench.model.tag_running() && (bench.read(alb::kAuthStatusAddr) & 8));
+    bench.run_to(a + 4959);
+    check(failures, bench.state() == 1 && bench.result() == alb::kAuthResultNone);
+    bench.step();
+    check(failures, bench.state() == 2 && (bench.read(ALB_PATCH_STATUS) & 0x20));
+    check(failures, bench.result() == alb::kAuthResultPass && !bench.model.tag_running());
+    uint64_t boundary = bench.next_period(a + 4961);
+    bench.run_to(boundary);
+    check(failures, bench.state() == 2 && !bench.model.auth_flag());
+    bench.step();
+    check(failures, bench.state() == 0 && (bench.read(ALB_PATCH_STATUS) & 0xC) == 0x4);
+    check(failures, bench.model.auth_flag() && bench.read(alb::kAuthFloorAddr) == 5);
+    bench.run_to(boundary + 10);
+    check(failures, bench.logged(ALB_EVT_PATCH_SWITCH, boundary + 1, 0));
+    check(failures, bench.refused(alb::kAuthFloorAddr, 4, 0) && !bench.refused(alb::kAuthFloorAddr, 6, 0));
+    check(failures, bench.refused(alb::kAuthFloorAddr, 6, 2) && bench.refused(alb::kAuthCtrlAddr, 1, 2));
+  }
+
+  // A flipped tag bit, a key not valid in the start cycle, a version below the fuse floor
+  for (unsigned reason : {alb::kAuthReasonTag, alb::kAuthReasonKey, alb::kAuthReasonVersion}) {
+    AuthBench bench;
+    if (reason == alb::kAuthReasonVersion) bench.in.auth_floor = 9;
+    uint64_t a = bench.arm(5, reason == alb::kAuthReasonTag ? 3 : 8);
+    if (reason == alb::kAuthReasonKey) {
+      bench.run_to(a + 265);
+      bench.in.auth_key_valid = false;
+      bench.step();
+      bench.in.auth_key_valid = true;
+    }
+    bench.run_to(a + 4960);
+    check(failures, bench.state() == 0 && (bench.read(ALB_PATCH_STATUS) & 0x70) == 0x40);
+    check(failures, bench.result() == alb::kAuthResultFail && bench.reason() == reason && bench.fails() == 1);
+    check(failures, (bench.model.status() & alb::kStAuthFail) == 0);
+    bench.step();
+    check(failures, (bench.model.status() & alb::kStAuthFail) != 0);
+    bench.step();
+    check(failures, bench.logged(alb::kEvtAuthFail, a + 4960, (reason << 12) | 5));
+  }
+
+  // KEY wins over TAG, TAG over VERSION
+  {
+    AuthBench bench;
+    bench.in.auth_key_valid = false;
+    bench.in.auth_floor = 9;
+    uint64_t a = bench.arm(5, 0);
+    bench.run_to(a + 4960);
+    check(failures, bench.reason() == alb::kAuthReasonKey);
+    bench.in.auth_key_valid = true;
+    a = bench.arm(5, 0);
+    bench.run_to(a + 4960);
+    check(failures, bench.reason() == alb::kAuthReasonTag && bench.fails() == 2);
+  }
+
+  // CANCEL in A+4958 hides the result, in A+4959 it comes too late and drops the pending switch
+  for (unsigned late : {0u, 1u}) {
+    AuthBench bench;
+    uint64_t a = bench.arm(5);
+    bench.write_at(a + 4958 + late, ALB_PATCH_CTRL, ALB_PATCH_CANCEL);
+    bench.run_to(a + 4960);
+    check(failures, bench.state() == 0 && bench.result() == (late ? alb::kAuthResultPass : alb::kAuthResultNone));
+    bench.run_to(bench.next_period(a + 4961) + 1);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 4) == 0);
+  }
+
+  // CANCEL in A+263 still shows the CRC result, then drops the tag check
+  {
+    AuthBench bench;
+    uint64_t a = bench.arm(5);
+    bench.write_at(a + 263, ALB_PATCH_CTRL, ALB_PATCH_CANCEL);
+    check(failures, bench.read(ALB_PATCH_CRC_CALC) == bench.crc && bench.state() == 0);
+    bench.run_to(a + 4961);
+    check(failures, bench.result() == alb::kAuthResultNone && bench.fails() == 0);
+  }
+
+  // The same in a CRC-only check, by CANCEL and by LOCK: the pass shows and the pending switch is dropped
+  for (unsigned addr : {ALB_PATCH_CTRL, alb::kAuthCtrlAddr}) {
+    AuthBench bench;
+    bench.in.auth_required = false;
+    bench.step();
+    uint64_t a = bench.arm(5);
+    bench.write_at(a + 263, addr, addr == ALB_PATCH_CTRL ? ALB_PATCH_CANCEL : alb::kAuthLock);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 0x63) == 0x20);
+  }
+
+  // A floor raise between the pass and the switch refuses the switch
+  {
+    AuthBench bench;
+    uint64_t a = bench.arm(5);
+    bench.run_to(a + 4960);
+    check(failures, bench.state() == 2);
+    bench.write_at(a + 4961, alb::kAuthFloorAddr, 6);
+    uint64_t boundary = bench.next_period(a + 4961);
+    bench.run_to(boundary + 10);
+    check(failures, bench.state() == 0 && (bench.read(ALB_PATCH_STATUS) & 4) == 0);
+    check(failures, bench.reason() == alb::kAuthReasonVersion && bench.fails() == 1);
+    check(failures, bench.logged(alb::kEvtAuthFail, boundary + 1, (alb::kAuthReasonVersion << 12) | 5));
+  }
+
+  // Strap low: a table switched in by CRC only, then LOCK moves the lookup to the ROM
+  {
+    AuthBench bench;
+    bench.in.auth_required = false;
+    bench.step();
+    uint64_t a = bench.arm(5);
+    bench.write_at(a + 10, ALB_PATCH_CRC, bench.crc);
+    bench.run_to(a + 264);
+    check(failures, bench.state() == 2);
+    uint64_t boundary = bench.next_period(a + 265);
+    bench.run_to(boundary + 1);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 4) && !bench.model.auth_flag());
+    check(failures, bench.read(alb::kAuthFloorAddr) == 0);
+    bench.write_at(boundary + 100, alb::kAuthCtrlAddr, alb::kAuthLock);
+    check(failures, bench.read(alb::kAuthCtrlAddr) == 1 && (bench.read(alb::kAuthStatusAddr) & 3) == 3);
+    bench.write_at(boundary + 200, ALB_PATCH_CTRL, ALB_PATCH_CANCEL);
+    bench.run_to(boundary + 4000);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 4) != 0);
+    bench.step();
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 4) == 0);
+    bench.run_to(boundary + 8002);
+    unsigned reverts = 0;
+    for (const auto &record : bench.model.expected_events) reverts += record.code == ALB_EVT_PATCH_REVERT;
+    check(failures, reverts == 1 && bench.logged(ALB_EVT_PATCH_REVERT, boundary + 4001, 0));
+  }
+
+  // A refusal and the authenticated-flag revert at one boundary: PATCH_REVERT first, AUTH_FAIL next
+  {
+    AuthBench bench(16);
+    bench.in.auth_required = false;
+    bench.step();
+    uint64_t a = bench.arm(5);
+    uint64_t boundary = bench.next_period(a + 265);
+    bench.run_to(boundary + 1);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 0xC) == 0x4);
+    bench.write_at(boundary + 10, alb::kAuthCtrlAddr, alb::kAuthLock);
+    bench.load(1);
+    a = bench.arm(7);
+    bench.run_to(a + 4960);
+    check(failures, bench.state() == 2 && a + 4961 < boundary + bench.period);
+    bench.write_at(a + 5000, alb::kAuthFloorAddr, 8);
+    check(failures, bench.read(alb::kAuthFloorAddr) == 8);
+    boundary += bench.period;
+    bench.run_to(boundary + 20);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 0x7F) == 0x40 && bench.reason() == alb::kAuthReasonVersion);
+    check(failures, bench.logged(ALB_EVT_PATCH_REVERT, boundary + 1, 0));
+    check(failures, bench.logged(alb::kEvtAuthFail, boundary + 2, (alb::kAuthReasonVersion << 12) | 7));
+  }
+
+  // LOCK drops a CRC-only check
+  {
+    AuthBench bench;
+    bench.in.auth_required = false;
+    bench.step();
+    uint64_t a = bench.arm(5);
+    bench.write_at(a + 100, alb::kAuthCtrlAddr, alb::kAuthLock);
+    check(failures, bench.state() == 0);
+    bench.run_to(a + 265);
+    check(failures, (bench.read(ALB_PATCH_STATUS) & 0x60) == 0);
+  }
+  return failures;
+}
+
 }  // namespace
 
 extern "C" {
@@ -841,7 +1146,24 @@ void alb_model_observe(int settled, int instance_id) {
   model.observe(static_cast<unsigned>(settled), static_cast<unsigned>(instance_id));
 }
 
-void alb_model_step() { model.step(inputs); }
+// Authentication ports. Key word k is i_auth_key[255-32k:224-32k], as PATCH_TAGk holds a tag.
+void alb_model_set_auth(int required, int key_valid, int floor) {
+  auth_ports.required = required != 0;
+  auth_ports.key_valid = key_valid != 0;
+  auth_ports.floor = static_cast<uint32_t>(floor);
+}
+
+void alb_model_set_auth_key(int k, int word) {
+  for (unsigned i = 0; i < 4; i++) auth_ports.key[4 * (k & 7) + i] = static_cast<uint8_t>(static_cast<uint32_t>(word) >> (24 - 8 * i));
+}
+
+// i_pprot of the access that the next alb_model_apb or alb_model_apb_masked answers and the next step takes
+void alb_model_set_prot(int prot) { auth_ports.prot = static_cast<unsigned>(prot) & 7; }
+
+void alb_model_step() {
+  apply_auth_ports();
+  model.step(inputs);
+}
 
 void alb_model_reset() {
   model.reset();
@@ -900,7 +1222,7 @@ void alb_model_get_tel_lease(int *alloc, int *g_in, int *g_out) {
 
 int alb_model_apb(int addr, int write, int wdata, int strb, int *rdata, int *slverr) {
   alb::ReadResult r = model.apb_peek(static_cast<unsigned>(addr), write != 0, static_cast<uint32_t>(wdata),
-                                     static_cast<unsigned>(strb));
+                                     static_cast<unsigned>(strb), auth_ports.prot);
   *rdata = static_cast<int>(r.data);
   *slverr = r.slverr;
   return r.known;
@@ -908,7 +1230,7 @@ int alb_model_apb(int addr, int write, int wdata, int strb, int *rdata, int *slv
 
 int alb_model_apb_masked(int addr, int write, int wdata, int strb, int *rdata, int *slverr, int *mask) {
   alb::ReadResult r = model.apb_peek(static_cast<unsigned>(addr), write != 0, static_cast<uint32_t>(wdata),
-                                     static_cast<unsigned>(strb));
+                                     static_cast<unsigned>(strb), auth_ports.prot);
   *rdata = static_cast<int>(r.data);
   *slverr = r.slverr;
   *mask = static_cast<int>(r.mask);
@@ -1088,6 +1410,28 @@ long long alb_model_visit_total(int what) {
 long long alb_model_visit_counted(int bank) { return model.visit().epoch(static_cast<unsigned>(bank)).counted; }
 
 // SELF-TEST AGAINST HAND-COMPUTED VALUES
+// AUTHENTICATED PATCH TABLES
+int alb_model_auth_status() { return static_cast<int>(model.auth_status_word()); }
+int alb_model_auth_floor() { return static_cast<int>(model.auth_floor()); }
+int alb_model_auth_floor_effective() { return static_cast<int>(model.auth_floor_effective()); }
+int alb_model_auth_required() { return model.auth_required(); }
+int alb_model_auth_flag() { return model.auth_flag(); }
+int alb_model_tag_running() { return model.tag_running(); }
+int alb_model_tag_locked() { return model.tag_locked(); }
+int alb_model_active_bank() { return static_cast<int>(model.active_bank()); }
+
+// Word k of the tag of a bank's present contents under the key on the ports, as PATCH_TAGk takes it
+int alb_model_bank_tag(int bank, int version, int crc, int k) {
+  const alb::Digest tag = alb::auth_tag(auth_ports.key, static_cast<uint32_t>(version), static_cast<uint32_t>(crc),
+                                        model.bank(static_cast<unsigned>(bank)).data());
+  return static_cast<int>(alb::digest_word(tag, static_cast<unsigned>(k) & 7));
+}
+
+int alb_model_bank_crc(int bank) {
+  const auto &contents = model.bank(static_cast<unsigned>(bank));
+  return static_cast<int>(alb::crc32(contents.data(), contents.size()));
+}
+
 int alb_model_selftest() {
   int failures = 0;
 
@@ -1200,6 +1544,7 @@ int alb_model_selftest() {
   failures += hint_selftest();
   failures += trim_selftest();
   failures += alb::visit_selftest();
+  failures += auth_selftest();
   return failures;
 }
 }

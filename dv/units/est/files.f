@@ -16,6 +16,7 @@ dv/model/alb_model.cpp
 dv/model/alb_model_hint.cpp
 dv/model/alb_model_trim.cpp
 dv/model/alb_model_pred.cpp
+dv/model/alb_model_auth.cpp
 dv/model/alb_model_visit.cpp
 dv/units/est/est_dpi.cpp
 dv/units/est/tb_est.sv
