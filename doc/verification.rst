@@ -105,12 +105,122 @@ status and epoch fields, the wait states of a read in B+4 and after a
 VISIT_ADDR write, a double-bit error with its record, a refused swap, and
 CLEAR with a swap refused during its sweep.
 
+The model also runs the authenticated patch tables. ``alb_model_auth.cpp``
+holds SHA-256 and HMAC-SHA-256, written from the Secure Hash Standard
+(sections 5 and 6.2) and The Keyed-Hash Message Authentication Code (HMAC)
+(section 4), and the tag of a table under its header. The model takes the
+strap, the key, its valid bit and the fuse floor from the ports and
+``i_pprot`` with every access. At ARM it decides whether the check includes
+the tag check. In A+265 it copies the key and its valid bit and computes the
+tag over the inactive bank, and in A+4959 it forms the result that shows in
+A+4960, with the first failed condition in the order KEY, TAG, VERSION as
+its reason. It keeps LOCK, AUTH_FLOOR, PATCH_VERSION, PATCH_TAG0 to
+PATCH_TAG7, the last result, the reason, the failure count and the
+authenticated flag of the bank in use. From these it predicts AUTH_STATUS,
+the tag lock and PSLVERR of the new registers, AUTH_FAIL and
+STATUS.AUTH_FAIL, the switch, the refusal at the switch boundary after a
+floor raise, the authenticated-flag revert and the lookup of every period
+boundary. The lookup is redone with the ROM entry in B+4 when LOCK, set in
+B to B+3, leaves a bank with a clear flag in use, in the same way as the
+fallback of B+4 is applied.
+
+With the strap low and LOCK clear the released behaviour is kept, with
+three changes that follow the specification and reach released cases:
+
+- A PATCH_CTRL request or LOCK written in A+263 acts after the CRC result,
+  so the result shows in A+264 and the request then acts on the state that
+  the result left. The earlier model dropped the check instead. No released
+  test writes in A+263.
+- Policy events due in one cycle are stamped one a cycle in the order
+  PARITY, CRC_FAIL, PATCH_SWITCH, PATCH_REVERT, AUTH_FAIL. This replaces
+  the rule for PARITY meeting CRC_FAIL and gives the same stamps there.
+- The banks keep their contents through a reset in the model as in the
+  design, so PATCH_CRC_CALC and the tag of a bank loaded before a reset are
+  compared after it. A word whose last PATCH_DATA write completed in the
+  two cycles before a reset is taken as unknown, because the write may not
+  have reached the macro.
+
+The testbench reaches the authentication part of the model through these
+DPI-C functions. The port values that they set are kept through
+``alb_model_reset``, and ``i_pprot`` starts at 3'b010, the value that
+``tb_top`` drove before the authentication tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Function
+     - Use
+   * - ``alb_model_set_auth(required, key_valid, floor)``
+     - ``i_auth_required``, ``i_auth_key_valid`` and ``i_auth_floor`` from
+       the next step on
+   * - ``alb_model_set_auth_key(k, word)``
+     - key word k, ``i_auth_key[255-32k -: 32]``, k = 0 to 7
+   * - ``alb_model_set_prot(prot)``
+     - ``i_pprot`` of the next access, set before ``alb_model_apb_masked``
+       answers it and kept for the step
+   * - ``alb_model_auth_status()``
+     - AUTH_STATUS as the model holds it in the current cycle
+   * - ``alb_model_auth_floor()``, ``alb_model_auth_floor_effective()``
+     - AUTH_FLOOR, and the larger of it and the last ``i_auth_floor``
+   * - ``alb_model_auth_required()``, ``alb_model_auth_flag()``,
+       ``alb_model_tag_running()``, ``alb_model_tag_locked()``,
+       ``alb_model_active_bank()``
+     - authentication required, flag of the active bank, tag computation
+       between A+265 and its result, tag lock, bank marked active
+   * - ``alb_model_bank_tag(bank, version, crc, k)``
+     - word k of the tag of a bank's contents under the key set on the
+       ports, as PATCH_TAGk takes it
+   * - ``alb_model_bank_crc(bank)``
+     - CRC-32 of a bank's contents
+
+The self-test adds authentication cases worked from the specification:
+the tag of the specification's example table, a pass and its switch with
+the cycles of the CRC result, the key copy and the result, the tag lock and
+AUTH_FLOOR after the switch, failures for a flipped tag bit, a key not
+valid in A+265 alone and a version below the fuse floor, with their
+records and the cycle of STATUS.AUTH_FAIL, the order of the reasons, CANCEL
+in A+4958 and A+4959, CANCEL in A+263 with and without the tag check, LOCK
+in A+263 of a CRC-only check, a floor raise between a pass and its switch,
+LOCK with a CRC-only table in use followed by CANCEL (one PATCH_REVERT),
+LOCK dropping a CRC-only check, and a refusal meeting the
+authenticated-flag revert at one boundary (PATCH_REVERT in B+1, AUTH_FAIL
+in B+2).
+
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
 idle and draining the event log, so every record logged in the run is
 compared, and then with a sweep of the status, live, patch, telemetry drop
 and event count registers, all 24 histogram bins, HINT_STATUS and the 22
 words of the hint counters, so those reads are compared in every run.
+
+Known-answer check of the hash
+------------------------------
+
+The lines ``auth_kat_s1`` and ``auth_kat_s2`` of ``dv/model/tests.list``
+run ``tb_auth_kat``, whose one DPI-C call runs
+``dv/model/alb_auth_vectors.py`` with the line's seed and compares the
+model with every vector that the script writes from Python's ``hashlib``
+and ``hmac``:
+
+- the SHA-256 examples of the Secure Hash Standard ("abc" in one block and
+  the 56-byte message in two)
+- the HMAC-SHA-256 test cases 1 to 4, 6 and 7 of Identifiers and Test
+  Vectors for HMAC-SHA-224, HMAC-SHA-256, HMAC-SHA-384, and HMAC-SHA-512
+  (section 4). Case 5 truncates the tag and is left out.
+- SHA-256 of 134 random messages: the lengths 0, 1, 55, 56, 57, 63, 64,
+  65, 119, 120, 127, 128, 129 and 4,160 bytes, then 120 lengths drawn from
+  0 to 3,000
+- HMAC-SHA-256 of the same lengths, with keys of 32 bytes mostly and of 0
+  to 199 bytes otherwise
+- the tags of six tables under the block's header, with random keys,
+  versions and expected CRCs, one of them all zero
+
+The script checks its published values against ``hashlib`` and ``hmac``
+before it writes them, so a value typed wrongly stops it. A script that
+does not run, or that writes fewer vectors than the published ones, fails
+the test. A run takes about half a second under Verilator and a few
+seconds under Poppy.
 
 Checks
 ------
@@ -1775,8 +1885,8 @@ Decisions where the specification is open
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
-  not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
-  compared.
+  not loaded in full since the start of the run (CRC_FAIL data and
+  PATCH_CRC_CALC) is not compared.
 - The sequencer's table copy is compared with the committed table on VID
   and ratio only.
 - A message on a link input while ``i_rst_n`` is low is lost with the input
