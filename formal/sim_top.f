@@ -5,3 +5,4 @@
 -f formal/dvfs/sim.f
 -f formal/evlog/sim.f
 -f formal/visit/sim.f
+-f formal/patch/sim.f

@@ -23,6 +23,7 @@ JOBS=(
   "evlog    prove      pass"
   "dvfs     prove      pass"
   "trim     prove      pass"
+  "patch    prove      pass"
   "dvfs     cover      pass"
   "droop    prove      pass"
   "evlog    drop_rule  pass"
