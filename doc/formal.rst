@@ -1,11 +1,11 @@
 Formal proofs
 =============
 
-Nine units carry properties that random simulation hits least often. They
+Ten units carry properties that random simulation hits least often. They
 are the arbiter's command register, the event log, the DVFS sequencer, the
 slot chain of the scheduler, the droop responder, the borrowing unit,
 which is proved as a pair of instances, the issue hint unit, the Vmin
-trim unit and the visit counters. Each has its own proof job
+trim unit, the visit counters and the patch table's authentication. Each has its own proof job
 under ``formal/``, run by SymbiYosys through Yosys with its built-in slang
 front end. ``bash scripts/formal.sh`` runs the jobs (this is the body of
 ``make formal``), writes everything under ``build/formal/`` and prints one
@@ -59,8 +59,8 @@ These are the figures of the run of ``make formal`` inside one run of
 ``.ci/run`` on a fresh clone, on an 8-core machine that also ran the
 coverage builds, the mutants and a layout run. Three jobs ran side by side,
 the longest first, and the 18 jobs of that run took 574 s in all. The job
-list now has 21 jobs (see below, and the trim and visit sections for the
-jobs added since).
+list now has 22 jobs (see below, and the trim, visit and patch table
+sections for the jobs added since).
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
 depth.
@@ -755,6 +755,97 @@ other than the counts, and the VISIT_ECC event are left to the unit
 testbench (``dv/units/visit``), to tb_top against the model and to the
 harness. The shipped size of 4,096 entries is not proved. It runs in
 simulation (below).
+
+Patch table
+-----------
+
+The job ``patch`` proves ``alb_policy_patch`` at its shipped size with the
+engine left out. The engine's ``o_done``, ``o_tag_ok``, ``o_key_ok``,
+read strobe and read address are free inputs of the harness, so a result
+may come in any cycle of the tag phase and with any value. The checker
+``alb_patch_check`` is written from "Authenticated patch tables" of the
+interface specification. From the unit's ports and bank pins it keeps its
+own LOCK, bank in use, authenticated flag, AUTH_FLOOR, the bank of the
+latest accepted ARM, whether that bank has been written since, and whether
+an engine start of this check was followed by a pass with no CANCEL or
+REVERT in between.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``f_switch_pass``
+     - A switch in a cycle with authentication required follows a tag and
+       key pass of an engine run that the unit started for the check of
+       the bank that switches in, after its latest ARM, with no CANCEL or
+       REVERT since.
+   * - ``f_switch_clean``
+     - That bank has not been written since its ARM.
+   * - ``f_switch_floor``
+     - PATCH_VERSION in the switch cycle is at or above AUTH_FLOOR,
+       ``i_auth_floor`` and the value of a floor write of the same cycle.
+   * - ``f_lookup_flag``
+     - With authentication required, no read of the bank in use happens
+       unless a bank is in use and its authenticated flag is set (A-1 of
+       the design review).
+   * - ``f_active_flag``
+     - With authentication required, the lookup is told to use the patch
+       bank only under the same condition.
+   * - ``f_floor``
+     - AUTH_FLOOR equals the checker's own floor, which only rises, by
+       writes and by switches of a passed check.
+
+Nine helpers (``h_``) tie the checker's bank, flag, LOCK, pass and
+written bits to the unit's state, phase and ``tag_check_r``, and with them
+k-induction closes at depth 4.
+
+Environment:
+
+* Every input is free in every cycle, including the strap, the LOCK and
+  floor-write pulses, ``i_auth_floor`` and PATCH_CTRL pulses that the
+  register file never sends together.
+* PATCH_VERSION changes only in a cycle after one in which the unit's
+  ``o_tag_locked`` was low, because the register file refuses the write
+  otherwise. This is the only assumption.
+* The banks are ``formal/visit/alb_ram_sp.sv``, whose read data is free,
+  so the CRC may match or not in any check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 24 10 30
+
+   * - Group
+     - Engine
+     - Mode, depth
+     - Time
+     - Result
+   * - patch_prove
+     - smtbmc yices
+     - k-induction, 4
+     - 9 s
+     - pass
+
+The time is from ``make formal FORMAL_FILTER=patch FORMAL_JOBS=1`` on the
+shared 8-core machine under a load average of about 25. ``abc pdr`` had
+proved two of the properties and was still working on the others after
+two minutes, before the helpers were written, and is not used.
+
+The job has no cover task. A switch with authentication required needs
+the 263 cycles of the CRC check first, and a cover run had reached only
+step 64 of 275 after 80 s. Instead, four one-line faults were put into a
+copy of the unit and each made the proof fail: a switch that ignores the
+tag check (``f_switch_pass``), a lookup gate without the flag
+(``f_lookup_flag``, ``f_active_flag``), a floor compare without
+``i_auth_floor`` (``f_switch_floor``) and a loader that ignores the lock
+(``h_clean``). The same properties run as concurrent assertions bound into
+tb_top through ``formal/sim_top.f``.
+
+Left out: the key copy cycle, the reason precedence, the failure count,
+the event stamps and the cycle numbers A+265 and A+4960, which the unit's
+own assertions and tb_top against the model cover. That the engine's
+result is the HMAC of the bank is the engine testbench's job.
 
 Checking the checkers
 ---------------------

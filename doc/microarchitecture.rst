@@ -36,7 +36,9 @@ Units
      - bins with hysteresis, policy index
    * - Policy engine
      - alb_policy
-     - ROM, two patch banks in RAM, loader, CRC-32 check, proposal
+     - ROM, two patch banks in RAM, loader, CRC-32 check, tag check
+       sequencing and authentication state (alb_policy_patch), HMAC-SHA-256
+       engine (alb_auth), proposal
    * - Cap controller
      - alb_cap
      - correction of the prediction, pair and count from the predicted
@@ -1216,6 +1218,125 @@ the trim factors moved to ``alb_regs_cfg_tables``, which also makes the
 table order check. The commit strobe and the refusal stay in
 ``alb_regs_cfg``. STATUS_MASK becomes 0x07FF_FFEF and ``N_EVT_SRC`` 13,
 with ``i_evt[SRC_VISIT]`` from ``alb_visit``.
+
+Patch table
+-----------
+
+``alb_policy_patch`` holds the two banks, the loader, the CRC check, the
+sequencing of the tag check, the bank switch and the authentication state
+(LOCK, AUTH_FLOOR, the authenticated flag and the AUTH_STATUS fields).
+``alb_policy`` holds the lookup pipeline, the event merge and the engine
+``u_auth``. The key goes from the top-level port straight to the engine and
+never enters the patch unit. The engine's version, CRC and tag inputs come
+straight from PATCH_VERSION, PATCH_CRC and PATCH_TAG0 to PATCH_TAG7, which
+the register file keeps still while ``o_tag_locked`` is high, so the unit
+keeps no copy of them.
+
+The check runs in the states of PATCH_STATUS (``state_r``) with a phase
+``phase_r`` (``auth_phase_e``) inside state 1. A CRC-only check never
+leaves the CRC phase, so with the strap low and LOCK clear every register
+of the released unit moves as before and the new ones stay at their reset
+values, apart from AUTH_FLOOR, which follows accepted writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Step of a check with the tag check
+   * - A+1
+     - ARM pulse; ``tag_check_r`` takes ``required``, the counter and the
+       CRC restart, RESULT and PATCH_STATUS bits 5 and 6 clear
+   * - A+2 to A+257
+     - CRC read of bank words 0 to 255 on the inactive bank's port
+   * - A+263
+     - CRC result registered (shows in A+264); on a match the phase moves
+       to WAIT and PATCH_STATUS stays in state 1 with bits 5 and 6 clear
+   * - A+264
+     - phase START
+   * - A+265
+     - ``o_engine_start``, unless a CANCEL or REVERT pulse falls in the same
+       cycle; the engine copies the key
+   * - A+266 to A+4959
+     - phase TAG; engine reads are muxed onto the inactive bank's port
+   * - A+4959
+     - ``i_engine_done`` with ``i_engine_tag_ok`` and ``i_engine_key_ok``;
+       the result, reason, count and AUTH_FAIL are registered (show in
+       A+4960)
+   * - B >= A+4961
+     - switch at a period boundary, with the floor judged again in B
+
+Bank port. The lookup owns the active bank. The inactive bank's port goes
+to the loader outside a check, to the CRC read in the CRC phase and to the
+engine in the TAG phase, so the three never meet. The engine's read data
+is the inactive bank's read data, the same bus that feeds the CRC.
+
+Requests. CANCEL and REVERT keep their released precedence over the check.
+In the TAG phase they also pulse ``o_engine_drop``, and a pulse in A+4959
+suppresses the result in the cycle of ``i_engine_done``. ``required`` is
+the strap, LOCK, or the LOCK pulse of this cycle, so a LOCK acts in W+1
+for the ARM decision, the drop of a CRC-only check (``unsigned_drop``),
+the lookup gate and the revert rule alike.
+
+Floor. ``floor_ok`` compares PATCH_VERSION with AUTH_FLOOR,
+``i_auth_floor`` and the value of a floor write in this cycle, in three
+32-bit compares side by side rather than through a maximum, so the check
+is one compare deep. AUTH_FLOOR itself never falls: a switch raises it to
+a higher version, a write to a higher value, and a write that arrives below
+a floor raised since its access changes nothing.
+
+Flag and lookup. ``flag_r`` is set by a switch of a check with the tag
+check and cleared by every other switch and by a revert, so it reads as
+AUTH_STATUS.AUTH directly. ``o_active`` to the lookup pipeline is
+``active_r && (flag_r || !required)``, which also gates the bank read, so
+no lookup reads an unauthenticated bank even between a LOCK and the next
+boundary. The revert of the flag rule (``rom_force``) shares
+``revert_now`` with REVERT, so both give one PATCH_REVERT, and it changes
+no request state.
+
+Events. AUTH_FAIL is the fifth kind of the POLICY event merge, after
+PATCH_REVERT, with its own pending register, and its STATUS bit pulses as
+it is stamped (``o_sts_auth_fail``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Reset
+     - Meaning
+   * - ``phase_r``
+     - CRC
+     - phase of a check with the tag check
+   * - ``tag_check_r``
+     - 0
+     - the check of the latest ARM includes the tag check
+   * - ``flag_r``
+     - 0
+     - authenticated flag of the bank in use
+   * - ``lock_r``
+     - 0
+     - AUTH_CTRL.LOCK
+   * - ``floor_r``
+     - 0
+     - AUTH_FLOOR
+   * - ``result_r``, ``reason_r``
+     - 0
+     - RESULT and REASON of AUTH_STATUS
+   * - ``fail_count_r``
+     - 0
+     - FAIL_COUNT, saturating at 255
+   * - ``key_valid_r``
+     - 0
+     - ``i_auth_key_valid`` of the cycle before, for KEY_VALID
+
+AUTH_STATUS.REQUIRED reads the strap without a register, because it is
+static. The unit's own assertions check the start and result cycles, that
+a switch with authentication required follows a tag pass at or above the
+floor, that no lookup with authentication required reads a bank without
+the flag, that AUTH_FLOOR never falls and that the engine reads only while
+busy on held inputs. The formal proofs document describes the proof of
+the same rules ("Patch table").
 
 Authentication engine
 ---------------------
