@@ -17,5 +17,6 @@ dv/model/alb_model_hint.cpp
 dv/model/alb_model_trim.cpp
 dv/model/alb_model_visit.cpp
 dv/model/alb_model_pred.cpp
+dv/model/alb_model_auth.cpp
 -CFLAGS -I${PWD}/sw/include
 -CFLAGS -O2
