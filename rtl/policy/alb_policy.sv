@@ -427,14 +427,16 @@ module alb_policy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_read |-> engine_busy)
   else $error("policy: engine bank read while idle");
 
+  logic [AUTH_VERSION_W+CRC_W+AUTH_TAG_W-1:0] held_inputs;
+  logic [AUTH_VERSION_W+CRC_W+AUTH_TAG_W-1:0] held_inputs_r;
+
+  assign held_inputs = {i_patch_version, i_patch_crc_exp, i_patch_tag};
+
+  always_ff @(posedge i_clk) held_inputs_r <= held_inputs;
+
   a_engine_inputs_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_busy |-> $stable(
-      i_patch_version
-  ) && $stable(
-      i_patch_crc_exp
-  ) && $stable(
-      i_patch_tag
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    engine_busy |-> held_inputs == held_inputs_r)
   else $error("policy: version, CRC or tag changed during the tag check");
 
   a_prop_range :
