@@ -50,6 +50,11 @@ module alb_quad
     output logic                           o_pre_stretch   [N_INST],
     input  logic                           i_pwr_brake     [N_INST],
     input  logic                           i_work_pend     [N_INST],
+    // AUTHENTICATION
+    input  logic          [AUTH_KEY_W-1:0] i_auth_key      [N_INST],
+    input  logic                           i_auth_key_valid[N_INST],
+    input  logic                           i_auth_required [N_INST],
+    input  logic      [AUTH_VERSION_W-1:0] i_auth_floor    [N_INST],
     // BUDGET AND TELEMETRY
     input  logic                           i_budget_valid  [N_INST],
     output logic                           o_budget_ready  [N_INST],
@@ -143,6 +148,10 @@ module alb_quad
         .o_issue_throttle(o_issue_throttle[n]),
         .i_pwr_brake     (i_pwr_brake[n]),
         .i_work_pend     (i_work_pend[n]),
+        .i_auth_key      (i_auth_key[n]),
+        .i_auth_key_valid(i_auth_key_valid[n]),
+        .i_auth_required (i_auth_required[n]),
+        .i_auth_floor    (i_auth_floor[n]),
         .i_issue_hint    (i_issue_hint[n]),
         .o_pre_stretch   (o_pre_stretch[n]),
         .i_budget_valid  (i_budget_valid[n]),

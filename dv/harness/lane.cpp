@@ -1,5 +1,7 @@
 #include "lane.h"
 
+#include "../model/alb_model_auth.h"
+
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -58,6 +60,15 @@ Lane::Lane(int id, uint64_t seed)
     : id_(id), rng_(seed * 7919u + static_cast<uint64_t>(id) * 104729u), reference_(id) {
   power_ring_.assign(kPowerWindow, 0.0f);
   brake_pin_.assign(4, false);
+}
+
+void Lane::enable_auth(const std::array<uint8_t, 32> &key, uint32_t fuse_floor, double bad_tag,
+                       double old_version) {
+  auth_ = true;
+  auth_key_ = key;
+  auth_fuse_ = fuse_floor;
+  auth_bad_tag_ = bad_tag;
+  auth_old_version_ = old_version;
 }
 
 void Lane::fail(uint64_t cycle, const std::string &message) {
@@ -191,6 +202,9 @@ void Lane::reset_state() {
   box_results_.clear();
   counts_.fill(0);
   patch_stage_ = 0;
+  auth_floor_ = 0;
+  auth_fails_ = 0;
+  auth_flag_ = false;
   budget_busy_ = false;
 }
 
@@ -246,6 +260,10 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
   in.hint_step = activity.hint().step;
   std::uniform_real_distribution<double> coin(0.0, 1.0);
   in.tel_ready = coin(rng_) < tel_ready_rate_;
+  in.auth_required = auth_;
+  in.auth_key_valid = auth_;
+  in.auth_key = auth_key_;
+  in.auth_floor = auth_fuse_;
 
   // Budget mailbox
   if (!budget_busy_ && !budgets_.empty() && !rst) {
@@ -986,6 +1004,20 @@ void Lane::start_patch_load() {
       });
     }
   write(ALB_PATCH_CRC, crc);
+
+  // Version at the effective floor or up to two above it, or up to three below it, and the tag
+  if (auth_) {
+    uint32_t floor = std::max(auth_floor_, auth_fuse_);
+    bool bad_tag = coin(rng_) < auth_bad_tag_;
+    bool old = floor > 0 && coin(rng_) < auth_old_version_;
+    auth_version_ = old ? floor - 1 - static_cast<uint32_t>(rng_() % std::min(floor, 3u))
+                        : floor + static_cast<uint32_t>(rng_() % 3);
+    alb::Digest tag = alb::auth_tag(auth_key_, auth_version_, crc, bank.data());
+    if (bad_tag) tag[rng_() % tag.size()] ^= static_cast<uint8_t>(1u << (rng_() % 8));
+    auth_expect_ = bad_tag ? ALB_AUTH_RSN_TAG : old ? ALB_AUTH_RSN_VERSION : ALB_AUTH_RSN_NONE;
+    write(ALB_PATCH_VERSION, auth_version_);
+    for (unsigned k = 0; k < 8; k++) write(ALB_PATCH_TAG(k), alb::digest_word(tag, k));
+  }
   write(ALB_PATCH_CTRL, ALB_PATCH_ARM, [this](uint32_t, bool error, uint64_t at) {
     if (error) fail(at, "PSLVERR on PATCH_CTRL.ARM");
     patch_stage_ = 2;
@@ -996,7 +1028,10 @@ void Lane::poll_patch() {
   patch_stage_ = 3;
   read(ALB_PATCH_STATUS, [this](uint32_t data, bool, uint64_t at) {
     patch_stage_ = 2;
-    if ((data & ALB_PATCH_ST_STATE_MASK) == ALB_PATCH_ST_IDLE && (data & ALB_PATCH_ST_CHECK_OK)) {
+    if (auth_ && !patch_crc_wrong_ && (data & ALB_PATCH_ST_STATE_MASK) == ALB_PATCH_ST_IDLE) {
+      patch_stage_ = 3;
+      read(ALB_AUTH_STATUS, [this](uint32_t status, bool, uint64_t when) { check_auth_status(status, when); });
+    } else if ((data & ALB_PATCH_ST_STATE_MASK) == ALB_PATCH_ST_IDLE && (data & ALB_PATCH_ST_CHECK_OK)) {
       patch_switches++;
       patch_stage_ = 0;
     } else if (data & ALB_PATCH_ST_CHECK_FAIL) {
@@ -1006,6 +1041,34 @@ void Lane::poll_patch() {
       patch_stage_ = 0;  // cancelled or reverted before the switch
     }
   });
+}
+
+// With the patch state idle after an authenticated load, the tag check is over and AUTH_STATUS
+// holds its result
+void Lane::check_auth_status(uint32_t data, uint64_t at) {
+  patch_stage_ = 0;
+  unsigned result = (data >> ALB_AUTH_ST_RESULT_SHIFT) & ALB_AUTH_ST_RESULT_MASK;
+  unsigned reason = (data >> ALB_AUTH_ST_REASON_SHIFT) & ALB_AUTH_ST_REASON_MASK;
+  unsigned count = (data >> ALB_AUTH_ST_FAILS_SHIFT) & ALB_AUTH_ST_FAILS_MASK;
+  if (!(data & ALB_AUTH_ST_REQUIRED) || !(data & ALB_AUTH_ST_KEY_VALID) || (data & ALB_AUTH_ST_RUNNING))
+    fail(at, "AUTH_STATUS not required, key not valid or check still running with the patch state idle");
+  if (auth_expect_ == ALB_AUTH_RSN_NONE) {
+    if (result != ALB_AUTH_RES_PASS) fail(at, "authentic load of version " + std::to_string(auth_version_) + " refused");
+    auth_passes++;
+    patch_switches++;
+    auth_flag_ = true;
+    auth_floor_ = std::max(auth_floor_, auth_version_);
+  } else {
+    if (result != ALB_AUTH_RES_FAIL || reason != static_cast<unsigned>(auth_expect_))
+      fail(at, "load with reason " + std::to_string(auth_expect_) + " gave result " + std::to_string(result) +
+                   " reason " + std::to_string(reason));
+    if (auth_expect_ == ALB_AUTH_RSN_TAG) auth_tag_refusals++;
+    else auth_version_refusals++;
+    auth_fails_ = std::min(auth_fails_ + 1, 255u);
+  }
+  if (count != auth_fails_)
+    fail(at, "AUTH_STATUS failure count " + std::to_string(count) + ", expected " + std::to_string(auth_fails_));
+  if (((data & ALB_AUTH_ST_FLAG) != 0) != auth_flag_) fail(at, "AUTH_STATUS authenticated flag wrong");
 }
 
 }  // namespace harness

@@ -156,6 +156,9 @@ class Lane {
     patch_faulty_ = faulty;
     patch_bad_crc_ = bad_crc;
   }
+  // Authenticated loads: the strap high, a key and the fuse floor, and shares of the loads that carry
+  // a tag with one bit flipped or a version below the floor
+  void enable_auth(const std::array<uint8_t, 32> &key, uint32_t fuse_floor, double bad_tag, double old_version);
   void fail(uint64_t cycle, const std::string &message);
   // Reads EVT_LO until the log and the model's are empty together, then STATUS and EVT_COUNT
   static constexpr int kDrainReads = 600;
@@ -221,6 +224,7 @@ class Lane {
   std::string est_worst_field;
   uint64_t freq_checked = 0, limit_checked = 0;
   uint64_t patch_switches = 0, apb_ops = 0, budgets_sent = 0;
+  uint64_t auth_passes = 0, auth_tag_refusals = 0, auth_version_refusals = 0;
   int brake_latency_max = -1;
   std::vector<std::pair<uint64_t, int>> cmd_trace;  // cycle, command on every change
 
@@ -240,6 +244,7 @@ class Lane {
   void background(uint64_t cycle);
   void start_patch_load();
   void poll_patch();
+  void check_auth_status(uint32_t data, uint64_t at);
   void reset_state();
   void record_budget(const BudgetRecord &record);
   void drain_read();
@@ -272,6 +277,14 @@ class Lane {
   int patch_stage_ = 0;
   double patch_changed_ = 0, patch_faulty_ = 0, patch_bad_crc_ = 0;
   bool patch_crc_wrong_ = false;
+  bool auth_ = false;
+  std::array<uint8_t, 32> auth_key_{};
+  uint32_t auth_fuse_ = 0, auth_floor_ = 0;  // fuse input, AUTH_FLOOR as the switches raise it
+  double auth_bad_tag_ = 0, auth_old_version_ = 0;
+  uint32_t auth_version_ = 0;  // of the load in flight
+  int auth_expect_ = 0;        // reason code of the load in flight, 0 for a pass
+  unsigned auth_fails_ = 0;    // refusals since reset
+  bool auth_flag_ = false;     // a pass has switched in since reset
 
   // Timebase prediction
   bool aligned_ = false;

@@ -46,6 +46,9 @@ struct Bench {
   // trims rise within the test, and the rises and moves reported at the end
   bool trim_mode = false;
 
+  // Authenticated patch loads on every instance, with the strap high and a key of its own
+  bool auth_mode = false;
+
   // Test hooks: before the lanes drive, and after (to override plant answers)
   std::function<void(uint64_t)> before;
   std::function<void(int, uint64_t, const Outputs &, Inputs &)> after;
@@ -144,6 +147,14 @@ struct Bench {
       top->i_budget_valid[n] = i.budget_valid;
       top->i_budget[n] = i.budget;
       top->i_tel_ready[n] = i.tel_ready;
+      top->i_auth_required[n] = i.auth_required;
+      top->i_auth_key_valid[n] = i.auth_key_valid;
+      top->i_auth_floor[n] = i.auth_floor;
+      for (int w = 0; w < 8; w++) {
+        const uint8_t *bytes = &i.auth_key[4 * (7 - w)];
+        top->i_auth_key[n][w] = static_cast<uint32_t>(bytes[0]) << 24 | static_cast<uint32_t>(bytes[1]) << 16 |
+                                static_cast<uint32_t>(bytes[2]) << 8 | bytes[3];
+      }
     }
   }
 
@@ -721,6 +732,11 @@ int test_b16_shortest(Bench &bench) {
     lane.enable_background_apb(true);
     lane.enable_patch_loads(true);
     lane.set_tel_ready_rate(n == 3 ? 0.3 : 1.0);
+    if (bench.auth_mode) {
+      std::array<uint8_t, 32> key;
+      for (uint8_t &byte : key) byte = static_cast<uint8_t>(lane.rng()());
+      lane.enable_auth(key, static_cast<uint32_t>(lane.rng()() % 5), 0.125, 0.125);
+    }
   }
   bench.run(bench.first_sync + kGridCycles * periods + 40);
 
@@ -750,6 +766,19 @@ int test_b16_shortest(Bench &bench) {
   bench.require(missed + unexpected == 0, "missed or unexpected commands");
   bench.require(switches >= 4, "too few patch switches under traffic");
   bench.require(budgets >= 100, "too few budget updates");
+  if (bench.auth_mode) {
+    uint64_t passes = 0, tag_refusals = 0, version_refusals = 0;
+    for (int n = 0; n < kInstances; n++) {
+      passes += bench.lane(n).auth_passes;
+      tag_refusals += bench.lane(n).auth_tag_refusals;
+      version_refusals += bench.lane(n).auth_version_refusals;
+    }
+    bench.metric("b16_auth_passes", static_cast<double>(passes), "count", ">=4");
+    bench.metric("b16_auth_tag_refusals", static_cast<double>(tag_refusals), "count", ">=1");
+    bench.metric("b16_auth_version_refusals", static_cast<double>(version_refusals), "count", ">=1");
+    bench.require(passes >= 4, "too few authenticated switches");
+    bench.require(tag_refusals >= 1 && version_refusals >= 1, "no load refused for its tag or its version");
+  }
   return bench.finish();
 }
 
@@ -2809,6 +2838,15 @@ int main(int argc, char **argv) {
     std::printf("harness: hints presented ahead of launches, HINT_EN %s\n", hints.c_str());
   } else if (!hints.empty()) {
     std::printf("TEST FAILED: +hints must be on or off\n");
+    return 2;
+  }
+
+  std::string auth = plusarg(argc, argv, "auth", "off");
+  if (auth == "on") {
+    bench.auth_mode = true;
+    std::printf("harness: authentication required, a key per instance\n");
+  } else if (auth != "off") {
+    std::printf("TEST FAILED: +auth must be on or off\n");
     return 2;
   }
 

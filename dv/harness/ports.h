@@ -48,6 +48,9 @@ struct Inputs {
   bool budget_valid = false;
   uint32_t budget = 0;
   bool tel_ready = true;
+  bool auth_required = false, auth_key_valid = false;
+  std::array<uint8_t, 32> auth_key = {};  // byte 0 in bits 255:248
+  uint32_t auth_floor = 0;
 };
 
 }  // namespace harness

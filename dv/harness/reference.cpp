@@ -93,6 +93,10 @@ void Reference::feed(uint64_t gtime, bool gsync, const Inputs &in, const Outputs
   m.issue_hint = (in.hint_valid ? ALB_HINT_VALID : 0u) |
                  ((static_cast<uint32_t>(in.hint_lead) & ALB_HINT_LEAD_MASK) << ALB_HINT_LEAD_SHIFT) |
                  (static_cast<uint32_t>(in.hint_step) & ALB_HINT_STEP_MASK);
+  m.auth_required = in.auth_required;
+  m.auth_key = in.auth_key;
+  m.auth_key_valid = in.auth_key_valid;
+  m.auth_floor = in.auth_floor;
 
   // APB access phase that completes in this cycle
   m.apb_access = in.psel && in.penable && out.pready;
