@@ -2403,6 +2403,20 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        must add up to VISIT_COUNTED. The number of distinct states visited
        per instance is reported as a measured figure (see "Results with
        visit counters").
+   * - b16_shortest_auth
+     - b16_shortest on its seed with ``+auth=on``. Every instance has
+       ``i_auth_required`` high from reset, a random key with
+       ``i_auth_key_valid`` high and a fuse floor of 0 to 4 of its own.
+       Every patch load writes PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7
+       before ARM, with the tag that the model's HMAC gives for the table,
+       version and CRC that the load wrote. One load in eight has one tag
+       bit flipped. Of the others, about one in eight takes a version one
+       to three below the effective floor, and the rest a version from the
+       floor to two above it. Once PATCH_STATUS reads state 0 after an ARM,
+       the harness reads AUTH_STATUS and requires the expected result and
+       reason, its own failure count and the authenticated flag. The test
+       needs four passes or more and one refusal for each reason, besides
+       the targets of b16_shortest.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -3434,6 +3448,23 @@ of either alone. The run takes 611,799 cycles. Its Verilator run time was
 60 s in that run and 42 and 201 s in two earlier runs of the same test and
 seed, depending on the load of the shared machine.
 
+Results with authenticated patch tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+b16_shortest_auth passed in its Verilator run with
+``python3 tools/run_tests.py --filter '^b16_shortest_auth$' --sims
+verilator`` on the authentication tree. Summed over the four instances,
+the 8,004 commands all issued at B+16 and equalled the model, and the
+model compared 1,855,679 APB accesses and 9,544 event records with no
+mismatch. Of 1,032 authenticated loads, 764 passed and switched in, 159
+were refused with reason TAG and 109 with reason VERSION, each as the
+harness expected. The run took 439 s of wall-clock time on a machine with
+a load average of about 22 on eight cores, so it is marked ``release``
+beside the other b16_shortest lines with a feature on.
+
+With the new ports tied low, b16_shortest (237 s) and patch_ctrl_apart
+passed again on the harness with these changes.
+
 Known failures
 ~~~~~~~~~~~~~~
 
@@ -3619,9 +3650,9 @@ the release.
      - 16 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
        sync_cycle_access and the two patch_ctrl lines
-     - 46 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
+     - 47 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
-       ``_trim`` lines of released targets, droop_latency_log,
+       ``_trim`` lines of released targets, b16_shortest_auth, droop_latency_log,
        model_random and model_random_log, borrow_b1, borrow_b1_direct,
        borrow_latency4, borrow_latency2 and the borrowing protocol lines (borrow_lender_step, borrow_two_ask,
        borrow_all_capped, borrow_reset_each, borrow_realign,
@@ -4115,3 +4146,126 @@ R4-5), and the four tests now pass in both simulators with no ``xfail``.
        previous settle wait ended by its timeout. dvfs_random_3 showed it
        only under Verilator, because the other simulator draws a different
        stimulus stream.
+
+Authentication engine testbench
+-------------------------------
+
+``dv/units/auth/tb_auth.sv`` drives ``alb_auth`` alone. A behavioural bank
+of 256 words of 128 bits answers a read in the next cycle and returns
+random data in a cycle after no read, so that a word used without a read is
+caught. The expected tag of each check is the model's HMAC-SHA-256
+(``alb_model_auth.cpp``, reached through ``dv/units/auth/auth_dpi.cpp``)
+of the bank, the key, the version and the CRC as they stand in the start
+cycle.
+
+A reference in the testbench follows the engine from its ports alone and is
+compared with it in every cycle:
+
+- ``o_busy`` in engine cycles 1 to 4,694 and ``o_done`` in cycle 4,694
+  exactly, with no ``o_done`` after a drop in cycles 1 to 4,694 (the done
+  cycle included) or after a reset;
+- at done, ``o_key_ok`` equal to ``i_key_valid`` of the start cycle and,
+  with it high, ``o_tag_ok`` equal to the comparison of the model's tag
+  with ``i_tag_exp``;
+- bank reads only while ``o_busy`` is high, and all 256 words read in every
+  check that completes;
+- the registers that the microarchitecture notes list as key-bearing
+  (``key_r``, ``u_sha.chain_r``, ``u_sha.a_r`` to ``u_sha.h_r``,
+  ``u_sha.ahead_r`` and ``u_sha.window_r``), read by hierarchical
+  reference, are zero in every cycle in which no check runs, from the first
+  edge of a reset on. An unknown bit counts as nonzero.
+
+The same registers must hold something nonzero in engine cycle 2 of some
+check, so that the references are known to reach live state. While a check
+runs, ``i_key`` changes about every 16 cycles, ``i_key_valid`` about every
+32 and ``i_start`` pulses about once in 128 cycles, so the key copy and the
+ignored start are exercised in every check.
+
+Two things are not compared. The first cycle with ``i_rst_n`` low still
+shows the state before the reset edge, so its outputs are left out, and a
+reset in the done cycle may show the result or not. ``o_tag_ok`` is left
+out when the key was invalid at start, because the specification gives
+only the reason KEY for that case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - auth_unit_rand_s1, auth_unit_rand_s2
+     - 20 checks each on random tables (8% with one entry set, 4% all zero
+       or all 0xFF), keys, versions and CRCs, half with the right tag and
+       half with one bit flipped in a random tag word, and the key invalid
+       at start in one check in seven. 30% of the checks are abandoned in a
+       random engine cycle by a drop or a reset of 1 to 3 cycles and
+       started again at once or up to 40 cycles later. One check in three
+       starts in the cycle after the previous done, and a quarter of the
+       gaps between checks carry a drop.
+   * - auth_unit_edges
+     - the all-zero and all-0xFF tables, entry 0, entry 4,095 and a random
+       entry set to 1, one bit flipped in each of PATCH_TAG0 to PATCH_TAG7,
+       the key invalid in the start cycle only and valid in it only,
+       ``i_start`` in the done cycle (ignored) and in the cycle after it,
+       and ``i_drop`` together with ``i_start`` while idle (the check runs)
+   * - auth_unit_drops
+     - a drop in 27 engine cycles placed on the engine's schedule: 1, 2,
+       the last preload cycle, the load, first round and middle of the key
+       block, the header block, the first bank read and the cycle its data
+       arrives, a table block, the last bank read and the chaining update
+       after it, the padding block, both outer compressions, the last
+       chaining update, the compare, the wait after it, 4,693 and 4,694.
+       Each drop is followed by a new check started in the next cycle.
+   * - auth_unit_reset
+     - a reset of 1 to 3 cycles in 11 of those cycles, each followed by a
+       check started in the first cycle after reset
+
+Results
+~~~~~~~
+
+The five lines passed under both simulators in ``python3
+tools/run_tests.py --filter '^auth_unit' --sims poppy,verilator`` on the
+authentication tree, with no ``xfail``. The two simulators draw different
+stimulus streams from the same seed, so the counts of the random lines
+differ between them. The times are wall-clock seconds on a shared machine
+with a load average of about 20 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 15 15
+
+   * - Test
+     - Checks completed (Verilator, team simulator)
+     - Abandoned by a drop or reset
+     - Verilator
+     - Team simulator
+   * - auth_unit_rand_s1
+     - 20, 20
+     - 4, 6
+     - 1.2 s
+     - 4.2 s
+   * - auth_unit_rand_s2
+     - 20, 20
+     - 4, 6
+     - 1.3 s
+     - 3.1 s
+   * - auth_unit_edges
+     - 19, 19
+     - 0, 0
+     - 1.0 s
+     - 4.6 s
+   * - auth_unit_drops
+     - 27, 27
+     - 27, 27
+     - 2.4 s
+     - 5.5 s
+   * - auth_unit_reset
+     - 11, 11
+     - 11, 11
+     - 1.0 s
+     - 3.5 s
+
+Every completed check gave the expected ``o_key_ok`` and ``o_tag_ok`` in
+engine cycle 4,694, every word was read while ``o_busy`` was high, and the
+key-bearing registers read zero in every idle cycle compared. The
+Verilator build of the testbench takes about 100 s.
