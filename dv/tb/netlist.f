@@ -2,6 +2,7 @@
 -Idv/model
 -Idv/tb
 -CFLAGS -I${PWD}/sw/include
+-CFLAGS -I${PWD}/dv/model
 rtl/pkg/alb_pkg.sv
 rtl/common/macros/fakeram_256x128.sv
 rtl/common/macros/fakeram7_128x64.sv
@@ -22,3 +23,4 @@ dv/model/alb_model_visit.cpp
 dv/model/alb_model_pred.cpp
 dv/model/alb_model_auth.cpp
 dv/model/alb_model_dpi.cpp
+dv/tb/tb_auth_dpi.cpp

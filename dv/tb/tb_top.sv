@@ -282,6 +282,13 @@ module tb_top;
   link_msg_t link_in[N_SIDE] = '{default: '0};
   link_msg_t link_out[N_SIDE];
 
+  // AUTHENTICATION PORTS AND PPROT (driven by the authentication tests, tb_auth_tests.svh)
+  logic [AUTH_KEY_W-1:0] auth_key = '0;
+  logic auth_key_valid = 1'b0;
+  logic auth_required = 1'b0;
+  logic [AUTH_VERSION_W-1:0] auth_floor = '0;
+  logic [2:0] pprot = 3'b010;
+
   // STIMULUS KNOBS
   int margin_level[N_MARGIN];  // ones in each code
   logic margin_bubble = 1'b0;
@@ -318,7 +325,7 @@ module tb_top;
       .i_paddr         (paddr),
       .i_pwdata        (pwdata),
       .i_pstrb         (pstrb),
-      .i_pprot         (3'b010),
+      .i_pprot         (pprot),
       .o_prdata        (prdata),
       .o_pready        (pready),
       .o_pslverr       (pslverr),
@@ -358,10 +365,10 @@ module tb_top;
       .o_tel_valid     (tel_valid),
       .i_tel_ready     (tel_ready),
       .o_tel_data      (tel_data),
-      .i_auth_key      ('0),
-      .i_auth_key_valid(1'b0),
-      .i_auth_required (1'b0),
-      .i_auth_floor    ('0),
+      .i_auth_key      (auth_key),
+      .i_auth_key_valid(auth_key_valid),
+      .i_auth_required (auth_required),
+      .i_auth_floor    (auth_floor),
       .o_cmd_valid     (cmd_valid),
       .o_cmd_pstate    (cmd_pstate),
       .o_cmd_reason    (cmd_reason),
@@ -852,6 +859,7 @@ module tb_top;
       for (int p = 2; p < 16; p++) if (alb_model_trim_force(p) != 0) trim_at_reset = 1'b1;
     if (rst_n && since_reset > 1 && fll_lock) trim_at_reset = 1'b0;
     access = psel && penable && pready;
+    auth_model_inputs();
 
     // Completions around a boundary, counted before the model steps past this cycle
     rel = alb_model_cycle() - alb_model_last_boundary();
@@ -2706,6 +2714,8 @@ module tb_top;
           run_visit_test(test_name);
         end else if (test_name.len() > 5 && test_name.substr(0, 4) == "pred_") begin
           run_pred_test(test_name);
+        end else if (test_name.len() > 5 && test_name.substr(0, 4) == "auth_") begin
+          run_auth_test(test_name);
         end else begin
           $error("unknown test %s", test_name);
           errors++;
@@ -2741,5 +2751,6 @@ module tb_top;
   `include "tb_trim_tests.svh"
   `include "tb_visit_tests.svh"
   `include "tb_pred_tests.svh"
+  `include "tb_auth_tests.svh"
 
 endmodule
