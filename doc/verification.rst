@@ -3451,16 +3451,16 @@ seed, depending on the load of the shared machine.
 Results with authenticated patch tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-b16_shortest_auth passed in its Verilator run with
+b16_shortest_auth passed in two Verilator runs with
 ``python3 tools/run_tests.py --filter '^b16_shortest_auth$' --sims
-verilator`` on the authentication tree. Summed over the four instances,
+verilator``, the second on commit 7c46b76, with the same figures. Summed over the four instances,
 the 8,004 commands all issued at B+16 and equalled the model, and the
 model compared 1,855,679 APB accesses and 9,544 event records with no
 mismatch. Of 1,032 authenticated loads, 764 passed and switched in, 159
 were refused with reason TAG and 109 with reason VERSION, each as the
-harness expected. The run took 439 s of wall-clock time on a machine with
-a load average of about 22 on eight cores, so it is marked ``release``
-beside the other b16_shortest lines with a feature on.
+harness expected. The runs took 439 s and 248 s of wall-clock time at load
+averages of about 22 and 12 on eight cores, so the line is marked
+``release`` beside the other b16_shortest lines with a feature on.
 
 With the new ports tied low, b16_shortest (237 s) and patch_ctrl_apart
 passed again on the harness with these changes.
