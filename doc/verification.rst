@@ -4267,5 +4267,7 @@ with a load average of about 20 on eight cores.
 
 Every completed check gave the expected ``o_key_ok`` and ``o_tag_ok`` in
 engine cycle 4,694, every word was read while ``o_busy`` was high, and the
-key-bearing registers read zero in every idle cycle compared. The
-Verilator build of the testbench takes about 100 s.
+key-bearing registers read zero in every idle cycle compared. A second
+run on commit 7c46b76, at a load average of about 12, passed as well in
+0.3 to 1.3 s a line under Verilator and 2.0 to 2.8 s under the team
+simulator. The Verilator build of the testbench takes about 100 s.
