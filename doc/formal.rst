@@ -840,7 +840,10 @@ tag check (``f_switch_pass``), a lookup gate without the flag
 (``f_lookup_flag``, ``f_active_flag``), a floor compare without
 ``i_auth_floor`` (``f_switch_floor``) and a loader that ignores the lock
 (``h_clean``). The same properties run as concurrent assertions bound into
-tb_top through ``formal/sim_top.f``.
+tb_top through ``formal/sim_top.f``. ``formal_chk_e2e`` passed under
+Verilator with the checker bound and no checker message. Its strap is low
+and LOCK stays clear, so there only ``f_floor`` and the helpers are
+exercised.
 
 Left out: the key copy cycle, the reason precedence, the failure count,
 the event stamps and the cycle numbers A+265 and A+4960, which the unit's
