@@ -386,13 +386,39 @@
               "AUTH_STATUS 0x%08h in A+%0d, expected reason %0d", after, AUTH_DUE, reason));
   endtask
 
+  // Pops the log into the record list. Records keep coming while the sequencer moves, so a
+  // record that the model holds after two empty reads is waited for a little before it counts
+  // as missing.
+  task automatic auth_pop_records();
+    logic [31:0] low, high;
+    int empty = 0;
+    seq_record_count = 0;
+    for (int k = 0; k < 600 && (empty < 2 || alb_model_evt_pending() != 0 && k < 400); k++) begin
+      apb_read(ALB_EVT_LO, low);
+      if (low[23:16] == 8'h00) begin
+        empty++;
+        continue;
+      end
+      empty = 0;
+      apb_read(ALB_EVT_HI, high);
+      if (seq_record_count < SEQ_MAX_RECORDS) begin
+        seq_record_code[seq_record_count] = int'(low[23:16]);
+        seq_record_data[seq_record_count] = int'(low[15:0]);
+        seq_record_time[seq_record_count] = longint'({high, low[31:24]});
+        seq_record_count++;
+      end
+    end
+    if (alb_model_evt_pending() != 0)
+      mismatch("records predicted but not in the log", alb_model_evt_pending(), 0);
+  endtask
+
   // Records since the latest ARM: AUTH_FAIL, PATCH_SWITCH and PATCH_REVERT as expected
   task automatic auth_expect_records(input int reason, input logic [31:0] version,
                                      input logic switched);
     int fail_record, switch_record;
     longint offset = auth_arm_gtime - auth_arm_cycle;
     longint boundary = auth_boundary_from(auth_arm_cycle + AUTH_DUE + 1);
-    pop_records();
+    auth_pop_records();
     fail_record   = find_record(AUTH_EVT_FAIL, auth_arm_gtime);
     switch_record = find_record(AUTH_EVT_SWITCH, auth_arm_gtime);
     if (reason == RSN_NONE) begin
@@ -497,8 +523,12 @@
     apb_busy = 1'b0;
   endtask
 
+  // PERIOD returns to its reset value with the reset, so it is written again before the sync
   task automatic auth_boot();
-    wait_cycles(30);
+    int steps = auth_period_cycles / 1000;
+    wait_cycles(10);
+    if (steps != 4) apb_write(ALB_PERIOD, steps);
+    wait_cycles(20);
     pulse_sync();
     wait_boot();
   endtask
@@ -750,7 +780,7 @@
         logic [31:0] request = kind == DROP_CANCEL ? ALB_PATCH_CANCEL : ALB_PATCH_REVERT;
         phase = $sformatf("%s in A+%0d", kind == DROP_CANCEL ? "CANCEL" : "REVERT", offsets[k]);
         wait_offset(100);
-        drain_log();
+        auth_pop_records();
         auth_arm();
         auth_write_at(ALB_PATCH_CTRL, request, auth_arm_cycle + offsets[k]);
         if (offsets[k] >= AUTH_CRC_DUE && !late) begin
@@ -987,7 +1017,7 @@
     phase = "LOCK in the access before the ARM";
     auth_make_table(0, 60);
     auth_load(0);
-    auth_header(0, auth_crc[0], auth_good_tag(0, 32'h8000_0000));
+    auth_good_header(0, 32'h8000_0000);
     auth_traffic = 1'b0;
     auth_access_at(1'b1, ALB_AUTH_CTRL, ALB_AUTH_LOCK, 3'b100, alb_model_cycle() + 20, data, err);
     require(err === 1'b0, "secure LOCK refused");
@@ -1051,7 +1081,7 @@
         auth_load(1);
         auth_header(1, auth_crc[1], ~auth_good_tag(1, 1));
       end
-      drain_log();
+      auth_pop_records();
 
       wait_offset(100);
       boundary = alb_model_last_boundary() + auth_period_cycles;
@@ -1060,11 +1090,13 @@
       require(err === 1'b0, "secure LOCK refused");
       boundary = auth_boundary_from(locked_at + 1);
       case (follow)
-        0: apb_write(ALB_PATCH_CTRL, ALB_PATCH_CANCEL);
+        0: begin
+          apb_write(ALB_PATCH_CTRL, ALB_PATCH_CANCEL);
+          require(alb_model_cycle() < boundary, "CANCEL not before the boundary");
+        end
         1: auth_arm_at(boundary - 1);
         default: ;
       endcase
-      require(alb_model_cycle() < boundary, "follow-up request not before the boundary");
       if (follow != 1) begin
         auth_read_at(ALB_PATCH_STATUS, boundary - 2, data);
         require(data[2] && !data[3], $sformatf(
@@ -1079,7 +1111,7 @@
       if (follow == 1) auth_expect_result(RES_FAIL, RSN_TAG);
       wait_cycles(3 * auth_period_cycles);
       patch_status_expect(1'b0, 0, {phase, ", three periods later"});
-      pop_records();
+      auth_pop_records();
       for (int k = 0; k < seq_record_count; k++)
       if (seq_record_code[k] == AUTH_EVT_REVERT) reverts++;
       require(reverts == 1, $sformatf("%0d PATCH_REVERT records after LOCK, expected 1", reverts));
@@ -1108,7 +1140,7 @@
         auth_load(0);
       end
       auth_header(0, auth_crc[0], '0);
-      drain_log();
+      auth_pop_records();
       // Armed early in a period, so the switch would fall on the next boundary
       wait_offset(50);
       auth_arm();
@@ -1125,7 +1157,7 @@
       auth_status(data);
       require(data[AST_REQUIRED] && !data[AST_RUNNING] && data[6:5] == 2'(RES_NONE), $sformatf(
               "AUTH_STATUS 0x%08h after LOCK dropped a CRC-only check", data));
-      pop_records();
+      auth_pop_records();
       require(find_record(AUTH_EVT_SWITCH, auth_arm_gtime) < 0,
               "PATCH_SWITCH of a CRC-only check after LOCK");
     end
@@ -1198,7 +1230,7 @@
                       when == FLOOR_BEFORE_RESULT ? "in A+4958" :
                       when == FLOOR_AT_RESULT ? "in A+4959" : "in B-1");
     auth_good_header(slot, 32'(version));
-    drain_log();
+    auth_pop_records();
     auth_arm_result_at(40);
     boundary = auth_arm_cycle + AUTH_DUE - 40 + auth_period_cycles;
     case (when)
@@ -1211,7 +1243,7 @@
     require(err === 1'b0, "secure AUTH_FLOOR write refused");
     wait_model_cycle(boundary + 20);
     patch_status_expect(taken, slot, phase);
-    pop_records();
+    auth_pop_records();
     record = find_record(AUTH_EVT_FAIL, auth_arm_gtime);
     if (taken) begin
       require(record < 0, "AUTH_FAIL for a switch that was taken");
@@ -1321,7 +1353,7 @@
       if (kind == 8) tag[$urandom_range(255)] ^= 1'b1;
       auth_load(slot);
       auth_header(version, auth_crc[slot], tag);
-      drain_log();
+      auth_pop_records();
       auth_arm();
       fork
         if ($urandom_range(5) == 0)
