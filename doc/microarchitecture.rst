@@ -1236,7 +1236,8 @@ The check runs in the states of PATCH_STATUS (``state_r``) with a phase
 ``phase_r`` (``auth_phase_e``) inside state 1. A CRC-only check never
 leaves the CRC phase, so with the strap low and LOCK clear every register
 of the released unit moves as before and the new ones stay at their reset
-values, apart from AUTH_FLOOR, which follows accepted writes.
+values, apart from AUTH_FLOOR, which follows accepted writes, and
+``key_valid_r``, which follows ``i_auth_key_valid``.
 
 .. list-table::
    :header-rows: 1
