@@ -323,6 +323,59 @@ were killed and M17 and M73 proved equivalent. Every other row keeps the
 result of the last run that included it, and the full ``make mutants`` of
 this tree runs in CI.
 
+The authenticated patch tables added the unit auth (alb_auth and its
+SHA-256 core alb_auth_sha) and the register block alb_regs_auth, and
+changed alb_policy_patch and alb_policy. We drew ten rows for them, five
+control and five data, before any of them was run:
+
+- M86 to M89 with ``draw --unit auth --count 4``;
+- M90 and M91 with ``draw --file rtl/regs/alb_regs_auth.sv --count 2``;
+- M92 and M93 from alb_policy_patch and M94 and M95 from alb_policy, each
+  pair as ``draw --file FILE --count 2`` would draw it from the lines that
+  ``git diff -U0 2789b74`` marks as added in the file. The script has no
+  option for such a pool, so its draw was called with the narrower pool
+  and the same seed, shuffle, operator rule and numbering.
+
+Like every row of the table, each of them is a deliberate test bug that
+``run`` applies to a copy of the RTL under ``build/mutants/``. The engine
+rows run against the engine testbench (``auth_unit_*``), and the others
+against the tb_top lines of the feature or the policy unit tests. The first
+run, with ``python3 scripts/mutants.py run --ids '^M(8[6-9]|9[0-5])$'
+--sims poppy --jobs 2``, took 88 s.
+
+M93 did not build, because it widens the part-select of count_r past its
+nine bits, which slang refuses. It left the table. The added lines of
+alb_policy_patch hold no other data line, and on that line the operator
+rule gives the same fault again. M96 was therefore drawn in its place with
+``draw --count 1 --kind data`` from the added lines of all five files,
+while M93 was still in the table. It fell on the chaining update of H4 in
+alb_auth_sha and runs against ``auth_unit_rand_s2``. The ten rows were then
+run with ``--ids '^M(8[6-9]|9[0-2]|9[4-6])$' --keep`` in 76 s. Nine were
+killed, and every kill was read in the logs:
+
+- the engine testbench stopped M86 at an early ``o_done``, M87 at the
+  engine's own assertion that key and result are cleared after a check,
+  and M88, M89 and M96 at a tag that did not match;
+- ``auth_reset_scan`` stopped M90 at its read of 0x360, one word past
+  PATCH_TAG7, which must end with PSLVERR;
+- ``auth_pass`` stopped M92 at PATCH_STATUS, because every check was
+  dropped, and ``auth_refuse`` stopped M94 at EVT_COUNT;
+- ``policy_evt_collision`` stopped M95 at the CRC and switch status
+  pulses.
+
+M91 survived. It adds the index of PATCH_TAG0 instead of subtracting it
+when a tag word is selected, which selects the same word (see "Equivalent
+mutants"). Its proof is not yet in ``formal/mutants/``, so ``run`` reports
+the row as a survivor and ``make mutants`` fails on it until the proof is
+added.
+
+The older rows of the changed files were looked up in this tree as ``run``
+does. M13, M16, M21, M26 and M34 moved. The line of M03, the enable of the
+check side of a bank, is gone, because the engine read now joins it, so
+``run`` reports M03 as line gone. None of these rows was run on this tree,
+and the table below gives their result from the last run that included
+them.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -692,9 +745,60 @@ this tree runs in CI.
      - data
      - cap_floor
      - killed
+   * - M86
+     - alb_auth.sv:142
+     - control
+     - auth_unit_rand_s1
+     - killed
+   * - M87
+     - alb_auth.sv:175
+     - control
+     - auth_unit_drops
+     - killed
+   * - M88
+     - alb_auth_sha.sv:192
+     - data
+     - auth_unit_edges
+     - killed
+   * - M89
+     - alb_auth.sv:259
+     - data
+     - auth_unit_rand_s1
+     - killed
+   * - M90
+     - alb_regs_auth.sv:79
+     - control
+     - auth_reset_scan
+     - killed
+   * - M91
+     - alb_regs_auth.sv:91
+     - data
+     - auth_pass
+     - survived (proved equivalent, proof not in the tree)
+   * - M92
+     - alb_policy_patch.sv:164
+     - control
+     - auth_pass
+     - killed
+   * - M94
+     - alb_policy.sv:373
+     - control
+     - auth_refuse
+     - killed
+   * - M95
+     - alb_policy.sv:386
+     - data
+     - policy_evt_collision
+     - killed
+   * - M96
+     - alb_auth_sha.sv:227
+     - data
+     - auth_unit_rand_s2
+     - killed
 
-In numbers: 72 rows, 61 killed, 9 proved equivalent (M17, M24, M26, M64,
-M66, M70, M73, M83, M84) and two waived (M56, M82), which is the limit.
+In numbers: 82 rows, 70 killed, 9 proved equivalent (M17, M24, M26, M64,
+M66, M70, M73, M83, M84), two waived (M56, M82), which is the limit, and
+one survivor (M91) whose proof is still to be added.
 
 Equivalent mutants
 ------------------
@@ -742,6 +846,16 @@ also carries a real fault on the same register (load_r set at every window
 end, or the counter stepped by 2). The proofs of M73
 and M84 take 127 and 46 processor seconds, of which each PDR run takes
 about 2 s, and those of M70 and M83 take 10 and 41.
+
+M91 changes the tag word select of alb_regs_auth from ``i_index -
+IdxPatchTag`` to ``i_index + IdxPatchTag``. The select keeps three bits,
+and IdxPatchTag (0xD0, the word index of 0x340) is a multiple of eight, so
+both give the same word for every index. eqy proves alb_regs_auth with the
+fault equal to the unchanged unit in 13 s, with a configuration of the same
+form as that of M24 (the unit and the package read on each side, one
+merged partition, sby at depth 2 with bitwuzla). The same configuration
+fails, as it must, on a copy that adds one to the select. The
+configuration belongs in ``formal/mutants/M91/`` and is not there yet.
 
 Waived mutants
 --------------
