@@ -2,7 +2,7 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives about 99,000 cells,
+clock (2,500 ps). Synthesis of the full design gives about 107,000 cells,
 which is over the 40,000 cells up to which a block is laid out whole. We
 therefore lay out alb_pcu unit by unit. All fourteen units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
@@ -84,37 +84,39 @@ recovery leaves many paths within a few picoseconds of the period (see
 below). The report does not time hold, which is repaired and timed in the
 layout of each unit.
 
-The figures below are from ``make synth`` on the final RTL.
+The figures below are from ``make synth`` on the RTL of the authenticated
+patch tables (commit 73149de) and, for comparison, on the tree before them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 34 36 30
 
    * - Figure
-     - Value
-     - Target
+     - Authenticated patch tables
+     - Tree before them
    * - Cells (registers)
+     - 107,199 (24,256)
      - 99,424 (22,516)
-     - ``make synth``
    * - Cell area, macros included
+     - 32,005.3 um\ :sup:`2`
      - 30,783.2 um\ :sup:`2`
-     - ``make synth``
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
-     - ``make synth``
+     - the same
    * - Worst setup slack, WC, timing report
+     - -8.3 ps, missed (``u_policy.u_auth.u_sha.window_r[468]`` into
+       ``window_r[511]``)
      - +33.4 ps (``u_est.u_mac.ewma_hot_r[1]`` into
        ``u_est.u_mac.diff_r[25]``)
-     - ``make synth``
    * - Total negative slack, WC, timing report
+     - -10.1 ps (two endpoints)
      - 0
-     - ``make synth``
    * - Setup slack by the synthesis layout estimate
+     - +35 ps (``u_policy.u_auth.u_sha.index_r[0]`` into ``ahead_r[31]``)
      - +6 ps (``u_regs.index_r`` to ``o_prdata``)
-     - ``make synth``
    * - Netlist against RTL
      - equivalent
-     - ``make synth``
+     - equivalent
 
 Vmin trim and the cap boxcar added about 20,000 cells. Synthesis trades spare time for area
 across the whole design, so three paths that had met the clock missed it
@@ -217,7 +219,36 @@ targets gave the same figures as on the tree before them (commit
 
 With the guard band, the tree before the event log change gave 99,265
 cells, +50.3 ps in the timing report and +28 ps by the layout estimate.
-The final RTL gives the figures of the table above.
+The tree after that change gives the right-hand column of the table above.
+
+The authenticated patch tables add 7,775 cells and 1,222.1 um\ :sup:`2`,
+most of them in the HMAC-SHA-256 engine, which alb_policy instantiates as
+``u_auth``. Synthesized alone with the same script and constraints
+(``bash tools/synth.sh alb_auth DIR``), alb_auth has 6,811 cells, 1,344 of
+them registers, and 979.5 um\ :sup:`2`. That is 3.1 % of the cell area of
+alb_pcu, 6.3 % of it without the RAM macros, and 6.4 % of its cells.
+
+With the engine, the timing report shows negative slack at two endpoints,
+both in the message schedule of alb_auth_sha:
+
+* ``window_r[511]``, -8.3 ps from ``window_r[468]``;
+* ``window_r[510]``, -1.7 ps from the same register.
+
+The new schedule word is formed in one cycle from small sigma1 of window
+word 14, words 9 and 0 and small sigma0 of word 1, through two carry-save
+steps and a 32-bit add, and synthesis builds the add as a ripple of full
+adders. The path arrives at 2,428.4 ps against 2,420.1 ps required. The
+layout estimate of synthesis gives +35 ps, but the timing report is what
+must show no negative slack. A second synthesis run of the same RTL gave
+the same figures, so this miss does not move between builds like those
+described above. It remains open until the schedule is restructured in the
+RTL, and the clock stays at 2,500 ps. The netlist is proved equal to the
+RTL, and the check took 192 s.
+
+No layout was run on this RTL, because its synthesis misses the clock. The
+layout figures below are from the tree before the authenticated patch
+tables, and alb_policy (with the engine) and alb_regs have not been laid
+out since.
 
 Layout
 ------
@@ -477,7 +508,7 @@ at the time, so they vary between runs. The layout figures are from the
      - Wall time
      - Target
    * - Full-size synthesis and equivalence
-     - synthesis 19 s, equivalence 50 s
+     - synthesis 46 s, equivalence 192 s
      - ``make synth``
    * - Whole layout run, fourteen units and gate-level tests
      - about 20 min, the sum of its steps
