@@ -1357,7 +1357,10 @@ then adds ``ahead_r``, Sigma1(e) and Ch(e,f,g), plus d for the new e and
 Sigma0(a) and Maj(a,b,c) for the new a. Each of the two sums is one
 carry-save tree and one 32-bit carry-propagate add. The message schedule
 rolls through the 16-word ``window_r``. In every shift the new top word is
-sigma1, sigma0 and two window words in one carry-save tree and one add.
+sigma1 of word 14 plus ``schedule_sum_r``, which holds word 9, word 0 and
+sigma0 of word 1. We form that sum one shift ahead from words 10, 2 and 1
+with one carry-save step and one add. This is exact because a group load
+writes only words 12 to 15, and it leaves one add in each schedule cycle.
 The round constants are a case table indexed by ``index_r``. The chaining
 update takes its own cycle with eight adds in parallel.
 
@@ -1456,13 +1459,16 @@ the top level).
    * - ``u_sha.window_r``
      - 16 x 32
      - message schedule and the padded key blocks
+   * - ``u_sha.schedule_sum_r``
+     - 32
+     - part of the next schedule word
 
 ``tag_ok_r`` and ``key_ok_r`` hold the two result bits from the compare
 to ``o_done`` and are cleared with it and by a drop. ``o_done``,
 ``o_tag_ok`` and ``o_key_ok`` are gated by ``i_drop`` in the done cycle,
 because a drop in cycle 4694 must still suppress the result.
 
-Area. The engine has 1,344 flops, of which 1,312 are the registers in the
+Area. The engine has 1,376 flops, of which 1,344 are the registers in the
 table above. We keep no padded key, no message buffer and no digest
 buffer:
 

@@ -157,6 +157,7 @@ module alb_auth_sha
   word_t ahead_r;  // h + K[t] + W[t] of the next round
   logic [ROUND_W-1:0] index_r;  // round constant of ahead_r
   logic [WINDOW_WORDS-1:0][WORD_W-1:0] window_r;  // W[t+1] .. W[t+16] during round t
+  word_t schedule_sum_r;  // window words 9 and 0 plus sigma0 of word 1
   logic [CHAIN_WORDS-1:0][WORD_W-1:0] chain_r;  // index k holds H(k)
 
   logic [CHAIN_WORDS-1:0][WORD_W-1:0] source;
@@ -165,6 +166,7 @@ module alb_auth_sha
   word_t ahead_nxt;
   word_t a_nxt;
   word_t e_nxt;
+  word_t schedule_sum_nxt;
   word_t schedule_nxt;
   logic [WINDOW_WORDS-1:0][WORD_W-1:0] window_nxt;
 
@@ -198,13 +200,16 @@ module alb_auth_sha
   end
 
   // MESSAGE SCHEDULE
+  // The sum without sigma1 is formed one shift ahead from words 10, 2 and 1, which become
+  // words 9, 1 and 0. A group load only writes words 12 to 15, so the sum is always exact, and
+  // the shift itself holds sigma1 and one add to meet the clock.
   always_comb begin
-    logic [2*WORD_W-1:0] first;
-    logic [2*WORD_W-1:0] second;
-    first = csa(small_sigma1(window_r[14]), window_r[9], small_sigma0(window_r[1]));
-    second = csa(first[WORD_W-1:0], first[2*WORD_W-1:WORD_W], window_r[0]);
-    schedule_nxt = second[WORD_W-1:0] + second[2*WORD_W-1:WORD_W];
+    logic [2*WORD_W-1:0] partial;
+    partial = csa(window_r[10], small_sigma0(window_r[2]), window_r[1]);
+    schedule_sum_nxt = partial[WORD_W-1:0] + partial[2*WORD_W-1:WORD_W];
   end
+
+  assign schedule_nxt = small_sigma1(window_r[14]) + schedule_sum_r;
 
   // A group load replaces the top four words in the cycle of a shift.
   always_comb begin
@@ -281,8 +286,10 @@ module alb_auth_sha
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       window_r <= '0;
+      schedule_sum_r <= '0;
     end else if (i_shift) begin
       window_r <= window_nxt;
+      schedule_sum_r <= schedule_sum_nxt;
     end
   end
 
@@ -303,7 +310,10 @@ module alb_auth_sha
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic clear_before_r;
+  logic  clear_before_r;
+  word_t schedule_sum_check;
+
+  assign schedule_sum_check = window_r[9] + small_sigma0(window_r[1]) + window_r[0];
 
   always_ff @(posedge i_clk) clear_before_r <= !i_rst_n || i_clear;
 
@@ -318,8 +328,12 @@ module alb_auth_sha
   a_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     clear_before_r |-> {a_r, b_r, c_r, d_r, e_r, f_r, g_r, h_r, ahead_r} == '0 &&
-      window_r == '0 && chain_r == '0)
+      window_r == '0 && schedule_sum_r == '0 && chain_r == '0)
   else $error("auth_sha: state not cleared");
+
+  a_schedule_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) schedule_sum_r == schedule_sum_check)
+  else $error("auth_sha: schedule sum does not match the window");
 `endif
 
 endmodule
