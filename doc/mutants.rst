@@ -364,10 +364,9 @@ killed, and every kill was read in the logs:
   pulses.
 
 M91 survived. It adds the index of PATCH_TAG0 instead of subtracting it
-when a tag word is selected, which selects the same word (see "Equivalent
-mutants"). Its proof is not yet in ``formal/mutants/``, so ``run`` reports
-the row as a survivor and ``make mutants`` fails on it until the proof is
-added.
+when a tag word is selected, which selects the same word. Its proof is in
+``formal/mutants/M91/`` (see "Equivalent mutants"), so ``make mutants``
+leaves the row to the release run like the other proof rows.
 
 Every row of the table was then looked up in this tree as ``run`` does.
 M13, M16, M21, M26 and M34 had moved, and their line numbers were updated
@@ -773,7 +772,7 @@ tables must switch. The table was committed with M97 before its first run.
      - alb_regs_auth.sv:91
      - data
      - auth_pass
-     - survived (proved equivalent, proof not in the tree)
+     - equivalent
    * - M92
      - alb_policy_patch.sv:164
      - control
@@ -854,12 +853,14 @@ about 2 s, and those of M70 and M83 take 10 and 41.
 M91 changes the tag word select of alb_regs_auth from ``i_index -
 IdxPatchTag`` to ``i_index + IdxPatchTag``. The select keeps three bits,
 and IdxPatchTag (0xD0, the word index of 0x340) is a multiple of eight, so
-both give the same word for every index. eqy proves alb_regs_auth with the
-fault equal to the unchanged unit in 13 s, with a configuration of the same
-form as that of M24 (the unit and the package read on each side, one
-merged partition, sby at depth 2 with bitwuzla). The same configuration
-fails, as it must, on a copy that adds one to the select. The
-configuration belongs in ``formal/mutants/M91/`` and is not there yet.
+both give the same word for every index. The proof in
+``formal/mutants/M91/`` has the same form as that of M24 (the unit and the
+package read on each side, one merged partition, sby at depth 2 with
+bitwuzla). ``python3 scripts/mutants.py run --ids '^M91$' --proof-rows
+only --sims poppy --jobs 2``, as the release runs it, gave M91 equivalent
+in 54 s, and the proof took 17 s of it beside the test. The same
+configuration fails, as it must, with eqy exit code 2 on a copy whose
+select is ``i_index + IdxPatchTag + 1'b1``.
 
 Waived mutants
 --------------
