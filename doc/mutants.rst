@@ -379,6 +379,10 @@ alb_policy_patch, where it turns ``==`` into ``!=`` in the compare of the
 tag reason with NONE, and runs against ``auth_pass``, whose authentic
 tables must switch. The table was committed with M97 before its first run.
 
+When the message schedule of alb_auth_sha was given its registered sum one
+shift ahead, M88 and M96 moved, and their line numbers were updated in the
+table in the same way.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -754,7 +758,7 @@ tables must switch. The table was committed with M97 before its first run.
      - auth_unit_drops
      - killed
    * - M88
-     - alb_auth_sha.sv:192
+     - alb_auth_sha.sv:194
      - data
      - auth_unit_edges
      - killed
@@ -789,7 +793,7 @@ tables must switch. The table was committed with M97 before its first run.
      - policy_evt_collision
      - killed
    * - M96
-     - alb_auth_sha.sv:227
+     - alb_auth_sha.sv:232
      - data
      - auth_unit_rand_s2
      - killed
