@@ -10,7 +10,6 @@
   localparam int AUTH_EVT_FAIL = 8'h34;
   localparam int AUTH_EVT_SWITCH = 8'h32;
   localparam int AUTH_EVT_REVERT = 8'h33;
-  localparam int AUTH_EVT_CRC_FAIL = 8'h31;
 
   // Cycles after the ARM access A
   localparam int AUTH_CRC_DUE = 264;
@@ -85,8 +84,8 @@
   longint auth_arm_gtime = -1;  // and its i_gtime
 
   // SECRET SCAN
-  // Every read is compared with the words of the key and of every tag that the testbench made
-  // only inside the block. A hit is a leak, whatever the model says.
+  // Every read is compared with the words of the key and of every tag that only the block has
+  // computed. A hit is a leak, whatever the model says.
   logic [31:0] auth_secrets[$];
   logic auth_scan = 1'b0;
   int auth_scan_reads = 0;
