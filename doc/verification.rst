@@ -222,6 +222,29 @@ does not run, or that writes fewer vectors than the published ones, fails
 the test. A run takes about half a second under Verilator and a few
 seconds under Poppy.
 
+With the authentication model in place we reran the model's own lines and
+the released lines that touch the patch table. The tb_top lines ran on
+commit f0c3213, the harness lines with the harness of commit 610a77d, whose
+instances tie the new ports low except in b16_shortest_auth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Lines
+     - Simulators
+     - Result
+   * - model_selftest, auth_kat_s1, auth_kat_s2
+     - Poppy, Verilator
+     - pass
+   * - e2e, parity_fallback, reg_reset, parity_crc, patch_arm_locked,
+       visit_patch
+     - Verilator
+     - pass
+   * - b16_shortest, patch_ctrl_apart, b16_shortest_auth
+     - Verilator
+     - pass
+
 Checks
 ------
 
