@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Writes SHA-256 and HMAC-SHA-256 vectors from Python's hashlib and hmac, one a line, for the
-model's known-answer check. Lines: sha MESSAGE DIGEST, hmac KEY MESSAGE TAG,
-table KEY VERSION CRC TABLE TAG (hex, '-' for no bytes)."""
 
 import argparse
 import hashlib
@@ -10,7 +7,7 @@ import random
 import struct
 import sys
 
-# Secure Hash Standard examples (one block, two blocks), as printed with the standard
+# SHA-256 examples published with the Secure Hash Standard (one block, two blocks)
 PUBLISHED_SHA = [
     (b"abc", "ba7816bf8f01cfea414140de5dae2223b00361a396177a9cb410ff61f20015ad"),
     (b"abcdbcdecdefdefgefghfghighijhijkijkljklmklmnlmnomnopnopq",
@@ -52,6 +49,8 @@ def tag_message(version, crc, table):
     return header + table
 
 
+# One vector a line, in hex with '-' for no bytes: sha MESSAGE DIGEST, hmac KEY MESSAGE TAG,
+# table KEY VERSION CRC TABLE TAG
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
