@@ -1480,12 +1480,12 @@ buffer:
 - the inner digest waits in ``chain_r`` while block 67 chains from the
   initial hash value.
 
-The unit synthesized alone at the ASAP7 slow corner and 2.5 ns gives 6,811
-cells and 979.5 um2, with 40% of the area in flops. The slowest paths are
-the round adds into ``e_r`` and ``a_r`` and the ahead add into
-``ahead_r``, with 77 ps of setup slack. ``i_drop`` clears about 1,300
-flops in the cycle it arrives, so it has a wide fanout, with 320 ps of
-slack from an input delay of 30% of the period.
+The unit synthesized alone at the ASAP7 slow corner and 2.5 ns gives 6,880
+cells and 990.9 um2, with 40% of the area in flops. The slowest paths are
+the round adds into ``a_r`` and ``e_r``, with 63 ps of setup slack. The
+schedule paths into ``window_r`` and ``schedule_sum_r`` have 290 ps.
+``i_drop`` clears about 1,350 flops in the cycle it arrives, so it has a
+wide fanout, with 300 ps of slack from an input delay of 30% of the period.
 
 Authentication registers
 ------------------------
