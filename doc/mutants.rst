@@ -383,6 +383,35 @@ When the message schedule of alb_auth_sha was given its registered sum one
 shift ahead, M88 and M96 moved, and their line numbers were updated in the
 table in the same way.
 
+The rows that moved or were drawn here (M13, M16, M21, M26, M34 and M97)
+were then run under the team simulator with ``python3 scripts/mutants.py
+run --ids '^(M13|M16|M21|M26|M34|M97)$' --sims poppy --jobs 2 --keep`` in
+110 s. Every test passed on the snapshot, and every row was applied on its
+recorded line. Five rows were killed, and every kill was read in the logs:
+
+- ``parity_fallback`` stopped M13 at PATCH_STATUS and M21 at PATCH_CRC,
+  where the narrowed byte mask had left bit 7 of every byte clear;
+- ``parity_fallback`` stopped M16, which selects lookup entries with five
+  index bits instead of four, at STATUS, whose read carried unknown bits
+  (the message prints them as zero, so expected and seen look alike);
+- ``policy_evt_collision`` stopped M34 at the switch status pulse, where
+  the event it expected did not come;
+- ``auth_pass`` stopped M97 at AUTH_STATUS, because the authentic table
+  of version 1 was refused.
+
+M26 survived its test, as before, but its proof failed, because
+alb_policy now contains the authentication engine (alb_auth), which the
+configuration did not read. The engine is now read and black-boxed on
+both sides, as the ROM and the patch unit already were, because M26 does
+not touch it. With that configuration eqy proves M26 in 57 s, and it fails
+(eqy exit code 2) on a copy whose clamp keeps ``stepped[PSTATE_W:1]``.
+
+The ten rows with a proof (M17, M24, M26, M64, M66, M70, M73, M83, M84 and
+M91) were then run as the release runs them, with ``python3
+scripts/mutants.py run --proof-rows only --sims poppy --jobs 3``. Every
+test passed on the snapshot, and all ten rows were proved equivalent in
+597 s. The proof of M64 set that time, with 399 processor seconds.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
