@@ -845,12 +845,9 @@ Verilator with the checker bound and no checker message. Its strap is low
 and LOCK stays clear, so there only ``f_floor`` and the helpers are
 exercised. ``formal_chk_auth_pass``, ``formal_chk_auth_lock_unauth`` and
 ``formal_chk_auth_random`` run the checker through authenticated
-switches, refusals, drops and the revert of the flag rule. In their
-first run under the team simulator the first passed, and the other two
-failed on testbench expectations of their own tests with no message from
-the checker. In both, a check of a bank that was never written after
-power-up reaches the CRC compare with unknown data, so the simulator's
-CRC result is unknown there.
+switches, refusals, drops, LOCK with an unauthenticated table in use and
+the revert of the flag rule. All three passed under both simulators with
+no message from the checker.
 
 Left out: the key copy cycle, the reason precedence, the failure count,
 the event stamps and the cycle numbers A+265 and A+4960, which the unit's
