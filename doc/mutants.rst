@@ -412,6 +412,15 @@ scripts/mutants.py run --proof-rows only --sims poppy --jobs 3``. Every
 test passed on the snapshot, and all ten rows were proved equivalent in
 597 s. The proof of M64 set that time, with 399 processor seconds.
 
+Last, the whole table was run as ``make mutants`` runs it in CI, with
+``python3 scripts/mutants.py run --sims poppy --jobs 3 --proof-rows skip``,
+on the committed tree. It left the ten proof rows to the release run and
+ran the other 72. All 30 tests passed on the snapshot, every row was
+applied on its recorded line, and the summary was ``70 killed, 2 survived
+(waived); 2 waivers; 770 s``, with exit code 0. The run took 1,038
+processor seconds on a shared eight-core machine with a load average of 25
+to 30. The table below holds the results of these runs.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -830,11 +839,11 @@ test passed on the snapshot, and all ten rows were proved equivalent in
      - alb_policy_patch.sv:197
      - control
      - auth_pass
-     - not yet run
+     - killed
 
-In numbers: 82 rows, 70 killed, 9 proved equivalent (M17, M24, M26, M64,
-M66, M70, M73, M83, M84), two waived (M56, M82), which is the limit, and
-one survivor (M91) whose proof is still to be added.
+In numbers: 82 rows, 70 killed, 10 proved equivalent (M17, M24, M26, M64,
+M66, M70, M73, M83, M84, M91) and two waived (M56, M82), which is the
+limit.
 
 Equivalent mutants
 ------------------
