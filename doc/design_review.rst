@@ -16,8 +16,8 @@ left with it, and so did the coverage of those rows. R6-1 to R6-5 come from the 
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
 T-1 to T-5 from the review of the cap ceiling pattern, since removed, and
-the Vmin trim plan, and V-1 to V-5 from the review of the per-state visit
-counters.
+the Vmin trim plan, V-1 to V-5 from the review of the per-state visit
+counters, and A-1 to A-4 from the review of the authenticated patch tables.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test``, or by ``make release`` where
@@ -748,3 +748,44 @@ the manifest line says so, unless another target is named.
        none, and the decision is counted as missed.
      - ``make formal`` visit proof at 16 entries; tb_top visit_saturate,
        visit_ecc, visit_sweep_edge
+   * - A-1
+     - Strap low, a table U switched in by CRC only, then LOCK before the
+       next boundary, which leaves a revert to the ROM pending. CANCEL, or
+       an ARM of the other bank with a bad tag, drops that revert, and U
+       stays in use for good with authentication required.
+     - High
+     - The bank in use carries an authenticated flag, set only by a switch
+       whose check passed a tag check. While authentication is required and
+       the flag is clear, every lookup takes the ROM and the revert is taken
+       at the next boundary. Both are conditions on the state, so no request
+       can drop them.
+     - tb_top auth_lock_unauth (LOCK followed by CANCEL, by an ARM with a bad
+       tag in B-1 and by nothing, and LOCK in B+3 and B+4), auth_lock_crc;
+       ``make formal`` patch proof
+   * - A-2
+     - Version 7 switches in and AUTH_FLOOR becomes 7. A reset returns
+       AUTH_FLOOR to 0, and the bank that still holds the authentic version
+       3 is armed again with its tag, so version 3 runs after version 7.
+     - High
+     - The effective floor is the largest of AUTH_FLOOR and the fuse input
+       ``i_auth_floor``, which a reset does not touch. The version is
+       compared again at the switch boundary, so a floor raised between a
+       pass and its switch refuses the switch.
+     - tb_top auth_rollback (fuse floor 0 and 7 after the reset),
+       auth_floor_raise
+   * - A-3
+     - One upset of the bank-select or LOCK flop bypasses authentication
+       whatever guards the pass result, so a multi-bit pass code protects
+       nothing.
+     - Medium
+     - None in the design. Fault injection and other physical attacks are
+       outside the threat model, and the design claims no upset hardening.
+     - None, because the claim was removed
+   * - A-4
+     - Strap low, ARM in A, PATCH_CRC written in A+10. The released design
+       accepts the write and compares the new value, while a lock without a
+       mode condition would refuse it.
+     - Low
+     - PATCH_CRC, PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7 are locked only
+       while the running check includes the tag check.
+     - tb_top auth_crc_only_write, the released patch lines

@@ -1674,6 +1674,274 @@ run on that branch.
      - 99,874
      - 26.4
 
+Authenticated patch tables in tb_top
+------------------------------------
+
+The authentication tests (``dv/tb/tb_auth_tests.svh``) drive the strap,
+the key, its valid bit and the fuse floor from variables of ``tb_top``,
+and ``i_pprot`` with every access. ``i_pprot`` is 3'b010 (non-secure)
+except in the accesses that a test makes secure. The released tests keep
+the strap low, the key 0 and invalid, the fuse floor 0 and ``i_pprot`` at
+3'b010, as before. The same values reach the model in every cycle before
+it answers the access of the cycle and steps, so every read and PSLVERR,
+STATUS.AUTH_FAIL, ``o_irq``, every record and the lookup of every period
+boundary are compared as in the other tests.
+
+The testbench keeps its own copy of every table it loads and computes the
+expected tag of each check from it with the model's HMAC
+(``dv/tb/tb_auth_dpi.cpp`` hands the key, the table and the header to
+``alb::auth_tag``). At the start of every test the function is checked
+against the example of the specification's "Message and tag" section.
+Tables are drawn from the line's seed with 60% of the entries valid (100%
+for the table that LOCK must push out), and a valid entry moves the
+proposal by two P-states, so a lookup of the wrong table shows in the
+command at most indexes.
+
+We add three checks of our own to the model comparison:
+
+- the numbers of the specification, worked from the ARM cycle A alone:
+  RUNNING set and no result in A+4957, the result and reason in A+4960,
+  AUTH_FAIL stamped A+4960 (B+1 for a refusal at the switch boundary) with
+  its reason and PATCH_VERSION[11:0], PATCH_SWITCH stamped B+1 at the first
+  period boundary B >= A+4961, and the bank in use after it;
+- PSLVERR of every write that a test expects to be accepted or refused,
+  and the value read back after a refused one;
+- a scan of every read of these tests for the eight words of the key, and
+  for the eight words of every tag that the block computes but that was
+  never written over APB, or that a reset has cleared from PATCH_TAGk. A
+  hit fails the test whatever the model predicts.
+
+The drop and lock cases place their request in an exact cycle relative to
+A or to a boundary B. The APB driver needs three cycles between two access
+cycles, so two accesses that a case places are never closer than that.
+
+The background reads of these tests take a list of registers that does not
+hold EVT_LO, because the released background reads pop the log and would
+take the records that a test checks. auth_random keeps the released reads
+and writes. Records keep coming while the sequencer moves, so a record that
+the model holds after the log has read empty twice is waited for over up
+to 400 more reads before it counts as missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Covers
+   * - auth_pass
+     - end to end with the strap high: version 1 into bank 0, version 5
+       into bank 1, each raising AUTH_FLOOR at its switch, version 4
+       refused below the floor with no fallback, and version 5 at the
+       floor passing, with register traffic beside them
+   * - auth_refuse
+     - one table refused for one flipped tag bit, a changed version, a tag
+       over another CRC, a tag under a key with one bit flipped and one
+       flipped table bit (with PATCH_CRC following it, so only the tag can
+       refuse it), then passed under its own header; the failure count,
+       STATUS.AUTH_FAIL and ``o_irq`` with IRQ_EN bit 27
+   * - auth_key
+     - ``i_auth_key_valid`` low in A+265 only (KEY), low in A+264 and from
+       A+266 (pass), another key on the port outside A+265 (pass) and in
+       A+265 only (TAG); a version below the floor alone (VERSION), with a
+       wrong tag (TAG) and with the key invalid as well (KEY); KEY_VALID
+       while idle
+   * - auth_drop
+     - CANCEL and REVERT each written in A+262, A+263, A+264, A+265,
+       A+266, A+4958 and A+4959 of a check of an authentic table: RUNNING
+       and state in W+3, no result, event or count for a drop, and for
+       A+4959 the pass read in A+4962 and no switch
+   * - auth_arm_boundary
+     - authentication required by LOCK with the strap low; ARM in B-1, B
+       and B+1, and so that the tag result shows in B-1, B and B+1, each
+       switching at the first boundary at or after A+4961
+   * - auth_locked_writes
+     - writes of PATCH_DATA, PATCH_ADDR, PATCH_CRC, PATCH_VERSION,
+       PATCH_TAG0 to PATCH_TAG7 and a second ARM, secure and not, in the
+       CRC part, in the tag part and with the switch pending, each refused
+       and leaving its register; LOCK written in the tag part; the
+       registers writable after the switch and after a refusal
+   * - auth_crc_only_write
+     - A-4: strap low, PATCH_CRC corrected in A+10 (match and switch) and
+       spoiled in A+200 (CRC_FAIL and fallback), PATCH_VERSION and
+       PATCH_TAGk written during the check, RUNNING and REQUIRED clear
+   * - auth_secure
+     - AUTH_CTRL and AUTH_FLOOR written with ``i_pprot`` 3'b010, 3'b011 and
+       3'b111 (refused) and 3'b000, 3'b100 and 3'b101 (accepted); AUTH_FLOOR
+       lower (refused), equal and 0x80000000 (accepted); LOCK = 0 and LOCK
+       written again; LOCK three cycles before an ARM, so the check is a
+       tag check with PATCH_CRC locked
+   * - auth_lock_unauth
+     - A-1: a table switched in by CRC only with the strap low, then LOCK
+       followed by CANCEL, by an ARM of a bad-tag table whose request cycle
+       is the boundary, or by nothing, and LOCK in B+3 and B+4; the bank in
+       B-2, the ROM in B+2 and after three more periods, one PATCH_REVERT
+   * - auth_lock_crc
+     - LOCK in A+100, A+262, A+263, A+264, A+265 and A+400 of a CRC-only
+       check, each after a reset: no switch, no PATCH_SWITCH, the ROM in use
+   * - auth_rollback
+     - A-2: version 3, then version 7, version 3 refused; a reset with the
+       fuse floor at 0 (version 3 from the kept bank passes) and at 7
+       (refused, then version 7 passes)
+   * - auth_floor_raise
+     - A-2: AUTH_FLOOR raised after the pass, in A+4958, in A+4959 and in
+       B-1 above the version (refused, at A+4960 or at B), and in B-1 to the
+       version and below it (switch taken)
+   * - auth_reset_scan
+     - resets in A+2500, in the key copy A+265 and in the result cycle
+       A+4960, with a read and a secure LOCK write in the first cycle
+       after reset and a read of all 1,024 addresses after each reset and
+       once in a check
+   * - auth_random
+     - 14 checks of four tables with good and bad tags and versions about
+       the floor, CANCEL and REVERT in any cycle up to A+5060, LOCK, floor
+       writes, the key invalid around A+265, and resets with a new strap
+       and a risen fuse floor; seeds 1 and 2
+
+One cover group counts the results and reasons read from AUTH_STATUS.
+
+auth_pass and auth_arm_boundary (the requirements' corner case of a switch
+requested on a boundary cycle) run in CI under both simulators.
+auth_random_s2 runs at release, and the other lines run under Verilator in
+CI and under the team simulator at release.
+
+Results
+~~~~~~~
+
+On commit 8583056 the 15 lines were run under both simulators with
+``python3 tools/run_tests.py --set all --jobs 2`` and a filter on their
+names, and all 30 runs pass with no mismatch against the model and no
+failed check of the testbench. The released lines e2e, reg_reset,
+reset_midtraffic, parity_fallback, parity_crc, patch_arm_locked and
+visit_patch, which run with the strap low, passed in the same run under
+both simulators. The other released lines were not run on this commit.
+
+The figures are from the Verilator runs: the cycles compared, the reads
+compared, and the records compared by the model's log checker. The run
+times are wall-clock seconds under a load average of 20 to 26 on the eight
+cores. An earlier Verilator run of the same tests under a load average of
+about 10 took 281 s for the 14 lines that run under Verilator in CI, where
+this run took 395 s. The two CI runs of the team simulator took 43 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 14 12 16 16
+
+   * - Test
+     - Cycles compared
+     - Reads
+     - Records
+     - Verilator (s)
+     - Team simulator (s)
+   * - auth_pass
+     - 48,765
+     - 3,702
+     - 21
+     - 25.0
+     - 19.5
+   * - auth_refuse
+     - 46,713
+     - 4,108
+     - 19
+     - 26.0
+     - 24.4
+   * - auth_key
+     - 44,940
+     - 3,938
+     - 18
+     - 24.2
+     - 30.5
+   * - auth_drop
+     - 92,719
+     - 8,992
+     - 20
+     - 46.4
+     - 26.9
+   * - auth_arm_boundary
+     - 60,704
+     - 5,250
+     - 20
+     - 33.4
+     - 23.4
+   * - auth_locked_writes
+     - 24,243
+     - 1,382
+     - 15
+     - 13.2
+     - 21.4
+   * - auth_crc_only_write
+     - 19,179
+     - 940
+     - 19
+     - 9.5
+     - 19.4
+   * - auth_secure
+     - 15,897
+     - 926
+     - 16
+     - 7.2
+     - 17.3
+   * - auth_lock_unauth
+     - 61,191
+     - 5,275
+     - 65
+     - 32.0
+     - 29.8
+   * - auth_lock_crc
+     - 52,363
+     - 4,692
+     - 47
+     - 27.2
+     - 24.5
+   * - auth_rollback
+     - 55,001
+     - 4,649
+     - 42
+     - 26.0
+     - 24.0
+   * - auth_floor_raise
+     - 52,717
+     - 4,412
+     - 19
+     - 28.0
+     - 21.2
+   * - auth_reset_scan
+     - 25,319
+     - 4,688
+     - 5
+     - 13.2
+     - 26.8
+   * - auth_random
+     - 148,279
+     - 8,850
+     - 59
+     - 83.4
+     - 36.3
+   * - auth_random_s2
+     - 145,693
+     - 8,604
+     - 38
+     - 81.7
+     - 33.9
+
+The random line on seed 1 saw 5 passes and 3 failures among its 14 checks
+under Verilator (6 and 3 under the team simulator, which draws a different
+stream), with 3 requests against a running check and 3 resets. Seed 2 saw
+6 passes and 4 failures, 3 requests and one reset. The other checks were
+dropped, cut by a reset, or ran CRC-only after a reset with the strap low.
+auth_reset_scan compared 4,605 reads with 16 secret words, the key and the
+tag of its table.
+
+To see that the checks are reached, we ran three changed copies of the tree
+under the team simulator, none of them committed. With ``i_auth_required``
+tied low at the design alone, auth_refuse failed with 37 failed cases.
+With one key bit flipped at the design alone, auth_pass failed with 29.
+With a key word written to PATCH_VERSION and read back, the secret scan
+failed auth_pass.
+
+We read the too-late rule of the specification as leaving RESULT at 1 after
+the request has dropped the pending switch, so auth_drop checks it in
+A+4962. The model reads it the same way.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
