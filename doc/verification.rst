@@ -1820,7 +1820,10 @@ compared, and the records compared by the model's log checker. The run
 times are wall-clock seconds under a load average of 20 to 26 on the eight
 cores. An earlier Verilator run of the same tests under a load average of
 about 10 took 281 s for the 14 lines that run under Verilator in CI, where
-this run took 395 s. The two CI runs of the team simulator took 43 s.
+this run took 395 s. The two CI runs of the team simulator took 43 s. So
+the marks of the manifest add 16 runs to CI and about 330 to 440
+processor seconds to ``make test``. The coverage target runs the same
+Verilator lines instrumented, which we did not time.
 
 .. list-table::
    :header-rows: 1
@@ -3935,8 +3938,8 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (264 runs)
-     - At release only (206 runs)
+     - In CI (297 runs)
+     - At release only (224 runs)
    * - ``dv/harness``
      - 16 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -3949,14 +3952,15 @@ the release.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 105 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 118 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
-       parity_fallback, cap_floor, reg_reset, visit_epochs and
-       visit_random also under the team simulator, and the sixteen pred
-       lines other than pred_clamps under the team simulator only
+       parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
+       auth_pass and auth_arm_boundary also under the team simulator, and
+       the sixteen pred lines other than pred_clamps under the team
+       simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, dr10_brake_s22, trim_random_s2,
-       visit_random_s2, e2e_s2,
+       visit_random_s2, auth_random_s2, e2e_s2,
        reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
        the sixteen pred lines other than pred_clamps under Verilator, and
