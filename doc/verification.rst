@@ -1818,11 +1818,9 @@ both simulators. The other released lines were not run on this commit.
 The figures are from the Verilator runs: the cycles compared, the reads
 compared, and the records compared by the model's log checker. The run
 times are wall-clock seconds under a load average of 20 to 26 on the eight
-cores. An earlier Verilator run of these lines under a load average of
-about 10, on commit 3940368 before the engine's schedule sum was
-registered, passed as well and took 281 s for the 14 lines that run under
-Verilator in CI, where this run took 395 s. The two CI runs of the team simulator took 43 s. So
-the marks of the manifest add 16 runs to CI and about 330 to 440
+cores, so they are higher than on an idle machine. The 14 lines that run
+under Verilator in CI took 395 s and the two CI runs of the team simulator
+43 s, so the marks of the manifest add 16 runs and at most about 440
 processor seconds to ``make test``. The coverage target runs the same
 Verilator lines instrumented, which we did not time.
 
