@@ -36,7 +36,9 @@ Units
      - bins with hysteresis, policy index
    * - Policy engine
      - alb_policy
-     - ROM, two patch banks in RAM, loader, CRC-32 check, proposal
+     - ROM, two patch banks in RAM, loader, CRC-32 check, tag check
+       sequencing and authentication state (alb_policy_patch), HMAC-SHA-256
+       engine (alb_auth), proposal
    * - Cap controller
      - alb_cap
      - correction of the prediction, pair and count from the predicted
@@ -1216,6 +1218,336 @@ the trim factors moved to ``alb_regs_cfg_tables``, which also makes the
 table order check. The commit strobe and the refusal stay in
 ``alb_regs_cfg``. STATUS_MASK becomes 0x07FF_FFEF and ``N_EVT_SRC`` 13,
 with ``i_evt[SRC_VISIT]`` from ``alb_visit``.
+
+Patch table
+-----------
+
+``alb_policy_patch`` holds the two banks, the loader, the CRC check, the
+sequencing of the tag check, the bank switch and the authentication state
+(LOCK, AUTH_FLOOR, the authenticated flag and the AUTH_STATUS fields).
+``alb_policy`` holds the lookup pipeline, the event merge and the engine
+``u_auth``. The key goes from the top-level port straight to the engine and
+never enters the patch unit. The engine's version, CRC and tag inputs come
+straight from PATCH_VERSION, PATCH_CRC and PATCH_TAG0 to PATCH_TAG7, which
+the register file keeps still while ``o_tag_locked`` is high, so the unit
+keeps no copy of them.
+
+The check runs in the states of PATCH_STATUS (``state_r``) with a phase
+``phase_r`` (``auth_phase_e``) inside state 1. A CRC-only check never
+leaves the CRC phase, so with the strap low and LOCK clear every register
+of the released unit moves as before and the new ones stay at their reset
+values, apart from AUTH_FLOOR, which follows accepted writes, and
+``key_valid_r``, which follows ``i_auth_key_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Step of a check with the tag check
+   * - A+1
+     - ARM pulse; ``tag_check_r`` takes ``required``, the counter and the
+       CRC restart, RESULT and PATCH_STATUS bits 5 and 6 clear
+   * - A+2 to A+257
+     - CRC read of bank words 0 to 255 on the inactive bank's port
+   * - A+263
+     - CRC result registered (shows in A+264); on a match the phase moves
+       to WAIT and PATCH_STATUS stays in state 1 with bits 5 and 6 clear
+   * - A+264
+     - phase START
+   * - A+265
+     - ``o_engine_start``, unless a CANCEL or REVERT pulse falls in the same
+       cycle; the engine copies the key
+   * - A+266 to A+4959
+     - phase TAG; engine reads are muxed onto the inactive bank's port
+   * - A+4959
+     - ``i_engine_done`` with ``i_engine_tag_ok`` and ``i_engine_key_ok``;
+       the result, reason, count and AUTH_FAIL are registered (show in
+       A+4960)
+   * - B >= A+4961
+     - switch at a period boundary, with the floor judged again in B
+
+Bank port. The lookup owns the active bank. The inactive bank's port goes
+to the loader outside a check, to the CRC read in the CRC phase and to the
+engine in the TAG phase, so the three never meet. The engine's read data
+is the inactive bank's read data, the same bus that feeds the CRC.
+
+Requests. CANCEL and REVERT keep their released precedence over the check.
+In the TAG phase they also pulse ``o_engine_drop``, and a pulse in A+4959
+suppresses the result in the cycle of ``i_engine_done``. ``required`` is
+the strap, LOCK, or the LOCK pulse of this cycle, so a LOCK acts in W+1
+for the ARM decision, the drop of a CRC-only check (``unsigned_drop``),
+the lookup gate and the revert rule alike.
+
+Floor. ``floor_ok`` compares PATCH_VERSION with AUTH_FLOOR,
+``i_auth_floor`` and the value of a floor write in this cycle, in three
+32-bit compares side by side rather than through a maximum, so the check
+is one compare deep. AUTH_FLOOR itself never falls: a switch raises it to
+a higher version, a write to a higher value, and a write that arrives below
+a floor raised since its access changes nothing.
+
+Flag and lookup. ``flag_r`` is set by a switch of a check with the tag
+check and cleared by every other switch and by a revert, so it reads as
+AUTH_STATUS.AUTH directly. ``o_active`` to the lookup pipeline is
+``active_r && (flag_r || !required)``, which also gates the bank read, so
+no lookup reads an unauthenticated bank even between a LOCK and the next
+boundary. The revert of the flag rule (``rom_force``) shares
+``revert_now`` with REVERT, so both give one PATCH_REVERT, and it changes
+no request state.
+
+Events. AUTH_FAIL is the fifth kind of the POLICY event merge, after
+PATCH_REVERT, with its own pending register, and its STATUS bit pulses as
+it is stamped (``o_sts_auth_fail``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Reset
+     - Meaning
+   * - ``phase_r``
+     - CRC
+     - phase of a check with the tag check
+   * - ``tag_check_r``
+     - 0
+     - the check of the latest ARM includes the tag check
+   * - ``flag_r``
+     - 0
+     - authenticated flag of the bank in use
+   * - ``lock_r``
+     - 0
+     - AUTH_CTRL.LOCK
+   * - ``floor_r``
+     - 0
+     - AUTH_FLOOR
+   * - ``result_r``, ``reason_r``
+     - 0
+     - RESULT and REASON of AUTH_STATUS
+   * - ``fail_count_r``
+     - 0
+     - FAIL_COUNT, saturating at 255
+   * - ``key_valid_r``
+     - 0
+     - ``i_auth_key_valid`` of the cycle before, for KEY_VALID
+
+AUTH_STATUS.REQUIRED reads the strap without a register, because it is
+static. The unit's own assertions check the start and result cycles, that
+a switch with authentication required follows a tag pass at or above the
+floor, that no lookup with authentication required reads a bank without
+the flag, that AUTH_FLOOR never falls and that the engine reads only while
+busy on held inputs. The formal proofs document describes the proof of
+the same rules ("Patch table").
+
+Authentication engine
+---------------------
+
+``alb_auth`` computes the HMAC-SHA-256 tag of a patch table and compares
+it with PATCH_TAG0..7. HMAC follows The Keyed-Hash Message Authentication
+Code (HMAC), section 4, and the compression follows the Secure Hash
+Standard, section 6.2. It sits in ``alb_policy`` as ``u_auth`` beside the
+patch unit, which starts and drops it, holds its version, CRC and tag
+inputs and lends it the bank port of the inactive bank. The engine is a
+sequencer around one compression core, ``alb_auth_sha``.
+
+Compression core. The core does one round per cycle. We form h + K[t] +
+W[t] of the next round one cycle ahead in ``ahead_r``, from g (which
+becomes h) or from H7 of the chaining source in the load cycle. A round
+then adds ``ahead_r``, Sigma1(e) and Ch(e,f,g), plus d for the new e and
+Sigma0(a) and Maj(a,b,c) for the new a. Each of the two sums is one
+carry-save tree and one 32-bit carry-propagate add. The message schedule
+rolls through the 16-word ``window_r``. In every shift the new top word is
+sigma1 of word 14 plus ``schedule_sum_r``, which holds word 9, word 0 and
+sigma0 of word 1. We form that sum one shift ahead from words 10, 2 and 1
+with one carry-save step and one add. This is exact because a group load
+writes only words 12 to 15, and it leaves one add in each schedule cycle.
+The round constants are a case table indexed by ``index_r``. The chaining
+update takes its own cycle with eight adds in parallel.
+
+A compression takes 66 slots:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Slot
+     - Step
+   * - 0
+     - working variables load from the chaining source, ``ahead_r`` takes
+       round 0
+   * - 1 to 64
+     - rounds 0 to 63
+   * - 65
+     - chaining update into ``chain_r``
+   * - 0 to 63
+     - the window shifts (W[t+1] is at the bottom during round t)
+   * - 50, 54, 58, 62
+     - bank read of the next block's word q = 0 to 3 (table blocks only)
+   * - 51, 55, 59, 63
+     - message words 4q to 4q+3 of the next block replace the top four
+       window words
+
+From slot 48 on the schedule words that a shift produces are never used,
+so the next block enters the window there. After slot 63 the window holds
+that block's words 0 to 15 in order, and it stands still in slots 64 and
+65, so the next load finds them with no gap.
+
+Message blocks. The hash reads 69 blocks. The chaining source is the
+initial hash value for blocks 0 and 67 and ``chain_r`` for the others.
+Block 67 therefore leaves ``chain_r`` untouched until its chaining update,
+which keeps the inner digest there for block 68 to read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Block
+     - Words
+   * - 0
+     - key XOR 0x36 bytes, formed from ``key_r`` as it enters the window
+   * - 1
+     - header: 0x414C4254, PATCH_VERSION, PATCH_CRC, 13 zero words
+   * - 2 to 65
+     - table block b = n - 2, bank words 4b to 4b+3; message word 4q+k is
+       bits 32k+31:32k of bank word 4b+q with its bytes reversed
+   * - 66
+     - inner padding: 0x80000000, 14 zero words, 33,792
+   * - 67
+     - key XOR 0x5C bytes
+   * - 68
+     - inner digest from ``chain_r``, 0x80000000, 6 zero words, 768
+
+Schedule. Engine cycle 0 carries the start pulse, in which ``key_r`` copies
+``i_key`` and ``key_ok_r`` samples ``i_key_valid``. Cycles 1 to 16 preload
+block 0 into the window with slots 48 to 63. Slot s of compression n (n = 0
+to 68) falls in engine cycle 17 + 66n + s, so the last chaining update is
+in cycle 4570. The tag is compared in cycle 4571 and the result registered,
+and the engine then waits with its datapath cleared until ``o_done`` in
+cycle 4694.
+
+Bank reads. Compression n (1 to 64) reads bank word 4(n-1)+q in cycle
+17 + 66n + 50 + 4q, so the reads run in ascending address order from cycle
+133 to cycle 4303, one read for each of the 256 words. The read data is
+used in the cycle it arrives, so the engine keeps no copy of a bank word.
+
+Cleared registers. The registers below hold key material, the chaining
+value, the working variables, the schedule or the computed tag. Every one
+is cleared by reset, by a drop and in every cycle from engine cycle 4571
+to 4694, so each reads zero from the cycle after ``o_done``, after a drop
+and after reset. Names are relative to ``alb_auth`` (``u_policy.u_auth`` at
+the top level).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``key_r``
+     - 256
+     - key copied at start
+   * - ``u_sha.chain_r``
+     - 256
+     - chaining value, inner digest, computed tag
+   * - ``u_sha.a_r`` to ``u_sha.h_r``
+     - 8 x 32
+     - working variables
+   * - ``u_sha.ahead_r``
+     - 32
+     - h + K[t] + W[t] of the next round
+   * - ``u_sha.window_r``
+     - 16 x 32
+     - message schedule and the padded key blocks
+   * - ``u_sha.schedule_sum_r``
+     - 32
+     - part of the next schedule word
+
+``tag_ok_r`` and ``key_ok_r`` hold the two result bits from the compare
+to ``o_done`` and are cleared with it and by a drop. ``o_done``,
+``o_tag_ok`` and ``o_key_ok`` are gated by ``i_drop`` in the done cycle,
+because a drop in cycle 4694 must still suppress the result.
+
+Area. The engine has 1,376 flops, of which 1,344 are the registers in the
+table above. We keep no padded key, no message buffer and no digest
+buffer:
+
+- the key XOR ipad and opad words are formed as they enter the window;
+- a bank word is read once, in the cycle before its four words enter the
+  window, and used as it arrives;
+- a block enters the top of the schedule window as the previous block's
+  last rounds free it, so one 512-bit window serves both;
+- the inner digest waits in ``chain_r`` while block 67 chains from the
+  initial hash value.
+
+The unit synthesized alone at the ASAP7 slow corner and 2.5 ns gives 6,880
+cells and 990.9 um2, with 40% of the area in flops. The slowest paths are
+the round adds into ``a_r`` and ``e_r``, with 63 ps of setup slack. The
+schedule paths into ``window_r`` and ``schedule_sum_r`` have 290 ps.
+``i_drop`` clears about 1,350 flops in the cycle it arrives, so it has a
+wide fanout, with 300 ps of slack from an input delay of 30% of the period.
+
+Authentication registers
+------------------------
+
+``alb_regs_auth`` holds PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7 in
+flops, decodes 0x320 to 0x32C and 0x340 to 0x35C and forms their read
+data. ``alb_regs`` hands it the decode index, the write bit and
+``i_pprot[1]`` in the setup cycle and the registered access in the
+completing cycle, in the same way as ``alb_regs_cfg``.
+
+* Errors. A write of AUTH_STATUS and a non-secure write of AUTH_CTRL or
+  AUTH_FLOOR are decode errors, found in the setup cycle. An AUTH_FLOOR
+  value below ``i_auth_floor`` and a write under ``i_tag_locked`` are
+  judged in the completing cycle, like the patch lock. The PATCH_CRC case
+  sits in ``lock_error`` of ``alb_regs``, beside the PATCH_DATA lock.
+* Requests. The LOCK pulse and the floor write (with the value after byte
+  strobes) leave from flops in the cycle after the access, like the
+  PATCH_CTRL pulses. We keep them registered because ``o_tag_locked`` of
+  the patch unit depends on the LOCK pulse, and a pulse taken from the
+  completing cycle would close a loop through the PSLVERR logic.
+* State. LOCK, AUTH_FLOOR and the status fields have one owner, the patch
+  unit. AUTH_CTRL, AUTH_FLOOR and AUTH_STATUS read its ``o_auth_status``
+  and ``o_auth_floor``, and the register file keeps no copy.
+* STATUS bit 27 comes from ``o_sts_auth_fail`` of ``alb_policy`` through
+  ``i_sts_set``, and STATUS_MASK becomes 0x0FFF_FFEF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - Port of ``alb_regs``
+     - Dir
+     - Type
+     - Meaning and cycle
+   * - ``o_patch_version``
+     - out
+     - auth_version_t
+     - PATCH_VERSION, from the cycle after a write
+   * - ``o_patch_tag``
+     - out
+     - auth_tag_t
+     - PATCH_TAG7 to PATCH_TAG0, PATCH_TAG0 in bits 255:224
+   * - ``o_auth_lock_set``
+     - out
+     - logic
+     - accepted secure write of LOCK = 1, pulse in W+1
+   * - ``o_auth_floor_we``, ``o_auth_floor_wdata``
+     - out
+     - logic, auth_version_t
+     - accepted secure AUTH_FLOOR write and its value, pulse in W+1
+   * - ``i_auth_floor``
+     - in
+     - auth_version_t
+     - AUTH_FLOOR of the patch unit
+   * - ``i_tag_locked``
+     - in
+     - logic
+     - PATCH_CRC, PATCH_VERSION and PATCH_TAGk writes give PSLVERR
+   * - ``i_auth_status``
+     - in
+     - auth_status_t
+     - LOCK, the strap and the result fields of AUTH_STATUS
 
 Storage
 -------

@@ -323,6 +323,104 @@ were killed and M17 and M73 proved equivalent. Every other row keeps the
 result of the last run that included it, and the full ``make mutants`` of
 this tree runs in CI.
 
+The authenticated patch tables added the unit auth (alb_auth and its
+SHA-256 core alb_auth_sha) and the register block alb_regs_auth, and
+changed alb_policy_patch and alb_policy. We drew ten rows for them, five
+control and five data, before any of them was run:
+
+- M86 to M89 with ``draw --unit auth --count 4``;
+- M90 and M91 with ``draw --file rtl/regs/alb_regs_auth.sv --count 2``;
+- M92 and M93 from alb_policy_patch and M94 and M95 from alb_policy, each
+  pair as ``draw --file FILE --count 2`` would draw it from the lines that
+  ``git diff -U0 2789b74`` marks as added in the file. The script has no
+  option for such a pool, so its draw was called with the narrower pool
+  and the same seed, shuffle, operator rule and numbering.
+
+Like every row of the table, each of them is a deliberate test bug that
+``run`` applies to a copy of the RTL under ``build/mutants/``. The engine
+rows run against the engine testbench (``auth_unit_*``), and the others
+against the tb_top lines of the feature or the policy unit tests. The first
+run, with ``python3 scripts/mutants.py run --ids '^M(8[6-9]|9[0-5])$'
+--sims poppy --jobs 2``, took 88 s.
+
+M93 did not build, because it widens the part-select of count_r past its
+nine bits, which slang refuses. It left the table. The added lines of
+alb_policy_patch hold no other data line, and on that line the operator
+rule gives the same fault again. M96 was therefore drawn in its place with
+``draw --count 1 --kind data`` from the added lines of all five files,
+while M93 was still in the table. It fell on the chaining update of H4 in
+alb_auth_sha and runs against ``auth_unit_rand_s2``. The ten rows were then
+run with ``--ids '^M(8[6-9]|9[0-2]|9[4-6])$' --keep`` in 76 s. Nine were
+killed, and every kill was read in the logs:
+
+- the engine testbench stopped M86 at an early ``o_done``, M87 at the
+  engine's own assertion that key and result are cleared after a check,
+  and M88, M89 and M96 at a tag that did not match;
+- ``auth_reset_scan`` stopped M90 at its read of 0x360, one word past
+  PATCH_TAG7, which must end with PSLVERR;
+- ``auth_pass`` stopped M92 at PATCH_STATUS, because every check was
+  dropped, and ``auth_refuse`` stopped M94 at EVT_COUNT;
+- ``policy_evt_collision`` stopped M95 at the CRC and switch status
+  pulses.
+
+M91 survived. It adds the index of PATCH_TAG0 instead of subtracting it
+when a tag word is selected, which selects the same word. Its proof is in
+``formal/mutants/M91/`` (see "Equivalent mutants"), so ``make mutants``
+leaves the row to the release run like the other proof rows.
+
+Every row of the table was then looked up in this tree as ``run`` does.
+M13, M16, M21, M26 and M34 had moved, and their line numbers were updated
+in the table. Nothing else in these rows changed. The line of M03, the
+enable of the check side of a bank in alb_policy_patch, is gone, because
+the engine read now joins the load write and the check read there. M03
+therefore left the table. M97 was drawn in its place with ``draw --unit
+policy --count 1 --kind control``. It fell on the tag pass of
+alb_policy_patch, where it turns ``==`` into ``!=`` in the compare of the
+tag reason with NONE, and runs against ``auth_pass``, whose authentic
+tables must switch. The table was committed with M97 before its first run.
+
+When the message schedule of alb_auth_sha was given its registered sum one
+shift ahead, M88 and M96 moved, and their line numbers were updated in the
+table in the same way.
+
+The rows that moved or were drawn here (M13, M16, M21, M26, M34 and M97)
+were then run under the team simulator with ``python3 scripts/mutants.py
+run --ids '^(M13|M16|M21|M26|M34|M97)$' --sims poppy --jobs 2 --keep`` in
+110 s. Every test passed on the snapshot, and every row was applied on its
+recorded line. Five rows were killed, and every kill was read in the logs:
+
+- ``parity_fallback`` stopped M13 at PATCH_STATUS and M21 at PATCH_CRC,
+  where the narrowed byte mask had left bit 7 of every byte clear;
+- ``parity_fallback`` stopped M16, which selects lookup entries with five
+  index bits instead of four, at STATUS, whose read carried unknown bits
+  (the message prints them as zero, so expected and seen look alike);
+- ``policy_evt_collision`` stopped M34 at the switch status pulse, where
+  the event it expected did not come;
+- ``auth_pass`` stopped M97 at AUTH_STATUS, because the authentic table
+  of version 1 was refused.
+
+M26 survived its test, as before, but its proof failed, because
+alb_policy now contains the authentication engine (alb_auth), which the
+configuration did not read. The engine is now read and black-boxed on
+both sides, as the ROM and the patch unit already were, because M26 does
+not touch it. With that configuration eqy proves M26 in 57 s, and it fails
+(eqy exit code 2) on a copy whose clamp keeps ``stepped[PSTATE_W:1]``.
+
+The ten rows with a proof (M17, M24, M26, M64, M66, M70, M73, M83, M84 and
+M91) were then run as the release runs them, with ``python3
+scripts/mutants.py run --proof-rows only --sims poppy --jobs 3``. Every
+test passed on the snapshot, and all ten rows were proved equivalent in
+597 s. The proof of M64 set that time, with 399 processor seconds.
+
+Last, the whole table was run as ``make mutants`` runs it in CI, with
+``python3 scripts/mutants.py run --sims poppy --jobs 3 --proof-rows skip``,
+on the committed tree. It left the ten proof rows to the release run and
+ran the other 72. All 30 tests passed on the snapshot, every row was
+applied on its recorded line, and the summary was ``70 killed, 2 survived
+(waived); 2 waivers; 770 s``, with exit code 0. The run took 1,038
+processor seconds on a shared eight-core machine with a load average of 25
+to 30. The table below holds the results of these runs.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -341,11 +439,6 @@ this tree runs in CI.
      - alb_arb.sv:134
      - control
      - limits_rare
-     - killed
-   * - M03
-     - alb_policy_patch.sv:216
-     - control
-     - parity_fallback
      - killed
    * - M04
      - alb_btport.sv:114
@@ -388,7 +481,7 @@ this tree runs in CI.
      - stale_sensor
      - killed
    * - M13
-     - alb_policy_patch.sv:136
+     - alb_policy_patch.sv:258
      - control
      - parity_fallback
      - killed
@@ -403,7 +496,7 @@ this tree runs in CI.
      - dvfs_random_1
      - killed
    * - M16
-     - alb_policy.sv:164
+     - alb_policy.sv:193
      - data
      - parity_fallback
      - killed
@@ -423,7 +516,7 @@ this tree runs in CI.
      - e2e
      - killed
    * - M21
-     - alb_regs.sv:337
+     - alb_regs.sv:355
      - data
      - parity_fallback
      - killed
@@ -438,7 +531,7 @@ this tree runs in CI.
      - e2e
      - equivalent
    * - M26
-     - alb_policy.sv:198
+     - alb_policy.sv:227
      - data
      - e2e
      - equivalent
@@ -453,7 +546,7 @@ this tree runs in CI.
      - est_ewma_carry
      - killed
    * - M34
-     - alb_policy.sv:289
+     - alb_policy.sv:362
      - data
      - policy_evt_collision
      - killed
@@ -578,7 +671,7 @@ this tree runs in CI.
      - trim_ref_s1
      - killed
    * - M61
-     - alb_dvfs.sv:305
+     - alb_dvfs.sv:306
      - control
      - dvfs_trim_random_1
      - killed
@@ -598,17 +691,17 @@ this tree runs in CI.
      - dvfs_trim_random_1
      - equivalent
    * - M65
-     - alb_est_trim.sv:175
+     - alb_est_trim.sv:172
      - control
      - est_trim_seed1
      - killed
    * - M66
-     - alb_est_trim.sv:164
+     - alb_est_trim.sv:161
      - data
      - est_trim_seed1
      - equivalent
    * - M67
-     - alb_est_trim.sv:207
+     - alb_est_trim.sv:204
      - control
      - est_trim_seed1
      - killed
@@ -633,7 +726,7 @@ this tree runs in CI.
      - cap_floor
      - killed
    * - M73
-     - alb_est_pred.sv:181
+     - alb_est_pred.sv:191
      - control
      - cap_floor
      - equivalent
@@ -692,9 +785,65 @@ this tree runs in CI.
      - data
      - cap_floor
      - killed
+   * - M86
+     - alb_auth.sv:142
+     - control
+     - auth_unit_rand_s1
+     - killed
+   * - M87
+     - alb_auth.sv:175
+     - control
+     - auth_unit_drops
+     - killed
+   * - M88
+     - alb_auth_sha.sv:194
+     - data
+     - auth_unit_edges
+     - killed
+   * - M89
+     - alb_auth.sv:259
+     - data
+     - auth_unit_rand_s1
+     - killed
+   * - M90
+     - alb_regs_auth.sv:79
+     - control
+     - auth_reset_scan
+     - killed
+   * - M91
+     - alb_regs_auth.sv:91
+     - data
+     - auth_pass
+     - equivalent
+   * - M92
+     - alb_policy_patch.sv:164
+     - control
+     - auth_pass
+     - killed
+   * - M94
+     - alb_policy.sv:373
+     - control
+     - auth_refuse
+     - killed
+   * - M95
+     - alb_policy.sv:386
+     - data
+     - policy_evt_collision
+     - killed
+   * - M96
+     - alb_auth_sha.sv:232
+     - data
+     - auth_unit_rand_s2
+     - killed
+   * - M97
+     - alb_policy_patch.sv:197
+     - control
+     - auth_pass
+     - killed
 
-In numbers: 72 rows, 61 killed, 9 proved equivalent (M17, M24, M26, M64,
-M66, M70, M73, M83, M84) and two waived (M56, M82), which is the limit.
+In numbers: 82 rows, 70 killed, 10 proved equivalent (M17, M24, M26, M64,
+M66, M70, M73, M83, M84, M91) and two waived (M56, M82), which is the
+limit.
 
 Equivalent mutants
 ------------------
@@ -742,6 +891,18 @@ also carries a real fault on the same register (load_r set at every window
 end, or the counter stepped by 2). The proofs of M73
 and M84 take 127 and 46 processor seconds, of which each PDR run takes
 about 2 s, and those of M70 and M83 take 10 and 41.
+
+M91 changes the tag word select of alb_regs_auth from ``i_index -
+IdxPatchTag`` to ``i_index + IdxPatchTag``. The select keeps three bits,
+and IdxPatchTag (0xD0, the word index of 0x340) is a multiple of eight, so
+both give the same word for every index. The proof in
+``formal/mutants/M91/`` has the same form as that of M24 (the unit and the
+package read on each side, one merged partition, sby at depth 2 with
+bitwuzla). ``python3 scripts/mutants.py run --ids '^M91$' --proof-rows
+only --sims poppy --jobs 2``, as the release runs it, gave M91 equivalent
+in 54 s, and the proof took 17 s of it beside the test. The same
+configuration fails, as it must, with eqy exit code 2 on a copy whose
+select is ``i_index + IdxPatchTag + 1'b1``.
 
 Waived mutants
 --------------

@@ -105,12 +105,145 @@ status and epoch fields, the wait states of a read in B+4 and after a
 VISIT_ADDR write, a double-bit error with its record, a refused swap, and
 CLEAR with a swap refused during its sweep.
 
+The model also runs the authenticated patch tables. ``alb_model_auth.cpp``
+holds SHA-256 and HMAC-SHA-256, written from the Secure Hash Standard
+(sections 5 and 6.2) and The Keyed-Hash Message Authentication Code (HMAC)
+(section 4), and the tag of a table under its header. The model takes the
+strap, the key, its valid bit and the fuse floor from the ports and
+``i_pprot`` with every access. At ARM it decides whether the check includes
+the tag check. In A+265 it copies the key and its valid bit and computes the
+tag over the inactive bank, and in A+4959 it forms the result that shows in
+A+4960, with the first failed condition in the order KEY, TAG, VERSION as
+its reason. It keeps LOCK, AUTH_FLOOR, PATCH_VERSION, PATCH_TAG0 to
+PATCH_TAG7, the last result, the reason, the failure count and the
+authenticated flag of the bank in use. From these it predicts AUTH_STATUS,
+the tag lock and PSLVERR of the new registers, AUTH_FAIL and
+STATUS.AUTH_FAIL, the switch, the refusal at the switch boundary after a
+floor raise, the authenticated-flag revert and the lookup of every period
+boundary. The lookup is redone with the ROM entry in B+4 when LOCK, set in
+B to B+3, leaves a bank with a clear flag in use, in the same way as the
+fallback of B+4 is applied.
+
+With the strap low and LOCK clear the released behaviour is kept, with
+three changes that follow the specification and reach released cases:
+
+- A PATCH_CTRL request or LOCK written in A+263 acts after the CRC result,
+  so the result shows in A+264 and the request then acts on the state that
+  the result left. The earlier model dropped the check instead. No released
+  test writes in A+263.
+- Policy events due in one cycle are stamped one a cycle in the order
+  PARITY, CRC_FAIL, PATCH_SWITCH, PATCH_REVERT, AUTH_FAIL. This replaces
+  the rule for PARITY meeting CRC_FAIL and gives the same stamps there.
+- The banks keep their contents through a reset in the model as in the
+  design, so PATCH_CRC_CALC and the tag of a bank loaded before a reset are
+  compared after it. A word whose last PATCH_DATA write completed in the
+  two cycles before a reset is taken as unknown, because the write may not
+  have reached the macro.
+
+The testbench reaches the authentication part of the model through these
+DPI-C functions. The port values that they set are kept through
+``alb_model_reset``, and ``i_pprot`` starts at 3'b010, the value that
+``tb_top`` drove before the authentication tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Function
+     - Use
+   * - ``alb_model_set_auth(required, key_valid, floor)``
+     - ``i_auth_required``, ``i_auth_key_valid`` and ``i_auth_floor`` from
+       the next step on
+   * - ``alb_model_set_auth_key(k, word)``
+     - key word k, ``i_auth_key[255-32k -: 32]``, k = 0 to 7
+   * - ``alb_model_set_prot(prot)``
+     - ``i_pprot`` of the next access, set before ``alb_model_apb_masked``
+       answers it and kept for the step
+   * - ``alb_model_auth_status()``
+     - AUTH_STATUS as the model holds it in the current cycle
+   * - ``alb_model_auth_floor()``, ``alb_model_auth_floor_effective()``
+     - AUTH_FLOOR, and the larger of it and the last ``i_auth_floor``
+   * - ``alb_model_auth_required()``, ``alb_model_auth_flag()``,
+       ``alb_model_tag_running()``, ``alb_model_tag_locked()``,
+       ``alb_model_active_bank()``
+     - authentication required, flag of the active bank, tag computation
+       between A+265 and its result, tag lock, bank marked active
+   * - ``alb_model_bank_tag(bank, version, crc, k)``
+     - word k of the tag of a bank's contents under the key set on the
+       ports, as PATCH_TAGk takes it
+   * - ``alb_model_bank_crc(bank)``
+     - CRC-32 of a bank's contents
+
+The self-test adds authentication cases worked from the specification:
+the tag of the specification's example table, a pass and its switch with
+the cycles of the CRC result, the key copy and the result, the tag lock and
+AUTH_FLOOR after the switch, failures for a flipped tag bit, a key not
+valid in A+265 alone and a version below the fuse floor, with their
+records and the cycle of STATUS.AUTH_FAIL, the order of the reasons, CANCEL
+in A+4958 and A+4959, CANCEL in A+263 with and without the tag check, LOCK
+in A+263 of a CRC-only check, a floor raise between a pass and its switch,
+LOCK with a CRC-only table in use followed by CANCEL (one PATCH_REVERT),
+LOCK dropping a CRC-only check, and a refusal meeting the
+authenticated-flag revert at one boundary (PATCH_REVERT in B+1, AUTH_FAIL
+in B+2).
+
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
 idle and draining the event log, so every record logged in the run is
 compared, and then with a sweep of the status, live, patch, telemetry drop
 and event count registers, all 24 histogram bins, HINT_STATUS and the 22
 words of the hint counters, so those reads are compared in every run.
+
+Known-answer check of the hash
+------------------------------
+
+The lines ``auth_kat_s1`` and ``auth_kat_s2`` of ``dv/model/tests.list``
+run ``tb_auth_kat``, whose one DPI-C call runs
+``dv/model/alb_auth_vectors.py`` with the line's seed and compares the
+model with every vector that the script writes from Python's ``hashlib``
+and ``hmac``:
+
+- the SHA-256 examples of the Secure Hash Standard ("abc" in one block and
+  the 56-byte message in two)
+- the HMAC-SHA-256 test cases 1 to 4, 6 and 7 of Identifiers and Test
+  Vectors for HMAC-SHA-224, HMAC-SHA-256, HMAC-SHA-384, and HMAC-SHA-512
+  (section 4). Case 5 truncates the tag and is left out.
+- SHA-256 of 134 random messages: the lengths 0, 1, 55, 56, 57, 63, 64,
+  65, 119, 120, 127, 128, 129 and 4,160 bytes, then 120 lengths drawn from
+  0 to 3,000
+- HMAC-SHA-256 of the same lengths, with keys of 32 bytes mostly and of 0
+  to 199 bytes otherwise
+- the tags of six tables under the block's header, with random keys,
+  versions and expected CRCs, one of them all zero
+
+The script checks its published values against ``hashlib`` and ``hmac``
+before it writes them, so a value typed wrongly stops it. A script that
+does not run, or that writes fewer vectors than the published ones, fails
+the test. A run takes about half a second under Verilator and a few
+seconds under Poppy.
+
+With the authentication model in place we reran the model's own lines and
+the released lines that touch the patch table. The tb_top lines ran on
+commit f0c3213, the harness lines with the harness of commit 610a77d, whose
+instances tie the new ports low except in b16_shortest_auth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Lines
+     - Simulators
+     - Result
+   * - model_selftest, auth_kat_s1, auth_kat_s2
+     - Poppy, Verilator
+     - pass
+   * - e2e, parity_fallback, reg_reset, parity_crc, patch_arm_locked,
+       visit_patch
+     - Verilator
+     - pass
+   * - b16_shortest, patch_ctrl_apart, b16_shortest_auth
+     - Verilator
+     - pass
 
 Checks
 ------
@@ -1770,6 +1903,276 @@ run on that branch.
      - 99,874
      - 26.4
 
+Authenticated patch tables in tb_top
+------------------------------------
+
+The authentication tests (``dv/tb/tb_auth_tests.svh``) drive the strap,
+the key, its valid bit and the fuse floor from variables of ``tb_top``,
+and ``i_pprot`` with every access. ``i_pprot`` is 3'b010 (non-secure)
+except in the accesses that a test makes secure. The released tests keep
+the strap low, the key 0 and invalid, the fuse floor 0 and ``i_pprot`` at
+3'b010, as before. The same values reach the model in every cycle before
+it answers the access of the cycle and steps, so every read and PSLVERR,
+STATUS.AUTH_FAIL, ``o_irq``, every record and the lookup of every period
+boundary are compared as in the other tests.
+
+The testbench keeps its own copy of every table it loads and computes the
+expected tag of each check from it with the model's HMAC
+(``dv/tb/tb_auth_dpi.cpp`` hands the key, the table and the header to
+``alb::auth_tag``). At the start of every test the function is checked
+against the example of the specification's "Message and tag" section.
+Tables are drawn from the line's seed with 60% of the entries valid (100%
+for the table that LOCK must push out), and a valid entry moves the
+proposal by two P-states, so a lookup of the wrong table shows in the
+command at most indexes.
+
+We add three checks of our own to the model comparison:
+
+- the numbers of the specification, worked from the ARM cycle A alone:
+  RUNNING set and no result in A+4957, the result and reason in A+4960,
+  AUTH_FAIL stamped A+4960 (B+1 for a refusal at the switch boundary) with
+  its reason and PATCH_VERSION[11:0], PATCH_SWITCH stamped B+1 at the first
+  period boundary B >= A+4961, and the bank in use after it;
+- PSLVERR of every write that a test expects to be accepted or refused,
+  and the value read back after a refused one;
+- a scan of every read of these tests for the eight words of the key, and
+  for the eight words of every tag that the block computes but that was
+  never written over APB, or that a reset has cleared from PATCH_TAGk. A
+  hit fails the test whatever the model predicts.
+
+The drop and lock cases place their request in an exact cycle relative to
+A or to a boundary B. The APB driver needs three cycles between two access
+cycles, so two accesses that a case places are never closer than that.
+
+The background reads of these tests take a list of registers that does not
+hold EVT_LO, because the released background reads pop the log and would
+take the records that a test checks. auth_random keeps the released reads
+and writes. Records keep coming while the sequencer moves, so a record that
+the model holds after the log has read empty twice is waited for over up
+to 400 more reads before it counts as missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Covers
+   * - auth_pass
+     - end to end with the strap high: version 1 into bank 0, version 5
+       into bank 1, each raising AUTH_FLOOR at its switch, version 4
+       refused below the floor with no fallback, and version 5 at the
+       floor passing, with register traffic beside them
+   * - auth_refuse
+     - one table refused for one flipped tag bit, a changed version, a tag
+       over another CRC, a tag under a key with one bit flipped and one
+       flipped table bit (with PATCH_CRC following it, so only the tag can
+       refuse it), then passed under its own header; the failure count,
+       STATUS.AUTH_FAIL and ``o_irq`` with IRQ_EN bit 27
+   * - auth_key
+     - ``i_auth_key_valid`` low in A+265 only (KEY), low in A+264 and from
+       A+266 (pass), another key on the port outside A+265 (pass) and in
+       A+265 only (TAG); a version below the floor alone (VERSION), with a
+       wrong tag (TAG) and with the key invalid as well (KEY); KEY_VALID
+       while idle
+   * - auth_drop
+     - CANCEL and REVERT each written in A+262, A+263, A+264, A+265,
+       A+266, A+4958 and A+4959 of a check of an authentic table: RUNNING
+       and state in W+3, no result, event or count for a drop, and for
+       A+4959 the pass read in A+4962 and no switch
+   * - auth_arm_boundary
+     - authentication required by LOCK with the strap low; ARM in B-1, B
+       and B+1, and so that the tag result shows in B-1, B and B+1, each
+       switching at the first boundary at or after A+4961
+   * - auth_locked_writes
+     - writes of PATCH_DATA, PATCH_ADDR, PATCH_CRC, PATCH_VERSION,
+       PATCH_TAG0 to PATCH_TAG7 and a second ARM, secure and not, in the
+       CRC part, in the tag part and with the switch pending, each refused
+       and leaving its register; LOCK written in the tag part; the
+       registers writable after the switch and after a refusal
+   * - auth_crc_only_write
+     - A-4: strap low, PATCH_CRC corrected in A+10 (match and switch) and
+       spoiled in A+200 (CRC_FAIL and fallback), PATCH_VERSION and
+       PATCH_TAGk written during the check, RUNNING and REQUIRED clear
+   * - auth_secure
+     - AUTH_CTRL and AUTH_FLOOR written with ``i_pprot`` 3'b010, 3'b011 and
+       3'b111 (refused) and 3'b000, 3'b100 and 3'b101 (accepted); AUTH_FLOOR
+       lower (refused), equal and 0x80000000 (accepted); LOCK = 0 and LOCK
+       written again; LOCK three cycles before an ARM, so the check is a
+       tag check with PATCH_CRC locked
+   * - auth_lock_unauth
+     - A-1: a table switched in by CRC only with the strap low, then LOCK
+       followed by CANCEL, by an ARM of a bad-tag table whose request cycle
+       is the boundary, or by nothing, and LOCK in B+3 and B+4; the bank in
+       B-2, the ROM in B+2 and after three more periods, one PATCH_REVERT
+   * - auth_lock_crc
+     - LOCK in A+100, A+262, A+263, A+264, A+265 and A+400 of a CRC-only
+       check, each after a reset: no switch, no PATCH_SWITCH, the ROM in use
+   * - auth_rollback
+     - A-2: version 3, then version 7, version 3 refused; a reset with the
+       fuse floor at 0 (version 3 from the kept bank passes) and at 7
+       (refused, then version 7 passes)
+   * - auth_floor_raise
+     - A-2: AUTH_FLOOR raised after the pass, in A+4958, in A+4959 and in
+       B-1 above the version (refused, at A+4960 or at B), and in B-1 to the
+       version and below it (switch taken)
+   * - auth_reset_scan
+     - resets in A+2500, in the key copy A+265 and in the result cycle
+       A+4960, with a read and a secure LOCK write in the first cycle
+       after reset and a read of all 1,024 addresses after each reset and
+       once in a check
+   * - auth_random
+     - 14 checks of four tables with good and bad tags and versions about
+       the floor, CANCEL and REVERT in any cycle up to A+5060, LOCK, floor
+       writes, the key invalid around A+265, and resets with a new strap
+       and a risen fuse floor; seeds 1 and 2
+
+One cover group counts the results and reasons read from AUTH_STATUS.
+
+auth_pass and auth_arm_boundary (the requirements' corner case of a switch
+requested on a boundary cycle) run in CI under both simulators.
+auth_random_s2 runs at release, and the other lines run under Verilator in
+CI and under the team simulator at release.
+
+Results
+~~~~~~~
+
+On commit 8583056 the 15 lines were run under both simulators with
+``python3 tools/run_tests.py --set all --jobs 2`` and a filter on their
+names, and all 30 runs pass with no mismatch against the model and no
+failed check of the testbench. The released lines e2e, reg_reset,
+reset_midtraffic, parity_fallback, parity_crc, patch_arm_locked and
+visit_patch, which run with the strap low, passed in the same run under
+both simulators. The other released lines were not run on this commit.
+
+The figures are from the Verilator runs: the cycles compared, the reads
+compared, and the records compared by the model's log checker. The run
+times are wall-clock seconds under a load average of 20 to 26 on the eight
+cores, so they are higher than on an idle machine. The 14 lines that run
+under Verilator in CI took 395 s and the two CI runs of the team simulator
+43 s, so the marks of the manifest add 16 runs and at most about 440
+processor seconds to ``make test``. The coverage target runs the same
+Verilator lines instrumented, which we did not time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 14 12 16 16
+
+   * - Test
+     - Cycles compared
+     - Reads
+     - Records
+     - Verilator (s)
+     - Team simulator (s)
+   * - auth_pass
+     - 48,765
+     - 3,702
+     - 21
+     - 25.0
+     - 19.5
+   * - auth_refuse
+     - 46,713
+     - 4,108
+     - 19
+     - 26.0
+     - 24.4
+   * - auth_key
+     - 44,940
+     - 3,938
+     - 18
+     - 24.2
+     - 30.5
+   * - auth_drop
+     - 92,719
+     - 8,992
+     - 20
+     - 46.4
+     - 26.9
+   * - auth_arm_boundary
+     - 60,704
+     - 5,250
+     - 20
+     - 33.4
+     - 23.4
+   * - auth_locked_writes
+     - 24,243
+     - 1,382
+     - 15
+     - 13.2
+     - 21.4
+   * - auth_crc_only_write
+     - 19,179
+     - 940
+     - 19
+     - 9.5
+     - 19.4
+   * - auth_secure
+     - 15,897
+     - 926
+     - 16
+     - 7.2
+     - 17.3
+   * - auth_lock_unauth
+     - 61,191
+     - 5,275
+     - 65
+     - 32.0
+     - 29.8
+   * - auth_lock_crc
+     - 52,363
+     - 4,692
+     - 47
+     - 27.2
+     - 24.5
+   * - auth_rollback
+     - 55,001
+     - 4,649
+     - 42
+     - 26.0
+     - 24.0
+   * - auth_floor_raise
+     - 52,717
+     - 4,412
+     - 19
+     - 28.0
+     - 21.2
+   * - auth_reset_scan
+     - 25,319
+     - 4,688
+     - 5
+     - 13.2
+     - 26.8
+   * - auth_random
+     - 148,279
+     - 8,850
+     - 59
+     - 83.4
+     - 36.3
+   * - auth_random_s2
+     - 145,693
+     - 8,604
+     - 38
+     - 81.7
+     - 33.9
+
+The random line on seed 1 saw 5 passes and 3 failures among its 14 checks
+under Verilator (6 and 3 under the team simulator, which draws a different
+stream), with 3 requests against a running check and 3 resets. Seed 2 saw
+6 passes and 4 failures, 3 requests and one reset. The other checks were
+dropped, cut by a reset, or ran CRC-only after a reset with the strap low.
+auth_reset_scan compared 4,605 reads with 16 secret words, the key and the
+tag of its table.
+
+To see that the checks are reached, we ran three changed copies of the tree
+under the team simulator, none of them committed. With ``i_auth_required``
+tied low at the design alone, auth_refuse failed with 37 failed cases.
+With one key bit flipped at the design alone, auth_pass failed with 29.
+With a key word written to PATCH_VERSION and read back, the secret scan
+failed auth_pass.
+
+We read the too-late rule of the specification as leaving RESULT at 1 after
+the request has dropped the pending switch, so auth_drop checks it in
+A+4962. The model reads it the same way.
+
 Estimator and droop responder testbenches
 -----------------------------------------
 
@@ -2004,8 +2407,8 @@ Decisions where the specification is open
   ignored.
 - With CAP_CFG.EN clear the cap state holds and the LIVE ceiling reads 15.
 - The patch banks are not cleared at reset, so the CRC of a bank that was
-  not loaded in full since reset (CRC_FAIL data and PATCH_CRC_CALC) is not
-  compared.
+  not loaded in full since the start of the run (CRC_FAIL data and
+  PATCH_CRC_CALC) is not compared.
 - The sequencer's table copy is compared with the committed table on VID
   and ratio only.
 - A message on a link input while ``i_rst_n`` is low is lost with the input
@@ -2533,6 +2936,20 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        must add up to VISIT_COUNTED. The number of distinct states visited
        per instance is reported as a measured figure (see "Results with
        visit counters").
+   * - b16_shortest_auth
+     - b16_shortest on its seed with ``+auth=on``. Every instance has
+       ``i_auth_required`` high from reset, a random key with
+       ``i_auth_key_valid`` high and a fuse floor of 0 to 4 of its own.
+       Every patch load writes PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7
+       before ARM, with the tag that the model's HMAC gives for the table,
+       version and CRC that the load wrote. One load in eight has one tag
+       bit flipped. Of the others, about one in eight takes a version one
+       to three below the effective floor, and the rest a version from the
+       floor to two above it. Once PATCH_STATUS reads state 0 after an ARM,
+       the harness reads AUTH_STATUS and requires the expected result and
+       reason, its own failure count and the authenticated flag. The test
+       needs four passes or more and one refusal for each reason, besides
+       the targets of b16_shortest.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -3564,6 +3981,23 @@ of either alone. The run takes 611,799 cycles. Its Verilator run time was
 60 s in that run and 42 and 201 s in two earlier runs of the same test and
 seed, depending on the load of the shared machine.
 
+Results with authenticated patch tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+b16_shortest_auth passed in two Verilator runs with
+``python3 tools/run_tests.py --filter '^b16_shortest_auth$' --sims
+verilator``, the second on commit 7c46b76, with the same figures. Summed over the four instances,
+the 8,004 commands all issued at B+16 and equalled the model, and the
+model compared 1,855,679 APB accesses and 9,544 event records with no
+mismatch. Of 1,032 authenticated loads, 764 passed and switched in, 159
+were refused with reason TAG and 109 with reason VERSION, each as the
+harness expected. The runs took 439 s and 248 s of wall-clock time at load
+averages of about 22 and 12 on eight cores, so the line is marked
+``release`` beside the other b16_shortest lines with a feature on.
+
+With the new ports tied low, b16_shortest (237 s) and patch_ctrl_apart
+passed again on the harness with these changes.
+
 Known failures
 ~~~~~~~~~~~~~~
 
@@ -3743,28 +4177,29 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (264 runs)
-     - At release only (206 runs)
+     - In CI (297 runs)
+     - At release only (224 runs)
    * - ``dv/harness``
      - 16 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
        sync_cycle_access and the two patch_ctrl lines
-     - 46 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
+     - 47 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
-       ``_trim`` lines of released targets, droop_latency_log,
+       ``_trim`` lines of released targets, b16_shortest_auth, droop_latency_log,
        model_random and model_random_log, borrow_b1, borrow_b1_direct,
        borrow_latency4, borrow_latency2 and the borrowing protocol lines (borrow_lender_step, borrow_two_ask,
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 105 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 118 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
-       parity_fallback, cap_floor, reg_reset, visit_epochs and
-       visit_random also under the team simulator, and the sixteen pred
-       lines other than pred_clamps under the team simulator only
+       parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
+       auth_pass and auth_arm_boundary also under the team simulator, and
+       the sixteen pred lines other than pred_clamps under the team
+       simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, dr10_brake_s22, trim_random_s2,
-       visit_random_s2, e2e_s2,
+       visit_random_s2, auth_random_s2, e2e_s2,
        reset_midtraffic_s2
        and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
        the sixteen pred lines other than pred_clamps under Verilator, and
@@ -4245,3 +4680,128 @@ R4-5), and the four tests now pass in both simulators with no ``xfail``.
        previous settle wait ended by its timeout. dvfs_random_3 showed it
        only under Verilator, because the other simulator draws a different
        stimulus stream.
+
+Authentication engine testbench
+-------------------------------
+
+``dv/units/auth/tb_auth.sv`` drives ``alb_auth`` alone. A behavioural bank
+of 256 words of 128 bits answers a read in the next cycle and returns
+random data in a cycle after no read, so that a word used without a read is
+caught. The expected tag of each check is the model's HMAC-SHA-256
+(``alb_model_auth.cpp``, reached through ``dv/units/auth/auth_dpi.cpp``)
+of the bank, the key, the version and the CRC as they stand in the start
+cycle.
+
+A reference in the testbench follows the engine from its ports alone and is
+compared with it in every cycle:
+
+- ``o_busy`` in engine cycles 1 to 4,694 and ``o_done`` in cycle 4,694
+  exactly, with no ``o_done`` after a drop in cycles 1 to 4,694 (the done
+  cycle included) or after a reset;
+- at done, ``o_key_ok`` equal to ``i_key_valid`` of the start cycle and,
+  with it high, ``o_tag_ok`` equal to the comparison of the model's tag
+  with ``i_tag_exp``;
+- bank reads only while ``o_busy`` is high, and all 256 words read in every
+  check that completes;
+- the registers that the microarchitecture notes list as key-bearing
+  (``key_r``, ``u_sha.chain_r``, ``u_sha.a_r`` to ``u_sha.h_r``,
+  ``u_sha.ahead_r`` and ``u_sha.window_r``), read by hierarchical
+  reference, are zero in every cycle in which no check runs, from the first
+  edge of a reset on. An unknown bit counts as nonzero.
+
+The same registers must hold something nonzero in engine cycle 2 of some
+check, so that the references are known to reach live state. While a check
+runs, ``i_key`` changes about every 16 cycles, ``i_key_valid`` about every
+32 and ``i_start`` pulses about once in 128 cycles, so the key copy and the
+ignored start are exercised in every check.
+
+Two things are not compared. The first cycle with ``i_rst_n`` low still
+shows the state before the reset edge, so its outputs are left out, and a
+reset in the done cycle may show the result or not. ``o_tag_ok`` is left
+out when the key was invalid at start, because the specification gives
+only the reason KEY for that case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - auth_unit_rand_s1, auth_unit_rand_s2
+     - 20 checks each on random tables (8% with one entry set, 4% all zero
+       or all 0xFF), keys, versions and CRCs, half with the right tag and
+       half with one bit flipped in a random tag word, and the key invalid
+       at start in one check in seven. 30% of the checks are abandoned in a
+       random engine cycle by a drop or a reset of 1 to 3 cycles and
+       started again at once or up to 40 cycles later. One check in three
+       starts in the cycle after the previous done, and a quarter of the
+       gaps between checks carry a drop.
+   * - auth_unit_edges
+     - the all-zero and all-0xFF tables, entry 0, entry 4,095 and a random
+       entry set to 1, one bit flipped in each of PATCH_TAG0 to PATCH_TAG7,
+       the key invalid in the start cycle only and valid in it only,
+       ``i_start`` in the done cycle (ignored) and in the cycle after it,
+       and ``i_drop`` together with ``i_start`` while idle (the check runs)
+   * - auth_unit_drops
+     - a drop in 27 engine cycles placed on the engine's schedule: 1, 2,
+       the last preload cycle, the load, first round and middle of the key
+       block, the header block, the first bank read and the cycle its data
+       arrives, a table block, the last bank read and the chaining update
+       after it, the padding block, both outer compressions, the last
+       chaining update, the compare, the wait after it, 4,693 and 4,694.
+       Each drop is followed by a new check started in the next cycle.
+   * - auth_unit_reset
+     - a reset of 1 to 3 cycles in 11 of those cycles, each followed by a
+       check started in the first cycle after reset
+
+Results
+~~~~~~~
+
+The five lines passed under both simulators in ``python3
+tools/run_tests.py --filter '^auth_unit' --sims poppy,verilator`` on the
+authentication tree, with no ``xfail``. The two simulators draw different
+stimulus streams from the same seed, so the counts of the random lines
+differ between them. The times are wall-clock seconds on a shared machine
+with a load average of about 20 on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 15 15
+
+   * - Test
+     - Checks completed (Verilator, team simulator)
+     - Abandoned by a drop or reset
+     - Verilator
+     - Team simulator
+   * - auth_unit_rand_s1
+     - 20, 20
+     - 4, 6
+     - 1.2 s
+     - 4.2 s
+   * - auth_unit_rand_s2
+     - 20, 20
+     - 4, 6
+     - 1.3 s
+     - 3.1 s
+   * - auth_unit_edges
+     - 19, 19
+     - 0, 0
+     - 1.0 s
+     - 4.6 s
+   * - auth_unit_drops
+     - 27, 27
+     - 27, 27
+     - 2.4 s
+     - 5.5 s
+   * - auth_unit_reset
+     - 11, 11
+     - 11, 11
+     - 1.0 s
+     - 3.5 s
+
+Every completed check gave the expected ``o_key_ok`` and ``o_tag_ok`` in
+engine cycle 4,694, every word was read while ``o_busy`` was high, and the
+key-bearing registers read zero in every idle cycle compared. A second
+run on commit 7c46b76, at a load average of about 12, passed as well in
+0.3 to 1.3 s a line under Verilator and 2.0 to 2.8 s under the team
+simulator. The Verilator build of the testbench takes about 100 s.
