@@ -12,7 +12,24 @@ Activity::Activity() {
   inc_.fill(0);
 }
 
+double draw_share(std::mt19937_64 &rng) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  if (unit(rng) < kMemoryChance) return 0.4 + 0.3 * unit(rng);
+  return 0.1 * unit(rng);
+}
+
+void Activity::set_memory(bool on, uint64_t seed) {
+  memory_ = on;
+  memory_rng_.seed(seed);
+  share_ = 0;
+}
+
 void Activity::set_level(double level, int ramp_cycles) {
+  if (memory_ && !settings_.phases) share_ = draw_share(memory_rng_);
+  ramp_to(level, ramp_cycles);
+}
+
+void Activity::ramp_to(double level, int ramp_cycles) {
   // A level set during a bubble is the one the relaunch takes
   if (bubble_left_ > 0) {
     resume_level_ = level;
@@ -39,6 +56,7 @@ void Activity::next_phase(std::mt19937_64 &rng) {
   };
   switch (phase_) {
     case kIdle:
+      if (memory_) share_ = draw_share(memory_rng_);
       compute_level_ = std::uniform_real_distribution<double>(settings_.compute_min,
                                                               settings_.compute_max)(rng);
       if (settings_.hints) {
@@ -52,7 +70,7 @@ void Activity::next_phase(std::mt19937_64 &rng) {
       launches_++;
       phase_ = kLaunch;
       phase_left_ = pick(settings_.launch_min, settings_.launch_max);
-      set_level(compute_level_, phase_left_);
+      ramp_to(compute_level_, phase_left_);
       break;
     case kLaunch:
       phase_ = kCompute;
@@ -61,7 +79,7 @@ void Activity::next_phase(std::mt19937_64 &rng) {
     case kCompute:
       phase_ = kDrain;
       phase_left_ = pick(settings_.drain_min, settings_.drain_max);
-      set_level(settings_.idle_level, phase_left_);
+      ramp_to(settings_.idle_level, phase_left_);
       break;
     case kDrain:
       phase_ = kIdle;
@@ -123,7 +141,7 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
     // Bubble and hinted relaunch of a held level
     bool relaunch = !settings_.phases && settings_.hints && settings_.relaunch_every > 0;
     if (relaunch && engine_cycle && bubble_left_ > 0 && --bubble_left_ == 0)
-      set_level(resume_level_, settings_.relaunch_ramp);
+      ramp_to(resume_level_, settings_.relaunch_ramp);
     if (relaunch && engine_cycle && bubble_left_ == 0 && !pending_ && ramp_pos_ == ramp_len_ &&
         target_ > settings_.idle_level + 0.25 && ++relaunch_left_ >= settings_.relaunch_every) {
       relaunch_left_ = 0;
@@ -138,7 +156,8 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
 
   std::uniform_real_distribution<double> wobble(-settings_.jitter, settings_.jitter);
   double level = std::clamp(intensity_ * (1.0 + wobble(rng)), 0.0, 1.0);
-  double scale = clock_on ? ratio_fraction : 0.0;
+  // The shared part of the events keeps its rate per reference cycle whatever the ratio
+  double scale = clock_on ? (1.0 - share_) * ratio_fraction + share_ : 0.0;
   for (int i = 0; i < 32; i++) {
     double rate = std::min(15.0, 15.0 * level * mix_[i] * scale);
     residue_[i] += rate;

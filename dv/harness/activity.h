@@ -53,7 +53,15 @@ class Activity {
     settings_.relaunch_every = relaunch_every;
   }
 
-  // Ramp to a new level over the given cycles (a batch launch when fast)
+  // Memory-bound profile: every compute phase draws its share of events that keep their rate
+  // per reference cycle at any cluster frequency. Off, the share stays 0.
+  void set_memory(bool on, uint64_t seed);
+  void set_share(double share) { share_ = share; }
+  double share() const { return share_; }
+  bool memory() const { return memory_; }
+
+  // Ramp to a new level over the given cycles (a batch launch when fast). Without phases and
+  // with the memory-bound profile, each call starts a compute phase.
   void set_level(double level, int ramp_cycles);
 
   // stretched: o_pre_stretch or o_droop_stretch high in this cycle
@@ -70,6 +78,7 @@ class Activity {
 
  private:
   void next_phase(std::mt19937_64 &rng);
+  void ramp_to(double level, int ramp_cycles);
   void start_launch(double level, int ramp_cycles, std::mt19937_64 &rng);
   void issue();
 
@@ -94,10 +103,21 @@ class Activity {
   int relaunch_left_ = 0, bubble_left_ = 0;
   double resume_level_ = 0;
   uint64_t launches_ = 0, hinted_launches_ = 0, stretched_cycles_ = 0;
+
+  // Memory-bound share, drawn from a generator of its own so that the lane's draws stay as
+  // without the profile
+  bool memory_ = false;
+  std::mt19937_64 memory_rng_;
+  double share_ = 0;
   std::array<double, 32> mix_;
   std::array<double, 32> residue_;
   std::array<int, 32> inc_;
 };
+
+// Kind and share of one compute phase: memory-bound with probability kMemoryChance and a share
+// of 0.4 to 0.7, else compute-bound with a share of 0 to 0.1
+constexpr double kMemoryChance = 0.5;
+double draw_share(std::mt19937_64 &rng);
 
 }  // namespace harness
 

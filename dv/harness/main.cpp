@@ -832,9 +832,11 @@ int test_cap_step(Bench &bench, int period, int argc, char **argv) {
         }
       int span = span_max[n] - span_min[n];
       worst_span[n] = std::max(worst_span[n], span);
-      std::printf("step %d inst %d: level %.2f budget %u avg100 %.0f mW error %.2f%% P%d..P%d\n", s,
+      std::printf("step %d inst %d: level %.2f budget %u avg100 %.0f mW error %.2f%% P%d..P%d", s,
                   n, plans[n].level[s], plans[n].budget[s], lane.power_avg_100us(),
                   100.0 * worst_error[n], span_min[n], span_max[n]);
+      if (lane.activity.memory()) std::printf(", memory-bound share %.3f", lane.activity.share());
+      std::printf("\n");
     }
   }
   for (int n = 0; n < kInstances; n++) {
@@ -1459,14 +1461,17 @@ struct BlockAverages {
 };
 
 // Plant power of a steady load at P-state p and activity level, from the activity generator's
-// counter mix and the harness's power and leakage formulas, at the present junction temperature
+// counter mix, its memory-bound share and the harness's power and leakage formulas, at the
+// present junction temperature
 double need_at(const Lane &lane, double level, int p) {
   const Config &config = lane.active();
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
   double v = config.pstate[p].vid / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
-  double dynamic = p >= 2 ? 15.0 * level * ratio * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
+  const double share = lane.activity.share();
+  const double events = ratio * (1.0 - share + share / std::max(ratio, 1e-3));
+  double dynamic = p >= 2 ? 15.0 * level * events * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
   double counts = std::clamp(lane.thermal.junction() * 16.0, 0.0, 4095.0);
   int seg = static_cast<int>(counts) >> 8;
   double leak = config.leak_base[seg] + config.leak_slope[seg] * (counts - seg * 256.0) / 256.0;
@@ -2508,6 +2513,7 @@ struct CampaignSample {
   double floor_need, top_need;
   int pair;           // lower P-state of the adjacent pair whose powers hold the budget, or -1
   double half_share;  // (P(b+1) - P(b)) / (20 P(b)) of that pair
+  double share;       // memory-bound share of the activity
 };
 
 struct CampaignLane {
@@ -2585,11 +2591,13 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
       span = std::max(span, high - low);
     }
     double level = cl.levels[first.level];
+    char kind[48] = "";
+    if (lane.activity.memory()) std::snprintf(kind, sizeof(kind), ", memory-bound share %.3f", first.share);
     if (!reachable) {
       result.unreachable++;
       std::printf("campaign inst %d from %.0f us: level %.2f budget %.0f mW not reachable (P%d %.0f "
-                  "to P15 %.0f mW), not measured\n",
-                  cl.n, start / 400.0, level, budget, floor_pstate, lowest, highest);
+                  "to P15 %.0f mW%s), not measured\n",
+                  cl.n, start / 400.0, level, budget, floor_pstate, lowest, highest, kind);
       continue;
     }
     char pair[64] = "";
@@ -2606,9 +2614,9 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
       if (span > 1) result.failed++;
       std::printf("campaign inst %d from %.0f us for %.0f us: level %.2f budget %.0f mW (P%d %.0f to "
                   "P15 %.0f mW%s), worst 100 us average %.2f%% from budget, span %d, not held to 3%% "
-                  "by the specification%s\n",
+                  "by the specification%s%s\n",
                   cl.n, start / 400.0, (end - start + kWindowCycles) / 400.0, level, budget,
-                  floor_pstate, lowest, highest, pair, 100.0 * worst, span, span <= 1 ? "" : " MISSED");
+                  floor_pstate, lowest, highest, pair, 100.0 * worst, span, kind, span <= 1 ? "" : " MISSED");
       continue;
     }
     result.measured++;
@@ -2617,9 +2625,9 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
     result.worst_error = std::max(result.worst_error, worst);
     result.worst_span = std::max(result.worst_span, span);
     std::printf("campaign inst %d from %.0f us for %.0f us: level %.2f budget %.0f mW (P%d %.0f to "
-                "P15 %.0f mW%s), worst 100 us average %.2f%% from budget, span %d%s\n",
+                "P15 %.0f mW%s), worst 100 us average %.2f%% from budget, span %d%s%s\n",
                 cl.n, start / 400.0, (end - start + kWindowCycles) / 400.0, level, budget,
-                floor_pstate, lowest, highest, pair, 100.0 * worst, span, ok ? "" : " MISSED");
+                floor_pstate, lowest, highest, pair, 100.0 * worst, span, kind, ok ? "" : " MISSED");
   }
 }
 
@@ -2754,7 +2762,7 @@ int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate
       lanes[k].samples.push_back({cycle, lane.power_avg_100us(), budget,
                                   static_cast<int>(lanes[k].levels.size()) - 1,
                                   need_at(lane, level, floor_pstate), need_at(lane, level, 15),
-                                  pair.first, pair.second});
+                                  pair.first, pair.second, lane.activity.share()});
     }
   };
   bench.run(finish - start + us(5));
@@ -2809,6 +2817,16 @@ int main(int argc, char **argv) {
     std::printf("harness: hints presented ahead of launches, HINT_EN %s\n", hints.c_str());
   } else if (!hints.empty()) {
     std::printf("TEST FAILED: +hints must be on or off\n");
+    return 2;
+  }
+
+  // Before the test's set-up, whose first level already starts a compute phase
+  std::string memory = plusarg(argc, argv, "mem", "");
+  if (memory == "on") {
+    for (int n = 0; n < kInstances; n++) bench.lane(n).activity.set_memory(true, seed * 6151 + 17 * n + 1);
+    std::printf("harness: memory-bound profile, a share drawn for every compute phase\n");
+  } else if (!memory.empty() && memory != "off") {
+    std::printf("TEST FAILED: +mem must be on or off\n");
     return 2;
   }
 
