@@ -34,11 +34,27 @@ void PredReference::step(const alb::Model &model) {
     const double slack = 0.0005 * a_real_ + 3.0;
     worst_a = std::max(worst_a, std::fabs(a - a_real_) / slack);
     if (std::fabs(a - a_real_) > slack) miss("activity", a, a_real_);
+
+    // Per-state activity of the entering window's state, and the states that it scaled
+    if (alb::pred_law().per_state) {
+      const unsigned p = t.state;
+      const double before = a_state_real_[p];
+      a_state_real_[p] = state_seen_[p] ? before + (x - before) / std::ldexp(1.0, static_cast<int>(shift)) : x;
+      state_seen_[p] = true;
+      if (alb::pred_law().scale && before > 0)
+        for (unsigned q = 0; q < alb::kPredStates; q++)
+          if ((t.changed >> q) & 1) a_state_real_[q] *= a_state_real_[p] / before;
+      const double state_slack = 0.0005 * a_state_real_[p] + 3.0;
+      worst_a = std::max(worst_a, std::fabs(t.a_state - a_state_real_[p]) / state_slack);
+      if (std::fabs(t.a_state - a_state_real_[p]) > state_slack) miss("state activity", t.a_state, a_state_real_[p]);
+    }
   }
   if (t.formed) {
     tables++;
     for (unsigned q = 0; q < alb::kPredStates; q++) {
-      const double dyn = q >= 2 ? a_real_ * t.ratio_q[q] * t.v2_q[q] / std::ldexp(1.0, 25) : 0.0;
+      const bool own = alb::pred_law().per_state && t.source[q] < alb::kPredStates;
+      const double a_q = own ? a_state_real_[t.source[q]] : a_real_;
+      const double dyn = q >= 2 ? a_q * t.ratio_q[q] * t.v2_q[q] / std::ldexp(1.0, 25) : 0.0;
       const double real = std::min(dyn + double(t.lt) * t.vleak[q] / 32768.0, 1048575.0);
       const double slack = 0.001 * real + 3.0;
       worst_pp = std::max(worst_pp, std::fabs(t.pp[q] - real) / slack);

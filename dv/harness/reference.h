@@ -1,6 +1,7 @@
 #ifndef ALB_HARNESS_REFERENCE_H
 #define ALB_HARNESS_REFERENCE_H
 
+#include <array>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -82,8 +83,9 @@ class Reference {
 std::string reason_name(int reason);
 
 // Double-precision model of the predicted-power law. The activity is kept as a real EWMA of
-// s x 1024 / ratio over the windows that the estimator used; every table formed is recomputed
-// from it with the same temperature and factors; at every cap tick the correction, E' and n are
+// s x 1024 / ratio over the windows that the estimator used (per state as well under the per-state
+// law, which takes its freshness and fill decisions from the predictor's trace); every table formed
+// is recomputed from it with the same temperature and factors; at every cap tick the correction, E' and n are
 // recomputed in real arithmetic from the fixed-point error PPB - P100B and the state before the
 // tick. Each check has its bound:
 //  - a: 0.05% of the real activity plus 3 units (the reciprocal's floor, the window floor and the
@@ -110,6 +112,8 @@ class PredReference {
   void miss(const char *what, double fixed, double real);
   double a_real_ = 0;
   bool seen_ = false;
+  std::array<double, alb::kPredStates> a_state_real_{};  // per-state law
+  std::array<bool, alb::kPredStates> state_seen_{};
   uint64_t last_cycle_ = 0;
   double corr_real_ = 0;
 };

@@ -56,6 +56,14 @@ unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high) {
   return n;
 }
 
+// PER-STATE LAW
+namespace {
+PredLaw chosen_law;
+}
+
+void pred_set_law(const PredLaw &law) { chosen_law = law; }
+const PredLaw &pred_law() { return chosen_law; }
+
 // CAP LAW
 PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
                            const PredTable &table, uint32_t ppb, uint32_t p100b) {
@@ -101,6 +109,13 @@ void Predictor::reset() {
   win_p_ = win_closed_p_ = 0;
   act_ = 0;
   act_seen_ = false;
+  law_ = chosen_law;
+  pend_p_ = 0;
+  act_state_.fill(0);
+  state_seen_.fill(false);
+  stamped_.fill(false);
+  stamp_.fill(0);
+  ticks_ = 0;
   table_ = PredTable();
   work_.fill(0);
   move_pending_ = false;
@@ -167,9 +182,11 @@ void Predictor::window(const PredWindow &w) {
     trace_.a_window = pend_a_;
     act_ = act_seen_ ? pred_ewma(act_, pend_a_, w.k_act) : pend_a_ << 8;
     act_seen_ = true;
+    if (law_.per_state) enter_state(pend_p_, pend_a_, w.k_act);
   }
   pend_used_ = used;
   if (used) {
+    pend_p_ = p;
     pend_s_ = w.s;
     pend_rr_ = rr_[p];
     pend_ratio_ = w.ratio[p];
@@ -185,6 +202,7 @@ void Predictor::window(const PredWindow &w) {
   trace_.box_stretched = steady && table_.valid && !win_closed_clean_;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
   if (w.index % 10 == 8) {
+    ticks_++;
     block_sums_[block_slot_] = block_acc_;
     block_slot_ = (block_slot_ + 1) % 10;
     block_acc_ = 0;
@@ -202,8 +220,11 @@ void Predictor::window(const PredWindow &w) {
   trace_.a = a;
   trace_.lt = w.lt;
   for (unsigned q = 0; q < kPredStates; q++) {
+    const int from = law_.per_state && q >= 2 ? nearest_fresh(q) : -1;
+    const uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
+    trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredStates;
     const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);
-    work_[q] = pred_power(a, f, w.lt, w.vleak[q], q >= 2);
+    work_[q] = pred_power(a_q, f, w.lt, w.vleak[q], q >= 2);
     trace_.f[q] = f;
     trace_.vleak[q] = w.vleak[q];
     trace_.ratio_q[q] = w.ratio[q];
@@ -212,6 +233,46 @@ void Predictor::window(const PredWindow &w) {
   }
   move_pending_ = true;
   move_due_ = w.cycle + kPredMoveLatency - 1;
+}
+
+bool Predictor::fresh(unsigned q) const {
+  q %= kPredStates;
+  return stamped_[q] && ticks_ - stamp_[q] <= law_.fresh;
+}
+
+int Predictor::nearest_fresh(unsigned q) const {
+  for (unsigned d = 0; d < kPredStates; d++) {
+    if (q >= 2 + d && fresh(q - d)) return static_cast<int>(q - d);
+    if (q + d < kPredStates && fresh(q + d)) return static_cast<int>(q + d);
+  }
+  return -1;
+}
+
+void Predictor::enter_state(unsigned p, uint32_t a, unsigned shift) {
+  const bool was_fresh = fresh(p);
+  const uint32_t before = act_state_[p];
+  act_state_[p] = state_seen_[p] ? pred_ewma(before, a, shift) : a << 8;
+  state_seen_[p] = true;
+  trace_.state = p;
+  trace_.a_state = act_state_[p] >> 8;
+  trace_.changed = 0;
+
+  // Load change: the other states lose their freshness or follow the present one
+  const uint32_t moved = act_state_[p] > before ? act_state_[p] - before : before - act_state_[p];
+  if (was_fresh && moved > ((static_cast<uint64_t>(before) * law_.band) >> 8)) {
+    for (unsigned q = 2; q < kPredStates; q++) {
+      if (q == p || !fresh(q)) continue;
+      trace_.changed |= 1u << q;
+      if (!law_.scale) {
+        stamped_[q] = false;
+        continue;
+      }
+      const uint64_t scaled = static_cast<uint64_t>(act_state_[q]) * act_state_[p] / std::max<uint32_t>(before, 1);
+      act_state_[q] = static_cast<uint32_t>(std::min<uint64_t>(scaled, 0xFFFFFFFFu));
+    }
+  }
+  stamp_[p] = ticks_;
+  stamped_[p] = true;
 }
 
 void Predictor::advance(uint64_t cycle) {

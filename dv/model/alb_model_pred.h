@@ -65,6 +65,22 @@ struct PredWindow {
   std::array<unsigned, kPredStates> ratio{}, v2{}, vleak{};  // factors of window k for each state
 };
 
+// Per-state activity, a sweep option beside the single activity of the released law. A used
+// window at p updates A[p] and stamps p with the present tick (ten windows of the estimator's
+// grid). A state is fresh while its stamp is at most fresh ticks old. A stale state takes the A of
+// the nearest fresh state, the lower one on a tie, and with no state fresh every state takes the
+// single activity. A used window at a fresh p that moves A[p] by more than band / 256 of its old
+// value ends the freshness of every other state, or with scale set multiplies the A of every other
+// fresh state by the same factor.
+struct PredLaw {
+  bool per_state = false;
+  unsigned fresh = 12;
+  unsigned band = 32;
+  bool scale = false;
+};
+void pred_set_law(const PredLaw &law);  // for predictors reset after the call
+const PredLaw &pred_law();
+
 // What the double-precision model needs of one window and one table
 struct PredTrace {
   uint64_t cycle = 0;  // the latest window's estimate
@@ -78,6 +94,12 @@ struct PredTrace {
   uint32_t a = 0, lt = 0;
   std::array<uint32_t, kPredStates> f{}, vleak{}, pp{};
   std::array<unsigned, kPredStates> ratio_q{}, v2_q{};
+  // Per-state law: the state of the entering window, its A after it, the states whose freshness
+  // it ended or whose A it scaled, and the source of each entry's activity (16 for the single one)
+  unsigned state = 0;
+  uint32_t a_state = 0;
+  uint32_t changed = 0;
+  std::array<unsigned, kPredStates> source{};
 };
 
 // Estimator side: used windows, activity EWMA, RR, the PP table and the PPB boxcar
@@ -99,6 +121,8 @@ class Predictor {
   const PredTable &table() const { return table_; }
   uint32_t ppb() const { return ppb_; }
   uint32_t activity() const { return act_ >> 8; }
+  uint32_t state_activity(unsigned q) const { return act_state_[q % kPredStates] >> 8; }
+  bool fresh(unsigned q) const;
   bool recip_ready() const { return rr_ready_; }
   uint32_t recip(unsigned q) const { return rr_[q % kPredStates]; }
   const PredTrace &trace() const { return trace_; }
@@ -122,6 +146,16 @@ class Predictor {
   // Activity
   uint32_t act_ = 0;  // 24.8
   bool act_seen_ = false;
+
+  // Per-state activity
+  void enter_state(unsigned p, uint32_t a, unsigned shift);
+  int nearest_fresh(unsigned q) const;
+  PredLaw law_;
+  unsigned pend_p_ = 0;
+  std::array<uint32_t, kPredStates> act_state_{};  // 24.8
+  std::array<bool, kPredStates> state_seen_{}, stamped_{};
+  std::array<uint64_t, kPredStates> stamp_{};
+  uint64_t ticks_ = 0;
 
   // Table
   PredTable table_;
