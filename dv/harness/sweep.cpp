@@ -57,17 +57,30 @@ double leak_table(const Config &config, double counts) {
   return config.leak_base[seg] + config.leak_slope[seg] * off / 256.0;
 }
 
-// Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
-// counter mix, the harness's power formula, leakage at the junction temperature
 // Share of the events at P15 that do not follow the core clock (--fixed-share), one per run
 double fixed_share = 0;
 
-double need_at(const Config &config, double level, int p, double junction) {
+// Memory-bound profile (--memory=1): every phase of a run draws its share as the harness's
+// activity generator does, from a generator of the run
+bool memory_profile = false;
+
+uint64_t share_seed(int index, int phase) { return 0x3e3e0000ull + 104729ull * index + phase; }
+
+double phase_share(int index, int phase) {
+  if (!memory_profile) return fixed_share;
+  std::mt19937_64 rng(share_seed(index, phase));
+  return draw_share(rng);
+}
+
+// Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
+// counter mix, the share of events that do not follow the clock, the harness's power formula,
+// leakage at the junction temperature
+double need_at(const Config &config, double level, int p, double junction, double share) {
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
   double v = config.pstate[p].vid / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
-  const double events = ratio * (1.0 - fixed_share + fixed_share / std::max(ratio, 1e-3));
+  const double events = ratio * (1.0 - share + share / std::max(ratio, 1e-3));
   double dynamic = p >= 2 ? 15.0 * level * events * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
   return dynamic + leak_table(config, junction * 16.0) * v * v * v;
 }
@@ -91,6 +104,11 @@ struct Job {
   // Share of the events at P15 that do not follow the core clock: the generator's events are
   // scaled by (1 - share) + share x 800 / ratio, in the estimator's inputs and the plant alike
   double fixed_share = 0;
+  // Share of the activity generator's own events that do not follow the clock, before and after
+  // the step (the memory-bound profile), and the share that places the budgets
+  double start_share = 0, share = 0;
+  bool phases = false;  // inference phases with idle gaps at the level (--cases=idle)
+  bool excess_only = false;  // the target is read as the excess over the budget alone
   bool hints = false;  // the hint plant of the harness's _hints lines
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
@@ -101,7 +119,9 @@ struct Outcome {
   double worst = 0;       // worst sliding 100 us window, relative to the budget
   double worst_at = 0;    // us after the step
   double worst_avg = 0;   // that window's average, mW
+  double worst_over = 0;  // largest excess of a window over the budget
   int span = 0;
+  int cmd_low = 15, cmd_high = 0;  // commands of the measured stretch
   uint64_t windows = 0;
   uint64_t cap_ticks = 0, budgets_taken = 0, seq_mismatches = 0;
   int final_cmd = 0;
@@ -122,7 +142,18 @@ class ClosedLoop {
     thermal_.set_sink(55);
     Activity::Settings settings;
     settings.phases = false;
+    if (job.phases) {
+      // Compute phases of 100 to 300 us at the level between idle gaps of 20 to 60 us
+      settings.phases = true;
+      settings.compute_min = settings.compute_max = job.level;
+      settings.idle_min = 8000;
+      settings.idle_max = 24000;
+      settings.compute_min_cycles = 40000;
+      settings.compute_max_cycles = 120000;
+    }
     activity_.configure(settings);
+    if (job.phases && memory_profile) activity_.set_memory(true, share_seed(job.index, 1));
+    if (memory_profile) activity_.set_share(job.start_share);
     if (job.hints) activity_.set_hints(true, true, 8000);
     ring_.assign(kPowerWindow, 0.0);
   }
@@ -219,6 +250,7 @@ class ClosedLoop {
       }
       if (cycle == step) {
         if (job_.start_level >= 0) activity_.set_level(job_.level, 120);
+        if (memory_profile && !job_.phases) activity_.set_share(job_.share);
         budgets_.push_back(job_.budget);
         if (!job_.step_writes.empty()) {
           for (const auto &w : job_.step_writes) apb_.push_back(w);
@@ -316,10 +348,14 @@ class ClosedLoop {
       const int cmd = static_cast<int>(model_.outputs().cmd_pstate);
       if (cycle >= from) {
         const double avg = sum_ / kPowerWindow;
-        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction());
-        const double top = need_at(config_, job_.level, job_.top, thermal_.junction());
+        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction(), job_.share);
+        const double top = need_at(config_, job_.level, job_.top, thermal_.junction(), job_.share);
         o.reachable = o.reachable && job_.budget > low && job_.budget < top;
-        const double error = std::fabs(avg - job_.budget) / job_.budget;
+        const double over = (avg - job_.budget) / job_.budget;
+        const double error = job_.excess_only ? std::max(over, 0.0) : std::fabs(over);
+        o.worst_over = std::max(o.worst_over, over);
+        o.cmd_low = std::min(o.cmd_low, cmd);
+        o.cmd_high = std::max(o.cmd_high, cmd);
         o.windows++;
         if (error > o.worst) {
           o.worst = error;
@@ -421,12 +457,13 @@ std::vector<Job> hold_jobs(const std::vector<double> &levels) {
         job.pair = c.to_pair;
         job.level = level;
         job.place = place;
-        job.p_low = need_at(config, level, c.to_pair, 60);
-        job.p_high = need_at(config, level, c.to_pair + 1, 60);
+        job.start_share = job.share = phase_share(job.index, 1);
+        job.p_low = need_at(config, level, c.to_pair, 60, job.share);
+        job.p_high = need_at(config, level, c.to_pair + 1, 60, job.share);
         job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
         job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
-        const double from_low = need_at(config, level, c.from_pair, 60);
-        const double from_high = need_at(config, level, c.from_pair + 1, 60);
+        const double from_low = need_at(config, level, c.from_pair, 60, job.share);
+        const double from_high = need_at(config, level, c.from_pair + 1, 60, job.share);
         job.start_budget = static_cast<uint32_t>(from_low + c.from_place * (from_high - from_low));
         job.raise = job.budget > job.start_budget;
         job.start_writes = c.start;
@@ -463,13 +500,108 @@ std::vector<Job> load_jobs() {
         job.level = c.to;
         job.start_level = c.from;
         job.place = place;
-        job.p_low = need_at(config, c.to, c.pair, 60);
-        job.p_high = need_at(config, c.to, c.pair + 1, 60);
+        job.start_share = phase_share(job.index, 0);
+        job.share = phase_share(job.index, 1);
+        job.p_low = need_at(config, c.to, c.pair, 60, job.share);
+        job.p_high = need_at(config, c.to, c.pair + 1, 60, job.share);
         job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
         job.budget = job.start_budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
         job.raise = c.to < c.from;
         all.push_back(job);
       }
+  return all;
+}
+
+// Long gated hold: the budget inside P0/P1 or P1/P2 at QoS floors 0 and 1 after a start at
+// the top of the range, so that no state stays fresh
+std::vector<Job> gated_jobs(const std::vector<double> &levels) {
+  Config config;
+  std::vector<Job> all;
+  static const char *kNames[2][2] = {{"gated_floor0_p0", "gated_floor0_p1"}, {"gated_floor1_p0", "gated_floor1_p1"}};
+  for (int floor : {0, 1})
+    for (int pair : {0, 1})
+      for (double level : levels)
+        for (double place : {0.3, 0.7}) {
+          Job job;
+          job.index = static_cast<int>(all.size());
+          job.name = kNames[floor][pair];
+          job.floor = floor;
+          job.pair = pair;
+          job.level = level;
+          job.place = place;
+          job.start_share = job.share = phase_share(job.index, 1);
+          job.p_low = need_at(config, level, pair, 60, job.share);
+          job.p_high = need_at(config, level, pair + 1, 60, job.share);
+          job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+          job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+          job.start_budget = static_cast<uint32_t>(need_at(config, level, 15, 60, job.share) * 0.985);
+          all.push_back(job);
+        }
+  return all;
+}
+
+// Inference phases with idle gaps of 20 to 60 us at the level, the budget in a pair at that
+// level; the excess of the 100 us average over the budget is measured
+std::vector<Job> idle_jobs(const std::vector<double> &levels) {
+  Config config;
+  std::vector<Job> all;
+  struct Case {
+    const char *name;
+    int pair;
+  };
+  const std::vector<Case> cases = {{"idle_gap_p3", 3}, {"idle_gap_p6", 6}, {"idle_gap_p10", 10}};
+  for (const Case &c : cases)
+    for (double level : levels)
+      for (double place : {0.3, 0.7}) {
+        Job job;
+        job.index = static_cast<int>(all.size());
+        job.name = c.name;
+        job.floor = 2;
+        job.pair = c.pair;
+        job.level = level;
+        job.place = place;
+        job.phases = true;
+        job.excess_only = true;
+        job.start_share = job.share = phase_share(job.index, 1);
+        job.p_low = need_at(config, level, c.pair, 60, job.share);
+        job.p_high = need_at(config, level, c.pair + 1, 60, job.share);
+        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+        job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+        job.start_budget = static_cast<uint32_t>(need_at(config, level, 15, 60, job.share) * 0.985);
+        all.push_back(job);
+      }
+  return all;
+}
+
+// Budgets 5% and 95% into each pair from the QoS floor up, after 600 us held at the floor by a
+// start budget below its power
+std::vector<Job> floor_hold_jobs(const std::vector<int> &floors, const std::vector<double> &levels) {
+  Config config;
+  std::vector<Job> all;
+  static const char *kNames[15] = {"", "", "floor_hold_p2", "floor_hold_p3", "floor_hold_p4", "floor_hold_p5",
+                                   "floor_hold_p6", "floor_hold_p7", "floor_hold_p8", "floor_hold_p9",
+                                   "floor_hold_p10", "floor_hold_p11", "floor_hold_p12", "floor_hold_p13",
+                                   "floor_hold_p14"};
+  for (int floor : floors)
+    for (int b = floor; b < 15; b++)
+      for (double level : levels)
+        for (double place : {0.05, 0.95}) {
+          Job job;
+          job.index = static_cast<int>(all.size());
+          job.name = kNames[floor];
+          job.floor = floor;
+          job.pair = b;
+          job.level = level;
+          job.place = place;
+          job.raise = true;
+          job.start_share = job.share = phase_share(job.index, 1);
+          job.p_low = need_at(config, level, b, 60, job.share);
+          job.p_high = need_at(config, level, b + 1, 60, job.share);
+          job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+          job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+          job.start_budget = static_cast<uint32_t>(need_at(config, level, floor, 60, job.share) * 0.9);
+          all.push_back(job);
+        }
   return all;
 }
 
@@ -493,6 +625,24 @@ int main(int argc, char **argv) {
   int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
   const bool hints = std::atoi(arg(argc, argv, "--hints", "0")) != 0;
+  memory_profile = std::atoi(arg(argc, argv, "--memory", "0")) != 0;
+  if (memory_profile && fixed_share != 0) {
+    std::printf("sweep: --memory and --fixed-share cannot be combined\n");
+    return 2;
+  }
+
+  // Cap law: the released single activity, or the per-state activity with its freshness and band
+  const std::string law_arg = arg(argc, argv, "--law", "single");
+  alb::PredLaw law;
+  law.per_state = law_arg == "state";
+  law.fresh = static_cast<unsigned>(std::atoi(arg(argc, argv, "--fresh", "12")));
+  law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", "32")));
+  law.scale = std::string(arg(argc, argv, "--band-mode", "end")) == "scale";
+  if (law_arg != "single" && law_arg != "state") {
+    std::printf("sweep: --law must be single or state\n");
+    return 2;
+  }
+  alb::pred_set_law(law);
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -516,7 +666,7 @@ int main(int argc, char **argv) {
   for (int b = 1; b < 15; b++) {
     std::printf("P%d/P%-3d", b, b + 1);
     for (double level : levels) {
-      double low = need_at(config, level, b, 60), high = need_at(config, level, b + 1, 60);
+      double low = need_at(config, level, b, 60, fixed_share), high = need_at(config, level, b + 1, 60, fixed_share);
       std::printf("  %9.2f%%", 100.0 * (high - low) / (20.0 * low));
     }
     std::printf("\n");
@@ -543,11 +693,13 @@ int main(int argc, char **argv) {
         job.cap_cfg = cap_cfg;
         job.cap_gain = cap_gain;
         job.trace = trace;
-        job.p_low = need_at(config, job.level, b, 60);
-        job.p_high = need_at(config, job.level, b + 1, 60);
+        job.start_share = job.share = phase_share(job.index, 1);
+        job.p_low = need_at(config, job.level, b, 60, job.share);
+        job.p_high = need_at(config, job.level, b + 1, 60, job.share);
         job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
         job.budget = static_cast<uint32_t>(job.p_low + job.place * (job.p_high - job.p_low));
-        double floor_need = need_at(config, job.level, floor, 60), top = need_at(config, job.level, 15, 60);
+        double floor_need = need_at(config, job.level, floor, 60, job.share);
+        double top = need_at(config, job.level, 15, 60, job.share);
         job.start_budget = static_cast<uint32_t>(job.raise ? floor_need * 1.06 : top * 0.985);
         if (job.raise && job.start_budget >= job.budget) job.start_budget = static_cast<uint32_t>(floor_need * 1.02);
         all.push_back(job);
@@ -556,6 +708,10 @@ int main(int argc, char **argv) {
   }
   if (cases_arg == "holds") all = hold_jobs(levels);
   if (cases_arg == "load") all = load_jobs();
+  if (cases_arg == "gated") all = gated_jobs(levels);
+  if (cases_arg == "idle") all = idle_jobs(levels);
+  if (cases_arg == "floorhold") all = floor_hold_jobs(floors, levels);
+  const bool by_case = cases_arg != "grid";
   const int only_run = std::atoi(arg(argc, argv, "--run", "-1"));
   if (only_run >= 0 && only_run < static_cast<int>(all.size())) all = {all[only_run]};
   const std::string only_name = arg(argc, argv, "--name", "");
@@ -586,6 +742,10 @@ int main(int argc, char **argv) {
                 cap_cfg < 0 && cap_gain < 0 && est_k < 0 ? " (reset values)" : "");
   }
   std::printf("\n");
+  if (law.per_state)
+    std::printf("sweep: per-state activity, FRESH %u ticks, band %u/256, other states %s\n", law.fresh, law.band,
+                law.scale ? "scaled" : "stale");
+  if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
   std::fflush(stdout);
 
   std::vector<Outcome> outcomes(all.size());
@@ -612,10 +772,10 @@ int main(int argc, char **argv) {
                           o.corr_max / 256.0);
     std::snprintf(line + used, sizeof(line) - used,
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
-                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, lo %d..%d%s%s",
+                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, lo %d..%d, n %d..%d, share %.3f%s%s",
                   j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
                   j.start_budget, 100.0 * o.worst, o.worst_at, o.worst_avg, o.span, 100.0 * j.half_share,
-                  o.lo_min, o.lo_max, o.reachable ? "" : " (not reachable)",
+                  o.lo_min, o.lo_max, o.n_min, o.n_max, j.share, o.reachable ? "" : " (not reachable)",
                   o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
@@ -654,22 +814,30 @@ int main(int argc, char **argv) {
   if (misses) broken++;
 
   // Summary per hold or load case
-  if (cases_arg == "holds" || cases_arg == "load") {
+  if (by_case) {
     bool missed = false;
     for (size_t k = 0; k < all.size();) {
       const char *name = all[k].name;
-      double worst = 0;
-      int over = 0, runs = 0, span = 0;
+      double worst = 0, excess = 0;
+      int over = 0, runs = 0, span = 0, unreachable = 0, low = 15, high = 0;
       for (; k < all.size() && std::strcmp(all[k].name, name) == 0; k++) {
         runs++;
-        if (!outcomes[k].reachable) continue;
+        low = std::min(low, outcomes[k].cmd_low);
+        high = std::max(high, outcomes[k].cmd_high);
+        span = std::max(span, all[k].phases ? 0 : outcomes[k].span);
+        if (!outcomes[k].reachable) {
+          unreachable++;
+          continue;
+        }
         worst = std::max(worst, outcomes[k].worst);
-        over += outcomes[k].worst > 0.03;
-        span = std::max(span, outcomes[k].span);
+        excess = std::max(excess, outcomes[k].worst_over);
+        // A pair whose half tick share is over 3% is held to its span alone
+        over += outcomes[k].worst > 0.03 && all[k].half_share < 0.03;
       }
       missed = missed || over > 0 || span > 1;
-      std::printf("sweep case %-22s %d runs, %d over 3%%, worst %.2f%%, largest span %d\n", name, runs, over,
-                  100.0 * worst, span);
+      std::printf("sweep case %-22s %d runs, %d not reachable, %d over 3%%, worst %.2f%%, largest excess %.2f%%, "
+                  "largest span %d, commands P%d..P%d\n",
+                  name, runs, unreachable, over, 100.0 * worst, 100.0 * std::max(excess, 0.0), span, low, high);
     }
     if (broken) return 2;
     return missed && !report_only ? 1 : 0;
