@@ -573,8 +573,9 @@ std::vector<Job> idle_jobs(const std::vector<double> &levels) {
   return all;
 }
 
-// Budgets 5% and 95% into each pair from the QoS floor up, after 600 us held at the floor by a
-// start budget below its power
+// Budgets 5%, 14%, 86% and 95% into each pair from the QoS floor up, after 600 us held at the
+// floor by a start budget below its power. At 14% and 86% the count is 1 or 9, so a partner state
+// that the hold left stale can pin it at 0 or 10.
 std::vector<Job> floor_hold_jobs(const std::vector<int> &floors, const std::vector<double> &levels) {
   Config config;
   std::vector<Job> all;
@@ -585,7 +586,7 @@ std::vector<Job> floor_hold_jobs(const std::vector<int> &floors, const std::vect
   for (int floor : floors)
     for (int b = floor; b < 15; b++)
       for (double level : levels)
-        for (double place : {0.05, 0.95}) {
+        for (double place : {0.05, 0.14, 0.86, 0.95}) {
           Job job;
           job.index = static_cast<int>(all.size());
           job.name = kNames[floor];
