@@ -39,7 +39,7 @@ void PredReference::step(const alb::Model &model) {
     if (alb::pred_law().per_state) {
       const unsigned p = t.state;
       const double before = a_state_real_[p];
-      a_state_real_[p] = state_seen_[p] ? before + (x - before) / std::ldexp(1.0, static_cast<int>(shift)) : x;
+      a_state_real_[p] = t.state_loaded ? x : before + (x - before) / std::ldexp(1.0, static_cast<int>(shift));
       state_seen_[p] = true;
       if (alb::pred_law().scale && before > 0)
         for (unsigned q = 0; q < alb::kPredStates; q++)

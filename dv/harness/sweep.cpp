@@ -639,6 +639,7 @@ int main(int argc, char **argv) {
   law.fresh = static_cast<unsigned>(std::atoi(arg(argc, argv, "--fresh", "12")));
   law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", "32")));
   law.scale = std::string(arg(argc, argv, "--band-mode", "end")) == "scale";
+  law.reload = std::string(arg(argc, argv, "--stale", "keep")) == "load";
   if (law_arg != "single" && law_arg != "state") {
     std::printf("sweep: --law must be single or state\n");
     return 2;
@@ -744,8 +745,8 @@ int main(int argc, char **argv) {
   }
   std::printf("\n");
   if (law.per_state)
-    std::printf("sweep: per-state activity, FRESH %u ticks, band %u/256, other states %s\n", law.fresh, law.band,
-                law.scale ? "scaled" : "stale");
+    std::printf("sweep: per-state activity, FRESH %u ticks, band %u/256, other states %s, a stale state %s\n",
+                law.fresh, law.band, law.scale ? "scaled" : "stale", law.reload ? "loaded" : "averaged");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
   std::fflush(stdout);
 

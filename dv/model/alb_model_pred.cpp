@@ -251,9 +251,11 @@ int Predictor::nearest_fresh(unsigned q) const {
 void Predictor::enter_state(unsigned p, uint32_t a, unsigned shift) {
   const bool was_fresh = fresh(p);
   const uint32_t before = act_state_[p];
-  act_state_[p] = state_seen_[p] ? pred_ewma(before, a, shift) : a << 8;
+  const bool load = !state_seen_[p] || (law_.reload && !was_fresh);
+  act_state_[p] = load ? a << 8 : pred_ewma(before, a, shift);
   state_seen_[p] = true;
   trace_.state = p;
+  trace_.state_loaded = load;
   trace_.a_state = act_state_[p] >> 8;
   trace_.changed = 0;
 

@@ -71,12 +71,14 @@ struct PredWindow {
 // the nearest fresh state, the lower one on a tie, and with no state fresh every state takes the
 // single activity. A used window at a fresh p that moves A[p] by more than band / 256 of its old
 // value ends the freshness of every other state, or with scale set multiplies the A of every other
-// fresh state by the same factor.
+// fresh state by the same factor. With reload set, a window at a stale p loads A[p] as a first
+// window does instead of averaging into the stale value.
 struct PredLaw {
   bool per_state = false;
   unsigned fresh = 12;
   unsigned band = 32;
   bool scale = false;
+  bool reload = false;
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();
@@ -97,6 +99,7 @@ struct PredTrace {
   // Per-state law: the state of the entering window, its A after it, the states whose freshness
   // it ended or whose A it scaled, and the source of each entry's activity (16 for the single one)
   unsigned state = 0;
+  bool state_loaded = false;  // A[state] loaded from the window, not averaged
   uint32_t a_state = 0;
   uint32_t changed = 0;
   std::array<unsigned, kPredStates> source{};
