@@ -16,8 +16,11 @@ left with it, and so did the coverage of those rows. R6-1 to R6-5 come from the 
 sequencer and event-log comparison, the split borrowing schedules and the
 run-time work, H-1 to H-9 from the review of the issue hint plan, and
 T-1 to T-5 from the review of the cap ceiling pattern, since removed, and
-the Vmin trim plan, and V-1 to V-5 from the review of the per-state visit
-counters.
+the Vmin trim plan, V-1 to V-5 from the review of the per-state visit
+counters, and M-1 to M-3 from the review of a per-state activity for work
+that does not follow the core clock. That law runs in the model sweep
+only (``doc/verification.rst``, "Sweep results with memory-bound
+activity"), so rows M-1 to M-3 are covered by sweep runs of the model.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test``, or by ``make release`` where
@@ -748,3 +751,53 @@ the manifest line says so, unless another target is named.
        none, and the decision is counted as missed.
      - ``make formal`` visit proof at 16 entries; tb_top visit_saturate,
        visit_ecc, visit_sweep_edge
+   * - M-1
+     - QoS floor 0, the budget between PP[0] and PP[1], the cluster gated
+       for longer than FRESH ticks: no state is fresh. If the valid bit
+       followed freshness, the ceiling would go to 15, pending work would
+       raise the command to P2, a used window would set valid again, and
+       a P0 to P2 swing would repeat every FRESH + 2 ticks. At floor 1 the
+       same adds a P2 tick worth 21% of the budget.
+     - High
+     - The valid bit keeps its meaning (reset and table adoption only).
+       With no state fresh every entry takes the single activity, which
+       every entering window still updates.
+     - ``make sweep SWEEP_ARGS='--cases=gated --levels=1.0,0.5'`` with and
+       without ``--law=state``: 900 us gated holds at floors 0 and 1 with
+       the budget in P0/P1 and P1/P2, commands within P0..P1 or P1..P2,
+       span one P-state, the same run for run under both laws. The tb_top
+       runs of the row wait for the law to be built.
+   * - M-2
+     - Share 0, level 0.8, the budget at 5,200 mW in P6/P7 with n = 5. A
+       40 us idle gap walks the policy from P6 to P4 and stamps P6, P5 and
+       P4 with the idle activity while P7 keeps the compute activity.
+       After the launch PP[6] reads 175 mW, n = 9, and the average is 8.7%
+       over for up to seven ticks.
+     - Medium
+     - An entering window at a fresh state that moves its activity by
+       more than BAND / 256 of its old value ends the freshness of every
+       other state, which takes the fill until it is visited again. The
+       sweep keeps BAND 32 (16 and 64 gave the same figures) and rejects
+       scaling the other states.
+     - ``make sweep SWEEP_ARGS='--cases=idle --levels=1.0,0.7'`` at shares
+       0 to 0.5 and with ``--memory=1``, and ``--cases=load`` at share 0.3.
+       The load steps meet the target under the per-state law (none of 48
+       over 3%, against 12 under the single activity), but the idle-gap
+       excess is larger than under the single activity in 14 of 15 pairs
+       and loads, so the row is not closed (``doc/known_issues.rst``).
+   * - M-3
+     - Share 0.5, floor P2, the budget below PP[2] for longer than FRESH
+       ticks, then raised to 14% into P2/P3: P3 is stale and filled from
+       P2, its step reads 2,596 mW instead of 854, n = 0 holds for good,
+       and the average stays 2.1% under the budget (1.6% over for n = 10
+       with lo stale).
+     - Low
+     - None in the law. A forced probe tick at the partner would put up
+       to a whole tick share (about 4% at P2/P3) over the budget in its
+       window, more than the pinned error.
+     - ``make sweep SWEEP_ARGS='--cases=floorhold --levels=0.7
+       --fixed-share=0.5'`` (5%, 14%, 86% and 95% into every pair after
+       600 us at the floor, floors P2 to P4) with ``--law=state``: none of
+       144 over 3%, worst 2.12%, and at 14% and 86% into P2/P3 the count
+       was 1..2 and 9, not pinned. Share 0 ran with the 5% and 95% budgets
+       only (worst 1.23%).

@@ -43,13 +43,53 @@ Cap target
   The tables formed after windows at lo and at hi differ, the count n moves
   between two values from tick to tick, and PPB - P100B stays near 0
   because each window is predicted from a table formed after windows at its
-  own state. With a tenth of the events at P15 not following the clock,
-  ``make sweep SWEEP_ARGS="--fixed-share=0.1 --budgets=48"``
-  (144 budgets) gave 6, 4 and 2 over 3% at floors P2, P3 and P4 (worst
-  4.69%, P2/P3, 12.5% into the pair, about 300 us after a cut), before
-  and after the change for launch windows and the window before a
-  stretch. The harness plants scale every
-  event with the core clock, so no harness line shows it.
+  own state. ``make sweep SWEEP_JOBS=2 SWEEP_ARGS="--budgets=48 ..."``
+  (144 budgets) gave, as budgets over 3% at floors P2, P3 and P4 and the
+  worst window:
+
+  - ``--fixed-share=0.1``: 6, 4 and 2, worst 4.69%;
+  - ``--fixed-share=0.3``: 11, 9 and 8, worst 6.80%;
+  - ``--fixed-share=0.5``: 11, 8 and 7, worst 7.91%;
+  - ``--memory=1`` (the harness's memory-bound profile): 10, 7 and 4,
+    worst 7.68%.
+
+  Every worst window lies 12.5% into a low pair (P2/P3 to P5/P6) at level
+  1.0, 300 to 342 us after a cut. A per-state activity met the target on
+  the same budgets at every share in the model (``doc/verification.rst``,
+  "Sweep results with memory-bound activity") but is not in the
+  specification or the design.
+* The harness lines of the memory-bound profile (cap_step_p4_mem in CI,
+  cap_step_p64_mem, est_accuracy_mem, b16_shortest_mem and the
+  cap_campaign ``_mem`` lines at floors P4, P3 and P2 in ``make release``)
+  pass under the law of the specification. Their two memory-bound
+  stretches in a low pair (P2/P3 at share 0.43 and P3/P4 at 0.45) came
+  within 0.83% and 1.84%, and the other stretches lie in higher pairs or
+  were drawn compute-bound. The sweep misses only at some budgets of a low
+  pair after a cut, which these seeds do not place. cap_step_p64_mem comes
+  within 0.05 points of the target (2.95%).
+* Inference phases with idle gaps of 20 to 60 us (``make sweep
+  SWEEP_ARGS='--cases=idle --levels=1.0,0.7'``) put sliding 100 us
+  averages far over the budget after launches, under the law of the
+  specification (up to 56.89% over at share 0 and 103.54% with the
+  memory-bound profile, in P3/P4) and more so under the per-state
+  activity (up to 126.81% and 103.75%). During a gap the idle activity
+  brings the ceiling to 15, the policy raises the command while no work is
+  pending, and the launch runs at that state until the table and I catch
+  up. The 3% target does not apply there, because no load holds for
+  300 us. Under the
+  per-state law a state that the gap walked through keeps the idle
+  activity as the base of its EWMA, and neither the band (16, 32 or 64),
+  loading a stale state from its window nor scaling the other states
+  brought the excess down to that of the single activity. This is open
+  for the per-state law (design review M-2).
+* The per-state activity is a sweep option of the model
+  (``--law=state``). It met the 3% target at floors P2 to P4 at every
+  share in the sweep, but the specification, the design, the harness and
+  tb_top keep the single activity, so none of the memory-bound misses
+  above is fixed in the design. With ``--band-mode=scale`` its fixed-point
+  activities leave the double-precision bound in the idle-gap case,
+  because each scaling carries the error of the scaling state's activity
+  into every other state, and the errors add up over the launches.
 * The harness plant keeps the event rate of a stretched cycle, so it does
   not exercise the reason why stretched windows are left out of the used
   windows (a stretched cycle halves the progress of the cores, and the

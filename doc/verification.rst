@@ -2077,6 +2077,75 @@ factors, and fails if no trim rose. droop_latency pauses its directed
 droops in the second half of every 100 us with trim on, because every
 droop backs the trim off and restarts the clean count.
 
+Memory-bound activity
+~~~~~~~~~~~~~~~~~~~~~
+
+Memory-bound work (decode, weight streaming) issues part of its events at
+a rate set by memory bandwidth, not by the cluster clock, so its activity
+per core cycle rises as the frequency falls. With ``+mem=on`` the activity
+generator runs such a profile. Each compute phase draws its kind:
+
+* memory-bound with probability 0.5, with a share uniform in 0.4 to 0.7
+* compute-bound otherwise, with a share uniform in 0 to 0.1
+
+Without phases, where a test holds a level as the cap lines do, every
+level that the test sets starts a compute phase and draws again, and a
+budget step alone does not. The draws come from a generator of their own,
+seeded from the test's seed and the instance, so every other draw of the
+lane is the one it makes without the profile.
+
+Of the events of a phase at intensity l and FLL ratio r, a share s keeps
+the rate that it has at P15 in every reference cycle, and the rest scales
+with the ratio as before::
+
+   rate = 15 x l x mix x ((1 - s) x r / 800 + s)
+
+The shared part stops while the clock is gated and keeps its rate in a
+stretched cycle, as the rest does. The share stays with the drain and the
+idle gap after its phase until the next phase draws. The power at a
+P-state that the cap lines and the campaign take as the need of a load
+uses the same share. Without ``+mem`` the share is 0 and the plant is the
+released one. The released lines est_accuracy and cap_step_p4 gave the
+same log, line for line, before and after the profile was added.
+
+The lines of the profile ran under the law of the specification with
+``make test TEST_SET=all TEST_SIMS=verilator TESTS='_mem$'``, and every
+one passed with no mismatch against the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Line
+     - Figure
+     - Shares drawn
+   * - cap_step_p4_mem
+     - worst 100 us average 2.78%, span one P-state
+     - 0.020 to 0.668
+   * - cap_step_p64_mem
+     - worst 100 us average 2.95%, span one P-state
+     - 0.031 to 0.642
+   * - est_accuracy_mem
+     - 27,960 reads bit-exact, 0.18% from the double-precision model
+     - per phase
+   * - b16_shortest_mem
+     - 8,004 commands, every one 16 cycles after its boundary
+     - per phase
+   * - cap_campaign_p4_mem
+     - 5 stretches measured, 1 not reachable, worst 1.26%, span one
+     - 0.045 to 0.585
+   * - cap_campaign_floor3_mem
+     - 7 measured, 1 not reachable, worst 1.84%, span one
+     - 0.004 to 0.615
+   * - cap_campaign_floor2_mem
+     - 7 measured, 1 not reachable, worst 2.19%, span one
+     - 0.030 to 0.626
+
+The worst windows of the two cap_step lines are those of instance 2,
+which drew a memory-bound share of 0.57 and runs in P6 to P10. The sweep
+finds the misses of this law at some budgets of the lowest pairs after a
+cut, which these seeds do not place (see ``doc/known_issues.rst``).
+
 Harness tests
 ~~~~~~~~~~~~~
 
@@ -2293,6 +2362,15 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        must add up to VISIT_COUNTED. The number of distinct states visited
        per instance is reported as a measured figure (see "Results with
        visit counters").
+   * - cap_step_p4_mem, cap_step_p64_mem, est_accuracy_mem,
+       b16_shortest_mem
+     - The released target tests on their seeds with ``+mem=on`` (see
+       "Memory-bound activity"). cap_step_p4_mem runs in CI.
+   * - cap_campaign_p4_mem, cap_campaign_floor3_mem,
+       cap_campaign_floor2_mem
+     - The cap step campaign with ``+mem=on`` at QoS floors P4 (borrowing
+       on), P3 and P2, on the seeds of cap_campaign_p4,
+       cap_campaign_floor3 and cap_campaign_floor2.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -2577,6 +2655,38 @@ budget grid:
   "Issue hints"): HINT_CFG and HINT_DUTY as written there, a level hint
   ahead of every launch, a bubble of 200 engine cycles every 8,000, and the
   engine slowed by a stretch.
+* ``--memory=1`` runs the memory-bound profile of the harness (see
+  "Memory-bound activity") in the activity generator itself. Each run draws
+  its share as a compute phase does, from a generator seeded by the run's
+  number, and a load step of ``--cases=load`` draws again. The budgets are
+  placed with the share of the run. It cannot be combined with
+  ``--fixed-share``.
+* ``--cases=gated`` runs long gated holds at every level of
+  ``--levels``: a start at 0.985 times the power at P15, then a cut to 30%
+  or 70% into P0/P1 or P1/P2 at QoS floor 0 or 1, held for 900 us with the
+  load on, so that every state loses its freshness. The half tick shares of both pairs are over 3%, so only the
+  span is required, and the case prints the commands seen.
+* ``--cases=idle`` runs loads of inference phases at every level of
+  ``--levels`` (compute phases of 100 to 300 us between idle gaps of 20 to 60 us, with
+  their launch and drain ramps) with the budget 30% or 70% into P3/P4,
+  P6/P7 or P10/P11 at QoS floor 2. With ``--memory=1`` every compute
+  phase draws its share, and the budget is placed with the first draw.
+  An idle gap leaves the average below
+  the budget by its own cost, so this case reads only the excess of each
+  sliding 100 us window over the budget, and the span is not required.
+* ``--cases=floorhold`` starts every run at 0.9 times the power at the
+  QoS floor, so that the floor holds the command for 600 us, then raises
+  the budget to 5%, 14%, 86% and 95% into every pair from the floor to
+  P15, at the floors of ``--floors`` and every level of ``--levels``.
+  At 14% and 86% the count is 1 or 9, so a partner state that the hold
+  left stale can pin it at 0 or 10.
+* ``--law=state`` runs the per-state activity described in "Sweep
+  results" in place of the single activity, with ``--fresh=`` (FRESH in
+  ticks of ten windows, 12 by default), ``--band=`` (the band in 1/256 of
+  the state's activity, 32 by default), ``--band-mode=end`` or ``scale``
+  and ``--stale=keep`` or ``load`` (a window at a stale state averages
+  into its old activity or loads it). ``--law=single``, the default, is
+  the law of the specification.
 
 The sweep runs the double-precision model of the cap law
 (``PredReference`` in ``dv/harness/reference.cpp``) beside every run. It
@@ -2818,6 +2928,163 @@ after windows at lo and at hi then differ by the difference in activity per
 core cycle, so n moves between two values from tick to tick while PPB -
 P100B stays near 0 and I does not remove the offset (see
 ``doc/known_issues.rst``).
+
+Sweep results with memory-bound activity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The law of the specification forms every entry of PP from one activity
+per core cycle. When part of the events keeps its rate per reference
+cycle, the activity per core cycle is higher at lower P-states, so a
+table formed after windows at lo is wrong at hi and one formed after
+windows at hi is wrong at lo (see ``doc/known_issues.rst``). We measured
+that law on such loads beside a per-state activity, which ``--law=state``
+runs in the model's law function (``dv/model/alb_model_pred.cpp``). The
+specification and the design keep the single activity.
+
+The per-state law changes only how the table takes its activity:
+
+* A used window at p that enters the activity also updates A[p], a 32-bit
+  EWMA with 8 fraction bits of the same a_k, shift K and rounding as the
+  single activity. The first window at p since reset loads A[p] = a_k x
+  2^8.
+* The window stamps p with the tick count, the number of ten-window blocks
+  of the estimator's grid since reset (incremented where the block sums
+  of PPB close). p is fresh while the tick count less its stamp is at most
+  FRESH.
+* For q = 2 to 15, PP[q] takes a = floor(A[q] / 2^8) if q is fresh, else
+  that of the fresh state nearest to q (the lower one of two at the same
+  distance), and with no state fresh the single activity, which every
+  entering window still updates. The rest of the table is unchanged.
+* An entering window at p that was fresh before it, and that moves A[p]
+  by more than floor(A_old x BAND / 2^8), ends the freshness of every other
+  state. A window at a stale p refreshes p alone. With
+  ``--band-mode=scale`` it multiplies instead the A of every other fresh
+  state by A_new / A_old (floor, 64-bit product) and leaves the stamps.
+* The valid bit keeps its meaning (reset and a table adoption clear it,
+  the next move sets it), and the correction, PPB, the ceiling rule and
+  the schedule are unchanged.
+
+The double-precision model follows every A[p] in real arithmetic over the
+same entering windows, takes the freshness and fill of each entry from the
+fixed-point law, and holds each A[p] to 0.05% plus 3 counts and each
+PP[q] to 0.1% plus 3 mW, as for the single activity. No run below left
+either bound.
+
+The two laws ran on the same 144 budgets (``--budgets=48``, 52, 48 and 44
+at floors P2, P3 and P4), seeds and plants, with the per-state law at
+FRESH 12, BAND 32 and ``--band-mode=end``. Every figure below is from
+``make sweep SWEEP_JOBS=2 SWEEP_ARGS='--budgets=48 ...'`` with the options
+of its row, and ``--law=state --fresh=12 --band=32`` for the per-state
+column. Each cell gives the budgets over 3% at floors P2, P3 and P4, then
+the worst windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Load
+     - Single activity (the specification)
+     - Per-state activity
+   * - Share 0 (no option)
+     - 0, 0, 0; 2.03%, 1.61%, 1.39%
+     - 0, 0, 0; 2.03%, 1.61%, 1.53%
+   * - ``--fixed-share=0.1``
+     - 6, 4, 2; 4.69%, 4.03%, 3.59%
+     - 0, 0, 0; 1.55%, 1.72%, 1.51%
+   * - ``--fixed-share=0.3``
+     - 11, 9, 8; 6.80%, 6.23%, 5.89%
+     - 0, 0, 0; 1.30%, 1.23%, 1.13%
+   * - ``--fixed-share=0.5``
+     - 11, 8, 7; 7.91%, 6.15%, 5.87%
+     - 0, 0, 0; 0.97%, 0.96%, 1.56%
+   * - ``--memory=1``
+     - 10, 7, 4; 7.68%, 6.75%, 5.20%
+     - 0, 0, 0; 0.97%, 0.93%, 1.79%
+
+No command spanned more than one P-state in a 100 us block under either
+law, and no run left a double-precision bound. Every worst window of the
+single activity with a share lies 12.5% into P2/P3, P3/P4, P4/P5 or P5/P6
+at level 1.0, 300 to 342 us after a cut, as in the known issue. The
+figures of the single activity at ``--fixed-share=0.1`` are those recorded
+above for the same options, run for run. Under the per-state law the
+worst windows lie 12.5% to 62.5% into pairs from P2/P3 to P6/P7, at
+levels 0.5 to 1.0. At share 0 both laws give the same worst window at
+floors P2 and P3, and the per-state law is 0.14 points worse at P4
+(1.53% against 1.39%, the same budget, a different window).
+
+The cases of the design review (rows M-1 to M-3) and the load steps ran
+on the same two laws, with ``make sweep SWEEP_JOBS=2 SWEEP_ARGS=...`` and
+the options of each row (``--law=state --fresh=12 --band=32`` for the
+per-state column):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - ``SWEEP_ARGS``
+     - Single activity
+     - Per-state activity
+   * - ``--cases=gated --levels=1.0,0.5`` (16 runs)
+     - commands P0..P1 at floor 0 in P0/P1, P1..P2 in P1/P2 at both
+       floors, P1 alone at floor 1 with the budget below it, span one
+       P-state, worst 7.24% in P0/P1 (half tick share 4.77%) and 2.94% in
+       P1/P2
+     - the same, run for run
+   * - ``--cases=floorhold --levels=0.7 --fixed-share=0.5`` (144 runs)
+     - 8, 7 and 5 over 3% at floors P2, P3 and P4, worst 6.64%
+     - 0, 0 and 0, worst 2.12% (P4/P5, 14% into the pair, 300 us after
+       the raise)
+   * - ``--cases=load --fixed-share=0.3`` (48 runs)
+     - 12 over 3%, worst 6.36% (0.35 to 1.0, P3/P4)
+     - 0 over 3%, worst 2.34% (1.0 to 0.35, P6/P7)
+   * - ``--cases=idle --levels=1.0,0.7`` (12 runs), largest excess over
+       the budget in P3/P4, P6/P7 and P10/P11
+     - 56.89%, 31.38% and 12.55%
+     - 126.81%, 34.02% and 51.46%
+   * - the same with ``--fixed-share=0.1``
+     - 62.04%, 29.86% and 12.28%
+     - 109.16%, 37.82% and 14.60%
+   * - the same with ``--fixed-share=0.3``
+     - 47.17%, 24.78% and 12.45%
+     - 61.64%, 27.15% and 18.84%
+   * - the same with ``--fixed-share=0.5``
+     - 30.59%, 22.39% and 9.43%
+     - 105.00%, 64.40% and 12.37%
+   * - the same with ``--memory=1``
+     - 103.54%, 27.05% and 11.89%
+     - 103.75%, 82.06% and 10.06%
+
+No command spanned more than one P-state in a 100 us block of the gated,
+floor-hold and load cases, and no run left a double-precision bound. In
+the gated holds no state stays fresh, every entry takes the single
+activity and the per-state law behaves as the single one, so the valid
+bit never falls and the ceiling never goes to 15 (M-1). After the floor
+hold the partner state of the budget's pair is stale and filled from the
+floor state, and the 14% and 86% budgets are where a pinned count would
+show. At share 0.5 none was pinned at P2/P3 (n 1..2 and 9 at the two
+budgets), and the worst window of the case lies at the start of the
+measured stretch (M-3).
+
+The idle-gap case (M-2) is not a measure of the 3% target, because every
+launch is a load step that leaves no 300 us to settle, and each idle gap
+puts the average below the budget. It reads only the excess. Under both
+laws the idle activity brings the ceiling to 15 during a gap, the policy
+raises the command by up to three states a period while no work is
+pending, and the launch then runs at a high state until the table and I
+catch up. The per-state law is worse there in 14 of the 15 pairs and loads, by 0.2
+to 74 points on the worst run of a pair, and better by 1.8 points only in
+P10/P11 with ``--memory=1``. A state that the gap walked through
+keeps the idle activity as the base of its EWMA after the launch, so the
+law takes longer than the single activity to bring the pair down. A
+band of 16 or 64 gave the same figures as 32. Loading a stale state's
+activity from its window (``--stale=load``) gave 117.96%, 46.19% and
+12.55% at share 0 and 95.16%, 50.70% and 10.36% at share 0.5, still
+above the single activity in P3/P4 and P6/P7. Scaling the other fresh states
+(``--band-mode=scale``) made the load steps worse (10 of 48 over 3%,
+worst 20.99%, a span of five P-states at share 0.3) and the idle case
+worse still, and its fixed-point activities drifted outside the
+double-precision bound in the idle case (``make sweep`` exits 2), so it
+is not a candidate. We keep BAND 32 and the end of freshness.
 
 
 Results
@@ -3488,6 +3755,9 @@ check runs in every harness test. The visit counters keep their unit
 testbench, the simulation twin of their proof, the harness readout
 visit_counts and every tb_top visit line under Verilator, with
 visit_epochs and visit_random also under the team simulator.
+cap_step_p4_mem is a released target repeated with a feature on, but it
+stays in CI (about 74 s under Verilator) because it is the only
+harness line in CI whose events do not all follow the core clock.
 
 The sixteen pred lines other than pred_clamps carry
 ``verilator-at-release`` although their testbench is tb_top. Without their Verilator runs the rest
@@ -3503,15 +3773,16 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (264 runs)
-     - At release only (206 runs)
+     - In CI (265 runs)
+     - At release only (212 runs)
    * - ``dv/harness``
-     - 16 lines under Verilator: the targets, corner cases and borrowing
+     - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
-       sync_cycle_access and the two patch_ctrl lines
-     - 46 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
+       sync_cycle_access, the two patch_ctrl lines and cap_step_p4_mem
+     - 52 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
-       ``_trim`` lines of released targets, droop_latency_log,
+       ``_trim`` lines of released targets, the ``_mem`` lines other than
+       cap_step_p4_mem, droop_latency_log,
        model_random and model_random_log, borrow_b1, borrow_b1_direct,
        borrow_latency4, borrow_latency2 and the borrowing protocol lines (borrow_lender_step, borrow_two_ask,
        borrow_all_capped, borrow_reset_each, borrow_realign,
