@@ -76,12 +76,11 @@ Cap target
   brings the ceiling to 15, the policy raises the command while no work is
   pending, and the launch runs at that state until the table and I catch
   up. The 3% target does not apply there, because no load holds for
-  300 us. Under the
-  per-state law a state that the gap walked through keeps the idle
-  activity as the base of its EWMA, and neither the band (16, 32 or 64),
-  loading a stale state from its window nor scaling the other states
-  brought the excess down to that of the single activity. This is open
-  for the per-state law (design review M-2).
+  300 us. Under the per-state law a state that the gap walked through
+  keeps the idle activity as the base of its EWMA, and neither the band
+  (16, 32 or 64), loading a stale state from its window nor scaling the
+  other states brought the excess down to that of the single activity.
+  This is open for the per-state law (design review M-2).
 * The per-state activity is a sweep option of the model
   (``--law=state``). It met the 3% target at floors P2 to P4 at every
   share in the sweep, but the specification, the design, the harness and

@@ -2967,8 +2967,8 @@ The per-state law changes only how the table takes its activity:
 The double-precision model follows every A[p] in real arithmetic over the
 same entering windows, takes the freshness and fill of each entry from the
 fixed-point law, and holds each A[p] to 0.05% plus 3 counts and each
-PP[q] to 0.1% plus 3 mW, as for the single activity. No run below left
-either bound.
+PP[q] to 0.1% plus 3 mW, as for the single activity. No run of the
+tables below left either bound.
 
 The two laws ran on the same 144 budgets (``--budgets=48``, 52, 48 and 44
 at floors P2, P3 and P4), seeds and plants, with the per-state law at
@@ -3005,8 +3005,8 @@ No command spanned more than one P-state in a 100 us block under either
 law, and no run left a double-precision bound. Every worst window of the
 single activity with a share lies 12.5% into P2/P3, P3/P4, P4/P5 or P5/P6
 at level 1.0, 300 to 342 us after a cut, as in the known issue. The
-figures of the single activity at ``--fixed-share=0.1`` are those recorded
-above for the same options, run for run. Under the per-state law the
+figures of the single activity at ``--fixed-share=0.1`` repeat the counts
+and worst windows recorded above for the same options. Under the per-state law the
 worst windows lie 12.5% to 62.5% into pairs from P2/P3 to P6/P7, at
 levels 0.5 to 1.0. At share 0 both laws give the same worst window at
 floors P2 and P3, and the per-state law is 0.14 points worse at P4
@@ -3085,6 +3085,21 @@ worst 20.99%, a span of five P-states at share 0.3) and the idle case
 worse still, and its fixed-point activities drifted outside the
 double-precision bound in the idle case (``make sweep`` exits 2), so it
 is not a candidate. We keep BAND 32 and the end of freshness.
+
+Gate. The per-state law met the target at floors P2 to P4 on the first
+attempt: no budget over 3% and no span over one P-state at shares 0, 0.1,
+0.3 and 0.5 and with the memory-bound profile, on the 144 budgets above,
+so no second attempt was made. On the full grid, ``make sweep
+SWEEP_JOBS=2 SWEEP_ARGS='--fixed-share=0.5 --law=state --fresh=12
+--band=32'`` (979 budgets) gave none over 3% and worst windows of 1.79%,
+1.91% and 1.51% at floors P2, P3 and P4 (P2/P3 at level 0.5, P3/P4 at
+level 0.35 and P4/P5 at level 0.5, all after a cut), with no span over
+one P-state and no check outside a double-precision bound over 1,468,064
+entering windows, 1,502,031 tables and 149,787 cap ticks. The other
+shares and the memory-bound profile ran on the 144 budgets only, because
+the full grid takes about 30 minutes on two jobs of the shared machine.
+The law is not in the specification, the design or the model's default,
+and the idle-gap excess above (row M-2) is open.
 
 
 Results
