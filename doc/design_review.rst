@@ -799,5 +799,5 @@ the manifest line says so, unless another target is named.
        --fixed-share=0.5'`` (5%, 14%, 86% and 95% into every pair after
        600 us at the floor, floors P2 to P4) with ``--law=state``: none of
        144 over 3%, worst 2.12%, and at 14% and 86% into P2/P3 the count
-       was 1..2 and 9, not pinned. Share 0 ran with the 5% and 95% budgets
-       only (worst 1.23%).
+       was 1..2 and 9, not pinned. At share 0 the same case gave none
+       over 3%, worst 1.48%.

@@ -3034,6 +3034,9 @@ per-state column):
      - 8, 7 and 5 over 3% at floors P2, P3 and P4, worst 6.64%
      - 0, 0 and 0, worst 2.12% (P4/P5, 14% into the pair, 300 us after
        the raise)
+   * - ``--cases=floorhold --levels=0.7`` (144 runs)
+     - not run
+     - 0, 0 and 0, worst 1.48%
    * - ``--cases=load --fixed-share=0.3`` (48 runs)
      - 12 over 3%, worst 6.36% (0.35 to 1.0, P3/P4)
      - 0 over 3%, worst 2.34% (1.0 to 0.35, P6/P7)
