@@ -3035,8 +3035,8 @@ per-state column):
      - 0, 0 and 0, worst 2.12% (P4/P5, 14% into the pair, 300 us after
        the raise)
    * - ``--cases=floorhold --levels=0.7`` (144 runs)
-     - not run
-     - 0, 0 and 0, worst 1.48%
+     - 0, 0 and 0, worst 1.48% (1.23% at P4)
+     - 0, 0 and 0, worst 1.48% (1.22% at P4)
    * - ``--cases=load --fixed-share=0.3`` (48 runs)
      - 12 over 3%, worst 6.36% (0.35 to 1.0, P3/P4)
      - 0 over 3%, worst 2.34% (1.0 to 0.35, P6/P7)
