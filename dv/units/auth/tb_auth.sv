@@ -130,6 +130,7 @@ module tb_auth;
     if (dut.u_sha.h_r !== '0) names = {names, " u_sha.h_r"};
     if (dut.u_sha.ahead_r !== '0) names = {names, " u_sha.ahead_r"};
     if (dut.u_sha.window_r !== '0) names = {names, " u_sha.window_r"};
+    if (dut.u_sha.schedule_sum_r !== '0) names = {names, " u_sha.schedule_sum_r"};
     return names;
   endfunction
 
