@@ -1217,17 +1217,21 @@
   localparam int FLOOR_BEFORE_RESULT = 1;
   localparam int FLOOR_AT_RESULT = 2;
   localparam int FLOOR_BEFORE_BOUNDARY = 3;
+  localparam int FUSE_BEFORE_BOUNDARY = 4;  // i_auth_floor risen in B-1
 
   task automatic floor_case(input int slot, input int version, input int floor_value,
                             input int when, input logic taken);
     longint boundary, floor_write_at;
-    logic [31:0] data;
+    logic [31:0] data, floor_before, status_before;
     logic err;
     int record;
-    phase = $sformatf("version %0d, AUTH_FLOOR %0d written %s", version, floor_value,
+    phase = $sformatf("version %0d, %s %0d %s", version,
+                      when == FUSE_BEFORE_BOUNDARY ? "fuse floor" : "AUTH_FLOOR", floor_value,
                       when == FLOOR_AFTER_PASS ? "after the pass" :
                       when == FLOOR_BEFORE_RESULT ? "in A+4958" :
                       when == FLOOR_AT_RESULT ? "in A+4959" : "in B-1");
+    apb_read(ALB_AUTH_FLOOR, floor_before);
+    apb_read(ALB_PATCH_STATUS, status_before);
     auth_good_header(slot, 32'(version));
     auth_pop_records();
     auth_arm_result_at(40);
@@ -1238,10 +1242,17 @@
       FLOOR_AT_RESULT: floor_write_at = auth_arm_cycle + AUTH_DUE - 1;
       default: floor_write_at = boundary - 1;
     endcase
-    auth_access_at(1'b1, ALB_AUTH_FLOOR, 32'(floor_value), PROT_SECURE, floor_write_at, data, err);
-    require(err === 1'b0, "secure AUTH_FLOOR write refused");
+    if (when == FUSE_BEFORE_BOUNDARY) begin
+      wait_model_cycle(floor_write_at);
+      auth_floor = 32'(floor_value);
+    end else begin
+      auth_access_at(1'b1, ALB_AUTH_FLOOR, 32'(floor_value), PROT_SECURE, floor_write_at, data,
+                     err);
+      require(err === 1'b0, "secure AUTH_FLOOR write refused");
+    end
     wait_model_cycle(boundary + 20);
-    patch_status_expect(taken, slot, phase);
+    if (taken) patch_status_expect(1'b1, slot, phase);
+    else patch_status_expect(status_before[2], int'(status_before[3]), phase);
     auth_pop_records();
     record = find_record(AUTH_EVT_FAIL, auth_arm_gtime);
     if (taken) begin
@@ -1258,6 +1269,7 @@
     require((find_record(AUTH_EVT_SWITCH, auth_arm_gtime) >= 0) == taken, $sformatf(
             "PATCH_SWITCH %s", taken ? "missing" : "logged for a version below the floor"));
     apb_read(ALB_AUTH_FLOOR, data);
+    if (when == FUSE_BEFORE_BOUNDARY) floor_value = int'(floor_before);
     require(data == 32'(taken && version > floor_value ? version : floor_value), $sformatf(
             "AUTH_FLOOR %0d after the boundary", data));
     auth_status(data);
@@ -1278,6 +1290,7 @@
     floor_case(0, 16, 16, FLOOR_BEFORE_BOUNDARY, 1'b1);
     auth_load(1);
     floor_case(1, 20, 18, FLOOR_BEFORE_BOUNDARY, 1'b1);
+    floor_case(0, 21, 22, FUSE_BEFORE_BOUNDARY, 1'b0);
   endtask
 
   // RESET IN A CHECK
