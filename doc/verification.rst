@@ -224,8 +224,9 @@ seconds under Poppy.
 
 With the authentication model in place we reran the model's own lines and
 the released lines that touch the patch table. The tb_top lines ran on
-commit f0c3213, the harness lines with the harness of commit 610a77d, whose
-instances tie the new ports low except in b16_shortest_auth.
+commits f0c3213 and b79ad57, the harness lines with the harness of commit
+610a77d, whose instances tie the new ports low except in
+b16_shortest_auth.
 
 .. list-table::
    :header-rows: 1
