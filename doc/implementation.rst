@@ -2,7 +2,7 @@ Albufeira-PCU implementation
 ============================
 
 The block is taken to the ASAP7 PDK on its one clock, the 400 MHz reference
-clock (2,500 ps). Synthesis of the full design gives about 107,000 cells,
+clock (2,500 ps). Synthesis of the full design gives about 108,000 cells,
 which is over the 40,000 cells up to which a block is laid out whole. We
 therefore lay out alb_pcu unit by unit. All fourteen units go through the OpenROAD flow
 scripts from one configuration (``syn/config.mk``) and one constraint file
@@ -77,15 +77,19 @@ Full-size synthesis
 ``make synth`` synthesizes alb_pcu at the slow corner (RVT cells, SS
 libraries), writes the timing report to ``build/synth/synth.log`` and
 proves the netlist equal to the RTL. Synthesis builds the netlist against a
-setup uncertainty of 150 ps, the 50 ps of the SDC and a guard band of
-100 ps, and then reads the SDC again, so that the report times the netlist
+setup uncertainty of 250 ps, the 50 ps of the SDC and a guard band of
+200 ps, and then reads the SDC again, so that the report times the netlist
 against the constraints alone. The guard band is needed because area
-recovery leaves many paths within a few picoseconds of the period (see
-below). The report does not time hold, which is repaired and timed in the
-layout of each unit.
+recovery leaves many paths within a few picoseconds of the period by the
+build's own layout estimate, and adder paths came out up to 180 ps later in
+the timing report than in that estimate (see below). A larger guard band
+only tightens the target of the build; the clock stays at 2,500 ps. The
+report does not time hold, which is repaired and timed in the layout of
+each unit.
 
 The figures below are from ``make synth`` on the RTL of the authenticated
-patch tables (commit 73149de) and, for comparison, on the tree before them.
+patch tables with the 200 ps guard band, and on the tree before them with
+the 100 ps guard band that it was built with.
 
 .. list-table::
    :header-rows: 1
@@ -95,24 +99,24 @@ patch tables (commit 73149de) and, for comparison, on the tree before them.
      - Authenticated patch tables
      - Tree before them
    * - Cells (registers)
-     - 107,199 (24,256)
+     - 108,213 (24,288)
      - 99,424 (22,516)
    * - Cell area, macros included
-     - 32,005.3 um\ :sup:`2`
+     - 32,091.2 um\ :sup:`2`
      - 30,783.2 um\ :sup:`2`
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
      - the same
    * - Worst setup slack, WC, timing report
-     - -8.3 ps, missed (``u_policy.u_auth.u_sha.window_r[468]`` into
-       ``window_r[511]``)
+     - +49.6 ps (``u_policy.u_auth.u_sha.index_r[2]`` into
+       ``ahead_r[31]``)
      - +33.4 ps (``u_est.u_mac.ewma_hot_r[1]`` into
        ``u_est.u_mac.diff_r[25]``)
    * - Total negative slack, WC, timing report
-     - -10.1 ps (two endpoints)
+     - 0
      - 0
    * - Setup slack by the synthesis layout estimate
-     - +35 ps (``u_policy.u_auth.u_sha.index_r[0]`` into ``ahead_r[31]``)
+     - +2 ps (``u_visit.view_r`` to ``o_prdata[7]``)
      - +6 ps (``u_regs.index_r`` to ``o_prdata``)
    * - Netlist against RTL
      - equivalent
@@ -228,27 +232,30 @@ most of them in the HMAC-SHA-256 engine, which alb_policy instantiates as
 them registers, and 979.5 um\ :sup:`2`. That is 3.1 % of the cell area of
 alb_pcu, 6.3 % of it without the RAM macros, and 6.4 % of its cells.
 
-With the engine, the timing report shows negative slack at two endpoints,
-both in the message schedule of alb_auth_sha:
+Built with the 100 ps guard band, the first RTL of the engine missed at
+two endpoints of the message schedule of alb_auth_sha (``window_r[511]``,
+-8.3 ps, and ``window_r[510]``, -1.7 ps). The new schedule word was formed
+in one cycle from small sigma1 of window word 14, words 9 and 0 and small
+sigma0 of word 1, through two carry-save steps and a 32-bit add. The sum of
+words 9 and 0 and small sigma0 of word 1 is now registered one shift ahead
+(``schedule_sum_r``), which is exact because a group load writes only words
+12 to 15, so a schedule cycle holds small sigma1 and one add, with no change
+of cycle at any port of the engine.
 
-* ``window_r[511]``, -8.3 ps from ``window_r[468]``;
-* ``window_r[510]``, -1.7 ps from the same register.
+With that change and the 100 ps guard band, the report missed by up to
+-64.4 ps on the round add of the engine (``e_r``, ``ahead_r``, ``a_r``) and
+on paths of alb_dvfs (-30.4 ps from ``i_gsync``) and alb_cap (-18.0 ps),
+while the build's layout estimate gave +12 ps. The same RTL built with a
+150 ps guard band missed by -1.8 ps, and with 200 ps it met the clock with
+the area unchanged. The misses moved between unrelated units from build to
+build, as described above, so we took the 200 ps guard band rather than
+restructure each path that one build happened to leave short. The figures
+in the table are from that build.
 
-The new schedule word is formed in one cycle from small sigma1 of window
-word 14, words 9 and 0 and small sigma0 of word 1, through two carry-save
-steps and a 32-bit add, and synthesis builds the add as a ripple of full
-adders. The path arrives at 2,428.4 ps against 2,420.1 ps required. The
-layout estimate of synthesis gives +35 ps, but the timing report is what
-must show no negative slack. A second synthesis run of the same RTL gave
-the same figures, so this miss does not move between builds like those
-described above. It remains open until the schedule is restructured in the
-RTL, and the clock stays at 2,500 ps. The netlist is proved equal to the
-RTL, and the check took 192 s.
-
-No layout was run on this RTL, because its synthesis misses the clock. The
-layout figures below are from the tree before the authenticated patch
-tables, and alb_policy (with the engine) and alb_regs have not been laid
-out since.
+The netlist is proved equal to the RTL. No layout was run on the RTL with
+the authenticated patch tables. The layout figures below are from the tree
+before them, and alb_policy (with the engine) and alb_regs have not been
+laid out since.
 
 Layout
 ------
