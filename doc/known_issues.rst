@@ -10,20 +10,31 @@ Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 99,000 cells. Paths between units are timed only against the port
+  about 108,000 cells. Paths between units are timed only against the port
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
 * Without a guard band, synthesis of the full design met the clock only by
   its own layout estimate (+7, +4 and 0 ps in three builds), while the
   timing report of the netlist showed negative slack that moved between
   unrelated paths from build to build (-110 ps in alb_est_mac, -56 ps in
-  alb_cap, -93 ps from alb_dvfs into alb_trim). Synthesis now builds with a
-  100 ps setup guard band on the clock uncertainty and reports against the
-  SDC alone. With it the final RTL gives +33.4 ps in the timing report
-  and only +6 ps by the layout estimate, from the register file's read to
-  ``o_prdata`` (``make synth``). The margin rests on the guard band,
-  because area recovery trades spare time for area across the whole
-  design.
+  alb_cap, -93 ps from alb_dvfs into alb_trim). Synthesis built with a
+  100 ps setup guard band for release 1.4 (+33.4 ps in the timing report,
+  +6 ps by the layout estimate). With the authentication engine that band
+  left the round add of alb_auth_sha and paths of alb_dvfs and alb_cap up
+  to 64.4 ps short, 130 to 180 ps later than the build's estimate, so the
+  band is now 200 ps. With it the tree gives +49.6 ps in the timing report
+  and +2 ps by the layout estimate (``make synth``). The margin rests on
+  the guard band, because area recovery trades spare time for area across
+  the whole design.
+* No layout was run on the RTL of the authenticated patch tables.
+  alb_policy, which now holds the HMAC-SHA-256 engine, and alb_regs were
+  last laid out before it; the other twelve units are unchanged since
+  their layout in the one run of ``make pnr`` recorded in
+  ``doc/implementation.rst``.
+* AUTH_STATUS.REQUIRED reads the strap ``i_auth_required`` through logic
+  with no register on the way, so that input reaches ``o_prdata`` in one
+  cycle. The strap is static, but the path is timed against the port
+  budgets like any other input to output path.
 * alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
   were split off into alb_regs_cfg and alb_regs_cfg_tables.
@@ -186,12 +197,14 @@ Verification
   test`` come from the instrumented builds of ``make coverage``, and the
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
-* ``make release`` has not been run as one target since CI and the
-  release runs were split. Its harness lines ran in ``make test
-  TEST_SET=all TEST_SIMS=verilator`` on the final tree, the mutant rows with
-  a proof in the ``.ci/run`` before they moved to it, and its other runs
-  were last made as ``doc/verification.rst``, "CI and release runs",
-  lists.
+* ``make release`` ran once as one target, on release 1.4
+  (``doc/verification.rst``, "CI and release runs"). One of its 206 test
+  runs failed, b16_shortest_trim, because the harness allowed too few
+  cycles for its last register reads behind a queued patch load under the
+  back-to-back bus traffic. The harness was changed and the line passed
+  alone on this tree, but ``make release`` was not run again as one
+  target, and the release lines of the authenticated patch tables and the
+  memory-bound profile have run only on their own.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
@@ -286,6 +299,37 @@ Vmin trim
 Not built
 ---------
 
-* Of the later hardware work of the requirements, budget borrowing,
-  pre-emptive stretch from issue hints, closed-loop Vmin trim and per-state
-  visit counters are built. Authenticated patch tables are not.
+* Every item of the later hardware work of the requirements is built:
+  budget borrowing, pre-emptive stretch from issue hints, closed-loop Vmin
+  trim, per-state visit counters and authenticated patch tables.
+* The per-state activity for work that does not follow the core clock met
+  the cap target in the model sweep (see "Cap target") but is not built in
+  the specification, the RTL or tb_top.
+
+Authenticated patch tables
+--------------------------
+
+* Physical attacks (fault injection, probing, power analysis) are out of
+  scope. The block's state carries no redundancy against upsets, so one
+  upset of the bank select, the authenticated flag or LOCK can bypass
+  authentication. Denial of service by the firmware (not loading,
+  reverting) is out of scope as well.
+* The patch unit's proof has no cover task. A switch lies about 275 steps
+  deep, and a cover run reached step 64 in 80 s, so that the proof's
+  properties are shown to be reachable only by the simulation twins of its
+  checker and by faults put into copies of the RTL. The proof leaves out
+  the reason precedence, the failure count, the event stamps and the exact
+  cycles A+265 and A+4960, which the unit's assertions and tb_top against
+  the model check.
+* The harness line b16_shortest_auth never lowers ``i_auth_key_valid``,
+  sets LOCK, writes AUTH_FLOOR, resets an instance during a check or makes
+  a non-secure access. tb_top covers those cases on one instance.
+* The model computes the tag of a bank that was not loaded in full since
+  the run started over zeros in the words not written, so tests load every
+  word before ARM.
+* The engine testbench checks that the key-bearing registers read zero by
+  their names in ``doc/microarchitecture.rst``. A new register that holds
+  key material would be missed until it is added there.
+* The engine keeps the key register until the last chaining update of the
+  check, although the key is last used by the outer key block about 130
+  cycles earlier.

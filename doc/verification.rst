@@ -4506,28 +4506,42 @@ the release.
        whose testbenches and seeds CI already runs without the checks
        bound in
 
-The runs that wait for ``make release`` were last made as follows, and
-``make release`` itself has not been run yet:
+``make release`` ran as one target on a fresh clone of release 1.4
+(commit 2c9a9a0, with the back-to-back bus traffic of the testbenches and
+before the authenticated patch tables), with ``CI=true``, beside other
+jobs on the eight cores at a load average of 10 to 30 and at a lower
+scheduling priority than they had. It took 2,702 s and 10,796 processor
+seconds (user 10,493, system 303):
 
-* the lines that left CI with the split ran in the ``.ci/run`` of release
-  1.3, when all 393 runs were part of CI, and passed there except the
-  known failures of that release;
-* the harness release lines and the tb_top cap lines cap_cfg_commit,
-  cap_en_toggle, cap_resync, cap_reset and cap_reset_1c ran again under
-  Verilator in ``make test TEST_SET=all TEST_SIMS=verilator`` on commit
-  214ec03, and passed;
-* b16_2000, model_random, the borrowing protocol lines, hint_flood,
-  borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2 and the
-  cap lines cap_cfg_commit, cap_en_toggle, cap_resync, cap_reset and
-  cap_reset_1c ran in a ``.ci/run`` of this tree before they moved, and
-  passed (the cap lines and the borrowing lines under Verilator);
-* the visit lines under the team simulator, and the visit checker lines
-  under Verilator, ran with ``make test TESTS=visit`` and passed under both
-  simulators;
-* the second seeds trim_random_s2, visit_random_s2 and the _s2 checker
-  lines ran in the ``.ci/run`` of "CI time" and passed;
-* the proof job borrow_restart_apart gave its expected counterexample at
-  depth 70 in a ``.ci/run`` of this tree before it moved.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Result
+   * - Release proof job
+     - borrow_restart_apart gave its expected counterexample at depth 70
+       (109 s)
+   * - Release test runs
+     - 205 of 206 passed. b16_shortest_trim failed with "trim register
+       reads did not finish": with the new bus mix its last trim register
+       reads waited behind a queued patch load for longer than the 2,000
+       cycles that the harness allowed. The harness now allows 20,000
+       cycles, as for the hint reads (commit 3f75ed7), and the line passed
+       alone on the final tree (below).
+   * - Mutant rows with an equivalence proof
+     - 9 proved equivalent, 2 waivers, 405 s
+   * - Exit code
+     - 2, from the one failed run
+
+A trial of the same target on the tree before the bus change (commit
+a96b0db) passed every part (206 of 206 runs, the same proofs) in 3,412 s
+and 11,197 processor seconds at a still lower priority. The release lines
+added since then (b16_shortest_auth, auth_random_s2, the other-simulator
+runs of the tb_top auth lines and the ``_mem`` harness lines) have not run
+in one ``make release``. Their own runs are given in "Authenticated patch
+tables in tb_top", the harness results of b16_shortest_auth and
+"Memory-bound activity".
 
 ``.ci/run`` starts ``make formal`` and ``make mutants`` on three jobs each
 and runs ``make lint``, ``make elab``, ``make coverage`` and ``make test``

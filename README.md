@@ -7,15 +7,19 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This tree is release 1.3 (VERSION register 0x00010300) with two changes
-that are not yet a release. Per-state visit counters for policy retraining
-are added, off after reset. The cap law of release 1.3 is replaced by a
-predicted-power law: the estimator keeps a table of the power that the
-cluster would draw at every P-state, and the cap controller sets its
-P-state ceiling from that table, with a correction that integrates the
-error of the prediction. Vmin trim is off after reset, and the 100 us
-boxcar of the estimated power is readable in POWER_BOX. What is open is
-listed in `doc/known_issues.rst`.
+This tree is release 1.4 (VERSION register 0x00010400) with two changes
+that are not yet a release. Release 1.4 is release 1.3 with the
+predicted-power cap law and the per-state visit counters: the estimator
+keeps a table of the power that the cluster would draw at every P-state,
+and the cap controller sets its P-state ceiling from that table, with a
+correction that integrates the error of the prediction. Since release 1.4,
+patch tables can be authenticated by an HMAC-SHA-256 tag before they switch
+in (off while the strap `i_auth_required` is low and AUTH_CTRL.LOCK is
+clear, so the released behaviour holds by default), and the harness and
+the model sweep gained a memory-bound activity profile. Visit counters and
+Vmin trim are off after reset, and the 100 us boxcar of the estimated power
+is readable in POWER_BOX. What is open is listed in
+`doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -29,7 +33,8 @@ listed in `doc/known_issues.rst`.
    i_gtime,   +----v----+ +----v----+  +-----v----+       |           |
    i_gsync -->| sched   | | quant   |->| policy   |       |   active config
               | B..B+16 | +---------+  | ROM+patch|       |           |
-              +----+----+              +-----+----+       |           |
+              +----+----+              | HMAC tag |       |           |
+                   |                   +-----+----+       |           |
                    | slots  +---------+      |            |           |
                    +------->| cap     |------+            |           |
                             | PP pair,|      |            |           |
@@ -133,6 +138,19 @@ listed in `doc/known_issues.rst`.
   last visit, the policy table at its start and its changes, saturating
   increments and corrected and uncorrected errors. Both banks are swept
   after reset, and nothing of it reaches the decision path.
+- Authenticated patch tables: while the strap `i_auth_required` is high
+  or AUTH_CTRL.LOCK is set, a patch bank switches in only after its CRC
+  matches and an HMAC-SHA-256 tag over a 64-byte header (format, version,
+  CRC) and the 4,096 table bytes equals PATCH_TAG0 to 7, with a version at
+  or above the rollback floor (the larger of AUTH_FLOOR and the fuse input
+  `i_auth_floor`). The key comes from a sideload port and never reaches
+  APB. The engine (one SHA-256 round a cycle, 69 compressions) reads the
+  inactive bank beside the CRC path, and the result shows exactly 4,960
+  cycles after ARM. A failed check logs AUTH_FAIL with its reason (TAG,
+  VERSION, KEY) and keeps the table in use. The bank in use carries an
+  authenticated flag, and while authentication is required a bank without
+  it is never looked up. Registers holding the key, hash state or computed
+  tag are cleared at the end of a check, at a drop and at reset.
 
 ## Layout
 
@@ -181,18 +199,22 @@ cap law.
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that runs it. The harness figures are from `make test
-TEST_SET=all TEST_SIMS=verilator` with the 42 harness lines below named in
-`TESTS`, on this tree, in which every line passed. A line marked `make
+make target that runs it. The figures of the released lines are from `make
+test TEST_SET=all TEST_SIMS=verilator` with the 42 harness lines below named
+in `TESTS`, on the tree before the back-to-back bus traffic of the
+testbenches, in which every line passed. Each of those lines ran again on
+release 1.4 with that traffic, in `make release` or in CI, and passed but
+for one listed in `doc/known_issues.rst`. The figures of the `_mem` and
+`_auth` lines are from their own runs on this tree. A line marked `make
 release` runs outside CI.
 
 | Target | Result | Measured by |
 |---|---|---|
 | Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,789 (245 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
-| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,455 budget updates running; the same with hints on, and with trims on (258 rises, 161 trim moves) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 0.80% (PERIOD 4) and 0.78% (PERIOD 64) from the budget, span one P-state; 1.44% with hints on and 0.80% with trims on. Sixteen campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing: every measured stretch within 3% (worst 1.61%), span one P-state. Budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`) | harness cap_step_p4 and cap_step_p64, `make test`; cap_step_p4_hints, cap_step_p4_trim and the cap_campaign lines, `make release` |
-| The same, with the C++ model in closed loop with the harness plants | 979 budgets at floors P2, P3 and P4: none over 3% (worst 1.89%, 1.56% and 1.46%), no span over one P-state, no double-precision bound left; 48 load steps within 1.62%; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%; 119 budgets within 1.52%; with the hint plant, 22 budgets within 1.49%. With a tenth of the events not following the clock the law misses on some budgets (see `doc/known_issues.rst`) | `make sweep`, with `--cases=load`, `--cases=holds`, `--budgets=40` and `--hints=1` |
-| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, `make release` |
+| Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,455 budget updates running; the same with hints on, with trims on (258 rises, 161 trim moves), with the memory-bound profile, and with authentication required on all four instances and 1,032 authenticated loads (764 switched in, 159 refused for their tag, 109 for their version) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, b16_shortest_mem, b16_shortest_auth, `make release` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 0.80% (PERIOD 4) and 0.78% (PERIOD 64) from the budget, span one P-state; 1.44% with hints on and 0.80% with trims on. Sixteen campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing: every measured stretch within 3% (worst 1.61%), span one P-state. Budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`). With the memory-bound profile, in which a drawn share of the events of each compute phase keeps its rate at any core clock, 2.78% (PERIOD 4) and 2.95% (PERIOD 64), and three campaign lines at floors P2 to P4 within 2.19%, span one P-state | harness cap_step_p4, cap_step_p64 and cap_step_p4_mem, `make test`; cap_step_p4_hints, cap_step_p4_trim, cap_step_p64_mem and the cap_campaign lines, `make release` |
+| The same, with the C++ model in closed loop with the harness plants | 979 budgets at floors P2, P3 and P4: none over 3% (worst 1.89%, 1.56% and 1.46%), no span over one P-state, no double-precision bound left; 48 load steps within 1.62%; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%; 119 budgets within 1.52%; with the hint plant, 22 budgets within 1.49%. With events that do not follow the clock the law misses on some budgets after a cut: on 144 budgets, 6, 4 and 2 over 3% at floors P2, P3 and P4 with a tenth of the events (worst 4.69%), 10, 7 and 4 with the harness's memory-bound profile (worst 7.68%); see `doc/known_issues.rst` | `make sweep`, with `--cases=load`, `--cases=holds`, `--budgets=40`, `--hints=1`, and `--budgets=48` with `--fixed-share=0.1` or `--memory=1` |
+| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors), 0.18% with the memory-bound profile | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, est_accuracy_mem, `make release` |
 | With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | Worst 0.38% with the need above A + R and 1.25% in the B-1 case (need between A and A + R), 0.42% and 0.10% after a cut and a raise, 0.49% over long links, span one P-state or less | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 16,244 decision boundaries checked over the 50 harness lines of that run, with the chain joined, and no excess outside the bounded cases | harness conservation check in every harness test, `make test` and `make release` |
 
