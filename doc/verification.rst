@@ -1786,7 +1786,8 @@ to 400 more reads before it counts as missing.
    * - auth_floor_raise
      - A-2: AUTH_FLOOR raised after the pass, in A+4958, in A+4959 and in
        B-1 above the version (refused, at A+4960 or at B), and in B-1 to the
-       version and below it (switch taken)
+       version and below it (switch taken); ``i_auth_floor`` raised above
+       the version in B-1 with a bank in use (refused at B, the bank stays)
    * - auth_reset_scan
      - resets in A+2500, in the key copy A+265 and in the result cycle
        A+4960, with a read and a secure LOCK write in the first cycle
@@ -1815,6 +1816,9 @@ failed check of the testbench. The released lines e2e, reg_reset,
 reset_midtraffic, parity_fallback, parity_crc, patch_arm_locked and
 visit_patch, which run with the strap low, passed in the same run under
 both simulators. The other released lines were not run on this commit.
+auth_floor_raise gained its case of ``i_auth_floor`` in commit e098810 and
+was run again there under both simulators, and passed. Its row below is
+from that run, made under a load average of about 7.
 
 The figures are from the Verilator runs: the cycles compared, the reads
 compared, and the records compared by the model's log checker. The run
@@ -1902,11 +1906,11 @@ Verilator lines instrumented, which we did not time.
      - 26.0
      - 24.0
    * - auth_floor_raise
-     - 52,717
-     - 4,412
-     - 19
-     - 28.0
-     - 21.2
+     - 59,722
+     - 5,150
+     - 20
+     - 20.7
+     - 24.6
    * - auth_reset_scan
      - 25,319
      - 4,688
