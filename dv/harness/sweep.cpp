@@ -415,6 +415,24 @@ const char *arg(int argc, char **argv, const char *name, const char *fallback) {
 
 }  // namespace
 
+// A job at a level and a place in a pair, with one share drawn for the whole run
+Job pair_job(const Config &config, int index, const char *name, int floor, int pair, double level,
+             double place) {
+  Job job;
+  job.index = index;
+  job.name = name;
+  job.floor = floor;
+  job.pair = pair;
+  job.level = level;
+  job.place = place;
+  job.start_share = job.share = phase_share(index, 1);
+  job.p_low = need_at(config, level, pair, 60, job.share);
+  job.p_high = need_at(config, level, pair + 1, 60, job.share);
+  job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+  job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+  return job;
+}
+
 // Holds before a step: a limit, the QoS floor or the proposal at lo or hi of the budget's pair.
 // Each case runs at every level and two places in the pair of the step.
 std::vector<Job> hold_jobs(const std::vector<double> &levels) {
@@ -450,18 +468,8 @@ std::vector<Job> hold_jobs(const std::vector<double> &levels) {
   for (const Case &c : cases)
     for (double level : levels)
       for (double place : {0.3, 0.7}) {
-        Job job;
-        job.index = static_cast<int>(all.size());
-        job.name = c.name;
-        job.floor = c.floor;
-        job.pair = c.to_pair;
-        job.level = level;
-        job.place = place;
-        job.start_share = job.share = phase_share(job.index, 1);
-        job.p_low = need_at(config, level, c.to_pair, 60, job.share);
-        job.p_high = need_at(config, level, c.to_pair + 1, 60, job.share);
-        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
-        job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+        Job job = pair_job(config, static_cast<int>(all.size()), c.name, c.floor,
+                           c.to_pair, level, place);
         const double from_low = need_at(config, level, c.from_pair, 60, job.share);
         const double from_high = need_at(config, level, c.from_pair + 1, 60, job.share);
         job.start_budget = static_cast<uint32_t>(from_low + c.from_place * (from_high - from_low));
@@ -522,18 +530,8 @@ std::vector<Job> gated_jobs(const std::vector<double> &levels) {
     for (int pair : {0, 1})
       for (double level : levels)
         for (double place : {0.3, 0.7}) {
-          Job job;
-          job.index = static_cast<int>(all.size());
-          job.name = kNames[floor][pair];
-          job.floor = floor;
-          job.pair = pair;
-          job.level = level;
-          job.place = place;
-          job.start_share = job.share = phase_share(job.index, 1);
-          job.p_low = need_at(config, level, pair, 60, job.share);
-          job.p_high = need_at(config, level, pair + 1, 60, job.share);
-          job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
-          job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
+          Job job = pair_job(config, static_cast<int>(all.size()), kNames[floor][pair], floor,
+                             pair, level, place);
           job.start_budget = static_cast<uint32_t>(need_at(config, level, 15, 60, job.share) * 0.985);
           all.push_back(job);
         }
@@ -553,20 +551,10 @@ std::vector<Job> idle_jobs(const std::vector<double> &levels) {
   for (const Case &c : cases)
     for (double level : levels)
       for (double place : {0.3, 0.7}) {
-        Job job;
-        job.index = static_cast<int>(all.size());
-        job.name = c.name;
-        job.floor = 2;
-        job.pair = c.pair;
-        job.level = level;
-        job.place = place;
+        Job job = pair_job(config, static_cast<int>(all.size()), c.name, 2,
+                           c.pair, level, place);
         job.phases = true;
         job.excess_only = true;
-        job.start_share = job.share = phase_share(job.index, 1);
-        job.p_low = need_at(config, level, c.pair, 60, job.share);
-        job.p_high = need_at(config, level, c.pair + 1, 60, job.share);
-        job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
-        job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
         job.start_budget = static_cast<uint32_t>(need_at(config, level, 15, 60, job.share) * 0.985);
         all.push_back(job);
       }
@@ -587,19 +575,9 @@ std::vector<Job> floor_hold_jobs(const std::vector<int> &floors, const std::vect
     for (int b = floor; b < 15; b++)
       for (double level : levels)
         for (double place : {0.05, 0.14, 0.86, 0.95}) {
-          Job job;
-          job.index = static_cast<int>(all.size());
-          job.name = kNames[floor];
-          job.floor = floor;
-          job.pair = b;
-          job.level = level;
-          job.place = place;
+          Job job = pair_job(config, static_cast<int>(all.size()), kNames[floor], floor,
+                             b, level, place);
           job.raise = true;
-          job.start_share = job.share = phase_share(job.index, 1);
-          job.p_low = need_at(config, level, b, 60, job.share);
-          job.p_high = need_at(config, level, b + 1, 60, job.share);
-          job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
-          job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
           job.start_budget = static_cast<uint32_t>(need_at(config, level, floor, 60, job.share) * 0.9);
           all.push_back(job);
         }
