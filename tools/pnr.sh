@@ -6,7 +6,7 @@ root=$PWD
 
 units=("$@")
 if [[ ${#units[@]} -eq 0 ]]; then
-  units=(alb_est alb_regs alb_cap alb_dvfs alb_arb alb_sched alb_droop alb_quant alb_policy alb_btport alb_borrow alb_hint alb_trim alb_visit)
+  units=(alb_est alb_regs alb_cap alb_dvfs alb_arb alb_sched alb_droop alb_quant alb_policy alb_auth alb_btport alb_borrow alb_hint alb_trim alb_visit)
 fi
 laypnr=${LAYPNR:-$(command -v laypnr)}
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
