@@ -4470,8 +4470,8 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (298 runs)
-     - At release only (230 runs)
+     - In CI (279 runs)
+     - At release only (249 runs)
    * - ``dv/harness``
      - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -4485,27 +4485,33 @@ the release.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 118 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 104 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
        auth_pass and auth_arm_boundary also under the team simulator, and
-       the sixteen pred lines other than pred_clamps under the team
-       simulator only
+       twelve pred lines (c1 to c4 but c3 at floor 1, en_toggle, trim,
+       adopt, reset, regs and live_resync) under the team simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, dr10_brake_s22, trim_random_s2,
-       visit_random_s2, auth_random_s2, e2e_s2,
+       visit_random_s2, auth_random_s2, e2e_s2, e2e_s3,
        reset_midtraffic_s2
-       and _s3, resync_s2, hint_random_s2 and _s3 under both simulators,
-       the sixteen pred lines other than pred_clamps under Verilator, and
-       the other lines under the team simulator
-   * - ``dv/units``
+       and _s3, resync_s2, hint_random_s2 and _s3, tel_drop, cap_regs,
+       quant_hyst, dr2_budget_edge, dr3_limit_sweep, dr5_emerg_raise,
+       reset_busy, hist, borrow_lend_two, borrow_resync, borrow_lease_evt,
+       borrow_tag_sync, pred_c3_early_budget_floor1, pred_adopt_move,
+       pred_live_ceiling and pred_live_resync_late under both simulators,
+       the twelve other pred lines under Verilator, and the other lines
+       under the team simulator
+   * - ``dv/units`` and ``dv/model``
      - every line under both simulators
      - none
    * - ``dv/formal``
-     - the first seed of every line under the team simulator, and
+     - the first seed of every line under the team simulator but
+       formal_chk_auth_pass and formal_chk_auth_lock_unauth, and
        formal_chk_borrow_s1, formal_chk_hint_s1, formal_chk_trim_s1 and
        formal_chk_visit_s1 under Verilator
-     - the second seeds (the _s2 lines) under both simulators, and the
+     - the second seeds (the _s2 lines), formal_chk_auth_pass and
+       formal_chk_auth_lock_unauth under both simulators, and the
        Verilator runs of the tb_top, dvfs, droop and visit unit lines,
        whose testbenches and seeds CI already runs without the checks
        bound in
@@ -4532,7 +4538,9 @@ seconds (user 10,493, system 303):
        reads waited behind a queued patch load for longer than the 2,000
        cycles that the harness allowed. The harness now allows 20,000
        cycles, as for the hint reads (commit 3f75ed7), and the line passed
-       alone on the final tree (below).
+       alone under Verilator on the tree with the authenticated patch
+       tables (``tools/run_tests.py --set all --sims verilator --filter
+       '^b16_shortest_trim$'``).
    * - Mutant rows with an equivalence proof
      - 9 proved equivalent, 2 waivers, 405 s
    * - Exit code
