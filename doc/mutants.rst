@@ -341,7 +341,7 @@ Like every row of the table, each of them is a deliberate test bug that
 rows run against the engine testbench (``auth_unit_*``), and the others
 against the tb_top lines of the feature or the policy unit tests. The first
 run, with ``python3 scripts/mutants.py run --ids '^M(8[6-9]|9[0-5])$'
---sims poppy --jobs 2``, took 88 s.
+--jobs 2`` under the team simulator, took 88 s.
 
 M93 did not build, because it widens the part-select of count_r past its
 nine bits, which slang refuses. It left the table. The added lines of
@@ -385,7 +385,7 @@ table in the same way.
 
 The rows that moved or were drawn here (M13, M16, M21, M26, M34 and M97)
 were then run under the team simulator with ``python3 scripts/mutants.py
-run --ids '^(M13|M16|M21|M26|M34|M97)$' --sims poppy --jobs 2 --keep`` in
+run --ids '^(M13|M16|M21|M26|M34|M97)$' --jobs 2 --keep`` in
 110 s. Every test passed on the snapshot, and every row was applied on its
 recorded line. Five rows were killed, and every kill was read in the logs:
 
@@ -408,12 +408,12 @@ not touch it. With that configuration eqy proves M26 in 57 s, and it fails
 
 The ten rows with a proof (M17, M24, M26, M64, M66, M70, M73, M83, M84 and
 M91) were then run as the release runs them, with ``python3
-scripts/mutants.py run --proof-rows only --sims poppy --jobs 3``. Every
+scripts/mutants.py run --proof-rows only --jobs 3`` under the team simulator. Every
 test passed on the snapshot, and all ten rows were proved equivalent in
 597 s. The proof of M64 set that time, with 399 processor seconds.
 
 Last, the whole table was run as ``make mutants`` runs it in CI, with
-``python3 scripts/mutants.py run --sims poppy --jobs 3 --proof-rows skip``,
+``python3 scripts/mutants.py run --jobs 3 --proof-rows skip`` under the team simulator,
 on the committed tree. It left the ten proof rows to the release run and
 ran the other 72. All 30 tests passed on the snapshot, every row was
 applied on its recorded line, and the summary was ``70 killed, 2 survived
@@ -899,7 +899,7 @@ both give the same word for every index. The proof in
 ``formal/mutants/M91/`` has the same form as that of M24 (the unit and the
 package read on each side, one merged partition, sby at depth 2 with
 bitwuzla). ``python3 scripts/mutants.py run --ids '^M91$' --proof-rows
-only --sims poppy --jobs 2``, as the release runs it, gave M91 equivalent
+only --jobs 2`` under the team simulator, as the release runs it, gave M91 equivalent
 in 54 s, and the proof took 17 s of it beside the test. The same
 configuration fails, as it must, with eqy exit code 2 on a copy whose
 select is ``i_index + IdxPatchTag + 1'b1``.

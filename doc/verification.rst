@@ -220,7 +220,7 @@ The script checks its published values against ``hashlib`` and ``hmac``
 before it writes them, so a value typed wrongly stops it. A script that
 does not run, or that writes fewer vectors than the published ones, fails
 the test. A run takes about half a second under Verilator and a few
-seconds under Poppy.
+seconds under the team simulator.
 
 With the authentication model in place we reran the model's own lines and
 the released lines that touch the patch table. The tb_top lines ran on
@@ -236,7 +236,7 @@ b16_shortest_auth.
      - Simulators
      - Result
    * - model_selftest, auth_kat_s1, auth_kat_s2
-     - Poppy, Verilator
+     - team simulator, Verilator
      - pass
    * - e2e, parity_fallback, reg_reset, parity_crc, patch_arm_locked,
        visit_patch
@@ -5074,7 +5074,7 @@ Results
 ~~~~~~~
 
 The five lines passed under both simulators in ``python3
-tools/run_tests.py --filter '^auth_unit' --sims poppy,verilator`` on the
+tools/run_tests.py --filter '^auth_unit'`` under both simulators on the
 authentication tree, with no ``xfail``. The two simulators draw different
 stimulus streams from the same seed, so the counts of the random lines
 differ between them. The times are wall-clock seconds on a shared machine

@@ -235,6 +235,19 @@ of phased load at PERIOD 1, and after a swap all 4,096 entries of each held
 bank matched the model's counts, with no PSLVERR. The four instances
 visited 22, 25, 25 and 45 distinct policy states.
 
+The authenticated patch tables have no target of their own either. In
+harness b16_shortest_auth (`make release`) all four instances require
+authentication, and of 1,032 authenticated loads 764 passed and switched
+in, 159 were refused for their tag and 109 for their version, each as the
+model predicted, with every command at B+16. The 15 tb_top auth lines
+(`make test`, one of them in `make release`) cover a pass and a switch,
+a flipped bit in the table, the header, the tag and the key, drops at
+every phase of the check and at the cycle that comes too late, locked and
+non-secure writes, LOCK over an unauthenticated table, rollback across a
+reset with the fuse floor at 0 and 7, and a scan of every register for
+the key and the computed tag. The model's SHA-256 and HMAC are checked
+against Python's hashlib and hmac in `make test`.
+
 In every harness test each instance runs beside its own copy of the C++
 transaction-level model, which predicts every command, telemetry record,
 APB response, sequencer request and step, link message, pre-stretch cycle,
