@@ -4470,8 +4470,8 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (279 runs)
-     - At release only (249 runs)
+     - In CI (258 runs)
+     - At release only (270 runs)
    * - ``dv/harness``
      - 17 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -4485,33 +4485,35 @@ the release.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 104 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 92 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
        auth_pass and auth_arm_boundary also under the team simulator, and
-       twelve pred lines (c1 to c4 but c3 at floor 1, en_toggle, trim,
-       adopt, reset, regs and live_resync) under the team simulator only
+       seven pred lines (c1_cut_raise, c2_vmax_lo, c3_early_budget,
+       c4_resync_forming, trim, adopt and reset) under the team simulator
+       only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
-       cap_reset, cap_reset_1c, dr10_brake_s22, trim_random_s2,
-       visit_random_s2, auth_random_s2, e2e_s2, e2e_s3,
-       reset_midtraffic_s2
-       and _s3, resync_s2, hint_random_s2 and _s3, tel_drop, cap_regs,
-       quant_hyst, dr2_budget_edge, dr3_limit_sweep, dr5_emerg_raise,
-       reset_busy, hist, borrow_lend_two, borrow_resync, borrow_lease_evt,
-       borrow_tag_sync, pred_c3_early_budget_floor1, pred_adopt_move,
-       pred_live_ceiling and pred_live_resync_late under both simulators,
-       the twelve other pred lines under Verilator, and the other lines
-       under the team simulator
+       cap_reset, cap_reset_1c, cap_regs, dr10_brake_s22, dr2_budget_edge,
+       dr3_limit_sweep, dr13_droop_hold, work_pend, est_commit, hist,
+       tel_drop, quant_hyst, reset_busy, the _s2 and _s3 seeds of the
+       random lines but e2e_s3, nine borrowing lines (lend_two, ask,
+       windows, first_cycle, tag_sync, resync, commit, b5, lease_evt),
+       trim_dither_rise, trim_est_factor, four visit lines (swap_edges,
+       resync_swap, enable, clear_fetch) and the nine pred lines not run in
+       CI under both simulators, the seven pred lines of CI under
+       Verilator, and the other lines under the team simulator
    * - ``dv/units`` and ``dv/model``
      - every line under both simulators
      - none
    * - ``dv/formal``
-     - the first seed of every line under the team simulator but
-       formal_chk_auth_pass and formal_chk_auth_lock_unauth, and
-       formal_chk_borrow_s1, formal_chk_hint_s1, formal_chk_trim_s1 and
+     - under the team simulator formal_chk_e2e, formal_chk_visit_random,
+       formal_chk_auth_random and the first seed of the unit checker
+       lines, and formal_chk_borrow_s1, formal_chk_hint_s1, formal_chk_trim_s1 and
        formal_chk_visit_s1 under Verilator
-     - the second seeds (the _s2 lines), formal_chk_auth_pass and
-       formal_chk_auth_lock_unauth under both simulators, and the
+     - the second seeds (the _s2 lines) and the other tb_top checker
+       lines (evt_burst, visit_resync_swap, visit_ecc,
+       visit_sweep_access, auth_pass, auth_lock_unauth) under both
+       simulators, and the
        Verilator runs of the tb_top, dvfs, droop and visit unit lines,
        whose testbenches and seeds CI already runs without the checks
        bound in
