@@ -4449,15 +4449,17 @@ dr4_trip_sweep, stale_sensor, reset_midtraffic and parity_fallback), and
 the tests behind two of the borrowing figures of the README
 (borrow_cap_target and borrow_b1_settled). The conservation
 check runs in every harness test. The visit counters keep their unit
-testbench, the simulation twin of their proof, the harness readout
-visit_counts and every tb_top visit line under Verilator, with
-visit_epochs and visit_random also under the team simulator.
+testbench, the simulation twin of their proof and every tb_top visit
+line under Verilator but swap_edges, resync_swap, enable and
+clear_fetch, with visit_epochs and visit_random also under the team
+simulator.
 cap_step_p4_mem is a released target repeated with a feature on, but it
 stays in CI (about 74 s under Verilator) because it is the only
 harness line in CI whose events do not all follow the core clock.
 
-The sixteen pred lines other than pred_clamps carry
-``verilator-at-release`` although their testbench is tb_top. Without their Verilator runs the rest
+Seven pred lines carry ``verilator-at-release`` and nine more carry
+``release``, although their testbench is tb_top (see "CI time" for the
+second group). Without their Verilator runs the rest
 of the CI set reaches the same lines, branches and cover points (taken
 from the coverage data of "Coverage"), while those runs take 66 to 158
 processor seconds each with coverage. The team simulator keeps their
