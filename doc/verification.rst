@@ -4496,7 +4496,7 @@ the release.
        only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, cap_regs, dr10_brake_s22, dr2_budget_edge,
-       dr3_limit_sweep, dr13_droop_hold, work_pend, est_commit, hist,
+       dr5_emerg_raise, dr13_droop_hold, work_pend, est_commit, hist,
        tel_drop, quant_hyst, reset_busy, the _s2 and _s3 seeds of the
        random lines but e2e_s3, nine borrowing lines (lend_two, ask,
        windows, first_cycle, tag_sync, resync, commit, b5, lease_evt),
@@ -4749,6 +4749,63 @@ the processor time alone is about 45 minutes.
 Before the law, the ``.ci/run`` above took 601 s and 4,365 processor
 seconds on eight idle cores, and a later one on the same tree 952 s and
 4,720 processor seconds under the load of other jobs.
+
+Three ``.ci/run`` were made on fresh clones of the tree with the
+authenticated patch tables and the memory-bound profile (CI=true, an empty
+HOME). All passed. Each run took the processor seconds below, which are
+over the size of 6,500:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 10 10 10 10 12 20
+
+   * - Commit
+     - CI runs
+     - formal
+     - mutants
+     - coverage
+     - all
+     - Seconds
+     - Load
+   * - 5f9503a
+     - 298
+     - 617
+     - 967
+     - 6,449
+     - 8,037
+     - 1,435
+     - other jobs for the first half
+   * - c61b45a
+     - 279
+     - 534
+     - 866
+     - 5,310
+     - 6,713
+     - 1,168
+     - none
+   * - acab11a
+     - 258
+     - 616
+     - 953
+     - 5,535
+     - 7,108
+     - 1,284
+     - none
+
+Coverage was 91.0% of lines before the exclusion of the round constant
+table of alb_auth_sha and 98.3% after it (774 of 787 points), and 98.8%
+of branches (988 of 1,000), in each run. Between the first two runs 17
+tb_top lines and 2 checker lines, and between the last two 19 tb_top lines
+and 4 checker lines, moved to ``make release`` (see "Runs of each
+manifest"), but the third run took more processor time than the second
+with 21 runs fewer. On this machine the figure of one tree varies by a
+few hundred seconds from run to run, which is larger than what the moves
+saved. The new work adds the auth tb_top lines (about 440 processor
+seconds), eleven mutant rows, the patch proof, cap_step_p4_mem (about 110
+s) and a larger tb_top build. The second and third runs lost two cover
+points, both reached only by dr3_limit_sweep among the moved lines, so
+that line keeps its Verilator run in CI and dr5_emerg_raise moved
+instead. That last change of marks has not been through a ``.ci/run``.
 
 Coverage
 --------
