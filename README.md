@@ -259,23 +259,24 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set (264 runs) | all passed in `.ci/run` on a fresh clone of this tree (no known failure is in the CI set) | `make test` |
+| Unit, top-level and harness tests of the CI set (258 runs) | all passed in `.ci/run` on a fresh clone of this tree (no known failure is in the CI set) | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
-| Elaboration rules (no latch, loop, undriven or multiply driven net) | pass | `make elab` |
-| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit and the visit counters at 16 entries | 20 jobs pass; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
-| Line and branch coverage of the RTL | 98.5% of lines (673 of 683 points), 98.8% of branches (895 of 906) against a target of 90%, 100 of 100 cover points hit, from tb_top and the unit tests alone; alb_cap 100% of lines and branches, alb_est_pred 97.7% and 97.9%. The uncovered points are mostly `return` statements in functions, which the simulator does not count | `make coverage` |
-| Mutation check, 72 one-line faults | 61 killed, 9 proved equivalent, 2 waived (reasons in `doc/mutants.rst`), all rows run on this tree; the nine rows with an equivalence proof run in `make release` | `make mutants`, `make release` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 100 ps setup guard band | 99,424 cells; no negative setup slack in the timing report (worst +33.4 ps, in the estimator's EWMA difference) and +6 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the fourteen units, WC and BC | One run on the final RTL: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +29.8 ps at WC and +507.4 ps at BC, worst hold +48.5 ps at WC and +11.1 ps at BC), every routed netlist equal to its RTL | `make pnr` |
+| Elaboration rules (no latch, loop, undriven or multiply driven net, no warning outside the waiver list) | pass, no warning | `make elab` |
+| Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit, the visit counters at 16 entries and the patch unit's authentication rules with the engine's result free | 21 jobs pass; the patch proof closes by k-induction at depth 4; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
+| Line and branch coverage of the RTL | 98.3% of lines (774 of 787 points), 98.8% of branches (988 of 1,000) against a target of 90%, from tb_top and the unit tests alone; alb_auth 95.1% and 100%, alb_auth_sha 100% and 100% with its round constant table excluded (its entries are `return` statements, which the simulator does not count), alb_policy_patch 97.8% and 98.3%. 105 of 107 cover points hit in the last runs; the two missed ones are reached by dr3_limit_sweep, which is back in CI in this tree | `make coverage` |
+| Mutation check, 82 one-line faults | 70 killed, 10 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the rows without a proof ran in `.ci/run` of this tree, the ten rows with an equivalence proof run in `make release` and ran alone on this tree | `make mutants`, `make release` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 108,213 cells; no negative setup slack in the timing report (worst +49.6 ps, in the SHA-256 round of the authentication engine) and +2 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the fourteen units, WC and BC | Not run on this tree: alb_policy with the authentication engine and alb_regs have not been laid out. One run on the RTL of release 1.4: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +29.8 ps at WC and +507.4 ps at BC, worst hold +48.5 ps at WC and +11.1 ps at BC), every routed netlist equal to its RTL | `make pnr` |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
 
-alb_pcu synthesizes to about 99,000 cells, which is over the 40,000 cells up
+alb_pcu synthesizes to about 108,000 cells, which is over the 40,000 cells up
 to which a block is laid out whole, so `make pnr` lays out each of the
-fourteen units from one configuration (`syn/config.mk`) and one SDC
+fourteen units, and the authentication engine on its own, from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
-`make sweep` run outside CI. `.ci/run` on a fresh clone of this tree took
-905 s (15 minutes) and 5,425 processor seconds on eight otherwise idle
-cores. The figures are in `doc/verification.rst`, "CI time".
+`make sweep` run outside CI. `.ci/run` on fresh clones of this tree took
+1,168 s and 1,284 s (20 to 21 minutes) and 6,713 and 7,108 processor
+seconds on eight otherwise idle cores, over the 6,500 that CI is sized
+for. The figures are in `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
