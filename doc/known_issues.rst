@@ -28,9 +28,9 @@ Implementation
   the whole design.
 * No layout was run on the RTL of the authenticated patch tables.
   alb_policy, which now holds the HMAC-SHA-256 engine, and alb_regs were
-  last laid out before it; the other twelve units are unchanged since
-  their layout in the one run of ``make pnr`` recorded in
-  ``doc/implementation.rst``.
+  last laid out before it, and alb_est before the lane select of its trim
+  correction. The other eleven units are unchanged since their layout in
+  the one run of ``make pnr`` recorded in ``doc/implementation.rst``.
 * AUTH_STATUS.REQUIRED reads the strap ``i_auth_required`` through logic
   with no register on the way, so that input reaches ``o_prdata`` in one
   cycle. The strap is static, but the path is timed against the port
@@ -205,6 +205,15 @@ Verification
   alone on this tree, but ``make release`` was not run again as one
   target, and the release lines of the authenticated patch tables and the
   memory-bound profile have run only on their own.
+* ``.ci/run`` is over its size. Two runs on fresh clones of this tree on
+  an otherwise idle machine took 6,713 and 7,108 processor seconds
+  against the 6,500 that CI is sized for (on two cores about 56 to 59
+  minutes of processor time, inside the 120-minute limit). Moving 34 tb_top
+  lines and 6 checker lines outside the targets and corner cases to
+  ``make release`` saved less than the figure varies from run to run
+  (``doc/verification.rst``, "CI time"). The largest parts are the
+  instrumented tb_top build and runs, the harness targets and the mutant
+  runs.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
