@@ -175,19 +175,20 @@ processor time of each target and the processor time of all of them. In
 CI the coverage target makes every run of the CI set once, and `make test
 REUSE_COVERAGE=1` reports those runs, so no test runs twice.
 
-CI runs every unit test, the tb_top lines but for a few long or extra
-ones, and the harness tests of the released targets, the corner cases and
-two of the borrowing figures below, plus the harness visit readout. `make
-release` runs what CI leaves out: the cap step campaign, the energy and
-launch-count runs, the released targets with hints or trims on, the
-harness runs with the whole event log compared, the borrowing protocol,
-B-1, long-link and random harness runs, tb_top b16_2000, hint_flood and
-five long cap lines, the proof job that shows the known counterexample of
-linked instances with different PERIODs, six
-extra seeds of tb_top lines, the other simulator's runs of most tb_top
-lines, the Verilator runs of the tb_top pred lines but for pred_clamps
-(their checks run in CI under the other simulator), and the Verilator runs
-of testbenches that CI already runs without the formal checks bound in. A mark at the end of a manifest line
+CI runs every unit test, most tb_top lines, and the harness tests of the
+released targets, the corner cases, borrow_cap_target, borrow_b1_settled
+and cap_step_p4_mem. `make release` runs what CI leaves out: the cap step
+campaign, the energy and launch-count runs, the released targets with
+hints, trims or the memory-bound profile on, b16_shortest_auth, the
+harness visit readout, the harness runs with the whole event log
+compared, the borrowing protocol, B-1, long-link and random harness runs,
+tb_top b16_2000, hint_flood, the long cap lines and 34 other tb_top lines
+outside the targets and corner cases, the proof job that shows the known
+counterexample of linked instances with different PERIODs, extra seeds of
+tb_top lines, the other simulator's runs of most tb_top lines, the
+Verilator runs of seven pred lines (their checks run in CI under the other
+simulator), and the Verilator runs of testbenches that CI already runs
+without the formal checks bound in. A mark at the end of a manifest line
 says which of its runs wait for the release. The list, the marks and the
 date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
