@@ -747,51 +747,95 @@ sixteen RR at once, and they are in use from cycle c+272. A run starts in
 the first cycle after reset and in the cycle in which TABLE_ADOPT is
 stamped. From that cycle until its run is in use, RR is incomplete.
 
-Steady and used windows. Window k is steady if, in each of its 400 cycles,
-the settled P-state was the same active state p (P2 to P15), the cluster
-clock was ungated and no transition was in flight (LIVE.IN_FLIGHT clear,
-which covers a table adoption), and RR is complete in cycle S0+400(k+1). A
-steady window is clean if o_droop_stretch and o_pre_stretch were low in
-each of its cycles, and a steady, clean window is used. A stretched cycle
-halves the progress of the cores, so a stretched window would understate
-the activity per core cycle.
+Steady, idle and used windows. Window k is steady if, in each of its 400
+cycles, the settled P-state was the same active state p (P2 to P15), the
+cluster clock was ungated and no transition was in flight
+(LIVE.IN_FLIGHT clear, which covers a table adoption), and RR is complete in
+cycle S0+400(k+1). A window is clean if o_droop_stretch and o_pre_stretch
+were low in each of its cycles. A stretched cycle halves the progress of the
+cores, so a stretched window would understate the activity per core cycle.
+A window is idle if ``i_work_pend`` was low in each of cycles S0+400k to
+S0+400k+399, the cycles whose events it counts. A window with work pending
+in any cycle is not idle, so a stream of kernels that empties the queue for
+a few cycles between kernels is learned. A window that is steady, clean and
+not idle is used.
 
-A used window k enters the activity at the next window end, S0+400(k+2),
-and only if window k+1 is clean, whether window k+1 is steady or not. A
-launch ends an idle gap, and its stretch (o_pre_stretch ahead of a hinted
-step, or o_droop_stretch after the current step) starts within a few
-hundred cycles of the end of the gap. A window that holds the end of the gap but
-not the stretch would pull the activity down for a gap that the launch has
-already closed, so it is left out with the launch's own window. A window
-that does not enter leaves the activity alone.
+The prediction stands for the power that the cluster draws while it works,
+so an idle window never teaches the activity. Neither do the windows just
+before a gap or a stretch. At the end of a phase work stays pending for up
+to a few windows while the activity falls, and a launch's stretch starts
+within a few hundred cycles of the end of its gap. So a used window k enters
+the activity at the window end S0+400(k+D+1), with D = 5, and only if each
+of windows k+1 to k+D is clean and not idle, whether it is steady or not. A
+window that does not enter leaves every activity and age alone. A used
+window whose entering window end has not come when a reset arrives never
+enters. A resync and a table adoption change nothing here.
 
-Activity. For a used window k that enters at S0+400(k+2):
+Activity. The estimator keeps a single activity A and an activity A[q] for
+every active state q (P2 to P15). For a used window k at state p that enters
+at S0+400(k+D+1):
 
 * a_k = min(floor(s x RR[p] / 2^12), 2^24-1), the window's count scaled to
   an FLL ratio of 1,024, with RR as complete in S0+400(k+1)
 * the first window to enter after reset loads A = a_k x 2^8, and every
   later one gives A + floor((a_k x 2^8 - A) / 2^K), in signed arithmetic
   with the division rounded toward minus infinity, where K is EST_K.k_act
-  as visible in S0+400(k+2)
-* a = floor(A / 2^8)
+  as visible in S0+400(k+D+1)
+* A[p] is updated from a_k in the same way: the first window to enter at p
+  after reset loads it, and every later one takes the same step with the
+  same K
 
-A is 32 bits with 8 fraction bits. It is 0 after reset and keeps its value
-across a resync and a table adoption. A used window whose next window end
-has not come when a reset arrives never enters.
+A and every A[q] are 32 bits with 8 fraction bits. They are 0 after reset
+and keep their values across a resync and a table adoption. Until a window
+has entered after reset, the single activity is ACT_INIT (PRED_CFG), so the
+first table forms about a microsecond after reset and a cluster that boots
+idle does not launch at P15.
 
-Table. At every window end S0+400(k+1) at which RR is complete and A has
-taken a window since reset, the estimator forms the table in a working copy
-after the update of A at this window end (by window k-1, if it enters). It
-uses a, lt of window k, R[q], and the
-factors V2'[q] and VLEAK'[q] that window k would use if it ran at q (under
-"Trim correction", the corrected factors of window k's latch for an active
-q with g_q >= 1, else the table entries visible in S0+400(k+1)):
+Ages. Every active state q has an age g[q] of 0 to FRESH + 1 cap ticks,
+with FRESH = 12. A state is fresh while g[q] <= FRESH. Every age is
+FRESH + 1 after reset, so no state is fresh, and an age never wraps, so a
+gap of any length leaves every state stale. At a window end S0+400(k+1)
+the ages change in this order:
+
+1. If a window enters at state p and p was fresh before this window end,
+   and A[p] after the entry differs from A[p] before it by more than
+   floor(A[p] x 32 / 2^8) of the value before, every other fresh state gets
+   age FRESH + 1. A load changed, and the other states keep the activity of
+   the old load until they are visited again.
+2. If a window enters at p, g[p] becomes 0.
+3. If window k ends a block (k mod 10 = 8, as for P100B), every age below
+   FRESH + 1 rises by one.
+
+A cap pattern visits both states of its pair within ten ticks, so both stay
+fresh. Through an idle gap no window enters, and every state keeps the
+activity of the last window that entered at it.
+
+Activity of a state. The table formed at S0+400(k+1) takes, with the
+activities and ages after that window end's updates:
+
+* a = floor(A / 2^8) if a window has entered since reset, else ACT_INIT as
+  visible in S0+400(k+1)
+* for an active state q that is fresh, a_q = floor(A[q] / 2^8)
+* for an active state q that is not fresh, a_q = floor(A[r] / 2^8), with r
+  the fresh state nearest to q, the lower one of two at the same distance
+* a_q = a for every active q when no state is fresh
+
+Table. At every window end S0+400(k+1) at which RR is complete, and a
+window has entered since reset or ACT_INIT is not 0, the estimator forms the
+table in a working copy after the updates of this window end. It uses a_q,
+lt of window k, R[q], and the factors V2'[q] and VLEAK'[q] that window k
+would use if it ran at q (under "Trim correction", the corrected factors of
+window k's latch for an active q with g_q >= 1, else the table entries
+visible in S0+400(k+1)):
 
 * F[q] = min(floor((R[q] x V2'[q] + 2^9) / 2^10), 65535)
-* dyn[q] = floor(a x F[q] / 2^15) for q = 2 to 15, and 0 for P0 and P1,
+* dyn[q] = floor(a_q x F[q] / 2^15) for q = 2 to 15, and 0 for P0 and P1,
   whose clock is gated
 * leak[q] = floor(lt x VLEAK'[q] / 2^15)
 * PP[q] = min(dyn[q] + leak[q], 2^20-1), milliwatts
+
+With ACT_INIT = 0 no table forms until a window has entered, as before the
+first activity was added.
 
 Every product is exact before the stated rounding. The working copy moves
 to the table that the cap controller reads in one cycle, S0+400(k+1)+191,
@@ -816,8 +860,8 @@ windows and blocks, with each window's P1us replaced by its corrected
 prediction where the window was steady:
 
 * x_k = min(max(PP[p] - floor(I / 2^8), 0), 2^20-1) if window k is steady
-  (clean or not) and the valid bit is 1 in cycle S0+400(k+1), with PP and
-  the cap controller's correction I as visible in that cycle
+  (clean or not, idle or not) and the valid bit is 1 in cycle S0+400(k+1),
+  with PP and the cap controller's correction I as visible in that cycle
 * x_k = P1us of window k otherwise (a window in transition, gated, at P0
   or P1, or before the first table)
 
@@ -828,12 +872,14 @@ gated enters the same value in both, so it adds no error. A stretched
 window at one state enters its prediction, because the power that a launch
 and its idle gap cost at that state is an error of the prediction that the
 correction must remove. Entered as measured, it would leave the 100 us
-average below the budget by that cost. PPB is 0 after reset and keeps its
-value across a resync.
+average below the budget by that cost. The same holds for an idle window
+inside a held load (a 1 us gap every 10 us), so the rules of the activity
+change nothing here. PPB is 0 after reset and keeps its value across a
+resync.
 
-The double-precision model takes the same entering windows, RR as 2^22 /
-R[q], the activity EWMA and the table in real arithmetic with the same
-temperature and factors. The fixed-point activity stays within 0.05% plus
+The double-precision model takes the same entering windows, ages and
+sources of each a_q, RR as 2^22 / R[q], the activities and the table in real
+arithmetic with the same temperature and factors. The fixed-point activity stays within 0.05% plus
 3 counts of it and every PP[q] within 0.1% plus 3 mW.
 
 Quantizer
@@ -3071,6 +3117,13 @@ tick abandoned in B+1 to B+9 shows none.
      - 0x1A1A1A1A
      - [5:0] TARGET_0, [13:8] TARGET_1, [21:16] TARGET_2, [29:24] TARGET_3
        (26 each), margin target of each monitor
+   * - 0x0F4
+     - PRED_CFG
+     - RW shadow
+     - 0xBB80
+     - [23:0] ACT_INIT (48,000), the activity until the first window enters
+       after reset (15 events a cycle on every counter under the reset
+       weights at a ratio of 1,024); 0 forms no table until then
    * - 0x0FC
      - VISIT_CFG
      - RW shadow
@@ -3577,10 +3630,11 @@ Where requests meet
        reciprocal run
      - the tick is abandoned and the run, the working copy and a pending
        move are dropped. I, lo, n, j and the ceiling take their reset
-       values (0, 15, 0, 0, 15), PP, PPB and A are 0 and the valid bit is
-       0. A new run starts in the first cycle after reset, and the first
-       table is formed at the first window end at which RR is complete and
-       A has taken a used window
+       values (0, 15, 0, 0, 15), PP, PPB, A and every A[q] are 0, every
+       age is FRESH + 1, the held-back windows are dropped and the valid bit
+       is 0. A new run starts in the first cycle after reset, and the first
+       table is formed at the first window end at which RR is complete, from
+       ACT_INIT (or, with ACT_INIT = 0, once a window has entered)
    * - access to CAP_STATE, CAP_CORR or PRED in the first cycle after
        reset
      - one wait state, then 0x00F, 0 and 0
