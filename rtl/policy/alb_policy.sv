@@ -123,6 +123,8 @@ module alb_policy
   logic                                             revert_now;
   logic                                             auth_fail_now;
   logic          [  EVT_DATA_W-1:0]                 auth_fail_data;
+  logic                                             auth_required_r;  // strap of the cycle before
+  auth_version_t                                    auth_floor_fuse_r;  // fuse floor of the cycle before
 
   // AUTHENTICATION ENGINE
   logic                                             engine_start;
@@ -266,6 +268,14 @@ module alb_policy
   assign o_prop_reason = reason_r;
   assign o_prop_throttle = throttle_r;
 
+  // STRAP AND FUSE SAMPLES
+  // Both pins are sampled in every cycle, reset included, and have no reset value. A reset value
+  // of not required would let an ARM in the first cycle after reset run a CRC-only check.
+  always_ff @(posedge i_clk) begin
+    auth_required_r   <= i_auth_required;
+    auth_floor_fuse_r <= i_auth_floor_fuse;
+  end
+
   // PATCH TABLE
   alb_policy_patch u_patch (
       .i_clk             (i_clk),
@@ -294,9 +304,9 @@ module alb_policy
       .o_switch_now      (switch_now),
       .o_switch_bank     (switch_bank),
       .o_revert_now      (revert_now),
-      .i_auth_required   (i_auth_required),
+      .i_auth_required   (auth_required_r),
       .i_auth_key_valid  (i_auth_key_valid),
-      .i_auth_floor_fuse (i_auth_floor_fuse),
+      .i_auth_floor_fuse (auth_floor_fuse_r),
       .i_patch_version   (i_patch_version),
       .i_auth_lock_set   (i_auth_lock_set),
       .i_auth_floor_we   (i_auth_floor_we),
