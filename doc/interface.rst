@@ -2804,7 +2804,7 @@ tick abandoned in B+1 to B+9 shows none.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010400
+     - 0x00010500
      -
    * - 0x008
      - INSTANCE

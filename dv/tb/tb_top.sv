@@ -2037,7 +2037,7 @@ module tb_top;
   function automatic longint reset_value(int addr);
     case (addr)
       'h000: return 32'h414C4250;
-      'h004: return 32'h00010400;
+      'h004: return 32'h00010500;
       'h008: return 32'(instance_id);
       'h00C, 'h010, 'h014, 'h01C, 'h02C, 'h030, 'h034, 'h038, 'h03C, 'h040: return 0;
       'h048, 'h04C, 'h050, 'h058: return 0;

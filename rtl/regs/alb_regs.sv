@@ -108,7 +108,7 @@ module alb_regs
   typedef logic [APB_DATA_W-1:0] word_t;
 
   localparam word_t ID_VALUE = 32'h414C_4250;
-  localparam word_t VERSION_VALUE = 32'h0001_0400;
+  localparam word_t VERSION_VALUE = 32'h0001_0500;
   localparam word_t STATUS_MASK = 32'h0FFF_FFEF;
 
   // WORD INDICES

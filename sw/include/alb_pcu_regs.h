@@ -7,7 +7,7 @@
 #define ALB_VERSION           0x004u
 #define ALB_INSTANCE          0x008u
 #define ALB_ID_VALUE          0x414C4250u
-#define ALB_VERSION_VALUE     0x00010400u
+#define ALB_VERSION_VALUE     0x00010500u
 
 /* CONTROL AND STATUS (act at once) */
 #define ALB_CTRL              0x00Cu
