@@ -291,12 +291,12 @@ Ports
      - in
      - 1
      -
-     - strap: authentication required
+     - strap: authentication required, used one cycle late
    * - i_auth_floor
      - in
      - 32
      -
-     - rollback floor from the fuse-backed counter
+     - rollback floor from the fuse-backed counter, used one cycle late
 
 Reset
 -----
@@ -962,22 +962,39 @@ with a key which the APB side never sees, and only with a version at or
 above the rollback floor. The ROM is trusted, and REVERT to it stays
 allowed.
 
-Authentication is required in a cycle when ``i_auth_required`` is high or
-AUTH_CTRL.LOCK is set in that cycle. With ``i_auth_required`` low and LOCK
-clear the patch table behaves exactly as described above. The
+Authentication is required in cycle c when ``i_auth_required`` was high in
+cycle c-1 or AUTH_CTRL.LOCK is set in cycle c. With ``i_auth_required`` low
+and LOCK clear the patch table behaves exactly as described above. The
 authentication registers can then be written and read, but they change
 nothing in the policy, the event log or STATUS, and AUTH_FLOOR rises only
 by writes.
 
 The block expects this of the chip:
 
-* ``i_auth_required`` is a strap, held from reset on. The block is not
-  verified with a strap that changes while ``i_rst_n`` is high.
+* ``i_auth_required`` is a strap, set before ``i_rst_n`` rises and held.
 * ``i_auth_key`` and ``i_auth_key_valid`` come from the chip's key manager.
   They are read only in the key-copy cycle A+265 of a check (below).
-* ``i_auth_floor`` is the chip's fuse-backed anti-rollback counter. It is
-  read in every cycle and may only rise. A floor that survives a reset is
-  kept there, not in the block.
+* ``i_auth_floor`` is the chip's fuse-backed anti-rollback counter. It may
+  only rise. A floor that survives a reset is kept there, not in the block.
+
+Each of ``i_auth_required`` and ``i_auth_floor`` passes exactly one register
+at the block's edge. The register loads the pin in every cycle, also while
+``i_rst_n`` is low, and has no reset value. Every use in cycle c, the read
+of AUTH_STATUS.REQUIRED included, takes the pin value of cycle c-1, and in
+the first cycle after reset that is the value of the last reset cycle. A
+pin that changes while ``i_rst_n`` is high therefore acts one cycle late:
+
+* A strap that rises in cycle c (high in c, low in c-1) requires
+  authentication from c+1. It has the effects of a LOCK write accepted in
+  access cycle c (see "LOCK"), except that LOCK stays clear.
+* A strap that falls in cycle c ends the requirement from c+1 unless LOCK
+  is set. A check keeps the kind it started with, so a check with the tag
+  check runs on and its pass switches as usual. The two rules of
+  "Authenticated flag" no longer hold from c+1, so a lookup whose cycle B+4
+  is c+1 or later reads a bank in use whose flag is clear, and no boundary
+  from c+1 on reverts it.
+* A value of ``i_auth_floor`` presented in cycle c takes part in the
+  effective floor of cycle c+1 (see "Rollback floor").
 
 Message and tag
 ^^^^^^^^^^^^^^^
@@ -1025,11 +1042,11 @@ Check, result and switch
 
 A check includes the tag check when authentication is required in cycle
 A+1, the cycle after the ARM write's access cycle A. Put otherwise, it does
-when the strap is high or LOCK was written in an earlier access than the
-ARM. A check without the tag check is a CRC-only check and runs as
-described under "Patch table". AUTH_STATUS.RUNNING reads 1 while a check
-with the tag check runs, from A+2 to the last cycle in which PATCH_STATUS
-reads state 1.
+when ``i_auth_required`` is high in cycle A or LOCK was written in an
+earlier access than the ARM. A check without the tag check is a CRC-only
+check and runs as described under "Patch table". AUTH_STATUS.RUNNING reads
+1 while a check with the tag check runs, from A+2 to the last cycle in
+which PATCH_STATUS reads state 1.
 
 A check with the tag check runs as follows.
 
@@ -1125,9 +1142,9 @@ requests, so CANCEL, ARM and a failed check cannot drop them.
 Rollback floor
 ^^^^^^^^^^^^^^
 
-The effective floor in a cycle is the largest of AUTH_FLOOR,
-``i_auth_floor`` and the value of an AUTH_FLOOR write that acts in that
-cycle, compared as unsigned 32-bit numbers. AUTH_FLOOR is 0 after reset and
+The effective floor in cycle c is the largest of AUTH_FLOOR in c, the value
+of ``i_auth_floor`` in c-1 and the value of an AUTH_FLOOR write that acts in
+c, compared as unsigned 32-bit numbers. AUTH_FLOOR is 0 after reset and
 never falls. It is raised in two ways:
 
 * a switch at boundary B sets it to the larger of itself and the switched
@@ -1139,7 +1156,10 @@ never falls. It is raised in two ways:
 
 A raise between a pass and its switch that puts PATCH_VERSION below the
 effective floor of the switch's boundary refuses the switch with reason
-VERSION, as described above.
+VERSION, as described above. The tag result of A+4960 is judged against
+``i_auth_floor`` of A+4958, and a switch at boundary B against
+``i_auth_floor`` of B-1. A raise of the pin first presented from A+4959 to
+B-1 is therefore seen at the switch and not at the result.
 
 LOCK
 ^^^^
@@ -1168,8 +1188,10 @@ state returns to its reset value (ROM in use, bank 1 marked active, no
 fallback, authenticated flag clear), so a table that was authenticated
 before the reset is used again only after a new check. PATCH_VERSION,
 PATCH_TAG0 to PATCH_TAG7 and AUTH_FLOOR read 0, LOCK is clear, and
-AUTH_STATUS shows no result, no reason and a failure count of 0. The
-effective floor after a reset is ``i_auth_floor``.
+AUTH_STATUS shows no result, no reason and a failure count of 0. In the
+first cycle after reset the effective floor is ``i_auth_floor`` and
+authentication is required if ``i_auth_required`` is high, both as
+presented in the last reset cycle.
 
 Cap controller
 --------------
@@ -3189,7 +3211,8 @@ tick abandoned in B+1 to B+9 shows none.
      - AUTH_STATUS
      - RO
      - strap in [0]
-     - [0] REQUIRED (strap or LOCK), [1] LOCK, [2] KEY_VALID
+     - [0] REQUIRED (``i_auth_required`` of the cycle before, or LOCK),
+       [1] LOCK, [2] KEY_VALID
        (``i_auth_key_valid`` of the cycle before), [3] RUNNING (tag check
        running), [4] FLAG (bank in use and its authenticated flag), [6:5]
        RESULT of the last check (0 none, 1 pass, 2 fail), [9:8] REASON of
@@ -3451,6 +3474,16 @@ Where requests meet
    * - LOCK written while a check with the tag check runs or its switch is
        pending, or LOCK written again
      - LOCK stays set; nothing else changes
+   * - ``i_auth_required`` high first in cycle c
+     - as a LOCK written in access cycle c in each case above, with LOCK
+       clear
+   * - ``i_auth_required`` high in the ARM's access cycle A and low in A+1
+     - the check includes the tag check and runs to its result
+   * - ``i_auth_required`` low in A and high from A+1
+     - CRC-only check, dropped in A+2; PATCH_STATUS state reads 0 from A+3
+   * - ``i_auth_required`` low first in cycle c, LOCK clear
+     - no requirement from c+1; a check keeps its kind; no revert of the
+       authenticated-flag rule at a boundary from c+1 on
    * - period boundary in A+4960, the cycle in which a pass first shows
      - no switch at it; the switch is taken at the next period boundary
    * - CANCEL or REVERT whose request cycle is the period boundary B of the
@@ -3469,10 +3502,10 @@ Where requests meet
      - too late: the result shows in A+4960 with its event, then the
        request acts on the pending switch as above
    * - AUTH_FLOOR written in W up to A+4958 during a check with the tag
-       check
+       check, or ``i_auth_floor`` risen by A+4958
      - the new floor takes part in the comparison of A+4959
    * - AUTH_FLOOR written from A+4959 up to B-1, where B is the boundary of
-       the pending switch, or ``i_auth_floor`` risen by B
+       the pending switch, or ``i_auth_floor`` risen from A+4959 up to B-1
      - compared at B; a version below the effective floor of B is refused
        with reason VERSION
    * - AUTH_FLOOR written in B-1 at or below PATCH_VERSION, with a switch

@@ -31,10 +31,6 @@ Implementation
   last laid out before it, and alb_est before the lane select of its trim
   correction. The other eleven units are unchanged since their layout in
   the one run of ``make pnr`` recorded in ``doc/implementation.rst``.
-* AUTH_STATUS.REQUIRED reads the strap ``i_auth_required`` through logic
-  with no register on the way, so that input reaches ``o_prdata`` in one
-  cycle. The strap is static, but the path is timed against the port
-  budgets like any other input to output path.
 * alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
   were split off into alb_regs_cfg and alb_regs_cfg_tables.

@@ -1225,12 +1225,13 @@ Patch table
 ``alb_policy_patch`` holds the two banks, the loader, the CRC check, the
 sequencing of the tag check, the bank switch and the authentication state
 (LOCK, AUTH_FLOOR, the authenticated flag and the AUTH_STATUS fields).
-``alb_policy`` holds the lookup pipeline, the event merge and the engine
-``u_auth``. The key goes from the top-level port straight to the engine and
-never enters the patch unit. The engine's version, CRC and tag inputs come
-straight from PATCH_VERSION, PATCH_CRC and PATCH_TAG0 to PATCH_TAG7, which
-the register file keeps still while ``o_tag_locked`` is high, so the unit
-keeps no copy of them.
+``alb_policy`` holds the lookup pipeline, the event merge, the engine
+``u_auth`` and the samples of the strap and the fuse floor. The key goes
+from the top-level port straight to the engine and never enters the patch
+unit. The engine's version, CRC and tag inputs come straight from
+PATCH_VERSION, PATCH_CRC and PATCH_TAG0 to PATCH_TAG7, which the register
+file keeps still while ``o_tag_locked`` is high, so the unit keeps no copy
+of them.
 
 The check runs in the states of PATCH_STATUS (``state_r``) with a phase
 ``phase_r`` (``auth_phase_e``) inside state 1. A CRC-only check never
@@ -1275,16 +1276,16 @@ is the inactive bank's read data, the same bus that feeds the CRC.
 Requests. CANCEL and REVERT keep their released precedence over the check.
 In the TAG phase they also pulse ``o_engine_drop``, and a pulse in A+4959
 suppresses the result in the cycle of ``i_engine_done``. ``required`` is
-the strap, LOCK, or the LOCK pulse of this cycle, so a LOCK acts in W+1
-for the ARM decision, the drop of a CRC-only check (``unsigned_drop``),
+the strap sample, LOCK, or the LOCK pulse of this cycle, so a LOCK acts in
+W+1 for the ARM decision, the drop of a CRC-only check (``unsigned_drop``),
 the lookup gate and the revert rule alike.
 
-Floor. ``floor_ok`` compares PATCH_VERSION with AUTH_FLOOR,
-``i_auth_floor`` and the value of a floor write in this cycle, in three
-32-bit compares side by side rather than through a maximum, so the check
-is one compare deep. AUTH_FLOOR itself never falls: a switch raises it to
-a higher version, a write to a higher value, and a write that arrives below
-a floor raised since its access changes nothing.
+Floor. ``floor_ok`` compares PATCH_VERSION with AUTH_FLOOR, the fuse sample
+and the value of a floor write in this cycle, in three 32-bit compares side
+by side rather than through a maximum, so the check is one compare deep.
+AUTH_FLOOR itself never falls: a switch raises it to a higher version, a
+write to a higher value, and a write that arrives below a floor raised
+since its access changes nothing.
 
 Flag and lookup. ``flag_r`` is set by a switch of a check with the tag
 check and cleared by every other switch and by a revert, so it reads as
@@ -1331,8 +1332,16 @@ it is stamped (``o_sts_auth_fail``).
      - 0
      - ``i_auth_key_valid`` of the cycle before, for KEY_VALID
 
-AUTH_STATUS.REQUIRED reads the strap without a register, because it is
-static. The unit's own assertions check the start and result cycles, that
+Strap and fuse samples. ``alb_policy`` registers ``i_auth_required`` and
+``i_auth_floor`` once each (``auth_required_r``, ``auth_floor_fuse_r``) and
+hands only the samples to the patch unit. AUTH_STATUS.REQUIRED, the ARM
+decision, the flag rules and ``floor_ok`` therefore all see the pin of the
+cycle before, and the strap reaches ``o_prdata`` only through its register.
+The two flops load in every cycle, reset included, and have no reset,
+because a reset value of not required would let an ARM in the first cycle
+after reset start a CRC-only check.
+
+The unit's own assertions check the start and result cycles, that
 a switch with authentication required follows a tag pass at or above the
 floor, that no lookup with authentication required reads a bank without
 the flag, that AUTH_FLOOR never falls and that the engine reads only while
@@ -1547,7 +1556,7 @@ completing cycle, in the same way as ``alb_regs_cfg``.
    * - ``i_auth_status``
      - in
      - auth_status_t
-     - LOCK, the strap and the result fields of AUTH_STATUS
+     - LOCK, the strap sample and the result fields of AUTH_STATUS
 
 Storage
 -------
