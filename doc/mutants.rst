@@ -419,7 +419,16 @@ ran the other 72. All 30 tests passed on the snapshot, every row was
 applied on its recorded line, and the summary was ``70 killed, 2 survived
 (waived); 2 waivers; 770 s``, with exit code 0. The run took 1,038
 processor seconds on a shared eight-core machine with a load average of 25
-to 30. The table below holds the results of these runs.
+to 30.
+
+When alb_policy gained its registers for the strap and the fuse floor,
+the lines of M16, M26, M34, M94 and M95 moved down, and their numbers were
+updated in the table. These five rows were then run with ``python3
+scripts/mutants.py run --ids '^(M16|M26|M34|M94|M95)$' --jobs 2`` under the
+team simulator. Every test passed on the snapshot, every row was applied on
+its recorded line, and the summary was ``1 equivalent, 4 killed; 2
+waivers; 32 s``, the same results as before. The table below holds the
+results of these runs.
 
 .. list-table::
    :header-rows: 1
@@ -496,7 +505,7 @@ to 30. The table below holds the results of these runs.
      - dvfs_random_1
      - killed
    * - M16
-     - alb_policy.sv:193
+     - alb_policy.sv:195
      - data
      - parity_fallback
      - killed
@@ -531,7 +540,7 @@ to 30. The table below holds the results of these runs.
      - e2e
      - equivalent
    * - M26
-     - alb_policy.sv:227
+     - alb_policy.sv:229
      - data
      - e2e
      - equivalent
@@ -546,7 +555,7 @@ to 30. The table below holds the results of these runs.
      - est_ewma_carry
      - killed
    * - M34
-     - alb_policy.sv:362
+     - alb_policy.sv:372
      - data
      - policy_evt_collision
      - killed
@@ -821,12 +830,12 @@ to 30. The table below holds the results of these runs.
      - auth_pass
      - killed
    * - M94
-     - alb_policy.sv:373
+     - alb_policy.sv:383
      - control
      - auth_refuse
      - killed
    * - M95
-     - alb_policy.sv:386
+     - alb_policy.sv:396
      - data
      - policy_evt_collision
      - killed
