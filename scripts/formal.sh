@@ -20,6 +20,7 @@ JOBS=(
   "visit    prove      pass"
   "borrow   prove_direct pass"
   "borrow   cover      pass"
+  "patch    cover      pass"
   "evlog    prove      pass"
   "dvfs     prove      pass"
   "trim     prove      pass"
@@ -165,7 +166,8 @@ for entry in "${JOBS[@]}"; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    grep -E 'failed assertion|ERROR' "$log" | head -n 5 | sed 's/^/    /'
+    grep -E 'failed assertion|ERROR|unreached cover|summary: +[^ ]+\.c_' "$log" | head -n 5 |
+      sed 's/^/    /'
   fi
   [[ $status == XFAIL ]] && grep -E 'failed assertion' "$log" | head -n 1 | sed 's/^/    /'
 done

@@ -183,6 +183,25 @@ module alb_patch_check
       h_phase : assert (hold_phase);
     end
   end
+
+  // REACHABILITY
+  // A refused switch is seen in the cycle after its boundary, once the unit shows the reason.
+  logic armed_pass_r;
+
+  always @(posedge i_clk) begin
+    armed_pass_r <= i_rst_n && pass_q && !drop_req && !o_switch_now &&
+        (o_patch_status.state == PATCH_ARMED);
+  end
+
+  always @(posedge i_clk) begin
+    if (!first_r && i_rst_n) begin
+      c_switch_tag : cover (o_switch_now && required && pass_q);
+      c_tag_refused : cover (started_q && i_engine_done && !drop_req && !i_engine_tag_ok);
+      c_version_refused :
+      cover (armed_pass_r && (o_patch_status.state == PATCH_IDLE) &&
+             (o_auth_status.result == AUTH_RES_FAIL) && (o_auth_status.reason == AUTH_RSN_VERSION));
+    end
+  end
 `else
   // SIMULATION FORM
   a_switch_pass :

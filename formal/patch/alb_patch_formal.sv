@@ -56,6 +56,30 @@ module alb_patch_formal
     if (locked_before_r) assume (i_patch_version == version_before_r);
   end
 
+`ifdef PATCH_COVER
+  // COVER SCHEDULE
+  // One ARM right after reset with AUTH required, and no other request, load or lookup. The
+  // engine's result stays free, so it may come in the first cycle of the tag phase. A tag-checked
+  // switch is then about 270 cycles deep, which a free environment does not reach in time.
+  localparam int unsigned COUNT_W = 9;
+  localparam logic [COUNT_W-1:0] ARM_AT = COUNT_W'(1);
+
+  logic [COUNT_W-1:0] count_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (count_r != '1) count_r <= count_r + 1'b1;
+  end
+
+  always_comb begin
+    if (count_r != '0) assume (i_rst_n);
+    assume (i_patch_arm == (count_r == ARM_AT));
+    assume (!i_patch_cancel && !i_patch_revert);
+    assume (!i_patch_data_we && !i_patch_addr_we && !i_patch_addr_rst);
+    assume (!i_lookup_read && !i_engine_read);
+    assume (i_auth_required && !i_auth_lock_set && !i_auth_floor_we);
+  end
+`endif
+
   // UNIT
   logic          [PATCH_WORD_W-1:0] lookup_word;
   logic                             active;

@@ -1,15 +1,19 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode prove
 prove: depth 4
+cover: mode cover
+cover: depth 272
 
 [engines]
-prove: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top alb_patch_formal alb_pkg.sv alb_ram_sp.sv alb_policy_crc.sv alb_policy_patch.sv alb_patch_check.sv alb_patch_formal.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top alb_patch_formal alb_pkg.sv alb_ram_sp.sv alb_policy_crc.sv alb_policy_patch.sv alb_patch_check.sv alb_patch_formal.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D PATCH_COVER --top alb_patch_formal alb_pkg.sv alb_ram_sp.sv alb_policy_crc.sv alb_policy_patch.sv alb_patch_check.sv alb_patch_formal.sv
 prep -top alb_patch_formal
 
 [files]
