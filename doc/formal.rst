@@ -59,7 +59,7 @@ These are the figures of the run of ``make formal`` inside one run of
 ``.ci/run`` on a fresh clone, on an 8-core machine that also ran the
 coverage builds, the mutants and a layout run. Three jobs ran side by side,
 the longest first, and the 18 jobs of that run took 574 s in all. The job
-list now has 22 jobs (see below, and the trim, visit and patch table
+list now has 23 jobs (see below, and the trim, visit and patch table
 sections for the jobs added since).
 "k-induction, depth k" means the base case is checked to depth k from reset
 and the induction step closes at k or below, so the property holds at any
@@ -824,19 +824,68 @@ Environment:
    * - patch_prove
      - smtbmc yices
      - k-induction, 4
-     - 9 s
+     - 1 s
      - pass
+   * - patch_cover
+     - smtbmc yices
+     - cover, 272
+     - 55 s
+     - all 3 reached
 
-The time is from ``make formal FORMAL_FILTER=patch FORMAL_JOBS=1`` on the
-shared 8-core machine under a load average of about 25. ``abc pdr`` had
-proved two of the properties and was still working on the others after
-two minutes, before the helpers were written, and is not used.
+Both times are from ``FORMAL_JOBS=2 FORMAL_FILTER='^patch' bash
+scripts/formal.sh`` (the body of ``make formal``) on the shared 8-core
+machine under a load average of about 5. An earlier run of the proof
+alone took 9 s under a load average of about 25. ``abc pdr`` had proved
+two of the properties and was still working on the others after two
+minutes, before the helpers were written, and is not used.
 
-The job has no cover task. A switch with authentication required needs
-the 263 cycles of the CRC check first, and a cover run had reached only
-step 64 of 275 after 80 s. Instead, four one-line faults were put into a
-copy of the unit and each made the proof fail: a switch that ignores the
-tag check (``f_switch_pass``), a lookup gate without the flag
+The cover task runs at the shipped size, with 256-word banks and the
+264-cycle CRC check, so a tag-checked switch lies about 270 steps deep.
+With every input free a cover run had reached only step 64 after 80 s.
+The task therefore defines ``PATCH_COVER``, which puts the harness on a
+fixed schedule:
+
+* reset in the first cycle only and one ARM in the next, with the strap
+  high;
+* no CANCEL, REVERT, LOCK pulse, AUTH_FLOOR write, load, lookup or engine
+  read;
+* the read data, the expected CRC, PATCH_VERSION, the fuse floor, the
+  period boundaries and the engine's done, tag and key results stay free,
+  so the engine's result may come in the first cycle of the tag phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Cover point
+     - Case
+     - Step
+   * - ``c_tag_refused``
+     - The engine refuses the tag of a check whose CRC matched.
+     - 267
+   * - ``c_switch_tag``
+     - A switch with authentication required, after a tag and key pass of
+       its check.
+     - 269
+   * - ``c_version_refused``
+     - A check with a tag pass is refused at its boundary, and the unit
+       shows a FAIL result with reason VERSION.
+     - 270
+
+The depth of 272 leaves two steps past the last of them. Every cover point
+must be reached, or the task fails. This is a cover and not a proof. It
+shows that the switch and both refusals can be reached on this schedule,
+so the switch properties of ``patch_prove`` do not hold only because no
+tag-checked switch occurs. It says nothing about the cases the schedule
+leaves out, which the proof covers. A cover run at depth 269 ended with
+``c_switch_tag`` and ``c_version_refused`` unreached and failed. On a copy
+of the unit whose tag-checked switch never takes place, the cover task
+failed with ``c_switch_tag`` unreached (the proof passes on that copy,
+because a switch that never happens breaks none of its properties).
+
+Before the cover task, four one-line faults were put into a copy of the
+unit and each made the proof fail: a switch that ignores the tag check
+(``f_switch_pass``), a lookup gate without the flag
 (``f_lookup_flag``, ``f_active_flag``), a floor compare without
 ``i_auth_floor`` (``f_switch_floor``) and a loader that ignores the lock
 (``h_clean``). The same properties run as concurrent assertions bound into

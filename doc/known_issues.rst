@@ -213,7 +213,8 @@ Verification
   ``make release`` saved less than the figure varies from run to run
   (``doc/verification.rst``, "CI time"). The largest parts are the
   instrumented tb_top build and runs, the harness targets and the mutant
-  runs.
+  runs. The cover task of the patch proof came after those runs and adds
+  about 57 processor seconds to ``make formal``.
 * The simulator compiles tb_top for every run, about 8 processor-seconds
   each, because its cache did not keep the compiled testbench.
 * The simulator's line coverage does not count a ``return`` inside a
@@ -323,13 +324,15 @@ Authenticated patch tables
   upset of the bank select, the authenticated flag or LOCK can bypass
   authentication. Denial of service by the firmware (not loading,
   reverting) is out of scope as well.
-* The patch unit's proof has no cover task. A switch lies about 275 steps
-  deep, and a cover run reached step 64 in 80 s, so that the proof's
-  properties are shown to be reachable only by the simulation twins of its
-  checker and by faults put into copies of the RTL. The proof leaves out
-  the reason precedence, the failure count, the event stamps and the exact
-  cycles A+265 and A+4960, which the unit's assertions and tb_top against
-  the model check.
+* The patch unit's cover task reaches a tag-checked switch, a tag refusal
+  and a version refusal only on a fixed schedule (one ARM after reset with
+  the strap high and no other request, load or lookup), because with every
+  input free a cover run reached step 64 of about 270 in 80 s. Drops,
+  LOCK and reverts in the middle of a check are shown to be reachable only
+  by the simulation twins of its checker and by faults put into copies of
+  the RTL. The proof leaves out the reason precedence, the failure count,
+  the event stamps and the exact cycles A+265 and A+4960, which the unit's
+  assertions and tb_top against the model check.
 * The harness line b16_shortest_auth never lowers ``i_auth_key_valid``,
   sets LOCK, writes AUTH_FLOOR, resets an instance during a check or makes
   a non-secure access. tb_top covers those cases on one instance.
