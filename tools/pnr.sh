@@ -11,8 +11,9 @@ fi
 laypnr=${LAYPNR:-$(command -v laypnr)}
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
 
-# Corner libraries as the flow reads them, which takes the 2021 SIMPLE
-# library at the fast corner and not the 2025 one beside it.
+# Corner libraries as the flow reads them. In the PDK the fast SIMPLE library
+# of 2021 is a link to the 2025 file, so the 2025 name is left out to read
+# that library once.
 macro_libs="$lib_dir/fakeram_256x128.lib $lib_dir/fakeram7_128x64.lib $lib_dir/fakeram7_2048x39.lib"
 wc_libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2*.lib* | grep -v 250407) $macro_libs"
 bc_libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_FF_nldm_2*.lib* | grep -v 250407) $macro_libs"
@@ -47,14 +48,31 @@ for unit in "${units[@]}"; do
   pnr_time=$(( $(date +%s) - start ))
 
   # SIGN-OFF FIGURES
-  LAYOUT_RESULTS="$results" LAYOUT_WC_LIBS="$wc_libs" LAYOUT_BC_LIBS="$bc_libs" \
-    "$laypnr" -exit syn/layout_check.tcl > "$work/layout_check.log" 2>&1
-  drc=$(grep -c '^ *violation type' "$work/reports/asap7/$unit/base/5_route_drc.rpt" 2>/dev/null || true)
-  echo "pnr $unit: synth ${synth_time} s, layout ${pnr_time} s, router DRC ${drc:-0}" \
+  if ! LAYOUT_RESULTS="$results" LAYOUT_WC_LIBS="$wc_libs" LAYOUT_BC_LIBS="$bc_libs" \
+    "$laypnr" -exit syn/layout_check.tcl > "$work/layout_check.log" 2>&1; then
+    tail -30 "$work/layout_check.log"
+    echo "pnr $unit: sign-off figures failed" | tee "$work/summary.txt"
+    status=1
+    continue
+  fi
+
+  # A missing DRC report, or one with lines but no violation counted, fails
+  # the unit rather than reading as zero.
+  drc_report="$work/reports/asap7/$unit/base/5_route_drc.rpt"
+  if [[ ! -f "$drc_report" ]]; then
+    drc=missing
+  else
+    drc=$(grep -c '^ *violation type' "$drc_report" || true)
+    if [[ $drc -eq 0 && -s "$drc_report" ]]; then drc=unparsed; fi
+  fi
+  echo "pnr $unit: synth ${synth_time} s, layout ${pnr_time} s, router DRC $drc" \
     | tee "$work/summary.txt"
   grep -A6 -E '^result|^corner|_delay/' "$work/layout_check.log" \
     | grep -E '^result|^corner|\(MET\)|\(VIOLATED\)' | tee -a "$work/summary.txt" || true
-  if [[ ${drc:-0} -ne 0 ]] || grep -q 'VIOLATED' "$work/summary.txt" \
+
+  # Setup and hold at both corners make four figures
+  figures=$(grep -cE '\((MET|VIOLATED)\)$' "$work/summary.txt" || true)
+  if [[ $drc != 0 || $figures -ne 4 ]] || grep -q 'VIOLATED' "$work/summary.txt" \
     || ! grep -q 'unrouted 0$' "$work/summary.txt"; then
     status=1
   fi
