@@ -211,8 +211,12 @@ Verification
   instrumented tb_top build and runs, the harness targets and the mutant
   runs. The cover task of the patch proof came after those runs and adds
   about 57 processor seconds to ``make formal``.
-* The simulator compiles tb_top for every run, about 8 processor-seconds
-  each, because its cache did not keep the compiled testbench.
+* The team simulator compiles every testbench with every run, because its
+  cache folder keeps no design that loads DPI C code, and every testbench
+  with the C++ model is one. A tb_top run takes 6 to 9 processor seconds,
+  of which about 4 compile the model. In the CI set that comes to about
+  120 processor seconds of the 265 that the team simulator's 88 runs take
+  (``doc/verification.rst``, "CI time").
 * The simulator's line coverage does not count a ``return`` inside a
   function. In the ``.ci/run`` of the final RTL coverage was 98.5% of
   lines and 98.8% of branches. Two points of alb_est_pred cannot be

@@ -4807,6 +4807,66 @@ points, both reached only by dr3_limit_sweep among the moved lines, so
 that line keeps its Verilator run in CI and dr5_emerg_raise moved
 instead. That last change of marks has not been through a ``.ci/run``.
 
+We then looked at the share of the team simulator, which compiles the
+testbench and its C++ model with every run. Its runs of the CI set (88
+runs, 23 of them on tb_top) took 103 s and 265 processor seconds on three
+jobs, at a load average of 8 to 12 on eight cores from other work. The
+command was ``/usr/bin/time python3 tools/run_tests.py --set ci --jobs
+3`` with ``--sims`` naming the team simulator alone. A compile kept across
+those runs could therefore save at most a part of 265 processor seconds,
+about 3% of a ``.ci/run``, because 136 of the 159 tb_top runs under the
+team simulator are made at release only.
+
+The simulator can keep its compiled work in a cache folder. In our trials
+it stored nothing for a design that loads DPI C code, whether the C code
+was compiled with the run or given as a library built beforehand. Every
+testbench with the C++ model (tb_top, tb_est, tb_auth, tb_auth_kat and
+the model self-test) is such a design. For tb_dvfs, which has no C code,
+the cache was filled by the first run and reused by later ones, also by
+three runs started at once against one folder, and an edit of a bench
+file and of an RTL file in a scratch copy under ``build/`` was picked up
+by the next run. A tb_dvfs run takes only 0.1 to 0.4 processor seconds,
+so there is nothing to gain. The runner does not use the cache.
+
+We timed four tb_top lines three times each, with ``/usr/bin/time``
+around the command that the runner makes, in the runner's work folder of
+the team simulator. Every run passed, and the printed results of the
+three forms were identical. The mean processor seconds of a run were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Test
+     - As the runner makes it
+     - With a cache folder
+     - Model built beforehand
+   * - e2e
+     - 8.5
+     - 8.6
+     - 4.3
+   * - cap_floor
+     - 9.3
+     - 9.3
+     - 4.9
+   * - dr4_trip_sweep
+     - 6.2
+     - 6.2
+     - 2.2
+   * - work_pend
+     - 6.7
+     - 6.8
+     - 2.8
+
+About 4 processor seconds of every tb_top run go to compiling the C++
+model (eight files at -O1 in one compiler call). Building it once per
+file list would save about 120 processor seconds in the CI set (94 on
+tb_top, the rest on the other benches with the model) and about 560 at
+release. It was not taken, because the runner would then compile the
+model itself, with flags copied from the simulator, and hand the
+simulator a file list without the C++ files. A change of the simulator's
+own compile would then go unnoticed by the tests.
+
 Coverage
 --------
 
