@@ -115,6 +115,11 @@ package alb_pkg;
   localparam int unsigned ACT_W = 24;  // activity per core cycle, scaled to a ratio of 1,024
   localparam int unsigned ACT_FRAC_W = 8;  // fraction bits of the activity EWMA
   localparam int unsigned PRED_MOVE = 191;  // window end to the move of the working copy
+  localparam int unsigned PRED_HOLD = 5;  // D, windows that a used window waits to enter
+  localparam int unsigned PRED_FRESH = 12;  // cap ticks that a state stays fresh
+  localparam int unsigned PRED_AGE_W = 4;  // ages of 0 to PRED_FRESH + 1
+  localparam int unsigned PRED_BAND_SHIFT = 3;  // band of 32 / 256 of the old activity
+  localparam int unsigned PRED_ACT_INIT = 48000;  // ACT_INIT reset value
 
   typedef power_t [N_PSTATE-1:0] pred_table_t;
 
@@ -675,6 +680,7 @@ package alb_pkg;
     logic [EWMA_SHIFT_W-1:0]          k_p1ms;
     logic [EWMA_SHIFT_W-1:0]          k_util;
     logic [EWMA_SHIFT_W-1:0]          k_act;
+    logic [ACT_W-1:0]                 act_init;  // PRED_CFG
   } est_cfg_t;
 
   typedef struct packed {

@@ -27,6 +27,7 @@ module alb_regs_cfg_tables
 
   // WORD INDICES
   localparam idx_t IdxEstK = idx_t'('h0AC >> 2);
+  localparam idx_t IdxPredCfg = idx_t'('h0F4 >> 2);
   localparam idx_t IdxPst = idx_t'('h100 >> 2);
   localparam idx_t IdxEstW = idx_t'('h180 >> 2);
   localparam idx_t IdxLeak = idx_t'('h1C0 >> 2);
@@ -51,11 +52,12 @@ module alb_regs_cfg_tables
       c.leak_base[g]  = 16'(1000 + 300 * g);
       c.leak_slope[g] = 16'(300);
     end
-    c.k_p10  = EWMA_SHIFT_W'(3);
-    c.k_p100 = EWMA_SHIFT_W'(6);
-    c.k_p1ms = EWMA_SHIFT_W'(10);
-    c.k_util = EWMA_SHIFT_W'(3);
-    c.k_act  = EWMA_SHIFT_W'(1);
+    c.k_p10    = EWMA_SHIFT_W'(3);
+    c.k_p100   = EWMA_SHIFT_W'(6);
+    c.k_p1ms   = EWMA_SHIFT_W'(10);
+    c.k_util   = EWMA_SHIFT_W'(3);
+    c.k_act    = EWMA_SHIFT_W'(1);
+    c.act_init = ACT_W'(PRED_ACT_INIT);
     return c;
   endfunction
 
@@ -93,7 +95,7 @@ module alb_regs_cfg_tables
   endfunction
 
   function automatic logic table_hit(idx_t index);
-    return (index == IdxEstK) || in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1) ||
+    return (index == IdxEstK) || (index == IdxPredCfg) || in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1) ||
         in_block(index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES) ||
         in_block(index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES);
   endfunction
@@ -111,6 +113,7 @@ module alb_regs_cfg_tables
           est_sh_r.k_act, est_sh_r.k_util, est_sh_r.k_p1ms, est_sh_r.k_p100, est_sh_r.k_p10
         };
       end
+      IdxPredCfg: image[ACT_W-1:0] = est_sh_r.act_init;
       IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
       IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
       IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
@@ -170,6 +173,7 @@ module alb_regs_cfg_tables
           est_sh_nxt.k_util = wword[15:12];
           est_sh_nxt.k_act  = wword[19:16];
         end
+        IdxPredCfg: est_sh_nxt.act_init = wword[ACT_W-1:0];
         IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
         IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
         IdxHeadHyst: quant_sh_nxt.head_hyst = wword[19:0];

@@ -151,6 +151,10 @@
 #define ALB_TRIM_TARGET       0x0F0u
 #define ALB_TRIM_TARGET_SHIFT(s) (8u * (unsigned)(s))
 #define ALB_TRIM_TARGET_RESET 0x1A1A1A1Au
+#define ALB_PRED_CFG          0x0F4u
+#define ALB_PRED_CFG_RESET    0x0000BB80u
+#define ALB_PRED_ACT_INIT_MASK 0x00FFFFFFu
+#define ALB_PRED_ACT_INIT_SHIFT 0u
 #define ALB_DROOP_TH(s)       (0x0C0u + 4u * (unsigned)(s))
 #define ALB_DROOP_GTH(s)      (0x0D0u + 4u * (unsigned)(s))
 #define ALB_PST_A(n)          (0x100u + 8u * (unsigned)(n))
