@@ -6,7 +6,9 @@ module alb_est_counters
     input  logic                                                                   i_rst_n,
     input  event_incs_t                                                            i_event_inc,
     input  logic                                                                   i_win_start,
+    /* verilator lint_off UNUSEDSIGNAL */  // ACT_INIT is for the prediction
     input  est_cfg_t                                                               i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // only V2 and VLEAK of the table are used here
     input  pstate_table_t                                                          i_table,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -9,12 +9,14 @@ module alb_est_pred
     input logic i_busy,  // a transition is in flight
     input logic i_gated,
     input logic i_stretch,  // cluster clock stretched in this cycle
+    input logic i_work_pend,
     input pstate_t i_settled,
     input logic i_adopt,  // table copy of an adoption in this cycle
     input ratio_col_t i_ratio,
     input pstate_table_t i_table,
     input trim_corr_t i_corr,
     input logic [EWMA_SHIFT_W-1:0] i_k_act,  // snapshot of the window end
+    input logic [ACT_W-1:0] i_act_init,
     input logic i_result,  // the window's list results show
     input logic [31:0] i_s,  // scaled weighted count of the window
     input logic [15:0] i_lt,  // leakage PWL at the window's temperature
@@ -37,23 +39,29 @@ module alb_est_pred
   localparam int unsigned PP_SUM_W = ACT_W + 2;  // dynamic plus leakage before saturation
   localparam int unsigned X_W = POWER_W + 5;  // PP - I / 2^8, signed
   localparam int unsigned PH_W = 3;
+  localparam int unsigned BLOCK_W = 4;
+  localparam int unsigned N_BLOCK = 10;  // windows in a block
+  localparam int unsigned BLOCK_LAST = N_BLOCK - 2;  // a block ends with window k, k mod 10 = 8
 
   // OPERATION LIST
   // Step 0 is the cycle after the window's results show, S0+400(k+1)+65, and the working copy
   // moves in step 126, S0+400(k+1)+191. A product is written three steps after its issue.
   // Each state takes six issue slots: F, the leakage, two gaps for F to reach the operand
-  // register, and a in two halves.
+  // register, in which the state's activity is picked, and a in two halves. The states start
+  // after the ages have been updated and the fill scan has passed every state.
   localparam int unsigned STEP_AK_LO = 0;
   localparam int unsigned STEP_AK_HI = 1;
-  localparam int unsigned STEP_DIFF = 0;  // a of the previous window, before step 4 rewrites it
+  localparam int unsigned STEP_DIFF = 0;
   localparam int unsigned STEP_EWMA = 1;
-  localparam int unsigned STEP_STATES = 7;
+  localparam int unsigned STEP_STATES = 10;
   localparam int unsigned STATE_SLOTS = 6;
   localparam int unsigned STEP_MOVE = PRED_MOVE - EST_LATENCY - 1;
   localparam int unsigned PH_F = 0;
   localparam int unsigned PH_LEAK = 1;
+  localparam int unsigned PH_PICK = 2;
   localparam int unsigned PH_LO = 4;
   localparam int unsigned PH_HI = 5;
+  localparam int unsigned PICK_FIRST = STEP_STATES + STATE_SLOTS * PSTATE_ACTIVE_MIN + PH_PICK;
 
   typedef enum logic [2:0] {
     DEST_NONE,
@@ -69,13 +77,25 @@ module alb_est_pred
   logic held;  // no transition or gate in this cycle
   logic held_r;  // every cycle so far held at one state
   logic clean_r;  // no stretched cycle so far
+  logic idle_r;  // no work pending so far
   pstate_t win_p_r;
   logic steady;
+  logic taught;  // clean and not idle
   logic used;
-  logic enter;  // the previous window enters the activity at this window end
-  logic pend_r;  // the previous window was used
+  logic enter;  // the oldest held window enters the activity at this window end
   logic seen_r;  // a window has entered the activity since reset
   logic load_r;  // the entering window is the first
+  logic [BLOCK_W-1:0] win_phase_r;  // window number mod 10, from reset
+
+  // HELD WINDOWS
+  // Entry 0 is the latest window, whose a_k the list writes in step 4.
+  logic [PRED_HOLD-1:0] hold_valid_r;
+  pstate_t [PRED_HOLD-1:0] hold_state_r;
+  logic [PRED_HOLD-1:0][ACT_W-1:0] hold_act_r;
+  pstate_t ent_state_r;
+  logic [ACT_W-1:0] ent_act_r;
+  logic block_end_r;
+  logic [ACT_W-1:0] act_init_r;
 
   // SNAPSHOT OF THE WINDOW END
   ratio_col_t ratio_r;
@@ -116,8 +136,10 @@ module alb_est_pred
 
   // ACTIVITY AND TABLE
   logic [PROD_W-DYN_SHIFT-1:0] ak_lo_r;  // s_lo x RR / 2^12
-  logic [ACT_W-1:0] ak_r;
   logic [AK_SUM_W-1:0] ak_sum;
+  logic [ACT_W-1:0] ak_sat;
+  logic [ACT_W-1:0] fill;
+  logic [ACT_W-1:0] act_state;  // activity of the state in the table walk
   logic signed [A_W:0] act_diff;
   logic [A_W-1:0] diff_r;
   logic [A_W-1:0] act_r;
@@ -148,22 +170,54 @@ module alb_est_pred
     if (!i_rst_n) begin
       held_r  <= 1'b0;
       clean_r <= 1'b0;
+      idle_r  <= 1'b0;
       win_p_r <= '0;
     end else if (i_win_start) begin
       held_r  <= held;
       clean_r <= !i_stretch;
+      idle_r  <= !i_work_pend;
       win_p_r <= i_settled;
     end else begin
       held_r  <= held_r && held && (i_settled == win_p_r);
       clean_r <= clean_r && !i_stretch;
+      idle_r  <= idle_r && !i_work_pend;
     end
   end
 
-  // A used window waits one window for its activity, and a stretch in the next window drops it.
-  // The idle gap that a launch ends lies in the window before the launch's stretch.
+  // A used window waits PRED_HOLD windows, and a stretched or idle one among them drops every
+  // window held before it. The drain at the end of a phase and the gap that a launch ends both
+  // lie within the hold.
   assign steady = held_r && (win_p_r >= pstate_t'(PSTATE_ACTIVE_MIN)) && recip_ready;
-  assign used   = steady && clean_r;
-  assign enter  = pend_r && clean_r;
+  assign taught = clean_r && !idle_r;
+  assign used   = steady && taught;
+  assign enter  = hold_valid_r[PRED_HOLD-1] && taught;
+
+  // HELD WINDOWS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+      hold_state_r <= '0;
+      ent_state_r  <= '0;
+      block_end_r  <= 1'b0;
+      win_phase_r  <= '0;
+    end else if (i_window_end) begin
+      hold_valid_r <= {hold_valid_r[PRED_HOLD-2:0] & {(PRED_HOLD - 1) {taught}}, used};
+      hold_state_r[0] <= win_p_r;
+      for (int unsigned h = 1; h < PRED_HOLD; h++) hold_state_r[h] <= hold_state_r[h-1];
+      ent_state_r  <= hold_state_r[PRED_HOLD-1];
+      block_end_r  <= win_phase_r == BLOCK_W'(BLOCK_LAST);
+      win_phase_r  <= (win_phase_r == BLOCK_W'(N_BLOCK - 1)) ? '0 : win_phase_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_window_end) begin
+      hold_act_r[PRED_HOLD-1:1] <= hold_act_r[PRED_HOLD-2:0];
+      ent_act_r                 <= hold_act_r[PRED_HOLD-1];
+      act_init_r                <= i_act_init;
+    end
+    if (prod_dest_r == DEST_AK_HI) hold_act_r[0] <= ak_sat;
+  end
 
   // SNAPSHOT OF THE WINDOW END
   // Factors of every state as the window would use them if it ran there, and the PPB term of
@@ -184,7 +238,6 @@ module alb_est_pred
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enter_r    <= 1'b0;
-      pend_r     <= 1'b0;
       box_pred_r <= 1'b0;
       move_ok_r  <= 1'b0;
       seen_r     <= 1'b0;
@@ -192,7 +245,6 @@ module alb_est_pred
     end else begin
       if (i_window_end) begin
         enter_r    <= enter;
-        pend_r     <= used;
         box_pred_r <= steady && valid_r;
         load_r     <= !seen_r;
         if (enter) seen_r <= 1'b1;
@@ -201,7 +253,7 @@ module alb_est_pred
       if (i_adopt) begin
         move_ok_r <= 1'b0;
       end else if (i_window_end) begin
-        move_ok_r <= recip_ready && (enter || seen_r);
+        move_ok_r <= recip_ready && (enter || seen_r || i_act_init != '0);
       end
     end
   end
@@ -275,12 +327,12 @@ module alb_est_pred
           op_dest = DEST_LEAK;
         end
         PH_W'(PH_LO): begin
-          op_a    = act_r[ACT_FRAC_W+:MUL_W];
+          op_a    = act_state[MUL_W-1:0];
           op_b    = f_r;
           op_dest = DEST_LO;
         end
         PH_W'(PH_HI): begin
-          op_a    = MUL_W'(act_r[A_W-1:ACT_FRAC_W+MUL_W]);
+          op_a    = MUL_W'(act_state[ACT_W-1:MUL_W]);
           op_b    = f_r;
           op_dest = DEST_HI;
         end
@@ -322,6 +374,7 @@ module alb_est_pred
   // WRITE STAGE
   // s x RR / 2^12 is (s_hi x RR) x 2^4 plus bits 31:12 of s_lo x RR.
   assign ak_sum = {prod_r[AK_SUM_W-5:0], 4'b0} + AK_SUM_W'(ak_lo_r);
+  assign ak_sat = (|ak_sum[AK_SUM_W-1:ACT_W]) ? '1 : ak_sum[ACT_W-1:0];
 
   // (R x V2 + 2^9) / 2^10 rounds half up by adding bit 9 to the quotient
   assign f_sum = F_SUM_W'(prod_r[RATIO_W+FACTOR_W-1:F_SHIFT]) + F_SUM_W'(prod_r[F_SHIFT-1]);
@@ -331,7 +384,6 @@ module alb_est_pred
   always_ff @(posedge i_clk) begin
     case (prod_dest_r)
       DEST_AK_LO: ak_lo_r <= prod_r[PROD_W-1:DYN_SHIFT];
-      DEST_AK_HI: ak_r <= (|ak_sum[AK_SUM_W-1:ACT_W]) ? '1 : ak_sum[ACT_W-1:0];
       DEST_F:     f_r <= f_sum[FACTOR_W] ? '1 : f_sum[FACTOR_W-1:0];
       DEST_LEAK:  leak_r <= prod_r[PROD_W-1:FACTOR_FRAC_W];
       DEST_LO: begin
@@ -339,15 +391,15 @@ module alb_est_pred
             ? PP_SUM_W'(prod_r[PROD_W-1:FACTOR_FRAC_W]) : '0);
       end
       DEST_HI:    work_r[prod_q_r] <= (|pp_sum[PP_SUM_W-1:POWER_W]) ? '1 : pp_sum[POWER_W-1:0];
+      DEST_AK_HI: ;  // into the held windows
       DEST_NONE:  ;
       default:    ;
     endcase
   end
 
   // ACTIVITY EWMA
-  // ak_r still holds a of the previous window in steps 0 and 1. The difference is shifted
-  // arithmetically, which rounds toward minus infinity.
-  assign act_diff = $signed({1'b0, ak_r, ACT_FRAC_W'(0)}) - $signed({1'b0, act_r});
+  // The difference is shifted arithmetically, which rounds toward minus infinity.
+  assign act_diff = $signed({1'b0, ent_act_r, ACT_FRAC_W'(0)}) - $signed({1'b0, act_r});
 
   always_ff @(posedge i_clk) begin
     if (busy_r && step_r == STEP_W'(STEP_DIFF)) diff_r <= A_W'(unsigned'(act_diff >>> i_k_act));
@@ -358,9 +410,29 @@ module alb_est_pred
       act_r <= '0;
     end else if (busy_r && step_r == STEP_W'(STEP_EWMA) && enter_r) begin
       // The first entering window after reset loads the state.
-      act_r <= load_r ? {ak_r, ACT_FRAC_W'(0)} : act_r + diff_r;
+      act_r <= load_r ? {ent_act_r, ACT_FRAC_W'(0)} : act_r + diff_r;
     end
   end
+
+  // ACTIVITY OF EACH STATE
+  assign fill = seen_r ? act_r[A_W-1:ACT_FRAC_W] : act_init_r;
+
+  alb_est_pred_act #(
+      .PICK_FIRST(PICK_FIRST)
+  ) u_act (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (busy_r && step_r == STEP_W'(STEP_DIFF)),
+      .i_enter    (enter_r),
+      .i_state    (ent_state_r),
+      .i_act      (ent_act_r),
+      .i_k_act    (i_k_act),
+      .i_block_end(block_end_r),
+      .i_pick     (in_states_r && ph_r == PH_W'(PH_PICK)),
+      .i_q        (q_r),
+      .i_fill     (fill),
+      .o_act      (act_state)
+  );
 
   // TABLE MOVE
   assign move = busy_r && step_r == STEP_W'(STEP_MOVE) && move_ok_r && !i_adopt;
@@ -381,7 +453,8 @@ module alb_est_pred
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  if (STEP_STATES + STATE_SLOTS * N_PSTATE + 4 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W)
+  if (STEP_STATES + STATE_SLOTS * N_PSTATE + 4 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W ||
+      PH_PICK + 1 >= PH_LO || STEP_AK_HI + 3 >= STEP_STATES)
   begin : g_list_check
     $fatal(1, "prediction list does not fit before the move");
   end
@@ -422,6 +495,37 @@ module alb_est_pred
       busy_r && step_r == STEP_W'(STEP_EWMA) && enter_r
   ))
   else $error("activity changed outside the EWMA step of an entering window");
+
+  // A window enters exactly when it was used and each of the PRED_HOLD windows after it was
+  // clean and not idle.
+  logic [PRED_HOLD-1:0] used_hist_q;  // newest first
+  logic [PRED_HOLD-1:0] idle_hist_q;
+  logic [PRED_HOLD-2:0] taught_hist_q;
+  int unsigned          ends_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_hist_q   <= '0;
+      idle_hist_q   <= '0;
+      taught_hist_q <= '0;
+      ends_q        <= 0;
+    end else if (i_window_end) begin
+      used_hist_q   <= {used_hist_q[PRED_HOLD-2:0], used};
+      idle_hist_q   <= {idle_hist_q[PRED_HOLD-2:0], idle_r};
+      taught_hist_q <= {taught_hist_q[PRED_HOLD-3:0], taught};
+      if (ends_q < PRED_HOLD) ends_q <= ends_q + 1;
+    end
+  end
+
+  a_enter_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> enter == (
+      ends_q >= PRED_HOLD && used_hist_q[PRED_HOLD-1] && (&taught_hist_q[PRED_HOLD-2:0]) && taught))
+  else $error("window entered other than after PRED_HOLD clean windows with work");
+
+  a_idle_never_enters :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && enter |->
+      !idle_hist_q[PRED_HOLD-1] && !idle_r)
+  else $error("idle window entered the activity or let one enter");
 
   a_window_end_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !busy_r)

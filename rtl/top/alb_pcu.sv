@@ -258,6 +258,7 @@ module alb_pcu
       .i_busy       (dvfs_busy),
       .i_gated      (o_clk_gate),
       .i_stretch    (clk_stretch),
+      .i_work_pend  (i_work_pend),
       .i_temp       (temp),
       .i_cap_corr   (cap_corr),
       .o_p1us       (p1us),

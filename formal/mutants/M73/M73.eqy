@@ -7,6 +7,7 @@ read_slang --top alb_est_pred \
   gold/rtl/pkg/alb_pkg.sv \
   gold/rtl/est/alb_est_recip.sv \
   gold/rtl/est/alb_est_mul.sv \
+  gold/rtl/est/alb_est_pred_act.sv \
   gold/rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
 setattr -set init 1'b0 alb_est_pred/w:enter_r alb_est_pred/w:load_r
@@ -16,6 +17,7 @@ read_slang --top alb_est_pred \
   rtl/pkg/alb_pkg.sv \
   rtl/est/alb_est_recip.sv \
   rtl/est/alb_est_mul.sv \
+  rtl/est/alb_est_pred_act.sv \
   rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
 setattr -set init 1'b0 alb_est_pred/w:enter_r
