@@ -58,6 +58,7 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_TRIM_CFG: return 0xFFFFFFF1;
     case ALB_TRIM_CFG2: return 0xFFFFF1FF;
     case ALB_TRIM_TARGET: return 0x3F3F3F3F;
+    case kPredCfgAddr: return 0xFFFFFF;
     case ALB_VISIT_CFG: return ALB_VISIT_EN;
     default: return 0;
   }
@@ -85,6 +86,7 @@ bool mapped(unsigned addr) {
   if (TrimModel::owns(addr)) return true;
   if (addr >= 0x080 && addr <= ALB_LEND_CFG) return true;
   if (addr >= 0x0C0 && addr <= ALB_TRIM_TARGET) return true;
+  if (addr == kPredCfgAddr) return true;
   if (addr == ALB_VISIT_CFG || VisitModel::owns(addr)) return true;
   if (HintModel::owns(addr)) return true;
   if (addr >= 0x100 && addr < 0x250) return true;
@@ -308,6 +310,7 @@ void Model::reset_config() {
   set(ALB_TRIM_CFG, ALB_TRIM_CFG_RESET);
   set(ALB_TRIM_CFG2, ALB_TRIM_CFG2_RESET);
   set(ALB_TRIM_TARGET, ALB_TRIM_TARGET_RESET);
+  set(kPredCfgAddr, kActInitReset);
   for (unsigned n = 2; n < 16; n++) {
     set(ALB_TRIM_RSQ(n), kTrimRsqReset[n]);
     set(ALB_TRIM_LR(n), kTrimLrReset[n]);
@@ -892,6 +895,7 @@ void Model::pred_window(unsigned pstate) {
   w.p1us = est_next_.p1us;
   w.pstate = pstate;
   w.k_act = (active_word(ALB_EST_K) >> 16) & 15;
+  w.act_init = active_word(kPredCfgAddr) & 0xFFFFFF;
   w.corr = pred_corr_visible_;
   w.ratio = table_ratios();
   for (unsigned q = 0; q < kPredStates; q++) {
@@ -1357,7 +1361,7 @@ void Model::step(const Inputs &in) {
     }
     // A stretched cycle runs the cores at half rate, so its window would understate the activity
     pred_.observe(window_pos_, trim_cycle.busy, trim_cycle.clk_gate, now.droop_stretch || now.pre_stretch,
-                  trim_cycle.settled);
+                  trim_cycle.settled, in.work_pend);
     for (int i = 0; i < kNumEvent; i++) counts_[i] += in.event_inc[i] & 15;
     if (window_pos_ == kWindowCycles - 1) {
       window_.count = counts_;

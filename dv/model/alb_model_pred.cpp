@@ -56,7 +56,7 @@ unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high) {
   return n;
 }
 
-// PER-STATE LAW
+// LAW OPTIONS
 namespace {
 PredLaw chosen_law;
 }
@@ -103,19 +103,15 @@ void Predictor::reset() {
   rr_due_ = 0;
   win_held_ = win_closed_held_ = false;
   win_clean_ = win_closed_clean_ = false;
-  pend_used_ = false;
-  pend_s_ = pend_rr_ = pend_a_ = 0;
-  pend_ratio_ = 0;
+  win_idle_ = win_closed_idle_ = false;
   win_p_ = win_closed_p_ = 0;
+  queue_.clear();
   act_ = 0;
   act_seen_ = false;
   law_ = chosen_law;
-  pend_p_ = 0;
   act_state_.fill(0);
   state_seen_.fill(false);
-  stamped_.fill(false);
-  stamp_.fill(0);
-  ticks_ = 0;
+  age_.fill(law_.fresh + 1);
   table_ = PredTable();
   work_.fill(0);
   move_pending_ = false;
@@ -130,6 +126,7 @@ void Predictor::reset() {
   ppb_pending_ = false;
   ppb_due_ = 0;
   trace_ = PredTrace();
+  trace_.age = age_;
 }
 
 void Predictor::start_recip(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio) {
@@ -147,62 +144,130 @@ void Predictor::adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &r
   start_recip(cycle + 1, ratio);
 }
 
-void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled) {
+void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled,
+                        bool work_pend) {
   const bool held = !busy && !gated;
   if (window_pos == 0) {
     win_held_ = held;
     win_clean_ = !stretched;
+    win_idle_ = !work_pend;
     win_p_ = settled;
   } else {
     win_held_ = win_held_ && held && settled == win_p_;
     win_clean_ = win_clean_ && !stretched;
+    win_idle_ = win_idle_ && !work_pend;
   }
   if (window_pos == kWindowCycles - 1) {
     win_closed_held_ = win_held_;
     win_closed_clean_ = win_clean_;
+    win_closed_idle_ = win_idle_;
     win_closed_p_ = win_p_;
   }
 }
 
+bool Predictor::fresh(unsigned q) const { return age_[q % kPredStates] <= law_.fresh; }
+
+int Predictor::nearest_fresh(unsigned q) const {
+  for (unsigned d = 0; d < kPredStates; d++) {
+    if (q >= 2 + d && fresh(q - d)) return static_cast<int>(q - d);
+    if (q + d < kPredStates && fresh(q + d)) return static_cast<int>(q + d);
+  }
+  return -1;
+}
+
+// A held-back window enters: the single activity, A[p], and the ages in the specified order
+void Predictor::enter(const Held &h, unsigned shift) {
+  const unsigned p = h.p;
+  trace_.window_used = true;
+  trace_.entered_index = h.index;
+  trace_.first = !act_seen_;
+  trace_.s = h.s;
+  trace_.rr = h.rr;
+  trace_.ratio = h.ratio;
+  trace_.a_window = h.a;
+  act_ = act_seen_ ? pred_ewma(act_, h.a, shift) : h.a << 8;
+  act_seen_ = true;
+
+  const bool was_fresh = fresh(p);
+  const uint32_t before = act_state_[p];
+  const bool load = !state_seen_[p] || (law_.reload && !was_fresh);
+  act_state_[p] = load ? h.a << 8 : pred_ewma(before, h.a, shift);
+  state_seen_[p] = true;
+  trace_.state = p;
+  trace_.state_loaded = load;
+  trace_.state_was_fresh = was_fresh;
+  trace_.a_state = act_state_[p] >> 8;
+
+  // Load change: the other fresh states go stale, or follow the present one
+  const uint32_t moved = act_state_[p] > before ? act_state_[p] - before : before - act_state_[p];
+  if (was_fresh && moved > ((static_cast<uint64_t>(before) * law_.band) >> 8)) {
+    for (unsigned q = 2; q < kPredStates; q++) {
+      if (q == p || !fresh(q)) continue;
+      trace_.changed |= 1u << q;
+      if (!law_.scale) {
+        age_[q] = law_.fresh + 1;
+        continue;
+      }
+      const uint64_t scaled = static_cast<uint64_t>(act_state_[q]) * act_state_[p] / std::max<uint32_t>(before, 1);
+      act_state_[q] = static_cast<uint32_t>(std::min<uint64_t>(scaled, 0xFFFFFFFFu));
+    }
+  }
+  age_[p] = 0;
+}
+
 void Predictor::window(const PredWindow &w) {
-  trace_.window_used = trace_.formed = trace_.first = false;
-  trace_.dropped = pend_used_ && !win_closed_clean_;
+  trace_ = PredTrace();
   trace_.cycle = w.cycle;
+  trace_.index = w.index;
   const unsigned p = w.pstate & 15;
   const bool steady = win_closed_held_ && win_closed_p_ == p && p >= 2 && rr_ready_;
-  const bool used = steady && win_closed_clean_;
+  const bool clean = win_closed_clean_;
+  const bool idle = win_closed_idle_;
+  const bool teaches = clean && (!law_.idle_rule || !idle);
+  const bool used = steady && teaches;
+  trace_.steady = steady;
+  trace_.clean = clean;
+  trace_.idle = idle;
+  trace_.used = used;
 
-  // Activity: the previous used window enters unless this one holds a stretched cycle
-  if (pend_used_ && win_closed_clean_) {
-    trace_.window_used = true;
-    trace_.first = !act_seen_;
-    trace_.s = pend_s_;
-    trace_.rr = pend_rr_;
-    trace_.ratio = pend_ratio_;
-    trace_.a_window = pend_a_;
-    act_ = act_seen_ ? pred_ewma(act_, pend_a_, w.k_act) : pend_a_ << 8;
-    act_seen_ = true;
-    if (law_.per_state) enter_state(pend_p_, pend_a_, w.k_act);
+  // Held-back windows: a stretched or idle window drops them all, and the oldest enters after hold
+  // further windows
+  if (!teaches && !queue_.empty()) {
+    trace_.dropped = true;
+    trace_.dropped_count = static_cast<unsigned>(queue_.size());
+    queue_.clear();
   }
-  pend_used_ = used;
+  for (Held &h : queue_) h.remaining--;
+  if (!queue_.empty() && queue_.front().remaining == 0) {
+    enter(queue_.front(), w.k_act);
+    queue_.pop_front();
+  }
   if (used) {
-    pend_p_ = p;
-    pend_s_ = w.s;
-    pend_rr_ = rr_[p];
-    pend_ratio_ = w.ratio[p];
-    pend_a_ = pred_window_activity(w.s, rr_[p]);
+    Held h;
+    h.index = w.index;
+    h.p = p;
+    h.ratio = w.ratio[p];
+    h.remaining = law_.hold;
+    h.s = w.s;
+    h.rr = rr_[p];
+    h.a = pred_window_activity(w.s, rr_[p]);
+    if (law_.hold == 0) enter(h, w.k_act);
+    else queue_.push_back(h);
   }
+  trace_.held = static_cast<unsigned>(queue_.size());
 
   // PPB: the corrected prediction of the window's state, or its measured power
+  const bool box_measured = law_.idle_box_measured && idle;
   uint32_t x = w.p1us;
-  if (steady && table_.valid) {
+  if (steady && table_.valid && !box_measured) {
     int64_t v = static_cast<int64_t>(table_.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
     x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
   }
-  trace_.box_stretched = steady && table_.valid && !win_closed_clean_;
+  trace_.box_stretched = steady && table_.valid && !box_measured && !clean;
+  trace_.box_measured = steady && table_.valid && box_measured;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
   if (w.index % 10 == 8) {
-    ticks_++;
+    trace_.block_end = true;
     block_sums_[block_slot_] = block_acc_;
     block_slot_ = (block_slot_ + 1) % 10;
     block_acc_ = 0;
@@ -211,18 +276,26 @@ void Predictor::window(const PredWindow &w) {
     ppb_next_ = box_p100b(bx);
     ppb_pending_ = true;
     ppb_due_ = w.cycle + kPredBoxLatency - 1;
+
+    // Ages rise after this window end's entry
+    for (unsigned q = 2; q < kPredStates; q++)
+      if (age_[q] < law_.fresh + 1) age_[q]++;
   }
+  trace_.age = age_;
 
   // Table, formed in the working copy
-  if (!rr_ready_ || !act_seen_) return;
-  const uint32_t a = act_ >> 8;
+  const uint32_t act_init = w.act_init & 0xFFFFFF;
+  if (!rr_ready_ || (!act_seen_ && act_init == 0)) return;
+  const uint32_t a = act_seen_ ? act_ >> 8 : act_init;
   trace_.formed = true;
+  trace_.from_act_init = !act_seen_;
   trace_.a = a;
   trace_.lt = w.lt;
   for (unsigned q = 0; q < kPredStates; q++) {
     const int from = law_.per_state && q >= 2 ? nearest_fresh(q) : -1;
     const uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
-    trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredStates;
+    trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredSourceSingle;
+    trace_.a_q[q] = a_q;
     const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);
     work_[q] = pred_power(a_q, f, w.lt, w.vleak[q], q >= 2);
     trace_.f[q] = f;
@@ -233,48 +306,6 @@ void Predictor::window(const PredWindow &w) {
   }
   move_pending_ = true;
   move_due_ = w.cycle + kPredMoveLatency - 1;
-}
-
-bool Predictor::fresh(unsigned q) const {
-  q %= kPredStates;
-  return stamped_[q] && ticks_ - stamp_[q] <= law_.fresh;
-}
-
-int Predictor::nearest_fresh(unsigned q) const {
-  for (unsigned d = 0; d < kPredStates; d++) {
-    if (q >= 2 + d && fresh(q - d)) return static_cast<int>(q - d);
-    if (q + d < kPredStates && fresh(q + d)) return static_cast<int>(q + d);
-  }
-  return -1;
-}
-
-void Predictor::enter_state(unsigned p, uint32_t a, unsigned shift) {
-  const bool was_fresh = fresh(p);
-  const uint32_t before = act_state_[p];
-  const bool load = !state_seen_[p] || (law_.reload && !was_fresh);
-  act_state_[p] = load ? a << 8 : pred_ewma(before, a, shift);
-  state_seen_[p] = true;
-  trace_.state = p;
-  trace_.state_loaded = load;
-  trace_.a_state = act_state_[p] >> 8;
-  trace_.changed = 0;
-
-  // Load change: the other states lose their freshness or follow the present one
-  const uint32_t moved = act_state_[p] > before ? act_state_[p] - before : before - act_state_[p];
-  if (was_fresh && moved > ((static_cast<uint64_t>(before) * law_.band) >> 8)) {
-    for (unsigned q = 2; q < kPredStates; q++) {
-      if (q == p || !fresh(q)) continue;
-      trace_.changed |= 1u << q;
-      if (!law_.scale) {
-        stamped_[q] = false;
-        continue;
-      }
-      const uint64_t scaled = static_cast<uint64_t>(act_state_[q]) * act_state_[p] / std::max<uint32_t>(before, 1);
-      act_state_[q] = static_cast<uint32_t>(std::min<uint64_t>(scaled, 0xFFFFFFFFu));
-    }
-  }
-  stamp_[p] = ticks_;
-  stamped_[p] = true;
 }
 
 void Predictor::advance(uint64_t cycle) {

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 
 namespace alb {
 
@@ -61,51 +62,81 @@ struct PredWindow {
   uint32_t s = 0, lt = 0, p1us = 0;
   unsigned pstate = 0;
   unsigned k_act = 0;
-  int32_t corr = 0;  // I visible in the cycle
+  uint32_t act_init = 0;  // PRED_CFG.ACT_INIT visible in the cycle
+  int32_t corr = 0;       // I visible in the cycle
   std::array<unsigned, kPredStates> ratio{}, v2{}, vleak{};  // factors of window k for each state
 };
 
-// Per-state activity, a sweep option beside the single activity of the released law. A used
-// window at p updates A[p] and stamps p with the present tick (ten windows of the estimator's
-// grid). A state is fresh while its stamp is at most fresh ticks old. A stale state takes the A of
-// the nearest fresh state, the lower one on a tie, and with no state fresh every state takes the
-// single activity. A used window at a fresh p that moves A[p] by more than band / 256 of its old
-// value ends the freshness of every other state, or with scale set multiplies the A of every other
-// fresh state by the same factor. With reload set, a window at a stale p loads A[p] as a first
-// window does instead of averaging into the stale value.
+// The built law is the per-state activity with idle windows and a hold of five windows. A used
+// window (steady, clean, and with idle_rule set not idle) enters only after hold further windows
+// that are each clean and, with idle_rule set, not idle. It updates the single activity and A[p]
+// of its state, and clears p's age. Ages rise at every block end and saturate at fresh + 1; a state
+// is fresh while its age is at most fresh. A stale state takes the A of the nearest fresh state,
+// the lower one on a tie, and with no state fresh every state takes the single activity, which is
+// ACT_INIT until a window has entered. A window that enters at a fresh p and moves A[p] by more
+// than band / 256 of its old value ends the freshness of every other fresh state.
+// Sweep options: per_state clear predicts every state from the single activity; idle_rule clear
+// with hold 1 is the law of release 1.4; idle_box_measured enters a steady idle window's P1us in
+// PPB; scale multiplies the other fresh states' A by the present state's change instead of ending
+// their freshness; reload loads A[p] of a stale p as a first window does.
 struct PredLaw {
-  bool per_state = false;
+  bool per_state = true;
   unsigned fresh = 12;
   unsigned band = 32;
+  unsigned hold = 5;
+  bool idle_rule = true;
+  bool idle_box_measured = false;
   bool scale = false;
   bool reload = false;
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();
 
-// What the double-precision model needs of one window and one table
+constexpr unsigned kPredSourceSingle = kPredStates;  // a_q from the single activity
+constexpr uint32_t kActInitReset = 48000;            // PRED_CFG reset, ACT_INIT
+constexpr unsigned kPredCfgAddr = 0x0F4;             // PRED_CFG
+
+// What the double-precision model needs of one window end and one table. Fields describe the
+// latest window end (cycle), and the entering window is the one held back since hold window ends.
 struct PredTrace {
-  uint64_t cycle = 0;  // the latest window's estimate
-  bool window_used = false;  // a window entered the activity at the latest window end
-  bool dropped = false;      // a used window was left out for a stretch in the latest one
-  bool box_stretched = false;  // the latest window held a stretch and entered PPB as predicted
+  uint64_t cycle = 0;  // the latest window end
+  uint64_t index = 0;  // k of the window that closed there
+
+  // The window that closed
+  bool steady = false, clean = false, idle = false, used = false;
+  bool dropped = false;       // held-back windows were dropped because this one was stretched or idle
+  unsigned dropped_count = 0;
+  unsigned held = 0;            // windows held back after this window end
+  bool box_stretched = false;  // this window held a stretch and entered PPB as predicted
+  bool box_measured = false;   // this window was steady and idle and entered PPB as measured
+
+  // The window that entered the activity at this window end
+  bool window_used = false;  // a window entered
+  uint64_t entered_index = 0;
   uint32_t s = 0, rr = 0, a_window = 0;
   unsigned ratio = 0;
-  bool first = false;  // it loaded the EWMA
-  bool formed = false;  // the latest window formed a table
-  uint32_t a = 0, lt = 0;
-  std::array<uint32_t, kPredStates> f{}, vleak{}, pp{};
-  std::array<unsigned, kPredStates> ratio_q{}, v2_q{};
-  // Per-state law: the state of the entering window, its A after it, the states whose freshness
-  // it ended or whose A it scaled, and the source of each entry's activity (16 for the single one)
+  bool first = false;  // it loaded the single activity
   unsigned state = 0;
   bool state_loaded = false;  // A[state] loaded from the window, not averaged
-  uint32_t a_state = 0;
-  uint32_t changed = 0;
-  std::array<unsigned, kPredStates> source{};
+  bool state_was_fresh = false;
+  uint32_t a_state = 0;       // A[state] after it, integer part
+  uint32_t changed = 0;       // states whose freshness it ended (or whose A it scaled)
+
+  // Ages after this window end's updates, and whether a block ended
+  bool block_end = false;
+  std::array<unsigned, kPredStates> age{};
+
+  // The table formed at this window end
+  bool formed = false;
+  bool from_act_init = false;  // the single activity was ACT_INIT
+  uint32_t a = 0, lt = 0;
+  std::array<uint32_t, kPredStates> a_q{}, f{}, vleak{}, pp{};
+  std::array<unsigned, kPredStates> ratio_q{}, v2_q{};
+  std::array<unsigned, kPredStates> source{};  // state of each a_q, kPredSourceSingle for the single
 };
 
-// Estimator side: used windows, activity EWMA, RR, the PP table and the PPB boxcar
+// Estimator side: used windows, the hold-back queue, activities and ages, RR, the PP table and the
+// PPB boxcar
 class Predictor {
  public:
   Predictor() { reset(); }
@@ -115,8 +146,9 @@ class Predictor {
   // A table adoption in this cycle: valid clears, a move of this cycle or later is dropped, RR is
   // formed again
   void adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio);
-  // Once per aligned cycle, after the window's estimate of the cycle, with the position of the cycle
-  void observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled);
+  // Once per aligned cycle, after the window's estimate of the cycle, with the position of the
+  // cycle in its window and i_work_pend of the cycle whose events the window counts
+  void observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled, bool work_pend);
   void window(const PredWindow &w);
   // Last call of a cycle: what falls due in it is visible from the next one
   void advance(uint64_t cycle);
@@ -124,8 +156,13 @@ class Predictor {
   const PredTable &table() const { return table_; }
   uint32_t ppb() const { return ppb_; }
   uint32_t activity() const { return act_ >> 8; }
+  uint32_t activity_raw() const { return act_; }  // 24.8
+  bool entered() const { return act_seen_; }     // a window has entered since reset
   uint32_t state_activity(unsigned q) const { return act_state_[q % kPredStates] >> 8; }
+  uint32_t state_activity_raw(unsigned q) const { return act_state_[q % kPredStates]; }
+  unsigned age(unsigned q) const { return age_[q % kPredStates]; }
   bool fresh(unsigned q) const;
+  unsigned held() const { return static_cast<unsigned>(queue_.size()); }
   bool recip_ready() const { return rr_ready_; }
   uint32_t recip(unsigned q) const { return rr_[q % kPredStates]; }
   const PredTrace &trace() const { return trace_; }
@@ -139,26 +176,28 @@ class Predictor {
   // Window qualification
   bool win_held_ = false, win_closed_held_ = false;    // one active state, no transition, ungated
   bool win_clean_ = false, win_closed_clean_ = false;  // no stretched cycle
+  bool win_idle_ = false, win_closed_idle_ = false;    // no cycle with work pending
   unsigned win_p_ = 0, win_closed_p_ = 0;
 
-  // Used window waiting for the next one to show no stretch
-  bool pend_used_ = false;
-  uint32_t pend_s_ = 0, pend_rr_ = 0, pend_a_ = 0;
-  unsigned pend_ratio_ = 0;
+  // Used windows held back until hold clean, busy windows follow
+  struct Held {
+    uint64_t index = 0;
+    unsigned p = 0, ratio = 0, remaining = 0;
+    uint32_t s = 0, rr = 0, a = 0;
+  };
+  std::deque<Held> queue_;
+  void enter(const Held &h, unsigned shift);
 
   // Activity
   uint32_t act_ = 0;  // 24.8
   bool act_seen_ = false;
 
-  // Per-state activity
-  void enter_state(unsigned p, uint32_t a, unsigned shift);
+  // Per-state activity and ages
   int nearest_fresh(unsigned q) const;
   PredLaw law_;
-  unsigned pend_p_ = 0;
   std::array<uint32_t, kPredStates> act_state_{};  // 24.8
-  std::array<bool, kPredStates> state_seen_{}, stamped_{};
-  std::array<uint64_t, kPredStates> stamp_{};
-  uint64_t ticks_ = 0;
+  std::array<bool, kPredStates> state_seen_{};
+  std::array<unsigned, kPredStates> age_{};
 
   // Table
   PredTable table_;

@@ -23,7 +23,10 @@ uint64_t pred_cycle = 0;
 uint64_t pred_windows = 0;
 unsigned pred_pos = 0;
 bool pred_started = false;
+uint32_t pred_act_init = alb::kActInitReset;
+bool pred_work_pend = true;
 uint64_t pred_used = 0, pred_moves = 0, pred_dropped = 0, pred_box_stretched = 0;
+uint64_t pred_idle = 0, pred_idle_dropped = 0, pred_from_init = 0;
 
 }  // namespace
 
@@ -139,6 +142,11 @@ void est_pred_set_ratio(int pstate, int ratio) {
   pred_ratio[pstate & 15] = static_cast<unsigned>(ratio) & 1023;
 }
 
+// ACT_INIT as the next window ends see it, and i_work_pend of the next est_pred_cycle. Until they
+// are called, ACT_INIT holds its reset value and work is pending in every cycle.
+void est_pred_set_act_init(int value) { pred_act_init = static_cast<uint32_t>(value) & 0xFFFFFF; }
+void est_pred_set_work_pend(int pending) { pred_work_pend = pending != 0; }
+
 // The window set up for est_dpi_window closes in this cycle; no trim is in force here, so every
 // state takes its table factors.
 void est_pred_window(int k_act, int pstate) {
@@ -154,6 +162,7 @@ void est_pred_window(int k_act, int pstate) {
   w.p1us = fixed_result.p1us;
   w.pstate = static_cast<unsigned>(pstate) & 15;
   w.k_act = static_cast<unsigned>(k_act) & 15;
+  w.act_init = pred_act_init;
   w.corr = 0;
   w.ratio = pred_ratio;
   for (unsigned q = 0; q < alb::kPredStates; q++) {
@@ -162,8 +171,12 @@ void est_pred_window(int k_act, int pstate) {
   }
   predictor.window(w);
   if (predictor.trace().window_used) pred_used++;
-  if (predictor.trace().dropped) pred_dropped++;
-  if (predictor.trace().box_stretched) pred_box_stretched++;
+  const alb::PredTrace &t = predictor.trace();
+  if (t.dropped && !t.idle) pred_dropped++;
+  if (t.dropped && t.idle) pred_idle_dropped++;
+  if (t.box_stretched) pred_box_stretched++;
+  if (t.idle) pred_idle++;
+  if (t.formed && t.from_act_init) pred_from_init++;
 }
 
 // Inputs of this cycle, after any window end in it
@@ -174,7 +187,7 @@ void est_pred_cycle(int aligned, int win_start, int settled, int busy, int stret
   }
   if (aligned) {
     pred_pos = win_start ? 0 : pred_pos + 1;
-    predictor.observe(pred_pos, busy != 0, false, stretch != 0, static_cast<unsigned>(settled) & 15);
+    predictor.observe(pred_pos, busy != 0, false, stretch != 0, static_cast<unsigned>(settled) & 15, pred_work_pend);
   }
   const bool valid = predictor.table().valid;
   const auto pp = predictor.table().pp;
@@ -186,14 +199,23 @@ void est_pred_cycle(int aligned, int win_start, int settled, int busy, int stret
 int est_pred_pp(int q) { return static_cast<int>(predictor.table().pp[q & 15]); }
 int est_pred_valid() { return predictor.table().valid ? 1 : 0; }
 int est_pred_ppb() { return static_cast<int>(predictor.ppb()); }
-// item: 0 windows entered into the activity, 1 table moves that changed it, 2 used windows left
-// out for a stretch in the next one, 3 stretched windows entered into PPB as predicted
+int est_pred_activity() { return static_cast<int>(predictor.activity()); }
+int est_pred_state_activity(int q) { return static_cast<int>(predictor.state_activity(static_cast<unsigned>(q) & 15)); }
+int est_pred_age(int q) { return static_cast<int>(predictor.age(static_cast<unsigned>(q) & 15)); }
+int est_pred_held() { return static_cast<int>(predictor.held()); }
+// item: 0 windows entered into the activity, 1 table moves that changed it, 2 window ends at which
+// a stretched window dropped held-back windows, 3 stretched windows entered into PPB as predicted,
+// 4 idle windows, 5 window ends at which an idle window dropped held-back windows, 6 tables formed
+// from ACT_INIT
 int est_pred_cover(int item) {
   switch (item) {
     case 0: return static_cast<int>(pred_used);
     case 1: return static_cast<int>(pred_moves);
     case 2: return static_cast<int>(pred_dropped);
-    default: return static_cast<int>(pred_box_stretched);
+    case 3: return static_cast<int>(pred_box_stretched);
+    case 4: return static_cast<int>(pred_idle);
+    case 5: return static_cast<int>(pred_idle_dropped);
+    default: return static_cast<int>(pred_from_init);
   }
 }
 
