@@ -1333,6 +1333,21 @@ void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *v
 }
 int alb_model_pred_pp(int q) { return static_cast<int>(model.predictor().table().pp[q & 15]); }
 
+// Activities and ages after the latest window end: q = 16 gives the single activity (ACT_INIT is
+// not substituted), the source is that of the latest table formed, -1 if the latest window end
+// formed none
+int alb_model_pred_activity(int q) {
+  const alb::Predictor &p = model.predictor();
+  return static_cast<int>(q >= 16 ? p.activity() : p.state_activity(static_cast<unsigned>(q) & 15));
+}
+int alb_model_pred_age(int q) { return static_cast<int>(model.predictor().age(static_cast<unsigned>(q) & 15)); }
+int alb_model_pred_entered() { return model.predictor().entered() ? 1 : 0; }
+int alb_model_pred_held() { return static_cast<int>(model.predictor().held()); }
+int alb_model_pred_source(int q) {
+  const alb::PredTrace &t = model.predictor().trace();
+  return t.formed ? static_cast<int>(t.source[q & 15]) : -1;
+}
+
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 
@@ -1543,6 +1558,7 @@ int alb_model_selftest() {
   failures += borrow_selftest();
   failures += hint_selftest();
   failures += trim_selftest();
+  failures += alb::pred_selftest();
   failures += alb::visit_selftest();
   failures += auth_selftest();
   return failures;

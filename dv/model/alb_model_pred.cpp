@@ -1,6 +1,7 @@
 #include "alb_model_pred.h"
 
 #include <algorithm>
+#include <cstdio>
 
 #include "alb_model.h"
 
@@ -326,6 +327,220 @@ void Predictor::advance(uint64_t cycle) {
     table_.pp = work_;
     table_.valid = true;
   }
+}
+
+// SELF-CHECK
+namespace {
+
+// Every ratio 512, so RR = 8192 and a window's activity is 2s; V2 32768, so F = 16384 and
+// PP[q] = floor(a_q / 2) with no leakage. EST_K.k_act is 1.
+struct PredBench {
+  Predictor pred;
+  PredWindow w;
+  uint64_t cycle = 0;
+
+  PredBench(const PredLaw &law, uint32_t act_init) {
+    pred_set_law(law);
+    pred.reset();
+    w.k_act = 1;
+    w.act_init = act_init;
+    w.ratio.fill(512);
+    w.v2.fill(32768);
+    w.vleak.fill(0);
+    pred.start_recip(0, w.ratio);
+  }
+
+  // One window at p with count s. Work is pending in every cycle, in none (idle), or only in cycle
+  // pend_only; stretch_at is a stretched cycle.
+  const PredTrace &run(unsigned p, uint32_t s, bool idle = false, int stretch_at = -1, int pend_only = -1) {
+    for (unsigned pos = 0; pos < kWindowCycles; pos++) {
+      bool pend = !idle;
+      if (pend_only >= 0) pend = static_cast<int>(pos) == pend_only;
+      pred.observe(pos, false, false, static_cast<int>(pos) == stretch_at, p, pend);
+      pred.advance(cycle++);
+    }
+    w.cycle = cycle;
+    w.s = s;
+    w.pstate = p;
+    pred.window(w);
+    w.index++;
+    return pred.trace();
+  }
+};
+
+bool all_pp(const PredTrace &t, unsigned from, unsigned to, uint32_t value) {
+  for (unsigned q = from; q <= to; q++)
+    if (t.pp[q] != value) return false;
+  return true;
+}
+
+bool all_source(const PredTrace &t, unsigned from, unsigned to, unsigned source) {
+  for (unsigned q = from; q <= to; q++)
+    if (t.source[q] != source) return false;
+  return true;
+}
+
+}  // namespace
+
+int pred_selftest() {
+  int failures = 0;
+  auto check = [&failures](bool condition, int line) {
+    if (condition) return;
+    failures++;
+    std::printf("pred_selftest: check at line %d failed\n", line);
+  };
+#define PRED_CHECK(condition) check(condition, __LINE__)
+  const PredLaw saved = pred_law();
+  const PredLaw built;
+
+  // ACT_INIT 0: no table until window 0 enters at the end of window 5
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 5; k++) {
+      const PredTrace &t = b.run(4, 3000);
+      PRED_CHECK(!t.formed && !t.window_used && t.held == k + 1);
+    }
+    const PredTrace &t = b.run(4, 3000);
+    PRED_CHECK(t.formed && t.window_used && t.entered_index == 0 && t.first && t.held == 5);
+    PRED_CHECK(t.a == 6000 && all_pp(t, 2, 15, 3000) && t.pp[0] == 0 && t.pp[1] == 0);
+  }
+
+  // ACT_INIT 1000: the first table at the end of window 0, PP 500, moved 192 cycles later
+  {
+    PredBench b(built, 1000);
+    const PredTrace &t = b.run(4, 3000);
+    PRED_CHECK(t.formed && t.from_act_init && t.a == 1000 && !t.window_used);
+    PRED_CHECK(all_pp(t, 2, 15, 500) && t.pp[0] == 0 && t.pp[1] == 0 && all_source(t, 0, 15, kPredSourceSingle));
+    PRED_CHECK(!b.pred.table().valid);
+    for (unsigned k = 1; k < 5; k++) {
+      const PredTrace &u = b.run(4, 3000);
+      PRED_CHECK(u.formed && u.from_act_init && !u.window_used);
+    }
+    PRED_CHECK(b.pred.table().valid && b.pred.table().pp[9] == 500);
+    const PredTrace &u = b.run(4, 3000);
+    PRED_CHECK(u.window_used && !u.from_act_init && u.a == 6000 && u.age[4] == 0 && u.age[5] == 13);
+    PRED_CHECK(all_pp(u, 2, 15, 3000) && all_source(u, 2, 15, 4));
+  }
+
+  // Fill with ties and the band. P4 at 6000 (windows 0 to 9), P6 at 8000 (10 to 19), 10000 (20 to
+  // 29) and 20000 (30 on); window k enters at the end of window k + 5.
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 10; k++) b.run(4, 3000);
+    for (unsigned k = 10; k < 15; k++) b.run(6, 4000);
+    // End of window 15: window 10 loads A[6] = 8000, P4 (age 0) and P6 fresh, P5 takes the lower
+    const PredTrace &t15 = b.run(6, 4000);
+    PRED_CHECK(t15.window_used && t15.entered_index == 10 && t15.state == 6 && t15.state_loaded);
+    PRED_CHECK(!t15.state_was_fresh && t15.changed == 0 && t15.age[4] == 0 && t15.age[6] == 0);
+    PRED_CHECK(all_source(t15, 2, 5, 4) && all_source(t15, 6, 15, 6));
+    PRED_CHECK(all_pp(t15, 2, 5, 3000) && all_pp(t15, 6, 15, 4000));
+    PRED_CHECK(t15.a == 7000);
+    for (unsigned k = 16; k < 18; k++) b.run(6, 4000);
+    // End of window 18 ends a block: the ages rise after the entry
+    const PredTrace &t18 = b.run(6, 4000);
+    PRED_CHECK(t18.block_end && t18.age[4] == 1 && t18.age[6] == 1 && t18.age[5] == 13);
+    b.run(6, 4000);
+    for (unsigned k = 20; k < 25; k++) b.run(6, 5000);
+    // End of window 25: A[6] moves from 2,048,000 to 2,304,000, exactly 32/256 of it, so P4 stays
+    const PredTrace &t25 = b.run(6, 5000);
+    PRED_CHECK(t25.entered_index == 20 && t25.a_state == 9000 && t25.changed == 0 && t25.age[4] == 1);
+    PRED_CHECK(all_pp(t25, 2, 5, 3000) && all_pp(t25, 6, 15, 4500) && t25.source[5] == 4);
+    for (unsigned k = 26; k < 28; k++) b.run(6, 5000);
+    const PredTrace &t28 = b.run(6, 5000);
+    PRED_CHECK(t28.block_end && t28.age[4] == 2 && t28.age[6] == 1);
+    b.run(6, 5000);
+    for (unsigned k = 30; k < 35; k++) b.run(6, 10000);
+    // End of window 35: A[6] from 2,559,500 to 3,839,750, over 319,937, so P4 goes stale
+    const PredTrace &t35 = b.run(6, 10000);
+    PRED_CHECK(t35.entered_index == 30 && t35.state_was_fresh && t35.changed == (1u << 4));
+    PRED_CHECK(b.pred.state_activity_raw(6) == 3839750 && t35.a_state == 14999);
+    PRED_CHECK(t35.age[4] == 13 && t35.age[6] == 0 && all_source(t35, 2, 15, 6) && all_pp(t35, 2, 15, 7499));
+  }
+
+  // Ages across gaps. P9 at 10000 (windows 0 to 4), P5 at 4000 (5 to 14), then idle windows at P5.
+  // The last entries are at the ends of windows 9 (P9) and 14 (P5), and the idle window 15 drops
+  // windows 10 to 14. The single activity ends at 1,072,000 (4187).
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 5; k++) b.run(9, 5000);
+    for (unsigned k = 5; k < 15; k++) b.run(5, 2000);
+    PRED_CHECK(b.pred.activity_raw() == 1072000 && b.pred.held() == 5);
+    const PredTrace &t15 = b.run(5, 2000, true);
+    PRED_CHECK(t15.idle && !t15.used && t15.dropped && t15.dropped_count == 5 && t15.held == 0);
+    PRED_CHECK(!t15.window_used && t15.age[5] == 0 && t15.age[9] == 0);
+    PredTrace at12, at13, at16, at18, at500;
+    for (uint64_t k = 16; k <= 5008; k++) {
+      const PredTrace &t = b.run(5, 2000, true);
+      if (t.window_used) failures++;
+      if (k == 128) at12 = t;
+      if (k == 138) at13 = t;
+      if (k == 168) at16 = t;
+      if (k == 188) at18 = t;
+      if (k == 5008) at500 = t;
+    }
+    // 12 block ends after the stamps: both fresh, P7 between them takes the lower
+    PRED_CHECK(at12.age[5] == 12 && at12.age[9] == 12);
+    PRED_CHECK(all_source(at12, 2, 7, 5) && all_source(at12, 8, 15, 9));
+    PRED_CHECK(all_pp(at12, 2, 7, 2000) && all_pp(at12, 8, 15, 5000));
+    // FRESH + 1, 16, 18 and 500 block ends: no state fresh, every state takes the single activity
+    for (const PredTrace *t : {&at13, &at16, &at18, &at500}) {
+      PRED_CHECK(t->age[5] == 13 && t->age[9] == 13 && t->a == 4187);
+      PRED_CHECK(all_source(*t, 2, 15, kPredSourceSingle) && all_pp(*t, 2, 15, 2093));
+    }
+    // Work again at P5, 6000: window 5009 enters at the end of window 5014 into the stale A[5]
+    for (unsigned k = 5009; k < 5014; k++) b.run(5, 3000);
+    const PredTrace &t = b.run(5, 3000);
+    PRED_CHECK(t.window_used && t.entered_index == 5009 && !t.state_was_fresh && !t.state_loaded);
+    PRED_CHECK(t.a_state == 5000 && t.changed == 0 && t.age[5] == 0 && t.age[9] == 13);
+    PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
+  }
+
+  // A stretch drops the held windows; work pending in one cycle is not idle
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 3; k++) b.run(4, 3000);
+    const PredTrace &t3 = b.run(4, 3000, false, 200);
+    PRED_CHECK(!t3.clean && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
+    const PredTrace &t4 = b.run(4, 1500, false, -1, 399);
+    PRED_CHECK(!t4.idle && t4.used && t4.held == 1);
+    for (unsigned k = 5; k < 9; k++) PRED_CHECK(!b.run(4, 3000).window_used);
+    const PredTrace &t9 = b.run(4, 3000);
+    PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.a == 3000);
+  }
+
+  // A reset drops the held windows: after it, the first window to enter is the first one after it
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 4; k++) b.run(4, 3000);
+    PRED_CHECK(b.pred.held() == 4);
+    b.pred.reset();
+    b.pred.start_recip(b.cycle, b.w.ratio);
+    b.w.index = 0;
+    PRED_CHECK(b.pred.held() == 0 && !b.pred.entered() && b.pred.age(4) == 13 && b.pred.activity_raw() == 0);
+    for (unsigned k = 0; k < 5; k++) {
+      const PredTrace &t = b.run(7, 1000);
+      PRED_CHECK(!t.window_used && !t.formed);
+    }
+    const PredTrace &t = b.run(7, 1000);
+    PRED_CHECK(t.window_used && t.first && t.state == 7 && t.a_window == 2000 && t.a == 2000 && all_pp(t, 2, 15, 1000));
+  }
+
+  // The released law: hold 1, idle windows used, the single activity
+  {
+    PredLaw released;
+    released.per_state = false;
+    released.hold = 1;
+    released.idle_rule = false;
+    PredBench b(released, 0);
+    b.run(4, 3000);
+    const PredTrace &t1 = b.run(4, 1000, true);
+    PRED_CHECK(t1.used && t1.window_used && t1.entered_index == 0 && t1.a == 6000);
+    const PredTrace &t2 = b.run(4, 1000);
+    PRED_CHECK(t2.window_used && t2.entered_index == 1 && t2.a == 4000 && all_source(t2, 2, 15, kPredSourceSingle));
+  }
+#undef PRED_CHECK
+  pred_set_law(saved);
+  return failures;
 }
 
 }  // namespace alb

@@ -219,6 +219,9 @@ class Predictor {
   PredTrace trace_;
 };
 
+// Hand-worked cases of the hold, idle windows, ACT_INIT, ages, the band and the fill; failures
+int pred_selftest();
+
 }  // namespace alb
 
 #endif
