@@ -150,7 +150,8 @@ bool is_msg(const alb::LinkMsg &m, bool grant, unsigned tag, unsigned amount) {
 }
 
 // Capped borrower. Flat out at P2 with the reset weights and no temperature, every window has
-// s = 48000 and a = 327679, so from S0+592 the table holds PP[1] = 171, PP[2] = 18157 and
+// s = 48000 and a = 327679. From S0+592 the table is formed from ACT_INIT (PP[2] = 2854 mW), and
+// from S0+2592, once window 0 has entered, it holds PP[1] = 171, PP[2] = 18157 and
 // PP[3] = 26379 mW, while the window power is 18153 mW. The prediction and the estimate differ by
 // rounding only, so I stays under 1 mW and E' = E. The tick at S0 has no table yet, and from the
 // tick at S0+4000 on U10 is above the top edge and the proposal is P4. The first exchange with a
