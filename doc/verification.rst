@@ -37,9 +37,10 @@ wrong tags, second messages on a side, LINK_ERR once per run and its
 re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
 during an exchange, the clamps of E, a capped lender, a lender whose
 mailbox was never written, a FREE_START instance and a reset in mid-lease.
-A capped borrower runs flat out at P2 from reset, so the estimator forms
-its table from the first used window and every active state's predicted
-power lies above its budget. The tick at the first sync has no table yet,
+A capped borrower runs flat out at P2 from reset. Its first table is formed
+from ACT_INIT at the end of window 0 and the next ones from the flat-out
+activity once window 0 has entered at the end of window 5, and in both
+every active state's predicted power lies above its budget. The tick at the first sync has no table yet,
 so the first exchange with a capped borrower is the second one. The case
 near the top of the budget range also sets every event weight to its
 maximum. model_selftest passes under both simulators (``make test
@@ -52,6 +53,28 @@ sides of a rounding tie, and cap ticks on a table of 1,000 + 500q mW with
 no error, with a positive and a negative error, with I at its clamp, at
 the wrap of j, above PP[15], below PP[0], with CAP_CFG.EN clear and with
 the valid bit 0.
+
+The prediction is checked the same way, on a predictor alone with every
+ratio at 512 and every V2 at 1.0, so that a window's activity is twice its
+count and PP[q] is half of a_q. The cases are:
+
+* no table before the first entry with ACT_INIT at 0, and otherwise a
+  first table from ACT_INIT at the end of window 0 that moves 192 cycles
+  later;
+* window k entering at the end of window k + 5, held windows dropped by a
+  stretched window and by an idle one, and a window with work pending in a
+  single cycle that is used;
+* a stale state filled from the nearest fresh one, with ties going to the
+  lower state;
+* a step of A[p] of exactly 32/256 of its value, which keeps the other
+  states fresh, and a larger one, which ends their freshness;
+* ages after 12, 13, 16, 18 and 500 block ends, with both states fresh
+  after 12 and every state on the single activity after the others, and
+  the first entry after the gap;
+* a reset with four windows held back, after which the first window to
+  enter is the first one after the reset;
+* the law of release 1.4 (a hold of one window, idle windows used, the
+  single activity).
 
 The model also runs the issue-hint unit (``alb_model_hint.cpp``, a class
 that the main model owns and steps once a cycle). It takes
