@@ -27,6 +27,7 @@ uint32_t pred_act_init = alb::kActInitReset;
 bool pred_work_pend = true;
 uint64_t pred_used = 0, pred_moves = 0, pred_dropped = 0, pred_box_stretched = 0;
 uint64_t pred_idle = 0, pred_idle_dropped = 0, pred_from_init = 0;
+uint64_t pred_band = 0, pred_filled = 0, pred_none_fresh = 0, pred_tie = 0;
 
 }  // namespace
 
@@ -177,6 +178,22 @@ void est_pred_window(int k_act, int pstate) {
   if (t.box_stretched) pred_box_stretched++;
   if (t.idle) pred_idle++;
   if (t.formed && t.from_act_init) pred_from_init++;
+  if (t.window_used && t.changed != 0) pred_band++;
+  if (t.formed) {
+    bool filled = false, fresh = false, tie = false;
+    for (unsigned q = 2; q < alb::kPredStates; q++) {
+      const unsigned r = t.source[q];
+      if (r == q) fresh = true;
+      if (r != q && r < alb::kPredStates) {
+        filled = true;
+        // a fresh state as far above q as r is below it lost the tie
+        if (r < q && q + (q - r) < alb::kPredStates && t.source[q + (q - r)] == q + (q - r)) tie = true;
+      }
+    }
+    if (filled) pred_filled++;
+    if (!fresh && !t.from_act_init) pred_none_fresh++;
+    if (tie) pred_tie++;
+  }
 }
 
 // Inputs of this cycle, after any window end in it
@@ -206,7 +223,9 @@ int est_pred_held() { return static_cast<int>(predictor.held()); }
 // item: 0 windows entered into the activity, 1 table moves that changed it, 2 window ends at which
 // a stretched window dropped held-back windows, 3 stretched windows entered into PPB as predicted,
 // 4 idle windows, 5 window ends at which an idle window dropped held-back windows, 6 tables formed
-// from ACT_INIT
+// from ACT_INIT, 7 entries that ended the freshness of other states, 8 tables with a state filled
+// from another, 9 tables from the single activity with no state fresh, 10 tables with a fill
+// decided by a tie
 int est_pred_cover(int item) {
   switch (item) {
     case 0: return static_cast<int>(pred_used);
@@ -215,7 +234,11 @@ int est_pred_cover(int item) {
     case 3: return static_cast<int>(pred_box_stretched);
     case 4: return static_cast<int>(pred_idle);
     case 5: return static_cast<int>(pred_idle_dropped);
-    default: return static_cast<int>(pred_from_init);
+    case 6: return static_cast<int>(pred_from_init);
+    case 7: return static_cast<int>(pred_band);
+    case 8: return static_cast<int>(pred_filled);
+    case 9: return static_cast<int>(pred_none_fresh);
+    default: return static_cast<int>(pred_tie);
   }
 }
 

@@ -46,6 +46,8 @@ module tb_est;
     input int pstate,
     input int ratio
   );
+  import "DPI-C" function void est_pred_set_act_init(input int value);
+  import "DPI-C" function void est_pred_set_work_pend(input int pending);
   import "DPI-C" function void est_pred_window(
     input int k_act,
     input int pstate
@@ -61,13 +63,14 @@ module tb_est;
   import "DPI-C" function int est_pred_valid();
   import "DPI-C" function int est_pred_ppb();
   import "DPI-C" function int est_pred_cover(input int item);
+  import "DPI-C" function int est_pred_age(input int q);
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
   localparam int OUT_P1US = 0;
   localparam int OUT_UTIL = 4;
   localparam int CLK_HALF = 5;
   localparam int N_SEGMENT = 4;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int MAX_ERRORS = 20;
   localparam real REL_TOL = 0.005;
   localparam real REL_MARGIN = 1.0 / REL_TOL;
@@ -95,6 +98,7 @@ module tb_est;
   pstate_t       settled;
   logic          busy;
   logic          stretch;
+  logic          work_pend;
   temp_t         temp;
   power_t        p1us;
   power_t        p10;
@@ -122,6 +126,7 @@ module tb_est;
       .i_busy     (busy),
       .i_gated    (1'b0),
       .i_stretch  (stretch),
+      .i_work_pend(work_pend),
       .i_temp     (temp),
       .i_cap_corr ('0),
       .o_p1us     (p1us),
@@ -153,6 +158,10 @@ module tb_est;
   int          prev_temp;
   int          stretch_left;
   int          busy_left;
+  int          dip_left;
+  bit          calm;  // no state change, stretch or transition, so that windows enter
+  int          calm_left;
+  bit          phase_pend;  // work pending through the phase, dips aside
 
   bit          pending;
   int          due_cycle;
@@ -256,9 +265,19 @@ module tb_est;
     end
   endtask
 
+  task automatic draw_act_init();
+    case ($urandom_range(3))
+      0: cfg.act_init = '0;
+      1: cfg.act_init = ACT_W'(PRED_ACT_INIT);
+      2: cfg.act_init = ACT_W'($urandom);
+      default: cfg.act_init = ACT_W'($urandom_range(4000));
+    endcase
+  endtask
+
   task automatic draw_shifts();
     int kind = $urandom_range(9);
     cfg.k_act = 4'($urandom);
+    draw_act_init();
     if (kind < 2) begin
       cfg.k_p10  = 4'd3;
       cfg.k_p100 = 4'd6;
@@ -294,9 +313,12 @@ module tb_est;
   endtask
 
   // ACTIVITY PHASES
+  // An idle phase runs for up to fifteen windows and mostly has no work pending, so it holds idle
+  // windows. A drain keeps work pending while the activity falls.
   task automatic next_phase();
     phase      = phase_e'($urandom_range(int'(PH_FULL)));
-    phase_left = $urandom_range(2000, 50);
+    phase_left = (phase == PH_IDLE) ? $urandom_range(6000, 400) : $urandom_range(2000, 50);
+    phase_pend = (phase == PH_IDLE) ? ($urandom_range(3) == 0) : 1'b1;
     for (int i = 0; i < N_EVENT; i++) steady_level[i] = $urandom_range(15);
   endtask
 
@@ -325,14 +347,27 @@ module tb_est;
     end
   endtask
 
-  // Stretch and transition bursts, so that windows are held, held and stretched, or neither
+  // Stretch and transition bursts, so that windows are held, held and stretched, or neither.
+  // Work pending dips for a few cycles between kernels, and now and then for a window or more.
   task automatic drive_flags();
-    if (stretch_left == 0 && $urandom_range(999) == 0) stretch_left = $urandom_range(64, 1);
-    if (busy_left == 0 && $urandom_range(3999) == 0) busy_left = $urandom_range(200, 1);
-    stretch = stretch_left != 0;
-    busy    = busy_left != 0;
+    if (calm_left == 0) begin
+      calm      = !calm;
+      calm_left = calm ? $urandom_range(12000, 2000) : $urandom_range(4000, 400);
+    end
+    calm_left--;
+    if (!calm && stretch_left == 0 && $urandom_range(999) == 0) begin
+      stretch_left = $urandom_range(64, 1);
+    end
+    if (!calm && busy_left == 0 && $urandom_range(3999) == 0) busy_left = $urandom_range(200, 1);
+    if (dip_left == 0 && $urandom_range(499) == 0) begin
+      dip_left = ($urandom_range(9) == 0) ? $urandom_range(1200, 300) : $urandom_range(8, 1);
+    end
+    stretch   = stretch_left != 0;
+    busy      = busy_left != 0;
+    work_pend = phase_pend && dip_left == 0;
     if (stretch_left != 0) stretch_left--;
     if (busy_left != 0) busy_left--;
+    if (dip_left != 0) dip_left--;
   endtask
 
   // SCOREBOARD
@@ -511,6 +546,7 @@ module tb_est;
       if (aligned) begin
         int last_settled = prev_settled;
         finish_window();
+        est_pred_set_act_init(int'(cfg.act_init));
         est_pred_window(int'(cfg.k_act), last_settled);
       end
       aligned = 1'b1;
@@ -518,8 +554,10 @@ module tb_est;
     end else if (aligned) begin
       for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
     end
-    if (rst_n)
+    if (rst_n) begin
+      est_pred_set_work_pend(int'(work_pend));
       est_pred_cycle(int'(aligned), int'(win_start), int'(settled), int'(busy), int'(stretch));
+    end
     prev_settled = int'(settled);
     prev_temp    = int'(temp);
   endtask
@@ -535,7 +573,7 @@ module tb_est;
     drive_activity();
     drive_flags();
     if (force_config || $urandom_range(1999) == 0) draw_config_part();
-    if (force_state || $urandom_range(99) == 0) draw_state();
+    if (!calm && (force_state || $urandom_range(99) == 0)) draw_state();
     account();
     rst_prev = rst_n;
   endtask
@@ -700,6 +738,88 @@ module tb_est;
     end
   endtask
 
+  // AGE CASES
+  // A load held at two neighbouring states keeps both fresh. Then an idle gap of a given number of
+  // cap ticks (ten windows each) walks the settled state down, and a launch at another activity
+  // follows. The last gap starts at reset. The table is compared with the model in every cycle, so the ages show through the
+  // fill of the first tables after the launch.
+  localparam int N_AGE_GAP = 6;
+  localparam int TICK_WINDOWS = 10;
+  int age_gaps[N_AGE_GAP] = '{PRED_FRESH - 1, PRED_FRESH + 1, 16, 18, 300, PRED_FRESH + 1};
+  int age_gap_fresh[N_AGE_GAP];
+
+  task automatic age_tick(bit reset, bit start, int level, bit pend, int state);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n     = !reset;
+    win_start = start;
+    settled   = pstate_t'(state);
+    for (int i = 0; i < N_EVENT; i++) begin
+      event_inc[i] = 4'(clip_inc(level + int'($urandom_range(2)) - 1));
+    end
+    stretch   = 1'b0;
+    busy      = 1'b0;
+    work_pend = pend;
+    account();
+    rst_prev = rst_n;
+  endtask
+
+  task automatic age_windows(int windows, int state, int level, bit pend);
+    for (int w = 0; w < windows; w++) begin
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
+        age_tick(1'b0, pos == 0, level, pend, state);
+      end
+    end
+  endtask
+
+  task automatic run_ages();
+    int low;
+    int high;
+    ptable = default_pstate_table();
+    temp   = temp_t'(900);
+    draw_weights();
+    draw_leak();
+    cfg.k_act = EWMA_SHIFT_W'(1);
+    repeat (3) age_tick(1'b1, 1'b0, 0, 1'b1, 6);
+    for (int g = 0; g < N_AGE_GAP; g++) begin
+      low  = $urandom_range(5, 2);
+      high = $urandom_range(15, 9);
+      // held load at P6 and P7, visited in turn within every tick, and a drain with work
+      // pending; the last case boots idle from reset instead, on ACT_INIT
+      if (g == N_AGE_GAP - 1) begin
+        repeat (3) age_tick(1'b1, 1'b0, 0, 1'b1, 6);
+      end else begin
+        for (int t = 0; t < 4; t++) begin
+          age_windows(6, 6, high, 1'b1);
+          age_windows(4, 7, high, 1'b1);
+        end
+        age_windows(3, 6, low, 1'b1);
+      end
+      // the gap walks from P6 to P3
+      for (int w = 0; w < age_gaps[g] * TICK_WINDOWS; w++) begin
+        age_windows(1, 6 - (3 * w) / (age_gaps[g] * TICK_WINDOWS), 0, 1'b0);
+      end
+      // launch at P7, above the states of the gap, at a new activity
+      age_windows(1, 7, (g % 2 == 0) ? high - 4 : low + 2, 1'b1);
+      age_gap_fresh[g] = 0;
+      for (int q = PSTATE_ACTIVE_MIN; q < N_PSTATE; q++) begin
+        if (est_pred_age(q) <= PRED_FRESH) age_gap_fresh[g]++;
+      end
+      age_windows(3 * TICK_WINDOWS - 1, 7, (g % 2 == 0) ? high - 4 : low + 2, 1'b1);
+      age_windows(TICK_WINDOWS, 5, high, 1'b1);
+      $display("tb_est: idle gap of %0d ticks, %0d states fresh at its end", age_gaps[g],
+               age_gap_fresh[g]);
+    end
+    // The last window to enter before a gap enters at the gap's first window end, so once the
+    // gap's own window ends have passed, every age is at least the gap's length in ticks.
+    for (int g = 0; g < N_AGE_GAP; g++) begin
+      if ((age_gaps[g] > PRED_FRESH) != (age_gap_fresh[g] == 0)) begin
+        fail($sformatf("gap of %0d ticks left %0d states fresh", age_gaps[g], age_gap_fresh[g]));
+      end
+    end
+  endtask
+
   // STIMULUS COVERAGE
   // Counted in the fixed-point model over every window of the run
   task automatic report_coverage();
@@ -778,6 +898,7 @@ module tb_est;
     windows_run = 1'b0;
 
     cfg.k_act    = EWMA_SHIFT_W'(1);
+    cfg.act_init = ACT_W'(PRED_ACT_INIT);
     cycle        = 0;
     errors       = 0;
     rst_n        = 1'b0;
@@ -789,6 +910,11 @@ module tb_est;
     stretch      = 1'b0;
     busy_left    = 0;
     stretch_left = 0;
+    dip_left     = 0;
+    calm         = 1'b0;
+    calm_left    = 0;
+    work_pend    = 1'b1;
+    phase_pend   = 1'b1;
     temp         = '0;
     level16      = 0;
     pending      = 1'b0;
@@ -803,6 +929,7 @@ module tb_est;
 
     if ($test$plusargs("carry")) run_carry();
     else if ($test$plusargs("box")) run_box();
+    else if ($test$plusargs("ages")) run_ages();
     else begin
       windows_run = 1'b1;
       for (int segment = 0; segment < N_SEGMENT; segment++) begin
@@ -835,8 +962,11 @@ module tb_est;
     $display("tb_est: %0d lists cut by reset", lists_cut);
     $display("tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d windows entered into the activity, %0d table moves",
              pred_checks, est_pred_cover(0), est_pred_cover(1));
-    $display("tb_est: %0d used windows left out for a stretch in the next one, %0d stretched windows entered into PPB as predicted",
-             est_pred_cover(2), est_pred_cover(3));
+    $display("tb_est: %0d window ends dropped held windows for a stretch, %0d for an idle window (%0d idle windows), %0d stretched windows entered into PPB as predicted",
+             est_pred_cover(2), est_pred_cover(5), est_pred_cover(4), est_pred_cover(3));
+    $display("tb_est: tables from ACT_INIT %0d, from the single activity with no state fresh %0d, with a filled state %0d, with a fill decided by a tie %0d; %0d entries ended other states' freshness",
+             est_pred_cover(6), est_pred_cover(9), est_pred_cover(8), est_pred_cover(10),
+             est_pred_cover(7));
     $display("tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
              box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
@@ -844,9 +974,15 @@ module tb_est;
     $display(
         "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k-12) mW, U10 2 + 2^(k-12))");
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
-    pred_reached = est_pred_cover(0) != 0 && est_pred_cover(2) != 0 && est_pred_cover(3) != 0;
-    if (windows_run && !pred_reached) begin
-      fail("no window entered, was left out for a stretch, or entered PPB stretched");
+    // A table with no state fresh after an entry needs a gap of over FRESH ticks, which only the
+    // age cases place.
+    pred_reached = 1'b1;
+    for (int item = 0; item <= 10; item++) begin
+      if (item != 9 && est_pred_cover(item) == 0) pred_reached = 1'b0;
+    end
+    if (windows_run && !pred_reached) fail("a prediction case above was not reached");
+    if ($test$plusargs("ages") && (est_pred_cover(6) == 0 || est_pred_cover(9) == 0)) begin
+      fail("no table formed from ACT_INIT or from the single activity");
     end
     if (errors == 0 && windows_checked > 0) begin
       $display("TEST PASSED");
