@@ -913,20 +913,30 @@ starts in the first cycle out of reset and in the cycle after the
 adoption's copy strobe ``o_seq.adopt`` (the TABLE_ADOPT stamp cycle), and a
 new adoption restarts a run in progress.
 
-``alb_est_pred`` qualifies each window with two flags. The held flag is
+``alb_est_pred`` qualifies each window with three flags. The held flag is
 cleared by any cycle in flight, gated or at another settled P-state than
-the window's first, and the clean flag by any stretched cycle. The stretch
-input is the OR of the registered ``o_droop_stretch`` and
-``o_pre_stretch`` at the top level, so the droop responder only gains a
-fan-out. A used window (held, clean, active, RR complete) sets a pending
-bit at its end, and the next window end lets it enter the activity if that
-window was clean. The a_k of the pending window is still in its register
-in steps 0 and 1 of the next list, before step 4 writes the new one, so
-the delay costs no register.
-At the window end it latches the entry bit, the window's P-state, the ratio
-column and the factors V2' and VLEAK' of every state (the trim
-correction's or the table's, as ``bypass`` says), PP of the window's state
-and the correction I. The list then runs on a 16x16 multiplier of its own
+the window's first, the clean flag by any stretched cycle, and the idle flag
+by any cycle with ``i_work_pend`` high. The stretch input is the OR of the
+registered ``o_droop_stretch`` and ``o_pre_stretch`` at the top level, so
+the droop responder only gains a fan-out. ``i_work_pend`` comes straight
+from the port like ``i_event_inc``, and the idle flag restarts in the
+window's first cycle, the one whose events open the count, so both cover
+the same 400 port cycles.
+
+Used windows (held, clean, not idle, active, RR complete) wait in a queue
+of PRED_HOLD = 5 entries, each with a valid bit, the P-state and a_k. At a
+window end the queue shifts by one, a window that is stretched or idle
+clears every valid bit behind it, and the oldest entry enters if it is
+still valid and the window just ended is clean and not idle. The list of
+the new entry's window writes its a_k into entry 0 in step 4, so the queue
+never holds a window whose a_k is missing when it enters. The entering
+entry is copied to its own register at the window end, because the queue
+shifts before the list reads it.
+At the window end it also latches the entry bit, the window's P-state, the
+ratio column and the factors V2' and VLEAK' of every state (the trim
+correction's or the table's, as ``bypass`` says), PP of the window's state,
+the correction I, ACT_INIT and whether the window ends a block. The block
+phase counts window ends from reset, as ``alb_est_box`` counts results. The list then runs on a 16x16 multiplier of its own
 with a registered operand stage, two 16x8 partial products in the next
 stage and their sum in the one after, so it never meets the MAC's list and
 a product is written three steps after its issue. Step 0 is S0+400(k+1)+65, after the window's s and lt are in the
@@ -941,29 +951,87 @@ shifts.
      - Prediction
    * - 0, 1
      - s[15:0] x RR[p] and s[24:16] x RR[p]; beside them the EWMA difference
-       of the previous window's a_k with its arithmetic shift, then the add
-       (or the load of the first entering window), if that window enters
+       of the entering a_k with its arithmetic shift, then the add (or the
+       load of the first entering window) into the single activity A
+   * - 0 to 6
+     - the update steps of ``alb_est_pred_act`` (below)
    * - 4
      - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
-       24 bits
-   * - 7 + 6q
+       24 bits, into entry 0 of the queue
+   * - 10 + 6q
      - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
        product to bits 25:10
-   * - 8 + 6q
+   * - 11 + 6q
      - lt x VLEAK'[q]
-   * - 11 + 6q, 12 + 6q
-     - a[15:0] x F[q] and a[23:16] x F[q]; leak plus the low part, then PP
-       = that plus twice the high part, saturated to 2^20 - 1
+   * - 12 + 6q
+     - a_q picked from the fill scan into the operand register
+   * - 14 + 6q, 15 + 6q
+     - a_q[15:0] x F[q] and a_q[23:16] x F[q]; leak plus the low part, then
+       PP = that plus twice the high part, saturated to 2^20 - 1
    * - 126
      - the working copy moves to the table, S0+400(k+1)+191
 
-The last state writes its entry in step 105. The move takes place only if
-RR was complete at the window end and the activity has taken a window (at
-this window end or earlier), and
+The last state writes its entry in step 108. The move takes place only if
+RR was complete at the window end and a window has entered (at this window
+end or earlier) or ACT_INIT was not 0, and
 a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
 valid bit. PPB's input for a held window, clean or not, is clamp(PP[p] -
 floor(I / 2^8)) from the values latched at the window end, formed two cycles later and taken by the boxcar
 with the result strobe.
+
+``alb_est_pred_act`` keeps the activity A[q] (24.8) and the age of every
+active state and picks the activity of each state for the table. Its
+update steps start with the list and run once per window end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Update
+   * - 0
+     - A[p] of the entering state, whether p is fresh and whether p has
+       taken a window before
+   * - 1
+     - EWMA difference with its arithmetic shift by k_act
+   * - 2
+     - A[p] written (loaded for the first window at p), and |change|
+   * - 3
+     - |change| compared with A[p] / 8 of the value before
+   * - 4
+     - every other fresh state gets age FRESH + 1, if p was fresh and the
+       change is over the band
+   * - 5
+     - the age of p cleared
+   * - 6
+     - at a block end every age below FRESH + 1 rises by one; the fill scan
+       starts
+
+The band test is a subtract in step 2 and a compare in step 3, so neither
+shares a cycle with the EWMA add. Only the entering state's A changes, and
+only in step 2 of an entry.
+
+The fill is resolved while the table walks the states upward, without a
+16-way search. A scan register walks the fresh vector one state a cycle
+from P2 and stops at the first fresh state it finds. In the pick slot of
+state q the module takes q itself if q is fresh, and otherwise the nearer of
+the latest fresh state picked below q and the state where the scan stopped,
+the lower one on a tie. A fresh q also restarts the scan just above q.
+A state picked six cycles after the one before leaves the scan far enough
+ahead, so a fresh state above q that is nearer than the one below is always
+found by q's pick (``a_scan_ahead`` checks it). When neither side has a
+fresh state the pick takes floor(A / 2^8), or ACT_INIT until a window has
+entered. The first active pick is in step 24 and the scan has passed P15
+by step 20.
+
+The new state adds about 870 flops to ``alb_est``: 14 activities of 32
+bits, 14 ages of 4 bits and 14 first-window bits, the queue (5 x 29 bits)
+and the entering copy, ACT_INIT, the update pipeline (about 170 bits) and
+the scan. A synthesis of ``alb_est`` alone at the slow corner and 2.5 ns
+(``bash tools/synth.sh alb_est DIR``) gave 7,959 registers and 4,667 um2
+with 4 ps of setup slack, against 7,092 registers, 4,140 um2 and 13 ps
+without the per-state activity. The worst path is the add of the single
+activity A, which synthesis builds as a ripple adder because it has the
+time.
 
 .. list-table::
    :header-rows: 1
@@ -982,6 +1050,11 @@ with the result strobe.
      - logic
      - ``o_busy`` of ``alb_dvfs`` (LIVE.IN_FLIGHT) and ``o_clk_gate``, sampled
        in every cycle of a window
+   * - ``alb_est``: ``i_work_pend``
+     - in
+     - logic
+     - ``i_work_pend`` of the top level, sampled in every cycle of a window
+       for the idle flag
    * - ``alb_est``: ``i_cap_corr``
      - in
      - corr_t

@@ -2251,9 +2251,20 @@ stays below 3.1 million and A below 48,000.
 The testbench also compares the predicted table, its valid bit and PPB with
 the fixed-point model in every cycle. It drives bursts of stretched cycles
 (1 to 64 cycles, about one start in 1,000 cycles) and of transitions in
-flight (1 to 200 cycles, about one in 4,000), and a random test fails
-unless a window entered the activity, a used window was left out for a
-stretch in the next one, and a stretched window entered PPB as predicted.
+flight (1 to 200 cycles, about one in 4,000), with calm stretches of 2,000
+to 12,000 cycles between them in which neither these nor state changes
+occur, so that windows live through the hold of five windows and enter.
+Work pending dips for 1 to 8 cycles about once in 500 cycles, and for 300
+to 1,200 cycles in one dip of ten. Idle phases run for 400 to 6,000 cycles,
+three in four of them without work pending, and a drain keeps work pending
+while the activity falls. ACT_INIT is drawn as 0, its reset value, any
+24-bit value or a value below 4,000. A random test fails unless each of
+these was reached: a window that entered, a window end at which a
+stretched window dropped held windows and one at which an idle window did,
+an idle window, a stretched window entered in PPB as predicted, a table
+formed from ACT_INIT, an entry that ended the freshness of other states, a
+table with a state filled from another and one whose fill was decided by a
+tie.
 
 .. list-table::
    :header-rows: 1
@@ -2289,6 +2300,15 @@ stretch in the next one, and a stretched window entered PPB as predicted.
        third after reset), in mid-block or in the first window, and one
        after 110 windows. The resets last two to four cycles, and one cycle
        in est_boxcar_reset1.
+   * - est_pred_ages
+     - A load held at P6 and P7 in turn, a drain with work pending, then an
+       idle gap of 11, 13, 16, 18 and 300 cap ticks that walks the settled
+       state from P6 to P3, and a launch at P7 at another activity. The last
+       gap of 13 ticks starts at reset, so its first tables come from
+       ACT_INIT. The test fails unless the model has both load states fresh
+       after the gap of 11 ticks and none after the longer ones, and unless
+       a table was formed from ACT_INIT and one from the single activity
+       with no state fresh.
 
 The unit ports are not in the specification. The testbenches take
 ``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as
