@@ -1118,6 +1118,10 @@ the read-only words at 0x060 to 0x070 and 0x680 to 0x69C, CTRL bits 6
 becomes 12 and ``i_evt[SRC_TRIM]`` is ``o_evt`` of
 ``alb_trim``. The source index stays 4 bits.
 
+PRED_CFG (0x0F4) is a word of ``alb_regs_cfg_tables``. Its ACT_INIT field
+is part of ``est_cfg_t`` (``act_init``), so it has a shadow and an active
+copy and commits with EST_K and the weights. Reads return the shadow.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 6 18 56

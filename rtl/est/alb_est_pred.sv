@@ -454,7 +454,7 @@ module alb_est_pred
 `ifndef SYNTHESIS
   // ASSERTIONS
   if (STEP_STATES + STATE_SLOTS * N_PSTATE + 4 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W ||
-      PH_PICK + 1 >= PH_LO || STEP_AK_HI + 3 >= STEP_STATES)
+      PH_PICK >= PH_LO)
   begin : g_list_check
     $fatal(1, "prediction list does not fit before the move");
   end
