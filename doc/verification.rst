@@ -73,8 +73,16 @@ count and PP[q] is half of a_q. The cases are:
   the first entry after the gap;
 * a reset with four windows held back, after which the first window to
   enter is the first one after the reset;
+* PPB over a block of idle windows, which enter their prediction (and,
+  with the sweep option, their measured power);
 * the law of release 1.4 (a hold of one window, idle windows used, the
   single activity).
+
+On the whole model it checks PRED_CFG's reset value, a commit of
+ACT_INIT = 0 that holds back the first table, and the idle rule on the
+port cycles of ``i_work_pend``: a window with work pending only in its
+first or only in its last cycle is not idle, and one with work pending
+only in the cycles just before and after it is idle.
 
 The model also runs the issue-hint unit (``alb_model_hint.cpp``, a class
 that the main model owns and steps once a cycle). It takes

@@ -538,6 +538,84 @@ int pred_selftest() {
     const PredTrace &t2 = b.run(4, 1000);
     PRED_CHECK(t2.window_used && t2.entered_index == 1 && t2.a == 4000 && all_source(t2, 2, 15, kPredSourceSingle));
   }
+
+  // PPB over the first block (windows 0 to 8) of idle windows at P4 with P1us 100 and a table of
+  // 500 mW from window 0's end: window 0 enters 100, as the table is not valid yet, and windows 1 to
+  // 8 enter 500, so BX = 4100 and PPB = 41; entered as measured, BX = 900 and PPB = 9
+  for (const bool measured : {false, true}) {
+    PredLaw law = built;
+    law.idle_box_measured = measured;
+    PredBench b(law, 1000);
+    b.w.p1us = 100;
+    for (unsigned k = 0; k < 9; k++) {
+      const PredTrace &t = b.run(4, 3000, true);
+      PRED_CHECK(t.idle && t.steady && !t.used && t.box_measured == (measured && k > 0));
+    }
+    b.run(4, 3000, true);
+    PRED_CHECK(b.pred.ppb() == (measured ? 9u : 41u));
+  }
+
+  // The model: PRED_CFG, the first table from ACT_INIT, and idle windows judged on the cycles whose
+  // events they count. Work is pending only in S0+1200 (window 3's first cycle), only in
+  // S0+3199 (window 7's last), and in S0+4399 and S0+4800 around window 11, and in every cycle
+  // outside windows 2 to 4, 6 to 8 and 10 to 12.
+  pred_set_law(built);
+  for (const bool init_zero : {false, true}) {
+    Model m;
+    Inputs in;
+    auto step = [&m, &in]() {
+      m.step(in);
+      in.apb_access = in.apb_write = false;
+      in.gsync = false;
+    };
+    auto write = [&in](unsigned addr, uint32_t data) {
+      in.apb_access = in.apb_write = true;
+      in.apb_addr = addr;
+      in.apb_wdata = data;
+      in.apb_strb = 0xF;
+    };
+    step();
+    step();
+    in.rst_n = true;
+    in.settled_pstate = 2;
+    in.work_pend = true;
+    in.margin_code.fill(0xFFFFFFFFu);
+    in.event_inc.fill(1);
+    step();
+    PRED_CHECK(m.apb_peek(kPredCfgAddr, false, 0, 0).data == kActInitReset);
+    PRED_CHECK(m.apb_peek(kPredCfgAddr, true, 0, 0xF).slverr == false);
+    if (init_zero) {
+      write(kPredCfgAddr, 0xFF000000u);
+      step();
+      PRED_CHECK(m.apb_peek(kPredCfgAddr, false, 0, 0).data == 0);
+      write(ALB_CTRL, ALB_CTRL_COMMIT_REQ);
+      step();
+    }
+    while (m.cycle() < 40) step();
+    in.gsync = true;
+    step();
+    const uint64_t s0 = m.s0();
+    std::array<bool, 14> idle{}, formed{}, from_init{};
+    while (m.cycle() <= s0 + 400 * 13) {
+      const uint64_t c = m.cycle() - s0;
+      const uint64_t k = c / 400;
+      const bool quiet = (k >= 2 && k <= 4) || (k >= 6 && k <= 8) || (k >= 10 && k <= 12);
+      in.work_pend = !quiet || c == 1200 || c == 3199 || c == 4399 || c == 4800;
+      step();
+      const PredTrace &t = m.predictor().trace();
+      if (c % 400 == 0 && c > 0 && t.cycle == m.cycle() - 1) {
+        idle[t.index % 14] = t.idle;
+        formed[t.index % 14] = t.formed;
+        from_init[t.index % 14] = t.from_act_init;
+        if (t.index == 0 && t.formed) PRED_CHECK(t.a == kActInitReset);
+      }
+    }
+    PRED_CHECK(!idle[0] && !idle[1] && idle[2] && !idle[3] && idle[4] && !idle[5]);
+    PRED_CHECK(idle[6] && !idle[7] && idle[8] && !idle[9] && !idle[10] && idle[11] && !idle[12]);
+    // Windows 0 and 1 are held until window 2 drops them, so no window enters here
+    PRED_CHECK(m.predictor().entered() == false);
+    PRED_CHECK(formed[0] == !init_zero && from_init[0] == !init_zero && formed[12] == !init_zero);
+  }
 #undef PRED_CHECK
   pred_set_law(saved);
   return failures;
