@@ -421,6 +421,16 @@ applied on its recorded line, and the summary was ``70 killed, 2 survived
 processor seconds on a shared eight-core machine with a load average of 25
 to 30. The table below holds the results of these runs.
 
+The per-state activity of the prediction then moved the line of M73 to
+alb_est_pred.sv:244 and added alb_est_pred_act, whose ``i_enter`` port is
+driven by enter_r. eqy matched that port by name and cut it free, so the
+partition of the single activity saw an entering window without a window
+end and the proof failed. The configuration now reads alb_est_pred_act.sv
+on both sides and leaves ``u_act.i_enter`` unmatched beside enter_r, with
+the same argument. ``python3 scripts/mutants.py run --sims poppy --ids
+'^M73$' --jobs 1 --proof-rows only`` then gave M73 proved equivalent in
+128 s. No other row's line moved.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -726,7 +736,7 @@ to 30. The table below holds the results of these runs.
      - cap_floor
      - killed
    * - M73
-     - alb_est_pred.sv:191
+     - alb_est_pred.sv:244
      - control
      - cap_floor
      - equivalent

@@ -1,7 +1,8 @@
 # The mutant resets load_r to 1. load_r is read only at the activity update of an entering window,
 # and enter_r is set only at a window end, which also writes load_r, so the reset value is never
 # read. Both registers are left unmatched and start at their reset values, the state after any
-# reset, and sby's PDR engine proves that load_r agrees whenever enter_r is set.
+# reset, and sby's PDR engine proves that load_r agrees whenever enter_r is set. enter_r also
+# drives i_enter of the per-state activities, which is left unmatched so that it is not cut free.
 [gold]
 read_slang --top alb_est_pred \
   gold/rtl/pkg/alb_pkg.sv \
@@ -28,6 +29,8 @@ gold-nomatch load_r
 gate-nomatch load_r
 gold-nomatch enter_r
 gate-nomatch enter_r
+gold-nomatch u_act.i_enter
+gate-nomatch u_act.i_enter
 
 # The table buses would otherwise be split into one partition per bit slice
 [collect *]
