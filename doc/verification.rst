@@ -2317,6 +2317,14 @@ tie.
        after the gap of 11 ticks and none after the longer ones, and unless
        a table was formed from ACT_INIT and one from the single activity
        with no state fresh.
+   * - est_pred_band
+     - Counter 0 alone with a weight of 2^12 and a ratio of 512 at P6 and
+       P7, so that a_k is twice the count, and k_act 0, so that every entry
+       replaces A[p]. With P6 and P7 fresh, A[7] steps from 1,600 to 1,800,
+       exactly the band of 1,600 x 32 / 256, which must leave P6 fresh, and
+       after a reset to 1,801, which must end its freshness. The test fails
+       unless the model counts no state made stale in the first case and
+       one in the second.
 
 The unit ports are not in the specification. The testbenches take
 ``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as

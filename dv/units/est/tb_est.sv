@@ -820,6 +820,62 @@ module tb_est;
     end
   endtask
 
+  // BAND CASES
+  // Counter 0 alone with a weight of 2^12, so s is its count, and a ratio of 512 at P6 and P7, so
+  // a_k is twice the count. With k_act 0 every entry replaces A[p], and a step from 1,600 to 1,800
+  // moves A[7] by exactly 1,600 x 32 / 256. That step must leave P6 fresh, and a step to 1,801
+  // must end its freshness, which shows in PP[6] once P6 takes the fill from P7.
+  localparam int BAND_RATIO = 512;
+  localparam int BAND_BASE = 800;  // count of a window at P7, a_k = 1,600
+
+  task automatic band_tick(bit reset, bit start, int count, int pos, int state);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n     = !reset;
+    win_start = start;
+    settled   = pstate_t'(state);
+    event_inc = '0;
+    event_inc[0] = 4'(count / int'(WINDOW_CYCLES) + ((pos < count % int'(WINDOW_CYCLES)) ? 1 : 0));
+    stretch   = 1'b0;
+    busy      = 1'b0;
+    work_pend = 1'b1;
+    account();
+    rst_prev = rst_n;
+  endtask
+
+  task automatic band_windows(int windows, int state, int count);
+    for (int w = 0; w < windows; w++) begin
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
+        band_tick(1'b0, pos == 0, count, pos, state);
+      end
+    end
+  endtask
+
+  task automatic run_band();
+    int kills[2];
+    int kills_before;
+    ptable = default_pstate_table();
+    ptable[6].ratio = ratio_t'(BAND_RATIO);
+    ptable[7].ratio = ratio_t'(BAND_RATIO);
+    temp = temp_t'(900);
+    for (int i = 0; i < N_EVENT; i++) cfg.weight[i] = '0;
+    cfg.weight[0] = 16'd4096;
+    cfg.k_act     = '0;
+    for (int step = 0; step < 2; step++) begin
+      repeat (3) band_tick(1'b1, 1'b0, 0, 0, 6);
+      band_windows(8, 6, BAND_BASE / 2);
+      band_windows(8, 7, BAND_BASE);
+      kills_before = est_pred_cover(7);
+      band_windows(8, 7, BAND_BASE + BAND_BASE / 8 + step);
+      band_windows(4, 6, BAND_BASE / 2);
+      kills[step] = est_pred_cover(7) - kills_before;
+      $display("tb_est: A[7] step of %0d over a band of %0d, %0d other states made stale",
+               2 * (BAND_BASE / 8 + step), 2 * BAND_BASE / 8, kills[step]);
+    end
+    if (kills[0] != 0 || kills[1] == 0) fail("a band case was not placed in the model");
+  endtask
+
   // STIMULUS COVERAGE
   // Counted in the fixed-point model over every window of the run
   task automatic report_coverage();
@@ -930,6 +986,7 @@ module tb_est;
     if ($test$plusargs("carry")) run_carry();
     else if ($test$plusargs("box")) run_box();
     else if ($test$plusargs("ages")) run_ages();
+    else if ($test$plusargs("band")) run_band();
     else begin
       windows_run = 1'b1;
       for (int segment = 0; segment < N_SEGMENT; segment++) begin
