@@ -37,9 +37,10 @@ wrong tags, second messages on a side, LINK_ERR once per run and its
 re-arm, drops judged in a re-arming tick and in a restart cycle, a restart
 during an exchange, the clamps of E, a capped lender, a lender whose
 mailbox was never written, a FREE_START instance and a reset in mid-lease.
-A capped borrower runs flat out at P2 from reset, so the estimator forms
-its table from the first used window and every active state's predicted
-power lies above its budget. The tick at the first sync has no table yet,
+A capped borrower runs flat out at P2 from reset. Its first table is formed
+from ACT_INIT at the end of window 0 and the next ones from the flat-out
+activity once window 0 has entered at the end of window 5, and in both
+every active state's predicted power lies above its budget. The tick at the first sync has no table yet,
 so the first exchange with a capped borrower is the second one. The case
 near the top of the budget range also sets every event weight to its
 maximum. model_selftest passes under both simulators (``make test
@@ -52,6 +53,36 @@ sides of a rounding tie, and cap ticks on a table of 1,000 + 500q mW with
 no error, with a positive and a negative error, with I at its clamp, at
 the wrap of j, above PP[15], below PP[0], with CAP_CFG.EN clear and with
 the valid bit 0.
+
+The prediction is checked the same way, on a predictor alone with every
+ratio at 512 and every V2 at 1.0, so that a window's activity is twice its
+count and PP[q] is half of a_q. The cases are:
+
+* no table before the first entry with ACT_INIT at 0, and otherwise a
+  first table from ACT_INIT at the end of window 0 that moves 192 cycles
+  later;
+* window k entering at the end of window k + 5, held windows dropped by a
+  stretched window and by an idle one, and a window with work pending in a
+  single cycle that is used;
+* a stale state filled from the nearest fresh one, with ties going to the
+  lower state;
+* a step of A[p] of exactly 32/256 of its value, which keeps the other
+  states fresh, and a larger one, which ends their freshness;
+* ages after 12, 13, 16, 18 and 500 block ends, with both states fresh
+  after 12 and every state on the single activity after the others, and
+  the first entry after the gap;
+* a reset with four windows held back, after which the first window to
+  enter is the first one after the reset;
+* PPB over a block of idle windows, which enter their prediction (and,
+  with the sweep option, their measured power);
+* the law of release 1.4 (a hold of one window, idle windows used, the
+  single activity).
+
+On the whole model it checks PRED_CFG's reset value, a commit of
+ACT_INIT = 0 that holds back the first table, and the idle rule on the
+port cycles of ``i_work_pend``: a window with work pending only in its
+first or only in its last cycle is not idle, and one with work pending
+only in the cycles just before and after it is idle.
 
 The model also runs the issue-hint unit (``alb_model_hint.cpp``, a class
 that the main model owns and steps once a cycle). It takes
@@ -2228,9 +2259,20 @@ stays below 3.1 million and A below 48,000.
 The testbench also compares the predicted table, its valid bit and PPB with
 the fixed-point model in every cycle. It drives bursts of stretched cycles
 (1 to 64 cycles, about one start in 1,000 cycles) and of transitions in
-flight (1 to 200 cycles, about one in 4,000), and a random test fails
-unless a window entered the activity, a used window was left out for a
-stretch in the next one, and a stretched window entered PPB as predicted.
+flight (1 to 200 cycles, about one in 4,000), with calm stretches of 2,000
+to 12,000 cycles between them in which neither these nor state changes
+occur, so that windows live through the hold of five windows and enter.
+Work pending dips for 1 to 8 cycles about once in 500 cycles, and for 300
+to 1,200 cycles in one dip of ten. Idle phases run for 400 to 6,000 cycles,
+three in four of them without work pending, and a drain keeps work pending
+while the activity falls. ACT_INIT is drawn as 0, its reset value, any
+24-bit value or a value below 4,000. A random test fails unless each of
+these was reached: a window that entered, a window end at which a
+stretched window dropped held windows and one at which an idle window did,
+an idle window, a stretched window entered in PPB as predicted, a table
+formed from ACT_INIT, an entry that ended the freshness of other states, a
+table with a state filled from another and one whose fill was decided by a
+tie.
 
 .. list-table::
    :header-rows: 1
@@ -2266,6 +2308,23 @@ stretch in the next one, and a stretched window entered PPB as predicted.
        third after reset), in mid-block or in the first window, and one
        after 110 windows. The resets last two to four cycles, and one cycle
        in est_boxcar_reset1.
+   * - est_pred_ages
+     - A load held at P6 and P7 in turn, a drain with work pending, then an
+       idle gap of 11, 13, 16, 18 and 300 cap ticks that walks the settled
+       state from P6 to P3, and a launch at P7 at another activity. The last
+       gap of 13 ticks starts at reset, so its first tables come from
+       ACT_INIT. The test fails unless the model has both load states fresh
+       after the gap of 11 ticks and none after the longer ones, and unless
+       a table was formed from ACT_INIT and one from the single activity
+       with no state fresh.
+   * - est_pred_band
+     - Counter 0 alone with a weight of 2^12 and a ratio of 512 at P6 and
+       P7, so that a_k is twice the count, and k_act 0, so that every entry
+       replaces A[p]. With P6 and P7 fresh, A[7] steps from 1,600 to 1,800,
+       exactly the band of 1,600 x 32 / 256, which must leave P6 fresh, and
+       after a reset to 1,801, which must end its freshness. The test fails
+       unless the model counts no state made stale in the first case and
+       one in the second.
 
 The unit ports are not in the specification. The testbenches take
 ``i_win_start`` as high in the first cycle of a window and ``i_vtrans`` as

@@ -150,7 +150,8 @@ bool is_msg(const alb::LinkMsg &m, bool grant, unsigned tag, unsigned amount) {
 }
 
 // Capped borrower. Flat out at P2 with the reset weights and no temperature, every window has
-// s = 48000 and a = 327679, so from S0+592 the table holds PP[1] = 171, PP[2] = 18157 and
+// s = 48000 and a = 327679. From S0+592 the table is formed from ACT_INIT (PP[2] = 2854 mW), and
+// from S0+2592, once window 0 has entered, it holds PP[1] = 171, PP[2] = 18157 and
 // PP[3] = 26379 mW, while the window power is 18153 mW. The prediction and the estimate differ by
 // rounding only, so I stays under 1 mW and E' = E. The tick at S0 has no table yet, and from the
 // tick at S0+4000 on U10 is above the top edge and the proposal is P4. The first exchange with a
@@ -1333,6 +1334,21 @@ void alb_model_pred_cap(int *corr, int *lo, int *n, int *j, int *ceiling, int *v
 }
 int alb_model_pred_pp(int q) { return static_cast<int>(model.predictor().table().pp[q & 15]); }
 
+// Activities and ages after the latest window end: q = 16 gives the single activity (ACT_INIT is
+// not substituted), the source is that of the latest table formed, -1 if the latest window end
+// formed none
+int alb_model_pred_activity(int q) {
+  const alb::Predictor &p = model.predictor();
+  return static_cast<int>(q >= 16 ? p.activity() : p.state_activity(static_cast<unsigned>(q) & 15));
+}
+int alb_model_pred_age(int q) { return static_cast<int>(model.predictor().age(static_cast<unsigned>(q) & 15)); }
+int alb_model_pred_entered() { return model.predictor().entered() ? 1 : 0; }
+int alb_model_pred_held() { return static_cast<int>(model.predictor().held()); }
+int alb_model_pred_source(int q) {
+  const alb::PredTrace &t = model.predictor().trace();
+  return t.formed ? static_cast<int>(t.source[q & 15]) : -1;
+}
+
 int alb_model_pst_vid(int p) { return static_cast<int>(model.active_entry(p & 15).vid); }
 int alb_model_pst_ratio(int p) { return static_cast<int>(model.active_entry(p & 15).ratio); }
 
@@ -1543,6 +1559,7 @@ int alb_model_selftest() {
   failures += borrow_selftest();
   failures += hint_selftest();
   failures += trim_selftest();
+  failures += alb::pred_selftest();
   failures += alb::visit_selftest();
   failures += auth_selftest();
   return failures;

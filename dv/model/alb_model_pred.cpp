@@ -1,6 +1,7 @@
 #include "alb_model_pred.h"
 
 #include <algorithm>
+#include <cstdio>
 
 #include "alb_model.h"
 
@@ -56,7 +57,7 @@ unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high) {
   return n;
 }
 
-// PER-STATE LAW
+// LAW OPTIONS
 namespace {
 PredLaw chosen_law;
 }
@@ -103,19 +104,15 @@ void Predictor::reset() {
   rr_due_ = 0;
   win_held_ = win_closed_held_ = false;
   win_clean_ = win_closed_clean_ = false;
-  pend_used_ = false;
-  pend_s_ = pend_rr_ = pend_a_ = 0;
-  pend_ratio_ = 0;
+  win_idle_ = win_closed_idle_ = false;
   win_p_ = win_closed_p_ = 0;
+  queue_.clear();
   act_ = 0;
   act_seen_ = false;
   law_ = chosen_law;
-  pend_p_ = 0;
   act_state_.fill(0);
   state_seen_.fill(false);
-  stamped_.fill(false);
-  stamp_.fill(0);
-  ticks_ = 0;
+  age_.fill(law_.fresh + 1);
   table_ = PredTable();
   work_.fill(0);
   move_pending_ = false;
@@ -130,6 +127,7 @@ void Predictor::reset() {
   ppb_pending_ = false;
   ppb_due_ = 0;
   trace_ = PredTrace();
+  trace_.age = age_;
 }
 
 void Predictor::start_recip(uint64_t cycle, const std::array<unsigned, kPredStates> &ratio) {
@@ -147,62 +145,130 @@ void Predictor::adopt(uint64_t cycle, const std::array<unsigned, kPredStates> &r
   start_recip(cycle + 1, ratio);
 }
 
-void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled) {
+void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretched, unsigned settled,
+                        bool work_pend) {
   const bool held = !busy && !gated;
   if (window_pos == 0) {
     win_held_ = held;
     win_clean_ = !stretched;
+    win_idle_ = !work_pend;
     win_p_ = settled;
   } else {
     win_held_ = win_held_ && held && settled == win_p_;
     win_clean_ = win_clean_ && !stretched;
+    win_idle_ = win_idle_ && !work_pend;
   }
   if (window_pos == kWindowCycles - 1) {
     win_closed_held_ = win_held_;
     win_closed_clean_ = win_clean_;
+    win_closed_idle_ = win_idle_;
     win_closed_p_ = win_p_;
   }
 }
 
+bool Predictor::fresh(unsigned q) const { return age_[q % kPredStates] <= law_.fresh; }
+
+int Predictor::nearest_fresh(unsigned q) const {
+  for (unsigned d = 0; d < kPredStates; d++) {
+    if (q >= 2 + d && fresh(q - d)) return static_cast<int>(q - d);
+    if (q + d < kPredStates && fresh(q + d)) return static_cast<int>(q + d);
+  }
+  return -1;
+}
+
+// A held-back window enters: the single activity, A[p], and the ages in the specified order
+void Predictor::enter(const Held &h, unsigned shift) {
+  const unsigned p = h.p;
+  trace_.window_used = true;
+  trace_.entered_index = h.index;
+  trace_.first = !act_seen_;
+  trace_.s = h.s;
+  trace_.rr = h.rr;
+  trace_.ratio = h.ratio;
+  trace_.a_window = h.a;
+  act_ = act_seen_ ? pred_ewma(act_, h.a, shift) : h.a << 8;
+  act_seen_ = true;
+
+  const bool was_fresh = fresh(p);
+  const uint32_t before = act_state_[p];
+  const bool load = !state_seen_[p] || (law_.reload && !was_fresh);
+  act_state_[p] = load ? h.a << 8 : pred_ewma(before, h.a, shift);
+  state_seen_[p] = true;
+  trace_.state = p;
+  trace_.state_loaded = load;
+  trace_.state_was_fresh = was_fresh;
+  trace_.a_state = act_state_[p] >> 8;
+
+  // Load change: the other fresh states go stale, or follow the present one
+  const uint32_t moved = act_state_[p] > before ? act_state_[p] - before : before - act_state_[p];
+  if (was_fresh && moved > ((static_cast<uint64_t>(before) * law_.band) >> 8)) {
+    for (unsigned q = 2; q < kPredStates; q++) {
+      if (q == p || !fresh(q)) continue;
+      trace_.changed |= 1u << q;
+      if (!law_.scale) {
+        age_[q] = law_.fresh + 1;
+        continue;
+      }
+      const uint64_t scaled = static_cast<uint64_t>(act_state_[q]) * act_state_[p] / std::max<uint32_t>(before, 1);
+      act_state_[q] = static_cast<uint32_t>(std::min<uint64_t>(scaled, 0xFFFFFFFFu));
+    }
+  }
+  age_[p] = 0;
+}
+
 void Predictor::window(const PredWindow &w) {
-  trace_.window_used = trace_.formed = trace_.first = false;
-  trace_.dropped = pend_used_ && !win_closed_clean_;
+  trace_ = PredTrace();
   trace_.cycle = w.cycle;
+  trace_.index = w.index;
   const unsigned p = w.pstate & 15;
   const bool steady = win_closed_held_ && win_closed_p_ == p && p >= 2 && rr_ready_;
-  const bool used = steady && win_closed_clean_;
+  const bool clean = win_closed_clean_;
+  const bool idle = win_closed_idle_;
+  const bool teaches = clean && (!law_.idle_rule || !idle);
+  const bool used = steady && teaches;
+  trace_.steady = steady;
+  trace_.clean = clean;
+  trace_.idle = idle;
+  trace_.used = used;
 
-  // Activity: the previous used window enters unless this one holds a stretched cycle
-  if (pend_used_ && win_closed_clean_) {
-    trace_.window_used = true;
-    trace_.first = !act_seen_;
-    trace_.s = pend_s_;
-    trace_.rr = pend_rr_;
-    trace_.ratio = pend_ratio_;
-    trace_.a_window = pend_a_;
-    act_ = act_seen_ ? pred_ewma(act_, pend_a_, w.k_act) : pend_a_ << 8;
-    act_seen_ = true;
-    if (law_.per_state) enter_state(pend_p_, pend_a_, w.k_act);
+  // Held-back windows: a stretched or idle window drops them all, and the oldest enters after hold
+  // further windows
+  if (!teaches && !queue_.empty()) {
+    trace_.dropped = true;
+    trace_.dropped_count = static_cast<unsigned>(queue_.size());
+    queue_.clear();
   }
-  pend_used_ = used;
+  for (Held &h : queue_) h.remaining--;
+  if (!queue_.empty() && queue_.front().remaining == 0) {
+    enter(queue_.front(), w.k_act);
+    queue_.pop_front();
+  }
   if (used) {
-    pend_p_ = p;
-    pend_s_ = w.s;
-    pend_rr_ = rr_[p];
-    pend_ratio_ = w.ratio[p];
-    pend_a_ = pred_window_activity(w.s, rr_[p]);
+    Held h;
+    h.index = w.index;
+    h.p = p;
+    h.ratio = w.ratio[p];
+    h.remaining = law_.hold;
+    h.s = w.s;
+    h.rr = rr_[p];
+    h.a = pred_window_activity(w.s, rr_[p]);
+    if (law_.hold == 0) enter(h, w.k_act);
+    else queue_.push_back(h);
   }
+  trace_.held = static_cast<unsigned>(queue_.size());
 
   // PPB: the corrected prediction of the window's state, or its measured power
+  const bool box_measured = law_.idle_box_measured && idle;
   uint32_t x = w.p1us;
-  if (steady && table_.valid) {
+  if (steady && table_.valid && !box_measured) {
     int64_t v = static_cast<int64_t>(table_.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
     x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
   }
-  trace_.box_stretched = steady && table_.valid && !win_closed_clean_;
+  trace_.box_stretched = steady && table_.valid && !box_measured && !clean;
+  trace_.box_measured = steady && table_.valid && box_measured;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
   if (w.index % 10 == 8) {
-    ticks_++;
+    trace_.block_end = true;
     block_sums_[block_slot_] = block_acc_;
     block_slot_ = (block_slot_ + 1) % 10;
     block_acc_ = 0;
@@ -211,18 +277,26 @@ void Predictor::window(const PredWindow &w) {
     ppb_next_ = box_p100b(bx);
     ppb_pending_ = true;
     ppb_due_ = w.cycle + kPredBoxLatency - 1;
+
+    // Ages rise after this window end's entry
+    for (unsigned q = 2; q < kPredStates; q++)
+      if (age_[q] < law_.fresh + 1) age_[q]++;
   }
+  trace_.age = age_;
 
   // Table, formed in the working copy
-  if (!rr_ready_ || !act_seen_) return;
-  const uint32_t a = act_ >> 8;
+  const uint32_t act_init = w.act_init & 0xFFFFFF;
+  if (!rr_ready_ || (!act_seen_ && act_init == 0)) return;
+  const uint32_t a = act_seen_ ? act_ >> 8 : act_init;
   trace_.formed = true;
+  trace_.from_act_init = !act_seen_;
   trace_.a = a;
   trace_.lt = w.lt;
   for (unsigned q = 0; q < kPredStates; q++) {
     const int from = law_.per_state && q >= 2 ? nearest_fresh(q) : -1;
     const uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
-    trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredStates;
+    trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredSourceSingle;
+    trace_.a_q[q] = a_q;
     const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);
     work_[q] = pred_power(a_q, f, w.lt, w.vleak[q], q >= 2);
     trace_.f[q] = f;
@@ -233,48 +307,6 @@ void Predictor::window(const PredWindow &w) {
   }
   move_pending_ = true;
   move_due_ = w.cycle + kPredMoveLatency - 1;
-}
-
-bool Predictor::fresh(unsigned q) const {
-  q %= kPredStates;
-  return stamped_[q] && ticks_ - stamp_[q] <= law_.fresh;
-}
-
-int Predictor::nearest_fresh(unsigned q) const {
-  for (unsigned d = 0; d < kPredStates; d++) {
-    if (q >= 2 + d && fresh(q - d)) return static_cast<int>(q - d);
-    if (q + d < kPredStates && fresh(q + d)) return static_cast<int>(q + d);
-  }
-  return -1;
-}
-
-void Predictor::enter_state(unsigned p, uint32_t a, unsigned shift) {
-  const bool was_fresh = fresh(p);
-  const uint32_t before = act_state_[p];
-  const bool load = !state_seen_[p] || (law_.reload && !was_fresh);
-  act_state_[p] = load ? a << 8 : pred_ewma(before, a, shift);
-  state_seen_[p] = true;
-  trace_.state = p;
-  trace_.state_loaded = load;
-  trace_.a_state = act_state_[p] >> 8;
-  trace_.changed = 0;
-
-  // Load change: the other states lose their freshness or follow the present one
-  const uint32_t moved = act_state_[p] > before ? act_state_[p] - before : before - act_state_[p];
-  if (was_fresh && moved > ((static_cast<uint64_t>(before) * law_.band) >> 8)) {
-    for (unsigned q = 2; q < kPredStates; q++) {
-      if (q == p || !fresh(q)) continue;
-      trace_.changed |= 1u << q;
-      if (!law_.scale) {
-        stamped_[q] = false;
-        continue;
-      }
-      const uint64_t scaled = static_cast<uint64_t>(act_state_[q]) * act_state_[p] / std::max<uint32_t>(before, 1);
-      act_state_[q] = static_cast<uint32_t>(std::min<uint64_t>(scaled, 0xFFFFFFFFu));
-    }
-  }
-  stamp_[p] = ticks_;
-  stamped_[p] = true;
 }
 
 void Predictor::advance(uint64_t cycle) {
@@ -295,6 +327,298 @@ void Predictor::advance(uint64_t cycle) {
     table_.pp = work_;
     table_.valid = true;
   }
+}
+
+// SELF-CHECK
+namespace {
+
+// Every ratio 512, so RR = 8192 and a window's activity is 2s; V2 32768, so F = 16384 and
+// PP[q] = floor(a_q / 2) with no leakage. EST_K.k_act is 1.
+struct PredBench {
+  Predictor pred;
+  PredWindow w;
+  uint64_t cycle = 0;
+
+  PredBench(const PredLaw &law, uint32_t act_init) {
+    pred_set_law(law);
+    pred.reset();
+    w.k_act = 1;
+    w.act_init = act_init;
+    w.ratio.fill(512);
+    w.v2.fill(32768);
+    w.vleak.fill(0);
+    pred.start_recip(0, w.ratio);
+  }
+
+  // One window at p with count s. Work is pending in every cycle, in none (idle), or only in cycle
+  // pend_only; stretch_at is a stretched cycle.
+  const PredTrace &run(unsigned p, uint32_t s, bool idle = false, int stretch_at = -1, int pend_only = -1) {
+    for (unsigned pos = 0; pos < kWindowCycles; pos++) {
+      bool pend = !idle;
+      if (pend_only >= 0) pend = static_cast<int>(pos) == pend_only;
+      pred.observe(pos, false, false, static_cast<int>(pos) == stretch_at, p, pend);
+      pred.advance(cycle++);
+    }
+    w.cycle = cycle;
+    w.s = s;
+    w.pstate = p;
+    pred.window(w);
+    w.index++;
+    return pred.trace();
+  }
+};
+
+bool all_pp(const PredTrace &t, unsigned from, unsigned to, uint32_t value) {
+  for (unsigned q = from; q <= to; q++)
+    if (t.pp[q] != value) return false;
+  return true;
+}
+
+bool all_source(const PredTrace &t, unsigned from, unsigned to, unsigned source) {
+  for (unsigned q = from; q <= to; q++)
+    if (t.source[q] != source) return false;
+  return true;
+}
+
+}  // namespace
+
+int pred_selftest() {
+  int failures = 0;
+  auto check = [&failures](bool condition, int line) {
+    if (condition) return;
+    failures++;
+    std::printf("pred_selftest: check at line %d failed\n", line);
+  };
+#define PRED_CHECK(condition) check(condition, __LINE__)
+  const PredLaw saved = pred_law();
+  const PredLaw built;
+
+  // ACT_INIT 0: no table until window 0 enters at the end of window 5
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 5; k++) {
+      const PredTrace &t = b.run(4, 3000);
+      PRED_CHECK(!t.formed && !t.window_used && t.held == k + 1);
+    }
+    const PredTrace &t = b.run(4, 3000);
+    PRED_CHECK(t.formed && t.window_used && t.entered_index == 0 && t.first && t.held == 5);
+    PRED_CHECK(t.a == 6000 && all_pp(t, 2, 15, 3000) && t.pp[0] == 0 && t.pp[1] == 0);
+  }
+
+  // ACT_INIT 1000: the first table at the end of window 0, PP 500, moved 192 cycles later
+  {
+    PredBench b(built, 1000);
+    const PredTrace &t = b.run(4, 3000);
+    PRED_CHECK(t.formed && t.from_act_init && t.a == 1000 && !t.window_used);
+    PRED_CHECK(all_pp(t, 2, 15, 500) && t.pp[0] == 0 && t.pp[1] == 0 && all_source(t, 0, 15, kPredSourceSingle));
+    PRED_CHECK(!b.pred.table().valid);
+    for (unsigned k = 1; k < 5; k++) {
+      const PredTrace &u = b.run(4, 3000);
+      PRED_CHECK(u.formed && u.from_act_init && !u.window_used);
+    }
+    PRED_CHECK(b.pred.table().valid && b.pred.table().pp[9] == 500);
+    const PredTrace &u = b.run(4, 3000);
+    PRED_CHECK(u.window_used && !u.from_act_init && u.a == 6000 && u.age[4] == 0 && u.age[5] == 13);
+    PRED_CHECK(all_pp(u, 2, 15, 3000) && all_source(u, 2, 15, 4));
+  }
+
+  // Fill with ties and the band. P4 at 6000 (windows 0 to 9), P6 at 8000 (10 to 19), 10000 (20 to
+  // 29) and 20000 (30 on); window k enters at the end of window k + 5.
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 10; k++) b.run(4, 3000);
+    for (unsigned k = 10; k < 15; k++) b.run(6, 4000);
+    // End of window 15: window 10 loads A[6] = 8000, P4 (age 0) and P6 fresh, P5 takes the lower
+    const PredTrace &t15 = b.run(6, 4000);
+    PRED_CHECK(t15.window_used && t15.entered_index == 10 && t15.state == 6 && t15.state_loaded);
+    PRED_CHECK(!t15.state_was_fresh && t15.changed == 0 && t15.age[4] == 0 && t15.age[6] == 0);
+    PRED_CHECK(all_source(t15, 2, 5, 4) && all_source(t15, 6, 15, 6));
+    PRED_CHECK(all_pp(t15, 2, 5, 3000) && all_pp(t15, 6, 15, 4000));
+    PRED_CHECK(t15.a == 7000);
+    for (unsigned k = 16; k < 18; k++) b.run(6, 4000);
+    // End of window 18 ends a block: the ages rise after the entry
+    const PredTrace &t18 = b.run(6, 4000);
+    PRED_CHECK(t18.block_end && t18.age[4] == 1 && t18.age[6] == 1 && t18.age[5] == 13);
+    b.run(6, 4000);
+    for (unsigned k = 20; k < 25; k++) b.run(6, 5000);
+    // End of window 25: A[6] moves from 2,048,000 to 2,304,000, exactly 32/256 of it, so P4 stays
+    const PredTrace &t25 = b.run(6, 5000);
+    PRED_CHECK(t25.entered_index == 20 && t25.a_state == 9000 && t25.changed == 0 && t25.age[4] == 1);
+    PRED_CHECK(all_pp(t25, 2, 5, 3000) && all_pp(t25, 6, 15, 4500) && t25.source[5] == 4);
+    for (unsigned k = 26; k < 28; k++) b.run(6, 5000);
+    const PredTrace &t28 = b.run(6, 5000);
+    PRED_CHECK(t28.block_end && t28.age[4] == 2 && t28.age[6] == 1);
+    b.run(6, 5000);
+    for (unsigned k = 30; k < 35; k++) b.run(6, 10000);
+    // End of window 35: A[6] from 2,559,500 to 3,839,750, over 319,937, so P4 goes stale
+    const PredTrace &t35 = b.run(6, 10000);
+    PRED_CHECK(t35.entered_index == 30 && t35.state_was_fresh && t35.changed == (1u << 4));
+    PRED_CHECK(b.pred.state_activity_raw(6) == 3839750 && t35.a_state == 14999);
+    PRED_CHECK(t35.age[4] == 13 && t35.age[6] == 0 && all_source(t35, 2, 15, 6) && all_pp(t35, 2, 15, 7499));
+  }
+
+  // Ages across gaps. P9 at 10000 (windows 0 to 4), P5 at 4000 (5 to 14), then idle windows at P5.
+  // The last entries are at the ends of windows 9 (P9) and 14 (P5), and the idle window 15 drops
+  // windows 10 to 14. The single activity ends at 1,072,000 (4187).
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 5; k++) b.run(9, 5000);
+    for (unsigned k = 5; k < 15; k++) b.run(5, 2000);
+    PRED_CHECK(b.pred.activity_raw() == 1072000 && b.pred.held() == 5);
+    const PredTrace &t15 = b.run(5, 2000, true);
+    PRED_CHECK(t15.idle && !t15.used && t15.dropped && t15.dropped_count == 5 && t15.held == 0);
+    PRED_CHECK(!t15.window_used && t15.age[5] == 0 && t15.age[9] == 0);
+    PredTrace at12, at13, at16, at18, at500;
+    for (uint64_t k = 16; k <= 5008; k++) {
+      const PredTrace &t = b.run(5, 2000, true);
+      if (t.window_used) failures++;
+      if (k == 128) at12 = t;
+      if (k == 138) at13 = t;
+      if (k == 168) at16 = t;
+      if (k == 188) at18 = t;
+      if (k == 5008) at500 = t;
+    }
+    // 12 block ends after the stamps: both fresh, P7 between them takes the lower
+    PRED_CHECK(at12.age[5] == 12 && at12.age[9] == 12);
+    PRED_CHECK(all_source(at12, 2, 7, 5) && all_source(at12, 8, 15, 9));
+    PRED_CHECK(all_pp(at12, 2, 7, 2000) && all_pp(at12, 8, 15, 5000));
+    // FRESH + 1, 16, 18 and 500 block ends: no state fresh, every state takes the single activity
+    for (const PredTrace *t : {&at13, &at16, &at18, &at500}) {
+      PRED_CHECK(t->age[5] == 13 && t->age[9] == 13 && t->a == 4187);
+      PRED_CHECK(all_source(*t, 2, 15, kPredSourceSingle) && all_pp(*t, 2, 15, 2093));
+    }
+    // Work again at P5, 6000: window 5009 enters at the end of window 5014 into the stale A[5]
+    for (unsigned k = 5009; k < 5014; k++) b.run(5, 3000);
+    const PredTrace &t = b.run(5, 3000);
+    PRED_CHECK(t.window_used && t.entered_index == 5009 && !t.state_was_fresh && !t.state_loaded);
+    PRED_CHECK(t.a_state == 5000 && t.changed == 0 && t.age[5] == 0 && t.age[9] == 13);
+    PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
+  }
+
+  // A stretch drops the held windows; work pending in one cycle is not idle
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 3; k++) b.run(4, 3000);
+    const PredTrace &t3 = b.run(4, 3000, false, 200);
+    PRED_CHECK(!t3.clean && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
+    const PredTrace &t4 = b.run(4, 1500, false, -1, 399);
+    PRED_CHECK(!t4.idle && t4.used && t4.held == 1);
+    for (unsigned k = 5; k < 9; k++) PRED_CHECK(!b.run(4, 3000).window_used);
+    const PredTrace &t9 = b.run(4, 3000);
+    PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.a == 3000);
+  }
+
+  // A reset drops the held windows: after it, the first window to enter is the first one after it
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 4; k++) b.run(4, 3000);
+    PRED_CHECK(b.pred.held() == 4);
+    b.pred.reset();
+    b.pred.start_recip(b.cycle, b.w.ratio);
+    b.w.index = 0;
+    PRED_CHECK(b.pred.held() == 0 && !b.pred.entered() && b.pred.age(4) == 13 && b.pred.activity_raw() == 0);
+    for (unsigned k = 0; k < 5; k++) {
+      const PredTrace &t = b.run(7, 1000);
+      PRED_CHECK(!t.window_used && !t.formed);
+    }
+    const PredTrace &t = b.run(7, 1000);
+    PRED_CHECK(t.window_used && t.first && t.state == 7 && t.a_window == 2000 && t.a == 2000 && all_pp(t, 2, 15, 1000));
+  }
+
+  // The released law: hold 1, idle windows used, the single activity
+  {
+    PredLaw released;
+    released.per_state = false;
+    released.hold = 1;
+    released.idle_rule = false;
+    PredBench b(released, 0);
+    b.run(4, 3000);
+    const PredTrace &t1 = b.run(4, 1000, true);
+    PRED_CHECK(t1.used && t1.window_used && t1.entered_index == 0 && t1.a == 6000);
+    const PredTrace &t2 = b.run(4, 1000);
+    PRED_CHECK(t2.window_used && t2.entered_index == 1 && t2.a == 4000 && all_source(t2, 2, 15, kPredSourceSingle));
+  }
+
+  // PPB over the first block (windows 0 to 8) of idle windows at P4 with P1us 100 and a table of
+  // 500 mW from window 0's end: window 0 enters 100, as the table is not valid yet, and windows 1 to
+  // 8 enter 500, so BX = 4100 and PPB = 41; entered as measured, BX = 900 and PPB = 9
+  for (const bool measured : {false, true}) {
+    PredLaw law = built;
+    law.idle_box_measured = measured;
+    PredBench b(law, 1000);
+    b.w.p1us = 100;
+    for (unsigned k = 0; k < 9; k++) {
+      const PredTrace &t = b.run(4, 3000, true);
+      PRED_CHECK(t.idle && t.steady && !t.used && t.box_measured == (measured && k > 0));
+    }
+    b.run(4, 3000, true);
+    PRED_CHECK(b.pred.ppb() == (measured ? 9u : 41u));
+  }
+
+  // The model: PRED_CFG, the first table from ACT_INIT, and idle windows judged on the cycles whose
+  // events they count. Work is pending only in S0+1200 (window 3's first cycle), only in
+  // S0+3199 (window 7's last), and in S0+4399 and S0+4800 around window 11, and in every cycle
+  // outside windows 2 to 4, 6 to 8 and 10 to 12.
+  pred_set_law(built);
+  for (const bool init_zero : {false, true}) {
+    Model m;
+    Inputs in;
+    auto step = [&m, &in]() {
+      m.step(in);
+      in.apb_access = in.apb_write = false;
+      in.gsync = false;
+    };
+    auto write = [&in](unsigned addr, uint32_t data) {
+      in.apb_access = in.apb_write = true;
+      in.apb_addr = addr;
+      in.apb_wdata = data;
+      in.apb_strb = 0xF;
+    };
+    step();
+    step();
+    in.rst_n = true;
+    in.settled_pstate = 2;
+    in.work_pend = true;
+    in.margin_code.fill(0xFFFFFFFFu);
+    in.event_inc.fill(1);
+    step();
+    PRED_CHECK(m.apb_peek(kPredCfgAddr, false, 0, 0).data == kActInitReset);
+    PRED_CHECK(m.apb_peek(kPredCfgAddr, true, 0, 0xF).slverr == false);
+    if (init_zero) {
+      write(kPredCfgAddr, 0xFF000000u);
+      step();
+      PRED_CHECK(m.apb_peek(kPredCfgAddr, false, 0, 0).data == 0);
+      write(ALB_CTRL, ALB_CTRL_COMMIT_REQ);
+      step();
+    }
+    while (m.cycle() < 40) step();
+    in.gsync = true;
+    step();
+    const uint64_t s0 = m.s0();
+    std::array<bool, 14> idle{}, formed{}, from_init{};
+    while (m.cycle() <= s0 + 400 * 13) {
+      const uint64_t c = m.cycle() - s0;
+      const uint64_t k = c / 400;
+      const bool quiet = (k >= 2 && k <= 4) || (k >= 6 && k <= 8) || (k >= 10 && k <= 12);
+      in.work_pend = !quiet || c == 1200 || c == 3199 || c == 4399 || c == 4800;
+      step();
+      const PredTrace &t = m.predictor().trace();
+      if (c % 400 == 0 && c > 0 && t.cycle == m.cycle() - 1) {
+        idle[t.index % 14] = t.idle;
+        formed[t.index % 14] = t.formed;
+        from_init[t.index % 14] = t.from_act_init;
+        if (t.index == 0 && t.formed) PRED_CHECK(t.a == kActInitReset);
+      }
+    }
+    PRED_CHECK(!idle[0] && !idle[1] && idle[2] && !idle[3] && idle[4] && !idle[5]);
+    PRED_CHECK(idle[6] && !idle[7] && idle[8] && !idle[9] && !idle[10] && idle[11] && !idle[12]);
+    // Windows 0 and 1 are held until window 2 drops them, so no window enters here
+    PRED_CHECK(m.predictor().entered() == false);
+    PRED_CHECK(formed[0] == !init_zero && from_init[0] == !init_zero && formed[12] == !init_zero);
+  }
+#undef PRED_CHECK
+  pred_set_law(saved);
+  return failures;
 }
 
 }  // namespace alb

@@ -1,12 +1,14 @@
 # The mutant resets load_r to 1. load_r is read only at the activity update of an entering window,
 # and enter_r is set only at a window end, which also writes load_r, so the reset value is never
 # read. Both registers are left unmatched and start at their reset values, the state after any
-# reset, and sby's PDR engine proves that load_r agrees whenever enter_r is set.
+# reset, and sby's PDR engine proves that load_r agrees whenever enter_r is set. enter_r also
+# drives i_enter of the per-state activities, which is left unmatched so that it is not cut free.
 [gold]
 read_slang --top alb_est_pred \
   gold/rtl/pkg/alb_pkg.sv \
   gold/rtl/est/alb_est_recip.sv \
   gold/rtl/est/alb_est_mul.sv \
+  gold/rtl/est/alb_est_pred_act.sv \
   gold/rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
 setattr -set init 1'b0 alb_est_pred/w:enter_r alb_est_pred/w:load_r
@@ -16,6 +18,7 @@ read_slang --top alb_est_pred \
   rtl/pkg/alb_pkg.sv \
   rtl/est/alb_est_recip.sv \
   rtl/est/alb_est_mul.sv \
+  rtl/est/alb_est_pred_act.sv \
   rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
 setattr -set init 1'b0 alb_est_pred/w:enter_r
@@ -26,6 +29,8 @@ gold-nomatch load_r
 gate-nomatch load_r
 gold-nomatch enter_r
 gate-nomatch enter_r
+gold-nomatch u_act.i_enter
+gate-nomatch u_act.i_enter
 
 # The table buses would otherwise be split into one partition per bit slice
 [collect *]
