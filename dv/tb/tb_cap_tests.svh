@@ -93,6 +93,7 @@
     start_common(4);
     tel_ready_pct = 100;
     event_sum = CAP_LOAD;
+    work_pend = 1'b1;  // windows without work pending would never teach the activity
     apb_write(ALB_POLICY_CFG, 32'h02F);  // POLICY_MIN 15: the ceiling sets the command
     commit();
     cap_budget(budget_mw);

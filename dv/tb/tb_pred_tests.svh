@@ -9,6 +9,12 @@
   localparam int PRED_VISIBLE = 192;  // window end to the moved table
   localparam int PRED_SETTLE_TICKS = 30;  // 300 us
   localparam int PRED_LOW_BUDGET = 250;  // between PP[0] and PP[1] at 800 from the sensor
+  localparam int PRED_HOLD = 5;  // D, windows that a used window waits for
+  localparam int PRED_FRESH = 12;  // ticks
+  localparam int PRED_ACT_INIT_RESET = 48000;
+  // A window enters D windows after its end, so a load step meant for the window that enters at
+  // a window end comes this much earlier than the one window of the released law
+  localparam int PRED_STEP_LEAD = (PRED_HOLD - 1) * PRED_WINDOW;
 
   import "DPI-C" function void alb_model_pred_cap(
     output int corr,
@@ -19,20 +25,111 @@
     output int valid
   );
   import "DPI-C" function int alb_model_pred_pp(int q);
+  import "DPI-C" function int alb_model_pred_entered();
 
   // Load that follows the cluster clock: pred_load events per cycle for every 50 of FLL ratio, so
   // that the activity per core cycle is the same at every P-state and the prediction is exact to
-  // its rounding. pred_fixed adds events that do not scale, which biases the prediction. The
-  // ratio is that of the model's settled P-state, so that a design that strays from the model
-  // still sees the load that the case was written for.
+  // its rounding. pred_fixed adds events that do not scale, which biases the prediction, and
+  // stops while no work is pending. The ratio is that of the model's settled P-state, so that a
+  // design that strays from the model still sees the load that the case was written for.
   int pred_load = 0;
   int pred_fixed = 0;
 
+  // WORK PENDING
+  // Work is pending while the load runs, unless a profile drives it. A profile also sets the load,
+  // pred_work_load while work is pending and PRED_IDLE_LOAD while it is not.
+  typedef enum int {
+    PRED_WORK_OFF,  // tests of other files drive i_work_pend
+    PRED_WORK_LOAD,  // pending while pred_load is on
+    PRED_WORK_DIPS,  // low for 1 to pred_dip_max cycles once in every window
+    PRED_WORK_BUBBLES,  // one idle window in every ten
+    PRED_WORK_PHASE  // drain, idle span and launch at the cycles below
+  } pred_work_t;
+
+  localparam int PRED_IDLE_LOAD = 1;
+  localparam int PRED_BUBBLE_MARGIN = 4;  // low cycles on each side of the idle window
+  localparam longint PRED_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  pred_work_t pred_work = PRED_WORK_OFF;
+  int pred_work_load = 12;
+  int pred_launch_load = 12;  // load from pred_launch on
+  int pred_dip_max = 12;
+  int pred_dip_at = 0;
+  int pred_dip_len = 0;
+  int pred_bubble_slot = 0;  // window of each ten that is idle
+  longint pred_drain_start = PRED_NEVER;
+  longint pred_idle_start = PRED_NEVER;
+  longint pred_launch = 0;
+  int pred_dips = 0;
+  int pred_bubbles = 0;
+  int pred_gaps = 0;
+
+  task automatic pred_work_step();
+    longint c, offset, position;
+    logic busy = 1'b1;
+    int load = pred_work_load;
+    if (pred_work == PRED_WORK_OFF) return;
+    if (pred_work == PRED_WORK_LOAD) begin
+      work_pend = pred_load > 0;
+      return;
+    end
+    c = alb_model_cycle();
+    offset = c - alb_model_s0();
+    position = offset >= 0 ? offset % PRED_WINDOW : 0;
+    case (pred_work)
+      PRED_WORK_DIPS: begin
+        if (offset >= 0 && position == 0) begin
+          pred_dip_len = $urandom_range(1, pred_dip_max);
+          pred_dip_at  = $urandom_range(PRED_WINDOW - 1 - pred_dip_len);
+          pred_dips++;
+        end
+        busy = position < pred_dip_at || position >= pred_dip_at + pred_dip_len;
+      end
+      PRED_WORK_BUBBLES: begin
+        position = offset - PRED_WINDOW * pred_bubble_slot + PRED_BUBBLE_MARGIN;
+        position = position >= 0 ? position % PRED_TICK : PRED_TICK;
+        busy = position >= PRED_WINDOW + 2 * PRED_BUBBLE_MARGIN;
+        if (position == 0) pred_bubbles++;
+      end
+      default: begin
+        busy = c < pred_idle_start || c >= pred_launch;
+        if (c >= pred_launch) load = pred_launch_load;
+        else if (c >= pred_drain_start && busy)
+          load = pred_work_load - (pred_work_load - PRED_IDLE_LOAD) *
+              int'(c - pred_drain_start) / int'(pred_idle_start - pred_drain_start);
+      end
+    endcase
+    work_pend = busy;
+    pred_load = busy ? load : PRED_IDLE_LOAD;
+  endtask
+
+  // The model's ages at mid-window. A state that goes from below FRESH to FRESH + 1 at one window
+  // end was ended by the band (or by a reset), which tells that a case reached the band.
+  import "DPI-C" function int alb_model_pred_age(int q);
+  int pred_age_seen[16] = '{default: 0};
+  int pred_band_ends = 0;
+
+  task automatic pred_watch_ages();
+    longint offset = alb_model_cycle() - alb_model_s0();
+    logic band = 1'b0;
+    int age;
+    if (offset < 0 || offset % PRED_WINDOW != PRED_WINDOW / 2) return;
+    for (int q = 2; q < 16; q++) begin
+      age = alb_model_pred_age(q);
+      if (age == PRED_FRESH + 1 && pred_age_seen[q] < PRED_FRESH) band = 1'b1;
+      pred_age_seen[q] = age;
+    end
+    pred_band_ends += int'(band);
+  endtask
+
   always @(negedge clk) begin
     int settled;
+    pred_work_step();
+    if (pred_work != PRED_WORK_OFF) pred_watch_ages();
     settled = alb_model_settled();
     if (pred_load > 0)
-      event_sum <= settled < 2 ? 0 : alb_model_pst_ratio(settled) * pred_load / 50 + pred_fixed;
+      event_sum <= settled < 2 ? 0 : alb_model_pst_ratio(settled) * pred_load / 50 +
+          (work_pend ? pred_fixed : 0);
   end
 
   // CHECK STATE
@@ -250,18 +347,38 @@
     pred_budget(budget_mw);
   endtask
 
+  // Until the table in use holds the activity of the load, not ACT_INIT
   task automatic pred_wait_valid(input int ticks);
     pred_sample_t s;
-    for (int t = 0; t < ticks && !pred_model_valid(); t++) pred_tick(s);
-    require(pred_model_valid(), $sformatf("no predicted table after %0d cap ticks", ticks));
+    for (int t = 0; t < ticks && !(pred_model_valid() && alb_model_pred_entered() != 0); t++)
+      pred_tick(s);
+    require(pred_model_valid() && alb_model_pred_entered() != 0, $sformatf(
+            "no predicted table from a window after %0d cap ticks", ticks));
+    pred_tick(s);
   endtask
 
+  // With pred_exact_start set, CAP_CFG.EN stays clear from the tick at S0+4000 until the windows
+  // predicted from ACT_INIT have left the boxcar (the block of window 8 leaves at window 108), so
+  // that I starts from 0 with an exact prediction.
+  logic pred_exact_start = 1'b0;
+
   task automatic pred_start(input int load);
+    pred_sample_t s;
     max_cycles = 2_000_000;
     pred_load = load;
     start_common(4);
     apb_write(ALB_POLICY_CFG, 32'h02F);
+    if (pred_exact_start) apb_write(ALB_CAP_CFG, PRED_CAP_CFG & ~32'h1);
     commit();
+    if (pred_exact_start) begin
+      require(alb_model_cycle() < alb_model_s0() + PRED_TICK - 10,
+              "EN not cleared before the tick at S0+4000");
+      pred_enabled = 1'b0;
+      while (alb_model_last_boundary() + PRED_TICK < alb_model_s0() + 11 * PRED_TICK) pred_tick(s);
+      apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
+      commit();
+      pred_enabled = 1'b1;
+    end
     pred_wait_valid(10);
   endtask
 
@@ -270,6 +387,7 @@
   // raise with a biased one and KP set, I read at every tick
   task automatic test_pred_c1();
     pred_sample_t s;
+    pred_exact_start = 1'b1;
     pred_start(12);
     tel_ready_pct = 70;
     phase = "C-1 budget above P15";
@@ -303,6 +421,7 @@
     string hold = "vmax";
     int held = 0;
     void'($value$plusargs("HOLD=%s", hold));
+    pred_exact_start = 1'b1;
     pred_start(12);
     tel_ready_pct = 80;
     pred_corr_limit_pct = 2;
@@ -413,7 +532,8 @@
   endtask
 
   // Restarting syncs that put B inside the forming of a table, S0+400(k+1)+d for d up to 192,
-  // each after a load step in the window before, so that the table moved at d = 191 differs
+  // each after a load step in the window that enters at that window end, so that the table moved
+  // at d = 191 differs
   task automatic test_pred_c4();
     pred_sample_t s;
     int offsets[9] = '{0, 1, 2, 72, 191, 192, 190, 100, 0};
@@ -427,11 +547,11 @@
       int d = offsets[rep];
       s0 = alb_model_s0();
       restart = alb_model_last_boundary();
-      w = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 - s0) / PRED_WINDOW + 1);
+      w = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 + PRED_STEP_LEAD - s0) / PRED_WINDOW + 1);
       // Not a full boundary of the running grid, and not inside a tick's schedule
       while ((w + d - restart) % PRED_TICK < 40) w += PRED_WINDOW;
       phase = $sformatf("C-4 restarting sync at S0+400(k+1)+%0d", d);
-      wait_model_cycle(w - 650);
+      wait_model_cycle(w - 650 - PRED_STEP_LEAD);
       pred_load = pred_load == 12 ? 14 : 12;
       pred_tick_at(w + d, 1'b1, s);
       require(s.j == 1 || !s.valid, $sformatf("j after the tick at a restarting sync: %s",
@@ -792,7 +912,7 @@
                         in_stamp ? "in the stamp cycle" : "before the stamp");
       write_entry(15, 180, rep % 2 ? 800 : 790);
       commit();
-      wait_model_cycle(w - 650);
+      wait_model_cycle(w - 650 - PRED_STEP_LEAD);
       pred_load = pred_load == 12 ? 14 : 12;
       wait_model_cycle(w - 200);
       pred_read_table(table_before);
@@ -933,7 +1053,422 @@
     end
   endtask
 
+  // IDLE WINDOWS, FIRST ACTIVITY AND PER-STATE ACTIVITY
+  // Helpers shared by the tests of review rows I-1 to I-4, M-1 and M-2
+  task automatic pred_work_set(input pred_work_t mode, input int load);
+    pred_work_load = load;
+    pred_launch_load = load;
+    pred_drain_start = PRED_NEVER;
+    pred_idle_start = PRED_NEVER;
+    pred_launch = 0;
+    pred_work = mode;
+  endtask
+
+  // Idle from now until pred_launch_now
+  task automatic pred_idle_now();
+    pred_drain_start = 0;
+    pred_idle_start = 0;
+    pred_launch = PRED_NEVER;
+    pred_work = PRED_WORK_PHASE;
+  endtask
+
+  task automatic pred_launch_now(output longint launch);
+    launch = alb_model_cycle() + 1;
+    pred_launch = launch;
+  endtask
+
+  task automatic pred_ticks_last(input int count, output pred_sample_t s);
+    repeat (count) pred_tick(s);
+  endtask
+
+  // Ticks with the target check from now, a load or budget step before them
+  task automatic pred_settle_run(input int count);
+    pred_settle = 1'b1;
+    pred_since_step = 0;
+    pred_ticks_run(count);
+    pred_settle = 1'b0;
+  endtask
+
+  // Largest change of PP[2] to PP[15] from one table to the other, in tenths of a percent
+  function automatic int pred_change(input int from[16], input int to[16]);
+    int worst = 0, change;
+    for (int q = 2; q < 16; q++) begin
+      change = from[q] == 0 ? 1000 : (to[q] > from[q] ? to[q] - from[q] : from[q] - to[q]) * 1000
+          / from[q];
+      if (change > worst) worst = change;
+    end
+    return worst;
+  endfunction
+
+  function automatic string pred_table_text(input int pp[16]);
+    string text = "";
+    for (int q = 0; q < 16; q++) text = {text, $sformatf(" %0d", pp[q])};
+    return text;
+  endfunction
+
+  // A drain of the given cycles with work pending, an idle span, and work again at launch_load.
+  // With aligned set the idle span starts at a window end. The tables are those of the tick
+  // before the drain and of the last tick before the launch.
+  task automatic pred_gap(input int drain, input longint idle, input logic aligned,
+                          input int launch_load, output int prior[16], output int at_launch[16]);
+    pred_sample_t s;
+    longint s0 = alb_model_s0();
+    longint start;
+    start = s0 + PRED_WINDOW * ((alb_model_cycle() + drain + 2 * PRED_WINDOW - s0) / PRED_WINDOW);
+    if (!aligned) start += $urandom_range(1, PRED_WINDOW - 1);
+    pred_launch_load = launch_load;
+    pred_drain_start = start - drain;
+    pred_idle_start = start;
+    pred_launch = start + idle;
+    pred_work = PRED_WORK_PHASE;
+    pred_gaps++;
+    pred_read_table(prior);
+    at_launch = prior;
+    while (alb_model_last_boundary() + PRED_TICK <= pred_launch) begin
+      pred_tick(s);
+      if (alb_model_cycle() + 200 < pred_launch) pred_read_table(at_launch);
+    end
+    pred_work_load = launch_load;
+  endtask
+
+  // I-1: a dip of work pending of 1 to 12 cycles in every window, with load steps up and down.
+  // Within a pattern of ten ticks the lo state of the pair must have taken the new load.
+  task automatic test_pred_i1_dips();
+    pred_sample_t s;
+    int prior[16], after[16];
+    int loads[2] = '{14, 9};
+    int change;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_work_set(PRED_WORK_DIPS, 12);
+    phase = "I-1 dips of work pending in every window";
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(8);
+    foreach (loads[k]) begin
+      phase = $sformatf("I-1 load step from %0d to %0d with dips", pred_work_load, loads[k]);
+      pred_read_table(prior);
+      pred_work_load = loads[k];
+      pred_ticks_last(11, s);
+      pred_read_table(after);
+      change = (after[s.lo] - prior[s.lo]) * 1000 / prior[s.lo];
+      $display("[%s] load %0d: PP[%0d] %0d to %0d", test_name, loads[k], s.lo, prior[s.lo],
+               after[s.lo]);
+      require(s.valid && s.lo >= 2 && (k == 0 ? change >= 50 : change <= -50), $sformatf(
+              "the table did not follow a load step with dips: PP[%0d] %0d to %0d, %s", s.lo,
+              prior[s.lo], after[s.lo], pred_text(s)));
+    end
+    phase = "I-1 budget step with dips";
+    pred_budget(pred_pick(4, 50));
+    pred_settle_run(PRED_SETTLE_TICKS + 5);
+  endtask
+
+  // I-1: a held load with an idle window (1 us and a few cycles) in every ten, after a budget
+  // step and after a load step, with the 3% target from 300 us on
+  task automatic test_pred_i1_bubbles();
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_bubble_slot = $urandom_range(9);
+    pred_work_set(PRED_WORK_BUBBLES, 12);
+    phase = "I-1 held load with a 1 us gap every 10 us";
+    pred_budget(pred_pick(3, 50));
+    pred_settle_run(PRED_SETTLE_TICKS + 6);
+    phase = "I-1 load step with a 1 us gap every 10 us";
+    pred_work_load = 14;
+    pred_settle_run(PRED_SETTLE_TICKS + 6);
+  endtask
+
+  // I-2: phase drains of 400 to 1,600 cycles with work pending, each ending in an idle gap of 20
+  // to 150 us, then a launch. No drain window may enter, so the table at the launch must be the
+  // one before the drain, also after a gap that leaves every state stale.
+  task automatic test_pred_i2();
+    int drains[4] = '{400, 1000, 1600, 0};
+    int gaps_us[4] = '{20, 40, 60, 150};
+    int prior[16], at_launch[16];
+    int change;
+    max_cycles = 2_500_000;
+    drains[3] = $urandom_range(400, 1600);
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_work_set(PRED_WORK_PHASE, 12);
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(10);
+    foreach (drains[rep]) begin
+      phase = $sformatf("I-2 drain of %0d cycles and a gap of %0d us", drains[rep], gaps_us[rep]);
+      pred_gap(drains[rep], 400 * gaps_us[rep], rep % 2 == 0, 12, prior, at_launch);
+      change = pred_change(prior, at_launch);
+      $display("[%s] drain %0d, gap %0d us: table at the launch within %0d.%0d%% of the one before",
+               test_name, drains[rep], gaps_us[rep], change / 10, change % 10);
+      require(change <= 20, $sformatf("the drain taught the activity: before%s, at the launch%s",
+                                      pred_table_text(prior), pred_table_text(at_launch)));
+      phase = $sformatf("I-2 launch after a gap of %0d us", gaps_us[rep]);
+      if (rep < 3) pred_ticks_run(8);
+    end
+    pred_settle_run(PRED_SETTLE_TICKS + 5);
+  endtask
+
+  // Reset or power-up with the cluster idle, PRED_CFG and the configuration written before the
+  // sync that S0 commits, and the tick at S0
+  task automatic pred_boot(input logic power_up, input int act_init, input int budget_mw,
+                           output pred_sample_t s);
+    logic [31:0] data;
+    pred_idle_now();
+    if (power_up) begin
+      do_reset(5);
+      @(negedge clk);
+      check_enable = 1'b1;
+    end else begin
+      wait_cycles($urandom_range(3999));
+      reset_with_access($urandom_range(1, 4), ALB_CAP_STATE);
+    end
+    pred_idle_now();
+    apb_read(ALB_PRED_CFG, data);
+    require(data == PRED_ACT_INIT_RESET, $sformatf("PRED_CFG 0x%08h after reset", data));
+    if (act_init != PRED_ACT_INIT_RESET) apb_write(ALB_PRED_CFG, act_init);
+    pred_config_early(0, budget_mw);
+    wait_cycles(40);
+    pulse_sync();
+    pred_tick_at(alb_model_last_boundary(), 1'b0, s);
+    require(!s.valid && s.ceiling == 15, $sformatf("tick at S0 after reset: %s", pred_text(s)));
+  endtask
+
+  // Idle ticks after a boot or a commit of PRED_CFG: a table from ACT_INIT or none at all
+  task automatic pred_idle_ticks(input int count, input logic with_table, output int pp[16]);
+    pred_sample_t s;
+    repeat (count) begin
+      pred_tick(s);
+      pred_read_table(pp);
+      require(s.valid == with_table, $sformatf("valid bit %0b while idle: %s", s.valid, pred_text(s)));
+      if (!with_table)
+        foreach (pp[q])
+          require(pp[q] == 0, $sformatf("PRED without a table:%s", pred_table_text(pp)));
+    end
+  endtask
+
+  // PRED_CFG written and committed at the next tick
+  task automatic pred_act_init(input int act_init);
+    pred_sample_t s;
+    apb_write(ALB_PRED_CFG, act_init);
+    commit();
+    pred_tick(s);
+  endtask
+
+  // Ticks with the ceiling below 15 at every tick whose snapshot holds a table. The valid bit of
+  // CAP_STATE, read at B+16, must be 1 from first_table on.
+  task automatic pred_table_ticks(input int count, input longint first_table);
+    pred_sample_t s;
+    repeat (count) begin
+      pred_tick(s);
+      require(s.valid == (s.b + 16 >= first_table), $sformatf(
+              "valid bit %0b at B = %0d, first table due at %0d: %s", s.valid, s.b, first_table,
+              pred_text(s)));
+      require(s.b < first_table || s.ceiling < 15, $sformatf("ceiling 15 with a table: %s",
+                                                            pred_text(s)));
+    end
+  endtask
+
+  // Work from the next cycle. From no table, the window of the launch enters D windows after its
+  // end, and its table moves PRED_VISIBLE cycles later.
+  task automatic pred_launch_ticks(input int count, input logic no_table);
+    longint launch, first_table = 0;
+    pred_launch_now(launch);
+    pred_since_step = 0;
+    if (no_table)
+      first_table = alb_model_s0() + PRED_WINDOW * ((launch - alb_model_s0()) / PRED_WINDOW +
+          PRED_HOLD + 1) + PRED_VISIBLE;
+    pred_table_ticks(count, first_table);
+  endtask
+
+  // I-3: reset, idle and a launch, with the first table from ACT_INIT at its reset value, at 0
+  // and at 24,000 and 96,000. The dynamic part of every PP is linear in the activity, so the
+  // three tables of a non-zero ACT_INIT must lie on a line, and P0 and P1 must not move.
+  task automatic test_pred_i3();
+    pred_sample_t s;
+    int t24[16], t48[16], t96[16], pp[16];
+    int boot_budget, step, bend;
+    max_cycles = 2_000_000;
+    pred_load = 12;
+    tel_ready_pct = 80;
+    foreach (margin_level[m]) margin_level[m] = 32;
+
+    phase = "I-3 power-up idle, ACT_INIT at its reset value";
+    pred_boot(1'b1, PRED_ACT_INIT_RESET, 20'hFFFFF, s);
+    pred_idle_ticks(3, 1'b1, t48);
+    boot_budget = pred_pick(3, 50);
+    pred_budget(boot_budget);
+    pred_idle_ticks(2, 1'b1, pp);
+    require(pred_change(t48, pp) == 0, "the table from ACT_INIT moved while idle");
+    phase = "I-3 launch after the power-up";
+    pred_work_load = 12;
+    pred_launch_load = 12;
+    pred_settle = 1'b1;
+    pred_launch_ticks(12, 1'b0);
+    phase = "I-3 ACT_INIT 0 committed after windows entered";
+    pred_act_init(0);
+    pred_table_ticks(PRED_SETTLE_TICKS - 6, 0);
+    pred_settle = 1'b0;
+
+    phase = "I-3 reset with ACT_INIT 0 committed at S0";
+    pred_boot(1'b0, 0, boot_budget, s);
+    pred_idle_ticks(3, 1'b0, pp);
+    phase = "I-3 ACT_INIT 48,000 committed while idle";
+    pred_act_init(PRED_ACT_INIT_RESET);
+    pred_idle_ticks(2, 1'b1, pp);
+    require(pred_change(t48, pp) == 0 && pp[0] == t48[0] && pp[1] == t48[1], $sformatf(
+            "table from ACT_INIT 48,000 committed while idle%s, after power-up%s",
+            pred_table_text(pp), pred_table_text(t48)));
+    phase = "I-3 ACT_INIT 0 committed again while idle";
+    pred_act_init(0);
+    pred_idle_ticks(2, 1'b1, pp);
+    require(pred_change(t48, pp) == 0, "the table moved with ACT_INIT 0 and no window entered");
+    pred_launch_ticks(6, 1'b0);
+
+    phase = "I-3 reset with ACT_INIT 24,000 committed at S0";
+    pred_boot(1'b0, 24000, boot_budget, s);
+    pred_idle_ticks(3, 1'b1, t24);
+    phase = "I-3 ACT_INIT 96,000 committed while idle";
+    pred_act_init(96000);
+    pred_idle_ticks(2, 1'b1, t96);
+    for (int q = 0; q < 16; q++) begin
+      step = t48[q] - t24[q];
+      bend = (t96[q] - t48[q]) - 2 * step;
+      require((q < 2 ? step == 0 && t96[q] == t48[q] : step > 0) && bend >= -3 && bend <= 3,
+              $sformatf("PP[%0d] from ACT_INIT 24,000, 48,000 and 96,000: %0d, %0d, %0d", q,
+                        t24[q], t48[q], t96[q]));
+    end
+    $display("[%s] PP[15] from ACT_INIT 24,000, 48,000 and 96,000: %0d, %0d, %0d", test_name,
+             t24[15], t48[15], t96[15]);
+    pred_launch_ticks(6, 1'b0);
+
+    phase = "I-3 reset with ACT_INIT 0, launch with no table";
+    pred_boot(1'b0, 0, boot_budget, s);
+    pred_idle_ticks(2, 1'b0, pp);
+    pred_launch_ticks(8, 1'b1);
+  endtask
+
+  // I-4: gaps with no entering window of FRESH + 1, 16, 18 and FRESH ticks, or with +LONG of 300.
+  // A share of the events does not follow the clock, so the activity per core cycle falls from
+  // P3 upwards. P3 and P4 are learned, then a pair above them, and the gap follows. Through the
+  // gap P3 goes stale, so at the launch PP[3] must take the lower activity of a state above it.
+  task automatic test_pred_i4();
+    pred_sample_t s;
+    int gaps[$];
+    int prior[16], at_launch[16], unused[16];
+    int lo;
+    real a3, a_lo, limit;
+    if ($test$plusargs("LONG")) gaps = '{300};
+    else gaps = '{PRED_FRESH + 1, 16, 18, PRED_FRESH};
+    max_cycles = 1_000_000 + 4000 * (gaps.sum() + 40 * gaps.size());
+    pred_start(8);
+    tel_ready_pct = 80;
+    pred_fixed = 24;
+    pred_work_set(PRED_WORK_PHASE, 8);
+    foreach (gaps[g]) begin
+      phase = $sformatf("I-4 pair P3/P4 before a gap of %0d ticks", gaps[g]);
+      pred_budget(pred_pick(3, 50));
+      pred_ticks_run(6);
+      phase = $sformatf("I-4 pair above P4 before a gap of %0d ticks", gaps[g]);
+      pred_budget(pred_pick(7, 50));
+      pred_ticks_last(4, s);
+      lo = s.lo;
+      require(lo >= 5, $sformatf("pair too low before the gap: %s", pred_text(s)));
+      phase = $sformatf("I-4 gap of %0d ticks with no entering window", gaps[g]);
+      pred_read_table(prior);
+      pred_gap(0, PRED_WINDOW * (10 * gaps[g] - PRED_HOLD - 1), 1'b1, 8, unused, at_launch);
+      a3 = 8.0 + 24.0 * 50.0 / alb_model_pst_ratio(3);
+      a_lo = 8.0 + 24.0 * 50.0 / alb_model_pst_ratio(lo);
+      limit = prior[3] * (1.0 - (1.0 - a_lo / a3) / 2.0);
+      $display("[%s] gap %0d ticks: PP[3] %0d before, %0d at the launch, limit %.0f (P%0d/P%0d)",
+               test_name, gaps[g], prior[3], at_launch[3], limit, lo, lo + 1);
+      require(at_launch[3] < limit, $sformatf(
+              "P3 still fresh after a gap of %0d ticks: PP[3] %0d before, %0d at the launch",
+              gaps[g], prior[3], at_launch[3]));
+      phase = $sformatf("I-4 work after a gap of %0d ticks", gaps[g]);
+      pred_ticks_run(5);
+    end
+  endtask
+
+  // M-1: the cluster held gated (P0/P1, or P1 with +FLOOR1) for longer than FRESH ticks with
+  // work pending. The valid bit must stay 1 and the ceiling at 1 or below, then a budget in P1/P2
+  // and a raise into P3/P4 with the 3% target.
+  task automatic test_pred_m1();
+    pred_sample_t s;
+    int floor = $test$plusargs("FLOOR1") ? 1 : 0;
+    int gated = 0;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_budget(pred_pick(3, 50));
+    pred_ticks_run(8);
+    phase = $sformatf("M-1 gated hold at floor %0d", floor);
+    apb_write(ALB_QOS_FLOOR, floor);
+    commit();
+    pred_budget((alb_model_pred_pp(0) + alb_model_pred_pp(1)) / 2);
+    for (int t = 0; t < 2 * PRED_FRESH; t++) begin
+      pred_tick(s);
+      if (t > 0) begin
+        require(s.valid && s.lo == 0 && s.ceiling <= 1 && s.cmd <= 1, $sformatf(
+                "gated hold, tick %0d: %s, command P%0d", t, pred_text(s), s.cmd));
+        gated++;
+      end
+    end
+    phase = $sformatf("M-1 budget in P1/P2 after the hold, floor %0d", floor);
+    pred_budget(pred_pick(1, 50));
+    for (int t = 0; t < PRED_FRESH; t++) begin
+      pred_tick(s);
+      require(s.valid && s.ceiling <= 2, $sformatf("budget in P1/P2: %s", pred_text(s)));
+    end
+    phase = $sformatf("M-1 raise to P3/P4 after the hold, floor %0d", floor);
+    pred_budget(pred_pick(3, 50));
+    pred_settle_run(PRED_SETTLE_TICKS + 5);
+    $display("[%s] gated ticks with the valid bit 1: %0d", test_name, gated);
+  endtask
+
+  // M-2: work, a load step that moves the activity past the band, then drains, idle gaps and
+  // launches, first with the ceiling setting the command and then with the policy free to walk
+  // down through the gap. The last launch of the first part holds for the 3% target.
+  task automatic test_pred_m2();
+    int prior[16], at_launch[16];
+    int walked = 15;
+    pred_sample_t s;
+    max_cycles = 2_500_000;
+    pred_start(12);
+    tel_ready_pct = 80;
+    pred_work_set(PRED_WORK_PHASE, 12);
+    pred_budget(pred_pick(6, 50));
+    pred_ticks_run(10);
+    phase = "M-2 load step past the band";
+    pred_work_load = 8;
+    pred_ticks_run(6);
+    phase = "M-2 drain, 40 us gap and launch";
+    pred_gap(1000, 40 * 400, 1'b0, 12, prior, at_launch);
+    pred_ticks_run(8);
+    phase = "M-2 drain, 60 us gap and held launch";
+    pred_gap(1600, 60 * 400, 1'b1, 12, prior, at_launch);
+    pred_settle_run(PRED_SETTLE_TICKS + 5);
+    require(pred_band_ends > 0, "no load step moved an activity past the band");
+
+    phase = "M-2 policy free through the gap";
+    apb_write(ALB_POLICY_CFG, 32'h021);
+    commit();
+    pred_ticks_run(4);
+    for (int rep = 0; rep < 2; rep++) begin
+      phase = $sformatf("M-2 drain, gap and launch %0d with the policy free", rep);
+      fork
+        pred_gap(800, (30 + 20 * rep) * 400, rep == 0, 12, prior, at_launch);
+        begin
+          @(negedge clk);
+          while (alb_model_cycle() < pred_launch) begin
+            if (cmd_pstate < walked) walked = int'(cmd_pstate);
+            @(negedge clk);
+          end
+        end
+      join
+      pred_ticks_run(8);
+    end
+    $display("[%s] lowest command in the gaps with the policy free: P%0d", test_name, walked);
+  endtask
+
   task automatic run_pred_test(input string name);
+    pred_work = PRED_WORK_LOAD;
     case (name)
       "pred_c1_cut_raise": test_pred_c1();
       "pred_c2_hold_step": test_pred_c2();
@@ -948,14 +1483,25 @@
       "pred_adopt_move": test_pred_adopt_move();
       "pred_live_ceiling": test_pred_live();
       "pred_live_resync": test_pred_live_resync();
+      "pred_i1_dips": test_pred_i1_dips();
+      "pred_i1_bubbles": test_pred_i1_bubbles();
+      "pred_i2_drain": test_pred_i2();
+      "pred_i3_boot": test_pred_i3();
+      "pred_i4_gaps": test_pred_i4();
+      "pred_m1_gated_hold": test_pred_m1();
+      "pred_m2_idle_launch": test_pred_m2();
       default: begin
         $error("unknown test %s", name);
         errors++;
       end
     endcase
+    pred_work = PRED_WORK_LOAD;
     pred_load = 0;
     $display(
         "[%s] cap ticks %0d, law checks %0d, target checks %0d (worst %.2f%%), largest |I| %.1f mW",
         name, pred_ticks, pred_law_checks, pred_settle_checks, 100.0 * pred_worst,
         pred_corr_peak);
+    if (pred_dips + pred_bubbles + pred_gaps > 0)
+      $display("[%s] windows with a dip %0d, idle bubble windows %0d, gaps %0d, band ends %0d",
+               name, pred_dips, pred_bubbles, pred_gaps, pred_band_ends);
   endtask

@@ -39,6 +39,7 @@ module tb_top;
   localparam logic [11:0] ALB_DVFS_LOCK = 12'h0A8;
   localparam logic [11:0] ALB_EST_K = 12'h0AC;
   localparam logic [11:0] ALB_DROOP_REL = 12'h0B0;
+  localparam logic [11:0] ALB_PRED_CFG = 12'h0F4;
   localparam logic [11:0] ALB_PST_A0 = 12'h100;
   localparam logic [11:0] ALB_PATCH_CTRL = 12'h300;
   localparam logic [11:0] ALB_PATCH_STATUS = 12'h304;
