@@ -1072,6 +1072,12 @@
     pred_work = PRED_WORK_PHASE;
   endtask
 
+  // A load step outside a gap
+  task automatic pred_load_step(input int load);
+    pred_work_load = load;
+    pred_launch_load = load;
+  endtask
+
   task automatic pred_launch_now(output longint launch);
     launch = alb_model_cycle() + 1;
     pred_launch = launch;
@@ -1147,7 +1153,7 @@
     foreach (loads[k]) begin
       phase = $sformatf("I-1 load step from %0d to %0d with dips", pred_work_load, loads[k]);
       pred_read_table(prior);
-      pred_work_load = loads[k];
+      pred_load_step(loads[k]);
       pred_ticks_last(11, s);
       pred_read_table(after);
       change = (after[s.lo] - prior[s.lo]) * 1000 / prior[s.lo];
@@ -1173,7 +1179,7 @@
     pred_budget(pred_pick(3, 50));
     pred_settle_run(PRED_SETTLE_TICKS + 6);
     phase = "I-1 load step with a 1 us gap every 10 us";
-    pred_work_load = 14;
+    pred_load_step(14);
     pred_settle_run(PRED_SETTLE_TICKS + 6);
   endtask
 
@@ -1298,8 +1304,7 @@
     pred_idle_ticks(2, 1'b1, pp);
     require(pred_change(t48, pp) == 0, "the table from ACT_INIT moved while idle");
     phase = "I-3 launch after the power-up";
-    pred_work_load = 12;
-    pred_launch_load = 12;
+    pred_load_step(12);
     pred_settle = 1'b1;
     pred_launch_ticks(12, 1'b0);
     phase = "I-3 ACT_INIT 0 committed after windows entered";
@@ -1382,6 +1387,12 @@
       require(at_launch[3] < limit, $sformatf(
               "P3 still fresh after a gap of %0d ticks: PP[3] %0d before, %0d at the launch",
               gaps[g], prior[3], at_launch[3]));
+      // Beyond FRESH + 1 ticks the launch must find every state stale, or the gap missed its case
+      if (gaps[g] > PRED_FRESH + 1)
+        for (int q = 2; q < 16; q++)
+          require(pred_age_seen[q] == PRED_FRESH + 1, $sformatf(
+                  "model age of P%0d %0d at the launch after a gap of %0d ticks", q,
+                  pred_age_seen[q], gaps[g]));
       phase = $sformatf("I-4 work after a gap of %0d ticks", gaps[g]);
       pred_ticks_run(5);
     end
@@ -1428,7 +1439,7 @@
   task automatic test_pred_m2();
     int prior[16], at_launch[16];
     int walked = 15;
-    pred_sample_t s;
+    int bands;
     max_cycles = 2_500_000;
     pred_start(12);
     tel_ready_pct = 80;
@@ -1436,15 +1447,16 @@
     pred_budget(pred_pick(6, 50));
     pred_ticks_run(10);
     phase = "M-2 load step past the band";
-    pred_work_load = 8;
+    bands = pred_band_ends;
+    pred_load_step(8);
     pred_ticks_run(6);
+    require(pred_band_ends > bands, "the load step moved no activity past the band");
     phase = "M-2 drain, 40 us gap and launch";
     pred_gap(1000, 40 * 400, 1'b0, 12, prior, at_launch);
     pred_ticks_run(8);
     phase = "M-2 drain, 60 us gap and held launch";
     pred_gap(1600, 60 * 400, 1'b1, 12, prior, at_launch);
     pred_settle_run(PRED_SETTLE_TICKS + 5);
-    require(pred_band_ends > 0, "no load step moved an activity past the band");
 
     phase = "M-2 policy free through the gap";
     apb_write(ALB_POLICY_CFG, 32'h021);
