@@ -18,10 +18,12 @@ run-time work, H-1 to H-9 from the review of the issue hint plan, and
 T-1 to T-5 from the review of the cap ceiling pattern, since removed, and
 the Vmin trim plan, V-1 to V-5 from the review of the per-state visit
 counters, A-1 to A-4 from the review of the authenticated patch tables,
-and M-1 to M-3 from the review of a per-state activity for work that
-does not follow the core clock. That law runs in the model sweep only
-(``doc/verification.rst``, "Sweep results with memory-bound activity"),
-so rows M-1 to M-3 are covered by sweep runs of the model.
+M-1 to M-3 from the review of a per-state activity for work that
+does not follow the core clock, and I-1 to I-4 from the review of idle
+windows, the first activity and the per-state activity in the design.
+Rows M-1 to M-3 were first covered by sweep runs of the model
+(``doc/verification.rst``, "Sweep results with memory-bound activity");
+with the law built, tb_top lines cover M-1, M-2 and I-1 to I-4.
 Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Tests are named as
 ``manifest test`` and run by ``make test``, or by ``make release`` where
@@ -807,8 +809,10 @@ the manifest line says so, unless another target is named.
      - ``make sweep SWEEP_ARGS='--cases=gated --levels=1.0,0.5'`` with and
        without ``--law=state``: 900 us gated holds at floors 0 and 1 with
        the budget in P0/P1 and P1/P2, commands within P0..P1 or P1..P2,
-       span one P-state, the same run for run under both laws. The tb_top
-       runs of the row wait for the law to be built.
+       span one P-state, the same run for run under both laws. tb_top
+       pred_m1_gated_hold and pred_m1_gated_hold_floor1 (24 gated ticks
+       at floors 0 and 1 with the valid bit 1 and the ceiling at 1 or
+       below, ceiling compared with the model at every tick).
    * - M-2
      - Share 0, level 0.8, the budget at 5,200 mW in P6/P7 with n = 5. A
        40 us idle gap walks the policy from P6 to P4 and stamps P6, P5 and
@@ -827,6 +831,10 @@ the manifest line says so, unless another target is named.
        over 3%, against 12 under the single activity), but the idle-gap
        excess is larger than under the single activity in 14 of 15 pairs
        and loads, so the row is not closed (``doc/known_issues.rst``).
+       tb_top pred_m2_idle_launch (a load step past the band, drains, idle
+       gaps and launches, with the policy free to walk down in the last
+       two gaps; PRED, CAP_STATE and CAP_CORR compared with the model at
+       every tick).
    * - M-3
      - Share 0.5, floor P2, the budget below PP[2] for longer than FRESH
        ticks, then raised to 14% into P2/P3: P3 is stale and filled from
@@ -843,3 +851,56 @@ the manifest line says so, unless another target is named.
        144 over 3%, worst 2.12%, and at 14% and 86% into P2/P3 the count
        was 1..2 and 9, not pinned. At share 0 the same case gave none
        over 3%, worst 1.48%.
+   * - I-1
+     - A window counts as busy only if work is pending in all its cycles.
+       A stream of kernels that empties the queue for a cycle between
+       kernels leaves no busy window, so from reset no table forms and the
+       ceiling stays at 15, and with a table a load step is never learned
+       while the correction sees no error. A held load with a 1 us gap
+       every 10 us entered as measured leaves the average about 10% under
+       the budget.
+     - High
+     - A window is idle only if work pending was low in each of its 400
+       cycles, and only idle windows and the windows held back before
+       them leave the activity alone. Every steady window, idle or not,
+       enters its prediction in PPB.
+     - tb_top pred_i1_dips (a dip of 1 to 12 cycles in every window, load
+       steps learned within a pattern, 3% after a budget step) and
+       pred_i1_bubbles (a 1 us gap every 10 us, 3% from 300 us after a
+       budget step and a load step)
+   * - I-2
+     - Work pending stays high through a drain of 400 to 1,600 cycles at
+       the end of a phase. Drain windows at 0.91, 0.60 and 0.27 of the
+       compute activity enter, the activity falls to 0.52, the band ends
+       the partner's freshness, lo becomes P6 with the budget in P3/P4,
+       and the launch runs at about 1.9 times the budget.
+     - Medium
+     - A used window enters only if each of the next D = 5 windows is
+       clean and not idle, and then at the end of the last of them.
+     - tb_top pred_i2_drain (drains of 400 to 1,600 cycles into gaps of 20
+       to 150 us, the table at each launch within 2% of the one before
+       the drain, compared with the model at every tick)
+   * - I-3
+     - After reset the cluster idles, no window is used, no table forms,
+       the ceiling is 15 and the policy climbs, so the first launch after
+       boot runs at P15, about eight times a P3/P4 budget, for well over
+       10 us.
+     - Medium
+     - ACT_INIT (PRED_CFG, reset value 48,000) is the activity until a
+       window has entered after reset, and the first table forms from it
+       at the first window end at which the reciprocals are complete.
+     - tb_top pred_i3_boot (the first table from ACT_INIT at its reset
+       value, 0, 24,000 and 96,000, commits of ACT_INIT while idle and
+       after windows entered, launches with and without a table)
+   * - I-4
+     - With stamps of four bits and a modular age, an 18-tick pause makes
+       the states of before the pause look two ticks old. A state last
+       learned at 0.35 of the load comes back fresh while the load is 1.0,
+       lo jumps to P10 and the cluster draws about 2.3 times the budget.
+     - Medium
+     - An age counter per state, cleared by an entering window at that
+       state and saturating at FRESH + 1.
+     - tb_top pred_i4_gaps (gaps with no entering window of FRESH + 1, 16,
+       18 and FRESH ticks) and pred_i4_gap_long (300 ticks), PRED compared
+       with the model at every tick and PP[3] required to take the
+       activity of a state above it

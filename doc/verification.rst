@@ -1053,8 +1053,8 @@ read CAP_STATE and POWER_BOX around the cycles their values change
 (interface specification, "Cap controller", "Estimator" and "Where
 requests meet"). Every cycle is compared with the model as in the other
 tests, APB reads included. The plant is deterministic: 64 events a cycle
-and a constant temperature, so that the power of a window depends on the
-settled P-state alone (about 2832, 3117, 3417, 3734 and 4067 mW at P2 to
+with work pending throughout and a constant temperature, so that the
+power of a window depends on the settled P-state alone (about 2832, 3117, 3417, 3734 and 4067 mW at P2 to
 P6 with the reset table), and POLICY_MIN 15, so that the ceiling sets the
 command at every tick. Budgets are drawn between the powers of two
 P-states at 20 to 80% of the step, and the reset gains are used. CAP_STATE,
@@ -1138,6 +1138,34 @@ command, and the reset gains are used unless a test says otherwise.
 Budgets are placed at a share of the step between two entries of the
 model's table, which is stimulus only.
 
+Work is pending (``i_work_pend`` high) whenever the load runs, so every
+steady window of the lines from pred_c1_cut_raise to pred_live_resync is
+used. Those lines start once the model reports that a window has entered
+the activity, so their budgets are placed on a learned table and not on
+the one formed from ACT_INIT. The C-1 and C-2 lines hold CAP_CFG.EN clear
+from the tick at S0+4000 until the windows predicted from ACT_INIT have
+left the boxcar (the block of window 8 leaves it at window 108), because
+those windows put a prediction error of their own into PPB - P100B and I
+would otherwise start from about 2% of E. In pred_c4_resync_forming and
+pred_adopt_move the load steps 2,250 cycles before the window end, in the
+window that enters the activity there D = 5 windows later.
+
+The lines of review rows I-1 to I-4, M-1 and M-2 drive ``i_work_pend``
+from a profile of the testbench. While no work is pending the load is 1
+event per 50 of ratio and the events that do not follow the clock stop.
+The profiles are:
+
+- dips: work pending low for 1 to 12 cycles at a drawn point of every
+  window, with the events at the idle load in those cycles;
+- bubbles: one idle window in every ten, with work pending low from 4
+  cycles before the window to 4 cycles after it;
+- phases: a drain in which work stays pending while the load falls
+  linearly to the idle load, an idle span, and a launch at a given load.
+
+The tests read the model's age of every state at mid-window to count the
+window ends at which a state below FRESH went to FRESH + 1, which only the
+band (or a reset) does, and print the count as band ends.
+
 At every cap tick B that a test samples, it reads CAP_STATE in B+16, then
 CAP_CORR, LIVE, BUDGET_EFF and POWER_BOX, and all sixteen PRED registers
 in a span that holds no table move, before B or after B+16. The model
@@ -1166,7 +1194,8 @@ alone:
      - Review row C-1. From the reset budget (lo 15), a cut into P3/P4 at
        30% of the step and a raise into P6/P7 at 60%, for 33 ticks each
        with the 3% and 2% checks, then 20 ticks of a cut into P2/P3 with
-       the biased load and KP 3277 (0.05).
+       the biased load and KP 3277 (0.05). EN is clear from S0+4000 to
+       S0+44000, as described above.
    * - pred_c2_vmax_lo, pred_c2_floor_hi, pred_c2_prop_lo
      - Review row C-2. The budget 40% into P3/P4 with the command held for
        25 ticks at lo by the Vmax limit (VMAX 115), at hi by QOS_FLOOR 4,
@@ -1174,7 +1203,8 @@ alone:
        0xFFFF, so the policy lowers). At least one tick must find the
        pattern overridden. The hold then ends with a budget step (a raise
        into P5/P6, a cut into P2/P3 and a raise into P6/P7), and 36 ticks
-       follow with the 3% check. I stays within 2% of E throughout.
+       follow with the 3% check. I stays within 2% of E throughout. EN is
+       clear from S0+4000 to S0+44000, as described above.
    * - pred_c3_early_budget, pred_c3_early_budget_floor1
      - Review row C-3. A budget of 250 mW (below PP[1]), POLICY_CFG, and
        QOS_FLOOR 0 or 1 with COMMIT_REQ, all written before the first sync,
@@ -1187,8 +1217,9 @@ alone:
        budget and configuration written again before the realigning sync.
    * - pred_c4_resync_forming
      - Review row C-4. Nine restarting syncs at S0+400(k+1)+d for d = 0,
-       1, 2, 72, 191, 192, 190, 100 and one drawn from 3 to 189, each 250
-       cycles after a load step (12 to 14 events per 50 of ratio, or back),
+       1, 2, 72, 191, 192, 190, 100 and one drawn from 3 to 189, each after
+       a load step (12 to 14 events per 50 of ratio, or back) 2,250 cycles
+       before the window end, in the window that enters the activity there,
        so that the table moved at +191 differs from the one before. The
        tick at the sync must read the old table whole for d up to 191 and
        the new one for 192 (through the check of lo and n), and j reads 1
@@ -1237,10 +1268,11 @@ alone:
      - Eight table adoptions with TABLE_ADOPT stamped at S0+400(k+1)+190,
        +191, +192 and +193, twice each. A restarting sync places the next
        cap tick B so that the commit at B, with the sequencer idle, stamps
-       the adoption in B+4 at the wanted offset, and the load steps 650
+       the adoption in B+4 at the wanted offset, and the load steps 2,250
        cycles before the window end, in the window that enters the activity
-       there, so that the table formed there differs from the one in use. The ratio of P15 alternates between 800 and
-       790, so no ratio drop delays the adoption. CAP_STATE is read in the
+       there, so that the table formed there differs from the one in use.
+       The ratio of P15 alternates between 800 and 790, so no ratio drop
+       delays the adoption. CAP_STATE is read in the
        cycle before the stamp (valid bit 1) or in the stamp cycle (valid
        bit 0), and PRED after it. For stamps up to +192 all sixteen PRED
        values must equal those read before the window end, and for +193 at
@@ -1272,6 +1304,72 @@ alone:
        not compare the ceiling field of LIVE in a read cycle that carries
        the sync, and prints the number of such reads at the end of the
        test (see ``doc/known_issues.rst``).
+   * - pred_i1_dips
+     - Review row I-1. The dips profile at 12 events per 50 of ratio with
+       the budget in P3/P4, then load steps to 14 and to 9. Eleven ticks
+       after each step, PP[lo] must have moved by 5% or more the way of the
+       step, so windows with a dip are learned. A budget step into P4/P5
+       follows with 35 ticks and the 3% check.
+   * - pred_i1_bubbles
+     - Review row I-1. The bubbles profile (a 1 us gap every 10 us) after a
+       budget step into P3/P4 and after a load step from 12 to 14, 36
+       ticks each with the 3% check. Idle windows enter PPB with their
+       prediction, so I must learn the cost of the bubbles.
+   * - pred_i2_drain
+     - Review row I-2. Four phases with drains of 400, 1,000 and 1,600
+       cycles and one drawn from 400 to 1,600, each ending in an idle gap of
+       20, 40, 60 or 150 us that starts at a window end or a drawn cycle
+       after it, then a launch at the same load. At the last tick before
+       each launch every PP[q] of P2 to P15 must be within 2% of the table
+       before the drain, so no drain window entered. After 150 us no state
+       is fresh and every state takes the single activity. Eight ticks
+       follow each launch, and 35 with the 3% check follow the last.
+   * - pred_i3_boot
+     - Review row I-3. Four boots with no work pending, the configuration
+       written before the sync that S0 commits. After power-up with
+       ACT_INIT at its reset value, the tick at S0 reads the valid bit 0
+       and every later idle tick 1, and the budget is placed in P3/P4 of
+       that table. The launch is then followed by 37 ticks with the
+       ceiling below 15 and the 3% check, with ACT_INIT 0 committed after
+       the 12th, which must leave the table forming. A reset with ACT_INIT 0
+       must give the valid bit 0, ceiling 15 and every PRED 0 while idle.
+       ACT_INIT 48,000 committed while idle must give exactly the table of
+       the power-up, and 0 committed again must leave it unchanged. A reset
+       with ACT_INIT 24,000, then 96,000 committed while idle, gives a third
+       and a fourth table: for P2 to P15 PP(96,000) - PP(48,000) must equal
+       twice PP(48,000) - PP(24,000) within 3 mW, and PP[0] and PP[1] must
+       not change. A last reset with ACT_INIT 0 launches with no table: the
+       valid bit must read 0 until the window of the launch has entered D
+       windows after its end and its table has moved, and 1 from then on.
+   * - pred_i4_gaps, pred_i4_gap_long
+     - Review row I-4. A load of 8 events per 50 of ratio and 24 events a
+       cycle that do not follow the clock, so the activity per core cycle
+       falls as the P-state rises. Before each gap the cluster works for 6
+       ticks in P3/P4 and 4 ticks in a pair above (P7/P8 or P9/P10 in the
+       run). Then no window enters for FRESH + 1, 16, 18 and FRESH ticks,
+       or 300 ticks with +LONG: the idle span holds 10G - 6 windows from a
+       window end. At the last tick before the launch PP[3] must lie below
+       its value before the gap by half the drop of the activity from P3 to
+       lo at least, so P3 is stale and takes the activity of a state above
+       it. After the gaps longer than FRESH + 1 ticks the model must show
+       every age at FRESH + 1. Five ticks of work at the pair of before the
+       gap follow.
+   * - pred_m1_gated_hold, pred_m1_gated_hold_floor1
+     - Review row M-1. After 8 ticks in P3/P4, QOS_FLOOR 0 or 1 and a budget
+       halfway between PP[0] and PP[1], with work pending, for 24 ticks: from
+       the second tick the valid bit must read 1, lo 0, the ceiling and the
+       command 1 or below. Then 12 ticks with the budget in P1/P2 and the
+       valid bit 1, and a raise into P3/P4 with 35 ticks and the 3% check.
+   * - pred_m2_idle_launch
+     - Review row M-2. The phases profile with the budget in P6/P7: a load
+       step from 12 to 8 events per 50 of ratio, which moves the activity of
+       a fresh state past the band, then a drain of 1,000 cycles, a 40 us
+       gap and a launch at 12, and a drain of 1,600 cycles, a 60 us gap and
+       a launch held for 35 ticks with the 3% check. The six ticks after
+       the load step must hold a band end. Then POLICY_CFG goes back to its
+       reset value, so that
+       the policy walks down through two more gaps of 30 and 50 us, and the
+       lowest command in the gaps is printed.
 
 Results
 ~~~~~~~
@@ -1418,6 +1516,104 @@ reached both clamps, and E' fell below PP[0] on 11 ticks (70 ticks read,
 57 with lo and n recomputed, largest abs(I) 7,939 mW). It took 18 to 26 s
 under the team simulator and 120 processor seconds under Verilator with
 coverage.
+
+Results with idle windows and the per-state activity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the law of "Power prediction" built in the design and the model, we
+ran every pred and cap line of tb_top under the team simulator with
+``python3 tools/run_tests.py --set all --sims poppy --filter
+'^(pred|cap)' --jobs 2``. All 33 runs passed (the sixteen released pred
+lines, the nine new ones, cap_floor and the six cap lines), with no
+mismatch against the model and no failed check. Before the changes to the
+released lines described above, pred_c1_cut_raise and the three C-2 lines
+failed on the 2% bound of I (I reached 64 to 65 mW, 2.3 to 2.4% of E,
+in the ticks after the cut, from the windows predicted from ACT_INIT),
+and pred_adopt_move failed at the stamp at +193 because its load step no
+longer fell in the window that enters at that window end. The cap lines
+passed both with work pending low, when every window is idle and their
+table is formed from ACT_INIT throughout, and with it high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 22 28
+
+   * - Test
+     - Ticks read
+     - lo and n recomputed
+     - Target checks, worst
+     - Largest abs(I)
+   * - pred_i1_dips
+     - 67
+     - 67
+     - 5, 0.24%
+     - 81.2 mW
+   * - pred_i1_bubbles
+     - 74
+     - 74
+     - 12, 1.19%
+     - 319.8 mW
+   * - pred_i2_drain
+     - 98
+     - 98
+     - 5, 0.00%
+     - 356.0 mW
+   * - pred_i3_boot
+     - 83
+     - 73
+     - 7, 0.91%
+     - 1,605.5 mW
+   * - pred_i4_gaps
+     - 117
+     - 117
+     - none
+     - 1,102.0 mW
+   * - pred_i4_gap_long
+     - 316
+     - 316
+     - none
+     - 1,102.0 mW
+   * - pred_m1_gated_hold
+     - 81
+     - 81
+     - 5, 0.00%
+     - 65.4 mW
+   * - pred_m1_gated_hold_floor1
+     - 81
+     - 81
+     - 5, 0.00%
+     - 65.3 mW
+   * - pred_m2_idle_launch
+     - 99
+     - 99
+     - 5, 0.21%
+     - 707.0 mW
+
+In pred_i1_dips 650 windows held a dip, and PP[lo] rose from 2,430 to
+2,743 mW (P3) after the step to 14 and fell from 3,624 to 2,554 mW (P4)
+after the step to 9. pred_i1_bubbles ran 72 idle windows, and I rose to
+320 mW to cover their cost. In pred_i2_drain every table at a launch
+equalled the one before its drain. In pred_i3_boot the tables from
+ACT_INIT 24,000, 48,000 and 96,000 gave PP[15] of 20,687, 39,437 and
+76,937 mW. Steady idle windows enter PPB with their prediction, so while
+the cluster idles on the table from ACT_INIT the correction integrates the
+error of that table: I reached 1,605 mW while the budget was still
+0xFFFFF, and the clamp to E / 8 held it once the budget was written. The
+launch after power-up still met the 3% check from 300 us (worst 0.91%).
+In pred_i4_gaps PP[3] fell from 2,790 to 2,300 mW (bound 2,491) after
+the gaps of 12, 16 and 18 ticks, and from 3,116 to 2,167 mW (bound 2,715,
+pair P9/P10) after the gap of 13 ticks, as after the 300 ticks of
+pred_i4_gap_long. Both M-1 lines read 23 gated ticks with the valid bit 1
+and the ceiling at 1 or below. pred_m2_idle_launch saw 4 band ends, one
+of them after the load step, and the policy walked down to P4 in the
+gaps with POLICY_CFG at its reset value. The budgets at 50% of a step
+give n = 5 with an exact prediction, which is why several lines read a
+worst target figure of 0.00%.
+
+Under the team simulator the new lines took 9 to 11 s each and
+pred_i4_gap_long 19 s of wall-clock time, two at a time on a machine
+shared with other work. They carry no mark in the manifest, so CI runs
+them under both simulators.
 
 Vmin trim tests in tb_top
 -------------------------
