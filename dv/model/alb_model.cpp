@@ -733,14 +733,14 @@ void Model::patch_request(const Inputs &in, uint32_t bits) {
   }
 }
 
-// A check or switch that began without a tag check may not finish once LOCK is set
-void Model::lock_set() {
-  auth_lock_ = true;
+// A check or switch that began without a tag check may not finish once LOCK is set or the strap rises
+void Model::lock_set(bool lock) {
+  if (lock) auth_lock_ = true;
   if ((patch_state_ == 1 || patch_state_ == 2) && !tag_check_) patch_state_ = 0;
 }
 
 // TAG RESULT
-void Model::auth_result(const Inputs &in) {
+void Model::auth_result() {
   tag_running_ = false;
   bool tag_ok = true;
   for (unsigned k = 0; k < 8; k++) tag_ok = tag_ok && digest_word(tag_calc_, k) == patch_tag_[k];
@@ -749,7 +749,7 @@ void Model::auth_result(const Inputs &in) {
   unsigned reason = kAuthReasonNone;
   if (!tag_key_valid_) reason = kAuthReasonKey;
   else if (!tag_ok) reason = kAuthReasonTag;
-  else if (patch_version_ < std::max(auth_floor_, in.auth_floor)) reason = kAuthReasonVersion;
+  else if (patch_version_ < auth_floor_effective()) reason = kAuthReasonVersion;
 
   if (reason == kAuthReasonNone) {
     patch_state_ = 2;
@@ -907,11 +907,11 @@ void Model::pred_window(unsigned pstate) {
 
 // CYCLE STEP
 void Model::step(const Inputs &in) {
-  strap_ = in.auth_required;
-  fuse_floor_ = in.auth_floor;
   key_valid_seen_ = in.auth_key_valid;
   if (!in.rst_n) {
     reset();
+    strap_ = in.auth_required;
+    fuse_floor_ = in.auth_floor;
     cycle_++;
     return;
   }
@@ -1076,7 +1076,7 @@ void Model::step(const Inputs &in) {
   if (period) {
     const uint64_t switch_from = arm_cycle_ + (tag_check_ ? kAuthResultCycles : kCrcCheckCycles) + 1;
     bool due = patch_state_ == 2 && cycle_ >= switch_from;
-    if (due && tag_check_ && patch_version_ < std::max(auth_floor_, in.auth_floor)) {
+    if (due && tag_check_ && patch_version_ < auth_floor_effective()) {
       // The floor rose between the pass and this boundary
       patch_state_ = 0;
       check_ok_ = false;
@@ -1479,7 +1479,7 @@ void Model::step(const Inputs &in) {
 
   // TAG CHECK
   // The result is taken ahead of this cycle's write, so that a CANCEL or REVERT in A+4959 acts on it
-  if (tag_running_ && cycle_ + 1 == arm_cycle_ + kAuthResultCycles) auth_result(in);
+  if (tag_running_ && cycle_ + 1 == arm_cycle_ + kAuthResultCycles) auth_result();
   if (patch_state_ == 1 && tag_check_ && !tag_running_ && cycle_ == arm_cycle_ + kAuthStartCycles &&
       check_crc_match_) {
     tag_running_ = true;
@@ -1491,6 +1491,10 @@ void Model::step(const Inputs &in) {
   const unsigned state_before_write = patch_state_;
   request_bits_ = 0;
   lock_request_ = false;
+
+  // A rising strap acts as a LOCK write of this cycle that leaves LOCK clear
+  strap_rise_ = in.auth_required && !strap_;
+  if (strap_rise_) lock_set(false);
   bool pop = false;
   if (in.apb_access) {
     unsigned addr = in.apb_addr & 0xFFC;
@@ -1524,6 +1528,7 @@ void Model::step(const Inputs &in) {
     }
     if (request_bits_ != 0) patch_request(in, request_bits_);
     if (lock_request_) lock_set();
+    if (strap_rise_) lock_set(false);
   }
 
   // SEQUENCER DECISIONS OF THIS CYCLE
@@ -1575,6 +1580,11 @@ void Model::step(const Inputs &in) {
   }
   status_ = (status_ & ~status_clear_) | status_set_;
   status_set_ = status_clear_ = 0;
+
+  // Strap and fuse floor registers, loaded last because every use in this cycle takes the pins of
+  // the cycle before
+  strap_ = in.auth_required;
+  fuse_floor_ = in.auth_floor;
   out_ = next;
   cycle_++;
 }

@@ -414,11 +414,11 @@ class Model {
  private:
   // helpers
   void reset_config();
-  void auth_result(const Inputs &in);  // in the cycle before the result shows
+  void auth_result();  // in the cycle before the result shows
   void auth_fail(unsigned reason);
   void apply_entry(Decision &d, uint8_t entry) const;
   void patch_request(const Inputs &in, uint32_t bits);
-  void lock_set();
+  void lock_set(bool lock = true);
   void decode_active();
   bool table_ordered(const uint32_t *words) const;
   void raise_event(int source, unsigned code, unsigned data, uint64_t ts, uint32_t status_bits);
@@ -587,6 +587,7 @@ class Model {
   bool check_crc_match_ = false;
   uint32_t request_bits_ = 0;  // PATCH_CTRL bits accepted in the cycle being stepped
   bool lock_request_ = false;  // LOCK written in the cycle being stepped
+  bool strap_rise_ = false;  // i_auth_required rose in the cycle being stepped
   bool tag_running_ = false;  // engine start to result
   Digest tag_calc_{};
   bool tag_key_valid_ = false;  // i_auth_key_valid in the start cycle

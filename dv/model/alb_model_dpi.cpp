@@ -850,8 +850,9 @@ struct AuthBench {
       step();
     }
   }
-  // Header and tag registers for the table, then ARM; returns the ARM cycle
-  uint64_t arm(uint32_t version, unsigned bad_word = 8) {
+  // Header and tag registers for the table, then ARM, with the strap changed in the ARM's cycle if
+  // given; returns the ARM cycle
+  uint64_t arm(uint32_t version, unsigned bad_word = 8, int strap = -1) {
     alb::Digest tag = alb::auth_tag(in.auth_key, version, crc, table.data());
     write(ALB_PATCH_CRC, crc);
     step();
@@ -862,6 +863,7 @@ struct AuthBench {
       step();
     }
     uint64_t at = model.cycle();
+    if (strap >= 0) in.auth_required = strap != 0;
     write(ALB_PATCH_CTRL, ALB_PATCH_ARM);
     step();
     return at;
@@ -1069,6 +1071,41 @@ int auth_selftest() {
     check(failures, bench.state() == 0);
     bench.run_to(a + 265);
     check(failures, (bench.read(ALB_PATCH_STATUS) & 0x60) == 0);
+  }
+
+  // The strap acts one cycle late: risen in A it makes a tag check, risen in A+1 it drops the
+  // CRC-only check as LOCK would, and fallen in A or A+1 the check keeps its kind
+  for (unsigned rise : {0u, 1u}) {
+    AuthBench bench;
+    bench.in.auth_required = false;
+    bench.step();
+    uint64_t a = bench.arm(5, 8, rise == 0 ? 1 : 0);
+    bench.in.auth_required = true;
+    bench.run_to(a + 3);
+    check(failures, bench.state() == (rise == 0 ? 1u : 0u) && (bench.read(alb::kAuthStatusAddr) & 1));
+    bench.run_to(a + 300);
+    check(failures, bench.model.tag_running() == (rise == 0));
+  }
+  for (unsigned fall : {0u, 1u}) {
+    AuthBench bench;
+    uint64_t a = bench.arm(5, 8, fall == 0 ? 0 : 1);
+    bench.in.auth_required = false;
+    bench.run_to(a + 300);
+    check(failures, bench.model.tag_running() == (fall == 1) && bench.state() == (fall == 1 ? 1u : 2u));
+  }
+
+  // A fuse floor first presented in A+4958 refuses at the result, in A+4959 at the switch boundary
+  for (unsigned late : {0u, 1u}) {
+    AuthBench bench;
+    uint64_t a = bench.arm(5);
+    bench.run_to(a + 4958 + late);
+    bench.in.auth_floor = 6;
+    bench.run_to(a + 4960);
+    check(failures, bench.result() == (late ? alb::kAuthResultPass : alb::kAuthResultFail));
+    const uint64_t boundary = bench.next_period(a + 4961);
+    bench.run_to(boundary + 10);
+    check(failures, bench.reason() == alb::kAuthReasonVersion && (bench.read(ALB_PATCH_STATUS) & 4) == 0);
+    check(failures, bench.logged(alb::kEvtAuthFail, late ? boundary + 1 : a + 4960, (alb::kAuthReasonVersion << 12) | 5));
   }
   return failures;
 }
