@@ -61,6 +61,7 @@
     input int word
   );
   import "DPI-C" function void alb_model_set_prot(input int prot);
+  import "DPI-C" function int alb_model_active_bank();
 
   logic [255:0] auth_key_sent = '0;
 
@@ -277,6 +278,14 @@
     auth_access_at(1'b0, addr, '0, PROT_NONSECURE, at, data, err);
   endtask
 
+  // Strap and fuse floor presented from a model cycle on
+  task automatic auth_pins_at(input longint at, input logic strap, input logic [31:0] fuse);
+    wait_model_cycle(at);
+    require(alb_model_cycle() == at, $sformatf("pins for cycle %0d placed late", at));
+    auth_required = strap;
+    auth_floor = fuse;
+  endtask
+
   task automatic auth_secure_write(input logic [11:0] addr, input logic [31:0] data,
                                    output logic err);
     logic [31:0] rdata;
@@ -411,12 +420,13 @@
       mismatch("records predicted but not in the log", alb_model_evt_pending(), 0);
   endtask
 
-  // Records since the latest ARM: AUTH_FAIL, PATCH_SWITCH and PATCH_REVERT as expected
+  // Records since the latest ARM: AUTH_FAIL, PATCH_SWITCH and PATCH_REVERT as expected. A CRC-only
+  // check passes with due set to AUTH_CRC_DUE.
   task automatic auth_expect_records(input int reason, input logic [31:0] version,
-                                     input logic switched);
+                                     input logic switched, input int due = AUTH_DUE);
     int fail_record, switch_record;
     longint offset = auth_arm_gtime - auth_arm_cycle;
-    longint boundary = auth_boundary_from(auth_arm_cycle + AUTH_DUE + 1);
+    longint boundary = auth_boundary_from(auth_arm_cycle + due + 1);
     auth_pop_records();
     fail_record   = find_record(AUTH_EVT_FAIL, auth_arm_gtime);
     switch_record = find_record(AUTH_EVT_SWITCH, auth_arm_gtime);
@@ -484,8 +494,12 @@
   endtask
 
   // RESET AND START
-  // Strap and fuse value change only while the block is in reset. The first access after reset
-  // has its setup phase in the first cycle out of reset.
+  // Strap and fuse floor take new values in the second reset cycle. The first access after reset
+  // has its setup phase in the first cycle out of reset and its access cycle two cycles later.
+  longint auth_released_at = -1;  // model cycle of the first cycle after the latest reset
+  event auth_released;
+  logic [31:0] auth_reset_rdata;  // PRDATA of the first access after it
+
   task automatic auth_reset(input int cycles, input logic strap, input logic [31:0] fuse,
                             input logic write, input logic [11:0] addr, input logic [31:0] data,
                             input logic [2:0] prot);
@@ -509,9 +523,12 @@
     pstrb  <= write ? 4'hF : 4'h0;
     pprot = prot;
     start = cycle;
+    auth_released_at = alb_model_cycle();
+    ->auth_released;
     @(negedge clk);
     penable <= 1'b1;
     do @(posedge clk); while (!pready);
+    auth_reset_rdata = prdata;
     require(cycle - start == 2, $sformatf(
             "first access after reset completed %0d cycles after setup, expected 2", cycle - start
             ));
@@ -1211,25 +1228,31 @@
 
   // FLOOR RAISED AROUND A CHECK
   // AUTH_FLOOR written after the pass, in the last two cycles before the result and in the
-  // cycle before the boundary of the switch. Each case takes a version above the floor that the
-  // cases before it left.
+  // cycle before the boundary of the switch, or the fuse floor risen near the result or the
+  // boundary. Each case takes a version above the floor that the cases before it left.
   localparam int FLOOR_AFTER_PASS = 0;
   localparam int FLOOR_BEFORE_RESULT = 1;
   localparam int FLOOR_AT_RESULT = 2;
   localparam int FLOOR_BEFORE_BOUNDARY = 3;
-  localparam int FUSE_BEFORE_BOUNDARY = 4;  // i_auth_floor risen in B-1
+  localparam int FUSE_NEAR_BOUNDARY = 4;  // i_auth_floor risen in B+shift
+  localparam int FUSE_NEAR_RESULT = 5;  // i_auth_floor risen in A+4960+shift
+
+  // Last cycle in which an AUTH_FLOOR write or a new i_auth_floor reaches the tag result
+  localparam int AUTH_FLOOR_SEEN = AUTH_DUE - 2;
 
   task automatic floor_case(input int slot, input int version, input int floor_value,
-                            input int when, input logic taken);
+                            input int when, input logic taken, input int shift = -1);
     longint boundary, floor_write_at;
     logic [31:0] data, floor_before, status_before;
-    logic err;
+    logic err, at_result;
+    logic fuse = when == FUSE_NEAR_BOUNDARY || when == FUSE_NEAR_RESULT;
     int record;
-    phase = $sformatf("version %0d, %s %0d %s", version,
-                      when == FUSE_BEFORE_BOUNDARY ? "fuse floor" : "AUTH_FLOOR", floor_value,
-                      when == FLOOR_AFTER_PASS ? "after the pass" :
+    phase = $sformatf("version %0d, %s %0d %s", version, fuse ? "fuse floor" : "AUTH_FLOOR",
+                      floor_value, when == FLOOR_AFTER_PASS ? "after the pass" :
                       when == FLOOR_BEFORE_RESULT ? "in A+4958" :
-                      when == FLOOR_AT_RESULT ? "in A+4959" : "in B-1");
+                      when == FLOOR_AT_RESULT ? "in A+4959" :
+                      when == FUSE_NEAR_RESULT ? $sformatf("in A+%0d", AUTH_DUE + shift) :
+                      $sformatf("in B%s", signed_text(shift)));
     apb_read(ALB_AUTH_FLOOR, floor_before);
     apb_read(ALB_PATCH_STATUS, status_before);
     auth_good_header(slot, 32'(version));
@@ -1240,11 +1263,15 @@
       FLOOR_AFTER_PASS: floor_write_at = auth_arm_cycle + AUTH_DUE + 200;
       FLOOR_BEFORE_RESULT: floor_write_at = auth_arm_cycle + AUTH_DUE - 2;
       FLOOR_AT_RESULT: floor_write_at = auth_arm_cycle + AUTH_DUE - 1;
-      default: floor_write_at = boundary - 1;
+      FUSE_NEAR_RESULT: floor_write_at = auth_arm_cycle + AUTH_DUE + shift;
+      default: floor_write_at = boundary + shift;
     endcase
-    if (when == FUSE_BEFORE_BOUNDARY) begin
-      wait_model_cycle(floor_write_at);
-      auth_floor = 32'(floor_value);
+    at_result = !taken && floor_write_at <= auth_arm_cycle + AUTH_FLOOR_SEEN;
+    if (fuse) begin
+      fork
+        auth_pins_at(floor_write_at, auth_required, 32'(floor_value));
+        auth_expect_result(at_result ? RES_FAIL : RES_PASS, RSN_VERSION);
+      join
     end else begin
       auth_access_at(1'b1, ALB_AUTH_FLOOR, 32'(floor_value), PROT_SECURE, floor_write_at, data,
                      err);
@@ -1258,7 +1285,7 @@
     if (taken) begin
       require(record < 0, "AUTH_FAIL for a switch that was taken");
     end else begin
-      longint due = when == FLOOR_BEFORE_RESULT ? auth_arm_gtime + AUTH_DUE :
+      longint due = at_result ? auth_arm_gtime + AUTH_DUE :
           boundary + auth_arm_gtime - auth_arm_cycle + 1;
       require(record >= 0 && seq_record_data[record] == int'({4'(RSN_VERSION), 12'(version)}),
               "no AUTH_FAIL with reason VERSION");
@@ -1269,7 +1296,7 @@
     require((find_record(AUTH_EVT_SWITCH, auth_arm_gtime) >= 0) == taken, $sformatf(
             "PATCH_SWITCH %s", taken ? "missing" : "logged for a version below the floor"));
     apb_read(ALB_AUTH_FLOOR, data);
-    if (when == FUSE_BEFORE_BOUNDARY) floor_value = int'(floor_before);
+    if (fuse) floor_value = int'(floor_before);
     require(data == 32'(taken && version > floor_value ? version : floor_value), $sformatf(
             "AUTH_FLOOR %0d after the boundary", data));
     auth_status(data);
@@ -1290,7 +1317,7 @@
     floor_case(0, 16, 16, FLOOR_BEFORE_BOUNDARY, 1'b1);
     auth_load(1);
     floor_case(1, 20, 18, FLOOR_BEFORE_BOUNDARY, 1'b1);
-    floor_case(0, 21, 22, FUSE_BEFORE_BOUNDARY, 1'b0);
+    floor_case(0, 21, 22, FUSE_NEAR_BOUNDARY, 1'b0);
   endtask
 
   // RESET IN A CHECK
@@ -1337,6 +1364,249 @@
     end
     $display("[%s] %0d reads scanned for %0d secret words", test_name, auth_scan_reads,
              auth_secrets.size());
+  endtask
+
+  // FUSE FLOOR NEAR THE RESULT AND THE BOUNDARY
+  // i_auth_floor risen above the version in A+4957 to A+4960 and in B-2 to B+1, and to the
+  // version itself in A+4958 and B-1. The result sees the pin of A+4958 and the switch that of B-1.
+  task automatic test_auth_fuse_edge();
+    auth_start(1, 1'b1, 0);
+    auth_traffic = 1'b1;
+    auth_make_table(0, 60);
+    auth_make_table(1, 60);
+    auth_load(0);
+    floor_case(0, 2, 3, FUSE_NEAR_RESULT, 1'b0, -3);
+    floor_case(0, 4, 5, FUSE_NEAR_RESULT, 1'b0, -2);
+    floor_case(0, 6, 7, FUSE_NEAR_RESULT, 1'b0, -1);
+    floor_case(0, 8, 9, FUSE_NEAR_RESULT, 1'b0, 0);
+    floor_case(0, 10, 10, FUSE_NEAR_RESULT, 1'b1, -2);
+    auth_load(1);
+    floor_case(1, 12, 13, FUSE_NEAR_BOUNDARY, 1'b0, -2);
+    floor_case(1, 14, 15, FUSE_NEAR_BOUNDARY, 1'b0, -1);
+    floor_case(1, 16, 17, FUSE_NEAR_BOUNDARY, 1'b1, 0);
+    floor_case(0, 18, 19, FUSE_NEAR_BOUNDARY, 1'b1, 1);
+    floor_case(1, 20, 20, FUSE_NEAR_BOUNDARY, 1'b1, -1);
+  endtask
+
+  // STRAP AROUND AN ARM
+  // The strap rises or falls in A-1, A, A+1 or A+2 of an ARM. Its value in A alone sets the kind
+  // of check. A tag check runs to its pass and switch whatever the strap does next. A CRC-only
+  // check switches with the strap low, and a rise in A+1 or A+2 drops it as a LOCK written there
+  // would. Table slot k is loaded into bank k.
+  logic auth_bank_loaded[2] = '{2{1'b0}};
+
+  task automatic auth_load_inactive(output int slot);
+    slot = alb_model_active_bank() ^ 1;
+    if (!auth_bank_loaded[slot]) auth_load(slot);
+    auth_bank_loaded[slot] = 1'b1;
+  endtask
+
+  task automatic strap_arm_case(input logic rise, input int shift, input int version);
+    logic [31:0] data, status_before;
+    logic tag = rise ? shift <= 0 : shift >= 1;
+    logic dropped = rise && shift >= 1;
+    int slot, due;
+    longint a;
+    phase = $sformatf("strap %s in A%s", rise ? "rising" : "falling", signed_text(shift));
+
+    // A rise here reverts a table that switched in by CRC only, so a period passes first
+    if (auth_required != !rise) begin
+      auth_required = !rise;
+      wait_cycles(auth_period_cycles + 50);
+    end
+    auth_load_inactive(slot);
+    auth_good_header(slot, 32'(version));
+    apb_read(ALB_PATCH_STATUS, status_before);
+    auth_pop_records();
+
+    // Early in a period, so that no boundary falls near the CRC result
+    wait_offset(100);
+    a = alb_model_cycle() + 30;
+    auth_traffic = 1'b0;
+    fork
+      auth_pins_at(a + shift, rise, auth_floor);
+      begin
+        auth_arm_at(a);
+        auth_read_at(ALB_AUTH_STATUS, a + 4, data);
+      end
+    join
+    auth_traffic = 1'b1;
+    require(data[AST_RUNNING] == tag && data[AST_REQUIRED] == rise, $sformatf(
+            "%s: AUTH_STATUS 0x%08h in A+4, expected %s", phase, data,
+            tag ? "a tag check" : "no tag check"));
+    auth_read_at(ALB_PATCH_STATUS, a + AUTH_CRC_DUE + 3, data);
+    require(
+        data[1:0] == 2'(tag ? PATCH_CHECKING : dropped ? PATCH_IDLE : PATCH_SWITCH_PENDING) &&
+            data[5] == !(tag || dropped) && !data[6],
+        $sformatf("%s: PATCH_STATUS 0x%08h in A+%0d", phase, data, AUTH_CRC_DUE + 3));
+
+    if (tag) auth_expect_result(RES_PASS, RSN_NONE);
+    due = tag ? AUTH_DUE : AUTH_CRC_DUE;
+    wait_model_cycle(auth_boundary_from(a + due + 1) + 20);
+    auth_expect_records(RSN_NONE, 32'(version), !dropped, due);
+    if (dropped) begin
+      patch_status_expect(status_before[2], int'(status_before[3]), phase);
+    end else begin
+      patch_status_expect(1'b1, slot, phase);
+      auth_status(data);
+      require(data[AST_FLAG] == tag, $sformatf(
+              "%s: AUTH_STATUS 0x%08h after the switch", phase, data));
+    end
+  endtask
+
+  task automatic test_auth_strap_arm();
+    logic rises[8] = '{1, 1, 1, 1, 0, 0, 0, 0};
+    int shifts[8] = '{-1, 0, 1, 2, 1, 2, -1, 0};
+    auth_start(1, 1'b0, 0);
+    auth_traffic = 1'b1;
+    auth_make_table(0, 60);
+    auth_make_table(1, 60);
+    foreach (rises[k]) strap_arm_case(rises[k], shifts[k], k + 1);
+  endtask
+
+  // STRAP AROUND A BOUNDARY
+  // A table switched in by CRC only with the strap low, then the strap rising in B-1, B, B+3 or
+  // B+4 of the next boundary B, and in three cases falling again. The table reverts at the first
+  // boundary whose cycle before has the strap high, the lookup of B reads the ROM when the strap
+  // is high in B+3, and a fall before the next boundary leaves the table in use for good.
+  localparam int STRAP_HELD = -1000;
+
+  task automatic strap_boundary_case(input int rise_at, input int fall_at);
+    logic [31:0] data;
+    longint b, revert_at, offset;
+    int slot, reverts = 0, record = -1;
+    phase = $sformatf("strap rising in B%s%s", signed_text(rise_at),
+                      fall_at == STRAP_HELD ? "" : $sformatf(", falling in B%s",
+                                                             signed_text(fall_at)));
+    if (auth_required) begin
+      auth_required = 1'b0;
+      wait_cycles(20);
+    end
+    auth_load_inactive(slot);
+    auth_header(32'(slot + 1), auth_crc[slot], '0);
+    auth_arm();
+    offset = auth_arm_gtime - auth_arm_cycle;
+    wait_model_cycle(auth_boundary_from(auth_arm_cycle + AUTH_CRC_DUE + 1) + 20);
+    patch_status_expect(1'b1, slot, "table switched in by CRC only");
+    auth_pop_records();
+
+    wait_offset(100);
+    b = alb_model_last_boundary() + auth_period_cycles;
+    if (rise_at < 0) revert_at = b;
+    else if (fall_at == STRAP_HELD || fall_at >= auth_period_cycles)
+      revert_at = b + auth_period_cycles;
+    else revert_at = -1;
+    fork
+      auth_pins_at(b + rise_at, 1'b1, auth_floor);
+      if (fall_at != STRAP_HELD) auth_pins_at(b + fall_at, 1'b0, auth_floor);
+      begin
+        auth_read_at(ALB_PATCH_STATUS, b + 2, data);
+        require(data[2] == (revert_at != b), $sformatf(
+                "%s: PATCH_STATUS 0x%08h in B+2", phase, data));
+      end
+    join
+    wait_model_cycle(b + 2 * auth_period_cycles + 20);
+    patch_status_expect(revert_at < 0, slot, phase);
+    auth_pop_records();
+    for (int k = 0; k < seq_record_count; k++)
+    if (seq_record_code[k] == AUTH_EVT_REVERT) begin
+      reverts++;
+      record = k;
+    end
+    require(reverts == (revert_at < 0 ? 0 : 1), $sformatf(
+            "%s: %0d PATCH_REVERT records", phase, reverts));
+    if (revert_at >= 0 && reverts == 1)
+      require(seq_record_time[record] == revert_at + offset + 1, $sformatf(
+              "%s: PATCH_REVERT stamped %0d, expected %0d", phase, seq_record_time[record],
+              revert_at + offset + 1));
+  endtask
+
+  task automatic test_auth_strap_boundary();
+    auth_start(1, 1'b0, 0);
+    auth_traffic = 1'b1;
+    auth_make_table(0, 100);
+    auth_make_table(1, 100);
+    strap_boundary_case(-1, STRAP_HELD);
+    strap_boundary_case(0, STRAP_HELD);
+    strap_boundary_case(3, auth_period_cycles);
+    strap_boundary_case(4, auth_period_cycles - 1);
+    strap_boundary_case(0, 4);
+  endtask
+
+  // STRAP READ BACK AND RESET
+  // AUTH_STATUS read in the cycle in which the strap rises or falls shows the strap of the cycle
+  // before, read in the cycle after it the new one, and with LOCK set REQUIRED stays 1. Resets
+  // follow with the strap set in reset and changed in the first cycles after it. The first access,
+  // whose access cycle is the third cycle after reset, reads AUTH_STATUS or ARMs a check of the
+  // table kept in bank 0 (CRC 0 after reset, so the CRC refuses it). No port shows a use of the
+  // strap in the first cycle after reset itself.
+  task automatic pin_reset_case(input logic pins[5], input logic arm);
+    logic [31:0] data;
+    longint a;
+    phase = $sformatf("strap %0b in reset, then %0b %0b %0b %0b, first access %s", pins[0],
+                      pins[1], pins[2], pins[3], pins[4], arm ? "ARM" : "a read of AUTH_STATUS");
+    fork
+      auth_reset(3, pins[0], auth_floor, arm, arm ? ALB_PATCH_CTRL : ALB_AUTH_STATUS,
+                 arm ? ALB_PATCH_ARM : 0, PROT_NONSECURE);
+      begin
+        @(auth_released);
+        for (int k = 1; k < 5; k++) begin
+          auth_required = pins[k];
+          @(negedge clk);
+        end
+      end
+    join
+    auth_traffic = 1'b1;
+    if (!arm) begin
+      require(auth_reset_rdata[AST_REQUIRED] == pins[2], $sformatf(
+              "%s: AUTH_STATUS 0x%08h", phase, auth_reset_rdata));
+      wait_cycles(100);
+      return;
+    end
+    a = auth_released_at + 2;
+    auth_read_at(ALB_AUTH_STATUS, a + 4, data);
+    require(data[AST_RUNNING] == pins[3], $sformatf("%s: AUTH_STATUS 0x%08h in A+4", phase, data));
+    auth_read_at(ALB_PATCH_STATUS, a + AUTH_CRC_DUE + 6, data);
+    require((data[5] || data[6]) == (pins[3] || !pins[4]), $sformatf(
+            "%s: PATCH_STATUS 0x%08h in A+%0d", phase, data, AUTH_CRC_DUE + 6));
+    wait_cycles(100);
+  endtask
+
+  task automatic test_auth_pin_reset();
+    logic reads[4][5] = '{
+        '{1, 1, 1, 0, 0},
+        '{1, 1, 0, 1, 1},
+        '{0, 0, 1, 0, 0},
+        '{0, 1, 0, 0, 0}
+    };
+    logic arms[3][5] = '{'{1, 1, 1, 1, 0}, '{0, 0, 0, 0, 1}, '{1, 1, 1, 0, 0}};
+    logic [31:0] data;
+    auth_start(1, 1'b0, 0);
+    auth_traffic = 1'b1;
+    auth_make_table(0, 60);
+    auth_load(0);
+
+    for (int k = 0; k < 6; k++) begin
+      logic value = k % 2 == 0;
+      logic locked = k >= 4;
+      int shift = k < 2 ? 0 : 1;
+      longint at;
+      if (k == 4) auth_lock();
+      phase = $sformatf("AUTH_STATUS read in the cycle %s the strap %s%s", shift == 0 ? "in which" :
+                        "after", value ? "rises" : "falls", locked ? ", LOCK set" : "");
+      at = alb_model_cycle() + 30;
+      fork
+        auth_pins_at(at, value, auth_floor);
+        auth_read_at(ALB_AUTH_STATUS, at + shift, data);
+      join
+      require(data[AST_REQUIRED] == (locked || (shift == 0 ? !value : value)), $sformatf(
+              "%s: AUTH_STATUS 0x%08h", phase, data));
+      wait_cycles(20);
+    end
+
+    foreach (reads[k]) pin_reset_case(reads[k], 1'b0);
+    foreach (arms[k]) pin_reset_case(arms[k], 1'b1);
+    auth_boot();
   endtask
 
   // RANDOM LINE
@@ -1431,6 +1701,10 @@
       "auth_floor_raise": test_auth_floor_raise();
       "auth_reset_scan": test_auth_reset_scan();
       "auth_random": test_auth_random();
+      "auth_fuse_edge": test_auth_fuse_edge();
+      "auth_strap_arm": test_auth_strap_arm();
+      "auth_strap_boundary": test_auth_strap_boundary();
+      "auth_pin_reset": test_auth_pin_reset();
       default: begin
         $error("unknown test %s", name);
         errors++;
