@@ -182,6 +182,13 @@
     auth_crc[slot] = auth_table_crc(slot);
   endtask
 
+  // Every entry valid and alike. No ROM entry has throttle 3, so with it a lookup of the table
+  // and one of the ROM give different decisions.
+  task automatic auth_fill_table(input int slot, input int delta, input int throttle);
+    for (int i = 0; i < 4096; i++) auth_tables[slot][i] = auth_entry(delta, throttle);
+    auth_crc[slot] = auth_table_crc(slot);
+  endtask
+
   function automatic logic [31:0] auth_table_crc(input int slot);
     logic [31:0] crc = 32'hFFFFFFFF;
     for (int i = 0; i < 4096; i++) begin
@@ -1524,8 +1531,8 @@
   task automatic test_auth_strap_boundary();
     auth_start(1, 1'b0, 0);
     auth_traffic = 1'b1;
-    auth_make_table(0, 100);
-    auth_make_table(1, 100);
+    auth_fill_table(0, -2, 3);
+    auth_fill_table(1, -2, 3);
     strap_boundary_case(-1, STRAP_HELD);
     strap_boundary_case(0, STRAP_HELD);
     strap_boundary_case(3, auth_period_cycles);
