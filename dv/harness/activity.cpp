@@ -151,13 +151,36 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
     }
   }
 
+  // Gaps and dips of a held level, on the reference clock. The level comes back from a gap as
+  // a launch does, over gap_ramp cycles.
+  const bool held = !settings_.phases && phase_ == kCompute;
+  const bool was_gap = gap_;
+  gap_ = held && settings_.gap_every > 0 &&
+         (cycles_ + static_cast<uint64_t>(settings_.gap_phase)) % static_cast<uint64_t>(settings_.gap_every) <
+             static_cast<uint64_t>(settings_.gap_cycles);
+  if (was_gap && !gap_ && settings_.gap_ramp > 0) {
+    start_ = 0.0;
+    ramp_len_ = settings_.gap_ramp;
+    ramp_pos_ = 0;
+  }
+
   if (engine_cycle && ramp_pos_ < ramp_len_) ramp_pos_++;
   intensity_ = start_ + (target_ - start_) * ramp_pos_ / ramp_len_;
+
+  if (settings_.dips) {
+    const int at = static_cast<int>(cycles_ % static_cast<uint64_t>(settings_.dip_every));
+    if (at == 0) {
+      dip_length_ = std::uniform_int_distribution<int>(settings_.dip_min, settings_.dip_max)(rng);
+      dip_start_ = std::uniform_int_distribution<int>(0, settings_.dip_every - dip_length_)(rng);
+    }
+    dip_ = held && at >= dip_start_ && at < dip_start_ + dip_length_;
+  }
+  cycles_++;
 
   std::uniform_real_distribution<double> wobble(-settings_.jitter, settings_.jitter);
   double level = std::clamp(intensity_ * (1.0 + wobble(rng)), 0.0, 1.0);
   // The shared part of the events keeps its rate per reference cycle whatever the ratio
-  double scale = clock_on ? (1.0 - share_) * ratio_fraction + share_ : 0.0;
+  double scale = clock_on && !gap_ ? (1.0 - share_) * ratio_fraction + share_ : 0.0;
   for (int i = 0; i < 32; i++) {
     double rate = std::min(15.0, 15.0 * level * mix_[i] * scale);
     residue_[i] += rate;

@@ -37,6 +37,14 @@ class Activity {
     // Without phases and with hints, a pipeline bubble every relaunch_every engine cycles drops
     // the array to idle for relaunch_bubble cycles, and a hinted launch takes it back
     int relaunch_every = 0, relaunch_bubble = 200, relaunch_ramp = 40;
+    // A held level stops for gap_cycles in every gap_every reference cycles, with work pending
+    // low and no events, gap_phase cycles into the period at cycle 0, and ramps back over
+    // gap_ramp cycles. gap_every 0 turns it off.
+    int gap_every = 0, gap_cycles = 400, gap_phase = 0, gap_ramp = 120;
+    // A held level drops work pending for dip_min to dip_max cycles at a drawn place in every
+    // dip_every reference cycles, while its events go on
+    bool dips = false;
+    int dip_every = 400, dip_min = 3, dip_max = 20;
   };
 
   struct Hint {
@@ -51,6 +59,12 @@ class Activity {
     settings_.stretch_plant = stretch_plant;
     settings_.hints = hints;
     settings_.relaunch_every = relaunch_every;
+  }
+
+  void set_gaps(int every, int cycles, int phase) {
+    settings_.gap_every = every;
+    settings_.gap_cycles = cycles;
+    settings_.gap_phase = phase;
   }
 
   // Memory-bound profile: every compute phase draws its share of events that keep their rate
@@ -68,7 +82,8 @@ class Activity {
   void step(double ratio_fraction, bool clock_on, bool stretched, std::mt19937_64 &rng);
   int inc(int counter) const { return inc_[counter]; }
   double intensity() const { return intensity_; }
-  bool work_pending() const { return pending_ || phase_ != kIdle || intensity_ > 0.1; }
+  bool work_pending() const { return !gap_ && !dip_ && (pending_ || phase_ != kIdle || intensity_ > 0.1); }
+  bool in_gap() const { return gap_; }
   Phase phase() const { return phase_; }
   const Hint &hint() const { return hint_; }
   bool issued() const { return issued_; }  // a hinted step issued in this cycle
@@ -103,6 +118,11 @@ class Activity {
   int relaunch_left_ = 0, bubble_left_ = 0;
   double resume_level_ = 0;
   uint64_t launches_ = 0, hinted_launches_ = 0, stretched_cycles_ = 0;
+
+  // Gaps and dips of a held level
+  uint64_t cycles_ = 0;
+  bool gap_ = false, dip_ = false;
+  int dip_start_ = 0, dip_length_ = 0;
 
   // Memory-bound share, drawn from a generator of its own so that the lane's draws stay as
   // without the profile
