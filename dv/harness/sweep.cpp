@@ -47,6 +47,8 @@ constexpr int kThermalStride = 40;
 constexpr int kPowerWindow = 40000;  // 100 us
 constexpr uint64_t kFirstSync = 300;
 constexpr uint64_t kSyncInterval = 64ull * kGridCycles * 4;
+constexpr int kGapEvery = 4000;  // held-load gap, 1 us every 10 us
+constexpr int kGapCycles = 400;
 
 uint64_t us(double micro) { return static_cast<uint64_t>(micro * 400.0); }
 
@@ -72,17 +74,45 @@ double phase_share(int index, int phase) {
   return draw_share(rng);
 }
 
+// Idle rule of the law: hold D, idle windows out of the activity, and the boxcar entry of an idle
+// window. hold 1 with the rest off is the released rule.
+struct IdleRule {
+  unsigned hold = 1;
+  bool idle = false;
+  bool box_measured = false;
+};
+
+// The law's fields are set where the model has them; a model without them runs the released rule
+// alone
+template <class Law>
+auto set_idle_rule(Law &law, const IdleRule &rule, int)
+    -> decltype(law.hold = 1u, law.idle_rule = false, law.idle_box_measured = false, true) {
+  law.hold = rule.hold;
+  law.idle_rule = rule.idle;
+  law.idle_box_measured = rule.box_measured;
+  return true;
+}
+
+template <class Law>
+bool set_idle_rule(Law &, const IdleRule &rule, long) {
+  return rule.hold == 1 && !rule.idle && !rule.box_measured;
+}
+
+// Register writes that set ACT_INIT, and whether the model has the field
+std::pair<bool, std::vector<std::pair<uint32_t, uint32_t>>> act_init_writes(int64_t, int) { return {false, {}}; }
+
 // Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
 // counter mix, the share of events that do not follow the clock, the harness's power formula,
-// leakage at the junction temperature
-double need_at(const Config &config, double level, int p, double junction, double share) {
+// leakage at the junction temperature. duty is the share of cycles with events (a held load with
+// gaps).
+double need_at(const Config &config, double level, int p, double junction, double share, double duty = 1.0) {
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
   double v = config.pstate[p].vid / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
   const double events = ratio * (1.0 - share + share / std::max(ratio, 1e-3));
   double dynamic = p >= 2 ? 15.0 * level * events * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
-  return dynamic + leak_table(config, junction * 16.0) * v * v * v;
+  return duty * dynamic + leak_table(config, junction * 16.0) * v * v * v;
 }
 
 struct Job {
@@ -110,6 +140,16 @@ struct Job {
   bool phases = false;  // inference phases with idle gaps at the level (--cases=idle)
   bool excess_only = false;  // the target is read as the excess over the budget alone
   bool hints = false;  // the hint plant of the harness's _hints lines
+  int drain = 0;  // drain of a phase in cycles, 0 for the plant's 400 to 1,600
+  // Held load with a 1 us gap every 10 us (the gap's offset in the period, -1 for none), or with
+  // a dip of work pending in every 400 cycles
+  int gap_phase = -1;
+  bool dips = false;
+  double duty = 1.0;  // share of cycles with events, for the powers of the pair
+  // Launch after reset: the budget is sent at reset, the cluster idles and the load launches this
+  // many microseconds after the first sync (0 for a budget step)
+  double launch_us = 0;
+  int64_t act_init = -1;  // ACT_INIT written over its reset value
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
 };
@@ -125,6 +165,8 @@ struct Outcome {
   uint64_t windows = 0;
   uint64_t cap_ticks = 0, budgets_taken = 0, seq_mismatches = 0;
   int final_cmd = 0;
+  int64_t first_table = -1;  // cycle after reset from which the table is valid
+  int launch_cmd = -1;       // command in the cycle of a launch after reset
   // Cap state at the cap ticks of the measured stretch
   int n_min = 99, n_max = -1, lo_min = 99, lo_max = -1;
   uint64_t state_reads = 0;
@@ -150,7 +192,14 @@ class ClosedLoop {
       settings.idle_max = 24000;
       settings.compute_min_cycles = 40000;
       settings.compute_max_cycles = 120000;
+      if (job.drain > 0) settings.drain_min = settings.drain_max = job.drain;
     }
+    if (job.gap_phase >= 0) {
+      settings.gap_every = kGapEvery;
+      settings.gap_cycles = kGapCycles;
+      settings.gap_phase = job.gap_phase;
+    }
+    settings.dips = job.dips;
     activity_.configure(settings);
     if (job.phases && memory_profile) activity_.set_memory(true, share_seed(job.index, 1));
     if (memory_profile) activity_.set_share(job.start_share);
@@ -160,10 +209,11 @@ class ClosedLoop {
 
   Outcome run() {
     Outcome o;
-    const uint64_t start = kFirstSync + us(40);
-    const uint64_t step = start + us(600);
-    const uint64_t from = step + us(300), end = step + us(900);
     const uint64_t reset_cycles = 8;
+    const bool launch = job_.launch_us > 0;
+    const uint64_t start = launch ? reset_cycles : kFirstSync + us(40);
+    const uint64_t step = launch ? kFirstSync + us(job_.launch_us) : start + us(600);
+    const uint64_t from = launch ? step : step + us(300), end = step + us(launch ? 600 : 900);
     gtime_ = 1000003ull * (job_.index + 1);
 
     // Configuration as the campaign lanes: low utilization edges so that the policy asks for a
@@ -177,6 +227,8 @@ class ClosedLoop {
     if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
     if (job_.est_k >= 0) apb_.push_back({ALB_EST_K, static_cast<uint32_t>(job_.est_k)});
     for (const auto &w : job_.start_writes) apb_.push_back(w);
+    if (job_.act_init >= 0)
+      for (const auto &w : act_init_writes(job_.act_init, 0).second) apb_.push_back(w);
     if (job_.hints) {
       apb_.push_back({ALB_HINT_CFG, ALB_HINT_EN | (8u << ALB_HINT_STEP_MIN_SHIFT) | (4u << ALB_HINT_PSTATE_MIN_SHIFT) |
                                         (12u << ALB_HINT_PRE_SHIFT) | (31u << ALB_HINT_HOLD_SHIFT)});
@@ -245,10 +297,13 @@ class ClosedLoop {
 
       // Stimulus: level and budgets
       if (cycle == start) {
-        activity_.set_level(job_.start_level >= 0 ? job_.start_level : job_.level, 120);
+        if (!launch) activity_.set_level(job_.start_level >= 0 ? job_.start_level : job_.level, 120);
         budgets_.push_back(job_.start_budget);
       }
-      if (cycle == step) {
+      if (cycle == step && launch) {
+        activity_.set_level(job_.level, 120);
+        o.launch_cmd = static_cast<int>(out.cmd_pstate);
+      } else if (cycle == step) {
         if (job_.start_level >= 0) activity_.set_level(job_.level, 120);
         if (memory_profile && !job_.phases) activity_.set_share(job_.share);
         budgets_.push_back(job_.budget);
@@ -288,6 +343,7 @@ class ClosedLoop {
       const alb::PredCapState pred_before = model_.pred_state();
       model_.step(in);
       o.pred.step(model_);
+      if (o.first_table < 0 && model_.predictor().table().valid) o.first_table = static_cast<int64_t>(cycle - reset_cycles);
       if (model_.boundary_now()) {
         tick_box_ = box_before;
         tick_e_ = model_.budget_eff();
@@ -348,8 +404,8 @@ class ClosedLoop {
       const int cmd = static_cast<int>(model_.outputs().cmd_pstate);
       if (cycle >= from) {
         const double avg = sum_ / kPowerWindow;
-        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction(), job_.share);
-        const double top = need_at(config_, job_.level, job_.top, thermal_.junction(), job_.share);
+        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction(), job_.share, job_.duty);
+        const double top = need_at(config_, job_.level, job_.top, thermal_.junction(), job_.share, job_.duty);
         o.reachable = o.reachable && job_.budget > low && job_.budget < top;
         const double over = (avg - job_.budget) / job_.budget;
         const double error = job_.excess_only ? std::max(over, 0.0) : std::fabs(over);
@@ -417,7 +473,7 @@ const char *arg(int argc, char **argv, const char *name, const char *fallback) {
 
 // A job at a level and a place in a pair, with one share drawn for the whole run
 Job pair_job(const Config &config, int index, const char *name, int floor, int pair, double level,
-             double place) {
+             double place, double duty = 1.0) {
   Job job;
   job.index = index;
   job.name = name;
@@ -425,13 +481,29 @@ Job pair_job(const Config &config, int index, const char *name, int floor, int p
   job.pair = pair;
   job.level = level;
   job.place = place;
+  job.duty = duty;
   job.start_share = job.share = phase_share(index, 1);
-  job.p_low = need_at(config, level, pair, 60, job.share);
-  job.p_high = need_at(config, level, pair + 1, 60, job.share);
+  job.p_low = need_at(config, level, pair, 60, job.share, duty);
+  job.p_high = need_at(config, level, pair + 1, 60, job.share, duty);
   job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
   job.budget = static_cast<uint32_t>(job.p_low + place * (job.p_high - job.p_low));
   return job;
 }
+
+// Start budget of a step, as the budget grid places it: a cut from 0.985 times the power at P15,
+// or a raise from 1.06 times the power at the floor (1.02 where that is not below the budget)
+void place_start(const Config &config, Job &job) {
+  const double floor_need = need_at(config, job.level, job.floor, 60, job.share, job.duty);
+  const double top = need_at(config, job.level, 15, 60, job.share, job.duty);
+  job.start_budget = static_cast<uint32_t>(job.raise ? floor_need * 1.06 : top * 0.985);
+  if (job.raise && job.start_budget >= job.budget) job.start_budget = static_cast<uint32_t>(floor_need * 1.02);
+}
+
+// Pairs of the idle-gap, held-load and launch cases, at QoS floor 2
+struct PairCase {
+  const char *name;
+  int pair;
+};
 
 // Holds before a step: a limit, the QoS floor or the proposal at lo or hi of the budget's pair.
 // Each case runs at every level and two places in the pair of the step.
@@ -539,25 +611,79 @@ std::vector<Job> gated_jobs(const std::vector<double> &levels) {
 }
 
 // Inference phases with idle gaps of 20 to 60 us at the level, the budget in a pair at that
-// level; the excess of the 100 us average over the budget is measured
-std::vector<Job> idle_jobs(const std::vector<double> &levels) {
+// level; the excess of the 100 us average over the budget is measured. A drain given holds every
+// drain at that length.
+std::vector<Job> idle_jobs(const std::vector<double> &levels, int drain) {
   Config config;
   std::vector<Job> all;
-  struct Case {
-    const char *name;
-    int pair;
-  };
-  const std::vector<Case> cases = {{"idle_gap_p3", 3}, {"idle_gap_p6", 6}, {"idle_gap_p10", 10}};
-  for (const Case &c : cases)
+  const std::vector<PairCase> plant = {{"idle_gap_p3", 3}, {"idle_gap_p6", 6}, {"idle_gap_p10", 10}};
+  const std::vector<PairCase> longest = {{"idle_drain_p3", 3}, {"idle_drain_p6", 6}, {"idle_drain_p10", 10}};
+  for (const PairCase &c : drain > 0 ? longest : plant)
     for (double level : levels)
       for (double place : {0.3, 0.7}) {
         Job job = pair_job(config, static_cast<int>(all.size()), c.name, 2,
                            c.pair, level, place);
         job.phases = true;
+        job.drain = drain;
         job.excess_only = true;
         job.start_budget = static_cast<uint32_t>(need_at(config, level, 15, 60, job.share) * 0.985);
         all.push_back(job);
       }
+  return all;
+}
+
+// Held loads after a cut and a raise into a pair, at 30% and 70% into it. bubble: a gap of 1 us
+// every 10 us with work pending low and no events, either on one estimator window or across two.
+// dip: work pending low for 3 to 20 cycles in every 400 while the events go on.
+std::vector<Job> held_jobs(const std::vector<double> &levels, bool bubble) {
+  Config config;
+  std::vector<Job> all;
+  // Gap offsets that put the gap on window 10m + 1 from the first sync, or 200 cycles later. No
+  // grid step falls in the gap, so every decision boundary sees work pending.
+  const int whole = (2 * kGapEvery - static_cast<int>((kFirstSync + kWindowCycles) % kGapEvery)) % kGapEvery;
+  const int split = whole - kGapCycles / 2;
+  struct HeldCase {
+    PairCase pair;
+    int gap_phase;
+  };
+  const std::vector<HeldCase> gaps = {{{"bubble_p3", 3}, whole},        {{"bubble_p6", 6}, whole},
+                                      {{"bubble_p10", 10}, whole},      {{"bubble_split_p3", 3}, split},
+                                      {{"bubble_split_p6", 6}, split},  {{"bubble_split_p10", 10}, split}};
+  const std::vector<HeldCase> dips = {{{"dip_p3", 3}, -1}, {{"dip_p6", 6}, -1}, {{"dip_p10", 10}, -1}};
+  // A gap and half its ramp back to the level have no events
+  const double duty = bubble ? 1.0 - (kGapCycles + 0.5 * Activity::Settings().gap_ramp) / kGapEvery : 1.0;
+  for (const HeldCase &c : bubble ? gaps : dips)
+    for (double level : levels)
+      for (double place : {0.3, 0.7})
+        for (bool raise : {false, true}) {
+          Job job = pair_job(config, static_cast<int>(all.size()), c.pair.name, 2, c.pair.pair, level, place,
+                             duty);
+          job.raise = raise;
+          job.gap_phase = c.gap_phase;
+          job.dips = !bubble;
+          place_start(config, job);
+          all.push_back(job);
+        }
+  return all;
+}
+
+// Launch right after reset: the budget is sent at reset, the cluster idles with work pending low,
+// and the load launches 20 or 60 us after the first sync. The excess of the 100 us average over
+// the budget is measured from the launch on, and the cycle from which the table is valid is kept.
+std::vector<Job> launch_jobs(const std::vector<double> &levels) {
+  Config config;
+  std::vector<Job> all;
+  const std::vector<PairCase> cases = {{"launch_p3", 3}, {"launch_p6", 6}, {"launch_p10", 10}};
+  for (const PairCase &c : cases)
+    for (double level : levels)
+      for (double place : {0.3, 0.7})
+        for (double idle : {20.0, 60.0}) {
+          Job job = pair_job(config, static_cast<int>(all.size()), c.name, 2, c.pair, level, place);
+          job.launch_us = idle;
+          job.excess_only = true;
+          job.start_budget = job.budget;
+          all.push_back(job);
+        }
   return all;
 }
 
@@ -622,7 +748,30 @@ int main(int argc, char **argv) {
     std::printf("sweep: --law must be single or state\n");
     return 2;
   }
+  // Idle windows: D clean, busy windows after a used one, idle windows left out of the activity,
+  // and the boxcar entry of an idle window
+  const std::string box_arg = arg(argc, argv, "--idle-box", "pred");
+  if (box_arg != "pred" && box_arg != "measured") {
+    std::printf("sweep: --idle-box must be pred or measured\n");
+    return 2;
+  }
+  const IdleRule rule = {static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", "1"))),
+                         std::atoi(arg(argc, argv, "--idle-rule", "0")) != 0, box_arg == "measured"};
+  if (rule.hold < 1) {
+    std::printf("sweep: --hold must be 1 or more\n");
+    return 2;
+  }
+  if (!set_idle_rule(law, rule, 0)) {
+    std::printf("sweep: the model's law has no idle rule, so --hold, --idle-rule and --idle-box cannot run\n");
+    return 2;
+  }
   alb::pred_set_law(law);
+  const char *act_init_arg = arg(argc, argv, "--act-init", "");
+  const int64_t act_init = act_init_arg[0] ? static_cast<int64_t>(std::strtoul(act_init_arg, nullptr, 0)) : -1;
+  if (act_init >= 0 && !act_init_writes(act_init, 0).first) {
+    std::printf("sweep: the model has no ACT_INIT, so --act-init cannot run\n");
+    return 2;
+  }
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -678,10 +827,7 @@ int main(int argc, char **argv) {
         job.p_high = need_at(config, job.level, b + 1, 60, job.share);
         job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
         job.budget = static_cast<uint32_t>(job.p_low + job.place * (job.p_high - job.p_low));
-        double floor_need = need_at(config, job.level, floor, 60, job.share);
-        double top = need_at(config, job.level, 15, 60, job.share);
-        job.start_budget = static_cast<uint32_t>(job.raise ? floor_need * 1.06 : top * 0.985);
-        if (job.raise && job.start_budget >= job.budget) job.start_budget = static_cast<uint32_t>(floor_need * 1.02);
+        place_start(config, job);
         all.push_back(job);
       }
     }
@@ -689,8 +835,18 @@ int main(int argc, char **argv) {
   if (cases_arg == "holds") all = hold_jobs(levels);
   if (cases_arg == "load") all = load_jobs();
   if (cases_arg == "gated") all = gated_jobs(levels);
-  if (cases_arg == "idle") all = idle_jobs(levels);
+  if (cases_arg == "idle") all = idle_jobs(levels, 0);
+  if (cases_arg == "idledrain") all = idle_jobs(levels, 1600);
+  if (cases_arg == "bubble") all = held_jobs(levels, true);
+  if (cases_arg == "dip") all = held_jobs(levels, false);
+  if (cases_arg == "launch") all = launch_jobs(levels);
   if (cases_arg == "floorhold") all = floor_hold_jobs(floors, levels);
+  const std::vector<std::string> known_cases = {"grid", "holds", "load", "gated", "idle", "idledrain",
+                                                "bubble", "dip", "launch", "floorhold"};
+  if (std::find(known_cases.begin(), known_cases.end(), cases_arg) == known_cases.end()) {
+    std::printf("sweep: unknown --cases=%s\n", cases_arg.c_str());
+    return 2;
+  }
   const bool by_case = cases_arg != "grid";
   const int only_run = std::atoi(arg(argc, argv, "--run", "-1"));
   if (only_run >= 0 && only_run < static_cast<int>(all.size())) all = {all[only_run]};
@@ -708,6 +864,7 @@ int main(int argc, char **argv) {
     job.est_k = est_k;
     job.trace = trace;
     job.hints = hints;
+    job.act_init = act_init;
   }
   if (all.empty()) {
     std::printf("sweep: no budget to run\n");
@@ -726,6 +883,11 @@ int main(int argc, char **argv) {
     std::printf("sweep: per-state activity, FRESH %u ticks, band %u/256, other states %s, a stale state %s\n",
                 law.fresh, law.band, law.scale ? "scaled" : "stale", law.reload ? "loaded" : "averaged");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
+  std::printf("sweep: a used window enters after %u clean windows, idle windows %s, an idle window enters PPB %s, "
+              "ACT_INIT %s\n",
+              rule.hold, rule.idle ? "left out of the activity" : "used as any other",
+              rule.box_measured ? "as measured" : "as predicted",
+              act_init >= 0 ? std::to_string(act_init).c_str() : "at its reset value");
   std::fflush(stdout);
 
   std::vector<Outcome> outcomes(all.size());
@@ -762,7 +924,8 @@ int main(int argc, char **argv) {
     if (o.pred.misses)
       std::printf("sweep: run %zu: %llu checks outside the double-precision bound of the predicted law, first %s\n",
                   k, static_cast<unsigned long long>(o.pred.misses), o.pred.first.c_str());
-    if (!o.error.empty() || o.seq_mismatches || o.budgets_taken < 2 || !o.measured || o.cap_ticks == 0) {
+    if (!o.error.empty() || o.seq_mismatches || o.budgets_taken < (j.launch_us > 0 ? 1u : 2u) || !o.measured ||
+        o.cap_ticks == 0) {
       broken++;
       std::printf("sweep: run %zu broken: %s, %llu sequencer mismatches, %llu budgets taken, %llu cap ticks\n",
                   k, o.error.c_str(), static_cast<unsigned long long>(o.seq_mismatches),
@@ -800,11 +963,22 @@ int main(int argc, char **argv) {
       const char *name = all[k].name;
       double worst = 0, excess = 0;
       int over = 0, runs = 0, span = 0, unreachable = 0, low = 15, high = 0;
+      int64_t table_first = -1, table_last = -1;
+      bool no_table = false;
+      int launch_low = 15, launch_high = -1;
       for (; k < all.size() && std::strcmp(all[k].name, name) == 0; k++) {
         runs++;
+        if (all[k].launch_us > 0) {
+          const int64_t t = outcomes[k].first_table;
+          no_table = no_table || t < 0;
+          table_first = t >= 0 && (table_first < 0 || t < table_first) ? t : table_first;
+          table_last = std::max(table_last, t);
+          launch_low = std::min(launch_low, outcomes[k].launch_cmd);
+          launch_high = std::max(launch_high, outcomes[k].launch_cmd);
+        }
         low = std::min(low, outcomes[k].cmd_low);
         high = std::max(high, outcomes[k].cmd_high);
-        span = std::max(span, all[k].phases ? 0 : outcomes[k].span);
+        span = std::max(span, all[k].excess_only ? 0 : outcomes[k].span);
         if (!outcomes[k].reachable) {
           unreachable++;
           continue;
@@ -818,6 +992,15 @@ int main(int argc, char **argv) {
       std::printf("sweep case %-22s %d runs, %d not reachable, %d over 3%%, worst %.2f%%, largest excess %.2f%%, "
                   "largest span %d, commands P%d..P%d\n",
                   name, runs, unreachable, over, 100.0 * worst, 100.0 * std::max(excess, 0.0), span, low, high);
+      if (launch_high >= 0) {
+        missed = missed || no_table;
+        if (no_table)
+          std::printf("sweep case %-22s a run ended with no valid table\n", name);
+        else
+          std::printf("sweep case %-22s table valid from %.2f to %.2f us after reset, command at the launch "
+                      "P%d..P%d\n",
+                      name, table_first / 400.0, table_last / 400.0, launch_low, launch_high);
+      }
     }
     if (broken) return 2;
     return missed && !report_only ? 1 : 0;
