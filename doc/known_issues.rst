@@ -3,8 +3,9 @@ Known issues
 
 Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. No manifest line is marked as a known failure. One proof job,
-which ``make release`` runs, is an expected counterexample.
+its reason. One manifest line, cap_step_p4_bubble, is marked as a known
+failure. One proof job, which ``make release`` runs, is an expected
+counterexample.
 
 Implementation
 --------------
@@ -92,6 +93,15 @@ Cap target
   (16, 32 or 64), loading a stale state from its window nor scaling the
   other states brought the excess down to that of the single activity.
   This is open for the per-state law (design review M-2).
+* Harness line cap_step_p4_bubble (marked ``xfail``) holds the loads of
+  cap_step_p4 with a 1 us gap every 10 us, and the 100 us averages lie up
+  to 10.55% below the budget under the law of the specification. Every
+  window of the gap is steady, so it teaches the activity and enters its
+  prediction in PPB, and PPB falls with P100B, so the correction sees no
+  error while the ceiling is placed from the table of the full load
+  (design review I-1). ``make sweep SWEEP_ARGS='--cases=bubble'`` shows
+  the same, about 10% below in every run. The line can pass only once the
+  design leaves idle windows out of the activity.
 * The per-state activity is a sweep option of the model
   (``--law=state``). It met the 3% target at floors P2 to P4 at every
   share in the sweep, but the specification, the design, the harness and

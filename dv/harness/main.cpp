@@ -49,6 +49,13 @@ struct Bench {
   // Authenticated patch loads on every instance, with the strap high and a key of its own
   bool auth_mode = false;
 
+  // Held loads with a 1 us gap every 10 us, work pending low and no events. Instances 0 and 2
+  // place the gap on one estimator window, 1 and 3 across two. The gap starts 400 or 600 cycles
+  // after a cap tick, so that no grid step falls in it: a gap over every decision boundary would
+  // show work pending low to every one of them, and the policy would gate the cluster for good.
+  bool gap_mode = false;
+  static constexpr int kGapEvery = 4000, kGapCycles = 400;
+
   // Test hooks: before the lanes drive, and after (to override plant answers)
   std::function<void(uint64_t)> before;
   std::function<void(int, uint64_t, const Outputs &, Inputs &)> after;
@@ -261,8 +268,16 @@ struct Bench {
     require(rises >= 1, "no trim rose, so no trim was in force");
   }
 
+  // Applied in the first cycle, after the test's own set-up, as the hints are
+  void start_gaps() {
+    const int whole = static_cast<int>((2 * kGapEvery - (first_sync + kWindowCycles) % kGapEvery) % kGapEvery);
+    for (int n = 0; n < kInstances; n++)
+      lanes[n]->activity.set_gaps(kGapEvery, kGapCycles, n % 2 ? whole + kGapEvery - kGapCycles / 2 : whole);
+  }
+
   void step() {
     if (cycle == 0 && hint_mode != kHintsNone) start_hints();
+    if (cycle == 0 && gap_mode) start_gaps();
     if (cycle == 0 && trim_mode) start_trims();
     uint64_t gtime = gtime0 + cycle;
     bool gsync = gsync_at(cycle);
@@ -2672,6 +2687,86 @@ void campaign_measure(Bench &bench, const CampaignLane &cl, int floor_pstate, Ca
   }
 }
 
+// Inference phases of 100 to 300 us at one level between idle gaps of 20 to 60 us, with their
+// launch and drain ramps, under a budget inside a pair at that level. No load holds for 300 us, so
+// the 3% target does not apply, and the largest excess of a 100 us average over the budget is
+// reported. The model comparison, the budget taken and the launches are required.
+int test_cap_idle_gap(Bench &bench) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  struct Plan {
+    double level;
+    int pair;
+    double place;
+  };
+  const Plan plans[kInstances] = {{1.0, 3, 0.7}, {1.0, 6, 0.3}, {0.7, 10, 0.7}, {0.7, 3, 0.3}};
+  uint32_t budget[kInstances];
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    // Low utilization edges, so that the policy asks for a raise at every level and the cap sets
+    // the command
+    lane.write_cfg(ALB_PERIOD, 4);
+    for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 100u * (j + 1));
+    lane.write_cfg(ALB_UTIL_HYST, 10);
+    lane.write_cfg(ALB_QOS_FLOOR, 2);
+    lane.commit();
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+    Activity::Settings settings;
+    settings.compute_min = settings.compute_max = plans[n].level;
+    settings.idle_min = static_cast<int>(us(20));
+    settings.idle_max = static_cast<int>(us(60));
+    settings.compute_min_cycles = static_cast<int>(us(100));
+    settings.compute_max_cycles = static_cast<int>(us(300));
+    lane.activity.configure(settings);
+    const double low = need_at(lane, plans[n].level, plans[n].pair);
+    const double high = need_at(lane, plans[n].level, plans[n].pair + 1);
+    budget[n] = static_cast<uint32_t>(low + plans[n].place * (high - low));
+    lane.send_budget(budget[n]);
+  }
+
+  // Every 100 us average from 300 us after the budget to the end
+  const uint64_t from = bench.first_sync + us(340), end = bench.first_sync + us(1540);
+  bench.run(from);
+  double excess[kInstances], excess_at[kInstances];
+  int low_cmd[kInstances], high_cmd[kInstances];
+  for (int n = 0; n < kInstances; n++) {
+    excess[n] = -1.0;
+    excess_at[n] = 0;
+    low_cmd[n] = 15;
+    high_cmd[n] = 0;
+  }
+  uint64_t samples = 0;
+  while (bench.cycle < end) {
+    bench.run(kWindowCycles);
+    samples++;
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      const double over = (lane.power_avg_100us() - budget[n]) / budget[n];
+      if (over > excess[n]) {
+        excess[n] = over;
+        excess_at[n] = bench.cycle / 400.0;
+      }
+      low_cmd[n] = std::min(low_cmd[n], lane.cmd());
+      high_cmd[n] = std::max(high_cmd[n], lane.cmd());
+    }
+  }
+  double worst = 0;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    std::printf("idle gap inst %d: level %.2f budget %u mW in P%d/P%d, largest excess %.2f%% at %.0f us, "
+                "%llu launches, commands P%d..P%d\n",
+                n, plans[n].level, budget[n], plans[n].pair, plans[n].pair + 1, 100.0 * excess[n], excess_at[n],
+                static_cast<unsigned long long>(lane.activity.launches()), low_cmd[n], high_cmd[n]);
+    worst = std::max(worst, excess[n]);
+    bench.require(lane.activity.launches() >= 3, "fewer than three launches on an instance");
+    bench.require(effective_budget(lane) == budget[n], "budget not in effect at the end");
+  }
+  bench.metric("cap_idle_gap_excess", 100.0 * worst, "%", "info");
+  bench.require(samples > 0, "no 100 us average measured");
+  return bench.finish();
+}
+
 int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate) {
   const uint32_t request = 3000;
   if (borrowing)
@@ -2870,6 +2965,15 @@ int main(int argc, char **argv) {
     return 2;
   }
 
+  std::string gaps = plusarg(argc, argv, "gaps", "off");
+  if (gaps == "on") {
+    bench.gap_mode = true;
+    std::printf("harness: held loads stop for 1 us every 10 us with work pending low\n");
+  } else if (gaps != "off") {
+    std::printf("TEST FAILED: +gaps must be on or off\n");
+    return 2;
+  }
+
   // Before the test's set-up, whose first level already starts a compute phase
   std::string memory = plusarg(argc, argv, "mem", "");
   if (memory == "on") {
@@ -2888,6 +2992,7 @@ int main(int argc, char **argv) {
     return test_cap_campaign(bench, std::atoi(plusarg(argc, argv, "period", "4").c_str()),
                              plusarg(argc, argv, "borrow", "0") != "0",
                              std::atoi(plusarg(argc, argv, "floor", "4").c_str()));
+  if (test == "cap_idle_gap") return test_cap_idle_gap(bench);
   if (test == "est_accuracy") return test_est_accuracy(bench);
   if (test == "corner_droop_vraise") return test_corner_droop_vraise(bench);
   if (test == "corner_trip_before_fraise") return test_corner_trip_before_fraise(bench);
