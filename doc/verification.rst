@@ -3033,6 +3033,22 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
      - The cap step campaign with ``+mem=on`` at QoS floors P4 (borrowing
        on), P3 and P2, on the seeds of cap_campaign_p4,
        cap_campaign_floor3 and cap_campaign_floor2.
+   * - cap_step_p4_bubble
+     - cap_step_p4 with ``+gaps=on``: every held load stops for 1 us in
+       every 10 us, with work pending low and no events, and ramps back
+       over 120 cycles. The gap covers one estimator window at instances 0
+       and 2 and spans two at instances 1 and 3, and starts 400 or 600
+       cycles after a cap tick, so that every decision boundary sees work
+       pending. The 3% target and the span apply as in cap_step_p4.
+       Marked as a known failure (see below).
+   * - cap_idle_gap
+     - Inference phases of 100 to 300 us between idle gaps of 20 to 60 us
+       at level 1.0 or 0.7, QoS floor 2, utilization edges 100 to 700,
+       with the budget 30% or 70% into P3/P4, P6/P7 or P10/P11. The
+       largest excess of a 100 us average over the budget from 300 us
+       after it is reported, not required, because no load holds for
+       300 us. Three launches or more per instance, the budget in effect
+       and the model comparison are required.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -3349,6 +3365,45 @@ budget grid:
   and ``--stale=keep`` or ``load`` (a window at a stale state averages
   into its old activity or loads it). ``--law=single``, the default, is
   the law of the specification.
+* ``--cases=idledrain`` runs the idle case with every drain at the
+  plant's longest, 1,600 cycles, in which work stays pending while the
+  activity falls.
+* ``--cases=bubble`` holds the load with a gap of 1 us every 10 us, in
+  which work pending is low and no event is counted, and the level ramps
+  back over 120 cycles after each gap. The budget lies 30% or 70% into
+  P3/P4, P6/P7 or P10/P11 at QoS floor 2, reached by a cut and by a raise
+  as on the budget grid, and the powers of the pair are taken with the
+  events of 88.5% of the cycles. In the cases ``bubble_p3`` and the like
+  the gap covers one estimator window (the second of each cap tick), and
+  in ``bubble_split_p3`` and the like it covers the second half of that
+  window and the first half of the next. No grid step falls in a gap, so
+  every decision boundary sees work pending. The target is measured as on
+  the grid.
+* ``--cases=dip`` runs the same budgets with a held load whose work
+  pending drops for 3 to 20 cycles, at a drawn place, in every 400
+  cycles, while the events go on. No window is idle.
+* ``--cases=launch`` starts from reset with the budget 30% or 70% into
+  P3/P4, P6/P7 or P10/P11 at QoS floor 2, sent in the first cycle after
+  reset, and leaves the cluster idle (work pending low) until a launch to
+  the level 20 or 60 us after the first sync. In ``launch_p3`` and the
+  like the idle runs at the plant's level of 0.03, at which the policy
+  holds P2, and in ``launch_warm_p3`` and the like at 0.1, the highest
+  level with work pending low, at which the policy raises the command
+  while no work is pending. It reads the excess of
+  every sliding 100 us window over the budget for 600 us from the launch,
+  the command in the launch cycle, and the first cycle after reset from
+  which the table is valid. A run whose table never becomes valid counts
+  as a miss.
+* ``--hold=D`` (1 by default), ``--idle-rule=1`` and
+  ``--idle-box=pred`` or ``measured`` set the rule for idle windows of
+  the model's law: a used window enters the activity only after D clean
+  windows, with the rule none of them idle and idle windows left out, and
+  an idle window enters PPB as predicted or as measured. ``--act-init=N``
+  writes ACT_INIT. The defaults give the law of the specification. The
+  sweep stops with exit 2 when the model has no such field.
+
+An option given twice takes its last value, so ``SWEEP_ARGS`` can give
+``--log=`` in place of ``build/sweep/sweep.log``.
 
 The sweep runs the double-precision model of the cap law
 (``PredReference`` in ``dv/harness/reference.cpp``) beside every run. It
@@ -4291,7 +4346,12 @@ passed again on the harness with these changes.
 Known failures
 ~~~~~~~~~~~~~~
 
-No manifest line is marked as a known failure, and every harness line
+cap_step_p4_bubble is marked as a known failure. Under the law of the
+specification its 100 us averages lie up to 10.55% below the budget
+(``python3 tools/run_tests.py --set all --sims verilator --filter
+'^cap_step_p4_bubble$'``), because the windows of each gap teach the
+activity and PPB falls with P100B (design review I-1), and it can pass
+only with the idle rule in the design. Every other harness line
 passed in the run of ``make test TEST_SET=all TEST_SIMS=verilator`` on
 commit 214ec03 (68 runs with the tb_top cap and borrowing lines). Four
 campaign lines were marked as known failures under the cap law of release

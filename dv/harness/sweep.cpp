@@ -149,6 +149,7 @@ struct Job {
   // Launch after reset: the budget is sent at reset, the cluster idles and the load launches this
   // many microseconds after the first sync (0 for a budget step)
   double launch_us = 0;
+  double idle_level = -1;  // level of the idle before a launch, the plant's 0.03 if negative
   int64_t act_init = -1;  // ACT_INIT written over its reset value
   uint32_t budget = 0, start_budget = 0;
   double p_low = 0, p_high = 0, half_share = 0;
@@ -298,6 +299,7 @@ class ClosedLoop {
       // Stimulus: level and budgets
       if (cycle == start) {
         if (!launch) activity_.set_level(job_.start_level >= 0 ? job_.start_level : job_.level, 120);
+        if (launch && job_.idle_level >= 0) activity_.set_level(job_.idle_level, 1);
         budgets_.push_back(job_.start_budget);
       }
       if (cycle == step && launch) {
@@ -462,9 +464,10 @@ class ClosedLoop {
   int thermal_cycles_ = 0;
 };
 
+// The last of an option given twice wins, so that SWEEP_ARGS can override the make target's own
 const char *arg(int argc, char **argv, const char *name, const char *fallback) {
   size_t len = std::strlen(name);
-  for (int i = 1; i < argc; i++)
+  for (int i = argc - 1; i >= 1; i--)
     if (std::strncmp(argv[i], name, len) == 0 && argv[i][len] == '=') return argv[i] + len + 1;
   return fallback;
 }
@@ -670,16 +673,25 @@ std::vector<Job> held_jobs(const std::vector<double> &levels, bool bubble) {
 // Launch right after reset: the budget is sent at reset, the cluster idles with work pending low,
 // and the load launches 20 or 60 us after the first sync. The excess of the 100 us average over
 // the budget is measured from the launch on, and the cycle from which the table is valid is kept.
+// The idle runs at the plant's level of 0.03, at which the policy holds P2, or at 0.1, the highest
+// level with work pending low, at which it raises the command while no work is pending.
 std::vector<Job> launch_jobs(const std::vector<double> &levels) {
   Config config;
   std::vector<Job> all;
-  const std::vector<PairCase> cases = {{"launch_p3", 3}, {"launch_p6", 6}, {"launch_p10", 10}};
-  for (const PairCase &c : cases)
+  struct LaunchCase {
+    PairCase pair;
+    double idle_level;
+  };
+  const std::vector<LaunchCase> cases = {{{"launch_p3", 3}, -1},       {{"launch_p6", 6}, -1},
+                                         {{"launch_p10", 10}, -1},     {{"launch_warm_p3", 3}, 0.1},
+                                         {{"launch_warm_p6", 6}, 0.1}, {{"launch_warm_p10", 10}, 0.1}};
+  for (const LaunchCase &c : cases)
     for (double level : levels)
       for (double place : {0.3, 0.7})
         for (double idle : {20.0, 60.0}) {
-          Job job = pair_job(config, static_cast<int>(all.size()), c.name, 2, c.pair, level, place);
+          Job job = pair_job(config, static_cast<int>(all.size()), c.pair.name, 2, c.pair.pair, level, place);
           job.launch_us = idle;
+          job.idle_level = c.idle_level;
           job.excess_only = true;
           job.start_budget = job.budget;
           all.push_back(job);
