@@ -101,7 +101,14 @@ Cap target
   error while the ceiling is placed from the table of the full load
   (design review I-1). ``make sweep SWEEP_ARGS='--cases=bubble'`` shows
   the same, about 10% below in every run. The line can pass only once the
-  design leaves idle windows out of the activity.
+  design leaves idle windows out of the activity. The rule for idle
+  windows of the model's law at D = 5 does not mend it for a gap that lies
+  across two estimator windows, as instances 1 and 3 place it: those
+  windows are not idle, they enter the activity at about half of it, and
+  the cap's snapshot once a tick catches or misses the dip at a fixed
+  phase. The sweep put such loads 7 to 63% from the budget at every phase
+  and every D from 3 to 6 (``doc/verification.rst``, "Sweep results with
+  idle windows").
 * The per-state activity is a sweep option of the model
   (``--law=state``). It met the 3% target at floors P2 to P4 at every
   share in the sweep, but the specification, the design, the harness and

@@ -3376,9 +3376,10 @@ budget grid:
   events of 88.5% of the cycles. In the cases ``bubble_p3`` and the like
   the gap covers one estimator window (the second of each cap tick), and
   in ``bubble_split_p3`` and the like it covers the second half of that
-  window and the first half of the next. No grid step falls in a gap, so
-  every decision boundary sees work pending. The target is measured as on
-  the grid.
+  window and the first half of the next. No cap tick falls in a gap, so
+  every decision boundary sees work pending. ``--gap-shift=k`` (0 to 7)
+  moves both gaps k windows later. The target is measured as on the
+  grid.
 * ``--cases=dip`` runs the same budgets with a held load whose work
   pending drops for 3 to 20 cycles, at a drawn place, in every 400
   cycles, while the events go on. No window is idle.
@@ -3820,6 +3821,313 @@ shares and the memory-bound profile ran on the 144 budgets only, because
 the full grid takes about 30 minutes on two jobs of the shared machine.
 The law is not in the specification, the design or the model's default,
 and the idle-gap excess above (row M-2) is open.
+
+Sweep results with idle windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule for idle windows (design review rows I-1 to I-4) leaves a window
+with work pending low in all its cycles out of the activity, lets a used
+window enter only after D clean windows that are not idle, and starts the
+table from ACT_INIT. We ran it in the model's law function under both
+activities, with the sweep of this tree built against the model of branch
+``model`` at commit 60d9e77, before that branch was merged here. Every row
+below gives the options of ``make sweep SWEEP_JOBS=3 SWEEP_ARGS='...'``
+(``--law=state`` or ``single``, ``--hold=D``, ``--idle-rule=1`` and
+``--idle-box=pred`` or ``measured``, ACT_INIT at its reset value of
+48,000). The released rule is ``--hold=1 --idle-rule=0``. None of the 244
+runs of this section left a double-precision bound (at most 43% of the
+bound of a and 51% of that of PP used), and no run was broken.
+
+We chose D first, on the idle-gap case with every drain at 1,600 cycles
+and on the gate at share 0.5, with idle windows entering PPB as predicted.
+The figures give the budgets over 3% at floors P2, P3 and P4 and the worst
+windows, and the largest excess in P3/P4, P6/P7 and P10/P11:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 23 23 23 23
+
+   * - D
+     - ``--budgets=48 --fixed-share=0.5``, per-state
+     - The same, single
+     - ``--cases=idledrain --levels=1.0,0.7``, per-state
+     - The same, single
+   * - 3
+     - 0, 0, 0; 1.03%, 0.89%, 0.88%
+     - 12, 9, 7; 7.89%, 6.13%, 5.83%
+     - 19.52%, 18.16%, 17.10%
+     - 17.15%, 20.91%, 18.71%
+   * - 4
+     - 0, 0, 0; 1.97%, 1.69%, 0.88%
+     - 12, 9, 7; 7.88%, 6.13%, 5.83%
+     - 18.56%, 14.58%, 17.38%
+     - 18.56%, 14.58%, 15.72%
+   * - 5
+     - 0, 0, 0; 1.97%, 1.69%, 0.90%
+     - 13, 9, 7; 7.88%, 6.13%, 5.83%
+     - 16.76%, 14.68%, 13.35%
+     - 16.76%, 14.68%, 13.35%
+   * - 6
+     - 0, 0, 0; 2.34%, 1.89%, 1.57%
+     - 14, 11, 8; 7.82%, 6.13%, 5.87%
+     - 20.17%, 14.68%, 20.77%
+     - 20.17%, 14.68%, 14.11%
+
+No budget of the gate spanned more than one P-state. D = 5 gives the
+smallest worst drain excess under both activities, and the per-state law
+meets the gate at every D. The load steps at share 0.3 (``--cases=load
+--fixed-share=0.3``, per-state) are the one case that prefers a short
+hold: none of 48 over 3% at D = 3 (worst 2.50%), and 2 over at D = 4 and
+5 (3.51% and 3.56%, 0.35 to 1.0 in P6/P7) and 4 at D = 6 (4.17%). The
+longer hold lets the launch's first windows teach the activity later.
+
+The full set at D = 5, idle windows entering PPB as predicted, gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - ``SWEEP_ARGS``
+     - Per-state activity
+     - Single activity
+   * - ``--budgets=48`` (144 runs)
+     - 0, 0, 0; 2.01%, 1.75%, 1.42%
+     - 0, 0, 0; 2.03%, 1.75%, 1.42%
+   * - ``--budgets=48 --fixed-share=0.1``
+     - 0, 0, 0; 1.99%, 1.35%, 1.14%
+     - 6, 3, 2; 4.71%, 4.04%, 3.54%
+   * - ``--budgets=48 --fixed-share=0.3``
+     - 0, 0, 0; 1.36%, 1.23%, 1.09%
+     - 12, 10, 8; 8.66%, 6.28%, 5.88%
+   * - ``--budgets=48 --fixed-share=0.5``
+     - 0, 0, 0; 1.97%, 1.69%, 0.90%
+     - 13, 9, 7; 7.88%, 6.13%, 5.83%
+   * - ``--budgets=48 --memory=1``
+     - 0, 0, 0; 2.39%, 1.69%, 1.40%
+     - 10, 10, 5; 7.65%, 6.77%, 5.21%
+   * - ``--cases=gated --levels=1.0,0.5`` (16 runs)
+     - span one P-state, worst 7.92% in P0/P1 (half tick share 4.77%),
+       3.37% in P1/P2
+     - span one P-state, worst 5.77% in P0/P1, 3.37% in P1/P2
+   * - ``--cases=floorhold --levels=0.7`` (144 runs)
+     - 0, 0, 0, worst 1.48%
+     - 0, 0, 0, worst 1.48%
+   * - the same with ``--fixed-share=0.5``
+     - 0, 0, 0, worst 1.99%
+     - 24, 20, 14, worst 8.11%
+   * - ``--cases=load`` (48 runs)
+     - 0 over 3%, worst 2.74%
+     - 0 over 3%, worst 2.80%
+   * - the same with ``--fixed-share=0.3``
+     - 2 over 3%, worst 3.56% (0.35 to 1.0, P6/P7)
+     - 15 over 3%, worst 6.45%
+   * - ``--cases=dip`` (48 runs)
+     - 0 over 3%, worst 1.45%
+     - 0 over 3%, worst 1.45%
+
+No command spanned more than one P-state in a 100 us block of these runs.
+The per-state law with the rule meets the gate (no budget over 3% and no
+span over one P-state at floors P2 to P4 at every share), and the dip of
+work pending for a few cycles in every window costs nothing, because such
+a window is not idle and is learned as before.
+
+Idle-gap case. The largest excess of a sliding 100 us average over the
+budget in P3/P4, P6/P7 and P10/P11 (``--cases=idle --levels=1.0,0.7``
+with the share of each row; the last row is ``--cases=idledrain``), under
+the released rule and at D = 5 with each boxcar entry of an idle window:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - Share
+     - Released, single
+     - Released, per-state
+     - Predicted, single
+     - Predicted, per-state
+     - Measured, single
+     - Measured, per-state
+   * - 0
+     - 56.89, 31.38, 12.55
+     - 126.81, 34.02, 51.46
+     - 13.70, 13.77, 13.34
+     - 14.51, 15.91, 13.60
+     - 5.71, 5.97, 5.72
+     - 5.32, 6.50, 4.79
+   * - 0.1
+     - 62.04, 29.86, 12.28
+     - 109.16, 37.82, 14.60
+     - 16.29, 17.08, 14.46
+     - 16.26, 15.95, 17.27
+     - 6.22, 6.97, 5.33
+     - 4.01, 3.37, 5.33
+   * - 0.3
+     - 47.17, 24.78, 12.45
+     - 61.64, 27.15, 18.84
+     - 19.38, 17.57, 15.02
+     - 16.90, 15.62, 14.94
+     - 5.31, 4.47, 3.70
+     - 8.03, 2.88, 3.14
+   * - 0.5
+     - 30.59, 22.39, 9.43
+     - 105.00, 64.40, 12.37
+     - 19.93, 15.61, 15.73
+     - 14.46, 14.33, 14.48
+     - 9.66, 4.83, 4.16
+     - 6.30, 7.68, 4.34
+   * - memory
+     - 103.54, 27.05, 11.89
+     - 103.75, 82.06, 10.06
+     - 87.08, 28.00, 18.01
+     - 86.83, 22.48, 14.98
+     - 84.29, 15.49, 4.37
+     - 84.29, 10.28, 6.89
+   * - drain
+     - 66.42, 30.40, 11.56
+     - 171.27, 52.31, 15.48
+     - 16.76, 14.68, 13.35
+     - 16.76, 14.68, 13.35
+     - 8.68, 3.57, 5.66
+     - 8.68, 3.57, 5.66
+
+The rule removes the climb to P15 in a gap under both activities. With
+idle windows entering PPB as predicted, I winds up to its clamp of an
+eighth of the budget during a gap, because every idle window adds its
+prediction to PPB and only its idle power to P100B, and the launch then
+runs that much over the budget until I unwinds. Entered as measured, an
+idle window adds the same to both and the excess falls to about a third.
+The per-state law's worst excess in a pair is never more than 2.9 points
+above the single law's (P10/P11 at share 0.1 predicted, P3/P4 at 0.3 and
+P6/P7 at 0.5 measured), so no change was tried for it. The memory-bound
+P3/P4 figure (84 to 87%) comes from one run, budget 5,048 mW at level
+0.7, whose first phase drew a share of 0.05. It is not changed by the
+boxcar entry or by the activity, and we have not traced it.
+
+Launch after reset and held loads with gaps (``--cases=launch`` and
+``--cases=bubble``, 96 runs each, at D = 5). The single activity gave the
+same launch figures. With the gap on one window and idle windows as
+predicted, 5 of its 48 bubble runs went over 3% (worst 3.35% above), and
+its other bubble figures lie within 1.6 points of these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Case, per-state activity
+     - Released rule
+     - Predicted
+     - Measured
+   * - launch, idle at 0.03, largest excess
+     - 0.16%
+     - 13.81%
+     - 2.68%
+   * - launch, idle at 0.1, largest excess
+     - 124.44% (46.07% single)
+     - 16.68%
+     - 3.77%
+   * - first valid table after reset
+     - 6.21 to 7.21 us
+     - 2.21 us
+     - 2.21 us
+   * - bubble, gap on one window, worst window
+     - 11.46% below, 48 of 48 over 3%
+     - 2.58% above, none over 3%
+     - 10.42% below, 48 of 48 over 3%
+   * - bubble, gap across two windows
+     - 10.60% below, 48 of 48
+     - 14.28% above, 48 of 48
+     - 14.31% above, 48 of 48
+
+Under the released rule the windows of an idle start teach the table, so
+a cluster that idles at P2 launches well, while one that idles where the
+policy raises the command launches from up to P11 against a table of idle
+power. With the rule and ACT_INIT the table is valid 2.21 us after reset
+and the command at the launch is the policy's, P2 to P11. With idle
+windows as predicted, I has wound up over the idle start, as in the gap.
+
+The bubble case fails for a reason that no value of D removes. A gap
+that covers one estimator window leaves it out, but a gap across two
+windows leaves two windows at about half and a third of the activity,
+which are not idle and enter. With k_act 1 they pull the activity down
+for a few windows, and the cap reads the table once a tick, at a fixed
+phase of a load that repeats every tick. Whether that snapshot holds the
+dip depends on D and on where the gap lies. We moved the gaps away from
+the cap tick by whole windows (``--gap-shift=0`` to ``7``, ``--cases=bubble
+--levels=1.0,0.5``, 48 runs each):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Gap starts after the tick (windows)
+     - D = 4, on one window
+     - D = 4, across two
+     - D = 5, on one window
+     - D = 5, across two
+   * - 1
+     - 1.21%
+     - 1.21%
+     - 2.64% above
+     - 14.25% above
+   * - 2
+     - 3.07% above
+     - 14.26% above
+     - 7.45% above
+     - 58.78% above
+   * - 3
+     - 7.57% above
+     - 62.64% above
+     - 1.68%
+     - 18.83% above
+   * - 4
+     - 2.10%
+     - 19.81% above
+     - 2.11%
+     - 11.44% below
+   * - 5
+     - 2.10%
+     - 11.43% below
+     - 2.10%
+     - 11.47% below
+   * - 6
+     - 1.22%
+     - 10.77% below
+     - 1.71%
+     - 10.77% below
+   * - 7
+     - 2.14%
+     - 10.77% below
+     - 2.00%
+     - 10.24% below
+   * - 8
+     - 3.35% above
+     - 11.99% below
+     - 3.35% above
+     - 11.95% below
+
+At D = 4 the figures are nearly those of D = 5 one window later, so the
+pass of D = 4 at the sweep's own phase is a matter of phase. With the gap on one
+window the law meets the target at six of eight phases. Across two
+windows it meets it at none: where the snapshot catches the dip the
+average lies up to 63% above the budget, and elsewhere the dip lowers PPB with P100B
+and the average lies 7 to 11% below, as under the released rule. A slower
+activity at D = 5 and the first three phases gave worst windows of 5.6
+to 21.3% with the gap across two windows at EST_K.k_act 2, and 2.6 to
+8.6% at k_act 3 and 4, and k_act 3 put 11 of 48 load steps over 3%
+(``--cases=load``, worst 13.43%), so it is no remedy.
+
+Recommendation. D = 5, which the specification already gives. Idle windows
+should enter PPB as predicted, because that is the only form that meets
+the bubble case with the gap on one window, and the specification's rule
+takes the form that meets the gate and the bubble case. The per-state law
+with the rule meets the gate at every share. It does not meet the bubble
+case when the gap lies across two windows, at any D or boxcar entry, nor
+at two of eight phases with the gap on one window, and with idle windows
+as predicted its idle-gap excess is 13 to 17% (87% with the memory-bound
+profile) against 3 to 8% as measured. The harness line
+cap_step_p4_bubble places the gap across two windows on instances 1 and
+3, so it cannot pass with this law either.
+
 
 
 Results

@@ -66,6 +66,9 @@ double fixed_share = 0;
 // activity generator does, from a generator of the run
 bool memory_profile = false;
 
+// Windows by which the gaps of --cases=bubble move away from the cap tick (--gap-shift, 0 to 7)
+int gap_shift = 0;
+
 uint64_t share_seed(int index, int phase) { return 0x3e3e0000ull + 104729ull * index + phase; }
 
 double phase_share(int index, int phase) {
@@ -641,9 +644,10 @@ std::vector<Job> idle_jobs(const std::vector<double> &levels, int drain) {
 std::vector<Job> held_jobs(const std::vector<double> &levels, bool bubble) {
   Config config;
   std::vector<Job> all;
-  // Gap offsets that put the gap on window 10m + 1 from the first sync, or 200 cycles later. No
-  // grid step falls in the gap, so every decision boundary sees work pending.
-  const int whole = (2 * kGapEvery - static_cast<int>((kFirstSync + kWindowCycles) % kGapEvery)) % kGapEvery;
+  // Gap offsets that put the gap on window 10m + 1 + gap_shift from the first sync, or 200 cycles
+  // later. No cap tick falls in the gap, so every decision boundary sees work pending.
+  const int first = static_cast<int>((kFirstSync + kWindowCycles * (1 + gap_shift)) % kGapEvery);
+  const int whole = (2 * kGapEvery - first) % kGapEvery;
   const int split = whole - kGapCycles / 2;
   struct HeldCase {
     PairCase pair;
@@ -743,6 +747,11 @@ int main(int argc, char **argv) {
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
   const bool hints = std::atoi(arg(argc, argv, "--hints", "0")) != 0;
   memory_profile = std::atoi(arg(argc, argv, "--memory", "0")) != 0;
+  gap_shift = std::atoi(arg(argc, argv, "--gap-shift", "0"));
+  if (gap_shift < 0 || gap_shift > 7) {
+    std::printf("sweep: --gap-shift must be 0 to 7\n");
+    return 2;
+  }
   if (memory_profile && fixed_share != 0) {
     std::printf("sweep: --memory and --fixed-share cannot be combined\n");
     return 2;
