@@ -106,9 +106,9 @@ Cap target
   across two estimator windows, as instances 1 and 3 place it: those
   windows are not idle, they enter the activity at about half of it, and
   the cap's snapshot once a tick catches or misses the dip at a fixed
-  phase. The sweep put such loads 7 to 63% from the budget at every phase
-  and every D from 3 to 6 (``doc/verification.rst``, "Sweep results with
-  idle windows").
+  phase. The sweep put such loads 10 to 59% from the budget at every one
+  of eight phases at D = 5, and met the target at one of eight at D = 4
+  (``doc/verification.rst``, "Sweep results with idle windows").
 * The per-state activity is a sweep option of the model
   (``--law=state``). It met the 3% target at floors P2 to P4 at every
   share in the sweep, but the specification, the design, the harness and

@@ -4106,9 +4106,9 @@ the cap tick by whole windows (``--gap-shift=0`` to ``7``, ``--cases=bubble
      - 11.95% below
 
 At D = 4 the figures are nearly those of D = 5 one window later, so the
-pass of D = 4 at the sweep's own phase is a matter of phase. With the gap on one
-window the law meets the target at six of eight phases. Across two
-windows it meets it at none: where the snapshot catches the dip the
+pass of D = 4 at the sweep's own phase is a matter of phase. At D = 5,
+with the gap on one window, the law meets the target at six of eight
+phases. Across two windows it meets it at none: where the snapshot catches the dip the
 average lies up to 63% above the budget, and elsewhere the dip lowers PPB with P100B
 and the average lies 7 to 11% below, as under the released rule. A slower
 activity at D = 5 and the first three phases gave worst windows of 5.6
