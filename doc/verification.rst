@@ -4106,25 +4106,27 @@ the cap tick by whole windows (``--gap-shift=0`` to ``7``, ``--cases=bubble
      - 11.95% below
 
 At D = 4 the figures are nearly those of D = 5 one window later, so the
-pass of D = 4 at the sweep's own phase is a matter of phase. At D = 5,
-with the gap on one window, the law meets the target at six of eight
-phases. Across two windows it meets it at none: where the snapshot catches the dip the
-average lies up to 63% above the budget, and elsewhere the dip lowers PPB with P100B
-and the average lies 7 to 11% below, as under the released rule. A slower
-activity at D = 5 and the first three phases gave worst windows of 5.6
-to 21.3% with the gap across two windows at EST_K.k_act 2, and 2.6 to
-8.6% at k_act 3 and 4, and k_act 3 put 11 of 48 load steps over 3%
-(``--cases=load``, worst 13.43%), so it is no remedy.
+pass of D = 4 at the sweep's own gap position is luck. At D = 5, with
+the gap on one window, the law meets the target at six of eight
+positions. Across two windows it meets it at none: where the snapshot
+catches the dip the average lies up to 59% above the budget, and
+elsewhere the dip lowers PPB with P100B and the average lies 10 to 11%
+below, as under the released rule. A slower activity at D = 5 and the
+first three phases gave worst windows of 5.6 to 21.3% with the gap
+across two windows at EST_K.k_act 2, and 2.6 to 8.6% at k_act 3 and 4,
+and k_act 3 put 11 of 48 load steps over 3% (``--cases=load``, worst
+13.43%), so it is no remedy.
 
-Recommendation. D = 5, which the specification already gives. Idle windows
-should enter PPB as predicted, because that is the only form that meets
-the bubble case with the gap on one window, and the specification's rule
-takes the form that meets the gate and the bubble case. The per-state law
-with the rule meets the gate at every share. It does not meet the bubble
-case when the gap lies across two windows, at any D or boxcar entry, nor
-at two of eight phases with the gap on one window, and with idle windows
-as predicted its idle-gap excess is 13 to 17% (87% with the memory-bound
-profile) against 3 to 8% as measured. The harness line
+Recommendation. D = 5, which the specification already gives. Idle
+windows should enter PPB as predicted, because that is the only form
+that meets the bubble case with the gap on one window, and the
+specification's rule takes the form that meets the gate and the bubble
+case. The per-state law with the rule meets the gate at every share. It
+does not meet the bubble case when the gap lies across two windows, at
+any of eight positions at D = 5 with either boxcar entry (D = 4 met it
+at one), nor at two of eight phases with the gap on one window, and with
+idle windows as predicted its idle-gap excess is 13 to 17% (87% with the
+memory-bound profile) against 3 to 8% as measured. The harness line
 cap_step_p4_bubble places the gap across two windows on instances 1 and
 3, so it cannot pass with this law either.
 
