@@ -4119,17 +4119,17 @@ and k_act 3 put 11 of 48 load steps over 3% (``--cases=load``, worst
 
 Recommendation. D = 5, which the specification already gives. Idle
 windows should enter PPB as predicted, because that is the only form
-that meets the bubble case with the gap on one window, and the
-specification's rule takes the form that meets the gate and the bubble
-case. The per-state law with the rule meets the gate at every share. It
-does not meet the bubble case when the gap lies across two windows, at
-any of eight positions at D = 5 with idle windows as predicted (D = 4
-met it at one), nor at the one position run as measured, nor at two of
-eight positions with the gap on one window as predicted, and with idle
-windows as predicted its idle-gap excess is 13 to 17% (87% with the
-memory-bound profile) against 3 to 8% as measured. The harness line
-cap_step_p4_bubble places the gap across two windows on instances 1 and
-3, so it cannot pass with this law either.
+that meets the bubble case with the gap on one window, and a form must
+meet the gate and the bubble case to be built. The per-state law with
+the rule meets the gate at every share. It does not meet the bubble case
+when the gap lies across two windows, at any of eight positions at D = 5
+with idle windows as predicted (D = 4 met it at one), nor at the one
+position run as measured, nor at two of eight positions with the gap on
+one window as predicted, and with idle windows as predicted its idle-gap
+excess is 13 to 17% (87% with the memory-bound profile) against 3 to 8%
+as measured. The harness line cap_step_p4_bubble places the gap across
+two windows on instances 1 and 3, so it cannot pass with this law
+either.
 
 
 
