@@ -4029,6 +4029,10 @@ its other bubble figures lie within 1.6 points of these:
      - 6.21 to 7.21 us
      - 2.21 us
      - 2.21 us
+   * - launch, idle at 0.1, ``--act-init=0``
+     -
+     - 57.84%, table from the launch
+     - 57.84%, table from the launch
    * - bubble, gap on one window, worst window
      - 11.46% below, 48 of 48 over 3%
      - 2.58% above, none over 3%
@@ -4042,7 +4046,10 @@ Under the released rule the windows of an idle start teach the table, so
 a cluster that idles at P2 launches well, while one that idles where the
 policy raises the command launches from up to P11 against a table of idle
 power. With the rule and ACT_INIT the table is valid 2.21 us after reset
-and the command at the launch is the policy's, P2 to P11. With idle
+and the command at the launch is the policy's, P2 to P11. With ACT_INIT
+written to 0 no table forms until windows of the launch enter (27.21 to
+68.21 us after reset), the ceiling stays at 15 through the idle start,
+and the launch after a raising idle runs up to 57.84% over (row I-3). With idle
 windows as predicted, I has wound up over the idle start, as in the gap.
 
 The bubble case fails for a reason that no value of D removes. A gap
