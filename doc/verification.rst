@@ -3834,8 +3834,8 @@ activities, with the sweep of this tree built against the model of branch
 below gives the options of ``make sweep SWEEP_JOBS=3 SWEEP_ARGS='...'``
 (``--law=state`` or ``single``, ``--hold=D``, ``--idle-rule=1`` and
 ``--idle-box=pred`` or ``measured``, ACT_INIT at its reset value of
-48,000). The released rule is ``--hold=1 --idle-rule=0``. None of the 244
-runs of this section left a double-precision bound (at most 43% of the
+48,000). The released rule is ``--hold=1 --idle-rule=0``. None of the runs
+of this section left a double-precision bound (at most 43% of the
 bound of a and 51% of that of PP used), and no run was broken.
 
 We chose D first, on the idle-gap case with every drain at 1,600 cycles
