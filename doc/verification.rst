@@ -4001,8 +4001,8 @@ above the single law's (P10/P11 at share 0.1 predicted, P3/P4 at 0.3 and
 P6/P7 at 0.5 measured), so no change was tried for it. The memory-bound
 P3/P4 figure (84 to 87%) comes from one run, budget 5,048 mW at level
 0.7, placed with its first phase's share of 0.05. A later memory-bound
-phase draws 9,140 mW at P2 (PP[2] in the trace), the QoS floor holds the
-command at P2 from 30 us before the worst window, and the power at the
+phase draws 9,140 mW at P2 (PP[2] in the trace), the command sits at the
+QoS floor, P2, through the whole worst window, and the power at the
 floor is over the budget, so no law can meet it. The idle case places
 its budget with the first share only, so this run is out of reach for
 that phase without being counted as such.
