@@ -3389,13 +3389,12 @@ budget grid:
   P15, at the floors of ``--floors`` and every level of ``--levels``.
   At 14% and 86% the count is 1 or 9, so a partner state that the hold
   left stale can pin it at 0 or 10.
-* ``--law=state`` runs the per-state activity described in "Sweep
-  results" in place of the single activity, with ``--fresh=`` (FRESH in
-  ticks of ten windows, 12 by default), ``--band=`` (the band in 1/256 of
-  the state's activity, 32 by default), ``--band-mode=end`` or ``scale``
-  and ``--stale=keep`` or ``load`` (a window at a stale state averages
-  into its old activity or loads it). ``--law=single``, the default, is
-  the law of the specification.
+* ``--law=state`` runs the per-state activity of the specification and
+  ``--law=single`` predicts every state from the single activity, with
+  ``--fresh=`` (FRESH in ticks of ten windows, 12 by default),
+  ``--band=`` (the band in 1/256 of the state's activity, 32 by default),
+  ``--band-mode=end`` or ``scale`` and ``--stale=keep`` or ``load`` (a
+  window at a stale state averages into its old activity or loads it).
 * ``--cases=idledrain`` runs the idle case with every drain at the
   plant's longest, 1,600 cycles, in which work stays pending while the
   activity falls.
@@ -3426,13 +3425,18 @@ budget grid:
   the command in the launch cycle, and the first cycle after reset from
   which the table is valid. A run whose table never becomes valid counts
   as a miss.
-* ``--hold=D`` (1 by default), ``--idle-rule=1`` and
-  ``--idle-box=pred`` or ``measured`` set the rule for idle windows of
-  the model's law: a used window enters the activity only after D clean
-  windows, with the rule none of them idle and idle windows left out, and
-  an idle window enters PPB as predicted or as measured. ``--act-init=N``
-  writes ACT_INIT. The defaults give the law of the specification. The
-  sweep stops with exit 2 when the model has no such field.
+* ``--hold=D`` (5 by default), ``--idle-rule=1`` or ``0`` and
+  ``--idle-box=pred`` or ``measured`` set the rule for idle windows: a
+  used window enters the activity only after D clean windows, with the
+  rule none of them idle and idle windows left out, and an idle window
+  enters PPB as predicted or as measured. ``--act-init=N`` writes
+  PRED_CFG.ACT_INIT over its reset value of 48,000.
+
+Without these options the sweep runs the law of the specification (the
+per-state activity, D = 5, the rule, idle windows as predicted).
+``--law=single --hold=1 --idle-rule=0 --act-init=0`` is the law of
+release 1.4, and ``--budgets=20`` with those options gave the same log,
+run for run, as the tree before the idle rule.
 
 An option given twice takes its last value, so ``SWEEP_ARGS`` can give
 ``--log=`` in place of ``build/sweep/sweep.log``.
@@ -3860,8 +3864,10 @@ The rule for idle windows (design review rows I-1 to I-4) leaves a window
 with work pending low in all its cycles out of the activity, lets a used
 window enter only after D clean windows that are not idle, and starts the
 table from ACT_INIT. We ran it in the model's law function under both
-activities, with the sweep of this tree built against the model of branch
-``model`` at commit 60d9e77, before that branch was merged here. Every row
+activities, with this sweep built against the model of commit 60d9e77
+before that commit was merged into this tree. ``make sweep`` on the merged
+tree gave the same logs for the bubble case and the idle case measured
+below, which it rebuilt, and the sweep binary is the same. Every row
 below gives the options of ``make sweep SWEEP_JOBS=3 SWEEP_ARGS='...'``
 (``--law=state`` or ``single``, ``--hold=D``, ``--idle-rule=1`` and
 ``--idle-box=pred`` or ``measured``, ACT_INIT at its reset value of

@@ -52,8 +52,9 @@ void PredReference::step(const alb::Model &model) {
   if (t.formed) {
     tables++;
     for (unsigned q = 0; q < alb::kPredStates; q++) {
+      // Before the first entering window the single activity is ACT_INIT, an exact register value
       const bool own = alb::pred_law().per_state && t.source[q] < alb::kPredStates;
-      const double a_q = own ? a_state_real_[t.source[q]] : a_real_;
+      const double a_q = own ? a_state_real_[t.source[q]] : (t.from_act_init ? double(t.a) : a_real_);
       const double dyn = q >= 2 ? a_q * t.ratio_q[q] * t.v2_q[q] / std::ldexp(1.0, 25) : 0.0;
       const double real = std::min(dyn + double(t.lt) * t.vleak[q] / 32768.0, 1048575.0);
       const double slack = 0.001 * real + 3.0;

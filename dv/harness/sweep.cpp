@@ -77,33 +77,6 @@ double phase_share(int index, int phase) {
   return draw_share(rng);
 }
 
-// Idle rule of the law: hold D, idle windows out of the activity, and the boxcar entry of an idle
-// window. hold 1 with the rest off is the released rule.
-struct IdleRule {
-  unsigned hold = 1;
-  bool idle = false;
-  bool box_measured = false;
-};
-
-// The law's fields are set where the model has them; a model without them runs the released rule
-// alone
-template <class Law>
-auto set_idle_rule(Law &law, const IdleRule &rule, int)
-    -> decltype(law.hold = 1u, law.idle_rule = false, law.idle_box_measured = false, true) {
-  law.hold = rule.hold;
-  law.idle_rule = rule.idle;
-  law.idle_box_measured = rule.box_measured;
-  return true;
-}
-
-template <class Law>
-bool set_idle_rule(Law &, const IdleRule &rule, long) {
-  return rule.hold == 1 && !rule.idle && !rule.box_measured;
-}
-
-// Register writes that set ACT_INIT, and whether the model has the field
-std::pair<bool, std::vector<std::pair<uint32_t, uint32_t>>> act_init_writes(int64_t, int) { return {false, {}}; }
-
 // Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
 // counter mix, the share of events that do not follow the clock, the harness's power formula,
 // leakage at the junction temperature. duty is the share of cycles with events (a held load with
@@ -231,8 +204,7 @@ class ClosedLoop {
     if (job_.cap_gain >= 0) apb_.push_back({ALB_CAP_GAIN, static_cast<uint32_t>(job_.cap_gain)});
     if (job_.est_k >= 0) apb_.push_back({ALB_EST_K, static_cast<uint32_t>(job_.est_k)});
     for (const auto &w : job_.start_writes) apb_.push_back(w);
-    if (job_.act_init >= 0)
-      for (const auto &w : act_init_writes(job_.act_init, 0).second) apb_.push_back(w);
+    if (job_.act_init >= 0) apb_.push_back({alb::kPredCfgAddr, static_cast<uint32_t>(job_.act_init)});
     if (job_.hints) {
       apb_.push_back({ALB_HINT_CFG, ALB_HINT_EN | (8u << ALB_HINT_STEP_MIN_SHIFT) | (4u << ALB_HINT_PSTATE_MIN_SHIFT) |
                                         (12u << ALB_HINT_PRE_SHIFT) | (31u << ALB_HINT_HOLD_SHIFT)});
@@ -757,42 +729,35 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  // Cap law: the released single activity, or the per-state activity with its freshness and band
-  const std::string law_arg = arg(argc, argv, "--law", "single");
+  // Cap law: the model's law unless an option sets a part of it. --law=single predicts every state
+  // from the single activity; --idle-rule=0 with --hold=1 is the rule of release 1.4.
   alb::PredLaw law;
-  law.per_state = law_arg == "state";
-  law.fresh = static_cast<unsigned>(std::atoi(arg(argc, argv, "--fresh", "12")));
-  law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", "32")));
-  law.scale = std::string(arg(argc, argv, "--band-mode", "end")) == "scale";
-  law.reload = std::string(arg(argc, argv, "--stale", "keep")) == "load";
+  const std::string law_arg = arg(argc, argv, "--law", law.per_state ? "state" : "single");
   if (law_arg != "single" && law_arg != "state") {
     std::printf("sweep: --law must be single or state\n");
     return 2;
   }
-  // Idle windows: D clean, busy windows after a used one, idle windows left out of the activity,
-  // and the boxcar entry of an idle window
-  const std::string box_arg = arg(argc, argv, "--idle-box", "pred");
+  law.per_state = law_arg == "state";
+  law.fresh = static_cast<unsigned>(std::atoi(arg(argc, argv, "--fresh", std::to_string(law.fresh).c_str())));
+  law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", std::to_string(law.band).c_str())));
+  law.scale = std::string(arg(argc, argv, "--band-mode", law.scale ? "scale" : "end")) == "scale";
+  law.reload = std::string(arg(argc, argv, "--stale", law.reload ? "load" : "keep")) == "load";
+  law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
+  law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
+  const std::string box_arg = arg(argc, argv, "--idle-box", law.idle_box_measured ? "measured" : "pred");
   if (box_arg != "pred" && box_arg != "measured") {
     std::printf("sweep: --idle-box must be pred or measured\n");
     return 2;
   }
-  const IdleRule rule = {static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", "1"))),
-                         std::atoi(arg(argc, argv, "--idle-rule", "0")) != 0, box_arg == "measured"};
-  if (rule.hold < 1) {
+  law.idle_box_measured = box_arg == "measured";
+  if (law.hold < 1) {
     std::printf("sweep: --hold must be 1 or more\n");
-    return 2;
-  }
-  if (!set_idle_rule(law, rule, 0)) {
-    std::printf("sweep: the model's law has no idle rule, so --hold, --idle-rule and --idle-box cannot run\n");
     return 2;
   }
   alb::pred_set_law(law);
   const char *act_init_arg = arg(argc, argv, "--act-init", "");
-  const int64_t act_init = act_init_arg[0] ? static_cast<int64_t>(std::strtoul(act_init_arg, nullptr, 0)) : -1;
-  if (act_init >= 0 && !act_init_writes(act_init, 0).first) {
-    std::printf("sweep: the model has no ACT_INIT, so --act-init cannot run\n");
-    return 2;
-  }
+  const int64_t act_init =
+      act_init_arg[0] ? static_cast<int64_t>(std::strtoul(act_init_arg, nullptr, 0) & 0xFFFFFF) : -1;
 
   std::vector<int> floors;
   for (const char *p = floors_arg.c_str(); *p;) {
@@ -903,11 +868,13 @@ int main(int argc, char **argv) {
   if (law.per_state)
     std::printf("sweep: per-state activity, FRESH %u ticks, band %u/256, other states %s, a stale state %s\n",
                 law.fresh, law.band, law.scale ? "scaled" : "stale", law.reload ? "loaded" : "averaged");
+  else
+    std::printf("sweep: single activity\n");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
   std::printf("sweep: a used window enters after %u clean windows, idle windows %s, an idle window enters PPB %s, "
               "ACT_INIT %s\n",
-              rule.hold, rule.idle ? "left out of the activity" : "used as any other",
-              rule.box_measured ? "as measured" : "as predicted",
+              law.hold, law.idle_rule ? "left out of the activity" : "used as any other",
+              law.idle_box_measured ? "as measured" : "as predicted",
               act_init >= 0 ? std::to_string(act_init).c_str() : "at its reset value");
   std::fflush(stdout);
 
