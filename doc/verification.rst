@@ -3854,8 +3854,10 @@ one P-state and no check outside a double-precision bound over 1,468,064
 entering windows, 1,502,031 tables and 149,787 cap ticks. The other
 shares and the memory-bound profile ran on the 144 budgets only, because
 the full grid takes about 30 minutes on two jobs of the shared machine.
-The law is not in the specification, the design or the model's default,
-and the idle-gap excess above (row M-2) is open.
+When these figures were taken the law was not in the specification, the
+design or the model's default, and the idle-gap excess above (row M-2)
+was open. The section below measures the law with the rule for idle
+windows, which the specification now gives.
 
 Sweep results with idle windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3865,9 +3867,9 @@ with work pending low in all its cycles out of the activity, lets a used
 window enter only after D clean windows that are not idle, and starts the
 table from ACT_INIT. We ran it in the model's law function under both
 activities, with this sweep built against the model of commit 60d9e77
-before that commit was merged into this tree. ``make sweep`` on the merged
-tree gave the same logs for the bubble case and the idle case measured
-below, which it rebuilt, and the sweep binary is the same. Every row
+before that commit was merged into this tree. After the merge ``make
+sweep`` built the same binary and gave the same logs for
+``--cases=bubble`` and for ``--cases=idle --idle-box=measured``. Every row
 below gives the options of ``make sweep SWEEP_JOBS=3 SWEEP_ARGS='...'``
 (``--law=state`` or ``single``, ``--hold=D``, ``--idle-rule=1`` and
 ``--idle-box=pred`` or ``measured``, ACT_INIT at its reset value of
