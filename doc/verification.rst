@@ -3691,8 +3691,11 @@ cycle, the activity per core cycle is higher at lower P-states, so a
 table formed after windows at lo is wrong at hi and one formed after
 windows at hi is wrong at lo (see ``doc/known_issues.rst``). We measured
 that law on such loads beside a per-state activity, which ``--law=state``
-runs in the model's law function (``dv/model/alb_model_pred.cpp``). The
-specification and the design keep the single activity.
+runs in the model's law function (``dv/model/alb_model_pred.cpp``). At
+the time the specification and the design kept the single activity. The
+sweep now runs the rule for idle windows by default, so the figures of
+this section need ``--hold=1 --idle-rule=0 --act-init=0`` beside the
+options given, and ``--law=single`` where no law is named.
 
 The per-state law changes only how the table takes its activity:
 
