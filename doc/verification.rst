@@ -3455,7 +3455,10 @@ integrator, base band and 8-bit dither) beside the predicted-power law, and
 the sweep ran either one on the same budgets, seeds and plants. The
 released law is no longer in the model or in the sweep, so its column
 cannot be measured again and stands as the comparison that decided the
-change. ``make sweep`` now runs the predicted-power law alone.
+change. ``make sweep`` now runs the predicted-power law alone. The
+figures of this section were taken under the single activity of release
+1.4, which ``--law=single --hold=1 --idle-rule=0 --act-init=0`` gives on
+this tree.
 
 979 budgets at the reset values (KP 0, KI 6553, ESHIFT 8, k_act 1):
 
