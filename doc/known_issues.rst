@@ -94,21 +94,18 @@ Cap target
   other states brought the excess down to that of the single activity.
   This is open for the per-state law (design review M-2).
 * Harness line cap_step_p4_bubble (marked ``xfail``) holds the loads of
-  cap_step_p4 with a 1 us gap every 10 us, and the 100 us averages lie up
-  to 10.55% below the budget under the law of the specification. Every
-  window of the gap is steady, so it teaches the activity and enters its
-  prediction in PPB, and PPB falls with P100B, so the correction sees no
-  error while the ceiling is placed from the table of the full load
-  (design review I-1). ``make sweep SWEEP_ARGS='--cases=bubble'`` shows
-  the same, about 10% below in every run. The line can pass only once the
-  design leaves idle windows out of the activity. The rule for idle
-  windows of the model's law at D = 5 does not mend it for a gap that lies
-  across two estimator windows, as instances 1 and 3 place it: those
-  windows are not idle, they enter the activity at about half of it, and
-  the cap's snapshot once a tick catches or misses the dip at a fixed
-  phase. The sweep put such loads 10 to 59% from the budget at every one
-  of eight phases at D = 5, and met the target at one of eight at D = 4
-  (``doc/verification.rst``, "Sweep results with idle windows").
+  cap_step_p4 with a 1 us gap every 10 us, and misses the 3% target under
+  the rule for idle windows. Instances 0 and 2, whose gap covers one
+  estimator window, stay within 2.32%. Instances 1 and 3, whose gap lies
+  across two windows, run 14.08 to 14.34% above the budget: neither window
+  is idle, both enter the activity at about half of it, and the cap's
+  snapshot once a tick catches the dip at a fixed phase of a load that
+  repeats every tick. The sweep puts such loads 10 to 59% from the budget
+  at every one of eight gap positions at D = 5 (``doc/verification.rst``,
+  "Sweep results with idle windows"), so no value of D mends it. These
+  figures are from the design with the rule (commit 1c512e8) and this
+  harness. Under the law of release 1.4 every instance lay up to 10.55%
+  below the budget (design review I-1).
 * The per-state activity is a sweep option of the model
   (``--law=state``). It met the 3% target at floors P2 to P4 at every
   share in the sweep, but the specification, the design, the harness and

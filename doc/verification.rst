@@ -4184,8 +4184,8 @@ position run as measured, nor at two of eight positions with the gap on
 one window as predicted, and with idle windows as predicted its idle-gap
 excess is 13 to 17% (87% with the memory-bound profile) against 3 to 8%
 as measured. The harness line cap_step_p4_bubble places the gap across
-two windows on instances 1 and 3, so it cannot pass with this law
-either.
+two windows on instances 1 and 3, and with the design of the rule they
+ran 14.08 to 14.34% above the budget.
 
 
 
@@ -4713,12 +4713,16 @@ passed again on the harness with these changes.
 Known failures
 ~~~~~~~~~~~~~~
 
-cap_step_p4_bubble is marked as a known failure. Under the law of the
-specification its 100 us averages lie up to 10.55% below the budget
-(``python3 tools/run_tests.py --set all --sims verilator --filter
-'^cap_step_p4_bubble$'``), because the windows of each gap teach the
-activity and PPB falls with P100B (design review I-1), and it can pass
-only with the idle rule in the design. Every other harness line
+cap_step_p4_bubble is marked as a known failure. With the design and
+model of the rule for idle windows (commit 1c512e8 with this harness,
+``python3 tools/run_tests.py --set all --sims verilator --filter
+'^(cap_step_p4_bubble|cap_idle_gap|cap_step_p4)$'``) instances 1 and 3, whose gap lies across two
+estimator windows, ran 14.08 to 14.34% above the budget, and instances 0
+and 2 within 2.32%, with no mismatch against the model (see "Sweep
+results with idle windows"). Under the law of release 1.4 every instance
+lay up to 10.55% below the budget (design review I-1). In the same run
+cap_idle_gap passed with a largest excess of 17.01% (P10/P11 at level
+0.7) and cap_step_p4 gave 0.79%. Every other harness line
 passed in the run of ``make test TEST_SET=all TEST_SIMS=verilator`` on
 commit 214ec03 (68 runs with the tb_top cap and borrowing lines). Four
 campaign lines were marked as known failures under the cap law of release
