@@ -4,7 +4,8 @@
 // budget under test. Every sliding 100 us window of the plant's power is measured from 300 us to
 // 900 us after the step, against the 3% target, and the command span of every 100 us block from
 // 300 us on against one P-state. Budgets are placed across each adjacent pair of P-states from the
-// QoS floor to P15, at four activity levels.
+// QoS floor to P15, at four activity levels. The launch case instead sends its budget at reset and
+// measures from a launch out of an idle start.
 //
 // The model gets exactly the inputs that the design would get from the same plants: its own
 // outputs and its predicted sequencer ports drive the plants, and the plants' answers are its
