@@ -3,8 +3,9 @@ Known issues
 
 Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. No manifest line is marked as a known failure. One proof job,
-which ``make release`` runs, is an expected counterexample.
+its reason. One manifest line, cap_step_p4_bubble, is marked as a known
+failure. One proof job, which ``make release`` runs, is an expected
+counterexample.
 
 Implementation
 --------------
@@ -88,6 +89,19 @@ Cap target
   (16, 32 or 64), loading a stale state from its window nor scaling the
   other states brought the excess down to that of the single activity.
   This is open for the per-state law (design review M-2).
+* Harness line cap_step_p4_bubble (marked ``xfail``) holds the loads of
+  cap_step_p4 with a 1 us gap every 10 us, and misses the 3% target under
+  the rule for idle windows. Instances 0 and 2, whose gap covers one
+  estimator window, stay within 2.32%. Instances 1 and 3, whose gap lies
+  across two windows, run 14.08 to 14.34% above the budget: neither window
+  is idle, both enter the activity at about half of it, and the cap's
+  snapshot once a tick catches the dip at a fixed phase of a load that
+  repeats every tick. The sweep puts such loads 10 to 59% from the budget
+  at every one of eight gap positions at D = 5 (``doc/verification.rst``,
+  "Sweep results with idle windows"), so no value of D mends it. These
+  figures are from the design with the rule (commit 1c512e8) and this
+  harness. Under the law of release 1.4 every instance lay up to 10.55%
+  below the budget (design review I-1).
 * The per-state activity is a sweep option of the model
   (``--law=state``). It met the 3% target at floors P2 to P4 at every
   share in the sweep, but the specification, the design, the harness and
