@@ -1618,10 +1618,16 @@ gaps with POLICY_CFG at its reset value. The budgets at 50% of a step
 give n = 5 with an exact prediction, which is why several lines read a
 worst target figure of 0.00%.
 
-Under the team simulator the new lines took 9 to 11 s each and
-pred_i4_gap_long 19 s of wall-clock time, two at a time on a machine
-shared with other work. They carry no mark in the manifest, so CI runs
-them under both simulators.
+Under the team simulator the new lines took 9 to 14 s each and
+pred_i4_gap_long 19 to 22 s of wall-clock time, two at a time on a
+machine shared with other work (two runs, with the same figures). They
+carry no mark in the manifest, so CI runs them under both simulators.
+We also ran the nine new lines under Verilator, without coverage
+(``python3 tools/run_tests.py --set all --sims verilator --filter
+'^pred_(i1|i2|i3|i4|m1|m2)' --jobs 2``), on the tree just before the
+last merge of the design, which changed one line of the prediction's
+list check. All nine passed, in 138 to 240 s each and 647 s for
+pred_i4_gap_long (2,088 s in all), after a build of 536 s.
 
 Vmin trim tests in tb_top
 -------------------------
