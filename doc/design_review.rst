@@ -776,7 +776,8 @@ the manifest line says so, unless another target is named.
        compared again at the switch boundary, so a floor raised between a
        pass and its switch refuses the switch.
      - tb_top auth_rollback (fuse floor 0 and 7 after the reset),
-       auth_floor_raise
+       auth_floor_raise, auth_fuse_edge (fuse floor raised between the pass
+       and its switch)
    * - A-3
      - One upset of the bank-select or LOCK flop bypasses authentication
        whatever guards the pass result, so a multi-bit pass code protects

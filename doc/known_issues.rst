@@ -332,6 +332,11 @@ Authenticated patch tables
 * The model computes the tag of a bank that was not loaded in full since
   the run started over zeros in the words not written, so tests load every
   word before ARM.
+* No port shows a use of the strap or the fuse floor in the first cycle
+  after reset, because the first access after reset completes in the third
+  cycle. tb_top auth_pin_reset checks the strap from that access on, and
+  the fuse floor set in reset is seen only at the result of a later check
+  (auth_rollback).
 * The engine testbench checks that the key-bearing registers read zero by
   their names in ``doc/microarchitecture.rst``. A new register that holds
   key material would be missed until it is added there.

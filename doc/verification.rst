@@ -110,19 +110,24 @@ holds SHA-256 and HMAC-SHA-256, written from the Secure Hash Standard
 (sections 5 and 6.2) and The Keyed-Hash Message Authentication Code (HMAC)
 (section 4), and the tag of a table under its header. The model takes the
 strap, the key, its valid bit and the fuse floor from the ports and
-``i_pprot`` with every access. At ARM it decides whether the check includes
-the tag check. In A+265 it copies the key and its valid bit and computes the
-tag over the inactive bank, and in A+4959 it forms the result that shows in
-A+4960, with the first failed condition in the order KEY, TAG, VERSION as
-its reason. It keeps LOCK, AUTH_FLOOR, PATCH_VERSION, PATCH_TAG0 to
-PATCH_TAG7, the last result, the reason, the failure count and the
+``i_pprot`` with every access. The strap and the fuse floor pass one
+register in the model, loaded in reset too, so every use in a cycle takes
+the pins of the cycle before, the read of AUTH_STATUS.REQUIRED included. A
+strap that rises acts as a LOCK write of its cycle that leaves LOCK clear.
+It drops a CRC-only check or its pending switch, and in A+263 it acts after
+the CRC result, as LOCK does. At ARM the model decides whether the check
+includes the tag check. In A+265 it copies the key and its valid bit and
+computes the tag over the inactive bank, and in A+4959 it forms the result
+that shows in A+4960, with the first failed condition in the order KEY, TAG,
+VERSION as its reason. It keeps LOCK, AUTH_FLOOR, PATCH_VERSION, PATCH_TAG0
+to PATCH_TAG7, the last result, the reason, the failure count and the
 authenticated flag of the bank in use. From these it predicts AUTH_STATUS,
 the tag lock and PSLVERR of the new registers, AUTH_FAIL and
 STATUS.AUTH_FAIL, the switch, the refusal at the switch boundary after a
 floor raise, the authenticated-flag revert and the lookup of every period
-boundary. The lookup is redone with the ROM entry in B+4 when LOCK, set in
-B to B+3, leaves a bank with a clear flag in use, in the same way as the
-fallback of B+4 is applied.
+boundary. The lookup is redone with the ROM entry in B+4 when LOCK, set in B
+to B+3, or the strap of B+3 leaves a bank with a clear flag in use, in the
+same way as the fallback of B+4 is applied.
 
 With the strap low and LOCK clear the released behaviour is kept, with
 three changes that follow the specification and reach released cases:
@@ -185,7 +190,11 @@ in A+263 of a CRC-only check, a floor raise between a pass and its switch,
 LOCK with a CRC-only table in use followed by CANCEL (one PATCH_REVERT),
 LOCK dropping a CRC-only check, and a refusal meeting the
 authenticated-flag revert at one boundary (PATCH_REVERT in B+1, AUTH_FAIL
-in B+2).
+in B+2). For the pins taken one cycle late it adds the strap rising in A
+(tag check) and in A+1 (the CRC-only check dropped), falling in A
+(CRC-only check) and in A+1 (the tag check runs on), and the fuse floor
+first presented in A+4958 (refused at the result) and in A+4959 (refused at
+the switch boundary).
 
 Tests are listed in ``dv/tb/tests.list`` and run in both simulators on fixed
 seeds. Every test ends by waiting up to 3,000 cycles for the sequencer to go
@@ -1915,7 +1924,9 @@ the strap low, the key 0 and invalid, the fuse floor 0 and ``i_pprot`` at
 3'b010, as before. The same values reach the model in every cycle before
 it answers the access of the cycle and steps, so every read and PSLVERR,
 STATUS.AUTH_FAIL, ``o_irq``, every record and the lookup of every period
-boundary are compared as in the other tests.
+boundary are compared as in the other tests. Four lines change the strap
+and the fuse floor while the block runs, in the cycles next to those that
+use them, which the specification now defines.
 
 The testbench keeps its own copy of every table it loads and computes the
 expected tag of each check from it with the model's HMAC
@@ -1943,7 +1954,9 @@ We add three checks of our own to the model comparison:
 
 The drop and lock cases place their request in an exact cycle relative to
 A or to a boundary B. The APB driver needs three cycles between two access
-cycles, so two accesses that a case places are never closer than that.
+cycles, so two accesses that a case places are never closer than that. A
+new strap or fuse floor is placed in the same way, from a given cycle on,
+and takes no bus cycle, so it can fall next to a placed access.
 
 The background reads of these tests take a list of registers that does not
 hold EVT_LO, because the released background reads pop the log and would
@@ -2027,11 +2040,41 @@ to 400 more reads before it counts as missing.
        the floor, CANCEL and REVERT in any cycle up to A+5060, LOCK, floor
        writes, the key invalid around A+265, and resets with a new strap
        and a risen fuse floor; seeds 1 and 2
+   * - auth_strap_arm
+     - the strap rising and falling in A-1, A, A+1 and A+2 of an ARM:
+       RUNNING and REQUIRED in A+4 and PATCH_STATUS in A+267 as the strap
+       of A gives them; tag checks run to their pass and switch with the
+       flag set, CRC-only checks switch with the flag clear when the strap
+       is low, and a rise in A+1 or A+2 drops the CRC-only check
+   * - auth_strap_boundary
+     - a table switched in by CRC only, then the strap rising in B-1, B,
+       B+3 and B+4 and in three cases falling again in B+4, B'-1 or B'
+       (B' the next boundary): PATCH_STATUS in B+2, the bank or the ROM
+       two periods on, and the one PATCH_REVERT at B+1 or B'+1 or none; every
+       entry of the tables holds delta -2 and throttle 3, which no ROM entry
+       has, so a lookup of the bank and one of the ROM give different
+       decisions
+   * - auth_fuse_edge
+     - ``i_auth_floor`` risen above the version in A+4957, A+4958, A+4959
+       and A+4960 (refused at the result for the first two, at the
+       boundary for the others), to the version in A+4958 and B-1 (taken),
+       and above it in B-2 and B-1 (refused at B) and B and B+1 (taken);
+       the result read in A+4960, AUTH_FAIL stamps, AUTH_FLOOR after each
+       switch
+   * - auth_pin_reset
+     - AUTH_STATUS read in the cycle in which the strap rises or falls
+       (the old value) and in the cycle after (the new one), and with LOCK
+       set (1); resets with the strap set in reset and changed in the first
+       cycles after it, with the first access, set up in the first cycle
+       after reset, a read of AUTH_STATUS (REQUIRED as the strap of the
+       second cycle) or an ARM (a tag check as the strap of the third,
+       dropped by a rise in the fourth)
 
 One cover group counts the results and reasons read from AUTH_STATUS.
 
 auth_pass and auth_arm_boundary (the requirements' corner case of a switch
-requested on a boundary cycle) run in CI under both simulators.
+requested on a boundary cycle) run in CI under both simulators, and so do
+auth_strap_arm, auth_strap_boundary, auth_fuse_edge and auth_pin_reset.
 auth_random_s2 runs at release, and the other lines run under Verilator in
 CI and under the team simulator at release.
 
@@ -2173,6 +2216,72 @@ tied low at the design alone, auth_refuse failed with 37 failed cases.
 With one key bit flipped at the design alone, auth_pass failed with 29.
 With a key word written to PATCH_VERSION and read back, the secret scan
 failed auth_pass.
+
+The strap and the fuse floor now pass one register each, and the model
+takes them one cycle late. On that tree we ran every line whose name
+begins with auth, 26 lines of three manifests, and model_selftest under the
+team simulator alone (``python3 tools/run_tests.py --set all --jobs 2`` with
+a filter on the names, the Verilator runs left out), and all 27 runs pass.
+auth_strap_boundary was run again after its tables took throttle 3, and
+passed. The four new lines passed on seed 7 as well, in a run kept out of
+the manifest. The four new lines and auth_floor_raise, whose fuse case now
+reads the tag result too, were then run under Verilator and passed. Their
+figures follow, under a load average of 5 to 11. The released lines were
+not run on this tree. In CI the four lines add eight runs of about 98 s
+under Verilator and 24 s under the team simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 14 12 16 16
+
+   * - Test
+     - Cycles compared
+     - Reads
+     - Records
+     - Verilator (s)
+     - Team simulator (s)
+   * - auth_strap_arm
+     - 51,721
+     - 4,299
+     - 20
+     - 28.8
+     - 6.2
+   * - auth_strap_boundary
+     - 31,744
+     - 2,215
+     - 36
+     - 17.6
+     - 6.1
+   * - auth_fuse_edge
+     - 80,718
+     - 7,361
+     - 23
+     - 45.0
+     - 6.7
+   * - auth_pin_reset
+     - 10,552
+     - 382
+     - 3
+     - 6.2
+     - 4.9
+   * - auth_floor_raise
+     - 59,719
+     - 5,152
+     - 20
+     - 30.8
+     - 6.3
+
+To see that the four lines reach the new rule, we ran them under the team
+simulator on a copy of the tree with the RTL of commit 0ce2aae, before the
+registers, none of it committed. Each line failed there, on reads compared
+with the model and on checks of its own: a strap that rose in A+1 or fell
+in A+1 changed the kind of check, AUTH_STATUS.REQUIRED followed the strap
+of its own cycle, a strap that rose in B reverted at B, and a fuse floor
+first presented in A+4959 refused at the result and one presented in B
+refused at the switch. The cases with the strap rising in B-1 and in
+B+4 of auth_strap_boundary passed on that copy as well. A copy of the
+model that took the strap of B+4 for the lookup rule failed that line on
+``o_cmd_pstate`` and ``o_issue_throttle``, so the B+4 case is observed.
 
 We read the too-late rule of the specification as leaving RESULT at 1 after
 the request has dropped the pending switch, so auth_drop checks it in
