@@ -243,6 +243,7 @@
     start_common(1);
     tel_ready_pct = 100;
     event_sum = 64;
+    work_pend = 1'b1;  // windows without work pending would never teach the activity
     apb_write(ALB_QOS_FLOOR, 15);
     vmax_limit(trim_vid[4]);
     wait_cycles(1200);
