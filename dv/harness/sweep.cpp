@@ -745,6 +745,12 @@ int main(int argc, char **argv) {
   law.reload = std::string(arg(argc, argv, "--stale", law.reload ? "load" : "keep")) == "load";
   law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
   law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
+  law.idle_low =
+      static_cast<unsigned>(std::atoi(arg(argc, argv, "--idle-low", std::to_string(law.idle_low).c_str())));
+  if (law.idle_low < 1 || law.idle_low > static_cast<unsigned>(kWindowCycles)) {
+    std::printf("sweep: --idle-low must be 1 to %d\n", kWindowCycles);
+    return 2;
+  }
   const std::string box_arg = arg(argc, argv, "--idle-box", law.idle_box_measured ? "measured" : "pred");
   if (box_arg != "pred" && box_arg != "measured") {
     std::printf("sweep: --idle-box must be pred or measured\n");
@@ -872,9 +878,9 @@ int main(int argc, char **argv) {
   else
     std::printf("sweep: single activity\n");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
-  std::printf("sweep: a used window enters after %u clean windows, idle windows %s, an idle window enters PPB %s, "
-              "ACT_INIT %s\n",
-              law.hold, law.idle_rule ? "left out of the activity" : "used as any other",
+  std::printf("sweep: a used window enters after %u clean windows, idle windows (work pending low in %u of %d "
+              "cycles) %s, an idle window enters PPB %s, ACT_INIT %s\n",
+              law.hold, law.idle_low, kWindowCycles, law.idle_rule ? "left out of the activity" : "used as any other",
               law.idle_box_measured ? "as measured" : "as predicted",
               act_init >= 0 ? std::to_string(act_init).c_str() : "at its reset value");
   std::fflush(stdout);

@@ -104,7 +104,8 @@ void Predictor::reset() {
   rr_due_ = 0;
   win_held_ = win_closed_held_ = false;
   win_clean_ = win_closed_clean_ = false;
-  win_idle_ = win_closed_idle_ = false;
+  win_low_ = 0;
+  win_closed_idle_ = false;
   win_p_ = win_closed_p_ = 0;
   queue_.clear();
   act_ = 0;
@@ -151,17 +152,17 @@ void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretch
   if (window_pos == 0) {
     win_held_ = held;
     win_clean_ = !stretched;
-    win_idle_ = !work_pend;
+    win_low_ = work_pend ? 0 : 1;
     win_p_ = settled;
   } else {
     win_held_ = win_held_ && held && settled == win_p_;
     win_clean_ = win_clean_ && !stretched;
-    win_idle_ = win_idle_ && !work_pend;
+    if (!work_pend) win_low_++;
   }
   if (window_pos == kWindowCycles - 1) {
     win_closed_held_ = win_held_;
     win_closed_clean_ = win_clean_;
-    win_closed_idle_ = win_idle_;
+    win_closed_idle_ = win_low_ >= law_.idle_low;
     win_closed_p_ = win_p_;
   }
 }
@@ -506,6 +507,28 @@ int pred_selftest() {
     for (unsigned k = 5; k < 9; k++) PRED_CHECK(!b.run(4, 3000).window_used);
     const PredTrace &t9 = b.run(4, 3000);
     PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.a == 3000);
+  }
+
+  // A lower idle threshold: 32 cycles with work pending low make a window idle, 31 do not
+  {
+    PredLaw law = built;
+    law.idle_low = 32;
+    PredBench b(law, 0);
+    for (unsigned k = 0; k < 2; k++) b.run(4, 3000);
+    for (const unsigned low : {31u, 32u}) {
+      for (unsigned pos = 0; pos < kWindowCycles; pos++) {
+        b.pred.observe(pos, false, false, false, 4, pos < 100 || pos >= 100 + low);
+        b.pred.advance(b.cycle++);
+      }
+      b.w.cycle = b.cycle;
+      b.w.s = 1500;
+      b.w.pstate = 4;
+      b.pred.window(b.w);
+      b.w.index++;
+      const PredTrace &t = b.pred.trace();
+      if (low == 31) PRED_CHECK(!t.idle && t.used && t.held == 3);
+      else PRED_CHECK(t.idle && !t.used && t.dropped && t.dropped_count == 3 && t.held == 0);
+    }
   }
 
   // A reset drops the held windows: after it, the first window to enter is the first one after it

@@ -85,6 +85,7 @@ struct PredLaw {
   unsigned band = 32;
   unsigned hold = 5;
   bool idle_rule = true;
+  unsigned idle_low = 400;
   bool idle_box_measured = false;
   bool scale = false;
   bool reload = false;
@@ -176,7 +177,8 @@ class Predictor {
   // Window qualification
   bool win_held_ = false, win_closed_held_ = false;    // one active state, no transition, ungated
   bool win_clean_ = false, win_closed_clean_ = false;  // no stretched cycle
-  bool win_idle_ = false, win_closed_idle_ = false;    // no cycle with work pending
+  unsigned win_low_ = 0;                               // cycles with work pending low
+  bool win_closed_idle_ = false;                       // at least idle_low of them
   unsigned win_p_ = 0, win_closed_p_ = 0;
 
   // Used windows held back until hold clean, busy windows follow
