@@ -720,6 +720,8 @@ int main(int argc, char **argv) {
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
   const bool hints = std::atoi(arg(argc, argv, "--hints", "0")) != 0;
   memory_profile = std::atoi(arg(argc, argv, "--memory", "0")) != 0;
+  // Dips of work pending in every window of any held level, for the load steps among others
+  const bool dips = std::atoi(arg(argc, argv, "--dips", "0")) != 0;
   gap_shift = std::atoi(arg(argc, argv, "--gap-shift", "0"));
   if (gap_shift < 0 || gap_shift > 7) {
     std::printf("sweep: --gap-shift must be 0 to 7\n");
@@ -858,6 +860,7 @@ int main(int argc, char **argv) {
     job.trace = trace;
     job.hints = hints;
     job.act_init = act_init;
+    job.dips = job.dips || dips;
   }
   if (all.empty()) {
     std::printf("sweep: no budget to run\n");
