@@ -753,6 +753,7 @@ int main(int argc, char **argv) {
     std::printf("sweep: --idle-low must be 1 to %d\n", kWindowCycles);
     return 2;
   }
+  law.skip_after_idle = std::atoi(arg(argc, argv, "--skip-after-idle", law.skip_after_idle ? "1" : "0")) != 0;
   const std::string box_arg = arg(argc, argv, "--idle-box", law.idle_box_measured ? "measured" : "pred");
   if (box_arg != "pred" && box_arg != "measured") {
     std::printf("sweep: --idle-box must be pred or measured\n");
@@ -881,6 +882,7 @@ int main(int argc, char **argv) {
   else
     std::printf("sweep: single activity\n");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
+  if (law.skip_after_idle) std::printf("sweep: the window after an idle window is not used\n");
   std::printf("sweep: a used window enters after %u clean windows, idle windows (work pending low in %u of %d "
               "cycles) %s, an idle window enters PPB %s, ACT_INIT %s\n",
               law.hold, law.idle_low, kWindowCycles, law.idle_rule ? "left out of the activity" : "used as any other",

@@ -106,6 +106,7 @@ void Predictor::reset() {
   win_clean_ = win_closed_clean_ = false;
   win_low_ = 0;
   win_closed_idle_ = false;
+  last_idle_ = false;
   win_p_ = win_closed_p_ = 0;
   queue_.clear();
   act_ = 0;
@@ -226,7 +227,8 @@ void Predictor::window(const PredWindow &w) {
   const bool clean = win_closed_clean_;
   const bool idle = win_closed_idle_;
   const bool teaches = clean && (!law_.idle_rule || !idle);
-  const bool used = steady && teaches;
+  const bool used = steady && teaches && !(law_.skip_after_idle && last_idle_);
+  last_idle_ = idle;
   trace_.steady = steady;
   trace_.clean = clean;
   trace_.idle = idle;

@@ -78,7 +78,9 @@ struct PredWindow {
 // Sweep options: per_state clear predicts every state from the single activity; idle_rule clear
 // with hold 1 is the law of release 1.4; idle_box_measured enters a steady idle window's P1us in
 // PPB; scale multiplies the other fresh states' A by the present state's change instead of ending
-// their freshness; reload loads A[p] of a stale p as a first window does.
+// their freshness; reload loads A[p] of a stale p as a first window does. idle_low is the number of
+// cycles with work pending low that make a window idle, all 400 in the built law. skip_after_idle
+// keeps the window that follows an idle one out of the used windows, without dropping held ones.
 struct PredLaw {
   bool per_state = true;
   unsigned fresh = 12;
@@ -86,6 +88,7 @@ struct PredLaw {
   unsigned hold = 5;
   bool idle_rule = true;
   unsigned idle_low = 400;
+  bool skip_after_idle = false;
   bool idle_box_measured = false;
   bool scale = false;
   bool reload = false;
@@ -179,6 +182,7 @@ class Predictor {
   bool win_clean_ = false, win_closed_clean_ = false;  // no stretched cycle
   unsigned win_low_ = 0;                               // cycles with work pending low
   bool win_closed_idle_ = false;                       // at least idle_low of them
+  bool last_idle_ = false;                             // the window before the closed one was idle
   unsigned win_p_ = 0, win_closed_p_ = 0;
 
   // Used windows held back until hold clean, busy windows follow
