@@ -4411,6 +4411,223 @@ as measured. The harness line cap_step_p4_bubble places the gap across
 two windows on instances 1 and 3, and with the design of the rule they
 ran 14.08 to 14.34% above the budget.
 
+Idle threshold
+^^^^^^^^^^^^^^
+
+A gap of 1 us across two windows leaves work pending low in about half of
+the cycles of each, so neither window is idle when idle means all 400
+cycles. We made the threshold an option of the model's law
+(``--idle-low=N``, a window is idle if ``i_work_pend`` was low in at least
+N of its 400 cycles). At N = 400 the model is bit-identical to the rule
+above, which we checked on the logs of ``--cases=bubble --levels=1.0,0.5
+--gap-shift=1`` and of ``--cases=launch`` before and after the change.
+Every row below is ``make sweep SWEEP_JOBS=3 SWEEP_ARGS='...'`` at D = 5,
+with idle windows entering PPB as predicted and ACT_INIT at its reset
+value, and the per-state activity unless ``--law=single`` is named.
+
+The bubble case at every gap position was run with ``--cases=bubble
+--levels=1.0,0.5 --law=L --idle-low=N --gap-shift=S``. Each entry covers 24
+runs and gives the worst window, above or below the budget, with the
+number of runs over 3% where there are any. A threshold below 400 changes
+nothing with the gap on one window, because the windows around it have
+work pending in every cycle, and N = 32 and N = 64 gave the same figures
+at every position.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - ``--gap-shift``
+     - Per-state, on one window, N = 400, 64 or 32
+     - Per-state, across two, N = 400
+     - Per-state, across two, N = 64 or 32
+     - Single, on one window, N = 400 or 64
+     - Single, across two, N = 400
+     - Single, across two, N = 64
+   * - 0
+     - 2.64% above
+     - 14.25% above (24)
+     - 1.30% above
+     - 3.35% above (4)
+     - 14.35% above (24)
+     - 1.30% above
+   * - 1
+     - 7.45% above (19)
+     - 58.78% above (24)
+     - 1.29% above
+     - 8.05% above (24)
+     - 58.78% above (24)
+     - 1.72% above
+   * - 2
+     - 1.68% below
+     - 18.83% above (24)
+     - 1.29% above
+     - 1.68% below
+     - 18.83% above (24)
+     - 1.29% above
+   * - 3
+     - 2.11% below
+     - 11.44% below (24)
+     - 1.73% above
+     - 1.66% below
+     - 11.44% below (24)
+     - 1.73% above
+   * - 4
+     - 2.10% below
+     - 11.47% below (24)
+     - 1.27% above
+     - 1.71% below
+     - 11.51% below (24)
+     - 1.27% above
+   * - 5
+     - 1.71% below
+     - 10.77% below (24)
+     - 1.30% above
+     - 2.08% below
+     - 11.42% below (24)
+     - 1.49% above
+   * - 6
+     - 2.00% above
+     - 10.24% below (15)
+     - 1.46% above
+     - 2.06% below
+     - 11.47% below (24)
+     - 1.46% above
+   * - 7
+     - 3.35% above (2)
+     - 11.95% below (24)
+     - 1.29% above
+     - 2.10% below
+     - 10.50% below (24)
+     - 1.29% above
+
+With N = 64 or 32 both halves of a split gap are idle, and the gap across
+two windows lies within 1.73% of the budget at every position under both
+activities. The gap on one window still misses at two positions under
+each activity, at shifts 1 and 7 under the per-state law and at shifts 0
+and 1 under the single one, so the single activity does no better on the
+bubble case.
+
+We chose N = 64 over 32 on the dips of work pending. The plant draws a dip
+of 3 to 20 cycles in every 400 of its own cycles, which are not aligned
+with the estimator windows, so one window can hold two dips and up to 40
+low cycles. At N = 32 such windows are idle and drop the windows held back
+before them. The windows that entered the activity are counted by the
+double-precision check, summed over the runs of a row. The idle-gap
+entries give the largest excess in P3/P4, P6/P7 and P10/P11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - ``SWEEP_ARGS`` with ``--idle-low=N``
+     - N = 400
+     - N = 64
+     - N = 32
+   * - ``--cases=dip`` (48 runs)
+     - 0 over 3%, worst 1.45%, 70,100 windows entered
+     - the same as at 400
+     - 0 over 3%, worst 1.45%, 61,136 windows entered
+   * - ``--cases=load --fixed-share=0.3 --dips=1`` (48 runs)
+     - 2 over 3%, worst 3.57%, 70,305 windows entered
+     - the same as at 400
+     - 3 over 3%, worst 4.44% (load_down_p3), 60,892 windows entered
+   * - ``--cases=load --fixed-share=0.3``
+     - 2 over 3%, worst 3.56% (0.35 to 1.0, P6/P7)
+     - the same as at 400
+     - not run
+   * - ``--cases=load``
+     - 0 over 3%, worst 2.74%
+     - the same as at 400
+     - not run
+   * - ``--cases=idledrain --levels=1.0,0.7``
+     - 16.76, 14.68, 13.35
+     - 13.93, 12.24, 13.35
+     - 13.93, 12.24, 13.35
+   * - ``--cases=idle --levels=1.0,0.7``
+     - 14.51, 15.91, 13.60
+     - 13.70, 13.58, 13.34
+     - not run
+   * - ``--cases=launch`` (96 runs)
+     - largest excess 13.81% (idle at 0.03) and 16.68% (idle at 0.1),
+       table valid 2.21 us after reset
+     - the same as at 400
+     - not run
+
+At N = 64 the same windows enter as at 400 in the dip case and in the load
+steps with dips, so every window with a dip is still learned and the table
+follows a load step as before. The idle threshold also trims the idle-gap
+excess a little, because the window in which a gap starts is now idle, so
+it drops the held drain windows one window earlier and one fewer enters. The gate at N = 64 gave the
+figures of the full set at D = 5 above, to the last digit, with no budget
+over 3% and no span over one P-state at floors P2 to P4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``SWEEP_ARGS``
+     - Per-state activity, N = 64
+   * - ``--budgets=48 --idle-low=64``
+     - 0, 0, 0; 2.01%, 1.75%, 1.42%
+   * - ``--budgets=48 --fixed-share=0.1 --idle-low=64``
+     - 0, 0, 0; 1.99%, 1.35%, 1.14%
+   * - ``--budgets=48 --fixed-share=0.3 --idle-low=64``
+     - 0, 0, 0; 1.36%, 1.23%, 1.09%
+   * - ``--budgets=48 --fixed-share=0.5 --idle-low=64``
+     - 0, 0, 0; 1.97%, 1.69%, 0.90%
+   * - ``--budgets=48 --memory=1 --idle-low=64``
+     - 0, 0, 0; 2.39%, 1.69%, 1.40%
+
+No run of this subsection left a double-precision bound, and no run was
+broken.
+
+The two positions that still miss with the gap on one window come from
+the window after the gap. The plant ramps the level back over 120 cycles,
+half of them without events, so that window counts about 85% of the
+level's events. It is not idle and it enters, and with k_act 1 it lowers
+A[p] of its state by about 7.5% and PP by about 6%. The next three
+windows bring it back, and the five after them are dropped by the next
+gap, so the table repeats the same dip at the same phase of every tick.
+The correction cannot remove it: I holds PPB at P100B (6,032 mW against
+6,032 mW in the run below), which cancels the error of the table averaged
+over a tick, while the ceiling and the count read one snapshot of the
+table per tick. At shift 1 the snapshot falls just after the dip (run 2,
+bubble_p3 at level 1.0, 70% into the pair, cut, ``--cases=bubble
+--levels=1.0,0.5 --idle-low=64 --gap-shift=1 --run=2 --trace=1``), where
+PP[3] and PP[4] read 4,681 and 6,252 mW against 4,990 and 6,670 mW at
+shifts 2 to 4, so the count rises from 7 to 10 and the average runs 7.2%
+over the budget. At shift 7 (run 9, bubble_p6 at level 1.0, 30% into the
+pair, raise) the snapshot catches the dip in PP[6] (10,042 mW against
+10,730 mW at shifts 0 to 4) and the count rises by one. The miss belongs
+to the law. The case only shows it by repeating at the tick's period and
+phase, and a snapshot of a table that moves within a tick errs in the
+same way for any load that does so. To confirm the cause we added a
+model option that keeps the window after an idle window out of the used
+windows, without dropping the held ones (``--skip-after-idle=1``). With
+``--idle-low=64 --skip-after-idle=1`` the bubble case at ``--gap-shift=0``
+to ``7`` gave worst windows of 1.28 to 1.67% above the budget with the
+gap on one window and 1.27 to 1.30% above across two, and no run over 3%.
+
+The same options gave the figures of ``--idle-low=64`` alone, to the last
+digit, on the five gate rows above, on the load steps at share 0 and at
+0.3 with and without dips, on the dip case, on the launch and on both
+idle-gap cases.
+
+Recommendation. An idle threshold of 64 cycles. With it the per-state law
+meets the gate at every share with the figures of the rule at 400, still
+learns every window with a dip, and meets the bubble case with the gap
+across two windows at all eight positions (worst 1.73%). It does not meet
+the bubble case at every position, because with the gap on one window it
+misses at shift 1 (19 of 24 runs, worst 7.45%) and at shift 7 (2 runs,
+3.35%), as at 400. The single activity does no better on the bubble case
+(misses at shifts 0 and 1, worst 8.05%), and at 400 it missed the gate at
+shares 0.1 to 0.5 and with the memory-bound profile (full set above). We
+did not run its gate at 64. The per-state law met the gate
+and the bubble case at every position only with the window after an idle
+window left out as well, which is a change of the law beyond the idle
+threshold and is not in the specification.
+
 
 
 Results
