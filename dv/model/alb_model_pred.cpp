@@ -533,6 +533,19 @@ int pred_selftest() {
     }
   }
 
+  // With skip_after_idle the window after an idle one is not used, and the next one is
+  {
+    PredLaw law = built;
+    law.skip_after_idle = true;
+    PredBench b(law, 0);
+    PRED_CHECK(b.run(4, 3000).used);
+    PRED_CHECK(b.run(4, 3000, true).idle);
+    const PredTrace &t2 = b.run(4, 1500);
+    PRED_CHECK(!t2.idle && !t2.used && !t2.dropped && t2.held == 0);
+    const PredTrace &t3 = b.run(4, 3000);
+    PRED_CHECK(t3.used && t3.held == 1);
+  }
+
   // A reset drops the held windows: after it, the first window to enter is the first one after it
   {
     PredBench b(built, 0);
