@@ -4558,9 +4558,10 @@ At N = 64 the same windows enter as at 400 in the dip case and in the load
 steps with dips, so every window with a dip is still learned and the table
 follows a load step as before. The idle threshold also trims the idle-gap
 excess a little, because the window in which a gap starts is now idle, so
-it drops the held drain windows one window earlier and one fewer enters. The gate at N = 64 gave the
-figures of the full set at D = 5 above, to the last digit, with no budget
-over 3% and no span over one P-state at floors P2 to P4:
+it drops the held drain windows one window earlier and one fewer enters.
+The gate at N = 64 gave the figures of the full set at D = 5 above, to the
+last digit, with no budget over 3% and no span over one P-state at floors
+P2 to P4:
 
 .. list-table::
    :header-rows: 1
@@ -4589,7 +4590,7 @@ level's events. It is not idle and it enters, and with k_act 1 it lowers
 A[p] of its state by about 7.5% and PP by about 6%. The next three
 windows bring it back, and the five after them are dropped by the next
 gap, so the table repeats the same dip at the same phase of every tick.
-The correction cannot remove it: I holds PPB at P100B (6,032 mW against
+The correction cannot remove it. I holds PPB at P100B (6,032 mW against
 6,032 mW in the run below), which cancels the error of the table averaged
 over a tick, while the ceiling and the count read one snapshot of the
 table per tick. At shift 1 the snapshot falls just after the dip (run 2,
@@ -4597,8 +4598,8 @@ bubble_p3 at level 1.0, 70% into the pair, cut, ``--cases=bubble
 --levels=1.0,0.5 --idle-low=64 --gap-shift=1 --run=2 --trace=1``), where
 PP[3] and PP[4] read 4,681 and 6,252 mW against 4,990 and 6,670 mW at
 shifts 2 to 4, so the count rises from 7 to 10 and the average runs 7.2%
-over the budget. At shift 7 (run 9, bubble_p6 at level 1.0, 30% into the
-pair, raise) the snapshot catches the dip in PP[6] (10,042 mW against
+over the budget. At shift 7 (``--gap-shift=7 --run=9``, bubble_p6 at level
+1.0, 30% into the pair, raise) the snapshot catches the dip in PP[6] (10,042 mW against
 10,730 mW at shifts 0 to 4) and the count rises by one. The miss belongs
 to the law. The case only shows it by repeating at the tick's period and
 phase, and a snapshot of a table that moves within a tick errs in the
@@ -4609,10 +4610,12 @@ windows, without dropping the held ones (``--skip-after-idle=1``). With
 to ``7`` gave worst windows of 1.28 to 1.67% above the budget with the
 gap on one window and 1.27 to 1.30% above across two, and no run over 3%.
 
-The same options gave the figures of ``--idle-low=64`` alone, to the last
-digit, on the five gate rows above, on the load steps at share 0 and at
-0.3 with and without dips, on the dip case, on the launch and on both
-idle-gap cases.
+The same options gave the worst windows and counts over 3% of
+``--idle-low=64`` alone, to the last digit, on the five gate rows above,
+on the load steps at share 0 and at 0.3 with and without dips, on the dip
+case, on the launch and on both idle-gap cases. In the dip case 70,064
+windows entered instead of 70,100, and we did not trace which windows
+were left out.
 
 Recommendation. An idle threshold of 64 cycles. With it the per-state law
 meets the gate at every share with the figures of the rule at 400, still
@@ -4623,10 +4626,10 @@ misses at shift 1 (19 of 24 runs, worst 7.45%) and at shift 7 (2 runs,
 3.35%), as at 400. The single activity does no better on the bubble case
 (misses at shifts 0 and 1, worst 8.05%), and at 400 it missed the gate at
 shares 0.1 to 0.5 and with the memory-bound profile (full set above). We
-did not run its gate at 64. The per-state law met the gate
-and the bubble case at every position only with the window after an idle
-window left out as well, which is a change of the law beyond the idle
-threshold and is not in the specification.
+did not run its gate at 64. The per-state law met the gate and the
+bubble case at every position only with the window after an idle window
+left out as well, which is a change of the law beyond the idle threshold
+and is not in the specification.
 
 
 
