@@ -4609,6 +4609,9 @@ windows, without dropping the held ones (``--skip-after-idle=1``). With
 ``--idle-low=64 --skip-after-idle=1`` the bubble case at ``--gap-shift=0``
 to ``7`` gave worst windows of 1.28 to 1.67% above the budget with the
 gap on one window and 1.27 to 1.30% above across two, and no run over 3%.
+At all four levels (the same options without ``--levels``, 48 runs on
+one window and 48 across two at each shift) they were 1.39 to 1.67% and
+1.40 to 1.91% above, again with no run over 3%.
 
 The same options gave the worst windows and counts over 3% of
 ``--idle-low=64`` alone, to the last digit, on the five gate rows above,
@@ -4624,9 +4627,10 @@ across two windows at all eight positions (worst 1.73%). It does not meet
 the bubble case at every position, because with the gap on one window it
 misses at shift 1 (19 of 24 runs, worst 7.45%) and at shift 7 (2 runs,
 3.35%), as at 400. The single activity does no better on the bubble case
-(misses at shifts 0 and 1, worst 8.05%), and at 400 it missed the gate at
-shares 0.1 to 0.5 and with the memory-bound profile (full set above). We
-did not run its gate at 64. The per-state law met the gate and the
+(misses at shifts 0 and 1, worst 8.05%), and at 64 it misses the gate at
+shares 0.1 to 0.5 and with the memory-bound profile with the figures of
+the full set above at 400 (the five gate rows with ``--law=single
+--idle-low=64``). The per-state law met the gate and the
 bubble case at every position only with the window after an idle window
 left out as well, which is a change of the law beyond the idle threshold
 and is not in the specification.
