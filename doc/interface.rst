@@ -754,11 +754,15 @@ cluster clock was ungated and no transition was in flight
 cycle S0+400(k+1). A window is clean if o_droop_stretch and o_pre_stretch
 were low in each of its cycles. A stretched cycle halves the progress of the
 cores, so a stretched window would understate the activity per core cycle.
-A window is idle if ``i_work_pend`` was low in each of cycles S0+400k to
-S0+400k+399, the cycles whose events it counts. A window with work pending
-in any cycle is not idle, so a stream of kernels that empties the queue for
-a few cycles between kernels is learned. A window that is steady, clean and
-not idle is used.
+A window is idle if ``i_work_pend`` was low in at least 64 of cycles
+S0+400k to S0+400k+399, the cycles whose events it counts. A stream of
+kernels that empties the queue for a few cycles between kernels is
+therefore learned, while a gap of a microsecond that lies across two
+windows makes each of them idle that holds 64 or more of its cycles. A
+window that is steady, clean and not idle is used, unless the window before
+it was idle (the first window after reset has none). That window holds the
+ramp of the load back after the gap, so it is left out as well, but it
+drops no held window.
 
 The prediction stands for the power that the cluster draws while it works,
 so an idle window never teaches the activity. Neither do the windows just

@@ -79,16 +79,17 @@ struct PredWindow {
 // with hold 1 is the law of release 1.4; idle_box_measured enters a steady idle window's P1us in
 // PPB; scale multiplies the other fresh states' A by the present state's change instead of ending
 // their freshness; reload loads A[p] of a stale p as a first window does. idle_low is the number of
-// cycles with work pending low that make a window idle, all 400 in the built law. skip_after_idle
-// keeps the window that follows an idle one out of the used windows, without dropping held ones.
+// cycles with work pending low that make a window idle, 64 in the built law (400 for the first form
+// of the rule). skip_after_idle keeps the window that follows an idle one out of the used windows,
+// without dropping held ones, as the built law does.
 struct PredLaw {
   bool per_state = true;
   unsigned fresh = 12;
   unsigned band = 32;
   unsigned hold = 5;
   bool idle_rule = true;
-  unsigned idle_low = 400;
-  bool skip_after_idle = false;
+  unsigned idle_low = 64;
+  bool skip_after_idle = true;
   bool idle_box_measured = false;
   bool scale = false;
   bool reload = false;

@@ -62,6 +62,8 @@ module alb_est_pred
   localparam int unsigned PH_LO = 4;
   localparam int unsigned PH_HI = 5;
   localparam int unsigned PICK_FIRST = STEP_STATES + STATE_SLOTS * PSTATE_ACTIVE_MIN + PH_PICK;
+  localparam int unsigned LOW_W = $clog2(PRED_IDLE_LOW + 1);
+  localparam logic [LOW_W-1:0] LOW_IDLE = LOW_W'(PRED_IDLE_LOW);
 
   typedef enum logic [2:0] {
     DEST_NONE,
@@ -77,7 +79,9 @@ module alb_est_pred
   logic held;  // no transition or gate in this cycle
   logic held_r;  // every cycle so far held at one state
   logic clean_r;  // no stretched cycle so far
-  logic idle_r;  // no work pending so far
+  logic [LOW_W-1:0] low_r;  // cycles without work pending so far, saturating
+  logic idle;
+  logic after_idle_r;  // the window before was idle
   pstate_t win_p_r;
   logic steady;
   logic taught;  // clean and not idle
@@ -170,38 +174,44 @@ module alb_est_pred
     if (!i_rst_n) begin
       held_r  <= 1'b0;
       clean_r <= 1'b0;
-      idle_r  <= 1'b0;
+      low_r   <= '0;
       win_p_r <= '0;
     end else if (i_win_start) begin
       held_r  <= held;
       clean_r <= !i_stretch;
-      idle_r  <= !i_work_pend;
+      low_r   <= LOW_W'(!i_work_pend);
       win_p_r <= i_settled;
     end else begin
       held_r  <= held_r && held && (i_settled == win_p_r);
       clean_r <= clean_r && !i_stretch;
-      idle_r  <= idle_r && !i_work_pend;
+      if (!i_work_pend && low_r != LOW_IDLE) low_r <= low_r + 1'b1;
     end
   end
+
+  assign idle = low_r == LOW_IDLE;
 
   // A used window waits PRED_HOLD windows, and a stretched or idle one among them drops every
   // window held before it. The drain at the end of a phase and the gap that a launch ends both
   // lie within the hold.
   assign steady = held_r && (win_p_r >= pstate_t'(PSTATE_ACTIVE_MIN)) && recip_ready;
-  assign taught = clean_r && !idle_r;
-  assign used   = steady && taught;
+  // The window after an idle one holds the load's ramp back after the gap, so it is not used
+  // either, but it does not drop the windows held before it.
+  assign taught = clean_r && !idle;
+  assign used   = steady && taught && !after_idle_r;
   assign enter  = hold_valid_r[PRED_HOLD-1] && taught;
 
   // HELD WINDOWS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= '0;
+      after_idle_r <= 1'b0;
       hold_state_r <= '0;
       ent_state_r  <= '0;
       block_end_r  <= 1'b0;
       win_phase_r  <= '0;
     end else if (i_window_end) begin
       hold_valid_r <= {hold_valid_r[PRED_HOLD-2:0] & {(PRED_HOLD - 1) {taught}}, used};
+      after_idle_r <= idle;
       hold_state_r[0] <= win_p_r;
       for (int unsigned h = 1; h < PRED_HOLD; h++) hold_state_r[h] <= hold_state_r[h-1];
       ent_state_r  <= hold_state_r[PRED_HOLD-1];
@@ -511,7 +521,7 @@ module alb_est_pred
       ends_q        <= 0;
     end else if (i_window_end) begin
       used_hist_q   <= {used_hist_q[PRED_HOLD-2:0], used};
-      idle_hist_q   <= {idle_hist_q[PRED_HOLD-2:0], idle_r};
+      idle_hist_q   <= {idle_hist_q[PRED_HOLD-2:0], idle};
       taught_hist_q <= {taught_hist_q[PRED_HOLD-3:0], taught};
       if (ends_q < PRED_HOLD) ends_q <= ends_q + 1;
     end
@@ -524,7 +534,7 @@ module alb_est_pred
 
   a_idle_never_enters :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && enter |->
-      !idle_hist_q[PRED_HOLD-1] && !idle_r)
+      !idle_hist_q[PRED_HOLD-1] && !idle)
   else $error("idle window entered the activity or let one enter");
 
   a_window_end_idle :
