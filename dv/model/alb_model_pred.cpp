@@ -353,12 +353,12 @@ struct PredBench {
     pred.start_recip(0, w.ratio);
   }
 
-  // One window at p with count s. Work is pending in every cycle, in none (idle), or only in cycle
-  // pend_only; stretch_at is a stretched cycle.
-  const PredTrace &run(unsigned p, uint32_t s, bool idle = false, int stretch_at = -1, int pend_only = -1) {
+  // One window at p with count s. Work is pending in every cycle, in none (idle), or in every cycle
+  // but the first low_cycles; stretch_at is a stretched cycle.
+  const PredTrace &run(unsigned p, uint32_t s, bool idle = false, int stretch_at = -1, int low_cycles = -1) {
     for (unsigned pos = 0; pos < kWindowCycles; pos++) {
       bool pend = !idle;
-      if (pend_only >= 0) pend = static_cast<int>(pos) == pend_only;
+      if (low_cycles >= 0) pend = static_cast<int>(pos) >= low_cycles;
       pred.observe(pos, false, false, static_cast<int>(pos) == stretch_at, p, pend);
       pred.advance(cycle++);
     }
@@ -490,34 +490,34 @@ int pred_selftest() {
       PRED_CHECK(t->age[5] == 13 && t->age[9] == 13 && t->a == 4187);
       PRED_CHECK(all_source(*t, 2, 15, kPredSourceSingle) && all_pp(*t, 2, 15, 2093));
     }
-    // Work again at P5, 6000: window 5009 enters at the end of window 5014 into the stale A[5]
-    for (unsigned k = 5009; k < 5014; k++) b.run(5, 3000);
+    // Work again at P5, 6000: window 5009 follows an idle one and is left out, and window 5010
+    // enters at the end of window 5015 into the stale A[5]
+    PRED_CHECK(!b.run(5, 3000).used);
+    for (unsigned k = 5010; k < 5015; k++) b.run(5, 3000);
     const PredTrace &t = b.run(5, 3000);
-    PRED_CHECK(t.window_used && t.entered_index == 5009 && !t.state_was_fresh && !t.state_loaded);
+    PRED_CHECK(t.window_used && t.entered_index == 5010 && !t.state_was_fresh && !t.state_loaded);
     PRED_CHECK(t.a_state == 5000 && t.changed == 0 && t.age[5] == 0 && t.age[9] == 13);
     PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
   }
 
-  // A stretch drops the held windows; work pending in one cycle is not idle
+  // A stretch drops the held windows; work pending low in 63 cycles is not idle
   {
     PredBench b(built, 0);
     for (unsigned k = 0; k < 3; k++) b.run(4, 3000);
     const PredTrace &t3 = b.run(4, 3000, false, 200);
     PRED_CHECK(!t3.clean && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
-    const PredTrace &t4 = b.run(4, 1500, false, -1, 399);
+    const PredTrace &t4 = b.run(4, 1500, false, -1, 63);
     PRED_CHECK(!t4.idle && t4.used && t4.held == 1);
     for (unsigned k = 5; k < 9; k++) PRED_CHECK(!b.run(4, 3000).window_used);
     const PredTrace &t9 = b.run(4, 3000);
     PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.a == 3000);
   }
 
-  // A lower idle threshold: 32 cycles with work pending low make a window idle, 31 do not
+  // The idle threshold: 64 cycles with work pending low make a window idle, 63 do not
   {
-    PredLaw law = built;
-    law.idle_low = 32;
-    PredBench b(law, 0);
+    PredBench b(built, 0);
     for (unsigned k = 0; k < 2; k++) b.run(4, 3000);
-    for (const unsigned low : {31u, 32u}) {
+    for (const unsigned low : {63u, 64u}) {
       for (unsigned pos = 0; pos < kWindowCycles; pos++) {
         b.pred.observe(pos, false, false, false, 4, pos < 100 || pos >= 100 + low);
         b.pred.advance(b.cycle++);
@@ -528,7 +528,7 @@ int pred_selftest() {
       b.pred.window(b.w);
       b.w.index++;
       const PredTrace &t = b.pred.trace();
-      if (low == 31) PRED_CHECK(!t.idle && t.used && t.held == 3);
+      if (low == 63) PRED_CHECK(!t.idle && t.used && t.held == 3);
       else PRED_CHECK(t.idle && !t.used && t.dropped && t.dropped_count == 3 && t.held == 0);
     }
   }
@@ -637,8 +637,16 @@ int pred_selftest() {
     while (m.cycle() <= s0 + 400 * 13) {
       const uint64_t c = m.cycle() - s0;
       const uint64_t k = c / 400;
-      const bool quiet = (k >= 2 && k <= 4) || (k >= 6 && k <= 8) || (k >= 10 && k <= 12);
-      in.work_pend = !quiet || c == 1200 || c == 3199 || c == 4399 || c == 4800;
+      // Work pending low in the first or last 64 cycles of windows 2 and 4 (idle), in the first or
+      // last 63 of windows 6 and 7 (not idle), and in all of windows 8 and 10. A window grid one
+      // cycle late or early moves 63 low cycles into window 2 or window 4.
+      const uint64_t pos = c % 400;
+      bool low = k == 8 || k == 10;
+      if (k == 2) low = pos < 64;
+      if (k == 4) low = pos >= 336;
+      if (k == 6) low = pos < 63;
+      if (k == 7) low = pos >= 337;
+      in.work_pend = !low;
       step();
       const PredTrace &t = m.predictor().trace();
       if (c % 400 == 0 && c > 0 && t.cycle == m.cycle() - 1) {
@@ -649,8 +657,9 @@ int pred_selftest() {
       }
     }
     PRED_CHECK(!idle[0] && !idle[1] && idle[2] && !idle[3] && idle[4] && !idle[5]);
-    PRED_CHECK(idle[6] && !idle[7] && idle[8] && !idle[9] && !idle[10] && idle[11] && !idle[12]);
-    // Windows 0 and 1 are held until window 2 drops them, so no window enters here
+    PRED_CHECK(!idle[6] && !idle[7] && idle[8] && !idle[9] && idle[10] && !idle[11] && !idle[12]);
+    // Windows 0 and 1 are dropped by window 2, 6 and 7 by window 8, and windows 3, 5, 9 and 11
+    // follow an idle window, so no window enters here
     PRED_CHECK(m.predictor().entered() == false);
     PRED_CHECK(formed[0] == !init_zero && from_init[0] == !init_zero && formed[12] == !init_zero);
   }
