@@ -830,9 +830,13 @@ the manifest line says so, unless another target is named.
        0 to 0.5 and with ``--memory=1``, and ``--cases=load`` at share 0.3.
        The load steps meet the target under the per-state law (none of 48
        over 3%, against 12 under the single activity), but the idle-gap
-       excess is larger than under the single activity in 14 of 15 pairs
-       and loads, so the row is not closed (``doc/known_issues.rst``).
-       tb_top pred_m2_idle_launch (a load step past the band, drains, idle
+       excess was larger than under the single activity in 14 of 15 pairs
+       and loads before idle windows were left out. With the rule of row
+       I-1 to I-4 the largest excess at a launch after an idle gap is 13.3
+       to 13.9% in P3/P4 under both activities, against up to 126.81%
+       before (``--cases=idle`` and ``--cases=idledrain``, "Sweep results
+       with idle windows" in ``doc/verification.rst``); harness
+       cap_idle_gap prints it. tb_top pred_m2_idle_launch (a load step past the band, drains, idle
        gaps and launches, with the policy free to walk down in the last
        two gaps; PRED, CAP_STATE and CAP_CORR compared with the model at
        every tick).
@@ -861,14 +865,22 @@ the manifest line says so, unless another target is named.
        every 10 us entered as measured leaves the average about 10% under
        the budget.
      - High
-     - A window is idle only if work pending was low in each of its 400
-       cycles, and only idle windows and the windows held back before
-       them leave the activity alone. Every steady window, idle or not,
-       enters its prediction in PPB.
+     - A window is idle only if work pending was low in at least 64 of
+       its 400 cycles, so a stream of kernels with short gaps is learned.
+       Idle windows, the windows held back before them and the window
+       after an idle one leave the activity alone. Every steady window,
+       idle or not, enters its prediction in PPB. The first form of the
+       rule, idle only with work pending low in all 400 cycles, missed the
+       held-load case by 10 to 59% with the gap across two windows, and
+       by up to 7.45% at two gap positions on one window, where the
+       window after the gap holds the ramp of the load back.
      - tb_top pred_i1_dips (a dip of 1 to 12 cycles in every window, load
        steps learned within a pattern, 3% after a budget step) and
        pred_i1_bubbles (a 1 us gap every 10 us, 3% from 300 us after a
-       budget step and a load step)
+       budget step and a load step); harness cap_step_p4_bubble (gap on
+       one window and across two); ``make sweep SWEEP_ARGS='--cases=bubble
+       --levels=1.0,0.5 --gap-shift=S'`` for S = 0 to 7 and
+       ``--cases=dip``
    * - I-2
      - Work pending stays high through a drain of 400 to 1,600 cycles at
        the end of a phase. Drain windows at 0.91, 0.60 and 0.27 of the
@@ -880,7 +892,8 @@ the manifest line says so, unless another target is named.
        clean and not idle, and then at the end of the last of them.
      - tb_top pred_i2_drain (drains of 400 to 1,600 cycles into gaps of 20
        to 150 us, the table at each launch within 2% of the one before
-       the drain, compared with the model at every tick)
+       the drain, compared with the model at every tick); ``make sweep
+       SWEEP_ARGS='--cases=idledrain --levels=1.0,0.7'`` with D = 3 to 6
    * - I-3
      - After reset the cluster idles, no window is used, no table forms,
        the ceiling is 15 and the policy climbs, so the first launch after
@@ -892,7 +905,9 @@ the manifest line says so, unless another target is named.
        at the first window end at which the reciprocals are complete.
      - tb_top pred_i3_boot (the first table from ACT_INIT at its reset
        value, 0, 24,000 and 96,000, commits of ACT_INIT while idle and
-       after windows entered, launches with and without a table)
+       after windows entered, launches with and without a table); ``make
+       sweep SWEEP_ARGS='--cases=launch'`` with and without
+       ``--act-init=0``
    * - I-4
      - With stamps of four bits and a modular age, an 18-tick pause makes
        the states of before the pause look two ticks old. A state last
@@ -904,4 +919,4 @@ the manifest line says so, unless another target is named.
      - tb_top pred_i4_gaps (gaps with no entering window of FRESH + 1, 16,
        18 and FRESH ticks) and pred_i4_gap_long (300 ticks), PRED compared
        with the model at every tick and PP[3] required to take the
-       activity of a state above it
+       activity of a state above it; estimator unit line est_pred_ages
