@@ -3,9 +3,8 @@ Known issues
 
 Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. One manifest line, cap_step_p4_bubble, is marked as a known
-failure. One proof job, which ``make release`` runs, is an expected
-counterexample.
+its reason. No manifest line is marked as a known failure. One proof job,
+which ``make release`` runs, is an expected counterexample.
 
 Implementation
 --------------
@@ -46,81 +45,55 @@ Implementation
 Cap target
 ----------
 
-* When the activity per core cycle depends on the P-state, the correction
-  of the predicted-power law does not remove the offset that this leaves.
-  The tables formed after windows at lo and at hi differ, the count n moves
-  between two values from tick to tick, and PPB - P100B stays near 0
-  because each window is predicted from a table formed after windows at its
-  own state. ``make sweep SWEEP_JOBS=2 SWEEP_ARGS="--budgets=48 ..."``
-  (144 budgets) gave, as budgets over 3% at floors P2, P3 and P4 and the
-  worst window:
-
-  - ``--fixed-share=0.1``: 6, 4 and 2, worst 4.69%;
-  - ``--fixed-share=0.3``: 11, 9 and 8, worst 6.80%;
-  - ``--fixed-share=0.5``: 11, 8 and 7, worst 7.91%;
-  - ``--memory=1`` (the harness's memory-bound profile): 10, 7 and 4,
-    worst 7.68%.
-
-  Every worst window lies 12.5% into a low pair (P2/P3 to P5/P6) at level
-  1.0, 300 to 342 us after a cut. A per-state activity met the target on
-  the same budgets at every share in the model (``doc/verification.rst``,
-  "Sweep results with memory-bound activity") but is not in the
-  specification or the design.
-* The harness lines of the memory-bound profile (cap_step_p4_mem in CI,
-  cap_step_p64_mem, est_accuracy_mem, b16_shortest_mem and the
-  cap_campaign ``_mem`` lines at floors P4, P3 and P2 in ``make release``)
-  pass under the law of the specification. Their two memory-bound
-  stretches in a low pair (P2/P3 at share 0.43 and P3/P4 at 0.45) came
-  within 0.83% and 1.84%, and the other stretches lie in higher pairs or
-  were drawn compute-bound. The sweep misses only at some budgets of a low
-  pair after a cut, which these seeds do not place. cap_step_p64_mem comes
-  within 0.05 points of the target (2.95%).
-* Inference phases with idle gaps of 20 to 60 us (``make sweep
-  SWEEP_ARGS='--cases=idle --levels=1.0,0.7'``) put sliding 100 us
-  averages far over the budget after launches, under the law of the
-  specification (up to 56.89% over at share 0 and 103.54% with the
-  memory-bound profile, in P3/P4) and more so under the per-state
-  activity (up to 126.81% and 103.75%). During a gap the idle activity
-  brings the ceiling to 15, the policy raises the command while no work is
-  pending, and the launch runs at that state until the table and I catch
-  up. The 3% target does not apply there, because no load holds for
-  300 us. Under the per-state law a state that the gap walked through
-  keeps the idle activity as the base of its EWMA, and neither the band
-  (16, 32 or 64), loading a stale state from its window nor scaling the
-  other states brought the excess down to that of the single activity.
-  This is open for the per-state law (design review M-2).
-* Harness line cap_step_p4_bubble (marked ``xfail``) holds the loads of
-  cap_step_p4 with a 1 us gap every 10 us, and misses the 3% target under
-  the rule for idle windows. Instances 0 and 2, whose gap covers one
-  estimator window, stay within 2.32%. Instances 1 and 3, whose gap lies
-  across two windows, run 14.08 to 14.34% above the budget: neither window
-  is idle, both enter the activity at about half of it, and the cap's
-  snapshot once a tick catches the dip at a fixed phase of a load that
-  repeats every tick. The sweep puts such loads 10 to 59% from the budget
-  at every one of eight gap positions at D = 5 (``doc/verification.rst``,
-  "Sweep results with idle windows"), so no value of D mends it. These
-  figures are from the design with the rule (commit 1c512e8) and this
-  harness. Under the law of release 1.4 every instance lay up to 10.55%
-  below the budget (design review I-1).
-* The per-state activity is a sweep option of the model
-  (``--law=state``). It met the 3% target at floors P2 to P4 at every
-  share in the sweep, but the specification, the design, the harness and
-  tb_top keep the single activity, so none of the memory-bound misses
-  above is fixed in the design. With ``--band-mode=scale`` its fixed-point
-  activities leave the double-precision bound in the idle-gap case,
-  because each scaling carries the error of the scaling state's activity
-  into every other state, and the errors add up over the launches.
+* The hold of D = 5 windows costs the law some load steps in which part of
+  the events does not follow the core clock. ``make sweep SWEEP_JOBS=3
+  SWEEP_ARGS='--cases=load --fixed-share=0.3'`` puts 2 of 48 steps over
+  3% (worst 3.56%, from 0.35 to 1.0 of the load in P6/P7), where D = 3
+  puts none over (worst 2.50%) and the per-state activity with the hold
+  of one window put none over. D = 5 was kept because it gives the
+  smallest excess after idle gaps with the longest drain, which is the
+  case the hold is for. At share 0 the load steps meet the target (worst
+  2.74%), and so does the 144-budget gate at every share
+  (``doc/verification.rst``, "Sweep results with idle windows").
+* A steady idle window enters its prediction in PPB, so the correction I
+  learns the cost of bubbles in a held load. Through a long idle gap the
+  same rule winds I toward its clamp (an eighth of the budget), and the
+  launch after the gap runs above the budget until I has come back. The
+  largest 100 us average after a launch is 13.3 to 13.9% over the budget
+  in the sweep (``--cases=idle`` and ``--cases=idledrain``, levels 1.0
+  and 0.7) and 13.35% in harness cap_idle_gap, against up to 126.81%
+  before idle windows were left out of the activity. The 3% target does
+  not apply, because no load holds for 300 us. Entering an idle window's
+  measured power instead gave 3 to 8% there, but left a held load with a
+  1 us gap every 10 us 10.42% under the budget, so the specification keeps
+  the prediction. The same wind-up happens while a cluster idles after
+  reset on the table of ACT_INIT: in tb_top pred_i3_boot I reached its
+  clamp before the first budget, and the launch still met 3% from 300 us
+  (worst 0.91%).
+* In the idle-gap case with the memory-bound profile one run lies 84 to
+  87% over its budget in P3/P4. Its budget is placed from the share of
+  the first phase and lies below the power at the QoS floor P2 in a later
+  memory-bound phase, so no law can meet it. It is a limit of the case.
+* A window is idle at 64 or more cycles without work pending. A stream of
+  kernels whose queue empties for 64 cycles or more in every window would
+  teach the activity nothing and keep the table of the last busy windows
+  or ACT_INIT. The plant's dips of 3 to 20 cycles (up to 40 in one window)
+  are learned.
+* With ``--band-mode=scale``, a sweep option that the specification does
+  not use, the fixed-point activities leave the double-precision bound in
+  the idle-gap case, because each scaling carries the error of the scaling
+  state's activity into every other state.
 * The harness plant keeps the event rate of a stretched cycle, so it does
   not exercise the reason why stretched windows are left out of the used
   windows (a stretched cycle halves the progress of the cores, and the
   window would understate the activity per core cycle). With the harness
   plant the rule only removes the glitches of the table that the trace of
   cap_step_p4_hints showed.
-* A used window enters the activity only if the next window is clean,
-  which assumes that a launch's stretch starts within a few hundred cycles
-  of the end of its idle gap. A load whose stretch starts more than a
-  window after the end of the gap would let the window that holds the end
-  of the gap enter and pull the activity down. No plant makes such a load.
+* A used window enters the activity only if the next five windows are
+  clean and not idle, and the window after an idle one is left out. A
+  launch whose ramp lasts longer than a window after its gap, with no
+  stretch, would let the later ramp windows enter and pull the activity
+  down. No plant makes such a load.
 * The harness tests do not run the double-precision model of the
   predicted-power law (activity, table, I, E' and n), which runs in ``make
   sweep`` only. They bound the boxcar against the real average of the
@@ -326,9 +299,6 @@ Not built
 * Every item of the later hardware work of the requirements is built:
   budget borrowing, pre-emptive stretch from issue hints, closed-loop Vmin
   trim, per-state visit counters and authenticated patch tables.
-* The per-state activity for work that does not follow the core clock met
-  the cap target in the model sweep (see "Cap target") but is not built in
-  the specification, the RTL or tb_top.
 
 Authenticated patch tables
 --------------------------
