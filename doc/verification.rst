@@ -4747,8 +4747,18 @@ shares 0.1 to 0.5 and with the memory-bound profile with the figures of
 the full set above at 400 (the five gate rows with ``--law=single
 --idle-low=64``). The per-state law met the gate and the
 bubble case at every position only with the window after an idle window
-left out as well, which is a change of the law beyond the idle threshold
-and is not in the specification.
+left out as well.
+
+Decision. The specification and the design take the per-state activity
+with D = 5, an idle window at 64 or more cycles without work pending, the
+window after an idle one left out of the used windows, idle windows in PPB
+as predicted and ACT_INIT at 48,000. These are the defaults of the model's
+law and of ``make sweep``. With them the law meets the 144-budget gate at
+every share and the bubble case at every gap position (figures of
+``--idle-low=64 --skip-after-idle=1`` above). Harness cap_step_p4_bubble
+(``make test``) measured 1.00% on the design, with the gap on one window
+at instances 0 and 2 and across two at instances 1 and 3, and cap_idle_gap
+a largest excess of 13.35% after a launch.
 
 
 
