@@ -913,17 +913,20 @@ starts in the first cycle out of reset and in the cycle after the
 adoption's copy strobe ``o_seq.adopt`` (the TABLE_ADOPT stamp cycle), and a
 new adoption restarts a run in progress.
 
-``alb_est_pred`` qualifies each window with three flags. The held flag is
-cleared by any cycle in flight, gated or at another settled P-state than
-the window's first, the clean flag by any stretched cycle, and the idle flag
-by any cycle with ``i_work_pend`` high. The stretch input is the OR of the
-registered ``o_droop_stretch`` and ``o_pre_stretch`` at the top level, so
-the droop responder only gains a fan-out. ``i_work_pend`` comes straight
-from the port like ``i_event_inc``, and the idle flag restarts in the
+``alb_est_pred`` qualifies each window with two flags and a count. The
+held flag is cleared by any cycle in flight, gated or at another settled
+P-state than the window's first, and the clean flag by any stretched cycle.
+The low count (7 bits) counts the cycles with ``i_work_pend`` low and stops
+at PRED_IDLE_LOW = 64, which makes the window idle. The stretch input is the
+OR of the registered ``o_droop_stretch`` and ``o_pre_stretch`` at the top
+level, so the droop responder only gains a fan-out. ``i_work_pend`` comes
+straight from the port like ``i_event_inc``, and the count restarts in the
 window's first cycle, the one whose events open the count, so both cover
-the same 400 port cycles.
+the same 400 port cycles. A flag registered at each window end keeps
+whether the window was idle, and the window after an idle one is not used.
 
-Used windows (held, clean, not idle, active, RR complete) wait in a queue
+Used windows (held, clean, not idle, not after an idle window, active, RR
+complete) wait in a queue
 of PRED_HOLD = 5 entries, each with a valid bit, the P-state and a_k. At a
 window end the queue shifts by one, a window that is stretched or idle
 clears every valid bit behind it, and the oldest entry enters if it is
