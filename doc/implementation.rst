@@ -252,10 +252,8 @@ build, as described above, so we took the 200 ps guard band rather than
 restructure each path that one build happened to leave short. The figures
 in the table are from that build.
 
-The netlist is proved equal to the RTL. No layout was run on the RTL with
-the authenticated patch tables. The layout figures below are from the tree
-before them, and alb_policy (with the engine) and alb_regs have not been
-laid out since.
+The netlist is proved equal to the RTL. The layout figures below are
+from the RTL of release 1.5.
 
 Layout
 ------
@@ -267,11 +265,13 @@ and runs the gate-level tests. A unit passes when every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC
 or BC, and the equivalence check ends with a proof.
 
-``make pnr`` on the final RTL laid out all fourteen units in one run.
-Every unit passes: every net is routed, the router reports no DRC
-violation, no setup or hold slack is negative at WC or BC, and every routed
-netlist is proved equal to its RTL. The gate-level tests of the same run
-passed (see "Gate-level simulation").
+``make pnr`` on the final RTL of release 1.5 laid out all fourteen units
+and the authentication engine on its own (alb_auth, which alb_policy also
+holds) in one run of 1,074 s on eight cores. Every unit passes: every net
+is routed, the router reports no DRC violation, no setup or hold slack is
+negative at WC or BC, and every routed netlist is proved equal to its RTL.
+The gate-level tests of the same run passed (see "Gate-level
+simulation").
 
 .. list-table::
    :header-rows: 1
@@ -286,124 +286,132 @@ passed (see "Gate-level simulation").
      - Router DRC
      - Equal to RTL
    * - alb_est
-     - 67,203
-     - +405.6
-     - +89.4
-     - +1,105.3
-     - +17.6
+     - 72,359
+     - +221.1
+     - +85.2
+     - +1,016.0
+     - +15.4
      - 0
      - yes
    * - alb_regs
-     - 75,761
-     - +147.6
-     - +48.5
-     - +632.6
+     - 77,725
+     - +164.6
+     - +52.2
+     - +573.5
      - +17.1
      - 0
      - yes
    * - alb_cap
-     - 16,131
-     - +503.8
-     - +51.9
-     - +753.9
-     - +18.6
+     - 16,268
+     - +513.5
+     - +54.7
+     - +794.5
+     - +19.3
      - 0
      - yes
    * - alb_dvfs
-     - 8,543
-     - +29.8
-     - +89.0
-     - +512.6
-     - +20.5
-     - 0
-     - yes
-   * - alb_arb
-     - 1,921
-     - +458.9
-     - +80.4
-     - +712.8
-     - +20.3
-     - 0
-     - yes
-   * - alb_sched
-     - 493
-     - +519.0
-     - +97.7
-     - +745.1
-     - +19.8
-     - 0
-     - yes
-   * - alb_droop
-     - 2,741
-     - +765.9
-     - +95.3
-     - +1,253.9
-     - +20.2
-     - 0
-     - yes
-   * - alb_quant
-     - 3,184
-     - +544.1
-     - +84.8
-     - +1,136.2
-     - +19.7
-     - 0
-     - yes
-   * - alb_policy
-     - 5,058
-     - +841.5
-     - +80.1
-     - +896.8
-     - +11.1
-     - 0
-     - yes
-   * - alb_btport
-     - 2,982
-     - +721.9
-     - +88.8
-     - +1,233.3
-     - +20.7
-     - 0
-     - yes
-   * - alb_borrow
-     - 4,521
-     - +309.0
-     - +90.3
-     - +1,026.7
-     - +18.3
-     - 0
-     - yes
-   * - alb_hint
-     - 5,895
-     - +56.9
-     - +93.7
-     - +526.4
-     - +16.8
-     - 0
-     - yes
-   * - alb_trim
-     - 9,247
-     - +30.0
-     - +96.7
-     - +507.4
+     - 8,546
+     - +86.5
+     - +94.9
+     - +538.4
      - +19.0
      - 0
      - yes
+   * - alb_arb
+     - 1,998
+     - +408.2
+     - +79.5
+     - +687.6
+     - +20.8
+     - 0
+     - yes
+   * - alb_sched
+     - 494
+     - +535.1
+     - +97.9
+     - +753.9
+     - +20.0
+     - 0
+     - yes
+   * - alb_droop
+     - 2,658
+     - +735.9
+     - +92.9
+     - +1,240.2
+     - +19.8
+     - 0
+     - yes
+   * - alb_quant
+     - 3,208
+     - +553.7
+     - +85.0
+     - +1,139.1
+     - +19.9
+     - 0
+     - yes
+   * - alb_policy
+     - 22,013
+     - +76.5
+     - +82.3
+     - +687.7
+     - +18.0
+     - 0
+     - yes
+   * - alb_auth
+     - 13,306
+     - +308.6
+     - +93.1
+     - +855.2
+     - +16.4
+     - 0
+     - yes
+   * - alb_btport
+     - 3,021
+     - +722.8
+     - +91.6
+     - +1,231.0
+     - +21.8
+     - 0
+     - yes
+   * - alb_borrow
+     - 4,587
+     - +346.2
+     - +92.8
+     - +1,044.9
+     - +19.4
+     - 0
+     - yes
+   * - alb_hint
+     - 5,853
+     - +214.9
+     - +87.6
+     - +602.9
+     - +17.5
+     - 0
+     - yes
+   * - alb_trim
+     - 9,341
+     - +34.9
+     - +93.7
+     - +509.1
+     - +19.7
+     - 0
+     - yes
    * - alb_visit
-     - 10,671
-     - +211.3
-     - +79.2
-     - +713.5
-     - +18.2
+     - 9,188
+     - +155.5
+     - +92.9
+     - +725.3
+     - +20.3
      - 0
      - yes
 
-The worst slacks are +29.8 ps for setup at WC (alb_dvfs at ``o_seq``
-against its port budget, followed by alb_trim at ``o_stat`` with +30.0 ps
-and alb_hint at ``o_sts_ovf`` with +56.9 ps), +48.5 ps for hold at WC
-(alb_regs), +507.4 ps for setup at BC (alb_trim) and +11.1 ps for hold at
-BC (alb_policy, at the data input of a patch RAM). At the top level both
-ends of each of these output paths are registers.
+The worst slacks are +34.9 ps for setup at WC (alb_trim, against its port
+budget), +52.2 ps for hold at WC (alb_regs), +509.1 ps for setup at BC
+(alb_trim) and +15.4 ps for hold at BC (alb_est). alb_policy, which now
+holds the authentication engine and the strap and fuse registers, has
++76.5 ps of setup slack at WC. The layout of each unit took 40 s to 162 s
+(alb_regs) and its equivalence check 0 s to 16 s.
 
 The full run before, on commit 214ec03, without the three timing
 restructurings of "Full-size synthesis", routed every unit with no router
@@ -517,23 +525,23 @@ at the time, so they vary between runs. The layout figures are from the
    * - Full-size synthesis and equivalence
      - synthesis 46 s, equivalence 192 s
      - ``make synth``
-   * - Whole layout run, fourteen units and gate-level tests
-     - about 20 min, the sum of its steps
+   * - Whole layout run, fifteen layouts and gate-level tests
+     - 1,074 s
      - ``make pnr``
    * - Layout of alb_regs
-     - 166 s
+     - 162 s
      - ``make pnr``
    * - Layout of alb_est
-     - 105 s
+     - 127 s
      - ``make pnr``
    * - Layout of each other unit
-     - 56 s to 75 s
+     - 40 s to 75 s
      - ``make pnr``
    * - Equivalence of one routed unit
-     - 0 s (alb_btport) to 20 s (alb_dvfs)
+     - 0 s (alb_arb) to 16 s (alb_dvfs)
      - ``make pnr``
    * - Gate-level tests
-     - 32 s
+     - 35 s
      - ``make pnr``
 
 Not done
