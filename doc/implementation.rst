@@ -87,40 +87,42 @@ only tightens the target of the build; the clock stays at 2,500 ps. The
 report does not time hold, which is repaired and timed in the layout of
 each unit.
 
-The figures below are from ``make synth`` on the RTL of the authenticated
-patch tables with the 200 ps guard band, and on the tree before them with
-the 100 ps guard band that it was built with.
+The figures below are from ``make synth`` on the RTL of release 1.5 and on
+the RTL of the authenticated patch tables before the strap and fuse
+registers and the per-state activity, both with the 200 ps guard band.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 36 30
 
    * - Figure
+     - Release 1.5
      - Authenticated patch tables
-     - Tree before them
    * - Cells (registers)
+     - 111,438 (25,243)
      - 108,213 (24,288)
-     - 99,424 (22,516)
    * - Cell area, macros included
+     - 32,629.8 um\ :sup:`2`
      - 32,091.2 um\ :sup:`2`
-     - 30,783.2 um\ :sup:`2`
    * - Macros
      - 2 fakeram_256x128, 1 fakeram7_128x64, 4 fakeram7_2048x39
      - the same
    * - Worst setup slack, WC, timing report
+     - +59.9 ps (``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``)
      - +49.6 ps (``u_policy.u_auth.u_sha.index_r[2]`` into
        ``ahead_r[31]``)
-     - +33.4 ps (``u_est.u_mac.ewma_hot_r[1]`` into
-       ``u_est.u_mac.diff_r[25]``)
    * - Total negative slack, WC, timing report
      - 0
      - 0
    * - Setup slack by the synthesis layout estimate
+     - +8 ps (``u_regs.index_r`` to ``o_prdata[27]``)
      - +2 ps (``u_visit.view_r`` to ``o_prdata[7]``)
-     - +6 ps (``u_regs.index_r`` to ``o_prdata``)
    * - Netlist against RTL
+     - equivalent (411 s)
      - equivalent
-     - equivalent
+
+The per-state activity, its ages and the hold queue of the estimator add
+about 870 registers to alb_est.
 
 Vmin trim and the cap boxcar added about 20,000 cells. Synthesis trades spare time for area
 across the whole design, so three paths that had met the clock missed it
