@@ -10,7 +10,7 @@ Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 108,000 cells. Paths between units are timed only against the port
+  about 111,000 cells. Paths between units are timed only against the port
   budgets of the SDC. No DRC deck beyond the router's own check and no LVS
   were run.
 * Without a guard band, synthesis of the full design met the clock only by
@@ -22,20 +22,22 @@ Implementation
   +6 ps by the layout estimate). With the authentication engine that band
   left the round add of alb_auth_sha and paths of alb_dvfs and alb_cap up
   to 64.4 ps short, 130 to 180 ps later than the build's estimate, so the
-  band is now 200 ps. With it the tree gives +49.6 ps in the timing report
-  and +2 ps by the layout estimate (``make synth``). The margin rests on
+  band is now 200 ps. With it release 1.5 gives +59.9 ps in the timing
+  report and +8 ps by the layout estimate (``make synth``). The margin rests on
   the guard band, because area recovery trades spare time for area across
   the whole design.
-* No layout was run on the RTL of the authenticated patch tables.
-  alb_policy, which now holds the HMAC-SHA-256 engine, and alb_regs were
-  last laid out before it, and alb_est before the lane select of its trim
-  correction. The other eleven units are unchanged since their layout in
-  the one run of ``make pnr`` recorded in ``doc/implementation.rst``.
 * alb_regs.sv is 658 lines with its ports and assertions, just past the
   600 lines of logic at which a file is split. Its configuration copies
   were split off into alb_regs_cfg and alb_regs_cfg_tables.
 * Hold is repaired to 20 ps past zero at the unit ports, against a 20 ps
   minimum input delay. This margin was chosen, not measured.
+* Hold repair against the 50 ps uncertainty pads most short register paths
+  and many unit inputs. In a layout trial of this tree it put about 31,000
+  hold buffers into alb_est and 29,000 into alb_regs, and alb_est ends at
+  81% utilization against a floorplan target of 45%, which leaves little
+  room for growth of that unit. A trial with 20 ps of hold uncertainty
+  needed about 40% fewer buffers in both and still passed. The
+  uncertainty was kept.
 * Only the synthesized netlist, not a routed one, is simulated at gate
   level, without delays, and only with the e2e test and the reset check.
 * Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
