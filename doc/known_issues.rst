@@ -32,12 +32,12 @@ Implementation
 * Hold is repaired to 20 ps past zero at the unit ports, against a 20 ps
   minimum input delay. This margin was chosen, not measured.
 * Hold repair against the 50 ps uncertainty pads most short register paths
-  and many unit inputs. In a layout trial of this tree it put about 31,000
-  hold buffers into alb_est and 29,000 into alb_regs, and alb_est ends at
-  81% utilization against a floorplan target of 45%, which leaves little
-  room for growth of that unit. A trial with 20 ps of hold uncertainty
-  needed about 40% fewer buffers in both and still passed. The
-  uncertainty was kept.
+  and many unit inputs. In layout trials on the RTL before the per-state
+  activity it put about 31,000 hold buffers into alb_est and 29,000 into
+  alb_regs, and alb_est ended at 81% utilization against a floorplan
+  target of 45%, which leaves little room for growth of that unit. With
+  20 ps of hold uncertainty the same trials needed 40% (alb_est) and 65%
+  (alb_regs) fewer buffers and still passed. The uncertainty was kept.
 * Only the synthesized netlist, not a routed one, is simulated at gate
   level, without delays, and only with the e2e test and the reset check.
 * Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
