@@ -7,19 +7,22 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This tree is release 1.4 (VERSION register 0x00010400) with two changes
-that are not yet a release. Release 1.4 is release 1.3 with the
-predicted-power cap law and the per-state visit counters: the estimator
-keeps a table of the power that the cluster would draw at every P-state,
-and the cap controller sets its P-state ceiling from that table, with a
-correction that integrates the error of the prediction. Since release 1.4,
-patch tables can be authenticated by an HMAC-SHA-256 tag before they switch
-in (off while the strap `i_auth_required` is low and AUTH_CTRL.LOCK is
-clear, so the released behaviour holds by default), and the harness and
-the model sweep gained a memory-bound activity profile. Visit counters and
-Vmin trim are off after reset, and the 100 us boxcar of the estimated power
-is readable in POWER_BOX. What is open is listed in
-`doc/known_issues.rst`.
+This tree is release 1.5 (VERSION register 0x00010500). Release 1.5 is
+release 1.4 with authenticated patch tables and a cap law that learns from
+working windows only. The estimator keeps a table of the power that the
+cluster would draw at every P-state, and the cap controller sets its
+P-state ceiling from that table, with a correction that integrates the
+error of the prediction. The activity behind the table is kept per
+P-state, so events that do not follow the core clock (memory-bound work)
+are predicted at every state, and windows without work pending, the
+windows just before them and the window after them teach it nothing, so an
+idle gap no longer sends the ceiling to P15. Until the first working window
+after reset the table forms from ACT_INIT. Patch tables can be
+authenticated by an HMAC-SHA-256 tag before they switch in (off while the
+strap `i_auth_required` is low and AUTH_CTRL.LOCK is clear, so the
+released behaviour holds by default). Visit counters and Vmin trim are off
+after reset, and the 100 us boxcar of the estimated power is readable in
+POWER_BOX. What is open is listed in `doc/known_issues.rst`.
 
 ```
             i_margin_code  i_event_inc   i_therm_*   i_budget_*   APB4
@@ -84,11 +87,17 @@ is readable in POWER_BOX. What is open is listed in
   boundary, safe fallback.
 - Cap controller on the predicted power: the two P-states whose predicted
   powers enclose the budget and a run of n upper ticks in every ten, so the
-  ceiling pattern repeats every 100 us. A correction integrates the error of
+  ceiling pattern repeats every 100 us. The prediction takes an activity
+  per core cycle for every P-state, learned only from windows with work
+  pending (a window is idle at 64 cycles without it), five windows after
+  they end and only if none of those is idle or stretched, and never from
+  the window after an idle one. A state that has not been visited for 12
+  cap ticks takes the activity of the nearest state that has. A correction integrates the error of
   the prediction against the measured power over the same 100 us boxcar
   windows (PPB against P100B, which POWER_BOX shows), so it needs no hold
   when a limit, the QoS floor or the policy sets the command. Until the
-  first table after reset or a table adoption the ceiling is P15.
+  first table after reset (formed from ACT_INIT in PRED_CFG) or a table
+  adoption the ceiling is P15.
   CAP_STATE, CAP_CORR and PRED show the pattern, the correction and the
   table.
 - Eight hard limits (brake, trip, droop level 3, current limit, thermal
