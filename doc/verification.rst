@@ -1693,8 +1693,9 @@ are the released checks, and the model keeps every trim at 0.
      - each rise at B+17 of a cap tick once the clean count reaches 3, the
        trim move's request in B+19, TRIM_REQ and TRIM_FORCE, RISES
    * - trim_dither_rise
-     - fixed activity; the budget set between the measured P3 and P4
-       power so that the cap's ceiling pattern alternates P3 and P4 (T-2)
+     - a load that follows the core clock, with work pending; the budget
+       set between the measured P3 and P4 power so that the cap's ceiling
+       pattern alternates P3 and P4 (T-2)
      - both states' trims rise while the command moves between them
    * - trim_fall
      - one window with 24 ones on a monitor (headroom -2)
@@ -1771,6 +1772,21 @@ are the released checks, and the model keeps every trim at 0.
        dips to 23 to 25, droop bursts, temperatures, hints, TRIM_CLEAR and
        TRIM_FREEZE, register traffic
      - the model compare, and that the trim of the settled P-state changed
+
+trim_dither_rise was written under the single activity with a fixed event
+rate (64 events a cycle). Under the per-state activity of "Power
+prediction" it failed with no mismatch against the model, and the model's
+trace showed why. With events that do not follow the core clock the power
+at P3 and P4 differs only by the V squared and leakage factors, so the
+table held PP[3] = 3,116 and PP[4] = 3,417 mW, and each trim at P4 took
+about 59 mW off PP[4]. The pattern began at P4 (n of 5 to 9 from the
+correction left by the windows predicted from ACT_INIT), P4 collected the
+first six trims, and PP[4] fell to PP[3]. lo then became 4, the pattern
+moved to P4/P5 and later P5/P6, and P3 was never visited with trims
+enabled (P3 0 ticks, P4 15, trims P3 0 and P4 15). The line now drives
+13 events a cycle for every 50 of FLL ratio with work pending, as the pred
+lines do, so both states learn one activity per core cycle and the step
+PP[4] - PP[3] is 835 mW, as the test assumed. Its checks are unchanged.
 
 Review rows T-2 to T-5 are covered by trim_dither_rise and trim_clean_rise
 (T-2), trim_droop_move, trim_backoff_levels and trim_holdoff (T-3),
@@ -1896,7 +1912,11 @@ and the cycles and register reads compared.
 The cap law of these runs was the released one. With the predicted-power
 law, trim_dither_rise passes under both simulators (``make test
 TEST_SET=all TESTS='^trim_dither_rise$'``): one rise at P3 and one at P4,
-in 52,816 cycles and 95 reads under Verilator.
+in 52,816 cycles and 95 reads under Verilator. With idle windows and the
+per-state activity, and the load that follows the core clock, it passes
+under the team simulator (``python3 tools/run_tests.py --set all --sims
+poppy --filter '^trim_dither_rise$'``) with no mismatch: three rises at P4
+and one at P3, in 64,808 cycles and 95 reads.
 
 The released tb_top lines were run under Verilator with the trim model in
 place and TRIM_EN clear. Before the cap tests were merged, 72 released lines

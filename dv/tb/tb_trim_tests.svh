@@ -242,8 +242,11 @@
     int power3, power4, seen3 = 0, seen4 = 0;
     start_common(1);
     tel_ready_pct = 100;
-    event_sum = 64;
-    work_pend = 1'b1;  // windows without work pending would never teach the activity
+    work_pend = 1'b1;
+
+    // Load that follows the core clock, so that P3 and P4 learn one activity per core cycle and
+    // the trims at P4 do not bring its prediction down to that of P3
+    pred_load = 13;
     apb_write(ALB_QOS_FLOOR, 15);
     vmax_limit(trim_vid[4]);
     wait_cycles(1200);
