@@ -1779,7 +1779,7 @@ prediction" it failed with no mismatch against the model, and the model's
 trace showed why. With events that do not follow the core clock the power
 at P3 and P4 differs only by the V squared and leakage factors, so the
 table held PP[3] = 3,116 and PP[4] = 3,417 mW, and each trim at P4 took
-about 59 mW off PP[4]. The pattern began at P4 (n of 5 to 9 from the
+about 60 mW off PP[4]. The pattern began at P4 (n of 5 to 9 from the
 correction left by the windows predicted from ACT_INIT), P4 collected the
 first six trims, and PP[4] fell to PP[3]. lo then became 4, the pattern
 moved to P4/P5 and later P5/P6, and P3 was never visited with trims
