@@ -3177,7 +3177,18 @@ one passed with no mismatch against the model:
      - 0.030 to 0.626
 
 The worst windows of the two cap_step lines are those of instance 2,
-which drew a memory-bound share of 0.57 and runs in P6 to P10. The sweep
+which drew a memory-bound share of 0.57 and runs in P6 to P10.
+
+With the idle windows and the per-state activity of "Power prediction" we
+ran the released _mem lines again with ``python3 tools/run_tests.py --set
+release --sims verilator --jobs 3`` and their names in ``--filter``. All
+passed with no mismatch against the model. The cap figures changed to
+0.94% for cap_step_p64_mem (instance 2 again, share 0.573), 1.25% for
+cap_campaign_p4_mem, 1.90% for cap_campaign_floor3_mem and 1.08% for
+cap_campaign_floor2_mem, each with the same stretches measured and not
+reachable and a span of one P-state. est_accuracy_mem read 27,960 values
+bit-exact at 0.18% and b16_shortest_mem 8,004 commands, as before.
+cap_step_p4_mem, a CI line, was not run here. The sweep
 finds the misses of this law at some budgets of the lowest pairs after a
 cut, which these seeds do not place (see ``doc/known_issues.rst``).
 
@@ -3545,92 +3556,109 @@ fixed-point model, and does not bound I, E' or n in real arithmetic.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 22 20
+   :widths: 26 12 12 16 18 16
 
    * - Test
      - Stretches measured
      - Not reachable
      - Worst 100 us average
+     - Worst, idle windows and per-state activity
      - Widest span
    * - cap_campaign_p1
      - 4
      - 2
      - 0.97%
+     - 2.15%
      - 1 P-state
    * - cap_campaign_p4
      - 5
      - 1
      - 0.94%
+     - 0.97%
      - 1 P-state
    * - cap_campaign_p64
      - 5
      - 1
      - 0.79%
+     - 0.73%
      - 1 P-state
    * - cap_campaign_p4_all
      - 6
      - 2
      - 1.16%
+     - 1.31%
      - 1 P-state
    * - cap_campaign_p4_s44
      - 8
      - 0
      - 1.00%
+     - 0.95%
      - 1 P-state
    * - cap_campaign_floor3
      - 7
      - 1
      - 0.65%
+     - 0.68%
      - 1 P-state
    * - cap_campaign_floor3_s51
      - 8
      - 0
      - 0.90%
+     - 0.86%
      - 1 P-state
    * - cap_campaign_floor3_s52
      - 5
      - 1
      - 0.92%
+     - 1.05%
      - 1 P-state
    * - cap_campaign_floor3_p1
      - 6
      - 0
      - 0.94%
+     - 0.93%
      - 1 P-state
    * - cap_campaign_floor3_p64
      - 7
      - 1
      - 1.40%
+     - 1.56%
      - 1 P-state
    * - cap_campaign_floor2
      - 7
      - 1
      - 0.96%
+     - 1.71%
      - 1 P-state
    * - cap_campaign_floor2_s62
      - 6
      - 0
      - 1.61%
+     - 1.52%
      - 1 P-state
    * - cap_campaign_floor2_s63
      - 8
      - 0
+     - 1.06%
      - 1.06%
      - 1 P-state
    * - cap_campaign_floor2_p1
      - 5
      - 1
      - 1.51%
+     - 1.45%
      - 1 P-state
    * - cap_campaign_floor2_p64
      - 8
      - 0
      - 1.05%
+     - 1.12%
      - 1 P-state
    * - cap_campaign_floor1
      - 5
      - 0
      - 0.94%
+     - 1.06%
      - 1 P-state
 
 cap_campaign_floor1 also measured three stretches between the powers at P1
@@ -3638,6 +3666,19 @@ and P2, counted apart: 6.76%, 12.09% and 11.78% from the budget beside
 half tick shares of 17.60%, 17.67% and 13.05%, with spans of one, zero and
 zero P-states. Only their span is required, so the line passes. Each of
 the sixteen lines took 49 to 67 s in that run.
+
+The column of the idle windows and the per-state activity of "Power
+prediction" is from ``python3 tools/run_tests.py --set release --sims
+verilator --jobs 3`` with the campaign, borrowing, _trim, _hints and _mem
+lines named in ``--filter``. All sixteen lines passed with no mismatch
+against the model, the same stretches measured and not reachable as above,
+and a widest span of one P-state. The largest change is in cap_campaign_p1,
+where the stretch of the borrowing instance 1 at level 0.50 on the pair
+P7/P8 (half tick share 0.99%) reached 2.15%, and in cap_campaign_floor2
+(1.71%). The three stretches of cap_campaign_floor1 between P1 and P2 gave
+7.50%, 18.27% and 11.56% beside half tick shares of 17.60%, 17.66% and
+13.05%, with spans of one, one and zero P-states, so the second now lies
+beyond its half tick share. Each line took 42 to 48 s.
 
 cap_campaign_p64 measures one stretch fewer than it did under the cap law
 of release 1.3. From 1,272 us the borrowing instance 1 stayed at E = A = 664 mW, below the
@@ -4837,12 +4878,18 @@ model.
      - 8,004 commands, every one at B+16, none missed
      - 142 launches, 1,733 taken
    * - cap_step_p4_hints
-     - worst 100 us average 1.44% from budget, span one P-state
+     - worst 100 us average 1.44% from budget, span one P-state (1.41%
+       with idle windows and the per-state activity)
      - 386 launches, 4,892 taken
    * - est_accuracy_hints
      - 27,960 reads bit-exact to the fixed-point model, at most 0.173%
        from the double-precision one
      - 38 launches, 403 taken
+
+The figure in parentheses is from ``python3 tools/run_tests.py --set
+release --sims verilator --jobs 3`` with the four _hints lines in
+``--filter``, on the tree with idle windows and the per-state activity.
+All four passed with no mismatch against the model.
 
 Before the prediction fix cap_step_p4_hints missed the cap target at
 3.39% with a span of two P-states (see "Closed-loop cap sweep" for the
@@ -4991,12 +5038,18 @@ The released targets with trim on, from the same run, all passed:
      - 8,004 commands, every one at B+16, none missed
      - 258 rises, 161 trim moves
    * - cap_step_p4_trim
-     - worst 100 us average 0.80% from budget, span one P-state
+     - worst 100 us average 0.80% from budget, span one P-state (also
+       0.80% with idle windows and the per-state activity)
      - 80 rises, 46 trim moves
    * - est_accuracy_trim
      - 27,960 reads bit-exact to the fixed-point model, at most 0.232%
        from the double-precision one
      - 102 rises, 69 trim moves, 5,143 windows with corrected factors
+
+The figure in parentheses is from ``python3 tools/run_tests.py --set
+release --sims verilator --jobs 3`` with the four _trim lines in
+``--filter``, on the tree with idle windows and the per-state activity.
+All four passed with no mismatch against the model.
 
 trim_hints_on runs the trim_energy_on load with hints on. In the same run
 it passed, with mean trims of 3.39 to 3.59 steps and 43 rises, and its
