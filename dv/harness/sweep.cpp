@@ -720,6 +720,8 @@ int main(int argc, char **argv) {
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
   const bool hints = std::atoi(arg(argc, argv, "--hints", "0")) != 0;
   memory_profile = std::atoi(arg(argc, argv, "--memory", "0")) != 0;
+  // Dips of work pending in every window of any held level, for the load steps among others
+  const bool dips = std::atoi(arg(argc, argv, "--dips", "0")) != 0;
   gap_shift = std::atoi(arg(argc, argv, "--gap-shift", "0"));
   if (gap_shift < 0 || gap_shift > 7) {
     std::printf("sweep: --gap-shift must be 0 to 7\n");
@@ -745,6 +747,13 @@ int main(int argc, char **argv) {
   law.reload = std::string(arg(argc, argv, "--stale", law.reload ? "load" : "keep")) == "load";
   law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
   law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
+  law.idle_low =
+      static_cast<unsigned>(std::atoi(arg(argc, argv, "--idle-low", std::to_string(law.idle_low).c_str())));
+  if (law.idle_low < 1 || law.idle_low > static_cast<unsigned>(kWindowCycles)) {
+    std::printf("sweep: --idle-low must be 1 to %d\n", kWindowCycles);
+    return 2;
+  }
+  law.skip_after_idle = std::atoi(arg(argc, argv, "--skip-after-idle", law.skip_after_idle ? "1" : "0")) != 0;
   const std::string box_arg = arg(argc, argv, "--idle-box", law.idle_box_measured ? "measured" : "pred");
   if (box_arg != "pred" && box_arg != "measured") {
     std::printf("sweep: --idle-box must be pred or measured\n");
@@ -852,6 +861,7 @@ int main(int argc, char **argv) {
     job.trace = trace;
     job.hints = hints;
     job.act_init = act_init;
+    job.dips = job.dips || dips;
   }
   if (all.empty()) {
     std::printf("sweep: no budget to run\n");
@@ -872,9 +882,10 @@ int main(int argc, char **argv) {
   else
     std::printf("sweep: single activity\n");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
-  std::printf("sweep: a used window enters after %u clean windows, idle windows %s, an idle window enters PPB %s, "
-              "ACT_INIT %s\n",
-              law.hold, law.idle_rule ? "left out of the activity" : "used as any other",
+  if (law.skip_after_idle) std::printf("sweep: the window after an idle window is not used\n");
+  std::printf("sweep: a used window enters after %u clean windows, idle windows (work pending low in %u of %d "
+              "cycles) %s, an idle window enters PPB %s, ACT_INIT %s\n",
+              law.hold, law.idle_low, kWindowCycles, law.idle_rule ? "left out of the activity" : "used as any other",
               law.idle_box_measured ? "as measured" : "as predicted",
               act_init >= 0 ? std::to_string(act_init).c_str() : "at its reset value");
   std::fflush(stdout);
