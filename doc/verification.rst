@@ -1776,7 +1776,7 @@ are the released checks, and the model keeps every trim at 0.
 trim_dither_rise was written under the single activity with a fixed event
 rate (64 events a cycle). Under the per-state activity of "Power
 prediction" it failed with no mismatch against the model, and the model's
-trace showed why. With events that do not follow the core clock the power
+trace, taken before the idle threshold of 64 cycles, showed why. With events that do not follow the core clock the power
 at P3 and P4 differs only by the V squared and leakage factors, so the
 table held PP[3] = 3,116 and PP[4] = 3,417 mW, and each trim at P4 took
 about 60 mW off PP[4]. The pattern began at P4 (n of 5 to 9 from the
@@ -1915,8 +1915,11 @@ TEST_SET=all TESTS='^trim_dither_rise$'``): one rise at P3 and one at P4,
 in 52,816 cycles and 95 reads under Verilator. With idle windows and the
 per-state activity, and the load that follows the core clock, it passes
 under the team simulator (``python3 tools/run_tests.py --set all --sims
-poppy --filter '^trim_dither_rise$'``) with no mismatch: three rises at P4
-and one at P3, in 64,808 cycles and 95 reads.
+poppy --filter '^trim_dither_rise$'``) with no mismatch. With a window idle
+on any cycle without work pending it gave three rises at P4 and one at P3
+in 64,808 cycles, and with the idle threshold of 64 cycles and the window
+after an idle one left out it gives five rises at P3 and one at P4 in
+48,816 cycles, both with 95 reads.
 
 The released tb_top lines were run under Verilator with the trim model in
 place and TRIM_EN clear. Before the cap tests were merged, 72 released lines
