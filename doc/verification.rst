@@ -3184,7 +3184,8 @@ which drew a memory-bound share of 0.57 and runs in P6 to P10.
 
 With the idle windows and the per-state activity of "Power prediction" we
 ran the released _mem lines again with ``python3 tools/run_tests.py --set
-release --sims verilator --jobs 3`` and their names in ``--filter``. All
+release --sims verilator --jobs 3`` and their names in ``--filter``, before
+and after the idle threshold of 64 cycles, with the same figures. All
 passed with no mismatch against the model. The cap figures changed to
 0.94% for cap_step_p64_mem (instance 2 again, share 0.573), 1.25% for
 cap_campaign_p4_mem, 1.90% for cap_campaign_floor3_mem and 1.08% for
@@ -3673,9 +3674,11 @@ the sixteen lines took 49 to 67 s in that run.
 The column of the idle windows and the per-state activity of "Power
 prediction" is from ``python3 tools/run_tests.py --set release --sims
 verilator --jobs 3`` with the campaign, borrowing, _trim, _hints and _mem
-lines named in ``--filter``. All sixteen lines passed with no mismatch
-against the model, the same stretches measured and not reachable as above,
-and a widest span of one P-state. The largest change is in cap_campaign_p1,
+lines named in ``--filter``, once with a window idle on any cycle without
+work pending and once with the idle threshold of 64 cycles and the window
+after an idle one left out. Both runs gave the same figures. All sixteen
+lines passed with no mismatch against the model, the same stretches
+measured and not reachable as above, and a widest span of one P-state. The largest change is in cap_campaign_p1,
 where the stretch of the borrowing instance 1 at level 0.50 on the pair
 P7/P8 (half tick share 0.99%) reached 2.15%, and in cap_campaign_floor2
 (1.71%). The three stretches of cap_campaign_floor1 between P1 and P2 gave
@@ -5115,7 +5118,8 @@ model.
 
 The figure in parentheses is from ``python3 tools/run_tests.py --set
 release --sims verilator --jobs 3`` with the four _hints lines in
-``--filter``, on the tree with idle windows and the per-state activity.
+``--filter``, on the tree with idle windows and the per-state activity,
+before and after the idle threshold of 64 cycles, with the same figures.
 All four passed with no mismatch against the model.
 
 Before the prediction fix cap_step_p4_hints missed the cap target at
@@ -5275,7 +5279,8 @@ The released targets with trim on, from the same run, all passed:
 
 The figure in parentheses is from ``python3 tools/run_tests.py --set
 release --sims verilator --jobs 3`` with the four _trim lines in
-``--filter``, on the tree with idle windows and the per-state activity.
+``--filter``, on the tree with idle windows and the per-state activity,
+before and after the idle threshold of 64 cycles, with the same figures.
 All four passed with no mismatch against the model.
 
 trim_hints_on runs the trim_energy_on load with hints on. In the same run
