@@ -5557,12 +5557,13 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (258 runs)
-     - At release only (270 runs)
+     - In CI (281 runs)
+     - At release only (279 runs)
    * - ``dv/harness``
-     - 17 lines under Verilator: the targets, corner cases and borrowing
+     - 19 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
-       sync_cycle_access, the two patch_ctrl lines and cap_step_p4_mem
+       sync_cycle_access, the two patch_ctrl lines, cap_step_p4_mem,
+       cap_step_p4_bubble and cap_idle_gap
      - 53 lines: visit_counts, every cap_campaign line, trim_energy_on and _off,
        trim_hints_on, hint_launch_on and _off, the eight ``_hints`` and
        ``_trim`` lines of released targets, b16_shortest_auth, the ``_mem`` lines other than
@@ -5572,13 +5573,15 @@ the release.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 92 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 96 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
        parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
-       auth_pass and auth_arm_boundary also under the team simulator, and
-       seven pred lines (c1_cut_raise, c2_vmax_lo, c3_early_budget,
-       c4_resync_forming, trim, adopt and reset) under the team simulator
-       only
+       auth_pass, auth_arm_boundary and the four strap and fuse lines
+       (auth_strap_arm, auth_strap_boundary, auth_fuse_edge,
+       auth_pin_reset) also under the team simulator, and sixteen pred
+       lines (c1_cut_raise, c2_vmax_lo, c3_early_budget, c4_resync_forming,
+       trim, adopt, reset and the nine lines of idle windows, pred_i1_dips
+       to pred_m2_idle_launch) under the team simulator only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, cap_regs, dr10_brake_s22, dr2_budget_edge,
        dr5_emerg_raise, dr13_droop_hold, work_pend, est_commit, hist,
@@ -5587,7 +5590,7 @@ the release.
        windows, first_cycle, tag_sync, resync, commit, b5, lease_evt),
        trim_dither_rise, trim_est_factor, four visit lines (swap_edges,
        resync_swap, enable, clear_fetch) and the nine pred lines not run in
-       CI under both simulators, the seven pred lines of CI under
+       CI under both simulators, the sixteen pred lines of CI under
        Verilator, and the other lines under the team simulator
    * - ``dv/units`` and ``dv/model``
      - every line under both simulators
