@@ -222,8 +222,8 @@ release` runs outside CI.
 |---|---|---|
 | Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,789 (245 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,455 budget updates running; the same with hints on, with trims on (258 rises, 161 trim moves), with the memory-bound profile, and with authentication required on all four instances and 1,032 authenticated loads (764 switched in, 159 refused for their tag, 109 for their version) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, b16_shortest_mem, b16_shortest_auth, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 0.80% (PERIOD 4) and 0.78% (PERIOD 64) from the budget, span one P-state; 1.44% with hints on and 0.80% with trims on. Sixteen campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing: every measured stretch within 3% (worst 1.61%), span one P-state. Budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`). With the memory-bound profile, in which a drawn share of the events of each compute phase keeps its rate at any core clock, 2.78% (PERIOD 4) and 2.95% (PERIOD 64), and three campaign lines at floors P2 to P4 within 2.19%, span one P-state | harness cap_step_p4, cap_step_p64 and cap_step_p4_mem, `make test`; cap_step_p4_hints, cap_step_p4_trim, cap_step_p64_mem and the cap_campaign lines, `make release` |
-| The same, with the C++ model in closed loop with the harness plants | 979 budgets at floors P2, P3 and P4: none over 3% (worst 1.89%, 1.56% and 1.46%), no span over one P-state, no double-precision bound left; 48 load steps within 1.62%; 64 runs with a limit, the floor or the proposal holding the command before a step within 1.12%; 119 budgets within 1.52%; with the hint plant, 22 budgets within 1.49%. With events that do not follow the clock the law misses on some budgets after a cut: on 144 budgets, 6, 4 and 2 over 3% at floors P2, P3 and P4 with a tenth of the events (worst 4.69%), 10, 7 and 4 with the harness's memory-bound profile (worst 7.68%); see `doc/known_issues.rst` | `make sweep`, with `--cases=load`, `--cases=holds`, `--budgets=40`, `--hints=1`, and `--budgets=48` with `--fixed-share=0.1` or `--memory=1` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 0.79% (PERIOD 4) and 0.84% (PERIOD 64) from the budget, span one P-state; 1.41% with hints on and 0.80% with trims on; 1.00% with a 1 us gap in the load every 10 us. Sixteen campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing: every measured stretch within 3% (worst 2.15%), span one P-state. Budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`). With the memory-bound profile, in which a drawn share of the events of each compute phase keeps its rate at any core clock, 0.54% (PERIOD 4) and 0.94% (PERIOD 64), and three campaign lines at floors P2 to P4 within 1.90%, span one P-state. After idle gaps of 20 to 60 us, where no load holds for 300 us and the target does not apply, the largest 100 us average after a launch is 13.35% over the budget | harness cap_step_p4, cap_step_p64, cap_step_p4_mem, cap_step_p4_bubble and cap_idle_gap, `make test`; cap_step_p4_hints, cap_step_p4_trim, cap_step_p64_mem and the cap_campaign lines, `make release` |
+| The same, with the C++ model in closed loop with the harness plants | On 144 budgets at floors P2, P3 and P4, none over 3% and no span over one P-state with no share of events outside the core clock (worst 2.01%), with a tenth, three tenths or half of them (worst 1.99%, 1.36% and 1.97%) and with the harness's memory-bound profile (worst 2.39%); held loads with a 1 us gap every 10 us at eight gap positions within 1.91%; 48 load steps within 2.74%, and with three tenths of the events outside the core clock 2 of 48 over 3% (worst 3.56%, see `doc/known_issues.rst`). The 979-budget grid and the hint-plant runs were made on the law of release 1.4 and not again | `make sweep`, with `--budgets=48`, `--fixed-share=0.1`, `0.3` or `0.5`, `--memory=1`, `--cases=bubble --gap-shift=0..7` and `--cases=load` |
 | Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.232%, 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors), 0.18% with the memory-bound profile | harness est_accuracy, `make test`; est_accuracy_hints, est_accuracy_trim, est_accuracy_mem, `make release` |
 | With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | Worst 0.38% with the need above A + R and 1.25% in the B-1 case (need between A and A + R), 0.42% and 0.10% after a cut and a raise, 0.49% over long links, span one P-state or less | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 16,244 decision boundaries checked over the 50 harness lines of that run, with the chain joined, and no excess outside the bounded cases | harness conservation check in every harness test, `make test` and `make release` |
