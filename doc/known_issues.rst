@@ -206,6 +206,15 @@ Verification
   of which about 4 compile the model. In the CI set that comes to about
   120 processor seconds of the 265 that the team simulator's 88 runs take
   (``doc/verification.rst``, "CI time").
+* With the cases of auth_pin_reset in the test sequence of tb_top, the
+  Verilator build of tb_top did not finish its own passes in 45 minutes,
+  against about 4 minutes without them. Leaving the loops of the test
+  unrolled or not, moving its fork into a process of its own, running the
+  whole test in a process of its own and passing the pins as a packed
+  vector each left the build as slow. The cause was not found. The cases
+  are therefore built only from ``dv/tb/files_pin_reset.f``, which defines
+  ``TB_AUTH_PIN_RESET``, and the line runs in CI under the team simulator
+  and under Verilator only in ``make release``.
 * The simulator's line coverage does not count a ``return`` inside a
   function. In the ``.ci/run`` of the final RTL coverage was 98.5% of
   lines and 98.8% of branches. Two points of alb_est_pred cannot be

@@ -1540,6 +1540,7 @@
     strap_boundary_case(0, 4);
   endtask
 
+`ifdef TB_AUTH_PIN_RESET
   // STRAP READ BACK AND RESET
   // AUTH_STATUS read in the cycle in which the strap rises or falls shows the strap of the cycle
   // before, read in the cycle after it the new one, and with LOCK set REQUIRED stays 1. Resets
@@ -1615,6 +1616,14 @@
     foreach (arms[k]) pin_reset_case(arms[k], 1'b1);
     auth_boot();
   endtask
+
+`else
+  // Built only from dv/tb/files_pin_reset.f, which defines TB_AUTH_PIN_RESET. With these cases
+  // in the test sequence the Verilator build of tb_top took several times longer.
+  task automatic test_auth_pin_reset();
+    require(1'b0, "auth_pin_reset needs the build of dv/tb/files_pin_reset.f");
+  endtask
+`endif
 
   // RANDOM LINE
   // Loads with good and bad tags, versions about the floor, requests in any cycle of a check,

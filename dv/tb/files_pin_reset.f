@@ -1,0 +1,2 @@
++define+TB_AUTH_PIN_RESET
+-f dv/tb/files.f
