@@ -859,10 +859,56 @@ the same argument. ``python3 scripts/mutants.py run --sims poppy --ids
      - control
      - auth_pass
      - killed
+   * - M98
+     - alb_est_pred_act.sv:188
+     - control
+     - est_seed1
+     - killed
+   * - M99
+     - alb_est_pred_act.sv:138
+     - control
+     - est_seed1
+     - killed
+   * - M100
+     - alb_est_pred_act.sv:185
+     - data
+     - est_seed1
+     - killed
+   * - M101
+     - alb_est_pred_act.sv:125
+     - data
+     - est_pred_band
+     - killed
+   * - M102
+     - alb_est_pred.sv:456
+     - control
+     - est_seed1
+     - killed
+   * - M103
+     - alb_est_pred.sv:299
+     - data
+     - est_seed1
+     - killed
 
-In numbers: 82 rows, 70 killed, 10 proved equivalent (M17, M24, M26, M64,
+In numbers: 88 rows, 76 killed, 10 proved equivalent (M17, M24, M26, M64,
 M66, M70, M73, M83, M84, M91) and two waived (M56, M82), which is the
 limit.
+
+M98 to M103 were drawn for the per-state activity of the estimator, four
+with ``draw --file rtl/est/alb_est_pred_act.sv --count 4`` from the new
+file and two with ``draw --file rtl/est/alb_est_pred.sv --count 2`` from
+the file that holds the idle windows and the hold queue, and the table was
+committed with them before their first run. They fell on the fill scan
+(M98 and M100), the first-entry flag of a state (M99), the band (M101),
+the valid bit at a table adoption (M102) and the list step counter
+(M103). M101 runs against ``est_pred_band``, the unit line with a step of
+a state's activity exactly at the band, and the others against
+``est_seed1``. All six were killed under the team simulator
+(``python3 scripts/mutants.py run --ids '^M(98|99|100|101|102|103)$'``).
+When the idle threshold and the window after an idle one went into
+alb_est_pred, M73, M102 and M103 moved and their line numbers were
+updated, M102 and M103 were killed again and M73 was proved equivalent
+again (171 s).
 
 Equivalent mutants
 ------------------
