@@ -274,12 +274,12 @@ Other checks:
 | Elaboration rules (no latch, loop, undriven or multiply driven net, no warning outside the waiver list) | pass, no warning | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit, the visit counters at 16 entries and the patch unit's authentication rules with the engine's result free | 22 jobs pass; the patch proof closes by k-induction at depth 4 and its cover task reaches a tag-checked switch at step 269 on a fixed schedule; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
 | Line and branch coverage of the RTL | 98.3% of lines (774 of 787 points), 98.8% of branches (988 of 1,000) against a target of 90%, from tb_top and the unit tests alone; alb_auth 95.1% and 100%, alb_auth_sha 100% and 100% with its round constant table excluded (its entries are `return` statements, which the simulator does not count), alb_policy_patch 97.8% and 98.3%. 105 of 107 cover points hit in the last runs; the two missed ones are reached by dr3_limit_sweep, which is back in CI in this tree | `make coverage` |
-| Mutation check, 82 one-line faults | 70 killed, 10 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the rows without a proof ran in `.ci/run` of this tree, the ten rows with an equivalence proof run in `make release` and ran alone on this tree | `make mutants`, `make release` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 108,213 cells; no negative setup slack in the timing report (worst +49.6 ps, in the SHA-256 round of the authentication engine) and +2 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the fourteen units, WC and BC | Not run on this tree: alb_policy with the authentication engine and alb_regs have not been laid out, and alb_est has changed since only in the lane select of its trim correction. One run on the RTL before release 1.4: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +29.8 ps at WC and +507.4 ps at BC, worst hold +48.5 ps at WC and +11.1 ps at BC), every routed netlist equal to its RTL | `make pnr` |
-| Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass | `make pnr` (gate-level step) |
+| Mutation check, 88 one-line faults | 76 killed, 10 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the rows without a proof run in `.ci/run`, the ten rows with an equivalence proof in `make release` | `make mutants`, `make release` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 111,438 cells; no negative setup slack in the timing report (worst +59.9 ps, from `i_gsync` into the sequencer) and +8 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
+| Layout of the fourteen units and the authentication engine on its own, WC and BC | One run on this tree (1,074 s): every net routed, no router DRC violation, no negative setup or hold slack (worst setup +34.9 ps at WC and +509.1 ps at BC, worst hold +52.2 ps at WC and +15.4 ps at BC), every routed netlist equal to its RTL | `make pnr` |
+| Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass, in the same run | `make pnr` (gate-level step) |
 
-alb_pcu synthesizes to about 108,000 cells, which is over the 40,000 cells up
+alb_pcu synthesizes to about 111,000 cells, which is over the 40,000 cells up
 to which a block is laid out whole, so `make pnr` lays out each of the
 fourteen units, and the authentication engine on its own, from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
