@@ -183,13 +183,14 @@ Verification
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
 * ``make release`` ran once as one target, on release 1.4
-  (``doc/verification.rst``, "CI and release runs"). One of its 206 test
-  runs failed, b16_shortest_trim, because the harness allowed too few
-  cycles for its last register reads behind a queued patch load under the
-  back-to-back bus traffic. The harness was changed and the line passed
-  alone on this tree, but ``make release`` was not run again as one
-  target, and the release lines of the authenticated patch tables and the
-  memory-bound profile have run only on their own.
+  (``doc/verification.rst``, "CI and release runs"), and not yet on this
+  tree. A run on a fresh clone of this tree was started beside the
+  ``.ci/run`` of the same tree and stopped after about 30 minutes, so that
+  the CI run could finish. Before it, every harness line of the release set
+  (53 lines) passed under Verilator on the built cap law, and every tb_top
+  and unit line of the release set passed under the team simulator, each
+  run on its own. The Verilator runs of the tb_top lines that CI leaves to
+  the release did not run on this tree.
 * ``.ci/run`` is over its size. Two runs on fresh clones of this tree on
   an otherwise idle machine took 6,713 and 7,108 processor seconds
   against the 6,500 that CI is sized for (on two cores about 56 to 59

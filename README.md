@@ -7,9 +7,10 @@ P-state on a fixed schedule from a policy table, a power cap and hard
 limits, and sequences the regulator, the FLL, the clock gate and retention
 so that frequency never runs ahead of voltage.
 
-This tree is release 1.5 (VERSION register 0x00010500). Release 1.5 is
-release 1.4 with authenticated patch tables and a cap law that learns from
-working windows only. The estimator keeps a table of the power that the
+This tree carries release 1.5 (VERSION register 0x00010500), release 1.4
+with authenticated patch tables and a cap law that learns from working
+windows only. `make pnr` and `make synth` ran on it, but `make release` has
+not yet run on it as one target (`doc/known_issues.rst`). The estimator keeps a table of the power that the
 cluster would draw at every P-state, and the cap controller sets its
 P-state ceiling from that table, with a correction that integrates the
 error of the prediction. The activity behind the table is kept per
