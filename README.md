@@ -210,14 +210,13 @@ cap law.
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that runs it. The figures of the released lines are from `make
-test TEST_SET=all TEST_SIMS=verilator` with the 42 harness lines below named
-in `TESTS`, on the tree before the back-to-back bus traffic of the
-testbenches, in which every line passed. Each of those lines ran again on
-release 1.4 with that traffic, in `make release` or in CI, and passed but
-for one listed in `doc/known_issues.rst`. The figures of the `_mem` and
-`_auth` lines are from their own runs on this tree. A line marked `make
-release` runs outside CI.
+make target that runs it. The cap figures are from the harness lines run
+under Verilator on this tree, the CI lines in its `.ci/run` and the 53
+harness lines of the release set through `tools/run_tests.py --set
+release` on their own, where every line passed. The droop, schedule,
+estimator and borrowing figures are from release 1.4, whose lines passed
+again on this tree in the same runs. A line marked `make release` runs
+outside CI.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -270,11 +269,11 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set (258 runs) | all passed in `.ci/run` on a fresh clone of this tree (no known failure is in the CI set) | `make test` |
+| Unit, top-level and harness tests of the CI set (281 runs) | all passed in `.ci/run` on a fresh clone of this tree (no known failure is in the CI set) | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net, no warning outside the waiver list) | pass, no warning | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit, the visit counters at 16 entries and the patch unit's authentication rules with the engine's result free | 22 jobs pass; the patch proof closes by k-induction at depth 4 and its cover task reaches a tag-checked switch at step 269 on a fixed schedule; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
-| Line and branch coverage of the RTL | 98.3% of lines (774 of 787 points), 98.8% of branches (988 of 1,000) against a target of 90%, from tb_top and the unit tests alone; alb_auth 95.1% and 100%, alb_auth_sha 100% and 100% with its round constant table excluded (its entries are `return` statements, which the simulator does not count), alb_policy_patch 97.8% and 98.3%. 105 of 107 cover points hit in the last runs; the two missed ones are reached by dr3_limit_sweep, which is back in CI in this tree | `make coverage` |
+| Line and branch coverage of the RTL | 98.4% of lines (808 of 821 points), 98.9% of branches (1,042 of 1,054) against a target of 90%, from tb_top and the unit tests alone; alb_auth_sha's round constant table is excluded (its entries are `return` statements, which the simulator does not count). All 107 cover points hit | `make coverage` |
 | Mutation check, 88 one-line faults | 76 killed, 10 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the rows without a proof run in `.ci/run`, the ten rows with an equivalence proof in `make release` | `make mutants`, `make release` |
 | Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 111,438 cells; no negative setup slack in the timing report (worst +59.9 ps, from `i_gsync` into the sequencer) and +8 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
 | Layout of the fourteen units and the authentication engine on its own, WC and BC | One run on this tree (1,074 s): every net routed, no router DRC violation, no negative setup or hold slack (worst setup +34.9 ps at WC and +509.1 ps at BC, worst hold +52.2 ps at WC and +15.4 ps at BC), every routed netlist equal to its RTL | `make pnr` |
@@ -285,9 +284,10 @@ to which a block is laid out whole, so `make pnr` lays out each of the
 fourteen units, and the authentication engine on its own, from one configuration (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
-`make sweep` run outside CI. `.ci/run` on fresh clones of this tree took
-1,168 s and 1,284 s (20 to 21 minutes) and 6,713 and 7,108 processor
-seconds on eight otherwise idle cores, over the 6,500 that CI is sized
-for. The figures are in `doc/verification.rst`, "CI time".
+`make sweep` run outside CI. `.ci/run` on a fresh clone of this tree
+passed in 2,343 s and 8,523 processor seconds on eight cores, beside a
+`make release` at the lowest priority for its first 28 minutes and a run of
+the release set under the team simulator for its last 14. The figures are
+in `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
