@@ -191,16 +191,15 @@ Verification
   and unit line of the release set passed under the team simulator, each
   run on its own. The Verilator runs of the tb_top lines that CI leaves to
   the release did not run on this tree.
-* ``.ci/run`` is over its size. Two runs on fresh clones of this tree on
-  an otherwise idle machine took 6,713 and 7,108 processor seconds
-  against the 6,500 that CI is sized for (on two cores about 56 to 59
-  minutes of processor time, inside the 120-minute limit). Moving 34 tb_top
-  lines and 6 checker lines outside the targets and corner cases to
-  ``make release`` saved less than the figure varies from run to run
-  (``doc/verification.rst``, "CI time"). The largest parts are the
-  instrumented tb_top build and runs, the harness targets and the mutant
-  runs. The cover task of the patch proof came after those runs and adds
-  about 57 processor seconds to ``make formal``.
+* ``.ci/run`` is not shown to meet 30 minutes on eight cores or 100 on
+  two. The one run on a fresh clone of this tree passed in 2,343 s and
+  8,523 processor seconds, but beside a ``make release`` for its first 28
+  minutes and a release run under the team simulator for its last 14
+  (``doc/verification.rst``, "CI time"). No run was made on an idle
+  machine or on two cores, where the processor seconds alone come to about
+  71 minutes. The largest part is the instrumented tb_top build and its
+  runs. On release 1.4 two runs on an idle machine took 6,713 and 7,108
+  processor seconds.
 * The team simulator compiles every testbench with every run, because its
   cache folder keeps no design that loads DPI C code, and every testbench
   with the C++ model is one. A tb_top run takes 6 to 9 processor seconds,

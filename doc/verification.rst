@@ -5674,6 +5674,26 @@ clone, so two clones can run CI at once.
 CI time
 ~~~~~~~
 
+On the release 1.5 tree (281 CI runs) one ``.ci/run`` on a fresh clone
+(CI=true, an empty HOME) on eight cores passed in 2,343 s and 8,523
+processor seconds: lint 4 s and 3 processor seconds, elab 0 and 0, formal
+614 and 626, mutants 425 and 785, coverage 2,337 and 7,109 (98.4% of
+lines, 98.9% of branches, 107 of 107 cover points), and test reported the
+280 results of the coverage run. A ``make release`` at the lowest
+scheduling priority ran beside it for its first 28 minutes and was then
+stopped, and a run of the release set under the team simulator (three
+jobs) ran beside its last 14 minutes, so the wall-clock time is not that of
+an idle machine. The largest part is the instrumented tb_top build, whose
+C++ compile took about 20 minutes of this run under that load. The run on two cores
+was not made. From the processor seconds it needs at least 71 minutes
+there, and the single-threaded steps of the tb_top build add to that.
+
+Before the strap and reset cases of auth_pin_reset moved to their own file
+list (``doc/known_issues.rst``), the Verilator pass of the tb_top build did
+not finish within 28 minutes in an earlier ``.ci/run`` of this tree, which
+was stopped with it. Without those cases the Verilator pass takes about 5
+minutes.
+
 Before the split, the ``.ci/run`` of release 1.3 took 2,038 s on eight
 cores and about 16,000 processor seconds (coverage 13,307, of which 6,247
 for the instrumented harness lines and 3,048 for the other simulator's
