@@ -23,6 +23,24 @@ otherwise, so the latencies below are exact.
 P-states are 4-bit numbers, P0 to P15. A higher number is a higher
 operating point. "min" and "max" on P-states compare the numbers.
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 14 52
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - BOOT_PSTATE
+     - 2 (P2)
+     - 0 to 15 (``pstate_t``); no other check
+     - P-state of the boot transition and reset value of the command
+       register; where this document names P2 for the boot, read
+       BOOT_PSTATE
+
 Ports
 -----
 
@@ -259,7 +277,7 @@ Ports
    * - o_cmd_pstate
      - out
      - 4
-     - 2
+     - BOOT_PSTATE
      - command register
    * - o_cmd_reason
      - out
@@ -313,7 +331,7 @@ Request outputs (``o_therm_req``, ``o_reg_req``, ``o_fll_req``,
 reset.
 
 After reset the sequencer boots as described under "Sequencer", the
-command register holds P2 with reason BOOT, the scheduler waits for the
+command register holds BOOT_PSTATE with reason BOOT, the scheduler waits for the
 first ``i_gsync``, and every configuration register holds its reset value in
 both its shadow and its active copy. Every requested trim and every trim in
 force is 0 (see "Vmin trim"). The power brake synchronizer is reset
@@ -330,7 +348,8 @@ aligned there are no grid steps, no windows and no decisions.
 * Alignment: the first cycle in which ``i_gsync`` is high after reset is
   cycle S0. It is a grid step, a period boundary and a cap tick. Writing
   CTRL.FREE_START while not aligned makes the cycle after the write's access
-  cycle S0 instead. FREE_START is ignored once aligned. After a FREE_START
+  cycle S0 instead. FREE_START is ignored once aligned. A FREE_START whose
+  access cycle holds the first sync is ignored. After a FREE_START
   alignment PERIOD_ACT keeps its value until the next ``i_gsync``.
   LIVE.aligned reads 1 from S0+1, whether S0 came from a sync or from
   FREE_START, and after a sync S0 PERIOD_ACT shows the new PERIOD from S0+1
@@ -349,7 +368,9 @@ aligned there are no grid steps, no windows and no decisions.
   event is stamped S'+1 and STATUS.RESYNC is set. If S' falls in B+1 to
   B+15 of an earlier boundary B, that decision is abandoned: no command is
   loaded for it, no telemetry record is sent, and the quantizer bins, the
-  proposal and the cap state stay as they were before B.
+  proposal and the cap state stay as they were before B. The PARITY event
+  of B's lookup is dropped when S' falls in B+1 to B+8 and stands from B+9
+  on.
 * Estimator windows are 400 cycles from S0 (S0 + 400k). A restarting sync
   never moves them.
 
@@ -395,13 +416,15 @@ registers act at once and have no shadow.
 * The shadowed registers (offsets 0x080 to 0x2FF) are committed together at
   the first period boundary B at which CTRL.COMMIT_REQ is set, that is, set
   by an access completed in cycle B-1 or earlier. The active copy shows the
-  new values from B+1. CTRL.COMMIT_REQ reads 0 from B+1.
+  new values from B+1. CTRL.COMMIT_REQ reads 0 from B+1 unless it is
+  written again in B.
 * A commit is refused whole if the shadow P-state table breaks the order
   rule: VID and ratio must be non-decreasing from P0 to P15, or if the
-  shadow trim configuration breaks the target rule of "Vmin trim" (TRIM_EN
-  set with TRIM_MASK 0, or a masked-in TARGET_s not above GTH1 + HYST).
-  A refused commit clears COMMIT_REQ, sets STATUS.CFG_ERR and logs
-  CFG_ERR. A good one logs CFG_COMMIT. Both are stamped B+1.
+  shadow trim configuration breaks the target rule of "Vmin trim" (with the
+  shadow TRIM_EN set, TRIM_MASK 0 or a masked-in TARGET_s not above
+  GTH1 + HYST). A refused commit clears COMMIT_REQ, sets STATUS.CFG_ERR and
+  logs CFG_ERR; STATUS.CFG_ERR reads 1 from B+1, the cycle of its stamp. A
+  good one logs CFG_COMMIT. Both are events of source REGS, stamped B+1.
 * PERIOD becomes active at syncs only (see above) and ignores COMMIT_REQ.
 * A write to PERIOD outside 1 to 64 gives PSLVERR and changes nothing.
 
@@ -881,8 +904,8 @@ inside a held load (a 1 us gap every 10 us), so the rules of the activity
 change nothing here. PPB is 0 after reset and keeps its value across a
 resync.
 
-The double-precision model takes the same entering windows, ages and
-sources of each a_q, RR as 2^22 / R[q], the activities and the table in real
+The double-precision model takes the same entering windows, with the same
+s, ages and sources of each a_q, RR as 2^22 / R[q], the activities and the table in real
 arithmetic with the same temperature and factors. The fixed-point activity stays within 0.05% plus
 3 counts of it and every PP[q] within 0.1% plus 3 mW.
 
@@ -952,7 +975,7 @@ The lookup of boundary B uses the patch state (patch active, bank,
 fallback) as visible in cycle B+4. Proposal, throttle and reason hold until
 the next period boundary, with one exception. At a decision boundary that is
 not a period boundary, an entry of the last period boundary that was not
-faulty, outside fallback, with delta > 0 is applied again: the proposal
+faulty and was looked up outside fallback, with delta > 0 is applied again: the proposal
 becomes min(max(p + delta, POLICY_MIN), 15) with p the settled P-state
 snapshot of this boundary, raised to at least P2 if ``i_work_pend`` was high
 in its cycle B. Throttle and reason stay. So a raise follows the cap ceiling
@@ -993,12 +1016,16 @@ after the ARM write's access cycle A, in cycle A+264.
   CANCEL, REVERT, ARM. A REVERT written in access cycle W takes effect at
   the first period boundary B >= W+1. A CANCEL or REVERT written in A+262
   drops the check and no result is shown. PATCH_REVERT carries data 0.
-  PATCH_CTRL.ADDR_RST is accepted while the port is locked.
+  PATCH_CTRL.ADDR_RST sets PATCH_ADDR to 0 and restarts at bits 31:0, also
+  while the port is locked.
 * The banks are not cleared at reset, so a table is loaded in full before
   ARM.
 * From the ARM write until the switch, refusal or cancel, PATCH_DATA and
-  PATCH_ADDR writes and a second ARM give PSLVERR and change nothing. A
-  PATCH_DATA write with i_pstrb other than 0xF gives PSLVERR.
+  PATCH_ADDR writes and a second ARM give PSLVERR and change nothing. While
+  the port is locked, a PATCH_CTRL write that holds ARM gives PSLVERR and
+  changes nothing, whatever else it holds. A PATCH_DATA write with i_pstrb
+  other than 0xF gives PSLVERR. A PATCH_ADDR write with i_pstrb[0] low
+  changes nothing.
 
 The lookup reads only the active bank and loads and checks touch only the
 inactive one, so they never meet.
@@ -1148,8 +1175,9 @@ check as on a CRC-only check, in every cycle of it.
   handled as above. After a match the tag check is dropped and no tag
   result is shown.
 * Written in A+264 to A+4958, they drop the tag check. No tag result, no
-  event and no count follow, and PATCH_STATUS state and AUTH_STATUS.RUNNING
-  read 0 from W+2.
+  event and no count follow. AUTH_STATUS.RUNNING reads 0 from W+2, and
+  PATCH_STATUS state reads 0 after a CANCEL and 3 after a REVERT until its
+  boundary.
 * Written in A+4959, they come too late. The result shows in A+4960 with
   its event and count, and then the request acts on the state that the
   result left: CANCEL drops a pending switch, and REVERT drops it and
@@ -1164,7 +1192,8 @@ PSLVERR, as above. When the check includes the tag check, writes of
 PATCH_CRC, PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7 give PSLVERR in the
 same cycles and change nothing, so the values that were checked are the
 values that switch in. During a CRC-only check these registers stay
-writable, and PATCH_CRC is compared as it stands at the result.
+writable. PATCH_CRC is compared as it stands in A+263, so a write that
+completes in A+263 or later is not compared.
 
 Authenticated flag
 ^^^^^^^^^^^^^^^^^^
@@ -1293,7 +1322,7 @@ lo and hi. Where it differs, the tables formed after windows at lo and at
 hi differ, n moves between ticks and e does not show the offset. The double-precision model recomputes I, E' and n at every
 tick in real arithmetic from the same e, table and state. I is within
 1/256 mW of it, E' within 1 mW plus 2/256 and n within 0.5 of the real
-count.
+count formed from the fixed-point E'.
 
 Holds and restarts:
 
@@ -1384,7 +1413,8 @@ at c+1 or later. An acknowledge accepted in a period boundary cycle clears
 the STALE counter, and that boundary does not increment it. The counter
 saturates at 15. At S0 the counter counts the time since reset as a period.
 Every limit that becomes active sets its sticky bit in STATUS[23:16] and
-STATUS.EMERG is set when it lowers the command. One LIMIT_ON event per
+STATUS.EMERG is set when it lowers the command: it reads 1 from the cycle
+after the one in which ``o_cmd_emerg`` is high. One LIMIT_ON event per
 cycle carries data[7:0] = the limits that became active in that cycle and
 data[15:8] = all active limits, stamped in the cycle they first show active.
 
@@ -2212,9 +2242,10 @@ counted in a read completed in cycle c + 1 or later.
 The counters behave as the residency histograms, with their own controls.
 They saturate at 2^48 - 1 and set their sticky overflow bit (HINT_CNT_HI
 bit 31). STATUS.HINT_OVF is set only when an overflow bit goes from 0 to 1.
-While CTRL.HINT_FREEZE is set no counter changes. CTRL.HINT_CLEAR zeroes
-every counter and overflow bit in the next cycle, and a clear and an
-increment in the same cycle leave 0. The counters are read live.
+While CTRL.HINT_FREEZE is set no counter counts; a HINT_CLEAR still
+zeroes them. CTRL.HINT_CLEAR zeroes every counter and overflow bit in the
+next cycle, and a clear and an increment in the same cycle leave 0. The
+counters are read live.
 
 HINT_CLIP. An allowance window with at least one clipped hint, following a
 window without one or starting at the end of reset, logs HINT_CLIP in the
@@ -2434,9 +2465,9 @@ A change decided in cycle c (shown from c+1) is counted in a read completed
 in cycle c+1 or later. The counters behave as the hint counters, with their
 own controls: they saturate at 2^48 - 1 and set their sticky overflow bit
 (TRIM_CNT_HI bit 31), STATUS.TRIM_OVF is set only when an overflow bit goes
-from 0 to 1, no counter changes while CTRL.TRIM_FREEZE is set, and
-CTRL.TRIM_CLEAR zeroes every counter and overflow bit in the next cycle, a
-clear and an increment in the same cycle leaving 0.
+from 0 to 1, and CTRL.TRIM_CLEAR zeroes every counter and overflow bit in
+the next cycle, a clear and an increment in the same cycle leaving 0. While
+CTRL.TRIM_FREEZE is set no counter counts; a TRIM_CLEAR still zeroes them.
 
 TRIM is the twelfth source of the event log, after HINT. Its only event is
 TRIM_BACKOFF.
@@ -2519,9 +2550,9 @@ untrimmed VID of P2 with the full-range wait of "Sequencer".
 
 TRIM_CFG, TRIM_CFG2, TRIM_TARGET, TRIM_RSQ and TRIM_LR are shadowed and
 committed with the rest. A commit at B is refused whole, as under
-"Configuration and commit", when the shadow TRIM_EN is set and TRIM_MASK is
-0, or when for a monitor s with its TRIM_MASK bit set TARGET_s is not above
-GTH1 of s plus HYST (shadow DROOP_GTH and DROOP_REL), because during a trim
+"Configuration and commit", with the shadow TRIM_EN set, TRIM_MASK 0 or a
+masked-in TARGET_s not above GTH1 of s plus HYST (shadow DROOP_GTH and
+DROOP_REL), because during a trim
 move the guard set applies and would otherwise trip the droop responder at
 every downward step.
 
@@ -2850,7 +2881,8 @@ cases are judged in the completing cycle, like the patch lock. Reads of write-on
 return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
-after the cycle its event is stamped. The PERIOD range check applies to bits
+after the cycle its event is stamped, except CFG_ERR, which reads 1 from
+B+1, the cycle of its stamp. The PERIOD range check applies to bits
 6:0 after byte strobes, and bits 31:7 are ignored.
 
 LIVE's cap ceiling field shows the ceiling that a cap tick B computes in
@@ -3575,7 +3607,8 @@ Where requests meet
        written in W
    * - write of PATCH_CRC, PATCH_VERSION or PATCH_TAGk during a CRC-only
        check
-     - accepted; PATCH_CRC is compared as it stands in the result cycle
+     - accepted; PATCH_CRC is compared as it stands in A+263, so a write
+       that completes in A+263 or later is not compared
    * - write of AUTH_CTRL or AUTH_FLOOR with ``i_pprot[1]`` = 1
      - PSLVERR, nothing changes
    * - secure write of AUTH_FLOOR below AUTH_FLOOR, after byte strobes
