@@ -60,10 +60,15 @@ define tool_elab
 	  exit $$status
 endef
 
-# synth: full-size netlist at the slow corner, proved against the RTL
+# synth: full-size netlist at the slow corner, proved against the RTL. It also fails on a
+# negative worst setup slack in the timing report, or when the report has no such figure; the
+# proof runs either way, so that one run gives both results.
 define tool_synth
 	bash tools/synth.sh alb_pcu build/synth
-	bash tools/eqcheck.sh alb_pcu build/synth build/synth/alb_pcu.v
+	status=0; \
+	bash tools/eqcheck.sh alb_pcu build/synth build/synth/alb_pcu.v || status=1; \
+	bash tools/synth_slack.sh build/synth/synth.log || status=1; \
+	exit $$status
 endef
 
 # pnr: unit by unit, then the full netlist at gate level
