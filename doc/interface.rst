@@ -2873,7 +2873,8 @@ reset and for VISIT_DATA reads (see "Visit counters"). A read returns the values
 which it completes, and a write is visible from the next cycle. The patch
 lock is judged in the completing cycle. ``o_pready``, ``o_prdata``,
 ``o_pslverr`` and ``o_irq`` are driven from registers through logic, not straight from a
-register. PSLVERR is returned for an unmapped address, a
+register, and the read data of LIVE (its cap ceiling, bits 23:20) also
+depends on ``i_gsync`` in the same cycle. PSLVERR is returned for an unmapped address, a
 write to a read-only register, PERIOD out of range, the patch port
 cases above, the cases of "Authenticated patch tables" and the VISIT_DATA
 cases of "Visit counters"; such writes change nothing. The authentication

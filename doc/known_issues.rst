@@ -10,9 +10,25 @@ Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 111,000 cells. Paths between units are timed only against the port
-  budgets of the SDC. No DRC deck beyond the router's own check and no LVS
-  were run.
+  about 111,000 cells. Paths between units are timed after layout only
+  against the port budgets of the SDC (see the next line). No DRC deck
+  beyond the router's own check and no LVS were run.
+* Paths with logic on both sides of a unit boundary are untimed after
+  layout, because the 750 ps port budgets of the unit layouts do not bound
+  them; only the unrouted full-size synthesis times them. They are the
+  paths from ``i_gsync`` through alb_sched's restart and slot logic into
+  the registers of alb_est, alb_quant, alb_policy (and both patch RAM
+  enables), alb_cap, alb_arb, alb_btport, alb_borrow, alb_trim, alb_visit
+  and alb_regs; on through alb_cap's ceiling into alb_arb (``capped_r``),
+  alb_btport (the telemetry ceiling) and through alb_regs' LIVE read to
+  ``o_prdata[23:20]``; and on through alb_arb's ``o_cmd_next`` into
+  alb_dvfs (``tgt_vid_r`` and the other target, FLL and lock registers).
+  In the timing report of ``make synth`` on release 1.5 (200 ps guard
+  band) the worst of them, ``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``, is
+  the worst path of the design, +59.9 ps. The APB paths from ``i_psel``
+  and ``i_penable`` through alb_regs into alb_visit, alb_hint and alb_trim
+  and the other outputs listed in ``doc/implementation.rst``, "Paths
+  through several units", are untimed after layout in the same way.
 * Without a guard band, synthesis of the full design met the clock only by
   its own layout estimate (+7, +4 and 0 ps in three builds), while the
   timing report of the netlist showed negative slack that moved between
@@ -42,7 +58,8 @@ Implementation
   level, without delays, and only with the e2e test and the reset check.
 * Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
   ``o_prdata`` by only a few picoseconds by the layout estimate. At the top
-  level both ends of that path are registers.
+  level both ends of that path are registers, but bits 23:20 of a LIVE read
+  come from ``i_gsync`` in the same cycle (see above).
 
 Cap target
 ----------
