@@ -1038,6 +1038,9 @@ void Model::step(const Inputs &in) {
   free_start_pending_ = false;
   if (in.gsync) period_act_ = period_shadow_;
   if (restart) {
+    // The PARITY event of B+9 stands when the sync falls in B+9 itself
+    if (decision_.live && decision_age_ == 8 && decision_.parity_event)
+      policy_due_.push_back({ALB_EVT_PARITY, decision_.index, ALB_ST_PARITY_ERR});
     if (decision_.live) decision_.live = false;
     pred_cap_.j = 0;
     tick_ceiling_shown_ = false;
@@ -1065,7 +1068,9 @@ void Model::step(const Inputs &in) {
       committed = shadow_;
       next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_COMMIT, 0, 0});
     } else {
-      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_ERR, 0, ALB_ST_CFG_ERR});
+      // STATUS.CFG_ERR shows in B+1 with its record, not a cycle after it
+      status_set_ |= ALB_ST_CFG_ERR;
+      next_cycle_events_.push_back({kSrcRegs, ALB_EVT_CFG_ERR, 0, 0});
     }
   }
 
@@ -1493,6 +1498,7 @@ void Model::step(const Inputs &in) {
 
   // APB
   const unsigned state_before_write = patch_state_;
+  const uint32_t crc_before_write = patch_crc_;
   request_bits_ = 0;
   lock_request_ = false;
 
@@ -1510,7 +1516,8 @@ void Model::step(const Inputs &in) {
   if (hint_result.overflow && !hint_.cleared()) status_set_ |= ALB_ST_HINT_OVF;
 
   // PATCH CHECK
-  // A request written in this cycle acts after the result, so it is taken again on the result's state
+  // A request written in this cycle acts after the result, so it is taken again on the result's state.
+  // PATCH_CRC is compared as it stands in A+263, without a write completing in that cycle.
   if (state_before_write == 1 && cycle_ + 1 == arm_cycle_ + kCrcCheckCycles) {
     patch_state_ = 1;
     auto &bank = bank_[active_bank_ ^ 1];
@@ -1518,7 +1525,7 @@ void Model::step(const Inputs &in) {
     // Banks are not cleared at reset, so the CRC of a bank not loaded in full is unknown
     const auto &loaded = word_loaded_[active_bank_ ^ 1];
     crc_known_ = std::all_of(loaded.begin(), loaded.end(), [](bool word) { return word; });
-    check_crc_match_ = patch_crc_calc_ == patch_crc_;
+    check_crc_match_ = patch_crc_calc_ == crc_before_write;
     if (check_crc_match_ && !tag_check_) {
       patch_state_ = 2;
       check_ok_ = true;
