@@ -36,10 +36,9 @@ Parameters
      - Meaning
    * - BOOT_PSTATE
      - 2 (P2)
-     - 0 to 15 (``pstate_t``); no other check
-     - P-state of the boot transition and reset value of the command
-       register; where this document names P2 for the boot, read
-       BOOT_PSTATE
+     - 0 to 15, any ``pstate_t``
+     - Target of the boot transition and reset value of the command
+       register
 
 Ports
 -----
@@ -330,14 +329,14 @@ Request outputs (``o_therm_req``, ``o_reg_req``, ``o_fll_req``,
 ``o_tel_valid``, ``o_cmd_valid``) and both link outputs are low during
 reset.
 
-After reset the sequencer boots as described under "Sequencer", the
-command register holds BOOT_PSTATE with reason BOOT, the scheduler waits for the
+After reset the sequencer boots as described under "Sequencer", the command
+register holds BOOT_PSTATE with reason BOOT, the scheduler waits for the
 first ``i_gsync``, and every configuration register holds its reset value in
 both its shadow and its active copy. Every requested trim and every trim in
-force is 0 (see "Vmin trim"). The power brake synchronizer is reset
-too, so a brake held through reset takes effect as stated under "Limits".
-What a reset does to the patch table's authentication is given under
-"Authenticated patch tables".
+force is 0 (see "Vmin trim"). The power brake synchronizer is reset too, so
+a brake held through reset takes effect as stated under "Limits". What a
+reset does to the patch table's authentication is given under "Authenticated
+patch tables".
 
 Timebase and decision schedule
 ------------------------------
@@ -348,8 +347,8 @@ aligned there are no grid steps, no windows and no decisions.
 * Alignment: the first cycle in which ``i_gsync`` is high after reset is
   cycle S0. It is a grid step, a period boundary and a cap tick. Writing
   CTRL.FREE_START while not aligned makes the cycle after the write's access
-  cycle S0 instead. FREE_START is ignored once aligned. A FREE_START whose
-  access cycle holds the first sync is ignored. After a FREE_START
+  cycle S0 instead. FREE_START is ignored once aligned, and also when its
+  access cycle is the cycle of the first sync. After a FREE_START
   alignment PERIOD_ACT keeps its value until the next ``i_gsync``.
   LIVE.aligned reads 1 from S0+1, whether S0 came from a sync or from
   FREE_START, and after a sync S0 PERIOD_ACT shows the new PERIOD from S0+1
@@ -369,8 +368,8 @@ aligned there are no grid steps, no windows and no decisions.
   B+15 of an earlier boundary B, that decision is abandoned: no command is
   loaded for it, no telemetry record is sent, and the quantizer bins, the
   proposal and the cap state stay as they were before B. The PARITY event
-  of B's lookup is dropped when S' falls in B+1 to B+8 and stands from B+9
-  on.
+  of B's lookup (stamped B+9) is dropped if S' falls in B+1 to B+8 and
+  logged if S' falls later.
 * Estimator windows are 400 cycles from S0 (S0 + 400k). A restarting sync
   never moves them.
 
@@ -419,12 +418,10 @@ registers act at once and have no shadow.
   new values from B+1. CTRL.COMMIT_REQ reads 0 from B+1 unless it is
   written again in B.
 * A commit is refused whole if the shadow P-state table breaks the order
-  rule: VID and ratio must be non-decreasing from P0 to P15, or if the
-  shadow trim configuration breaks the target rule of "Vmin trim" (with the
-  shadow TRIM_EN set, TRIM_MASK 0 or a masked-in TARGET_s not above
-  GTH1 + HYST). A refused commit clears COMMIT_REQ, sets STATUS.CFG_ERR and
-  logs CFG_ERR; STATUS.CFG_ERR reads 1 from B+1, the cycle of its stamp. A
-  good one logs CFG_COMMIT. Both are events of source REGS, stamped B+1.
+  rule (VID and ratio must be non-decreasing from P0 to P15) or the shadow
+  trim configuration breaks the target rule of "Vmin trim". A refused
+  commit clears COMMIT_REQ, sets STATUS.CFG_ERR and logs CFG_ERR. A good
+  one logs CFG_COMMIT. Both are events of source REGS, stamped B+1.
 * PERIOD becomes active at syncs only (see above) and ignores COMMIT_REQ.
 * A write to PERIOD outside 1 to 64 gives PSLVERR and changes nothing.
 
@@ -904,10 +901,11 @@ inside a held load (a 1 us gap every 10 us), so the rules of the activity
 change nothing here. PPB is 0 after reset and keeps its value across a
 resync.
 
-The double-precision model takes the same entering windows, with the same
-s, ages and sources of each a_q, RR as 2^22 / R[q], the activities and the table in real
-arithmetic with the same temperature and factors. The fixed-point activity stays within 0.05% plus
-3 counts of it and every PP[q] within 0.1% plus 3 mW.
+The double-precision model takes the same entering windows with the same
+s, the same ages and the same source state of each a_q. It computes RR as
+2^22 / R[q], and the activities and the table in real arithmetic with the
+same temperature and factors. The fixed-point activity stays within 0.05%
+plus 3 counts of it and every PP[q] within 0.1% plus 3 mW.
 
 Quantizer
 ---------
@@ -974,13 +972,14 @@ patch entry's bits 5:0 replace the ROM entry. Then:
 The lookup of boundary B uses the patch state (patch active, bank,
 fallback) as visible in cycle B+4. Proposal, throttle and reason hold until
 the next period boundary, with one exception. At a decision boundary that is
-not a period boundary, an entry of the last period boundary that was not
-faulty and was looked up outside fallback, with delta > 0 is applied again: the proposal
-becomes min(max(p + delta, POLICY_MIN), 15) with p the settled P-state
-snapshot of this boundary, raised to at least P2 if ``i_work_pend`` was high
-in its cycle B. Throttle and reason stay. So a raise follows the cap ceiling
-up at every cap tick, while a lowering acts once a period. After reset
-proposal, throttle and reason are P2, 0 and POLICY.
+not a period boundary, the entry of the last period boundary is applied
+again if it has delta > 0, was not faulty and was looked up outside
+fallback. The proposal then becomes min(max(p + delta, POLICY_MIN), 15)
+with p the settled P-state snapshot of this boundary, raised to at least P2
+if ``i_work_pend`` was high in its cycle B. Throttle and reason stay. So a
+raise follows the cap ceiling up at every cap tick, while a lowering acts
+once a period. After reset proposal, throttle and reason are P2, 0 and
+POLICY.
 
 Patch table
 ~~~~~~~~~~~
@@ -997,7 +996,9 @@ Writing PATCH_CTRL.ARM starts a check of the inactive bank. The check
 computes CRC-32 (IEEE 802.3: reflected, polynomial 0xEDB88320, initial value
 and final XOR 0xFFFFFFFF) over the 4,096 entry bytes in index order. Its
 result is visible in PATCH_STATUS and PATCH_CRC_CALC exactly 264 cycles
-after the ARM write's access cycle A, in cycle A+264.
+after the ARM write's access cycle A, in cycle A+264. It is compared with
+PATCH_CRC as it stands in A+263, so a PATCH_CRC write that completes in
+A+263 or later does not take part.
 
 * On a match with PATCH_CRC the bank switches at the first period boundary
   B >= A+265. The lookup of B uses the new bank, fallback is cleared,
@@ -1016,16 +1017,15 @@ after the ARM write's access cycle A, in cycle A+264.
   CANCEL, REVERT, ARM. A REVERT written in access cycle W takes effect at
   the first period boundary B >= W+1. A CANCEL or REVERT written in A+262
   drops the check and no result is shown. PATCH_REVERT carries data 0.
-  PATCH_CTRL.ADDR_RST sets PATCH_ADDR to 0 and restarts at bits 31:0, also
-  while the port is locked.
+* PATCH_CTRL.ADDR_RST sets PATCH_ADDR to 0 and restarts at bits 31:0, while
+  the port is locked as well.
 * The banks are not cleared at reset, so a table is loaded in full before
   ARM.
 * From the ARM write until the switch, refusal or cancel, PATCH_DATA and
-  PATCH_ADDR writes and a second ARM give PSLVERR and change nothing. While
-  the port is locked, a PATCH_CTRL write that holds ARM gives PSLVERR and
-  changes nothing, whatever else it holds. A PATCH_DATA write with i_pstrb
-  other than 0xF gives PSLVERR. A PATCH_ADDR write with i_pstrb[0] low
-  changes nothing.
+  PATCH_ADDR writes give PSLVERR and change nothing, and so does a
+  PATCH_CTRL write with ARM set, whatever other bits it holds. A PATCH_DATA
+  write with i_pstrb other than 0xF gives PSLVERR. A PATCH_ADDR write with
+  i_pstrb[0] low changes nothing.
 
 The lookup reads only the active bank and loads and checks touch only the
 inactive one, so they never meet.
@@ -1175,9 +1175,9 @@ check as on a CRC-only check, in every cycle of it.
   handled as above. After a match the tag check is dropped and no tag
   result is shown.
 * Written in A+264 to A+4958, they drop the tag check. No tag result, no
-  event and no count follow. AUTH_STATUS.RUNNING reads 0 from W+2, and
-  PATCH_STATUS state reads 0 after a CANCEL and 3 after a REVERT until its
-  boundary.
+  event and no count follow. AUTH_STATUS.RUNNING reads 0 from W+2.
+  PATCH_STATUS then shows state 0 after a CANCEL and state 3 (revert
+  pending) after a REVERT.
 * Written in A+4959, they come too late. The result shows in A+4960 with
   its event and count, and then the request acts on the state that the
   result left: CANCEL drops a pending switch, and REVERT drops it and
@@ -1192,8 +1192,7 @@ PSLVERR, as above. When the check includes the tag check, writes of
 PATCH_CRC, PATCH_VERSION and PATCH_TAG0 to PATCH_TAG7 give PSLVERR in the
 same cycles and change nothing, so the values that were checked are the
 values that switch in. During a CRC-only check these registers stay
-writable. PATCH_CRC is compared as it stands in A+263, so a write that
-completes in A+263 or later is not compared.
+writable.
 
 Authenticated flag
 ^^^^^^^^^^^^^^^^^^
@@ -1412,9 +1411,9 @@ delay as VMAX. An acknowledge in cycle c counts toward the period boundary
 at c+1 or later. An acknowledge accepted in a period boundary cycle clears
 the STALE counter, and that boundary does not increment it. The counter
 saturates at 15. At S0 the counter counts the time since reset as a period.
-Every limit that becomes active sets its sticky bit in STATUS[23:16] and
-STATUS.EMERG is set when it lowers the command: it reads 1 from the cycle
-after the one in which ``o_cmd_emerg`` is high. One LIMIT_ON event per
+Every limit that becomes active sets its sticky bit in STATUS[23:16]. A
+limit that lowers the command sets STATUS.EMERG, which reads 1 from the
+cycle after ``o_cmd_emerg`` is high. One LIMIT_ON event per
 cycle carries data[7:0] = the limits that became active in that cycle and
 data[15:8] = all active limits, stamped in the cycle they first show active.
 
@@ -1576,13 +1575,13 @@ column is dropped without a transition.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
 is P0's (50), the requested VID, both tags, the settled VID, the settled
-P-state, every trim in force and u are 0, and a transition to BOOT_PSTATE (P2) is in flight. Because
-the FLL may still run at the ratio it had before the reset, the first step
-re-requests P0's ratio and waits for its lock. Until its first settle wait
-ends, every VID wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN
-cycles, and acknowledges are ignored. The boot then releases retention,
-sets the ratio, waits for lock and ungates. The boot lock wait is part of
-the transition, so a lower command redirects it as any other.
+P-state, every trim in force and u are 0, and a transition to BOOT_PSTATE is
+in flight. Because the FLL may still run at the ratio it had before the
+reset, the first step re-requests P0's ratio and waits for its lock. Until
+its first settle wait ends, every VID wait is the full range,
+255 x SLEW_CPS + SETTLE_MARGIN cycles, and acknowledges are ignored. The
+boot then releases retention, sets the ratio, waits for lock and ungates. The boot lock wait is
+part of the transition, so a lower command redirects it as any other.
 
 Events. The sequencer has two event lanes, and each raises at most one
 event a cycle. Both lanes feed the event log as sources of their own, so
@@ -1791,15 +1790,15 @@ configuration).
    * - 1
      - FLL request, ratio 50, tag 1
    * - l+2, l the lock with tag 1
-     - VID request, VID of P2, tag 1
+     - VID request, VID of BOOT_PSTATE, tag 1
    * - e+2, e = l+2+N0
      - ``o_retain`` low
    * - e+3
-     - FLL request, ratio of P2, tag 2, if step 6 is allowed in e+2
+     - FLL request, ratio of BOOT_PSTATE, tag 2, if step 6 is allowed in e+2
    * - l'+2, l' the lock with tag 2
      - ``o_clk_gate`` low
    * - l'+3
-     - settled P-state P2, DVFS_DONE (data 2), idle
+     - settled P-state BOOT_PSTATE, DVFS_DONE (data BOOT_PSTATE), idle
 
 Budget and telemetry
 --------------------
@@ -2242,10 +2241,10 @@ counted in a read completed in cycle c + 1 or later.
 The counters behave as the residency histograms, with their own controls.
 They saturate at 2^48 - 1 and set their sticky overflow bit (HINT_CNT_HI
 bit 31). STATUS.HINT_OVF is set only when an overflow bit goes from 0 to 1.
-While CTRL.HINT_FREEZE is set no counter counts; a HINT_CLEAR still
-zeroes them. CTRL.HINT_CLEAR zeroes every counter and overflow bit in the
-next cycle, and a clear and an increment in the same cycle leave 0. The
-counters are read live.
+While CTRL.HINT_FREEZE is set no counter counts. CTRL.HINT_CLEAR zeroes
+every counter and overflow bit in the next cycle, also while frozen, and a
+clear and an increment in the same cycle leave 0. The counters are read
+live.
 
 HINT_CLIP. An allowance window with at least one clipped hint, following a
 window without one or starting at the end of reset, logs HINT_CLIP in the
@@ -2463,11 +2462,11 @@ Four counters of 48 bits, in TRIM_CNT_LO and TRIM_CNT_HI, count:
 
 A change decided in cycle c (shown from c+1) is counted in a read completed
 in cycle c+1 or later. The counters behave as the hint counters, with their
-own controls: they saturate at 2^48 - 1 and set their sticky overflow bit
-(TRIM_CNT_HI bit 31), STATUS.TRIM_OVF is set only when an overflow bit goes
-from 0 to 1, and CTRL.TRIM_CLEAR zeroes every counter and overflow bit in
-the next cycle, a clear and an increment in the same cycle leaving 0. While
-CTRL.TRIM_FREEZE is set no counter counts; a TRIM_CLEAR still zeroes them.
+own controls. They saturate at 2^48 - 1 and set their sticky overflow bit
+(TRIM_CNT_HI bit 31), and STATUS.TRIM_OVF is set only when an overflow bit
+goes from 0 to 1. While CTRL.TRIM_FREEZE is set no counter counts.
+CTRL.TRIM_CLEAR zeroes every counter and overflow bit in the next cycle,
+also while frozen, and a clear and an increment in the same cycle leave 0.
 
 TRIM is the twelfth source of the event log, after HINT. Its only event is
 TRIM_BACKOFF.
@@ -2546,15 +2545,15 @@ Reset and configuration
 A reset sets every t_k, f_k, n_k and TT_k, the hold-off count, the counters
 and their overflow bits to 0 and the estimator's corrected factors to the
 table's. A trim move cut by a reset does not resume: the boot requests the
-untrimmed VID of P2 with the full-range wait of "Sequencer".
+untrimmed VID of BOOT_PSTATE with the full-range wait of "Sequencer".
 
 TRIM_CFG, TRIM_CFG2, TRIM_TARGET, TRIM_RSQ and TRIM_LR are shadowed and
-committed with the rest. A commit at B is refused whole, as under
-"Configuration and commit", with the shadow TRIM_EN set, TRIM_MASK 0 or a
-masked-in TARGET_s not above GTH1 of s plus HYST (shadow DROOP_GTH and
-DROOP_REL), because during a trim
-move the guard set applies and would otherwise trip the droop responder at
-every downward step.
+committed with the rest. By the target rule a commit at B is refused whole,
+as under "Configuration and commit", when the shadow TRIM_EN is set and
+either TRIM_MASK is 0 or a monitor s with its TRIM_MASK bit set has
+TARGET_s not above GTH1 of s plus HYST (shadow DROOP_GTH and DROOP_REL).
+During a trim move the guard set applies, and such a target would trip the
+droop responder at every downward step.
 
 Visit counters
 --------------
@@ -2872,9 +2871,8 @@ APB4 accesses complete with no wait state, except in the first cycle after
 reset and for VISIT_DATA reads (see "Visit counters"). A read returns the values visible in the cycle in
 which it completes, and a write is visible from the next cycle. The patch
 lock is judged in the completing cycle. ``o_pready``, ``o_prdata``,
-``o_pslverr`` and ``o_irq`` are driven from registers through logic, not straight from a
-register, and the read data of LIVE (its cap ceiling, bits 23:20) also
-depends on ``i_gsync`` in the same cycle. PSLVERR is returned for an unmapped address, a
+``o_pslverr`` and ``o_irq`` are driven from registers through logic, not
+straight from a register. PSLVERR is returned for an unmapped address, a
 write to a read-only register, PERIOD out of range, the patch port
 cases above, the cases of "Authenticated patch tables" and the VISIT_DATA
 cases of "Visit counters"; such writes change nothing. The authentication
@@ -2882,15 +2880,17 @@ cases are judged in the completing cycle, like the patch lock. Reads of write-on
 return 0. Byte strobes apply to every writable register except PATCH_DATA.
 W1S bits set on 1 and ignore 0. In STATUS a hardware set and a W1C clear in
 the same cycle leave the bit set. A sticky STATUS bit reads 1 from the cycle
-after the cycle its event is stamped, except CFG_ERR, which reads 1 from
-B+1, the cycle of its stamp. The PERIOD range check applies to bits
-6:0 after byte strobes, and bits 31:7 are ignored.
+after its event is stamped. The exception is CFG_ERR, which reads 1 from
+its stamp cycle B+1. The PERIOD range check applies to bits 6:0 after byte
+strobes, and bits 31:7 are ignored.
 
 LIVE's cap ceiling field shows the ceiling that a cap tick B computes in
 B+10 to B+15, and the ceiling written back by the latest completed tick in
 every other cycle. A tick abandoned by a restarting sync S' in B+10 to
 B+15 shows its ceiling up to S' - 1 and the old one again from S', and a
-tick abandoned in B+1 to B+9 shows none.
+tick abandoned in B+1 to B+9 shows none. A read of the field in B+10 to
+B+15 therefore depends on ``i_gsync`` in the same cycle, with no register
+between them.
 
 .. list-table::
    :header-rows: 1
@@ -3608,8 +3608,8 @@ Where requests meet
        written in W
    * - write of PATCH_CRC, PATCH_VERSION or PATCH_TAGk during a CRC-only
        check
-     - accepted; PATCH_CRC is compared as it stands in A+263, so a write
-       that completes in A+263 or later is not compared
+     - accepted, but a PATCH_CRC write that completes in A+263 or later is
+       not compared
    * - write of AUTH_CTRL or AUTH_FLOOR with ``i_pprot[1]`` = 1
      - PSLVERR, nothing changes
    * - secure write of AUTH_FLOOR below AUTH_FLOOR, after byte strobes
