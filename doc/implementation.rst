@@ -17,13 +17,12 @@ Constraints
 The same SDC constrains the full design and every unit. A unit's ports get
 the same budget as the ports of alb_pcu. Between two units that budget is
 pessimistic only where one side of the boundary is a register at the port,
-as at most unit ports. Where both sides have logic it bounds nothing: each
-unit may spend up to 1,700 ps on its side (2,500 ps less one 750 ps port
-delay and the 50 ps uncertainty), and a unit that passes an input through
-logic to an output up to 950 ps, so a joined path can be longer than the
-clock while every unit meets its budget. Those paths, listed under "Paths
-through several units", are timed only by the unrouted full-size synthesis
-and not at all after layout.
+as at most unit ports. Where both sides have logic it bounds nothing. Each
+unit may then spend up to 1,700 ps on its side (2,500 ps less one 750 ps
+port delay and the 50 ps uncertainty), and a unit that passes an input
+through logic to an output up to 950 ps. A joined path can therefore be
+longer than the clock while every unit meets its budget. Such paths are
+listed under "Paths through several units".
 
 .. list-table::
    :header-rows: 1
@@ -65,8 +64,8 @@ A bit-level trace of the elaborated RTL of release 1.5 followed every path
 that starts at ``i_gsync`` and passes only logic. ``i_gsync`` enters
 alb_sched, whose alignment and restart terms (``sync_start``, ``restart``)
 form ``o_slot[15:0]``, ``o_slot_period``, ``o_slot_cap``, ``o_win_start``,
-``o_xchg`` and ``o_restart`` in the same cycle: the restart masks the slot
-chain there. No register stands on any of these chains:
+``o_xchg`` and ``o_restart`` in the same cycle, because a restart masks the
+slot chain in its own cycle. The chains below carry no register.
 
 .. list-table::
    :header-rows: 1
@@ -76,13 +75,13 @@ chain there. No register stands on any of these chains:
      - then through
      - to
    * - alb_sched (slots 10 to 15 and the cap kind)
-     - alb_cap (``o_ceil``: the ceiling shown in slots 10 to 15 of a cap
+     - alb_cap (``o_ceil``, the ceiling shown in slots 10 to 15 of a cap
        tick), then alb_regs (read of LIVE)
      - ``o_prdata[23:20]``, a port of alb_pcu
    * - the same
      - alb_cap (``o_ceil``)
-     - alb_arb ``capped_r``, ``capped_reason_r``; alb_btport
-       ``tel_data_r`` (the ceiling field)
+     - ``capped_r`` and ``capped_reason_r`` of alb_arb, and the ceiling
+       field of ``tel_data_r`` in alb_btport
    * - alb_sched (slot 15)
      - alb_arb (``o_cmd_next``, the command of the load slot)
      - alb_dvfs ``tgt_r``, ``tgt_vid_r``, ``tgt_ratio_r``,
@@ -104,21 +103,26 @@ routed, and is untimed after layout. Paths from ``i_gsync`` into alb_sched's
 own registers, and into alb_borrow's through its own ``i_gsync`` port, stay
 in one unit and are timed in its layout. In the timing report of ``make
 synth`` on release 1.5 the worst of the chains, ``i_gsync`` into
-``u_dvfs.tgt_vid_r[7]``, is the worst path of the design (+59.9 ps), and
-earlier builds found these chains short too (below).
+``u_dvfs.tgt_vid_r[7]``, is the worst path of the design (+59.9 ps). An
+earlier build missed the clock by 143 ps on the chain into the effective
+budget of alb_borrow (see "Full-size synthesis").
 
-The same trace finds other unit outputs driven through logic into logic of
-the next unit, whose paths are likewise untimed after layout: ``o_visit_req``,
-``o_hint_clear`` and ``o_trim_clear`` of alb_regs, formed from ``i_psel`` and
-``i_penable`` in the access cycle and taken by alb_visit, alb_hint and
-alb_trim; alb_visit's ``o_rsp`` (logic of its request), which alb_regs
-takes into ``o_pready``, ``o_prdata`` (``u_visit.view_r`` to
-``o_prdata[7]`` was the +2 ps layout estimate of the authenticated patch
-tables build in the table below) and ``o_pslverr``;
-alb_policy's ``o_patch_locked``, ``o_tag_locked`` and ``o_auth_status``;
-alb_hint's ``o_sts_ovf``, ``o_allow_left`` and ``o_duty_max``; alb_trim's
-``o_stat``; alb_dvfs's ``o_busy`` and ``o_seq``; and alb_borrow's
-``o_evt_link`` and ``o_sts_link_err``.
+The same trace found other unit outputs that are driven through logic into
+logic of the next unit. Their paths are untimed after layout in the same
+way:
+
+* ``o_visit_req``, ``o_hint_clear`` and ``o_trim_clear`` of alb_regs,
+  formed from ``i_psel`` and ``i_penable`` in the access cycle and taken by
+  alb_visit, alb_hint and alb_trim
+* ``o_rsp`` of alb_visit, logic of its request, which alb_regs takes into
+  ``o_pready``, ``o_prdata`` and ``o_pslverr`` (``u_visit.view_r`` to
+  ``o_prdata[7]`` is the +2 ps layout estimate of the authenticated patch
+  tables build under "Full-size synthesis")
+* ``o_patch_locked``, ``o_tag_locked`` and ``o_auth_status`` of alb_policy
+* ``o_sts_ovf``, ``o_allow_left`` and ``o_duty_max`` of alb_hint
+* ``o_stat`` of alb_trim
+* ``o_busy`` and ``o_seq`` of alb_dvfs
+* ``o_evt_link`` and ``o_sts_link_err`` of alb_borrow
 
 Layout settings
 ---------------
@@ -154,8 +158,7 @@ build's own layout estimate, and adder paths came out up to 180 ps later in
 the timing report than in that estimate (see below). A larger guard band
 only tightens the target of the build; the clock stays at 2,500 ps. The
 report does not time hold, which is repaired and timed in the layout of
-each unit. It is the only timing of the paths of "Paths through several
-units". ``make synth`` fails when the worst setup slack of the report is
+each unit. ``make synth`` fails when the worst setup slack of the report is
 negative or cannot be read (``tools/synth_slack.sh``).
 
 The figures below are from ``make synth`` on the RTL of release 1.5 and on
@@ -336,9 +339,7 @@ fill, times it at both corners on the extracted parasitics, and proves the
 routed netlist equal to the unit's RTL. It then synthesizes alb_pcu again
 and runs the gate-level tests. A unit passes when every net is routed, the
 router reports no DRC violation, no setup or hold slack is negative at WC
-or BC, and the equivalence check ends with a proof. Its slack is against
-the port budgets, so it says nothing of the paths of "Paths through
-several units".
+or BC, and the equivalence check ends with a proof.
 
 ``make pnr`` on the final RTL of release 1.5 laid out all fourteen units
 and the authentication engine on its own (alb_auth, which alb_policy also
@@ -624,9 +625,7 @@ Not done
 
 * alb_pcu was not laid out whole, and no layout joins the units. Paths
   between units are timed after layout only against the port budgets of
-  the SDC, which bound them only where one side of a unit boundary is a
-  register at the port. The paths of "Paths through several units" are
-  timed only by the unrouted full-size synthesis.
+  the SDC, and the paths of "Paths through several units" not at all.
 * The routed design was not checked by a DRC deck beyond the router's own
   check, and no LVS was run.
 * Hold at the unit ports rests on the 20 ps minimum port delay with an

@@ -13,22 +13,15 @@ Implementation
   about 111,000 cells. Paths between units are timed after layout only
   against the port budgets of the SDC (see the next line). No DRC deck
   beyond the router's own check and no LVS were run.
-* Paths with logic on both sides of a unit boundary are untimed after
-  layout, because the 750 ps port budgets of the unit layouts do not bound
-  them; only the unrouted full-size synthesis times them. They are the
-  paths from ``i_gsync`` through alb_sched's restart and slot logic into
-  the registers of alb_est, alb_quant, alb_policy (and both patch RAM
-  enables), alb_cap, alb_arb, alb_btport, alb_borrow, alb_trim, alb_visit
-  and alb_regs; on through alb_cap's ceiling into alb_arb (``capped_r``),
-  alb_btport (the telemetry ceiling) and through alb_regs' LIVE read to
-  ``o_prdata[23:20]``; and on through alb_arb's ``o_cmd_next`` into
-  alb_dvfs (``tgt_vid_r`` and the other target, FLL and lock registers).
-  In the timing report of ``make synth`` on release 1.5 (200 ps guard
-  band) the worst of them, ``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``, is
-  the worst path of the design, +59.9 ps. The APB paths from ``i_psel``
-  and ``i_penable`` through alb_regs into alb_visit, alb_hint and alb_trim
-  and the other outputs listed in ``doc/implementation.rst``, "Paths
-  through several units", are untimed after layout in the same way.
+* The paths listed in ``doc/implementation.rst``, "Paths through several
+  units", are untimed after layout. They have logic on both sides of a unit
+  boundary, which the 750 ps port budgets of the unit layouts do not bound,
+  and only the unrouted full-size synthesis times them. They are the
+  chains from ``i_gsync`` through the restart and slot logic of alb_sched
+  and the paths from the APB inputs and from unit outputs that are driven
+  through logic. The worst of them, ``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``, is the worst
+  path of the design in the timing report of ``make synth`` on release 1.5
+  (+59.9 ps with the 200 ps guard band).
 * Without a guard band, synthesis of the full design met the clock only by
   its own layout estimate (+7, +4 and 0 ps in three builds), while the
   timing report of the netlist showed negative slack that moved between
