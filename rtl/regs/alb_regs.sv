@@ -445,8 +445,9 @@ module alb_regs
   end
 
   // READ MUX
-  // Read data is taken in the completing cycle from registers only, so a read returns the
-  // values visible in that cycle and no input reaches o_prdata without a register.
+  // A read returns the values visible in its completing cycle. Two fields reach o_prdata with no
+  // register on the way: the cap ceiling in LIVE[23:20] follows i_gsync of that cycle, and the
+  // VISIT_DATA response is logic of the request that alb_visit takes in the access cycle.
   assign hist_offset = 6'(index_r - IdxHist);
   assign hint_offset = 6'(index_r - IdxHintCnt);
 
