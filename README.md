@@ -275,8 +275,8 @@ Other checks:
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit, the visit counters at 16 entries and the patch unit's authentication rules with the engine's result free | 22 jobs pass; the patch proof closes by k-induction at depth 4 and its cover task reaches a tag-checked switch at step 269 on a fixed schedule; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
 | Line and branch coverage of the RTL | 98.4% of lines (808 of 821 points), 98.9% of branches (1,042 of 1,054) against a target of 90%, from tb_top and the unit tests alone; alb_auth_sha's round constant table is excluded (its entries are `return` statements, which the simulator does not count). All 107 cover points hit | `make coverage` |
 | Mutation check, 88 one-line faults | 76 killed, 10 proved equivalent, 2 waived (reasons in `doc/mutants.rst`); the rows without a proof run in `.ci/run`, the ten rows with an equivalence proof in `make release` | `make mutants`, `make release` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 111,438 cells; no negative setup slack in the timing report (worst +59.9 ps, from `i_gsync` into the sequencer) and +8 ps by the synthesis layout estimate; netlist equal to the RTL | `make synth` |
-| Layout of the fourteen units and the authentication engine on its own, WC and BC | One run on this tree (1,074 s): every net routed, no router DRC violation, no negative setup or hold slack (worst setup +34.9 ps at WC and +509.1 ps at BC, worst hold +52.2 ps at WC and +15.4 ps at BC), every routed netlist equal to its RTL | `make pnr` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 111,438 cells; no negative setup slack in the timing report (worst +59.9 ps, from `i_gsync` into the sequencer) and +8 ps by the synthesis layout estimate; netlist equal to the RTL. This report alone times the paths through several units that start at `i_gsync`, and the target fails on a negative worst setup slack | `make synth` |
+| Layout of the fourteen units and the authentication engine on its own, WC and BC | One run on this tree (1,074 s): every net routed, no router DRC violation, no negative setup or hold slack (worst setup +34.9 ps at WC and +509.1 ps at BC, worst hold +52.2 ps at WC and +15.4 ps at BC), every routed netlist equal to its RTL. The paths through several units that start at `i_gsync` are not timed after layout | `make pnr` |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass, in the same run | `make pnr` (gate-level step) |
 
 alb_pcu synthesizes to about 111,000 cells, which is over the 40,000 cells up
