@@ -2863,6 +2863,9 @@ module tb_top;
       "hint_sat": test_hint_sat();
       "hint_random": test_hint_random();
       "patch_arm_locked": test_patch_arm_locked();
+      "patch_crc_a263": test_patch_crc_a263();
+      "status_cfg_err": test_status_cfg_err();
+      "resync_parity": test_resync_parity();
       // Cap under a binding budget
       "cap_en_toggle": test_cap_en_toggle();
       "cap_resync": test_cap_resync();
@@ -2917,5 +2920,6 @@ module tb_top;
   `include "tb_visit_tests.svh"
   `include "tb_pred_tests.svh"
   `include "tb_auth_tests.svh"
+  `include "tb_edge_cycles.svh"
 
 endmodule
