@@ -643,6 +643,11 @@ Tests
      - THERM_LOST set by a replacing request and a W1C in the cycle before,
        in and after the set. IRQ_EN set to every bit, then to THERM_LOST
        alone.
+   * - status_cfg_err
+     - A P-state table with P5 above P6, refused at four period boundaries.
+       After a W1C of CFG_ERR, STATUS is read in B, B+1 or B+2, and the bit
+       must read 0 in B and 1 from B+1, the cycle in which CFG_ERR is
+       stamped.
    * - hist
      - Residency histograms over four phases. With HIST_FREEZE set the three
        group sums must be equal and stable. Clear while frozen, clear meeting
@@ -711,6 +716,10 @@ Tests
        on, the switch lands at its boundary and PATCH_ADDR keeps its value.
        ADDR_RST alone is accepted while locked. Once unlocked, ARM with
        CANCEL starts a check.
+   * - patch_crc_a263
+     - Four CRC-only checks in which PATCH_CRC is replaced in A+262 or
+       A+263, from a wrong value to the right one and the other way. The
+       write of A+262 decides the result and the write of A+263 does not.
    * - quant_hyst
      - Fixed activity that moves U10 inside and across the first two
        utilization edges and their hysteresis, with temperature and budget
@@ -740,6 +749,11 @@ Tests
    * - resync
      - Syncs on a full boundary, on a plain grid step, in B+1 to B+15, in
        B+16 and off the grid.
+   * - resync_parity
+     - A patch that fails parity at settled P2, so that every period
+       boundary logs PARITY in B+9, and restarting syncs S' in B+1, B+8,
+       B+9, B+10 and B+15. The PARITY record of B must be missing for B+1
+       and B+8 and present for the others, and S' logs its own in S'+9.
    * - borrow_lend_one
      - The instance lends on one REQ at a time: GRANT of min(R, S) at T-48
        with S from A, P10, P100, LEND_MARGIN and LEND_MAX of T-66, with S
@@ -5557,8 +5571,8 @@ the release.
    :widths: 22 39 39
 
    * - Manifest
-     - In CI (281 runs)
-     - At release only (279 runs)
+     - In CI (286 runs)
+     - At release only (280 runs)
    * - ``dv/harness``
      - 19 lines under Verilator: the targets, corner cases and borrowing
        figures above, dr9_period_skew, reset_sync_edges,
@@ -5573,9 +5587,10 @@ the release.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 96 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 99 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
-       parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
+       parity_fallback, cap_floor, reg_reset, status_cfg_err,
+       resync_parity, patch_crc_a263, visit_epochs, visit_random,
        auth_pass, auth_arm_boundary and the four strap and fuse lines
        (auth_strap_arm, auth_strap_boundary, auth_fuse_edge,
        auth_pin_reset) also under the team simulator, and sixteen pred
