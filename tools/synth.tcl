@@ -42,8 +42,8 @@ report_design_area
 report_wns -max
 report_wns -min
 report_tns -max
-# The worst setup slack as a figure (report_wns shows 0 when it is positive, and also when no
-# path is timed); tools/synth_slack.sh reads this line and fails make synth on a negative one
+# report_wns prints 0 for a positive slack and for no timed path alike, so synth_slack.sh reads
+# the figure of this line instead
 report_worst_slack -max
 report_checks -path_delay max -group_path_count 10 -format end
 report_checks -path_delay max -path_count 3

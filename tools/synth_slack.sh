@@ -1,9 +1,5 @@
 #!/usr/bin/env bash
 # Usage: tools/synth_slack.sh [SYNTH_LOG]
-# Reads the worst setup slack of the timing report that tools/synth.tcl writes to synth.log
-# ("worst slack N", from report_worst_slack -max, in ps) and fails when it is negative or
-# cannot be read. A missing report, a missing or repeated figure, and "none" (no timed path)
-# all fail: only one figure of zero or more passes.
 set -euo pipefail
 
 log=${1:-build/synth/synth.log}

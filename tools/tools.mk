@@ -60,9 +60,8 @@ define tool_elab
 	  exit $$status
 endef
 
-# synth: full-size netlist at the slow corner, proved against the RTL. It also fails on a
-# negative worst setup slack in the timing report, or when the report has no such figure; the
-# proof runs either way, so that one run gives both results.
+# synth: full-size netlist at the slow corner, proved against the RTL, failing also on a negative
+# or missing worst setup slack. The proof runs either way, so one run gives both results.
 define tool_synth
 	bash tools/synth.sh alb_pcu build/synth
 	status=0; \
