@@ -15,8 +15,14 @@ Constraints
 -----------
 
 The same SDC constrains the full design and every unit. A unit's ports get
-the same budget as the ports of alb_pcu, which is pessimistic for the many
-unit ports that face a register of the neighbouring unit.
+the same budget as the ports of alb_pcu. Between two units that budget is
+pessimistic only where one side of the boundary is a register at the port,
+as at most unit ports. Where both sides have logic it bounds nothing. Each
+unit may then spend up to 1,700 ps on its side (2,500 ps less one 750 ps
+port delay and the 50 ps uncertainty), and a unit that passes an input
+through logic to an output up to 950 ps. A joined path can therefore be
+longer than the clock while every unit meets its budget. Such paths are
+listed under "Paths through several units".
 
 .. list-table::
    :header-rows: 1
@@ -50,6 +56,73 @@ unit ports that face a register of the neighbouring unit.
 The false path is the one timing exception. The power brake is
 asynchronous to ``i_clk`` and enters only through the two-flop synchronizer
 (alb_sync), so no timing relation to the clock exists at the pin.
+
+Paths through several units
+---------------------------
+
+A bit-level trace of the elaborated RTL of release 1.5 followed every path
+that starts at ``i_gsync`` and passes only logic. ``i_gsync`` enters
+alb_sched, whose alignment and restart terms (``sync_start``, ``restart``)
+form ``o_slot[15:0]``, ``o_slot_period``, ``o_slot_cap``, ``o_win_start``,
+``o_xchg`` and ``o_restart`` in the same cycle, because a restart masks the
+slot chain in its own cycle. The chains below carry no register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - From ``i_gsync`` through
+     - then through
+     - to
+   * - alb_sched (slots 10 to 15 and the cap kind)
+     - alb_cap (``o_ceil``, the ceiling shown in slots 10 to 15 of a cap
+       tick), then alb_regs (read of LIVE)
+     - ``o_prdata[23:20]``, a port of alb_pcu
+   * - the same
+     - alb_cap (``o_ceil``)
+     - ``capped_r`` and ``capped_reason_r`` of alb_arb, and the ceiling
+       field of ``tel_data_r`` in alb_btport
+   * - alb_sched (slot 15)
+     - alb_arb (``o_cmd_next``, the command of the load slot)
+     - alb_dvfs ``tgt_r``, ``tgt_vid_r``, ``tgt_ratio_r``,
+       ``tgt_trim_r``, ``fll_ratio_r``, ``fll_req_r``, ``fll_tag_r``,
+       ``lock_cnt_r``, ``lock_wait_r`` and the step-lane ``evt_r``
+   * - alb_sched (any output above)
+     - none
+     - registers of alb_est (``i_win_start``), alb_quant, alb_policy (with
+       its patch unit and the enables of both patch RAMs), alb_cap (with
+       its three register files), alb_arb (with ``cmd_r``, ``valid_r``
+       and ``emerg_r`` through its own ``o_cmd_next``), alb_btport,
+       alb_borrow (through ``i_xchg``, ``i_bnd``, ``i_bnd_cap`` and
+       ``i_restart``), alb_trim (``i_win_start``, ``i_slot_bnd``,
+       ``i_slot_cap``), alb_visit and alb_regs (the commit: COMMIT_REQ,
+       STATUS, the active copies and the REGS event)
+
+Each of these paths is timed only by the full-size synthesis, which is not
+routed, and is untimed after layout. Paths from ``i_gsync`` into alb_sched's
+own registers, and into alb_borrow's through its own ``i_gsync`` port, stay
+in one unit and are timed in its layout. In the timing report of ``make
+synth`` on release 1.5 the worst of the chains, ``i_gsync`` into
+``u_dvfs.tgt_vid_r[7]``, is the worst path of the design (+59.9 ps). An
+earlier build missed the clock by 143 ps on the chain into the effective
+budget of alb_borrow (see "Full-size synthesis").
+
+The same trace found other unit outputs that are driven through logic into
+logic of the next unit. Their paths are untimed after layout in the same
+way:
+
+* ``o_visit_req``, ``o_hint_clear`` and ``o_trim_clear`` of alb_regs,
+  formed from ``i_psel`` and ``i_penable`` in the access cycle and taken by
+  alb_visit, alb_hint and alb_trim
+* ``o_rsp`` of alb_visit, logic of its request, which alb_regs takes into
+  ``o_pready``, ``o_prdata`` and ``o_pslverr`` (``u_visit.view_r`` to
+  ``o_prdata[7]`` is the +2 ps layout estimate of the authenticated patch
+  tables build under "Full-size synthesis")
+* ``o_patch_locked``, ``o_tag_locked`` and ``o_auth_status`` of alb_policy
+* ``o_sts_ovf``, ``o_allow_left`` and ``o_duty_max`` of alb_hint
+* ``o_stat`` of alb_trim
+* ``o_busy`` and ``o_seq`` of alb_dvfs
+* ``o_evt_link`` and ``o_sts_link_err`` of alb_borrow
 
 Layout settings
 ---------------
@@ -85,7 +158,8 @@ build's own layout estimate, and adder paths came out up to 180 ps later in
 the timing report than in that estimate (see below). A larger guard band
 only tightens the target of the build; the clock stays at 2,500 ps. The
 report does not time hold, which is repaired and timed in the layout of
-each unit.
+each unit. ``make synth`` fails when the worst setup slack of the report is
+negative or cannot be read (``tools/synth_slack.sh``).
 
 The figures below are from ``make synth`` on the RTL of release 1.5 and on
 the RTL of the authenticated patch tables before the strap and fuse
@@ -550,7 +624,8 @@ Not done
 --------
 
 * alb_pcu was not laid out whole, and no layout joins the units. Paths
-  between units are timed only against the port budgets of the SDC.
+  between units are timed after layout only against the port budgets of
+  the SDC, and the paths of "Paths through several units" not at all.
 * The routed design was not checked by a DRC deck beyond the router's own
   check, and no LVS was run.
 * Hold at the unit ports rests on the 20 ps minimum port delay with an

@@ -10,9 +10,18 @@ Implementation
 --------------
 
 * The block is laid out unit by unit, not whole, because it synthesizes to
-  about 111,000 cells. Paths between units are timed only against the port
-  budgets of the SDC. No DRC deck beyond the router's own check and no LVS
-  were run.
+  about 111,000 cells. Paths between units are timed after layout only
+  against the port budgets of the SDC (see the next line). No DRC deck
+  beyond the router's own check and no LVS were run.
+* The paths listed in ``doc/implementation.rst``, "Paths through several
+  units", are untimed after layout. They have logic on both sides of a unit
+  boundary, which the 750 ps port budgets of the unit layouts do not bound,
+  and only the unrouted full-size synthesis times them. They are the
+  chains from ``i_gsync`` through the restart and slot logic of alb_sched
+  and the paths from the APB inputs and from unit outputs that are driven
+  through logic. The worst of them, ``i_gsync`` into ``u_dvfs.tgt_vid_r[7]``, is the worst
+  path of the design in the timing report of ``make synth`` on release 1.5
+  (+59.9 ps with the 200 ps guard band).
 * Without a guard band, synthesis of the full design met the clock only by
   its own layout estimate (+7, +4 and 0 ps in three builds), while the
   timing report of the netlist showed negative slack that moved between
@@ -42,7 +51,8 @@ Implementation
   level, without delays, and only with the e2e test and the reset check.
 * Synthesized alone against the port budgets, alb_regs meets 2.5 ns at
   ``o_prdata`` by only a few picoseconds by the layout estimate. At the top
-  level both ends of that path are registers.
+  level both ends of that path are registers, but bits 23:20 of a LIVE read
+  come from ``i_gsync`` in the same cycle (see above).
 
 Cap target
 ----------

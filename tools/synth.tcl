@@ -42,6 +42,9 @@ report_design_area
 report_wns -max
 report_wns -min
 report_tns -max
+# report_wns prints 0 for a positive slack and for no timed path alike, so synth_slack.sh reads
+# the figure of this line instead
+report_worst_slack -max
 report_checks -path_delay max -group_path_count 10 -format end
 report_checks -path_delay max -path_count 3
 report_checks -path_delay min -path_count 1
