@@ -436,8 +436,7 @@ driven by enter_r. eqy matched that port by name and cut it free, so the
 partition of the single activity saw an entering window without a window
 end and the proof failed. The configuration now reads alb_est_pred_act.sv
 on both sides and leaves ``u_act.i_enter`` unmatched beside enter_r, with
-the same argument. ``python3 scripts/mutants.py run --sims poppy --ids
-'^M73$' --jobs 1 --proof-rows only`` then gave M73 proved equivalent in
+the same argument. The proof run of the mutation script for row M73 alone then gave M73 proved equivalent in
 128 s. No other row's line moved.
 
 .. list-table::

@@ -1553,8 +1553,8 @@ Results with idle windows and the per-state activity
 
 With the law of "Power prediction" built in the design and the model, we
 ran every pred and cap line of tb_top under the team simulator with
-``python3 tools/run_tests.py --set all --sims poppy --filter
-'^(pred|cap)' --jobs 2``. All 33 runs passed (the sixteen released pred
+``make test TEST_SET=all
+TESTS='^(pred|cap)'`` with the team simulator alone. All 33 runs passed (the sixteen released pred
 lines, the nine new ones, cap_floor and the six cap lines), with no
 mismatch against the model and no failed check. Before the changes to the
 released lines described above, pred_c1_cut_raise and the three C-2 lines
@@ -1928,8 +1928,8 @@ law, trim_dither_rise passes under both simulators (``make test
 TEST_SET=all TESTS='^trim_dither_rise$'``): one rise at P3 and one at P4,
 in 52,816 cycles and 95 reads under Verilator. With idle windows and the
 per-state activity, and the load that follows the core clock, it passes
-under the team simulator (``python3 tools/run_tests.py --set all --sims
-poppy --filter '^trim_dither_rise$'``) with no mismatch. With a window idle
+under the team simulator (``make test TEST_SET=all
+TESTS='^trim_dither_rise$'``) with no mismatch. With a window idle
 on any cycle without work pending it gave three rises at P4 and one at P3
 in 64,808 cycles, and with the idle threshold of 64 cycles and the window
 after an idle one left out it gives five rises at P3 and one at P4 in
