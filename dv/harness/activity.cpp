@@ -35,9 +35,11 @@ void Activity::ramp_to(double level, int ramp_cycles) {
     resume_level_ = level;
     return;
   }
-  // A rise of a sixteenth of the array or more is a launch, hinted ahead when hints are on
+  // A rise of a sixteenth of the array or more is a launch, hinted ahead when hints are on. It
+  // replaces a pending pulse.
   if (settings_.hints && level - intensity_ >= 1.0 / 16) {
     pending_ = true;
+    pending_pulse_ = false;
     pending_lead_ = -1;
     pending_level_ = level;
     pending_ramp_ = ramp_cycles;
@@ -91,6 +93,11 @@ void Activity::next_phase(std::mt19937_64 &rng) {
 void Activity::issue() {
   issued_ = true;
   pending_ = false;
+  if (pending_pulse_) {
+    pending_pulse_ = false;
+    pulses_++;
+    return;
+  }
   launches_++;
   hinted_launches_++;
   if (pending_phase_) {
@@ -122,7 +129,7 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
       pending_lead_ = std::uniform_int_distribution<int>(settings_.hint_lead_min,
                                                          settings_.hint_lead_max)(rng);
       int sixteenths = static_cast<int>(std::lround(16.0 * (pending_level_ - intensity_)));
-      pending_step_ = std::clamp(sixteenths - 1, 0, 15);
+      pending_step_ = pending_pulse_ ? 15 : std::clamp(sixteenths - 1, 0, 15);
     }
     hint_.valid = true;
     hint_.lead = std::min(pending_lead_, 31);
@@ -149,6 +156,17 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
       bubble_left_ = settings_.relaunch_bubble;
       start_ = target_ = intensity_ = settings_.idle_level;
     }
+
+    // Full-array pulses into a held level
+    if (!settings_.phases && settings_.hints && settings_.pulse_every > 0 && phase_ == kCompute &&
+        --pulse_left_ <= 0) {
+      const int spread = settings_.pulse_every / 5;
+      pulse_left_ = std::uniform_int_distribution<int>(settings_.pulse_every - spread,
+                                                       settings_.pulse_every + spread)(rng);
+      pending_ = true;
+      pending_pulse_ = true;
+      pending_lead_ = -1;
+    }
   }
 
   // Gaps and dips of a held level, on the reference clock. The level comes back from a gap as
@@ -168,7 +186,8 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
   intensity_ = start_ + (target_ - start_) * ramp_pos_ / ramp_len_;
 
   if (settings_.dips) {
-    const int at = static_cast<int>(cycles_ % static_cast<uint64_t>(settings_.dip_every));
+    const int at = static_cast<int>((cycles_ + static_cast<uint64_t>(settings_.dip_phase)) %
+                                    static_cast<uint64_t>(settings_.dip_every));
     if (at == 0) {
       dip_length_ = std::uniform_int_distribution<int>(settings_.dip_min, settings_.dip_max)(rng);
       dip_start_ = std::uniform_int_distribution<int>(0, settings_.dip_every - dip_length_)(rng);
@@ -180,7 +199,8 @@ void Activity::step(double ratio_fraction, bool clock_on, bool stretched, std::m
   std::uniform_real_distribution<double> wobble(-settings_.jitter, settings_.jitter);
   double level = std::clamp(intensity_ * (1.0 + wobble(rng)), 0.0, 1.0);
   // The shared part of the events keeps its rate per reference cycle whatever the ratio
-  double scale = clock_on && !gap_ ? (1.0 - share_) * ratio_fraction + share_ : 0.0;
+  const bool quiet = gap_ || (dip_ && settings_.dip_quiet);
+  double scale = clock_on && !quiet ? (1.0 - share_) * ratio_fraction + share_ : 0.0;
   for (int i = 0; i < 32; i++) {
     double rate = std::min(15.0, 15.0 * level * mix_[i] * scale);
     residue_[i] += rate;

@@ -37,14 +37,20 @@ class Activity {
     // Without phases and with hints, a pipeline bubble every relaunch_every engine cycles drops
     // the array to idle for relaunch_bubble cycles, and a hinted launch takes it back
     int relaunch_every = 0, relaunch_bubble = 200, relaunch_ramp = 40;
+    // Without phases and with hints, a full-array hint every pulse_every reference cycles, drawn
+    // within a fifth of it either way, whose step issues into the held level and leaves it as it
+    // was. 0 turns it off.
+    int pulse_every = 0;
     // A held level stops for gap_cycles in every gap_every reference cycles, with work pending
     // low and no events, gap_phase cycles into the period at cycle 0, and ramps back over
     // gap_ramp cycles. gap_every 0 turns it off.
     int gap_every = 0, gap_cycles = 400, gap_phase = 0, gap_ramp = 120;
     // A held level drops work pending for dip_min to dip_max cycles at a drawn place in every
-    // dip_every reference cycles, while its events go on
+    // dip_every reference cycles, dip_phase cycles into the period at cycle 0. Its events go on,
+    // or stop with dip_quiet (a queue of kernels that briefly runs empty).
     bool dips = false;
-    int dip_every = 400, dip_min = 3, dip_max = 20;
+    int dip_every = 400, dip_min = 3, dip_max = 20, dip_phase = 0;
+    bool dip_quiet = false;
   };
 
   struct Hint {
@@ -59,6 +65,21 @@ class Activity {
     settings_.stretch_plant = stretch_plant;
     settings_.hints = hints;
     settings_.relaunch_every = relaunch_every;
+  }
+
+  void set_pulses(int every) {
+    settings_.pulse_every = every;
+    pulse_left_ = every;
+  }
+
+  // Quiet dips of min to max cycles, one in every period of the given length
+  void set_quiet_dips(int every, int min, int max, int phase) {
+    settings_.dips = true;
+    settings_.dip_quiet = true;
+    settings_.dip_every = every;
+    settings_.dip_min = min;
+    settings_.dip_max = max;
+    settings_.dip_phase = phase;
   }
 
   void set_gaps(int every, int cycles, int phase) {
@@ -90,6 +111,7 @@ class Activity {
   uint64_t launches() const { return launches_; }
   uint64_t hinted_launches() const { return hinted_launches_; }
   uint64_t stretched_cycles() const { return stretched_cycles_; }
+  uint64_t pulses() const { return pulses_; }
 
  private:
   void next_phase(std::mt19937_64 &rng);
@@ -112,6 +134,9 @@ class Activity {
   double pending_level_ = 0;
   int pending_ramp_ = 1;
   bool pending_phase_ = false;  // a launch of the phase sequence
+  bool pending_pulse_ = false;  // a full-array step into the held level
+  int pulse_left_ = 0;
+  uint64_t pulses_ = 0;
   Hint hint_;
   bool issued_ = false;
   bool engine_phase_ = false;

@@ -1518,8 +1518,8 @@ struct BlockAverages {
 
 // Plant power of a steady load at P-state p and activity level, from the activity generator's
 // counter mix, its memory-bound share and the harness's power and leakage formulas, at the
-// present junction temperature
-double need_at(const Lane &lane, double level, int p) {
+// present junction temperature. duty is the share of cycles with events.
+double need_at(const Lane &lane, double level, int p, double duty = 1.0) {
   const Config &config = lane.active();
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
@@ -1531,7 +1531,7 @@ double need_at(const Lane &lane, double level, int p) {
   double counts = std::clamp(lane.thermal.junction() * 16.0, 0.0, 4095.0);
   int seg = static_cast<int>(counts) >> 8;
   double leak = config.leak_base[seg] + config.leak_slope[seg] * (counts - seg * 256.0) / 256.0;
-  return dynamic + leak * v * v * v;
+  return duty * dynamic + leak * v * v * v;
 }
 
 double steady_need(const Lane &lane, int p) { return need_at(lane, lane.activity.intensity(), p); }
@@ -2767,6 +2767,142 @@ int test_cap_idle_gap(Bench &bench) {
   return bench.finish();
 }
 
+// Loads that stretch or briefly idle every window after a load step, with the budget held. The
+// cluster runs without a budget until the table has learned the first load, the budget is then
+// placed into the model's PRED of P8 and P9, and 400 us later the load steps while hints, droops
+// or dips start. hint: a full-array hint about every 250 cycles, with HINT_EN and PSTATE_MIN 2 over
+// the reset HINT_CFG committed before the step (at the reset PSTATE_MIN of 8 the hints stop once
+// the command is below P8). droop: a level-1 droop of 2 to 10 cycles on one monitor about every 330
+// cycles, released by the reset hysteresis and hold. dip: a gap of 70 to 90 cycles with work
+// pending low and no events in every estimator window. Every 100 us average from 300 us to 900 us
+// after the step is held to 3% of the budget.
+int test_cap_stretch_load(Bench &bench, const std::string &kind) {
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  const bool dip = kind == "dip";
+  const double low = (dip ? 5.0 : 8.0) / 15, high = (dip ? 12.0 : 11.0) / 15;
+  const double duty = dip ? 0.8 : 1.0;  // dips of 80 cycles in 400 on average
+  struct Plan {
+    double from, to, place;
+  };
+  const Plan plans[kInstances] = {{low, high, 0.5}, {low, high, 0.25}, {low, high, 0.75}, {high, dip ? 0.6 : low, 0.5}};
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 100u * (j + 1));
+    lane.write_cfg(ALB_UTIL_HYST, 10);
+    lane.commit();
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+    Activity::Settings settings;
+    settings.phases = false;
+    lane.activity.configure(settings);
+    lane.activity.set_level(plans[n].from, 120);
+  }
+
+  // Budget from the learned table
+  const uint64_t learned = bench.first_sync + us(500), step = learned + us(400);
+  bench.run(learned);
+  uint32_t budget[kInstances];
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    const alb::PredTable &table = lane.model().predictor().table();
+    bench.require(table.valid, "no valid table before the budget");
+    budget[n] = static_cast<uint32_t>(table.pp[8] + plans[n].place * (table.pp[9] - table.pp[8]));
+    lane.send_budget(budget[n]);
+  }
+  bench.run(step - us(20) - bench.cycle);
+  if (kind == "hint") {
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      const uint32_t cfg = lane.model().shadow_word(ALB_HINT_CFG) & ~(15u << ALB_HINT_PSTATE_MIN_SHIFT);
+      lane.write_cfg(ALB_HINT_CFG, cfg | (2u << ALB_HINT_PSTATE_MIN_SHIFT) | ALB_HINT_EN);
+      lane.commit();
+    }
+  }
+  bench.run(step - bench.cycle);
+
+  // The step
+  std::vector<int> droop_left(kInstances, 330);
+  const int phase = static_cast<int>((kWindowCycles - bench.first_sync % kWindowCycles) % kWindowCycles);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    if (kind == "hint") {
+      lane.activity.set_hints(true, true, 0);
+      lane.activity.set_pulses(250);
+    }
+    if (dip) lane.activity.set_quiet_dips(kWindowCycles, 70, 90, phase);
+    lane.activity.set_level(plans[n].to, 120);
+  }
+  if (kind == "droop")
+    bench.before = [&bench, &droop_left](uint64_t) {
+      for (int n = 0; n < kInstances; n++) {
+        Lane &lane = bench.lane(n);
+        if (--droop_left[n] > 0) continue;
+        std::mt19937_64 &rng = lane.rng();
+        droop_left[n] = std::uniform_int_distribution<int>(297, 363)(rng);
+        lane.margins.force(static_cast<int>(rng() % kMonitors), 18, std::uniform_int_distribution<int>(2, 10)(rng));
+      }
+    };
+
+  // Every 100 us average from 300 us after the step, and the command span of each 100 us block
+  bench.run(us(300));
+  std::vector<uint64_t> entries(kInstances);
+  for (int n = 0; n < kInstances; n++) entries[n] = bench.lane(n).model().predictor().entries();
+  std::vector<double> worst(kInstances, 0.0);
+  std::vector<int> span(kInstances, 0), cmd_low(kInstances, 15), cmd_high(kInstances, 0);
+  for (int block = 0; block < 6; block++) {
+    const uint64_t block_start = bench.cycle;
+    std::vector<int> block_low(kInstances, 15), block_high(kInstances, 0);
+    for (int w = 0; w < static_cast<int>(us(100) / kWindowCycles); w++) {
+      bench.run(kWindowCycles);
+      for (int n = 0; n < kInstances; n++) {
+        Lane &lane = bench.lane(n);
+        worst[n] = std::max(worst[n], std::fabs(lane.power_avg_100us() - budget[n]) / budget[n]);
+      }
+    }
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      block_low[n] = block_high[n] = lane.cmd();
+      for (const auto &change : lane.cmd_trace)
+        if (change.first >= block_start && change.first < bench.cycle) {
+          block_low[n] = std::min(block_low[n], change.second);
+          block_high[n] = std::max(block_high[n], change.second);
+        }
+      span[n] = std::max(span[n], block_high[n] - block_low[n]);
+      cmd_low[n] = std::min(cmd_low[n], block_low[n]);
+      cmd_high[n] = std::max(cmd_high[n], block_high[n]);
+    }
+  }
+
+  double worst_all = 0;
+  int span_all = 0;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    const double floor_power = need_at(lane, plans[n].to, 2, duty), top_power = need_at(lane, plans[n].to, 15, duty);
+    std::printf("%s load inst %d: level %.3f to %.3f, budget %u mW (P2 %.0f, P15 %.0f mW), worst 100 us average "
+                "%.2f%% from the budget, span %d, P%d..P%d, %llu windows entered from 300 us after the step\n",
+                kind.c_str(), n, plans[n].from, plans[n].to, budget[n], floor_power, top_power, 100.0 * worst[n],
+                span[n], cmd_low[n], cmd_high[n],
+                static_cast<unsigned long long>(lane.model().predictor().entries() - entries[n]));
+    bench.require(budget[n] > floor_power && budget[n] < top_power, "budget outside the powers at P2 and P15");
+    bench.require(effective_budget(lane) == budget[n], "budget not in effect at the end");
+    worst_all = std::max(worst_all, worst[n]);
+    span_all = std::max(span_all, span[n]);
+  }
+  if (kind == "hint") {
+    uint64_t pulses = 0;
+    for (int n = 0; n < kInstances; n++) pulses += bench.lane(n).activity.pulses();
+    bench.metric("hint_pulses", static_cast<double>(pulses), "count", ">=4000");
+    bench.require(pulses >= 4000, "too few hints presented");
+  }
+  const std::string name = "cap_step_p4_" + kind + "load";
+  bench.metric((name + "_power_error").c_str(), 100.0 * worst_all, "%", "<=3");
+  bench.metric((name + "_pstate_span").c_str(), span_all, "pstates", "<=1");
+  bench.require(worst_all <= 0.03, "100 us average power outside 3% of budget");
+  bench.require(span_all <= 1, "sustained oscillation wider than one P-state");
+  return bench.finish();
+}
+
 int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate) {
   const uint32_t request = 3000;
   if (borrowing)
@@ -2993,6 +3129,14 @@ int main(int argc, char **argv) {
                              plusarg(argc, argv, "borrow", "0") != "0",
                              std::atoi(plusarg(argc, argv, "floor", "4").c_str()));
   if (test == "cap_idle_gap") return test_cap_idle_gap(bench);
+  if (test == "cap_step_load") {
+    const std::string load = plusarg(argc, argv, "load", "");
+    if (load != "hint" && load != "droop" && load != "dip") {
+      std::printf("TEST FAILED: +load must be hint, droop or dip\n");
+      return 2;
+    }
+    return test_cap_stretch_load(bench, load);
+  }
   if (test == "est_accuracy") return test_est_accuracy(bench);
   if (test == "corner_droop_vraise") return test_corner_droop_vraise(bench);
   if (test == "corner_trip_before_fraise") return test_corner_trip_before_fraise(bench);

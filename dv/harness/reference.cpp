@@ -71,7 +71,7 @@ void PredReference::tick(uint32_t budget, uint32_t ppb, uint32_t p100b, const al
   ticks++;
   const double e = std::clamp(double(ppb) - double(p100b), -32768.0, 32767.0);
   const double scale = std::ldexp(1.0, -static_cast<int>(eshift) - 8);
-  const double limit = std::floor(budget / 8.0);
+  const double limit = std::floor(std::ldexp(budget, -static_cast<int>(alb::pred_law().clamp_shift)));
   const double corr = std::clamp(before.corr / 256.0 + ki * e * scale, -limit, limit);
   const double corr_fixed = after.corr / 256.0;
   worst_corr = std::max(worst_corr, std::fabs(corr_fixed - corr) * 256.0);

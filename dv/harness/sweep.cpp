@@ -50,6 +50,8 @@ constexpr uint64_t kFirstSync = 300;
 constexpr uint64_t kSyncInterval = 64ull * kGridCycles * 4;
 constexpr int kGapEvery = 4000;  // held-load gap, 1 us every 10 us
 constexpr int kGapCycles = 400;
+constexpr int kDroopMargin = 18;  // below TH1 and at or above TH2 and GTH2 of the reset thresholds
+constexpr int kQuietDipMin = 70, kQuietDipMax = 90;
 
 uint64_t us(double micro) { return static_cast<uint64_t>(micro * 400.0); }
 
@@ -123,6 +125,12 @@ struct Job {
   int gap_phase = -1;
   bool dips = false;
   double duty = 1.0;  // share of cycles with events, for the powers of the pair
+  // From the step on: full-array hints into the held level every pulse_every cycles with HINT_EN
+  // committed, a level-1 droop on one monitor every droop_every cycles, or a quiet dip of 70 to 90
+  // cycles in every estimator window
+  int pulse_every = 0, droop_every = 0;
+  bool quiet_dips = false;
+  uint32_t hint_cfg = 0;  // HINT_CFG committed 20 us before the step, so that it is in force at the step
   // Launch after reset: the budget is sent at reset, the cluster idles and the load launches this
   // many microseconds after the first sync (0 for a budget step)
   double launch_us = 0;
@@ -151,6 +159,8 @@ struct Outcome {
   // Cap law against its double-precision model
   harness::PredReference pred;
   int32_t corr_min = 0, corr_max = 0;
+  uint64_t entered_after = 0;  // windows that entered the activity from 300 us after the step
+  uint64_t stretched_max = 0;  // most stretched cycles in one window after the step
   std::string error;
 };
 
@@ -278,6 +288,16 @@ class ClosedLoop {
         if (launch && job_.idle_level >= 0) activity_.set_level(job_.idle_level, 1);
         budgets_.push_back(job_.start_budget);
       }
+      if (!launch && job_.hint_cfg && cycle == step - us(20)) {
+        apb_.push_back({ALB_HINT_CFG, job_.hint_cfg});
+        apb_.push_back({ALB_CTRL, ALB_CTRL_COMMIT_REQ});
+      }
+      if (cycle == step && !launch) start_stretch_load();
+      if (cycle >= step && job_.droop_every > 0 && --droop_left_ <= 0) {
+        droop_left_ = std::uniform_int_distribution<int>(job_.droop_every * 9 / 10, job_.droop_every * 11 / 10)(rng_);
+        margins_.force(static_cast<int>(rng_() % kMonitors), kDroopMargin,
+                       std::uniform_int_distribution<int>(2, 10)(rng_));
+      }
       if (cycle == step && launch) {
         activity_.set_level(job_.level, 120);
         o.launch_cmd = static_cast<int>(out.cmd_pstate);
@@ -321,6 +341,12 @@ class ClosedLoop {
       const alb::PredCapState pred_before = model_.pred_state();
       model_.step(in);
       o.pred.step(model_);
+      const alb::PredTrace &window = model_.predictor().trace();
+      if (window.cycle != 0 && window.cycle != last_window_) {
+        last_window_ = window.cycle;
+        if (cycle >= from && window.window_used) o.entered_after++;
+        if (cycle >= step) o.stretched_max = std::max<uint64_t>(o.stretched_max, window.stretched);
+      }
       if (o.first_table < 0 && model_.predictor().table().valid) o.first_table = static_cast<int64_t>(cycle - reset_cycles);
       if (model_.boundary_now()) {
         tick_box_ = box_before;
@@ -412,8 +438,23 @@ class ClosedLoop {
   }
 
  private:
+  // Hints, droops or dips of a stretch or idle load from the step on
+  void start_stretch_load() {
+    if (job_.pulse_every > 0) {
+      activity_.set_hints(true, true, 0);
+      activity_.set_pulses(job_.pulse_every);
+    }
+    if (job_.quiet_dips) {
+      const int phase = static_cast<int>((kWindowCycles - kFirstSync % kWindowCycles) % kWindowCycles);
+      activity_.set_quiet_dips(kWindowCycles, kQuietDipMin, kQuietDipMax, phase);
+    }
+    droop_left_ = job_.droop_every;
+  }
+
   Job job_;
   std::mt19937_64 rng_;
+  int droop_left_ = 0;
+  uint64_t last_window_ = 0;
   alb::Model model_;
   Config config_;
   Regulator regulator_;
@@ -699,6 +740,70 @@ std::vector<Job> floor_hold_jobs(const std::vector<int> &floors, const std::vect
   return all;
 }
 
+// Loads that stretch or briefly idle every window from a load step on, with the budget held. The
+// budget is placed in a pair at the level before the step and measured at the level after it.
+// hint: a full-array hint every 250 cycles (hintsparse: 1,000) with HINT_EN in force at the step,
+// PSTATE_MIN 2 and the other HINT_CFG fields at reset. At the reset PSTATE_MIN of 8 the hints are
+// refused once the cap has taken the command below P8, and the windows there teach the activity
+// as without hints. droop: a level-1 droop of 2 to 10 cycles on one monitor
+// about every 330 cycles. dip: a quiet dip of 70 to 90 cycles with work pending low in every
+// window. The issue runs step from 8 to 11 events per counter and cycle at P15 (5 to 12 for dip)
+// with the budget in P8/P9.
+std::vector<Job> stretch_jobs(const std::string &kind) {
+  Config config;
+  static std::deque<std::string> names;
+  struct Case {
+    const char *name;
+    double from, to;
+    int pair;
+  };
+  const bool dip = kind == "dipload";
+  const double issue_from = dip ? 5.0 / 15 : 8.0 / 15, issue_to = dip ? 12.0 / 15 : 11.0 / 15;
+  const std::vector<Case> cases = {
+      {"issue", issue_from, issue_to, 8}, {"up", 0.35, 0.7, 10}, {"up", 0.5, 1.0, 6},
+      {"up", 0.7, 0.85, 12},              {"down", issue_to, issue_from, 8}, {"down", 1.0, 0.5, 6},
+      {"down", 0.85, 0.6, 11},
+  };
+  const uint32_t hint_cfg = (alb::Model().shadow_word(ALB_HINT_CFG) & ~(15u << ALB_HINT_PSTATE_MIN_SHIFT)) |
+                            (2u << ALB_HINT_PSTATE_MIN_SHIFT) | ALB_HINT_EN;
+  const double duty = dip ? 1.0 - 0.5 * (kQuietDipMin + kQuietDipMax) / kWindowCycles : 1.0;
+  std::vector<Job> all;
+  for (const Case &c : cases)
+    for (double place : {0.25, 0.5, 0.75}) {
+      names.push_back(kind + "_" + c.name);
+      Job job;
+      job.index = static_cast<int>(all.size());
+      job.name = names.back().c_str();
+      job.floor = 2;
+      job.level = c.to;
+      job.start_level = c.from;
+      job.place = place;
+      job.duty = duty;
+      job.start_share = job.share = phase_share(job.index, 1);
+      const double low = need_at(config, c.from, c.pair, 60, job.share);
+      const double high = need_at(config, c.from, c.pair + 1, 60, job.share);
+      job.budget = job.start_budget = static_cast<uint32_t>(low + place * (high - low));
+      job.raise = c.to < c.from;
+
+      // Pair of the budget at the level after the step
+      job.pair = 2;
+      for (int b = 2; b < 14; b++)
+        if (need_at(config, c.to, b + 1, 60, job.share, duty) <= job.budget) job.pair = b + 1;
+      job.p_low = need_at(config, c.to, job.pair, 60, job.share, duty);
+      job.p_high = need_at(config, c.to, std::min(job.pair + 1, 15), 60, job.share, duty);
+      job.half_share = (job.p_high - job.p_low) / (20.0 * job.p_low);
+
+      if (kind == "hintload" || kind == "hintsparse") {
+        job.pulse_every = kind == "hintload" ? 250 : 1000;
+        job.hint_cfg = hint_cfg;
+      }
+      if (kind == "droopload") job.droop_every = 330;
+      job.quiet_dips = dip;
+      all.push_back(job);
+    }
+  return all;
+}
+
 int main(int argc, char **argv) {
   const std::string floors_arg = arg(argc, argv, "--floors", "2,3,4");
   const int per_floor = std::atoi(arg(argc, argv, "--budgets", "325"));
@@ -760,6 +865,17 @@ int main(int argc, char **argv) {
     return 2;
   }
   law.idle_box_measured = box_arg == "measured";
+  law.stretch_max =
+      static_cast<unsigned>(std::atoi(arg(argc, argv, "--stretch-max", std::to_string(law.stretch_max).c_str())));
+  law.stretch_quiet =
+      static_cast<unsigned>(std::atoi(arg(argc, argv, "--stretch-quiet", std::to_string(law.stretch_quiet).c_str())));
+  law.clamp_shift =
+      static_cast<unsigned>(std::atoi(arg(argc, argv, "--clamp-shift", std::to_string(law.clamp_shift).c_str())));
+  if (law.stretch_max > static_cast<unsigned>(kWindowCycles) || law.clamp_shift > 8 || law.stretch_quiet > 15) {
+    std::printf("sweep: --stretch-max must be 0 to %d, --stretch-quiet 0 to 15 and --clamp-shift 0 to 8\n",
+                kWindowCycles);
+    return 2;
+  }
   if (law.hold < 1) {
     std::printf("sweep: --hold must be 1 or more\n");
     return 2;
@@ -837,8 +953,11 @@ int main(int argc, char **argv) {
   if (cases_arg == "dip") all = held_jobs(levels, false);
   if (cases_arg == "launch") all = launch_jobs(levels);
   if (cases_arg == "floorhold") all = floor_hold_jobs(floors, levels);
-  const std::vector<std::string> known_cases = {"grid", "holds", "load", "gated", "idle", "idledrain",
-                                                "bubble", "dip", "launch", "floorhold"};
+  if (cases_arg == "hintload" || cases_arg == "hintsparse" || cases_arg == "droopload" || cases_arg == "dipload")
+    all = stretch_jobs(cases_arg);
+  const std::vector<std::string> known_cases = {"grid",     "holds",      "load",      "gated",  "idle",
+                                                "idledrain", "bubble",     "dip",       "launch", "floorhold",
+                                                "hintload", "hintsparse", "droopload", "dipload"};
   if (std::find(known_cases.begin(), known_cases.end(), cases_arg) == known_cases.end()) {
     std::printf("sweep: unknown --cases=%s\n", cases_arg.c_str());
     return 2;
@@ -883,11 +1002,13 @@ int main(int argc, char **argv) {
     std::printf("sweep: single activity\n");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
   if (law.skip_after_idle) std::printf("sweep: the window after an idle window is not used\n");
-  std::printf("sweep: a used window enters after %u clean windows, idle windows (work pending low in %u of %d "
-              "cycles) %s, an idle window enters PPB %s, ACT_INIT %s\n",
-              law.hold, law.idle_low, kWindowCycles, law.idle_rule ? "left out of the activity" : "used as any other",
+  std::printf("sweep: a used window enters after %u clean windows (%u stretched cycles or fewer, or a stretched "
+              "window 2 to %u windows before), idle windows (work pending low in %u of %d cycles) %s, an idle window "
+              "enters PPB %s, ACT_INIT %s, |I| up to E/%u\n",
+              law.hold, law.stretch_max, law.stretch_quiet + 1, law.idle_low, kWindowCycles,
+              law.idle_rule ? "left out of the activity" : "used as any other",
               law.idle_box_measured ? "as measured" : "as predicted",
-              act_init >= 0 ? std::to_string(act_init).c_str() : "at its reset value");
+              act_init >= 0 ? std::to_string(act_init).c_str() : "at its reset value", 1u << law.clamp_shift);
   std::fflush(stdout);
 
   std::vector<Outcome> outcomes(all.size());
@@ -966,8 +1087,11 @@ int main(int argc, char **argv) {
       int64_t table_first = -1, table_last = -1;
       bool no_table = false;
       int launch_low = 15, launch_high = -1;
+      uint64_t entered_min = ~0ull, stretched_max = 0;
       for (; k < all.size() && std::strcmp(all[k].name, name) == 0; k++) {
         runs++;
+        entered_min = std::min(entered_min, outcomes[k].entered_after);
+        stretched_max = std::max(stretched_max, outcomes[k].stretched_max);
         if (all[k].launch_us > 0) {
           const int64_t t = outcomes[k].first_table;
           no_table = no_table || t < 0;
@@ -992,6 +1116,10 @@ int main(int argc, char **argv) {
       std::printf("sweep case %-22s %d runs, %d not reachable, %d over 3%%, worst %.2f%%, largest excess %.2f%%, "
                   "largest span %d, commands P%d..P%d\n",
                   name, runs, unreachable, over, 100.0 * worst, 100.0 * std::max(excess, 0.0), span, low, high);
+      if (all[k - 1].pulse_every || all[k - 1].droop_every || all[k - 1].quiet_dips)
+        std::printf("sweep case %-22s at least %llu windows entered from 300 us after the step, up to %llu "
+                    "stretched cycles in a window\n",
+                    name, static_cast<unsigned long long>(entered_min), static_cast<unsigned long long>(stretched_max));
       if (launch_high >= 0) {
         missed = missed || no_table;
         if (no_table)

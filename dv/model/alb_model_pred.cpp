@@ -76,7 +76,7 @@ PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &confi
   int64_t error = std::clamp<int64_t>(static_cast<int64_t>(ppb) - static_cast<int64_t>(p100b), -32768, 32767);
   int64_t pterm = (static_cast<int64_t>(config.kp) * error) >> config.eshift;
   int64_t iterm = (static_cast<int64_t>(config.ki) * error) >> config.eshift;
-  int64_t limit = static_cast<int64_t>(budget >> kCorrClampShift) << kCorrFraction;
+  int64_t limit = static_cast<int64_t>(budget >> chosen_law.clamp_shift) << kCorrFraction;
   int64_t corr = std::clamp<int64_t>(static_cast<int64_t>(state.corr) + iterm, -limit, limit);
   int64_t eff = static_cast<int64_t>(budget) + ((corr + pterm) >> kCorrFraction);
   next.corr = static_cast<int32_t>(corr);
@@ -103,14 +103,16 @@ void Predictor::reset() {
   rr_ready_ = rr_pending_ = false;
   rr_due_ = 0;
   win_held_ = win_closed_held_ = false;
-  win_clean_ = win_closed_clean_ = false;
-  win_low_ = 0;
+  win_stretched_ = win_closed_stretched_ = 0;
+  win_low_ = win_closed_low_ = 0;
   win_closed_idle_ = false;
   last_idle_ = false;
+  stretch_history_ = 0;
   win_p_ = win_closed_p_ = 0;
   queue_.clear();
   act_ = 0;
   act_seen_ = false;
+  entries_ = 0;
   law_ = chosen_law;
   act_state_.fill(0);
   state_seen_.fill(false);
@@ -152,17 +154,18 @@ void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretch
   const bool held = !busy && !gated;
   if (window_pos == 0) {
     win_held_ = held;
-    win_clean_ = !stretched;
+    win_stretched_ = stretched ? 1 : 0;
     win_low_ = work_pend ? 0 : 1;
     win_p_ = settled;
   } else {
     win_held_ = win_held_ && held && settled == win_p_;
-    win_clean_ = win_clean_ && !stretched;
+    if (stretched) win_stretched_++;
     if (!work_pend) win_low_++;
   }
   if (window_pos == kWindowCycles - 1) {
     win_closed_held_ = win_held_;
-    win_closed_clean_ = win_clean_;
+    win_closed_stretched_ = win_stretched_;
+    win_closed_low_ = win_low_;
     win_closed_idle_ = win_low_ >= law_.idle_low;
     win_closed_p_ = win_p_;
   }
@@ -190,6 +193,7 @@ void Predictor::enter(const Held &h, unsigned shift) {
   trace_.a_window = h.a;
   act_ = act_seen_ ? pred_ewma(act_, h.a, shift) : h.a << 8;
   act_seen_ = true;
+  entries_++;
 
   const bool was_fresh = fresh(p);
   const uint32_t before = act_state_[p];
@@ -224,7 +228,9 @@ void Predictor::window(const PredWindow &w) {
   trace_.index = w.index;
   const unsigned p = w.pstate & 15;
   const bool steady = win_closed_held_ && win_closed_p_ == p && p >= 2 && rr_ready_;
-  const bool clean = win_closed_clean_;
+  const uint32_t earlier = (stretch_history_ >> 1) & ((1u << law_.stretch_quiet) - 1);  // k - 2 back
+  const bool clean = win_closed_stretched_ <= law_.stretch_max || earlier != 0;
+  stretch_history_ = ((stretch_history_ << 1) | (win_closed_stretched_ > 0 ? 1u : 0u)) & 0xFFFF;
   const bool idle = win_closed_idle_;
   const bool teaches = clean && (!law_.idle_rule || !idle);
   const bool used = steady && teaches && !(law_.skip_after_idle && last_idle_);
@@ -232,6 +238,8 @@ void Predictor::window(const PredWindow &w) {
   trace_.steady = steady;
   trace_.clean = clean;
   trace_.idle = idle;
+  trace_.stretched = win_closed_stretched_;
+  trace_.low = win_closed_low_;
   trace_.used = used;
 
   // Held-back windows: a stretched or idle window drops them all, and the oldest enters after hold

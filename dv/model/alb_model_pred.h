@@ -74,14 +74,18 @@ struct PredWindow {
 // is fresh while its age is at most fresh. A stale state takes the A of the nearest fresh state,
 // the lower one on a tie, and with no state fresh every state takes the single activity, which is
 // ACT_INIT until a window has entered. A window that enters at a fresh p and moves A[p] by more
-// than band / 256 of its old value ends the freshness of every other fresh state.
+// than band / 256 of its old value ends the freshness of every other fresh state. A window is
+// idle with work pending low in at least idle_low of its cycles, and a stretched window k is clean
+// if one of windows k - stretch_quiet - 1 to k - 2 was stretched.
 // Sweep options: per_state clear predicts every state from the single activity; idle_rule clear
 // with hold 1 is the law of release 1.4; idle_box_measured enters a steady idle window's P1us in
 // PPB; scale multiplies the other fresh states' A by the present state's change instead of ending
-// their freshness; reload loads A[p] of a stale p as a first window does. idle_low is the number of
-// cycles with work pending low that make a window idle, 64 in the built law (400 for the first form
-// of the rule). skip_after_idle keeps the window that follows an idle one out of the used windows,
-// without dropping held ones, as the built law does.
+// their freshness; reload loads A[p] of a stale p as a first window does. idle_low 64 with
+// stretch_quiet 0 (every stretched window unclean) is the law of release 1.5, and idle_low 400 the
+// first form of the idle rule. skip_after_idle keeps the window that follows an idle one out of
+// the used windows, without dropping held ones. stretch_max is the number of stretched cycles that
+// a window may hold and still be clean whatever came before it. clamp_shift bounds I to
+// E / 2^clamp_shift.
 struct PredLaw {
   bool per_state = true;
   unsigned fresh = 12;
@@ -93,6 +97,9 @@ struct PredLaw {
   bool idle_box_measured = false;
   bool scale = false;
   bool reload = false;
+  unsigned stretch_max = 0;
+  unsigned stretch_quiet = 0;
+  unsigned clamp_shift = kCorrClampShift;
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();
@@ -109,6 +116,7 @@ struct PredTrace {
 
   // The window that closed
   bool steady = false, clean = false, idle = false, used = false;
+  unsigned stretched = 0, low = 0;  // cycles stretched and with work pending low
   bool dropped = false;       // held-back windows were dropped because this one was stretched or idle
   unsigned dropped_count = 0;
   unsigned held = 0;            // windows held back after this window end
@@ -163,6 +171,7 @@ class Predictor {
   uint32_t activity() const { return act_ >> 8; }
   uint32_t activity_raw() const { return act_; }  // 24.8
   bool entered() const { return act_seen_; }     // a window has entered since reset
+  uint64_t entries() const { return entries_; }   // windows entered since reset
   uint32_t state_activity(unsigned q) const { return act_state_[q % kPredStates] >> 8; }
   uint32_t state_activity_raw(unsigned q) const { return act_state_[q % kPredStates]; }
   unsigned age(unsigned q) const { return age_[q % kPredStates]; }
@@ -180,10 +189,11 @@ class Predictor {
 
   // Window qualification
   bool win_held_ = false, win_closed_held_ = false;    // one active state, no transition, ungated
-  bool win_clean_ = false, win_closed_clean_ = false;  // no stretched cycle
-  unsigned win_low_ = 0;                               // cycles with work pending low
+  unsigned win_stretched_ = 0, win_closed_stretched_ = 0;  // stretched cycles
+  unsigned win_low_ = 0, win_closed_low_ = 0;              // cycles with work pending low
   bool win_closed_idle_ = false;                       // at least idle_low of them
   bool last_idle_ = false;                             // the window before the closed one was idle
+  uint32_t stretch_history_ = 0;                       // bit j: window k - 1 - j held a stretched cycle
   unsigned win_p_ = 0, win_closed_p_ = 0;
 
   // Used windows held back until hold clean, busy windows follow
@@ -198,6 +208,7 @@ class Predictor {
   // Activity
   uint32_t act_ = 0;  // 24.8
   bool act_seen_ = false;
+  uint64_t entries_ = 0;
 
   // Per-state activity and ages
   int nearest_fresh(unsigned q) const;
