@@ -508,24 +508,51 @@ int pred_selftest() {
     PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
   }
 
-  // A stretch drops the held windows; work pending low in 63 cycles is not idle
+  // The first stretch after reset drops the held windows; work pending low in 199 cycles is not
+  // idle
   {
     PredBench b(built, 0);
     for (unsigned k = 0; k < 3; k++) b.run(4, 3000);
     const PredTrace &t3 = b.run(4, 3000, false, 200);
-    PRED_CHECK(!t3.clean && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
-    const PredTrace &t4 = b.run(4, 1500, false, -1, 63);
-    PRED_CHECK(!t4.idle && t4.used && t4.held == 1);
+    PRED_CHECK(!t3.clean && t3.stretched == 1 && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
+    const PredTrace &t4 = b.run(4, 1500, false, -1, 199);
+    PRED_CHECK(!t4.idle && t4.low == 199 && t4.used && t4.held == 1);
     for (unsigned k = 5; k < 9; k++) PRED_CHECK(!b.run(4, 3000).window_used);
     const PredTrace &t9 = b.run(4, 3000);
     PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.a == 3000);
   }
 
-  // The idle threshold: 64 cycles with work pending low make a window idle, 63 do not
+  // Stretched windows are clean when one of windows k-6 to k-2 was stretched. Stretches in windows
+  // 6, 7, 8, 14, 20 and 27: 6 drops windows 1 to 5, 7 is the window after that start, 8 and 14 see
+  // 6 and 8 four to six windows back, 20 sees 14 six back, and 27 follows six quiet windows and
+  // drops 22 to 26.
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 6; k++) b.run(4, 3000);
+    const PredTrace &t6 = b.run(4, 3000, false, 399);
+    PRED_CHECK(!t6.clean && !t6.used && t6.dropped && t6.dropped_count == 5);
+    const PredTrace &t7 = b.run(4, 3000, false, 0);
+    PRED_CHECK(!t7.clean && !t7.used && !t7.dropped && t7.held == 0);
+    const PredTrace &t8 = b.run(4, 3000, false, 0);
+    PRED_CHECK(t8.clean && t8.used && t8.held == 1);
+    for (unsigned k = 9; k < 13; k++) PRED_CHECK(b.run(4, 3000).used);
+    const PredTrace &t13 = b.run(4, 3000);
+    PRED_CHECK(t13.window_used && t13.entered_index == 8 && t13.held == 5);
+    const PredTrace &t14 = b.run(4, 3000, false, 100);
+    PRED_CHECK(t14.clean && t14.used && !t14.dropped && t14.held == 5);
+    for (unsigned k = 15; k < 20; k++) b.run(4, 3000);
+    const PredTrace &t20 = b.run(4, 3000, false, 100);
+    PRED_CHECK(t20.clean && t20.used && !t20.dropped);
+    for (unsigned k = 21; k < 27; k++) b.run(4, 3000);
+    const PredTrace &t27 = b.run(4, 3000, false, 100);
+    PRED_CHECK(!t27.clean && !t27.used && t27.dropped && t27.dropped_count == 5 && t27.held == 0);
+  }
+
+  // The idle threshold: 200 cycles with work pending low make a window idle, 199 do not
   {
     PredBench b(built, 0);
     for (unsigned k = 0; k < 2; k++) b.run(4, 3000);
-    for (const unsigned low : {63u, 64u}) {
+    for (const unsigned low : {199u, 200u}) {
       for (unsigned pos = 0; pos < kWindowCycles; pos++) {
         b.pred.observe(pos, false, false, false, 4, pos < 100 || pos >= 100 + low);
         b.pred.advance(b.cycle++);
@@ -536,7 +563,7 @@ int pred_selftest() {
       b.pred.window(b.w);
       b.w.index++;
       const PredTrace &t = b.pred.trace();
-      if (low == 63) PRED_CHECK(!t.idle && t.used && t.held == 3);
+      if (low == 199) PRED_CHECK(!t.idle && t.used && t.held == 3);
       else PRED_CHECK(t.idle && !t.used && t.dropped && t.dropped_count == 3 && t.held == 0);
     }
   }
@@ -602,9 +629,7 @@ int pred_selftest() {
   }
 
   // The model: PRED_CFG, the first table from ACT_INIT, and idle windows judged on the cycles whose
-  // events they count. Work is pending only in S0+1200 (window 3's first cycle), only in
-  // S0+3199 (window 7's last), and in S0+4399 and S0+4800 around window 11, and in every cycle
-  // outside windows 2 to 4, 6 to 8 and 10 to 12.
+  // events they count
   pred_set_law(built);
   for (const bool init_zero : {false, true}) {
     Model m;
@@ -645,15 +670,15 @@ int pred_selftest() {
     while (m.cycle() <= s0 + 400 * 13) {
       const uint64_t c = m.cycle() - s0;
       const uint64_t k = c / 400;
-      // Work pending low in the first or last 64 cycles of windows 2 and 4 (idle), in the first or
-      // last 63 of windows 6 and 7 (not idle), and in all of windows 8 and 10. A window grid one
-      // cycle late or early moves 63 low cycles into window 2 or window 4.
+      // Work pending low in the first or last 200 cycles of windows 2 and 4 (idle), in the first or
+      // last 199 of windows 6 and 7 (not idle), and in all of windows 8 and 10. A window grid one
+      // cycle late or early moves 199 low cycles into window 2 or window 4.
       const uint64_t pos = c % 400;
       bool low = k == 8 || k == 10;
-      if (k == 2) low = pos < 64;
-      if (k == 4) low = pos >= 336;
-      if (k == 6) low = pos < 63;
-      if (k == 7) low = pos >= 337;
+      if (k == 2) low = pos < 200;
+      if (k == 4) low = pos >= 200;
+      if (k == 6) low = pos < 199;
+      if (k == 7) low = pos >= 201;
       in.work_pend = !low;
       step();
       const PredTrace &t = m.predictor().trace();

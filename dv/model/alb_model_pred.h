@@ -67,7 +67,7 @@ struct PredWindow {
   std::array<unsigned, kPredStates> ratio{}, v2{}, vleak{};  // factors of window k for each state
 };
 
-// The built law is the per-state activity with idle windows and a hold of five windows. A used
+// The specified law is the per-state activity with idle windows and a hold of five windows. A used
 // window (steady, clean, and with idle_rule set not idle) enters only after hold further windows
 // that are each clean and, with idle_rule set, not idle. It updates the single activity and A[p]
 // of its state, and clears p's age. Ages rise at every block end and saturate at fresh + 1; a state
@@ -92,13 +92,13 @@ struct PredLaw {
   unsigned band = 32;
   unsigned hold = 5;
   bool idle_rule = true;
-  unsigned idle_low = 64;
+  unsigned idle_low = 200;
   bool skip_after_idle = true;
   bool idle_box_measured = false;
   bool scale = false;
   bool reload = false;
   unsigned stretch_max = 0;
-  unsigned stretch_quiet = 0;
+  unsigned stretch_quiet = 5;
   unsigned clamp_shift = kCorrClampShift;
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
