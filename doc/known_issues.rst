@@ -76,21 +76,40 @@ Cap target
   87% over its budget in P3/P4. Its budget is placed from the share of
   the first phase and lies below the power at the QoS floor P2 in a later
   memory-bound phase, so no law can meet it. It is a limit of the case.
-* A window is idle at 64 or more cycles without work pending. A stream of
-  kernels whose queue empties for 64 cycles or more in every window would
-  teach the activity nothing and keep the table of the last busy windows
-  or ACT_INIT. The plant's dips of 3 to 20 cycles (up to 40 in one window)
-  are learned.
+* A window is idle at 200 or more cycles without work pending, and a
+  stretched window is unclean only if no window two to six before it was
+  stretched. A stream of kernels whose queue empties for 200 cycles or
+  more in every window still teaches the activity nothing and keeps the
+  table of the last busy windows or ACT_INIT. A load that stretches the
+  clock once in seven windows or less often teaches it only the windows
+  that five unstretched windows follow (one in seven at that rate). Loads
+  with a gap of 70 to 90 cycles in every window, with a hint every 250 or
+  1,000 cycles or with a level-1 droop every 330 cycles are learned and
+  meet the target (``make sweep`` cases dipload, hintload, hintsparse and
+  droopload, worst 2.65%; harness cap_step_p4_dipload,
+  cap_step_p4_hintload and cap_step_p4_droopload, worst 2.11%).
+* In ``make sweep SWEEP_ARGS='--cases=dipload'`` one of 17 reachable steps
+  (0.7 to 0.85 of the load, budget 23,727 mW) spans two P-states in one
+  100 us block, with a tick at P12 and one at P14, and its worst window is
+  2.33% from the budget. The budget lies within the noise that the dips
+  give PP[13] from window to window, so lo moves between 12 and 13 from
+  tick to tick. The ceiling rule, not the learning of the load, makes the
+  span, and no change was tried for it.
 * With ``--band-mode=scale``, a sweep option that the specification does
   not use, the fixed-point activities leave the double-precision bound in
   the idle-gap case, because each scaling carries the error of the scaling
   state's activity into every other state.
 * The harness plant keeps the event rate of a stretched cycle, so it does
-  not exercise the reason why stretched windows are left out of the used
-  windows (a stretched cycle halves the progress of the cores, and the
-  window would understate the activity per core cycle). With the harness
-  plant the rule only removes the glitches of the table that the trace of
-  cap_step_p4_hints showed.
+  not exercise the reason why the windows of a launch's stretch are left
+  out of the used windows (a stretched cycle halves the progress of the
+  cores, and the window would understate the activity per core cycle).
+  With the harness plant that rule only removes the glitches of the table
+  that the trace of cap_step_p4_hints showed. Nor does it show what a load
+  that stretches every few windows teaches the table under a plant that
+  halves the events of a stretched cycle. Such a table holds the power
+  drawn under the stretch, which is what the cap needs while the stretch
+  goes on, and lies low by up to half the stretched share of a window for
+  the few windows after the stretch stops.
 * A used window enters the activity only if the next five windows are
   clean and not idle, and the window after an idle one is left out. A
   launch whose ramp lasts longer than a window after its gap, with no

@@ -61,9 +61,14 @@ count and PP[q] is half of a_q. The cases are:
 * no table before the first entry with ACT_INIT at 0, and otherwise a
   first table from ACT_INIT at the end of window 0 that moves 192 cycles
   later;
-* window k entering at the end of window k + 5, held windows dropped by a
-  stretched window and by an idle one, and a window with work pending in a
-  single cycle that is used;
+* window k entering at the end of window k + 5, held windows dropped by
+  the first stretched window after reset and by an idle one, and a window
+  with work pending low in 199 cycles that is used;
+* stretches in windows 6, 7, 8, 14, 20 and 27, of which 6 (the first after
+  six windows without one), 7 (the window after it) and 27 (after six
+  windows without one) are unclean and drop the held windows, while 8, 14
+  and 20 are clean;
+* the idle threshold, with work pending low in 199 and in 200 cycles;
 * a stale state filled from the nearest fresh one, with ties going to the
   lower state;
 * a step of A[p] of exactly 32/256 of its value, which keeps the other
@@ -80,9 +85,9 @@ count and PP[q] is half of a_q. The cases are:
 
 On the whole model it checks PRED_CFG's reset value, a commit of
 ACT_INIT = 0 that holds back the first table, and the idle rule on the
-port cycles of ``i_work_pend``: a window with work pending only in its
-first or only in its last cycle is not idle, and one with work pending
-only in the cycles just before and after it is idle.
+port cycles of ``i_work_pend``: windows with work pending low in their
+first or last 200 cycles are idle and windows with 199 are not, so a
+window grid one cycle late or early fails the check.
 
 The model also runs the issue-hint unit (``alb_model_hint.cpp``, a class
 that the main model owns and steps once a cycle). It takes
@@ -3454,6 +3459,22 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        after it is reported, not required, because no load holds for
        300 us. Three launches or more per instance, the budget in effect
        and the model comparison are required.
+   * - cap_step_p4_hintload, cap_step_p4_droopload, cap_step_p4_dipload
+     - A held load at 8/15 of a full array (5/15 for dipload) at PERIOD 4,
+       QoS floor 0 and utilization edges 100 to 700, with no budget for
+       500 us after the first sync. The budget is then placed 50, 25, 75
+       and 50% into the model's PRED of P8 and P9 on instances 0 to 3,
+       and 400 us later the load steps to 11/15 (12/15) on instances 0 to
+       2 and back to 8/15 (0.6) on instance 3. From the step on the
+       activity generator presents a full-array hint every 200 to 300
+       cycles with HINT_EN and PSTATE_MIN 2 committed 20 us before it
+       (hintload), a level-1 droop of 2 to 10 cycles on one monitor
+       every 297 to 363 cycles (droopload), or a gap of 70 to 90 cycles
+       with work pending low and no events in every estimator window
+       (dipload). Every 100 us average from 300 us to 900 us after the
+       step must lie within 3% of the budget, with a span of one P-state
+       in every 100 us block, and the budget between the powers at P2
+       and P15 of the load after the step.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -4826,6 +4847,239 @@ every share and the bubble case at every gap position (figures of
 (``make test``) measured 1.00% on the design, with the gap on one window
 at instances 0 and 2 and across two at instances 1 and 3, and cap_idle_gap
 a largest excess of 13.35% after a launch.
+
+Sweep results with stretched and briefly idle loads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under the law of release 1.5 a load that stretches the clock in every
+window, or whose queue empties for 64 cycles or more in every window,
+teaches the activity nothing after a load step. No used window finds five
+clean windows that are not idle after it, so the table keeps the old load
+and I stops at its clamp of an eighth of the budget. Four sweep cases build
+such loads from a load step under a held budget. The budget is placed in a
+pair at the level before the step, and every sliding 100 us window from
+300 us to 900 us after the step is held to 3% of it:
+
+* ``--cases=hintload``: a full-array hint into the held level every 200 to
+  300 cycles, with HINT_EN in force from 20 us before the step, PSTATE_MIN
+  2 and the other HINT_CFG fields at reset. At the reset PSTATE_MIN of 8
+  the hints are refused once the cap has taken the command below P8, the
+  windows there are clean, and the law of release 1.5 met the target, so
+  the case lowers it. ``--cases=hintsparse`` is the same with 800 to 1,200
+  cycles between hints.
+* ``--cases=droopload``: a level-1 droop of 2 to 10 cycles on one monitor
+  every 297 to 363 cycles, released by the reset hysteresis and hold, so
+  that up to 146 cycles of a window are stretched.
+* ``--cases=dipload``: one gap of 70 to 90 cycles with work pending low
+  and no events in every estimator window.
+
+Each case runs 21 steps: from 8/15 to 11/15 of the full load and back
+(5/15 to 12/15 and back for dipload) with the budget 25, 50 and 75% into
+P8/P9, and two more steps up and two down in other pairs at the same three
+places. Four dipload steps down leave the budget above the power at P15
+and are not reachable. The harness lines cap_step_p4_hintload,
+cap_step_p4_droopload and cap_step_p4_dipload make the step from 8/15 to
+11/15 (5/15 to 12/15) on three instances and a step down on the fourth,
+with the budget placed in the model's PRED of P8 and P9 after the first
+load is learned. On the design of release 1.5 (``make test
+TESTS='^cap_step_p4_(hint|droop|dip)load$' TEST_SIMS=verilator``) they
+failed with worst 100 us averages 17.59%, 17.55% and 56.02% from the
+budget. No window entered the activity from 300 us after the step, and
+the model matched the design in every cycle.
+
+Every row below is ``make sweep SWEEP_JOBS=2 SWEEP_ARGS='...'`` with the
+case's own options and the law's options in the first column, and gives
+the steps over 3% of those reachable and the worst window. The last column
+is the hint plant of cap_step_p4_hints (``--hints=1 --floors=4
+--budgets=22 --levels=1.0,0.85``), where a bubble of 200 cycles with work
+pending precedes every hinted relaunch, with its budgets over 3%, spans
+over one P-state and worst window. ``--stretch-max=T`` keeps a window clean
+with up to T stretched cycles, and ``--stretch-quiet=Q`` keeps a stretched
+window k clean if one of windows k-Q-1 to k-2 was stretched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 14 14 20
+
+   * - Law options
+     - hintload
+     - hintsparse
+     - droopload
+     - dipload
+     - ``--hints=1``
+   * - ``--idle-low=64 --stretch-quiet=0`` (release 1.5)
+     - 21 of 21, 63.42%
+     - 21 of 21, 63.47%
+     - 21 of 21, 63.42%
+     - 14 of 17, 57.28%
+     - 0, 0, 1.48%
+   * - ``--idle-low=200 --stretch-quiet=0``
+     - 21, 63.42%
+     - 21, 63.47%
+     - 21, 63.42%
+     - 0, 2.65%
+     - 0, 0, 1.48%
+   * - ``--idle-low=200 --stretch-quiet=0 --stretch-max=32``
+     - 21, 63.42%
+     - 0, 1.51%
+     - 21, 63.42%
+     - 0, 2.65%
+     - 1, 3, 4.00%
+   * - ``--idle-low=200 --stretch-quiet=0 --stretch-max=64``
+     - 0, 1.51%
+     - 0, 1.51%
+     - 21, 63.42%
+     - 0, 2.65%
+     - 15, 16, 11.62%
+   * - ``--idle-low=200 --stretch-quiet=0 --stretch-max=160``
+     - 0, 1.51%
+     - 0, 1.51%
+     - 0, 1.48%
+     - 0, 2.65%
+     - 20, 20, 10.83%
+   * - ``--idle-low=200 --stretch-quiet=3``
+     - 0, 1.46%
+     - 0, 1.48%
+     - 0, 1.49%
+     - 0, 2.69%, one span of two
+     - 0, 0, 1.48%
+   * - ``--idle-low=200 --stretch-quiet=5``
+     - 0, 1.46%
+     - 0, 1.48%
+     - 0, 1.49%
+     - 0, 2.65%, one span of two
+     - 0, 0, 1.48%
+   * - ``--idle-low=200 --stretch-quiet=8``
+     - 0, 1.46%
+     - 0, 1.48%
+     - 0, 1.49%
+     - 0, 2.65%, one span of two
+     - 0, 0, 1.48%
+
+An idle threshold of 200 cycles alone mends the dips, because a window
+with one gap of 70 to 90 cycles is then learned with the gap in its count.
+A threshold on the stretched cycles of a window cannot mend both stretched
+loads without breaking the hint plant. A relaunch's stretch there (PRE 12,
+HOLD 32) lasts about 56 cycles and is often split between two windows,
+while a window of hintload holds up to 48 stretched cycles and one of
+droopload up to 146. At T = 32 the split stretches pass and one budget of
+the hint plant misses, and at 64 and 160 most relaunches pass. The window
+of the bubble before the relaunch then enters at a third to three quarters
+of the level's activity, A of its state falls by up to 30%, and the ticks
+that read the table move lo between P4 and P6 (the T = 64 row with
+``--run=1 --trace=1``). The rule that the sweep chose looks back instead. A stretch after five
+windows without one is a launch, and only the window in which it starts
+and the next one are unclean. A load that stretches every few windows
+always has a stretched window two to six windows back. A first form of
+the option, which the model no longer has, left out only the window in
+which the stretch starts (an earlier stretch in windows k-5 to k-1) and
+put one budget of the hint plant over 3% (3.59%). There a relaunch's
+stretch began in the last cycles of the window of its bubble and went on
+into the next window, which then entered at 87% of the activity. Q = 3, 5
+and 8 gave the same figures but for the dipload steps, and we took Q = D =
+5.
+
+The chosen law (``--idle-low=200 --stretch-quiet=5``, now the defaults of
+the model and of ``make sweep``) gave the same summaries as the law of
+release 1.5, figure for figure, on every case of the gate and of the
+released harness lines that the sweep covers, and the same number of
+entering windows on every one of them except the two idle-gap cases (50
+and 51 more of about 15,000):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``SWEEP_ARGS`` with ``--idle-low=200 --stretch-quiet=5``
+     - Both laws
+   * - ``--budgets=48`` and with ``--fixed-share=0.1``, ``0.3``, ``0.5``
+       and ``--memory=1`` (144 runs each)
+     - 0, 0, 0 over 3% and no span over one P-state at floors P2, P3 and
+       P4; worst 2.01/1.75/1.42%, 1.99/1.35/1.14%, 1.36/1.23/1.09%,
+       1.97/1.69/0.90% and 2.39/1.69/1.40%
+   * - ``--cases=bubble --gap-shift=S``, S = 0 to 7 (96 runs each)
+     - none over 3%, worst 1.39 to 1.67% on one window and 1.40 to 1.91%
+       across two
+   * - ``--cases=idle --levels=1.0,0.7``
+     - largest excess 13.70, 13.58 and 13.34% in P3/P4, P6/P7, P10/P11
+   * - ``--cases=idledrain --levels=1.0,0.7``
+     - 13.93, 12.24 and 13.35%
+   * - ``--cases=load`` (48 runs)
+     - 0 over 3%, worst 2.74%
+   * - ``--cases=load --fixed-share=0.3``, and with ``--dips=1``
+     - 2 over 3%, worst 3.56% and 3.57% (0.35 to 1.0, P6/P7)
+   * - ``--cases=holds`` (64 runs)
+     - 0 over 3%, worst 1.05%
+   * - ``--cases=dip`` (48 runs)
+     - 0 over 3%, worst 1.45%
+   * - ``--cases=launch`` (96 runs)
+     - largest excess 13.81% (idle at 0.03) and 16.68% (idle at 0.1), table
+       valid 2.21 us after reset
+   * - ``--cases=gated --levels=1.0,0.5`` (16 runs)
+     - span one P-state, worst 7.92% in P0/P1, 3.37% in P1/P2
+   * - ``--cases=floorhold --levels=0.7`` (144 runs)
+     - 0 over 3%, worst 1.48%
+   * - ``--hints=1 --floors=4 --budgets=22 --levels=1.0,0.85``
+     - 0 over 3%, no span over one P-state, worst 1.48%
+
+No run of this subsection left a double-precision bound (at most 41% of
+the bound of a and 51% of that of PP used), and no run was broken.
+
+One dipload step spans two P-states in one 100 us block under every Q
+(the step from 0.7 to 0.85 of the load with the budget 75% into P12/P13
+at 0.7, 23,727 mW; ``--cases=dipload --run=11 --trace=1``). At 0.85 the
+budget lies within the read-to-read noise of PP[13], which the dips of 70
+to 90 cycles give at k_act 1 (23,407 to 23,718 mW over the run), so lo
+moves between 12 with n of 8 to 10 and 13 with n of 0 or 1, and the block
+from 400 us to 500 us after the step holds a tick at P12 and one at P14.
+Its worst window is 2.33%. The ceiling rule, not the learning of the
+load, makes the span, and the case is listed in the known issues.
+
+Decision. The specification takes an idle threshold of 200 cycles and a
+stretched window k that is clean when one of windows k-6 to k-2 was
+stretched, with the clamp of I unchanged, because these meet the target
+on all three loads and change no figure of the gate, the bubble case or
+the released cases. On the RTL of this law the harness lines gave the
+figures below (``make test
+TESTS='^(cap_step_p4_(hint|droop|dip)load|cap_step_p4|cap_step_p64|cap_step_p4_bubble|cap_idle_gap|cap_step_p4_mem|est_accuracy|b16_shortest)$'
+TEST_SIMS=verilator``). All ten passed with no mismatch against the model,
+est_accuracy at 0.23% from the double-precision model and b16_shortest
+with every command at exactly 16 cycles. The column of release 1.5 is
+that of ``make test`` on the release 1.5 tree. The 26 pred lines of
+tb_top passed on the same RTL under the team simulator alone (``make test
+TEST_SET=all TESTS='^pred_'``), with no mismatch against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Harness line
+     - Release 1.5
+     - This law
+   * - cap_step_p4_hintload
+     - 17.59% (fails)
+     - 1.06%, span one P-state
+   * - cap_step_p4_droopload
+     - 17.55% (fails)
+     - 1.13%, span one P-state
+   * - cap_step_p4_dipload
+     - 56.02% (fails)
+     - 2.11%, span one P-state
+   * - cap_step_p4
+     - 0.79%
+     - 0.79%
+   * - cap_step_p64
+     - 0.84%
+     - 0.84%
+   * - cap_step_p4_bubble
+     - 1.00%
+     - 1.00%
+   * - cap_step_p4_mem
+     - 0.54%
+     - 0.54%
+   * - cap_idle_gap, largest excess
+     - 13.35%
+     - 13.35%
 
 
 
