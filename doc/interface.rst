@@ -751,29 +751,40 @@ Steady, idle and used windows. Window k is steady if, in each of its 400
 cycles, the settled P-state was the same active state p (P2 to P15), the
 cluster clock was ungated and no transition was in flight
 (LIVE.IN_FLIGHT clear, which covers a table adoption), and RR is complete in
-cycle S0+400(k+1). A window is clean if o_droop_stretch and o_pre_stretch
-were low in each of its cycles. A stretched cycle halves the progress of the
-cores, so a stretched window would understate the activity per core cycle.
-A window is idle if ``i_work_pend`` was low in at least 64 of cycles
-S0+400k to S0+400k+399, the cycles whose events it counts. A stream of
-kernels that empties the queue for a few cycles between kernels is
-therefore learned, while a gap of a microsecond that lies across two
-windows makes each of them idle that holds 64 or more of its cycles. A
-window that is steady, clean and not idle is used, unless the window before
-it was idle (the first window after reset has none). That window holds the
-ramp of the load back after the gap, so it is left out as well, but it
-drops no held window.
+cycle S0+400(k+1). A cycle is stretched if o_droop_stretch or
+o_pre_stretch is high in it. A window is stretched if at least one of its
+cycles was stretched, and a window before the first window after reset
+counts as not stretched. Window k is clean if it is not stretched, or if at
+least one of windows k-6 to k-2 was stretched. A window is idle if
+``i_work_pend`` was low in at least 200 of cycles S0+400k to S0+400k+399,
+the cycles whose events it counts. A window that is steady, clean and not
+idle is used, unless the window before it was idle (the first window after
+reset has none). That window holds the ramp of the load back after the
+gap, so it is left out as well, but it drops no held window.
 
-The prediction stands for the power that the cluster draws while it works,
-so an idle window never teaches the activity. Neither do the windows just
-before a gap or a stretch. At the end of a phase work stays pending for up
+The prediction stands for the power that the cluster draws while it works
+under its present load. A load whose queue empties for fewer than 200
+cycles of every window (a stream of short kernels) is therefore learned with
+its gaps in the count, and so is a load that stretches the clock every few
+windows (issue hints or short droops), because that is what the cluster
+draws under it. A gap of a microsecond that lies across two windows makes
+at least one of them idle, and the other is left out as the window before
+or after an idle one. A window that is not clean holds a stretch that
+follows at least five windows without one, or follows such a window, and
+such a stretch is taken as a launch. A stretched cycle halves the progress
+of the cores, so these windows would understate the activity of the load
+that the launch starts.
+
+An idle window never teaches the activity. Neither do the windows just
+before a gap or a launch. At the end of a phase work stays pending for up
 to a few windows while the activity falls, and a launch's stretch starts
 within a few hundred cycles of the end of its gap. So a used window k enters
 the activity at the window end S0+400(k+D+1), with D = 5, and only if each
 of windows k+1 to k+D is clean and not idle, whether it is steady or not. A
 window that does not enter leaves every activity and age alone. A used
 window whose entering window end has not come when a reset arrives never
-enters. A resync and a table adoption change nothing here.
+enters. A resync and a table adoption change nothing here, and the
+stretched windows before a resync count for the windows after it.
 
 Activity. The estimator keeps a single activity A and an activity A[q] for
 every active state q (P2 to P15). For a used window k at state p that enters
