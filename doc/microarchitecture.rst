@@ -915,20 +915,30 @@ new adoption restarts a run in progress.
 
 ``alb_est_pred`` qualifies each window with two flags and a count. The
 held flag is cleared by any cycle in flight, gated or at another settled
-P-state than the window's first, and the clean flag by any stretched cycle.
-The low count (7 bits) counts the cycles with ``i_work_pend`` low and stops
-at PRED_IDLE_LOW = 64, which makes the window idle. The stretch input is the
-OR of the registered ``o_droop_stretch`` and ``o_pre_stretch`` at the top
-level, so the droop responder only gains a fan-out. ``i_work_pend`` comes
-straight from the port like ``i_event_inc``, and the count restarts in the
-window's first cycle, the one whose events open the count, so both cover
-the same 400 port cycles. A flag registered at each window end keeps
-whether the window was idle, and the window after an idle one is not used.
+P-state than the window's first, and the stretched flag is set by any
+stretched cycle. The low count (8 bits) counts the cycles with
+``i_work_pend`` low and stops at PRED_IDLE_LOW = 200, which makes the
+window idle. The stretch input is the OR of the registered
+``o_droop_stretch`` and ``o_pre_stretch`` at the top level, so the droop
+responder only gains a fan-out. ``i_work_pend`` comes straight from the
+port like ``i_event_inc``, and the count restarts in the window's first
+cycle, the one whose events open the count, so both cover the same 400 port
+cycles. A flag registered at each window end keeps whether the window was
+idle, and the window after an idle one is not used.
+
+A shift register of PRED_QUIET + 1 = 6 bits takes the stretched flag at
+every window end, so at the end of window k it holds windows k-1 to k-6.
+Window k is clean unless it is stretched and bits 1 to 5 (windows k-2 to
+k-6) are all clear. The stretch of a launch after five quiet windows
+therefore leaves its own window and the next one out, while a load that
+stretches every few windows (issue hints, short droops) keeps its windows
+clean and is learned. Reset clears the register, and a resync does not
+touch it.
 
 Used windows (held, clean, not idle, not after an idle window, active, RR
 complete) wait in a queue
 of PRED_HOLD = 5 entries, each with a valid bit, the P-state and a_k. At a
-window end the queue shifts by one, a window that is stretched or idle
+window end the queue shifts by one, a window that is not clean or is idle
 clears every valid bit behind it, and the oldest entry enters if it is
 still valid and the window just ended is clean and not idle. The list of
 the new entry's window writes its a_k into entry 0 in step 4, so the queue

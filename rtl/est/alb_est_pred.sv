@@ -78,8 +78,10 @@ module alb_est_pred
   // WINDOW QUALIFICATION
   logic held;  // no transition or gate in this cycle
   logic held_r;  // every cycle so far held at one state
-  logic clean_r;  // no stretched cycle so far
+  logic stretched_r;  // a stretched cycle so far
+  logic [PRED_QUIET:0] stretch_hist_r;  // windows k-1 to k-6 stretched, at the end of window k
   logic [LOW_W-1:0] low_r;  // cycles without work pending so far, saturating
+  logic clean;
   logic idle;
   logic after_idle_r;  // the window before was idle
   pstate_t win_p_r;
@@ -172,31 +174,43 @@ module alb_est_pred
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r  <= 1'b0;
-      clean_r <= 1'b0;
-      low_r   <= '0;
-      win_p_r <= '0;
+      held_r      <= 1'b0;
+      stretched_r <= 1'b0;
+      low_r       <= '0;
+      win_p_r     <= '0;
     end else if (i_win_start) begin
-      held_r  <= held;
-      clean_r <= !i_stretch;
-      low_r   <= LOW_W'(!i_work_pend);
-      win_p_r <= i_settled;
+      held_r      <= held;
+      stretched_r <= i_stretch;
+      low_r       <= LOW_W'(!i_work_pend);
+      win_p_r     <= i_settled;
     end else begin
-      held_r  <= held_r && held && (i_settled == win_p_r);
-      clean_r <= clean_r && !i_stretch;
+      held_r <= held_r && held && (i_settled == win_p_r);
+      stretched_r <= stretched_r || i_stretch;
       if (!i_work_pend && low_r != LOW_IDLE) low_r <= low_r + 1'b1;
     end
   end
 
-  assign idle = low_r == LOW_IDLE;
+  // A stretch after PRED_QUIET windows without one is taken as a launch, so that window and the
+  // next one are not clean. A stretch that recurs within a few windows belongs to the load and is
+  // learned with it. Windows before reset count as not stretched.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stretch_hist_r <= '0;
+    end else if (i_window_end) begin
+      stretch_hist_r <= {stretch_hist_r[PRED_QUIET-1:0], stretched_r};
+    end
+  end
 
-  // A used window waits PRED_HOLD windows, and a stretched or idle one among them drops every
-  // window held before it. The drain at the end of a phase and the gap that a launch ends both
-  // lie within the hold.
+  assign clean  = !stretched_r || (|stretch_hist_r[PRED_QUIET:1]);
+  assign idle   = low_r == LOW_IDLE;
+
+  // A used window waits PRED_HOLD windows, and a window among them that is not clean or is idle
+  // drops every window held before it. The drain at the end of a phase and the gap that a launch
+  // ends both lie within the hold.
   assign steady = held_r && (win_p_r >= pstate_t'(PSTATE_ACTIVE_MIN)) && recip_ready;
   // The window after an idle one holds the load's ramp back after the gap, so it is not used
   // either, but it does not drop the windows held before it.
-  assign taught = clean_r && !idle;
+  assign taught = clean && !idle;
   assign used   = steady && taught && !after_idle_r;
   assign enter  = hold_valid_r[PRED_HOLD-1] && taught;
 
@@ -214,9 +228,9 @@ module alb_est_pred
       after_idle_r <= idle;
       hold_state_r[0] <= win_p_r;
       for (int unsigned h = 1; h < PRED_HOLD; h++) hold_state_r[h] <= hold_state_r[h-1];
-      ent_state_r  <= hold_state_r[PRED_HOLD-1];
-      block_end_r  <= win_phase_r == BLOCK_W'(BLOCK_LAST);
-      win_phase_r  <= (win_phase_r == BLOCK_W'(N_BLOCK - 1)) ? '0 : win_phase_r + 1'b1;
+      ent_state_r <= hold_state_r[PRED_HOLD-1];
+      block_end_r <= win_phase_r == BLOCK_W'(BLOCK_LAST);
+      win_phase_r <= (win_phase_r == BLOCK_W'(N_BLOCK - 1)) ? '0 : win_phase_r + 1'b1;
     end
   end
 
@@ -508,10 +522,10 @@ module alb_est_pred
 
   // A window enters exactly when it was used and each of the PRED_HOLD windows after it was
   // clean and not idle.
-  logic [PRED_HOLD-1:0] used_hist_q;  // newest first
-  logic [PRED_HOLD-1:0] idle_hist_q;
-  logic [PRED_HOLD-2:0] taught_hist_q;
-  int unsigned          ends_q;
+  logic        [PRED_HOLD-1:0] used_hist_q;  // newest first
+  logic        [PRED_HOLD-1:0] idle_hist_q;
+  logic        [PRED_HOLD-2:0] taught_hist_q;
+  int unsigned                 ends_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -536,6 +550,62 @@ module alb_est_pred
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && enter |->
       !idle_hist_q[PRED_HOLD-1] && !idle)
   else $error("idle window entered the activity or let one enter");
+
+  // Stretched and low cycles of the window counted whole, and the run of windows without a
+  // stretch that ended two window ends before, with the windows before reset in the run
+  int unsigned stretch_count_q;
+  int unsigned low_count_q;
+  int unsigned quiet_run_q;  // ending with the window before this one
+  int unsigned quiet_before_q;  // ending two windows before this one
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stretch_count_q <= 0;
+      low_count_q     <= 0;
+    end else if (i_win_start) begin
+      stretch_count_q <= 32'(i_stretch);
+      low_count_q     <= 32'(!i_work_pend);
+    end else begin
+      stretch_count_q <= stretch_count_q + 32'(i_stretch);
+      low_count_q     <= low_count_q + 32'(!i_work_pend);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_run_q    <= PRED_QUIET;
+      quiet_before_q <= PRED_QUIET;
+    end else if (i_window_end) begin
+      quiet_before_q <= quiet_run_q;
+      if (stretch_count_q != 0) quiet_run_q <= 0;
+      else if (quiet_run_q < PRED_QUIET) quiet_run_q <= quiet_run_q + 1;
+    end
+  end
+
+  a_window_counts_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |->
+      stretch_count_q <= WINDOW_CYCLES && low_count_q <= WINDOW_CYCLES && low_r <= LOW_IDLE)
+  else
+    $error(
+        "window count of %0d stretched or %0d low cycles out of range", stretch_count_q, low_count_q
+    );
+
+  a_clean_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |->
+      stretched_r == (stretch_count_q != 0)
+      && clean == (stretch_count_q == 0 || quiet_before_q < PRED_QUIET))
+  else
+    $error(
+        "window with %0d stretched cycles after a run of %0d quiet windows taken as clean %0b",
+        stretch_count_q,
+        quiet_before_q,
+        clean
+    );
+
+  a_idle_threshold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |->
+      idle == (low_count_q >= PRED_IDLE_LOW))
+  else $error("window with %0d cycles without work pending taken as idle %0b", low_count_q, idle);
 
   a_window_end_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !busy_r)

@@ -116,7 +116,8 @@ package alb_pkg;
   localparam int unsigned ACT_FRAC_W = 8;  // fraction bits of the activity EWMA
   localparam int unsigned PRED_MOVE = 191;  // window end to the move of the working copy
   localparam int unsigned PRED_HOLD = 5;  // D, windows that a used window waits to enter
-  localparam int unsigned PRED_IDLE_LOW = 64;  // cycles without work pending that make a window idle
+  localparam int unsigned PRED_IDLE_LOW = 200;  // cycles without work pending that make a window idle
+  localparam int unsigned PRED_QUIET = 5;  // windows without a stretch before a launch's stretch
   localparam int unsigned PRED_FRESH = 12;  // cap ticks that a state stays fresh
   localparam int unsigned PRED_AGE_W = 4;  // ages of 0 to PRED_FRESH + 1
   localparam int unsigned PRED_BAND_SHIFT = 3;  // band of 32 / 256 of the old activity
