@@ -930,9 +930,9 @@ A shift register of PRED_QUIET + 1 = 6 bits takes the stretched flag at
 every window end, so at the end of window k it holds windows k-1 to k-6.
 Window k is clean unless it is stretched and bits 1 to 5 (windows k-2 to
 k-6) are all clear. The stretch of a launch after five quiet windows
-therefore leaves its own window and the next one out, while a load that
-stretches every few windows (issue hints, short droops) keeps its windows
-clean and is learned. Reset clears the register, and a resync does not
+therefore leaves its own window out, and the next one if that is
+stretched as well, while a load that stretches every few windows (issue
+hints, short droops) keeps its windows clean and is learned. Reset clears the register, and a resync does not
 touch it.
 
 Used windows (held, clean, not idle, not after an idle window, active, RR

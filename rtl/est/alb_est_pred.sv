@@ -190,9 +190,9 @@ module alb_est_pred
     end
   end
 
-  // A stretch after PRED_QUIET windows without one is taken as a launch, so that window and the
-  // next one are not clean. A stretch that recurs within a few windows belongs to the load and is
-  // learned with it. Windows before reset count as not stretched.
+  // A stretch after PRED_QUIET windows without one is taken as a launch, so its window is not
+  // clean, nor is the next one if stretched too. A stretch that recurs within a few windows
+  // belongs to the load and is learned with it. Windows before reset count as not stretched.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stretch_hist_r <= '0;
