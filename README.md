@@ -90,9 +90,11 @@ POWER_BOX. What is open is listed in `doc/known_issues.rst`.
   powers enclose the budget and a run of n upper ticks in every ten, so the
   ceiling pattern repeats every 100 us. The prediction takes an activity
   per core cycle for every P-state, learned only from windows with work
-  pending (a window is idle at 64 cycles without it), five windows after
-  they end and only if none of those is idle or stretched, and never from
-  the window after an idle one. A state that has not been visited for 12
+  pending (a window is idle at 200 of its 400 cycles without it), five
+  windows after they end and only if none of those is idle or holds the
+  stretch of a launch (a stretched window with no stretch in the five
+  windows before the one just ahead of it), and never from the window
+  after an idle one. A state that has not been visited for 12
   cap ticks takes the activity of the nearest state that has. A correction integrates the error of
   the prediction against the measured power over the same 100 us boxcar
   windows (PPB against P100B, which POWER_BOX shows), so it needs no hold
