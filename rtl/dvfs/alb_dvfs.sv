@@ -49,6 +49,13 @@ module alb_dvfs
     PH_ADOPT = 2'd2
   } phase_e;
 
+  typedef enum logic [1:0] {
+    BOOT_FIRST  = 2'd0,
+    BOOT_DUE    = 2'd1,
+    BOOT_SECOND = 2'd2,
+    BOOT_DONE   = 2'd3
+  } boot_lock_e;
+
   // Ratio of the highest P-state whose VID is at most v, else the ratio of P0.
   function automatic ratio_t max_ratio(input vid_t v, input vid_column_t vids,
                                        input ratio_column_t ratios);
@@ -76,6 +83,7 @@ module alb_dvfs
   logic retain_r;
   logic boot_r;  // acknowledges ignored until the first settle wait ends
   logic boot_fll_r;  // first cycle out of reset
+  boot_lock_e boot_lock_r;
   logic adopt_pend_r;
   logic resync_r;  // brake moved the ratio while idle
   ratio_t brake_ratio_r;
@@ -108,6 +116,7 @@ module alb_dvfs
   logic gate_nxt;
   logic retain_nxt;
   logic boot_nxt;
+  boot_lock_e boot_lock_nxt;
   logic adopt_pend_nxt;
   logic resync_nxt;
 
@@ -174,13 +183,12 @@ module alb_dvfs
   // has its own multiply, and the VID compare only picks a product, because a compare in
   // front of the multiply does not fit the cycle.
   always_comb begin
-    steps_up    = tgt_vid_r - settled_vid_r;
-    steps_down  = reg_vid_r - tgt_vid_r;
+    steps_up = tgt_vid_r - settled_vid_r;
+    steps_down = reg_vid_r - tgt_vid_r;
     cycles_boot = SETTLE_CNT_W'({VID_W{1'b1}} * i_cfg.slew_cps) +
         SETTLE_CNT_W'(i_cfg.settle_margin);
     cycles_up = SETTLE_CNT_W'(steps_up * i_cfg.slew_cps) + SETTLE_CNT_W'(i_cfg.settle_margin);
-    cycles_down = SETTLE_CNT_W'(steps_down * i_cfg.slew_cps) +
-        SETTLE_CNT_W'(i_cfg.settle_margin);
+    cycles_down = SETTLE_CNT_W'(steps_down * i_cfg.slew_cps) + SETTLE_CNT_W'(i_cfg.settle_margin);
     if (boot_r) settle_cycles = cycles_boot;
     else if (tgt_vid_r > settled_vid_r) settle_cycles = cycles_up;
     else settle_cycles = cycles_down;
@@ -202,6 +210,7 @@ module alb_dvfs
   logic trim_below;
   logic trim_move_due;
   logic brake_hit;
+  logic brake_hold;
 
   // The engine sits on a lock only while the target ratio is not below the
   // requested one, and on a settle only while the target VID is the requested one.
@@ -217,7 +226,7 @@ module alb_dvfs
   assign step_ratio_up = fll_ratio_r < tgt_ratio_r;
   assign step_ungate = (tgt_mode == MODE_ACTIVE) && gate_r;
   assign raise_allowed   = (limit_ratio_r >= tgt_ratio_r) && (i_droop_level == '0) &&
-      (i_cmd_next >= tgt_r);
+      (i_cmd_next >= tgt_r) && !brake_hold;
   assign cmd_below = i_cmd < tgt_r;
   assign trim_below = (phase_r == PH_RUN) && (trim_req[tgt_r] < tgt_trim_r);
 
@@ -228,6 +237,10 @@ module alb_dvfs
       ((trim_req[settled_r] < force_r[settled_r]) || (i_droop_level == '0));
 
   assign brake_hit = i_brake && (fll_ratio_r > brake_ratio_r);
+
+  // Every other request source only lowers the ratio or repeats it, so holding step 6 is all
+  // that keeps a raise above the brake ratio from leaving while the brake is up.
+  assign brake_hold = i_brake && (tgt_ratio_r > brake_ratio_r);
 
   // SEQUENCER
   logic   engine_fll;
@@ -270,7 +283,7 @@ module alb_dvfs
     fll_issue_ratio = fll_ratio_r;
 
     // Step list
-    if (phase_r == PH_RUN && !engine_wait && !brake_hit && !boot_fll_r) begin
+    if (phase_r == PH_RUN && !engine_wait && !brake_hit && (boot_lock_r == BOOT_DONE)) begin
       if (step_ratio_down) engine_fll = 1'b1;
       else if (step_gate) gate_nxt = 1'b1;
       else if (step_retain) retain_nxt = 1'b1;
@@ -367,10 +380,29 @@ module alb_dvfs
     else if (adopt_fll) fll_issue_ratio = adopt_ratio;
   end
 
-  // The FLL may still run at its ratio from before the reset, so the boot first requests P0's
-  // ratio and waits for its lock before the voltage moves.
+  // BOOT LOCKS
+  // A request from before the reset can lock with the first boot tag, because both tags restart
+  // at 0. The FLL locks in order and lets at most one older request lock after a new one shows,
+  // so only the lock of a second request of P0's ratio proves that the FLL has reached it.
+  logic lock_end;
+  logic boot_issue;
+
+  assign lock_end   = lock_wait_r && lock_hit && !fll_issue;
+  assign boot_issue = boot_fll_r || (boot_lock_r == BOOT_DUE);
+
+  always_comb begin
+    boot_lock_nxt = boot_lock_r;
+    case (boot_lock_r)
+      BOOT_FIRST:  if (lock_end) boot_lock_nxt = BOOT_DUE;
+      BOOT_DUE:    boot_lock_nxt = BOOT_SECOND;
+      BOOT_SECOND: if (lock_end) boot_lock_nxt = BOOT_DONE;
+      BOOT_DONE:   ;
+      default:     ;
+    endcase
+  end
+
   assign fll_issue = brake_hit || redirect_fll || engine_fll || adopt_fll || lock_expired
-      || boot_fll_r;
+      || boot_issue;
 
   // FLL PORT
   always_comb begin
@@ -491,6 +523,7 @@ module alb_dvfs
       retain_r       <= 1'b1;
       boot_r         <= 1'b1;
       boot_fll_r     <= 1'b1;
+      boot_lock_r    <= BOOT_FIRST;
       adopt_pend_r   <= 1'b0;
       resync_r       <= 1'b0;
       brake_ratio_r  <= DEFAULT_TABLE[PSTATE_RET].ratio;
@@ -520,6 +553,7 @@ module alb_dvfs
       retain_r       <= retain_nxt;
       boot_r         <= boot_nxt;
       boot_fll_r     <= 1'b0;
+      boot_lock_r    <= boot_lock_nxt;
       adopt_pend_r   <= adopt_pend_nxt;
       resync_r       <= resync_nxt;
       brake_ratio_r  <= tab_ratio_r[i_brake_pstate];
@@ -673,6 +707,27 @@ module alb_dvfs
   a_settled_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_vid_r <= reg_vid_r)
   else $error("dvfs: settled VID above the requested VID");
+
+  // The brake of cycle c bounds the ratio requested in c+1, whatever the step.
+  a_brake_ratio :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_brake
+  ) |-> fll_ratio_r <= $past(
+      brake_ratio_r
+  ))
+  else $error("dvfs: requested ratio above the brake ratio while the brake is high");
+
+  a_boot_no_vid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) boot_lock_r != BOOT_DONE |->
+      !reg_req_r && reg_vid_r == '0 && fll_ratio_r == DEFAULT_TABLE[PSTATE_RET].ratio)
+  else $error("dvfs: VID requested or ratio moved before the second boot lock");
+
+  a_boot_second_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) boot_lock_r == BOOT_DUE |=>
+      fll_req_r && boot_lock_r == BOOT_SECOND)
+  else $error("dvfs: second boot request missing");
 
   a_vid_clear_of_settle_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settle_expiring && !settle_hit |=>

@@ -80,6 +80,7 @@ module dvfs_ref
   int settled_vid;
   bit boot;
   bit first;
+  int boot_locks;  // 0 first wait, 1 second request due, 2 second wait, 3 done
   bit pending;
   bit resync;
   int brake_ratio;  // -1 until the cycle after reset
@@ -99,6 +100,7 @@ module dvfs_ref
       settled_vid  = 0;
       boot         = 1'b1;
       first        = 1'b1;
+      boot_locks   = 0;
       pending      = 1'b0;
       resync       = 1'b0;
       brake_ratio  = -1;
@@ -169,7 +171,7 @@ module dvfs_ref
       fll = -1;
 
       // Steps
-      if (phase == RUN && !waits && !brake_acts && !first) begin
+      if (phase == RUN && !waits && !brake_acts && boot_locks == 3) begin
         if (ratio > target_ratio) begin
           fll = target_ratio;
         end else if (target <= 1 && !gate) begin
@@ -183,7 +185,8 @@ module dvfs_ref
         end else if (ratio < target_ratio) begin
           if (trimmed_max_ratio(
                   copy, settled_vid
-              ) >= target_ratio && i_droop_level == '0 && int'(i_cmd_next) >= target)
+              ) >= target_ratio && i_droop_level == '0 && int'(i_cmd_next) >= target &&
+              !(i_brake && brake_ratio >= 0 && target_ratio > brake_ratio))
             fll = target_ratio;
           else held = 1'b1;
         end else if (target >= 2 && gate) begin
@@ -273,16 +276,18 @@ module dvfs_ref
         lock_evt = '{valid: 1'b1, code: EVT_LOCK_TMO, data: 16'(o_fll_tag)};
         if (fll < 0) fll = ratio;
       end
-      if (first) fll = ratio;
+      if (first || boot_locks == 1) fll = ratio;
 
-      // FLL port
+      // FLL port and boot locks
       o_fll_req <= fll >= 0;
       if (fll >= 0) begin
         o_fll_ratio <= ratio_t'(fll);
         o_fll_tag   <= o_fll_tag + 1'b1;
         lock_open  = 1'b1;
         lock_start = cycle + 1;
+        if (boot_locks == 1) boot_locks = 2;
       end else if (lock_now) begin
+        if (lock_open && (boot_locks == 0 || boot_locks == 2)) boot_locks++;
         lock_open = 1'b0;
       end
 

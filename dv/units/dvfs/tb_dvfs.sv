@@ -37,6 +37,7 @@ module tb_dvfs;
   int reg_mode;
   int fll_lock_cycles;
   int fll_mode;
+  int fll_take_delay;
   logic preset;
   vid_t preset_vid;
   ratio_t preset_ratio;
@@ -135,6 +136,7 @@ module tb_dvfs;
       .i_preset_ratio(preset_ratio),
       .i_lock_cycles (fll_lock_cycles),
       .i_mode        (fll_mode),
+      .i_take_delay  (fll_take_delay),
       .i_req         (fll_req),
       .i_ratio       (fll_ratio),
       .i_tag         (fll_tag),
@@ -325,6 +327,10 @@ module tb_dvfs;
   // SCOREBOARD STATE
   int errors;
   bit trace;
+  // FLL output against the rail with the clock gated too. The random tests leave it off, because
+  // after a reset the scoreboard judges the rail by the reset table while the FLL may still hold a
+  // ratio that a committed table allowed.
+  bit check_gated_freq;
   int redirects;
   int dones;
   int lock_tmos;
@@ -352,6 +358,8 @@ module tb_dvfs;
   ratio_t sb_brake_ratio;
   int sb_idle_wait;
   bit sb_alive;
+  int sb_boot_locks;  // locks with the current tag since reset, counted to 2
+  longint sb_boot_second;  // cycle in which the second boot request is due
 
   // Previous-cycle samples
   bit p_busy;
@@ -369,6 +377,7 @@ module tb_dvfs;
   int p_target;
   bit p_adopting;
   bit p_brake_hit;
+  bit p_brake;
   pstate_table_t p_table_in;
   pstate_t p_brake_pstate;  // the sequencer registers the brake ratio
   bit p_pend;
@@ -415,6 +424,8 @@ module tb_dvfs;
       sb_expect_brake = 1'b0;
       sb_idle_wait    = 0;
       sb_alive        = 1'b0;
+      sb_boot_locks   = 0;
+      sb_boot_second  = -1;
       p_busy          = 1'b1;
       p_settled       = pstate_t'(PSTATE_RET);
       p_ratio         = sb_table[0].ratio;
@@ -427,6 +438,7 @@ module tb_dvfs;
       p_target        = int'(BOOT);
       p_adopting      = 1'b0;
       p_brake_hit     = 1'b0;
+      p_brake         = 1'b0;
       p_cmd           = BOOT;
       p_cmd_next      = BOOT;
       p_droop         = '0;
@@ -461,6 +473,8 @@ module tb_dvfs;
       if (sb_out_cycles == 1 && !(fll_req && fll_ratio == sb_table[0].ratio && fll_tag == 4'd1))
         fail("P0's ratio not requested with a new tag in the second cycle out of reset");
       if (sb_out_cycles < 2) sb_out_cycles++;
+      if (cycle == sb_boot_second && !(fll_req && fll_ratio == sb_table[0].ratio))
+        fail("P0's ratio not requested again two cycles after the first boot lock");
 
       // Tags count per port; VID and ratio hold between requests
       if (reg_req ? reg_tag != p_reg_tag + 4'd1 : (reg_tag != p_reg_tag || reg_vid != p_vid))
@@ -494,6 +508,7 @@ module tb_dvfs;
         else steps = sb_last_vid - v;
         if (sb_trim > sb_force[sb_target]) sb_force[sb_target] = sb_trim;
         if (p_lwait) fail("VID request while an FLL request is unlocked");
+        if (sb_boot_locks < 2) fail("VID request before the second boot lock");
         if (sb_vwait && sb_vtimer == 0)
           fail("VID request in the cycle its previous settle wait ends");
         if (sb_vwait && v == int'(p_vid))
@@ -513,6 +528,13 @@ module tb_dvfs;
       end
       if (vtrans != sb_vwait)
         fail($sformatf("voltage-transition flag %0b, expected %0b", vtrans, sb_vwait));
+
+      // The brake of the previous cycle bounds the ratio of this one
+      if (p_brake && fll_ratio > sb_brake_ratio)
+        fail(
+            $sformatf(
+            "ratio %0d above the brake ratio %0d while the brake is high", fll_ratio, sb_brake_ratio
+            ));
 
       // FLL requests and lock
       if (fll_req) begin
@@ -544,6 +566,10 @@ module tb_dvfs;
       if (sb_lwait) begin
         if (fll_lock && fll_lock_tag == fll_tag) begin
           sb_lwait = 1'b0;
+          if (sb_boot_locks < 2) begin
+            sb_boot_locks++;
+            if (sb_boot_locks == 1) sb_boot_second = cycle + 2;
+          end
         end else if (sb_lcnt >= int'(cfg.lock_timeout)) begin
           sb_expect_tmo = 1'b1;
           sb_tmo_tag    = fll_tag;
@@ -566,6 +592,8 @@ module tb_dvfs;
         fail($sformatf("ratio %0d above maxratio of rail VID %0d", fll_ratio, rail));
       if (!clk_gate && int'(fll_freq) > trimmed_max_ratio(sb_table, sb_force, int'(rail)))
         fail($sformatf("running clock at %0d above maxratio of rail VID %0d", fll_freq, rail));
+      if (check_gated_freq && int'(fll_freq) > trimmed_max_ratio(sb_table, sb_force, int'(rail)))
+        fail($sformatf("FLL output %0d above maxratio of rail VID %0d", fll_freq, rail));
 
       // Gate and retention order
       if (retain && !clk_gate) fail("retention on with the clock running");
@@ -635,7 +663,8 @@ module tb_dvfs;
         end else if (new_target != int'(p_cmd)) begin
           fail("redirect to a P-state other than the command");
         end else if (new_target > old_target) begin
-          if (!(p_droop != 0 || p_cmd_next < pstate_t'(old_target)) ||
+          if (!(p_droop != 0 || p_cmd_next < pstate_t'(old_target) ||
+                (p_brake && sb_table[old_target].ratio > sb_brake_ratio)) ||
               int'(p_ratio) >= int'(sb_table[old_target].ratio) || p_lwait || p_vwait)
             fail("upward redirect of a raise not held at its ratio step");
         end else if (int'(sb_table[new_target].ratio) < int'(p_ratio) && !p_brake_hit) begin
@@ -784,6 +813,7 @@ module tb_dvfs;
       p_trims        = trim;
       p_adopting     = sb_adopting;
       p_brake_hit    = brake_hit;
+      p_brake        = brake;
       p_table_in     = table_act;
       p_brake_pstate = brake_pstate;
       p_reg_tag      = reg_tag;
@@ -1135,6 +1165,69 @@ module tb_dvfs;
     end
   endtask
 
+  // A reset of the sequencer alone while a raise to P15 waits for its lock with tag 1, timed so
+  // that the old lock arrives from the first cycle after the reset (R1) to R1+3, the first boot
+  // request showing in R1+1. The FLL takes requests 2 cycles after they show, so the old request
+  // can still lock until R1+3.
+  task automatic test_boot_oldlock();
+    longint shown;
+    int lock_delay;
+    fll_take_delay   = 2;
+    check_gated_freq = 1'b1;
+    for (int late = -1; late <= 2; late++) begin
+      // Bring the FLL tag to 0, so that the raise to P15 carries tag 1
+      go(3);
+      while (fll_tag != '0) go((settled == 3) ? 4 : 3);
+      decision = 15;
+      wait_fll_ratio(int'(sb_table[15].ratio), 5000);
+      if (fll_tag != 4'd1) fail("raise to P15 does not carry FLL tag 1");
+      shown = cycle;
+      while (!(fll_lock && fll_lock_tag == 4'd1)) tick(1);
+      lock_delay = int'(cycle - shown);
+      wait_settled(5000);
+
+      // The same raise, cut by a reset held low for two cycles
+      go(3);
+      while (fll_tag != '0) go((settled == 3) ? 4 : 3);
+      decision = 15;
+      wait_fll_ratio(int'(sb_table[15].ratio), 5000);
+      tick(lock_delay - 3 - late);
+      apply_reset(2);
+      tick(1 + late);
+      if (!(fll_lock && fll_lock_tag == 4'd1))
+        fail($sformatf("old lock not in cycle R1+%0d", 1 + late));
+      wait_settled(10000);
+      if (settled != BOOT || int'(fll_freq) != int'(sb_table[BOOT].ratio))
+        fail("boot did not end in P2 with the FLL at its ratio");
+    end
+    fll_take_delay   = 0;
+    check_gated_freq = 1'b0;
+  endtask
+
+  // The brake rises while the ratio step of a raise from P5 to P11 is decided, and in the cycles
+  // around it. BRAKE_PSTATE 9 has a ratio between those of P5 and P11.
+  task automatic test_brake_raise();
+    longint set;
+    int request_delay;
+    brake_pstate = 9;
+    go(5);
+    decision = 11;
+    set = cycle;
+    wait_fll_ratio(int'(sb_table[11].ratio), 5000);
+    request_delay = int'(cycle - set);
+    wait_settled(5000);
+    for (int offset = -3; offset <= 3; offset++) begin
+      go(5);
+      decision = 11;
+      tick(request_delay - 1 + offset);
+      brake = 1'b1;
+      tick(40);
+      brake = 1'b0;
+      wait_settled(5000);
+    end
+    brake_pstate = 2;
+  endtask
+
   // Superseded VID requests still acknowledged late with their older tags.
   task automatic test_late_ack();
     reg_mode = REG_STALE;
@@ -1260,6 +1353,8 @@ module tb_dvfs;
     reg_mode = REG_NORMAL;
     fll_lock_cycles = 30;
     fll_mode = FLL_NORMAL;
+    fll_take_delay = 0;
+    check_gated_freq = 1'b0;
     if ($value$plusargs("reg_cps=%d", value)) reg_cps = value;
     if ($value$plusargs("reg_ack_delay=%d", value)) reg_ack_delay = value;
     if ($value$plusargs("reg_mode=%d", value)) reg_mode = value;
@@ -1301,6 +1396,8 @@ module tb_dvfs;
       "late_ack": test_late_ack();
       "lock_timeout": test_lock_timeout();
       "lock_redirect": test_lock_redirect();
+      "boot_oldlock": test_boot_oldlock();
+      "brake_raise": test_brake_raise();
       "random": test_random(1500);
       default: fail($sformatf("unknown test %s", name));
     endcase
