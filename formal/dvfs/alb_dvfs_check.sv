@@ -15,6 +15,9 @@ module alb_dvfs_check
     input logic                          o_retain,
     input evt_t         [N_DVFS_EVT-1:0] o_evt,
     input droop_level_t                  i_droop_level,
+    input logic                          i_brake,
+    input ratio_t                        brake_ratio_r,
+    input logic         [           1:0] boot_lock_r,
     input vid_t         [  N_PSTATE-1:0] tab_vid_r,
     input ratio_t       [  N_PSTATE-1:0] tab_ratio_r,
     input logic         [           1:0] phase_r,
@@ -39,6 +42,7 @@ module alb_dvfs_check
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
   localparam logic [1:0] PHASE_RUN = 2'd1;
+  localparam logic [1:0] BOOT_LOCKS_DONE = 2'd3;
 
   // RATIO LIMIT OF THE SETTLED VID
   // The highest P-state whose VID less its trim in force is at most the settled VID sets the
@@ -104,6 +108,8 @@ module alb_dvfs_check
   trim_vec_t force_q;
   logic    resync_q;
   droop_level_t droop_q;
+  logic    brake_q;
+  ratio_t  brake_ratio_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) alive_r <= 1'b0;
@@ -126,6 +132,8 @@ module alb_dvfs_check
     force_q           <= force_r;
     resync_q          <= resync_r;
     droop_q           <= i_droop_level;
+    brake_q           <= i_brake;
+    brake_ratio_q     <= brake_ratio_r;
   end
 
   // PROPERTIES
@@ -149,6 +157,8 @@ module alb_dvfs_check
   logic ok_one_transition;
   logic ok_done_event;
   logic ok_no_down_in_droop;
+  logic ok_brake_ratio;
+  logic ok_boot_no_vid;
 
   always_comb begin
     ok_target_entry = tgt_vid_r == trimmed_vid_of(tab_vid_r[tgt_r], tgt_trim_r) &&
@@ -184,6 +194,9 @@ module alb_dvfs_check
     ok_step_event_single = !(redirect && adopt_copy) && !(redirect && engine_done) &&
         !(adopt_copy && engine_done);
     ok_reg_clear_of_settle_end = !alive_r || !(o_reg_req && settle_end_next_q);
+    // The brake of the previous cycle bounds the requested ratio, whatever the step.
+    ok_brake_ratio = !alive_r || !brake_q || o_fll_ratio <= brake_ratio_q;
+    ok_boot_no_vid = boot_lock_r == BOOT_LOCKS_DONE || (!o_reg_req && reg_vid_r == '0);
   end
 
 `ifdef FORMAL
@@ -223,6 +236,8 @@ module alb_dvfs_check
       f_one_transition : assert (ok_one_transition);
       f_done_event : assert (ok_done_event);
       f_no_down_in_droop : assert (ok_no_down_in_droop);
+      f_brake_ratio : assert (ok_brake_ratio);
+      f_boot_no_vid : assert (ok_boot_no_vid);
     end
   end
 
@@ -314,6 +329,14 @@ module alb_dvfs_check
   a_no_down_in_droop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_no_down_in_droop)
   else $error("dvfs check: downward trim move started at droop level 1 or above");
+
+  a_brake_ratio :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_brake_ratio)
+  else $error("dvfs check: requested ratio above the brake ratio while the brake is high");
+
+  a_boot_no_vid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_boot_no_vid)
+  else $error("dvfs check: VID requested before the second boot lock");
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 14
+cover: depth 16
 
 [engines]
 prove: smtbmc bitwuzla
