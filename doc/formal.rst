@@ -106,8 +106,8 @@ depth.
      - pass
    * - dvfs_cover
      - smtbmc bitwuzla
-     - cover, 14
-     - 108 s
+     - cover, 16
+     - 34 s, alone
      - all 6 reached
    * - sched_prove
      - smtbmc yices
@@ -164,6 +164,14 @@ depth.
      - cover, 16
      - 10 s
      - all 5 reached
+
+The boot of the sequencer now waits for a second lock before its first VID
+request, two cycles more, so ``dvfs_cover`` runs at depth 16 instead of 14.
+Both DVFS jobs were run again alone on that RTL, each with
+``FORMAL_FILTER`` naming it and ``FORMAL_JOBS=1`` (``make formal``):
+``dvfs_prove`` passed by k-induction at depth 3 in 18 s, and ``dvfs_cover``
+reached all six covers, the last at step 15, in 34 s. They have not been
+run inside ``.ci/run`` since.
 
 Run alone on a quieter machine, ``hint_prove_lead4`` took 58 s and
 ``borrow_prove_long`` 133 s. Each job then had a limit of 1,200 s. In a second
@@ -285,6 +293,10 @@ DVFS sequencer
      - While a transition is in flight, its target and latched trim change only with a REDIRECT, and it ends only by going idle with DVFS_DONE and the settled P-state equal to its target. DVFS_DONE comes with nothing else. So a trim move, like any other start, begins only when no transition is in flight.
    * - ``f_no_down_in_droop``
      - A transition that starts from idle toward the settled P-state with a latched trim above that state's trim in force (a downward trim move) starts only in a cycle with droop level 0. The brake's resync start is excluded, because it is not a trim move.
+   * - ``f_brake_ratio``
+     - When the synchronized brake is high in cycle c, the requested ratio in c+1 is at most the brake ratio of c, whatever the step. This is the sequencer's side of the rule that the FLL ratio is at most the brake ratio from 3 cycles after the pin for as long as it is high.
+   * - ``f_boot_no_vid``
+     - Until the boot's second lock no VID is requested and the requested VID keeps its reset value 0.
 
 The proof assumes that the committed table has VID and ratio
 non-decreasing from P0 to P15, which the register file enforces at commit, and the table and the

@@ -237,6 +237,38 @@ brake ceiling and the sequencer's FLL request register, which loads the
 brake ratio (precomputed every cycle from the sequencer's table copy)
 directly.
 
+The same output holds step 6 (``brake_hold``) while the target ratio is
+above the brake ratio. Every other source of an FLL request lowers or
+repeats the requested ratio: step 1, a redirect, an adoption's drop, the
+boot's requests and a lock-timeout retry. So no ratio above the brake
+ratio is requested in the cycle after a synchronized brake, whatever the
+step (``a_brake_ratio``). The hold is a compare of two registers and
+reaches only the raise decision.
+
+Sequencer boot
+--------------
+
+The FLL and the regulator are not reset with the block, and both tags
+restart at 0, so a request made before a reset can lock after it with the
+boot's first tag. The boot therefore waits for two locks of P0's ratio
+before the voltage moves. ``boot_lock_r`` has four states:
+
+* first: P0's ratio is requested in the first cycle after reset, and the
+  state waits for a lock with the current tag;
+* due: P0's ratio is requested again with the next tag;
+* second: the state waits for a lock with that tag;
+* done: the step list runs.
+
+The step list is held until done, so the first VID request shows two
+cycles after the second lock. The specification requires the FLL to lock
+in order and, once a request has shown, to send at most one lock of an
+older request, so an old lock can end the first wait but not the second.
+A lock timeout re-issues P0's ratio and leaves ``boot_lock_r`` as it is.
+A redirect changes only the target, because P0's ratio is the lowest of
+the reset table and no redirect can request a lower one.
+``a_boot_no_vid`` checks that no VID is requested and the ratio stays
+P0's before done.
+
 Budget borrowing
 ----------------
 

@@ -6084,10 +6084,11 @@ the run.
 ``dv/units/dvfs/tb_dvfs.sv`` drives ``alb_dvfs`` with an arbiter stand-in, a
 regulator model (slew, settle delay, no acknowledge, acknowledges with the
 previous tag or for a superseded request) and an FLL model (lock time, no
-lock, a stale lock before each real one). A scoreboard follows the settled
-VID bound, the settle and lock waits, the target and the sequencer's table
-copy, and checks in every cycle that the ports keep the rules of the
-sequencer section of the specification. Beside it, ``dvfs_ref.sv`` is a
+lock, a stale lock before each real one, and a take delay of up to 4
+cycles from a request to the cycle in which the model takes it). A
+scoreboard follows the settled VID bound, the settle and lock waits, the
+target and the sequencer's table copy, and checks in every cycle that the
+ports keep the rules of the sequencer section of the specification. Beside it, ``dvfs_ref.sv`` is a
 cycle-exact reference written from the decision rules of "Sequencer cycles"
 in the specification. It predicts every request with its VID or ratio and
 tag, the clock gate, retention, the settled P-state, the busy and
@@ -6097,6 +6098,26 @@ cycle. The specification gives no brake ratio for the first cycle after
 reset, so a run whose synchronized brake is high in that cycle is not
 compared until its next reset. No shipped test does this. Each test prints
 the cycles, requests and events compared.
+
+Three tests cover the boot's two lock waits and the brake on a raise:
+
+* ``dvfs_boot_oldlock`` and ``dvfs_boot_oldlock_slow`` (lock times 186 and
+  754 cycles, take delay 2) bring the FLL tag to 0, raise to P15 so that
+  its request carries tag 1, and reset the sequencer alone for two cycles,
+  timed so that the old lock arrives in each cycle from the first cycle
+  after the reset to three cycles after it. They check the FLL output
+  against maxratio of the rail in every cycle, with the clock gated too.
+* ``dvfs_brake_raise`` sets BRAKE_PSTATE 9 and raises the synchronized
+  brake from 3 cycles before to 3 cycles after the cycle in which step 6 of
+  a raise from P5 to P11 is decided.
+
+In every test the scoreboard checks that the requested ratio is at most the
+brake ratio of the cycle before whenever the brake was high in it, that no
+VID is requested before the second boot lock, and that the second request
+of P0's ratio shows two cycles after the first lock. The random tests leave
+the gated check of the FLL output off, because after a reset the scoreboard
+judges the rail by the reset table while the FLL may still hold a ratio
+that a committed random table allowed.
 
 ``dv/units/trim/tb_trim_unit.sv`` drives ``alb_trim`` with random margin
 codes, droop levels, window starts, cap ticks, sequencer states,
