@@ -1458,8 +1458,9 @@ Settled VID. The settled VID is a lower bound on the rail. Every VID request
 sets it to min(settled VID, V). It becomes V only on the settle acknowledge
 with the current tag or on the timeout. A VID request made while a settle
 wait is open abandons that wait, and the bound does not rise for it. Step 6
-is allowed only when maxratio(settled VID) >= R, the droop level is 0, and
-the arbiter's next command is not below T. In every cycle the requested
+is allowed only when maxratio(settled VID) >= R, the droop level is 0, the
+arbiter's next command is not below T, and R is at most the brake ratio or
+the synchronized brake is low. In every cycle the requested
 ratio is at most maxratio(settled VID), with maxratio over the sequencer's
 table copy and the trims in force of that cycle (see "Trims"). The
 voltage-transition flag is high from the cycle of a VID request to the
@@ -1533,6 +1534,25 @@ request shows in cycle p+3 for a pin high in cycle p. The sequencer then
 waits for its lock. The command drops in p+4 and the sequencer redirects on
 it as on any lower command.
 
+While the synchronized brake is high, no FLL request carries a ratio above
+the brake ratio. Step 6 with R above the brake ratio is held until the
+brake falls, as a raise held for any other reason, so the rules for a held
+raise under "Targets" apply to it. Every other source of a request keeps
+the ratio at or below the requested one or loads the brake ratio:
+
+* step 1 and a redirect request a ratio below the requested one;
+* an adoption's drop requests a ratio below the requested one;
+* the boot's two requests carry P0's ratio, which is the requested ratio
+  throughout them;
+* a lock timeout re-issues the requested ratio, or the ratio loaded with it
+  in that cycle;
+* a trim move, a trim redirect, a start and a table copy request no ratio.
+
+So for a synchronized brake high in cycle c (the pin high in c-2), the
+requested ratio in c+1 is at most the brake ratio of the decision of c,
+whatever the step. A pin high from p on therefore holds ``o_fll_ratio`` at
+or below the brake ratio from p+3 for as long as it stays high.
+
 Table adoption. A committed table that differs from the sequencer's copy in
 a VID or a ratio is adopted only while idle: first the ratio drops to what
 the new table allows at the settled VID with every trim in force taken as
@@ -1546,13 +1566,43 @@ column is dropped without a transition.
 
 Boot. Out of reset the clock is gated, retention is on, the requested ratio
 is P0's (50), the requested VID, both tags, the settled VID, the settled
-P-state, every trim in force and u are 0, and a transition to BOOT_PSTATE (P2) is in flight. Because
-the FLL may still run at the ratio it had before the reset, the first step
-re-requests P0's ratio and waits for its lock. Until its first settle wait
-ends, every VID wait is the full range, 255 x SLEW_CPS + SETTLE_MARGIN
-cycles, and acknowledges are ignored. The boot then releases retention,
-sets the ratio, waits for lock and ungates. The boot lock wait is part of
-the transition, so a lower command redirects it as any other.
+P-state, every trim in force and u are 0, and a transition to BOOT_PSTATE
+(P2) is in flight. The FLL and the regulator are not reset with the block,
+so the FLL may still run at the ratio it had before the reset, and a
+request made before the reset may still lock after it, with any tag.
+
+The boot therefore requests P0's ratio twice before any VID request. It
+requests P0's ratio and waits for a lock with that request's tag (the first
+boot lock), then requests P0's ratio again with the next tag and waits for
+a lock with that tag (the second boot lock). No VID is requested before the
+second boot lock. Until its first settle wait ends, every VID wait is the
+full range, 255 x SLEW_CPS + SETTLE_MARGIN cycles, and acknowledges are
+ignored. The boot then releases retention, sets the ratio, waits for lock
+and ungates.
+
+The FLL must meet these rules, on which the boot relies:
+
+* it locks the requests it takes in order, and sends no lock for a request
+  after the lock of a newer one;
+* after a request has shown, it sends a lock for at most one request older
+  than that one, because a new request supersedes the older ones.
+
+A lock of a request made before the reset can then end the first boot wait,
+but never the second, so the voltage moves only once the FLL has reached
+P0's ratio. Without the second rule an FLL that still holds two requests
+from before the reset, with tags 1 and 2, could end both waits.
+
+A lock timeout in either boot wait logs LOCK_TMO and re-issues P0's ratio
+with the next tag, as in any lock wait, and that same wait then goes on for
+the new tag. A timeout in the first wait therefore does not count as the
+first boot lock, and one in the second wait does not count as the second.
+The boot lock waits are part of the transition, so a lower command
+redirects them as any other. Because P0's ratio is the lowest of the reset
+table, which the copy holds throughout the boot, the new target's ratio is
+never below the requested one, so no ratio is requested for the redirect
+and the open wait goes on. A redirect changes T and nothing else of the
+boot: the second request, the second boot lock and every step after it
+follow as without the redirect, toward the new T.
 
 Events. The sequencer has two event lanes, and each raises at most one
 event a cycle. Both lanes feed the event log as sources of their own, so
@@ -1609,16 +1659,22 @@ We use these terms for cycle c:
 * The transition waits while a lock wait is open and R is not below the
   requested ratio, or a settle wait is open and V equals the requested VID.
 * The brake acts when the synchronized brake is high and the requested
-  ratio is above the brake ratio.
+  ratio is above the brake ratio. It holds a raise when the synchronized
+  brake is high and R is above the brake ratio.
+* The boot phase is first from cycle 0 to the cycle of the first boot lock,
+  due in the cycle after it, second from the cycle in which the second
+  request shows to the cycle of the second boot lock, and done from the
+  cycle after that on, all bounds included.
 
 The decision of cycle c follows these rules:
 
 1. Steps. While a transition is in flight, the first applicable step is
-   taken, unless the transition waits, the brake acts, or c is the first
-   cycle after reset. Step 4 is not taken while the open settle wait ends
+   taken, unless the transition waits, the brake acts, or the boot phase is
+   not done in c. Step 4 is not taken while the open settle wait ends
    in c or has count 1 (a VID request never shows in the cycle in which
    the previous settle wait ends), and step 6 is not taken while it is not
-   allowed (the raise is held). In either case no step is taken in c.
+   allowed (the raise is held, which includes a raise held by the brake).
+   In either case no step is taken in c.
    Step 8 completes the transition: the settled P-state shows T, DVFS_DONE
    is stamped and the sequencer is idle, all from c+1.
 2. Redirect. While a transition is in flight and step 8 is not taken in c,
@@ -1632,28 +1688,36 @@ The decision of cycle c follows these rules:
    T x 16 + T is stamped c+1 and the step of cycle c is cancelled; no
    ratio is requested for it.
 3. Brake. When the brake acts, the FLL request loads the brake ratio and
-   no step or adoption step is taken in c. If the sequencer is idle and
-   starts nothing in c, the next idle cycle starts a transition to the
-   command even when it equals the settled P-state.
+   no step or adoption step is taken in c. No rule loads a ratio above the
+   brake ratio in a cycle in which the synchronized brake is high. If the
+   sequencer is idle and starts nothing in c, the next idle cycle starts a
+   transition to the command even when it equals the settled P-state.
 4. Lock timeout. When a lock wait is open, no lock with the current tag
    arrives in c and its count is at least LOCK_TIMEOUT, LOCK_TMO is stamped
    c+1 and the FLL request loads in c. It carries the brake ratio, the
    redirect's ratio or step 1's ratio when one of these loads in c, and the
-   requested ratio otherwise, so exactly one request leaves.
-5. Idle. If an adoption is pending and the committed table differs from
+   requested ratio otherwise, so exactly one request leaves. The boot phase
+   does not change on a timeout.
+5. Boot. In cycle 0 the FLL request loads P0's ratio. In a cycle in which
+   the boot phase is first and the open lock wait ends on a lock with the
+   current tag, the phase is due from c+1. In a cycle in which it is due,
+   the FLL request loads P0's ratio and the phase is second from c+1. In a
+   cycle in which it is second and the open lock wait ends on a lock with
+   the current tag, it is done from c+1.
+6. Idle. If an adoption is pending and the committed table differs from
    the copy in a VID or a ratio, the adoption runs from c+1. Otherwise a
    pending adoption is dropped, and if cmd(c) differs from the settled
    P-state, or the brake made a transition due, or a trim move is due (the
    settled P-state k is active, cmd(c) = k, t_k(c) differs from f_k, and
    t_k(c) < f_k or L(c) = 0), a transition to cmd(c) with u = t_cmd(c)
    starts and is in flight from c+1.
-6. Adoption. In a cycle with no open lock wait in which the brake does not
+7. Adoption. In a cycle with no open lock wait in which the brake does not
    act, the FLL request loads maxratio(settled VID) of the new table, with
    every trim in force taken as 0, if the requested ratio is above it.
    Otherwise the new table is copied, TABLE_ADOPT is stamped c+1, every
    f_j is 0 from c+1, and a transition to cmd(c), with its entry from the
    new table and u = 0, is in flight from c+1.
-7. Trims in force. f changes as listed under "Trims" above, from the cycle
+8. Trims in force. f changes as listed under "Trims" above, from the cycle
    stated there. In cycle c the sequencer reads t(c), the requested trims
    of cycle c, and step 6 compares R with maxratio(settled VID) over the
    trims in force of cycle c.
@@ -1717,6 +1781,11 @@ ends.
    * - brake pin high in p, the brake acts in p+2
      - brake ratio request
      - p+3
+   * - brake pin high from p on, step 6 with R above the brake ratio due in
+       any cycle c from p+2 while the synchronized brake is high
+     - no request; the raise is held and is redirected on a command
+       differing from T (REDIRECT)
+     - c+1
    * - commit at B with a changed VID or ratio, sequencer idle in B+2
      - adoption's ratio drop, or TABLE_ADOPT
      - B+4
@@ -1760,16 +1829,23 @@ configuration).
      - reset values as above, busy; no step is taken
    * - 1
      - FLL request, ratio 50, tag 1
-   * - l+2, l the lock with tag 1
+   * - l1+2, l1 the lock with tag 1 (the first boot lock)
+     - FLL request, ratio 50, tag 2
+   * - l2+2, l2 the lock with tag 2 (the second boot lock)
      - VID request, VID of P2, tag 1
-   * - e+2, e = l+2+N0
+   * - e+2, e = l2+2+N0
      - ``o_retain`` low
    * - e+3
-     - FLL request, ratio of P2, tag 2, if step 6 is allowed in e+2
-   * - l'+2, l' the lock with tag 2
+     - FLL request, ratio of P2, tag 3, if step 6 is allowed in e+2
+   * - l3+2, l3 the lock with tag 3
      - ``o_clk_gate`` low
-   * - l'+3
+   * - l3+3
      - settled P-state P2, DVFS_DONE (data 2), idle
+
+A lock with tag 1 from a request made before the reset, arriving in cycle 1
+or later, is the first boot lock. A lock timeout in the first wait moves
+the tags of every later row on by one, and so does one in the second
+wait.
 
 Budget and telemetry
 --------------------
@@ -3436,8 +3512,17 @@ Where requests meet
    * - limit ceiling visible in B+16
      - command issues at B+16, lowered in B+17 with o_cmd_emerg
    * - brake during any sequencer step
-     - FLL ratio at most the brake ratio 3 cycles after the pin; the
-       sequencer redirects to the command
+     - FLL ratio at most the brake ratio from 3 cycles after the pin for
+       as long as it is high; the sequencer redirects to the command
+   * - brake pin high in p and a raise's step 6 due in p+2 or later
+     - no ratio above the brake ratio is requested; the raise is held
+       until the brake falls or the command redirects it
+   * - lock of a request made before a reset, arriving after it
+     - may end the boot's first lock wait, never its second; no VID is
+       requested before the second
+   * - command below T during a boot lock wait
+     - REDIRECT; the open wait goes on with no new ratio, and the boot's
+       second request and second lock still come before any VID request
    * - event written and EVT_LO popped in one cycle
      - both happen, order kept
    * - EVT_LO pops in cycle p with the FIFO full
