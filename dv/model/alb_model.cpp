@@ -1790,6 +1790,7 @@ unsigned Model::borrow_judge(bool restart) {
 // SEQUENCER
 // Out of reset a transition to the boot P-state is in flight, and the first cycle requests P0's ratio.
 void Model::seq_reset() {
+  boot_phase_ = kBootFirst;
   seq_table_ = table_;
   brake_ratio_ = seq_table_[(active_word(ALB_LIMIT_CFG) >> 8) & 15].ratio;
   fll_req_ = reg_req_ = false;
@@ -1897,7 +1898,7 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
     const PstateEntry &e = target_entry_;
     const bool waits = (lock_open_ && e.ratio >= req_ratio_) || (settle_open_ && e.vid == requested_vid_);
     bool held = false;
-    if (!waits && !brake_acts) {
+    if (!waits && !brake_acts && boot_phase_ == kBootDone) {
       if (req_ratio_ > e.ratio) {
         step = kFll;
       } else if (target_ <= 1 && !gate_) {
@@ -1911,7 +1912,8 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       } else if (target_ != 0 && retain_) {
         step = kRelease;
       } else if (req_ratio_ < e.ratio) {
-        const bool allowed = seq_maxratio_trimmed(settled_vid_) >= e.ratio && level_now == 0 && cmd_next >= target_;
+        const bool allowed = seq_maxratio_trimmed(settled_vid_) >= e.ratio && level_now == 0 &&
+                             cmd_next >= target_ && (e.ratio <= brake_ratio_ || !brake_now);
         if (allowed) step = kFll;
         else held = true;
       } else if (target_ >= 2 && gate_) {
@@ -1961,6 +1963,17 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       }
     }
   }
+
+  // Boot: a lock of a request made before the reset can end the first wait but not the second
+  BootPhase boot_next = boot_phase_;
+  if (boot_phase_ == kBootFirst && lock_now_) boot_next = kBootDue;
+  if (boot_phase_ == kBootDue) {
+    fll_load = true;
+    fll_value = seq_table_[0].ratio;
+    boot_next = kBootSecond;
+  }
+  if (boot_phase_ == kBootSecond && lock_now_) boot_next = kBootDone;
+  boot_phase_ = boot_next;
 
   // Brake
   if (brake_acts) {

@@ -657,6 +657,8 @@ class Model {
   bool adopt_pending_ = false;
   uint64_t adopt_from_ = 0;  // first cycle in which a pending adoption counts
   bool start_due_ = false;  // the brake acted while idle, so a transition starts in the next idle cycle
+  enum BootPhase { kBootFirst, kBootDue, kBootSecond, kBootDone };
+  BootPhase boot_phase_ = kBootFirst;  // P0's ratio is requested twice before any step
   bool lock_open_ = false;
   uint64_t lock_start_ = 0;
   bool lock_now_ = false;  // a lock with the current tag arrives in the current cycle

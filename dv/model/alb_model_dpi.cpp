@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstring>
 #include <deque>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -1111,6 +1112,103 @@ int auth_selftest() {
   return failures;
 }
 
+
+// BOOT SELF-TEST BENCH
+// One model out of reset, no sync, with the sequencer ports fed back from its own prediction and
+// FLL locks placed by the test. Ports are those of the cycle about to be stepped.
+struct BootBench {
+  std::unique_ptr<alb::Model> model = std::make_unique<alb::Model>();
+  alb::Inputs in;
+  uint64_t cycle = 0;  // cycles after reset
+
+  BootBench() {
+    model->set_sequencer_prediction(true);
+    in.margin_code.fill(0xFFFFFFFFu);
+    in.rst_n = false;
+    model->step(in);
+    model->step(in);
+    in.rst_n = true;
+  }
+  alb::Model::SeqPorts ports() const { return model->predicted_ports(); }
+  void step(bool lock = false, unsigned tag = 0) {
+    const alb::Model::SeqPorts now = ports();
+    in.settled_pstate = now.settled;
+    in.fll_req = now.fll_req;
+    in.fll_tag = now.fll_tag;
+    in.fll_ratio = now.fll_ratio;
+    in.reg_req = now.reg_req;
+    in.reg_vid = now.reg_vid;
+    in.reg_tag = now.reg_tag;
+    in.clk_gate = now.clk_gate;
+    in.retain = now.retain;
+    in.fll_lock = lock;
+    in.fll_lock_tag = tag;
+    model->step(in);
+    model->seq_mismatches.clear();
+    cycle++;
+  }
+  // Steps to the given cycle and returns the first cycle with a VID request, or 0
+  uint64_t run_to(uint64_t target) {
+    uint64_t vid_request = 0;
+    while (cycle < target) {
+      if (ports().reg_req && vid_request == 0) vid_request = cycle;
+      step();
+    }
+    return vid_request;
+  }
+};
+
+int boot_selftest() {
+  int failures = 0;
+
+  // A lock with tag 1 in cycle 1, from a request made before the reset, ends the first wait only
+  {
+    BootBench bench;
+    check(failures, !bench.ports().fll_req && bench.ports().fll_ratio == 50);
+    bench.step();
+    check(failures, bench.ports().fll_req && bench.ports().fll_tag == 1 && bench.ports().fll_ratio == 50);
+    bench.step(true, 1);
+    bench.step();
+    check(failures, bench.ports().fll_req && bench.ports().fll_tag == 2 && bench.ports().fll_ratio == 50);
+    check(failures, bench.run_to(40) == 0);
+    bench.step(true, 1);
+    check(failures, bench.run_to(60) == 0);
+    bench.step(true, 2);
+    bench.step();
+    check(failures, bench.ports().reg_req && bench.ports().reg_vid == 110 && bench.ports().reg_tag == 1);
+  }
+
+  // A lock in cycle 0, before the first request shows, ends no wait
+  {
+    BootBench bench;
+    bench.step(true, 1);
+    check(failures, bench.ports().fll_req && bench.ports().fll_tag == 1);
+    check(failures, bench.run_to(30) == 0);
+    bench.step(true, 1);
+    bench.step();
+    check(failures, bench.ports().fll_req && bench.ports().fll_tag == 2);
+  }
+
+  // A lock timeout in the second wait re-issues P0's ratio with tag 3, and only its lock counts
+  {
+    BootBench bench;
+    bench.step();
+    bench.step(true, 1);
+    bench.step();
+    check(failures, bench.ports().fll_tag == 2);
+    bench.run_to(3 + 2000);
+    check(failures, !bench.ports().fll_req);
+    bench.step();
+    check(failures, bench.ports().fll_req && bench.ports().fll_tag == 3 && bench.ports().fll_ratio == 50);
+    bench.step(true, 2);
+    check(failures, bench.run_to(2100) == 0);
+    bench.step(true, 3);
+    bench.step();
+    check(failures, bench.ports().reg_req && bench.ports().reg_vid == 110);
+  }
+  return failures;
+}
+
 }  // namespace
 
 extern "C" {
@@ -1599,6 +1697,7 @@ int alb_model_selftest() {
   failures += alb::pred_selftest();
   failures += alb::visit_selftest();
   failures += auth_selftest();
+  failures += boot_selftest();
   return failures;
 }
 }
