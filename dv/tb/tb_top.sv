@@ -311,6 +311,9 @@ module tb_top;
   logic check_enable = 1'b0;
   logic droop_quiet = 1'b1;
   int reg_slew = 4;
+  int reg_slew_max = 0;  // above reg_slew: random cycles per VID step up to this
+  int reg_settle = 0;  // fixed cycles from the rail at target to the acknowledge, 0 = random
+  int fll_latency = 0;  // ramp and lock time of the FLL plant, 0 = ratio at once
   logic reg_hold_ack = 1'b0;
   logic reg_release = 1'b0;
   int reg_late_ack = 0;
@@ -391,6 +394,8 @@ module tb_top;
       .i_vid     (reg_vid),
       .i_tag     (reg_tag),
       .i_slew    (reg_slew),
+      .i_slew_max(reg_slew_max),
+      .i_settle  (reg_settle),
       .i_hold_ack(reg_hold_ack),
       .i_release (reg_release),
       .i_late_ack(reg_late_ack),
@@ -406,6 +411,7 @@ module tb_top;
       .i_ratio   (fll_ratio),
       .i_tag     (fll_tag),
       .i_mute    (fll_mute),
+      .i_latency (fll_latency),
       .o_lock    (fll_lock),
       .o_lock_tag(fll_lock_tag),
       .o_ratio   (plant_ratio)
@@ -2830,6 +2836,10 @@ module tb_top;
       "lock_at_timeout": test_lock_at_timeout();
       "redirect_at_done": test_redirect_at_done();
       "adopt_at_timeout": test_adopt_at_timeout();
+      "boot_stale_lock": test_boot_stale_lock();
+      "brake_sweep_raise": test_brake_sweep_raise();
+      "brake_sweep_adopt": test_brake_sweep_adopt();
+      "brake_sweep_boot": test_brake_sweep_boot();
       // Budget borrowing
       "borrow_lend_one": test_borrow_lend_one();
       "borrow_lend_two": test_borrow_lend_two();
@@ -2917,5 +2927,6 @@ module tb_top;
   `include "tb_visit_tests.svh"
   `include "tb_pred_tests.svh"
   `include "tb_auth_tests.svh"
+  `include "tb_boot_brake_tests.svh"
 
 endmodule
