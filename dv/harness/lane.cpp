@@ -230,10 +230,10 @@ void Lane::drive(uint64_t cycle, uint64_t gtime, bool gsync, const Outputs &out,
 
   // Regulator and FLL
   regulator.step(out.reg_req, out.reg_vid, out.reg_tag, rng_);
-  if (rst)
+  if (rst && !keep_fll_)
     fll.reset_to(out.fll_ratio);
   else
-    fll.step(out.fll_req, out.fll_ratio, out.fll_tag, rng_);
+    fll.step(out.fll_req && !rst, out.fll_ratio, out.fll_tag, rng_);
   thermal.step(out.therm_req && !rst, rng_);
 
   // Cluster activity and margins
@@ -681,7 +681,8 @@ void Lane::check_sequencer(uint64_t cycle, const Outputs &out, const Inputs &in)
       fail(cycle, "FLL re-request before LOCK_TIMEOUT");
     }
     req_ratio_ = ratio;
-    lock_wait_ = true;
+    // A wait is open from the cycle its request shows, so a lock with its tag in that cycle ends it
+    lock_wait_ = !(in.fll_lock && in.fll_lock_tag == out.fll_tag);
     lock_req_ = cycle;
   }
 

@@ -153,6 +153,8 @@ class Lane {
   void commit();
   void send_budget(uint32_t milliwatts) { budgets_.push_back(milliwatts); }
   void assert_reset(int cycles) { reset_left_ = cycles; }
+  // The FLL runs on through a reset of the block, ramp and pending lock included
+  void keep_fll_in_reset(bool keep) { keep_fll_ = keep; }
   void set_brake(bool level) { brake_ = level; }
   void set_ilim(bool level) { ilim_ = level; }
   void set_tel_ready_rate(double rate) { tel_ready_rate_ = rate; }
@@ -277,6 +279,7 @@ class Lane {
 
   // Stimulus
   int reset_left_ = 8;
+  bool keep_fll_ = false;
   bool reset_released_ = false;
   bool in_reset_before_ = false;
   uint64_t reset_release_cycle_ = 0;

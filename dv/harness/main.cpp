@@ -1149,6 +1149,79 @@ int test_corner_reset_midslew(Bench &bench) {
   return bench.finish();
 }
 
+// A reset whose boot meets the lock of a request made before it. The FLL runs on through the
+// reset and locks a fixed time after it takes a request. Each instance goes between P3 and P4
+// until its FLL tag is 0, raises to P15 (ratio 800, tag 1) and is reset for two cycles so that the
+// lock of that ratio lands in the cycle of the boot's first request (instances 0 and 1) or one
+// cycle later (2 and 3).
+int test_corner_reset_stale_lock(Bench &bench) {
+  constexpr int kFllLatency = 3;  // a request in r is taken in r+2 and locks in r+1+L
+  const int lock_time[kInstances] = {186, 754, 186, 754};
+  const int offset[kInstances] = {0, 0, 1, 1};
+  struct Track {
+    int stage = 0;
+    int want = 3;
+    int stable = 0;  // cycles settled at the wanted P-state
+    uint64_t reset_at = 0, first = 0;
+    int tag = -1;
+    int64_t boot_request = -1, old_lock = -1;
+  };
+  std::array<Track, kInstances> track;
+  auto limit_cfg = [](uint32_t vmax) { return 0x5200u | vmax; };
+  bench.sync_interval = 16 * kGridCycles;
+  common_setup(bench);
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    Fll::Settings settings;
+    settings.latency = kFllLatency;
+    settings.lock_min = settings.lock_max = lock_time[n];
+    lane.fll.configure(settings);
+    lane.keep_fll_in_reset(true);
+    lane.write_cfg(ALB_QOS_FLOOR, 15);
+    lane.write_cfg(ALB_LIMIT_CFG, limit_cfg(115));
+    lane.commit();
+  }
+  bench.before = [&](uint64_t cycle) {
+    for (int n = 0; n < kInstances; n++)
+      if (track[n].stage == 2 && cycle == track[n].reset_at) {
+        bench.lane(n).assert_reset(2);
+        track[n].stage = 3;
+      }
+  };
+  bench.after = [&](int n, uint64_t cycle, const Outputs &out, Inputs &in) {
+    Track &t = track[n];
+    Lane &lane = bench.lane(n);
+    if (lane.in_reset()) return;
+    t.stable = out.settled == t.want && out.cmd_pstate == t.want ? t.stable + 1 : 0;
+    if (t.stage == 0 && t.stable >= 100 && lane.apb_idle()) {
+      int next = out.fll_tag == 0 ? 15 : (t.want == 3 ? 4 : 3);
+      lane.write_cfg(ALB_LIMIT_CFG, limit_cfg(next == 15 ? 255 : next == 4 ? 120 : 115));
+      lane.commit();
+      t.want = next;
+      if (next == 15) t.stage = 1;
+    } else if (t.stage == 1 && out.fll_req && out.fll_ratio == 800) {
+      t.tag = out.fll_tag;
+      t.first = cycle + (kFllLatency - 2) + lock_time[n] - 1 - offset[n];
+      t.reset_at = t.first - 2;
+      t.stage = 2;
+    } else if (t.stage == 3) {
+      if (out.fll_req && t.boot_request < 0) t.boot_request = static_cast<int64_t>(cycle - t.first);
+      if (in.fll_lock && in.fll_lock_tag == 1 && t.old_lock < 0) t.old_lock = static_cast<int64_t>(cycle - t.first);
+    }
+  };
+  bench.run(us(260));
+  bool placed = true;
+  for (int n = 0; n < kInstances; n++) {
+    const Track &t = track[n];
+    std::printf("harness: instance %d lock time %d: raise tag %d, boot request in cycle %lld and old lock in cycle %lld "
+                "after reset\n",
+                n, lock_time[n], t.tag, static_cast<long long>(t.boot_request), static_cast<long long>(t.old_lock));
+    if (t.stage != 3 || t.tag != 1 || t.boot_request != 1 || t.old_lock != 1 + offset[n]) placed = false;
+  }
+  bench.require(placed, "stale lock not placed at the boot's first request");
+  return bench.finish();
+}
+
 int test_dr9_period_skew(Bench &bench) {
   bench.sync_interval = 64 * kGridCycles;
   common_setup(bench);
@@ -2998,6 +3071,7 @@ int main(int argc, char **argv) {
   if (test == "corner_trip_before_fraise") return test_corner_trip_before_fraise(bench);
   if (test == "corner_stale3") return test_corner_stale3(bench);
   if (test == "corner_reset_midslew") return test_corner_reset_midslew(bench);
+  if (test == "corner_reset_stale_lock") return test_corner_reset_stale_lock(bench);
   if (test == "dr9_period_skew") return test_dr9_period_skew(bench);
   if (test == "model_random") return test_model_random(bench);
   if (test == "sync_cycle_access") return test_sync_cycle_access(bench);
