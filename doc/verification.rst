@@ -335,6 +335,15 @@ The invariants, checked every cycle in every test, are:
   the DUTY_MAX in force in it plus 60 (the window phase and DUTY_MAX come
   from the model).
 
+The FLL plant sets a new ratio at once and locks 16 to 64 cycles later,
+unless a test gives it a lock latency L. It then takes a request two cycles
+after it shows, moves its output linearly to the new ratio until r+2+L for a
+request shown in r, and locks with the request's tag in r+2+L. A newer
+request that it takes drops the ramp and the lock of the older one. The
+regulator plant can also draw the cycles of each VID step at random between
+two bounds, or settle in a fixed time. Both plants keep their state across a
+reset of the block, as the regulator and FLL outside it do.
+
 The sequencer's table copy in the testbench follows the adoption rule: a
 committed table becomes the reference only after the sequencer has been idle
 and then either a VID request, a ratio raise or the lock of the adoption's
@@ -691,6 +700,36 @@ Tests
        three after the cycle in which a raise completes. Every change of
        ``o_settled_pstate`` must have its DVFS_DONE record with the new
        P-state, and no drop may be counted.
+   * - boot_stale_lock_l186, _l754, _rand
+     - The FLL plant with a lock latency L (186, 754, or two draws from 20
+       to 1,200 on seed 7) and a regulator of 2 to 4 cycles a step. P3 and
+       P4 alternate until the FLL tag is 0, then a raise to P15 requests
+       ratio 800 with tag 1 in cycle r, and ``i_rst_n`` is held low for two
+       cycles so that the lock of that request (r+2+L) arrives in the
+       cycle of the boot's first request, and in a second round one cycle
+       later. The test requires the boot request and the old lock in those
+       cycles. Its own check compares the plant ratio in every cycle with
+       maxratio of the plant rail over the reset table, independent of the
+       model.
+   * - brake_sweep_raise
+     - BRAKE_PSTATE 9 (ratio 500) at PERIOD 1, with plants fixed in time (FLL
+       latency 40, 2 cycles a VID step, settle 6). The brake pin rises in
+       every cycle from B+12 to the end of a raise from P3 to P11 and is
+       held for 30 cycles, and a current-limit pulse takes the cluster back
+       to P3 between raises. The pin must meet every distance from 3 cycles
+       before to 3 after the raise's settle acknowledge. A check
+       independent of the model requires ``o_fll_ratio`` at or below 500 in
+       every cycle whose third cycle before had the pin high.
+   * - brake_sweep_adopt
+     - The plants and the check of brake_sweep_raise, with the pin in every
+       cycle from B-2 to B+52 of commits that move the settled P11 between
+       ratios 600 and 640 (above the brake ratio) and the settled P8
+       between 450 and 480 (below it), 220 adoptions in all.
+   * - brake_sweep_boot
+     - The pin held through a reset and rising within four cycles of every
+       boot step, with the check at the reset brake ratio (P2, 150). No boot
+       request can exceed that ratio, so the test checks the model and the
+       pin rule through the boot but cannot show a brake fault there.
    * - parity_crc
      - A patch whose entries at settled P2 fail parity, so that every period
        boundary logs PARITY in B+9, and a check of a patch with a wrong CRC
@@ -2767,8 +2806,8 @@ in which they are due:
   request that timed out), and STATUS.LOCK_TMO one cycle after the stamp;
 - LIVE's busy bit, which reads 0 from the cycle in which DVFS_DONE is
   stamped;
-- the boot: the P0 ratio request in the first cycle after reset and every
-  step after it.
+- the boot: both requests of P0's ratio, the first one in the first cycle
+  after reset, and every step after them.
 
 Sequencer records take FIFO slots and meet full pending queues like every
 other source, so a record of any source is in the same place in the
@@ -3241,6 +3280,14 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
    * - corner_reset_midslew
      - Resets of 1 to 40 cycles in mid-period while the regulator slews,
        each followed by an APB read in the first cycle after reset.
+   * - corner_reset_stale_lock
+     - The FLL runs on through the reset and locks 186 or 754 cycles after
+       it takes a request. Each instance goes between P3 and P4 until its
+       FLL tag is 0, raises to P15 (ratio 800, tag 1) and is reset for two
+       cycles so that the lock of that request lands in the cycle of the
+       boot's first request (instances 0 and 1) or one cycle later (2 and
+       3). The test fails unless both land as placed. In every other line
+       the FLL plant takes the design's ratio during a reset.
    * - dr9_period_skew
      - PERIOD written at different times in each instance. The boundaries
        must be the same in every instance after the next sync.
@@ -5551,6 +5598,11 @@ processor seconds each with coverage. The team simulator keeps their
 checks in CI at about 18 processor seconds a line. pred_clamps is needed for three lines of
 alb_cap, so it keeps its Verilator run and leaves the other simulator's to
 the release.
+
+brake_sweep_adopt and brake_sweep_boot also carry ``verilator-at-release``.
+Their Verilator runs took 184 and 102 s without coverage, while the team
+simulator runs them in CI in about 10 s each. Whether the rest of the CI set
+reaches the same lines and branches without them was not measured.
 
 .. list-table:: Runs of each manifest
    :header-rows: 1
