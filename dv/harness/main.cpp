@@ -1536,6 +1536,19 @@ double need_at(const Lane &lane, double level, int p) {
 
 double steady_need(const Lane &lane, int p) { return need_at(lane, lane.activity.intensity(), p); }
 
+// The same with the trim in force at p, which lowers the rail by that many VID steps
+double need_trimmed(const Lane &lane, double level, int p) {
+  const double vid = lane.active().pstate[p].vid;
+  const double v = (vid - lane.trims_in_force()[p]) / vid;
+  const Config &config = lane.active();
+  double counts = std::clamp(lane.thermal.junction() * 16.0, 0.0, 4095.0);
+  int seg = static_cast<int>(counts) >> 8;
+  double leak = config.leak_base[seg] + config.leak_slope[seg] * (counts - seg * 256.0) / 256.0;
+  const double untrimmed_leak = leak * std::pow(vid / kVidFull, 3);
+  const double dynamic = need_at(lane, level, p) - untrimmed_leak;
+  return dynamic * v * v + untrimmed_leak * v * v * v;
+}
+
 // Telemetry of one instance at every decision boundary from a start cycle, with the harness's
 // own 100 us average and the steady need, for the cap-target diagnosis
 struct CapTrace {
@@ -2767,6 +2780,154 @@ int test_cap_idle_gap(Bench &bench) {
   return bench.finish();
 }
 
+// Vmin trim under a binding cap, with margins that never limit the trim: every monitor reads 30
+// to 32 ones whatever the rail, so every window at a state is clean and each trim rises as fast as
+// TRIM_CLEAN lets it, up to TRIM_MAX. The cluster runs a held level of 0.6 (9 events a cycle at
+// P15 on the MAC counters, following the core clock) under a budget above its P15 power for
+// 500 us, then each instance takes a budget drawn between its powers at P3 and P13 and, 600 us
+// later, a load step drawn up or down with the budget held. Each step is measured from 300 us on.
+int test_cap_trim_clean(Bench &bench, int clean) {
+  const double start_us = 500, hold_us = 600, settle_us = 300;
+  const double start_level = 0.6;
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  std::mt19937_64 rng(bench.seed * 104729 + 17);
+  auto uniform = [&rng](double low, double high) {
+    return std::uniform_real_distribution<double>(low, high)(rng);
+  };
+  const uint32_t trim_cfg = (ALB_TRIM_CFG_RESET & ~(0xFFu << ALB_TRIM_CLEAN_SHIFT) & ~(0xFu << ALB_TRIM_BACKOFF_SHIFT)) |
+                            (static_cast<uint32_t>(clean) << ALB_TRIM_CLEAN_SHIFT) | (2u << ALB_TRIM_BACKOFF_SHIFT) |
+                            ALB_TRIM_EN;
+  const uint32_t trim_cfg2 = (1u << ALB_TRIM_BLANK_SHIFT) | (2u << ALB_TRIM_UP_HYST_SHIFT) |
+                             (160u << ALB_TRIM_TEMP_BAND_SHIFT);
+  std::printf("cap_trim_clean: TRIM_CFG 0x%08x, TRIM_CFG2 0x%08x, margins 30 to 32 on every monitor\n", trim_cfg,
+              trim_cfg2);
+
+  struct Plan {
+    uint32_t budget;
+    int pair;
+    double place, level;
+  };
+  Plan plans[kInstances];
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    lane.write_cfg(ALB_PERIOD, 4);
+    for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 100u * (j + 1));
+    lane.write_cfg(ALB_UTIL_HYST, 10);
+    lane.write_cfg(ALB_QOS_FLOOR, 2);
+    lane.write_cfg(ALB_TRIM_CFG2, trim_cfg2);
+    lane.write_cfg(ALB_TRIM_CFG, trim_cfg);
+    lane.commit();
+    MarginMonitors::Settings margin;
+    margin.nominal = {31, 31, 31, 31};
+    margin.counts_per_step = 0;
+    margin.step_gain = 0;
+    lane.margins.configure(margin);
+    lane.thermal.set_junction(60);
+    lane.thermal.set_sink(55);
+    Activity::Settings settings;
+    settings.phases = false;
+    lane.activity.configure(settings);
+    lane.activity.set_level(start_level, 120);
+    lane.send_budget(static_cast<uint32_t>(need_at(lane, start_level, 15) * 1.2));
+    Plan &plan = plans[n];
+    plan.pair = static_cast<int>(rng() % 10) + 3;
+    plan.place = uniform(0.1, 0.9);
+    const double low = need_at(lane, start_level, plan.pair), high = need_at(lane, start_level, plan.pair + 1);
+    plan.budget = static_cast<uint32_t>(low + plan.place * (high - low));
+    plan.level = rng() % 2 ? uniform(0.75, 0.95) : uniform(0.35, 0.5);
+  }
+
+  double worst = 0;
+  int span_all = 0, measured = 0;
+  bench.run(bench.first_sync + us(start_us));
+  for (int s = 0; s < 2; s++) {
+    const uint64_t step_at = bench.cycle;
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      if (s == 0)
+        lane.send_budget(plans[n].budget);
+      else
+        lane.activity.set_level(plans[n].level, 120);
+    }
+    bench.run(us(settle_us));
+
+    double error[kInstances] = {0, 0, 0, 0}, low_avg[kInstances], high_avg[kInstances];
+    bool reachable[kInstances];
+    int span_min[kInstances], span_max[kInstances];
+    for (int n = 0; n < kInstances; n++) {
+      low_avg[n] = 1e9;
+      high_avg[n] = 0;
+      reachable[n] = true;
+      span_min[n] = 15;
+      span_max[n] = 0;
+    }
+    const uint64_t end = step_at + us(hold_us), last_block = end - us(100);
+    while (bench.cycle < end) {
+      bench.run(kWindowCycles);
+      for (int n = 0; n < kInstances; n++) {
+        Lane &lane = bench.lane(n);
+        const double level = s == 0 ? start_level : plans[n].level, budget = plans[n].budget;
+        const double average = lane.power_avg_100us();
+        reachable[n] = reachable[n] && budget > need_trimmed(lane, level, 2) && budget < need_trimmed(lane, level, 15);
+        error[n] = std::max(error[n], std::fabs(average - budget) / budget);
+        low_avg[n] = std::min(low_avg[n], average);
+        high_avg[n] = std::max(high_avg[n], average);
+      }
+    }
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      int at_start = -1;
+      for (const auto &change : lane.cmd_trace) {
+        if (change.first <= last_block) at_start = change.second;
+        if (change.first > last_block && change.first < end) {
+          span_min[n] = std::min(span_min[n], change.second);
+          span_max[n] = std::max(span_max[n], change.second);
+        }
+      }
+      if (at_start >= 0) {
+        span_min[n] = std::min(span_min[n], at_start);
+        span_max[n] = std::max(span_max[n], at_start);
+      }
+      const int span = span_max[n] - span_min[n];
+      const double level = s == 0 ? start_level : plans[n].level;
+      // Half tick share of the pair that holds the budget with the trims in force at the end, for
+      // the report only
+      double share = 0;
+      int pair = -1;
+      for (int b = 2; b < 15 && pair < 0; b++) {
+        const double low = need_trimmed(lane, level, b), high = need_trimmed(lane, level, b + 1);
+        if (plans[n].budget >= low && plans[n].budget < high) {
+          pair = b;
+          share = (high - low) / (20.0 * low);
+        }
+      }
+      std::printf("cap_trim_clean %s inst %d: level %.2f budget %u mW (%.0f%% into P%d/P%d at level %.2f), 100 us "
+                  "average %.0f to %.0f mW from %.0f us, worst %.2f%% from budget, P%d..P%d in the last 100 us, "
+                  "trimmed pair P%d/P%d half tick share %.2f%%%s\n",
+                  s == 0 ? "budget step" : "load step", n, level, plans[n].budget, 100.0 * plans[n].place,
+                  plans[n].pair, plans[n].pair + 1, start_level, low_avg[n], high_avg[n], settle_us, 100.0 * error[n],
+                  span_min[n], span_max[n], pair, pair + 1, 100.0 * share,
+                  !reachable[n] ? ", not reachable, not measured" : (error[n] > 0.03 || span > 1 ? " MISSED" : ""));
+      if (!reachable[n]) continue;
+      measured++;
+      worst = std::max(worst, error[n]);
+      span_all = std::max(span_all, span);
+    }
+  }
+  bench.metric("cap_trim_clean_steps_measured", measured, "count", ">=6");
+  bench.metric("cap_trim_clean_power_error", 100.0 * worst, "%", "<=3");
+  bench.metric("cap_trim_clean_pstate_span", span_all, "pstates", "<=1");
+  bench.require(measured >= 6, "too few steps measured");
+  bench.require(worst <= 0.03, "100 us average power outside 3% of budget");
+  bench.require(span_all <= 1, "sustained oscillation wider than one P-state");
+  bench.stop_background_apb();
+  const uint64_t rises = bench.read_trims();
+  bench.metric("trim_rises", static_cast<double>(rises), "count", ">=1");
+  bench.require(rises >= 1, "no trim rose");
+  return bench.finish();
+}
+
 int test_cap_campaign(Bench &bench, int period, bool borrowing, int floor_pstate) {
   const uint32_t request = 3000;
   if (borrowing)
@@ -2993,6 +3154,10 @@ int main(int argc, char **argv) {
                              plusarg(argc, argv, "borrow", "0") != "0",
                              std::atoi(plusarg(argc, argv, "floor", "4").c_str()));
   if (test == "cap_idle_gap") return test_cap_idle_gap(bench);
+  if (test == "cap_trim_clean") {
+    const std::string reset_clean = std::to_string((ALB_TRIM_CFG_RESET >> ALB_TRIM_CLEAN_SHIFT) & 0xFF);
+    return test_cap_trim_clean(bench, std::atoi(plusarg(argc, argv, "trim_clean", reset_clean).c_str()));
+  }
   if (test == "est_accuracy") return test_est_accuracy(bench);
   if (test == "corner_droop_vraise") return test_corner_droop_vraise(bench);
   if (test == "corner_trip_before_fraise") return test_corner_trip_before_fraise(bench);
