@@ -70,6 +70,15 @@ bool memory_profile = false;
 // Windows by which the gaps of --cases=bubble move away from the cap tick (--gap-shift, 0 to 7)
 int gap_shift = 0;
 
+// Vmin trim (--trim-cfg, --trim-cfg2): TRIM_CFG and TRIM_CFG2 written with the start configuration,
+// -1 to leave them at reset. --margins=clean holds every monitor at 30 to 32 ones whatever the
+// rail, so that every window at a state is clean and trims rise as fast as TRIM_CLEAN lets them.
+int64_t trim_cfg = -1, trim_cfg2 = -1;
+bool clean_margins = false;
+
+// End of the measured stretch after a step (--measure-us), 900 us unless given
+double measure_us = 900;
+
 uint64_t share_seed(int index, int phase) { return 0x3e3e0000ull + 104729ull * index + phase; }
 
 double phase_share(int index, int phase) {
@@ -81,11 +90,12 @@ double phase_share(int index, int phase) {
 // Plant power of a steady load at P-state p, as need_at of main.cpp: the activity generator's
 // counter mix, the share of events that do not follow the clock, the harness's power formula,
 // leakage at the junction temperature. duty is the share of cycles with events (a held load with
-// gaps).
-double need_at(const Config &config, double level, int p, double junction, double share, double duty = 1.0) {
+// gaps). trim lowers the rail by that many VID steps.
+double need_at(const Config &config, double level, int p, double junction, double share, double duty = 1.0,
+               int trim = 0) {
   double mix_weight = 0;
   for (int i = 0; i < kEvents; i++) mix_weight += (i < 16 ? 1.0 : (i < 24 ? 0.9 : 0.8)) * config.weight[i];
-  double v = config.pstate[p].vid / static_cast<double>(kVidFull);
+  double v = (config.pstate[p].vid - trim) / static_cast<double>(kVidFull);
   double ratio = config.pstate[p].ratio / static_cast<double>(kRatioFull);
   const double events = ratio * (1.0 - share + share / std::max(ratio, 1e-3));
   double dynamic = p >= 2 ? 15.0 * level * events * mix_weight / 4096.0 * kWindowCycles * v * v : 0.0;
@@ -148,6 +158,8 @@ struct Outcome {
   // Cap state at the cap ticks of the measured stretch
   int n_min = 99, n_max = -1, lo_min = 99, lo_max = -1;
   uint64_t state_reads = 0;
+  uint64_t trim_rises = 0;
+  int trim_top = 0;  // largest trim in force at the end
   // Cap law against its double-precision model
   harness::PredReference pred;
   int32_t corr_min = 0, corr_max = 0;
@@ -182,6 +194,13 @@ class ClosedLoop {
     if (job.phases && memory_profile) activity_.set_memory(true, share_seed(job.index, 1));
     if (memory_profile) activity_.set_share(job.start_share);
     if (job.hints) activity_.set_hints(true, true, 8000);
+    if (clean_margins) {
+      MarginMonitors::Settings margin;
+      margin.nominal = {31, 31, 31, 31};
+      margin.counts_per_step = 0;
+      margin.step_gain = 0;
+      margins_.configure(margin);
+    }
     ring_.assign(kPowerWindow, 0.0);
   }
 
@@ -191,7 +210,7 @@ class ClosedLoop {
     const bool launch = job_.launch_us > 0;
     const uint64_t start = launch ? reset_cycles : kFirstSync + us(40);
     const uint64_t step = launch ? kFirstSync + us(job_.launch_us) : start + us(600);
-    const uint64_t from = launch ? step : step + us(300), end = step + us(launch ? 600 : 900);
+    const uint64_t from = launch ? step : step + us(300), end = step + us(launch ? 600 : measure_us);
     gtime_ = 1000003ull * (job_.index + 1);
 
     // Configuration as the campaign lanes: low utilization edges so that the policy asks for a
@@ -206,6 +225,8 @@ class ClosedLoop {
     if (job_.est_k >= 0) apb_.push_back({ALB_EST_K, static_cast<uint32_t>(job_.est_k)});
     for (const auto &w : job_.start_writes) apb_.push_back(w);
     if (job_.act_init >= 0) apb_.push_back({alb::kPredCfgAddr, static_cast<uint32_t>(job_.act_init)});
+    if (trim_cfg2 >= 0) apb_.push_back({ALB_TRIM_CFG2, static_cast<uint32_t>(trim_cfg2)});
+    if (trim_cfg >= 0) apb_.push_back({ALB_TRIM_CFG, static_cast<uint32_t>(trim_cfg)});
     if (job_.hints) {
       apb_.push_back({ALB_HINT_CFG, ALB_HINT_EN | (8u << ALB_HINT_STEP_MIN_SHIFT) | (4u << ALB_HINT_PSTATE_MIN_SHIFT) |
                                         (12u << ALB_HINT_PRE_SHIFT) | (31u << ALB_HINT_HOLD_SHIFT)});
@@ -359,6 +380,14 @@ class ClosedLoop {
                     (cycle - step) / 400.0, tick_e_, st.e_eff, st.corr / 256.0, tick_ppb_, tick_box_, st.lo, st.n,
                     st.j, tick_table_.pp[st.lo], tick_table_.pp[std::min(st.lo + 1, 15u)], model_.outputs().cmd_pstate,
                     sum_ / kPowerWindow, 100.0 * (sum_ / kPowerWindow - job_.budget) / job_.budget);
+        if (trim_cfg >= 0) {
+          std::string force;
+          for (unsigned k = 2; k < kPstates; k++) force += " " + std::to_string(model_.trim_force(k));
+          std::printf("trace %7.2f us: trims in force P2..P15%s, rises %llu, clears %llu, temperature %u\n",
+                      (cycle - step) / 400.0, force.c_str(),
+                      static_cast<unsigned long long>(model_.trim().count(ALB_TCNT_RISES)),
+                      static_cast<unsigned long long>(model_.trim().count(ALB_TCNT_CLEARS)), thermal_.temp());
+        }
       }
 
       // Plant power with leakage, as Lane::track_power
@@ -382,8 +411,10 @@ class ClosedLoop {
       const int cmd = static_cast<int>(model_.outputs().cmd_pstate);
       if (cycle >= from) {
         const double avg = sum_ / kPowerWindow;
-        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction(), job_.share, job_.duty);
-        const double top = need_at(config_, job_.level, job_.top, thermal_.junction(), job_.share, job_.duty);
+        const double low = need_at(config_, job_.level, job_.floor, thermal_.junction(), job_.share, job_.duty,
+                                   model_.trim_force(job_.floor));
+        const double top = need_at(config_, job_.level, job_.top, thermal_.junction(), job_.share, job_.duty,
+                                   model_.trim_force(job_.top));
         o.reachable = o.reachable && job_.budget > low && job_.budget < top;
         const double over = (avg - job_.budget) / job_.budget;
         const double error = job_.excess_only ? std::max(over, 0.0) : std::fabs(over);
@@ -408,6 +439,10 @@ class ClosedLoop {
       o.final_cmd = cmd;
     }
     o.measured = o.windows > 0;
+    o.trim_rises = model_.trim().count(ALB_TCNT_RISES);
+    for (unsigned k = 2; k < kPstates; k++) o.trim_top = std::max<int>(o.trim_top, model_.trim_force(k));
+    if (trim_cfg >= 0 && (model_.active_word(ALB_TRIM_CFG) != static_cast<uint32_t>(trim_cfg)))
+      o.error = "TRIM_CFG not committed";
     return o;
   }
 
@@ -723,6 +758,21 @@ int main(int argc, char **argv) {
   // Dips of work pending in every window of any held level, for the load steps among others
   const bool dips = std::atoi(arg(argc, argv, "--dips", "0")) != 0;
   gap_shift = std::atoi(arg(argc, argv, "--gap-shift", "0"));
+  const char *trim_cfg_arg = arg(argc, argv, "--trim-cfg", "");
+  const char *trim_cfg2_arg = arg(argc, argv, "--trim-cfg2", "");
+  if (trim_cfg_arg[0]) trim_cfg = static_cast<int64_t>(std::strtoul(trim_cfg_arg, nullptr, 0));
+  if (trim_cfg2_arg[0]) trim_cfg2 = static_cast<int64_t>(std::strtoul(trim_cfg2_arg, nullptr, 0));
+  const std::string margins_arg = arg(argc, argv, "--margins", "plant");
+  if (margins_arg != "plant" && margins_arg != "clean") {
+    std::printf("sweep: --margins must be plant or clean\n");
+    return 2;
+  }
+  clean_margins = margins_arg == "clean";
+  measure_us = std::atof(arg(argc, argv, "--measure-us", "900"));
+  if (measure_us < 400) {
+    std::printf("sweep: --measure-us must be 400 or more\n");
+    return 2;
+  }
   if (gap_shift < 0 || gap_shift > 7) {
     std::printf("sweep: --gap-shift must be 0 to 7\n");
     return 2;
@@ -882,6 +932,11 @@ int main(int argc, char **argv) {
   else
     std::printf("sweep: single activity\n");
   if (memory_profile) std::printf("sweep: memory-bound profile, a share drawn per phase\n");
+  if (trim_cfg >= 0 || trim_cfg2 >= 0)
+    std::printf("sweep: TRIM_CFG 0x%08x, TRIM_CFG2 0x%08x%s\n",
+                static_cast<uint32_t>(trim_cfg >= 0 ? trim_cfg : ALB_TRIM_CFG_RESET),
+                static_cast<uint32_t>(trim_cfg2 >= 0 ? trim_cfg2 : ALB_TRIM_CFG2_RESET),
+                clean_margins ? ", margins 30 to 32 on every monitor" : "");
   if (law.skip_after_idle) std::printf("sweep: the window after an idle window is not used\n");
   std::printf("sweep: a used window enters after %u clean windows, idle windows (work pending low in %u of %d "
               "cycles) %s, an idle window enters PPB %s, ACT_INIT %s\n",
@@ -914,10 +969,12 @@ int main(int argc, char **argv) {
                           o.corr_max / 256.0);
     std::snprintf(line + used, sizeof(line) - used,
                   "floor P%d pair P%d/P%d level %.2f place %.3f %s budget %u mW (start %u): worst %.2f%% "
-                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, lo %d..%d, n %d..%d, share %.3f%s%s",
+                  "at %.0f us (%.0f mW), span %d, bound %.2f%%, lo %d..%d, n %d..%d, share %.3f, trim rises %llu, "
+                  "largest trim %d%s%s",
                   j.floor, j.pair, j.pair + 1, j.level, j.place, j.raise ? "raise" : "cut", j.budget,
                   j.start_budget, 100.0 * o.worst, o.worst_at, o.worst_avg, o.span, 100.0 * j.half_share,
-                  o.lo_min, o.lo_max, o.n_min, o.n_max, j.share, o.reachable ? "" : " (not reachable)",
+                  o.lo_min, o.lo_max, o.n_min, o.n_max, j.share, static_cast<unsigned long long>(o.trim_rises),
+                  o.trim_top, o.reachable ? "" : " (not reachable)",
                   o.worst > 0.03 && o.reachable ? " MISSED" : "");
     if (log) std::fprintf(log, "%s\n", line);
     if (o.worst > 0.03 && o.reachable) std::printf("%s\n", line);
