@@ -3,8 +3,9 @@ Known issues
 
 Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. No manifest line is marked as a known failure. One proof job,
-which ``make release`` runs, is an expected counterexample.
+its reason. Six harness lines of cap_trim_clean are marked as known
+failures (see "Vmin trim"). One proof job, which ``make release`` runs, is
+an expected counterexample.
 
 Implementation
 --------------
@@ -259,6 +260,22 @@ Visit counters
 Vmin trim
 ---------
 
+* Trims that keep rising under a binding cap hold the 100 us average off
+  the budget for longer than 300 us after a step. With margins that never
+  limit the trim, harness cap_trim_clean misses 3% on every seed at
+  TRIM_CLEAN 2 (3.98 to 7.65% on twelve seeds) and on seeds 97 and 101 at
+  the reset value of 50 (3.38% and 3.53%), and ``make sweep`` with the
+  same configuration misses at every TRIM_CLEAN when a budget is held for
+  5 ms (worst 4.91% at 50 and 4.07% at 255). The lines on seeds 97 and
+  101 and every cap_trim_clean2 line are marked as known failures. No
+  minimum TRIM_CLEAN that keeps the reset value legal meets the target, so
+  no commit rule was added. The figures and the two effects behind them,
+  a table one rise behind the state's next visit and pairs that move up
+  and widen as the trims grow, are in ``doc/verification.rst``, "Trim
+  under a binding cap". With the harness plant's own margins the trims
+  stop at the plant's guard band, and cap_step_p4_trim (TRIM_CLEAN 1)
+  meets the target (worst 0.80%, ``make test TEST_SET=all
+  TEST_SIMS=verilator TESTS='^cap_step_p4_trim$'``).
 * Only a trim move is held back at droop level 1 or above. A transition
   to a trimmed state that starts for another reason (a brake resync, the
   cap moving the command back to the state) latches the state's trim and

@@ -3115,6 +3115,175 @@ factors, and fails if no trim rose. droop_latency pauses its directed
 droops in the second half of every 100 us with trim on, because every
 droop backs the trim off and restarts the clean count.
 
+Trim under a binding cap
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cap_trim_clean lines run the trim with margins that never limit it.
+Every monitor reads 30 to 32 ones whatever the rail (nominal 31, no
+dependence on the VID and no current step), so against the reset
+TRIM_TARGET of 26 every window at a state is clean and each trim rises as
+fast as TRIM_CLEAN lets it, up to TRIM_MAX. Each instance runs PERIOD 4,
+QoS floor 2, utilization edges 100 to 700, a junction at 60 degC and a
+held level of 0.6 (9 events a cycle at P15 on the MAC counters, following
+the core clock). TRIM_CFG has TRIM_EN, TRIM_BACKOFF 2, TRIM_CLEAN from
+``+trim_clean`` (the reset value of 50 without it) and the other fields at
+reset, and TRIM_CFG2 is 0x000A0021 (TRIM_BLANK 1, TRIM_UP_HYST 2, the
+reset temperature band, hold-off 0), committed in the first cycle. The
+budget starts at 1.2 times the power at P15. After 500 us each instance
+takes a budget drawn from the seed, 10% to 90% into a pair from P3/P4 to
+P12/P13 at level 0.6. After another 600 us the level steps to a drawn
+0.75 to 0.95 or 0.35 to 0.5 with the budget held. Every 100 us average
+from 300 us to 600 us after each step must lie within 3% of the budget,
+and the commands of the last 100 us of each stretch may span one P-state.
+A stretch whose budget lies outside the powers at P2 and P15 with the trims
+in force is not measured. Six measured stretches and one rise are
+required. The test also prints, for the report only, the pair that holds
+the budget with the trims in force at the end and its half tick share.
+
+With TRIM_CLEAN 2 every state that the ceiling pattern visits gains a trim
+at every cap tick of its visit. The table follows the trim in force, so PPB
+and P100B agree and the correction learns nothing, but every tick is placed
+from a table one rise behind the trim at which the state then runs. Once
+the trims of the upper state bring its predicted power below the budget,
+the pair moves up to a state whose trim is still 0, and the pair's powers
+lie further apart than without trims.
+
+The figures below are the worst 100 us average of the eight stretches of
+each run, from ``make test TEST_SET=all TEST_SIMS=verilator
+TESTS='^cap_trim_clean'`` for the manifest lines, and from the harness
+binary that it built, run with ``+test=cap_trim_clean +trim_clean=N`` and
+the seed, for the other values. An asterisk marks a run that missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 36
+
+   * - TRIM_CLEAN
+     - Seed 90
+     - Seed 91
+     - Seed 92
+     - Seed 93
+     - Seeds 94 to 101
+   * - 2
+     - 7.65%*
+     - 3.98%*
+     - 4.69%*
+     - 4.70%*
+     - 6.24, 4.62, 5.14, 6.45, 5.68, 5.78, 7.50, 5.66%, all missed
+   * - 10
+     - 5.30%*
+     - 6.40%*
+     - 6.84%*
+     - 6.19%*
+     - not run
+   * - 20
+     - 2.98%
+     - 5.21%*
+     - 4.39%*
+     - 4.71%*
+     - not run
+   * - 30
+     - 2.74%
+     - 4.48%*
+     - 4.53%*
+     - 2.82%
+     - not run
+   * - 40
+     - 3.59%*
+     - 2.77%
+     - 2.89%
+     - 3.23%*
+     - not run
+   * - 50
+     - 2.80%
+     - 2.13%
+     - 2.71%
+     - 2.52%
+     - 2.70, 2.54, 2.44, 3.38*, 2.51, 2.44, 2.94, 3.53%*
+   * - 100
+     - 1.71%
+     - 1.89%
+     - 1.81%
+     - 2.08%
+     - not run
+   * - 255
+     - 2.20%
+     - 2.01%
+     - 1.42%
+     - 2.67%
+     - not run
+
+Every run had no mismatch against the model and a span of one P-state at
+most. The two misses at 50 windows are budget steps 68% into P4/P5
+(seed 97) and 79% into P3/P4 (seed 101) at instance 3. At the end of
+those stretches the pattern ran in P5/P6 and P4/P5, one pair above the
+budget's pair without trims, and the half tick share of that pair with
+the trims then in force was 2.16% and 2.40%. At the end of the run the
+trims in force were 8 at P5 and 6 at P6 (seed 97) and 15 at P4 (seed
+101), and after the load step of seed 101 the trimmed P4/P5 had a half
+tick share of 3.50%. On seed 99 a
+load step to level 0.36 left the budget above the power at P15 with 15
+trims in force, and the stretch was not measured.
+
+``make sweep`` with the trim options (see "Closed-loop cap sweep") runs the
+same configuration on the model alone: the budget grid at QoS floor P3 and
+level 0.6 (48 budgets, 600 us of start budget with the trims rising, then a
+cut or a raise, measured from 300 us to 900 us after the step), and the 48
+load steps of ``--cases=load``. ``SWEEP_ARGS`` was ``--floors=3
+--budgets=48 --levels=0.6 --trim-cfg=0xNN642FF1 --trim-cfg2=0x000A0021
+--margins=clean``, with ``--cases=load`` in place of the first three for
+the load steps, NN being TRIM_CLEAN in hexadecimal, and ``SWEEP_JOBS`` 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - TRIM_CLEAN
+     - Budget grid: measured, over 3%, worst
+     - Load steps: over 3%, worst
+   * - trim off
+     - 48, 0, 1.39%
+     - 0, 2.75%
+   * - 2
+     - 44, 29, 6.08%
+     - 33, 7.74%
+   * - 10
+     - 44, 37, 5.49%
+     - 44, 7.84%
+   * - 20
+     - 44, 19, 5.68%
+     - 32, 8.07%
+   * - 50
+     - 45, 5, 3.68%
+     - 10, 7.59%
+   * - 100
+     - 46, 1, 3.40%
+     - 3, 5.21%
+   * - 255
+     - 48, 0, 2.04%
+     - 0, 2.75%
+
+Budgets not measured lie above the power at P15 with its trims in force.
+With ``--measure-us=5000`` the grid holds each budget for 5 ms. Without
+trims it then puts none over 3% (worst 1.69%), with TRIM_CLEAN 50 it puts
+12 of 44 over (worst 4.91%) and with 255 it puts 4 of 45 over (worst 4.07%,
+at 4,491 us after the step). A larger TRIM_CLEAN only delays the misses,
+because the state of a pair that holds most of the residency gains its
+trims ahead of the other whatever the rate. A smaller TRIM_MAX does not
+mend it either: with TRIM_CLEAN 50 and TRIM_MAX 4 or 8 the load steps put 4
+and 6 over 3% (worst 5.01% and 5.88%), and with TRIM_CLEAN 2 and TRIM_MAX
+4 one (3.92%).
+
+Two load steps traced with ``--trace=1`` (load_up_p3 at TRIM_CLEAN 50,
+with TRIM_MAX 15 and 4) show a further effect. When the pair moves up, the
+first window at the new upper state, last visited under
+the old load, moves that state's activity by more than the band. Every
+other state then takes the fill from it, the table drops by about 7% for
+one tick, and the count gains one or two upper ticks, which holds the
+average 4 to 7% over the budget for 100 us. ``--stale=load`` takes that
+part away and leaves 6 load steps over 3% at TRIM_CLEAN 50 (worst 4.09%)
+and the budget grid unchanged.
+
 Memory-bound activity
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -3454,6 +3623,12 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        after it is reported, not required, because no load holds for
        300 us. Three launches or more per instance, the budget in effect
        and the model comparison are required.
+   * - cap_trim_clean50 (CI), cap_trim_clean50_s91, _s92, _s93, _s97,
+       _s101, cap_trim_clean2, cap_trim_clean2_s91, _s92, _s93
+     - Vmin trim under a binding cap with margins that never limit the
+       trim, at the reset TRIM_CLEAN of 50 windows and at 2 (see "Trim
+       under a binding cap"). The lines on seeds 97 and 101 and every
+       clean2 line are marked as known failures.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~
@@ -3831,6 +4006,15 @@ budget grid:
   the command in the launch cycle, and the first cycle after reset from
   which the table is valid. A run whose table never becomes valid counts
   as a miss.
+* ``--trim-cfg=`` and ``--trim-cfg2=`` write TRIM_CFG and TRIM_CFG2 with
+  the start configuration, and ``--margins=clean`` holds every monitor at
+  30 to 32 ones whatever the rail, as the cap_trim_clean lines do. A run
+  whose TRIM_CFG is not committed cannot be measured. A budget is then
+  reachable between the powers at the floor and at P15 with their trims
+  in force, and ``--trace=1`` also prints the trims in force, the rises,
+  the clears and the temperature at every tick. ``--measure-us=`` ends
+  the measured stretch that many microseconds after the step (900 by
+  default).
 * ``--hold=D`` (5 by default), ``--idle-rule=1`` or ``0`` and
   ``--idle-box=pred`` or ``measured`` set the rule for idle windows: a
   used window enters the activity only after D clean windows, with the
