@@ -475,7 +475,7 @@ the same argument. ``python3 scripts/mutants.py run --sims poppy --ids
      - resync
      - killed
    * - M08
-     - alb_est_mac.sv:349
+     - alb_est_mac.sv:421
      - control
      - est_seed1
      - killed
@@ -520,7 +520,7 @@ the same argument. ``python3 scripts/mutants.py run --sims poppy --ids
      - parity_fallback
      - killed
    * - M17
-     - alb_est_mac.sv:335
+     - alb_est_mac.sv:407
      - data
      - est_seed1
      - equivalent
@@ -560,7 +560,7 @@ the same argument. ``python3 scripts/mutants.py run --sims poppy --ids
      - e2e
      - killed
    * - M33
-     - alb_est_mac.sv:285
+     - alb_est_mac.sv:319
      - data
      - est_ewma_carry
      - killed

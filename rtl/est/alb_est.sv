@@ -48,6 +48,10 @@ module alb_est
   logic       [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
   logic       [EWMA_SHIFT_W-1:0]               snap_k_util;
   logic       [EWMA_SHIFT_W-1:0]               snap_k_act;
+  logic       [ EWMA_COEF_W-1:0]               snap_m_p10;
+  logic       [ EWMA_COEF_W-1:0]               snap_m_p100;
+  logic       [ EWMA_COEF_W-1:0]               snap_m_p1ms;
+  logic       [ EWMA_COEF_W-1:0]               snap_m_util;
   trim_corr_t                                  corr;
   logic       [            31:0]               list_s;
   logic       [            15:0]               list_lt;
@@ -88,7 +92,11 @@ module alb_est
       .o_k_p100     (snap_k_p100),
       .o_k_p1ms     (snap_k_p1ms),
       .o_k_util     (snap_k_util),
-      .o_k_act      (snap_k_act)
+      .o_k_act      (snap_k_act),
+      .o_m_p10      (snap_m_p10),
+      .o_m_p100     (snap_m_p100),
+      .o_m_p1ms     (snap_m_p1ms),
+      .o_m_util     (snap_m_util)
   );
 
   // OPERATION LIST
@@ -107,6 +115,10 @@ module alb_est
       .i_k_p100     (snap_k_p100),
       .i_k_p1ms     (snap_k_p1ms),
       .i_k_util     (snap_k_util),
+      .i_m_p10      (snap_m_p10),
+      .i_m_p100     (snap_m_p100),
+      .i_m_p1ms     (snap_m_p1ms),
+      .i_m_util     (snap_m_util),
       .o_busy       (list_busy),
       .o_s          (list_s),
       .o_lt         (list_lt),

@@ -27,7 +27,11 @@ module alb_est_counters
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p100,
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_p1ms,
     output logic          [                        EWMA_SHIFT_W-1:0]               o_k_util,
-    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_act
+    output logic          [                        EWMA_SHIFT_W-1:0]               o_k_act,
+    output logic          [                         EWMA_COEF_W-1:0]               o_m_p10,
+    output logic          [                         EWMA_COEF_W-1:0]               o_m_p100,
+    output logic          [                         EWMA_COEF_W-1:0]               o_m_p1ms,
+    output logic          [                         EWMA_COEF_W-1:0]               o_m_util
 );
 
   localparam int unsigned SEG_W = unsigned'($clog2(N_LEAK_SEG));
@@ -55,6 +59,10 @@ module alb_est_counters
   logic    [EWMA_SHIFT_W-1:0]               snap_k_p1ms_r;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_util_r;
   logic    [EWMA_SHIFT_W-1:0]               snap_k_act_r;
+  logic    [ EWMA_COEF_W-1:0]               snap_m_p10_r;
+  logic    [ EWMA_COEF_W-1:0]               snap_m_p100_r;
+  logic    [ EWMA_COEF_W-1:0]               snap_m_p1ms_r;
+  logic    [ EWMA_COEF_W-1:0]               snap_m_util_r;
 
   // WINDOW COUNTERS
   // Nothing is counted before the first window start. The boundary cycle's
@@ -114,6 +122,10 @@ module alb_est_counters
       snap_k_p1ms_r <= '0;
       snap_k_util_r <= '0;
       snap_k_act_r  <= '0;
+      snap_m_p10_r  <= '0;
+      snap_m_p100_r <= '0;
+      snap_m_p1ms_r <= '0;
+      snap_m_util_r <= '0;
     end else if (o_window_end) begin
       snap_count_r  <= count_r;
       snap_weight_r <= i_cfg.weight;
@@ -127,6 +139,10 @@ module alb_est_counters
       snap_k_p1ms_r <= i_cfg.k_p1ms;
       snap_k_util_r <= i_cfg.k_util;
       snap_k_act_r  <= i_cfg.k_act;
+      snap_m_p10_r  <= i_cfg.m_p10;
+      snap_m_p100_r <= i_cfg.m_p100;
+      snap_m_p1ms_r <= i_cfg.m_p1ms;
+      snap_m_util_r <= i_cfg.m_util;
     end
   end
 
@@ -142,6 +158,10 @@ module alb_est_counters
   assign o_k_p1ms      = snap_k_p1ms_r;
   assign o_k_util      = snap_k_util_r;
   assign o_k_act       = snap_k_act_r;
+  assign o_m_p10       = snap_m_p10_r;
+  assign o_m_p100      = snap_m_p100_r;
+  assign o_m_p1ms      = snap_m_p1ms_r;
+  assign o_m_util      = snap_m_util_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

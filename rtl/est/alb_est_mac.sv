@@ -16,6 +16,10 @@ module alb_est_mac
     input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_p100,
     input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_p1ms,
     input  logic    [                        EWMA_SHIFT_W-1:0]               i_k_util,
+    input  logic    [                         EWMA_COEF_W-1:0]               i_m_p10,
+    input  logic    [                         EWMA_COEF_W-1:0]               i_m_p100,
+    input  logic    [                         EWMA_COEF_W-1:0]               i_m_p1ms,
+    input  logic    [                         EWMA_COEF_W-1:0]               i_m_util,
     output logic                                                             o_busy,
     output logic    [                                    31:0]               o_s,
     output logic    [                                    15:0]               o_lt,
@@ -56,6 +60,9 @@ module alb_est_mac
   localparam int unsigned STEP_P1US = STEP_DYN + 1;
   localparam int unsigned STEP_EWMA = STEP_P1US + 1;
   localparam int unsigned N_EWMA = 4;
+  localparam int unsigned EWMA_SPACING = 2;  // multiplier slots per update
+  localparam int unsigned EWMA_STAGES = 7;  // difference to state write
+  localparam int unsigned STEP_EWMA_LAST = STEP_EWMA + EWMA_SPACING * (N_EWMA - 1) + EWMA_STAGES;
   localparam int unsigned STEP_COMMIT = EST_LATENCY - 2;
 
   typedef enum logic [2:0] {
@@ -64,7 +71,9 @@ module alb_est_mac
     DEST_ACC_ADD,
     DEST_ACC_ADD_HI,
     DEST_LT,
-    DEST_LEAK
+    DEST_LEAK,
+    DEST_EWMA_LO,
+    DEST_EWMA_HI
   } dest_e;
 
   typedef enum logic [1:0] {
@@ -112,11 +121,24 @@ module alb_est_mac
   logic        [      N_EWMA-1:0] ewma_hot_r;  // one-hot copy of the select for the multiplexer
   logic        [         Y_W-1:0] ewma_x;
   logic        [         Y_W-1:0] ewma_y;
+  logic        [ EWMA_COEF_W-1:0] ewma_m;
   logic        [EWMA_SHIFT_W-1:0] ewma_k;
   logic signed [      DIFF_W-1:0] ewma_diff;
-  logic        [         Y_W-1:0] diff_r;  // mod 2^32 is enough, the sum is in range
-  logic                           diff_valid_r;
+  logic signed [      DIFF_W-1:0] diff_r;
+  logic        [ EWMA_COEF_W-1:0] coef_r;
+  logic                           diff_valid_r;  // slot of the low half of the difference
+  logic                           diff_high_r;  // slot of the high half
   ewma_e                          diff_sel_r;
+  logic signed [   EWMA_COEF_W:0] corr_r;  // -M for a negative difference, else 0
+  ewma_e                          corr_sel_r;
+  logic signed [      DIFF_W-1:0] part_r;
+  ewma_e                          part_sel_r;
+  logic signed [      DIFF_W-1:0] quot_r;  // floor(d x M / 2^16)
+  logic                           quot_valid_r;
+  ewma_e                          quot_sel_r;
+  logic        [         Y_W-1:0] inc_r;  // mod 2^32 is enough, the sum is in range
+  logic                           inc_valid_r;
+  ewma_e                          inc_sel_r;
   logic        [         Y_W-1:0] ewma_sum;
   logic        [         Y_W-1:0] y_p10_r;
   logic        [         Y_W-1:0] y_p100_r;
@@ -163,6 +185,14 @@ module alb_est_mac
       op_a    = i_count[index];
       op_b    = i_weight[index];
       op_dest = (step_r == '0) ? DEST_ACC_LOAD : DEST_ACC_ADD;
+    end else if (diff_valid_r) begin
+      op_a    = diff_r[MUL_W-1:0];
+      op_b    = coef_r;
+      op_dest = DEST_EWMA_LO;
+    end else if (diff_high_r) begin
+      op_a    = diff_r[2*MUL_W-1:MUL_W];
+      op_b    = coef_r;
+      op_dest = DEST_EWMA_HI;
     end else if (busy_r) begin
       case (step_r)
         STEP_W'(STEP_SLOPE): begin
@@ -231,6 +261,8 @@ module alb_est_mac
       DEST_ACC_ADD_HI: acc_r[ACC_W-1:MUL_W] <= acc_r[ACC_W-1:MUL_W] + (ACC_W - MUL_W)'(prod_r);
       DEST_LT:         lt_r <= lt_full[LT_W] ? '1 : lt_full[LT_W-1:0];
       DEST_LEAK:       leak_r <= prod_r[FACTOR_FRAC_W+:LEAK_W];
+      DEST_EWMA_LO:    part_r <= $signed({corr_r, prod_r[PROD_W-1:MUL_W]});
+      DEST_EWMA_HI:    quot_r <= part_r + $signed({1'b0, prod_r});
       DEST_NONE:       ;
       default:         ;
     endcase
@@ -258,23 +290,25 @@ module alb_est_mac
   end
 
   // EWMA DIFFERENCE STAGE
-  // The four updates share one subtract-and-shift stage and one add stage.
-  // The arithmetic shift rounds the signed difference toward minus infinity.
-  assign ewma_issue = busy_r && (step_r >= STEP_W'(STEP_EWMA))
-      && (step_r < STEP_W'(STEP_EWMA + N_EWMA));
+  // The four updates share one subtract stage, the multiplier and one add stage. Each takes two
+  // multiplier slots, so the differences are formed every other step.
+  assign ewma_issue = |ewma_hot_r;
 
   // The operand select is decoded from the next step a cycle ahead, so the 32-bit operand
-  // multiplexer is driven from a register and the subtract and shift keep the cycle. The
-  // multiplexer takes a one-hot copy, because synthesis merges the encoded select with the step
-  // counter, whose load then slows the decode.
+  // multiplexer is driven from a register and the subtract keeps the cycle. The multiplexer
+  // takes a one-hot copy, because synthesis merges the encoded select with the step counter,
+  // whose load then slows the decode.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ewma_sel_r <= ewma_e'(-2'(STEP_EWMA));
-      for (int unsigned e = 0; e < N_EWMA; e++) ewma_hot_r[e] <= -2'(STEP_EWMA) == 2'(e);
+      ewma_sel_r <= EWMA_P10;
+      ewma_hot_r <= '0;
     end else begin
-      ewma_sel_r <= ewma_e'(step_nxt[1:0] - 2'(STEP_EWMA));
+      ewma_hot_r <= '0;
       for (int unsigned e = 0; e < N_EWMA; e++) begin
-        ewma_hot_r[e] <= step_nxt[1:0] - 2'(STEP_EWMA) == 2'(e);
+        if (busy_r && step_nxt == STEP_W'(STEP_EWMA + EWMA_SPACING * e)) begin
+          ewma_sel_r    <= ewma_e'(e);
+          ewma_hot_r[e] <= 1'b1;
+        end
       end
     end
   end
@@ -284,42 +318,80 @@ module alb_est_mac
   always_comb begin
     ewma_x = {p1us_r, EWMA_FRAC_W'(0)};
     ewma_y = y_p10_r;
-    ewma_k = i_k_p10;
+    ewma_m = i_m_p10;
     if (ewma_hot_r[EWMA_P100]) begin
       ewma_y = y_p100_r;
-      ewma_k = i_k_p100;
+      ewma_m = i_m_p100;
     end else if (ewma_hot_r[EWMA_P1MS]) begin
       ewma_y = y_p1ms_r;
-      ewma_k = i_k_p1ms;
+      ewma_m = i_m_p1ms;
     end else if (ewma_hot_r[EWMA_UTIL]) begin
       ewma_x = Y_W'({activity_r, EWMA_FRAC_W'(0)});
       ewma_y = Y_W'(y_util_r);
-      ewma_k = i_k_util;
+      ewma_m = i_m_util;
     end
   end
 
   assign ewma_diff = $signed({1'b0, ewma_x}) - $signed({1'b0, ewma_y});
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      diff_valid_r <= 1'b0;
-      diff_sel_r   <= EWMA_P10;
-    end else begin
-      diff_valid_r <= ewma_issue;
-      diff_sel_r   <= ewma_sel;
+    if (ewma_issue) begin
+      diff_r <= ewma_diff;
+      coef_r <= ewma_m;
     end
   end
 
+  // EWMA PRODUCT
+  // d x M is taken as d[15:0] x M and d[31:16] x M, and the sign bit of d adds -M x 2^32. The
+  // low 16 bits of the product cannot change floor(d x M / 2^(k+16)), so only its upper half is
+  // kept, and the sign term fills the bits above it without an add.
   always_ff @(posedge i_clk) begin
-    if (ewma_issue) diff_r <= Y_W'(unsigned'(ewma_diff >>> ewma_k));
+    if (diff_high_r) corr_r <= -$signed({1'b0, coef_r &{EWMA_COEF_W{diff_r[DIFF_W-1]}}});
+  end
+
+  always_comb begin
+    ewma_k = i_k_p10;
+    if (quot_sel_r == EWMA_P100) ewma_k = i_k_p100;
+    else if (quot_sel_r == EWMA_P1MS) ewma_k = i_k_p1ms;
+    else if (quot_sel_r == EWMA_UTIL) ewma_k = i_k_util;
+  end
+
+  // The arithmetic shift rounds toward minus infinity.
+  always_ff @(posedge i_clk) begin
+    if (quot_valid_r) inc_r <= Y_W'(unsigned'(quot_r >>> ewma_k));
+  end
+
+  // EWMA PIPELINE CONTROL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diff_valid_r <= 1'b0;
+      diff_high_r  <= 1'b0;
+      diff_sel_r   <= EWMA_P10;
+      corr_sel_r   <= EWMA_P10;
+      part_sel_r   <= EWMA_P10;
+      quot_valid_r <= 1'b0;
+      quot_sel_r   <= EWMA_P10;
+      inc_valid_r  <= 1'b0;
+      inc_sel_r    <= EWMA_P10;
+    end else begin
+      diff_valid_r <= ewma_issue;
+      diff_high_r  <= diff_valid_r;
+      if (ewma_issue) diff_sel_r <= ewma_sel;
+      if (diff_high_r) corr_sel_r <= diff_sel_r;
+      if (prod_dest_r == DEST_EWMA_LO) part_sel_r <= corr_sel_r;
+      quot_valid_r <= prod_dest_r == DEST_EWMA_HI;
+      if (prod_dest_r == DEST_EWMA_HI) quot_sel_r <= part_sel_r;
+      inc_valid_r <= quot_valid_r;
+      if (quot_valid_r) inc_sel_r <= quot_sel_r;
+    end
   end
 
   // EWMA STATE UPDATE
   always_comb begin
-    ewma_sum = y_p10_r + diff_r;
-    if (diff_sel_r == EWMA_P100) ewma_sum = y_p100_r + diff_r;
-    else if (diff_sel_r == EWMA_P1MS) ewma_sum = y_p1ms_r + diff_r;
-    else if (diff_sel_r == EWMA_UTIL) ewma_sum = Y_W'(y_util_r) + diff_r;
+    ewma_sum = y_p10_r + inc_r;
+    if (inc_sel_r == EWMA_P100) ewma_sum = y_p100_r + inc_r;
+    else if (inc_sel_r == EWMA_P1MS) ewma_sum = y_p1ms_r + inc_r;
+    else if (inc_sel_r == EWMA_UTIL) ewma_sum = Y_W'(y_util_r) + inc_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -328,10 +400,10 @@ module alb_est_mac
       y_p100_r <= '0;
       y_p1ms_r <= '0;
       y_util_r <= '0;
-    end else if (diff_valid_r) begin
-      if (diff_sel_r == EWMA_P10) y_p10_r <= ewma_sum;
-      else if (diff_sel_r == EWMA_P100) y_p100_r <= ewma_sum;
-      else if (diff_sel_r == EWMA_P1MS) y_p1ms_r <= ewma_sum;
+    end else if (inc_valid_r) begin
+      if (inc_sel_r == EWMA_P10) y_p10_r <= ewma_sum;
+      else if (inc_sel_r == EWMA_P100) y_p100_r <= ewma_sum;
+      else if (inc_sel_r == EWMA_P1MS) y_p1ms_r <= ewma_sum;
       else y_util_r <= ewma_sum[UTIL_Y_W-1:0];
     end
   end
@@ -369,7 +441,8 @@ module alb_est_mac
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  if (STEP_EWMA + N_EWMA >= STEP_COMMIT || ACC_W < D_W || S_W > 32) begin : g_list_check
+  if (STEP_EWMA_LAST >= STEP_COMMIT || STEP_EWMA <= STEP_LEAK || ACC_W < D_W || S_W > 32
+      || DIFF_W != 2 * MUL_W + 1 || EWMA_COEF_W != MUL_W) begin : g_list_check
     $fatal(1, "estimator operation list does not fit its widths or EST_LATENCY");
   end
 
@@ -396,15 +469,63 @@ module alb_est_mac
       && !(prod_dest_r inside {DEST_LT, DEST_LEAK}))
   else $error("estimator: leakage term read with a product in flight");
 
-  a_ewma_sel_decode :
+  a_ewma_issue_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ewma_sel_r == ewma_e'(step_r[1:0] - 2'(STEP_EWMA)))
-  else $error("estimator: EWMA select out of step");
+      ewma_issue |-> busy_r && step_r == STEP_W'(STEP_EWMA) + STEP_W'(EWMA_SPACING) * STEP_W'(ewma_sel_r))
+  else $error("estimator: EWMA difference formed outside its step");
 
   a_ewma_hot_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ewma_hot_r == (N_EWMA'(1'b1) << ewma_sel_r))
+      ewma_hot_r == (ewma_issue ? (N_EWMA'(1'b1) << ewma_sel_r) : '0))
   else $error("estimator: one-hot EWMA select disagrees with the encoded one");
+
+  // The sign term and the low half must still belong to the product that reads them
+  a_ewma_corr_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (prod_dest_r == DEST_EWMA_LO) |-> $past(
+      diff_high_r, 2
+  ) && !$past(
+      diff_high_r
+  ))
+  else $error("estimator: EWMA sign term out of step");
+
+  a_ewma_part_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (prod_dest_r == DEST_EWMA_HI) |-> $past(
+      prod_dest_r == DEST_EWMA_LO
+  ))
+  else $error("estimator: EWMA product halves out of step");
+
+  a_ewma_slots_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (diff_valid_r || diff_high_r) |-> busy_r && !in_products
+      && !(step_r inside {STEP_W'(STEP_SLOPE), STEP_W'(STEP_V2_LO), STEP_W'(STEP_V2_HI),
+                          STEP_W'(STEP_LEAK)}))
+  else $error("estimator: EWMA product meets another operation");
+
+  a_ewma_before_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inc_valid_r |-> busy_r && step_r < STEP_W'(STEP_COMMIT))
+  else $error("estimator: EWMA state written after the results were taken");
+
+  // Every update moves the state toward its input and never past it
+  logic [Y_W-1:0] ewma_target;
+  logic [Y_W-1:0] ewma_old;
+
+  always_comb begin
+    ewma_target = {p1us_r, EWMA_FRAC_W'(0)};
+    ewma_old    = y_p10_r;
+    if (inc_sel_r == EWMA_P100) ewma_old = y_p100_r;
+    else if (inc_sel_r == EWMA_P1MS) ewma_old = y_p1ms_r;
+    else if (inc_sel_r == EWMA_UTIL) begin
+      ewma_target = Y_W'({activity_r, EWMA_FRAC_W'(0)});
+      ewma_old    = Y_W'(y_util_r);
+    end
+  end
+
+  a_ewma_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inc_valid_r |-> (ewma_sum >= ewma_old && ewma_sum <= ewma_target)
+      || (ewma_sum <= ewma_old && ewma_sum >= ewma_target))
+  else $error("estimator: EWMA state left the range between its state and input");
 `endif
 
 endmodule

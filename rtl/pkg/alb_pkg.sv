@@ -71,6 +71,7 @@ package alb_pkg;
   localparam int unsigned UTIL_W = 16;
   localparam int unsigned EWMA_FRAC_W = 12;
   localparam int unsigned EWMA_SHIFT_W = 4;
+  localparam int unsigned EWMA_COEF_W = 16;
   localparam int unsigned DYN_SHIFT = 12;
   localparam int unsigned UTIL_SHIFT = 2;
 
@@ -681,6 +682,10 @@ package alb_pkg;
     logic [EWMA_SHIFT_W-1:0]          k_p1ms;
     logic [EWMA_SHIFT_W-1:0]          k_util;
     logic [EWMA_SHIFT_W-1:0]          k_act;
+    logic [EWMA_COEF_W-1:0]           m_p10;
+    logic [EWMA_COEF_W-1:0]           m_p100;
+    logic [EWMA_COEF_W-1:0]           m_p1ms;
+    logic [EWMA_COEF_W-1:0]           m_util;
     logic [ACT_W-1:0]                 act_init;  // PRED_CFG
   } est_cfg_t;
 

@@ -37,6 +37,8 @@ module alb_regs_cfg_tables
   localparam idx_t IdxTempHyst = idx_t'('h23C >> 2);
   localparam idx_t IdxHeadEdge = idx_t'('h240 >> 2);
   localparam idx_t IdxHeadHyst = idx_t'('h24C >> 2);
+  localparam idx_t IdxEstEwma0 = idx_t'('h250 >> 2);
+  localparam idx_t IdxEstEwma1 = idx_t'('h254 >> 2);
   localparam idx_t IdxTrimRsq = idx_t'('h280 >> 2);
   localparam idx_t IdxTrimLr = idx_t'('h2C0 >> 2);
 
@@ -54,9 +56,13 @@ module alb_regs_cfg_tables
     end
     c.k_p10    = EWMA_SHIFT_W'(3);
     c.k_p100   = EWMA_SHIFT_W'(6);
-    c.k_p1ms   = EWMA_SHIFT_W'(10);
+    c.k_p1ms   = EWMA_SHIFT_W'(9);
     c.k_util   = EWMA_SHIFT_W'(3);
     c.k_act    = EWMA_SHIFT_W'(1);
+    c.m_p10    = EWMA_COEF_W'(49893);
+    c.m_p100   = EWMA_COEF_W'(41734);
+    c.m_p1ms   = EWMA_COEF_W'(33538);
+    c.m_util   = EWMA_COEF_W'(49893);
     c.act_init = ACT_W'(PRED_ACT_INIT);
     return c;
   endfunction
@@ -95,7 +101,8 @@ module alb_regs_cfg_tables
   endfunction
 
   function automatic logic table_hit(idx_t index);
-    return (index == IdxEstK) || (index == IdxPredCfg) || in_block(index, IdxPst, int'(IdxHeadHyst) - int'(IdxPst) + 1) ||
+    return (index == IdxEstK) || (index == IdxPredCfg) ||
+        in_block(index, IdxPst, int'(IdxEstEwma1) - int'(IdxPst) + 1) ||
         in_block(index, IdxTrimRsq + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES) ||
         in_block(index, IdxTrimLr + idx_t'(PSTATE_ACTIVE_MIN), N_TRIM_STATES);
   endfunction
@@ -113,10 +120,12 @@ module alb_regs_cfg_tables
           est_sh_r.k_act, est_sh_r.k_util, est_sh_r.k_p1ms, est_sh_r.k_p100, est_sh_r.k_p10
         };
       end
-      IdxPredCfg: image[ACT_W-1:0] = est_sh_r.act_init;
+      IdxPredCfg:  image[ACT_W-1:0] = est_sh_r.act_init;
       IdxUtilHyst: image[15:0] = quant_sh_r.util_hyst;
       IdxTempHyst: image[11:0] = quant_sh_r.temp_hyst;
       IdxHeadHyst: image[19:0] = quant_sh_r.head_hyst;
+      IdxEstEwma0: image = {est_sh_r.m_p100, est_sh_r.m_p10};
+      IdxEstEwma1: image = {est_sh_r.m_util, est_sh_r.m_p1ms};
       default: begin
         if (in_block(i_index, IdxPst, N_PST_WORDS)) begin
           sub = 5'(i_index - IdxPst);
@@ -173,10 +182,18 @@ module alb_regs_cfg_tables
           est_sh_nxt.k_util = wword[15:12];
           est_sh_nxt.k_act  = wword[19:16];
         end
-        IdxPredCfg: est_sh_nxt.act_init = wword[ACT_W-1:0];
+        IdxPredCfg:  est_sh_nxt.act_init = wword[ACT_W-1:0];
         IdxUtilHyst: quant_sh_nxt.util_hyst = wword[15:0];
         IdxTempHyst: quant_sh_nxt.temp_hyst = wword[11:0];
         IdxHeadHyst: quant_sh_nxt.head_hyst = wword[19:0];
+        IdxEstEwma0: begin
+          est_sh_nxt.m_p10  = wword[15:0];
+          est_sh_nxt.m_p100 = wword[31:16];
+        end
+        IdxEstEwma1: begin
+          est_sh_nxt.m_p1ms = wword[15:0];
+          est_sh_nxt.m_util = wword[31:16];
+        end
         default: begin
           if (in_block(i_index, IdxPst, N_PST_WORDS)) begin
             if (sub[0]) begin
