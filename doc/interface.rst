@@ -547,8 +547,9 @@ cannot overflow). For window k let cnt[i] be the counts, p the settled
 P-state and T the latest temperature, both as visible in cycle S0+400k+399.
 The weights W, BASE, SLOPE, the EST_K shifts and the EWMA coefficients
 (EST_EWMA0 and EST_EWMA1) used for window k are those visible in cycle
-S0+400(k+1). V2[p] and VLEAK[p] are the factors of p for window k under "Trim correction" below, which are the table entries
-visible in cycle S0+400(k+1) whenever p has no trim in force. All
+S0+400(k+1). V2[p] and VLEAK[p] are the factors of p for window k under
+"Trim correction" below, which are the table entries visible in cycle
+S0+400(k+1) whenever p has no trim in force. All
 arithmetic below is exact unsigned integer arithmetic unless stated, and
 ``/`` is division with the result rounded down.
 

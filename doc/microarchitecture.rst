@@ -28,7 +28,7 @@ Units
    * - Activity power estimator
      - alb_est
      - window counters, snapshot bank, one pipelined 16x16 MAC, leakage
-       PWL, EWMAs, 100 us boxcars P100B and PPB (alb_est_box), predicted
+       PWL, EWMAs with a coefficient and a shift each, 100 us boxcars P100B and PPB (alb_est_box), predicted
        power table (alb_est_pred, alb_est_recip), two-stage multiplier
        (alb_est_mul)
    * - State quantizer
@@ -901,6 +901,45 @@ otherwise; nothing else of the operation list changes.
      - ``o_corr``, read at the window end with the P-state of the window's
        last cycle
 
+EWMA updates
+~~~~~~~~~~~~
+
+The four EWMAs of ``alb_est_mac`` share the operation list's multiplier.
+Step s of the list is cycle S0+400(k+1)+1+s. An update takes two slots,
+d[15:0] x M and d[31:16] x M, and the updates of P10, P100, P1ms and U10
+start at steps 42, 44, 46 and 48. The sign bit of d adds -M x 2^32 to the
+product. We form -M while the high half is issued and place it above the
+upper half of the low product, so the sign costs no add. The low 16 bits
+of the product cannot change floor(d x M / 2^(k+16)) and are dropped. An
+update that starts at step b runs as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Stage
+   * - b
+     - d = x x 2^12 - y (33 bits, signed) and M of the EWMA registered
+   * - b+1
+     - d[15:0] x M issued
+   * - b+2
+     - d[31:16] x M issued; -M, or 0 for d >= 0, registered
+   * - b+4
+     - low product: the sign term above its upper half (33 bits)
+   * - b+5
+     - high product added: floor(d x M / 2^16) (33 bits)
+   * - b+6
+     - arithmetic shift right by k
+   * - b+7
+     - state y plus the shifted value (32 bits)
+
+The last state write is at step 55 and the results are taken at step 62
+(``STEP_COMMIT``), so they are visible from S0+400(k+1)+64 as before and
+no second multiplier is needed. Assertions check that the two halves and
+the sign term of one update meet, that no update slot meets another
+operation of the list, that every update ends before ``STEP_COMMIT``, and
+that each new state lies between the old state and its input.
+
 alb_est_pred and alb_est_recip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1669,7 +1708,7 @@ Storage
      - 10 x 24 + 27
      - flops
    * - estimator configuration snapshot
-     - 32 x 16 + 72
+     - 36 x 16 + 72
      - flops
    * - hint counters
      - 11 x 49
