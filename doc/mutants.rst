@@ -482,7 +482,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - resync
      - killed
    * - M08
-     - alb_est_mac.sv:349
+     - alb_est_mac.sv:421
      - control
      - est_seed1
      - killed
@@ -527,7 +527,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - parity_fallback
      - killed
    * - M17
-     - alb_est_mac.sv:335
+     - alb_est_mac.sv:407
      - data
      - est_seed1
      - equivalent
@@ -567,7 +567,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - e2e
      - killed
    * - M33
-     - alb_est_mac.sv:285
+     - alb_est_mac.sv:319
      - data
      - est_ewma_carry
      - killed
