@@ -545,9 +545,9 @@ Window k covers the events presented in cycles S0+400k to S0+400k+399.
 Each of the 32 counters adds ``i_event_inc[i]`` every cycle (16 bits; it
 cannot overflow). For window k let cnt[i] be the counts, p the settled
 P-state and T the latest temperature, both as visible in cycle S0+400k+399.
-The weights W, BASE, SLOPE and the EST_K shifts used for window k are those
-visible in cycle S0+400(k+1). V2[p] and VLEAK[p] are the factors of p for
-window k under "Trim correction" below, which are the table entries
+The weights W, BASE, SLOPE, the EST_K shifts and the EWMA coefficients
+(EST_EWMA0 and EST_EWMA1) used for window k are those visible in cycle
+S0+400(k+1). V2[p] and VLEAK[p] are the factors of p for window k under "Trim correction" below, which are the table entries
 visible in cycle S0+400(k+1) whenever p has no trim in force. All
 arithmetic below is exact unsigned integer arithmetic unless stated, and
 ``/`` is division with the result rounded down.
@@ -561,34 +561,47 @@ arithmetic below is exact unsigned integer arithmetic unless stated, and
 * P1us = min(dyn + leak, 2^20-1), milliwatts
 * A = min((sum over i of cnt[i]) / 4, 65535)
 
-The EWMAs keep 12 fraction bits. For an input x and shift k the state y
-(unsigned, 32 bits for power, 28 for utilization) becomes
-y + floor((x x 2^12 - y) / 2^k), computed in signed arithmetic with the
-division rounded toward minus infinity. The outputs are y / 2^12.
+The EWMAs keep 12 fraction bits. Each has a shift k (an EST_K field) and a
+16-bit coefficient M (an EST_EWMA0 or EST_EWMA1 field). For an input x the
+state y (unsigned, 32 bits for power, 28 for utilization) becomes
+y + floor(d x M / 2^(k+16)), where d = x x 2^12 - y is signed, the product
+is exact and the division is rounded toward minus infinity. The time
+constant is 1 / -ln(1 - M / 2^(k+16)) windows, and M = 0 holds the state.
+The outputs are y / 2^12.
 
 .. list-table::
    :header-rows: 1
 
    * - Output
      - Input
-     - Shift (EST_K field)
-     - Reset shift
+     - Shift
+     - Coefficient
+     - Reset k, M
+     - Time constant at reset
    * - P10 (10 us power)
      - P1us
      - k_p10
-     - 3
+     - M_p10
+     - 3, 49893
+     - 9.9999 us
    * - P100 (100 us power)
      - P1us
      - k_p100
-     - 6
+     - M_p100
+     - 6, 41734
+     - 100.0001 us
    * - P1ms (1 ms power)
      - P1us
      - k_p1ms
-     - 10
+     - M_p1ms
+     - 9, 33538
+     - 999.99 us
    * - U10 (10 us utilization)
      - A
      - k_util
-     - 3
+     - M_util
+     - 3, 49893
+     - 9.9999 us
 
 The results of window k (P1us, P10, P100, P1ms, U10) are visible from cycle
 S0+400(k+1)+64 and hold until the next window's results. All are 0 after
@@ -3079,8 +3092,8 @@ tick abandoned in B+1 to B+9 shows none.
    * - 0x0AC
      - EST_K
      - RW shadow
-     - 0x13A63
-     - [3:0] k_p10 (3), [7:4] k_p100 (6), [11:8] k_p1ms (10), [15:12]
+     - 0x13963
+     - [3:0] k_p10 (3), [7:4] k_p100 (6), [11:8] k_p1ms (9), [15:12]
        k_util (3), [19:16] k_act (1), the shift of the activity EWMA
    * - 0x0B0
      - DROOP_REL
@@ -3205,6 +3218,16 @@ tick abandoned in B+1 to B+9 shows none.
      - RW shadow
      - 200
      - [19:0]
+   * - 0x250
+     - EST_EWMA0
+     - RW shadow
+     - 0xA306C2E5
+     - [15:0] M_p10 (49893), [31:16] M_p100 (41734)
+   * - 0x254
+     - EST_EWMA1
+     - RW shadow
+     - 0xC2E58302
+     - [15:0] M_p1ms (33538), [31:16] M_util (49893)
    * - 0x280 + 4n
      - TRIM_RSQ
      - RW shadow
