@@ -115,8 +115,13 @@
 #define ALB_DVFS_CFG          0x0A4u
 #define ALB_DVFS_LOCK         0x0A8u
 #define ALB_EST_K             0x0ACu
-#define ALB_EST_K_RESET       0x00013A63u
+#define ALB_EST_K_RESET       0x00013963u
+#define ALB_EST_K_P10_SHIFT   0u
+#define ALB_EST_K_P100_SHIFT  4u
+#define ALB_EST_K_P1MS_SHIFT  8u
+#define ALB_EST_K_UTIL_SHIFT  12u
 #define ALB_EST_K_ACT_SHIFT   16u
+#define ALB_EST_K_MASK        0xFu /* each shift field */
 #define ALB_DROOP_REL         0x0B0u
 #define ALB_BORROW_CFG        0x0B4u
 #define ALB_BORROW_EN         (1u << 0)
@@ -167,6 +172,15 @@
 #define ALB_TEMP_HYST         0x23Cu
 #define ALB_HEAD_EDGE(j)      (0x240u + 4u * (unsigned)(j))
 #define ALB_HEAD_HYST         0x24Cu
+#define ALB_EST_EWMA0         0x250u
+#define ALB_EST_EWMA0_RESET   0xA306C2E5u
+#define ALB_EST_EWMA1         0x254u
+#define ALB_EST_EWMA1_RESET   0xC2E58302u
+#define ALB_EST_M_MASK        0xFFFFu /* each coefficient field */
+#define ALB_EST_M_P10_SHIFT   0u  /* EST_EWMA0 */
+#define ALB_EST_M_P100_SHIFT  16u /* EST_EWMA0 */
+#define ALB_EST_M_P1MS_SHIFT  0u  /* EST_EWMA1 */
+#define ALB_EST_M_UTIL_SHIFT  16u /* EST_EWMA1 */
 #define ALB_TRIM_RSQ(n)       (0x280u + 4u * (unsigned)(n)) /* n = 2 to 15, [19:0] */
 #define ALB_TRIM_LR(n)        (0x2C0u + 4u * (unsigned)(n)) /* n = 2 to 15, [15:0] UQ1.15 */
 
