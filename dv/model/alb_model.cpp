@@ -48,6 +48,8 @@ uint32_t shadow_mask(unsigned addr) {
     case ALB_DVFS_CFG: return 0xFFFF00FF;
     case ALB_DVFS_LOCK: return 0xFFFF;
     case ALB_EST_K: return 0xFFFFF;
+    case ALB_EST_EWMA0: return 0xFFFFFFFF;
+    case ALB_EST_EWMA1: return 0xFFFFFFFF;
     case ALB_DROOP_REL: return 0xFFFF003F;
     case ALB_BORROW_CFG: return 0xF;
     case ALB_BORROW_REQ: return 0xFFFFFFFF;
@@ -90,6 +92,7 @@ bool mapped(unsigned addr) {
   if (addr == ALB_VISIT_CFG || VisitModel::owns(addr)) return true;
   if (HintModel::owns(addr)) return true;
   if (addr >= 0x100 && addr < 0x250) return true;
+  if (addr == ALB_EST_EWMA0 || addr == ALB_EST_EWMA1) return true;
   if (addr >= ALB_TRIM_RSQ(2) && addr <= ALB_TRIM_RSQ(15)) return true;
   if (addr >= ALB_TRIM_LR(2) && addr <= ALB_TRIM_LR(15)) return true;
   if (addr >= 0x300 && addr <= 0x314) return true;
@@ -198,9 +201,9 @@ EstResult est_window_fixed(const EstConfig &config, const EstWindow &window) {
   return result;
 }
 
-uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned state_bits) {
+uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned coeff, unsigned state_bits) {
   int64_t diff = (static_cast<int64_t>(input) << 12) - static_cast<int64_t>(state);
-  int64_t step = diff >> shift;  // arithmetic shift rounds toward minus infinity
+  int64_t step = (diff * static_cast<int64_t>(coeff & 0xFFFF)) >> (shift + 16);  // rounds toward minus infinity
   int64_t next = static_cast<int64_t>(state) + step;
   uint64_t mask = (state_bits >= 64) ? ~0ull : ((1ull << state_bits) - 1);
   return static_cast<uint32_t>(static_cast<uint64_t>(next) & mask);
@@ -284,6 +287,8 @@ void Model::reset_config() {
   set(ALB_DVFS_CFG, 0x00280004);
   set(ALB_DVFS_LOCK, 0x07D0);
   set(ALB_EST_K, ALB_EST_K_RESET);
+  set(ALB_EST_EWMA0, ALB_EST_EWMA0_RESET);
+  set(ALB_EST_EWMA1, ALB_EST_EWMA1_RESET);
   set(ALB_DROOP_REL, 0x00400002);
   set(ALB_HINT_CFG, 0x00078880);
   set(ALB_HINT_DUTY, 0x50);
@@ -334,6 +339,12 @@ void Model::decode_active() {
   est_cfg_.k_p100 = (k >> 4) & 15;
   est_cfg_.k_p1ms = (k >> 8) & 15;
   est_cfg_.k_util = (k >> 12) & 15;
+  uint32_t m0 = active_word(ALB_EST_EWMA0);
+  uint32_t m1 = active_word(ALB_EST_EWMA1);
+  est_cfg_.m_p10 = m0 & 0xFFFF;
+  est_cfg_.m_p100 = m0 >> 16;
+  est_cfg_.m_p1ms = m1 & 0xFFFF;
+  est_cfg_.m_util = m1 >> 16;
 }
 
 PstateEntry Model::active_entry(unsigned p) const {
@@ -1309,7 +1320,8 @@ void Model::step(const Inputs &in) {
 
   // ESTIMATOR
   // Counts, P-state and temperature close in the last cycle of a window, and the weights,
-  // shifts and table entries are those of the next cycle, so a commit landing between them counts.
+  // shifts, coefficients and table entries are those of the next cycle, so a commit landing between
+  // them counts.
   trim_cycle.aligned = aligned_;
   trim_cycle.window_pos = window_pos_;
   if (aligned_) {
@@ -1332,6 +1344,10 @@ void Model::step(const Inputs &in) {
         est_k_[1] = est_cfg_.k_p100;
         est_k_[2] = est_cfg_.k_p1ms;
         est_k_[3] = est_cfg_.k_util;
+        est_m_[0] = est_cfg_.m_p10;
+        est_m_[1] = est_cfg_.m_p100;
+        est_m_[2] = est_cfg_.m_p1ms;
+        est_m_[3] = est_cfg_.m_util;
         est_result_pending_ = true;
         est_due_ = cycle_ + kEstLatency - 1;
         window_closed_ = false;
@@ -1377,10 +1393,10 @@ void Model::step(const Inputs &in) {
   if (est_result_pending_) {
     if (cycle_ == est_due_) {
       est_result_pending_ = false;
-      ewma_p10_ = ewma_step(ewma_p10_, est_next_.p1us, est_k_[0], 32);
-      ewma_p100_ = ewma_step(ewma_p100_, est_next_.p1us, est_k_[1], 32);
-      ewma_p1ms_ = ewma_step(ewma_p1ms_, est_next_.p1us, est_k_[2], 32);
-      ewma_util_ = ewma_step(ewma_util_, est_next_.activity, est_k_[3], 28);
+      ewma_p10_ = ewma_step(ewma_p10_, est_next_.p1us, est_k_[0], est_m_[0], 32);
+      ewma_p100_ = ewma_step(ewma_p100_, est_next_.p1us, est_k_[1], est_m_[1], 32);
+      ewma_p1ms_ = ewma_step(ewma_p1ms_, est_next_.p1us, est_k_[2], est_m_[2], 32);
+      ewma_util_ = ewma_step(ewma_util_, est_next_.activity, est_k_[3], est_m_[3], 28);
       p1us_ = est_next_.p1us;
       p10_ = ewma_p10_ >> 12;
       p100_ = ewma_p100_ >> 12;

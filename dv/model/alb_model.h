@@ -113,6 +113,7 @@ struct EstConfig {
   std::array<unsigned, 16> leak_base;
   std::array<unsigned, 16> leak_slope;
   unsigned k_p10, k_p100, k_p1ms, k_util;
+  unsigned m_p10, m_p100, m_p1ms, m_util;  // EWMA coefficients
 };
 
 struct EstWindow {
@@ -130,7 +131,7 @@ struct EstResult {
 
 // Fixed-point window power, bit-exact to the specification
 EstResult est_window_fixed(const EstConfig &config, const EstWindow &window);
-uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned state_bits);
+uint32_t ewma_step(uint32_t state, uint32_t input, unsigned shift, unsigned coeff, unsigned state_bits);
 
 // Double-precision references for bounds
 double est_window_double(const EstConfig &config, const EstWindow &window);
@@ -615,6 +616,7 @@ class Model {
   unsigned window_pstate_ = 0;
   uint64_t est_due_ = 0;
   unsigned est_k_[4] = {};
+  unsigned est_m_[4] = {};
 
   // status, interrupt and histograms
   uint32_t status_ = 0;

@@ -173,6 +173,75 @@ std::vector<std::pair<unsigned, uint32_t>> with(std::vector<std::pair<unsigned, 
   return base;
 }
 
+// EWMA registers on the whole model: reset values, a constant load from reset and a commit of
+// M = 0 for P10, P100 and U10, which then hold while P1ms follows a new load
+int ewma_selftest() {
+  int failures = 0;
+  alb::Model m;
+  alb::Inputs in;
+  auto step = [&m, &in]() {
+    m.step(in);
+    in.apb_access = in.apb_write = false;
+    in.gsync = false;
+  };
+  auto write = [&in](unsigned addr, uint32_t data) {
+    in.apb_access = in.apb_write = true;
+    in.apb_addr = addr;
+    in.apb_wdata = data;
+    in.apb_strb = 0xF;
+  };
+  auto read = [&m](unsigned addr) { return m.apb_peek(addr, false, 0, 0).data; };
+  step();
+  step();
+  in.rst_n = true;
+  in.settled_pstate = 2;
+  in.margin_code.fill(0xFFFFFFFFu);
+  in.event_inc.fill(1);
+  step();
+  check(failures, read(ALB_EST_K) == 0x13963u);
+  check(failures, read(ALB_EST_EWMA0) == 0xA306C2E5u);
+  check(failures, read(ALB_EST_EWMA1) == 0xC2E58302u);
+  write(0x258, 0xFFFFFFFFu);
+  check(failures, m.apb_peek(0x258, true, 0xFFFFFFFFu, 0xF).slverr);
+  step();
+
+  // P1us 1423 mW at P2 and 0 degC, A 3200; results of windows 0 and 1
+  while (m.cycle() < 40) step();
+  in.gsync = true;
+  step();
+  const uint64_t s0 = m.s0();
+  auto results = [&](uint64_t k) {
+    while (m.cycle() < s0 + 400 * (k + 1) + 64) step();
+    return std::array<uint32_t, 5>{read(ALB_POWER_1US), read(ALB_POWER_10US), read(ALB_POWER_100US),
+                                   read(ALB_POWER_1MS), read(ALB_UTIL)};
+  };
+  std::array<uint32_t, 5> r = results(0);
+  check(failures, r == (std::array<uint32_t, 5>{1423, 135, 14, 1, 304}));
+  r = results(1);
+  check(failures, r == (std::array<uint32_t, 5>{1423, 257, 28, 2, 580}));
+
+  // M = 0 for P10, P100 and U10, committed at the boundary S0+4000 and so first used by window 10;
+  // twice the load from window 10 on
+  write(ALB_EST_EWMA0, 0);
+  step();
+  write(ALB_EST_EWMA1, 0x8302u);
+  step();
+  write(ALB_CTRL, ALB_CTRL_COMMIT_REQ);
+  step();
+  check(failures, m.cycle() < s0 + 4000);
+  const std::array<uint32_t, 5> before_last = results(8);
+  const std::array<uint32_t, 5> before = results(9);
+  check(failures, before[1] > before_last[1] && before[2] > before_last[2] && before[4] > before_last[4]);
+  in.event_inc.fill(2);
+  for (uint64_t k = 10; k < 22; k++) {
+    r = results(k);
+    check(failures, r[1] == before[1] && r[2] == before[2] && r[4] == before[4]);
+  }
+  check(failures, r[0] == 2618);
+  check(failures, r[3] > before[3]);
+  return failures;
+}
+
 int borrow_selftest() {
   int failures = 0;
   constexpr uint32_t kBorrowAll = ALB_BORROW_EN | ALB_BORROW_WEST_EN | ALB_BORROW_EAST_EN;
@@ -1523,9 +1592,16 @@ int alb_model_selftest() {
   alb::EstResult result = alb::est_window_fixed(config, window);
   check(failures, result.p1us == 1765);
   check(failures, result.activity == 3200);
-  check(failures, alb::ewma_step(0, 1765, 3, 32) == 903680);
-  check(failures, alb::ewma_step(903680, 0, 3, 32) == 790720);
-  check(failures, alb::ewma_step(5, 0, 3, 32) == 4);
+
+  // EWMA steps at the reset coefficients, a fall rounded toward minus infinity, and M = 0
+  check(failures, alb::ewma_step(0, 1765, 3, 49893, 32) == 687977);
+  check(failures, alb::ewma_step(687977, 0, 3, 49893, 32) == 622506);
+  check(failures, alb::ewma_step(5, 0, 3, 49893, 32) == 4);
+  check(failures, alb::ewma_step(0, 1765, 6, 41734, 32) == 71934);
+  check(failures, alb::ewma_step(0, 1765, 9, 33538, 32) == 7225);
+  check(failures, alb::ewma_step(903680, 0, 3, 0, 32) == 903680);
+  check(failures, alb::ewma_step(0, 0xFFFFF, 0, 65535, 32) == 4294897664u);
+  check(failures, alb::ewma_step(0xFFFFFu << 12, 0, 0, 65535, 32) == 65535);
   double real = alb::est_window_double(config, window);
   check(failures, real > 1765.0 && real < 1766.5);
 
@@ -1593,6 +1669,7 @@ int alb_model_selftest() {
   check(failures, alb::quant_bin(-150, edges, 3, 200, 2) == 2);
   check(failures, alb::quant_bin(-201, edges, 3, 200, 2) == 1);
 
+  failures += ewma_selftest();
   failures += borrow_selftest();
   failures += hint_selftest();
   failures += trim_selftest();
