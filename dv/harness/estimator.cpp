@@ -5,9 +5,9 @@
 
 namespace harness {
 
-uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift) {
+uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift, int coeff) {
   int64_t diff = (static_cast<int64_t>(input) << 12) - static_cast<int64_t>(state);
-  int64_t step = diff >> shift;  // arithmetic shift rounds toward minus infinity
+  int64_t step = (diff * coeff) >> (shift + 16);  // arithmetic shift rounds toward minus infinity
   return static_cast<uint32_t>(static_cast<int64_t>(state) + step);
 }
 
@@ -85,10 +85,10 @@ void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEv
   uint32_t p1us = static_cast<uint32_t>(std::min<uint64_t>(dyn + leak, 0xFFFFFull));
   uint32_t activity = static_cast<uint32_t>(std::min<uint64_t>(events / 4, 65535));
 
-  y_p10_ = ewma_fixed(y_p10_, p1us, config.k_p10);
-  y_p100_ = ewma_fixed(y_p100_, p1us, config.k_p100);
-  y_p1ms_ = ewma_fixed(y_p1ms_, p1us, config.k_p1ms);
-  y_util_ = ewma_fixed(y_util_, activity, config.k_util);
+  y_p10_ = ewma_fixed(y_p10_, p1us, config.k_p10, config.m_p10);
+  y_p100_ = ewma_fixed(y_p100_, p1us, config.k_p100, config.m_p100);
+  y_p1ms_ = ewma_fixed(y_p1ms_, p1us, config.k_p1ms, config.m_p1ms);
+  y_util_ = ewma_fixed(y_util_, activity, config.k_util, config.m_util);
   fixed_ = {p1us, y_p10_ >> 12, y_p100_ >> 12, y_p1ms_ >> 12, y_util_ >> 12};
 
   // DOUBLE PRECISION
@@ -98,12 +98,15 @@ void EstimatorModel::window(const Config &config, const std::array<uint32_t, kEv
   double leak_exact = leak_real * vleak_exact / 32768.0;
   double p1us_exact = dyn_exact + leak_exact;
   double activity_exact = events / 4.0;
-  auto ewma = [](double y, double x, int shift) { return y + (x - y) / (1 << shift); };
+  // Each EWMA moves by alpha = M / 2^(k+16) of the difference, without rounding
+  auto ewma = [](double y, double x, int shift, int coeff) {
+    return y + (x - y) * std::ldexp(static_cast<double>(coeff), -(shift + 16));
+  };
   exact_.p1us = p1us_exact;
-  exact_.p10 = ewma(exact_.p10, p1us_exact, config.k_p10);
-  exact_.p100 = ewma(exact_.p100, p1us_exact, config.k_p100);
-  exact_.p1ms = ewma(exact_.p1ms, p1us_exact, config.k_p1ms);
-  exact_.util = ewma(exact_.util, activity_exact, config.k_util);
+  exact_.p10 = ewma(exact_.p10, p1us_exact, config.k_p10, config.m_p10);
+  exact_.p100 = ewma(exact_.p100, p1us_exact, config.k_p100, config.m_p100);
+  exact_.p1ms = ewma(exact_.p1ms, p1us_exact, config.k_p1ms, config.m_p1ms);
+  exact_.util = ewma(exact_.util, activity_exact, config.k_util, config.m_util);
 
   // BOXCAR: the block sum of the fixed P1us (24 bits), and beside it the real P1us and the
   // truncation bound of the window

@@ -80,7 +80,7 @@ class EstimatorModel {
   bool trimmed_ = false;
 };
 
-uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift);
+uint32_t ewma_fixed(uint32_t state, uint32_t input, int shift, int coeff);
 
 }  // namespace harness
 

@@ -922,6 +922,11 @@ int test_est_accuracy(Bench &bench) {
       lane.write_cfg(ALB_EST_K, 0x2952);
       lane.commit();
     }
+    if (n == 2) {
+      lane.write_cfg(ALB_EST_EWMA0, 0xFFFF3039);  // M_p10 12345, M_p100 65535
+      lane.write_cfg(ALB_EST_EWMA1, 0x9C40FFFF);  // M_p1ms 65535, M_util 40000
+      lane.commit();
+    }
     lane.thermal.set_junction(70 + 8 * n);
     lane.thermal.set_sink(60 + 8 * n);
   }

@@ -160,6 +160,14 @@ void Config::apply_write(uint32_t addr, uint32_t data) {
       k_p1ms = bits(data, 8, 4);
       k_util = bits(data, 12, 4);
       break;
+    case ALB_EST_EWMA0:
+      m_p10 = bits(data, 0, 16);
+      m_p100 = bits(data, 16, 16);
+      break;
+    case ALB_EST_EWMA1:
+      m_p1ms = bits(data, 0, 16);
+      m_util = bits(data, 16, 16);
+      break;
     case ALB_DROOP_REL:
       droop_hyst = bits(data, 0, 6);
       droop_hold = bits(data, 16, 16);

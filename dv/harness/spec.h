@@ -44,7 +44,8 @@ struct Config {
   int peak_power = 60000, peak_pstate = 10;
   int vmax = 255, brake_pstate = 2, droop_pstate = 5;
   int slew_cps = 4, settle_margin = 40, lock_timeout = 2000;
-  int k_p10 = 3, k_p100 = 6, k_p1ms = 10, k_util = 3;
+  int k_p10 = 3, k_p100 = 6, k_p1ms = 9, k_util = 3;
+  int m_p10 = 49893, m_p100 = 41734, m_p1ms = 33538, m_util = 49893;  // EWMA coefficients
   int droop_hyst = 2, droop_hold = 64;
   bool borrow_en = false, lend_en = false, west_en = false, east_en = false;
   int borrow_req = 0, borrow_hyst = 0, lend_margin = 0, lend_max = 0;
