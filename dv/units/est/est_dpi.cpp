@@ -63,6 +63,13 @@ void est_dpi_set_shifts(int k_p10, int k_p100, int k_p1ms, int k_util) {
   config.k_util = static_cast<unsigned>(k_util) & 15;
 }
 
+void est_dpi_set_coeffs(int m_p10, int m_p100, int m_p1ms, int m_util) {
+  config.m_p10 = static_cast<unsigned>(m_p10) & 0xFFFF;
+  config.m_p100 = static_cast<unsigned>(m_p100) & 0xFFFF;
+  config.m_p1ms = static_cast<unsigned>(m_p1ms) & 0xFFFF;
+  config.m_util = static_cast<unsigned>(m_util) & 0xFFFF;
+}
+
 void est_dpi_set_count(int index, int count) {
   window.count[index & 31] = static_cast<uint16_t>(count);
 }
@@ -102,9 +109,50 @@ int est_dpi_fixed(int which) {
 // which: 1 P10, 2 P100, 3 P1ms, 4 U10
 int est_dpi_at_carry(int which) { return fixed_model.at_carry(which) ? 1 : 0; }
 
+// Carry case of a shift: window A, at shift 12 and M = 65535 from a zero state, leaves the state
+// at first - 1 (in 2^-12 mW); window B at the shift and the coefficient returned ends on a
+// fraction of 0xFFF with a product remainder of at least 2^(k+16) - M, so that 2^-12 mW more input
+// would carry into the output. Both inputs are at least 20,000 mW and fit 16 bits. The search
+// walks d = x_B x 2^12 - (first - 1) upward from one product wrap to the next, trying
+// coefficients down from 65534 - 2311 k (the reset ones at shifts 3, 6 and 9). Returns 0 if no
+// case is found.
+int est_dpi_carry_case(int shift, int *coeff, int *first, int *second) {
+  const unsigned k = static_cast<unsigned>(shift) & 15;
+  const int64_t divisor = int64_t{1} << (k + 16);
+  unsigned start = 65534 - 2311 * k;
+  if (k == 3) start = 49893;
+  if (k == 6) start = 41734;
+  if (k == 9) start = 33538;
+  for (unsigned m = start; m > start - 256; m--) {
+    int64_t d = int64_t{20000} << est_ref::kEwmaFracBits;
+    const int64_t d_end = int64_t{65535} << est_ref::kEwmaFracBits;
+    while (d <= d_end) {
+      const int64_t remainder = (d * m) % divisor;
+      if (remainder < divisor - m) {
+        d += (divisor - m - remainder + m - 1) / m;
+        continue;
+      }
+      const int64_t x_b = (d + 4095) >> est_ref::kEwmaFracBits;
+      const uint32_t y_a = static_cast<uint32_t>((x_b << est_ref::kEwmaFracBits) - d);
+      const uint32_t y_b = est_ref::ewma_step(y_a, static_cast<uint32_t>(x_b), k, m);
+      const uint32_t above = est_ref::ewma_step_scaled(y_a, (x_b << est_ref::kEwmaFracBits) + 1, k, m);
+      if ((y_b & 0xFFF) == 0xFFF && (above >> est_ref::kEwmaFracBits) != (y_b >> est_ref::kEwmaFracBits) &&
+          est_ref::ewma_step(0, y_a + 1, 12, 65535) == y_a) {
+        *coeff = static_cast<int>(m);
+        *first = static_cast<int>(y_a + 1);
+        *second = static_cast<int>(x_b);
+        return 1;
+      }
+      d++;
+    }
+  }
+  return 0;
+}
+
 // item: 0 dyn clamp, 1 leakage clamp, 2 P1us clamp, 3 leakage segment,
 // 4 P-state, 5 EWMA rounded up, 6 EWMA rounded down, 7 shift of EWMA index/16,
-// 8 D of 2^32 or more, 9 event sum of 2^16 or more
+// 8 D of 2^32 or more, 9 event sum of 2^16 or more, 10 EWMA held by M = 0,
+// 11 EWMA with M of 2^15 or more
 int est_dpi_cover(int item, int index) {
   const est_ref::Coverage &c = fixed_model.coverage();
   switch (item) {
@@ -117,6 +165,8 @@ int est_dpi_cover(int item, int index) {
     case 6: return static_cast<int>(c.rounded_down[index & 3]);
     case 7: return static_cast<int>(c.shift[(index >> 4) & 3][index & 15]);
     case 8: return static_cast<int>(c.d_wide);
+    case 10: return static_cast<int>(c.held[index & 3]);
+    case 11: return static_cast<int>(c.coeff_top[index & 3]);
     default: return static_cast<int>(c.events_wide);
   }
 }

@@ -13,15 +13,21 @@ int64_t floor_div_pow2(int64_t value, unsigned k) {
   return -((-value + divisor - 1) / divisor);
 }
 
+// Real weight of the input, M / 2^(k+16)
+double alpha(unsigned k, unsigned m) {
+  return std::ldexp(static_cast<double>(m & 0xFFFF), -static_cast<int>(k + 16));
+}
+
 }  // namespace
 
-uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k) {
-  const int64_t next = int64_t{y} + floor_div_pow2(target - int64_t{y}, k);
+uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k, unsigned m) {
+  const int64_t product = (target - int64_t{y}) * int64_t{m & 0xFFFF};
+  const int64_t next = int64_t{y} + floor_div_pow2(product, k + 16);
   return static_cast<uint32_t>(next);
 }
 
-uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k) {
-  return ewma_step_scaled(y, int64_t{x} << kEwmaFracBits, k);
+uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k, unsigned m) {
+  return ewma_step_scaled(y, int64_t{x} << kEwmaFracBits, k, m);
 }
 
 // FIXED POINT
@@ -35,6 +41,7 @@ void Fixed::reset() {
     before_[j] = 0;
     input_[j] = 0;
     shift_[j] = 0;
+    coeff_[j] = 0;
   }
 }
 
@@ -42,8 +49,8 @@ bool Fixed::at_carry(int which) const {
   if (which < 1 || which > 4) return false;
   const int j = which - 1;
   const int64_t target = int64_t{input_[j]} << kEwmaFracBits;
-  const uint32_t exact = ewma_step_scaled(before_[j], target, shift_[j]);
-  const uint32_t above = ewma_step_scaled(before_[j], target + 1, shift_[j]);
+  const uint32_t exact = ewma_step_scaled(before_[j], target, shift_[j], coeff_[j]);
+  const uint32_t above = ewma_step_scaled(before_[j], target + 1, shift_[j], coeff_[j]);
   return (exact >> kEwmaFracBits) != (above >> kEwmaFracBits);
 }
 
@@ -75,10 +82,12 @@ Result Fixed::window(const Window &w, const Config &c) {
   const uint32_t inputs[4] = {r.p1us, r.p1us, r.p1us, activity};
   const uint32_t states[4] = {y_p10_, y_p100_, y_p1ms_, y_util_};
   const unsigned shifts[4] = {c.k_p10, c.k_p100, c.k_p1ms, c.k_util};
+  const unsigned coeffs[4] = {c.m_p10, c.m_p100, c.m_p1ms, c.m_util};
   for (int j = 0; j < 4; j++) {
     before_[j] = states[j];
     input_[j] = inputs[j];
     shift_[j] = shifts[j];
+    coeff_[j] = coeffs[j];
   }
 
   // coverage
@@ -92,20 +101,23 @@ Result Fixed::window(const Window &w, const Config &c) {
   if (uint64_t{c.leak_slope[seg]} * off >= 256) coverage_.segment[seg]++;
   if (d != 0) coverage_.pstate[p]++;
   for (int j = 0; j < 4; j++) {
-    const int64_t step = (int64_t{inputs[j]} << kEwmaFracBits) - int64_t{states[j]};
-    const int64_t mask = (int64_t{1} << shifts[j]) - 1;
-    if ((step & mask) != 0) {
-      if (step > 0) coverage_.rounded_up[j]++;
+    const int64_t diff = (int64_t{inputs[j]} << kEwmaFracBits) - int64_t{states[j]};
+    const int64_t product = diff * int64_t{coeffs[j] & 0xFFFF};
+    const int64_t mask = (int64_t{1} << (shifts[j] + 16)) - 1;
+    if ((product & mask) != 0) {
+      if (product > 0) coverage_.rounded_up[j]++;
       else coverage_.rounded_down[j]++;
     }
     coverage_.shift[j][shifts[j] & 15]++;
+    if ((coeffs[j] & 0xFFFF) == 0 && diff != 0) coverage_.held[j]++;
+    if ((coeffs[j] & 0xFFFF) >= 0x8000) coverage_.coeff_top[j]++;
   }
 
   // averages
-  y_p10_ = ewma_step(y_p10_, r.p1us, c.k_p10);
-  y_p100_ = ewma_step(y_p100_, r.p1us, c.k_p100);
-  y_p1ms_ = ewma_step(y_p1ms_, r.p1us, c.k_p1ms);
-  y_util_ = ewma_step(y_util_, activity, c.k_util);
+  y_p10_ = ewma_step(y_p10_, r.p1us, c.k_p10, c.m_p10);
+  y_p100_ = ewma_step(y_p100_, r.p1us, c.k_p100, c.m_p100);
+  y_p1ms_ = ewma_step(y_p1ms_, r.p1us, c.k_p1ms, c.m_p1ms);
+  y_util_ = ewma_step(y_util_, activity, c.k_util, c.m_util);
 
   r.p10 = y_p10_ >> kEwmaFracBits;
   r.p100 = y_p100_ >> kEwmaFracBits;
@@ -175,10 +187,10 @@ RealResult Real::window(const Window &w, const Config &c) {
   r.p1us = std::min(dyn + leak, static_cast<double>(kPowerMax));
   const double activity = std::min(events / 4.0, static_cast<double>(kUtilMax));
 
-  y_p10_ += (r.p1us - y_p10_) / std::ldexp(1.0, static_cast<int>(c.k_p10));
-  y_p100_ += (r.p1us - y_p100_) / std::ldexp(1.0, static_cast<int>(c.k_p100));
-  y_p1ms_ += (r.p1us - y_p1ms_) / std::ldexp(1.0, static_cast<int>(c.k_p1ms));
-  y_util_ += (activity - y_util_) / std::ldexp(1.0, static_cast<int>(c.k_util));
+  y_p10_ += (r.p1us - y_p10_) * alpha(c.k_p10, c.m_p10);
+  y_p100_ += (r.p1us - y_p100_) * alpha(c.k_p100, c.m_p100);
+  y_p1ms_ += (r.p1us - y_p1ms_) * alpha(c.k_p1ms, c.m_p1ms);
+  y_util_ += (activity - y_util_) * alpha(c.k_util, c.m_util);
 
   r.p10 = y_p10_;
   r.p100 = y_p100_;

@@ -23,6 +23,10 @@ struct Config {
   unsigned k_p100;
   unsigned k_p1ms;
   unsigned k_util;
+  unsigned m_p10;  // EWMA coefficients
+  unsigned m_p100;
+  unsigned m_p1ms;
+  unsigned m_util;
 };
 
 // Counts of one window with the P-state and temperature of its last cycle.
@@ -60,6 +64,8 @@ struct Coverage {
   uint32_t rounded_up[4];           // EWMA rising, division remainder non-zero
   uint32_t rounded_down[4];         // EWMA falling, division remainder non-zero
   uint32_t shift[4][16];
+  uint32_t held[4];                 // M = 0 with the input away from the state
+  uint32_t coeff_top[4];            // M of 2^15 or more
 };
 
 // Bit-exact model of the fixed-point arithmetic.
@@ -92,6 +98,7 @@ class Fixed {
   uint32_t before_[4];
   uint32_t input_[4];
   unsigned shift_[4];
+  unsigned coeff_[4];
 
   Coverage coverage_ = {};
 };
@@ -142,11 +149,11 @@ class Real {
   double y_util_;
 };
 
-// One EWMA step on a state with 12 fraction bits: y + floor((x * 2^12 - y) / 2^k).
-uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k);
+// One EWMA step on a state with 12 fraction bits: y + floor((x * 2^12 - y) * M / 2^(k+16)).
+uint32_t ewma_step(uint32_t y, uint32_t x, unsigned k, unsigned m);
 
 // The same step towards a target that already carries 12 fraction bits.
-uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k);
+uint32_t ewma_step_scaled(uint32_t y, int64_t target, unsigned k, unsigned m);
 
 }  // namespace est_ref
 

@@ -23,6 +23,12 @@ module tb_est;
     input int k_p1ms,
     input int k_util
   );
+  import "DPI-C" function void est_dpi_set_coeffs(
+    input int m_p10,
+    input int m_p100,
+    input int m_p1ms,
+    input int m_util
+  );
   import "DPI-C" function void est_dpi_set_count(
     input int index,
     input int count
@@ -33,6 +39,12 @@ module tb_est;
   );
   import "DPI-C" function int est_dpi_fixed(input int which);
   import "DPI-C" function int est_dpi_at_carry(input int which);
+  import "DPI-C" function int est_dpi_carry_case(
+    input  int shift,
+    output int coeff,
+    output int first,
+    output int second
+  );
   import "DPI-C" function int est_dpi_cover(
     input int item,
     input int index
@@ -76,6 +88,7 @@ module tb_est;
   localparam real REL_MARGIN = 1.0 / REL_TOL;
   localparam int CARRY_FULL_CYCLES = 273;  // 273 x 15 + 1 = 4096 events on counter 0
   localparam int CARRY_PRESET_SHIFT = 12;
+  localparam int CARRY_PRESET_COEFF = 65535;
   localparam int N_SHIFT = 16;
   localparam int BOX_LATENCY = 72;  // window end to P100B (interface.rst, "Estimator")
 
@@ -176,7 +189,7 @@ module tb_est;
   int          box_checks;
   int          box_hold_checks;
   int          box_cut;
-  int          shift_max                                           [  N_OUT];
+  real         ewma_slack                                          [  N_OUT];
 
   phase_e      phase;
   int          phase_left;
@@ -274,6 +287,15 @@ module tb_est;
     endcase
   endtask
 
+  function automatic logic [EWMA_COEF_W-1:0] draw_coeff();
+    case ($urandom_range(9))
+      0: return '0;
+      1: return '1;
+      2: return EWMA_COEF_W'($urandom_range(255));
+      default: return EWMA_COEF_W'($urandom);
+    endcase
+  endfunction
+
   task automatic draw_shifts();
     int kind = $urandom_range(9);
     cfg.k_act = 4'($urandom);
@@ -281,18 +303,30 @@ module tb_est;
     if (kind < 2) begin
       cfg.k_p10  = 4'd3;
       cfg.k_p100 = 4'd6;
-      cfg.k_p1ms = 4'd10;
+      cfg.k_p1ms = 4'd9;
       cfg.k_util = 4'd3;
+      cfg.m_p10  = 16'd49893;
+      cfg.m_p100 = 16'd41734;
+      cfg.m_p1ms = 16'd33538;
+      cfg.m_util = 16'd49893;
     end else if (kind < 8) begin
       cfg.k_p10  = 4'($urandom_range(12));
       cfg.k_p100 = 4'($urandom_range(12));
       cfg.k_p1ms = 4'($urandom_range(12));
       cfg.k_util = 4'($urandom_range(12));
+      cfg.m_p10  = draw_coeff();
+      cfg.m_p100 = draw_coeff();
+      cfg.m_p1ms = draw_coeff();
+      cfg.m_util = draw_coeff();
     end else begin
       cfg.k_p10  = 4'($urandom);
       cfg.k_p100 = 4'($urandom);
       cfg.k_p1ms = 4'($urandom);
       cfg.k_util = 4'($urandom);
+      cfg.m_p10  = 16'($urandom);
+      cfg.m_p100 = 16'($urandom);
+      cfg.m_p1ms = 16'($urandom);
+      cfg.m_util = 16'($urandom);
     end
   endtask
 
@@ -380,12 +414,14 @@ module tb_est;
       est_dpi_set_pstate(p, int'(ptable[p].v2), int'(ptable[p].vleak));
     end
     est_dpi_set_shifts(int'(cfg.k_p10), int'(cfg.k_p100), int'(cfg.k_p1ms), int'(cfg.k_util));
+    est_dpi_set_coeffs(int'(cfg.m_p10), int'(cfg.m_p100), int'(cfg.m_p1ms), int'(cfg.m_util));
   endtask
 
   // The configuration of the boundary cycle applies, with the counts, P-state
   // and temperature of the window's last cycle.
   task automatic finish_window();
     int shifts[N_OUT];
+    int coeffs[N_OUT];
     if (pending) fail("window ended while a result was still pending");
     for (int i = 0; i < N_EVENT; i++) est_dpi_set_count(i, int'(window_count[i]));
     push_config();
@@ -401,18 +437,25 @@ module tb_est;
       expect_real[j]  = est_dpi_real(j);
     end
     shifts = '{0, int'(cfg.k_p10), int'(cfg.k_p100), int'(cfg.k_p1ms), int'(cfg.k_util)};
-    for (int j = 0; j < N_OUT; j++) if (shifts[j] > shift_max[j]) shift_max[j] = shifts[j];
+    coeffs = '{0, int'(cfg.m_p10), int'(cfg.m_p100), int'(cfg.m_p1ms), int'(cfg.m_util)};
+    for (int j = 1; j < N_OUT; j++) begin
+      if (coeffs[j] != 0 && 2.0 ** (shifts[j] + 4) / coeffs[j] > ewma_slack[j]) begin
+        ewma_slack[j] = 2.0 ** (shifts[j] + 4) / coeffs[j];
+      end
+    end
     pending   = 1'b1;
     due_cycle = cycle + int'(EST_LATENCY);
   endtask
 
   // Worst-case gap between the fixed-point and the real model. P1us loses
-  // under 6 mW to four truncations (V2 and VLEAK may be up to 2.0). An EWMA
-  // adds 2^(k-12) for its floor rounding and 1 for the output truncation.
+  // under 6 mW to four truncations (V2 and VLEAK may be up to 2.0). The floor
+  // of an EWMA step loses under 2^-12 mW, so the state lags by at most
+  // 2^-12 / alpha = 2^(k+4) / M, taken at the smallest alpha of the run, and
+  // the output truncation adds 1.
   function automatic real error_bound(int which);
     real input_bound = (which == OUT_UTIL) ? 1.0 : 6.0;
     if (which == OUT_P1US) return input_bound;
-    return input_bound + 1.0 + 2.0 ** (shift_max[which] - 12);
+    return input_bound + 1.0 + ewma_slack[which];
   endfunction
 
   task automatic check_real();
@@ -541,7 +584,7 @@ module tb_est;
         table_ratio[q] = ptable[q].ratio;
         est_pred_set_ratio(q, int'(ptable[q].ratio));
       end
-      for (int j = 0; j < N_OUT; j++) shift_max[j] = 0;
+      for (int j = 0; j < N_OUT; j++) ewma_slack[j] = 0.0;
     end else if (win_start) begin
       if (aligned) begin
         int last_settled = prev_settled;
@@ -580,57 +623,24 @@ module tb_est;
 
   // EWMA CARRY CASES
   // Counter 0 counts exactly 2^12 events, V2 is 1.0 and the leakage table is
-  // zero, so P1us equals W[0]. From a zero state, window A at shift 12 leaves
-  // the state at carry_first[k] (in 2^-12 mW). Window B at shift k then ends
-  // on a fraction of 0xFFF with a division remainder of 2^k - 1, so 2^-12 mW
-  // more input would carry into the 20-bit output. Shift 0 has no such case.
-  int carry_first[N_SHIFT] = '{
-      0,
-      20479,
-      21845,
-      21065,
-      20753,
-      21537,
-      20545,
-      20609,
-      20737,
-      20993,
-      21505,
-      18433,
-      16385,
-      16385,
-      16385,
-      16385
-  };
-  int carry_second[N_SHIFT] = '{
-      0,
-      20001,
-      20000,
-      20004,
-      20004,
-      20029,
-      20036,
-      20097,
-      20213,
-      20421,
-      20229,
-      21508,
-      20483,
-      24578,
-      32768,
-      32764
-  };
-
-  task automatic set_carry_config(int power, int shift);
+  // zero, so P1us equals W[0]. From a zero state, window A at shift 12 and
+  // M = 65535 leaves the state at its P1us less one (in 2^-12 mW). Window B
+  // at shift k then ends on a fraction of 0xFFF with a product remainder of
+  // at least 2^(k+16) - M, so 2^-12 mW more input would carry into the 20-bit
+  // output. The reference finds the two inputs and M for each shift.
+  task automatic set_carry_config(int power, int shift, int coeff);
     cfg.weight[0] = WEIGHT_W'(power);
     cfg.k_p10     = EWMA_SHIFT_W'(shift);
     cfg.k_p100    = EWMA_SHIFT_W'(shift);
     cfg.k_p1ms    = EWMA_SHIFT_W'(shift);
+    cfg.m_p10     = EWMA_COEF_W'(coeff);
+    cfg.m_p100    = EWMA_COEF_W'(coeff);
+    cfg.m_p1ms    = EWMA_COEF_W'(coeff);
   endtask
 
   // The configuration for a window is set in its second cycle, so the
   // previous window has already taken its own at the boundary.
-  task automatic carry_tick(bit reset, int pos, int power, int shift);
+  task automatic carry_tick(bit reset, int pos, int power, int shift, int coeff);
     @(negedge clk);
     cycle++;
     check_outputs();
@@ -639,7 +649,7 @@ module tb_est;
     event_inc = '0;
     if (!reset && pos >= 0 && pos < CARRY_FULL_CYCLES) event_inc[0] = 4'd15;
     else if (!reset && pos == CARRY_FULL_CYCLES) event_inc[0] = 4'd1;
-    if (pos == 1) set_carry_config(power, shift);
+    if (pos == 1) set_carry_config(power, shift, coeff);
     account();
     rst_prev = rst_n;
   endtask
@@ -647,6 +657,7 @@ module tb_est;
   task automatic run_carry();
     int carries = 0;
     int p1us_b;
+    int coeff, first, second;
     settled = pstate_t'(N_PSTATE - 1);
     temp    = '0;
     ptable  = default_pstate_table();
@@ -656,35 +667,40 @@ module tb_est;
       cfg.leak_slope[g] = '0;
     end
     cfg.k_util = EWMA_SHIFT_W'(3);
+    cfg.m_util = EWMA_COEF_W'(49893);
     cfg.k_act  = EWMA_SHIFT_W'(1);
     if (ptable[N_PSTATE-1].v2 != factor_t'(16'h8000)) fail("V2 of P15 is not 1.0");
 
-    for (int k = 1; k < N_SHIFT; k++) begin
-      repeat (3) carry_tick(1'b1, -1, 0, 0);
+    for (int k = 0; k < N_SHIFT; k++) begin
+      if (est_dpi_carry_case(k, coeff, first, second) == 0) begin
+        fail($sformatf("shift %0d: no carry case found", k));
+        continue;
+      end
+      repeat (3) carry_tick(1'b1, -1, 0, 0, 0);
 
       // window A presets the state, window B lands on the carry
       for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
-        carry_tick(1'b0, pos, carry_first[k], CARRY_PRESET_SHIFT);
+        carry_tick(1'b0, pos, first, CARRY_PRESET_SHIFT, CARRY_PRESET_COEFF);
       end
       for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
-        carry_tick(1'b0, pos, carry_second[k], k);
+        carry_tick(1'b0, pos, second, k, coeff);
       end
-      carry_tick(1'b0, 0, 0, 0);
+      carry_tick(1'b0, 0, 0, 0, 0);
       p1us_b = est_dpi_fixed(OUT_P1US);
-      if (p1us_b != carry_second[k]) fail($sformatf("shift %0d: window B has P1us %0d", k, p1us_b));
+      if (p1us_b != second) fail($sformatf("shift %0d: window B has P1us %0d", k, p1us_b));
       for (int j = 1; j < OUT_UTIL; j++) begin
         if (est_dpi_at_carry(j) != 0) carries++;
         else fail($sformatf("shift %0d: %s of window B is not at a carry", k, out_name(j)));
       end
-      $display("tb_est: shift %0d, P1us %0d then %0d, P10 P100 P1ms expected %0d", k,
-               carry_first[k], carry_second[k], est_dpi_fixed(1));
+      $display("tb_est: shift %0d, M %0d, P1us %0d then %0d, P10 P100 P1ms expected %0d", k, coeff,
+               first, second, est_dpi_fixed(1));
 
       // result of window B, compared at its due cycle
-      for (int pos = 1; pos <= int'(EST_LATENCY) + 2; pos++) carry_tick(1'b0, pos, 0, 0);
+      for (int pos = 1; pos <= int'(EST_LATENCY) + 2; pos++) carry_tick(1'b0, pos, 0, 0, 0);
     end
 
     $display("tb_est: %0d EWMA updates at a carry", carries);
-    if (carries != 3 * (N_SHIFT - 1)) fail("not every carry case was reached");
+    if (carries != 3 * N_SHIFT) fail("not every carry case was reached");
   endtask
 
   // BOXCAR CASES
@@ -907,8 +923,13 @@ module tb_est;
       end
       $display("tb_est: %s rounded up %0d, down %0d; %0d of 16 shifts, updates per shift%s",
                out_name(j + 1), est_dpi_cover(5, j), est_dpi_cover(6, j), shifts[j], line);
+      $display("tb_est: %s held by M = 0 in %0d updates, M of 2^15 or more in %0d",
+               out_name(j + 1), est_dpi_cover(10, j), est_dpi_cover(11, j));
       if (est_dpi_cover(5, j) == 0 || est_dpi_cover(6, j) == 0) begin
         fail($sformatf("%s was not rounded both ways", out_name(j + 1)));
+      end
+      if (est_dpi_cover(10, j) == 0 || est_dpi_cover(11, j) == 0) begin
+        fail($sformatf("%s was not held by M = 0 or not run at a large M", out_name(j + 1)));
       end
     end
   endtask
@@ -1029,7 +1050,7 @@ module tb_est;
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
              rel_checks, worst_rel * 100.0, abs_checks);
     $display(
-        "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k-12) mW, U10 2 + 2^(k-12))");
+        "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k+4) / M mW, U10 2 + 2^(k+4) / M)");
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
     // A table with no state fresh after an entry needs a gap of over FRESH ticks, which only the
     // age cases place.
