@@ -3,7 +3,7 @@
   localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
   localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
   localparam logic [31:0] PRED_CAP_GAIN = 32'h1999_0000;  // KP 0, KI 6553
-  localparam logic [31:0] PRED_EST_K = 32'h0001_3A63;
+  localparam logic [31:0] PRED_EST_K = 32'h0001_3963;
   localparam int PRED_TICK = 4000;
   localparam int PRED_WINDOW = 400;
   localparam int PRED_VISIBLE = 192;  // window end to the moved table

@@ -40,6 +40,8 @@ module tb_top;
   localparam logic [11:0] ALB_EST_K = 12'h0AC;
   localparam logic [11:0] ALB_DROOP_REL = 12'h0B0;
   localparam logic [11:0] ALB_PRED_CFG = 12'h0F4;
+  localparam logic [11:0] ALB_EST_EWMA0 = 12'h250;
+  localparam logic [11:0] ALB_EST_EWMA1 = 12'h254;
   localparam logic [11:0] ALB_PST_A0 = 12'h100;
   localparam logic [11:0] ALB_PATCH_CTRL = 12'h300;
   localparam logic [11:0] ALB_PATCH_STATUS = 12'h304;
@@ -1482,7 +1484,7 @@ module tb_top;
     for (int a = 0; a <= 'h50; a += 4) apb_read(12'(a), data);
     for (int a = 'h80; a <= 'hBC; a += 4) apb_read(12'(a), data);
     for (int a = 'hC0; a < 'hE0; a += 4) apb_read(12'(a), data);
-    for (int a = 'h100; a < 'h250; a += 4) apb_read(12'(a), data);
+    for (int a = 'h100; a < 'h258; a += 4) apb_read(12'(a), data);
     for (int a = 'h300; a <= 'h314; a += 4) apb_read(12'(a), data);
     apb_read(ALB_EVT_COUNT, data);
     apb_read(ALB_EVT_HI, data);
@@ -2057,7 +2059,7 @@ module tb_top;
       'h0A0: return 32'h52FF;
       'h0A4: return 32'h00280004;
       'h0A8: return 32'h07D0;
-      'h0AC: return 32'h13A63;
+      'h0AC: return 32'h13963;
       'h0B0: return 32'h00400002;
       'h0B4, 'h0B8, 'h0BC: return 0;
       'h0E0: return 32'h0007_8880;
@@ -2082,6 +2084,8 @@ module tb_top;
         if (addr == 'h244) return 0;
         if (addr == 'h248) return 2000;
         if (addr == 'h24C) return 200;
+        if (addr == 'h250) return 32'hA306C2E5;
+        if (addr == 'h254) return 32'hC2E58302;
         if (addr >= 'h100 && addr < 'h180) return pst_reset(addr);
         if (addr >= 'h600 && addr < 'h658) return 0;
         if (addr >= 'h288 && addr < 'h2C0) return trim_rsq[(addr-'h280)/4];
@@ -2717,6 +2721,8 @@ module tb_top;
       for (int j = 0; j < 16; j++)
       apb_write(12'h180 + 12'(4 * j), rep % 2 ? 32'h0800_0200 : 32'h0400_0400);
       apb_write(ALB_EST_K, rep % 2 ? 32'h2A52 : 32'h3A73);
+      apb_write(ALB_EST_EWMA0, rep % 2 ? 32'h8000_FFFF : 32'hA306_C2E5);
+      apb_write(ALB_EST_EWMA1, rep % 2 ? 32'h1234_4000 : 32'hC2E5_8302);
       commit();
       target = alb_model_s0() + 400 * ((alb_model_cycle() - alb_model_s0()) / 400 + 2) + offset;
       wait_model_cycle(target);
@@ -2726,6 +2732,8 @@ module tb_top;
       wait_cycles(480);
       apb_read(ALB_POWER_1US, data);
       apb_read(ALB_POWER_10US, data);
+      apb_read(ALB_POWER_100US, data);
+      apb_read(ALB_POWER_1MS, data);
       apb_read(ALB_UTIL, data);
       wait_cycles(1500);
     end
@@ -2822,6 +2830,8 @@ module tb_top;
       "work_pend": test_work_pend();
       "cap_floor": test_cap_floor();
       "est_commit": test_est_commit();
+      "ewma_tau": test_ewma_tau(1'b0);
+      "ewma_tau_1ms": test_ewma_tau(1'b1);
       "limits_rare": test_limits_rare();
       "sat_hist": test_sat_hist();
       "sat_evt_drops": test_sat_evt_drops();
@@ -2917,5 +2927,6 @@ module tb_top;
   `include "tb_visit_tests.svh"
   `include "tb_pred_tests.svh"
   `include "tb_auth_tests.svh"
+  `include "tb_ewma_tests.svh"
 
 endmodule
