@@ -1,9 +1,9 @@
   // EWMA TIME CONSTANTS
   //
-  // The command is held at P8 by QOS_FLOOR and VMAX, the temperature and the events per cycle are
-  // fixed, so P1us is constant between load steps. The time constant of each average is measured
-  // from its register reads alone: after a step, the number of windows until the output has
-  // covered 1 - 1/e of the distance from its value before the step to the new input.
+  // The command is held at P8 by QOS_FLOOR and VMAX, and the temperature and the events per cycle
+  // are fixed, so P1us is constant between load steps. The time constant of each average is
+  // measured from its register reads alone, as the number of windows after a step until the output
+  // has covered 1 - 1/e of the distance from its value before the step to the new input.
 
   localparam logic [31:0] EWMA_EST_K_RESET = 32'h0001_3963;
   localparam logic [31:0] EWMA0_RESET = 32'hA306_C2E5;  // M_p10 49893, M_p100 41734
@@ -138,7 +138,7 @@
     return (boundary - alb_model_s0()) / 400;
   endfunction
 
-  // First window of a constant P1us from window from on
+  // First window from which P1us keeps the given value to the last window read
   function automatic int ewma_first_steady(ewma_row_t rows[$], int from, int value);
     int first = from;
     for (int k = from; k < rows.size(); k++) if (rows[k][0] != value) first = k + 1;
@@ -192,8 +192,8 @@
               "P1ms time constant fitted at %.1f windows, expected 1000 +- 10", fitted));
     end
 
-    // M = 0 for every average, committed while the load falls; the windows from the commit
-    // boundary on must leave all four outputs as they were
+    // M = 0 for every average, committed five windows after the load falls. From the commit
+    // boundary on all four outputs must hold.
     phase = "EWMA held by M = 0";
     held  = ewma_boundary_window(8);
     step  = held - 5;

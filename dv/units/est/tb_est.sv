@@ -288,7 +288,8 @@ module tb_est;
   endtask
 
   function automatic logic [EWMA_COEF_W-1:0] draw_coeff();
-    case ($urandom_range(9))
+    int kind = $urandom_range(9);
+    case (kind)
       0: return '0;
       1: return '1;
       2: return EWMA_COEF_W'($urandom_range(255));
@@ -901,6 +902,7 @@ module tb_est;
     int wide_d;
     int wide_events;
     string line;
+    string name;
     for (int n = 0; n < N_LEAK_SEG; n++) if (est_dpi_cover(3, n) != 0) segments++;
     for (int n = 0; n < N_PSTATE; n++) if (est_dpi_cover(4, n) != 0) pstates++;
     $display("tb_est: clamped windows: dyn %0d, lt %0d, P1us %0d", est_dpi_cover(0, 0),
@@ -923,8 +925,9 @@ module tb_est;
       end
       $display("tb_est: %s rounded up %0d, down %0d; %0d of 16 shifts, updates per shift%s",
                out_name(j + 1), est_dpi_cover(5, j), est_dpi_cover(6, j), shifts[j], line);
-      $display("tb_est: %s held by M = 0 in %0d updates, M of 2^15 or more in %0d",
-               out_name(j + 1), est_dpi_cover(10, j), est_dpi_cover(11, j));
+      name = out_name(j + 1);
+      $display("tb_est: %s held by M = 0 in %0d updates, M of 2^15 or more in %0d", name,
+               est_dpi_cover(10, j), est_dpi_cover(11, j));
       if (est_dpi_cover(5, j) == 0 || est_dpi_cover(6, j) == 0) begin
         fail($sformatf("%s was not rounded both ways", out_name(j + 1)));
       end
