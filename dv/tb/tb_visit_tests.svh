@@ -356,14 +356,26 @@
   endtask
 
   // Fixed activity and temperature with the command held at P15 by the QoS floor, so that every
-  // period boundary looks up the same entry
+  // period boundary looks up the same entry. U10 follows the load with a time constant of 10
+  // windows, so the hold also waits until U10 is within 64 of its input, because a utilization edge
+  // crossed later would move the index in mid-test.
   task automatic visit_hold_state(input int events, input int temp);
+    logic [31:0] data;
+    int settle = 0;
     event_sum = events;
     plant_temp = 12'(temp);
     apb_write(ALB_QOS_FLOOR, 32'd15);
     commit();
     wait_settled(20000);
     wait_cycles(4000);
+    apb_read(ALB_UTIL, data);
+    while (settle < 100 && (int'(data[15:0]) - 100 * events > 64 ||
+                            100 * events - int'(data[15:0]) > 64)) begin
+      wait_cycles(400);
+      apb_read(ALB_UTIL, data);
+      settle++;
+    end
+    require(settle < 100, $sformatf("U10 %0d not within 64 of %0d", data[15:0], 100 * events));
   endtask
 
   // Values read in the reset sweep against the register table
