@@ -195,14 +195,16 @@
     require(stable >= 10, $sformatf("trim of P%0d not in force after %0d cycles", p, limit));
   endtask
 
-  // A rise at the next cap tick B, checked at the ports: TRIM_REQ still shows the old trim in
-  // B+16, the trim move's VID request leaves in B+19 with the lowered VID, and the new trim shows
-  // after it.
+  // A rise at the first cap tick B whose B+16 has not passed, checked at the ports: TRIM_REQ still
+  // shows the old trim in B+16, the trim move's VID request leaves in B+19 with the lowered VID,
+  // and the new trim shows after it. A count that reaches TRIM_CLEAN at a window end just before
+  // B shows in B+1 and rises in B+16 of that tick.
   task automatic expect_rise_at_tick(input int p, input int old_trim);
     longint tick;
     logic [31:0] data;
     int requested, in_force;
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick = next_cap_tick(alb_model_cycle() - 17);
+    require(alb_model_cycle() + 4 <= tick + 16, "count reached too late to read TRIM_REQ in B+16");
     apb_read_in(p < 8 ? ALB_TRIM_REQ_LO : ALB_TRIM_REQ_HI, data, tick + 16);
     require(field4(data, p) == old_trim, $sformatf("TRIM_REQ in B+16 shows %0d, expected %0d",
                                                    field4(data, p), old_trim));
