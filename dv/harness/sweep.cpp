@@ -900,6 +900,8 @@ int main(int argc, char **argv) {
   law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", std::to_string(law.band).c_str())));
   law.scale = std::string(arg(argc, argv, "--band-mode", law.scale ? "scale" : "end")) == "scale";
   law.reload = std::string(arg(argc, argv, "--stale", law.reload ? "load" : "keep")) == "load";
+  alb::trim_law.rise_gap = static_cast<unsigned>(std::atoi(arg(argc, argv, "--rise-gap", "0")));
+  alb::trim_law.adjacent = static_cast<unsigned>(std::atoi(arg(argc, argv, "--adjacent", "0")));
   law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
   law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
   law.idle_low =

@@ -6,6 +6,8 @@
 
 namespace alb {
 
+TrimLaw trim_law;
+
 const uint32_t kTrimRsqReset[kTrimStates] = {0,      0,      354956, 324761, 298262, 274878, 254140, 235664,
                                              219131, 204279, 190887, 178771, 167772, 157758, 148615, 132561};
 const uint32_t kTrimLrReset[kTrimStates] = {0,     0,     31853, 31894, 31931, 31965, 31997, 32026,
@@ -155,6 +157,11 @@ TrimResult TrimModel::step(const TrimCycle &in) {
   bool rise = in.rise_slot && config.enable && !in.busy && k >= 2 && in.force[k] == t_[k] &&
               n_[k] >= std::max(config.clean, 1u) && hold_ == 0 && in.level == 0 && !in.stale &&
               t_[k] + 1 <= bound_k;
+  if (in.rise_slot && trim_law.rise_gap > 0) {
+    ticks_[k] = std::min(ticks_[k] + 1, 1u << 16);
+    if (ticks_[k] < trim_law.rise_gap) rise = false;
+  }
+  if (trim_law.adjacent > 0 && k + 1 < kTrimStates && t_[k] + 1 > t_[k + 1] + trim_law.adjacent) rise = false;
 
   // NEW TRIMS AND COUNTS
   std::array<unsigned, kTrimStates> t_next = t_, n_next = n_, tt_next = tt_;
@@ -185,6 +192,7 @@ TrimResult TrimModel::step(const TrimCycle &in) {
     if (backoff_s) n_next[s] = 0;
   }
   if (rise) {
+    ticks_[k] = 0;
     t_next[k] = t_[k] + 1;
     n_next[k] = 0;
     tt_next[k] = in.temp;

@@ -20,6 +20,14 @@ extern const uint32_t kTrimRsqReset[kTrimStates];
 extern const uint32_t kTrimLrReset[kTrimStates];
 
 // Active TRIM_CFG, TRIM_CFG2 and TRIM_TARGET, decoded
+// Candidate rise bounds for the sweep, off at 0: rise_gap is the least number of cap ticks at a
+// state between two of its rises, adjacent the largest trim[q] - trim[q + 1] that a rise may leave
+struct TrimLaw {
+  unsigned rise_gap = 0;
+  unsigned adjacent = 0;
+};
+extern TrimLaw trim_law;
+
 struct TrimConfig {
   bool enable = false;
   unsigned mask = 0xF, max = 15, backoff = 2, vid_min = 100, clean = 50;
@@ -102,6 +110,7 @@ class TrimModel {
   std::array<unsigned, kTrimStates> t_{};
   std::array<unsigned, kTrimStates> n_{};
   std::array<unsigned, kTrimStates> tt_{};
+  std::array<unsigned, kTrimStates> ticks_{};  // cap ticks at the state since its last rise
   unsigned hold_ = 0;
   bool hint_en_prev_ = false;
   unsigned duty_prev_ = 80;
