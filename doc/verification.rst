@@ -3342,6 +3342,71 @@ average 4 to 7% over the budget for 100 us. ``--stale=load`` takes that
 part away and leaves 6 load steps over 3% at TRIM_CLEAN 50 (worst 4.09%)
 and the budget grid unchanged.
 
+We tried two rise bounds in the model alone, both sweep options that are
+off by default and outside the specification. ``--rise-gap=R`` lets a
+state's trim rise at most once in R cap ticks at that state.
+``--adjacent=A`` takes no rise at P-state q while t_q + 1 would exceed
+t_(q+1) + A (P15 has no such bound). Both leave every trim-off figure
+unchanged, because a rise needs TRIM_EN: the default ``make sweep`` (the
+gate at P2 to P4, worst 1.88%) and ``--cases=bubble`` print the same
+output with ``--adjacent=1 --rise-gap=10`` as without. The trim columns
+use the ``SWEEP_ARGS`` above plus the listed options, ``SWEEP_JOBS`` 3, and
+5 ms holds add ``--measure-us=5000`` to the budget grid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 24 20 20
+
+   * - Options
+     - TRIM_CLEAN
+     - Budget grid: measured, over 3%, worst
+     - Load steps: over 3%, worst
+     - 5 ms holds: over 3%, worst
+   * - none
+     - 2
+     - 44, 28, 6.08%
+     - 33, 7.74%
+     - not run
+   * - ``--rise-gap=10``
+     - 2
+     - 46, 0, 2.45%
+     - 2, 4.57%
+     - not run
+   * - ``--adjacent=1``
+     - 2
+     - 44, 1, 3.12%
+     - 0, 2.69%
+     - 1 of 44, 3.12%
+   * - ``--adjacent=1``
+     - 50
+     - 45, 0, 1.66%
+     - 2, 3.36%
+     - 0 of 44, 2.58%
+   * - ``--adjacent=1 --stale=load``
+     - 2 and 50
+     - as ``--adjacent=1``
+     - as ``--adjacent=1``
+     - not run
+   * - ``--adjacent=1 --rise-gap=10``
+     - 2
+     - 46, 0, 1.65%
+     - 1, 3.02%
+     - 0 of 44, 2.03%
+   * - ``--adjacent=1 --rise-gap=10``
+     - 50
+     - 46, 0, 1.65%
+     - 1, 3.02%
+     - 0 of 44, 2.30%
+
+The best is ``--adjacent=1 --rise-gap=10``. It still misses on one load
+step at both values, load_down_p3 at level 0.35 (pair P3/P4, trims of 2 at
+most, 3.02% at 300 us after the step), so the law is unchanged. With
+``--adjacent=1`` alone the miss at TRIM_CLEAN 2 is a cut 12.5% into
+P13/P14 from a start above P15, where P15 has taken 15 trims before the
+step and the pair runs at P14/P15. Neither bound was tried on the design,
+and the table option of effect 1 (factors of t + 1 for a rise due at the
+next visit) was not tried.
+
 Memory-bound activity
 ~~~~~~~~~~~~~~~~~~~~~
 
