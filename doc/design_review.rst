@@ -21,6 +21,8 @@ counters, A-1 to A-4 from the review of the authenticated patch tables,
 M-1 to M-3 from the review of a per-state activity for work that
 does not follow the core clock, and I-1 to I-4 from the review of idle
 windows, the first activity and the per-state activity in the design.
+S-1 to S-6 come from a review of the release 1.5 tree against the
+requirements' targets, invariants and sign-off rules.
 Rows M-1 to M-3 were first covered by sweep runs of the model
 (``doc/verification.rst``, "Sweep results with memory-bound activity");
 with the law built, tb_top lines cover M-1, M-2 and I-1 to I-4.
@@ -223,8 +225,10 @@ the manifest line says so, unless another target is named.
        the rail to the boot VID while the cluster still runs fast.
      - High
      - In the first cycle out of reset the sequencer requests P0's ratio
-       with a new tag and waits for its lock before the first VID request.
-     - tb_top reset_busy, reset_midtraffic; harness corner_reset_midslew
+       and waits for its lock, then requests it again with the next tag and
+       waits for that lock before the first VID request (row S-3).
+     - tb_top reset_busy, reset_midtraffic, boot_stale_lock_l186;
+       harness corner_reset_midslew
    * - R3-4
      - The policy entry held for raises at cap ticks survived a reset, so
        the first cap tick after reset raised the proposal from a stale
@@ -920,3 +924,71 @@ the manifest line says so, unless another target is named.
        18 and FRESH ticks) and pred_i4_gap_long (300 ticks), PRED compared
        with the model at every tick and PP[3] required to take the
        activity of a state above it; estimator unit line est_pred_ages
+   * - S-1
+     - Issue hints about every 250 cycles, level-1 droops of 2 to 10 cycles
+       about every 330 cycles, or a gap of 70 to 90 cycles without work
+       pending in every window: every window is stretched or idle, no
+       window enters the activity after a load step, the correction sits at
+       its clamp and the 100 us average lies 16 to 56% above the budget.
+     - High
+     - A window is idle at 200 cycles without work pending. A stretched
+       window is clean unless none of the five windows before the previous
+       one was stretched, so only a launch's stretch holds windows back.
+     - harness cap_step_p4_hintload, cap_step_p4_droopload,
+       cap_step_p4_dipload; ``make sweep SWEEP_ARGS='--cases=hintload'``
+       (and hintsparse, droopload, dipload)
+   * - S-2
+     - TRIM_CLEAN of 2 windows: every state that the ceiling pattern visits
+       gains a trim step at every cap tick of its visit, and the pattern is
+       placed from a table one trim step behind, 3.1 to 6.2% off the budget
+       for more than 300 us.
+     - Medium
+     - None in the design. No minimum TRIM_CLEAN meets the target, and two
+       bounds on the rise tried in the sweep leave one load step at 3.02%
+       (``doc/known_issues.rst``).
+     - harness cap_trim_clean50, cap_trim_clean2 (known failures on the
+       seeds listed); ``make sweep`` with ``--trim-cfg``, ``--adjacent``
+       and ``--rise-gap``
+   * - S-3
+     - A reset of the block alone while a raise waits for its lock: the old
+       lock carries the boot's first tag and ends the boot's lock wait, and
+       the rail falls while the FLL still runs near the old ratio, for up to
+       653 cycles above the ratio that the rail allows.
+     - High
+     - The boot requests P0's ratio twice and moves the rail only after the
+       lock of the second request. "Boot" states what the FLL must do for
+       this to hold (locks in order, and at most one older request locks
+       after a newer one shows).
+     - tb_top boot_stale_lock_l186, boot_stale_lock_l754,
+       boot_stale_lock_rand; dvfs dvfs_boot_oldlock,
+       dvfs_boot_oldlock_slow; ``make formal`` dvfs_prove (f_boot_no_vid)
+   * - S-4
+     - The brake pin rises so that a raise's step 6 is decided two cycles
+       later: the FLL is asked for the raise's ratio, above the brake ratio,
+       three cycles after the pin.
+     - High
+     - Step 6 to a ratio above the brake ratio is held while the
+       synchronized brake is high, and no other source of a request raises
+       the ratio.
+     - tb_top brake_sweep_raise, brake_sweep_adopt, brake_sweep_boot; dvfs
+       dvfs_brake_raise; ``make formal`` dvfs_prove (f_brake_ratio)
+   * - S-5
+     - An EWMA of shift k once per microsecond has a time constant of
+       1 / -ln(1 - 2^-k) windows, 7.5, 63.5 and 1,023.5 us at the reset
+       shifts, and no shift gives 10 or 100 us.
+     - Medium
+     - Each EWMA takes a 16-bit coefficient M beside its shift (EST_EWMA0
+       and EST_EWMA1), with reset values that give 10 us, 100 us and 1 ms.
+     - tb_top ewma_tau, ewma_tau_1ms; est est_seed1 to est_seed3
+   * - S-6
+     - Paths from ``i_gsync`` pass through alb_sched, alb_cap and alb_arb
+       into registers of other units and into ``o_prdata`` with no
+       register, and every unit is laid out against its own port budgets,
+       so the layout does not time them. ``make synth`` passed whatever its
+       slack.
+     - Medium
+     - ``make synth`` fails on a negative or missing worst setup slack, and
+       its report is the timing of these paths. They are listed as untimed
+       after layout (``doc/implementation.rst``, "Paths through several
+       units", and ``doc/known_issues.rst``).
+     - ``make synth``

@@ -298,7 +298,14 @@ Vmin trim
   5 ms (worst 4.91% at 50 and 4.07% at 255). The lines on seeds 97 and
   101 and every cap_trim_clean2 line are marked as known failures. No
   minimum TRIM_CLEAN that keeps the reset value legal meets the target, so
-  no commit rule was added. The figures and the two effects behind them,
+  no commit rule was added. Two bounds on the rise were then tried in the
+  sweep as a change of the law (at most one rise in ten cap ticks at a
+  state, and no rise above the trim of the next state up plus one). Both
+  together clear the budget grid and the 5 ms holds at TRIM_CLEAN 2 and
+  50 but leave one of 48 load steps at 3.02% (``make sweep
+  SWEEP_ARGS='--cases=load --adjacent=1 --rise-gap=10 ...'``), and the
+  second bound cuts the trim that an uncapped cluster gains, so neither
+  is in the design. The figures and the effects behind them,
   a table one rise behind the state's next visit and pairs that move up
   and widen as the trims grow, are in ``doc/verification.rst``, "Trim
   under a binding cap". With the harness plant's own margins the trims
