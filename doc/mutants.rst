@@ -472,7 +472,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - e2e
      - killed
    * - M05
-     - alb_dvfs.sv:284
+     - alb_dvfs.sv:297
      - control
      - dvfs_random_1
      - killed
@@ -517,7 +517,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - dr2_budget_edge
      - killed
    * - M15
-     - alb_dvfs.sv:389
+     - alb_dvfs.sv:421
      - control
      - dvfs_random_1
      - killed
@@ -697,17 +697,17 @@ killed; 2 waivers; 163 s``, the same results as before.
      - trim_ref_s1
      - killed
    * - M61
-     - alb_dvfs.sv:306
+     - alb_dvfs.sv:319
      - control
      - dvfs_trim_random_1
      - killed
    * - M62
-     - alb_dvfs.sv:301
+     - alb_dvfs.sv:314
      - control
      - dvfs_trim_random_1
      - killed
    * - M63
-     - alb_dvfs.sv:385
+     - alb_dvfs.sv:417
      - data
      - dvfs_trim_random_1
      - killed
@@ -737,7 +737,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - formal_chk_borrow_s1
      - killed
    * - M69
-     - alb_dvfs.sv:177
+     - alb_dvfs.sv:186
      - data
      - dvfs_random_1
      - killed
