@@ -54,6 +54,14 @@ no error, with a positive and a negative error, with I at its clamp, at
 the wrap of j, above PP[15], below PP[0], with CAP_CFG.EN clear and with
 the valid bit 0.
 
+For the EWMAs it checks steps worked by hand at the reset coefficients of
+P10, P100 and P1ms, a fall rounded toward minus infinity, M = 0 and the
+largest M at shift 0. On the whole model it checks the reset values of
+EST_K, EST_EWMA0 and EST_EWMA1, PSLVERR at 0x258, the five results of the
+first two windows of a constant load, and M = 0 for P10, P100 and U10
+committed at the boundary S0+4000. Window 9 must still move the three, and
+from window 10 on they must hold while P1ms follows a doubled load.
+
 The prediction is checked the same way, on a predictor alone with every
 ratio at 512 and every V2 at 1.0, so that a window's activity is twice its
 count and PP[q] is half of a_q. The cases are:
@@ -734,9 +742,13 @@ Tests
      - A thermal sensor silent for four periods under a QoS floor of P8, so
        the STALE limit must become active and lower the command.
    * - est_commit
-     - Weights and EWMA shifts committed by a restarting sync in the cycle
-       before, in and after the first cycle of a window. A window must use
-       the configuration visible in the first cycle of the next one.
+     - Weights, EWMA shifts and EWMA coefficients committed by a restarting
+       sync in the cycle before, in and after the first cycle of a window.
+       A window must use the configuration visible in the first cycle of
+       the next one.
+   * - ewma_tau, ewma_tau_1ms
+     - The EWMA time constants, measured from register reads alone (see
+       "EWMA time constants").
    * - resync
      - Syncs on a full boundary, on a plain grid step, in B+1 to B+15, in
        B+16 and off the grid.
@@ -1111,7 +1123,8 @@ background.
        POWER_BOX or CAP_CFG in the first cycle after reset.
 
 reg_reset checks the reset values 0x081 of CAP_CFG, 0x19990000 of CAP_GAIN,
-0x13A63 of EST_K, 0 of POWER_BOX and 0x00F of CAP_STATE.
+0x13963 of EST_K, 0xA306C2E5 of EST_EWMA0, 0xC2E58302 of EST_EWMA1, 0 of
+POWER_BOX and 0x00F of CAP_STATE.
 
 In the run of ``make test TEST_SET=all TEST_SIMS=verilator`` on commit
 214ec03, the six cap tests above, cap_floor, the tb_top borrowing lines and
@@ -1135,6 +1148,102 @@ runs reset_midtraffic, reset_midtraffic_s3, reset_busy, hint_random and
 hint_random_s3, whose random resets of one cycle met a non-zero P100B. The
 assertion was corrected on the RTL branch, and all seven runs pass; the two
 one-cycle runs stay in the manifests.
+
+EWMA time constants in tb_top
+-----------------------------
+
+The lines ewma_tau and ewma_tau_1ms (``dv/tb/tb_ewma_tests.svh``) measure
+the time constants of P10, P100, P1ms and U10 from register reads alone,
+beside the model compare of every tb_top test. QOS_FLOOR 8 and a VMAX of
+140 hold the command at P8, the sensor answers 800 and every counter
+counts the same number of events per cycle, so P1us is constant between
+load steps (2,846 mW at 32 events a cycle and 20,269 mW at 320). The test
+reads POWER_1US, POWER_10US, POWER_100US, POWER_1MS and UTIL 80 cycles
+after the end of every window.
+
+The load steps from 32 to 320 events a cycle ten cycles before window s,
+so that window s is the first one with the new load in every cycle. For
+each output y with input x (P1us, or a quarter of the events of a window
+for U10) the test finds the first n for which the reading after window
+s - 1 + n has covered 1 - 1/e of the distance from the reading after
+window s - 1 to x. A first-order response covers that fraction after the
+same number of windows from any starting state, so the averages need not
+have settled before the step. At the reset coefficients the exact EWMA is
+within 0.1 mW of the target in the window nearest its time constant, and
+the outputs are truncated to 1 mW, so the crossing can come one window
+late. We check:
+
+- P10 and U10 within 9 to 11 windows and P100 within 99 to 101, after the
+  first step;
+- P1ms within 990 to 1,010 windows in ewma_tau_1ms, which runs 1,016
+  windows past the step. ewma_tau runs 211 windows and fits the time
+  constant -211 / ln(1 - f) to the fraction f covered, which must lie
+  within 990 to 1,010;
+- the reset values of EST_K, EST_EWMA0 and EST_EWMA1, a write of all ones
+  to EST_EWMA0 and of 0 to EST_EWMA1 read back whole, and the reset values
+  written again before any commit;
+- M = 0 for all four, committed at a boundary five windows after the load
+  falls back to 32 events a cycle. Each output must move in the window
+  before the boundary and hold in the 21 windows from it;
+- a committed M_p10 of 25570 (19.9999 windows) with the other coefficients
+  at reset, and a second step to 320 events a cycle. The P10 crossing must
+  lie within one window of the window in which the exact EWMA of that M
+  crosses (20), and U10 within 9 to 11.
+
+Results
+~~~~~~~
+
+With ``make test TEST_SET=all TEST_SIMS=poppy TESTS='^ewma_tau'`` on this
+tree both lines passed with no mismatch against the model. On the tree
+before the coefficients (shifts only, EST_K reset 0x13A63) both failed, as
+they must: the reset values and the coefficient write were wrong, M = 0 did
+not hold P1ms and U10, and the model compare failed from the first cap
+decision on. The figures are the window of the crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Output
+     - Expected
+     - This tree
+     - Shifts only
+     - Exact EWMA
+   * - P10
+     - 9 to 11
+     - 11
+     - 8
+     - 10
+   * - P100
+     - 99 to 101
+     - 100
+     - 64
+     - 101
+   * - P1ms (ewma_tau_1ms)
+     - 990 to 1,010
+     - 1,001
+     - not within 1,016
+     - 1,000
+   * - P1ms fitted (ewma_tau)
+     - 990 to 1,010
+     - 1,000.0
+     - 1,023.7
+     - 999.99
+   * - U10
+     - 9 to 11
+     - 10
+     - 8
+     - 10
+   * - P10 at M_p10 25570
+     - 19 to 21
+     - 21
+     - 8
+     - 20
+
+ewma_tau runs 141,964 cycles and ewma_tau_1ms 465,962. Under the team
+simulator they took 7.5 s and 10.9 s of wall-clock time each, the compile
+included, so both run in CI under it. The Verilator run of ewma_tau_1ms
+waits for the release, and neither line was timed under Verilator.
 
 Predicted-power cap law in tb_top
 ---------------------------------
@@ -2581,14 +2690,21 @@ after reset, and that a result cut by reset never shows. Every run reports
 the P100B results checked, the blocks, the clamped blocks and the results
 cut by reset. A double-precision version bounds the fixed-point
 one, within 0.5% for values above 200 times the truncation bound printed in
-the log and within that bound below. The random tests end with a report from
+the log and within that bound below. Its EWMAs move by exactly
+M / 2^(k+16) of the difference. The floor of a fixed-point step loses less
+than 2^-12 mW, so the bound of an EWMA takes 2^(k+4) / M at the smallest
+M / 2^(k+16) of the run, beside the error of its input and 1 mW for the
+output truncation. The random tests end with a report from
 the fixed-point reference and fail unless a D of 2^32 or more, an event sum
 of 2^16 or more, the dynamic, leakage and P1us clamps, all 16 leakage
 segments with a slope term, all 16 P-states and, for each EWMA, an update
-rounded up and one rounded down were reached. The report also counts the
-updates at each shift. The clamps of s at 2^32-1 and of A at 65535 cannot be
-reached with 16-bit weights and at most 15 events a cycle, because D / 2^12
-stays below 3.1 million and A below 48,000.
+rounded up, one rounded down, one held by M = 0 with the input away from the
+state and one with M of 2^15 or more were reached. The configuration draws
+give each M its reset value, 0, 1, a value below 256 or any 16-bit value.
+The report also counts the updates at each shift. The clamps of s at 2^32-1
+and of A at 65535 cannot be reached with 16-bit weights and at most 15
+events a cycle, because D / 2^12 stays below 3.1 million and A below
+48,000.
 
 The testbench also compares the predicted table, its valid bit and PPB with
 the fixed-point model in every cycle. It drives bursts of stretched cycles
@@ -2628,11 +2744,14 @@ tie.
        changes at the window edges and during the operation list, and
        windows that start in the first cycle after reset.
    * - est_ewma_carry
-     - For each EWMA shift from 1 to 15, one window that sets the state
-       and one whose update ends exactly at a carry, so that 2^-12 mW more
-       input would change P10, P100 and P1ms. The testbench checks in the
-       fixed-point reference that every one of these 45 updates is at a
-       carry.
+     - For each EWMA shift from 0 to 15, one window at shift 12 and
+       M = 65535 that sets the state and one whose update ends exactly at
+       a carry, so that 2^-12 mW more input would change P10, P100 and
+       P1ms. The reference finds the two inputs and the coefficient of each
+       shift by a search that starts at 65534 - 2311k and takes the reset
+       coefficients at shifts 3, 6 and 9. The testbench checks in the
+       fixed-point reference that every one of these 48 updates is at a
+       carry. All of them have a positive difference d.
    * - est_boxcar, est_boxcar_reset1
      - Windows that start in the first cycle after reset, 125 of them at the
        largest P1us, so that P100B reaches its clamp (the first block holds
@@ -2987,7 +3106,10 @@ independently of the model:
   redirect to a lower P-state with a smaller trim, so its wait is exempt
 - the droop outputs against a level model of the margin codes
 - estimator reads against the fixed-point and double-precision models,
-  which follow "Trim correction" of the specification (see below)
+  which follow "Trim correction" of the specification (see below). The
+  double-precision EWMAs move by exactly M / 2^(k+16) of the difference in
+  every window, so the 0.5% bound is taken against the exact EWMA of the
+  specified coefficient and not against its time constant
 - P100B of the model at every cap tick against the harness's own boxcar
   and its double-precision bound (see "Cap step campaign")
 - instances with the same sync history load their commands in the same
@@ -3227,8 +3349,10 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        must stay within 3% of budget from 300 us after each step, and the
        command span within one P-state.
    * - est_accuracy
-     - Estimator reads with different weights and shifts per instance and
-       two off-grid syncs.
+     - Estimator reads with different weights and shifts per instance,
+       EWMA coefficients away from the reset ones on instance 2 (M_p10
+       12345, M_p100 and M_p1ms 65535, M_util 40000) and two off-grid
+       syncs.
    * - corner_droop_vraise
      - A droop a few cycles into every VID raise, half of them crossing only
        the guard set. Two instances settle by timeout.
@@ -5552,6 +5676,10 @@ checks in CI at about 18 processor seconds a line. pred_clamps is needed for thr
 alb_cap, so it keeps its Verilator run and leaves the other simulator's to
 the release.
 
+ewma_tau_1ms also carries ``verilator-at-release``. It reaches the RTL
+lines of ewma_tau over three times as many cycles, and its run under the
+team simulator keeps the 1 ms time constant in CI.
+
 .. list-table:: Runs of each manifest
    :header-rows: 1
    :widths: 22 39 39
@@ -5573,15 +5701,17 @@ the release.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 96 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 97 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
-       parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
+       parity_fallback, cap_floor, reg_reset, ewma_tau, visit_epochs,
+       visit_random,
        auth_pass, auth_arm_boundary and the four strap and fuse lines
        (auth_strap_arm, auth_strap_boundary, auth_fuse_edge,
        auth_pin_reset) also under the team simulator, and sixteen pred
        lines (c1_cut_raise, c2_vmax_lo, c3_early_budget, c4_resync_forming,
        trim, adopt, reset and the nine lines of idle windows, pred_i1_dips
-       to pred_m2_idle_launch) under the team simulator only
+       to pred_m2_idle_launch) and ewma_tau_1ms under the team simulator
+       only
      - b16_2000, hint_flood, cap_cfg_commit, cap_en_toggle, cap_resync,
        cap_reset, cap_reset_1c, cap_regs, dr10_brake_s22, dr2_budget_edge,
        dr5_emerg_raise, dr13_droop_hold, work_pend, est_commit, hist,
@@ -5590,8 +5720,9 @@ the release.
        windows, first_cycle, tag_sync, resync, commit, b5, lease_evt),
        trim_dither_rise, trim_est_factor, four visit lines (swap_edges,
        resync_swap, enable, clear_fetch) and the nine pred lines not run in
-       CI under both simulators, the sixteen pred lines of CI under
-       Verilator, and the other lines under the team simulator
+       CI under both simulators, the sixteen pred lines of CI and
+       ewma_tau_1ms under Verilator, and the other lines under the team
+       simulator
    * - ``dv/units`` and ``dv/model``
      - every line under both simulators
      - none
