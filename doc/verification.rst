@@ -1242,8 +1242,9 @@ decision on. The figures are the window of the crossing.
 
 ewma_tau runs 141,964 cycles and ewma_tau_1ms 465,962. Under the team
 simulator they took 7.5 s and 10.9 s of wall-clock time each, the compile
-included, so both run in CI under it. The Verilator run of ewma_tau_1ms
-waits for the release, and neither line was timed under Verilator.
+included, so both run in CI under it. ewma_tau_1ms carries
+``verilator-at-release``, because it reaches the RTL lines of ewma_tau
+over three times as many cycles. Neither line was timed under Verilator.
 
 Predicted-power cap law in tb_top
 ---------------------------------
@@ -5676,10 +5677,6 @@ checks in CI at about 18 processor seconds a line. pred_clamps is needed for thr
 alb_cap, so it keeps its Verilator run and leaves the other simulator's to
 the release.
 
-ewma_tau_1ms also carries ``verilator-at-release``. It reaches the RTL
-lines of ewma_tau over three times as many cycles, and its run under the
-team simulator keeps the 1 ms time constant in CI.
-
 .. list-table:: Runs of each manifest
    :header-rows: 1
    :widths: 22 39 39
@@ -5701,10 +5698,9 @@ team simulator keeps the 1 ms time constant in CI.
        borrow_all_capped, borrow_reset_each, borrow_realign,
        borrow_chain_resync, borrow_b3, borrow_b4, borrow_chain_b5)
    * - ``dv/tb``
-     - 97 lines under Verilator; e2e, model_selftest, droop_vraise,
+     - 96 lines under Verilator; e2e, model_selftest, droop_vraise,
        dr4_trip_sweep, dr10_brake, stale_sensor, reset_midtraffic,
-       parity_fallback, cap_floor, reg_reset, ewma_tau, visit_epochs,
-       visit_random,
+       parity_fallback, cap_floor, reg_reset, visit_epochs, visit_random,
        auth_pass, auth_arm_boundary and the four strap and fuse lines
        (auth_strap_arm, auth_strap_boundary, auth_fuse_edge,
        auth_pin_reset) also under the team simulator, and sixteen pred
