@@ -161,6 +161,13 @@ report does not time hold, which is repaired and timed in the layout of
 each unit. ``make synth`` fails when the worst setup slack of the report is
 negative or cannot be read (``tools/synth_slack.sh``).
 
+On this tree, with the five mends of the release 1.5 design (boot locks,
+brake hold, EWMA coefficients, idle threshold and launch stretch),
+``make synth`` gave 111,428 cells (25,590 registers), a cell area of
+32,798.6 um\ :sup:`2`, a worst setup slack of +66.0 ps in the timing
+report with no negative slack, +15 ps by the synthesis layout estimate,
+and a netlist proved equal to the RTL (286 s).
+
 The figures below are from ``make synth`` on the RTL of release 1.5 and on
 the RTL of the authenticated patch tables before the strap and fuse
 registers and the per-state activity, both with the 200 ps guard band.
@@ -348,6 +355,14 @@ is routed, the router reports no DRC violation, no setup or hold slack is
 negative at WC or BC, and every routed netlist is proved equal to its RTL.
 The gate-level tests of the same run passed (see "Gate-level
 simulation").
+
+``make pnr`` on this tree, after the five mends, laid out the same fifteen
+units in one run of about 18 minutes beside a ``.ci/run``. Every unit
+passes as above. The worst setup slack is +34.9 ps at WC and +509.1 ps at
+BC (both alb_trim), and the worst hold slack +54.7 ps at WC (alb_cap) and
++16.4 ps at BC (alb_auth). The layout of alb_est took 174 s. The gate-level
+tests of the same run passed (e2e in 22 s, the reset check in 6 s). The
+table below gives the units of the release 1.5 run.
 
 .. list-table::
    :header-rows: 1
