@@ -6371,6 +6371,11 @@ clone, so two clones can run CI at once.
 CI time
 ~~~~~~~
 
+On the tree with the five mends of release 1.5 (310 CI runs) one
+``.ci/run`` on a fresh clone (CI=true, empty HOME) passed in 1,283 s and
+6,386 processor s on eight cores, beside ``make synth`` and ``make pnr``
+(formal 463 s, mutants 302 s, coverage 1,280 s). No two-core run was made.
+
 On the release 1.5 tree (281 CI runs) one ``.ci/run`` on a fresh clone
 (CI=true, an empty HOME) on eight cores passed in 2,343 s and 8,523
 processor seconds: lint 4 s and 3 processor seconds, elab 0 and 0, formal
