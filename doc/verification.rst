@@ -742,7 +742,9 @@ Tests
      - The plants and the check of brake_sweep_raise, with the pin in every
        cycle from B-2 to B+52 of commits that move the settled P11 between
        ratios 600 and 640 (above the brake ratio) and the settled P8
-       between 450 and 480 (below it), 220 adoptions in all.
+       between 450 and 480 (below it), 220 adoptions in all. An adoption
+       never requests a ratio above the one in force, so this line also
+       passed on the design before the brake hold and cannot show that fault.
    * - brake_sweep_boot
      - The pin held through a reset and rising within four cycles of every
        boot step, with the check at the reset brake ratio (P2, 150). No boot
