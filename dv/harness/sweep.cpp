@@ -51,7 +51,7 @@ constexpr uint64_t kSyncInterval = 64ull * kGridCycles * 4;
 constexpr int kGapEvery = 4000;  // held-load gap, 1 us every 10 us
 constexpr int kGapCycles = 400;
 constexpr int kDroopMargin = 18;  // below TH1 and at or above TH2 and GTH2 of the reset thresholds
-constexpr int kQuietDipMin = 70, kQuietDipMax = 90;
+int kQuietDipMin = 70, kQuietDipMax = 90;  // --dip-min, --dip-max
 
 uint64_t us(double micro) { return static_cast<uint64_t>(micro * 400.0); }
 
@@ -792,13 +792,18 @@ std::vector<Job> stretch_jobs(const std::string &kind) {
     double from, to;
     int pair;
   };
-  const bool dip = kind == "dipload";
-  const double issue_from = dip ? 5.0 / 15 : 8.0 / 15, issue_to = dip ? 12.0 / 15 : 11.0 / 15;
-  const std::vector<Case> cases = {
+  const bool gap = kind == "gapload";
+  const bool dip = kind == "dipload" || gap;
+  const double issue_from = gap ? 4.0 / 15 : dip ? 5.0 / 15 : 8.0 / 15;
+  const double issue_to = gap ? 1.0 : dip ? 12.0 / 15 : 11.0 / 15;
+  std::vector<Case> cases = {
       {"issue", issue_from, issue_to, 8}, {"up", 0.35, 0.7, 10}, {"up", 0.5, 1.0, 6},
       {"up", 0.7, 0.85, 12},              {"down", issue_to, issue_from, 8}, {"down", 1.0, 0.5, 6},
       {"down", 0.85, 0.6, 11},
   };
+  if (gap)
+    cases = {{"issue", issue_from, issue_to, 8}, {"up", 0.3, 0.9, 10}, {"up", 0.5, 1.0, 4},
+             {"up", 0.3, 0.6, 12}, {"same", 0.6, 0.6, 7}, {"down", 1.0, 0.8, 12}};
   const uint32_t hint_cfg = (alb::Model().shadow_word(ALB_HINT_CFG) & ~(15u << ALB_HINT_PSTATE_MIN_SHIFT)) |
                             (2u << ALB_HINT_PSTATE_MIN_SHIFT) | ALB_HINT_EN;
   const double duty = dip ? 1.0 - 0.5 * (kQuietDipMin + kQuietDipMax) / kWindowCycles : 1.0;
@@ -855,6 +860,8 @@ int main(int argc, char **argv) {
   int64_t cap_cfg = cfg_arg[0] ? static_cast<int64_t>(std::strtoul(cfg_arg, nullptr, 0)) : -1;
   int64_t cap_gain = gain_arg[0] ? static_cast<int64_t>(std::strtoul(gain_arg, nullptr, 0)) : -1;
   fixed_share = std::atof(arg(argc, argv, "--fixed-share", "0"));
+  kQuietDipMin = std::atoi(arg(argc, argv, "--dip-min", "70"));
+  kQuietDipMax = std::atoi(arg(argc, argv, "--dip-max", "90"));
   const char *est_k_arg = arg(argc, argv, "--est-k", "");
   int64_t est_k = est_k_arg[0] ? static_cast<int64_t>(std::strtoul(est_k_arg, nullptr, 0)) : -1;
   const std::string cases_arg = arg(argc, argv, "--cases", "grid");
@@ -904,6 +911,13 @@ int main(int argc, char **argv) {
   alb::trim_law.adjacent = static_cast<unsigned>(std::atoi(arg(argc, argv, "--adjacent", "0")));
   law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
   law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
+  law.busy_norm = std::atoi(arg(argc, argv, "--busy-norm", "0")) != 0;
+  law.busy_shift = static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-shift", "4")));
+  law.busy_block = std::atoi(arg(argc, argv, "--busy-block", "0")) != 0;
+  law.freeze_shift = static_cast<unsigned>(std::atoi(arg(argc, argv, "--freeze-shift", "0")));
+  law.box_tick = std::atoi(arg(argc, argv, "--box-tick", "0")) != 0;
+  law.latch_n = std::atoi(arg(argc, argv, "--latch-n", "0")) != 0;
+  law.busy_jump = static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-jump", "0")));
   law.idle_low =
       static_cast<unsigned>(std::atoi(arg(argc, argv, "--idle-low", std::to_string(law.idle_low).c_str())));
   if (law.idle_low < 1 || law.idle_low > static_cast<unsigned>(kWindowCycles)) {
@@ -1005,11 +1019,12 @@ int main(int argc, char **argv) {
   if (cases_arg == "dip") all = held_jobs(levels, false);
   if (cases_arg == "launch") all = launch_jobs(levels);
   if (cases_arg == "floorhold") all = floor_hold_jobs(floors, levels);
-  if (cases_arg == "hintload" || cases_arg == "hintsparse" || cases_arg == "droopload" || cases_arg == "dipload")
+  if (cases_arg == "hintload" || cases_arg == "hintsparse" || cases_arg == "droopload" || cases_arg == "dipload" ||
+      cases_arg == "gapload")
     all = stretch_jobs(cases_arg);
   const std::vector<std::string> known_cases = {"grid",     "holds",      "load",      "gated",  "idle",
                                                 "idledrain", "bubble",     "dip",       "launch", "floorhold",
-                                                "hintload", "hintsparse", "droopload", "dipload"};
+                                                "hintload", "hintsparse", "droopload", "dipload", "gapload"};
   if (std::find(known_cases.begin(), known_cases.end(), cases_arg) == known_cases.end()) {
     std::printf("sweep: unknown --cases=%s\n", cases_arg.c_str());
     return 2;

@@ -848,6 +848,7 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.eshift = (cap_cfg >> 4) & 15;
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
+  if (cap) pred_.snap_tick();
   if (cap) d.pred_state = pred_cap_step(pred_cap_, cap_config, budget_eff_, pred_.table(), pred_.ppb(), p100b_);
   d.ceiling = cap_config.enable ? d.pred_state.ceiling : 15;
 

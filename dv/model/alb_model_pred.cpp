@@ -77,7 +77,8 @@ PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &confi
   int64_t pterm = (static_cast<int64_t>(config.kp) * error) >> config.eshift;
   int64_t iterm = (static_cast<int64_t>(config.ki) * error) >> config.eshift;
   int64_t limit = static_cast<int64_t>(budget >> chosen_law.clamp_shift) << kCorrFraction;
-  int64_t corr = std::clamp<int64_t>(static_cast<int64_t>(state.corr) + iterm, -limit, limit);
+  const bool frozen = chosen_law.freeze_shift > 0 && std::llabs(error) > static_cast<int64_t>(budget >> chosen_law.freeze_shift);
+  int64_t corr = std::clamp<int64_t>(static_cast<int64_t>(state.corr) + (frozen ? 0 : iterm), -limit, limit);
   int64_t eff = static_cast<int64_t>(budget) + ((corr + pterm) >> kCorrFraction);
   next.corr = static_cast<int32_t>(corr);
   next.error = static_cast<int32_t>(error);
@@ -89,6 +90,11 @@ PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &confi
     if (table.pp[q] <= next.e_eff) lo = q;
   unsigned n = 0;
   if (lo < 15) n = pred_count(next.e_eff, table.pp[lo], table.pp[lo + 1]);
+  next.budget = budget;
+  if (chosen_law.latch_n && state.j != 0 && budget == state.budget) {
+    lo = state.lo;
+    n = state.n;
+  }
   next.lo = lo;
   next.n = n;
   next.ceiling = lo < 15 && state.j < n ? lo + 1 : lo;
@@ -112,12 +118,18 @@ void Predictor::reset() {
   queue_.clear();
   act_ = 0;
   act_seen_ = false;
+  busy_u_ = 400u << 8;
+  busy_seen_ = false;
+  block_busy_ = 0;
+  block_windows_ = 0;
+  block_idle_ = false;
   entries_ = 0;
   law_ = chosen_law;
   act_state_.fill(0);
   state_seen_.fill(false);
   age_.fill(law_.fresh + 1);
   table_ = PredTable();
+  tick_table_ = PredTable();
   work_.fill(0);
   move_pending_ = false;
   move_due_ = 0;
@@ -191,6 +203,10 @@ void Predictor::enter(const Held &h, unsigned shift) {
   trace_.rr = h.rr;
   trace_.ratio = h.ratio;
   trace_.a_window = h.a;
+  if (law_.busy_norm && !law_.busy_block) {
+    busy_u_ = busy_seen_ ? pred_ewma(busy_u_, h.busy, law_.busy_shift) : h.busy << 8;
+    busy_seen_ = true;
+  }
   act_ = act_seen_ ? pred_ewma(act_, h.a, shift) : h.a << 8;
   act_seen_ = true;
   entries_++;
@@ -263,6 +279,8 @@ void Predictor::window(const PredWindow &w) {
     h.s = w.s;
     h.rr = rr_[p];
     h.a = pred_window_activity(w.s, rr_[p]);
+    h.busy = kWindowCycles - win_closed_low_;
+    if (law_.busy_norm) h.a = static_cast<uint32_t>(std::min<uint64_t>(static_cast<uint64_t>(h.a) * kWindowCycles / std::max(h.busy, 1u), 0xFFFFFF));
     if (law_.hold == 0) enter(h, w.k_act);
     else queue_.push_back(h);
   }
@@ -272,13 +290,27 @@ void Predictor::window(const PredWindow &w) {
   const bool box_measured = law_.idle_box_measured && idle;
   uint32_t x = w.p1us;
   if (steady && table_.valid && !box_measured) {
-    int64_t v = static_cast<int64_t>(table_.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
+    const uint32_t pp = law_.box_tick && tick_table_.valid ? tick_table_.pp[p] : table_.pp[p];
+    int64_t v = static_cast<int64_t>(pp) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
     x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
   }
   trace_.box_stretched = steady && table_.valid && !box_measured && !clean;
   trace_.box_measured = steady && table_.valid && box_measured;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
+  block_busy_ += kWindowCycles - win_closed_low_;
+  block_windows_++;
+  block_idle_ = block_idle_ || idle;
   if (w.index % 10 == 8) {
+    if (law_.busy_block && block_windows_ == 10 && !block_idle_) {
+      const uint32_t u = block_busy_ * 256 / 10;
+      const uint32_t diff = u > busy_u_ ? u - busy_u_ : busy_u_ - u;
+      const bool jump = law_.busy_jump > 0 && diff > (busy_u_ >> law_.busy_jump);
+      busy_u_ = busy_seen_ && !jump ? pred_ewma(busy_u_, u >> 8, law_.busy_shift) : u;
+      busy_seen_ = true;
+    }
+    block_busy_ = 0;
+    block_windows_ = 0;
+    block_idle_ = false;
     trace_.block_end = true;
     block_sums_[block_slot_] = block_acc_;
     block_slot_ = (block_slot_ + 1) % 10;
@@ -305,7 +337,8 @@ void Predictor::window(const PredWindow &w) {
   trace_.lt = w.lt;
   for (unsigned q = 0; q < kPredStates; q++) {
     const int from = law_.per_state && q >= 2 ? nearest_fresh(q) : -1;
-    const uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
+    uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
+    if (law_.busy_norm && act_seen_ && (!law_.busy_block || busy_seen_)) a_q = static_cast<uint32_t>(static_cast<uint64_t>(a_q) * busy_u_ / (kWindowCycles << 8));
     trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredSourceSingle;
     trace_.a_q[q] = a_q;
     const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);

@@ -41,6 +41,7 @@ struct PredCapState {
   unsigned lo = 15, n = 0, j = 0;
   unsigned ceiling = 15;
   uint32_t e_eff = 0;  // E' of the latest tick
+  uint32_t budget = 0;
   int32_t error = 0;   // PPB - P100B of the latest tick, saturated to 16 bits
   uint32_t word() const { return (lo & 15) | ((n & 15) << 4) | ((j & 15) << 8); }
 };
@@ -100,6 +101,14 @@ struct PredLaw {
   unsigned stretch_max = 0;
   unsigned stretch_quiet = 5;
   unsigned clamp_shift = kCorrClampShift;
+  // Prototype: activity per busy cycle, and one busy share U (EWMA with shift busy_shift)
+  bool busy_norm = false;
+  unsigned busy_shift = 4;
+  bool busy_block = false;
+  unsigned freeze_shift = 0;
+  bool box_tick = false;
+  bool latch_n = false;
+  unsigned busy_jump = 0;  // a block U moves by more than U / 2^busy_jump loads it (0 off)  // lo and n change only at j = 0 or with a new budget  // PPB takes the table of the latest cap tick  // I holds while |e| > E / 2^freeze_shift (0 off)  // U from block busy sums, a block with an idle window left out
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();
@@ -167,6 +176,7 @@ class Predictor {
   void advance(uint64_t cycle);
 
   const PredTable &table() const { return table_; }
+  void snap_tick() { tick_table_ = table_; }
   uint32_t ppb() const { return ppb_; }
   uint32_t activity() const { return act_ >> 8; }
   uint32_t activity_raw() const { return act_; }  // 24.8
@@ -201,6 +211,7 @@ class Predictor {
     uint64_t index = 0;
     unsigned p = 0, ratio = 0, remaining = 0;
     uint32_t s = 0, rr = 0, a = 0;
+    unsigned busy = 400;
   };
   std::deque<Held> queue_;
   void enter(const Held &h, unsigned shift);
@@ -208,6 +219,11 @@ class Predictor {
   // Activity
   uint32_t act_ = 0;  // 24.8
   bool act_seen_ = false;
+  uint32_t busy_u_ = 400u << 8;  // busy cycles of a window, 8 fraction bits
+  bool busy_seen_ = false;
+  uint32_t block_busy_ = 0;
+  unsigned block_windows_ = 0;
+  bool block_idle_ = false;
   uint64_t entries_ = 0;
 
   // Per-state activity and ages
@@ -218,7 +234,7 @@ class Predictor {
   std::array<unsigned, kPredStates> age_{};
 
   // Table
-  PredTable table_;
+  PredTable table_, tick_table_;
   std::array<uint32_t, kPredStates> work_{};
   bool move_pending_ = false;
   uint64_t move_due_ = 0;
