@@ -42,6 +42,29 @@ uint32_t pred_ewma(uint32_t state, uint32_t input, unsigned shift) {
   return static_cast<uint32_t>(next);
 }
 
+uint32_t pred_busy_activity(uint32_t a, unsigned busy) {
+  if (busy == 0) return a & 0xFFFFFF;
+  const uint64_t scaled = static_cast<uint64_t>(a & 0xFFFFFF) * kWindowCycles / busy;
+  return static_cast<uint32_t>(std::min<uint64_t>(scaled, 0xFFFFFF));
+}
+
+uint32_t pred_busy_sample(uint32_t block_busy) {
+  const uint64_t v = (static_cast<uint64_t>(block_busy & 0xFFF) * kBusyScale) >> 10;
+  return static_cast<uint32_t>(std::min<uint64_t>(v, kBusyOne));
+}
+
+uint32_t pred_busy_step(uint32_t u, uint32_t v, bool first, bool *jump) {
+  const int64_t diff = static_cast<int64_t>(v) - static_cast<int64_t>(u);
+  const bool load = first || std::llabs(diff) > static_cast<int64_t>(u >> kBusyJump);
+  if (jump) *jump = load;
+  if (load) return v;
+  return static_cast<uint32_t>(static_cast<int64_t>(u) + (diff >> kBusyShift));
+}
+
+uint32_t pred_busy_factor(uint32_t f, uint32_t u) {
+  return static_cast<uint32_t>((static_cast<uint64_t>(f & 0xFFFF) * (u & 0xFFFF)) >> 15);
+}
+
 uint32_t pred_power(uint32_t a, uint32_t f, uint32_t lt, uint32_t vleak, bool dynamic) {
   uint64_t dyn = dynamic ? (static_cast<uint64_t>(a & 0xFFFFFF) * (f & 0xFFFF)) >> 15 : 0;
   uint64_t leak = (static_cast<uint64_t>(lt & 0xFFFF) * (vleak & 0xFFFF)) >> 15;
@@ -77,8 +100,7 @@ PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &confi
   int64_t pterm = (static_cast<int64_t>(config.kp) * error) >> config.eshift;
   int64_t iterm = (static_cast<int64_t>(config.ki) * error) >> config.eshift;
   int64_t limit = static_cast<int64_t>(budget >> chosen_law.clamp_shift) << kCorrFraction;
-  const bool frozen = chosen_law.freeze_shift > 0 && std::llabs(error) > static_cast<int64_t>(budget >> chosen_law.freeze_shift);
-  int64_t corr = std::clamp<int64_t>(static_cast<int64_t>(state.corr) + (frozen ? 0 : iterm), -limit, limit);
+  int64_t corr = std::clamp<int64_t>(static_cast<int64_t>(state.corr) + iterm, -limit, limit);
   int64_t eff = static_cast<int64_t>(budget) + ((corr + pterm) >> kCorrFraction);
   next.corr = static_cast<int32_t>(corr);
   next.error = static_cast<int32_t>(error);
@@ -90,11 +112,6 @@ PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &confi
     if (table.pp[q] <= next.e_eff) lo = q;
   unsigned n = 0;
   if (lo < 15) n = pred_count(next.e_eff, table.pp[lo], table.pp[lo + 1]);
-  next.budget = budget;
-  if (chosen_law.latch_n && state.j != 0 && budget == state.budget) {
-    lo = state.lo;
-    n = state.n;
-  }
   next.lo = lo;
   next.n = n;
   next.ceiling = lo < 15 && state.j < n ? lo + 1 : lo;
@@ -118,7 +135,7 @@ void Predictor::reset() {
   queue_.clear();
   act_ = 0;
   act_seen_ = false;
-  busy_u_ = 400u << 8;
+  busy_u_ = kBusyOne;
   busy_seen_ = false;
   block_busy_ = 0;
   block_windows_ = 0;
@@ -129,7 +146,8 @@ void Predictor::reset() {
   state_seen_.fill(false);
   age_.fill(law_.fresh + 1);
   table_ = PredTable();
-  tick_table_ = PredTable();
+  tick_table_ = tick_next_ = PredTable();
+  tick_pending_ = false;
   work_.fill(0);
   move_pending_ = false;
   move_due_ = 0;
@@ -183,6 +201,11 @@ void Predictor::observe(unsigned window_pos, bool busy, bool gated, bool stretch
   }
 }
 
+void Predictor::snap_tick() {
+  tick_next_ = table_;
+  tick_pending_ = true;
+}
+
 bool Predictor::fresh(unsigned q) const { return age_[q % kPredStates] <= law_.fresh; }
 
 int Predictor::nearest_fresh(unsigned q) const {
@@ -203,18 +226,16 @@ void Predictor::enter(const Held &h, unsigned shift) {
   trace_.rr = h.rr;
   trace_.ratio = h.ratio;
   trace_.a_window = h.a;
-  if (law_.busy_norm && !law_.busy_block) {
-    busy_u_ = busy_seen_ ? pred_ewma(busy_u_, h.busy, law_.busy_shift) : h.busy << 8;
-    busy_seen_ = true;
-  }
-  act_ = act_seen_ ? pred_ewma(act_, h.a, shift) : h.a << 8;
+  trace_.busy_window = h.busy;
+  trace_.a_busy = h.ab;
+  act_ = act_seen_ ? pred_ewma(act_, h.ab, shift) : h.ab << 8;
   act_seen_ = true;
   entries_++;
 
   const bool was_fresh = fresh(p);
   const uint32_t before = act_state_[p];
   const bool load = !state_seen_[p] || (law_.reload && !was_fresh);
-  act_state_[p] = load ? h.a << 8 : pred_ewma(before, h.a, shift);
+  act_state_[p] = load ? h.ab << 8 : pred_ewma(before, h.ab, shift);
   state_seen_[p] = true;
   trace_.state = p;
   trace_.state_loaded = load;
@@ -256,6 +277,7 @@ void Predictor::window(const PredWindow &w) {
   trace_.idle = idle;
   trace_.stretched = win_closed_stretched_;
   trace_.low = win_closed_low_;
+  trace_.busy = kWindowCycles - win_closed_low_;
   trace_.used = used;
 
   // Held-back windows: a stretched or idle window drops them all, and the oldest enters after hold
@@ -280,33 +302,44 @@ void Predictor::window(const PredWindow &w) {
     h.rr = rr_[p];
     h.a = pred_window_activity(w.s, rr_[p]);
     h.busy = kWindowCycles - win_closed_low_;
-    if (law_.busy_norm) h.a = static_cast<uint32_t>(std::min<uint64_t>(static_cast<uint64_t>(h.a) * kWindowCycles / std::max(h.busy, 1u), 0xFFFFFF));
+    h.ab = law_.busy ? pred_busy_activity(h.a, h.busy) : h.a;
     if (law_.hold == 0) enter(h, w.k_act);
     else queue_.push_back(h);
   }
   trace_.held = static_cast<unsigned>(queue_.size());
 
-  // PPB: the corrected prediction of the window's state, or its measured power
+  // PPB: the corrected prediction of the window's state, or its measured power. The busy law takes
+  // PP from the cap tick's copy, so that e also sees a table that moved after the tick that placed
+  // the window.
+  const PredTable &placed = law_.busy ? tick_table_ : table_;
   const bool box_measured = law_.idle_box_measured && idle;
+  const bool box_predicted = steady && placed.valid && !box_measured;
   uint32_t x = w.p1us;
-  if (steady && table_.valid && !box_measured) {
-    const uint32_t pp = law_.box_tick && tick_table_.valid ? tick_table_.pp[p] : table_.pp[p];
-    int64_t v = static_cast<int64_t>(pp) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
+  if (box_predicted) {
+    int64_t v = static_cast<int64_t>(placed.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
     x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
+    trace_.box_pp = placed.pp[p];
   }
-  trace_.box_stretched = steady && table_.valid && !box_measured && !clean;
-  trace_.box_measured = steady && table_.valid && box_measured;
+  trace_.box_predicted = box_predicted;
+  trace_.box_stretched = box_predicted && !clean;
+  trace_.box_measured = steady && placed.valid && box_measured;
+  trace_.x = x;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
-  block_busy_ += kWindowCycles - win_closed_low_;
+
+  // Busy share of the block
+  block_busy_ = (block_busy_ + kWindowCycles - win_closed_low_) & 0xFFF;
   block_windows_++;
   block_idle_ = block_idle_ || idle;
-  if (w.index % 10 == 8) {
-    if (law_.busy_block && block_windows_ == 10 && !block_idle_) {
-      const uint32_t u = block_busy_ * 256 / 10;
-      const uint32_t diff = u > busy_u_ ? u - busy_u_ : busy_u_ - u;
-      const bool jump = law_.busy_jump > 0 && diff > (busy_u_ >> law_.busy_jump);
-      busy_u_ = busy_seen_ && !jump ? pred_ewma(busy_u_, u >> 8, law_.busy_shift) : u;
+  if (w.index % kBlockWindows == 8) {
+    trace_.block_busy = block_busy_;
+    if (law_.busy && block_windows_ == kBlockWindows && !block_idle_) {
+      bool jump = false;
+      const uint32_t v = pred_busy_sample(block_busy_);
+      busy_u_ = pred_busy_step(busy_u_, v, !busy_seen_, &jump);
       busy_seen_ = true;
+      trace_.block_counted = true;
+      trace_.busy_sample = v;
+      trace_.busy_loaded = jump;
     }
     block_busy_ = 0;
     block_windows_ = 0;
@@ -326,6 +359,7 @@ void Predictor::window(const PredWindow &w) {
       if (age_[q] < law_.fresh + 1) age_[q]++;
   }
   trace_.age = age_;
+  trace_.busy_share = busy_u_;
 
   // Table, formed in the working copy
   const uint32_t act_init = w.act_init & 0xFFFFFF;
@@ -337,13 +371,14 @@ void Predictor::window(const PredWindow &w) {
   trace_.lt = w.lt;
   for (unsigned q = 0; q < kPredStates; q++) {
     const int from = law_.per_state && q >= 2 ? nearest_fresh(q) : -1;
-    uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
-    if (law_.busy_norm && act_seen_ && (!law_.busy_block || busy_seen_)) a_q = static_cast<uint32_t>(static_cast<uint64_t>(a_q) * busy_u_ / (kWindowCycles << 8));
+    const uint32_t a_q = from >= 0 ? act_state_[from] >> 8 : a;
     trace_.source[q] = from >= 0 ? static_cast<unsigned>(from) : kPredSourceSingle;
     trace_.a_q[q] = a_q;
     const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);
-    work_[q] = pred_power(a_q, f, w.lt, w.vleak[q], q >= 2);
+    const uint32_t fu = pred_busy_factor(f, busy_u_);
+    work_[q] = pred_power(a_q, fu, w.lt, w.vleak[q], q >= 2);
     trace_.f[q] = f;
+    trace_.fu[q] = fu;
     trace_.vleak[q] = w.vleak[q];
     trace_.ratio_q[q] = w.ratio[q];
     trace_.v2_q[q] = w.v2[q];
@@ -354,6 +389,10 @@ void Predictor::window(const PredWindow &w) {
 }
 
 void Predictor::advance(uint64_t cycle) {
+  if (tick_pending_) {
+    tick_table_ = tick_next_;
+    tick_pending_ = false;
+  }
   if (rr_pending_ && cycle == rr_due_) {
     rr_ = rr_next_;
     rr_pending_ = false;
@@ -395,12 +434,14 @@ struct PredBench {
   }
 
   // One window at p with count s. Work is pending in every cycle, in none (idle), or in every cycle
-  // but the first low_cycles; stretch_at is a stretched cycle.
-  const PredTrace &run(unsigned p, uint32_t s, bool idle = false, int stretch_at = -1, int low_cycles = -1) {
+  // but the first low_cycles; stretch_at is a stretched cycle and tick_at the cycle of a cap tick.
+  const PredTrace &run(unsigned p, uint32_t s, bool idle = false, int stretch_at = -1, int low_cycles = -1,
+                       int tick_at = -1) {
     for (unsigned pos = 0; pos < kWindowCycles; pos++) {
       bool pend = !idle;
       if (low_cycles >= 0) pend = static_cast<int>(pos) >= low_cycles;
       pred.observe(pos, false, false, static_cast<int>(pos) == stretch_at, p, pend);
+      if (static_cast<int>(pos) == tick_at) pred.snap_tick();
       pred.advance(cycle++);
     }
     w.cycle = cycle;
@@ -541,18 +582,19 @@ int pred_selftest() {
     PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
   }
 
-  // The first stretch after reset drops the held windows; work pending low in 199 cycles is not
-  // idle
+  // The first stretch after reset drops the held windows. Work pending low in 199 cycles is not
+  // idle, and that window enters 3000 x 400 / 201 = 5970.
   {
     PredBench b(built, 0);
     for (unsigned k = 0; k < 3; k++) b.run(4, 3000);
     const PredTrace &t3 = b.run(4, 3000, false, 200);
     PRED_CHECK(!t3.clean && t3.stretched == 1 && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
     const PredTrace &t4 = b.run(4, 1500, false, -1, 199);
-    PRED_CHECK(!t4.idle && t4.low == 199 && t4.used && t4.held == 1);
+    PRED_CHECK(!t4.idle && t4.low == 199 && t4.busy == 201 && t4.used && t4.held == 1);
     for (unsigned k = 5; k < 9; k++) PRED_CHECK(!b.run(4, 3000).window_used);
     const PredTrace &t9 = b.run(4, 3000);
-    PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.a == 3000);
+    PRED_CHECK(t9.window_used && t9.entered_index == 4 && t9.a_window == 3000 && t9.busy_window == 201);
+    PRED_CHECK(t9.a_busy == 5970 && t9.a == 5970);
   }
 
   // Stretched windows are clean when one of windows k-6 to k-2 was stretched. Stretches in windows
@@ -581,13 +623,14 @@ int pred_selftest() {
     PRED_CHECK(!t27.clean && !t27.used && t27.dropped && t27.dropped_count == 5 && t27.held == 0);
   }
 
-  // The idle threshold: 200 cycles with work pending low make a window idle, 199 do not
+  // Idle: work pending low in all 400 cycles makes a window idle, in 399 does not. The window with
+  // one busy cycle enters 3000 x 400 = 1,200,000.
   {
     PredBench b(built, 0);
     for (unsigned k = 0; k < 2; k++) b.run(4, 3000);
-    for (const unsigned low : {199u, 200u}) {
+    for (const unsigned low : {399u, 400u}) {
       for (unsigned pos = 0; pos < kWindowCycles; pos++) {
-        b.pred.observe(pos, false, false, false, 4, pos < 100 || pos >= 100 + low);
+        b.pred.observe(pos, false, false, false, 4, pos < kWindowCycles - low);
         b.pred.advance(b.cycle++);
       }
       b.w.cycle = b.cycle;
@@ -596,9 +639,114 @@ int pred_selftest() {
       b.pred.window(b.w);
       b.w.index++;
       const PredTrace &t = b.pred.trace();
-      if (low == 199) PRED_CHECK(!t.idle && t.used && t.held == 3);
-      else PRED_CHECK(t.idle && !t.used && t.dropped && t.dropped_count == 3 && t.held == 0);
+      if (low == 399) PRED_CHECK(!t.idle && t.busy == 1 && t.used && t.held == 3);
+      else PRED_CHECK(t.idle && t.busy == 0 && !t.used && t.dropped && t.dropped_count == 3 && t.held == 0);
     }
+  }
+  {
+    PredBench b(built, 0);
+    b.run(4, 3000);
+    b.run(4, 1500, false, -1, 399);
+    for (unsigned k = 2; k < 6; k++) b.run(4, 3000);
+    const PredTrace &t = b.run(4, 3000);
+    PRED_CHECK(t.window_used && t.entered_index == 1 && t.busy_window == 1 && t.a_busy == 1200000);
+  }
+
+  // Activity per busy cycle: equal to a at 400 busy cycles, 3000 x 400 / 170 = 7058 at 170, and
+  // saturated at 2^24-1
+  PRED_CHECK(pred_busy_activity(3000, 400) == 3000 && pred_busy_activity(3000, 170) == 7058);
+  PRED_CHECK(pred_busy_activity(0xFFFFFF, 400) == 0xFFFFFF && pred_busy_activity(0xFFFFFF, 170) == 0xFFFFFF);
+  {
+    PredBench b(built, 0);
+    b.run(4, 1500, false, -1, 0);
+    b.run(4, 1500, false, -1, 230);
+    for (unsigned k = 2; k < 5; k++) b.run(4, 1500);
+    const PredTrace &t5 = b.run(4, 1500);
+    PRED_CHECK(t5.entered_index == 0 && t5.busy_window == 400 && t5.a_busy == 3000 && t5.a == 3000);
+    const PredTrace &t6 = b.run(4, 1500);
+    PRED_CHECK(t6.entered_index == 1 && t6.busy_window == 170 && t6.a_busy == 7058);
+    PRED_CHECK(b.pred.activity_raw() == (3000u << 8) + ((7058u - 3000u) << 7));
+  }
+
+  // Busy share. BS 3000 gives v = 24577, 3200 gives 26215, 4000 gives 32768 and 3800 gives 31131.
+  // The first counting block loads U, a step within U / 8 moves it by (v - U) / 8 rounded down, and a
+  // larger one loads v.
+  PRED_CHECK(pred_busy_sample(3000) == 24577 && pred_busy_sample(3200) == 26215);
+  PRED_CHECK(pred_busy_sample(4000) == kBusyOne && pred_busy_sample(3800) == 31131 && pred_busy_sample(0) == 0);
+  PRED_CHECK(pred_busy_factor(16384, 24577) == 12288 && pred_busy_factor(65535, kBusyOne) == 65535);
+  {
+    // Windows 0 to 8 (nine, never counted) and 9 to 18 at 300 busy cycles, 19 to 28 at 320, 29 to 38
+    // at 400, 39 to 48 at 380, 49 to 58 at 300 with window 53 idle. Every window has a = 3000, and
+    // at 300 busy cycles ab = 4000.
+    PredBench b(built, 0);
+    PredTrace at8, at18, at28, at38, at48, at58;
+    for (unsigned k = 0; k < 59; k++) {
+      unsigned low = 100;
+      if (k >= 19) low = 80;
+      if (k >= 29) low = 0;
+      if (k >= 39) low = 20;
+      if (k >= 49) low = 100;
+      const PredTrace &t = k == 53 ? b.run(4, 1500, true) : b.run(4, 1500, false, -1, static_cast<int>(low));
+      if (k == 8) at8 = t;
+      if (k == 18) at18 = t;
+      if (k == 28) at28 = t;
+      if (k == 38) at38 = t;
+      if (k == 48) at48 = t;
+      if (k == 58) at58 = t;
+    }
+    PRED_CHECK(at8.block_end && !at8.block_counted && at8.block_busy == 2700 && at8.busy_share == kBusyOne);
+    PRED_CHECK(at8.fu[4] == 16384 && at8.a == 4000 && at8.pp[4] == 2000);
+    PRED_CHECK(at18.block_counted && at18.block_busy == 3000 && at18.busy_sample == 24577 && at18.busy_loaded);
+    PRED_CHECK(at18.busy_share == 24577 && at18.fu[4] == 12288 && at18.a == 4000 && at18.pp[4] == 1500);
+    PRED_CHECK(at28.block_counted && at28.busy_sample == 26215 && !at28.busy_loaded);
+    PRED_CHECK(at28.busy_share == 24781 && at28.fu[4] == 12390);
+    PRED_CHECK(at38.block_counted && at38.busy_sample == kBusyOne && at38.busy_loaded);
+    PRED_CHECK(at38.busy_share == kBusyOne && at38.fu[4] == 16384);
+    PRED_CHECK(at48.block_counted && at48.busy_sample == 31131 && !at48.busy_loaded);
+    PRED_CHECK(at48.busy_share == 32563 && at48.fu[4] == 16281);
+    PRED_CHECK(at58.block_end && !at58.block_counted && at58.block_busy == 2700 && at58.busy_share == 32563);
+  }
+
+  // The cap tick's copy. ACT_INIT 1000 gives PP 500 from cycle 592; window 0 enters at the end of
+  // window 5 (cycle 2400) and PP 3000 is visible from 2592. A tick in cycle 2591 copies 500, one in
+  // 2592 copies 3000. The copy is visible from the cycle after the tick, so a tick in the window end
+  // cycle 2800 is too late for window 6, and one in 2799 is in time.
+  for (const int tick : {191, 192, 399, 400}) {
+    PredBench b(built, 1000);
+    for (unsigned k = 0; k < 6; k++) b.run(4, 3000, false, -1, -1, k == 1 ? 300 : -1);
+    PRED_CHECK(b.pred.tick_table().valid && b.pred.tick_table().pp[4] == 500);
+    const PredTrace &t6 = b.run(4, 3000, false, -1, -1, tick < 400 ? tick : -1);
+    PRED_CHECK(b.pred.table().pp[4] == 3000 && t6.box_predicted);
+    PRED_CHECK(t6.box_pp == (tick == 191 || tick == 400 ? 500u : 3000u) && t6.x == t6.box_pp);
+    const PredTrace &t7 = b.run(4, 3000, false, -1, -1, 0);
+    PRED_CHECK(t7.box_pp == 3000);
+  }
+
+  // Reset clears the copy, and a table adoption leaves it alone
+  {
+    PredBench b(built, 1000);
+    b.run(4, 3000);
+    b.run(4, 3000, false, -1, -1, 300);
+    PRED_CHECK(b.pred.tick_table().valid && b.pred.tick_table().pp[4] == 500);
+    b.pred.adopt(b.cycle, b.w.ratio);
+    PRED_CHECK(!b.pred.table().valid && b.pred.tick_table().valid && b.pred.tick_table().pp[4] == 500);
+    b.pred.reset();
+    PRED_CHECK(!b.pred.tick_table().valid && b.pred.tick_table().pp[4] == 0);
+  }
+
+  // The released law: idle at 200 low cycles, the activity per window, U held at 1.0, PPB from the
+  // live table
+  {
+    PredLaw released = built;
+    released.busy = false;
+    released.idle_low = kIdleLowReleased;
+    PredBench b(released, 1000);
+    PRED_CHECK(b.run(4, 3000, false, -1, 200).idle);
+    PRED_CHECK(!b.run(4, 3000, false, -1, 199).idle);
+    for (unsigned k = 2; k < 18; k++) b.run(4, 1500, false, -1, 100);
+    const PredTrace &t18 = b.run(4, 1500, false, -1, 100);
+    PRED_CHECK(t18.block_end && !t18.block_counted && t18.busy_share == kBusyOne && t18.fu[4] == 16384);
+    PRED_CHECK(t18.a_busy == 3000 && t18.box_predicted && t18.box_pp == b.pred.table().pp[4]);
   }
 
   // With skip_after_idle the window after an idle one is not used, and the next one is
@@ -645,20 +793,21 @@ int pred_selftest() {
     PRED_CHECK(t2.window_used && t2.entered_index == 1 && t2.a == 4000 && all_source(t2, 2, 15, kPredSourceSingle));
   }
 
-  // PPB over the first block (windows 0 to 8) of idle windows at P4 with P1us 100 and a table of
-  // 500 mW from window 0's end: window 0 enters 100, as the table is not valid yet, and windows 1 to
-  // 8 enter 500, so BX = 4100 and PPB = 41; entered as measured, BX = 900 and PPB = 9
+  // PPB over the first block (windows 0 to 8) of idle windows at P4 with P1us 100, a table of 500
+  // mW from window 0's end (visible from cycle 592) and a cap tick at every window end. Windows 0 and
+  // 1 enter 100, as the copies of ticks 0 and 400 are not valid, and windows 2 to 8 enter 500, so
+  // BX = 3700 and PPB = 37; entered as measured, BX = 900 and PPB = 9.
   for (const bool measured : {false, true}) {
     PredLaw law = built;
     law.idle_box_measured = measured;
     PredBench b(law, 1000);
     b.w.p1us = 100;
     for (unsigned k = 0; k < 9; k++) {
-      const PredTrace &t = b.run(4, 3000, true);
-      PRED_CHECK(t.idle && t.steady && !t.used && t.box_measured == (measured && k > 0));
+      const PredTrace &t = b.run(4, 3000, true, -1, -1, 0);
+      PRED_CHECK(t.idle && t.steady && !t.used && t.box_measured == (measured && k > 1));
     }
-    b.run(4, 3000, true);
-    PRED_CHECK(b.pred.ppb() == (measured ? 9u : 41u));
+    b.run(4, 3000, true, -1, -1, 0);
+    PRED_CHECK(b.pred.ppb() == (measured ? 9u : 37u));
   }
 
   // The model: PRED_CFG, the first table from ACT_INIT, and idle windows judged on the cycles whose
@@ -703,15 +852,13 @@ int pred_selftest() {
     while (m.cycle() <= s0 + 400 * 13) {
       const uint64_t c = m.cycle() - s0;
       const uint64_t k = c / 400;
-      // Work pending low in the first or last 200 cycles of windows 2 and 4 (idle), in the first or
-      // last 199 of windows 6 and 7 (not idle), and in all of windows 8 and 10. A window grid one
-      // cycle late or early moves 199 low cycles into window 2 or window 4.
+      // Work pending low in all cycles of windows 2, 4, 8 and 10 (idle), and in all but the first
+      // of window 6 and the last of window 7 (not idle). A window grid one cycle late or early puts a
+      // busy cycle into window 2 or window 4.
       const uint64_t pos = c % 400;
-      bool low = k == 8 || k == 10;
-      if (k == 2) low = pos < 200;
-      if (k == 4) low = pos >= 200;
-      if (k == 6) low = pos < 199;
-      if (k == 7) low = pos >= 201;
+      bool low = k == 2 || k == 4 || k == 8 || k == 10;
+      if (k == 6) low = pos >= 1;
+      if (k == 7) low = pos < 399;
       in.work_pend = !low;
       step();
       const PredTrace &t = m.predictor().trace();

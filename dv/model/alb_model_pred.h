@@ -16,6 +16,15 @@ constexpr int kPredBoxLatency = 72;                         // window end to PPB
 constexpr unsigned kCorrFraction = 8;                       // fraction bits of I
 constexpr unsigned kCorrClampShift = 3;                     // |I| <= E / 8
 
+// Busy share
+constexpr unsigned kIdleLowBusy = 400;      // idle: work pending in no cycle
+constexpr unsigned kIdleLowReleased = 200;  // release 1.5
+constexpr uint32_t kBusyOne = 32768;        // U = 1.0, UQ1.15
+constexpr uint32_t kBusyScale = 8389;       // v = BS x 8389 / 2^10
+constexpr unsigned kBusyShift = 3;          // PRED_BUSY_SHIFT
+constexpr unsigned kBusyJump = 3;           // PRED_BUSY_JUMP
+constexpr unsigned kBlockWindows = 10;
+
 // Registers of the prediction
 constexpr unsigned kCapCorrAddr = 0x074;  // CAP_CORR, I
 constexpr unsigned kPredAddr = 0x780;     // PRED(q) at kPredAddr + 4q, PP[q]
@@ -26,6 +35,11 @@ uint32_t pred_recip(unsigned ratio);                // RR = min(floor(2^22 / rat
 uint32_t pred_factor(unsigned ratio, unsigned v2);  // F = floor((ratio x V2' + 2^9) / 2^10), 16 bits
 uint32_t pred_window_activity(uint32_t s, uint32_t rr);
 uint32_t pred_ewma(uint32_t state, uint32_t input, unsigned shift);
+uint32_t pred_busy_activity(uint32_t a, unsigned busy);  // ab = min(floor(a x 400 / busy), 2^24-1)
+uint32_t pred_busy_sample(uint32_t block_busy);           // v = min(floor(BS x 8389 / 2^10), 32768)
+// Next U from a counting block; jump is set when U loads v
+uint32_t pred_busy_step(uint32_t u, uint32_t v, bool first, bool *jump);
+uint32_t pred_busy_factor(uint32_t f, uint32_t u);        // FU = floor(F x U / 2^15)
 uint32_t pred_power(uint32_t a, uint32_t f, uint32_t lt, uint32_t vleak, bool dynamic);
 // Count of upper ticks out of ten by ten compares
 unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high);
@@ -41,7 +55,6 @@ struct PredCapState {
   unsigned lo = 15, n = 0, j = 0;
   unsigned ceiling = 15;
   uint32_t e_eff = 0;  // E' of the latest tick
-  uint32_t budget = 0;
   int32_t error = 0;   // PPB - P100B of the latest tick, saturated to 16 bits
   uint32_t word() const { return (lo & 15) | ((n & 15) << 4) | ((j & 15) << 8); }
 };
@@ -68,32 +81,34 @@ struct PredWindow {
   std::array<unsigned, kPredStates> ratio{}, v2{}, vleak{};  // factors of window k for each state
 };
 
-// The specified law is the per-state activity with idle windows and a hold of five windows. A used
-// window (steady, clean, and with idle_rule set not idle) enters only after hold further windows
-// that are each clean and, with idle_rule set, not idle. It updates the single activity and A[p]
-// of its state, and clears p's age. Ages rise at every block end and saturate at fresh + 1; a state
-// is fresh while its age is at most fresh. A stale state takes the A of the nearest fresh state,
-// the lower one on a tie, and with no state fresh every state takes the single activity, which is
-// ACT_INIT until a window has entered. A window that enters at a fresh p and moves A[p] by more
-// than band / 256 of its old value ends the freshness of every other fresh state. A window is
-// idle with work pending low in at least idle_low of its cycles, and a stretched window k is clean
-// if one of windows k - stretch_quiet - 1 to k - 2 was stretched.
-// Sweep options: per_state clear predicts every state from the single activity; idle_rule clear
-// with hold 1 is the law of release 1.4; idle_box_measured enters a steady idle window's P1us in
-// PPB; scale multiplies the other fresh states' A by the present state's change instead of ending
-// their freshness; reload loads A[p] of a stale p as a first window does. idle_low 64 with
-// stretch_quiet 0 (every stretched window unclean) is the law of release 1.5, and idle_low 400 the
-// first form of the idle rule. skip_after_idle keeps the window that follows an idle one out of
-// the used windows, without dropping held ones. stretch_max is the number of stretched cycles that
-// a window may hold and still be clean whatever came before it. clamp_shift bounds I to
-// E / 2^clamp_shift.
+// The specified law is the per-state activity with idle windows, a hold of five windows, the
+// activity per busy cycle and the busy share U. A used window (steady, clean, and with idle_rule set
+// not idle) enters only after hold further windows that are each clean and, with idle_rule set, not
+// idle. It updates the single activity and A[p] of its state with ab = a x 400 / busy, and clears
+// p's age. Ages rise at every block end and saturate at fresh + 1; a state is fresh while its age is
+// at most fresh. A stale state takes the A of the nearest fresh state, the lower one on a tie, and
+// with no state fresh every state takes the single activity, which is ACT_INIT until a window has
+// entered. A window that enters at a fresh p and moves A[p] by more than band / 256 of its old value
+// ends the freshness of every other fresh state. A window is idle with work pending low in at least
+// idle_low of its cycles, and a stretched window k is clean if one of windows k - stretch_quiet - 1
+// to k - 2 was stretched. Every table factor F is scaled by U, and PPB takes PP from the copy of the
+// latest cap tick.
+// Sweep options: busy clear is the law of release 1.5 (idle_low 200, the activity per window, U
+// held at 1.0, PPB from the live table); per_state clear predicts every state from the single
+// activity; idle_rule clear with hold 1 is the law of release 1.4; idle_box_measured enters a steady
+// idle window's P1us in PPB; scale multiplies the other fresh states' A by the present state's
+// change instead of ending their freshness; reload loads A[p] of a stale p as a first window does.
+// skip_after_idle keeps the window that follows an idle one out of the used windows, without
+// dropping held ones. stretch_max is the number of stretched cycles that a window may hold and still
+// be clean whatever came before it. clamp_shift bounds I to E / 2^clamp_shift.
 struct PredLaw {
+  bool busy = true;
   bool per_state = true;
   unsigned fresh = 12;
   unsigned band = 32;
   unsigned hold = 5;
   bool idle_rule = true;
-  unsigned idle_low = 200;
+  unsigned idle_low = kIdleLowBusy;
   bool skip_after_idle = true;
   bool idle_box_measured = false;
   bool scale = false;
@@ -101,14 +116,6 @@ struct PredLaw {
   unsigned stretch_max = 0;
   unsigned stretch_quiet = 5;
   unsigned clamp_shift = kCorrClampShift;
-  // Prototype: activity per busy cycle, and one busy share U (EWMA with shift busy_shift)
-  bool busy_norm = false;
-  unsigned busy_shift = 4;
-  bool busy_block = false;
-  unsigned freeze_shift = 0;
-  bool box_tick = false;
-  bool latch_n = false;
-  unsigned busy_jump = 0;  // a block U moves by more than U / 2^busy_jump loads it (0 off)  // lo and n change only at j = 0 or with a new budget  // PPB takes the table of the latest cap tick  // I holds while |e| > E / 2^freeze_shift (0 off)  // U from block busy sums, a block with an idle window left out
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();
@@ -126,16 +133,22 @@ struct PredTrace {
   // The window that closed
   bool steady = false, clean = false, idle = false, used = false;
   unsigned stretched = 0, low = 0;  // cycles stretched and with work pending low
+  unsigned busy = 0;                // cycles with work pending, busy_k
   bool dropped = false;       // held-back windows were dropped because this one was stretched or idle
   unsigned dropped_count = 0;
   unsigned held = 0;            // windows held back after this window end
   bool box_stretched = false;  // this window held a stretch and entered PPB as predicted
   bool box_measured = false;   // this window was steady and idle and entered PPB as measured
+  bool box_predicted = false;  // this window entered PPB as predicted
+  uint32_t box_pp = 0;         // PP[p] that it took, from the cap tick's copy under the busy law
+  uint32_t x = 0;              // what it entered in PPB
 
   // The window that entered the activity at this window end
   bool window_used = false;  // a window entered
   uint64_t entered_index = 0;
   uint32_t s = 0, rr = 0, a_window = 0;
+  unsigned busy_window = 0;  // busy cycles of the entering window
+  uint32_t a_busy = 0;       // its activity per busy cycle, which entered A and A[p]
   unsigned ratio = 0;
   bool first = false;  // it loaded the single activity
   unsigned state = 0;
@@ -146,13 +159,20 @@ struct PredTrace {
 
   // Ages after this window end's updates, and whether a block ended
   bool block_end = false;
+
+  // Busy share at a block end
+  uint32_t block_busy = 0;     // BS
+  bool block_counted = false;  // ten windows, none idle
+  uint32_t busy_sample = 0;    // v
+  bool busy_loaded = false;    // U loaded v (first counting block or a jump)
+  uint32_t busy_share = kBusyOne;  // U after this window end, as the table uses it
   std::array<unsigned, kPredStates> age{};
 
   // The table formed at this window end
   bool formed = false;
   bool from_act_init = false;  // the single activity was ACT_INIT
   uint32_t a = 0, lt = 0;
-  std::array<uint32_t, kPredStates> a_q{}, f{}, vleak{}, pp{};
+  std::array<uint32_t, kPredStates> a_q{}, f{}, fu{}, vleak{}, pp{};
   std::array<unsigned, kPredStates> ratio_q{}, v2_q{};
   std::array<unsigned, kPredStates> source{};  // state of each a_q, kPredSourceSingle for the single
 };
@@ -176,7 +196,10 @@ class Predictor {
   void advance(uint64_t cycle);
 
   const PredTable &table() const { return table_; }
-  void snap_tick() { tick_table_ = table_; }
+  // Cap tick in this cycle: PP and the valid bit as visible now, shown from the next cycle
+  void snap_tick();
+  const PredTable &tick_table() const { return tick_table_; }
+  uint32_t busy_share() const { return busy_u_; }
   uint32_t ppb() const { return ppb_; }
   uint32_t activity() const { return act_ >> 8; }
   uint32_t activity_raw() const { return act_; }  // 24.8
@@ -210,8 +233,8 @@ class Predictor {
   struct Held {
     uint64_t index = 0;
     unsigned p = 0, ratio = 0, remaining = 0;
-    uint32_t s = 0, rr = 0, a = 0;
-    unsigned busy = 400;
+    uint32_t s = 0, rr = 0, a = 0, ab = 0;
+    unsigned busy = 0;
   };
   std::deque<Held> queue_;
   void enter(const Held &h, unsigned shift);
@@ -219,9 +242,11 @@ class Predictor {
   // Activity
   uint32_t act_ = 0;  // 24.8
   bool act_seen_ = false;
-  uint32_t busy_u_ = 400u << 8;  // busy cycles of a window, 8 fraction bits
-  bool busy_seen_ = false;
-  uint32_t block_busy_ = 0;
+
+  // Busy share
+  uint32_t busy_u_ = kBusyOne;  // U, UQ1.15
+  bool busy_seen_ = false;      // a block has counted since reset
+  uint32_t block_busy_ = 0;     // BS so far
   unsigned block_windows_ = 0;
   bool block_idle_ = false;
   uint64_t entries_ = 0;
@@ -234,7 +259,9 @@ class Predictor {
   std::array<unsigned, kPredStates> age_{};
 
   // Table
-  PredTable table_, tick_table_;
+  PredTable table_;
+  PredTable tick_table_, tick_next_;  // PT, and the copy of a tick in this cycle
+  bool tick_pending_ = false;
   std::array<uint32_t, kPredStates> work_{};
   bool move_pending_ = false;
   uint64_t move_due_ = 0;
@@ -253,7 +280,8 @@ class Predictor {
   PredTrace trace_;
 };
 
-// Hand-worked cases of the hold, idle windows, ACT_INIT, ages, the band and the fill; failures
+// Hand-worked cases of the hold, idle windows, ACT_INIT, ages, the band, the fill, the busy share
+// and the cap tick's copy; failures
 int pred_selftest();
 
 }  // namespace alb
