@@ -24,8 +24,10 @@ void PredReference::step(const alb::Model &model) {
   const alb::PredTrace &t = model.predictor().trace();
   if (t.cycle == last_cycle_ || t.cycle == 0) return;
   last_cycle_ = t.cycle;
+  const bool busy_law = alb::pred_law().busy;
   if (t.window_used) {
-    const double x = double(t.s) * 1024.0 / double(t.ratio);
+    double x = double(t.s) * 1024.0 / double(t.ratio);
+    if (busy_law) x *= double(alb::kWindowCycles) / double(t.busy_window);
     const unsigned shift = (model.active_word(ALB_EST_K) >> 16) & 15;
     a_real_ = seen_ ? a_real_ + (x - a_real_) / std::ldexp(1.0, static_cast<int>(shift)) : x;
     seen_ = true;
@@ -49,13 +51,19 @@ void PredReference::step(const alb::Model &model) {
       if (std::fabs(t.a_state - a_state_real_[p]) > state_slack) miss("state activity", t.a_state, a_state_real_[p]);
     }
   }
+  // Busy share: a real EWMA of v / 32768, loaded where the fixed-point U loaded
+  if (busy_law && t.block_counted) {
+    const double v = double(t.busy_sample) / alb::kBusyOne;
+    u_real_ = t.busy_loaded ? v : u_real_ + (v - u_real_) / std::ldexp(1.0, alb::kBusyShift);
+    blocks++;
+  }
   if (t.formed) {
     tables++;
     for (unsigned q = 0; q < alb::kPredStates; q++) {
       // Before the first entering window the single activity is ACT_INIT, an exact register value
       const bool own = alb::pred_law().per_state && t.source[q] < alb::kPredStates;
       const double a_q = own ? a_state_real_[t.source[q]] : (t.from_act_init ? double(t.a) : a_real_);
-      const double dyn = q >= 2 ? a_q * t.ratio_q[q] * t.v2_q[q] / std::ldexp(1.0, 25) : 0.0;
+      const double dyn = q >= 2 ? a_q * t.ratio_q[q] * t.v2_q[q] * u_real_ / std::ldexp(1.0, 25) : 0.0;
       const double real = std::min(dyn + double(t.lt) * t.vleak[q] / 32768.0, 1048575.0);
       const double slack = 0.001 * real + 3.0;
       worst_pp = std::max(worst_pp, std::fabs(t.pp[q] - real) / slack);

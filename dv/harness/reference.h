@@ -91,11 +91,12 @@ class Reference {
 std::string reason_name(int reason);
 
 // Double-precision model of the predicted-power law. The activity is kept as a real EWMA of
-// s x 1024 / ratio over the windows that the estimator used (per state as well under the per-state
-// law, which takes its freshness and fill decisions from the predictor's trace); every table formed
-// is recomputed from it with the same temperature and factors; at every cap tick the correction, E' and n are
-// recomputed in real arithmetic from the fixed-point error PPB - P100B and the state before the
-// tick. Each check has its bound:
+// s x 1024 / ratio x 400 / busy over the windows that the estimator used (per state as well under
+// the per-state law, which takes its freshness and fill decisions from the predictor's trace). U is a
+// real EWMA of v / 32768 over the blocks that counted, loaded where the fixed-point U loaded. Every
+// table formed is recomputed from them with the same temperature and factors, and with F x U; at
+// every cap tick the correction, E' and n are recomputed in real arithmetic from the fixed-point
+// error PPB - P100B and the state before the tick. Each check has its bound:
 //  - a: 0.05% of the real activity plus 3 units (the reciprocal's floor, the window floor and the
 //    EWMA floor);
 //  - PP: 0.1% of the real power plus 3 mW (a, the rounding of F and the two floors);
@@ -111,7 +112,7 @@ class PredReference {
   void tick(uint32_t budget, uint32_t ppb, uint32_t p100b, const alb::PredTable &table, const alb::PredCapState &before,
             const alb::PredCapState &after, int kp, int ki, unsigned eshift);
 
-  uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
+  uint64_t windows = 0, blocks = 0, tables = 0, ticks = 0, misses = 0;
   double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0;  // share of each bound used
   double drift = 0;  // largest |I - I_real| with I_real integrated in real arithmetic since reset
   std::string first;
@@ -124,6 +125,7 @@ class PredReference {
   std::array<bool, alb::kPredStates> state_seen_{};
   uint64_t last_cycle_ = 0;
   double corr_real_ = 0;
+  double u_real_ = 1.0;
 };
 
 }  // namespace harness

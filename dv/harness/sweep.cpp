@@ -894,9 +894,12 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  // Cap law: the model's law unless an option sets a part of it. --law=single predicts every state
-  // from the single activity; --idle-rule=0 with --hold=1 is the rule of release 1.4.
+  // Cap law: the model's law unless an option sets a part of it. --law-busy=0 is the law of release
+  // 1.5, --law=single predicts every state from the single activity, and --idle-rule=0 with --hold=1
+  // is the rule of release 1.4.
   alb::PredLaw law;
+  law.busy = std::atoi(arg(argc, argv, "--law-busy", "1")) != 0;
+  if (!law.busy) law.idle_low = alb::kIdleLowReleased;
   const std::string law_arg = arg(argc, argv, "--law", law.per_state ? "state" : "single");
   if (law_arg != "single" && law_arg != "state") {
     std::printf("sweep: --law must be single or state\n");
@@ -911,13 +914,6 @@ int main(int argc, char **argv) {
   alb::trim_law.adjacent = static_cast<unsigned>(std::atoi(arg(argc, argv, "--adjacent", "0")));
   law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
   law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
-  law.busy_norm = std::atoi(arg(argc, argv, "--busy-norm", "0")) != 0;
-  law.busy_shift = static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-shift", "4")));
-  law.busy_block = std::atoi(arg(argc, argv, "--busy-block", "0")) != 0;
-  law.freeze_shift = static_cast<unsigned>(std::atoi(arg(argc, argv, "--freeze-shift", "0")));
-  law.box_tick = std::atoi(arg(argc, argv, "--box-tick", "0")) != 0;
-  law.latch_n = std::atoi(arg(argc, argv, "--latch-n", "0")) != 0;
-  law.busy_jump = static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-jump", "0")));
   law.idle_low =
       static_cast<unsigned>(std::atoi(arg(argc, argv, "--idle-low", std::to_string(law.idle_low).c_str())));
   if (law.idle_low < 1 || law.idle_low > static_cast<unsigned>(kWindowCycles)) {
@@ -1073,6 +1069,11 @@ int main(int argc, char **argv) {
                 static_cast<uint32_t>(trim_cfg >= 0 ? trim_cfg : ALB_TRIM_CFG_RESET),
                 static_cast<uint32_t>(trim_cfg2 >= 0 ? trim_cfg2 : ALB_TRIM_CFG2_RESET),
                 clean_margins ? ", margins 30 to 32 on every monitor" : "");
+  if (law.busy)
+    std::printf("sweep: activity per busy cycle, busy share U from blocks without an idle window, PPB from the "
+                "cap tick's table\n");
+  else
+    std::printf("sweep: release 1.5 law, activity per window, PPB from the live table\n");
   if (law.skip_after_idle) std::printf("sweep: the window after an idle window is not used\n");
   std::printf("sweep: a used window enters after %u clean windows (%u stretched cycles or fewer, or a stretched "
               "window 2 to %u windows before), idle windows (work pending low in %u of %d cycles) %s, an idle window "
