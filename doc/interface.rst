@@ -789,21 +789,24 @@ cycle S0+400(k+1). A cycle is stretched if o_droop_stretch or
 o_pre_stretch is high in it. A window is stretched if at least one of its
 cycles was stretched, and a window before the first window after reset
 counts as not stretched. Window k is clean if it is not stretched, or if at
-least one of windows k-6 to k-2 was stretched. A window is idle if
-``i_work_pend`` was low in at least 200 of cycles S0+400k to S0+400k+399,
-the cycles whose events it counts. A window that is steady, clean and not
-idle is used, unless the window before it was idle (the first window after
-reset has none). That window holds the ramp of the load back after the
-gap, so it is left out as well, but it drops no held window.
+least one of windows k-6 to k-2 was stretched. The busy count busy_k (0 to
+400) is the number of cycles S0+400k to S0+400k+399, the cycles whose
+events window k counts, in which ``i_work_pend`` was high. Window k is idle
+if busy_k = 0. A window that is steady, clean and not idle is used, unless
+the window before it was idle (the first window after reset has none). That
+window holds the ramp of the load back after the gap, so it is left out as
+well, but it drops no held window.
 
 The prediction stands for the power that the cluster draws while it works
-under its present load. A load whose queue empties for fewer than 200
-cycles of every window (a stream of short kernels) is therefore learned with
-its gaps in the count, and so is a load that stretches the clock every few
-windows (issue hints or short droops), because that is what the cluster
-draws under it. A gap of a microsecond that lies across two windows makes
-at least one of them idle, and the other is left out as the window before
-or after an idle one. A window that is not clean holds a stretch that
+under its present load. The activity is therefore learned per busy cycle,
+and the share of busy cycles enters the table separately as the busy share
+U, so a load whose queue empties for part of every window (a stream of
+kernels) is learned whatever that part is. A load that stretches the clock
+every few windows (issue hints or short droops) is learned with the stretch
+in the count, because that is what the cluster draws under it. A gap of a
+microsecond that lies on one window makes it idle, and one that lies across
+two windows leaves both busy for part of the window. A window that is not
+clean holds a stretch that
 follows at least five windows without one, or follows such a window, and
 such a stretch is taken as a launch. A stretched cycle halves the progress
 of the cores, so these windows would understate the activity of the load
@@ -826,13 +829,18 @@ at S0+400(k+D+1):
 
 * a_k = min(floor(s x RR[p] / 2^12), 2^24-1), the window's count scaled to
   an FLL ratio of 1,024, with RR as complete in S0+400(k+1)
-* the first window to enter after reset loads A = a_k x 2^8, and every
-  later one gives A + floor((a_k x 2^8 - A) / 2^K), in signed arithmetic
+* ab_k = min(floor(a_k x 400 / busy_k), 2^24-1), the activity per busy
+  cycle (busy_k is at least 1 in a used window, and ab_k = a_k at 400)
+* the first window to enter after reset loads A = ab_k x 2^8, and every
+  later one gives A + floor((ab_k x 2^8 - A) / 2^K), in signed arithmetic
   with the division rounded toward minus infinity, where K is EST_K.k_act
   as visible in S0+400(k+D+1)
-* A[p] is updated from a_k in the same way: the first window to enter at p
+* A[p] is updated from ab_k in the same way: the first window to enter at p
   after reset loads it, and every later one takes the same step with the
   same K
+
+ab_k is needed only when window k enters, D windows after it closed, so a
+sequential divider may form it within one window.
 
 A and every A[q] are 32 bits with 8 fraction bits. They are 0 after reset
 and keep their values across a resync and a table adoption. Until a window
@@ -859,6 +867,37 @@ A cap pattern visits both states of its pair within ten ticks, so both stay
 fresh. Through an idle gap no window enters, and every state keeps the
 activity of the last window that entered at it.
 
+Busy share. U (16 bits, 1.0 = 32,768) is the share of busy cycles of the
+load. It is formed over the blocks of P100B, and BS is the sum of busy_k
+over every window of a block, whatever the window's state, transition,
+gate or stretch (12 bits, at most 4,000). A block counts if it holds ten
+windows and none of them is idle, so the first block after reset never
+counts. At the end of a block that counts, at the window end at which the
+block's PPB sum is formed and before that window end's table:
+
+* v = min(floor(BS x 8389 / 2^10), 32768), so BS = 4,000 gives 32,768
+* if no block has counted since reset, or |v - U| > floor(U / 2^PRED_BUSY_JUMP),
+  U becomes v
+* otherwise U becomes U + floor((v - U) / 2^PRED_BUSY_SHIFT), in signed
+  arithmetic with the division rounded toward minus infinity
+
+A block that does not count leaves U alone. U is 32,768 after reset and
+keeps its value across a resync and a table adoption. The constants are
+fixed in the design and have no register field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Use
+   * - PRED_BUSY_SHIFT
+     - 3
+     - step of U, (v - U) / 8
+   * - PRED_BUSY_JUMP
+     - 3
+     - U loads v when they differ by more than U / 8
+
 Activity of a state. The table formed at S0+400(k+1) takes, with the
 activities and ages after that window end's updates:
 
@@ -878,7 +917,9 @@ window k's latch for an active q with g_q >= 1, else the table entries
 visible in S0+400(k+1)):
 
 * F[q] = min(floor((R[q] x V2'[q] + 2^9) / 2^10), 65535)
-* dyn[q] = floor(a_q x F[q] / 2^15) for q = 2 to 15, and 0 for P0 and P1,
+* FU[q] = floor(F[q] x U / 2^15), with U after this window end's update
+  (FU[q] = F[q] at U = 32,768)
+* dyn[q] = floor(a_q x FU[q] / 2^15) for q = 2 to 15, and 0 for P0 and P1,
   whose clock is gated
 * leak[q] = floor(lt x VLEAK'[q] / 2^15)
 * PP[q] = min(dyn[q] + leak[q], 2^20-1), milliwatts
@@ -890,8 +931,8 @@ Every product is exact before the stated rounding. The working copy moves
 to the table that the cap controller reads in one cycle, S0+400(k+1)+191,
 and the new table is visible from S0+400(k+1)+192. A snapshot in any
 cycle therefore holds one whole table. The list takes two 16 x 16 products
-for a_k, four for each state (F, a in two halves, the leakage) and fits
-well inside the 400 cycles of a window with the window's own list.
+for a_k, five for each state (F, FU, a in two halves, the leakage) and
+fits well inside the 400 cycles of a window with the window's own list.
 
 The valid bit of the table is cleared by reset and by a table adoption,
 and set by the next move. An adoption takes place in the cycle before
@@ -906,13 +947,20 @@ readable until the next move. A resync changes nothing here.
 
 Predicted boxcar. Beside P100B the estimator keeps PPB over the same
 windows and blocks, with each window's P1us replaced by its corrected
-prediction where the window was steady:
+prediction where the window was steady. The prediction is taken from PT,
+the copy of the table and its valid bit that the cap controller makes at
+every cap tick (see "Cap controller"):
 
-* x_k = min(max(PP[p] - floor(I / 2^8), 0), 2^20-1) if window k is steady
-  (clean or not, idle or not) and the valid bit is 1 in cycle S0+400(k+1),
-  with PP and the cap controller's correction I as visible in that cycle
+* x_k = min(max(PT[p] - floor(I / 2^8), 0), 2^20-1) if window k is steady
+  (clean or not, idle or not) and PT is valid in cycle S0+400(k+1), with
+  PT and the cap controller's correction I as visible in that cycle
 * x_k = P1us of window k otherwise (a window in transition, gated, at P0
-  or P1, or before the first table)
+  or P1, or before the first copy of a valid table)
+
+A table that moves between the tick that placed a window and the window
+itself (a load whose gap recurs every 10 us at one place) is then an error
+of the prediction that e sees, where the table of the window end would
+hide it.
 
 The block sums (24 bits), BX (27 bits) and PPB = min(floor(BX x 5243 /
 2^19), 2^20-1) are formed from x_k exactly as P100B from P1us, and PPB is
@@ -927,9 +975,12 @@ change nothing here. PPB is 0 after reset and keeps its value across a
 resync.
 
 The double-precision model takes the same entering windows with the same
-s, the same ages and the same source state of each a_q. It computes RR as
-2^22 / R[q], and the activities and the table in real arithmetic with the
-same temperature and factors. The fixed-point activity stays within 0.05%
+s, busy_k, ages and source state of each a_q. It computes RR as 2^22 /
+R[q], each entering window's activity as s x 1024 / R[p] x 400 / busy_k,
+and the activities in real arithmetic. U is a real EWMA of v / 32768 with
+the fixed-point v, over the blocks that counted, loaded where the
+fixed-point U loaded, and the table takes F[q] x U in real arithmetic with
+the same temperature and factors. The fixed-point activity stays within 0.05%
 plus 3 counts of it and every PP[q] within 0.1% plus 3 mW.
 
 Quantizer
@@ -1313,7 +1364,13 @@ At a cap tick B the controller reads the snapshot of B: the effective
 budget E committed at B, the table PP and its valid bit, PPB and P100B,
 all as visible in cycle B, and CAP_CFG and CAP_GAIN as committed at B. Its
 state is the correction I (32 bits signed, milliwatts with 8 fraction
-bits), lo, n and the pattern position j. With CAP_CFG.EN set and the valid
+bits), lo, n and the pattern position j.
+
+The copy of PP and the valid bit taken at B is PT, which the estimator's
+PPB reads. PT is shown from B+1 until the next tick replaces it. Every cap
+tick takes the copy, whether CAP_CFG.EN is set or not and also when a
+restarting sync later abandons the tick. Reset clears PT to 0 and not
+valid, and a table adoption leaves it as it is. With CAP_CFG.EN set and the valid
 bit 1 the tick computes, in this order:
 
 * e = PPB - P100B, saturated to [-32768, 32767]
@@ -1336,7 +1393,9 @@ applies from the tick that computes it, at the position j reached. A budget
 committed at B sets lo and n at the tick of B.
 
 The error e compares the prediction with the estimate over the same
-windows, so a step of E, lo or n moves PPB and P100B alike. It keeps its
+windows, so a step of E, lo or n moves PPB and P100B alike. Because PPB
+takes each window's prediction from the copy of a tick, e also carries the
+part of the error that comes from the table moving between ticks. It keeps its
 meaning whichever of the cap, the policy, the QoS floor or a limit sets the
 command, so I moves at every tick with no hold for a saturated limiter,
 and the clamp to an eighth of the budget bounds it. In steady state P100B
@@ -3802,7 +3861,8 @@ Where requests meet
      - the table keeps the factors of window k's latch; the change reaches
        the table formed at the end of the first window whose latch holds it
    * - CAP_CFG.EN cleared at B
-     - the ceiling of B is 15; I, lo, n and j hold; the table and PPB go on
+     - the ceiling of B is 15; I, lo, n and j hold; the table, the copy PT
+       of B and PPB go on
    * - CAP_CFG.EN set again at B
      - the tick of B steps from the held I, lo, n and j
    * - CAP_CFG or CAP_GAIN commit at a cap tick B
@@ -3822,16 +3882,16 @@ Where requests meet
      - the tick is abandoned and the run, the working copy and a pending
        move are dropped. I, lo, n, j and the ceiling take their reset
        values (0, 15, 0, 0, 15), PP, PPB, A and every A[q] are 0, every
-       age is FRESH + 1, the held-back windows are dropped and the valid bit
-       is 0. A new run starts in the first cycle after reset, and the first
+       age is FRESH + 1, the held-back windows are dropped, the valid bit
+       is 0, PT is 0 and not valid, and U is 32,768. A new run starts in the first cycle after reset, and the first
        table is formed at the first window end at which RR is complete, from
        ACT_INIT (or, with ACT_INIT = 0, once a window has entered)
    * - access to CAP_STATE, CAP_CORR or PRED in the first cycle after
        reset
      - one wait state, then 0x00F, 0 and 0
    * - restarting sync in B+1 to B+15 of a cap tick
-     - the tick is abandoned and I, lo, n and j stay; j becomes 0 and the
-       cap tick at the sync steps with j = 0
+     - the tick is abandoned and I, lo, n and j stay, while PT keeps the
+       copy of B; j becomes 0 and the cap tick at the sync steps with j = 0
    * - restarting sync outside a tick's schedule
      - j becomes 0; the cap tick at the sync steps with j = 0
    * - hint valid in every cycle
