@@ -5520,6 +5520,104 @@ TEST_SET=all TESTS='^pred_'``), with no mismatch against the model.
 
 
 
+Sweep results with loads that idle part of every window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cap law of "Power prediction" learns the activity per busy cycle and
+scales the table by the busy share U, and PPB takes its prediction from the
+copy of the table made at each cap tick. ``--cases=gapload`` runs the
+load steps of dipload with one gap per window in which ``i_work_pend`` is
+low and no events arrive, of a length drawn from ``--dip-min`` to
+``--dip-max`` cycles. We ran every case below with ``make sweep
+SWEEP_JOBS=8 SWEEP_ARGS='...'``, once with the law of the specification
+and once with ``--law-busy=0`` added, which selects the law of release 1.5
+(idle at 200 low cycles, the activity per window, U held at 1.0, PPB from
+the live table). Each entry gives the runs over 3% and the worst 100 us
+window from 300 us after the step, over the reachable runs. For the idle
+cases it gives the largest excess over the budget after the launch, to
+which the 3% target does not apply.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - ``SWEEP_ARGS``
+     - Reachable runs
+     - Busy-share law
+     - Release 1.5 law
+   * - ``--cases=gapload --dip-min=100 --dip-max=150``
+     - 15
+     - 2, 3.35%
+     - 13, 5.93%
+   * - ``--cases=gapload --dip-min=200 --dip-max=260``
+     - 15
+     - 7, 4.15%
+     - 15, 47.86%
+   * - ``--cases=gapload --dip-min=300 --dip-max=380``
+     - 7
+     - 7, 10.64%
+     - 7, 58.13%
+   * - ``--cases=dipload``
+     - 17
+     - 1, 3.23%
+     - 0, 2.79%
+   * - ``--cases=load``
+     - 48
+     - 2, 3.88%
+     - 0, 2.77%
+   * - ``--cases=idle`` (largest excess)
+     - 24
+     - 24, 13.95%
+     - 24, 13.95%
+   * - ``--cases=idledrain`` (largest excess)
+     - 24
+     - 24, 13.80%
+     - 24, 13.80%
+   * - ``--cases=bubble --gap-shift=0``
+     - 96
+     - 0, 1.97%
+     - 0, 1.62%
+   * - ``--cases=bubble --gap-shift=2``
+     - 96
+     - 0, 1.91%
+     - 0, 1.66%
+   * - ``--cases=bubble --gap-shift=4``
+     - 96
+     - 0, 1.70%
+     - 0, 1.67%
+   * - ``--cases=bubble --gap-shift=6``
+     - 96
+     - 5, 3.77%
+     - 0, 1.54%
+   * - ``--cases=hintload``
+     - 21
+     - 0, 2.21%
+     - 0, 1.53%
+   * - ``--cases=droopload``
+     - 21
+     - 0, 2.16%
+     - 0, 1.53%
+   * - ``--floors=3 --budgets=48 --levels=0.6,1.0``
+     - 48
+     - 0, 1.40%
+     - 0, 1.40%
+
+No run left a double-precision bound. The largest shares of a bound used
+were 99% of that of a and 90% of that of PP, both in the gapload case
+with gaps of 300 to 380 cycles, where a window of 20 to 100 busy cycles
+multiplies the floor of a_k by up to 20 in ab_k. Every other case used at
+most 47% and 69%.
+
+The law brings the gapload case with gaps of 200 to 260 cycles from 47.86%
+to 4.15%, but does not meet the target on every step. With gaps of 300 to
+380 cycles every reachable step is over 3%, and their commands span two to
+four P-states in one 100 us block (lo from 8 to 15). The
+bubble case with the gap across two windows at a shift of 6 windows and
+the load steps into P3/P4 at level 1.0 are over 3% under this law and not
+under the law of release 1.5. These misses are listed in the known issues.
+
+
+
 Results
 ~~~~~~~
 
