@@ -65,9 +65,8 @@ Cap target
   puts none over (worst 2.50%) and the per-state activity with the hold
   of one window put none over. D = 5 was kept because it gives the
   smallest excess after idle gaps with the longest drain, which is the
-  case the hold is for. At share 0 the load steps meet the target (worst
-  2.74%), and so does the 144-budget gate at every share
-  (``doc/verification.rst``, "Sweep results with idle windows").
+  case the hold is for. The 144-budget gate meets the target at every
+  share (``doc/verification.rst``, "Sweep results with idle windows").
 * A steady idle window enters its prediction in PPB, so the correction I
   learns the cost of bubbles in a held load. Through a long idle gap the
   same rule winds I toward its clamp (an eighth of the budget), and the
@@ -87,25 +86,29 @@ Cap target
   87% over its budget in P3/P4. Its budget is placed from the share of
   the first phase and lies below the power at the QoS floor P2 in a later
   memory-bound phase, so no law can meet it. It is a limit of the case.
-* A window is idle at 200 or more cycles without work pending, and a
-  stretched window is unclean only if no window two to six before it was
-  stretched. A stream of kernels whose queue empties for 200 cycles or
-  more in every window still teaches the activity nothing and keeps the
-  table of the last busy windows or ACT_INIT. A load that stretches the
-  clock once in seven windows or less often teaches it only the windows
-  that five unstretched windows follow (one in seven at that rate). Loads
-  with a gap of 70 to 90 cycles in every window, with a hint every 250 or
-  1,000 cycles or with a level-1 droop every 330 cycles are learned and
-  meet the target (``make sweep`` cases dipload, hintload, hintsparse and
-  droopload, worst 2.65%; harness cap_step_p4_dipload,
-  cap_step_p4_hintload and cap_step_p4_droopload, worst 2.11%).
-* In ``make sweep SWEEP_ARGS='--cases=dipload'`` one of 17 reachable steps
-  (0.7 to 0.85 of the load, budget 23,727 mW) spans two P-states in one
-  100 us block, with a tick at P12 and one at P14, and its worst window is
-  2.33% from the budget. The budget lies within the noise that the dips
-  give PP[13] from window to window, so lo moves between 12 and 13 from
-  tick to tick. The ceiling rule, not the learning of the load, makes the
-  span, and no change was tried for it.
+* A window is idle only with work pending low in all 400 cycles, and a
+  load whose queue empties for part of every window is learned per busy
+  cycle with the busy share U. Load steps into such a load still miss the
+  3% target in ``make sweep`` (``--cases=gapload``, 15 or 7 reachable
+  steps): 2 steps over 3% with gaps of 100 to 150 cycles (worst 3.35%), 7
+  with gaps of 200 to 260 (worst 4.15%) and all 7 with gaps of 300 to 380
+  (worst 10.64%, commands over two to four P-states in a 100 us block).
+  The law of release 1.5 puts 13, 15 and 7 over (worst 5.93%, 47.86% and
+  58.13%).
+* Three cases that the law of release 1.5 meets miss the target under the
+  busy-share law. ``--cases=load`` puts 2 of 48 steps over 3% (worst
+  3.88%, 0.5 to 1.0 of the load in P3/P4, where release 1.5 gives 2.77%),
+  ``--cases=bubble --gap-shift=6`` puts 5 of 96 over (worst 3.77%, the gap
+  across two windows in P6/P7 and P10/P11, one run spanning two
+  P-states), and ``--cases=dipload`` puts 1 of 17 reachable steps over
+  (3.23%, 0.5 of the load in P11/P12).
+* A stretched window is unclean only if no window two to six before it was
+  stretched, so a load that stretches the clock once in seven windows or
+  less often teaches the activity only the windows that five unstretched
+  windows follow (one in seven at that rate). Loads with a hint every 250
+  or 1,000 cycles or with a level-1 droop every 330 cycles are learned and
+  meet the target (``make sweep`` cases hintload and droopload, worst
+  2.21%).
 * With ``--band-mode=scale``, a sweep option that the specification does
   not use, the fixed-point activities leave the double-precision bound in
   the idle-gap case, because each scaling carries the error of the scaling
