@@ -97,11 +97,11 @@ Cap target
   58.13%).
 * Three cases that the law of release 1.5 meets miss the target under the
   busy-share law. ``--cases=load`` puts 2 of 48 steps over 3% (worst
-  3.88%, 0.5 to 1.0 of the load in P3/P4, where release 1.5 gives 2.77%),
+  3.88%, 0.35 to 1.0 of the load in P3/P4, where release 1.5 gives 2.77%),
   ``--cases=bubble --gap-shift=6`` puts 5 of 96 over (worst 3.77%, the gap
   across two windows in P6/P7 and P10/P11, one run spanning two
   P-states), and ``--cases=dipload`` puts 1 of 17 reachable steps over
-  (3.23%, 0.5 of the load in P11/P12).
+  (3.23%, a step down in P11/P12).
 * A stretched window is unclean only if no window two to six before it was
   stretched, so a load that stretches the clock once in seven windows or
   less often teaches the activity only the windows that five unstretched
