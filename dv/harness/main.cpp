@@ -2867,20 +2867,39 @@ int test_cap_idle_gap(Bench &bench) {
 // cycles, released by the reset hysteresis and hold. dip: a gap of 70 to 90 cycles with work
 // pending low and no events in every estimator window. Every 100 us average from 300 us to 900 us
 // after the step is held to 3% of the budget.
-int test_cap_stretch_load(Bench &bench, const std::string &kind) {
+//
+// gap: the case of a queue that runs empty for a large share of every window. The reset
+// configuration with POLICY_CFG 0x02F (POLICY_MIN 15, so the ceiling alone sets the command), a
+// load of 4 events a cycle at P15 stepping to 15 at every instance, the budget midway between PRED
+// of P8 and P9 as read over APB, and from the step one gap of gap_min to gap_max cycles in every
+// estimator window, with work pending low and no events. Every 100 us average from 300 us to
+// 600 us after the step is held to 3% of the budget.
+int test_cap_stretch_load(Bench &bench, const std::string &kind, int gap_min = 0, int gap_max = 0,
+                          const std::string &suffix = "") {
   bench.sync_interval = 64 * kGridCycles * 4;
   common_setup(bench);
-  const bool dip = kind == "dip";
-  const double low = (dip ? 5.0 : 8.0) / 15, high = (dip ? 12.0 : 11.0) / 15;
-  const double duty = dip ? 0.8 : 1.0;  // dips of 80 cycles in 400 on average
+  const bool dip = kind == "dip", gap = kind == "gap";
+  double low = (dip ? 5.0 : 8.0) / 15, high = (dip ? 12.0 : 11.0) / 15;
+  double duty = dip ? 0.8 : 1.0;  // dips of 80 cycles in 400 on average
+  if (gap) {
+    low = 4.0 / 15;
+    high = 1.0;
+    duty = 1.0 - 0.5 * (gap_min + gap_max) / kWindowCycles;
+  }
   struct Plan {
     double from, to, place;
   };
-  const Plan plans[kInstances] = {{low, high, 0.5}, {low, high, 0.25}, {low, high, 0.75}, {high, dip ? 0.6 : low, 0.5}};
+  Plan plans[kInstances] = {{low, high, 0.5}, {low, high, 0.25}, {low, high, 0.75}, {high, dip ? 0.6 : low, 0.5}};
+  if (gap)
+    for (Plan &plan : plans) plan = {low, high, 0.5};
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
-    for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 100u * (j + 1));
-    lane.write_cfg(ALB_UTIL_HYST, 10);
+    if (gap) {
+      lane.write_cfg(ALB_POLICY_CFG, 0x02F);
+    } else {
+      for (int j = 0; j < 7; j++) lane.write_cfg(ALB_UTIL_EDGE(j), 100u * (j + 1));
+      lane.write_cfg(ALB_UTIL_HYST, 10);
+    }
     lane.commit();
     lane.thermal.set_junction(60);
     lane.thermal.set_sink(55);
@@ -2894,11 +2913,31 @@ int test_cap_stretch_load(Bench &bench, const std::string &kind) {
   const uint64_t learned = bench.first_sync + us(500), step = learned + us(400);
   bench.run(learned);
   uint32_t budget[kInstances];
+  uint32_t pred[kInstances][2] = {};
+  int pred_reads = 0;
+  if (gap) {
+    for (int n = 0; n < kInstances; n++)
+      for (int q = 0; q < 2; q++)
+        bench.lane(n).read(ALB_PRED(8 + q), [&bench, &pred, &pred_reads, n, q](uint32_t data, bool error,
+                                                                              uint64_t at) {
+          if (error) bench.lane(n).fail(at, "PRED read error");
+          pred[n][q] = data & 0xFFFFFu;
+          pred_reads++;
+        });
+    for (int c = 0; c < 2000 && pred_reads < 2 * kInstances; c++) bench.run(1);
+    bench.require(pred_reads == 2 * kInstances, "PRED reads not done");
+  }
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
     const alb::PredTable &table = lane.model().predictor().table();
     bench.require(table.valid, "no valid table before the budget");
-    budget[n] = static_cast<uint32_t>(table.pp[8] + plans[n].place * (table.pp[9] - table.pp[8]));
+    if (gap) {
+      budget[n] = (pred[n][0] + pred[n][1]) / 2;
+      std::printf("%s load inst %d: PRED(8) %u mW, PRED(9) %u mW, budget %u mW\n", kind.c_str(), n, pred[n][0],
+                  pred[n][1], budget[n]);
+    } else {
+      budget[n] = static_cast<uint32_t>(table.pp[8] + plans[n].place * (table.pp[9] - table.pp[8]));
+    }
     lane.send_budget(budget[n]);
   }
   bench.run(step - us(20) - bench.cycle);
@@ -2922,6 +2961,7 @@ int test_cap_stretch_load(Bench &bench, const std::string &kind) {
       lane.activity.set_pulses(250);
     }
     if (dip) lane.activity.set_quiet_dips(kWindowCycles, 70, 90, phase);
+    if (gap) lane.activity.set_quiet_dips(kWindowCycles, gap_min, gap_max, phase);
     lane.activity.set_level(plans[n].to, 120);
   }
   if (kind == "droop")
@@ -2941,7 +2981,8 @@ int test_cap_stretch_load(Bench &bench, const std::string &kind) {
   for (int n = 0; n < kInstances; n++) entries[n] = bench.lane(n).model().predictor().entries();
   std::vector<double> worst(kInstances, 0.0);
   std::vector<int> span(kInstances, 0), cmd_low(kInstances, 15), cmd_high(kInstances, 0);
-  for (int block = 0; block < 6; block++) {
+  const int blocks = gap ? 3 : 6;
+  for (int block = 0; block < blocks; block++) {
     const uint64_t block_start = bench.cycle;
     std::vector<int> block_low(kInstances, 15), block_high(kInstances, 0);
     for (int w = 0; w < static_cast<int>(us(100) / kWindowCycles); w++) {
@@ -2986,7 +3027,7 @@ int test_cap_stretch_load(Bench &bench, const std::string &kind) {
     bench.metric("hint_pulses", static_cast<double>(pulses), "count", ">=4000");
     bench.require(pulses >= 4000, "too few hints presented");
   }
-  const std::string name = "cap_step_p4_" + kind + "load";
+  const std::string name = "cap_step_p4_" + kind + "load" + suffix;
   bench.metric((name + "_power_error").c_str(), 100.0 * worst_all, "%", "<=3");
   bench.metric((name + "_pstate_span").c_str(), span_all, "pstates", "<=1");
   bench.require(worst_all <= 0.03, "100 us average power outside 3% of budget");
@@ -3374,9 +3415,20 @@ int main(int argc, char **argv) {
   }
   if (test == "cap_step_load") {
     const std::string load = plusarg(argc, argv, "load", "");
-    if (load != "hint" && load != "droop" && load != "dip") {
-      std::printf("TEST FAILED: +load must be hint, droop or dip\n");
+    if (load != "hint" && load != "droop" && load != "dip" && load != "gap") {
+      std::printf("TEST FAILED: +load must be hint, droop, dip or gap\n");
       return 2;
+    }
+    if (load == "gap") {
+      const int gap_min = std::atoi(plusarg(argc, argv, "gap_min", "200").c_str());
+      const int gap_max = std::atoi(plusarg(argc, argv, "gap_max", "260").c_str());
+      if (gap_min < 1 || gap_max < gap_min || gap_max >= kWindowCycles) {
+        std::printf("TEST FAILED: +gap_min and +gap_max must satisfy 1 <= min <= max < %d\n", kWindowCycles);
+        return 2;
+      }
+      std::printf("harness: one gap of %d to %d cycles in every estimator window after the step\n", gap_min,
+                  gap_max);
+      return test_cap_stretch_load(bench, load, gap_min, gap_max, plusarg(argc, argv, "suffix", ""));
     }
     return test_cap_stretch_load(bench, load);
   }
