@@ -1502,6 +1502,8 @@
       "pred_i4_gaps": test_pred_i4();
       "pred_m1_gated_hold": test_pred_m1();
       "pred_m2_idle_launch": test_pred_m2();
+      "pred_busy_share": test_pred_busy_share();
+      "pred_busy_tick_table": test_pred_busy_tick_table();
       default: begin
         $error("unknown test %s", name);
         errors++;

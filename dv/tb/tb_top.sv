@@ -2943,5 +2943,6 @@ module tb_top;
   `include "tb_edge_cycles.svh"
   `include "tb_boot_brake_tests.svh"
   `include "tb_ewma_tests.svh"
+  `include "tb_busy_tests.svh"
 
 endmodule

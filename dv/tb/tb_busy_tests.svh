@@ -1,0 +1,177 @@
+  // BUSY SHARE TESTS
+
+  // Per-window work profile, indexed by the window count from S0. A planned window holds
+  // busy_plan[k] cycles with work pending, centred in it, and no events outside them. The last
+  // cycle before and the first cycle after a planned window are low as well, so that the window's
+  // busy count stays exact if the design samples i_work_pend one cycle from the model's window.
+  logic busy_on = 1'b0;
+  int busy_load = 10;
+  int busy_late_load = 0;  // load of windows 5 to 9 of every ten, 0 for busy_load
+  int busy_plan[longint];
+  int busy_peak[longint];  // load in the busy cycles of a planned window
+
+  function automatic logic busy_short(input longint window);
+    return busy_plan.exists(window) && busy_plan[window] < PRED_WINDOW;
+  endfunction
+
+  always @(negedge clk) begin
+    longint offset, window;
+    int position, start, load, settled;
+    logic pend;
+    if (busy_on) begin
+      offset = alb_model_cycle() - alb_model_s0();
+      window = offset >= 0 ? offset / PRED_WINDOW : -1;
+      position = offset >= 0 ? int'(offset % PRED_WINDOW) : 0;
+      pend = 1'b1;
+      load = busy_late_load > 0 && window >= 0 && window % 10 >= 5 ? busy_late_load : busy_load;
+      if (busy_plan.exists(window)) begin
+        start = (PRED_WINDOW - busy_plan[window]) / 2;
+        pend = position >= start && position < start + busy_plan[window];
+        if (busy_peak.exists(window)) load = busy_peak[window];
+      end
+      if ((position == PRED_WINDOW - 1 && busy_short(window + 1)) ||
+          (position == 0 && busy_short(window - 1)))
+        pend = 1'b0;
+      work_pend = pend;
+      settled = alb_model_settled();
+      event_sum <= pend && settled >= 2 ? alb_model_pst_ratio(settled) * load / 50 : 0;
+    end
+  end
+
+  // HELPERS
+  // First window of a block (k mod 10 = 9) at least two windows ahead
+  function automatic longint busy_next_block();
+    longint window = (alb_model_cycle() - alb_model_s0()) / PRED_WINDOW + 2;
+    while (window % 10 != 9) window++;
+    return window;
+  endfunction
+
+  // Table formed at the end of window k, read after its move and before the next one
+  task automatic busy_table(input longint k, output int pp[16]);
+    longint visible = alb_model_s0() + PRED_WINDOW * (k + 1) + PRED_VISIBLE;
+    require(alb_model_cycle() < visible, $sformatf("table of window %0d already replaced", k));
+    wait_model_cycle(visible + 2);
+    pred_read_table(pp);
+    require(alb_model_cycle() < visible + PRED_WINDOW, $sformatf(
+            "table of window %0d read across the next move", k));
+  endtask
+
+  // PP[15] of the table against a reference, in hundredths of a percent
+  function automatic int busy_change(input int pp[16], input int ref_pp[16]);
+    return (pp[15] - ref_pp[15]) * 10000 / ref_pp[15];
+  endfunction
+
+  task automatic busy_report(input string what, input int pp[16], input int ref_pp[16]);
+    int change = busy_change(pp, ref_pp);
+    $display("[%s] %s: PP[15] %0d, reference %0d, change %s%0d.%02d%%", test_name, what, pp[15],
+             ref_pp[15], change < 0 ? "-" : "", (change < 0 ? -change : change) / 100,
+             (change < 0 ? -change : change) % 100);
+  endtask
+
+  // TESTS
+  // Held load at P15 with no binding budget. An idle window of 400 low cycles, a window with one
+  // busy cycle that carries twice the load, a block of ten windows with 100 busy cycles each (U
+  // jumps to a quarter), a block with one idle window (U holds) and a full block (U jumps back).
+  task automatic test_pred_busy_share();
+    int t0[16], pp[16];
+    int peak, change, dynamic;
+    longint k;
+    pred_start(10);
+    tel_ready_pct = 80;
+    pred_budget(20'hFFFFF);
+    pred_ticks_run(12);
+    pred_work = PRED_WORK_OFF;
+    pred_load = 0;
+    busy_load = 10;
+    busy_on = 1'b1;
+    peak = 2 * busy_load;
+    if (alb_model_pst_ratio(15) * peak / 50 > 32 * 15) peak = 32 * 15 * 50 / alb_model_pst_ratio(15);
+
+    // Idle window
+    phase = "busy share: window with 400 low cycles";
+    k = busy_next_block();
+    busy_table(k - 2, t0);
+    busy_plan[k] = 0;
+    busy_table(k + 9, pp);
+    busy_report("block with an idle window", pp, t0);
+    change = busy_change(pp, t0);
+    require(change >= -20 && change <= 20, $sformatf(
+            "table moved by %0d/100%% after a block with an idle window", change));
+
+    // One busy cycle. With K 1 the entry moves A halfway to twice the load, so the rise of PP[15]
+    // is half its dynamic part, which the later checks take as their scale.
+    phase = "busy share: window with 399 low cycles";
+    k += 10;
+    busy_plan[k] = 1;
+    busy_peak[k] = peak;
+    busy_table(k + PRED_HOLD + 1, pp);
+    busy_report($sformatf("entry of a window with one busy cycle at load %0d", peak), pp, t0);
+    dynamic = 2 * (pp[15] - t0[15]) * busy_load / (peak - busy_load);
+    require(pp[15] - t0[15] > t0[15] / 50, $sformatf(
+            "window with one busy cycle at load %0d of %0d did not enter scaled to 400 cycles: PP[15] %0d, before %0d",
+            peak, busy_load, pp[15], t0[15]));
+    busy_table(k + 14, pp);
+    busy_report("block after the window with one busy cycle", pp, t0);
+    $display("[%s] dynamic part of PP[15] from the entry: %0d mW", test_name, dynamic);
+    require((t0[15] - pp[15]) * 10000 >= 50 * dynamic && (t0[15] - pp[15]) * 10000 <= 230 * dynamic,
+            $sformatf("U not lowered by 1.2%% after a block of 3,601 busy cycles: PP[15] %0d, before %0d, dynamic %0d",
+                      pp[15], t0[15], dynamic));
+
+    // Jump of U
+    phase = "busy share: block of ten windows with 100 busy cycles";
+    k = busy_next_block();
+    busy_table(k - 2, t0);
+    for (int w = 0; w < 10; w++) busy_plan[k+w] = 100;
+    busy_table(k + 9, pp);
+    busy_report("block of 1,000 busy cycles", pp, t0);
+    require((t0[15] - pp[15]) * 100 >= 65 * dynamic, $sformatf(
+            "U did not jump to a quarter: PP[15] %0d, before %0d, dynamic %0d", pp[15], t0[15],
+            dynamic));
+
+    // A block with an idle window holds U
+    phase = "busy share: block with an idle window at U of a quarter";
+    k += 10;
+    busy_plan[k+3] = 0;
+    busy_table(k + 9, pp);
+    busy_report("block with an idle window after the jump", pp, t0);
+    require((t0[15] - pp[15]) * 100 >= 65 * dynamic, $sformatf(
+            "a block with an idle window moved U: PP[15] %0d, before %0d", pp[15], t0[15]));
+
+    // Full block, jump back
+    phase = "busy share: full block after the jump";
+    k += 10;
+    busy_table(k + 9, pp);
+    busy_report("full block after the jump", pp, t0);
+    change = busy_change(pp, t0);
+    require(change >= -50 && change <= 50, $sformatf(
+            "U did not jump back after a full block: PP[15] %0d, before %0d", pp[15], t0[15]));
+
+    busy_on = 1'b0;
+    pred_work = PRED_WORK_LOAD;
+    pred_load = busy_load;
+    pred_ticks_run(2);
+  endtask
+
+  // A load that moves the table between cap ticks: windows 5 to 9 of every ten at another load,
+  // under a budget in P8/P9, so that PPB must take every window's prediction from the table of the
+  // tick that placed it. Target check and model comparison over 36 ticks.
+  task automatic test_pred_busy_tick_table();
+    pred_start(10);
+    tel_ready_pct = 80;
+    pred_work = PRED_WORK_OFF;
+    pred_load = 0;
+    busy_load = 12;
+    busy_late_load = 7;
+    busy_on = 1'b1;
+    phase = "tick table: load moving within every tick";
+    pred_ticks_run(6);
+    pred_budget(pred_pick(8, 50));
+    pred_settle_run(PRED_SETTLE_TICKS + 6);
+    phase = "tick table: budget step with the load moving";
+    pred_budget(pred_pick(6, 30));
+    pred_settle_run(PRED_SETTLE_TICKS + 6);
+    busy_on = 1'b0;
+    busy_late_load = 0;
+    pred_work = PRED_WORK_LOAD;
+    pred_load = 10;
+  endtask
