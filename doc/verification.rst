@@ -1557,6 +1557,31 @@ alone:
        reset value, so that
        the policy walks down through two more gaps of 30 and 50 us, and the
        lowest command in the gaps is printed.
+   * - pred_busy_share
+     - Busy share at P15 with no binding budget and 10 events per 50 of
+       ratio, with no events while work pending is low. A window with all
+       400 cycles low must leave PP[15] within 0.2% of the table before it
+       after its block ends. A window with one busy cycle that carries 20
+       events per 50 of ratio is not idle, and the table formed when it
+       enters must show PP[15] raised by 2% or more, half the dynamic
+       part because k_act is 1. That rise sets the scale of the later
+       checks. After the block of that window (3,601 busy cycles) U takes a
+       step of an eighth towards 0.9, so PP[15] must fall by 0.5 to 2.3%
+       of the dynamic part once the entry has decayed. A block of ten
+       windows with 100 busy cycles each makes U jump to a quarter (PP[15]
+       down by 65% of the dynamic part or more), a block with one idle
+       window must leave it there, and a full block must bring PP[15] back
+       within 0.5% of the table before the jump. Each planned window is
+       low in the cycle before it and after it, so that its busy count
+       does not depend on the cycle in which the design samples
+       ``i_work_pend``.
+   * - pred_busy_tick_table
+     - 12 events per 50 of ratio in windows 0 to 4 of every ten from S0 and
+       7 in windows 5 to 9, so that the table moves between cap ticks at a
+       fixed place in the pattern. A budget in P8/P9 and then one 30% into
+       P6/P7, 36 ticks each with the 3% check, with I, CAP_STATE and PRED
+       compared with the model, which forms PPB from the table of the
+       latest cap tick.
 
 Results
 ~~~~~~~
@@ -3897,6 +3922,20 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        step must lie within 3% of the budget, with a span of one P-state
        in every 100 us block, and the budget between the powers at P2
        and P15 of the load after the step.
+   * - cap_step_p4_gapload (CI), _s86, _s87, cap_step_p4_gapload_short
+       (CI), _s88
+     - The reset configuration with POLICY_CFG 0x02F, so the ceiling alone
+       sets the command, at PERIOD 4 and 60 degC. A held load of 4/15 of a
+       full array (4 events a cycle on the MAC counters at P15) with work
+       pending. After 500 us the budget of every instance is placed midway
+       between PRED(8) and PRED(9) as read over APB, and 400 us later the
+       load steps to a full array (15 events a cycle at P15). From the
+       step every estimator window holds one gap of 200 to 260 cycles
+       (100 to 150 for _short), drawn per window and inside it, with work
+       pending low and no events. Every 100 us average from 300 us to
+       600 us after the step must lie within 3% of the budget, with the
+       span and budget checks of the lines above and the model
+       comparison.
    * - cap_trim_clean50 (CI), cap_trim_clean50_s91, _s92, _s93, _s97,
        _s101, cap_trim_clean2, cap_trim_clean2_s91, _s92, _s93
      - Vmin trim under a binding cap with margins that never limit the
