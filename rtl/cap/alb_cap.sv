@@ -18,7 +18,9 @@ module alb_cap
     input  power_t                   i_p100b,
     output pstate_t                  o_ceil,
     output cap_state_t               o_state,
-    output corr_t                    o_corr
+    output corr_t                    o_corr,
+    output pred_table_t              o_tick_pp,    // table as the latest tick saw it
+    output logic                     o_tick_valid
 );
 
   // WIDTHS
@@ -301,6 +303,10 @@ module alb_cap
   // CAP_STATE AND CAP_CORR
   assign o_state = '{valid: i_pp_valid, pos: pos_r, count: count_r, lo: lo_r};
   assign o_corr  = corr_r;
+
+  // TICK SNAPSHOT
+  assign o_tick_pp    = pp_r;
+  assign o_tick_valid = valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

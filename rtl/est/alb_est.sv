@@ -20,6 +20,8 @@ module alb_est
     input  logic          i_work_pend,
     input  temp_t         i_temp,
     input  corr_t         i_cap_corr,
+    input  pred_table_t   i_tick_pp,      // cap controller's copy of the latest tick
+    input  logic          i_tick_valid,
     output power_t        o_p1us,
     output power_t        o_p10,
     output power_t        o_p100,
@@ -152,6 +154,8 @@ module alb_est
       .i_lt        (list_lt),
       .i_p1us      (o_p1us),
       .i_cap_corr  (i_cap_corr),
+      .i_tick_pp   (i_tick_pp),
+      .i_tick_valid(i_tick_valid),
       .o_pp        (o_pp),
       .o_valid     (o_pp_valid),
       .o_box_in    (box_in)

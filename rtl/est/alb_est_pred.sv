@@ -22,6 +22,8 @@ module alb_est_pred
     input logic [15:0] i_lt,  // leakage PWL at the window's temperature
     input power_t i_p1us,
     input corr_t i_cap_corr,
+    input pred_table_t i_tick_pp,  // table copy of the latest cap tick
+    input logic i_tick_valid,
     output pred_table_t o_pp,
     output logic o_valid,
     output power_t o_box_in  // PPB input of the window, with i_result
@@ -42,34 +44,48 @@ module alb_est_pred
   localparam int unsigned BLOCK_W = 4;
   localparam int unsigned N_BLOCK = 10;  // windows in a block
   localparam int unsigned BLOCK_LAST = N_BLOCK - 2;  // a block ends with window k, k mod 10 = 8
+  localparam int unsigned BSUM_W = $clog2(N_BLOCK * WINDOW_CYCLES + 1);
+  localparam int unsigned SHARE_FRAC_W = PRED_SHARE_W - 1;
+  localparam int unsigned SHARE_SCALE_W = 10;
+  localparam int unsigned SHARE_DIFF_W = PRED_SHARE_W + 1;
+  localparam int unsigned SLOT_W = $clog2(N_PSTATE + 1);
+  localparam logic [PRED_BUSY_W-1:0] BUSY_FULL = PRED_BUSY_W'(WINDOW_CYCLES);
+  localparam logic [PRED_SHARE_W-1:0] SHARE_ONE = PRED_SHARE_W'(1 << SHARE_FRAC_W);
 
   // OPERATION LIST
   // Step 0 is the cycle after the window's results show, S0+400(k+1)+65, and the working copy
   // moves in step 126, S0+400(k+1)+191. A product is written three steps after its issue.
-  // Each state takes six issue slots: F, the leakage, two gaps for F to reach the operand
-  // register, in which the state's activity is picked, and a in two halves. The states start
-  // after the ages have been updated and the fill scan has passed every state.
+  // Each state slot takes six steps. Slot q issues F, F x U and the leakage of state q and picks
+  // its activity, and the two halves of a x FU of state q - 1, whose FU is written too late for
+  // slot q itself. A seventeenth slot issues only those of P15. The states start after the ages
+  // have been updated, the fill scan has passed every state and U has been set.
   localparam int unsigned STEP_AK_LO = 0;
   localparam int unsigned STEP_AK_HI = 1;
+  localparam int unsigned STEP_SHARE = 2;  // block busy sum x 8389
+  localparam int unsigned STEP_SHARE_DIFF = 6;
+  localparam int unsigned STEP_SHARE_STEP = 7;
+  localparam int unsigned STEP_SHARE_SET = 8;
   localparam int unsigned STEP_DIFF = 0;
   localparam int unsigned STEP_EWMA = 1;
   localparam int unsigned STEP_STATES = 10;
   localparam int unsigned STATE_SLOTS = 6;
   localparam int unsigned STEP_MOVE = PRED_MOVE - EST_LATENCY - 1;
   localparam int unsigned PH_F = 0;
-  localparam int unsigned PH_LEAK = 1;
-  localparam int unsigned PH_PICK = 2;
-  localparam int unsigned PH_LO = 4;
-  localparam int unsigned PH_HI = 5;
+  localparam int unsigned PH_LO = 2;  // of the state before
+  localparam int unsigned PH_HI = 3;  // of the state before
+  localparam int unsigned PH_FU = 4;
+  localparam int unsigned PH_PICK = 4;
+  localparam int unsigned PH_LEAK = 5;
   localparam int unsigned PICK_FIRST = STEP_STATES + STATE_SLOTS * PSTATE_ACTIVE_MIN + PH_PICK;
-  localparam int unsigned LOW_W = $clog2(PRED_IDLE_LOW + 1);
-  localparam logic [LOW_W-1:0] LOW_IDLE = LOW_W'(PRED_IDLE_LOW);
+  localparam int unsigned STEP_LAST_WRITE = STEP_STATES + STATE_SLOTS * N_PSTATE + PH_HI + 3;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DEST_NONE,
     DEST_AK_LO,
     DEST_AK_HI,
+    DEST_SHARE,
     DEST_F,
+    DEST_FU,
     DEST_LEAK,
     DEST_LO,
     DEST_HI
@@ -80,7 +96,8 @@ module alb_est_pred
   logic held_r;  // every cycle so far held at one state
   logic stretched_r;  // a stretched cycle so far
   logic [PRED_QUIET:0] stretch_hist_r;  // windows k-1 to k-6 stretched, at the end of window k
-  logic [LOW_W-1:0] low_r;  // cycles without work pending so far, saturating
+  logic [PRED_BUSY_W-1:0] busy_count_r;  // cycles with work pending so far, saturating
+  logic [PRED_BUSY_W-1:0] win_busy_r;  // busy_k of the latest window
   logic clean;
   logic idle;
   logic after_idle_r;  // the window before was idle
@@ -102,6 +119,28 @@ module alb_est_pred
   logic [ACT_W-1:0] ent_act_r;
   logic block_end_r;
   logic [ACT_W-1:0] act_init_r;
+  logic div_run;
+  logic div_done;
+  logic [ACT_W-1:0] div_act;
+
+  // BUSY SHARE
+  logic [BSUM_W-1:0] busy_sum_r;  // open block so far
+  logic block_idle_r;  // an idle window in the open block so far
+  logic block_full_r;  // the open block holds ten windows
+  logic [BSUM_W-1:0] block_busy_r;  // BS of the latest block
+  logic share_update_r;  // the latest window ended a block that counts
+  logic share_seen_r;  // a block has counted since reset
+  logic [PRED_SHARE_W-1:0] share_v_r;
+  logic signed [SHARE_DIFF_W-1:0] share_diff_r;  // v - U
+  logic signed [SHARE_DIFF_W-1:0] share_ndiff_r;  // U - v
+  logic [PRED_SHARE_W-1:0] share_lim_r;  // U / 8
+  logic share_jump_r;
+  logic [PRED_SHARE_W-1:0] share_step_r;
+  logic [PRED_SHARE_W-1:0] share_r;  // U
+  logic [PRED_SHARE_W-1:0] share_sum;  // stays within 0 to 1.0
+  logic signed [SHARE_DIFF_W-1:0] share_limit;
+  logic share_over;  // |v - U| > U / 8
+  logic share_set;
 
   // SNAPSHOT OF THE WINDOW END
   ratio_col_t ratio_r;
@@ -123,13 +162,18 @@ module alb_est_pred
   logic busy_r;
   logic [STEP_W-1:0] step_r;
   logic in_states_r;
+  logic [SLOT_W-1:0] slot_r;  // state q of the slot, N_PSTATE for the last one
   pstate_t q_r;
+  pstate_t q_before;
+  logic slot_own;  // the slot issues for its own state
+  logic slot_before;  // the slot issues a x FU of the state before
   logic [PH_W-1:0] ph_r;
 
   // MULTIPLIER
   logic [MUL_W-1:0] op_a;
   logic [MUL_W-1:0] op_b;
   dest_e op_dest;
+  pstate_t op_q;
   logic [MUL_W-1:0] mul_a_r;
   logic [MUL_W-1:0] mul_b_r;
   dest_e mul_dest_r;
@@ -151,6 +195,7 @@ module alb_est_pred
   logic [A_W-1:0] act_r;
   logic [F_SUM_W-1:0] f_sum;
   factor_t f_r;
+  logic [MUL_W-1:0] fu_r;  // F x U / 2^15
   logic [16:0] leak_r;
   logic [PP_SUM_W-1:0] part_r;
   logic [PP_SUM_W-1:0] pp_sum;
@@ -174,19 +219,19 @@ module alb_est_pred
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r      <= 1'b0;
-      stretched_r <= 1'b0;
-      low_r       <= '0;
-      win_p_r     <= '0;
+      held_r       <= 1'b0;
+      stretched_r  <= 1'b0;
+      busy_count_r <= '0;
+      win_p_r      <= '0;
     end else if (i_win_start) begin
-      held_r      <= held;
-      stretched_r <= i_stretch;
-      low_r       <= LOW_W'(!i_work_pend);
-      win_p_r     <= i_settled;
+      held_r       <= held;
+      stretched_r  <= i_stretch;
+      busy_count_r <= PRED_BUSY_W'(i_work_pend);
+      win_p_r      <= i_settled;
     end else begin
       held_r <= held_r && held && (i_settled == win_p_r);
       stretched_r <= stretched_r || i_stretch;
-      if (!i_work_pend && low_r != LOW_IDLE) low_r <= low_r + 1'b1;
+      if (i_work_pend && busy_count_r != BUSY_FULL) busy_count_r <= busy_count_r + 1'b1;
     end
   end
 
@@ -202,7 +247,7 @@ module alb_est_pred
   end
 
   assign clean  = !stretched_r || (|stretch_hist_r[PRED_QUIET:1]);
-  assign idle   = low_r == LOW_IDLE;
+  assign idle   = busy_count_r == '0;
 
   // A used window waits PRED_HOLD windows, and a window among them that is not clean or is idle
   // drops every window held before it. The drain at the end of a phase and the gap that a launch
@@ -223,6 +268,7 @@ module alb_est_pred
       ent_state_r  <= '0;
       block_end_r  <= 1'b0;
       win_phase_r  <= '0;
+      win_busy_r   <= '0;
     end else if (i_window_end) begin
       hold_valid_r <= {hold_valid_r[PRED_HOLD-2:0] & {(PRED_HOLD - 1) {taught}}, used};
       after_idle_r <= idle;
@@ -231,8 +277,22 @@ module alb_est_pred
       ent_state_r <= hold_state_r[PRED_HOLD-1];
       block_end_r <= win_phase_r == BLOCK_W'(BLOCK_LAST);
       win_phase_r <= (win_phase_r == BLOCK_W'(N_BLOCK - 1)) ? '0 : win_phase_r + 1'b1;
+      win_busy_r  <= busy_count_r;
     end
   end
+
+  // The latest window's a_k is divided while it waits in entry 0, well before the next window
+  // end shifts it, so the entering value is already per busy cycle.
+  alb_est_busy_div u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(prod_dest_r == DEST_AK_HI),
+      .i_act  (ak_sat),
+      .i_busy (win_busy_r),
+      .o_run  (div_run),
+      .o_done (div_done),
+      .o_act  (div_act)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_window_end) begin
@@ -240,7 +300,61 @@ module alb_est_pred
       ent_act_r                 <= hold_act_r[PRED_HOLD-1];
       act_init_r                <= i_act_init;
     end
-    if (prod_dest_r == DEST_AK_HI) hold_act_r[0] <= ak_sat;
+    if (div_done) hold_act_r[0] <= div_act;
+  end
+
+  // BLOCK BUSY SUMS
+  // The first block after reset holds nine windows, so it never counts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_sum_r     <= '0;
+      block_idle_r   <= 1'b0;
+      block_full_r   <= 1'b0;
+      block_busy_r   <= '0;
+      share_update_r <= 1'b0;
+    end else if (i_window_end) begin
+      if (win_phase_r == BLOCK_W'(BLOCK_LAST)) begin
+        busy_sum_r     <= '0;
+        block_idle_r   <= 1'b0;
+        block_full_r   <= 1'b1;
+        block_busy_r   <= busy_sum_r + BSUM_W'(busy_count_r);
+        share_update_r <= block_full_r && !block_idle_r && !idle;
+      end else begin
+        busy_sum_r     <= busy_sum_r + BSUM_W'(busy_count_r);
+        block_idle_r   <= block_idle_r || idle;
+        share_update_r <= 1'b0;
+      end
+    end
+  end
+
+  // BUSY SHARE
+  // The difference is shifted arithmetically, which rounds toward minus infinity.
+  assign share_sum = share_r + PRED_SHARE_W'(unsigned'(share_diff_r >>> PRED_BUSY_SHIFT));
+  assign share_limit = $signed({1'b0, share_lim_r});
+  assign share_over = share_diff_r[SHARE_DIFF_W-1] ? share_ndiff_r > share_limit
+      : share_diff_r > share_limit;
+  assign share_set = busy_r && step_r == STEP_W'(STEP_SHARE_SET) && share_update_r;
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && step_r == STEP_W'(STEP_SHARE_DIFF)) begin
+      share_diff_r  <= $signed({1'b0, share_v_r}) - $signed({1'b0, share_r});
+      share_ndiff_r <= $signed({1'b0, share_r}) - $signed({1'b0, share_v_r});
+      share_lim_r   <= share_r >> PRED_BUSY_JUMP;
+    end
+    if (busy_r && step_r == STEP_W'(STEP_SHARE_STEP)) begin
+      share_jump_r <= share_over;
+      share_step_r <= share_sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_r      <= SHARE_ONE;
+      share_seen_r <= 1'b0;
+    end else if (share_set) begin
+      share_r      <= (!share_seen_r || share_jump_r) ? share_v_r : share_step_r;
+      share_seen_r <= 1'b1;
+    end
   end
 
   // SNAPSHOT OF THE WINDOW END
@@ -250,7 +364,7 @@ module alb_est_pred
     if (i_window_end) begin
       ratio_r    <= i_ratio;
       p_r        <= win_p_r;
-      pp_p_r     <= table_r[win_p_r];
+      pp_p_r     <= i_tick_pp[win_p_r];
       cap_corr_r <= i_cap_corr;
       for (int unsigned q = 0; q < N_PSTATE; q++) begin
         v2_r[q]    <= i_corr.bypass[q] ? i_table[q].v2 : i_corr.v2[q];
@@ -269,7 +383,7 @@ module alb_est_pred
     end else begin
       if (i_window_end) begin
         enter_r    <= enter;
-        box_pred_r <= steady && valid_r;
+        box_pred_r <= steady && i_tick_valid;
         load_r     <= !seen_r;
         if (enter) seen_r <= 1'b1;
       end
@@ -302,7 +416,7 @@ module alb_est_pred
       busy_r      <= 1'b0;
       step_r      <= '0;
       in_states_r <= 1'b0;
-      q_r         <= '0;
+      slot_r      <= '0;
       ph_r        <= '0;
     end else if (i_result) begin
       busy_r      <= 1'b1;
@@ -313,23 +427,27 @@ module alb_est_pred
       step_r <= step_r + 1'b1;
       if (step_r == STEP_W'(STEP_STATES - 1)) begin
         in_states_r <= 1'b1;
-        q_r         <= '0;
+        slot_r      <= '0;
         ph_r        <= '0;
       end else if (in_states_r) begin
         ph_r <= (ph_r == PH_W'(STATE_SLOTS - 1)) ? '0 : ph_r + 1'b1;
-        if (ph_r == PH_W'(STATE_SLOTS - 1)) begin
-          q_r <= q_r + 1'b1;
-          if (q_r == pstate_t'(N_PSTATE - 1)) in_states_r <= 1'b0;
-        end
+        if (ph_r == PH_W'(STATE_SLOTS - 1)) slot_r <= slot_r + 1'b1;
+        if (slot_r == SLOT_W'(N_PSTATE) && ph_r == PH_W'(PH_HI)) in_states_r <= 1'b0;
       end
     end
   end
+
+  assign q_r         = slot_r[SLOT_W-2:0];
+  assign q_before    = q_r - 1'b1;
+  assign slot_own    = in_states_r && slot_r != SLOT_W'(N_PSTATE);
+  assign slot_before = in_states_r && slot_r != '0;
 
   // OPERAND SELECT
   always_comb begin
     op_a    = '0;
     op_b    = '0;
     op_dest = DEST_NONE;
+    op_q    = q_r;
     if (busy_r && step_r == STEP_W'(STEP_AK_LO)) begin
       op_a    = i_s[MUL_W-1:0];
       op_b    = recip[p_r];
@@ -338,27 +456,48 @@ module alb_est_pred
       op_a    = i_s[PROD_W-1:MUL_W];
       op_b    = recip[p_r];
       op_dest = DEST_AK_HI;
+    end else if (busy_r && step_r == STEP_W'(STEP_SHARE)) begin
+      op_a    = MUL_W'(block_busy_r);
+      op_b    = MUL_W'(PRED_BUSY_SCALE);
+      op_dest = DEST_SHARE;
     end else if (in_states_r) begin
       case (ph_r)
         PH_W'(PH_F): begin
-          op_a    = MUL_W'(ratio_r[q_r]);
-          op_b    = v2_r[q_r];
-          op_dest = DEST_F;
-        end
-        PH_W'(PH_LEAK): begin
-          op_a    = i_lt;
-          op_b    = vleak_r[q_r];
-          op_dest = DEST_LEAK;
+          if (slot_own) begin
+            op_a    = MUL_W'(ratio_r[q_r]);
+            op_b    = v2_r[q_r];
+            op_dest = DEST_F;
+          end
         end
         PH_W'(PH_LO): begin
-          op_a    = act_state[MUL_W-1:0];
-          op_b    = f_r;
-          op_dest = DEST_LO;
+          op_q = q_before;
+          if (slot_before) begin
+            op_a    = act_state[MUL_W-1:0];
+            op_b    = fu_r;
+            op_dest = DEST_LO;
+          end
         end
         PH_W'(PH_HI): begin
-          op_a    = MUL_W'(act_state[ACT_W-1:MUL_W]);
-          op_b    = f_r;
-          op_dest = DEST_HI;
+          op_q = q_before;
+          if (slot_before) begin
+            op_a    = MUL_W'(act_state[ACT_W-1:MUL_W]);
+            op_b    = fu_r;
+            op_dest = DEST_HI;
+          end
+        end
+        PH_W'(PH_FU): begin
+          if (slot_own) begin
+            op_a    = f_r;
+            op_b    = share_r;
+            op_dest = DEST_FU;
+          end
+        end
+        PH_W'(PH_LEAK): begin
+          if (slot_own) begin
+            op_a    = i_lt;
+            op_b    = vleak_r[q_r];
+            op_dest = DEST_LEAK;
+          end
         end
         default: ;
       endcase
@@ -381,7 +520,7 @@ module alb_est_pred
   always_ff @(posedge i_clk) begin
     mul_a_r  <= op_a;
     mul_b_r  <= op_b;
-    mul_q_r  <= q_r;
+    mul_q_r  <= op_q;
     part_q_r <= mul_q_r;
     prod_q_r <= part_q_r;
   end
@@ -408,7 +547,12 @@ module alb_est_pred
   always_ff @(posedge i_clk) begin
     case (prod_dest_r)
       DEST_AK_LO: ak_lo_r <= prod_r[PROD_W-1:DYN_SHIFT];
+      DEST_SHARE: begin
+        share_v_r <= (prod_r[PROD_W-1:SHARE_SCALE_W] > (PROD_W - SHARE_SCALE_W)'(SHARE_ONE))
+            ? SHARE_ONE : prod_r[SHARE_SCALE_W+PRED_SHARE_W-1:SHARE_SCALE_W];
+      end
       DEST_F:     f_r <= f_sum[FACTOR_W] ? '1 : f_sum[FACTOR_W-1:0];
+      DEST_FU:    fu_r <= prod_r[SHARE_FRAC_W+MUL_W-1:SHARE_FRAC_W];
       DEST_LEAK:  leak_r <= prod_r[PROD_W-1:FACTOR_FRAC_W];
       DEST_LO: begin
         part_r <= PP_SUM_W'(leak_r) + ((prod_q_r >= pstate_t'(PSTATE_ACTIVE_MIN))
@@ -452,7 +596,7 @@ module alb_est_pred
       .i_act      (ent_act_r),
       .i_k_act    (i_k_act),
       .i_block_end(block_end_r),
-      .i_pick     (in_states_r && ph_r == PH_W'(PH_PICK)),
+      .i_pick     (slot_own && ph_r == PH_W'(PH_PICK)),
       .i_q        (q_r),
       .i_fill     (fill),
       .o_act      (act_state)
@@ -477,8 +621,8 @@ module alb_est_pred
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  if (STEP_STATES + STATE_SLOTS * N_PSTATE + 4 > STEP_MOVE || STEP_MOVE >= 2 ** STEP_W ||
-      PH_PICK >= PH_LO)
+  if (STEP_LAST_WRITE >= STEP_MOVE || STEP_MOVE >= 2 ** STEP_W ||
+      STEP_SHARE_SET + 1 > STEP_STATES + PH_FU || STEP_SHARE + 3 >= STEP_SHARE_DIFF)
   begin : g_list_check
     $fatal(1, "prediction list does not fit before the move");
   end
@@ -551,23 +695,23 @@ module alb_est_pred
       !idle_hist_q[PRED_HOLD-1] && !idle)
   else $error("idle window entered the activity or let one enter");
 
-  // Stretched and low cycles of the window counted whole, and the run of windows without a
+  // Stretched and busy cycles of the window counted whole, and the run of windows without a
   // stretch that ended two window ends before, with the windows before reset in the run
   int unsigned stretch_count_q;
-  int unsigned low_count_q;
+  int unsigned busy_count_q;
   int unsigned quiet_run_q;  // ending with the window before this one
   int unsigned quiet_before_q;  // ending two windows before this one
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stretch_count_q <= 0;
-      low_count_q     <= 0;
+      busy_count_q    <= 0;
     end else if (i_win_start) begin
       stretch_count_q <= 32'(i_stretch);
-      low_count_q     <= 32'(!i_work_pend);
+      busy_count_q    <= 32'(i_work_pend);
     end else begin
       stretch_count_q <= stretch_count_q + 32'(i_stretch);
-      low_count_q     <= low_count_q + 32'(!i_work_pend);
+      busy_count_q    <= busy_count_q + 32'(i_work_pend);
     end
   end
 
@@ -584,10 +728,13 @@ module alb_est_pred
 
   a_window_counts_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |->
-      stretch_count_q <= WINDOW_CYCLES && low_count_q <= WINDOW_CYCLES && low_r <= LOW_IDLE)
+      stretch_count_q <= WINDOW_CYCLES && busy_count_q <= WINDOW_CYCLES
+      && 32'(busy_count_r) == busy_count_q)
   else
     $error(
-        "window count of %0d stretched or %0d low cycles out of range", stretch_count_q, low_count_q
+        "window count of %0d stretched or %0d busy cycles out of range or miscounted",
+        stretch_count_q,
+        busy_count_q
     );
 
   a_clean_rule :
@@ -602,10 +749,60 @@ module alb_est_pred
         clean
     );
 
-  a_idle_threshold :
+  a_idle_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |->
-      idle == (low_count_q >= PRED_IDLE_LOW))
-  else $error("window with %0d cycles without work pending taken as idle %0b", low_count_q, idle);
+      idle == (busy_count_q == 0))
+  else $error("window with %0d cycles with work pending taken as idle %0b", busy_count_q, idle);
+
+  // The divider of a window's a_k runs inside the list of the window and ends before the next
+  // window end shifts entry 0.
+  a_divide_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !div_run && !div_done)
+  else $error("window end while the busy divider runs");
+
+  a_divide_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prod_dest_r == DEST_AK_HI |-> !div_run)
+  else $error("a_k of a window written while the divider holds the one before");
+
+  // U follows the rule of a counting block at its set step and changes nowhere else.
+  logic [PRED_SHARE_W-1:0] share_q;
+  int                      share_expect;
+
+  always_ff @(posedge i_clk) share_q <= share_r;
+
+  always_comb begin
+    int share_v;
+    int share_diff;
+    share_v    = int'(block_busy_r) * int'(PRED_BUSY_SCALE) / (2 ** SHARE_SCALE_W);
+    share_v    = (share_v > 2 ** SHARE_FRAC_W) ? 2 ** SHARE_FRAC_W : share_v;
+    share_diff = share_v - int'(share_r);
+    if (!share_seen_r || (share_diff < 0 ? -share_diff : share_diff) > int'(share_r) / 8) begin
+      share_expect = share_v;
+    end else begin
+      share_expect = int'(share_r) + (share_diff >>> PRED_BUSY_SHIFT);
+    end
+  end
+
+  a_share_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_set |=> int'(share_r) == $past(
+      share_expect
+  ))
+  else $error("busy share U is %0d, expected %0d", share_r, $past(share_expect));
+
+  a_share_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_r != share_q |-> rst_q || $past(
+      share_set
+  ))
+  else $error("busy share U changed outside the set step of a counting block");
+
+  a_share_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_r <= SHARE_ONE)
+  else $error("busy share U above 1.0");
+
+  a_share_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_update_r |->
+      block_end_r && block_busy_r <= BSUM_W'(N_BLOCK * WINDOW_CYCLES))
+  else $error("busy share update outside a block end");
 
   a_window_end_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !busy_r)

@@ -117,7 +117,11 @@ package alb_pkg;
   localparam int unsigned ACT_FRAC_W = 8;  // fraction bits of the activity EWMA
   localparam int unsigned PRED_MOVE = 191;  // window end to the move of the working copy
   localparam int unsigned PRED_HOLD = 5;  // D, windows that a used window waits to enter
-  localparam int unsigned PRED_IDLE_LOW = 200;  // cycles without work pending that make a window idle
+  localparam int unsigned PRED_BUSY_W = $clog2(WINDOW_CYCLES + 1);  // busy cycles of a window
+  localparam int unsigned PRED_BUSY_SHIFT = 3;  // EWMA shift of the busy share U
+  localparam int unsigned PRED_BUSY_JUMP = 3;  // U loads a block share more than U / 8 away
+  localparam int unsigned PRED_BUSY_SCALE = 8389;  // block busy sum to UQ1.15, over 2^10
+  localparam int unsigned PRED_SHARE_W = 16;  // U, UQ1.15
   localparam int unsigned PRED_QUIET = 5;  // windows without a stretch before a launch's stretch
   localparam int unsigned PRED_FRESH = 12;  // cap ticks that a state stays fresh
   localparam int unsigned PRED_AGE_W = 4;  // ages of 0 to PRED_FRESH + 1

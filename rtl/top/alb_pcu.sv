@@ -114,6 +114,8 @@ module alb_pcu
   power_t                           ppb;
   pred_table_t                      pp;
   logic                             pp_valid;
+  pred_table_t                      tick_pp;  // table of the latest cap tick
+  logic                             tick_pp_valid;
   util_t                            util;
   logic                             est_result;
   temp_t                            temp;
@@ -261,6 +263,8 @@ module alb_pcu
       .i_work_pend  (i_work_pend),
       .i_temp       (temp),
       .i_cap_corr   (cap_corr),
+      .i_tick_pp    (tick_pp),
+      .i_tick_valid (tick_pp_valid),
       .o_p1us       (p1us),
       .o_p10        (p10),
       .o_p100       (p100),
@@ -336,20 +340,22 @@ module alb_pcu
 
   // CAP CONTROLLER
   alb_cap u_cap (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_slot    (slot),
-      .i_slot_cap(slot_cap),
-      .i_restart (restart),
-      .i_cfg     (cap_cfg),
-      .i_budget  (eff),
-      .i_pp      (pp),
-      .i_pp_valid(pp_valid),
-      .i_ppb     (ppb),
-      .i_p100b   (p100b),
-      .o_ceil    (cap_ceil),
-      .o_state   (cap_state),
-      .o_corr    (cap_corr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_slot      (slot),
+      .i_slot_cap  (slot_cap),
+      .i_restart   (restart),
+      .i_cfg       (cap_cfg),
+      .i_budget    (eff),
+      .i_pp        (pp),
+      .i_pp_valid  (pp_valid),
+      .i_ppb       (ppb),
+      .i_p100b     (p100b),
+      .o_ceil      (cap_ceil),
+      .o_state     (cap_state),
+      .o_corr      (cap_corr),
+      .o_tick_pp   (tick_pp),
+      .o_tick_valid(tick_pp_valid)
   );
 
   // POWER BRAKE SYNCHRONIZER
