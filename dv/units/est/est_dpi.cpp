@@ -28,6 +28,16 @@ bool pred_work_pend = true;
 uint64_t pred_used = 0, pred_moves = 0, pred_dropped = 0, pred_box_stretched = 0;
 uint64_t pred_idle = 0, pred_idle_dropped = 0, pred_from_init = 0;
 uint64_t pred_band = 0, pred_filled = 0, pred_none_fresh = 0, pred_tie = 0;
+uint64_t pred_partial = 0;  // used windows with work pending in only part of their cycles
+
+// The model supplies the entering windows, activities, ages and sources of every table. The busy
+// share, the table built from it and PPB from the cap tick's copy are formed here.
+est_ref::BusyShare share;
+est_ref::Boxcar pred_box;
+alb::PredTable expect_table, expect_work, tick_table, tick_next;
+bool move_pending = false, tick_pending = false, ppb_pending = false;
+uint64_t move_due = 0, ppb_due = 0;
+uint32_t expect_ppb = 0, ppb_next = 0;
 
 }  // namespace
 
@@ -183,7 +193,16 @@ double est_dpi_real(int which) {
 
 // PREDICTION
 void est_pred_reset() {
+  alb::PredLaw law;
+  law.idle_low = 400;    // idle only with work pending in no cycle
+  law.busy_norm = true;  // a_k x 400 / busy_k enters A and A[p]
+  alb::pred_set_law(law);
   predictor.reset();
+  share.reset();
+  pred_box.reset();
+  expect_table = expect_work = tick_table = tick_next = alb::PredTable();
+  move_pending = tick_pending = ppb_pending = false;
+  expect_ppb = ppb_next = 0;
   pred_windows = 0;
   pred_pos = 0;
   pred_started = false;
@@ -223,6 +242,29 @@ void est_pred_window(int k_act, int pstate) {
   predictor.window(w);
   if (predictor.trace().window_used) pred_used++;
   const alb::PredTrace &t = predictor.trace();
+
+  const unsigned busy = t.low >= 400 ? 0 : 400 - t.low;
+  if (t.used && busy != 400) pred_partial++;
+  share.window(busy);
+
+  // PPB input from the table of the latest cap tick, I = 0
+  const uint32_t x = t.steady && tick_table.valid ? tick_table.pp[w.pstate] : w.p1us;
+  if (pred_box.window(x)) {
+    ppb_next = pred_box.p100b();
+    ppb_due = w.cycle + alb::kPredBoxLatency - 1;
+    ppb_pending = true;
+  }
+
+  if (t.formed) {
+    for (unsigned q = 0; q < alb::kPredStates; q++) {
+      const uint32_t a_q =
+          t.source[q] < alb::kPredStates ? predictor.state_activity(t.source[q]) : t.a;
+      const uint32_t fu = est_ref::share_factor(t.f[q], share.u());
+      expect_work.pp[q] = alb::pred_power(a_q, fu, t.lt, t.vleak[q], q >= 2);
+    }
+    move_pending = true;
+    move_due = w.cycle + alb::kPredMoveLatency - 1;
+  }
   if (t.dropped && !t.idle) pred_dropped++;
   if (t.dropped && t.idle) pred_idle_dropped++;
   if (t.box_stretched) pred_box_stretched++;
@@ -256,16 +298,34 @@ void est_pred_cycle(int aligned, int win_start, int settled, int busy, int stret
     pred_pos = win_start ? 0 : pred_pos + 1;
     predictor.observe(pred_pos, busy != 0, false, stretch != 0, static_cast<unsigned>(settled) & 15, pred_work_pend);
   }
-  const bool valid = predictor.table().valid;
-  const auto pp = predictor.table().pp;
   predictor.advance(pred_cycle);
-  if (predictor.table().valid && (!valid || predictor.table().pp != pp)) pred_moves++;
+  if (move_pending && pred_cycle == move_due) {
+    move_pending = false;
+    if (!expect_table.valid || expect_table.pp != expect_work.pp) pred_moves++;
+    expect_table.pp = expect_work.pp;
+    expect_table.valid = true;
+  }
+  if (ppb_pending && pred_cycle == ppb_due) {
+    ppb_pending = false;
+    expect_ppb = ppb_next;
+  }
+  if (tick_pending) {
+    tick_pending = false;
+    tick_table = tick_next;
+  }
   pred_cycle++;
 }
 
-int est_pred_pp(int q) { return static_cast<int>(predictor.table().pp[q & 15]); }
-int est_pred_valid() { return predictor.table().valid ? 1 : 0; }
-int est_pred_ppb() { return static_cast<int>(predictor.ppb()); }
+// A cap tick in this cycle copies the table visible in it, and the copy is in use from the next.
+void est_pred_tick() {
+  tick_next = expect_table;
+  tick_pending = true;
+}
+
+int est_pred_pp(int q) { return static_cast<int>(expect_table.pp[q & 15]); }
+int est_pred_valid() { return expect_table.valid ? 1 : 0; }
+int est_pred_ppb() { return static_cast<int>(expect_ppb); }
+int est_pred_share() { return static_cast<int>(share.u()); }
 int est_pred_activity() { return static_cast<int>(predictor.activity()); }
 int est_pred_state_activity(int q) { return static_cast<int>(predictor.state_activity(static_cast<unsigned>(q) & 15)); }
 int est_pred_age(int q) { return static_cast<int>(predictor.age(static_cast<unsigned>(q) & 15)); }
@@ -288,6 +348,9 @@ int est_pred_cover(int item) {
     case 7: return static_cast<int>(pred_band);
     case 8: return static_cast<int>(pred_filled);
     case 9: return static_cast<int>(pred_none_fresh);
+    case 11: return static_cast<int>(pred_partial);
+    case 12: return static_cast<int>(share.updates());
+    case 13: return static_cast<int>(share.jumps());
     default: return static_cast<int>(pred_tie);
   }
 }

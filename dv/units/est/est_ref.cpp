@@ -156,6 +156,47 @@ bool Boxcar::window(uint32_t p1us) {
   return true;
 }
 
+// BUSY SHARE
+
+void BusyShare::reset() {
+  windows_ = 0;
+  sum_ = 0;
+  count_ = 0;
+  idle_ = false;
+  seen_ = false;
+  u_ = kShareOne;
+}
+
+bool BusyShare::window(unsigned busy) {
+  const uint64_t k = windows_++;
+  sum_ += busy;
+  count_++;
+  if (busy == 0) idle_ = true;
+  if (k % 10 != 8) return false;
+  const bool counts = count_ == 10 && !idle_;
+  const unsigned sum = sum_;
+  sum_ = 0;
+  count_ = 0;
+  idle_ = false;
+  if (!counts) return false;
+  const uint32_t v = std::min<uint32_t>((uint64_t{sum} * kShareScale) >> 10, kShareOne);
+  const int64_t diff = int64_t{v} - int64_t{u_};
+  const int64_t size = diff < 0 ? -diff : diff;
+  if (!seen_ || size > int64_t{u_ >> kShareJump}) {
+    if (seen_) jumps_++;
+    u_ = v;
+  } else {
+    u_ = static_cast<uint32_t>(int64_t{u_} + floor_div_pow2(diff, kShareShift));
+  }
+  seen_ = true;
+  updates_++;
+  return true;
+}
+
+uint32_t share_factor(uint32_t f, uint32_t u) {
+  return static_cast<uint32_t>((uint64_t{f & 0xFFFF} * (u & 0x1FFFF)) >> 15);
+}
+
 // DOUBLE PRECISION
 
 void Real::reset() {

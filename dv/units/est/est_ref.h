@@ -135,6 +135,40 @@ class Boxcar {
   uint32_t blocks_ = 0;
 };
 
+// Busy share U of the power prediction, UQ1.15. Blocks are those of the boxcar. A block counts
+// when it holds ten windows and none of them had work pending in no cycle. At the end of a block
+// that counts, v = min(floor(BS x 8389 / 2^10), 2^15) from the block's busy cycles BS; U loads v
+// at the first such block after reset and whenever |v - U| > floor(U / 8), and otherwise steps
+// by floor((v - U) / 8).
+constexpr uint32_t kShareOne = 1u << 15;
+constexpr uint32_t kShareScale = 8389;
+constexpr unsigned kShareShift = 3;
+constexpr unsigned kShareJump = 3;
+
+class BusyShare {
+ public:
+  BusyShare() { reset(); }
+  void reset();
+  // Busy cycles of the next window; true when U was set at its end
+  bool window(unsigned busy);
+  uint32_t u() const { return u_; }
+  uint32_t updates() const { return updates_; }
+  uint32_t jumps() const { return jumps_; }
+
+ private:
+  uint64_t windows_;
+  unsigned sum_;
+  unsigned count_;
+  bool idle_;
+  bool seen_;
+  uint32_t u_;
+  uint32_t updates_ = 0;  // kept across resets, like the coverage
+  uint32_t jumps_ = 0;
+};
+
+// FU = floor(F x U / 2^15)
+uint32_t share_factor(uint32_t f, uint32_t u);
+
 // The same estimate in double precision, without truncation.
 class Real {
  public:

@@ -9,6 +9,7 @@ rtl/est/alb_est_mac.sv
 rtl/est/alb_est_trim.sv
 rtl/est/alb_est_box.sv
 rtl/est/alb_est_recip.sv
+rtl/est/alb_est_busy_div.sv
 rtl/est/alb_est_pred_act.sv
 rtl/est/alb_est_pred.sv
 rtl/est/alb_est.sv

@@ -76,6 +76,8 @@ module tb_est;
   import "DPI-C" function int est_pred_ppb();
   import "DPI-C" function int est_pred_cover(input int item);
   import "DPI-C" function int est_pred_age(input int q);
+  import "DPI-C" function void est_pred_tick();
+  import "DPI-C" function int est_pred_share();
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
   localparam int OUT_P1US = 0;
@@ -86,6 +88,8 @@ module tb_est;
   localparam int MAX_ERRORS = 20;
   localparam real REL_TOL = 0.005;
   localparam real REL_MARGIN = 1.0 / REL_TOL;
+  localparam int TICK_PERIOD = 4000;  // cap ticks at PERIOD 4
+  localparam int TICK_OFFSET = 137;
   localparam int CARRY_FULL_CYCLES = 273;  // 273 x 15 + 1 = 4096 events on counter 0
   localparam int CARRY_PRESET_SHIFT = 12;
   localparam int CARRY_PRESET_COEFF = 65535;
@@ -124,6 +128,9 @@ module tb_est;
   logic          pp_valid;
   logic          result;
   ratio_col_t    table_ratio;  // the sequencer's copy, taken from the table in reset
+  logic          cap_tick;
+  pred_table_t   tick_pp;  // the cap controller's copy of the table at its ticks
+  logic          tick_valid;
 
   alb_est dut (
       .i_clk      (clk),
@@ -142,6 +149,8 @@ module tb_est;
       .i_work_pend(work_pend),
       .i_temp     (temp),
       .i_cap_corr ('0),
+      .i_tick_pp  (tick_pp),
+      .i_tick_valid(tick_valid),
       .o_p1us     (p1us),
       .o_p10      (p10),
       .o_p100     (p100),
@@ -156,6 +165,17 @@ module tb_est;
 
   initial clk = 1'b0;
   always #CLK_HALF clk = ~clk;
+
+  // CAP TICK SNAPSHOT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_pp    <= '0;
+      tick_valid <= 1'b0;
+    end else if (cap_tick) begin
+      tick_pp    <= pp;
+      tick_valid <= pp_valid;
+    end
+  end
 
   initial begin
     #(longint'(WATCHDOG_CYCLES) * 2 * CLK_HALF);
@@ -598,6 +618,8 @@ module tb_est;
     end else if (aligned) begin
       for (int i = 0; i < N_EVENT; i++) window_count[i] += int'(event_inc[i]);
     end
+    cap_tick = rst_n && cycle % TICK_PERIOD == TICK_OFFSET;
+    if (cap_tick) est_pred_tick();
     if (rst_n) begin
       est_pred_set_work_pend(int'(work_pend));
       est_pred_cycle(int'(aligned), int'(win_start), int'(settled), int'(busy), int'(stretch));
@@ -994,6 +1016,7 @@ module tb_est;
     calm         = 1'b0;
     calm_left    = 0;
     work_pend    = 1'b1;
+    cap_tick     = 1'b0;
     phase_pend   = 1'b1;
     temp         = '0;
     level16      = 0;
@@ -1054,7 +1077,12 @@ module tb_est;
              rel_checks, worst_rel * 100.0, abs_checks);
     $display(
         "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k+4) / M mW, U10 2 + 2^(k+4) / M)");
+    $display("tb_est: %0d used windows with work pending in part of their cycles, busy share set at %0d block ends (%0d jumps), U now %0d",
+             est_pred_cover(11), est_pred_cover(12), est_pred_cover(13), est_pred_share());
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
+    if (windows_run && (est_pred_cover(11) == 0 || est_pred_cover(12) == 0)) begin
+      fail("no partly busy window entered or no block set the busy share");
+    end
     // A table with no state fresh after an entry needs a gap of over FRESH ticks, which only the
     // age cases place.
     pred_reached = 1'b1;
