@@ -128,7 +128,10 @@ its schedule it shows the written-back value.
 
 The cap controller takes the predicted table, its valid bit, PPB and P100B
 in slot 0 (``pp_r``, 16 x 20 flops), so a table move in B or later is not
-seen by the tick of B. The correction needs two products, KI x e and KP x e,
+seen by the tick of B. The same copy and its valid bit leave the unit as
+``o_tick_pp`` and ``o_tick_valid`` for the PPB input of the estimator, so
+the table that placed a window's ceiling is the one that PPB compares with
+its power. The correction needs two products, KI x e and KP x e,
 each formed as two 16x8 partial products in one slot and their sum with the
 ESHIFT shift in the next. The chain fits slots 1 to 9:
 
@@ -987,9 +990,9 @@ new adoption restarts a run in progress.
 ``alb_est_pred`` qualifies each window with two flags and a count. The
 held flag is cleared by any cycle in flight, gated or at another settled
 P-state than the window's first, and the stretched flag is set by any
-stretched cycle. The low count (8 bits) counts the cycles with
-``i_work_pend`` low and stops at PRED_IDLE_LOW = 200, which makes the
-window idle. The stretch input is the OR of the registered
+stretched cycle. The busy count (PRED_BUSY_W = 9 bits) counts the cycles
+with ``i_work_pend`` high and stops at 400, and a window whose count is 0 is
+idle. The stretch input is the OR of the registered
 ``o_droop_stretch`` and ``o_pre_stretch`` at the top level, so the droop
 responder only gains a fan-out. ``i_work_pend`` comes straight from the
 port like ``i_event_inc``, and the count restarts in the window's first
@@ -1012,14 +1015,21 @@ of PRED_HOLD = 5 entries, each with a valid bit, the P-state and a_k. At a
 window end the queue shifts by one, a window that is not clean or is idle
 clears every valid bit behind it, and the oldest entry enters if it is
 still valid and the window just ended is clean and not idle. The list of
-the new entry's window writes its a_k into entry 0 in step 4, so the queue
-never holds a window whose a_k is missing when it enters. The entering
+the new entry's window forms its a_k in step 4 and hands it to
+``alb_est_busy_div`` with the window's busy count busy_k, latched at the
+window end. The divider forms 400 a_k in two adds (256 a + 128 a, then
+16 a) and divides it by busy_k in 33 restoring steps, one bit a cycle. It
+writes ab_k = min(400 a_k / busy_k, 2^24 - 1) into entry 0 in step 39,
+about 300 cycles before the next window end shifts the queue, so the queue
+holds only ab_k and never a window whose value is missing when it enters.
+An idle window divides by 0 and saturates, but it is never used. The entering
 entry is copied to its own register at the window end, because the queue
 shifts before the list reads it.
 At the window end it also latches the entry bit, the window's P-state, the
 ratio column and the factors V2' and VLEAK' of every state (the trim
-correction's or the table's, as ``bypass`` says), PP of the window's state,
-the correction I, ACT_INIT and whether the window ends a block. The block
+correction's or the table's, as ``bypass`` says), PP of the window's state
+from the cap controller's tick copy and that copy's valid bit, the
+correction I, ACT_INIT and whether the window ends a block. The block
 phase counts window ends from reset, as ``alb_est_box`` counts results. The list then runs on a 16x16 multiplier of its own
 with a registered operand stage, two 16x8 partial products in the next
 stage and their sum in the one after, so it never meets the MAC's list and
@@ -1039,29 +1049,57 @@ shifts.
        load of the first entering window) into the single activity A
    * - 0 to 6
      - the update steps of ``alb_est_pred_act`` (below)
+   * - 2
+     - BS x 8389 for the busy share, BS the busy sum of the block that the
+       window ends
    * - 4
      - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
-       24 bits, into entry 0 of the queue
+       24 bits, to the busy divider
+   * - 5 to 8
+     - v = min(product / 2^10, 2^15); v - U, U - v and U / 8; the jump
+       compare and U + (v - U) / 8; U written if the block counts
    * - 10 + 6q
      - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
        product to bits 25:10
-   * - 11 + 6q
+   * - 12 + 6q, 13 + 6q
+     - a_(q-1)[15:0] x FU[q-1] and a_(q-1)[23:16] x FU[q-1]; leak plus the
+       low part, then PP = that plus twice the high part, saturated to
+       2^20 - 1 (not issued for q = 0)
+   * - 14 + 6q
+     - F[q] x U, FU[q] = bits 30:15 of the product; a_q picked from the fill
+       scan into the operand register
+   * - 15 + 6q
      - lt x VLEAK'[q]
-   * - 12 + 6q
-     - a_q picked from the fill scan into the operand register
-   * - 14 + 6q, 15 + 6q
-     - a_q[15:0] x F[q] and a_q[23:16] x F[q]; leak plus the low part, then
-       PP = that plus twice the high part, saturated to 2^20 - 1
+   * - 108, 109
+     - a_15 x FU[15] in two halves, in a seventeenth slot without F, FU or
+       leakage
    * - 126
      - the working copy moves to the table, S0+400(k+1)+191
 
-The last state writes its entry in step 108. The move takes place only if
+FU[q] is written in step 17 + 6q, one step too late for the two halves of
+a_q x FU[q] to follow in slot q, so they are issued in the first steps of
+slot q + 1 while the leakage of q is still in its register. The last state
+writes its entry in step 112. The move takes place only if
 RR was complete at the window end and a window has entered (at this window
 end or earlier) or ACT_INIT was not 0, and
 a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
-valid bit. PPB's input for a held window, clean or not, is clamp(PP[p] -
-floor(I / 2^8)) from the values latched at the window end, formed two cycles later and taken by the boxcar
-with the result strobe.
+valid bit. PPB's input for a held window, clean or not, is clamp(PT[p] -
+floor(I / 2^8)) from the tick copy PT and I latched at the window end, if
+that copy was valid, formed two cycles later and taken by the boxcar with
+the result strobe.
+
+The busy share U (UQ1.15, reset 2^15) is kept beside the queue. At every
+window end the busy count is added to the open block's sum (12 bits), and
+an idle window marks the block. At the window end of a block end the sum
+and whether the block counts are latched: it counts if it holds ten
+windows (the first block after reset holds nine) and none was idle. Steps
+2 to 8 above then set U, loading v at the first counting block after reset
+or when |v - U| > U / 8 (PRED_BUSY_JUMP = 3), and otherwise adding
+(v - U) / 2^3 with an arithmetic shift (PRED_BUSY_SHIFT = 3). Each step
+holds one add or compare of at most 17 bits. U is written in step 8, before
+the first F x U in step 14, so the table of a block end takes the new U.
+With work pending in every cycle, busy_k = 400, ab_k = a_k, v = 2^15 and
+FU = F, so such a load gives the same table as before the busy share.
 
 ``alb_est_pred_act`` keeps the activity A[q] (24.8) and the age of every
 active state and picks the activity of each state for the table. Its
@@ -1104,10 +1142,10 @@ A state picked six cycles after the one before leaves the scan far enough
 ahead, so a fresh state above q that is nearer than the one below is always
 found by q's pick (``a_scan_ahead`` checks it). When neither side has a
 fresh state the pick takes floor(A / 2^8), or ACT_INIT until a window has
-entered. The first active pick is in step 24 and the scan has passed P15
+entered. The first active pick is in step 26 and the scan has passed P15
 by step 20.
 
-The new state adds about 870 flops to ``alb_est``: 14 activities of 32
+The per-state activity added about 870 flops to ``alb_est``: 14 activities of 32
 bits, 14 ages of 4 bits and 14 first-window bits, the queue (5 x 29 bits)
 and the entering copy, ACT_INIT, the update pipeline (about 170 bits) and
 the scan. A synthesis of ``alb_est`` alone at the slow corner and 2.5 ns
@@ -1115,7 +1153,8 @@ the scan. A synthesis of ``alb_est`` alone at the slow corner and 2.5 ns
 with 4 ps of setup slack, against 7,092 registers, 4,140 um2 and 13 ps
 without the per-state activity. The worst path is the add of the single
 activity A, which synthesis builds as a ripple adder because it has the
-time.
+time. These figures predate the busy share, its divider and the FU
+products, which add about 260 flops, and have not been taken again.
 
 .. list-table::
    :header-rows: 1
@@ -1138,11 +1177,17 @@ time.
      - in
      - logic
      - ``i_work_pend`` of the top level, sampled in every cycle of a window
-       for the idle flag
+       for the busy count
    * - ``alb_est``: ``i_cap_corr``
      - in
      - corr_t
      - correction I of ``alb_cap``, latched at the window end for PPB
+   * - ``alb_est``: ``i_tick_pp``, ``i_tick_valid``
+     - in
+     - pred_table_t, logic
+     - ``o_tick_pp`` and ``o_tick_valid`` of ``alb_cap``, the table and valid
+       bit seen by the latest cap tick B, held from B+1; latched at the window
+       end for PPB
    * - ``alb_est``: ``o_pp``, ``o_pp_valid``
      - out
      - pred_table_t, logic
