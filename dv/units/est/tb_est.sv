@@ -166,17 +166,6 @@ module tb_est;
   initial clk = 1'b0;
   always #CLK_HALF clk = ~clk;
 
-  // CAP TICK SNAPSHOT
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tick_pp    <= '0;
-      tick_valid <= 1'b0;
-    end else if (cap_tick) begin
-      tick_pp    <= pp;
-      tick_valid <= pp_valid;
-    end
-  end
-
   initial begin
     #(longint'(WATCHDOG_CYCLES) * 2 * CLK_HALF);
     $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
@@ -1098,6 +1087,18 @@ module tb_est;
       $finish;
     end else begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+  end
+
+  // CAP TICK SNAPSHOT
+  // Placed after the stimulus process so that the simulator seeds it as before.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_pp    <= '0;
+      tick_valid <= 1'b0;
+    end else if (cap_tick) begin
+      tick_pp    <= pp;
+      tick_valid <= pp_valid;
     end
   end
 
