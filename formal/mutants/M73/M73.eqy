@@ -8,6 +8,7 @@ read_slang --top alb_est_pred \
   gold/rtl/pkg/alb_pkg.sv \
   gold/rtl/est/alb_est_recip.sv \
   gold/rtl/est/alb_est_mul.sv \
+  gold/rtl/est/alb_est_busy_div.sv \
   gold/rtl/est/alb_est_pred_act.sv \
   gold/rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
@@ -18,6 +19,7 @@ read_slang --top alb_est_pred \
   rtl/pkg/alb_pkg.sv \
   rtl/est/alb_est_recip.sv \
   rtl/est/alb_est_mul.sv \
+  rtl/est/alb_est_busy_div.sv \
   rtl/est/alb_est_pred_act.sv \
   rtl/est/alb_est_pred.sv
 prep -top alb_est_pred
