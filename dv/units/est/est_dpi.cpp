@@ -193,10 +193,7 @@ double est_dpi_real(int which) {
 
 // PREDICTION
 void est_pred_reset() {
-  alb::PredLaw law;
-  law.idle_low = 400;    // idle only with work pending in no cycle
-  law.busy_norm = true;  // a_k x 400 / busy_k enters A and A[p]
-  alb::pred_set_law(law);
+  alb::pred_set_law(alb::PredLaw());
   predictor.reset();
   share.reset();
   pred_box.reset();
@@ -318,6 +315,7 @@ void est_pred_cycle(int aligned, int win_start, int settled, int busy, int stret
 
 // A cap tick in this cycle copies the table visible in it, and the copy is in use from the next.
 void est_pred_tick() {
+  predictor.snap_tick();
   tick_next = expect_table;
   tick_pending = true;
 }
