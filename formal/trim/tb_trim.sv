@@ -33,6 +33,8 @@ module tb_trim;
     pstate_t                settled;
     logic                   clk_gate;
     trim_seq_t              seq;
+    pstate_t                cmd;
+    logic [REASON_W-1:0]    cmd_reason;
     logic                   stale;
     temp_t                  temp;
     logic                   cnt_freeze;
@@ -66,6 +68,8 @@ module tb_trim;
         .i_settled    (drive[z].settled),
         .i_clk_gate   (drive[z].clk_gate),
         .i_seq        (drive[z].seq),
+        .i_cmd        (drive[z].cmd),
+        .i_cmd_reason (drive[z].cmd_reason),
         .i_stale      (drive[z].stale),
         .i_temp       (drive[z].temp),
         .i_cnt_freeze (drive[z].cnt_freeze),
@@ -194,6 +198,12 @@ module tb_trim;
       for (int k = 0; k < N_PSTATE; k++) drive[z].seq.vid[k] = vid_t'(80 + $urandom_range(100));
     end
     drive[z].clk_gate = $urandom_range(9999) < 2;
+
+    // Command register: a new decision at every boundary, mostly the settled P-state
+    if (drive[z].slot_bnd) begin
+      drive[z].cmd = ($urandom_range(3) == 0) ? pstate_t'($urandom) : drive[z].settled;
+      drive[z].cmd_reason = ($urandom_range(1) == 0) ? REASON_W'(RSN_CAP) : REASON_W'(RSN_POLICY);
+    end
 
     // Temperature: a slow walk with stale spells
     if ($urandom_range(199) == 0) drive[z].temp = drive[z].temp + temp_t'($urandom_range(8)) - 4'd4;

@@ -394,6 +394,8 @@ package alb_pkg;
   localparam int unsigned TRIM_CNT_W = 48;
   localparam int unsigned N_TRIM_CNT = 4;
   localparam int unsigned TRIM_CORR_CYCLES = 399;  // window start to corrected factors ready
+  localparam int unsigned TRIM_STAY = 10;  // cap ticks at one command before a rise may stay
+  localparam int unsigned TRIM_STAY_W = $clog2(TRIM_STAY + 1);
 
   // Trim counter index
   localparam int unsigned TCNT_RISE = 0;

@@ -555,6 +555,8 @@ module alb_pcu
       .i_settled    (settled),
       .i_clk_gate   (o_clk_gate),
       .i_seq        (trim_seq),
+      .i_cmd        (cmd),
+      .i_cmd_reason (cmd_reason),
       .i_stale      (limit_active[LIM_STALE]),
       .i_temp       (temp),
       .i_cnt_freeze (trim_freeze),

@@ -25,6 +25,9 @@ module alb_trim
     input  pstate_t                         i_settled,
     input  logic                            i_clk_gate,
     input  trim_seq_t                       i_seq,
+    // COMMAND REGISTER
+    input  pstate_t                         i_cmd,
+    input  logic          [   REASON_W-1:0] i_cmd_reason,
     // TEMPERATURE
     input  logic                            i_stale,
     input  temp_t                           i_temp,
@@ -255,6 +258,23 @@ module alb_trim
 
   assign cap_tick = i_slot_cmd && cap_kind_r;
 
+  // STAY COUNT
+  // Cap ticks in a row at one settled P-state, counted at every tick whatever else holds.
+  typedef logic [TRIM_STAY_W-1:0] stay_t;
+
+  localparam stay_t STAY_FULL = stay_t'(TRIM_STAY);
+
+  stay_t   stay_r;
+  stay_t   stay_now;
+  pstate_t stay_state_r;
+  logic    leave_ok;
+  logic    cap_bound;
+
+  assign stay_now = (i_settled != stay_state_r) ? stay_t'(1) :
+      (stay_r == STAY_FULL) ? STAY_FULL : stay_r + 1'b1;
+  assign leave_ok = (i_cmd != i_settled) || (stay_now == STAY_FULL);
+  assign cap_bound = i_cmd_reason == REASON_W'(RSN_CAP);
+
   // GLOBAL CLEARS
   logic                   hint_en_prev_r;
   logic [HINT_DUTY_W-1:0] duty_prev_r;
@@ -283,6 +303,7 @@ module alb_trim
   logic      [N_PSTATE-1:0]           step_k;
   logic      [N_PSTATE-1:0]           back_k;
   logic      [N_PSTATE-1:0]           rise_k;
+  logic      [N_PSTATE-1:0]           adjacent_ok;
   trim_vec_t                          t_nxt;
   clean_t    [N_PSTATE-1:0]           n_nxt;
   logic      [N_PSTATE-1:0][ VID_W:0] room;
@@ -298,7 +319,15 @@ module alb_trim
 
   // Every condition of a rise but those of the state itself
   assign rise_ok = cap_tick && i_cfg.en && !i_busy && (i_droop_level == '0) && !i_stale &&
-      (hold_r == '0) && (i_settled >= pstate_t'(FIRST_ACTIVE));
+      (hold_r == '0) && (i_settled >= pstate_t'(FIRST_ACTIVE)) && leave_ok;
+
+  // Under a cap decision a rise keeps t_k at most one above t_(k+1)
+  always_comb begin
+    adjacent_ok[N_PSTATE-1] = 1'b1;
+    for (int unsigned k = 0; k < N_PSTATE - 1; k++) begin
+      adjacent_ok[k] = !cap_bound || (t_r[k] <= t_r[k+1]);
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < N_PSTATE; k++) begin
@@ -319,7 +348,8 @@ module alb_trim
       step_k[k] = win_at && !win_fall && (win_state == pstate_t'(k));
       back_k[k] = backoff && (back_state == pstate_t'(k));
       rise_k[k]  = rise_ok && (i_settled == pstate_t'(k)) && (i_seq.in_force[k] == t_r[k]) &&
-          (n_r[k] >= clean_min) && (t_r[k] < bound[k]) && !clear_k[k] && !fall_k[k] && !back_k[k];
+          (n_r[k] >= clean_min) && (t_r[k] < bound[k]) && adjacent_ok[k] && !clear_k[k] &&
+          !fall_k[k] && !back_k[k];
 
       // Combined by the priority of the clears
       sub[k] = (TRIM_W + 1)'(fall_k[k]) + (back_k[k] ? {1'b0, back_step} : '0);
@@ -357,6 +387,16 @@ module alb_trim
   end
 
   assign o_trim = t_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stay_r       <= '0;
+      stay_state_r <= '0;
+    end else if (cap_tick) begin
+      stay_r       <= (|rise_k) ? '0 : stay_now;
+      stay_state_r <= i_settled;
+    end
+  end
 
   // BACKOFF RECORD
   logic                  evt_r;
@@ -469,6 +509,19 @@ module alb_trim
           !i_busy && i_droop_level == '0 && i_seq.in_force[k] == t_r[k])
       else $error("trim: P%0d rose while busy, in droop or with a move pending", k);
 
+      a_rise_on_leave :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          t_r[k] < t_nxt[k] && i_cmd == pstate_t'(k) |-> stay_now == STAY_FULL)
+      else $error("trim: P%0d rose while the command stayed before %0d ticks", k, TRIM_STAY);
+
+      if (k < N_PSTATE - 1) begin : g_upper
+        a_rise_adjacent :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            t_r[k] < t_nxt[k] && i_cmd_reason == REASON_W'(RSN_CAP) |->
+            {1'b0, t_nxt[k]} <= {1'b0, t_r[k+1]} + 1'b1)
+        else $error("trim: a rise under a cap decision left P%0d two above P%0d", k, k + 1);
+      end
+
       a_fall_step :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) t_nxt[k] < t_r[k] |->
           clear_k[k] || back_k[k] || fall_k[k] || t_nxt[k] == bound[k])
@@ -511,6 +564,10 @@ module alb_trim
   a_holdoff_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg.en |=> hold_r == '0)
   else $error("trim: hold-off count nonzero after TRIM_EN clear");
+
+  a_stay_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stay_r <= STAY_FULL)
+  else $error("trim: stay count past %0d", TRIM_STAY);
 
   a_one_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rise_k))

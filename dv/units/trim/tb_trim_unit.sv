@@ -28,6 +28,8 @@ module tb_trim_unit;
   pstate_t                         settled;
   logic                            clk_gate;
   trim_seq_t                       seq;
+  pstate_t                         cmd;
+  logic          [   REASON_W-1:0] cmd_reason;
   logic                            stale;
   temp_t                           temp;
   logic                            cnt_freeze;
@@ -58,6 +60,8 @@ module tb_trim_unit;
         .i_settled    (settled),
         .i_clk_gate   (clk_gate),
         .i_seq        (seq),
+        .i_cmd        (cmd),
+        .i_cmd_reason (cmd_reason),
         .i_stale      (stale),
         .i_temp       (temp),
         .i_cnt_freeze (cnt_freeze),
@@ -89,6 +93,8 @@ module tb_trim_unit;
     int n[N_PSTATE];
     int tt[N_PSTATE];
     int hold;
+    int stay;  // cap ticks in a row at stay_state
+    int stay_state;
     longint unsigned cnt[N_TRIM_CNT];
     bit ovf[N_TRIM_CNT];
     bit evt_valid;
@@ -108,6 +114,7 @@ module tb_trim_unit;
 
     // reached cases
     int falls, cleans, rises, backoffs, logged, clears, band_clears, cuts, saturated;
+    int leave_rises, stay_rises, stay_waits, adjacent_waits, free_rises;
 
     function new(int unsigned width);
       cnt_w = width;
@@ -121,6 +128,11 @@ module tb_trim_unit;
       band_clears = 0;
       cuts = 0;
       saturated = 0;
+      leave_rises = 0;
+      stay_rises = 0;
+      stay_waits = 0;
+      adjacent_waits = 0;
+      free_rises = 0;
     endfunction
 
     function void reset();
@@ -130,6 +142,8 @@ module tb_trim_unit;
         tt[k] = 0;
       end
       hold = 0;
+      stay = 0;
+      stay_state = 0;
       for (int i = 0; i < N_TRIM_CNT; i++) begin
         cnt[i] = 0;
         ovf[i] = 0;
@@ -168,8 +182,8 @@ module tb_trim_unit;
 
     function void step(int unsigned cycle, bit rst, trim_cfg_t c, bit hen, int duty,
                        margin_codes_t cd, bit cvalid, int lvl, bit pre, bit ws, bit bnd, bit cap,
-                       bit cmd, bit bsy, int sett, bit gate, trim_seq_t s, bit stl, int tmp,
-                       bit freeze, bit clr);
+                       bit cmd, bit bsy, int sett, bit gate, trim_seq_t s, int command,
+                       int reason, bit stl, int tmp, bit freeze, bit clr);
       int b[N_PSTATE];
       int t_new[N_PSTATE];
       int n_new[N_PSTATE];
@@ -180,8 +194,8 @@ module tb_trim_unit;
       bit clean_k[N_PSTATE];
       bit rise_k[N_PSTATE];
       bit inc[N_TRIM_CNT];
-      bit clear_all, backoff, fall_any, at, clean;
-      int at_k, h_w, back_t, d_state;
+      bit clear_all, backoff, fall_any, at, clean, tick, base, leave, adjacent;
+      int at_k, h_w, back_t, d_state, stay_new;
       rec_t r;
 
       sts_ovf = 0;
@@ -263,13 +277,27 @@ module tb_trim_unit;
         back_k[k]  = backoff && back_t == k;
         rise_k[k]  = 0;
       end
-      if (cmd && kind_at.exists(
-              cycle - SLOT_CMD
-          ) && kind_at[cycle-SLOT_CMD] && c.en && !bsy && d_state >= FIRST_ACTIVE &&
-              int'(s.in_force[d_state]) == t[d_state] && n[d_state] >=
-              ((c.clean == 0) ? 1 : int'(c.clean)) && hold == 0 && lvl == 0 && !stl && t[d_state] +
-              1 <= b[d_state] && !fall_k[d_state] && !back_k[d_state] && !clear_k[d_state]) begin
+      // Rise, with the stay count of the ticks at one settled P-state
+      tick = cmd && kind_at.exists(cycle - SLOT_CMD) && kind_at[cycle-SLOT_CMD];
+      stay_new = (sett != stay_state) ? 1 : (stay < 10) ? stay + 1 : 10;
+      leave = command != sett || stay_new == 10;
+      adjacent = reason != int'(RSN_CAP) || sett == N_PSTATE - 1 || t[sett] <= t[sett+1];
+      base = tick && c.en && !bsy && d_state >= FIRST_ACTIVE &&
+          int'(s.in_force[d_state]) == t[d_state] &&
+          n[d_state] >= ((c.clean == 0) ? 1 : int'(c.clean)) && hold == 0 && lvl == 0 && !stl &&
+          t[d_state] + 1 <= b[d_state] && !fall_k[d_state] && !back_k[d_state] &&
+          !clear_k[d_state];
+      if (base && leave && adjacent) begin
         rise_k[d_state] = 1;
+        if (command != sett) leave_rises++;
+        else stay_rises++;
+        if (reason != int'(RSN_CAP)) free_rises++;
+      end
+      if (base && !leave) stay_waits++;
+      if (base && leave && !adjacent) adjacent_waits++;
+      if (tick) begin
+        stay = rise_k[d_state] ? 0 : stay_new;
+        stay_state = sett;
       end
       kind_at.delete(cycle - SLOT_CMD);
 
@@ -445,6 +473,12 @@ module tb_trim_unit;
     end
     clk_gate = $urandom_range(9999) < 2;
 
+    // Command register: a new decision at every boundary, mostly the settled P-state
+    if (slot_bnd) begin
+      cmd = ($urandom_range(3) == 0) ? pstate_t'($urandom) : settled;
+      cmd_reason = ($urandom_range(1) == 0) ? REASON_W'(RSN_CAP) : REASON_W'(RSN_POLICY);
+    end
+
     if ($urandom_range(99) == 0) temp = temp + temp_t'($urandom_range(6)) - 4'd3;
     if (stale) stale = $urandom_range(99) != 0;
     else stale = $urandom_range(29999) == 0;
@@ -527,6 +561,8 @@ module tb_trim_unit;
     clk_gate    = 1'b0;
     seq         = '0;
     seq.target  = pstate_t'(6);
+    cmd         = pstate_t'(6);
+    cmd_reason  = REASON_W'(RSN_POLICY);
     for (int k = 0; k < N_PSTATE; k++) seq.vid[k] = vid_t'(100 + 4 * k);
     stale      = 1'b0;
     temp       = temp_t'(800);
@@ -551,8 +587,8 @@ module tb_trim_unit;
       #1;
       for (int z = 0; z < N_SIZE; z++) begin
         model[z].step(cycle, rst_n, cfg, hint_en, duty_max, code, code_valid, level, pre_stretch,
-                      win_start, slot_bnd, slot_cap, slot_cmd, busy, settled, clk_gate, seq, stale,
-                      temp, cnt_freeze, cnt_clear);
+                      win_start, slot_bnd, slot_cap, slot_cmd, busy, settled, clk_gate, seq,
+                      int'(cmd), int'(cmd_reason), stale, temp, cnt_freeze, cnt_clear);
         if (rst_n && stat[z].sts_ovf != model[z].sts_ovf) begin
           if (errors < 20)
             $error(
@@ -572,7 +608,12 @@ module tb_trim_unit;
              model[0].logged);
     $display("clear cycles %0d band clears %0d bound cuts %0d saturations (short counters) %0d",
              model[0].clears, model[0].band_clears, model[0].cuts, model[1].saturated);
+    $display("rises on leaving %0d after a stay %0d (not under CAP %0d), held by the stay %0d, by adjacency %0d",
+             model[0].leave_rises, model[0].stay_rises, model[0].free_rises, model[0].stay_waits,
+             model[0].adjacent_waits);
     if (model[0].falls == 0 || model[0].cleans == 0 || model[0].rises == 0 ||
+        model[0].leave_rises == 0 || model[0].stay_rises == 0 || model[0].free_rises == 0 ||
+        model[0].stay_waits == 0 || model[0].adjacent_waits == 0 ||
         model[0].backoffs == model[0].logged || model[0].logged == 0 || model[0].clears == 0 ||
         model[1].saturated == 0) begin
       $error("a case was never reached");
