@@ -11,6 +11,7 @@ module alb_est
     /* verilator lint_off UNUSEDSIGNAL */  // the target is for the trim unit
     input  trim_seq_t     i_seq,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  trim_vec_t     i_trim_req,
     input  trim_fac_t     i_trim_fac,
     input  ratio_col_t    i_table_ratio,  // ratios of the sequencer's table copy
     input  pstate_t       i_settled,
@@ -53,6 +54,7 @@ module alb_est
   logic       [ EWMA_COEF_W-1:0]               snap_m_p1ms;
   logic       [ EWMA_COEF_W-1:0]               snap_m_util;
   trim_corr_t                                  corr;
+  trim_corr_t                                  corr_req;
   logic       [            31:0]               list_s;
   logic       [            15:0]               list_lt;
   power_t                                      box_in;
@@ -67,6 +69,18 @@ module alb_est
       .i_table    (i_table),
       .i_fac      (i_trim_fac),
       .o_corr     (corr)
+  );
+
+  // The table is placed from the requested trims, which a rise changes ahead of the rail.
+  alb_est_trim u_trim_req (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_win_start(i_win_start),
+      .i_force    (i_trim_req),
+      .i_vid      (i_seq.vid),
+      .i_table    (i_table),
+      .i_fac      (i_trim_fac),
+      .o_corr     (corr_req)
   );
 
   // COUNTERS AND SNAPSHOT
@@ -144,7 +158,7 @@ module alb_est
       .i_adopt     (i_seq.adopt),
       .i_ratio     (i_table_ratio),
       .i_table     (i_table),
-      .i_corr      (corr),
+      .i_corr      (corr_req),
       .i_k_act     (snap_k_act),
       .i_act_init  (i_cfg.act_init),
       .i_result    (o_result),

@@ -252,6 +252,7 @@ module alb_pcu
       .i_cfg        (est_cfg),
       .i_table      (pstate_table),
       .i_seq        (trim_seq),
+      .i_trim_req   (trim_req),
       .i_trim_fac   (trim_fac),
       .i_table_ratio(table_ratio),
       .i_settled    (settled),
