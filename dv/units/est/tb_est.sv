@@ -133,6 +133,7 @@ module tb_est;
       .i_cfg      (cfg),
       .i_table    (ptable),
       .i_seq      ('0),
+      .i_trim_req ('0),
       .i_trim_fac (default_trim_fac()),
       .i_table_ratio(table_ratio),
       .i_settled  (settled),
