@@ -182,8 +182,8 @@ module tb_trim_unit;
 
     function void step(int unsigned cycle, bit rst, trim_cfg_t c, bit hen, int duty,
                        margin_codes_t cd, bit cvalid, int lvl, bit pre, bit ws, bit bnd, bit cap,
-                       bit cmd, bit bsy, int sett, bit gate, trim_seq_t s, int command,
-                       int reason, bit stl, int tmp, bit freeze, bit clr);
+                       bit cmd, bit bsy, int sett, bit gate, trim_seq_t s, int command, int reason,
+                       bit stl, int tmp, bit freeze, bit clr);
       int b[N_PSTATE];
       int t_new[N_PSTATE];
       int n_new[N_PSTATE];
@@ -608,7 +608,7 @@ module tb_trim_unit;
              model[0].logged);
     $display("clear cycles %0d band clears %0d bound cuts %0d saturations (short counters) %0d",
              model[0].clears, model[0].band_clears, model[0].cuts, model[1].saturated);
-    $display("rises on leaving %0d after a stay %0d (not under CAP %0d), held by the stay %0d, by adjacency %0d",
+    $display("rises: leaving %0d, staying %0d, not CAP %0d; held: stay %0d, adjacency %0d",
              model[0].leave_rises, model[0].stay_rises, model[0].free_rises, model[0].stay_waits,
              model[0].adjacent_waits);
     if (model[0].falls == 0 || model[0].cleans == 0 || model[0].rises == 0 ||
