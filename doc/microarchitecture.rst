@@ -669,7 +669,9 @@ load on that register and nothing else. No output of ``alb_trim`` goes to
        restart with the cycle S0+400(w+1)
    * - d = B+16
      - rise judged from the values of d (``i_slot_cmd`` with the cap-tick
-       kind latched at ``i_slot_bnd``); t_k, n_k and TT_k load
+       kind latched at ``i_slot_bnd``), with the command register and its
+       reason of d and the stay count; t_k, n_k, TT_k and the stay count
+       load
    * - c (droop rise)
      - L(c) > L(c-1) with the registered L(c-1): backoff at T of
        ``i_seq.target``, hold-off load, event register load
@@ -682,6 +684,25 @@ load on that register and nothing else. No output of ``alb_trim`` goes to
        by the rule of "Clears" and load at the end of it, so every change
        decided in c shows in c+1
 
+The stay count ``stay_r`` (0 to 10) counts the cap ticks in a row at one
+settled P-state, with ``stay_state_r`` holding the settled P-state of the
+latest tick. In every cap tick's d it forms the count of d, which is 1 when
+the settled P-state differs from ``stay_state_r`` and otherwise the
+registered count plus one, saturating at 10. A rise at k in d needs one of
+two things:
+
+* the command (``i_cmd``) differs from k, so the trim changes while the
+  cluster leaves k and the next visit latches it;
+* the count of d is 10, so a command held at k still gains its trim.
+
+The count loads 0 after a rise and the count of d otherwise. It moves at
+every cap tick whatever TRIM_EN and the other rise conditions say, so it
+matches the reference model bit for bit. When ``i_cmd_reason`` is CAP a rise
+at k below P15 also needs t_k <= t_(k+1), so a cap pattern that alternates
+between k and k+1 never trims the lower state more than one step past the
+upper one. These terms are 4-bit compares beside the existing rise terms and
+add no stage.
+
 The blanking keeps ``quiet_r``, the number of whole windows since the
 latest busy cycle (saturating at 15): a window is eligible when it has no
 busy cycle and ``quiet_r`` at its start is at least TRIM_BLANK. The first
@@ -689,8 +710,8 @@ window start sets ``quiet_r`` to 15, because windows before window 0 count
 as not busy. The popcount and the minimum sit in separate stages, so the
 popcount stage holds no more than a 32-bit count and a 7-bit subtract. The
 registers are ``t_r`` (14 x 4), ``n_r`` (14 x 8), ``tt_r`` (14 x 12),
-``hs_r`` (4 x 7), ``hold_r`` (8), ``quiet_r`` (4), the window
-accumulators, ``lvl_prev_r``,
+``hs_r`` (4 x 7), ``hold_r`` (8), ``quiet_r`` (4), ``stay_r`` (4),
+``stay_state_r`` (4), the window accumulators, ``lvl_prev_r``,
 ``hint_en_prev_r``, ``duty_prev_r``, ``cap_kind_r`` and the event
 register; all are reset to 0 (``hint_en_prev_r`` and ``duty_prev_r`` to
 the reset HINT_CFG). The four counters are an ``alb_hint_cnt`` with N = N_TRIM_CNT
@@ -757,6 +778,12 @@ masks the increments in ``alb_trim``). The parameter CNT_W of ``alb_trim``
      - ``o_seq`` of ``alb_dvfs``: VID column of the table copy, trims in
        force f, target T, all registers of cycle c, and ``adopt``, high
        (combinational) in the copy cycle of an adoption
+   * - ``i_cmd``, ``i_cmd_reason``
+     - in
+     - pstate_t, [REASON_W-1:0]
+     - ``o_cmd`` and ``o_cmd_reason`` of ``alb_arb`` in c (command
+       register), read in d = B+16, the first cycle that shows the decision
+       of B
    * - ``i_stale``
      - in
      - logic
@@ -810,6 +837,13 @@ The assertions at the end of ``alb_trim`` check:
    * - ``a_rise_only_idle``
      - a rise comes only with busy 0, L = 0 and f_k = t_k in the cycle
        before
+   * - ``a_rise_on_leave``
+     - no rise at k while the command is k, unless the stay count of the
+       cycle is 10
+   * - ``a_rise_adjacent``
+     - a rise under a command of reason CAP leaves t_k at most t_(k+1) + 1
+   * - ``a_stay_range``
+     - the stay count never passes 10
 
 alb_dvfs
 ~~~~~~~~
@@ -886,7 +920,22 @@ choice of the next therefore fit in one cycle beside the multiplier stages
 every state at a trim of 15 the last results are written in cycle W+314,
 well inside the window (``a_run_length`` checks 399). A state with no trim in force switches to
 bypass at the latch; a trimmed state updates bypass, V2' and VLEAK' together
-when its last product is rounded. ``alb_est_counters`` takes, at the snapshot of a window
+when its last product is rounded.
+
+``alb_est`` holds two instances. ``u_trim`` latches the trims in force and
+feeds the window's own estimate. ``u_trim_req`` latches the requested trims
+t (``i_trim_req``) in the same cycle and feeds only ``alb_est_pred``, whose
+table takes the factors of every state at its requested trim. A rise shows
+in t at once while f follows after the trim move, so the table is placed
+from the trims that the next visits will run at. Both instances have the
+same schedule and finish by W+314. With TRIM_EN clear both latch zero trims
+and bypass every state. The second instance costs one more ``alb_est_mul``
+with its latch and result registers, which synthesis at the slow corner
+puts at 6,788 cells (1,777 registers). One instance cannot take both jobs,
+because a window with every state at a trim of 15 needs 280 products of
+each and the multiplier gives one a cycle.
+
+``alb_est_counters`` takes, at the snapshot of a window
 end, ``i_table[settled_r].v2`` and ``.vleak`` when ``bypass[settled_r]``
 is set, and ``v2[settled_r]`` and ``vleak[settled_r]`` of the correction
 otherwise; nothing else of the operation list changes.
@@ -905,6 +954,11 @@ otherwise; nothing else of the operation list changes.
      - ``o_seq`` of ``alb_dvfs``; ``vid`` and ``in_force`` are used,
        latched at ``i_win_start``, and ``adopt`` starts the divider and
        clears the table's valid bit
+   * - ``alb_est``: ``i_trim_req``
+     - in
+     - trim_vec_t
+     - ``o_trim`` of ``alb_trim``: requested trims t, latched at
+       ``i_win_start`` by ``u_trim_req`` for the table
    * - ``alb_est``: ``i_trim_fac``
      - in
      - trim_fac_t
@@ -930,8 +984,13 @@ otherwise; nothing else of the operation list changes.
    * - ``alb_est_counters``: ``i_corr``
      - in
      - trim_corr_t
-     - ``o_corr``, read at the window end with the P-state of the window's
-       last cycle
+     - ``o_corr`` of ``u_trim``, read at the window end with the P-state of
+       the window's last cycle
+   * - ``alb_est_pred``: ``i_corr``
+     - in
+     - trim_corr_t
+     - ``o_corr`` of ``u_trim_req``, read at the window end for every state
+       of the table
 
 EWMA updates
 ~~~~~~~~~~~~
