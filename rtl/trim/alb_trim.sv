@@ -388,6 +388,7 @@ module alb_trim
 
   assign o_trim = t_r;
 
+  // Stay count, restarted by a rise
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stay_r       <= '0;
