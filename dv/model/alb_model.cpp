@@ -498,6 +498,7 @@ void Model::reset() {
   adopt_copy_ = false;
   rise_slot_ = rise_slot_next_ = false;
   est_latch_ = TrimLatch();
+  est_table_latch_ = TrimLatch();
   est_v2_used_ = est_vleak_used_ = 0;
 }
 
@@ -909,14 +910,17 @@ void Model::pred_window(unsigned pstate) {
   w.act_init = active_word(kPredCfgAddr) & 0xFFFFFF;
   w.corr = pred_corr_visible_;
   w.ratio = table_ratios();
+  const TrimLatch &latch = trim_law.table_requested ? est_table_latch_ : est_latch_;
   for (unsigned q = 0; q < kPredStates; q++) {
     w.v2[q] = table_[q].v2;
     w.vleak[q] = table_[q].vleak;
-    if (est_latch_.valid && q >= 2 && est_latch_.g[q] >= 1) {
-      w.v2[q] = est_latch_.factor[q].v2;
-      w.vleak[q] = est_latch_.factor[q].vleak;
+    if (latch.valid && q >= 2 && latch.g[q] >= 1) {
+      w.v2[q] = latch.factor[q].v2;
+      w.vleak[q] = latch.factor[q].vleak;
     }
   }
+  w.own_v2 = window_.v2;
+  w.own_vleak = window_.vleak;
   pred_.window(w);
 }
 
@@ -958,6 +962,7 @@ void Model::step(const Inputs &in) {
   rise_slot_ = rise_slot_next_;
   rise_slot_next_ = false;
   trim_cycle.rise_slot = rise_slot_;
+  trim_cycle.command = now.cmd_pstate & 15;
   if (seq_predict_) {
     trim_cycle.busy = busy_ || adopt_run_;
     trim_cycle.target_pstate = target_;
@@ -1372,12 +1377,16 @@ void Model::step(const Inputs &in) {
       }
       // Trim correction latch of the window that starts
       est_latch_.valid = true;
+      est_table_latch_.valid = true;
       for (unsigned p = 2; p < kNumPstate; p++) {
         const unsigned vid = seq_predict_ ? seq_table_[p].vid : table_[p].vid;
         const unsigned g = seq_predict_ ? force_[p] : trim_now_[p];
         est_latch_.g[p] = g;
         est_latch_.factor[p] = trim_correct(vid, g, table_[p].v2, table_[p].vleak,
                                             active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
+        est_table_latch_.g[p] = trim_now_[p];
+        est_table_latch_.factor[p] = trim_correct(vid, trim_now_[p], table_[p].v2, table_[p].vleak,
+                                                  active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
       }
     }
     // A stretched cycle runs the cores at half rate, so its window would understate the activity
@@ -2027,7 +2036,8 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       if (pending) adopt_pending_ = false;
       const unsigned k = settled_p_;
       const bool trim_due = k >= 2 && cmd == k && trim_now_[k] != force_[k] &&
-                            (trim_now_[k] < force_[k] || level_now == 0);
+                            (trim_now_[k] < force_[k] ||
+                             (level_now == 0 && (!trim_law.move_at_tick || rise_slot_)));
       if (cmd != settled_p_ || start_due_ || trim_due) {
         seq_start(cmd);
         started = true;

@@ -683,6 +683,7 @@ class Model {
     std::array<unsigned, kNumPstate> g{};
   };
   TrimLatch est_latch_;  // latched at the start of the window being counted
+  TrimLatch est_table_latch_;  // the same for the requested trims
   unsigned est_v2_used_ = 0, est_vleak_used_ = 0;
 };
 

@@ -55,6 +55,7 @@ void TrimModel::reset() {
   t_.fill(0);
   n_.fill(0);
   tt_.fill(0);
+  stay_.fill(0);
   hold_ = 0;
   hint_en_prev_ = false;
   duty_prev_ = 80;
@@ -154,12 +155,19 @@ TrimResult TrimModel::step(const TrimCycle &in) {
   // RISE
   const unsigned k = in.settled & 15;
   const unsigned bound_k = in.vid[k] < config.vid_min ? 0 : std::min(config.max, in.vid[k] - config.vid_min);
-  bool rise = in.rise_slot && config.enable && !in.busy && k >= 2 && in.force[k] == t_[k] &&
+  // A deferred downward move of k starts in this cycle when the command is k
+  const bool move_now = trim_law.move_at_tick && trim_law.rise_with_move && in.command == k &&
+                        in.force[k] + 1 == t_[k];
+  bool rise = in.rise_slot && config.enable && !in.busy && k >= 2 && (in.force[k] == t_[k] || move_now) &&
               n_[k] >= std::max(config.clean, 1u) && hold_ == 0 && in.level == 0 && !in.stale &&
               t_[k] + 1 <= bound_k;
   if (in.rise_slot && trim_law.rise_gap > 0) {
     ticks_[k] = std::min(ticks_[k] + 1, 1u << 16);
     if (ticks_[k] < trim_law.rise_gap) rise = false;
+  }
+  if (in.rise_slot && trim_law.rise_on_leave) {
+    for (unsigned s = 0; s < kTrimStates; s++) stay_[s] = s == k ? std::min(stay_[s] + 1, 1u << 16) : 0;
+    if (in.command == k && stay_[k] < 10) rise = false;
   }
   if (trim_law.adjacent > 0 && k + 1 < kTrimStates && t_[k] + 1 > t_[k + 1] + trim_law.adjacent) rise = false;
 
@@ -193,6 +201,7 @@ TrimResult TrimModel::step(const TrimCycle &in) {
   }
   if (rise) {
     ticks_[k] = 0;
+    stay_[k] = 0;
     t_next[k] = t_[k] + 1;
     n_next[k] = 0;
     tt_next[k] = in.temp;

@@ -21,10 +21,20 @@ extern const uint32_t kTrimLrReset[kTrimStates];
 
 // Active TRIM_CFG, TRIM_CFG2 and TRIM_TARGET, decoded
 // Candidate rise bounds for the sweep, off at 0: rise_gap is the least number of cap ticks at a
-// state between two of its rises, adjacent the largest trim[q] - trim[q + 1] that a rise may leave
+// state between two of its rises, adjacent the largest trim[q] - trim[q + 1] that a rise may leave.
+// Candidate placement rules, off when false: table_requested forms the table from the factors of
+// the requested trims, move_at_tick starts a downward trim move only in B+16 of a cap tick,
+// rise_with_move lets a rise meet the deferred move of its state in that cycle, box_force enters a
+// steady window in PPB at the trim in force of its own state, and rise_on_leave takes a rise only
+// at a cap tick whose command leaves the state, or after ten ticks at it.
 struct TrimLaw {
   unsigned rise_gap = 0;
   unsigned adjacent = 0;
+  bool table_requested = false;
+  bool move_at_tick = false;
+  bool rise_with_move = false;
+  bool box_force = false;
+  bool rise_on_leave = false;
 };
 extern TrimLaw trim_law;
 
@@ -65,6 +75,7 @@ struct TrimCycle {
   std::array<unsigned, kTrimStates> vid{};    // VID column of the sequencer's table copy
   std::array<unsigned, kTrimStates> force{};  // trims in force
   bool rise_slot = false;  // B+16 of a cap tick whose decision was not abandoned
+  unsigned command = 0;
   bool adopt = false;      // the sequencer copies an adopted table in this cycle
 };
 
@@ -111,6 +122,7 @@ class TrimModel {
   std::array<unsigned, kTrimStates> n_{};
   std::array<unsigned, kTrimStates> tt_{};
   std::array<unsigned, kTrimStates> ticks_{};  // cap ticks at the state since its last rise
+  std::array<unsigned, kTrimStates> stay_{};   // cap ticks at the state since it was entered or rose
   unsigned hold_ = 0;
   bool hint_en_prev_ = false;
   unsigned duty_prev_ = 80;
