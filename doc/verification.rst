@@ -3528,9 +3528,93 @@ step at both values, load_down_p3 at level 0.35 (pair P3/P4, trims of 2 at
 most, 3.02% at 300 us after the step), so the law is unchanged. With
 ``--adjacent=1`` alone the miss at TRIM_CLEAN 2 is a cut 12.5% into
 P13/P14 from a start above P15, where P15 has taken 15 trims before the
-step and the pair runs at P14/P15. Neither bound was tried on the design,
-and the table option of effect 1 (factors of t + 1 for a rise due at the
-next visit) was not tried.
+step and the pair runs at P14/P15. Neither bound was tried on the design.
+
+We then tried rules that move where a rise meets the table and the rail,
+again as sweep options that are off by default and outside the
+specification:
+
+* ``--trim-table=requested`` forms the table from the factors of the
+  requested trims t_q, latched beside the trims in force at every window
+  start. The window's own estimate keeps the trim in force of its state.
+* ``--trim-move=tick`` starts a downward trim move only in B+16 of a cap
+  tick whose command is its state, so a rise reaches the rail with the next
+  placement. ``--trim-move=tick-rise`` also lets a rise meet that move.
+* ``--trim-move=leave`` takes a rise only in B+16 of a cap tick whose
+  command is not the settled state, or at the tenth cap tick in a row at
+  it. The next transition into the state latches the new trim, so a trim
+  changes between visits and never during one.
+* ``--trim-box=own`` enters a steady window in PPB at the trim in force of
+  its own state.
+
+The columns are as above, with ``SWEEP_JOBS`` 8, and every 5 ms column is
+the budget grid with ``--measure-us=5000``. With each row's options and no
+trim options, the grid ``--floors=3 --budgets=48 --levels=0.6,1.0`` and
+``--cases=load`` print the same output as without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 20 18 18
+
+   * - Options
+     - TRIM_CLEAN
+     - Budget grid: over 3%, worst
+     - Load steps: over 3%, worst
+     - 5 ms holds: over 3%, worst
+   * - none
+     - 2, 50, 255
+     - 28, 5, 0; 6.08%
+     - 33, 10, 0; 7.74%
+     - 28, 12, 4; 6.08%
+   * - ``--trim-table=requested --trim-move=tick``
+     - 2, 50, 255
+     - 36, 3, 0; 5.62%
+     - 42, 13, 0; 11.73%
+     - 36, 15, 3; 5.62%
+   * - ``--trim-move=leave --trim-table=requested``
+     - 2, 50, 255
+     - 4, 1, 0; 3.77%
+     - 9, 10, 0; 5.68%
+     - 10, 16, 8; 4.60%
+   * - ``--trim-move=leave --adjacent=1``
+     - 2, 50, 255
+     - 0, 0, 0; 2.63%
+     - 1, 2, 1; 4.26%
+     - 0, 0, 0; 2.67%
+   * - ``--trim-move=leave --trim-table=requested --adjacent=1``
+     - 2, 50, 255
+     - 0, 0, 0; 2.62%
+     - 0, 0, 1; 3.46%
+     - 0, 0, 0; 2.67%
+   * - ``--trim-move=leave --trim-table=requested --adjacent=2``
+     - 2, 50, 255
+     - 0, 0, 0; 2.44%
+     - 2, 1, 0; 5.47%
+     - 0, 0, 0; 2.62%
+
+On the grid at TRIM_CLEAN 2, ``--trim-table=requested`` alone puts 27
+budgets over 3% (worst 6.15%), ``--trim-move=tick`` alone 41 (5.21%), and
+``--trim-move=tick-rise`` and ``--trim-box=own`` do no better.
+
+The table one step behind is not the main cause. The pattern law places n
+from the table of the present tick as if every tick of the last ten had
+been placed from it. While the trim of the upper state rises at every tick
+of its run, the earlier ticks of the run ran at higher powers than the
+table now shows, and n grows within the run, so the 100 us average leaves
+the budget by several trim steps of that state. A deferred move keeps the
+trim changing at every tick and only shifts it by one. With the rise taken
+when the state is left, a trim is constant through every visit, and the
+table that places a visit holds the trim at which it runs. Without the
+requested trims in the table, the first tick of every visit is still
+placed from the trim before the rise. The adjacency bound takes the second
+effect above, the pair moving up to an untrimmed state.
+
+The one miss left, load_down_p3 at TRIM_CLEAN 255 (floor P3, 20% into
+P3/P4, a single rise of P3 before the step), is the correction that the
+load step winds up. I reaches about 170 mW, as without trims, and unwinds
+until 300 us after the step. Without trims the same case ends at 1.63%,
+and here the trim of 1 at P3 moves the pattern so that the 100 us average
+falls below 3% only at 310 us (3.46% at 300 us).
 
 Memory-bound activity
 ~~~~~~~~~~~~~~~~~~~~~
