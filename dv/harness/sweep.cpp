@@ -900,24 +900,12 @@ int main(int argc, char **argv) {
   law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", std::to_string(law.band).c_str())));
   law.scale = std::string(arg(argc, argv, "--band-mode", law.scale ? "scale" : "end")) == "scale";
   law.reload = std::string(arg(argc, argv, "--stale", law.reload ? "load" : "keep")) == "load";
-  alb::trim_law.rise_gap = static_cast<unsigned>(std::atoi(arg(argc, argv, "--rise-gap", "0")));
-  alb::trim_law.adjacent = static_cast<unsigned>(std::atoi(arg(argc, argv, "--adjacent", "0")));
-  const std::string trim_table_arg = arg(argc, argv, "--trim-table", "force");
-  const std::string trim_move_arg = arg(argc, argv, "--trim-move", "now");
-  const std::string trim_box_arg = arg(argc, argv, "--trim-box", "table");
-  if ((trim_table_arg != "force" && trim_table_arg != "requested") ||
-      (trim_move_arg != "now" && trim_move_arg != "tick" && trim_move_arg != "tick-rise" &&
-       trim_move_arg != "leave") ||
-      (trim_box_arg != "table" && trim_box_arg != "own")) {
-    std::printf("sweep: --trim-table must be force or requested, --trim-move now, tick, tick-rise or "
-                "leave, --trim-box table or own\n");
+  const std::string trim_law_arg = arg(argc, argv, "--trim-law", "built");
+  if (trim_law_arg != "built" && trim_law_arg != "released") {
+    std::printf("sweep: --trim-law must be built or released\n");
     return 2;
   }
-  alb::trim_law.table_requested = trim_table_arg == "requested";
-  alb::trim_law.move_at_tick = trim_move_arg == "tick" || trim_move_arg == "tick-rise";
-  alb::trim_law.rise_on_leave = trim_move_arg == "leave";
-  alb::trim_law.rise_with_move = trim_move_arg == "tick-rise";
-  alb::trim_law.box_force = trim_box_arg == "own";
+  alb::trim_law.released = trim_law_arg == "released";
   law.hold = static_cast<unsigned>(std::atoi(arg(argc, argv, "--hold", std::to_string(law.hold).c_str())));
   law.idle_rule = std::atoi(arg(argc, argv, "--idle-rule", law.idle_rule ? "1" : "0")) != 0;
   law.idle_low =

@@ -910,7 +910,7 @@ void Model::pred_window(unsigned pstate) {
   w.act_init = active_word(kPredCfgAddr) & 0xFFFFFF;
   w.corr = pred_corr_visible_;
   w.ratio = table_ratios();
-  const TrimLatch &latch = trim_law.table_requested ? est_table_latch_ : est_latch_;
+  const TrimLatch &latch = trim_law.released ? est_latch_ : est_table_latch_;
   for (unsigned q = 0; q < kPredStates; q++) {
     w.v2[q] = table_[q].v2;
     w.vleak[q] = table_[q].vleak;
@@ -919,8 +919,6 @@ void Model::pred_window(unsigned pstate) {
       w.vleak[q] = latch.factor[q].vleak;
     }
   }
-  w.own_v2 = window_.v2;
-  w.own_vleak = window_.vleak;
   pred_.window(w);
 }
 
@@ -963,6 +961,7 @@ void Model::step(const Inputs &in) {
   rise_slot_next_ = false;
   trim_cycle.rise_slot = rise_slot_;
   trim_cycle.command = now.cmd_pstate & 15;
+  trim_cycle.cap = now.cmd_reason == ALB_RSN_CAP;
   if (seq_predict_) {
     trim_cycle.busy = busy_ || adopt_run_;
     trim_cycle.target_pstate = target_;
@@ -2036,8 +2035,7 @@ void Model::seq_decide(const Outputs &next, unsigned level_now, bool brake_now) 
       if (pending) adopt_pending_ = false;
       const unsigned k = settled_p_;
       const bool trim_due = k >= 2 && cmd == k && trim_now_[k] != force_[k] &&
-                            (trim_now_[k] < force_[k] ||
-                             (level_now == 0 && (!trim_law.move_at_tick || rise_slot_)));
+                            (trim_now_[k] < force_[k] || level_now == 0);
       if (cmd != settled_p_ || start_due_ || trim_due) {
         seq_start(cmd);
         started = true;

@@ -683,7 +683,7 @@ class Model {
     std::array<unsigned, kNumPstate> g{};
   };
   TrimLatch est_latch_;  // latched at the start of the window being counted
-  TrimLatch est_table_latch_;  // the same for the requested trims
+  TrimLatch est_table_latch_;  // requested trims of the same cycle, for the table
   unsigned est_v2_used_ = 0, est_vleak_used_ = 0;
 };
 

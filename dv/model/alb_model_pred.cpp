@@ -119,8 +119,6 @@ void Predictor::reset() {
   age_.fill(law_.fresh + 1);
   table_ = PredTable();
   work_.fill(0);
-  work_a_.fill(0);
-  work_lt_ = 0;
   move_pending_ = false;
   move_due_ = 0;
   before_move_.fill(0);
@@ -274,10 +272,7 @@ void Predictor::window(const PredWindow &w) {
   const bool box_measured = law_.idle_box_measured && idle;
   uint32_t x = w.p1us;
   if (steady && table_.valid && !box_measured) {
-    uint32_t pp = table_.pp[p];
-    if (trim_law.box_force)
-      pp = pred_power(table_.a[p], pred_factor(w.ratio[p], w.own_v2), table_.lt, w.own_vleak, true);
-    int64_t v = static_cast<int64_t>(pp) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
+    int64_t v = static_cast<int64_t>(table_.pp[p]) - (static_cast<int64_t>(w.corr) >> kCorrFraction);
     x = static_cast<uint32_t>(std::clamp<int64_t>(v, 0, 0xFFFFF));
   }
   trace_.box_stretched = steady && table_.valid && !box_measured && !clean;
@@ -315,14 +310,12 @@ void Predictor::window(const PredWindow &w) {
     trace_.a_q[q] = a_q;
     const uint32_t f = pred_factor(w.ratio[q], w.v2[q]);
     work_[q] = pred_power(a_q, f, w.lt, w.vleak[q], q >= 2);
-    work_a_[q] = a_q;
     trace_.f[q] = f;
     trace_.vleak[q] = w.vleak[q];
     trace_.ratio_q[q] = w.ratio[q];
     trace_.v2_q[q] = w.v2[q];
     trace_.pp[q] = work_[q];
   }
-  work_lt_ = w.lt;
   move_pending_ = true;
   move_due_ = w.cycle + kPredMoveLatency - 1;
 }
@@ -343,8 +336,6 @@ void Predictor::advance(uint64_t cycle) {
     moved_ = true;
     moved_cycle_ = cycle;
     table_.pp = work_;
-    table_.a = work_a_;
-    table_.lt = work_lt_;
     table_.valid = true;
   }
 }

@@ -32,8 +32,6 @@ unsigned pred_count(uint32_t e_eff, uint32_t low, uint32_t high);
 
 struct PredTable {
   std::array<uint32_t, kPredStates> pp{};
-  std::array<uint32_t, kPredStates> a{};  // a_q of the table
-  uint32_t lt = 0;
   bool valid = false;
 };
 
@@ -67,7 +65,6 @@ struct PredWindow {
   uint32_t act_init = 0;  // PRED_CFG.ACT_INIT visible in the cycle
   int32_t corr = 0;       // I visible in the cycle
   std::array<unsigned, kPredStates> ratio{}, v2{}, vleak{};  // factors of window k for each state
-  unsigned own_v2 = 0, own_vleak = 0;  // factors that window k's own estimate uses
 };
 
 // The specified law is the per-state activity with idle windows and a hold of five windows. A used
@@ -223,8 +220,6 @@ class Predictor {
   // Table
   PredTable table_;
   std::array<uint32_t, kPredStates> work_{};
-  std::array<uint32_t, kPredStates> work_a_{};
-  uint32_t work_lt_ = 0;
   bool move_pending_ = false;
   uint64_t move_due_ = 0;
   std::array<uint32_t, kPredStates> before_move_{};  // table of the latest move's cycle

@@ -55,7 +55,8 @@ void TrimModel::reset() {
   t_.fill(0);
   n_.fill(0);
   tt_.fill(0);
-  stay_.fill(0);
+  stay_ = 0;
+  stay_state_ = 0;
   hold_ = 0;
   hint_en_prev_ = false;
   duty_prev_ = 80;
@@ -155,21 +156,16 @@ TrimResult TrimModel::step(const TrimCycle &in) {
   // RISE
   const unsigned k = in.settled & 15;
   const unsigned bound_k = in.vid[k] < config.vid_min ? 0 : std::min(config.max, in.vid[k] - config.vid_min);
-  // A deferred downward move of k starts in this cycle when the command is k
-  const bool move_now = trim_law.move_at_tick && trim_law.rise_with_move && in.command == k &&
-                        in.force[k] + 1 == t_[k];
-  bool rise = in.rise_slot && config.enable && !in.busy && k >= 2 && (in.force[k] == t_[k] || move_now) &&
+  bool rise = in.rise_slot && config.enable && !in.busy && k >= 2 && in.force[k] == t_[k] &&
               n_[k] >= std::max(config.clean, 1u) && hold_ == 0 && in.level == 0 && !in.stale &&
               t_[k] + 1 <= bound_k;
-  if (in.rise_slot && trim_law.rise_gap > 0) {
-    ticks_[k] = std::min(ticks_[k] + 1, 1u << 16);
-    if (ticks_[k] < trim_law.rise_gap) rise = false;
+
+  // STAY AND ADJACENCY
+  const unsigned stay = k == stay_state_ ? std::min(stay_ + 1, kTrimStay) : 1;
+  if (!trim_law.released) {
+    if (in.command == k && stay < kTrimStay) rise = false;
+    if (in.cap && k < 15 && t_[k] > t_[k + 1]) rise = false;
   }
-  if (in.rise_slot && trim_law.rise_on_leave) {
-    for (unsigned s = 0; s < kTrimStates; s++) stay_[s] = s == k ? std::min(stay_[s] + 1, 1u << 16) : 0;
-    if (in.command == k && stay_[k] < 10) rise = false;
-  }
-  if (trim_law.adjacent > 0 && k + 1 < kTrimStates && t_[k] + 1 > t_[k + 1] + trim_law.adjacent) rise = false;
 
   // NEW TRIMS AND COUNTS
   std::array<unsigned, kTrimStates> t_next = t_, n_next = n_, tt_next = tt_;
@@ -200,8 +196,6 @@ TrimResult TrimModel::step(const TrimCycle &in) {
     if (backoff_s) n_next[s] = 0;
   }
   if (rise) {
-    ticks_[k] = 0;
-    stay_[k] = 0;
     t_next[k] = t_[k] + 1;
     n_next[k] = 0;
     tt_next[k] = in.temp;
@@ -239,6 +233,10 @@ TrimResult TrimModel::step(const TrimCycle &in) {
   n_ = n_next;
   tt_ = tt_next;
   hold_ = hold_next;
+  if (in.rise_slot) {
+    stay_ = rise ? 0 : stay;
+    stay_state_ = k;
+  }
   hint_en_prev_ = in.hint_en;
   duty_prev_ = in.duty_max;
   return result;

@@ -14,30 +14,20 @@ constexpr unsigned kTrimCounters = ALB_N_TRIM_CNT;
 constexpr uint64_t kTrimCountMax = (1ull << 48) - 1;
 constexpr unsigned kTrimCleanMax = 255;
 constexpr unsigned kTrimBlankRing = 16;  // TRIM_BLANK is at most 15 windows
+constexpr unsigned kTrimStay = 10;       // cap ticks at a held state before it may rise
 
 // Reset TRIM_RSQ and TRIM_LR of P2 to P15 (entries 0 and 1 unused)
 extern const uint32_t kTrimRsqReset[kTrimStates];
 extern const uint32_t kTrimLrReset[kTrimStates];
 
-// Active TRIM_CFG, TRIM_CFG2 and TRIM_TARGET, decoded
-// Candidate rise bounds for the sweep, off at 0: rise_gap is the least number of cap ticks at a
-// state between two of its rises, adjacent the largest trim[q] - trim[q + 1] that a rise may leave.
-// Candidate placement rules, off when false: table_requested forms the table from the factors of
-// the requested trims, move_at_tick starts a downward trim move only in B+16 of a cap tick,
-// rise_with_move lets a rise meet the deferred move of its state in that cycle, box_force enters a
-// steady window in PPB at the trim in force of its own state, and rise_on_leave takes a rise only
-// at a cap tick whose command leaves the state, or after ten ticks at it.
+// Rise law. released selects the rule of release 1.5 for sweep comparisons: a rise at any cap tick,
+// no adjacency bound, and the prediction table from the trims in force.
 struct TrimLaw {
-  unsigned rise_gap = 0;
-  unsigned adjacent = 0;
-  bool table_requested = false;
-  bool move_at_tick = false;
-  bool rise_with_move = false;
-  bool box_force = false;
-  bool rise_on_leave = false;
+  bool released = false;
 };
 extern TrimLaw trim_law;
 
+// Active TRIM_CFG, TRIM_CFG2 and TRIM_TARGET, decoded
 struct TrimConfig {
   bool enable = false;
   unsigned mask = 0xF, max = 15, backoff = 2, vid_min = 100, clean = 50;
@@ -75,7 +65,8 @@ struct TrimCycle {
   std::array<unsigned, kTrimStates> vid{};    // VID column of the sequencer's table copy
   std::array<unsigned, kTrimStates> force{};  // trims in force
   bool rise_slot = false;  // B+16 of a cap tick whose decision was not abandoned
-  unsigned command = 0;
+  unsigned command = 0;    // o_cmd_pstate
+  bool cap = false;        // o_cmd_reason is CAP
   bool adopt = false;      // the sequencer copies an adopted table in this cycle
 };
 
@@ -98,6 +89,7 @@ class TrimModel {
   unsigned clean_count(unsigned k) const { return n_[k & 15]; }
   unsigned trim_temp(unsigned k) const { return tt_[k & 15]; }
   unsigned holdoff() const { return hold_; }
+  unsigned stay() const { return stay_; }
   uint64_t count(unsigned n) const { return count_[n % kTrimCounters]; }
   bool overflow(unsigned n) const { return overflow_[n % kTrimCounters]; }
   bool freeze() const { return freeze_; }
@@ -121,8 +113,8 @@ class TrimModel {
   std::array<unsigned, kTrimStates> t_{};
   std::array<unsigned, kTrimStates> n_{};
   std::array<unsigned, kTrimStates> tt_{};
-  std::array<unsigned, kTrimStates> ticks_{};  // cap ticks at the state since its last rise
-  std::array<unsigned, kTrimStates> stay_{};   // cap ticks at the state since it was entered or rose
+  unsigned stay_ = 0;        // rise slots in a row at one settled state, 0 after a rise
+  unsigned stay_state_ = 0;  // settled state of the latest rise slot
   unsigned hold_ = 0;
   bool hint_en_prev_ = false;
   unsigned duty_prev_ = 80;
