@@ -755,6 +755,7 @@ struct TrimBench {
     in.cfg2 = cfg2;
     in.aligned = true;
     in.settled = in.target_pstate = 4;
+    in.command = 3;  // every cap tick leaves P4 unless a check holds it there
     in.clk_gate = false;
     in.temp = 800;
     const unsigned vids[16] = {80, 100, 110, 115, 120, 125, 130, 135, 140, 145, 150, 155, 160, 165, 170, 180};
@@ -853,6 +854,68 @@ int trim_selftest() {
     bench.in.cfg = cfg & ~ALB_TRIM_EN;
     bench.step();
     check(failures, bench.unit.holdoff() == 0 && bench.events == 2);
+  }
+
+  // Held at P4 by the policy: the stay count reaches 10 at the tenth rise slot (36016), and with
+  // the reason not CAP the trim passes t_5 = 0
+  {
+    TrimBench bench(cfg, cfg2);
+    bench.in.command = 4;
+    bench.run_to(16);
+    check(failures, bench.unit.stay() == 0);
+    bench.step();
+    check(failures, bench.unit.stay() == 1);
+    bench.run_to(32017);
+    check(failures, bench.unit.stay() == 9 && bench.unit.req(4) == 0);
+    bench.run_to(36017);
+    check(failures, bench.unit.req(4) == 1 && bench.unit.stay() == 0);
+    bench.run_to(40017);
+    check(failures, bench.unit.stay() == 1);
+    bench.run_to(76016);
+    check(failures, bench.unit.req(4) == 1 && bench.unit.stay() == 9);
+    bench.step();
+    check(failures, bench.unit.req(4) == 2);
+    bench.run_to(116017);
+    check(failures, bench.unit.req(4) == 3 && bench.unit.count(ALB_TCNT_RISES) == 3);
+
+    // Under CAP the adjacency bound holds t_4 = 3 against t_5 = 0, and the count stays at 10
+    bench.in.cap = true;
+    bench.run_to(156017);
+    check(failures, bench.unit.req(4) == 3 && bench.unit.stay() == 10);
+    bench.run_to(160017);
+    check(failures, bench.unit.req(4) == 3 && bench.unit.stay() == 10);
+
+    // A rise slot at another settled state restarts the count at 1
+    bench.in.settled = bench.in.target_pstate = 5;
+    bench.in.command = 5;
+    bench.run_to(164017);
+    check(failures, bench.unit.stay() == 1 && bench.unit.req(5) == 0);
+  }
+
+  // The cap leaves P4 for P5: the first leaving tick rises (t_4 = t_5 = 0), the next one under CAP
+  // does not, and one with the reason not CAP does
+  {
+    TrimBench bench(cfg, cfg2);
+    bench.in.cap = true;
+    bench.in.command = 5;
+    bench.run_to(4017);
+    check(failures, bench.unit.req(4) == 1 && bench.unit.stay() == 0);
+    bench.run_to(8017);
+    check(failures, bench.unit.req(4) == 1 && bench.unit.stay() == 1);
+    bench.in.cap = false;
+    bench.run_to(12017);
+    check(failures, bench.unit.req(4) == 2 && bench.unit.stay() == 0);
+  }
+
+  // The released rule rises at every tick held at P4
+  {
+    alb::trim_law.released = true;
+    TrimBench bench(cfg, cfg2);
+    bench.in.command = 4;
+    bench.in.cap = true;
+    bench.run_to(8017);
+    check(failures, bench.unit.req(4) == 2);
+    alb::trim_law.released = false;
   }
   return failures;
 }
