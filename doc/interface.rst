@@ -653,10 +653,13 @@ step raised to the power g. No divider is used: TRIM_RSQ gives a reciprocal
 of VID^2 per state and TRIM_LR the leakage ratio per step.
 
 In the first cycle W = S0+400w of every window w the estimator latches, for
-every active P-state k: g_k = f_k, the trim in force of k; VID_k of the
-sequencer's table copy; V2_k and VLEAK_k of the committed table; RSQ_k and
-LR_k of the active TRIM_RSQ and TRIM_LR. From these it computes, for every
-k with g_k >= 1 (g = g_k), in order:
+every active P-state k: g_k = f_k, the trim in force of k; r_k = t_k, the
+requested trim of k; VID_k of the sequencer's table copy; V2_k and VLEAK_k
+of the committed table; RSQ_k and LR_k of the active TRIM_RSQ and TRIM_LR.
+From these it computes two sets of factors with the same steps. The
+estimate's factors V2'_k and VLEAK'_k use g = g_k for every k with g_k >=
+1, and the table's factors V2"_k and VLEAK"_k use g = r_k for every k with
+r_k >= 1 (see "Power prediction"). The steps are, in order:
 
 * d = VID_k - g (8 bits; d = 0 if VID_k < g)
 * q = d^2 x RSQ_k (16 x 20 bits, 36 bits, exact)
@@ -668,7 +671,8 @@ k with g_k >= 1 (g = g_k), in order:
 * VLEAK'_k = floor((VLEAK_k x G_g + 2^14) / 2^15) (16 bits, at most
   VLEAK_k)
 
-All products are exact before the stated rounding. The results are ready
+with V2"_k and VLEAK"_k in place of V2'_k and VLEAK'_k for g = r_k. All
+products are exact before the stated rounding. Both sets are ready
 by cycle W+399 and hold until the results of the next window replace them
 after its first cycle, so the snapshot in cycle S0+400(w+1) reads those of
 window w's latch. Window w then uses, for its P-state p:
@@ -872,15 +876,16 @@ activities and ages after that window end's updates:
 Table. At every window end S0+400(k+1) at which RR is complete, and a
 window has entered since reset or ACT_INIT is not 0, the estimator forms the
 table in a working copy after the updates of this window end. It uses a_q,
-lt of window k, R[q], and the factors V2'[q] and VLEAK'[q] that window k
-would use if it ran at q (under "Trim correction", the corrected factors of
-window k's latch for an active q with g_q >= 1, else the table entries
-visible in S0+400(k+1)):
+lt of window k, R[q], and factors V2"[q] and VLEAK"[q] of the requested
+trims. For an active q with r_q >= 1 in window k's latch these are V2"_q
+and VLEAK"_q under "Trim correction", and otherwise the table entries
+visible in S0+400(k+1). Window k's own estimate keeps the factors of the
+trim in force.
 
-* F[q] = min(floor((R[q] x V2'[q] + 2^9) / 2^10), 65535)
+* F[q] = min(floor((R[q] x V2"[q] + 2^9) / 2^10), 65535)
 * dyn[q] = floor(a_q x F[q] / 2^15) for q = 2 to 15, and 0 for P0 and P1,
   whose clock is gated
-* leak[q] = floor(lt x VLEAK'[q] / 2^15)
+* leak[q] = floor(lt x VLEAK"[q] / 2^15)
 * PP[q] = min(dyn[q] + leak[q], 2^20-1), milliwatts
 
 With ACT_INIT = 0 no table forms until a window has entered, as before the
@@ -2462,19 +2467,45 @@ clock is bought by the slower clock.
 Rises
 ~~~~~
 
-A rise is judged in cycle d = B+16 of every cap tick B whose decision is not
-abandoned. For k the settled P-state in d, t_k rises by one when in d:
+A rise slot is cycle d = B+16 of a cap tick B whose decision is not
+abandoned. In d, ``o_cmd_pstate`` and ``o_cmd_reason`` show the command
+that the tick loaded in B+15. For k the settled P-state in d, t_k rises by
+one when in d:
 
 * TRIM_EN is set, busy is 0 and k is active;
 * f_k = t_k;
 * n_k >= max(TRIM_CLEAN, 1);
 * the hold-off count is 0, L(d) = 0 and the temperature is not stale;
 * t_k + 1 <= b_k;
+* ``o_cmd_pstate`` differs from k, or the stay count s(d) below is 10;
+* ``o_cmd_reason`` is not CAP, or k = 15, or t_k <= t_(k+1);
 * no fall, backoff or clear applies to k in d.
 
 Then t_k + 1 and n_k = 0 show from d+1, and the trim temperature TT_k takes
 the temperature of cycle d. A rise changes nothing of the command or of
-B+16. The sequencer puts the new trim on the rail by a trim move.
+B+16. The sequencer puts the new trim on the rail by a trim move if the
+command is k. Otherwise the transition that the command starts leaves k
+at its old trim, and the next transition into k latches the new one, so
+under a cap pattern a trim changes between visits to its state and never
+during one.
+
+The trim unit keeps a stay count S (0 to 10) and the settled P-state K of
+the latest rise slot. In every rise slot d, for k the settled P-state in d
+(P0 and P1 included):
+
+* s(d) = min(S + 1, 10) if k = K, and 1 otherwise;
+* from d+1, S is 0 if t_k rises in d and s(d) otherwise, and K is k.
+
+S and K change in no other cycle. They count whatever TRIM_EN and the other
+conditions are, and no fall, backoff or clear changes them. A state that
+the command holds therefore rises at most once in ten
+cap ticks, and a state that the command leaves can rise at every visit.
+
+The condition on t_(k+1) keeps the cap from moving its pair up to a state
+whose trim lags, because a rise under CAP never leaves t_k more than one
+above t_(k+1). With any other reason it does not apply, so the trim of a
+state at which the policy, the QoS floor or a limit holds the cluster is
+bounded by b_k alone.
 
 Backoff and hold-off
 ~~~~~~~~~~~~~~~~~~~~
@@ -2595,6 +2626,9 @@ Trim cycles
    * - cap tick B, rise conditions met in B+16
      - t_k + 1, n_k 0, TT_k; RISES
      - B+17
+   * - rise slot B+16 of cap tick B
+     - S (0 after a rise, else s(B+16)) and K
+     - B+17
    * - droop rise in c, T active, TRIM_EN set
      - t_T lowered or 0, n_T 0, hold-off loaded; BACKOFFS
      - c+1
@@ -2621,7 +2655,7 @@ Trim cycles
    * - window w at k is a fall, sequencer idle at k and t_k = f_k before
      - trim move's VID request
      - E_w+4
-   * - rise at B+16, L(B+17) = 0
+   * - rise at B+16 with ``o_cmd_pstate`` k, L(B+17) = 0
      - trim move's VID request; f_k + 1 and the settled VID lowered
      - B+19
    * - VID request of a downward move shows in r
@@ -2639,13 +2673,17 @@ Trim cycles
      - the estimate of the first window w with S0+400w >= x uses it; its
        P1us is visible from S0+400(w+1)+64
      - 
+   * - requested trim t_q changes, first visible in x
+     - the table formed at the end of the first window w with S0+400w >= x
+       uses it; visible from S0+400(w+1)+192
+     - 
 
 Reset and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A reset sets every t_k, f_k, n_k and TT_k, the hold-off count, the counters
-and their overflow bits to 0 and the estimator's corrected factors to the
-table's. A trim move cut by a reset does not resume: the boot requests the
+A reset sets every t_k, f_k, n_k and TT_k, the stay count S and its state
+K, the hold-off count, the counters and their overflow bits to 0 and both
+sets of the estimator's corrected factors to the table's. A trim move cut by a reset does not resume: the boot requests the
 untrimmed VID of BOOT_PSTATE with the full-range wait of "Sequencer".
 
 TRIM_CFG, TRIM_CFG2, TRIM_TARGET, TRIM_RSQ and TRIM_LR are shadowed and
@@ -3798,7 +3836,7 @@ Where requests meet
    * - TABLE_ADOPT stamped in S0+400(k+1)+193
      - the move has taken place; PRED shows the new table, and the valid
        bit reads 1 in +192 and 0 from +193
-   * - trim in force changed while a table is formed
+   * - requested trim changed while a table is formed
      - the table keeps the factors of window k's latch; the change reaches
        the table formed at the end of the first window whose latch holds it
    * - CAP_CFG.EN cleared at B
