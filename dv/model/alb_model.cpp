@@ -498,6 +498,7 @@ void Model::reset() {
   adopt_copy_ = false;
   rise_slot_ = rise_slot_next_ = false;
   est_latch_ = TrimLatch();
+  est_table_latch_ = TrimLatch();
   est_v2_used_ = est_vleak_used_ = 0;
 }
 
@@ -910,12 +911,13 @@ void Model::pred_window(unsigned pstate) {
   w.act_init = active_word(kPredCfgAddr) & 0xFFFFFF;
   w.corr = pred_corr_visible_;
   w.ratio = table_ratios();
+  const TrimLatch &latch = trim_law.released ? est_latch_ : est_table_latch_;
   for (unsigned q = 0; q < kPredStates; q++) {
     w.v2[q] = table_[q].v2;
     w.vleak[q] = table_[q].vleak;
-    if (est_latch_.valid && q >= 2 && est_latch_.g[q] >= 1) {
-      w.v2[q] = est_latch_.factor[q].v2;
-      w.vleak[q] = est_latch_.factor[q].vleak;
+    if (latch.valid && q >= 2 && latch.g[q] >= 1) {
+      w.v2[q] = latch.factor[q].v2;
+      w.vleak[q] = latch.factor[q].vleak;
     }
   }
   pred_.window(w);
@@ -959,6 +961,8 @@ void Model::step(const Inputs &in) {
   rise_slot_ = rise_slot_next_;
   rise_slot_next_ = false;
   trim_cycle.rise_slot = rise_slot_;
+  trim_cycle.command = now.cmd_pstate & 15;
+  trim_cycle.cap = now.cmd_reason == ALB_RSN_CAP;
   if (seq_predict_) {
     trim_cycle.busy = busy_ || adopt_run_;
     trim_cycle.target_pstate = target_;
@@ -1373,12 +1377,16 @@ void Model::step(const Inputs &in) {
       }
       // Trim correction latch of the window that starts
       est_latch_.valid = true;
+      est_table_latch_.valid = true;
       for (unsigned p = 2; p < kNumPstate; p++) {
         const unsigned vid = seq_predict_ ? seq_table_[p].vid : table_[p].vid;
         const unsigned g = seq_predict_ ? force_[p] : trim_now_[p];
         est_latch_.g[p] = g;
         est_latch_.factor[p] = trim_correct(vid, g, table_[p].v2, table_[p].vleak,
                                             active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
+        est_table_latch_.g[p] = trim_now_[p];
+        est_table_latch_.factor[p] = trim_correct(vid, trim_now_[p], table_[p].v2, table_[p].vleak,
+                                                  active_word(ALB_TRIM_RSQ(p)), active_word(ALB_TRIM_LR(p)));
       }
     }
     // A stretched cycle runs the cores at half rate, so its window would understate the activity
