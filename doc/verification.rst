@@ -3323,298 +3323,248 @@ in force is not measured. Six measured stretches and one rise are
 required. The test also prints, for the report only, the pair that holds
 the budget with the trims in force at the end and its half tick share.
 
-With TRIM_CLEAN 2 every state that the ceiling pattern visits gains a trim
-at every cap tick of its visit. The table follows the trim in force, so PPB
-and P100B agree and the correction learns nothing, but every tick is placed
-from a table one rise behind the trim at which the state then runs. Once
-the trims of the upper state bring its predicted power below the budget,
-the pair moves up to a state whose trim is still 0, and the pair's powers
-lie further apart than without trims.
-
-The figures below are the worst 100 us average of the eight stretches of
-each run, from ``make test TEST_SET=all TEST_SIMS=verilator
-TESTS='^cap_trim_clean'`` for the manifest lines, and from the harness
-binary that it built, run with ``+test=cap_trim_clean +trim_clean=N`` and
-the seed, for the other values. An asterisk marks a run that missed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 12 12 12 36
-
-   * - TRIM_CLEAN
-     - Seed 90
-     - Seed 91
-     - Seed 92
-     - Seed 93
-     - Seeds 94 to 101
-   * - 2
-     - 7.65%*
-     - 3.98%*
-     - 4.69%*
-     - 4.70%*
-     - 6.24, 4.62, 5.14, 6.45, 5.68, 5.78, 7.50, 5.66%, all missed
-   * - 10
-     - 5.30%*
-     - 6.40%*
-     - 6.84%*
-     - 6.19%*
-     - not run
-   * - 20
-     - 2.98%
-     - 5.21%*
-     - 4.39%*
-     - 4.71%*
-     - not run
-   * - 30
-     - 2.74%
-     - 4.48%*
-     - 4.53%*
-     - 2.82%
-     - not run
-   * - 40
-     - 3.59%*
-     - 2.77%
-     - 2.89%
-     - 3.23%*
-     - not run
-   * - 50
-     - 2.80%
-     - 2.13%
-     - 2.71%
-     - 2.52%
-     - 2.70, 2.54, 2.44, 3.38*, 2.51, 2.44, 2.94, 3.53%*
-   * - 100
-     - 1.71%
-     - 1.89%
-     - 1.81%
-     - 2.08%
-     - not run
-   * - 255
-     - 2.20%
-     - 2.01%
-     - 1.42%
-     - 2.67%
-     - not run
-
-Every run had no mismatch against the model and a span of one P-state at
-most. The two misses at 50 windows are budget steps 68% into P4/P5
-(seed 97) and 79% into P3/P4 (seed 101) at instance 3. At the end of
-those stretches the pattern ran in P5/P6 and P4/P5, one pair above the
-budget's pair without trims, and the half tick share of that pair with
-the trims then in force was 2.16% and 2.40%. At the end of the run the
-trims in force were 8 at P5 and 6 at P6 (seed 97) and 15 at P4 (seed
-101), and after the load step of seed 101 the trimmed P4/P5 had a half
-tick share of 3.50%. On seed 99 a
-load step to level 0.36 left the budget above the power at P15 with 15
-trims in force, and the stretch was not measured.
+The cap_trim_clean lines have not been run on the design under the rise
+rule of "Vmin trim".
 
 ``make sweep`` with the trim options (see "Closed-loop cap sweep") runs the
 same configuration on the model alone: the budget grid at QoS floor P3 and
 level 0.6 (48 budgets, 600 us of start budget with the trims rising, then a
-cut or a raise, measured from 300 us to 900 us after the step), and the 48
-load steps of ``--cases=load``. ``SWEEP_ARGS`` was ``--floors=3
---budgets=48 --levels=0.6 --trim-cfg=0xNN642FF1 --trim-cfg2=0x000A0021
---margins=clean``, with ``--cases=load`` in place of the first three for
-the load steps, NN being TRIM_CLEAN in hexadecimal, and ``SWEEP_JOBS`` 2.
+cut or a raise, measured from 300 us to 900 us after the step), the same
+grid with every budget held for 5 ms, and the 48 load steps of
+``--cases=load``. The runs were::
+
+   build/sweep/sweep --jobs=8 --floors=3 --budgets=48 --levels=0.6 \
+       --trim-cfg=CFG --trim-cfg2=CFG2 --margins=clean
+   build/sweep/sweep --jobs=8 --floors=3 --budgets=48 --levels=0.6 \
+       --trim-cfg=CFG --trim-cfg2=CFG2 --margins=clean --measure-us=5000
+   build/sweep/sweep --jobs=8 --cases=load --trim-cfg=CFG \
+       --trim-cfg2=CFG2 --margins=clean
+
+``make sweep SWEEP_ARGS='...'`` runs the same with ``SWEEP_JOBS`` jobs.
+The base configuration is TRIM_CFG 0xNN642FF1 (TRIM_CLEAN NN in
+hexadecimal, TRIM_MAX 15, TRIM_BACKOFF 2, TRIM_VID_MIN 100) and TRIM_CFG2
+0x000A0021 (TRIM_BLANK 1, TRIM_UP_HYST 2, hold-off 0), and every other row
+changes the fields it names. The plant rows leave out ``--margins=clean``,
+so the margin monitors of the harness plant limit the trims and droops
+back them off.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 28 12 12 16 16 16
 
-   * - TRIM_CLEAN
+   * - Setting
+     - TRIM_CFG
+     - TRIM_CFG2
      - Budget grid: measured, over 3%, worst
+     - 5 ms holds: measured, over 3%, worst
      - Load steps: over 3%, worst
-   * - trim off
-     - 48, 0, 1.39%
-     - 0, 2.75%
-   * - 2
-     - 44, 29, 6.08%
-     - 33, 7.74%
-   * - 10
-     - 44, 37, 5.49%
-     - 44, 7.84%
-   * - 20
-     - 44, 19, 5.68%
-     - 32, 8.07%
-   * - 50
-     - 45, 5, 3.68%
-     - 10, 7.59%
-   * - 100
-     - 46, 1, 3.40%
-     - 3, 5.21%
-   * - 255
-     - 48, 0, 2.04%
-     - 0, 2.75%
-
-Budgets not measured lie above the power at P15 with its trims in force.
-With ``--measure-us=5000`` the grid holds each budget for 5 ms. Without
-trims it then puts none over 3% (worst 1.69%), with TRIM_CLEAN 50 it puts
-12 of 44 over (worst 4.91%) and with 255 it puts 4 of 45 over (worst 4.07%,
-at 4,491 us after the step). A larger TRIM_CLEAN only delays the misses,
-because the state of a pair that holds most of the residency gains its
-trims ahead of the other whatever the rate. A smaller TRIM_MAX does not
-mend it either: with TRIM_CLEAN 50 and TRIM_MAX 4 or 8 the load steps put 4
-and 6 over 3% (worst 5.01% and 5.88%), and with TRIM_CLEAN 2 and TRIM_MAX
-4 one (3.92%).
-
-Two load steps traced with ``--trace=1`` (load_up_p3 at TRIM_CLEAN 50,
-with TRIM_MAX 15 and 4) show a further effect. When the pair moves up, the
-first window at the new upper state, last visited under
-the old load, moves that state's activity by more than the band. Every
-other state then takes the fill from it, the table drops by about 7% for
-one tick, and the count gains one or two upper ticks, which holds the
-average 4 to 7% over the budget for 100 us. ``--stale=load`` takes that
-part away and leaves 6 load steps over 3% at TRIM_CLEAN 50 (worst 4.09%)
-and the budget grid unchanged.
-
-We tried two rise bounds in the model alone, both sweep options that are
-off by default and outside the specification. ``--rise-gap=R`` lets a
-state's trim rise at most once in R cap ticks at that state.
-``--adjacent=A`` takes no rise at P-state q while t_q + 1 would exceed
-t_(q+1) + A (P15 has no such bound). Both leave every trim-off figure
-unchanged, because a rise needs TRIM_EN: the default ``make sweep`` (the
-gate at P2 to P4, worst 1.88%) and ``--cases=bubble`` print the same
-output with ``--adjacent=1 --rise-gap=10`` as without. The trim columns
-use the ``SWEEP_ARGS`` above plus the listed options, ``SWEEP_JOBS`` 3, and
-5 ms holds add ``--measure-us=5000`` to the budget grid.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 10 24 20 20
-
-   * - Options
-     - TRIM_CLEAN
-     - Budget grid: measured, over 3%, worst
-     - Load steps: over 3%, worst
-     - 5 ms holds: over 3%, worst
-   * - none
-     - 2
-     - 44, 28, 6.08%
-     - 33, 7.74%
+   * - Trims off
+     - reset
+     - reset
+     - 48, 0, 1.40%
      - not run
-   * - ``--rise-gap=10``
-     - 2
-     - 46, 0, 2.45%
-     - 2, 4.57%
-     - not run
-   * - ``--adjacent=1``
-     - 2
-     - 44, 1, 3.12%
+     - 0, 2.77%
+   * - TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x000A0021
+     - 45, 0, 1.54%
+     - 44, 0, 2.44%
      - 0, 2.69%
-     - 1 of 44, 3.12%
-   * - ``--adjacent=1``
-     - 50
-     - 45, 0, 1.66%
-     - 2, 3.36%
-     - 0 of 44, 2.58%
-   * - ``--adjacent=1 --stale=load``
-     - 2 and 50
-     - as ``--adjacent=1``
-     - as ``--adjacent=1``
-     - not run
-   * - ``--adjacent=1 --rise-gap=10``
-     - 2
-     - 46, 0, 1.65%
-     - 1, 3.02%
-     - 0 of 44, 2.03%
-   * - ``--adjacent=1 --rise-gap=10``
-     - 50
-     - 46, 0, 1.65%
-     - 1, 3.02%
-     - 0 of 44, 2.30%
+   * - TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x000A0021
+     - 46, 0, 2.62%
+     - 44, 0, 2.67%
+     - 0, 2.76%
+   * - TRIM_CLEAN 255
+     - 0xFF642FF1
+     - 0x000A0021
+     - 48, 0, 2.35%
+     - 45, 0, 2.61%
+     - 0, 2.75%
+   * - TRIM_MAX 4, TRIM_CLEAN 2
+     - 0x026424F1
+     - 0x000A0021
+     - 47, 0, 1.52%
+     - 47, 0, 2.22%
+     - 0, 2.74%
+   * - TRIM_MAX 4, TRIM_CLEAN 50
+     - 0x326424F1
+     - 0x000A0021
+     - 47, 0, 2.62%
+     - 47, 0, 2.68%
+     - 0, 2.76%
+   * - TRIM_MAX 4, TRIM_CLEAN 255
+     - 0xFF6424F1
+     - 0x000A0021
+     - 48, 0, 2.35%
+     - 47, 0, 2.61%
+     - 0, 2.75%
+   * - TRIM_BLANK 0, TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x000A0020
+     - 45, 0, 1.54%
+     - 44, 0, 2.44%
+     - 0, 2.69%
+   * - TRIM_BLANK 0, TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x000A0020
+     - 46, 0, 2.62%
+     - 44, 0, 2.67%
+     - 0, 2.76%
+   * - TRIM_BLANK 3, TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x000A0023
+     - 45, 0, 1.54%
+     - 44, 0, 2.44%
+     - 0, 2.69%
+   * - TRIM_BLANK 3, TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x000A0023
+     - 46, 0, 2.62%
+     - 44, 0, 2.67%
+     - 0, 2.76%
+   * - TRIM_UP_HYST 0, TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x000A0001
+     - 45, 0, 1.54%
+     - 44, 0, 2.44%
+     - 0, 2.69%
+   * - TRIM_UP_HYST 0, TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x000A0001
+     - 46, 0, 2.62%
+     - 44, 0, 2.67%
+     - 0, 2.76%
+   * - TRIM_UP_HYST 5, TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x000A0051
+     - 48, 0, 1.39%
+     - 48, 0, 1.69%
+     - 0, 2.75%
+   * - TRIM_UP_HYST 5, TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x000A0051
+     - 48, 0, 1.39%
+     - 48, 0, 1.69%
+     - 0, 2.75%
+   * - TRIM_BACKOFF 1, TRIM_CLEAN 2
+     - 0x02641FF1
+     - 0x000A0021
+     - 45, 0, 1.54%
+     - 44, 0, 2.44%
+     - 0, 2.69%
+   * - TRIM_BACKOFF 1, TRIM_CLEAN 50
+     - 0x32641FF1
+     - 0x000A0021
+     - 46, 0, 2.62%
+     - 44, 0, 2.67%
+     - 0, 2.76%
+   * - Hold-off 8, TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x080A0021
+     - 45, 0, 1.54%
+     - 44, 0, 2.44%
+     - 0, 2.69%
+   * - Hold-off 8, TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x080A0021
+     - 46, 0, 2.62%
+     - 44, 0, 2.67%
+     - 0, 2.76%
+   * - Plant margins, TRIM_CLEAN 2
+     - 0x02642FF1
+     - 0x000A0021
+     - 48, 0, 1.40%
+     - 48, 0, 1.59%
+     - 0, 2.77%
+   * - Plant margins, TRIM_CLEAN 50
+     - 0x32642FF1
+     - 0x000A0021
+     - 48, 0, 1.40%
+     - 48, 0, 1.59%
+     - 0, 2.77%
+   * - Plant margins, TRIM_BACKOFF 1, hold-off 8, TRIM_CLEAN 2
+     - 0x02641FF1
+     - 0x080A0021
+     - 48, 0, 1.40%
+     - 48, 0, 1.59%
+     - 0, 2.77%
 
-The best is ``--adjacent=1 --rise-gap=10``. It still misses on one load
-step at both values, load_down_p3 at level 0.35 (pair P3/P4, trims of 2 at
-most, 3.02% at 300 us after the step), so the law is unchanged. With
-``--adjacent=1`` alone the miss at TRIM_CLEAN 2 is a cut 12.5% into
-P13/P14 from a start above P15, where P15 has taken 15 trims before the
-step and the pair runs at P14/P15. Neither bound was tried on the design.
+No run of this rule had a span of more than one P-state or a
+double-precision check outside its bound. With TRIM_EN clear the grid ``--floors=3 --budgets=48
+--levels=0.6,1.0`` and ``--cases=load`` print the same output as under the
+rule of release 1.5, line for line. TRIM_UP_HYST 5 lies above the headroom
+of 4 to 6 counts that these margins give, and the plant's monitors read 26
+to 28 against the reset TRIM_TARGET of 26, so in those rows no trim rises.
+TRIM_BLANK, TRIM_BACKOFF and the hold-off change no figure with these
+margins, because the stay count and the command, not the clean count, set
+when a trim rises, and no droop occurs.
 
-We then tried rules that move where a rise meets the table and the rail,
-again as sweep options that are off by default and outside the
-specification:
+The model selftest works both new conditions through by hand. A unit held
+at P4 by a command of P4 with a reason other than CAP rises at the tenth,
+twentieth and thirtieth rise slot to t_4 = 3 with t_5 = 0, so a cluster that
+the policy holds at one state keeps gaining trims. With reason CAP the same
+unit stays at 3 and its stay count at 10. A command that leaves P4 under CAP
+takes one rise from t_4 = t_5 = 0 and none after it.
 
-* ``--trim-table=requested`` forms the table from the factors of the
-  requested trims t_q, latched beside the trims in force at every window
-  start. The window's own estimate keeps the trim in force of its state.
-* ``--trim-move=tick`` starts a downward trim move only in B+16 of a cap
-  tick whose command is its state, so a rise reaches the rail with the next
-  placement. ``--trim-move=tick-rise`` also lets a rise meet that move.
-* ``--trim-move=leave`` takes a rise only in B+16 of a cap tick whose
-  command is not the settled state, or at the tenth cap tick in a row at
-  it. The next transition into the state latches the new trim, so a trim
-  changes between visits and never during one.
-* ``--trim-box=own`` enters a steady window in PPB at the trim in force of
-  its own state.
-
-The columns are as above, with ``SWEEP_JOBS`` 8, and every 5 ms column is
-the budget grid with ``--measure-us=5000``. With each row's options and no
-trim options, the grid ``--floors=3 --budgets=48 --levels=0.6,1.0`` and
-``--cases=load`` print the same output as without them.
+We tried these rules in the model before the present one, as sweep
+options that commit ba0e874 still has. A cell gives the runs over 3% at
+TRIM_CLEAN 2, 50 and 255, then the worst 100 us average of them, and a dash
+marks a value that was not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 10 20 18 18
+   :widths: 40 20 20 20
 
-   * - Options
-     - TRIM_CLEAN
-     - Budget grid: over 3%, worst
-     - Load steps: over 3%, worst
-     - 5 ms holds: over 3%, worst
-   * - none
-     - 2, 50, 255
+   * - Rule
+     - Budget grid
+     - Load steps
+     - 5 ms holds
+   * - Rule of release 1.5 (a rise at any tick, the table from the trims in force, ``--trim-law=released``)
      - 28, 5, 0; 6.08%
      - 33, 10, 0; 7.74%
      - 28, 12, 4; 6.08%
-   * - ``--trim-table=requested --trim-move=tick``
-     - 2, 50, 255
+   * - At most one rise in ten cap ticks at a state
+     - 0, -, -; 2.45%
+     - 2, -, -; 4.57%
+     - -
+   * - No rise above t_(k+1) + 1, at every tick
+     - 1, 0, -; 3.12%
+     - 0, 2, -; 3.36%
+     - 1, 0, -; 3.12%
+   * - Both bounds above
+     - 0, 0, -; 1.65%
+     - 1, 1, -; 3.02%
+     - 0, 0, -; 2.30%
+   * - Table from the requested trims
+     - 27, -, -; 6.15%
+     - -
+     - -
+   * - Downward trim move only in B+16 of a tick whose command is the state
+     - 41, -, -; 5.21%
+     - -
+     - -
+   * - Table from the requested trims, downward move only at a tick
      - 36, 3, 0; 5.62%
      - 42, 13, 0; 11.73%
      - 36, 15, 3; 5.62%
-   * - ``--trim-move=leave --trim-table=requested``
-     - 2, 50, 255
+   * - Rise on leaving, table from the requested trims
      - 4, 1, 0; 3.77%
      - 9, 10, 0; 5.68%
      - 10, 16, 8; 4.60%
-   * - ``--trim-move=leave --adjacent=1``
-     - 2, 50, 255
+   * - Rise on leaving, no rise above t_(k+1) + 1 at every tick
      - 0, 0, 0; 2.63%
      - 1, 2, 1; 4.26%
      - 0, 0, 0; 2.67%
-   * - ``--trim-move=leave --trim-table=requested --adjacent=1``
-     - 2, 50, 255
+   * - Rise on leaving, table from the requested trims, no rise above t_(k+1) + 1 at every tick
      - 0, 0, 0; 2.62%
      - 0, 0, 1; 3.46%
      - 0, 0, 0; 2.67%
-   * - ``--trim-move=leave --trim-table=requested --adjacent=2``
-     - 2, 50, 255
+   * - The same with t_(k+1) + 2
      - 0, 0, 0; 2.44%
      - 2, 1, 0; 5.47%
      - 0, 0, 0; 2.62%
-
-On the grid at TRIM_CLEAN 2, ``--trim-table=requested`` alone puts 27
-budgets over 3% (worst 6.15%), ``--trim-move=tick`` alone 41 (5.21%), and
-``--trim-move=tick-rise`` and ``--trim-box=own`` do no better.
-
-The table one step behind is not the main cause. The pattern law places n
-from the table of the present tick as if every tick of the last ten had
-been placed from it. While the trim of the upper state rises at every tick
-of its run, the earlier ticks of the run ran at higher powers than the
-table now shows, and n grows within the run, so the 100 us average leaves
-the budget by several trim steps of that state. A deferred move keeps the
-trim changing at every tick and only shifts it by one. With the rise taken
-when the state is left, a trim is constant through every visit, and the
-table that places a visit holds the trim at which it runs. Without the
-requested trims in the table, the first tick of every visit is still
-placed from the trim before the rise. The adjacency bound takes the second
-effect above, the pair moving up to an untrimmed state.
-
-The one miss left, load_down_p3 at TRIM_CLEAN 255 (floor P3, 20% into
-P3/P4, a single rise of P3 before the step), is the correction that the
-load step winds up. I reaches about 170 mW, as without trims, and unwinds
-until 300 us after the step. Without trims the same case ends at 1.63%,
-and here the trim of 1 at P3 moves the pattern so that the 100 us average
-falls below 3% only at 310 us (3.46% at 300 us).
 
 Memory-bound activity
 ~~~~~~~~~~~~~~~~~~~~~
