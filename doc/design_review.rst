@@ -943,12 +943,12 @@ the manifest line says so, unless another target is named.
        placed from a table one trim step behind, 3.1 to 6.2% off the budget
        for more than 300 us.
      - Medium
-     - None in the design. No minimum TRIM_CLEAN meets the target, and two
-       bounds on the rise tried in the sweep leave one load step at 3.02%
-       (``doc/known_issues.rst``).
-     - harness cap_trim_clean50, cap_trim_clean2 (known failures on the
-       seeds listed); ``make sweep`` with ``--trim-cfg``, ``--adjacent``
-       and ``--rise-gap``
+     - A rise needs the command to leave the state or ten cap ticks at it,
+       and under CAP no trim above that of the state above plus one. The
+       table takes the factors of the requested trims ("Vmin trim",
+       "Rises").
+     - harness cap_trim_clean50, cap_trim_clean2; model selftest;
+       ``make sweep`` with ``--trim-cfg`` and ``--margins=clean``
    * - S-3
      - A reset of the block alone while a raise waits for its lock: the old
        lock carries the boot's first tag and ends the boot's lock wait, and

@@ -289,29 +289,17 @@ Visit counters
 Vmin trim
 ---------
 
-* Trims that keep rising under a binding cap hold the 100 us average off
-  the budget for longer than 300 us after a step. With margins that never
-  limit the trim, harness cap_trim_clean misses 3% on every seed at
-  TRIM_CLEAN 2 (3.98 to 7.65% on twelve seeds) and on seeds 97 and 101 at
-  the reset value of 50 (3.38% and 3.53%), and ``make sweep`` with the
-  same configuration misses at every TRIM_CLEAN when a budget is held for
-  5 ms (worst 4.91% at 50 and 4.07% at 255). The lines on seeds 97 and
-  101 and every cap_trim_clean2 line are marked as known failures. No
-  minimum TRIM_CLEAN that keeps the reset value legal meets the target, so
-  no commit rule was added. Two bounds on the rise were then tried in the
-  sweep as a change of the law (at most one rise in ten cap ticks at a
-  state, and no rise above the trim of the next state up plus one). Both
-  together clear the budget grid and the 5 ms holds at TRIM_CLEAN 2 and
-  50 but leave one of 48 load steps at 3.02% (``make sweep
-  SWEEP_ARGS='--cases=load --adjacent=1 --rise-gap=10 ...'``), and the
-  second bound cuts the trim that an uncapped cluster gains, so neither
-  is in the design. The figures and the effects behind them,
-  a table one rise behind the state's next visit and pairs that move up
-  and widen as the trims grow, are in ``doc/verification.rst``, "Trim
-  under a binding cap". With the harness plant's own margins the trims
-  stop at the plant's guard band, and cap_step_p4_trim (TRIM_CLEAN 1)
-  meets the target (worst 0.80%, ``make test TEST_SET=all
-  TEST_SIMS=verilator TESTS='^cap_step_p4_trim$'``).
+* The rise rule of "Vmin trim" (a rise on leaving a state or after ten
+  ticks at it, the bound on t_(k+1) under CAP, and the table from the
+  requested trims) has been checked on the model alone. With margins that
+  never limit the trim, ``make sweep`` puts no budget and no load step over
+  3% at TRIM_CLEAN 2, 50 and 255, with budgets held for 600 us or 5 ms,
+  nor at the other trim settings in ``doc/verification.rst``, "Trim under
+  a binding cap" (worst 2.76%, ``make sweep SWEEP_ARGS='--cases=load
+  --trim-cfg=0x32642FF1 --trim-cfg2=0x000A0021 --margins=clean'``). The
+  cap_trim_clean lines have not been run on the design under this rule,
+  and the six of them marked as known failures stay marked until they
+  are.
 * Only a trim move is held back at droop level 1 or above. A transition
   to a trimmed state that starts for another reason (a brake resync, the
   cap moving the command back to the state) latches the state's trim and
