@@ -3305,7 +3305,7 @@ The cap_trim_clean lines run the trim with margins that never limit it.
 Every monitor reads 30 to 32 ones whatever the rail (nominal 31, no
 dependence on the VID and no current step), so against the reset
 TRIM_TARGET of 26 every window at a state is clean and each trim rises as
-fast as TRIM_CLEAN lets it, up to TRIM_MAX. Each instance runs PERIOD 4,
+fast as the rules of "Rises" let it, up to TRIM_MAX. Each instance runs PERIOD 4,
 QoS floor 2, utilization edges 100 to 700, a junction at 60 degC and a
 held level of 0.6 (9 events a cycle at P15 on the MAC counters, following
 the core clock). TRIM_CFG has TRIM_EN, TRIM_BACKOFF 2, TRIM_CLEAN from
@@ -3362,7 +3362,7 @@ back them off.
      - reset
      - reset
      - 48, 0, 1.40%
-     - not run
+     - 48, 0, 1.59%
      - 0, 2.77%
    * - TRIM_CLEAN 2
      - 0x02642FF1
