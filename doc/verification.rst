@@ -1571,7 +1571,7 @@ alone:
        windows with 100 busy cycles each makes U jump to a quarter (PP[15]
        down by 65% of the dynamic part or more), a block with one idle
        window must leave it there, and a full block must bring PP[15] back
-       within 0.5% of the table before the jump. Each planned window is
+       within 0.5% of the first table, formed at U of 1.0. Each planned window is
        low in the cycle before it and after it, so that its busy count
        does not depend on the cycle in which the design samples
        ``i_work_pend``.

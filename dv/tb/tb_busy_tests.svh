@@ -73,7 +73,7 @@
   // busy cycle that carries twice the load, a block of ten windows with 100 busy cycles each (U
   // jumps to a quarter), a block with one idle window (U holds) and a full block (U jumps back).
   task automatic test_pred_busy_share();
-    int t0[16], pp[16];
+    int full[16], t0[16], pp[16];
     int peak, change, dynamic;
     longint k;
     pred_start(10);
@@ -91,6 +91,7 @@
     phase = "busy share: window with 400 low cycles";
     k = busy_next_block();
     busy_table(k - 2, t0);
+    full = t0;
     busy_plan[k] = 0;
     busy_table(k + 9, pp);
     busy_report("block with an idle window", pp, t0);
@@ -141,10 +142,11 @@
     phase = "busy share: full block after the jump";
     k += 10;
     busy_table(k + 9, pp);
-    busy_report("full block after the jump", pp, t0);
-    change = busy_change(pp, t0);
+    busy_report("full block after the jump", pp, full);
+    change = busy_change(pp, full);
     require(change >= -50 && change <= 50, $sformatf(
-            "U did not jump back after a full block: PP[15] %0d, before %0d", pp[15], t0[15]));
+            "U did not jump back to 1.0 after a full block: PP[15] %0d, at U 1.0 %0d", pp[15],
+            full[15]));
 
     busy_on = 1'b0;
     pred_work = PRED_WORK_LOAD;
