@@ -2998,9 +2998,10 @@ int test_cap_stretch_load(Bench &bench, const std::string &kind) {
 // to 32 ones whatever the rail, so every window at a state is clean and each trim rises as fast as
 // TRIM_CLEAN lets it, up to TRIM_MAX. The cluster runs a held level of 0.6 (9 events a cycle at
 // P15 on the MAC counters, following the core clock) under a budget above its P15 power for
-// 500 us, then each instance takes a budget drawn between its powers at P3 and P13 and, 600 us
-// later, a load step drawn up or down with the budget held. Each step is measured from 300 us on.
-int test_cap_trim_clean(Bench &bench, int clean) {
+// 500 us, then each instance takes a budget drawn between its powers at P3 and P13 (or the one of
+// +budget, in mW) and, 600 us later, a load step drawn up or down with the budget held. Each step is
+// measured from 300 us on.
+int test_cap_trim_clean(Bench &bench, int clean, uint32_t fixed_budget) {
   const double start_us = 500, hold_us = 600, settle_us = 300;
   const double start_level = 0.6;
   bench.sync_interval = 64 * kGridCycles * 4;
@@ -3050,6 +3051,15 @@ int test_cap_trim_clean(Bench &bench, int clean) {
     const double low = need_at(lane, start_level, plan.pair), high = need_at(lane, start_level, plan.pair + 1);
     plan.budget = static_cast<uint32_t>(low + plan.place * (high - low));
     plan.level = rng() % 2 ? uniform(0.75, 0.95) : uniform(0.35, 0.5);
+
+    // Budget given on the command line
+    if (fixed_budget > 0) {
+      plan.budget = fixed_budget;
+      plan.pair = 2;
+      while (plan.pair < 14 && need_at(lane, start_level, plan.pair + 1) <= fixed_budget) plan.pair++;
+      const double below = need_at(lane, start_level, plan.pair), above = need_at(lane, start_level, plan.pair + 1);
+      plan.place = (fixed_budget - below) / (above - below);
+    }
   }
 
   double worst = 0;
@@ -3370,7 +3380,8 @@ int main(int argc, char **argv) {
   if (test == "cap_idle_gap") return test_cap_idle_gap(bench);
   if (test == "cap_trim_clean") {
     const std::string reset_clean = std::to_string((ALB_TRIM_CFG_RESET >> ALB_TRIM_CLEAN_SHIFT) & 0xFF);
-    return test_cap_trim_clean(bench, std::atoi(plusarg(argc, argv, "trim_clean", reset_clean).c_str()));
+    return test_cap_trim_clean(bench, std::atoi(plusarg(argc, argv, "trim_clean", reset_clean).c_str()),
+                               static_cast<uint32_t>(std::atoi(plusarg(argc, argv, "budget", "0").c_str())));
   }
   if (test == "cap_step_load") {
     const std::string load = plusarg(argc, argv, "load", "");
