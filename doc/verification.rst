@@ -1937,6 +1937,27 @@ are the released checks, and the model keeps every trim at 0.
        (T-5)
      - the testbench reference against the model for every state and
        trim, and POWER_1US and POWER_10US bit for bit
+   * - trim_rise_leave
+     - P4 held by the VMAX limit under a POLICY decision (POLICY_MIN 15,
+       cap off, floor 0), TRIM_CLEAN 1; the limit raised to P5 three
+       ticks after a rise and lowered again
+     - no rise in the nine ticks after a rise while the command stays,
+       the rise at the tenth (B+16 and B+19), t_4 = 2 above t_5 + 1; the
+       rise of P4 in the B+16 in which the command first shows P5 with
+       its trim in force unchanged, and VID_4 - 3 requested on the return
+   * - trim_table_requested
+     - as trim_rise_leave without the stay checks
+     - PRED of P4 from the tables of the two windows around that rise,
+       while P5 runs and f_4 is 2, changed by the ratio of the factors of
+       trims 2 and 3 from the testbench reference (within 1% below and
+       0.5% above)
+   * - trim_adjacent_cap
+     - the cap pattern of trim_dither_rise with POLICY_MIN 15, so the
+       decision is CAP, TRIM_CLEAN 2, 60 ticks
+     - every rise of k under CAP from t_k <= t_(k+1), t_4 <= t_5 + 1 and
+       t_3 <= t_4 + 1 at every tick, two rises or more, and two ticks or
+       more that leave a state with every other rise condition met and
+       are held by the bound
    * - trim_random, _s2
      - 40 random steps: P-state pins, trim configuration commits, margin
        dips to 23 to 25, droop bursts, temperatures, hints, TRIM_CLEAR and
@@ -3903,6 +3924,10 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        trim, at the reset TRIM_CLEAN of 50 windows and at 2 (see "Trim
        under a binding cap"). The lines on seeds 97 and 101 and every
        clean2 line are marked as known failures.
+   * - cap_trim_clean2_b3627 (CI), cap_trim_clean2_b3627_s91 to _s95
+     - The clean2 case with the budget of every instance set to
+       3,627 mW by ``+budget=3627`` (34% into P3/P4 at level 0.6), on
+       six seeds. The load steps are drawn as in the other lines.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~

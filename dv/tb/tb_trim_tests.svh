@@ -22,6 +22,7 @@
   localparam int ALB_EVT_CFG_ERR = 8'h05;
   localparam int CAP_TICK_CYCLES = 4000;
   localparam int WINDOW_CYCLES = 400;
+  localparam int TABLE_VISIBLE = 192;  // window end to the moved table
 
   // Counter index
   localparam int TC_RISES = 0;
@@ -764,6 +765,183 @@
     read_trim_all();
   endtask
 
+  // P-state p held by the VMAX limit under a POLICY decision: POLICY_MIN 15 proposes P15 at every
+  // boundary, the cap is off so its ceiling is 15, and the floor is 0
+  task automatic trim_policy_setup(input int p, input logic [31:0] cfg, input logic [31:0] cfg2);
+    start_common(1);
+    tel_ready_pct = 100;
+    work_pend = 1'b1;
+    pred_load = 13;
+    apb_write(ALB_TRIM_CFG, cfg);
+    apb_write(ALB_TRIM_CFG2, cfg2);
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    apb_write(ALB_CAP_CFG, 32'h080);
+    vmax_limit(trim_vid[p]);
+    wait_cycles(1200);
+    wait_settled(20000);
+  endtask
+
+  // Rises at P4 while the command stays there come only at a stay count of 10, and a tick whose
+  // command leaves P4 takes the rise at once. The decision is POLICY, so P4 passes t_5 + 1. The
+  // table formed while P5 runs takes the risen trim of P4 before it is in force. Without the stay
+  // checks the test is trim_table_requested.
+  task automatic test_trim_rise_leave(input logic check_stay);
+    longint tick, leave;
+    logic [31:0] data, table_old, table_new;
+    int requested, in_force, trim, vid_seen, ratio_low, ratio_high;
+    int v2_old, vleak_old, v2_new, vleak_new;
+    max_cycles = 700000;
+    trim_policy_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
+
+    phase = "first rise at P4";
+    wait_trim(4, 1, 14 * CAP_TICK_CYCLES);
+    tick = next_cap_tick(alb_model_cycle() - 18);
+    wait_trim_force(4, 2000);
+
+    // STAY AT P4
+    if (check_stay) begin
+      for (int j = 1; j < 10; j++) begin
+        phase = $sformatf("tick %0d of the stay at P4", j);
+        wait_model_cycle(tick + j * CAP_TICK_CYCLES + 20);
+        read_trim(4, requested, in_force);
+        require(cmd_pstate == 4'd4, "command left P4");
+        require(requested == 1 && in_force == 1, $sformatf(
+                "P4 reads trim %0d in force %0d while the command stays, expected 1 up to a stay of 10",
+                requested, in_force));
+      end
+      phase = "rise at a stay count of 10";
+      wait_model_cycle(tick + 9 * CAP_TICK_CYCLES + 100);
+      expect_rise_at_tick(4, 1);
+      require(alb_model_trim_req(5) == 0, "P5 has a trim");
+      tick += 10 * CAP_TICK_CYCLES;
+    end else begin
+      wait_trim(4, 2, 12 * CAP_TICK_CYCLES);
+      tick = next_cap_tick(alb_model_cycle() - 18);
+    end
+    wait_trim_force(4, 2000);
+
+    // LEAVE P4
+    phase = "command leaves P4";
+    leave = tick + 3 * CAP_TICK_CYCLES;
+    wait_model_cycle(leave - 900);
+    apb_write(ALB_LIMIT_CFG, (32'(brake_pstate_cfg) << 8) | 32'h5000 | 32'(trim_vid[5]));
+    commit();
+    apb_read_in(ALB_TRIM_REQ_LO, data, leave + 16);
+    trim = field4(data, 4);
+    require(trim == 2 || (!check_stay && trim >= 1), $sformatf("TRIM_REQ of P4 in B+16 reads %0d, expected 2",
+                                                              trim));
+    wait_model_cycle(leave + 17);
+    require(cmd_pstate == 4'd5, "command did not leave P4 at B+16");
+    read_trim(4, requested, in_force);
+    require(requested == trim + 1 && in_force == trim, $sformatf(
+            "after the tick that leaves P4 it reads trim %0d in force %0d, expected %0d and %0d", requested,
+            in_force, trim + 1, trim));
+    require(alb_model_trim_req(5) == 0, "P5 has a trim");
+
+    // TABLE OF P4 WHILE P5 RUNS
+    phase = "table from the requested trim";
+    apb_read_in(ALB_PRED0 + 12'(4 * 4), table_old, leave + WINDOW_CYCLES + TABLE_VISIBLE + 8);
+    apb_read_in(ALB_PRED0 + 12'(4 * 4), table_new, leave + 2 * WINDOW_CYCLES + TABLE_VISIBLE + 8);
+    read_trim(4, requested, in_force);
+    require(in_force == trim, "trim of P4 in force changed while P5 runs");
+    trim_reference(trim_vid[4], trim, trim_v2[4], trim_vleak[4], trim_rsq[4], trim_lr[4], v2_old, vleak_old);
+    trim_reference(trim_vid[4], trim + 1, trim_v2[4], trim_vleak[4], trim_rsq[4], trim_lr[4], v2_new,
+                   vleak_new);
+    ratio_low = 1000 * vleak_new / vleak_old - 10;
+    ratio_high = 1000 * v2_new / v2_old + 5;
+    $display("[%s] PP[4] %0d mW with trim %0d, %0d mW with trim %0d requested, expected %0d to %0d per mil",
+             test_name, table_old, trim, table_new, trim + 1, ratio_low, ratio_high);
+    require(table_old > 0 && int'(table_new) * 1000 >= int'(table_old) * ratio_low &&
+            int'(table_new) * 1000 <= int'(table_old) * ratio_high, $sformatf(
+            "PP[4] went from %0d to %0d mW, expected the factors of trim %0d (%0d to %0d per mil)", table_old,
+            table_new, trim + 1, ratio_low, ratio_high));
+
+    // RETURN TO P4
+    phase = "return to P4";
+    vid_seen = -1;
+    vmax_limit(trim_vid[4]);
+    for (int k = 0; k < 20000 && !(settled_pstate == 4'd4 && !reg_wait && !fll_wait); k++) begin
+      @(negedge clk);
+      if (reg_req && cmd_pstate == 4'd4) vid_seen = int'(reg_vid);
+    end
+    require(vid_seen == trim_vid[4] - trim - 1, $sformatf("return to P4 requested VID %0d, expected %0d",
+                                                          vid_seen, trim_vid[4] - trim - 1));
+    wait_trim_force(4, 2000);
+    read_trim_all();
+  endtask
+
+  // Under the cap pattern of P3 and P4 the decision is CAP, so a rise of k waits until t_k <= t_(k+1).
+  // P5 is never visited, so P4 stops at 1 and P3 at 2, and ticks that leave P4 with every other
+  // condition met are held.
+  task automatic test_trim_adjacent_cap();
+    logic [31:0] data;
+    int power3, power4, held = 0, rises = 0, capped = 0;
+    max_cycles = 900000;
+    start_common(1);
+    tel_ready_pct = 100;
+    work_pend = 1'b1;
+    pred_load = 13;
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    apb_write(ALB_QOS_FLOOR, 15);
+    vmax_limit(trim_vid[4]);
+    wait_cycles(1200);
+    wait_settled(20000);
+    wait_cycles(3000);
+    apb_read(ALB_POWER_1US, data);
+    power4 = int'(data);
+    vmax_limit(trim_vid[3]);
+    wait_cycles(1200);
+    wait_settled(20000);
+    wait_cycles(3000);
+    apb_read(ALB_POWER_1US, data);
+    power3 = int'(data);
+    require(power4 > power3, "P4 does not draw more than P3");
+
+    phase = "cap pattern between P3 and P4";
+    apb_write(ALB_QOS_FLOOR, 0);
+    budget_valid <= 1'b1;
+    budget <= power_t'(power3 + (power4 - power3) * 3 / 10);
+    @(negedge clk);
+    budget_valid <= 1'b0;
+    vmax_limit(255);
+    wait_cycles(12 * CAP_TICK_CYCLES);
+    trim_commit(trim_cfg_word(2), trim_cfg2_word(1, 4));
+
+    for (int j = 0; j < 60; j++) begin
+      longint tick = next_cap_tick(alb_model_cycle());
+      int k, command, reason, below, above, clean, force_k;
+      phase = $sformatf("cap tick %0d", j);
+      wait_model_cycle(tick + 16);
+      k = int'(settled_pstate);
+      command = int'(cmd_pstate);
+      reason = int'(cmd_reason);
+      below = alb_model_trim_req(k);
+      above = k < 15 ? alb_model_trim_req(k + 1) : 0;
+      clean = alb_model_trim_clean(k);
+      force_k = alb_model_trim_force(k);
+      wait_model_cycle(tick + 17);
+      if (reason == RSN_CAP) capped++;
+      if (alb_model_trim_req(k) == below + 1) begin
+        rises++;
+        require(reason != RSN_CAP || k == 15 || below <= above, $sformatf(
+                "P%0d rose from %0d with t_%0d = %0d under a CAP decision", k, below, k + 1, above));
+      end else if (reason == RSN_CAP && command != k && k >= 2 && k < 15 && below > above && clean >= 2 &&
+                   force_k == below && alb_model_trim_holdoff() == 0) begin
+        held++;
+      end
+      require(alb_model_trim_req(4) <= alb_model_trim_req(5) + 1 &&
+              alb_model_trim_req(3) <= alb_model_trim_req(4) + 1, $sformatf("trims P3 %0d, P4 %0d, P5 %0d under the cap pattern", alb_model_trim_req(3),
+                        alb_model_trim_req(4), alb_model_trim_req(5)));
+    end
+    $display("[%s] %0d ticks with reason CAP, %0d rises, %0d held by the bound, trims P3 %0d P4 %0d P5 %0d",
+             test_name, capped, rises, held, alb_model_trim_req(3), alb_model_trim_req(4),
+             alb_model_trim_req(5));
+    require(capped >= 40, "fewer than 40 of 60 ticks with reason CAP");
+    require(rises >= 2, "fewer than two rises");
+    require(held >= 2, "no rise held by the bound");
+    read_trim_all();
+  endtask
+
   // Random margins, droops, pins, thermal answers, hints and trim settings on a fixed seed
   task automatic test_trim_random();
     logic [31:0] data;
@@ -841,6 +1019,9 @@
       "trim_first_access": test_trim_first_access();
       "trim_est_factor": test_trim_est_factor();
       "trim_random": test_trim_random();
+      "trim_rise_leave": test_trim_rise_leave(1'b1);
+      "trim_table_requested": test_trim_rise_leave(1'b0);
+      "trim_adjacent_cap": test_trim_adjacent_cap();
       default: begin
         $error("unknown test %s", name);
         errors++;
