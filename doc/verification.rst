@@ -4006,8 +4006,7 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        _s101, cap_trim_clean2, cap_trim_clean2_s91, _s92, _s93
      - Vmin trim under a binding cap with margins that never limit the
        trim, at the reset TRIM_CLEAN of 50 windows and at 2 (see "Trim
-       under a binding cap"). The lines on seeds 97 and 101 and every
-       clean2 line are marked as known failures.
+       under a binding cap").
    * - cap_trim_clean2_b3627 (CI), cap_trim_clean2_b3627_s91 to _s95
      - The clean2 case with the budget of every instance set to
        3,627 mW by ``+budget=3627`` (34% into P3/P4 at level 0.6), on
