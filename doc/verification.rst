@@ -1815,7 +1815,9 @@ The trim tests (``dv/tb/tb_trim_tests.svh``) hold the command at one
 P-state with QOS_FLOOR at 15 and the VMAX limit at that state's VID, so the
 sequencer rests there and every window can be at that state. They run at
 PERIOD 1 with TRIM_EN set by a commit, usually with TRIM_CLEAN 1 and
-TRIM_BLANK 0 so that a trim can rise at every cap tick. The margin codes
+TRIM_BLANK 0. With the command held at one state a trim rises at every
+tenth cap tick, when the stay count reaches 10, so the waits for a rise
+allow ten ticks per rise and three more for entering the state. The margin codes
 come from the testbench knob ``margin_level`` (ones per monitor). At the
 reset value of 32 ones every monitor has a headroom of 6 against the reset
 TRIM_TARGET of 26, so windows are clean unless a test lowers a code. A test
@@ -1860,8 +1862,10 @@ are the released checks, and the model keeps every trim at 0.
      - What it checks
    * - trim_clean_rise
      - P4, TRIM_CLEAN 3, TRIM_BLANK 1, three rises
-     - each rise at B+17 of a cap tick once the clean count reaches 3, the
-       trim move's request in B+19, TRIM_REQ and TRIM_FORCE, RISES
+     - the second and third rise at B+17 of the tenth cap tick after the
+       rise before, with the clean count at 3 or more and no rise in
+       between, the trim move's request in B+19, TRIM_REQ and TRIM_FORCE,
+       RISES
    * - trim_dither_rise
      - a load that follows the core clock, with work pending; the budget
        set between the measured P3 and P4 power so that the cap's ceiling

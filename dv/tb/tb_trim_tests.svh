@@ -23,6 +23,7 @@
   localparam int CAP_TICK_CYCLES = 4000;
   localparam int WINDOW_CYCLES = 400;
   localparam int TABLE_VISIBLE = 192;  // window end to the moved table
+  localparam int STAY_TICKS = 10;  // cap ticks between rises while the command stays
 
   // Counter index
   localparam int TC_RISES = 0;
@@ -161,6 +162,7 @@
   // Holds the command at P-state p through the floor and the VMAX limit, with the given trim
   // configuration committed, and waits until the sequencer rests there
   task automatic trim_setup(input int p, input logic [31:0] cfg, input logic [31:0] cfg2);
+    if (max_cycles < 700000) max_cycles = 700000;
     start_common(1);
     tel_ready_pct = 100;
     apb_write(ALB_TRIM_CFG, cfg);
@@ -183,6 +185,18 @@
     require(alb_model_trim_req(p) == value, $sformatf(
             "requested trim of P%0d is %0d, not %0d, after %0d cycles", p, alb_model_trim_req(p),
             value, limit));
+  endtask
+
+  // Cycles in which a trim held at one P-state makes the given number of rises, with the ticks of
+  // entering the state
+  function automatic int held_rises(input int rises);
+    return (STAY_TICKS * rises + 3) * CAP_TICK_CYCLES;
+  endfunction
+
+  // Until a rise brings the requested trim of p to the given value, and the cap tick of that rise
+  task automatic wait_rise(input int p, input int value, output longint tick);
+    wait_trim(p, value, held_rises(value - alb_model_trim_req(p)));
+    tick = next_cap_tick(alb_model_cycle() - 30);
   endtask
 
   // Until the trim of p is in force and the sequencer is idle
@@ -221,14 +235,22 @@
             old_trim + 1));
   endtask
 
-  // Rises at P4 with TRIM_CLEAN 3 and TRIM_BLANK 1, each at B+17 of its cap tick
+  // Rises at P4 with TRIM_CLEAN 3 and TRIM_BLANK 1, each at B+17 of the tenth cap tick after the
+  // one before
   task automatic test_trim_clean_rise();
     logic [31:0] data;
+    longint tick;
     trim_setup(4, trim_cfg_word(3), trim_cfg2_word(1, 4));
-    for (int r = 0; r < 3; r++) begin
+    phase = "rise 1";
+    wait_rise(4, 1, tick);
+    wait_trim_force(4, 2000);
+    for (int r = 1; r < 3; r++) begin
       phase = $sformatf("rise %0d", r + 1);
-      while (alb_model_trim_clean(4) < 3) @(negedge clk);
-      expect_rise_at_tick(4, alb_model_trim_req(4));
+      wait_model_cycle(tick + (STAY_TICKS - 1) * CAP_TICK_CYCLES + 100);
+      require(alb_model_trim_req(4) == r, "rise before the tenth tick at P4");
+      require(alb_model_trim_clean(4) >= 3, "clean count below 3 before the rise");
+      expect_rise_at_tick(4, r);
+      tick += STAY_TICKS * CAP_TICK_CYCLES;
       wait_trim_force(4, 2000);
     end
     expect_trim_count(TC_RISES, alb_model_trim_req(4), "one rise per step of the trim");
@@ -302,7 +324,7 @@
     longint window;
     int trim_before;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 4));
-    wait_trim(4, 2, 20000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "fall";
     window = next_window(alb_model_cycle() + 10);
@@ -330,7 +352,7 @@
     apb_write(ALB_IRQ_EN, ALB_ST_TRIM_BACKOFF);
     for (int level = 1; level <= 3; level++) begin
       phase = $sformatf("backoff at level %0d", level);
-      wait_trim(4, 2, 30000);
+      wait_trim(4, 2, held_rises(2));
       wait_trim_force(4, 2000);
       while (alb_model_trim_holdoff() != 0) @(negedge clk);
       apb_write(ALB_STATUS, ALB_ST_TRIM_BACKOFF);
@@ -361,7 +383,7 @@
     longint at;
     int held;
     trim_setup(4, trim_cfg_word(1, 15, 1), trim_cfg2_word(0, 20));
-    wait_trim(4, 3, 30000);
+    wait_trim(4, 3, held_rises(3));
     wait_trim_force(4, 2000);
     phase = "first backoff";
     at = alb_model_cycle() + 40;
@@ -384,7 +406,7 @@
         require(alb_model_trim_req(4) <= held, "rise while the hold-off count is above 0");
     end
     phase = "rise after the hold-off";
-    wait_trim(4, held + 1, 9000);
+    wait_trim(4, held + 1, held_rises(1));
     expect_trim_count(TC_BACKOFFS, 2, "backoffs");
     drain_log();
   endtask
@@ -396,11 +418,12 @@
     trim_setup(4, trim_cfg_word(1, 15, 1), trim_cfg2_word(0, 2));
     set_slow_regulator(200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 4000);
     phase = "droop during the downward move";
     while (alb_model_trim_holdoff() != 0 || alb_model_trim_clean(4) == 0) @(negedge clk);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
+    require(alb_model_cycle() + 20 < tick, "conditions of the second rise met too late");
     wait_model_cycle(tick + 19);
     require(reg_req && int'(reg_vid) == trim_vid[4] - 2, "downward move to trim 2 not requested");
     at = tick + 60;
@@ -419,7 +442,8 @@
     wait_cycles(1200);
     while (alb_model_trim_holdoff() != 0 || alb_model_trim_clean(4) == 0 || alb_model_seq_busy() != 0)
       @(negedge clk);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
+    require(alb_model_cycle() + 20 < tick, "conditions of the third rise met too late");
     at = tick + 15;
     present_margin(3, 19, at);
     wait_model_cycle(at + 2);
@@ -443,7 +467,7 @@
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 8));
     apb_write(ALB_HINT_DUTY, 200);
     commit();
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "HINT_EN cleared";
     apb_write(ALB_HINT_CFG, 32'h0);
@@ -458,7 +482,7 @@
     phase = "DUTY_MAX lowered";
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 8));
     commit();
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     wait_trim_force(4, 2000);
     apb_write(ALB_HINT_DUTY, 100);
     commit();
@@ -478,7 +502,7 @@
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 8));
     apb_write(ALB_HINT_DUTY, 200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     wait_trim_force(4, 2000);
     phase = "a hint in every window";
     start_trim = alb_model_trim_req(4);
@@ -489,7 +513,7 @@
     end
     require(alb_model_trim_req(4) == start_trim, "trim rose with a stretch in every window");
     phase = "hints stopped";
-    wait_trim(4, start_trim + 1, 12000);
+    wait_trim(4, start_trim + 1, held_rises(1));
     read_trim_all();
   endtask
 
@@ -497,7 +521,7 @@
   // it from the cycle after without a count
   task automatic test_trim_bounds();
     trim_setup(4, trim_cfg_word(1, 2), trim_cfg2_word(0, 2));
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "TRIM_MAX";
     wait_cycles(2 * CAP_TICK_CYCLES + 100);
@@ -523,7 +547,7 @@
   task automatic test_trim_temp_band();
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2, 2, 160));
     plant_temp = 12'd800;
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "temperature within the band";
     plant_temp = 12'd950;
@@ -534,14 +558,14 @@
     wait_trim(4, 0, 2000);
     wait_trim_force(4, 2000);
     expect_trim_count(TC_CLEARS, 1, "band clear");
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
   endtask
 
   // A silent sensor makes the temperature stale, which clears every trim until it answers again
   task automatic test_trim_stale();
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "sensor silent";
     therm_silent = 1'b1;
@@ -550,7 +574,7 @@
     require(alb_model_trim_req(4) == 0, "rise while the temperature is stale");
     phase = "sensor answers";
     therm_silent = 1'b0;
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
   endtask
 
@@ -579,7 +603,7 @@
     wait_cycles(1100);
     apb_read(ALB_STATUS, data);
     require(!data[0], "commit with the low target masked out refused");
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
     drain_log();
   endtask
@@ -589,7 +613,7 @@
   task automatic test_trim_disable();
     longint boundary;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 3, 40000);
+    wait_trim(4, 3, held_rises(3));
     wait_trim_force(4, 2000);
     phase = "TRIM_EN cleared";
     apb_write(ALB_TRIM_CFG, trim_cfg_word(1, 15, 1, 100, 15, 1'b0));
@@ -613,7 +637,7 @@
   // force in the TABLE_ADOPT cycle
   task automatic test_trim_table_commit();
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 3, 40000);
+    wait_trim(4, 3, held_rises(3));
     wait_trim_force(4, 2000);
     phase = "table commit";
     write_entry(15, 180, 790);
@@ -621,7 +645,7 @@
     wait_trim(4, 0, 3000);
     require(alb_model_trim_force(4) == 0, "trim in force not cleared with the requested one");
     wait_settled(20000);
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
     drain_log();
   endtask
@@ -633,9 +657,9 @@
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
     set_slow_regulator(200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 4000);
-    tick = next_cap_tick(alb_model_cycle() + 40);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
     wait_model_cycle(tick - 10);
     therm_hold = !brake;
     wait_model_cycle(tick + 19);
@@ -668,7 +692,7 @@
   task automatic test_trim_rise_cmd_change();
     longint tick;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     wait_trim_force(4, 2000);
     phase = "VMAX raised at a cap tick";
     while (alb_model_trim_clean(4) == 0) @(negedge clk);
@@ -696,9 +720,9 @@
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
     set_slow_regulator(200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 4000);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
     wait_model_cycle(tick + 100);
     require(alb_model_settle_pending() != 0, "no settle wait open at the reset");
     phase = "reset mid-move";
@@ -717,7 +741,7 @@
     logic [11:0] addrs[6] = '{ALB_TRIM_REQ_LO, ALB_TRIM_FORCE_HI, ALB_TRIM_STATUS, ALB_TRIM_CFG,
                               ALB_TRIM_CFG2, ALB_TRIM_CNT_LO0};
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     foreach (addrs[k]) begin
       phase = $sformatf("first access 0x%03h", addrs[k]);
       reset_with_access(2, addrs[k]);
@@ -746,10 +770,11 @@
                  longint'(v2_model) << 16 | vleak_model);
     end
     event_sum = 96;
+    max_cycles = 1000000;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
     phase = "P4 trimmed step by step";
     for (int g = 1; g <= 15; g++) begin
-      wait_trim(4, g, 30000);
+      wait_trim(4, g, held_rises(1));
       wait_trim_force(4, 2000);
       wait_cycles(2 * WINDOW_CYCLES);
       trim_reference(trim_vid[4], g, trim_v2[4], trim_vleak[4], trim_rsq[4], trim_lr[4], v2_ref,
@@ -794,8 +819,7 @@
     trim_policy_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
 
     phase = "first rise at P4";
-    wait_trim(4, 1, 14 * CAP_TICK_CYCLES);
-    tick = next_cap_tick(alb_model_cycle() - 18);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 2000);
 
     // STAY AT P4
@@ -815,8 +839,7 @@
       require(alb_model_trim_req(5) == 0, "P5 has a trim");
       tick += 10 * CAP_TICK_CYCLES;
     end else begin
-      wait_trim(4, 2, 12 * CAP_TICK_CYCLES);
-      tick = next_cap_tick(alb_model_cycle() - 18);
+      wait_rise(4, 2, tick);
     end
     wait_trim_force(4, 2000);
 
