@@ -1840,7 +1840,9 @@ The trim tests (``dv/tb/tb_trim_tests.svh``) hold the command at one
 P-state with QOS_FLOOR at 15 and the VMAX limit at that state's VID, so the
 sequencer rests there and every window can be at that state. They run at
 PERIOD 1 with TRIM_EN set by a commit, usually with TRIM_CLEAN 1 and
-TRIM_BLANK 0 so that a trim can rise at every cap tick. The margin codes
+TRIM_BLANK 0. With the command held at one state a trim rises at every
+tenth cap tick, when the stay count reaches 10, so the waits for a rise
+allow ten ticks per rise and three more for entering the state. The margin codes
 come from the testbench knob ``margin_level`` (ones per monitor). At the
 reset value of 32 ones every monitor has a headroom of 6 against the reset
 TRIM_TARGET of 26, so windows are clean unless a test lowers a code. A test
@@ -1885,8 +1887,10 @@ are the released checks, and the model keeps every trim at 0.
      - What it checks
    * - trim_clean_rise
      - P4, TRIM_CLEAN 3, TRIM_BLANK 1, three rises
-     - each rise at B+17 of a cap tick once the clean count reaches 3, the
-       trim move's request in B+19, TRIM_REQ and TRIM_FORCE, RISES
+     - the second and third rise at B+17 of the tenth cap tick after the
+       rise before, with the clean count at 3 or more and no rise in
+       between, the trim move's request in B+19, TRIM_REQ and TRIM_FORCE,
+       RISES
    * - trim_dither_rise
      - a load that follows the core clock, with work pending; the budget
        set between the measured P3 and P4 power so that the cap's ceiling
@@ -1962,6 +1966,27 @@ are the released checks, and the model keeps every trim at 0.
        (T-5)
      - the testbench reference against the model for every state and
        trim, and POWER_1US and POWER_10US bit for bit
+   * - trim_rise_leave
+     - P4 held by the VMAX limit under a POLICY decision (POLICY_MIN 15,
+       cap off, floor 0), TRIM_CLEAN 1; the limit raised to P5 three
+       ticks after a rise and lowered again
+     - no rise in the nine ticks after a rise while the command stays,
+       the rise at the tenth (B+16 and B+19), t_4 = 2 above t_5 + 1; the
+       rise of P4 in the B+16 in which the command first shows P5 with
+       its trim in force unchanged, and VID_4 - 3 requested on the return
+   * - trim_table_requested
+     - as trim_rise_leave without the stay checks
+     - PRED of P4 from the tables of the two windows around that rise,
+       while P5 runs and f_4 is 2, changed by the ratio of the factors of
+       trims 2 and 3 from the testbench reference (within 1% below and
+       0.5% above)
+   * - trim_adjacent_cap
+     - the cap pattern of trim_dither_rise with POLICY_MIN 15, so the
+       decision is CAP, TRIM_CLEAN 2, 60 ticks
+     - every rise of k under CAP from t_k <= t_(k+1), t_4 <= t_5 + 1 and
+       t_3 <= t_4 + 1 at every tick, two rises or more, and two ticks or
+       more that leave a state with every other rise condition met and
+       are held by the bound
    * - trim_random, _s2
      - 40 random steps: P-state pins, trim configuration commits, margin
        dips to 23 to 25, droop bursts, temperatures, hints, TRIM_CLEAR and
@@ -3974,8 +3999,11 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        _s101, cap_trim_clean2, cap_trim_clean2_s91, _s92, _s93
      - Vmin trim under a binding cap with margins that never limit the
        trim, at the reset TRIM_CLEAN of 50 windows and at 2 (see "Trim
-       under a binding cap"). The lines on seeds 97 and 101 and every
-       clean2 line are marked as known failures.
+       under a binding cap").
+   * - cap_trim_clean2_b3627 (CI), cap_trim_clean2_b3627_s91 to _s95
+     - The clean2 case with the budget of every instance set to
+       3,627 mW by ``+budget=3627`` (34% into P3/P4 at level 0.6), on
+       six seeds. The load steps are drawn as in the other lines.
 
 Cap step campaign
 ~~~~~~~~~~~~~~~~~

@@ -22,6 +22,8 @@
   localparam int ALB_EVT_CFG_ERR = 8'h05;
   localparam int CAP_TICK_CYCLES = 4000;
   localparam int WINDOW_CYCLES = 400;
+  localparam int TABLE_VISIBLE = 192;  // window end to the moved table
+  localparam int STAY_TICKS = 10;  // cap ticks between rises while the command stays
 
   // Counter index
   localparam int TC_RISES = 0;
@@ -160,6 +162,7 @@
   // Holds the command at P-state p through the floor and the VMAX limit, with the given trim
   // configuration committed, and waits until the sequencer rests there
   task automatic trim_setup(input int p, input logic [31:0] cfg, input logic [31:0] cfg2);
+    if (max_cycles < 700000) max_cycles = 700000;
     start_common(1);
     tel_ready_pct = 100;
     apb_write(ALB_TRIM_CFG, cfg);
@@ -182,6 +185,18 @@
     require(alb_model_trim_req(p) == value, $sformatf(
             "requested trim of P%0d is %0d, not %0d, after %0d cycles", p, alb_model_trim_req(p),
             value, limit));
+  endtask
+
+  // Cycles in which a trim held at one P-state makes the given number of rises, with the ticks of
+  // entering the state
+  function automatic int held_rises(input int rises);
+    return (STAY_TICKS * rises + 3) * CAP_TICK_CYCLES;
+  endfunction
+
+  // Until a rise brings the requested trim of p to the given value, and the cap tick of that rise
+  task automatic wait_rise(input int p, input int value, output longint tick);
+    wait_trim(p, value, held_rises(value - alb_model_trim_req(p)));
+    tick = next_cap_tick(alb_model_cycle() - 30);
   endtask
 
   // Until the trim of p is in force and the sequencer is idle
@@ -220,14 +235,22 @@
             old_trim + 1));
   endtask
 
-  // Rises at P4 with TRIM_CLEAN 3 and TRIM_BLANK 1, each at B+17 of its cap tick
+  // Rises at P4 with TRIM_CLEAN 3 and TRIM_BLANK 1, each at B+17 of the tenth cap tick after the
+  // one before
   task automatic test_trim_clean_rise();
     logic [31:0] data;
+    longint tick;
     trim_setup(4, trim_cfg_word(3), trim_cfg2_word(1, 4));
-    for (int r = 0; r < 3; r++) begin
+    phase = "rise 1";
+    wait_rise(4, 1, tick);
+    wait_trim_force(4, 2000);
+    for (int r = 1; r < 3; r++) begin
       phase = $sformatf("rise %0d", r + 1);
-      while (alb_model_trim_clean(4) < 3) @(negedge clk);
-      expect_rise_at_tick(4, alb_model_trim_req(4));
+      wait_model_cycle(tick + (STAY_TICKS - 1) * CAP_TICK_CYCLES + 100);
+      require(alb_model_trim_req(4) == r, "rise before the tenth tick at P4");
+      require(alb_model_trim_clean(4) >= 3, "clean count below 3 before the rise");
+      expect_rise_at_tick(4, r);
+      tick += STAY_TICKS * CAP_TICK_CYCLES;
       wait_trim_force(4, 2000);
     end
     expect_trim_count(TC_RISES, alb_model_trim_req(4), "one rise per step of the trim");
@@ -301,7 +324,7 @@
     longint window;
     int trim_before;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 4));
-    wait_trim(4, 2, 20000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "fall";
     window = next_window(alb_model_cycle() + 10);
@@ -329,7 +352,7 @@
     apb_write(ALB_IRQ_EN, ALB_ST_TRIM_BACKOFF);
     for (int level = 1; level <= 3; level++) begin
       phase = $sformatf("backoff at level %0d", level);
-      wait_trim(4, 2, 30000);
+      wait_trim(4, 2, held_rises(2));
       wait_trim_force(4, 2000);
       while (alb_model_trim_holdoff() != 0) @(negedge clk);
       apb_write(ALB_STATUS, ALB_ST_TRIM_BACKOFF);
@@ -360,7 +383,7 @@
     longint at;
     int held;
     trim_setup(4, trim_cfg_word(1, 15, 1), trim_cfg2_word(0, 20));
-    wait_trim(4, 3, 30000);
+    wait_trim(4, 3, held_rises(3));
     wait_trim_force(4, 2000);
     phase = "first backoff";
     at = alb_model_cycle() + 40;
@@ -383,7 +406,7 @@
         require(alb_model_trim_req(4) <= held, "rise while the hold-off count is above 0");
     end
     phase = "rise after the hold-off";
-    wait_trim(4, held + 1, 9000);
+    wait_trim(4, held + 1, held_rises(1));
     expect_trim_count(TC_BACKOFFS, 2, "backoffs");
     drain_log();
   endtask
@@ -395,11 +418,12 @@
     trim_setup(4, trim_cfg_word(1, 15, 1), trim_cfg2_word(0, 2));
     set_slow_regulator(200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 4000);
     phase = "droop during the downward move";
     while (alb_model_trim_holdoff() != 0 || alb_model_trim_clean(4) == 0) @(negedge clk);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
+    require(alb_model_cycle() + 20 < tick, "conditions of the second rise met too late");
     wait_model_cycle(tick + 19);
     require(reg_req && int'(reg_vid) == trim_vid[4] - 2, "downward move to trim 2 not requested");
     at = tick + 60;
@@ -418,7 +442,8 @@
     wait_cycles(1200);
     while (alb_model_trim_holdoff() != 0 || alb_model_trim_clean(4) == 0 || alb_model_seq_busy() != 0)
       @(negedge clk);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
+    require(alb_model_cycle() + 20 < tick, "conditions of the third rise met too late");
     at = tick + 15;
     present_margin(3, 19, at);
     wait_model_cycle(at + 2);
@@ -442,7 +467,7 @@
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 8));
     apb_write(ALB_HINT_DUTY, 200);
     commit();
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "HINT_EN cleared";
     apb_write(ALB_HINT_CFG, 32'h0);
@@ -457,7 +482,7 @@
     phase = "DUTY_MAX lowered";
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 8));
     commit();
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     wait_trim_force(4, 2000);
     apb_write(ALB_HINT_DUTY, 100);
     commit();
@@ -477,7 +502,7 @@
     apb_write(ALB_HINT_CFG, hint_cfg_word(0, 0, 8, 8));
     apb_write(ALB_HINT_DUTY, 200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     wait_trim_force(4, 2000);
     phase = "a hint in every window";
     start_trim = alb_model_trim_req(4);
@@ -488,7 +513,7 @@
     end
     require(alb_model_trim_req(4) == start_trim, "trim rose with a stretch in every window");
     phase = "hints stopped";
-    wait_trim(4, start_trim + 1, 12000);
+    wait_trim(4, start_trim + 1, held_rises(1));
     read_trim_all();
   endtask
 
@@ -496,7 +521,7 @@
   // it from the cycle after without a count
   task automatic test_trim_bounds();
     trim_setup(4, trim_cfg_word(1, 2), trim_cfg2_word(0, 2));
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "TRIM_MAX";
     wait_cycles(2 * CAP_TICK_CYCLES + 100);
@@ -522,7 +547,7 @@
   task automatic test_trim_temp_band();
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2, 2, 160));
     plant_temp = 12'd800;
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "temperature within the band";
     plant_temp = 12'd950;
@@ -533,14 +558,14 @@
     wait_trim(4, 0, 2000);
     wait_trim_force(4, 2000);
     expect_trim_count(TC_CLEARS, 1, "band clear");
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
   endtask
 
   // A silent sensor makes the temperature stale, which clears every trim until it answers again
   task automatic test_trim_stale();
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 2, 30000);
+    wait_trim(4, 2, held_rises(2));
     wait_trim_force(4, 2000);
     phase = "sensor silent";
     therm_silent = 1'b1;
@@ -549,7 +574,7 @@
     require(alb_model_trim_req(4) == 0, "rise while the temperature is stale");
     phase = "sensor answers";
     therm_silent = 1'b0;
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
   endtask
 
@@ -578,7 +603,7 @@
     wait_cycles(1100);
     apb_read(ALB_STATUS, data);
     require(!data[0], "commit with the low target masked out refused");
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
     drain_log();
   endtask
@@ -588,7 +613,7 @@
   task automatic test_trim_disable();
     longint boundary;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 3, 40000);
+    wait_trim(4, 3, held_rises(3));
     wait_trim_force(4, 2000);
     phase = "TRIM_EN cleared";
     apb_write(ALB_TRIM_CFG, trim_cfg_word(1, 15, 1, 100, 15, 1'b0));
@@ -612,7 +637,7 @@
   // force in the TABLE_ADOPT cycle
   task automatic test_trim_table_commit();
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 3, 40000);
+    wait_trim(4, 3, held_rises(3));
     wait_trim_force(4, 2000);
     phase = "table commit";
     write_entry(15, 180, 790);
@@ -620,7 +645,7 @@
     wait_trim(4, 0, 3000);
     require(alb_model_trim_force(4) == 0, "trim in force not cleared with the requested one");
     wait_settled(20000);
-    wait_trim(4, 1, 20000);
+    wait_trim(4, 1, held_rises(1));
     read_trim_all();
     drain_log();
   endtask
@@ -632,9 +657,9 @@
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
     set_slow_regulator(200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 4000);
-    tick = next_cap_tick(alb_model_cycle() + 40);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
     wait_model_cycle(tick - 10);
     therm_hold = !brake;
     wait_model_cycle(tick + 19);
@@ -667,7 +692,7 @@
   task automatic test_trim_rise_cmd_change();
     longint tick;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     wait_trim_force(4, 2000);
     phase = "VMAX raised at a cap tick";
     while (alb_model_trim_clean(4) == 0) @(negedge clk);
@@ -695,9 +720,9 @@
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
     set_slow_regulator(200);
     commit();
-    wait_trim(4, 1, 30000);
+    wait_rise(4, 1, tick);
     wait_trim_force(4, 4000);
-    tick = next_cap_tick(alb_model_cycle() + 20);
+    tick += STAY_TICKS * CAP_TICK_CYCLES;
     wait_model_cycle(tick + 100);
     require(alb_model_settle_pending() != 0, "no settle wait open at the reset");
     phase = "reset mid-move";
@@ -716,7 +741,7 @@
     logic [11:0] addrs[6] = '{ALB_TRIM_REQ_LO, ALB_TRIM_FORCE_HI, ALB_TRIM_STATUS, ALB_TRIM_CFG,
                               ALB_TRIM_CFG2, ALB_TRIM_CNT_LO0};
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
-    wait_trim(4, 1, 30000);
+    wait_trim(4, 1, held_rises(1));
     foreach (addrs[k]) begin
       phase = $sformatf("first access 0x%03h", addrs[k]);
       reset_with_access(2, addrs[k]);
@@ -745,10 +770,11 @@
                  longint'(v2_model) << 16 | vleak_model);
     end
     event_sum = 96;
+    max_cycles = 1000000;
     trim_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
     phase = "P4 trimmed step by step";
     for (int g = 1; g <= 15; g++) begin
-      wait_trim(4, g, 30000);
+      wait_trim(4, g, held_rises(1));
       wait_trim_force(4, 2000);
       wait_cycles(2 * WINDOW_CYCLES);
       trim_reference(trim_vid[4], g, trim_v2[4], trim_vleak[4], trim_rsq[4], trim_lr[4], v2_ref,
@@ -761,6 +787,181 @@
       last_g = g;
     end
     require(last_g == 15, "P4 did not reach a trim of 15");
+    read_trim_all();
+  endtask
+
+  // P-state p held by the VMAX limit under a POLICY decision: POLICY_MIN 15 proposes P15 at every
+  // boundary, the cap is off so its ceiling is 15, and the floor is 0
+  task automatic trim_policy_setup(input int p, input logic [31:0] cfg, input logic [31:0] cfg2);
+    start_common(1);
+    tel_ready_pct = 100;
+    work_pend = 1'b1;
+    pred_load = 13;
+    apb_write(ALB_TRIM_CFG, cfg);
+    apb_write(ALB_TRIM_CFG2, cfg2);
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    apb_write(ALB_CAP_CFG, 32'h080);
+    vmax_limit(trim_vid[p]);
+    wait_cycles(1200);
+    wait_settled(20000);
+  endtask
+
+  // Rises at P4 while the command stays there come only at a stay count of 10, and a tick whose
+  // command leaves P4 takes the rise at once. The decision is POLICY, so P4 passes t_5 + 1. The
+  // table formed while P5 runs takes the risen trim of P4 before it is in force. Without the stay
+  // checks the test is trim_table_requested.
+  task automatic test_trim_rise_leave(input logic check_stay);
+    longint tick, leave;
+    logic [31:0] data, table_old, table_new;
+    int requested, in_force, trim, vid_seen, ratio_low, ratio_high;
+    int v2_old, vleak_old, v2_new, vleak_new;
+    max_cycles = 700000;
+    trim_policy_setup(4, trim_cfg_word(1), trim_cfg2_word(0, 2));
+
+    phase = "first rise at P4";
+    wait_rise(4, 1, tick);
+    wait_trim_force(4, 2000);
+
+    // STAY AT P4
+    if (check_stay) begin
+      for (int j = 1; j < 10; j++) begin
+        phase = $sformatf("tick %0d of the stay at P4", j);
+        wait_model_cycle(tick + j * CAP_TICK_CYCLES + 20);
+        read_trim(4, requested, in_force);
+        require(cmd_pstate == 4'd4, "command left P4");
+        require(requested == 1 && in_force == 1, $sformatf(
+                "P4 reads trim %0d in force %0d while the command stays, expected 1 up to a stay of 10",
+                requested, in_force));
+      end
+      phase = "rise at a stay count of 10";
+      wait_model_cycle(tick + 9 * CAP_TICK_CYCLES + 100);
+      expect_rise_at_tick(4, 1);
+      require(alb_model_trim_req(5) == 0, "P5 has a trim");
+      tick += 10 * CAP_TICK_CYCLES;
+    end else begin
+      wait_rise(4, 2, tick);
+    end
+    wait_trim_force(4, 2000);
+
+    // LEAVE P4
+    phase = "command leaves P4";
+    leave = tick + 3 * CAP_TICK_CYCLES;
+    wait_model_cycle(leave - 900);
+    apb_write(ALB_LIMIT_CFG, (32'(brake_pstate_cfg) << 8) | 32'h5000 | 32'(trim_vid[5]));
+    commit();
+    apb_read_in(ALB_TRIM_REQ_LO, data, leave + 16);
+    trim = field4(data, 4);
+    require(trim == 2 || (!check_stay && trim >= 1), $sformatf("TRIM_REQ of P4 in B+16 reads %0d, expected 2",
+                                                              trim));
+    wait_model_cycle(leave + 17);
+    require(cmd_pstate == 4'd5, "command did not leave P4 at B+16");
+    read_trim(4, requested, in_force);
+    require(requested == trim + 1 && in_force == trim, $sformatf(
+            "after the tick that leaves P4 it reads trim %0d in force %0d, expected %0d and %0d", requested,
+            in_force, trim + 1, trim));
+    require(alb_model_trim_req(5) == 0, "P5 has a trim");
+
+    // TABLE OF P4 WHILE P5 RUNS
+    phase = "table from the requested trim";
+    apb_read_in(ALB_PRED0 + 12'(4 * 4), table_old, leave + WINDOW_CYCLES + TABLE_VISIBLE + 8);
+    apb_read_in(ALB_PRED0 + 12'(4 * 4), table_new, leave + 2 * WINDOW_CYCLES + TABLE_VISIBLE + 8);
+    read_trim(4, requested, in_force);
+    require(in_force == trim, "trim of P4 in force changed while P5 runs");
+    trim_reference(trim_vid[4], trim, trim_v2[4], trim_vleak[4], trim_rsq[4], trim_lr[4], v2_old, vleak_old);
+    trim_reference(trim_vid[4], trim + 1, trim_v2[4], trim_vleak[4], trim_rsq[4], trim_lr[4], v2_new,
+                   vleak_new);
+    ratio_low = 1000 * vleak_new / vleak_old - 10;
+    ratio_high = 1000 * v2_new / v2_old + 5;
+    $display("[%s] PP[4] %0d mW with trim %0d, %0d mW with trim %0d requested, expected %0d to %0d per mil",
+             test_name, table_old, trim, table_new, trim + 1, ratio_low, ratio_high);
+    require(table_old > 0 && int'(table_new) * 1000 >= int'(table_old) * ratio_low &&
+            int'(table_new) * 1000 <= int'(table_old) * ratio_high, $sformatf(
+            "PP[4] went from %0d to %0d mW, expected the factors of trim %0d (%0d to %0d per mil)", table_old,
+            table_new, trim + 1, ratio_low, ratio_high));
+
+    // RETURN TO P4
+    phase = "return to P4";
+    vid_seen = -1;
+    vmax_limit(trim_vid[4]);
+    for (int k = 0; k < 20000 && !(settled_pstate == 4'd4 && !reg_wait && !fll_wait); k++) begin
+      @(negedge clk);
+      if (reg_req && cmd_pstate == 4'd4) vid_seen = int'(reg_vid);
+    end
+    require(vid_seen == trim_vid[4] - trim - 1, $sformatf("return to P4 requested VID %0d, expected %0d",
+                                                          vid_seen, trim_vid[4] - trim - 1));
+    wait_trim_force(4, 2000);
+    read_trim_all();
+  endtask
+
+  // Under the cap pattern of P3 and P4 the decision is CAP, so a rise of k waits until t_k <= t_(k+1).
+  // P5 is never visited, so P4 stops at 1 and P3 at 2, and ticks that leave P4 with every other
+  // condition met are held.
+  task automatic test_trim_adjacent_cap();
+    logic [31:0] data;
+    int power3, power4, held = 0, rises = 0, capped = 0;
+    max_cycles = 900000;
+    start_common(1);
+    tel_ready_pct = 100;
+    work_pend = 1'b1;
+    pred_load = 13;
+    apb_write(ALB_POLICY_CFG, 32'h02F);
+    apb_write(ALB_QOS_FLOOR, 15);
+    vmax_limit(trim_vid[4]);
+    wait_cycles(1200);
+    wait_settled(20000);
+    wait_cycles(3000);
+    apb_read(ALB_POWER_1US, data);
+    power4 = int'(data);
+    vmax_limit(trim_vid[3]);
+    wait_cycles(1200);
+    wait_settled(20000);
+    wait_cycles(3000);
+    apb_read(ALB_POWER_1US, data);
+    power3 = int'(data);
+    require(power4 > power3, "P4 does not draw more than P3");
+
+    phase = "cap pattern between P3 and P4";
+    apb_write(ALB_QOS_FLOOR, 0);
+    budget_valid <= 1'b1;
+    budget <= power_t'(power3 + (power4 - power3) * 3 / 10);
+    @(negedge clk);
+    budget_valid <= 1'b0;
+    vmax_limit(255);
+    wait_cycles(12 * CAP_TICK_CYCLES);
+    trim_commit(trim_cfg_word(2), trim_cfg2_word(1, 4));
+
+    for (int j = 0; j < 60; j++) begin
+      longint tick = next_cap_tick(alb_model_cycle());
+      int k, command, reason, below, above, clean, force_k;
+      phase = $sformatf("cap tick %0d", j);
+      wait_model_cycle(tick + 16);
+      k = int'(settled_pstate);
+      command = int'(cmd_pstate);
+      reason = int'(cmd_reason);
+      below = alb_model_trim_req(k);
+      above = k < 15 ? alb_model_trim_req(k + 1) : 0;
+      clean = alb_model_trim_clean(k);
+      force_k = alb_model_trim_force(k);
+      wait_model_cycle(tick + 17);
+      if (reason == RSN_CAP) capped++;
+      if (alb_model_trim_req(k) == below + 1) begin
+        rises++;
+        require(reason != RSN_CAP || k == 15 || below <= above, $sformatf(
+                "P%0d rose from %0d with t_%0d = %0d under a CAP decision", k, below, k + 1, above));
+      end else if (reason == RSN_CAP && command != k && k >= 2 && k < 15 && below > above && clean >= 2 &&
+                   force_k == below && alb_model_trim_holdoff() == 0) begin
+        held++;
+      end
+      require(alb_model_trim_req(4) <= alb_model_trim_req(5) + 1 &&
+              alb_model_trim_req(3) <= alb_model_trim_req(4) + 1, $sformatf("trims P3 %0d, P4 %0d, P5 %0d under the cap pattern", alb_model_trim_req(3),
+                        alb_model_trim_req(4), alb_model_trim_req(5)));
+    end
+    $display("[%s] %0d ticks with reason CAP, %0d rises, %0d held by the bound, trims P3 %0d P4 %0d P5 %0d",
+             test_name, capped, rises, held, alb_model_trim_req(3), alb_model_trim_req(4),
+             alb_model_trim_req(5));
+    require(capped >= 40, "fewer than 40 of 60 ticks with reason CAP");
+    require(rises >= 2, "fewer than two rises");
+    require(held >= 2, "no rise held by the bound");
     read_trim_all();
   endtask
 
@@ -841,6 +1042,9 @@
       "trim_first_access": test_trim_first_access();
       "trim_est_factor": test_trim_est_factor();
       "trim_random": test_trim_random();
+      "trim_rise_leave": test_trim_rise_leave(1'b1);
+      "trim_table_requested": test_trim_rise_leave(1'b0);
+      "trim_adjacent_cap": test_trim_adjacent_cap();
       default: begin
         $error("unknown test %s", name);
         errors++;
