@@ -657,42 +657,42 @@ killed; 2 waivers; 163 s``, the same results as before.
      - formal_chk_hint_s1
      - killed
    * - M53
-     - alb_trim.sv:326
+     - alb_trim.sv:356
      - control
      - trim_ref_s1
      - killed
    * - M54
-     - alb_trim.sv:325
+     - alb_trim.sv:355
      - control
      - trim_ref_s1
      - killed
    * - M55
-     - alb_trim.sv:328
+     - alb_trim.sv:358
      - control
      - trim_ref_s1
      - killed
    * - M56
-     - alb_trim.sv:128
+     - alb_trim.sv:131
      - control
      - trim_ref_s1
      - survived (waived)
    * - M57
-     - alb_trim.sv:60
+     - alb_trim.sv:63
      - data
      - trim_ref_s1
      - killed
    * - M58
-     - alb_trim.sv:243
+     - alb_trim.sv:246
      - data
      - trim_ref_s1
      - killed
    * - M59
-     - alb_trim.sv:306
+     - alb_trim.sv:335
      - data
      - trim_ref_s1
      - killed
    * - M60
-     - alb_trim.sv:80
+     - alb_trim.sv:83
      - data
      - trim_ref_s1
      - killed
@@ -717,17 +717,17 @@ killed; 2 waivers; 163 s``, the same results as before.
      - dvfs_trim_random_1
      - equivalent
    * - M65
-     - alb_est_trim.sv:172
+     - alb_est_trim.sv:194
      - control
      - est_trim_seed1
      - killed
    * - M66
-     - alb_est_trim.sv:161
+     - alb_est_trim.sv:183
      - data
      - est_trim_seed1
      - equivalent
    * - M67
-     - alb_est_trim.sv:204
+     - alb_est_trim.sv:226
      - control
      - est_trim_seed1
      - killed
@@ -747,12 +747,12 @@ killed; 2 waivers; 163 s``, the same results as before.
      - est_boxcar
      - equivalent
    * - M71
-     - alb_cap.sv:249
+     - alb_cap.sv:251
      - control
      - cap_floor
      - killed
    * - M73
-     - alb_est_pred.sv:268
+     - alb_est_pred.sv:382
      - control
      - cap_floor
      - equivalent
@@ -807,7 +807,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - est_seed1
      - equivalent
    * - M85
-     - alb_cap.sv:253
+     - alb_cap.sv:255
      - data
      - cap_floor
      - killed
@@ -887,12 +887,12 @@ killed; 2 waivers; 163 s``, the same results as before.
      - est_pred_band
      - killed
    * - M102
-     - alb_est_pred.sv:470
+     - alb_est_pred.sv:614
      - control
      - est_seed1
      - killed
    * - M103
-     - alb_est_pred.sv:313
+     - alb_est_pred.sv:427
      - data
      - est_seed1
      - killed
