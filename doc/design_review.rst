@@ -930,13 +930,21 @@ the manifest line says so, unless another target is named.
        pending in every window: every window is stretched or idle, no
        window enters the activity after a load step, the correction sits at
        its clamp and the 100 us average lies 16 to 56% above the budget.
+       With a window idle at 200 cycles without work pending, a gap of 200
+       to 260 cycles in every window gives the same, 29.9 to 32.3% above.
      - High
-     - A window is idle at 200 cycles without work pending. A stretched
-       window is clean unless none of the five windows before the previous
-       one was stretched, so only a launch's stretch holds windows back.
+     - A window is idle only with no cycle of work pending, the activity
+       is learned per busy cycle and the busy share U of the blocks scales
+       the table, and PPB takes each window's prediction from the table of
+       the latest cap tick. A stretched window is clean unless none of the
+       five windows before the previous one was stretched, so only a
+       launch's stretch holds windows back.
      - harness cap_step_p4_hintload, cap_step_p4_droopload,
-       cap_step_p4_dipload; ``make sweep SWEEP_ARGS='--cases=hintload'``
-       (and hintsparse, droopload, dipload)
+       cap_step_p4_dipload, cap_step_p4_gapload_short;
+       cap_step_p4_gapload (gaps of 200 to 260 cycles) is a known failure,
+       5.85% against 30.34% before; ``make sweep
+       SWEEP_ARGS='--cases=gapload'`` (and hintload, hintsparse,
+       droopload, dipload)
    * - S-2
      - TRIM_CLEAN of 2 windows: every state that the ceiling pattern visits
        gains a trim step at every cap tick of its visit, and the pattern is
@@ -947,8 +955,11 @@ the manifest line says so, unless another target is named.
        and under CAP no trim above that of the state above plus one. The
        table takes the factors of the requested trims ("Vmin trim",
        "Rises").
-     - harness cap_trim_clean50, cap_trim_clean2; model selftest;
-       ``make sweep`` with ``--trim-cfg`` and ``--margins=clean``
+     - harness cap_trim_clean50, cap_trim_clean2, cap_trim_clean2_b3627
+       (worst 2.59%); model selftest; ``make sweep`` with ``--trim-cfg``
+       and ``--margins=clean``; tb_top trim_rise_leave,
+       trim_table_requested and trim_adjacent_cap (known failures until
+       run on this design)
    * - S-3
      - A reset of the block alone while a raise waits for its lock: the old
        lock carries the boot's first tag and ends the boot's lock wait, and

@@ -3,8 +3,9 @@ Known issues
 
 Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. Six harness lines of cap_trim_clean are marked as known
-failures (see "Vmin trim"). One proof job, which ``make release`` runs, is
+its reason. Three harness lines of cap_step_p4_gapload (see "Cap
+target") and five tb_top lines (see "Vmin trim" and "Verification") are
+marked as known failures. One proof job, which ``make release`` runs, is
 an expected counterexample.
 
 Implementation
@@ -88,13 +89,25 @@ Cap target
   memory-bound phase, so no law can meet it. It is a limit of the case.
 * A window is idle only with work pending low in all 400 cycles, and a
   load whose queue empties for part of every window is learned per busy
-  cycle with the busy share U. Load steps into such a load still miss the
-  3% target in ``make sweep`` (``--cases=gapload``, 15 or 7 reachable
-  steps): 2 steps over 3% with gaps of 100 to 150 cycles (worst 3.35%), 7
-  with gaps of 200 to 260 (worst 4.15%) and all 7 with gaps of 300 to 380
-  (worst 10.64%, commands over two to four P-states in a 100 us block).
-  The law of release 1.5 puts 13, 15 and 7 over (worst 5.93%, 47.86% and
-  58.13%).
+  cycle with the busy share U. This is the second change of the law for
+  such loads, and it still misses the 3% target where the gap is long and
+  its length varies from window to window. Harness cap_step_p4_gapload
+  (the load of 4 to 15 events a cycle with a gap of 200 to 260 cycles in
+  every window) gives 5.85%, 4.62% and 3.53% on seeds 84, 86 and 87, with
+  7 of 12 instances over 3%, against 28.6 to 30.3% on release 1.5; the
+  three lines are marked as known failures. With gaps of 100 to 150
+  cycles, cap_step_p4_gapload_short passes (1.07% and 1.26%, 2.2 to 5.8%
+  on release 1.5). ``make sweep SWEEP_ARGS='--cases=gapload --dip-min=N
+  --dip-max=M'`` puts 2 of 15 reachable steps over 3% with gaps of 100 to
+  150 cycles (worst 3.35%), 7 of 15 with 200 to 260 (worst 4.15%) and all
+  7 with 300 to 380 (worst 10.64%, commands over two to four P-states in
+  a 100 us block), where release 1.5 puts 13, 15 and 7 over (worst 5.93%,
+  47.86% and 58.13%). The design and the model agree on every window of
+  these lines. The busy share of such a load moves by up to 7.5% from
+  window to window, and the ceiling pattern places its ticks from the
+  table of each tick, so the 100 us average carries that movement. A
+  slower U (shift 4 to 7) and slower or faster activity and correction
+  gains were tried in the sweep and did worse.
 * Three cases that the law of release 1.5 meets miss the target under the
   busy-share law. ``--cases=load`` puts 2 of 48 steps over 3% (worst
   3.88%, 0.35 to 1.0 of the load in P3/P4, where release 1.5 gives 2.77%),
@@ -174,6 +187,14 @@ Borrowing
 Verification
 ------------
 
+* tb_top pred_busy_share and pred_busy_tick_table fail their own checks
+  and are marked as known failures. pred_busy_share expects a window with
+  one busy cycle to raise PP[15] by at least 2%, and the table did not
+  move (17,927 mW against 17,933 mW). pred_busy_tick_table, a load that
+  alternates between two levels every five windows, holds P100B 5.06%
+  from the budget 31 ticks after a step. The design and the model agreed
+  up to the failing check in both. Whether the first one's stimulus
+  reaches the window it plans was not analysed.
 * The model answers an APB read before it takes the inputs of the read's
   cycle, so it cannot see a restarting sync in that cycle, which ends an
   abandoned cap tick's ceiling in LIVE at once. tb_top therefore does not
@@ -292,17 +313,27 @@ Visit counters
 Vmin trim
 ---------
 
-* The rise rule of "Vmin trim" (a rise on leaving a state or after ten
-  ticks at it, the bound on t_(k+1) under CAP, and the table from the
-  requested trims) has been checked on the model alone. With margins that
-  never limit the trim, ``make sweep`` puts no budget and no load step over
-  3% at TRIM_CLEAN 2, 50 and 255, with budgets held for 600 us or 5 ms,
-  nor at the other trim settings in ``doc/verification.rst``, "Trim under
-  a binding cap" (worst 2.76%, ``make sweep SWEEP_ARGS='--cases=load
-  --trim-cfg=0x32642FF1 --trim-cfg2=0x000A0021 --margins=clean'``). The
-  cap_trim_clean lines have not been run on the design under this rule,
-  and the six of them marked as known failures stay marked until they
-  are.
+* With margins that never limit the trim, ``make sweep`` puts no budget
+  and no load step over 3% at TRIM_CLEAN 2, 50 and 255, with budgets held
+  for 600 us or 5 ms, nor at the other trim settings in
+  ``doc/verification.rst``, "Trim under a binding cap" (worst 2.76%,
+  ``make sweep SWEEP_ARGS='--cases=load --trim-cfg=0x32642FF1
+  --trim-cfg2=0x000A0021 --margins=clean'``). On the design every
+  cap_trim_clean harness line passes (worst 2.59%, ``make test
+  TEST_SET=all TEST_SIMS=verilator TESTS='^cap_trim_clean'``), where the
+  rule of release 1.5 missed on ten of the sixteen lines (up to 7.65%).
+  The sweep covered TRIM_CLEAN, TRIM_MAX, TRIM_BLANK, TRIM_UP_HYST,
+  TRIM_BACKOFF and the hold-off one field at a time, not every
+  combination, and no line varies the boot P-state.
+* The three tb_top lines of the new rise rule (trim_rise_leave,
+  trim_table_requested and trim_adjacent_cap) fail on the design of
+  release 1.5. They are marked as known failures until a run on this
+  design shows them passing, because the builds of tb_top for them were
+  stopped for lack of memory while they were written.
+* The bound on t_(k+1) applies when ``o_cmd_reason`` shows CAP in the rise
+  slot. Where a limit clips a cap pattern, the command carries the limit's
+  reason and the bound does not apply. No line runs a cap pattern under a
+  clipping limit with trims rising.
 * Only a trim move is held back at droop level 1 or above. A transition
   to a trimmed state that starts for another reason (a brake resync, the
   cap moving the command back to the state) latches the state's trim and
