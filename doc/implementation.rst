@@ -161,12 +161,15 @@ report does not time hold, which is repaired and timed in the layout of
 each unit. ``make synth`` fails when the worst setup slack of the report is
 negative or cannot be read (``tools/synth_slack.sh``).
 
-On this tree, with the five mends of the release 1.5 design (boot locks,
-brake hold, EWMA coefficients, idle threshold and launch stretch),
-``make synth`` gave 111,428 cells (25,590 registers), a cell area of
-32,798.6 um\ :sup:`2`, a worst setup slack of +66.0 ps in the timing
-report with no negative slack, +15 ps by the synthesis layout estimate,
-and a netlist proved equal to the RTL (286 s).
+On this tree, with the busy-share law (busy count, busy-count divider,
+busy share U and the cap tick's table copy into PPB) and the trim rise
+rule (stay count, adjacency and a second trim correction for the
+requested trims), ``make synth`` gave 116,313 cells (26,537 registers), a
+cell area of 33,489.7 um\ :sup:`2`, a worst setup slack of +74.0 ps in
+the timing report (the product into the busy-count divider of
+alb_est_pred) with no negative slack, +36 ps by the synthesis layout
+estimate, and a netlist proved equal to the RTL. The second trim
+correction alone synthesizes to about 6,800 cells and 1,777 registers.
 
 The figures below are from ``make synth`` on the RTL of release 1.5 and on
 the RTL of the authenticated patch tables before the strap and fuse
@@ -356,13 +359,17 @@ negative at WC or BC, and every routed netlist is proved equal to its RTL.
 The gate-level tests of the same run passed (see "Gate-level
 simulation").
 
-``make pnr`` on this tree, after the five mends, laid out the same fifteen
-units in one run of about 18 minutes beside a ``.ci/run``. Every unit
-passes as above. The worst setup slack is +34.9 ps at WC and +509.1 ps at
-BC (both alb_trim), and the worst hold slack +54.7 ps at WC (alb_cap) and
-+16.4 ps at BC (alb_auth). The layout of alb_est took 174 s. The gate-level
-tests of the same run passed (e2e in 22 s, the reset check in 6 s). The
-table below gives the units of the release 1.5 run.
+``make pnr`` on the RTL of this tree (run on commit 1ed9d1c, whose RTL
+is that of this tree) laid out the same fifteen units in one run of about
+41 minutes beside a ``.ci/run`` and other simulations. Every unit passes
+as above. The worst setup slack is +29.0 ps at WC and +504.6 ps at BC
+(both alb_trim), and the worst hold slack +52.2 ps at WC (alb_cap) and
++16.4 ps at BC (alb_auth). alb_est, with the busy share and the second
+trim correction, has 88,523 nets, +272.9 ps of setup and +87.5 ps of hold
+slack at WC and +1,040.9 ps and +18.5 ps at BC, and its layout took
+284 s. The gate-level tests of the same run passed (e2e in 29 s, the
+reset check in 7 s). The table below gives the units of the release 1.5
+run.
 
 .. list-table::
    :header-rows: 1
