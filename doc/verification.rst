@@ -1253,7 +1253,7 @@ late. We check:
 Results
 ~~~~~~~
 
-With ``make test TEST_SET=all TEST_SIMS=poppy TESTS='^ewma_tau'`` on this
+With ``make test TEST_SET=all TESTS='^ewma_tau'`` under the team simulator on this
 tree both lines passed with no mismatch against the model. On the tree
 before the coefficients (shifts only, EST_K reset 0x13A63) both failed, as
 they must: the reset values and the coefficient write were wrong, M = 0 did
