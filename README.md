@@ -304,7 +304,7 @@ fourteen units, and the authentication engine on its own, from one configuration
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
 `make sweep` run outside CI. `.ci/run` on a fresh clone of this tree
-(all but the last document changes) passed in 1,694 s on eight cores
+(all but the last document changes) passed in 1,692 s and 9,343 processor seconds on eight cores
 (CI=true, empty HOME), with 311 runs passed and the nine known-failure
 runs failing as listed. No run on two cores was made. The figures of earlier trees are
 in `doc/verification.rst`, "CI time".
