@@ -850,7 +850,11 @@ void Model::start_decision(const Inputs &in, bool period, bool cap) {
   cap_config.kp = sign16(gain);
   cap_config.ki = sign16(gain >> 16);
   if (cap) pred_.snap_tick();
-  if (cap) d.pred_state = pred_cap_step(pred_cap_, cap_config, budget_eff_, pred_.table(), pred_.ppb(), p100b_);
+  if (cap) {
+    const int64_t error = pred_law().block_error ? static_cast<int64_t>(pred_.block_error())
+                                                 : static_cast<int64_t>(pred_.ppb()) - static_cast<int64_t>(p100b_);
+    d.pred_state = pred_cap_step_error(pred_cap_, cap_config, budget_eff_, pred_.table(), error);
+  }
   d.ceiling = cap_config.enable ? d.pred_state.ceiling : 15;
 
   unsigned floor = active_word(ALB_QOS_FLOOR) & 15;

@@ -55,7 +55,7 @@ uint32_t pred_busy_sample(uint32_t block_busy) {
 
 uint32_t pred_busy_step(uint32_t u, uint32_t v, bool first, bool *jump) {
   const int64_t diff = static_cast<int64_t>(v) - static_cast<int64_t>(u);
-  const bool load = first || std::llabs(diff) > static_cast<int64_t>(u >> kBusyJump);
+  const bool load = first || std::llabs(diff) > static_cast<int64_t>(u >> pred_law().busy_jump);
   if (jump) *jump = load;
   if (load) return v;
   return static_cast<uint32_t>(static_cast<int64_t>(u) + (diff >> kBusyShift));
@@ -89,14 +89,24 @@ void pred_set_law(const PredLaw &law) { chosen_law = law; }
 const PredLaw &pred_law() { return chosen_law; }
 
 // CAP LAW
+int32_t pred_block_error(uint32_t x_sum, uint32_t p_sum) {
+  const int64_t d = static_cast<int64_t>(x_sum & 0xFFFFFF) - static_cast<int64_t>(p_sum & 0xFFFFFF);
+  return static_cast<int32_t>(d >> kBlockErrorShift);  // arithmetic: toward minus infinity
+}
+
 PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
                            const PredTable &table, uint32_t ppb, uint32_t p100b) {
+  return pred_cap_step_error(state, config, budget, table, static_cast<int64_t>(ppb) - static_cast<int64_t>(p100b));
+}
+
+PredCapState pred_cap_step_error(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
+                                 const PredTable &table, int64_t error_in) {
   PredCapState next = state;
   next.ceiling = 15;
   if (!config.enable || !table.valid) return next;
 
   // Correction
-  int64_t error = std::clamp<int64_t>(static_cast<int64_t>(ppb) - static_cast<int64_t>(p100b), -32768, 32767);
+  int64_t error = std::clamp<int64_t>(error_in, -32768, 32767);
   int64_t pterm = (static_cast<int64_t>(config.kp) * error) >> config.eshift;
   int64_t iterm = (static_cast<int64_t>(config.ki) * error) >> config.eshift;
   int64_t limit = static_cast<int64_t>(budget >> chosen_law.clamp_shift) << kCorrFraction;
@@ -158,6 +168,11 @@ void Predictor::reset() {
   block_slot_ = 0;
   block_acc_ = 0;
   ppb_ = ppb_next_ = 0;
+  block_p_acc_ = 0;
+  block_error_ = block_error_next_ = 0;
+  group_a_ = group_busy_ = 0;
+  group_count_ = group_p_ = 0;
+  group_id_ = 0;
   ppb_pending_ = false;
   ppb_due_ = 0;
   trace_ = PredTrace();
@@ -259,6 +274,50 @@ void Predictor::enter(const Held &h, unsigned shift) {
   age_[p] = 0;
 }
 
+// A window that enters is added to the sums of its group; sums of another group or state are
+// emptied first
+void Predictor::add_to_group(const Held &h) {
+  const uint64_t id = h.index / kGroupWindows;
+  trace_.group_restarted = group_count_ > 0 && (h.p != group_p_ || id != group_id_);
+  if (trace_.group_restarted) {
+    group_a_ = group_busy_ = 0;
+    group_count_ = 0;
+  }
+  group_id_ = id;
+  group_p_ = h.p;
+  group_a_ = (group_a_ + (h.a & 0xFFFFFF)) & 0xFFFFFFF;
+  group_busy_ = (group_busy_ + h.busy) & 0xFFF;
+  group_count_++;
+  trace_.accumulated = true;
+  trace_.acc_index = h.index;
+  trace_.acc_s = h.s;
+  trace_.acc_rr = h.rr;
+  trace_.acc_ratio = h.ratio;
+  trace_.acc_a = h.a;
+  trace_.acc_busy = h.busy;
+  trace_.acc_state = h.p;
+  trace_.acc_count = group_count_;
+}
+
+// One window end after the last window of a group could enter: a group of at least kGroupMin
+// windows enters with ab = min(floor(sum a x 400 / sum busy), 2^24 - 1), and the sums are emptied
+void Predictor::close_group(unsigned shift) {
+  if (group_count_ >= kGroupMin && group_busy_ > 0) {
+    Held g;
+    g.index = group_id_ * kGroupWindows;
+    g.p = group_p_;
+    g.busy = group_busy_;
+    g.a = group_a_;
+    const uint64_t ab = static_cast<uint64_t>(group_a_) * kWindowCycles / group_busy_;
+    g.ab = static_cast<uint32_t>(std::min<uint64_t>(ab, 0xFFFFFF));
+    enter(g, shift);
+    trace_.group_entered = true;
+    trace_.group_count = group_count_;
+  }
+  group_a_ = group_busy_ = 0;
+  group_count_ = 0;
+}
+
 void Predictor::window(const PredWindow &w) {
   trace_ = PredTrace();
   trace_.cycle = w.cycle;
@@ -288,8 +347,14 @@ void Predictor::window(const PredWindow &w) {
     queue_.clear();
   }
   for (Held &h : queue_) h.remaining--;
+  // Groups: the group whose last window could enter at the previous window end enters first
+  if (law_.group && (w.index + 10 * kGroupWindows - law_.hold - 1) % kGroupWindows == kGroupWindows - 1)
+    close_group(w.k_act);
   if (!queue_.empty() && queue_.front().remaining == 0) {
-    enter(queue_.front(), w.k_act);
+    if (law_.group)
+      add_to_group(queue_.front());
+    else
+      enter(queue_.front(), w.k_act);
     queue_.pop_front();
   }
   if (used) {
@@ -325,6 +390,7 @@ void Predictor::window(const PredWindow &w) {
   trace_.box_measured = steady && placed.valid && box_measured;
   trace_.x = x;
   block_acc_ = (block_acc_ + x) & 0xFFFFFF;
+  block_p_acc_ = (block_p_acc_ + (w.p1us & 0xFFFFF)) & 0xFFFFFF;
 
   // Busy share of the block
   block_busy_ = (block_busy_ + kWindowCycles - win_closed_low_) & 0xFFF;
@@ -345,6 +411,10 @@ void Predictor::window(const PredWindow &w) {
     block_windows_ = 0;
     block_idle_ = false;
     trace_.block_end = true;
+    block_error_next_ = pred_block_error(block_acc_, block_p_acc_);
+    trace_.block_error = block_error_next_;
+    trace_.block_p1us = block_p_acc_;
+    block_p_acc_ = 0;
     block_sums_[block_slot_] = block_acc_;
     block_slot_ = (block_slot_ + 1) % 10;
     block_acc_ = 0;
@@ -401,6 +471,7 @@ void Predictor::advance(uint64_t cycle) {
   if (ppb_pending_ && cycle == ppb_due_) {
     ppb_pending_ = false;
     ppb_ = ppb_next_;
+    block_error_ = block_error_next_;
   }
   if (move_pending_ && cycle == move_due_) {
     move_pending_ = false;

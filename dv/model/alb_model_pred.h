@@ -22,8 +22,14 @@ constexpr unsigned kIdleLowReleased = 200;  // release 1.5
 constexpr uint32_t kBusyOne = 32768;        // U = 1.0, UQ1.15
 constexpr uint32_t kBusyScale = 8389;       // v = BS x 8389 / 2^10
 constexpr unsigned kBusyShift = 3;          // PRED_BUSY_SHIFT
-constexpr unsigned kBusyJump = 3;           // PRED_BUSY_JUMP
+constexpr unsigned kBusyJump = 2;           // PRED_BUSY_JUMP
+constexpr unsigned kBusyJumpReleased = 3;   // PRED_BUSY_JUMP before groups
 constexpr unsigned kBlockWindows = 10;
+
+// Groups and the block error
+constexpr unsigned kGroupWindows = 10;  // windows 10g to 10g + 9, as the cap ticks from S0
+constexpr unsigned kGroupMin = 8;       // windows of one state that a group needs to enter
+constexpr unsigned kBlockErrorShift = 4;  // EB = (block sum of x - block sum of P1us) / 16
 
 // Registers of the prediction
 constexpr unsigned kCapCorrAddr = 0x074;  // CAP_CORR, I
@@ -65,9 +71,14 @@ struct PredCapConfig {
   unsigned eshift = 0;
 };
 
-// One cap tick from the snapshot of B
+// One cap tick from the snapshot of B, with e = PPB - P100B saturated
 PredCapState pred_cap_step(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
                            const PredTable &table, uint32_t ppb, uint32_t p100b);
+// One cap tick with e given (the block error EB of the estimator, saturated here to 16 bits)
+PredCapState pred_cap_step_error(const PredCapState &state, const PredCapConfig &config, uint32_t budget,
+                                 const PredTable &table, int64_t error);
+// EB of a block: (sum of x - sum of P1us) / 2^kBlockErrorShift, rounded toward minus infinity
+int32_t pred_block_error(uint32_t x_sum, uint32_t p_sum);
 
 // One window's estimate as the estimator forms it in S0+400(k+1)
 struct PredWindow {
@@ -92,8 +103,12 @@ struct PredWindow {
 // ends the freshness of every other fresh state. A window is idle with work pending low in at least
 // idle_low of its cycles, and a stretched window k is clean if one of windows k - stretch_quiet - 1
 // to k - 2 was stretched. Every table factor F is scaled by U, and PPB takes PP from the copy of the
-// latest cap tick.
-// Sweep options: busy clear is the law of release 1.5 (idle_low 200, the activity per window, U
+// latest cap tick. Windows that enter are summed per group (windows 10g to 10g + 9 of one state),
+// and a group of at least kGroupMin windows enters A and A[p] one window end after its last window
+// could have entered, with ab = (sum of a) x 400 / (sum of busy). The cap's e is the newest block's
+// error EB, (sum of x - sum of P1us) / 16, and U loads v when they differ by more than U / 4.
+// Sweep options: group clear enters every window on its own and block_error clear takes e = PPB -
+// P100B, with busy_jump 3 the law before groups; busy clear is the law of release 1.5 (idle_low 200, the activity per window, U
 // held at 1.0, PPB from the live table); per_state clear predicts every state from the single
 // activity; idle_rule clear with hold 1 is the law of release 1.4; idle_box_measured enters a steady
 // idle window's P1us in PPB; scale multiplies the other fresh states' A by the present state's
@@ -116,6 +131,9 @@ struct PredLaw {
   unsigned stretch_max = 0;
   unsigned stretch_quiet = 5;
   unsigned clamp_shift = kCorrClampShift;
+  bool group = true;        // the activity enters per group of ten windows, else per window
+  bool block_error = true;  // e is the block error EB, else PPB - P100B
+  unsigned busy_jump = kBusyJump;
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();
@@ -157,8 +175,24 @@ struct PredTrace {
   uint32_t a_state = 0;       // A[state] after it, integer part
   uint32_t changed = 0;       // states whose freshness it ended (or whose A it scaled)
 
+  // Groups. A group that entered sets window_used and the fields above, with entered_index its
+  // first window, a_window the sum of a, busy_window the sum of busy and a_busy its activity per busy
+  // cycle (s, rr and ratio are 0). The window that entered at this window end under the group law is
+  // added to its group's sums and described by the acc_ fields.
+  bool group_entered = false;
+  unsigned group_count = 0;      // windows of the group that entered
+  bool accumulated = false;      // a window was added to its group's sums
+  bool group_restarted = false;  // the add emptied sums of another group or state first
+  uint64_t acc_index = 0;
+  uint32_t acc_s = 0, acc_rr = 0, acc_a = 0;
+  unsigned acc_ratio = 0, acc_busy = 0, acc_state = 0, acc_count = 0;
+
   // Ages after this window end's updates, and whether a block ended
   bool block_end = false;
+
+  // Block error at a block end
+  int32_t block_error = 0;
+  uint32_t block_p1us = 0;  // block sum of P1us
 
   // Busy share at a block end
   uint32_t block_busy = 0;     // BS
@@ -201,6 +235,7 @@ class Predictor {
   const PredTable &tick_table() const { return tick_table_; }
   uint32_t busy_share() const { return busy_u_; }
   uint32_t ppb() const { return ppb_; }
+  int32_t block_error() const { return block_error_; }  // EB, visible with PPB
   uint32_t activity() const { return act_ >> 8; }
   uint32_t activity_raw() const { return act_; }  // 24.8
   bool entered() const { return act_seen_; }     // a window has entered since reset
@@ -238,6 +273,13 @@ class Predictor {
   };
   std::deque<Held> queue_;
   void enter(const Held &h, unsigned shift);
+  void add_to_group(const Held &h);
+  void close_group(unsigned shift);
+
+  // Group sums: a (28 bits), busy (12 bits) and the count of windows, of one group and state
+  uint32_t group_a_ = 0, group_busy_ = 0;
+  unsigned group_count_ = 0, group_p_ = 0;
+  uint64_t group_id_ = 0;
 
   // Activity
   uint32_t act_ = 0;  // 24.8
@@ -274,6 +316,8 @@ class Predictor {
   unsigned block_slot_ = 0;
   uint32_t block_acc_ = 0;
   uint32_t ppb_ = 0, ppb_next_ = 0;
+  uint32_t block_p_acc_ = 0;  // sum of P1us of the block so far (24 bits)
+  int32_t block_error_ = 0, block_error_next_ = 0;
   bool ppb_pending_ = false;
   uint64_t ppb_due_ = 0;
 
