@@ -119,7 +119,7 @@ package alb_pkg;
   localparam int unsigned PRED_HOLD = 5;  // D, windows that a used window waits to enter
   localparam int unsigned PRED_BUSY_W = $clog2(WINDOW_CYCLES + 1);  // busy cycles of a window
   localparam int unsigned PRED_BUSY_SHIFT = 3;  // EWMA shift of the busy share U
-  localparam int unsigned PRED_BUSY_JUMP = 3;  // U loads a block share more than U / 8 away
+  localparam int unsigned PRED_BUSY_JUMP = 2;  // U loads a block share more than U / 4 away
   localparam int unsigned PRED_BUSY_SCALE = 8389;  // block busy sum to UQ1.15, over 2^10
   localparam int unsigned PRED_SHARE_W = 16;  // U, UQ1.15
   localparam int unsigned PRED_QUIET = 5;  // windows without a stretch before a launch's stretch
@@ -127,6 +127,15 @@ package alb_pkg;
   localparam int unsigned PRED_AGE_W = 4;  // ages of 0 to PRED_FRESH + 1
   localparam int unsigned PRED_BAND_SHIFT = 3;  // band of 32 / 256 of the old activity
   localparam int unsigned PRED_ACT_INIT = 48000;  // ACT_INIT reset value
+  localparam int unsigned GROUP_WINDOWS = 10;  // windows 10g to 10g + 9 of one cap tick period
+  localparam int unsigned GROUP_MIN = 8;  // windows of one state that a group needs to enter
+  localparam int unsigned GROUP_ACT_W = 28;  // sum of a over a group
+  localparam int unsigned GROUP_BUSY_W = 12;  // sum of busy over a group
+  localparam int unsigned GROUP_CNT_W = 4;
+  localparam int unsigned BLOCK_ERR_SHIFT = 4;  // EB = (block sum of x - block sum of P1us) / 16
+  localparam int unsigned BLOCK_ERR_W = 21;  // EB, signed
+
+  typedef logic signed [BLOCK_ERR_W-1:0] block_err_t;
 
   typedef power_t [N_PSTATE-1:0] pred_table_t;
 
