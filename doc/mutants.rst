@@ -747,7 +747,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - est_boxcar
      - equivalent
    * - M71
-     - alb_cap.sv:251
+     - alb_cap.sv:243
      - control
      - cap_floor
      - killed
@@ -807,7 +807,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - est_seed1
      - equivalent
    * - M85
-     - alb_cap.sv:255
+     - alb_cap.sv:247
      - data
      - cap_floor
      - killed

@@ -14,8 +14,7 @@ module alb_cap
     input  power_t                   i_budget,
     input  pred_table_t              i_pp,
     input  logic                     i_pp_valid,
-    input  power_t                   i_ppb,
-    input  power_t                   i_p100b,
+    input  block_err_t               i_block_err,
     output pstate_t                  o_ceil,
     output cap_state_t               o_state,
     output corr_t                    o_corr,
@@ -61,8 +60,7 @@ module alb_cap
   // BOUNDARY SNAPSHOT
   pred_table_t pp_r;
   logic valid_r;
-  power_t ppb_r;
-  power_t p100b_r;
+  block_err_t block_err_r;
 
   // PIPELINE
   power_t budget_r;
@@ -94,7 +92,6 @@ module alb_cap
   logic [PAT_W-1:0] count_new_r;
   pstate_t ceil_new_r;
 
-  logic signed [DIFF_W-1:0] err_full;
   logic signed [PROD_W-1:0] iprod;
   logic signed [PROD_W-1:0] pprod;
   logic signed [SUM_W-1:0] isum;
@@ -114,33 +111,28 @@ module alb_cap
   // A table move in B is not seen by the tick of B, so the tick never reads half a table.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pp_r    <= '0;
-      valid_r <= 1'b0;
-      ppb_r   <= '0;
-      p100b_r <= '0;
+      pp_r        <= '0;
+      valid_r     <= 1'b0;
+      block_err_r <= '0;
     end else if (i_slot[0] && i_slot_cap) begin
-      pp_r    <= i_pp;
-      valid_r <= i_pp_valid;
-      ppb_r   <= i_ppb;
-      p100b_r <= i_p100b;
+      pp_r        <= i_pp;
+      valid_r     <= i_pp_valid;
+      block_err_r <= i_block_err;
     end
   end
-
-  // ERROR OF THE PREDICTION
-  assign err_full = $signed({1'b0, ppb_r}) - $signed({1'b0, p100b_r});
 
   // PRODUCTS
   // Each product is formed from two byte products in one slot and their sum in the next,
   // because the whole 16x16 product with its shift misses the clock.
-  assign iprod    = $signed({ipart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ipart_lo_r);
-  assign pprod    = $signed({ppart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ppart_lo_r);
+  assign iprod   = $signed({ipart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ipart_lo_r);
+  assign pprod   = $signed({ppart_hi_r, {SPLIT_W{1'b0}}}) + PROD_W'(ppart_lo_r);
 
   // CORRECTION
   // The clamp to [-L, L] selects between three sums formed beside it, so the slot holds one
   // add and the compares run in parallel.
-  assign isum     = $signed(SUM_W'(corr_r)) + SUM_W'(iterm_r);
-  assign total    = isum_r + SUM_W'(pterm_r);
-  assign eff_sum  = EFF_W'($signed({1'b0, budget_r})) + EFF_W'(total_r >>> CORR_FRAC_W);
+  assign isum    = $signed(SUM_W'(corr_r)) + SUM_W'(iterm_r);
+  assign total   = isum_r + SUM_W'(pterm_r);
+  assign eff_sum = EFF_W'($signed({1'b0, budget_r})) + EFF_W'(total_r >>> CORR_FRAC_W);
 
   // PAIR
   always_comb begin
@@ -179,9 +171,9 @@ module alb_cap
         ki_r     <= i_cfg.ki;
         kp_r     <= i_cfg.kp;
         eshift_r <= i_cfg.eshift;
-        if (err_full > DIFF_W'(E16_MAX)) err_r <= E16_MAX;
-        else if (err_full < DIFF_W'(E16_MIN)) err_r <= E16_MIN;
-        else err_r <= $signed(err_full[ERR_W-1:0]);
+        if (block_err_r > BLOCK_ERR_W'(E16_MAX)) err_r <= E16_MAX;
+        else if (block_err_r < BLOCK_ERR_W'(E16_MIN)) err_r <= E16_MIN;
+        else err_r <= $signed(block_err_r[ERR_W-1:0]);
         for (int unsigned q = 0; q < N_PSTATE - 1; q++) begin
           step_r[q] <= $signed({1'b0, pp_r[q+1]}) - $signed({1'b0, pp_r[q]});
         end
@@ -314,12 +306,20 @@ module alb_cap
   logic    en_q;
   logic    show_q;
   logic    rst_q;
+  corr_t   corr_q;
+  logic    write_q;  // write-back of a stepping tick
+  logic    error_q;  // error slot
+  block_err_t block_err_q;
 
   always_ff @(posedge i_clk) begin
-    ceil_q <= o_ceil;
-    en_q   <= i_cfg.en;
-    show_q <= tick_show;
-    rst_q  <= !i_rst_n;
+    ceil_q      <= o_ceil;
+    en_q        <= i_cfg.en;
+    show_q      <= tick_show;
+    rst_q       <= !i_rst_n;
+    corr_q      <= corr_r;
+    write_q     <= i_slot_cap && i_slot[S_WRITE] && steps;
+    error_q     <= i_slot_cap && i_slot[S_ERR];
+    block_err_q <= block_err_r;
   end
 
   a_ceil_stable :
@@ -343,6 +343,17 @@ module alb_cap
       i_slot_cap && i_slot[S_WRITE] && steps |-> SUM_W'(corr_new_r) <= limit_r
       && SUM_W'(corr_new_r) >= -limit_r)
   else $error("cap correction outside its clamp");
+
+  a_corr_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) corr_r != corr_q |-> write_q || rst_q)
+  else $error("cap correction moved outside a write-back");
+
+  a_err_saturated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      error_q |-> BLOCK_ERR_W'(err_r) == block_err_q
+      || (err_r == E16_MAX && block_err_q > BLOCK_ERR_W'(E16_MAX))
+      || (err_r == E16_MIN && block_err_q < BLOCK_ERR_W'(E16_MIN)))
+  else $error("cap error is not the saturated block error");
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= PAT_W'(PAT_LEN))

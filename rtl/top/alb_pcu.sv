@@ -111,7 +111,11 @@ module alb_pcu
   power_t                           p100;
   power_t                           p1ms;
   power_t                           p100b;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // PPB has no reader here since the cap takes the block error EB.
   power_t                           ppb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  block_err_t                       block_err;
   pred_table_t                      pp;
   logic                             pp_valid;
   pred_table_t                      tick_pp;  // table of the latest cap tick
@@ -273,6 +277,7 @@ module alb_pcu
       .o_util       (util),
       .o_p100b      (p100b),
       .o_ppb        (ppb),
+      .o_block_err  (block_err),
       .o_pp         (pp),
       .o_pp_valid   (pp_valid),
       .o_result     (est_result)
@@ -350,8 +355,7 @@ module alb_pcu
       .i_budget    (eff),
       .i_pp        (pp),
       .i_pp_valid  (pp_valid),
-      .i_ppb       (ppb),
-      .i_p100b     (p100b),
+      .i_block_err (block_err),
       .o_ceil      (cap_ceil),
       .o_state     (cap_state),
       .o_corr      (cap_corr),
