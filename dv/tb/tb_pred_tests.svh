@@ -2,7 +2,8 @@
 
   localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
   localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
-  localparam logic [31:0] PRED_CAP_GAIN = 32'h1999_0000;  // KP 0, KI 6553
+  localparam logic [31:0] PRED_CAP_GAIN = 32'h6666_0000;  // KP 0, KI 26214
+  localparam int PRED_KI = 26214;  // CAP_GAIN.KI reset
   localparam logic [31:0] PRED_EST_K = 32'h0001_3963;
   localparam int PRED_TICK = 4000;
   localparam int PRED_WINDOW = 400;
@@ -408,10 +409,10 @@
     pred_corr_limit_pct = 0;
     pred_fixed = 24;
     phase = "C-1 cut to P2/P3 with a biased prediction and KP";
-    pred_gains(3277, 6553);
+    pred_gains(3277, PRED_KI);
     pred_budget(pred_pick(2, 50));
     pred_ticks_run(20);
-    pred_gains(0, 6553);
+    pred_gains(0, PRED_KI);
   endtask
 
   // A limit, the floor or the proposal holds the command at lo or hi, then the hold ends with a
@@ -765,7 +766,7 @@
     $display("[%s] ticks on a compare in P%0d/P%0d (step %0d mW): %0d", test_name, lo, lo + 1,
              step, pred_ties - ties);
     require(pred_ties > ties, "no tick with E' on a compare");
-    pred_gains(0, 6553);
+    pred_gains(0, PRED_KI);
     pred_budget(pred_pick(3, 50));
     pred_ticks_run(4);
 
@@ -855,7 +856,7 @@
 
     phase = "full proportional term at ESHIFT 0";
     apb_write(ALB_CAP_CFG, 32'h01);
-    pred_gains(32767, 6553);
+    pred_gains(32767, PRED_KI);
     for (int t = 0; t < 12; t++) begin
       pred_tick(s);
       floor_ticks += int'(s.valid && s.lo == 0 && s.n == 0);
@@ -866,7 +867,7 @@
     apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
     apb_write(ALB_EST_K, PRED_EST_K);
     for (int j = 0; j < 16; j++) apb_write(12'h180 + 12'(4 * j), 32'h0400_0400);
-    pred_gains(0, 6553);
+    pred_gains(0, PRED_KI);
     pred_load = 12;
     pred_ticks_run(10);
     $display("[%s] ticks with E' below PP[0]: %0d", test_name, floor_ticks);

@@ -85,7 +85,12 @@ module alb_regs_cfg
       safe_pstate: pstate_t'(2),
       safe_throttle: '0
   };
-  localparam cap_cfg_t CAP_RESET = '{en: 1'b1, kp: GAIN_W'(0), ki: GAIN_W'(6553), eshift: 4'd8};
+  localparam cap_cfg_t CAP_RESET = '{
+      en: 1'b1,
+      kp: GAIN_W'(0),
+      ki: GAIN_W'(26214),
+      eshift: 4'd8
+  };
   localparam arb_cfg_t ARB_RESET = '{
       qos_floor: pstate_t'(0),
       throt_temp: temp_t'(1520),
