@@ -399,7 +399,8 @@ telemetry traffic can move it.
      - telemetry record visible
 
 The snapshot in cycle B takes the values visible in cycle B of the 10 us
-utilization, the 100 us power, the boxcars P100B and PPB, the predicted
+utilization, the 100 us power, the boxcars P100B and PPB, the block error
+EB, the predicted
 table PP with its valid bit, the latest temperature, the settled P-state
 and ``i_work_pend``, and the budget and configuration as committed at B.
 A write that completes in cycle B (APB access phase or budget transfer in
@@ -819,35 +820,66 @@ that the launch starts.
 An idle window never teaches the activity. Neither do the windows just
 before a gap or a launch. At the end of a phase work stays pending for up
 to a few windows while the activity falls, and a launch's stretch starts
-within a few hundred cycles of the end of its gap. So a used window k enters
-the activity at the window end S0+400(k+D+1), with D = 5, and only if each
-of windows k+1 to k+D is clean and not idle, whether it is steady or not. A
-window that does not enter leaves every activity and age alone. A used
-window whose entering window end has not come when a reset arrives never
-enters. A resync and a table adoption change nothing here, and the
-stretched windows before a resync count for the windows after it.
+within a few hundred cycles of the end of its gap. So a used window k
+passes its hold at the window end S0+400(k+D+1), with D = 5, and only if
+each of windows k+1 to k+D is clean and not idle, whether it is steady or
+not. A window that does not pass its hold leaves the activity, the ages
+and the group sums alone. A used window whose hold has not ended when a
+reset arrives is dropped. A resync and a table adoption change nothing
+here, and the stretched windows before a resync count for the windows
+after it.
 
-Activity. The estimator keeps a single activity A and an activity A[q] for
-every active state q (P2 to P15). For a used window k at state p that enters
-at S0+400(k+D+1):
+Groups. The activity is learned from groups of ten windows and not from
+single windows. A load that changes within 10 us has a different activity
+in each phase. An activity taken per window follows the latest windows
+(k_act is 1), and a cap tick copies a table formed at the same place of
+the load's pattern every time, so it sees one phase of the load. A group
+of a whole tick period averages every phase. Group g holds windows 10g to
+10g+9, counted from S0 like the windows, so a group covers the windows of
+one cap tick period unless a restarting sync has moved the ticks.
+
+The estimator keeps the group sums GA (28 bits), GB (12 bits) and GN (4
+bits), with the state GP and the group that the sums belong to. At the
+window end S0+400(k+D+1) at which a used window k at state p passes its
+hold:
 
 * a_k = min(floor(s x RR[p] / 2^12), 2^24-1), the window's count scaled to
   an FLL ratio of 1,024, with RR as complete in S0+400(k+1)
-* ab_k = min(floor(a_k x 400 / busy_k), 2^24-1), the activity per busy
-  cycle (busy_k is at least 1 in a used window, and ab_k = a_k at 400)
-* the first window to enter after reset loads A = ab_k x 2^8, and every
-  later one gives A + floor((ab_k x 2^8 - A) / 2^K), in signed arithmetic
+* if the sums are not empty and belong to another group or another state,
+  they are emptied
+* GA becomes GA + a_k, GB becomes GB + busy_k and GN becomes GN + 1, GP
+  becomes p, and the sums belong to group floor(k / 10)
+
+The add changes no activity and no age. A group closes at the window end
+S0+400(10g+16), one window end after the last window of group g can pass
+its hold, and before the window that passes its hold at the same window
+end (window 10g+10, of group g+1) is added. At the close:
+
+* if GN >= GROUP_MIN and GB >= 1, the group enters at state GP with
+  ab_G = min(floor(GA x 400 / GB), 2^24-1), its activity per busy cycle
+* in every case the sums are emptied
+
+A group whose windows changed state keeps only those after the last
+change, and a group that lost windows to the hold keeps the rest, so it
+enters only if at least GROUP_MIN windows of one state remain. ab_G is
+needed only at the close, one window after the last add at
+S0+400(10g+15), so a sequential divider can form it within that window.
+Reset empties the sums. A resync and a table adoption leave them alone.
+
+Activity. The estimator keeps a single activity A and an activity A[q] for
+every active state q (P2 to P15). When a group enters at state p at the
+window end S0+400(10g+16):
+
+* the first group to enter after reset loads A = ab_G x 2^8, and every
+  later one gives A + floor((ab_G x 2^8 - A) / 2^K), in signed arithmetic
   with the division rounded toward minus infinity, where K is EST_K.k_act
-  as visible in S0+400(k+D+1)
-* A[p] is updated from ab_k in the same way: the first window to enter at p
+  as visible in S0+400(10g+16)
+* A[p] is updated from ab_G in the same way: the first group to enter at p
   after reset loads it, and every later one takes the same step with the
   same K
 
-ab_k is needed only when window k enters, D windows after it closed, so a
-sequential divider may form it within one window.
-
 A and every A[q] are 32 bits with 8 fraction bits. They are 0 after reset
-and keep their values across a resync and a table adoption. Until a window
+and keep their values across a resync and a table adoption. Until a group
 has entered after reset, the single activity is ACT_INIT (PRED_CFG), so the
 first table forms about a microsecond after reset and a cluster that boots
 idle does not launch at P15.
@@ -858,18 +890,21 @@ FRESH + 1 after reset, so no state is fresh, and an age never wraps, so a
 gap of any length leaves every state stale. At a window end S0+400(k+1)
 the ages change in this order:
 
-1. If a window enters at state p and p was fresh before this window end,
+1. If a group enters at state p and p was fresh before this window end,
    and A[p] after the entry differs from A[p] before it by more than
    floor(A[p] x 32 / 2^8) of the value before, every other fresh state gets
    age FRESH + 1. A load changed, and the other states keep the activity of
    the old load until they are visited again.
-2. If a window enters at p, g[p] becomes 0.
+2. If a group enters at p, g[p] becomes 0.
 3. If window k ends a block (k mod 10 = 8, as for P100B), every age below
    FRESH + 1 rises by one.
 
+A group closes at window ends with k mod 10 = 5, so an entry and a block
+end never fall on one window end.
+
 A cap pattern visits both states of its pair within ten ticks, so both stay
-fresh. Through an idle gap no window enters, and every state keeps the
-activity of the last window that entered at it.
+fresh. Through an idle gap no group enters, and every state keeps the
+activity of the last group that entered at it.
 
 Busy share. U (16 bits, 1.0 = 32,768) is the share of busy cycles of the
 load. It is formed over the blocks of P100B, and BS is the sum of busy_k
@@ -899,13 +934,16 @@ fixed in the design and have no register field.
      - 3
      - step of U, (v - U) / 8
    * - PRED_BUSY_JUMP
-     - 3
-     - U loads v when they differ by more than U / 8
+     - 2
+     - U loads v when they differ by more than U / 4
+   * - GROUP_MIN
+     - 8
+     - windows of one state that a group needs to enter
 
 Activity of a state. The table formed at S0+400(k+1) takes, with the
 activities and ages after that window end's updates:
 
-* a = floor(A / 2^8) if a window has entered since reset, else ACT_INIT as
+* a = floor(A / 2^8) if a group has entered since reset, else ACT_INIT as
   visible in S0+400(k+1)
 * for an active state q that is fresh, a_q = floor(A[q] / 2^8)
 * for an active state q that is not fresh, a_q = floor(A[r] / 2^8), with r
@@ -913,7 +951,7 @@ activities and ages after that window end's updates:
 * a_q = a for every active q when no state is fresh
 
 Table. At every window end S0+400(k+1) at which RR is complete, and a
-window has entered since reset or ACT_INIT is not 0, the estimator forms the
+group has entered since reset or ACT_INIT is not 0, the estimator forms the
 table in a working copy after the updates of this window end. It uses a_q,
 lt of window k, R[q], and factors V2"[q] and VLEAK"[q] of the requested
 trims. For an active q with r_q >= 1 in window k's latch these are V2"_q
@@ -929,7 +967,7 @@ trim in force.
 * leak[q] = floor(lt x VLEAK"[q] / 2^15)
 * PP[q] = min(dyn[q] + leak[q], 2^20-1), milliwatts
 
-With ACT_INIT = 0 no table forms until a window has entered, as before the
+With ACT_INIT = 0 no table forms until a group has entered, as before the
 first activity was added.
 
 Every product is exact before the stated rounding. The working copy moves
@@ -962,10 +1000,9 @@ every cap tick (see "Cap controller"):
 * x_k = P1us of window k otherwise (a window in transition, gated, at P0
   or P1, or before the first copy of a valid table)
 
-A table that moves between the tick that placed a window and the window
-itself (a load whose gap recurs every 10 us at one place) is then an error
-of the prediction that e sees, where the table of the window end would
-hide it.
+A window is thus compared with the table that placed its ceiling, and a
+table that moves after that tick shows as an error of the prediction,
+where the table of the window end would hide it.
 
 The block sums (24 bits), BX (27 bits) and PPB = min(floor(BX x 5243 /
 2^19), 2^20-1) are formed from x_k exactly as P100B from P1us, and PPB is
@@ -979,10 +1016,23 @@ inside a held load (a 1 us gap every 10 us), so the rules of the activity
 change nothing here. PPB is 0 after reset and keeps its value across a
 resync.
 
-The double-precision model takes the same entering windows with the same
-s, busy_k, ages and source state of each a_q. It computes RR as 2^22 /
-R[q], each entering window's activity as s x 1024 / R[p] x 400 / busy_k,
-and the activities in real arithmetic. U is a real EWMA of v / 32768 with
+Block error. At every block end the estimator also forms the error of the
+prediction over that block alone, which the cap controller integrates. With
+XS the block sum of x_k (24 bits, the one that enters PPB) and PS the block
+sum of P1us of the same block (24 bits, the one that enters P100B):
+
+* EB = floor((XS - PS) / 16), signed, an arithmetic shift of the 25-bit
+  difference rounded toward minus infinity (21 bits)
+
+EB is visible from S0+400(k+1)+72 together with PPB and P100B and holds
+until the next block ends. It is 0 after reset and keeps its value across
+a resync.
+
+The double-precision model takes the same windows into the same groups,
+the same groups that enter, the same ages and the same source state of
+each a_q. It computes RR as 2^22 / R[q], the activity of a group as the
+sum over its windows of s x 1024 / R[p], times 400 and divided by the sum
+of busy_k, and the activities in real arithmetic. U is a real EWMA of v / 32768 with
 the fixed-point v, over the blocks that counted, loaded where the
 fixed-point U loaded, and the table takes F[q] x U in real arithmetic with
 the same temperature and factors. The fixed-point activity stays within 0.05%
@@ -1361,13 +1411,14 @@ two adjacent P-states lo and hi = lo + 1 whose predicted powers enclose the
 budget and a count n of the next ten ticks at hi, so that the prediction
 averaged over ten ticks meets the budget to within half a tick's share of
 the step between the two. A correction I is added to the budget first. I
-integrates the error of the prediction against the estimate over the same
-windows, PPB - P100B, so the 100 us average meets the budget in steady
-state and a step of the budget needs no integration at all.
+integrates the block error EB of "Power prediction", the error of the
+prediction against the estimate over the latest block, so the 100 us
+average meets the budget in steady state and a step of the budget needs no
+integration at all.
 
 At a cap tick B the controller reads the snapshot of B: the effective
-budget E committed at B, the table PP and its valid bit, PPB and P100B,
-all as visible in cycle B, and CAP_CFG and CAP_GAIN as committed at B. Its
+budget E committed at B, the table PP with its valid bit, and EB, all as
+visible in cycle B, and CAP_CFG and CAP_GAIN as committed at B. Its
 state is the correction I (32 bits signed, milliwatts with 8 fraction
 bits), lo, n and the pattern position j.
 
@@ -1378,7 +1429,7 @@ restarting sync later abandons the tick. Reset clears PT to 0 and not
 valid, and a table adoption leaves it as it is. With CAP_CFG.EN set and the valid
 bit 1 the tick computes, in this order:
 
-* e = PPB - P100B, saturated to [-32768, 32767]
+* e = EB, saturated to [-32768, 32767]
 * pterm = floor(KP x e / 2^ESHIFT) and iterm = floor(KI x e / 2^ESHIFT),
   signed 16 x 16 products with arithmetic shifts, in units of 2^-8 mW
 * L = floor(E / 8) x 2^8, and I becomes clamp(I + iterm, -L, L)
@@ -1397,18 +1448,24 @@ holds n upper ticks, and the rail moves twice per 100 us. A new lo or n
 applies from the tick that computes it, at the position j reached. A budget
 committed at B sets lo and n at the tick of B.
 
-The error e compares the prediction with the estimate over the same
-windows, so a step of E, lo or n moves PPB and P100B alike. Because PPB
-takes each window's prediction from the copy of a tick, e also carries the
-part of the error that comes from the table moving between ticks. It keeps its
-meaning whichever of the cap, the policy, the QoS floor or a limit sets the
-command, so I moves at every tick with no hold for a saturated limiter,
-and the clamp to an eighth of the budget bounds it. In steady state P100B
-equals PPB, and PPB lies within half a tick's share of the step PP[lo+1] -
-PP[lo] of E. This assumes that the activity per core cycle is the same at
-lo and hi. Where it differs, the tables formed after windows at lo and at
-hi differ, n moves between ticks and e does not show the offset. The double-precision model recomputes I, E' and n at every
-tick in real arithmetic from the same e, table and state. I is within
+EB holds the error of each block's prediction once. A transient error,
+such as that of the windows after a load step, therefore enters I at one
+tick, where PPB - P100B would hold it for the ten ticks that its windows
+stay in the boxcar and I would integrate it ten times. A step of E, lo or
+n moves the prediction and the estimate of a window alike, so it adds no
+error. In steady state I moves until every block's prediction meets its
+estimate, so PPB equals P100B and lies within half a tick's share of the
+step PP[lo+1] - PP[lo] of E. At the reset gains (KI 26214, ESHIFT 8) I
+moves by 0.4 EB per tick, a quarter of the block's mean error per window.
+The error keeps its meaning whichever of the cap, the policy, the QoS
+floor or a limit sets the command, so I moves at every tick with no hold
+for a saturated limiter, and the clamp to an eighth of the budget bounds
+it. This assumes that the activity per core cycle is the same at lo and
+hi. Where it differs, the tables formed after windows at lo and at hi
+differ, n moves between ticks and e does not show the offset.
+
+The double-precision model recomputes I, E' and n at every tick in real
+arithmetic from the same e, table and state. I is within
 1/256 mW of it, E' within 1 mW plus 2/256 and n within 0.5 of the real
 count formed from the fixed-point E'.
 
@@ -3268,8 +3325,8 @@ between them.
    * - 0x08C
      - CAP_GAIN
      - RW shadow
-     - 0x19990000
-     - [15:0] KP (0), [31:16] KI (6553), both signed
+     - 0x66660000
+     - [15:0] KP (0), [31:16] KI (26214), both signed
    * - 0x090
      - THERM_TEMP
      - RW shadow
@@ -3378,7 +3435,7 @@ between them.
      - PRED_CFG
      - RW shadow
      - 0xBB80
-     - [23:0] ACT_INIT (48,000), the activity until the first window enters
+     - [23:0] ACT_INIT (48,000), the activity until the first group enters
        after reset (15 events a cycle on every counter under the reset
        weights at a ratio of 1,024); 0 forms no table until then
    * - 0x0FC
@@ -3919,11 +3976,12 @@ Where requests meet
        reciprocal run
      - the tick is abandoned and the run, the working copy and a pending
        move are dropped. I, lo, n, j and the ceiling take their reset
-       values (0, 15, 0, 0, 15), PP, PPB, A and every A[q] are 0, every
-       age is FRESH + 1, the held-back windows are dropped, the valid bit
+       values (0, 15, 0, 0, 15), PP, PPB, EB, A and every A[q] are 0,
+       every age is FRESH + 1, the held-back windows are dropped, the group
+       sums are empty, the valid bit
        is 0, PT is 0 and not valid, and U is 32,768. A new run starts in the first cycle after reset, and the first
        table is formed at the first window end at which RR is complete, from
-       ACT_INIT (or, with ACT_INIT = 0, once a window has entered)
+       ACT_INIT (or, with ACT_INIT = 0, once a group has entered)
    * - access to CAP_STATE, CAP_CORR or PRED in the first cycle after
        reset
      - one wait state, then 0x00F, 0 and 0
