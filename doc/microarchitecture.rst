@@ -126,8 +126,8 @@ back only at slot 15, so an abandoned decision leaves it untouched. Between a un
 result slot and slot 15 the unit shows the new value on its output; outside
 its schedule it shows the written-back value.
 
-The cap controller takes the predicted table, its valid bit, PPB and P100B
-in slot 0 (``pp_r``, 16 x 20 flops), so a table move in B or later is not
+The cap controller takes the predicted table, its valid bit and the block
+error EB in slot 0 (``pp_r``, 16 x 20 flops), so a table move in B or later is not
 seen by the tick of B. The same copy and its valid bit leave the unit as
 ``o_tick_pp`` and ``o_tick_valid`` for the PPB input of the estimator, so
 the table that placed a window's ceiling is the one that PPB compares with
@@ -141,7 +141,7 @@ ESHIFT shift in the next. The chain fits slots 1 to 9:
    * - Slot
      - Cap controller
    * - 1
-     - e = PPB - P100B saturated to 16 bits; budget E latched; the fifteen
+     - e = EB saturated from 21 to 16 bits; budget E latched; the fifteen
        steps PP[q+1] - PP[q]
    * - 2
      - partial products of e by KI and by KP; L = floor(E / 8) x 2^8
@@ -206,8 +206,14 @@ which start at 0, so a block that has not ended counts 0.
 
 A second instance of ``alb_est_box`` forms PPB on the same result strobe.
 Its input is the corrected prediction of the window when the window was
-used and the table valid at its end, and P1us otherwise, so both boxcars
-cover the same windows and blocks.
+steady and the tick copy valid at its end, and P1us otherwise, so both
+boxcars cover the same windows and blocks.
+
+The block error is formed beside the two instances from their block sums
+of cycle R. XS - PS (25 bits, signed) is taken in R+1, and its arithmetic
+shift right by 4 (21 bits) loads the EB register with PPB, so EB is
+visible from R+8 and holds to the next block end. The register is cleared
+by reset only. EB, not PPB or P100B, goes to ``alb_cap``.
 
 Fast path
 ---------
@@ -1069,23 +1075,31 @@ hints, short droops) keeps its windows clean and is learned. Reset clears the re
 touch it.
 
 Used windows (held, clean, not idle, not after an idle window, active, RR
-complete) wait in a queue
-of PRED_HOLD = 5 entries, each with a valid bit, the P-state and a_k. At a
-window end the queue shifts by one, a window that is not clean or is idle
-clears every valid bit behind it, and the oldest entry enters if it is
-still valid and the window just ended is clean and not idle. The list of
-the new entry's window forms its a_k in step 4 and hands it to
-``alb_est_busy_div`` with the window's busy count busy_k, latched at the
-window end. The divider forms 400 a_k in two adds (256 a + 128 a, then
-16 a) and divides it by busy_k in 33 restoring steps, one bit a cycle. It
-writes ab_k = min(400 a_k / busy_k, 2^24 - 1) into entry 0 in step 39,
-about 300 cycles before the next window end shifts the queue, so the queue
-holds only ab_k and never a window whose value is missing when it enters.
-An idle window divides by 0 and saturates, but it is never used. The entering
-entry is copied to its own register at the window end, because the queue
-shifts before the list reads it.
-At the window end it also latches the entry bit, the window's P-state, the
-ratio column and the factors V2' and VLEAK' of every state (the trim
+complete) wait in a queue of PRED_HOLD = 5 entries, each with a valid bit,
+the P-state, a_k and busy_k. The list of the new entry's window forms its
+a_k in step 4 and writes it into entry 0. At a window end the queue
+shifts by one, a window that is not clean or is idle clears every valid
+bit behind it, and the oldest entry passes its hold if it is still valid
+and the window just ended is clean and not idle.
+
+An entry that passes its hold is added to the group sums: GA
+(GROUP_ACT_W = 28 bits), GB (GROUP_BUSY_W = 12 bits), GN (GROUP_CNT_W = 4
+bits), the state GP and the group number. The sums are
+cleared first when they hold another group or another state. At the window
+ends with k mod 10 = 5 the group closes before the add of that window end:
+it enters if GN >= GROUP_MIN (8) and GB >= 1, and the sums clear either
+way.
+
+``alb_est_busy_div`` forms ab_G = min(GA x 400 / GB, 2^24 - 1). It starts
+at the window end of the group's last add, S0+400(10g+15), forms the
+37-bit dividend GA x 400 in two adds (256 GA + 128 GA, then 16 GA),
+divides it by the 12-bit GB in 37 restoring steps, one bit a cycle, and
+saturates the quotient to 24 bits. The run ends well inside the one window
+that the close leaves it. The entering group is copied to its own
+register at the close, because the sums clear before the list reads them.
+
+At the window end the module also latches the entry bit, the window's
+P-state, the ratio column and the factors V2' and VLEAK' of every state (the trim
 correction's or the table's, as ``bypass`` says), PP of the window's state
 from the cap controller's tick copy and that copy's valid bit, the
 correction I, ACT_INIT and whether the window ends a block. The block
@@ -1104,8 +1118,8 @@ shifts.
      - Prediction
    * - 0, 1
      - s[15:0] x RR[p] and s[24:16] x RR[p]; beside them the EWMA difference
-       of the entering a_k with its arithmetic shift, then the add (or the
-       load of the first entering window) into the single activity A
+       of the entering ab_G with its arithmetic shift, then the add (or the
+       load of the first entering group) into the single activity A
    * - 0 to 6
      - the update steps of ``alb_est_pred_act`` (below)
    * - 2
@@ -1113,9 +1127,9 @@ shifts.
        window ends
    * - 4
      - a_k = (high product x 2^4 + bits 31:12 of the low one), saturated to
-       24 bits, to the busy divider
+       24 bits, into entry 0 of the queue
    * - 5 to 8
-     - v = min(product / 2^10, 2^15); v - U, U - v and U / 8; the jump
+     - v = min(product / 2^10, 2^15); v - U, U - v and U / 4; the jump
        compare and U + (v - U) / 8; U written if the block counts
    * - 10 + 6q
      - R[q] x V2'[q]; F[q] rounded in the write stage by adding bit 9 of the
@@ -1139,7 +1153,7 @@ FU[q] is written in step 17 + 6q, one step too late for the two halves of
 a_q x FU[q] to follow in slot q, so they are issued in the first steps of
 slot q + 1 while the leakage of q is still in its register. The last state
 writes its entry in step 112. The move takes place only if
-RR was complete at the window end and a window has entered (at this window
+RR was complete at the window end and a group has entered (at this window
 end or earlier) or ACT_INIT was not 0, and
 a ``o_seq.adopt`` in any cycle up to the move cancels it and clears the
 valid bit. PPB's input for a held window, clean or not, is clamp(PT[p] -
@@ -1153,12 +1167,12 @@ an idle window marks the block. At the window end of a block end the sum
 and whether the block counts are latched: it counts if it holds ten
 windows (the first block after reset holds nine) and none was idle. Steps
 2 to 8 above then set U, loading v at the first counting block after reset
-or when |v - U| > U / 8 (PRED_BUSY_JUMP = 3), and otherwise adding
+or when |v - U| > U / 4 (PRED_BUSY_JUMP = 2), and otherwise adding
 (v - U) / 2^3 with an arithmetic shift (PRED_BUSY_SHIFT = 3). Each step
 holds one add or compare of at most 17 bits. U is written in step 8, before
 the first F x U in step 14, so the table of a block end takes the new U.
-With work pending in every cycle, busy_k = 400, ab_k = a_k, v = 2^15 and
-FU = F, so such a load gives the same table as before the busy share.
+With work pending in every cycle, GB = 400 GN, ab_G is the group's mean
+a_k, v = 2^15 and FU = F.
 
 ``alb_est_pred_act`` keeps the activity A[q] (24.8) and the age of every
 active state and picks the activity of each state for the table. Its
@@ -1170,12 +1184,12 @@ update steps start with the list and run once per window end:
    * - Step
      - Update
    * - 0
-     - A[p] of the entering state, whether p is fresh and whether p has
-       taken a window before
+     - A[p] of the entering state, whether p is fresh and whether a group
+       has entered at p before
    * - 1
      - EWMA difference with its arithmetic shift by k_act
    * - 2
-     - A[p] written (loaded for the first window at p), and |change|
+     - A[p] written (loaded for the first group at p), and |change|
    * - 3
      - |change| compared with A[p] / 8 of the value before
    * - 4
@@ -1200,7 +1214,7 @@ the lower one on a tie. A fresh q also restarts the scan just above q.
 A state picked six cycles after the one before leaves the scan far enough
 ahead, so a fresh state above q that is nearer than the one below is always
 found by q's pick (``a_scan_ahead`` checks it). When neither side has a
-fresh state the pick takes floor(A / 2^8), or ACT_INIT until a window has
+fresh state the pick takes floor(A / 2^8), or ACT_INIT until a group has
 entered. The first active pick is in step 26 and the scan has passed P15
 by step 20.
 
@@ -1213,7 +1227,8 @@ with 4 ps of setup slack, against 7,092 registers, 4,140 um2 and 13 ps
 without the per-state activity. The worst path is the add of the single
 activity A, which synthesis builds as a ripple adder because it has the
 time. These figures predate the busy share, its divider and the FU
-products, which add about 260 flops, and have not been taken again.
+products, which add about 260 flops, and the group sums, and have not been
+taken again.
 
 .. list-table::
    :header-rows: 1
