@@ -22,7 +22,9 @@ M-1 to M-3 from the review of a per-state activity for work that
 does not follow the core clock, and I-1 to I-4 from the review of idle
 windows, the first activity and the per-state activity in the design.
 S-1 to S-6 come from a review of the release 1.5 tree against the
-requirements' targets, invariants and sign-off rules.
+requirements' targets, invariants and sign-off rules, and G-1 to G-3 from
+the closed-loop cap cases of the model (``make capcases``) with loads that
+alternate within 10 us, load steps and gaps in every window.
 Rows M-1 to M-3 were first covered by sweep runs of the model
 (``doc/verification.rst``, "Sweep results with memory-bound activity");
 with the law built, tb_top lines cover M-1, M-2 and I-1 to I-4.
@@ -1003,3 +1005,45 @@ the manifest line says so, unless another target is named.
        after layout (``doc/implementation.rst``, "Paths through several
        units", and ``doc/known_issues.rst``).
      - ``make synth``
+   * - G-1
+     - A load that alternates between two levels within 10 us (15 and 4.5
+       events a cycle, five windows each): the activity follows each window
+       at k_act 1, every cap tick copies a table formed in the same phase,
+       the table is biased by up to 27%, and I sits at its clamp with the
+       100 us average 17.7% under the budget.
+     - High
+     - The activity enters per group of ten windows (one cap tick period),
+       with ab_G = GA x 400 / GB over the windows of one state that passed
+       their hold, and only with GROUP_MIN = 8 of them.
+     - harness cap_alt_a, cap_alt_b, cap_alt_c (harness figure pending);
+       tb_top pred_alt_phase; ``make capcases`` alt lines: 0.87% and 0.46%
+       (17.74% and 8.13% before), 0 of 12 over 3% at random phase offsets
+       (12 of 12 before). The line of cap_alt_c misses by 0.13 points in
+       the model (``doc/known_issues.rst``).
+   * - G-2
+     - A load step under the group entry: with e = PPB - P100B the error of
+       the windows after the step stays in the boxcar for ten ticks, I
+       integrates it at every one of them and winds towards its clamp. The
+       load step from 5.25 to 15 events a cycle at QoS floor 2 put 4 of 4
+       seeds over 3% (worst 6.60% at KI 6553, 9.65% at KI 26214).
+     - High
+     - The cap takes e = EB, the error of the latest block alone, so a
+       transient enters I once. KI is 26214 at reset, so I takes a quarter
+       of the block's mean error per window at each tick.
+     - harness cap_loadstep_floor2, cap_fixed_half (harness figure pending);
+       tb_top pred_load_step_floor; ``make capcases`` step lines: 1.42%
+       (step3a), 1.65% (step_up), and 2 of 6 over 3% at a fixed share of
+       0.5 (3.62%), a known failure
+   * - G-3
+     - A gap of 200 to 380 cycles without work pending in every window: the
+       busy count of a block varies by about 8% from block to block, U
+       loads every block that is more than an eighth away, and the table
+       follows the noise of the gaps.
+     - Medium
+     - PRED_BUSY_JUMP = 2: U loads v only when they differ by more than a
+       quarter of U, and otherwise takes an eighth of the difference.
+     - harness cap_gapload_long (harness figure pending); tb_top
+       pred_gap_every_window; ``make capcases`` gap lines: 5 of 12 over 3%
+       with gaps of 200 to 260 cycles (worst 4.25%) and 11 of 12 with 300
+       to 360 (worst 5.83%), against 6 of 12 (5.79%) and 12 of 12 (8.82%)
+       with the jump at an eighth. Both remain known failures.
