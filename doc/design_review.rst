@@ -1035,7 +1035,7 @@ the manifest line says so, unless another target is named.
        (step3a), 1.65% (step_up), and 2 of 6 over 3% at a fixed share of
        0.5 (3.62%), a known failure
    * - G-3
-     - A gap of 200 to 380 cycles without work pending in every window: the
+     - A gap of 200 to 360 cycles without work pending in every window: the
        busy count of a block varies by about 8% from block to block, U
        loads every block that is more than an eighth away, and the table
        follows the noise of the gaps.
