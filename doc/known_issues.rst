@@ -63,6 +63,88 @@ Implementation
 Cap target
 ----------
 
+The activity enters per group of ten windows and the cap integrates the
+block error EB. ``make capcases`` runs the closed-loop cases of the model
+(12 seeds unless stated), with the options of each line given in
+``CAPCASE_ARGS``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Case
+     - ``CAPCASE_ARGS``
+     - Result
+   * - gap of 200 to 260 cycles in every window after a step from 4 to 15
+       events a cycle
+     - ``--family=gap``
+     - 5 of 12 over 3%, worst 4.25% (harness figure pending)
+   * - gap of 300 to 360 cycles, the same step
+     - ``--family=gap --gmin=300 --gmax=360``
+     - 11 of 12 over 3%, worst 5.83% (harness figure pending)
+   * - the same load at a QoS floor of 15, the 100 us average against its
+       own mean
+     - ``--family=gap --gmin=300 --gmax=360 --floor=15 --self=1``
+     - 11 of 12 over 3%, worst 5.14%
+   * - alternating load (a)
+     - ``--family=alt --l0=15 --l1=7.5 --a=0.3 --h=5 --offset=336
+       --pair=11 --place=0.16 --seeds=2``
+     - 0.87% (harness figure pending)
+   * - alternating load (b)
+     - ``--family=alt --l0=7.5 --l1=15 --a=0.55 --h=5 --offset=151
+       --floor=3 --pair=4 --place=0.82 --seeds=2``
+     - 0.46% (harness figure pending)
+   * - alternating load (c)
+     - ``--family=alt --l0=15 --l1=5.25 --a=0.43 --h=2 --offset=269
+       --floor=2 --pair=12 --seeds=2``
+     - 2 of 2 over 3%, worst 3.13% (harness figure pending)
+   * - alternating load, h = 5, random offsets
+     - ``--family=alt --l0=15 --l1=7.5 --a=0.4 --h=5 --random=1 --pair=9``
+     - none over 3%, worst 1.85%
+   * - alternating load, h of 1, 2 or 5, random offsets
+     - ``--family=alt --l0=7.5 --l1=15 --a=0.5 --h=0 --random=1 --pair=8
+       --floor=2``
+     - none over 3%, worst 2.40%
+   * - load step from 5.25 to 15 events a cycle at floor 2
+     - ``--family=step --l0=5.25 --l1=15 --floor=2 --policy=0
+       --budget=7608 --seeds=4``
+     - none over 3%, worst 1.42% (harness figure pending)
+   * - load step with a fixed share of 0.5
+     - ``--family=step --l0=5 --l1=10 --fixed-share=0.5 --floor=2
+       --policy=0 --pair=7 --random=1 --seeds=6``
+     - 2 of 6 over 3%, worst 3.62% (harness figure pending)
+   * - 1 us gap every 10 us, floor 2
+     - ``--family=bubble --l0=5.25 --l1=15 --floor=2 --pair=7 --random=1
+       --seeds=6``
+     - 1 of 6 over 3%, worst 3.39%
+   * - 1 us gap every 10 us, floor 3
+     - ``--family=bubble --l0=5.25 --l1=15 --floor=3 --pair=3 --random=1
+       --seeds=6``
+     - none over 3%, worst 0.86%
+
+What still misses:
+
+* A gap of 300 to 360 cycles without work pending in every window misses
+  on 11 of 12 seeds (worst 5.83%). The load itself is the limit there. At
+  a fixed P15 its own 100 us average varies by up to 5.14% from its mean
+  on that load, so a law that keeps the command on one pair cannot hold
+  it within 3%. Gaps of 200 to 260 cycles miss on 5 of 12 seeds (worst
+  4.25%). The three harness lines of cap_step_p4_gapload (gaps of 200 to
+  260 cycles) are marked as known failures, and cap_gapload_long runs the
+  longer gaps (harness figure pending).
+* A load step with half the events not following the core clock misses
+  on 2 of 6 seeds (3.62%).
+* A held load with a 1 us gap every 10 us misses on one of six seeds at
+  floor 2 (3.39%), and on none at floor 3.
+* Alternating load (c), two windows at each level with the budget in
+  P12/P13, misses by 0.13 points on both seeds (3.13%, span one P-state).
+  The law before the group entry gave 2.67% there but a span of two
+  P-states.
+
+The ``make sweep`` figures in the rest of this section were measured with
+the activity entered per window and e = PPB - P100B, and have not been
+taken again.
+
 * The hold of D = 5 windows costs the law some load steps in which part of
   the events does not follow the core clock. ``make sweep SWEEP_JOBS=3
   SWEEP_ARGS='--cases=load --fixed-share=0.3'`` puts 2 of 48 steps over
@@ -91,27 +173,6 @@ Cap target
   87% over its budget in P3/P4. Its budget is placed from the share of
   the first phase and lies below the power at the QoS floor P2 in a later
   memory-bound phase, so no law can meet it. It is a limit of the case.
-* A window is idle only with work pending low in all 400 cycles, and a
-  load whose queue empties for part of every window is learned per busy
-  cycle with the busy share U. This is the second change of the law for
-  such loads, and it still misses the 3% target where the gap is long and
-  its length varies from window to window. Harness cap_step_p4_gapload
-  (the load of 4 to 15 events a cycle with a gap of 200 to 260 cycles in
-  every window) gives 5.85%, 4.62% and 3.53% on seeds 84, 86 and 87, with
-  7 of 12 instances over 3%, against 28.6 to 30.3% on release 1.5; the
-  three lines are marked as known failures. With gaps of 100 to 150
-  cycles, cap_step_p4_gapload_short passes (1.07% and 1.26%, 2.2 to 5.8%
-  on release 1.5). ``make sweep SWEEP_ARGS='--cases=gapload --dip-min=N
-  --dip-max=M'`` puts 2 of 15 reachable steps over 3% with gaps of 100 to
-  150 cycles (worst 3.35%), 7 of 15 with 200 to 260 (worst 4.15%) and all
-  7 with 300 to 380 (worst 10.64%, commands over two to four P-states in
-  a 100 us block), where release 1.5 puts 13, 15 and 7 over (worst 5.93%,
-  47.86% and 58.13%). The design and the model agree on every window of
-  these lines. The busy share of such a load moves by up to 7.5% from
-  window to window, and the ceiling pattern places its ticks from the
-  table of each tick, so the 100 us average carries that movement. A
-  slower U (shift 4 to 7) and slower or faster activity and correction
-  gains were tried in the sweep and did worse.
 * Three cases that the law of release 1.5 meets miss the target under the
   busy-share law. ``--cases=load`` puts 2 of 48 steps over 3% (worst
   3.88%, 0.35 to 1.0 of the load in P3/P4, where release 1.5 gives 2.77%),
@@ -141,10 +202,10 @@ Cap target
   drawn under the stretch, which is what the cap needs while the stretch
   goes on, and lies low by up to half the stretched share of a window for
   the few windows after the stretch stops.
-* A used window enters the activity only if the next five windows are
-  clean and not idle, and the window after an idle one is left out. A
-  launch whose ramp lasts longer than a window after its gap, with no
-  stretch, would let the later ramp windows enter and pull the activity
+* A used window passes its hold only if the next five windows are clean
+  and not idle, and the window after an idle one is left out. A launch
+  whose ramp lasts longer than a window after its gap, with no stretch,
+  would let the later ramp windows into their group and pull the activity
   down. No plant makes such a load.
 * The harness tests do not run the double-precision model of the
   predicted-power law (activity, table, I, E' and n), which runs in ``make
