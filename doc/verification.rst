@@ -1332,8 +1332,8 @@ the activity, so their budgets are placed on a learned table and not on
 the one formed from ACT_INIT. The C-1 and C-2 lines hold CAP_CFG.EN clear
 from the tick at S0+4000 until the windows predicted from ACT_INIT have
 left the boxcar (the block of window 8 leaves it at window 108), because
-those windows put a prediction error of their own into PPB - P100B and I
-would otherwise start from about 2% of E. In pred_c4_resync_forming and
+those windows put a prediction error of their own into PPB and I would
+otherwise start from about 2% of E. In pred_c4_resync_forming and
 pred_adopt_move the load steps 2,250 cycles before the window end, in the
 window that enters the activity there D = 5 windows later.
 
@@ -1348,6 +1348,11 @@ The profiles are:
   cycles before the window to 4 cycles after it;
 - phases: a drain in which work stays pending while the load falls
   linearly to the idle load, an idle span, and a launch at a given load.
+
+The cap's error e is the block error EB, the error of the latest block
+alone, so a transient error enters I at one tick. The lines of review rows
+G-1 to G-3 check the group entry, the block error and the busy-share
+jump, compared with the model at every tick.
 
 The tests read the model's age of every state at mid-window to count the
 window ends at which a state below FRESH went to FRESH + 1, which only the
@@ -1444,7 +1449,7 @@ alone:
    * - pred_clamps
      - The weights raised sixteenfold and the activity frozen with k_act 15
        while the load drops to 1 and then rises to 14 events per 50 of
-       ratio, so that PPB - P100B passes the 16-bit error range both ways.
+       ratio, so that e passes the 16-bit error range both ways.
        I must sit at +floor(E / 8) x 2^8 after the drop and at the negative
        clamp after the rise. Then KP 32767 at ESHIFT 0 must take E' below
        zero, so that at least one tick reads lo 0 and n 0 with a valid
@@ -1582,6 +1587,18 @@ alone:
        P6/P7, 36 ticks each with the 3% check, with I, CAP_STATE and PRED
        compared with the model, which forms PPB from the table of the
        latest cap tick.
+   * - pred_alt_phase
+     - Review row G-1. A load that alternates between two levels within a
+       cap tick period, at phases that put the tick in each part of the
+       pattern. The table must follow the mean of the group and the 100 us
+       average must meet the 3% check.
+   * - pred_load_step_floor
+     - Review row G-2. A load step at a QoS floor of 2 with the budget in
+       a pair above it, with the 3% check from 300 us, and I compared
+       with the model at every tick through CAP_CORR.
+   * - pred_gap_every_window
+     - Review row G-3. A gap without work pending in every window, with
+       the busy share and PRED compared with the model at every block end.
 
 Results
 ~~~~~~~
@@ -3995,6 +4012,15 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        600 us after the step must lie within 3% of the budget, with the
        span and budget checks of the lines above and the model
        comparison.
+   * - cap_alt_a, cap_alt_b, cap_alt_c
+     - Review row G-1. The alternating loads (a), (b) and (c) of ``make
+       capcases`` on the harness plant, with the 3% and span checks from
+       300 us after the step.
+   * - cap_loadstep_floor2, cap_fixed_half
+     - Review row G-2. A load step at QoS floor 2, and one with half the
+       events not following the core clock, with the same checks.
+   * - cap_gapload_long
+     - Review row G-3. cap_step_p4_gapload with gaps of 300 to 360 cycles.
    * - cap_trim_clean50 (CI), cap_trim_clean50_s91, _s92, _s93, _s97,
        _s101, cap_trim_clean2, cap_trim_clean2_s91, _s92, _s93
      - Vmin trim under a binding cap with margins that never limit the
@@ -4260,6 +4286,25 @@ is 1.0000229 / 100). A tick outside the bound fails the test, and each
 test prints the ticks checked, the misses and the largest share of the
 tolerance used. In the campaign runs the boxcar used at most 85% of its
 tolerance.
+
+Closed-loop cap cases
+~~~~~~~~~~~~~~~~~~~~~
+
+``make capcases`` (outside CI, under a minute for the cases of
+``doc/known_issues.rst``, "Cap target") builds ``dv/harness/capcases.cpp``
+and runs the model of one instance with the harness regulator and FLL, at
+60 degC, on a counter stimulus. In every cycle with the clock running and
+work pending each counter gets a random count with mean L x ratio / 800,
+or with a fixed share f of the events not following the clock, L x ((1 -
+f) x ratio / 800 + f). The families are gaps of drawn length in every
+window after a step (gap), a load that alternates between L and a x L
+every h windows (alt), a load step (step), and a 1 us gap every 10 us
+(bubble). The runner checks the mean of POWER_1US over the latest 100
+windows at every window end from 300 to 600 us after the step, and the
+command span per 100 us block. ``--group=0``, ``--block-error=0``,
+``--busy-jump=3`` and ``--cap-gain`` select the law before the group entry
+piece by piece, and ``--self=1`` measures the average against its own mean
+instead of the budget.
 
 Closed-loop cap sweep
 ~~~~~~~~~~~~~~~~~~~~~
