@@ -1455,8 +1455,9 @@ stay in the boxcar and I would integrate it ten times. A step of E, lo or
 n moves the prediction and the estimate of a window alike, so it adds no
 error. In steady state I moves until every block's prediction meets its
 estimate, so PPB equals P100B and lies within half a tick's share of the
-step PP[lo+1] - PP[lo] of E. At the reset gains (KI 26214, ESHIFT 8) I
-moves by 0.4 EB per tick, a quarter of the block's mean error per window.
+step PP[lo+1] - PP[lo] of E. At the reset gains (KP 8192, KI 26214,
+ESHIFT 8) I moves by 0.4 EB per tick, a quarter of the block's mean error
+per window, and the proportional term adds 0.125 EB to E' of that tick.
 The error keeps its meaning whichever of the cap, the policy, the QoS
 floor or a limit sets the command, so I moves at every tick with no hold
 for a saturated limiter, and the clamp to an eighth of the budget bounds
@@ -3325,8 +3326,8 @@ between them.
    * - 0x08C
      - CAP_GAIN
      - RW shadow
-     - 0x66660000
-     - [15:0] KP (0), [31:16] KI (26214), both signed
+     - 0x66662000
+     - [15:0] KP (8192), [31:16] KI (26214), both signed
    * - 0x090
      - THERM_TEMP
      - RW shadow

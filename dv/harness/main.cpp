@@ -811,7 +811,7 @@ int test_b16_shortest(Bench &bench) {
 
 // Budget tracking of the closed loop after load and budget steps
 int test_cap_step(Bench &bench, int period, int argc, char **argv) {
-  int kp = std::atoi(plusarg(argc, argv, "kp", "0").c_str());
+  int kp = std::atoi(plusarg(argc, argv, "kp", "8192").c_str());
   int ki = std::atoi(plusarg(argc, argv, "ki", "26214").c_str());
   int eshift = std::atoi(plusarg(argc, argv, "eshift", "8").c_str());
   const double settle_us = 300, step_us = 600;
@@ -832,7 +832,7 @@ int test_cap_step(Bench &bench, int period, int argc, char **argv) {
   for (int n = 0; n < kInstances; n++) {
     Lane &lane = bench.lane(n);
     lane.write_cfg(ALB_PERIOD, static_cast<uint32_t>(period));
-    if (kp != 0 || ki != 26214 || eshift != 8) {
+    if (kp != 8192 || ki != 26214 || eshift != 8) {
       lane.write_cfg(ALB_CAP_GAIN, (static_cast<uint32_t>(ki & 0xFFFF) << 16) |
                                        static_cast<uint32_t>(kp & 0xFFFF));
       lane.write_cfg(ALB_CAP_CFG, (static_cast<uint32_t>(eshift) << 4) | 1u);

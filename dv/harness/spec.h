@@ -37,7 +37,7 @@ struct Config {
   int policy_min = 1, safe_pstate = 2, safe_throttle = 0;
   int qos_floor = 0;
   bool cap_en = true;
-  int eshift = 8, kp = 0, ki = 26214;
+  int eshift = 8, kp = 8192, ki = 26214;
   int throt_temp = 1520, trip_temp = 1680, therm_hyst = 32;
   int throt_pstate = 8, trip_pstate = 2, stale_periods = 3, stale_pstate = 4;
   int ilim_pstate = 6, ilim_hold = 4000;

@@ -17,7 +17,7 @@
 
   localparam int CAP_LOAD = 64;
   localparam logic [31:0] CAP_CFG_RESET = 32'h0000_0081;  // EN, ESHIFT 8
-  localparam logic [31:0] CAP_GAIN_RESET = 32'h6666_0000;  // KP 0, KI 26214
+  localparam logic [31:0] CAP_GAIN_RESET = 32'h6666_2000;  // KP 8192, KI 26214
   int cap_power[7] = '{0, 0, 2832, 3117, 3417, 3734, 4067};
 
   // Background reads of the cap registers, for the tests of this file only

@@ -2,7 +2,7 @@
 
   localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
   localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
-  localparam logic [31:0] PRED_CAP_GAIN = 32'h6666_0000;  // KP 0, KI 26214
+  localparam logic [31:0] PRED_CAP_GAIN = 32'h6666_2000;  // KP 8192, KI 26214
   localparam int PRED_KI = 26214;  // CAP_GAIN.KI reset
   localparam logic [31:0] PRED_EST_K = 32'h0001_3963;
   localparam int PRED_TICK = 4000;

@@ -2057,7 +2057,7 @@ module tb_top;
       'h080: return 32'h021;
       'h084: return 0;
       'h088: return 32'h81;
-      'h08C: return 32'h66660000;
+      'h08C: return 32'h66662000;
       'h090: return 32'h069005F0;
       'h094: return 32'h43280020;
       'h098: return 32'h0FA00006;

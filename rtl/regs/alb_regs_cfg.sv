@@ -87,7 +87,7 @@ module alb_regs_cfg
   };
   localparam cap_cfg_t CAP_RESET = '{
       en: 1'b1,
-      kp: GAIN_W'(0),
+      kp: GAIN_W'(8192),
       ki: GAIN_W'(26214),
       eshift: 4'd8
   };

@@ -104,7 +104,7 @@
 #define ALB_CAP_ESHIFT_MASK   (0xFu << 4)
 #define ALB_CAP_ESHIFT_SHIFT  4u
 #define ALB_CAP_GAIN          0x08Cu
-#define ALB_CAP_GAIN_RESET    0x66660000u
+#define ALB_CAP_GAIN_RESET    0x66662000u
 #define ALB_CAP_KP_MASK       0xFFFFu
 #define ALB_CAP_KI_SHIFT      16u
 #define ALB_THERM_TEMP        0x090u
