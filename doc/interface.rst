@@ -885,7 +885,10 @@ first table forms about a microsecond after reset and a cluster that boots
 idle does not launch at P15.
 
 Ages. Every active state q has an age g[q] of 0 to FRESH + 1 cap ticks,
-with FRESH = 12. A state is fresh while g[q] <= FRESH. Every age is
+with FRESH = 20. A state is fresh while g[q] <= FRESH. Twenty ticks keep
+the upper state of a pattern with one upper tick fresh through a stretch in
+which n drops to 0 for a while, so its entry does not jump to the activity
+of its neighbour and back. Every age is
 FRESH + 1 after reset, so no state is fresh, and an age never wraps, so a
 gap of any length leaves every state stale. At a window end S0+400(k+1)
 the ages change in this order:

@@ -119,7 +119,7 @@ struct PredWindow {
 struct PredLaw {
   bool busy = true;
   bool per_state = true;
-  unsigned fresh = 12;
+  unsigned fresh = 20;
   unsigned band = 32;
   unsigned hold = 5;
   bool idle_rule = true;

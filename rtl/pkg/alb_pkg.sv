@@ -123,8 +123,8 @@ package alb_pkg;
   localparam int unsigned PRED_BUSY_SCALE = 8389;  // block busy sum to UQ1.15, over 2^10
   localparam int unsigned PRED_SHARE_W = 16;  // U, UQ1.15
   localparam int unsigned PRED_QUIET = 5;  // windows without a stretch before a launch's stretch
-  localparam int unsigned PRED_FRESH = 12;  // cap ticks that a state stays fresh
-  localparam int unsigned PRED_AGE_W = 4;  // ages of 0 to PRED_FRESH + 1
+  localparam int unsigned PRED_FRESH = 20;  // cap ticks that a state stays fresh
+  localparam int unsigned PRED_AGE_W = 5;  // ages of 0 to PRED_FRESH + 1
   localparam int unsigned PRED_BAND_SHIFT = 3;  // band of 32 / 256 of the old activity
   localparam int unsigned PRED_ACT_INIT = 48000;  // ACT_INIT reset value
   localparam int unsigned GROUP_WINDOWS = 10;  // windows 10g to 10g + 9 of one cap tick period
