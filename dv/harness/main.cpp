@@ -1,14 +1,17 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
 #include <vector>
 
 #include "Valb_quad.h"
+#include "counter_load.h"
 #include "lane.h"
 #include "verilated.h"
 
@@ -3035,6 +3038,188 @@ int test_cap_stretch_load(Bench &bench, const std::string &kind, int gap_min = 0
   return bench.finish();
 }
 
+// Loads driven straight onto the event counters (see CounterLoad), with the sensor held at 60 C.
+// gap: the level before the step runs 500 us from the first sync, the budget is placed, and 400 us
+// later the level steps and every window holds a gap. alt and step: the level after the step runs
+// 500 us, the budget is placed, the level before the step runs 500 us, then the step. A budget is
+// placed in the pair of PRED as read over APB, unless the line fixes it. The 100 us average is the
+// mean of POWER_1US as read over APB in the latest 100 windows, held to 3% of the budget at every
+// window from 300 us to 600 us after the step.
+struct CountLoadCase {
+  std::string load;
+  double before = 4, after = 15;  // levels
+  CounterLoad::Shape shape;
+  int policy_cfg = -1;  // -1 keeps the reset value
+  int floor = -1;
+  int pair = 8;
+  double place = 0.5;
+  uint32_t budget = 0;  // mW, 0 for a placed budget
+  std::string suffix;
+  bool trace = false;  // every window from the step
+};
+
+// Command range over [start, stop) from the trace of command changes
+void command_range(const Lane &lane, uint64_t start, uint64_t stop, int &low, int &high) {
+  int at_start = lane.cmd();
+  for (const auto &change : lane.cmd_trace)
+    if (change.first <= start) at_start = change.second;
+  low = high = at_start;
+  for (const auto &change : lane.cmd_trace)
+    if (change.first > start && change.first < stop) {
+      low = std::min(low, change.second);
+      high = std::max(high, change.second);
+    }
+}
+
+int test_cap_count_load(Bench &bench, const CountLoadCase &plan) {
+  constexpr int kHeldTemp = 960;
+  constexpr int kReadAt = 100;  // cycles into a window, after the last window's P1us is visible
+  constexpr size_t kAveraged = 100;
+  bench.sync_interval = 64 * kGridCycles * 4;
+  common_setup(bench);
+  const bool gap = plan.load == "gap";
+  const uint64_t placed = bench.first_sync + us(500);
+  const uint64_t step = placed + (gap ? us(400) : us(500));
+  const uint64_t from = step + us(300), end = step + us(600);
+
+  // Set-up
+  std::vector<CounterLoad> loads;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    if (plan.policy_cfg >= 0) lane.write_cfg(ALB_POLICY_CFG, static_cast<uint32_t>(plan.policy_cfg));
+    if (plan.floor >= 0) lane.write_cfg(ALB_QOS_FLOOR, static_cast<uint32_t>(plan.floor));
+    lane.commit();
+    lane.thermal.force_reading(kHeldTemp);
+
+    // The events come from the counter load alone, and the monitors read 31 ones whatever the rail
+    // and current, so that no droop stretches the clock or lowers the command.
+    Activity::Settings settings;
+    settings.phases = false;
+    lane.activity.configure(settings);
+    lane.activity.set_level(0.0, 1);
+    MarginMonitors::Settings margins;
+    margins.nominal = {31, 31, 31, 31};
+    margins.counts_per_step = 0;
+    margins.step_gain = 0;
+    margins.noise = 0;
+    lane.margins.configure(margins);
+
+    loads.emplace_back(plan.shape, bench.first_sync, bench.seed * 7331 + 101 * n + 5);
+    loads.back().set_level(gap ? plan.before : plan.after);
+  }
+  bench.after = [&bench, &loads](int n, uint64_t cycle, const Outputs &out, Inputs &in) {
+    const bool clock_on = in.rst_n && !out.clk_gate && !out.retain;
+    loads[n].step(cycle, bench.lane(n).fll.ratio(), clock_on, in);
+  };
+
+  // POWER_1US of every window, averaged over the latest 100
+  struct Average {
+    std::deque<uint32_t> windows;
+    double sum = 0;
+    double worst = 0, worst_at = 0;
+    uint64_t checked = 0;
+  };
+  std::vector<Average> averages(kInstances);
+  std::vector<uint32_t> budget(kInstances, 0);
+  bench.before = [&](uint64_t cycle) {
+    if (cycle <= bench.first_sync + kWindowCycles || (cycle - bench.first_sync) % kWindowCycles != kReadAt) return;
+    for (int n = 0; n < kInstances; n++) {
+      Lane &lane = bench.lane(n);
+      lane.read(ALB_POWER_1US, [&, n, cycle](uint32_t data, bool error, uint64_t at) {
+        if (error) {
+          bench.lane(n).fail(at, "POWER_1US read error");
+          return;
+        }
+        Average &average = averages[n];
+        average.windows.push_back(data & 0xFFFFFu);
+        average.sum += data & 0xFFFFFu;
+        if (average.windows.size() > kAveraged) {
+          average.sum -= average.windows.front();
+          average.windows.pop_front();
+        }
+        const double mean = average.sum / average.windows.size();
+        if (plan.trace && cycle >= step && budget[n])
+          std::printf("trace inst %d %6.1f us P1us %u avg %.0f (%+.2f%%) cmd P%d\n", n,
+                      static_cast<double>(cycle - step) / us(1), data & 0xFFFFFu, mean,
+                      100.0 * (mean - budget[n]) / budget[n], bench.lane(n).cmd());
+        if (cycle < from || cycle >= end || average.windows.size() < kAveraged || !budget[n]) return;
+        const double deviation = std::fabs(mean - budget[n]) / budget[n];
+        average.checked++;
+        if (deviation > average.worst) {
+          average.worst = deviation;
+          average.worst_at = static_cast<double>(cycle - step) / us(1);
+        }
+      });
+    }
+  };
+
+  // Budget placed in the pair as read then
+  bench.run(placed);
+  if (!gap)
+    for (CounterLoad &load : loads) load.set_level(plan.before);
+  std::vector<std::array<uint32_t, 2>> pred(kInstances, {0, 0});
+  if (!plan.budget) {
+    int reads = 0;
+    for (int n = 0; n < kInstances; n++)
+      for (int q = 0; q < 2; q++)
+        bench.lane(n).read(ALB_PRED(plan.pair + q), [&bench, &pred, &reads, n, q](uint32_t data, bool error,
+                                                                                  uint64_t at) {
+          if (error) bench.lane(n).fail(at, "PRED read error");
+          pred[n][q] = data & 0xFFFFFu;
+          reads++;
+        });
+    bench.require(bench.run_until([&reads] { return reads == 2 * kInstances; }, 2000), "PRED reads not done");
+  }
+  for (int n = 0; n < kInstances; n++) {
+    budget[n] = plan.budget ? plan.budget
+                            : static_cast<uint32_t>(pred[n][0] + plan.place * (static_cast<double>(pred[n][1]) -
+                                                                                pred[n][0]));
+    bench.lane(n).send_budget(budget[n]);
+  }
+
+  // The step
+  bench.run(step - bench.cycle);
+  for (CounterLoad &load : loads) {
+    load.set_level(plan.after);
+    load.set_gaps(gap);
+  }
+  bench.run(end - bench.cycle);
+
+  // Averages and the command span of each 100 us block from 300 us after the step
+  const std::string name = "cap_step_p4_" + plan.load + "load" + plan.suffix;
+  double worst_all = 0;
+  int span_all = 0;
+  for (int n = 0; n < kInstances; n++) {
+    Lane &lane = bench.lane(n);
+    int span = 0, low_all = 15, high_all = 0;
+    for (uint64_t start = from; start < end; start += us(100)) {
+      int low = 0, high = 0;
+      command_range(lane, start, start + us(100), low, high);
+      span = std::max(span, high - low);
+      low_all = std::min(low_all, low);
+      high_all = std::max(high_all, high);
+    }
+    const Average &average = averages[n];
+    char placement[96] = "fixed";
+    if (!plan.budget)
+      std::snprintf(placement, sizeof(placement), "%.2f into PRED(%d) %u mW to PRED(%d) %u mW", plan.place,
+                    plan.pair, pred[n][0], plan.pair + 1, pred[n][1]);
+    std::printf("%s inst %d: level %.2f to %.2f, budget %u mW (%s), worst 100 us average %.2f%% from the budget "
+                "at %.1f us after the step, span %d, P%d..P%d, %llu averages\n",
+                name.c_str(), n, plan.before, plan.after, budget[n], placement, 100.0 * average.worst,
+                average.worst_at, span, low_all, high_all, static_cast<unsigned long long>(average.checked));
+    bench.require(average.checked >= us(300) / kWindowCycles - 1, "too few 100 us averages checked");
+    bench.require(effective_budget(lane) == budget[n], "budget not in effect at the end");
+    worst_all = std::max(worst_all, average.worst);
+    span_all = std::max(span_all, span);
+  }
+  bench.metric((name + "_power_error").c_str(), 100.0 * worst_all, "%", "<=3");
+  bench.metric((name + "_pstate_span").c_str(), span_all, "pstates", "<=1");
+  bench.require(worst_all <= 0.03, "100 us average power outside 3% of budget");
+  bench.require(span_all <= 1, "sustained oscillation wider than one P-state");
+  return bench.finish();
+}
+
 // Vmin trim under a binding cap, with margins that never limit the trim: every monitor reads 30
 // to 32 ones whatever the rail, so every window at a state is clean and each trim rises as fast as
 // TRIM_CLEAN lets it, up to TRIM_MAX. The cluster runs a held level of 0.6 (9 events a cycle at
@@ -3442,6 +3627,41 @@ int main(int argc, char **argv) {
       return test_cap_stretch_load(bench, load, gap_min, gap_max, plusarg(argc, argv, "suffix", ""));
     }
     return test_cap_stretch_load(bench, load);
+  }
+  if (test == "cap_count_load") {
+    CountLoadCase plan;
+    plan.load = plusarg(argc, argv, "load", "");
+    if (plan.load != "gap" && plan.load != "alt" && plan.load != "step") {
+      std::printf("TEST FAILED: +load must be gap, alt or step\n");
+      return 2;
+    }
+    auto number = [&](const char *name, double fallback) {
+      return std::atof(plusarg(argc, argv, name, std::to_string(fallback)).c_str());
+    };
+    plan.before = number("from", 4);
+    plan.after = number("to", 15);
+    plan.shape.share = number("share", 0);
+    plan.shape.factor = number("factor", 1);
+    plan.shape.hold = std::atoi(plusarg(argc, argv, "hold", "0").c_str());
+    plan.shape.offset = std::atoi(plusarg(argc, argv, "offset", "0").c_str());
+    plan.shape.gap_min = std::atoi(plusarg(argc, argv, "gap_min", "300").c_str());
+    plan.shape.gap_max = std::atoi(plusarg(argc, argv, "gap_max", "360").c_str());
+    plan.policy_cfg = static_cast<int>(std::strtol(plusarg(argc, argv, "policy_cfg", "-1").c_str(), nullptr, 0));
+    plan.floor = std::atoi(plusarg(argc, argv, "floor", "-1").c_str());
+    plan.pair = std::atoi(plusarg(argc, argv, "pair", "8").c_str());
+    plan.place = number("place", 0.5);
+    plan.budget = static_cast<uint32_t>(std::atoi(plusarg(argc, argv, "budget", "0").c_str()));
+    plan.suffix = plusarg(argc, argv, "suffix", "");
+    plan.trace = plusarg(argc, argv, "trace", "0") != "0";
+    const CounterLoad::Shape &shape = plan.shape;
+    if (plan.pair < 0 || plan.pair > 14 || plan.place < 0 || plan.place > 1 || shape.hold < 0 ||
+        shape.offset < 0 || shape.share < 0 || shape.share > 1 ||
+        (plan.load == "gap" && (shape.gap_min < 1 || shape.gap_max < shape.gap_min ||
+                                shape.gap_max > kWindowCycles - 20))) {
+      std::printf("TEST FAILED: +pair, +place, +hold, +offset, +share, +gap_min or +gap_max out of range\n");
+      return 2;
+    }
+    return test_cap_count_load(bench, plan);
   }
   if (test == "est_accuracy") return test_est_accuracy(bench);
   if (test == "corner_droop_vraise") return test_corner_droop_vraise(bench);
