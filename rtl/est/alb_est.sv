@@ -30,36 +30,45 @@ module alb_est
     output util_t         o_util,
     output power_t        o_p100b,
     output power_t        o_ppb,
+    output block_err_t    o_block_err,
     output pred_table_t   o_pp,
     output logic          o_pp_valid,
     output logic          o_result
 );
 
   localparam int unsigned OFFSET_W = TEMP_W - unsigned'($clog2(N_LEAK_SEG));
+  localparam int unsigned BLOCK_SUM_W = POWER_W + 4;  // ten windows of 2^20-1
+  localparam int unsigned BLOCK_DIFF_W = BLOCK_SUM_W + 1;
 
-  logic                                        window_end;
-  logic                                        list_busy;
-  logic       [     N_EVENT-1:0][ COUNT_W-1:0] snap_count;
-  logic       [     N_EVENT-1:0][WEIGHT_W-1:0] snap_weight;
-  logic       [            15:0]               snap_base;
-  logic       [            15:0]               snap_slope;
-  logic       [    OFFSET_W-1:0]               snap_offset;
-  factor_t                                     snap_v2;
-  factor_t                                     snap_vleak;
-  logic       [EWMA_SHIFT_W-1:0]               snap_k_p10;
-  logic       [EWMA_SHIFT_W-1:0]               snap_k_p100;
-  logic       [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
-  logic       [EWMA_SHIFT_W-1:0]               snap_k_util;
-  logic       [EWMA_SHIFT_W-1:0]               snap_k_act;
-  logic       [ EWMA_COEF_W-1:0]               snap_m_p10;
-  logic       [ EWMA_COEF_W-1:0]               snap_m_p100;
-  logic       [ EWMA_COEF_W-1:0]               snap_m_p1ms;
-  logic       [ EWMA_COEF_W-1:0]               snap_m_util;
-  trim_corr_t                                  corr;
-  trim_corr_t                                  corr_req;
-  logic       [            31:0]               list_s;
-  logic       [            15:0]               list_lt;
-  power_t                                      box_in;
+  logic                                         window_end;
+  logic                                         list_busy;
+  logic        [     N_EVENT-1:0][ COUNT_W-1:0] snap_count;
+  logic        [     N_EVENT-1:0][WEIGHT_W-1:0] snap_weight;
+  logic        [            15:0]               snap_base;
+  logic        [            15:0]               snap_slope;
+  logic        [    OFFSET_W-1:0]               snap_offset;
+  factor_t                                      snap_v2;
+  factor_t                                      snap_vleak;
+  logic        [EWMA_SHIFT_W-1:0]               snap_k_p10;
+  logic        [EWMA_SHIFT_W-1:0]               snap_k_p100;
+  logic        [EWMA_SHIFT_W-1:0]               snap_k_p1ms;
+  logic        [EWMA_SHIFT_W-1:0]               snap_k_util;
+  logic        [EWMA_SHIFT_W-1:0]               snap_k_act;
+  logic        [ EWMA_COEF_W-1:0]               snap_m_p10;
+  logic        [ EWMA_COEF_W-1:0]               snap_m_p100;
+  logic        [ EWMA_COEF_W-1:0]               snap_m_p1ms;
+  logic        [ EWMA_COEF_W-1:0]               snap_m_util;
+  trim_corr_t                                   corr;
+  trim_corr_t                                   corr_req;
+  logic        [            31:0]               list_s;
+  logic        [            15:0]               list_lt;
+  power_t                                       box_in;
+  logic        [ BLOCK_SUM_W-1:0]               p_block;  // block sum of P1us
+  logic        [ BLOCK_SUM_W-1:0]               x_block;  // block sum of the PPB input
+  logic                                         p_load;
+  logic                                         x_load;
+  logic signed [BLOCK_DIFF_W-1:0]               block_diff;
+  block_err_t                                   block_err_r;
 
   // TRIM CORRECTION
   alb_est_trim u_trim (
@@ -176,22 +185,45 @@ module alb_est
   );
 
   // 100 US BOXCARS
-  alb_est_box u_box (
+  alb_est_box #(
+      .BLK_W(BLOCK_SUM_W)
+  ) u_box (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_result(o_result),
       .i_p1us  (o_p1us),
-      .o_p100b (o_p100b)
+      .o_p100b (o_p100b),
+      .o_block (p_block),
+      .o_load  (p_load)
   );
 
   // PPB takes the corrected prediction of a used window and the measured power of any other.
-  alb_est_box u_pred_box (
+  alb_est_box #(
+      .BLK_W(BLOCK_SUM_W)
+  ) u_pred_box (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_result(o_result),
       .i_p1us  (box_in),
-      .o_p100b (o_ppb)
+      .o_p100b (o_ppb),
+      .o_block (x_block),
+      .o_load  (x_load)
   );
+
+  // BLOCK ERROR
+  // EB loads with PPB, from the two sums of the block that has just ended. The shift is
+  // arithmetic, which rounds toward minus infinity.
+  assign block_diff = $signed({1'b0, x_block}) - $signed({1'b0, p_block});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_err_r <= '0;
+    end else if (x_load) begin
+      block_err_r <= block_err_t'(block_diff >>> BLOCK_ERR_SHIFT);
+    end
+  end
+
+  assign o_block_err = block_err_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -204,6 +236,36 @@ module alb_est
 
   a_result_only_after_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result |-> !list_busy);
+
+  if (BLOCK_DIFF_W - BLOCK_ERR_SHIFT != BLOCK_ERR_W) begin : g_block_err_check
+    $fatal(1, "block error width does not match its difference");
+  end
+
+  // Both boxcars count the same results, so their blocks end together.
+  a_boxes_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_load == p_load)
+  else $error("PPB and P100B boxcars load in different cycles");
+
+  longint block_expect;
+
+  assign block_expect = (longint'(x_block) - longint'(p_block)) >>> BLOCK_ERR_SHIFT;
+
+  a_block_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_load |=> longint'(o_block_err)
+      == $past(
+      block_expect
+  ))
+  else $error("block error %0d, expected %0d", o_block_err, $past(block_expect));
+
+  a_block_error_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_block_err
+  ) |-> $past(
+      x_load
+  ) || $past(
+      !i_rst_n
+  ))
+  else $error("block error changed other than with PPB");
 `endif
 
 endmodule

@@ -1,19 +1,22 @@
 // 100 us boxcar of the 1 us power: ten 10 us block sums and their running sum.
 module alb_est_box
   import alb_pkg::*;
-(
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  logic   i_result,  // P1us of the next window is visible from this cycle
-    input  power_t i_p1us,
-    output power_t o_p100b
+#(
+    parameter int unsigned BLK_W = 24  // block sum, ten windows of 2^20-1
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_result,  // P1us of the next window is visible from this cycle
+    input  power_t             i_p1us,
+    output power_t             o_p100b,
+    output logic   [BLK_W-1:0] o_block,   // sum of the latest block, from the cycle after its end
+    output logic               o_load     // P100B loads at the end of this cycle
 );
 
   // WIDTHS AND CONSTANTS
   localparam int unsigned N_BLOCK = 10;  // blocks in the boxcar, windows in a block
   localparam int unsigned PHASE_W = $clog2(N_BLOCK);
   localparam int unsigned BLOCK_LAST = N_BLOCK - 2;  // a block ends with window k, k mod 10 = 8
-  localparam int unsigned BLK_W = 24;  // block sum, ten windows of 2^20-1
   localparam int unsigned BX_W = 27;  // ten block sums
   localparam int unsigned DIFF_W = BLK_W + 1;  // newest minus oldest block sum, signed
   localparam int unsigned SCALE = 5243;  // 5243 / 2^19 is 1/100 to within 0.003%
@@ -130,6 +133,8 @@ module alb_est_box
   end
 
   assign o_p100b = out_r;
+  assign o_block = blk_new_r;
+  assign o_load  = stage[ST_OUT];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -171,6 +176,16 @@ module alb_est_box
   a_result_at_72 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p100b != out_q |-> end_q[LATENCY])
   else $error("boxcar result changed other than %0d cycles after a block end", LATENCY);
+
+  a_block_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_block
+  ) |-> $past(
+      block_end
+  ) || $past(
+      !i_rst_n
+  ))
+  else $error("block sum output changed other than after a block end");
 
   a_one_block_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) block_end |-> stage_r == '0)

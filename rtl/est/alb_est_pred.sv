@@ -49,6 +49,10 @@ module alb_est_pred
   localparam int unsigned SHARE_SCALE_W = 10;
   localparam int unsigned SHARE_DIFF_W = PRED_SHARE_W + 1;
   localparam int unsigned SLOT_W = $clog2(N_PSTATE + 1);
+  // A group closes one window end after its window 10g + 9 could have been added, so the close
+  // and the last add fall at these phases of the closing window.
+  localparam int unsigned GROUP_CLOSE = PRED_HOLD % GROUP_WINDOWS;
+  localparam int unsigned GROUP_LAST_ADD = (PRED_HOLD + GROUP_WINDOWS - 1) % GROUP_WINDOWS;
   localparam logic [PRED_BUSY_W-1:0] BUSY_FULL = PRED_BUSY_W'(WINDOW_CYCLES);
   localparam logic [PRED_SHARE_W-1:0] SHARE_ONE = PRED_SHARE_W'(1 << SHARE_FRAC_W);
 
@@ -97,7 +101,6 @@ module alb_est_pred
   logic stretched_r;  // a stretched cycle so far
   logic [PRED_QUIET:0] stretch_hist_r;  // windows k-1 to k-6 stretched, at the end of window k
   logic [PRED_BUSY_W-1:0] busy_count_r;  // cycles with work pending so far, saturating
-  logic [PRED_BUSY_W-1:0] win_busy_r;  // busy_k of the latest window
   logic clean;
   logic idle;
   logic after_idle_r;  // the window before was idle
@@ -105,20 +108,32 @@ module alb_est_pred
   logic steady;
   logic taught;  // clean and not idle
   logic used;
-  logic enter;  // the oldest held window enters the activity at this window end
-  logic seen_r;  // a window has entered the activity since reset
-  logic load_r;  // the entering window is the first
+  logic add;  // the oldest held window joins the group sums at this window end
+  logic seen_r;  // a group has entered the activity since reset
+  logic load_r;  // the entering group is the first
   logic [BLOCK_W-1:0] win_phase_r;  // window number mod 10, from reset
 
   // HELD WINDOWS
-  // Entry 0 is the latest window, whose a_k the list writes in step 4.
+  // Entry 0 is the latest window, whose a_k the list writes in step 4. Its busy count is known at
+  // its window end.
   logic [PRED_HOLD-1:0] hold_valid_r;
   pstate_t [PRED_HOLD-1:0] hold_state_r;
   logic [PRED_HOLD-1:0][ACT_W-1:0] hold_act_r;
+  logic [PRED_HOLD-1:0][PRED_BUSY_W-1:0] hold_busy_r;
   pstate_t ent_state_r;
   logic [ACT_W-1:0] ent_act_r;
   logic block_end_r;
   logic [ACT_W-1:0] act_init_r;
+
+  // GROUP SUMS
+  logic close;  // the group of the windows added so far closes at this window end
+  logic enter;  // it enters the activity
+  logic restart;  // the add empties the sums first
+  logic [GROUP_ACT_W-1:0] group_act_r;  // GA
+  logic [GROUP_BUSY_W-1:0] group_busy_r;  // GB
+  logic [GROUP_CNT_W-1:0] group_count_r;  // GN
+  pstate_t group_state_r;  // GP
+  logic div_start_r;
   logic div_run;
   logic div_done;
   logic [ACT_W-1:0] div_act;
@@ -133,13 +148,13 @@ module alb_est_pred
   logic [PRED_SHARE_W-1:0] share_v_r;
   logic signed [SHARE_DIFF_W-1:0] share_diff_r;  // v - U
   logic signed [SHARE_DIFF_W-1:0] share_ndiff_r;  // U - v
-  logic [PRED_SHARE_W-1:0] share_lim_r;  // U / 8
+  logic [PRED_SHARE_W-1:0] share_lim_r;  // U / 4
   logic share_jump_r;
   logic [PRED_SHARE_W-1:0] share_step_r;
   logic [PRED_SHARE_W-1:0] share_r;  // U
   logic [PRED_SHARE_W-1:0] share_sum;  // stays within 0 to 1.0
   logic signed [SHARE_DIFF_W-1:0] share_limit;
-  logic share_over;  // |v - U| > U / 8
+  logic share_over;  // |v - U| > U / 4
   logic share_set;
 
   // SNAPSHOT OF THE WINDOW END
@@ -257,7 +272,7 @@ module alb_est_pred
   // either, but it does not drop the windows held before it.
   assign taught = clean && !idle;
   assign used   = steady && taught && !after_idle_r;
-  assign enter  = hold_valid_r[PRED_HOLD-1] && taught;
+  assign add    = hold_valid_r[PRED_HOLD-1] && taught;
 
   // HELD WINDOWS
   always_ff @(posedge i_clk) begin
@@ -268,40 +283,76 @@ module alb_est_pred
       ent_state_r  <= '0;
       block_end_r  <= 1'b0;
       win_phase_r  <= '0;
-      win_busy_r   <= '0;
     end else if (i_window_end) begin
       hold_valid_r <= {hold_valid_r[PRED_HOLD-2:0] & {(PRED_HOLD - 1) {taught}}, used};
       after_idle_r <= idle;
       hold_state_r[0] <= win_p_r;
       for (int unsigned h = 1; h < PRED_HOLD; h++) hold_state_r[h] <= hold_state_r[h-1];
-      ent_state_r <= hold_state_r[PRED_HOLD-1];
+      ent_state_r <= group_state_r;
       block_end_r <= win_phase_r == BLOCK_W'(BLOCK_LAST);
       win_phase_r <= (win_phase_r == BLOCK_W'(N_BLOCK - 1)) ? '0 : win_phase_r + 1'b1;
-      win_busy_r  <= busy_count_r;
     end
   end
-
-  // The latest window's a_k is divided while it waits in entry 0, well before the next window
-  // end shifts it, so the entering value is already per busy cycle.
-  alb_est_busy_div u_div (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(prod_dest_r == DEST_AK_HI),
-      .i_act  (ak_sat),
-      .i_busy (win_busy_r),
-      .o_run  (div_run),
-      .o_done (div_done),
-      .o_act  (div_act)
-  );
 
   always_ff @(posedge i_clk) begin
     if (i_window_end) begin
       hold_act_r[PRED_HOLD-1:1] <= hold_act_r[PRED_HOLD-2:0];
-      ent_act_r                 <= hold_act_r[PRED_HOLD-1];
-      act_init_r                <= i_act_init;
+      hold_busy_r[0] <= busy_count_r;
+      for (int unsigned h = 1; h < PRED_HOLD; h++) hold_busy_r[h] <= hold_busy_r[h-1];
+      ent_act_r  <= div_act;
+      act_init_r <= i_act_init;
     end
-    if (div_done) hold_act_r[0] <= div_act;
+    if (prod_dest_r == DEST_AK_HI) hold_act_r[0] <= ak_sat;
   end
+
+  // GROUP SUMS
+  // Every group has a close, so the sums never hold windows of two groups, and only a change of
+  // state restarts them between closes. The close is decided before the add of the same window
+  // end.
+  assign close   = win_phase_r == BLOCK_W'(GROUP_CLOSE);
+  assign enter   = close && group_count_r >= GROUP_CNT_W'(GROUP_MIN) && group_busy_r != '0;
+  assign restart = close || group_count_r == '0 || hold_state_r[PRED_HOLD-1] != group_state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_act_r   <= '0;
+      group_busy_r  <= '0;
+      group_count_r <= '0;
+      group_state_r <= '0;
+    end else if (i_window_end) begin
+      if (add) begin
+        group_act_r   <= (restart ? '0 : group_act_r) + GROUP_ACT_W'(hold_act_r[PRED_HOLD-1]);
+        group_busy_r  <= (restart ? '0 : group_busy_r) + GROUP_BUSY_W'(hold_busy_r[PRED_HOLD-1]);
+        group_count_r <= (restart ? '0 : group_count_r) + 1'b1;
+        group_state_r <= hold_state_r[PRED_HOLD-1];
+      end else if (close) begin
+        group_act_r   <= '0;
+        group_busy_r  <= '0;
+        group_count_r <= '0;
+      end
+    end
+  end
+
+  // GROUP ACTIVITY PER BUSY CYCLE
+  // The divider starts after the last add of a group and ends long before its close.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_start_r <= 1'b0;
+    end else begin
+      div_start_r <= i_window_end && win_phase_r == BLOCK_W'(GROUP_LAST_ADD);
+    end
+  end
+
+  alb_est_busy_div u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(div_start_r),
+      .i_act  (group_act_r),
+      .i_busy (group_busy_r),
+      .o_run  (div_run),
+      .o_done (div_done),
+      .o_act  (div_act)
+  );
 
   // BLOCK BUSY SUMS
   // The first block after reset holds nine windows, so it never counts.
@@ -653,7 +704,7 @@ module alb_est_pred
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !valid_q |-> move_q)
   else $error("table valid bit set without a move");
 
-  // The activity changes only in the EWMA step of a list whose previous window enters.
+  // The activity changes only in the EWMA step of a list whose window end let a group enter.
   logic [A_W-1:0] act_q;
 
   always_ff @(posedge i_clk) act_q <= act_r;
@@ -664,7 +715,7 @@ module alb_est_pred
   ))
   else $error("activity changed outside the EWMA step of an entering window");
 
-  // A window enters exactly when it was used and each of the PRED_HOLD windows after it was
+  // A window is added exactly when it was used and each of the PRED_HOLD windows after it was
   // clean and not idle.
   logic        [PRED_HOLD-1:0] used_hist_q;  // newest first
   logic        [PRED_HOLD-1:0] idle_hist_q;
@@ -685,15 +736,108 @@ module alb_est_pred
     end
   end
 
-  a_enter_after_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> enter == (
+  a_add_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> add == (
       ends_q >= PRED_HOLD && used_hist_q[PRED_HOLD-1] && (&taught_hist_q[PRED_HOLD-2:0]) && taught))
-  else $error("window entered other than after PRED_HOLD clean windows with work");
+  else $error("window added other than after PRED_HOLD clean windows with work");
 
-  a_idle_never_enters :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && enter |->
+  a_idle_never_added :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && add |->
       !idle_hist_q[PRED_HOLD-1] && !idle)
-  else $error("idle window entered the activity or let one enter");
+  else $error("idle window added to the group sums or let one be added");
+
+  // Group sums: the sums of the add stay within their widths, every add belongs to the group of
+  // the sums, the group is whole before its close, and the sums change only at a window end.
+  longint unsigned win_index_q;  // window closing at the next window end, from reset
+  longint unsigned group_id_q;  // group of the windows in the sums
+  longint unsigned add_id;
+  logic div_ready_q;  // the divider has run since the latest add
+  logic [GROUP_ACT_W-1:0] group_act_q;
+  logic [GROUP_BUSY_W-1:0] group_busy_q;
+  logic [GROUP_CNT_W-1:0] group_count_q;
+  logic [63:0] group_expect;
+  logic [GROUP_ACT_W:0] act_carry;  // sums of the add with a carry bit
+  logic [GROUP_BUSY_W:0] busy_carry;
+  localparam logic [ACT_W-1:0] ACT_MAX = '1;
+
+  assign act_carry = (GROUP_ACT_W + 1)'(restart ? '0 : group_act_r)
+      + (GROUP_ACT_W + 1)'(hold_act_r[PRED_HOLD-1]);
+  assign busy_carry = (GROUP_BUSY_W + 1)'(restart ? '0 : group_busy_r)
+      + (GROUP_BUSY_W + 1)'(hold_busy_r[PRED_HOLD-1]);
+  assign add_id = (win_index_q - 64'(PRED_HOLD)) / 64'(GROUP_WINDOWS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_index_q <= 0;
+      group_id_q  <= 0;
+      div_ready_q <= 1'b0;
+    end else begin
+      if (i_window_end) win_index_q <= win_index_q + 1;
+      if (i_window_end && add && restart) group_id_q <= add_id;
+      if (i_window_end && add) div_ready_q <= 1'b0;
+      else if (div_done) div_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_act_q   <= group_act_r;
+    group_busy_q  <= group_busy_r;
+    group_count_q <= group_count_r;
+  end
+
+  assign group_expect = (group_busy_r == '0) ? '1
+      : (64'(group_act_r) * 64'(WINDOW_CYCLES)) / 64'(group_busy_r);
+
+  if (GROUP_WINDOWS != N_BLOCK || GROUP_MIN > GROUP_WINDOWS || GROUP_WINDOWS >= 2 ** GROUP_CNT_W ||
+      GROUP_WINDOWS * (2.0 ** ACT_W - 1) >= 2.0 ** GROUP_ACT_W ||
+      GROUP_WINDOWS * WINDOW_CYCLES >= 2 ** GROUP_BUSY_W) begin : g_group_check
+    $fatal(1, "group sums do not fit or groups differ from blocks");
+  end
+
+  a_group_sum_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && add |->
+      !act_carry[GROUP_ACT_W] && !busy_carry[GROUP_BUSY_W]
+      && 32'(restart ? '0 : group_count_r) < GROUP_WINDOWS)
+  else
+    $error("group sums overflow: GA %0d, GB %0d, GN %0d", group_act_r, group_busy_r, group_count_r);
+
+  a_group_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_count_r <= GROUP_CNT_W'(
+      GROUP_WINDOWS) && (group_count_r != '0 || (group_act_r == '0 && group_busy_r == '0)))
+  else $error("group count %0d above a group, or sums without a window", group_count_r);
+
+  a_group_one_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && add && !restart |->
+      add_id == group_id_q)
+  else $error("window of group %0d added to the sums of group %0d", add_id, group_id_q);
+
+  a_group_at_window_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_act_r != group_act_q ||
+      group_busy_r != group_busy_q || group_count_r != group_count_q |-> rst_q || $past(
+      i_window_end
+  ))
+  else $error("group sums changed outside a window end");
+
+  // The divider runs between the window end of a group's last add and its close, and the
+  // quotient that enters is that of the closing sums.
+  a_divide_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !div_run && !div_done)
+  else $error("window end while the busy divider runs");
+
+  a_divide_after_last_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start_r |-> $past(
+      i_window_end
+  ) && win_index_q % 64'(GROUP_WINDOWS) == 64'(GROUP_CLOSE))
+  else $error("busy divider started other than after the last add of a group");
+
+  a_divide_before_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end && enter |->
+      div_ready_q && div_act == ((group_expect > 64'(ACT_MAX)) ? ACT_MAX
+      : ACT_W'(group_expect)))
+  else
+    $error(
+        "group of GA %0d, GB %0d entered with a quotient of %0d", group_act_r, group_busy_r, div_act
+    );
 
   // Stretched and busy cycles of the window counted whole, and the run of windows without a
   // stretch that ended two window ends before, with the windows before reset in the run
@@ -754,16 +898,6 @@ module alb_est_pred
       idle == (busy_count_q == 0))
   else $error("window with %0d cycles with work pending taken as idle %0b", busy_count_q, idle);
 
-  // The divider of a window's a_k runs inside the list of the window and ends before the next
-  // window end shifts entry 0.
-  a_divide_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_end |-> !div_run && !div_done)
-  else $error("window end while the busy divider runs");
-
-  a_divide_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prod_dest_r == DEST_AK_HI |-> !div_run)
-  else $error("a_k of a window written while the divider holds the one before");
-
   // U follows the rule of a counting block at its set step and changes nowhere else.
   logic [PRED_SHARE_W-1:0] share_q;
   int                      share_expect;
@@ -773,10 +907,12 @@ module alb_est_pred
   always_comb begin
     int share_v;
     int share_diff;
+    int share_size;
     share_v    = int'(block_busy_r) * int'(PRED_BUSY_SCALE) / (2 ** SHARE_SCALE_W);
     share_v    = (share_v > 2 ** SHARE_FRAC_W) ? 2 ** SHARE_FRAC_W : share_v;
     share_diff = share_v - int'(share_r);
-    if (!share_seen_r || (share_diff < 0 ? -share_diff : share_diff) > int'(share_r) / 8) begin
+    share_size = (share_diff < 0) ? -share_diff : share_diff;
+    if (!share_seen_r || share_size > int'(share_r) / 2 ** PRED_BUSY_JUMP) begin
       share_expect = share_v;
     end else begin
       share_expect = int'(share_r) + (share_diff >>> PRED_BUSY_SHIFT);
