@@ -133,35 +133,35 @@ module tb_est;
   logic          tick_valid;
 
   alb_est dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_event_inc(event_inc),
-      .i_win_start(win_start),
-      .i_cfg      (cfg),
-      .i_table    (ptable),
-      .i_seq      ('0),
-      .i_trim_req ('0),
-      .i_trim_fac (default_trim_fac()),
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_event_inc  (event_inc),
+      .i_win_start  (win_start),
+      .i_cfg        (cfg),
+      .i_table      (ptable),
+      .i_seq        ('0),
+      .i_trim_req   ('0),
+      .i_trim_fac   (default_trim_fac()),
       .i_table_ratio(table_ratio),
-      .i_settled  (settled),
-      .i_busy     (busy),
-      .i_gated    (1'b0),
-      .i_stretch  (stretch),
-      .i_work_pend(work_pend),
-      .i_temp     (temp),
-      .i_cap_corr ('0),
-      .i_tick_pp  (tick_pp),
-      .i_tick_valid(tick_valid),
-      .o_p1us     (p1us),
-      .o_p10      (p10),
-      .o_p100     (p100),
-      .o_p1ms     (p1ms),
-      .o_util     (util),
-      .o_p100b    (p100b),
-      .o_ppb      (ppb),
-      .o_pp       (pp),
-      .o_pp_valid (pp_valid),
-      .o_result   (result)
+      .i_settled    (settled),
+      .i_busy       (busy),
+      .i_gated      (1'b0),
+      .i_stretch    (stretch),
+      .i_work_pend  (work_pend),
+      .i_temp       (temp),
+      .i_cap_corr   ('0),
+      .i_tick_pp    (tick_pp),
+      .i_tick_valid (tick_valid),
+      .o_p1us       (p1us),
+      .o_p10        (p10),
+      .o_p100       (p100),
+      .o_p1ms       (p1ms),
+      .o_util       (util),
+      .o_p100b      (p100b),
+      .o_ppb        (ppb),
+      .o_pp         (pp),
+      .o_pp_valid   (pp_valid),
+      .o_result     (result)
   );
 
   initial clk = 1'b0;
@@ -176,7 +176,7 @@ module tb_est;
   int          cycle;
   bit          rst_prev;
   bit          aligned;
-  int unsigned window_count                                        [N_EVENT];
+  int unsigned window_count                                                           [N_EVENT];
   int          prev_settled;
   int          prev_temp;
   int          stretch_left;
@@ -188,9 +188,9 @@ module tb_est;
 
   bit          pending;
   int          due_cycle;
-  int          expect_fixed                                        [  N_OUT];
-  real         expect_real                                         [  N_OUT];
-  int          held                                                [  N_OUT];
+  int          expect_fixed                                                           [  N_OUT];
+  real         expect_real                                                            [  N_OUT];
+  int          held                                                                   [  N_OUT];
   // boxcar: P100B due at a block end, and the value shown until then
   bit          box_pending;
   int          box_due;
@@ -199,12 +199,12 @@ module tb_est;
   int          box_checks;
   int          box_hold_checks;
   int          box_cut;
-  real         ewma_slack                                          [  N_OUT];
+  real         ewma_slack                                                             [  N_OUT];
 
   phase_e      phase;
   int          phase_left;
   int          level16;  // activity level in 1/16 events per cycle
-  int          steady_level                                        [N_EVENT];
+  int          steady_level                                                           [N_EVENT];
 
   int          errors;
   int          windows_checked;
@@ -289,7 +289,9 @@ module tb_est;
   endtask
 
   task automatic draw_act_init();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: cfg.act_init = '0;
       1: cfg.act_init = ACT_W'(PRED_ACT_INIT);
       2: cfg.act_init = ACT_W'($urandom);
@@ -524,8 +526,14 @@ module tb_est;
     end else begin
       box_hold_checks++;
       if (int'(p100b) != box_held) begin
-        fail($sformatf("P100B changed to %0d outside its result cycle (holds %0d%s)", p100b,
-                       box_held, box_pending ? $sformatf(", due in cycle %0d", box_due) : ""));
+        fail($sformatf(
+             "P100B changed to %0d outside its result cycle (holds %0d%s)",
+             p100b,
+             box_held,
+             box_pending ? $sformatf(
+                 ", due in cycle %0d", box_due
+             ) : ""
+             ));
       end
     end
   endtask
@@ -861,14 +869,14 @@ module tb_est;
     @(negedge clk);
     cycle++;
     check_outputs();
-    rst_n     = !reset;
-    win_start = start;
-    settled   = pstate_t'(state);
-    event_inc = '0;
+    rst_n        = !reset;
+    win_start    = start;
+    settled      = pstate_t'(state);
+    event_inc    = '0;
     event_inc[0] = 4'(count / int'(WINDOW_CYCLES) + ((pos < count % int'(WINDOW_CYCLES)) ? 1 : 0));
-    stretch   = 1'b0;
-    busy      = 1'b0;
-    work_pend = 1'b1;
+    stretch      = 1'b0;
+    busy         = 1'b0;
+    work_pend    = 1'b1;
     account();
     rst_prev = rst_n;
   endtask
@@ -987,7 +995,7 @@ module tb_est;
     bit pred_reached;
 
     if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
-    windows_run = 1'b0;
+    windows_run  = 1'b0;
 
     cfg.k_act    = EWMA_SHIFT_W'(1);
     cfg.act_init = ACT_W'(PRED_ACT_INIT);
@@ -1054,21 +1062,26 @@ module tb_est;
         "tb_est: %0d windows checked bit for bit (%0d values, %0d hold cycles, %0d reset cycles)",
         windows_checked, exact_checks, hold_checks, reset_checks);
     $display("tb_est: %0d lists cut by reset", lists_cut);
-    $display("tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d windows entered into the activity, %0d table moves",
-             pred_checks, est_pred_cover(0), est_pred_cover(1));
-    $display("tb_est: %0d window ends dropped held windows for a stretch, %0d for an idle window (%0d idle windows), %0d stretched windows entered into PPB as predicted",
-             est_pred_cover(2), est_pred_cover(5), est_pred_cover(4), est_pred_cover(3));
-    $display("tb_est: tables from ACT_INIT %0d, from the single activity with no state fresh %0d, with a filled state %0d, with a fill decided by a tie %0d; %0d entries ended other states' freshness",
-             est_pred_cover(6), est_pred_cover(9), est_pred_cover(8), est_pred_cover(10),
-             est_pred_cover(7));
-    $display("tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
-             box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
+    $display(
+        "tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d windows entered into the activity, %0d table moves",
+        pred_checks, est_pred_cover(0), est_pred_cover(1));
+    $display(
+        "tb_est: %0d window ends dropped held windows for a stretch, %0d for an idle window (%0d idle windows), %0d stretched windows entered into PPB as predicted",
+        est_pred_cover(2), est_pred_cover(5), est_pred_cover(4), est_pred_cover(3));
+    $display(
+        "tb_est: tables from ACT_INIT %0d, from the single activity with no state fresh %0d, with a filled state %0d, with a fill decided by a tie %0d; %0d entries ended other states' freshness",
+        est_pred_cover(6), est_pred_cover(9), est_pred_cover(8), est_pred_cover(10),
+        est_pred_cover(7));
+    $display(
+        "tb_est: P100B %0d results bit for bit in their cycle (%0d blocks, %0d clamped), %0d hold cycles, %0d results cut by reset",
+        box_checks, est_dpi_box_cover(0), est_dpi_box_cover(1), box_hold_checks, box_cut);
     $display("tb_est: real model, %0d values within 0.5%% (worst %f%%), %0d under the floor",
              rel_checks, worst_rel * 100.0, abs_checks);
     $display(
         "tb_est: the floor is 200 x the bound (P1us 6 mW, EWMA 7 + 2^(k+4) / M mW, U10 2 + 2^(k+4) / M)");
-    $display("tb_est: %0d used windows with work pending in part of their cycles, busy share set at %0d block ends (%0d jumps), U now %0d",
-             est_pred_cover(11), est_pred_cover(12), est_pred_cover(13), est_pred_share());
+    $display(
+        "tb_est: %0d used windows with work pending in part of their cycles, busy share set at %0d block ends (%0d jumps), U now %0d",
+        est_pred_cover(11), est_pred_cover(12), est_pred_cover(13), est_pred_share());
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
     if (windows_run && (est_pred_cover(11) == 0 || est_pred_cover(12) == 0)) begin
       fail("no partly busy window entered or no block set the busy share");
