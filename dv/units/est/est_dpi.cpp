@@ -38,6 +38,9 @@ alb::PredTable expect_table, expect_work, tick_table, tick_next;
 bool move_pending = false, tick_pending = false, ppb_pending = false;
 uint64_t move_due = 0, ppb_due = 0;
 uint32_t expect_ppb = 0, ppb_next = 0;
+int32_t expect_block_error = 0, block_error_next = 0;
+uint64_t block_errors = 0, block_errors_negative = 0;  // block ends with EB not 0, below 0
+uint64_t group_restarts = 0, group_partial = 0, group_saturated = 0;
 
 }  // namespace
 
@@ -200,6 +203,7 @@ void est_pred_reset() {
   expect_table = expect_work = tick_table = tick_next = alb::PredTable();
   move_pending = tick_pending = ppb_pending = false;
   expect_ppb = ppb_next = 0;
+  expect_block_error = block_error_next = 0;
   pred_windows = 0;
   pred_pos = 0;
   pred_started = false;
@@ -248,6 +252,10 @@ void est_pred_window(int k_act, int pstate) {
   const uint32_t x = t.steady && tick_table.valid ? tick_table.pp[w.pstate] : w.p1us;
   if (pred_box.window(x)) {
     ppb_next = pred_box.p100b();
+    // The boxcar of P1us has already taken this window in est_dpi_window
+    block_error_next = est_ref::block_error(pred_box.block_sum(), boxcar.block_sum());
+    if (block_error_next != 0) block_errors++;
+    if (block_error_next < 0) block_errors_negative++;
     ppb_due = w.cycle + alb::kPredBoxLatency - 1;
     ppb_pending = true;
   }
@@ -262,6 +270,9 @@ void est_pred_window(int k_act, int pstate) {
     move_pending = true;
     move_due = w.cycle + alb::kPredMoveLatency - 1;
   }
+  if (t.group_restarted) group_restarts++;
+  if (t.group_entered && t.group_count < alb::kGroupWindows) group_partial++;
+  if (t.group_entered && t.a_busy == 0xFFFFFF) group_saturated++;
   if (t.dropped && !t.idle) pred_dropped++;
   if (t.dropped && t.idle) pred_idle_dropped++;
   if (t.box_stretched) pred_box_stretched++;
@@ -305,6 +316,7 @@ void est_pred_cycle(int aligned, int win_start, int settled, int busy, int stret
   if (ppb_pending && pred_cycle == ppb_due) {
     ppb_pending = false;
     expect_ppb = ppb_next;
+    expect_block_error = block_error_next;
   }
   if (tick_pending) {
     tick_pending = false;
@@ -323,17 +335,21 @@ void est_pred_tick() {
 int est_pred_pp(int q) { return static_cast<int>(expect_table.pp[q & 15]); }
 int est_pred_valid() { return expect_table.valid ? 1 : 0; }
 int est_pred_ppb() { return static_cast<int>(expect_ppb); }
+int est_pred_block_error() { return static_cast<int>(expect_block_error); }
 int est_pred_share() { return static_cast<int>(share.u()); }
 int est_pred_activity() { return static_cast<int>(predictor.activity()); }
 int est_pred_state_activity(int q) { return static_cast<int>(predictor.state_activity(static_cast<unsigned>(q) & 15)); }
 int est_pred_age(int q) { return static_cast<int>(predictor.age(static_cast<unsigned>(q) & 15)); }
 int est_pred_held() { return static_cast<int>(predictor.held()); }
-// item: 0 windows entered into the activity, 1 table moves that changed it, 2 window ends at which
+// item: 0 groups entered into the activity, 1 table moves that changed it, 2 window ends at which
 // a stretched window dropped held-back windows, 3 stretched windows entered into PPB as predicted,
 // 4 idle windows, 5 window ends at which an idle window dropped held-back windows, 6 tables formed
 // from ACT_INIT, 7 entries that ended the freshness of other states, 8 tables with a state filled
 // from another, 9 tables from the single activity with no state fresh, 10 tables with a fill
-// decided by a tie
+// decided by a tie, 11 used windows with work pending in part of their cycles, 12 and 13 busy share
+// updates and jumps, 14 block ends with EB not 0, 15 with EB below 0, 16 adds that emptied the
+// sums of another state, 17 groups that entered with fewer than ten windows, 18 groups that
+// entered with their activity per busy cycle saturated
 int est_pred_cover(int item) {
   switch (item) {
     case 0: return static_cast<int>(pred_used);
@@ -349,6 +365,11 @@ int est_pred_cover(int item) {
     case 11: return static_cast<int>(pred_partial);
     case 12: return static_cast<int>(share.updates());
     case 13: return static_cast<int>(share.jumps());
+    case 14: return static_cast<int>(block_errors);
+    case 15: return static_cast<int>(block_errors_negative);
+    case 16: return static_cast<int>(group_restarts);
+    case 17: return static_cast<int>(group_partial);
+    case 18: return static_cast<int>(group_saturated);
     default: return static_cast<int>(pred_tie);
   }
 }

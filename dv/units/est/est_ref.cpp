@@ -133,10 +133,16 @@ uint32_t box_p100b(uint64_t bx) {
   return static_cast<uint32_t>(std::min<uint64_t>((bx * kBoxScale) >> 19, kPowerMax));
 }
 
+int32_t block_error(uint32_t x_sum, uint32_t p_sum) {
+  const int64_t diff = int64_t{x_sum & 0xFFFFFF} - int64_t{p_sum & 0xFFFFFF};
+  return static_cast<int32_t>(floor_div_pow2(diff, kBlockErrorShift));
+}
+
 void Boxcar::reset() {
   for (int b = 0; b < kBoxBlocks; b++) sums_[b] = 0;
   slot_ = 0;
   acc_ = 0;
+  block_sum_ = 0;
   windows_ = 0;
   p100b_ = 0;
 }
@@ -146,6 +152,7 @@ bool Boxcar::window(uint32_t p1us) {
   acc_ = (acc_ + p1us) & 0xFFFFFF;
   if (k % 10 != 8) return false;
   sums_[slot_] = acc_;
+  block_sum_ = acc_;
   slot_ = (slot_ + 1) % kBoxBlocks;
   acc_ = 0;
   uint64_t bx = 0;

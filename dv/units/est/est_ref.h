@@ -121,6 +121,7 @@ class Boxcar {
   // and then p100b() is the new value.
   bool window(uint32_t p1us);
   uint32_t p100b() const { return p100b_; }
+  uint32_t block_sum() const { return block_sum_; }  // of the latest block
   uint64_t windows() const { return windows_; }
   uint32_t clamps() const { return clamps_; }
   uint32_t blocks() const { return blocks_; }
@@ -129,21 +130,28 @@ class Boxcar {
   uint32_t sums_[kBoxBlocks];
   int slot_;
   uint32_t acc_;
+  uint32_t block_sum_;
   uint64_t windows_;
   uint32_t p100b_;
   uint32_t clamps_ = 0;  // kept across resets, like the coverage
   uint32_t blocks_ = 0;
 };
 
+// Block error of the cap at a block end, EB = floor((XS - PS) / 16), with XS the
+// block sum of the PPB input and PS that of P1us, both 24 bits. EB shows with PPB.
+constexpr unsigned kBlockErrorShift = 4;
+
+int32_t block_error(uint32_t x_sum, uint32_t p_sum);
+
 // Busy share U of the power prediction, UQ1.15. Blocks are those of the boxcar. A block counts
 // when it holds ten windows and none of them had work pending in no cycle. At the end of a block
 // that counts, v = min(floor(BS x 8389 / 2^10), 2^15) from the block's busy cycles BS; U loads v
-// at the first such block after reset and whenever |v - U| > floor(U / 8), and otherwise steps
+// at the first such block after reset and whenever |v - U| > floor(U / 4), and otherwise steps
 // by floor((v - U) / 8).
 constexpr uint32_t kShareOne = 1u << 15;
 constexpr uint32_t kShareScale = 8389;
 constexpr unsigned kShareShift = 3;
-constexpr unsigned kShareJump = 3;
+constexpr unsigned kShareJump = 2;
 
 class BusyShare {
  public:

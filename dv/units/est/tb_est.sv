@@ -74,6 +74,7 @@ module tb_est;
   import "DPI-C" function int est_pred_pp(input int q);
   import "DPI-C" function int est_pred_valid();
   import "DPI-C" function int est_pred_ppb();
+  import "DPI-C" function int est_pred_block_error();
   import "DPI-C" function int est_pred_cover(input int item);
   import "DPI-C" function int est_pred_age(input int q);
   import "DPI-C" function void est_pred_tick();
@@ -124,6 +125,7 @@ module tb_est;
   util_t         util;
   power_t        p100b;
   power_t        ppb;
+  block_err_t    block_err;
   pred_table_t   pp;
   logic          pp_valid;
   logic          result;
@@ -159,6 +161,7 @@ module tb_est;
       .o_util       (util),
       .o_p100b      (p100b),
       .o_ppb        (ppb),
+      .o_block_err  (block_err),
       .o_pp         (pp),
       .o_pp_valid   (pp_valid),
       .o_result     (result)
@@ -395,11 +398,13 @@ module tb_est;
   endtask
 
   // Stretch and transition bursts, so that windows are held, held and stretched, or neither.
-  // Work pending dips for a few cycles between kernels, and now and then for a window or more.
+  // Work pending dips for a few cycles between kernels, and outside the calm stretches now and
+  // then for a window or more. A calm stretch lasts ten to sixty windows, so that whole groups
+  // of used windows form and enter.
   task automatic drive_flags();
     if (calm_left == 0) begin
       calm      = !calm;
-      calm_left = calm ? $urandom_range(12000, 2000) : $urandom_range(4000, 400);
+      calm_left = calm ? $urandom_range(24000, 4000) : $urandom_range(4000, 400);
     end
     calm_left--;
     if (!calm && stretch_left == 0 && $urandom_range(999) == 0) begin
@@ -407,7 +412,8 @@ module tb_est;
     end
     if (!calm && busy_left == 0 && $urandom_range(3999) == 0) busy_left = $urandom_range(200, 1);
     if (dip_left == 0 && $urandom_range(499) == 0) begin
-      dip_left = ($urandom_range(9) == 0) ? $urandom_range(1200, 300) : $urandom_range(8, 1);
+      dip_left = (!calm && $urandom_range(4) == 0) ? $urandom_range(1200, 300) :
+          $urandom_range(8, 1);
     end
     stretch   = stretch_left != 0;
     busy      = busy_left != 0;
@@ -539,8 +545,9 @@ module tb_est;
   endtask
 
   // PREDICTED TABLE
-  // The table, its valid bit and PPB against the fixed-point model in every cycle. No transition
-  // or gating reaches this bench, so a window is used when its P-state held in all its cycles.
+  // The table, its valid bit, PPB and the block error against the fixed-point model in every
+  // cycle. No transition or gating reaches this bench, so a window is used when its P-state held
+  // in all its cycles.
   int pred_checks = 0;
 
   task automatic check_pred();
@@ -555,6 +562,9 @@ module tb_est;
     end
     if (ppb !== power_t'(est_pred_ppb())) begin
       fail($sformatf("PPB is %0d, fixed-point model %0d", ppb, est_pred_ppb()));
+    end
+    if (block_err !== block_err_t'(est_pred_block_error())) begin
+      fail($sformatf("block error is %0d, reference %0d", block_err, est_pred_block_error()));
     end
   endtask
 
@@ -776,9 +786,11 @@ module tb_est;
   endtask
 
   // AGE CASES
-  // A load held at two neighbouring states keeps both fresh. Then an idle gap of a given number of
-  // cap ticks (ten windows each) walks the settled state down, and a launch at another activity
-  // follows. The last gap starts at reset. The table is compared with the model in every cycle, so the ages show through the
+  // A load held at two neighbouring states for a whole group of ten windows each in turn keeps
+  // both fresh. Then an idle gap of a given number of cap ticks (ten windows each) walks the
+  // settled state down, and a launch at another activity follows. The last gap starts at reset.
+  // Every case is a whole number of groups long, so each load group lines up with a group of the
+  // estimator. The table is compared with the model in every cycle, so the ages show through the
   // fill of the first tables after the launch.
   localparam int N_AGE_GAP = 6;
   localparam int TICK_WINDOWS = 10;
@@ -822,16 +834,16 @@ module tb_est;
     for (int g = 0; g < N_AGE_GAP; g++) begin
       low  = $urandom_range(5, 2);
       high = $urandom_range(15, 9);
-      // held load at P6 and P7, visited in turn within every tick, and a drain with work
-      // pending; the last case boots idle from reset instead, on ACT_INIT
+      // held load at P6 and P7, a group each in turn, and a drain with work pending that is too
+      // short to enter; the last case boots idle from reset instead, on ACT_INIT
       if (g == N_AGE_GAP - 1) begin
         repeat (3) age_tick(1'b1, 1'b0, 0, 1'b1, 6);
       end else begin
         for (int t = 0; t < 4; t++) begin
-          age_windows(6, 6, high, 1'b1);
-          age_windows(4, 7, high, 1'b1);
+          age_windows(TICK_WINDOWS, 6, high, 1'b1);
+          age_windows(TICK_WINDOWS, 7, high, 1'b1);
         end
-        age_windows(3, 6, low, 1'b1);
+        age_windows(TICK_WINDOWS, 6, low, 1'b1);
       end
       // the gap walks from P6 to P3
       for (int w = 0; w < age_gaps[g] * TICK_WINDOWS; w++) begin
@@ -848,7 +860,7 @@ module tb_est;
       $display("tb_est: idle gap of %0d ticks, %0d states fresh at its end", age_gaps[g],
                age_gap_fresh[g]);
     end
-    // The last window to enter before a gap enters at the gap's first window end, so once the
+    // The last group to enter before a gap enters before the gap's first window end, so once the
     // gap's own window ends have passed, every age is at least the gap's length in ticks.
     for (int g = 0; g < N_AGE_GAP; g++) begin
       if ((age_gaps[g] > PRED_FRESH) != (age_gap_fresh[g] == 0)) begin
@@ -859,9 +871,10 @@ module tb_est;
 
   // BAND CASES
   // Counter 0 alone with a weight of 2^12, so s is its count, and a ratio of 512 at P6 and P7, so
-  // a_k is twice the count. With k_act 0 every entry replaces A[p], and a step from 1,600 to 1,800
-  // moves A[7] by exactly 1,600 x 32 / 256. That step must leave P6 fresh, and a step to 1,801
-  // must end its freshness, which shows in PP[6] once P6 takes the fill from P7.
+  // a_k is twice the count. Work is pending in every cycle and each load covers a whole group, so
+  // a group enters with the a_k of its windows. With k_act 0 every entry replaces A[p], and a step
+  // from 1,600 to 1,800 moves A[7] by exactly 1,600 x 32 / 256. That step must leave P6 fresh, and
+  // a step to 1,801 must end its freshness, which shows in PP[6] once P6 takes the fill from P7.
   localparam int BAND_RATIO = 512;
   localparam int BAND_BASE = 800;  // count of a window at P7, a_k = 1,600
 
@@ -901,16 +914,89 @@ module tb_est;
     cfg.k_act     = '0;
     for (int step = 0; step < 2; step++) begin
       repeat (3) band_tick(1'b1, 1'b0, 0, 0, 6);
-      band_windows(8, 6, BAND_BASE / 2);
-      band_windows(8, 7, BAND_BASE);
+      band_windows(TICK_WINDOWS, 6, BAND_BASE / 2);
+      band_windows(TICK_WINDOWS, 7, BAND_BASE);
       kills_before = est_pred_cover(7);
-      band_windows(8, 7, BAND_BASE + BAND_BASE / 8 + step);
-      band_windows(4, 6, BAND_BASE / 2);
+      band_windows(TICK_WINDOWS, 7, BAND_BASE + BAND_BASE / 8 + step);
+      band_windows(TICK_WINDOWS, 6, BAND_BASE / 2);
       kills[step] = est_pred_cover(7) - kills_before;
       $display("tb_est: A[7] step of %0d over a band of %0d, %0d other states made stale",
                2 * (BAND_BASE / 8 + step), 2 * BAND_BASE / 8, kills[step]);
     end
     if (kills[0] != 0 || kills[1] == 0) fail("a band case was not placed in the model");
+  endtask
+
+  // GROUP CASES
+  // Every counter at one level and weight 0xFFFF, k_act 0, and loads that line up with the groups
+  // of the estimator. A window with a transition in its first cycle is not used but drops nothing,
+  // so it sets how many windows a group holds. The last windows of the run only let the closes
+  // before them happen.
+  localparam int GROUP_LOW = 4;  // events per cycle on every counter
+  localparam int GROUP_FULL = 15;
+  localparam int GROUP_FEW_BUSY = 50;  // cycles with work pending, so that ab saturates
+  localparam int GROUP_ENTRIES = 3;
+
+  task automatic group_tick(bit reset, int pos, int state, int level, int pend_cycles, bit moving);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    rst_n     = !reset;
+    win_start = !reset && pos == 0;
+    settled   = pstate_t'(state);
+    for (int i = 0; i < N_EVENT; i++) event_inc[i] = 4'(level);
+    stretch   = 1'b0;
+    busy      = moving && pos == 0;
+    work_pend = pos < pend_cycles;
+    account();
+    rst_prev = rst_n;
+  endtask
+
+  // The first `moving` windows hold a transition.
+  task automatic group_windows(int windows, int state, int level, int pend_cycles, int moving);
+    for (int w = 0; w < windows; w++) begin
+      for (int pos = 0; pos < int'(WINDOW_CYCLES); pos++) begin
+        group_tick(1'b0, pos, state, level, pend_cycles, w < moving);
+      end
+    end
+  endtask
+
+  task automatic run_groups();
+    int entered;
+    int partial;
+    int saturated;
+    int restarts;
+    int entered_before;
+    int saturated_before;
+    int restarts_before;
+    int partial_before;
+    ptable = default_pstate_table();
+    temp   = temp_t'(900);
+    for (int i = 0; i < N_EVENT; i++) cfg.weight[i] = '1;
+    cfg.k_act = '0;
+    entered_before = est_pred_cover(0);
+    restarts_before = est_pred_cover(16);
+    partial_before = est_pred_cover(17);
+    saturated_before = est_pred_cover(18);
+    repeat (3) group_tick(1'b1, -1, 7, 0, 0, 1'b0);
+    // seven windows of the group are used and do not enter, then eight that do
+    group_windows(TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, TICK_WINDOWS - GROUP_MIN + 1);
+    group_windows(TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, TICK_WINDOWS - GROUP_MIN);
+    // full activity with work pending in few cycles, which enters with ab saturated
+    group_windows(TICK_WINDOWS, 7, GROUP_FULL, GROUP_FEW_BUSY, 0);
+    // five windows at P6, then five at P7, whose first add empties the sums
+    group_windows(TICK_WINDOWS / 2, 6, GROUP_LOW, WINDOW_CYCLES, 0);
+    group_windows(TICK_WINDOWS / 2, 7, GROUP_LOW, WINDOW_CYCLES, 0);
+    group_windows(2 * TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, 0);
+    entered   = est_pred_cover(0) - entered_before;
+    partial   = est_pred_cover(17) - partial_before;
+    saturated = est_pred_cover(18) - saturated_before;
+    restarts  = est_pred_cover(16) - restarts_before;
+    $display("tb_est: %0d groups entered, %0d with fewer than ten windows, %0d with ab saturated",
+             entered, partial, saturated);
+    $display("tb_est: %0d adds emptied the sums of another state", restarts);
+    if (entered != GROUP_ENTRIES || partial == 0 || saturated == 0 || restarts == 0) begin
+      fail("a group case was not placed in the model");
+    end
   endtask
 
   // STIMULUS COVERAGE
@@ -994,7 +1080,7 @@ module tb_est;
     bit windows_run;
     bit pred_reached;
 
-    if (!$value$plusargs("windows=%d", total_windows)) total_windows = 800;
+    if (!$value$plusargs("windows=%d", total_windows)) total_windows = 1600;
     windows_run  = 1'b0;
 
     cfg.k_act    = EWMA_SHIFT_W'(1);
@@ -1032,6 +1118,7 @@ module tb_est;
     else if ($test$plusargs("box")) run_box();
     else if ($test$plusargs("ages")) run_ages();
     else if ($test$plusargs("band")) run_band();
+    else if ($test$plusargs("groups")) run_groups();
     else begin
       windows_run = 1'b1;
       for (int segment = 0; segment < N_SEGMENT; segment++) begin
@@ -1063,7 +1150,7 @@ module tb_est;
         windows_checked, exact_checks, hold_checks, reset_checks);
     $display("tb_est: %0d lists cut by reset", lists_cut);
     $display(
-        "tb_est: predicted table, valid bit and PPB compared in %0d cycles, %0d windows entered into the activity, %0d table moves",
+        "tb_est: predicted table, valid bit, PPB and block error compared in %0d cycles, %0d groups entered into the activity, %0d table moves",
         pred_checks, est_pred_cover(0), est_pred_cover(1));
     $display(
         "tb_est: %0d window ends dropped held windows for a stretch, %0d for an idle window (%0d idle windows), %0d stretched windows entered into PPB as predicted",
@@ -1082,9 +1169,23 @@ module tb_est;
     $display(
         "tb_est: %0d used windows with work pending in part of their cycles, busy share set at %0d block ends (%0d jumps), U now %0d",
         est_pred_cover(11), est_pred_cover(12), est_pred_cover(13), est_pred_share());
+    $display(
+        "tb_est: block error not 0 at %0d block ends (%0d below 0); %0d adds emptied the sums of another state, %0d groups entered with fewer than ten windows",
+        est_pred_cover(14), est_pred_cover(15), est_pred_cover(16), est_pred_cover(17));
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
     if (windows_run && (est_pred_cover(11) == 0 || est_pred_cover(12) == 0)) begin
       fail("no partly busy window entered or no block set the busy share");
+    end
+    if (windows_run && (est_pred_cover(
+            14
+        ) == 0 || est_pred_cover(
+            15
+        ) == 0 || est_pred_cover(
+            16
+        ) == 0 || est_pred_cover(
+            17
+        ) == 0)) begin
+      fail("no block error of each sign, group restart or partial group was reached");
     end
     // A table with no state fresh after an entry needs a gap of over FRESH ticks, which only the
     // age cases place.
