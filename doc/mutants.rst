@@ -447,6 +447,17 @@ in the table. The seven rows of the prediction were then run with
 Every test passed on the snapshot, and the summary was ``1 equivalent, 6
 killed; 2 waivers; 163 s``, the same results as before.
 
+The activity per group of ten windows moved the lines of M73, M102 and
+M103 of alb_est_pred.sv down by 51 and the line of M70 of alb_est_box.sv
+down by 3, and their numbers were updated in the table. No row's line was
+gone, and the widened divider in alb_est_busy_div holds no row. With
+``python3 scripts/mutants.py run --ids '^M(70|102|103)$' --proof-rows all
+--jobs 3`` under the team simulator, every test passed on the snapshot,
+M70 was proved equivalent and M102 and M103 were killed by ``est_seed1``,
+in 18 s. The proof of M73 was run alone with eqy on a copy of the changed
+RTL with the row applied and passed in 209 s. Its test, ``cap_floor``, is a
+top-level line and was not run with this change.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -742,7 +753,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - dvfs_random_1
      - killed
    * - M70
-     - alb_est_box.sv:66
+     - alb_est_box.sv:69
      - data
      - est_boxcar
      - equivalent
@@ -752,7 +763,7 @@ killed; 2 waivers; 163 s``, the same results as before.
      - cap_floor
      - killed
    * - M73
-     - alb_est_pred.sv:382
+     - alb_est_pred.sv:433
      - control
      - cap_floor
      - equivalent
@@ -887,12 +898,12 @@ killed; 2 waivers; 163 s``, the same results as before.
      - est_pred_band
      - killed
    * - M102
-     - alb_est_pred.sv:614
+     - alb_est_pred.sv:665
      - control
      - est_seed1
      - killed
    * - M103
-     - alb_est_pred.sv:427
+     - alb_est_pred.sv:478
      - data
      - est_seed1
      - killed
