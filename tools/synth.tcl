@@ -28,11 +28,11 @@ link_design $top
 read_sdc $sdc_file
 
 # BUILD
-# The build aims at a setup uncertainty of 250 ps, the constraints' 50 ps and a guard band of
-# 200 ps, because its area recovery leaves adder paths up to about 180 ps later in the timing
-# report than in its own layout estimate. The constraints are then read again, so the reports
-# time against them alone.
-set_clock_uncertainty -setup 250 [all_clocks]
+# The build aims at a setup uncertainty of 300 ps, the constraints' 50 ps and a guard band of
+# 250 ps, because its area recovery leaves adder paths up to about 250 ps later in the timing
+# report than in its own layout estimate (a ripple chain in the hash round at 200 ps). The
+# constraints are then read again, so the reports time against them alone.
+set_clock_uncertainty -setup 300 [all_clocks]
 synthesize -stages $out_dir/stages
 read_sdc $sdc_file
 
