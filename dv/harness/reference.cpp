@@ -20,39 +20,90 @@ void PredReference::miss(const char *what, double fixed, double real) {
   first = text;
 }
 
+// An entry of the activity: a window under the per-window law, a group under the group law
+void PredReference::enter(const alb::Model &model, const alb::PredTrace &t, double x) {
+  const unsigned shift = (model.active_word(ALB_EST_K) >> 16) & 15;
+  const double weight = std::ldexp(1.0, -static_cast<int>(shift));
+  a_real_ = seen_ ? a_real_ + (x - a_real_) * weight : x;
+  seen_ = true;
+  const double a = model.predictor().activity();
+  const double slack = 0.0005 * a_real_ + 3.0;
+  worst_a = std::max(worst_a, std::fabs(a - a_real_) / slack);
+  if (std::fabs(a - a_real_) > slack) miss("activity", a, a_real_);
+
+  // Per-state activity of the entering state, and the states that it scaled
+  if (!alb::pred_law().per_state) return;
+  const unsigned p = t.state;
+  const double before = a_state_real_[p];
+  a_state_real_[p] = t.state_loaded ? x : before + (x - before) * weight;
+  state_seen_[p] = true;
+  if (alb::pred_law().scale && before > 0)
+    for (unsigned q = 0; q < alb::kPredStates; q++)
+      if ((t.changed >> q) & 1) a_state_real_[q] *= a_state_real_[p] / before;
+  const double state_slack = 0.0005 * a_state_real_[p] + 3.0;
+  worst_a = std::max(worst_a, std::fabs(t.a_state - a_state_real_[p]) / state_slack);
+  if (std::fabs(t.a_state - a_state_real_[p]) > state_slack) miss("state activity", t.a_state, a_state_real_[p]);
+}
+
 void PredReference::step(const alb::Model &model) {
   const alb::PredTrace &t = model.predictor().trace();
   if (t.cycle == last_cycle_ || t.cycle == 0) return;
   last_cycle_ = t.cycle;
-  const bool busy_law = alb::pred_law().busy;
-  if (t.window_used) {
-    double x = double(t.s) * 1024.0 / double(t.ratio);
-    if (busy_law) x *= double(alb::kWindowCycles) / double(t.busy_window);
-    const unsigned shift = (model.active_word(ALB_EST_K) >> 16) & 15;
-    a_real_ = seen_ ? a_real_ + (x - a_real_) / std::ldexp(1.0, static_cast<int>(shift)) : x;
-    seen_ = true;
-    windows++;
-    const double a = model.predictor().activity();
-    const double slack = 0.0005 * a_real_ + 3.0;
-    worst_a = std::max(worst_a, std::fabs(a - a_real_) / slack);
-    if (std::fabs(a - a_real_) > slack) miss("activity", a, a_real_);
+  const alb::PredLaw &law = alb::pred_law();
+  const double window = alb::kWindowCycles;
 
-    // Per-state activity of the entering window's state, and the states that it scaled
-    if (alb::pred_law().per_state) {
-      const unsigned p = t.state;
-      const double before = a_state_real_[p];
-      a_state_real_[p] = t.state_loaded ? x : before + (x - before) / std::ldexp(1.0, static_cast<int>(shift));
-      state_seen_[p] = true;
-      if (alb::pred_law().scale && before > 0)
-        for (unsigned q = 0; q < alb::kPredStates; q++)
-          if ((t.changed >> q) & 1) a_state_real_[q] *= a_state_real_[p] / before;
-      const double state_slack = 0.0005 * a_state_real_[p] + 3.0;
-      worst_a = std::max(worst_a, std::fabs(t.a_state - a_state_real_[p]) / state_slack);
-      if (std::fabs(t.a_state - a_state_real_[p]) > state_slack) miss("state activity", t.a_state, a_state_real_[p]);
+  if (!law.group && t.window_used) {
+    double x = double(t.s) * 1024.0 / double(t.ratio);
+    if (law.busy) x *= window / double(t.busy_window);
+    windows++;
+    enter(model, t, x);
+  }
+
+  if (law.group) {
+    // Close of group g at the end of window 10g + 10 + hold, before that window end's add
+    const uint64_t k = t.index;
+    const bool close = k >= alb::kGroupWindows + law.hold && (k - law.hold) % alb::kGroupWindows == 0;
+    const uint64_t closing = close ? (k - law.hold) / alb::kGroupWindows - 1 : 0;
+    const bool due = close && group_count_ >= alb::kGroupMin && group_busy_ > 0 && group_id_ == closing;
+    if (due != t.group_entered) miss("group entry", t.group_entered, due);
+    if (due && t.group_entered) {
+      if (t.group_count != group_count_ || t.state != group_state_ || t.entered_index != closing * alb::kGroupWindows)
+        miss("group count", t.group_count, group_count_);
+      groups++;
+      enter(model, t, group_x_ * window / group_busy_);
+    }
+    if (close) group_count_ = 0;
+
+    // The window that entered is added; sums of another group or state are emptied first
+    if (t.accumulated) {
+      const uint64_t id = t.acc_index / alb::kGroupWindows;
+      const bool restart = group_count_ > 0 && (id != group_id_ || t.acc_state != group_state_);
+      if (restart != t.group_restarted) miss("group restart", t.group_restarted, restart);
+      if (restart || group_count_ == 0) {
+        group_x_ = 0;
+        group_busy_ = 0;
+        group_count_ = 0;
+      }
+      group_id_ = id;
+      group_state_ = t.acc_state;
+      group_x_ += double(t.acc_s) * 1024.0 / double(t.acc_ratio);
+      group_busy_ += t.acc_busy;
+      group_count_++;
+      windows++;
     }
   }
+
+  // EB of the block against its windows' x and P1us
+  block_x_ += t.x;
+  if (t.block_end) {
+    const double real = (double(block_x_) - double(t.block_p1us)) / 16.0;
+    block_errors++;
+    if (!(t.block_error <= real && t.block_error > real - 1.0)) miss("EB", t.block_error, real);
+    block_x_ = 0;
+  }
+
   // Busy share: a real EWMA of v / 32768, loaded where the fixed-point U loaded
-  if (busy_law && t.block_counted) {
+  if (law.busy && t.block_counted) {
     const double v = double(t.busy_sample) / alb::kBusyOne;
     u_real_ = t.busy_loaded ? v : u_real_ + (v - u_real_) / std::ldexp(1.0, alb::kBusyShift);
     blocks++;
@@ -60,8 +111,8 @@ void PredReference::step(const alb::Model &model) {
   if (t.formed) {
     tables++;
     for (unsigned q = 0; q < alb::kPredStates; q++) {
-      // Before the first entering window the single activity is ACT_INIT, an exact register value
-      const bool own = alb::pred_law().per_state && t.source[q] < alb::kPredStates;
+      // Before the first entry the single activity is ACT_INIT, an exact register value
+      const bool own = law.per_state && t.source[q] < alb::kPredStates;
       const double a_q = own ? a_state_real_[t.source[q]] : (t.from_act_init ? double(t.a) : a_real_);
       const double dyn = q >= 2 ? a_q * t.ratio_q[q] * t.v2_q[q] * u_real_ / std::ldexp(1.0, 25) : 0.0;
       const double real = std::min(dyn + double(t.lt) * t.vleak[q] / 32768.0, 1048575.0);
@@ -72,12 +123,13 @@ void PredReference::step(const alb::Model &model) {
   }
 }
 
-void PredReference::tick(uint32_t budget, uint32_t ppb, uint32_t p100b, const alb::PredTable &table,
-                         const alb::PredCapState &before, const alb::PredCapState &after, int kp, int ki,
-                         unsigned eshift) {
+void PredReference::tick(uint32_t budget, uint32_t ppb, uint32_t p100b, int32_t block_error,
+                         const alb::PredTable &table, const alb::PredCapState &before,
+                         const alb::PredCapState &after, int kp, int ki, unsigned eshift) {
   if (!table.valid) return;
   ticks++;
-  const double e = std::clamp(double(ppb) - double(p100b), -32768.0, 32767.0);
+  const double raw = alb::pred_law().block_error ? double(block_error) : double(ppb) - double(p100b);
+  const double e = std::clamp(raw, -32768.0, 32767.0);
   const double scale = std::ldexp(1.0, -static_cast<int>(eshift) - 8);
   const double limit = std::floor(std::ldexp(budget, -static_cast<int>(alb::pred_law().clamp_shift)));
   const double corr = std::clamp(before.corr / 256.0 + ki * e * scale, -limit, limit);

@@ -90,16 +90,22 @@ class Reference {
 
 std::string reason_name(int reason);
 
-// Double-precision model of the predicted-power law. The activity is kept as a real EWMA of
-// s x 1024 / ratio x 400 / busy over the windows that the estimator used (per state as well under
-// the per-state law, which takes its freshness and fill decisions from the predictor's trace). U is a
-// real EWMA of v / 32768 over the blocks that counted, loaded where the fixed-point U loaded. Every
-// table formed is recomputed from them with the same temperature and factors, and with F x U; at
-// every cap tick the correction, E' and n are recomputed in real arithmetic from the fixed-point
-// error PPB - P100B and the state before the tick. Each check has its bound:
+// Double-precision model of the predicted-power law. The activity is kept as a real EWMA over the
+// groups that the estimator entered: each group's activity is (sum of s x 1024 / ratio) x 400 / (sum
+// of busy) over the same windows that the fixed-point model added to it, and the group rules (one
+// group and one state, GROUP_MIN windows, the close one window end after the last add) are applied
+// here again from the windows added. Per state as well under the per-state law, which takes its
+// freshness and fill decisions from the predictor's trace. With the group law off every used window
+// enters on its own with s x 1024 / ratio x 400 / busy. U is a real EWMA of v / 32768 over the blocks
+// that counted, loaded where the fixed-point U loaded. Every table formed is recomputed from them
+// with the same temperature and factors, and with F x U. EB is checked at every block end against
+// (sum of x - sum of P1us) / 16 of the block's windows. At every cap tick the correction, E' and n
+// are recomputed in real arithmetic from the fixed-point error of the tick (EB, or PPB - P100B with
+// the block error off) and the state before the tick. Each check has its bound:
 //  - a: 0.05% of the real activity plus 3 units (the reciprocal's floor, the window floor and the
 //    EWMA floor);
 //  - PP: 0.1% of the real power plus 3 mW (a, the rounding of F and the two floors);
+//  - EB: the floor of the real quotient, below it by less than 1 mW;
 //  - I: 1/256 mW (the floor of the product); E': 1 mW plus 2/256 (the two products and the
 //    floor to whole mW);
 //  - n: 0.5 of the real count 10 (E' - PP[lo]) / (PP[hi] - PP[lo]) clamped to [0, 10].
@@ -107,18 +113,19 @@ class PredReference {
  public:
   // After every model step: takes a new window or table from the predictor's trace
   void step(const alb::Model &model);
-  // At B+16 of a cap tick, with the snapshot of B (budget, PPB, P100B, table) and the state
+  // At B+16 of a cap tick, with the snapshot of B (budget, PPB, P100B, EB, table) and the state
   // before and after the tick
-  void tick(uint32_t budget, uint32_t ppb, uint32_t p100b, const alb::PredTable &table, const alb::PredCapState &before,
-            const alb::PredCapState &after, int kp, int ki, unsigned eshift);
+  void tick(uint32_t budget, uint32_t ppb, uint32_t p100b, int32_t block_error, const alb::PredTable &table,
+            const alb::PredCapState &before, const alb::PredCapState &after, int kp, int ki, unsigned eshift);
 
-  uint64_t windows = 0, blocks = 0, tables = 0, ticks = 0, misses = 0;
+  uint64_t windows = 0, groups = 0, blocks = 0, block_errors = 0, tables = 0, ticks = 0, misses = 0;
   double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0;  // share of each bound used
   double drift = 0;  // largest |I - I_real| with I_real integrated in real arithmetic since reset
   std::string first;
 
  private:
   void miss(const char *what, double fixed, double real);
+  void enter(const alb::Model &model, const alb::PredTrace &t, double x);
   double a_real_ = 0;
   bool seen_ = false;
   std::array<double, alb::kPredStates> a_state_real_{};  // per-state law
@@ -126,6 +133,14 @@ class PredReference {
   uint64_t last_cycle_ = 0;
   double corr_real_ = 0;
   double u_real_ = 1.0;
+
+  // Group sums in real arithmetic
+  double group_x_ = 0;
+  unsigned group_busy_ = 0, group_count_ = 0, group_state_ = 0;
+  uint64_t group_id_ = 0;
+
+  // Block sum of x for EB
+  uint64_t block_x_ = 0;
 };
 
 }  // namespace harness

@@ -358,6 +358,7 @@ class ClosedLoop {
       model_.observe(ports.settled, in.instance_id);
       const uint32_t box_before = model_.power_box();
       const uint32_t ppb_before = model_.predictor().ppb();
+      const int32_t block_error_before = model_.predictor().block_error();
       const alb::PredTable table_before = model_.predictor().table();
       const alb::PredCapState pred_before = model_.pred_state();
       model_.step(in);
@@ -374,6 +375,7 @@ class ClosedLoop {
         tick_e_ = model_.budget_eff();
         tick_cycle_ = cycle;
         tick_ppb_ = ppb_before;
+        tick_block_error_ = block_error_before;
         tick_table_ = table_before;
         tick_pred_ = pred_before;
       }
@@ -386,7 +388,7 @@ class ClosedLoop {
       if (cycle == tick_cycle_ + kCmdSlot) {
         const uint32_t cfg = model_.active_word(ALB_CAP_CFG), gain = model_.active_word(ALB_CAP_GAIN);
         if (cfg & ALB_CAP_EN)
-          o.pred.tick(tick_e_, tick_ppb_, tick_box_, tick_table_, tick_pred_, model_.pred_state(),
+          o.pred.tick(tick_e_, tick_ppb_, tick_box_, tick_block_error_, tick_table_, tick_pred_, model_.pred_state(),
                       static_cast<int16_t>(gain & 0xFFFF), static_cast<int16_t>(gain >> 16), (cfg >> 4) & 15);
         if (cycle >= from) {
           const alb::PredCapState &st = model_.pred_state();
@@ -501,6 +503,7 @@ class ClosedLoop {
   uint32_t tick_box_ = 0, tick_e_ = 0;
   uint64_t tick_cycle_ = ~0ull >> 1;
   uint32_t tick_ppb_ = 0;
+  int32_t tick_block_error_ = 0;
   alb::PredTable tick_table_;
   alb::PredCapState tick_pred_;
   std::deque<std::pair<uint32_t, uint32_t>> apb_;
@@ -896,7 +899,8 @@ int main(int argc, char **argv) {
 
   // Cap law: the model's law unless an option sets a part of it. --law-busy=0 is the law of release
   // 1.5, --law=single predicts every state from the single activity, and --idle-rule=0 with --hold=1
-  // is the rule of release 1.4.
+  // is the rule of release 1.4. --group=0 --block-error=0 --busy-jump=3 with CAP_GAIN 0x19990000 is
+  // the law before the activity entered per group.
   alb::PredLaw law;
   law.busy = std::atoi(arg(argc, argv, "--law-busy", "1")) != 0;
   if (!law.busy) law.idle_low = alb::kIdleLowReleased;
@@ -940,6 +944,14 @@ int main(int argc, char **argv) {
   if (law.stretch_max > static_cast<unsigned>(kWindowCycles) || law.clamp_shift > 8 || law.stretch_quiet > 15) {
     std::printf("sweep: --stretch-max must be 0 to %d, --stretch-quiet 0 to 15 and --clamp-shift 0 to 8\n",
                 kWindowCycles);
+    return 2;
+  }
+  law.group = std::atoi(arg(argc, argv, "--group", law.group ? "1" : "0")) != 0;
+  law.block_error = std::atoi(arg(argc, argv, "--block-error", law.block_error ? "1" : "0")) != 0;
+  law.busy_jump =
+      static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-jump", std::to_string(law.busy_jump).c_str())));
+  if (law.busy_jump < 1 || law.busy_jump > 15) {
+    std::printf("sweep: --busy-jump must be 1 to 15\n");
     return 2;
   }
   if (law.hold < 1) {
@@ -1078,6 +1090,9 @@ int main(int argc, char **argv) {
                 "cap tick's table\n");
   else
     std::printf("sweep: release 1.5 law, activity per window, PPB from the live table\n");
+  std::printf("sweep: %s, e %s, U loads v beyond U/%u\n",
+              law.group ? "the activity enters per group of ten windows" : "every window enters the activity",
+              law.block_error ? "the block error EB" : "PPB - P100B", 1u << law.busy_jump);
   if (law.skip_after_idle) std::printf("sweep: the window after an idle window is not used\n");
   std::printf("sweep: a used window enters after %u clean windows (%u stretched cycles or fewer, or a stretched "
               "window 2 to %u windows before), idle windows (work pending low in %u of %d cycles) %s, an idle window "
@@ -1135,10 +1150,12 @@ int main(int argc, char **argv) {
   if (log) std::fclose(log);
 
   // Double-precision bounds of the cap law
-  uint64_t windows = 0, tables = 0, ticks = 0, misses = 0;
+  uint64_t windows = 0, groups = 0, block_errors = 0, tables = 0, ticks = 0, misses = 0;
   double worst_a = 0, worst_pp = 0, worst_corr = 0, worst_n = 0, drift = 0;
   for (const Outcome &o : outcomes) {
     windows += o.pred.windows;
+    groups += o.pred.groups;
+    block_errors += o.pred.block_errors;
     tables += o.pred.tables;
     ticks += o.pred.ticks;
     misses += o.pred.misses;
@@ -1148,10 +1165,11 @@ int main(int argc, char **argv) {
     worst_n = std::max(worst_n, o.pred.worst_n);
     drift = std::max(drift, o.pred.drift);
   }
-  std::printf("sweep: double-precision bounds: %llu windows (a), %llu tables (PP), %llu cap ticks (I, E', n), "
-              "%llu outside; largest share of a bound used: a %.0f%%, PP %.0f%%, I %.0f%%, n %.0f%%; "
-              "I against a real integrator %.3f mW\n",
-              static_cast<unsigned long long>(windows), static_cast<unsigned long long>(tables),
+  std::printf("sweep: double-precision bounds: %llu windows and %llu groups (a), %llu block errors (EB), %llu "
+              "tables (PP), %llu cap ticks (I, E', n), %llu outside; largest share of a bound used: a %.0f%%, "
+              "PP %.0f%%, I %.0f%%, n %.0f%%; I against a real integrator %.3f mW\n",
+              static_cast<unsigned long long>(windows), static_cast<unsigned long long>(groups),
+              static_cast<unsigned long long>(block_errors), static_cast<unsigned long long>(tables),
               static_cast<unsigned long long>(ticks), static_cast<unsigned long long>(misses), 100.0 * worst_a,
               100.0 * worst_pp, 100.0 * worst_corr, 100.0 * worst_n, drift);
   if (misses) broken++;
