@@ -548,10 +548,14 @@ int pred_selftest() {
 #define PRED_CHECK(condition) check(condition, __LINE__)
   const PredLaw saved = pred_law();
   const PredLaw built;
+  PredLaw per_window = built;  // the law before groups, every window entering on its own
+  per_window.group = false;
+  per_window.block_error = false;
+  per_window.busy_jump = kBusyJumpReleased;
 
   // ACT_INIT 0: no table until window 0 enters at the end of window 5
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 5; k++) {
       const PredTrace &t = b.run(4, 3000);
       PRED_CHECK(!t.formed && !t.window_used && t.held == k + 1);
@@ -563,7 +567,7 @@ int pred_selftest() {
 
   // ACT_INIT 1000: the first table at the end of window 0, PP 500, moved 192 cycles later
   {
-    PredBench b(built, 1000);
+    PredBench b(per_window, 1000);
     const PredTrace &t = b.run(4, 3000);
     PRED_CHECK(t.formed && t.from_act_init && t.a == 1000 && !t.window_used);
     PRED_CHECK(all_pp(t, 2, 15, 500) && t.pp[0] == 0 && t.pp[1] == 0 && all_source(t, 0, 15, kPredSourceSingle));
@@ -581,7 +585,7 @@ int pred_selftest() {
   // Fill with ties and the band. P4 at 6000 (windows 0 to 9), P6 at 8000 (10 to 19), 10000 (20 to
   // 29) and 20000 (30 on); window k enters at the end of window k + 5.
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 10; k++) b.run(4, 3000);
     for (unsigned k = 10; k < 15; k++) b.run(6, 4000);
     // End of window 15: window 10 loads A[6] = 8000, P4 (age 0) and P6 fresh, P5 takes the lower
@@ -617,7 +621,7 @@ int pred_selftest() {
   // The last entries are at the ends of windows 9 (P9) and 14 (P5), and the idle window 15 drops
   // windows 10 to 14. The single activity ends at 1,072,000 (4187).
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 5; k++) b.run(9, 5000);
     for (unsigned k = 5; k < 15; k++) b.run(5, 2000);
     PRED_CHECK(b.pred.activity_raw() == 1072000 && b.pred.held() == 5);
@@ -656,7 +660,7 @@ int pred_selftest() {
   // The first stretch after reset drops the held windows. Work pending low in 199 cycles is not
   // idle, and that window enters 3000 x 400 / 201 = 5970.
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 3; k++) b.run(4, 3000);
     const PredTrace &t3 = b.run(4, 3000, false, 200);
     PRED_CHECK(!t3.clean && t3.stretched == 1 && !t3.used && t3.dropped && t3.dropped_count == 3 && t3.held == 0);
@@ -673,7 +677,7 @@ int pred_selftest() {
   // 6 and 8 four to six windows back, 20 sees 14 six back, and 27 follows six quiet windows and
   // drops 22 to 26.
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 6; k++) b.run(4, 3000);
     const PredTrace &t6 = b.run(4, 3000, false, 399);
     PRED_CHECK(!t6.clean && !t6.used && t6.dropped && t6.dropped_count == 5);
@@ -697,7 +701,7 @@ int pred_selftest() {
   // Idle: work pending low in all 400 cycles makes a window idle, in 399 does not. The window with
   // one busy cycle enters 3000 x 400 = 1,200,000.
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 2; k++) b.run(4, 3000);
     for (const unsigned low : {399u, 400u}) {
       for (unsigned pos = 0; pos < kWindowCycles; pos++) {
@@ -715,7 +719,7 @@ int pred_selftest() {
     }
   }
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     b.run(4, 3000);
     b.run(4, 1500, false, -1, 399);
     for (unsigned k = 2; k < 6; k++) b.run(4, 3000);
@@ -728,7 +732,7 @@ int pred_selftest() {
   PRED_CHECK(pred_busy_activity(3000, 400) == 3000 && pred_busy_activity(3000, 170) == 7058);
   PRED_CHECK(pred_busy_activity(0xFFFFFF, 400) == 0xFFFFFF && pred_busy_activity(0xFFFFFF, 170) == 0xFFFFFF);
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     b.run(4, 1500, false, -1, 0);
     b.run(4, 1500, false, -1, 230);
     for (unsigned k = 2; k < 5; k++) b.run(4, 1500);
@@ -749,7 +753,7 @@ int pred_selftest() {
     // Windows 0 to 8 (nine, never counted) and 9 to 18 at 300 busy cycles, 19 to 28 at 320, 29 to 38
     // at 400, 39 to 48 at 380, 49 to 58 at 300 with window 53 idle. Every window has a = 3000, and
     // at 300 busy cycles ab = 4000.
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     PredTrace at8, at18, at28, at38, at48, at58;
     for (unsigned k = 0; k < 59; k++) {
       unsigned low = 100;
@@ -783,7 +787,7 @@ int pred_selftest() {
   // 2592 copies 3000. The copy is visible from the cycle after the tick, so a tick in the window end
   // cycle 2800 is too late for window 6, and one in 2799 is in time.
   for (const int tick : {191, 192, 399, 400}) {
-    PredBench b(built, 1000);
+    PredBench b(per_window, 1000);
     for (unsigned k = 0; k < 6; k++) b.run(4, 3000, false, -1, -1, k == 1 ? 300 : -1);
     PRED_CHECK(b.pred.tick_table().valid && b.pred.tick_table().pp[4] == 500);
     const PredTrace &t6 = b.run(4, 3000, false, -1, -1, tick < 400 ? tick : -1);
@@ -795,7 +799,7 @@ int pred_selftest() {
 
   // Reset clears the copy, and a table adoption leaves it alone
   {
-    PredBench b(built, 1000);
+    PredBench b(per_window, 1000);
     b.run(4, 3000);
     b.run(4, 3000, false, -1, -1, 300);
     PRED_CHECK(b.pred.tick_table().valid && b.pred.tick_table().pp[4] == 500);
@@ -808,7 +812,7 @@ int pred_selftest() {
   // The released law: idle at 200 low cycles, the activity per window, U held at 1.0, PPB from the
   // live table
   {
-    PredLaw released = built;
+    PredLaw released = per_window;
     released.busy = false;
     released.idle_low = kIdleLowReleased;
     PredBench b(released, 1000);
@@ -822,7 +826,7 @@ int pred_selftest() {
 
   // With skip_after_idle the window after an idle one is not used, and the next one is
   {
-    PredLaw law = built;
+    PredLaw law = per_window;
     law.skip_after_idle = true;
     PredBench b(law, 0);
     PRED_CHECK(b.run(4, 3000).used);
@@ -835,7 +839,7 @@ int pred_selftest() {
 
   // A reset drops the held windows: after it, the first window to enter is the first one after it
   {
-    PredBench b(built, 0);
+    PredBench b(per_window, 0);
     for (unsigned k = 0; k < 4; k++) b.run(4, 3000);
     PRED_CHECK(b.pred.held() == 4);
     b.pred.reset();
@@ -852,7 +856,7 @@ int pred_selftest() {
 
   // The released law: hold 1, idle windows used, the single activity
   {
-    PredLaw released;
+    PredLaw released = per_window;
     released.per_state = false;
     released.hold = 1;
     released.idle_rule = false;
@@ -879,6 +883,114 @@ int pred_selftest() {
     }
     b.run(4, 3000, true, -1, -1, 0);
     PRED_CHECK(b.pred.ppb() == (measured ? 9u : 37u));
+  }
+
+  // Groups. Windows 0 to 9 at P4 with a = 3000, window 3 with 200 busy cycles: the sums reach GA =
+  // 30000 and GB = 3800 as windows 0 to 9 are added at the ends of windows 5 to 14, and group 0
+  // enters at the end of window 15 with 30000 x 400 / 3800 = 3157, not the mean 3300 of the
+  // windows' own ratios. Window 10 is added at the same window end, after the close.
+  {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 15; k++) {
+      const PredTrace &t = b.run(4, 1500, false, -1, k == 3 ? 200 : -1);
+      PRED_CHECK(!t.window_used && !t.group_entered && !t.formed);
+      if (k >= 5) PRED_CHECK(t.accumulated && t.acc_index == k - 5 && t.acc_count == k - 4 && !t.group_restarted);
+      if (k >= 5) PRED_CHECK(t.acc_a == 3000 && t.acc_busy == (k == 8 ? 200u : 400u) && t.acc_state == 4);
+    }
+    const PredTrace &t15 = b.run(4, 1500);
+    PRED_CHECK(t15.group_entered && t15.window_used && t15.entered_index == 0 && t15.group_count == 10);
+    PRED_CHECK(t15.a_window == 30000 && t15.busy_window == 3800 && t15.a_busy == 3157 && t15.first);
+    PRED_CHECK(t15.state == 4 && t15.state_loaded && t15.a == 3157 && all_pp(t15, 2, 15, 1578));
+    PRED_CHECK(t15.accumulated && t15.acc_index == 10 && t15.acc_count == 1 && !t15.group_restarted);
+
+    // Group 1 has seven windows at P4 (10 to 16) and three at P1 that are not steady, so it does
+    // not enter at the end of window 25
+    for (unsigned k = 16; k < 25; k++) {
+      const PredTrace &t = k < 17 || k >= 20 ? b.run(4, k < 20 ? 1500 : 2000) : b.run(1, 1500);
+      PRED_CHECK(!t.window_used);
+      if (k == 21) PRED_CHECK(t.accumulated && t.acc_index == 16 && t.acc_count == 7);
+      if (k >= 22) PRED_CHECK(!t.accumulated);
+    }
+    const PredTrace &t25 = b.run(4, 2000);
+    PRED_CHECK(!t25.group_entered && !t25.window_used && b.pred.activity_raw() == 3157u * 256);
+    PRED_CHECK(t25.accumulated && t25.acc_index == 20 && t25.acc_count == 1 && !t25.group_restarted);
+
+    // Group 2 has eight windows at P4 with a = 4000 (20 to 27) and enters at the end of window 35:
+    // A = 808192 + (1024000 - 808192) / 2 = 916096, and A[4] the same, fresh and moved by more than
+    // the band
+    for (unsigned k = 26; k < 35; k++) {
+      const unsigned p = k == 28 || k == 29 ? 1 : k == 34 ? 5 : 4;
+      const PredTrace &t = b.run(p, p == 5 ? 1000 : 2000);
+      PRED_CHECK(!t.window_used);
+    }
+    const PredTrace &t35 = b.run(4, 2000);
+    PRED_CHECK(t35.group_entered && t35.entered_index == 20 && t35.group_count == 8 && !t35.first);
+    PRED_CHECK(t35.a_window == 32000 && t35.busy_window == 3200 && t35.a_busy == 4000);
+    PRED_CHECK(t35.state == 4 && !t35.state_loaded && t35.state_was_fresh && t35.changed == 0);
+    PRED_CHECK(b.pred.activity_raw() == 916096 && b.pred.state_activity_raw(4) == 916096);
+    PRED_CHECK(t35.a == 3578 && t35.a_state == 3578 && all_pp(t35, 2, 15, 1789));
+
+    // Group 3: window 34 at P5 empties the sums of windows 30 to 33, and window 35 at P4 empties
+    // them again, so five windows remain and nothing enters at the end of window 45
+    for (unsigned k = 36; k < 45; k++) {
+      const PredTrace &t = b.run(4, 2000);
+      PRED_CHECK(!t.window_used && t.accumulated);
+      if (k == 38) PRED_CHECK(t.acc_count == 4 && !t.group_restarted);
+      if (k == 39) PRED_CHECK(t.acc_index == 34 && t.acc_state == 5 && t.acc_count == 1 && t.group_restarted);
+      if (k == 40) PRED_CHECK(t.acc_index == 35 && t.acc_state == 4 && t.acc_count == 1 && t.group_restarted);
+      if (k == 44) PRED_CHECK(t.acc_count == 5 && !t.group_restarted);
+    }
+    const PredTrace &t45 = b.run(4, 2000);
+    PRED_CHECK(!t45.group_entered && !t45.window_used && b.pred.activity_raw() == 916096);
+  }
+
+  // Block error. Idle windows at P4 with a table of 500 mW from ACT_INIT and a cap tick at every
+  // window end: windows 0 and 1 enter P1us 100 in PPB and windows 2 to 8 enter 500, so EB =
+  // (3700 - 900) / 16 = 175. Windows 9 to 18 enter 500 against P1us 601, so EB = -1010 / 16 =
+  // -63.125, rounded down to -64. EB is visible 72 cycles after the block end, with PPB.
+  PRED_CHECK(pred_block_error(3700, 900) == 175 && pred_block_error(5000, 6010) == -64);
+  PRED_CHECK(pred_block_error(900, 900) == 0 && pred_block_error(0, 16) == -1 && pred_block_error(0, 17) == -2);
+  {
+    PredBench b(built, 1000);
+    b.w.p1us = 100;
+    for (unsigned k = 0; k < 9; k++) {
+      const PredTrace &t = b.run(4, 3000, true, -1, -1, 0);
+      PRED_CHECK(t.x == (k < 2 ? 100u : 500u));
+      if (k == 8) PRED_CHECK(t.block_end && t.block_error == 175 && t.block_p1us == 900);
+    }
+    PRED_CHECK(b.pred.block_error() == 0);
+    b.w.p1us = 601;
+    for (unsigned k = 9; k < 19; k++) {
+      const PredTrace &t = b.run(4, 3000, true, -1, -1, 0);
+      if (k == 9) PRED_CHECK(b.pred.block_error() == 175);
+      if (k == 18) PRED_CHECK(t.block_end && t.block_error == -64 && t.block_p1us == 6010);
+    }
+    PRED_CHECK(b.pred.block_error() == 175);
+    b.run(4, 3000, true, -1, -1, 0);
+    PRED_CHECK(b.pred.block_error() == -64);
+  }
+
+  // The cap tick with e = EB at KI 26214 and ESHIFT 8: EB -64 moves I by floor(-1677696 / 256) =
+  // -6554 and E' to 4200 + floor(-6554 / 256) = 4174; EB 40000 saturates to 32767 and I to E / 8
+  {
+    const PredCapConfig config{true, 0, 26214, 8};
+    PredTable table;
+    table.valid = true;
+    const PredCapState small = pred_cap_step_error(PredCapState(), config, 4200, table, -64);
+    PRED_CHECK(small.error == -64 && small.corr == -6554 && small.e_eff == 4174);
+    const PredCapState large = pred_cap_step_error(PredCapState(), config, 4200, table, 40000);
+    PRED_CHECK(large.error == 32767 && large.corr == 134400 && large.e_eff == 4725);
+  }
+
+  // U jumps beyond a quarter: from 32768, v = 27000 is 5768 away, beyond an eighth and within a
+  // quarter, so U moves to 32768 - 721; v = 24000 is 8768 away and loads
+  {
+    bool jump = true;
+    pred_set_law(built);
+    PRED_CHECK(pred_busy_step(kBusyOne, 27000, false, &jump) == 32047 && !jump);
+    PRED_CHECK(pred_busy_step(kBusyOne, 24000, false, &jump) == 24000 && jump);
+    pred_set_law(per_window);
+    PRED_CHECK(pred_busy_step(kBusyOne, 27000, false, &jump) == 27000 && jump);
   }
 
   // The model: PRED_CFG, the first table from ACT_INIT, and idle windows judged on the cycles whose
