@@ -138,12 +138,12 @@ class Boxcar {
 // Busy share U of the power prediction, UQ1.15. Blocks are those of the boxcar. A block counts
 // when it holds ten windows and none of them had work pending in no cycle. At the end of a block
 // that counts, v = min(floor(BS x 8389 / 2^10), 2^15) from the block's busy cycles BS; U loads v
-// at the first such block after reset and whenever |v - U| > floor(U / 8), and otherwise steps
+// at the first such block after reset and whenever |v - U| > floor(U / 4), and otherwise steps
 // by floor((v - U) / 8).
 constexpr uint32_t kShareOne = 1u << 15;
 constexpr uint32_t kShareScale = 8389;
 constexpr unsigned kShareShift = 3;
-constexpr unsigned kShareJump = 3;
+constexpr unsigned kShareJump = 2;
 
 class BusyShare {
  public:
