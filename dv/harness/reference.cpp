@@ -64,7 +64,7 @@ void PredReference::step(const alb::Model &model) {
     const uint64_t k = t.index;
     const bool close = k >= alb::kGroupWindows + law.hold && (k - law.hold) % alb::kGroupWindows == 0;
     const uint64_t closing = close ? (k - law.hold) / alb::kGroupWindows - 1 : 0;
-    const bool due = close && group_count_ >= alb::kGroupMin && group_busy_ > 0 && group_id_ == closing;
+    const bool due = close && group_count_ >= alb::pred_law().group_min && group_busy_ > 0 && group_id_ == closing;
     if (due != t.group_entered) miss("group entry", t.group_entered, due);
     if (due && t.group_entered) {
       if (t.group_count != group_count_ || t.state != group_state_ || t.entered_index != closing * alb::kGroupWindows)

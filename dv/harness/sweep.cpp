@@ -950,6 +950,7 @@ int main(int argc, char **argv) {
   law.block_error = std::atoi(arg(argc, argv, "--block-error", law.block_error ? "1" : "0")) != 0;
   law.busy_jump =
       static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-jump", std::to_string(law.busy_jump).c_str())));
+  law.group_min = static_cast<unsigned>(std::atoi(arg(argc, argv, "--group-min", std::to_string(law.group_min).c_str())));
   if (law.busy_jump < 1 || law.busy_jump > 15) {
     std::printf("sweep: --busy-jump must be 1 to 15\n");
     return 2;

@@ -302,7 +302,7 @@ void Predictor::add_to_group(const Held &h) {
 // One window end after the last window of a group could enter: a group of at least kGroupMin
 // windows enters with ab = min(floor(sum a x 400 / sum busy), 2^24 - 1), and the sums are emptied
 void Predictor::close_group(unsigned shift) {
-  if (group_count_ >= kGroupMin && group_busy_ > 0) {
+  if (group_count_ >= law_.group_min && group_busy_ > 0) {
     Held g;
     g.index = group_id_ * kGroupWindows;
     g.p = group_p_;

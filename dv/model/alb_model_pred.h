@@ -28,7 +28,7 @@ constexpr unsigned kBlockWindows = 10;
 
 // Groups and the block error
 constexpr unsigned kGroupWindows = 10;  // windows 10g to 10g + 9, as the cap ticks from S0
-constexpr unsigned kGroupMin = 8;       // windows of one state that a group needs to enter
+constexpr unsigned kGroupMin = 3;       // windows of one state that a group needs to enter
 constexpr unsigned kBlockErrorShift = 4;  // EB = (block sum of x - block sum of P1us) / 16
 
 // Registers of the prediction
@@ -134,6 +134,7 @@ struct PredLaw {
   bool group = true;        // the activity enters per group of ten windows, else per window
   bool block_error = true;  // e is the block error EB, else PPB - P100B
   unsigned busy_jump = kBusyJump;
+  unsigned group_min = kGroupMin;
 };
 void pred_set_law(const PredLaw &law);  // for predictors reset after the call
 const PredLaw &pred_law();

@@ -128,7 +128,7 @@ package alb_pkg;
   localparam int unsigned PRED_BAND_SHIFT = 3;  // band of 32 / 256 of the old activity
   localparam int unsigned PRED_ACT_INIT = 48000;  // ACT_INIT reset value
   localparam int unsigned GROUP_WINDOWS = 10;  // windows 10g to 10g + 9 of one cap tick period
-  localparam int unsigned GROUP_MIN = 8;  // windows of one state that a group needs to enter
+  localparam int unsigned GROUP_MIN = 3;  // windows of one state that a group needs to enter
   localparam int unsigned GROUP_ACT_W = 28;  // sum of a over a group
   localparam int unsigned GROUP_BUSY_W = 12;  // sum of busy over a group
   localparam int unsigned GROUP_CNT_W = 4;
