@@ -177,3 +177,5 @@
     pred_work = PRED_WORK_LOAD;
     pred_load = 10;
   endtask
+
+  `include "tb_load_tests.svh"

@@ -1505,6 +1505,9 @@
       "pred_m2_idle_launch": test_pred_m2();
       "pred_busy_share": test_pred_busy_share();
       "pred_busy_tick_table": test_pred_busy_tick_table();
+      "pred_alt_phase": test_load_alt_phase();
+      "pred_load_step_floor": test_load_step_floor();
+      "pred_gap_every_window": test_load_gap_every_window();
       default: begin
         $error("unknown test %s", name);
         errors++;
