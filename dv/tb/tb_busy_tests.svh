@@ -69,16 +69,19 @@
   endtask
 
   // TESTS
-  // Held load at P15 with no binding budget. An idle window of 400 low cycles, a window with one
-  // busy cycle that carries twice the load, a block of ten windows with 100 busy cycles each (U
-  // jumps to a quarter), a block with one idle window (U holds) and a full block (U jumps back).
+  // Held load at P15 with no binding budget and k_act 0, so that every group that enters loads the
+  // activity. An idle window of 400 low cycles, a group of ten windows at twice the load, a window
+  // with one busy cycle, a block of ten windows with 100 busy cycles each (U jumps to a quarter), a
+  // block that ends with an idle window (U holds) and a full block (U jumps back).
   task automatic test_pred_busy_share();
     int full[16], t0[16], pp[16];
-    int peak, change, dynamic;
-    longint k;
+    int peak, change, dynamic, fall;
+    longint k, g;
     pred_start(10);
     tel_ready_pct = 80;
     pred_budget(20'hFFFFF);
+    apb_write(ALB_EST_K, PRED_EST_K & ~32'h000F_0000);
+    commit();
     pred_ticks_run(12);
     pred_work = PRED_WORK_OFF;
     pred_load = 0;
@@ -99,44 +102,71 @@
     require(change >= -20 && change <= 20, $sformatf(
             "table moved by %0d/100%% after a block with an idle window", change));
 
-    // One busy cycle. With K 1 the entry moves A halfway to twice the load, so the rise of PP[15]
-    // is half its dynamic part, which the later checks take as their scale.
-    phase = "busy share: window with 399 low cycles";
-    k += 10;
-    busy_plan[k] = 1;
-    busy_peak[k] = peak;
-    busy_table(k + PRED_HOLD + 1, pp);
-    busy_report($sformatf("entry of a window with one busy cycle at load %0d", peak), pp, t0);
-    dynamic = 2 * (pp[15] - t0[15]) * busy_load / (peak - busy_load);
-    require(pp[15] - t0[15] > t0[15] / 50, $sformatf(
-            "window with one busy cycle at load %0d of %0d did not enter scaled to 400 cycles: PP[15] %0d, before %0d",
-            peak, busy_load, pp[15], t0[15]));
-    busy_table(k + 14, pp);
-    busy_report("block after the window with one busy cycle", pp, t0);
+    // Group at twice the load. It enters one window after its last window could, and its entry
+    // sets the dynamic part of PP[15], which the later checks take as their scale.
+    phase = "busy share: group of ten windows at twice the load";
+    g = busy_next_block() + 1;
+    busy_table(g - 2, t0);
+    for (int w = 0; w < 10; w++) begin
+      busy_plan[g+w] = PRED_WINDOW;
+      busy_peak[g+w] = peak;
+    end
+    busy_table(g + 14, pp);
+    change = busy_change(pp, t0);
+    require(change >= -20 && change <= 20, $sformatf(
+            "group at load %0d entered before its close: PP[15] %0d, before %0d", peak, pp[15],
+            t0[15]));
+    busy_table(g + 15, pp);
+    busy_report($sformatf("entry of a group at load %0d", peak), pp, t0);
+    dynamic = (pp[15] - t0[15]) * busy_load / (peak - busy_load);
     $display("[%s] dynamic part of PP[15] from the entry: %0d mW", test_name, dynamic);
-    require((t0[15] - pp[15]) * 10000 >= 50 * dynamic && (t0[15] - pp[15]) * 10000 <= 230 * dynamic,
-            $sformatf("U not lowered by 1.2%% after a block of 3,601 busy cycles: PP[15] %0d, before %0d, dynamic %0d",
-                      pp[15], t0[15], dynamic));
+    require(pp[15] - t0[15] > t0[15] / 50, $sformatf(
+            "group at load %0d of %0d did not enter: PP[15] %0d, before %0d", peak, busy_load,
+            pp[15], t0[15]));
+    busy_table(g + 25, pp);
+    busy_report("entry of the next group at the load", pp, t0);
+    change = busy_change(pp, t0);
+    require(change >= -20 && change <= 20, $sformatf(
+            "the next group at load %0d did not load the activity back: PP[15] %0d, before %0d",
+            busy_load, pp[15], t0[15]));
 
-    // Jump of U
+    // One busy cycle. The window is not idle, so its group enters at the same activity and its
+    // block of 3,601 busy cycles steps U an eighth of the way to 0.9.
+    phase = "busy share: window with 399 low cycles";
+    k = busy_next_block();
+    busy_table(k - 2, t0);
+    busy_plan[k+5] = 1;
+    busy_table(k + 9, pp);
+    busy_report("block with a window of one busy cycle", pp, t0);
+    fall = t0[15] - pp[15];
+    require(fall * 10000 >= 50 * dynamic && fall * 10000 <= 230 * dynamic, $sformatf(
+            "U not lowered by 1.2%% after a block of 3,601 busy cycles: PP[15] %0d, before %0d, dynamic %0d",
+            pp[15], t0[15], dynamic));
+
+    // Jump of U. The activity per busy cycle stays, so PP[15] loses three quarters of its
+    // dynamic part and no more.
     phase = "busy share: block of ten windows with 100 busy cycles";
     k = busy_next_block();
     busy_table(k - 2, t0);
     for (int w = 0; w < 10; w++) busy_plan[k+w] = 100;
     busy_table(k + 9, pp);
     busy_report("block of 1,000 busy cycles", pp, t0);
-    require((t0[15] - pp[15]) * 100 >= 65 * dynamic, $sformatf(
+    fall = t0[15] - pp[15];
+    require(fall * 100 >= 65 * dynamic && fall * 100 <= 85 * dynamic, $sformatf(
             "U did not jump to a quarter: PP[15] %0d, before %0d, dynamic %0d", pp[15], t0[15],
             dynamic));
 
-    // A block with an idle window holds U
+    // A block with an idle window holds U. The idle window is the last of the block, so the
+    // group of 100 busy cycles a window enters before this block ends.
     phase = "busy share: block with an idle window at U of a quarter";
     k += 10;
-    busy_plan[k+3] = 0;
+    busy_plan[k+9] = 0;
     busy_table(k + 9, pp);
     busy_report("block with an idle window after the jump", pp, t0);
-    require((t0[15] - pp[15]) * 100 >= 65 * dynamic, $sformatf(
-            "a block with an idle window moved U: PP[15] %0d, before %0d", pp[15], t0[15]));
+    fall = t0[15] - pp[15];
+    require(fall * 100 >= 65 * dynamic && fall * 100 <= 85 * dynamic, $sformatf(
+            "U or the activity moved after a block with an idle window: PP[15] %0d, before %0d",
+            pp[15], t0[15]));
 
     // Full block, jump back
     phase = "busy share: full block after the jump";

@@ -3,6 +3,7 @@
   localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
   localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
   localparam logic [31:0] PRED_CAP_GAIN = 32'h6666_2000;  // KP 8192, KI 26214
+  localparam int PRED_KP = 8192;  // CAP_GAIN.KP reset
   localparam int PRED_KI = 26214;  // CAP_GAIN.KI reset
   localparam logic [31:0] PRED_EST_K = 32'h0001_3963;
   localparam int PRED_TICK = 4000;
@@ -358,10 +359,13 @@
     pred_tick(s);
   endtask
 
-  // With pred_exact_start set, CAP_CFG.EN stays clear from the tick at S0+4000 until the windows
-  // predicted from ACT_INIT have left the boxcar (the block of window 8 leaves at window 108), so
-  // that I starts from 0 with an exact prediction.
+  // With pred_exact_start set, CAP_CFG.EN stays clear from the tick at S0+4000 to the one at
+  // S0+16000, so that I starts from 0 with an exact prediction. The first group that enters closes
+  // at window 16 or 26 (the boot transition can leave group 0 short), so window 29 is the last that
+  // can be predicted from a table of ACT_INIT, and the block error of its block is taken at
+  // S0+16000.
   logic pred_exact_start = 1'b0;
+  localparam int PRED_EXACT_TICKS = 5;  // first tick with EN set, in ticks from S0
 
   task automatic pred_start(input int load);
     pred_sample_t s;
@@ -375,7 +379,8 @@
       require(alb_model_cycle() < alb_model_s0() + PRED_TICK - 10,
               "EN not cleared before the tick at S0+4000");
       pred_enabled = 1'b0;
-      while (alb_model_last_boundary() + PRED_TICK < alb_model_s0() + 11 * PRED_TICK) pred_tick(s);
+      while (alb_model_last_boundary() + PRED_TICK < alb_model_s0() + PRED_EXACT_TICKS * PRED_TICK)
+        pred_tick(s);
       apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
       commit();
       pred_enabled = 1'b1;
@@ -601,6 +606,13 @@
     end
   endtask
 
+  // Trims in force at both states of the pair, three steps in all
+  function automatic logic pred_trims_up();
+    int low = alb_model_trim_force(3), high = alb_model_trim_force(4);
+    int upper = alb_model_trim_force(5);
+    return (low > 0 && high > 0 && low + high >= 3) || (high > 0 && upper > 0 && high + upper >= 3);
+  endfunction
+
   // Trims rising at P3 and P4 under a binding cap, then cleared at once: the table takes the
   // corrected factors of each window's latch
   task automatic test_pred_trim();
@@ -610,12 +622,13 @@
     pred_ticks_run(10);
     phase = "trims rise under the cap";
     trim_commit(trim_cfg_word(2), trim_cfg2_word(1, 4));
-    // A trim lowers the power of its state, so the pair can move up and leave P3 untrimmed
-    for (int t = 0; t < 30 && alb_model_trim_force(3) + alb_model_trim_force(4) < 4; t++)
-      pred_tick(s);
-    require(alb_model_trim_force(3) + alb_model_trim_force(4) >= 4, $sformatf(
-            "trims in force under the cap: P3 %0d, P4 %0d", alb_model_trim_force(3),
-            alb_model_trim_force(4)));
+    // A rise under CAP never leaves a trim more than one above the next state's, so with P5 at
+    // 0 the pair can reach 2 at P3 and 1 at P4. A trim lowers the power of its state, so the pair
+    // can also move up and leave P3 untrimmed.
+    for (int t = 0; t < 30 && !pred_trims_up(); t++) pred_tick(s);
+    require(pred_trims_up(), $sformatf("trims in force under the cap: P3 %0d, P4 %0d, P5 %0d",
+                                       alb_model_trim_force(3), alb_model_trim_force(4),
+                                       alb_model_trim_force(5)));
     pred_ticks_run(8);
     $display("[%s] trims in force: P3 %0d, P4 %0d, P5 %0d, pair P%0d/P%0d", test_name,
              alb_model_trim_force(3), alb_model_trim_force(4), alb_model_trim_force(5), s.lo,
