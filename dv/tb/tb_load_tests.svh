@@ -49,6 +49,15 @@
     end
   end
 
+  // A reset of the design brings the gains back and leaves no tick before the next
+  always @(negedge clk)
+    if (!rst_n) begin
+      pred_kp = PRED_KP;
+      pred_ki = PRED_KI;
+      pred_law_on = 1'b1;
+      pred_prev_b = -1;
+    end
+
   // TARGET CHECK
   // From 300 us to last_us after the step: at every window end the mean of POWER_1US over the
   // latest 100 windows within 3% of the budget, and the command span of every 100 us block from

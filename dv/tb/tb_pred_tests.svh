@@ -12,7 +12,7 @@
   localparam int PRED_SETTLE_TICKS = 30;  // 300 us
   localparam int PRED_LOW_BUDGET = 250;  // between PP[0] and PP[1] at 800 from the sensor
   localparam int PRED_HOLD = 5;  // D, windows that a used window waits for
-  localparam int PRED_FRESH = 12;  // ticks
+  localparam int PRED_FRESH = 20;  // ticks
   localparam int PRED_ACT_INIT_RESET = 48000;
   // A window enters D windows after its end, so a load step meant for the window that enters at
   // a window end comes this much earlier than the one window of the released law
@@ -136,7 +136,12 @@
 
   // CHECK STATE
   logic pred_enabled = 1'b1;  // CAP_CFG.EN as committed
-  logic pred_law_on = 1'b1;  // lo and n recomputed from PRED; off while KP is not 0
+  logic pred_law_on = 1'b1;  // lo and n recomputed from PRED; off while a test sets KP
+  int pred_kp = PRED_KP;  // gains as committed
+  int pred_ki = PRED_KI;
+  longint pred_prev_b = -1;  // the tick read before, and its I
+  int pred_prev_corr = 0;
+  int pred_law_skips = 0;
   logic pred_adopting = 1'b0;  // an adoption may clear the valid bit between B and the read
   logic pred_settle = 1'b0;  // P100B within 3% of E from 300 us after a step
   int pred_since_step = 0;
@@ -238,9 +243,30 @@
     s.box = int'(data[19:0]);
   endtask
 
+  // The block error is not visible at the ports, so with KP set the proportional term of a tick is
+  // formed from the error that moved I since the tick before, floor(KI x e / 2^8), which fixes e for
+  // KI of 256 and more. Returns 1 with the term, 0 where the step is unknown (the tick before was
+  // not read, or I sits at its clamp), and 2 where no error gives the step.
+  function automatic int pred_pterm(input pred_sample_t s, output int pterm);
+    longint limit = longint'(s.budget / 8) * 256;
+    longint step = longint'(s.corr) - longint'(pred_prev_corr);
+    longint guess;
+    pterm = 0;
+    if (pred_kp == 0) return 1;
+    if (pred_ki < 256 || pred_prev_b != s.b - PRED_TICK) return 0;
+    if (longint'(s.corr) == limit || longint'(s.corr) == -limit) return 0;
+    guess = step * 256 / pred_ki;
+    for (longint e = guess - 2; e <= guess + 2; e++)
+      if (e >= -32768 && e <= 32767 && ((longint'(pred_ki) * e) >>> 8) == step) begin
+        pterm = int'((longint'(pred_kp) * e) >>> 8);
+        return 1;
+      end
+    return 2;
+  endfunction
+
   // CHECKS FROM THE SPECIFICATION
   task automatic pred_check(input pred_sample_t s, input logic have_table, input int pp[16]);
-    int lo, n;
+    int lo, n, found, pterm;
     longint limit = longint'(s.budget / 8) * 256;
     real err;
     require(s.n <= 10 && s.j <= 9, $sformatf("CAP_STATE out of range: %s", pred_text(s)));
@@ -266,10 +292,16 @@
 
     // lo and n from the table that B read
     if (have_table && pred_enabled && s.valid && pred_law_on && !pred_adopting) begin
-      pred_law(s.budget, s.corr, pp, lo, n);
-      require(s.lo == lo && s.n == n, $sformatf(
-              "lo %0d n %0d from the table, E and I, CAP_STATE shows %s", lo, n, pred_text(s)));
-      pred_law_checks++;
+      found = pred_pterm(s, pterm);
+      require(found != 2, $sformatf("I moved by %0d/256, which no error gives at KI %0d: %s",
+                                    s.corr - pred_prev_corr, pred_ki, pred_text(s)));
+      if (found == 1) begin
+        pred_law(s.budget, s.corr + pterm, pp, lo, n);
+        require(s.lo == lo && s.n == n, $sformatf(
+                "lo %0d n %0d from the table, E, I and the proportional term %0d/256, CAP_STATE shows %s",
+                lo, n, pterm, pred_text(s)));
+        pred_law_checks++;
+      end else pred_law_skips++;
     end
 
     // Target after a step
@@ -313,6 +345,8 @@
     pred_since_step++;
     pred_ticks++;
     pred_check(s, have_table, pp);
+    pred_prev_b = s.b;
+    pred_prev_corr = s.corr;
   endtask
 
   task automatic pred_tick(output pred_sample_t s);
@@ -338,6 +372,8 @@
   task automatic pred_gains(input int kp, input int ki);
     apb_write(ALB_CAP_GAIN, (32'(ki) << 16) | 32'(kp & 16'hFFFF));
     commit();
+    pred_kp = kp;
+    pred_ki = ki;
     pred_law_on = kp == 0;
   endtask
 
@@ -759,6 +795,8 @@
     apb_write(ALB_POLICY_CFG, 32'h02F);
     apb_write(ALB_CAP_GAIN, 32'h0);  // I stays 0 from reset, so E' = E
     commit();
+    pred_kp = 0;
+    pred_ki = 0;
     pred_wait_valid(10);
 
     // Budgets on the compares: E = PP[lo] + step / 4 puts 20 (E' - PP[lo]) on 5 step (k = 3)
@@ -1364,7 +1402,7 @@
     pred_launch_ticks(8, 1'b1);
   endtask
 
-  // I-4: gaps with no entering window of FRESH + 1, 16, 18 and FRESH ticks, or with +LONG of 300.
+  // I-4: gaps with no entering window of FRESH + 1, 32, 34 and FRESH ticks, or with +LONG of 300.
   // A share of the events does not follow the clock, so the activity per core cycle falls from
   // P3 upwards. P3 and P4 are learned, then a pair above them, and the gap follows. Through the
   // gap P3 goes stale, so at the launch PP[3] must take the lower activity of a state above it.
@@ -1375,7 +1413,7 @@
     int lo;
     real a3, a_lo, limit;
     if ($test$plusargs("LONG")) gaps = '{300};
-    else gaps = '{PRED_FRESH + 1, 16, 18, PRED_FRESH};
+    else gaps = '{PRED_FRESH + 1, 32, 34, PRED_FRESH};
     max_cycles = 1_000_000 + 4000 * (gaps.sum() + 40 * gaps.size());
     pred_start(8);
     tel_ready_pct = 80;
@@ -1529,9 +1567,9 @@
     pred_work = PRED_WORK_LOAD;
     pred_load = 0;
     $display(
-        "[%s] cap ticks %0d, law checks %0d, target checks %0d (worst %.2f%%), largest |I| %.1f mW",
-        name, pred_ticks, pred_law_checks, pred_settle_checks, 100.0 * pred_worst,
-        pred_corr_peak);
+        "[%s] cap ticks %0d, law checks %0d (%0d skipped), target checks %0d (worst %.2f%%), largest |I| %.1f mW",
+        name, pred_ticks, pred_law_checks, pred_law_skips, pred_settle_checks,
+        100.0 * pred_worst, pred_corr_peak);
     if (pred_dips + pred_bubbles + pred_gaps > 0)
       $display("[%s] windows with a dip %0d, idle bubble windows %0d, gaps %0d, band ends %0d",
                name, pred_dips, pred_bubbles, pred_gaps, pred_band_ends);
