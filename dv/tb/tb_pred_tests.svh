@@ -243,10 +243,10 @@
     s.box = int'(data[19:0]);
   endtask
 
-  // The block error is not visible at the ports, so with KP set the proportional term of a tick is
-  // formed from the error that moved I since the tick before, floor(KI x e / 2^8), which fixes e for
-  // KI of 256 and more. Returns 1 with the term, 0 where the step is unknown (the tick before was
-  // not read, or I sits at its clamp), and 2 where no error gives the step.
+  // The block error is not visible at the ports, so with KP set the proportional term of a tick
+  // is formed from the error that moved I since the tick before, floor(KI x e / 2^8), which fixes
+  // e for KI of 256 and more. Returns 1 with the term, 0 where the step is unknown (the tick before
+  // was not read, or I sits at its clamp), and 2 where no error gives the step.
   function automatic int pred_pterm(input pred_sample_t s, output int pterm);
     longint limit = longint'(s.budget / 8) * 256;
     longint step = longint'(s.corr) - longint'(pred_prev_corr);
@@ -298,8 +298,8 @@
       if (found == 1) begin
         pred_law(s.budget, s.corr + pterm, pp, lo, n);
         require(s.lo == lo && s.n == n, $sformatf(
-                "lo %0d n %0d from the table, E, I and the proportional term %0d/256, CAP_STATE shows %s",
-                lo, n, pterm, pred_text(s)));
+                "lo %0d n %0d from the table, E, I and a proportional term of %0d/256: %s", lo, n,
+                pterm, pred_text(s)));
         pred_law_checks++;
       end else pred_law_skips++;
     end
@@ -676,13 +676,45 @@
     read_trim_all();
   endtask
 
+  // Until the valid bit falls, with PRED(5) read after every move. The table in use moves at
+  // every window end, so the value that the adoption must leave readable is that of the last read
+  // with no move between it and the adoption, which takes place in the cycle before the stamp.
+  task automatic pred_adopt_watch(output longint stamp, output int old_pred,
+                                  output longint old_read);
+    logic adopted = 1'b0;
+    logic [31:0] data;
+    longint target;
+    stamp = -1;
+    old_pred = 0;
+    old_read = -1;
+    fork
+      begin
+        for (int k = 0; k < 12000 && pred_model_valid(); k++) @(negedge clk);
+        stamp = alb_model_cycle() - 1;
+        adopted = 1'b1;
+      end
+      while (!adopted) begin
+        target = pred_next_move(alb_model_cycle()) + 4;
+        while (!adopted && alb_model_cycle() < target - 2) @(negedge clk);
+        if (!adopted) begin
+          pred_read_at(ALB_PRED0 + 12'(4 * 5), target, data);
+          if (!adopted || target < stamp) begin
+            old_pred = int'(data[19:0]);
+            old_read = target;
+          end
+        end
+      end
+    join
+    if (old_read >= 0 && pred_move_in(old_read + 1, stamp - 1)) old_read = -1;
+  endtask
+
   // Table adoptions under a binding cap: one stamped inside the forming of a table, one outside
   // it after a resync, and one followed by a restarting sync whose tick finds the valid bit 0
   task automatic test_pred_adopt();
     pred_sample_t s, held;
-    int pp[16], ratio;
+    int ratio, old_pred;
     logic [31:0] data;
-    longint stamp, s0, w;
+    longint stamp, s0, w, old_read;
     int in_forming = 0, out_forming = 0;
     pred_start(12);
     tel_ready_pct = 80;
@@ -699,14 +731,12 @@
         pred_ticks_run(3);
       end
       pred_tick(held);
-      pred_read_table(pp);
       ratio = rep % 2 ? 300 : 290;
       write_entry(5, 125, ratio);
       commit();
       pred_adopting = 1'b1;
-      for (int k = 0; k < 12000 && pred_model_valid(); k++) @(negedge clk);
+      pred_adopt_watch(stamp, old_pred, old_read);
       require(!pred_model_valid(), "no table adoption after the commit");
-      stamp = alb_model_cycle() - 1;
       apb_read(ALB_CAP_STATE, data);
       require(!data[12], $sformatf("CAP_STATE 0x%08h after TABLE_ADOPT", data));
       held.lo = int'(data[3:0]);
@@ -714,8 +744,10 @@
       apb_read(ALB_CAP_CORR, data);
       held.corr = int'(data);
       apb_read(ALB_PRED0 + 12'(4 * 5), data);
-      require(int'(data) == pp[5], $sformatf(
-              "PRED(5) %0d right after the adoption, %0d before", data, pp[5]));
+      require(old_read >= 0, "no PRED(5) read after the last move before the adoption");
+      require(int'(data) == old_pred, $sformatf(
+              "PRED(5) %0d right after the adoption, %0d in cycle %0d before it", data, old_pred,
+              old_read));
       if ((stamp - alb_model_s0()) % PRED_WINDOW <= PRED_VISIBLE) in_forming++;
       else out_forming++;
       $display("[%s] adoption %0d stamped %0d cycles after a window end", test_name, rep,
@@ -867,6 +899,22 @@
     pred_ticks_run(8);
   endtask
 
+  // Ticks in which I must reach one clamp. The peak limit holds the cluster below P15 while the
+  // power is high, and P15 stays fresh with the activity it had before, so once the limit lets go
+  // the error can turn and take I away from the clamp again.
+  task automatic pred_clamp_ticks(input int count, input logic upper);
+    pred_sample_t s;
+    int reached = 0;
+    repeat (count) begin
+      pred_tick(s);
+      reached += int'(s.corr == (upper ? 1 : -1) * (s.budget / 8 * 256));
+    end
+    require(reached > 0, $sformatf("I never at its %s clamp in %0d ticks: %s",
+                                   upper ? "upper" : "lower", count, pred_text(s)));
+    $display("[%s] ticks at the %s clamp: %0d of %0d", test_name, upper ? "upper" : "lower",
+             reached, count);
+  endtask
+
   // Prediction errors beyond the 16-bit error range in both directions, with the activity frozen
   // by k_act 15 while the load moves: I runs into both clamps, and a full proportional term at
   // ESHIFT 0 takes E' below zero
@@ -887,10 +935,7 @@
     commit();
     pred_ticks_run(1);
     pred_load = 1;
-    pred_ticks_run(14);
-    pred_tick(s);
-    require(s.corr == s.budget / 8 * 256, $sformatf("I not at its upper clamp: %s",
-                                                   pred_text(s)));
+    pred_clamp_ticks(15, 1'b1);
 
     phase = "load raised under a frozen activity";
     apb_write(ALB_EST_K, PRED_EST_K);
@@ -900,10 +945,7 @@
     commit();
     pred_ticks_run(1);
     pred_load = 14;
-    pred_ticks_run(14);
-    pred_tick(s);
-    require(s.corr == -(s.budget / 8 * 256), $sformatf("I not at its lower clamp: %s",
-                                                      pred_text(s)));
+    pred_clamp_ticks(15, 1'b0);
 
     phase = "full proportional term at ESHIFT 0";
     apb_write(ALB_CAP_CFG, 32'h01);
@@ -932,16 +974,26 @@
     apb_read_in(addr, data, target);
   endtask
 
+  // Restart whose next tick B stamps an adoption committed at B in B+4 = S0+400(10g+16)+d, d cycles
+  // after the window end at which group g enters
+  function automatic longint pred_group_restart(input int d);
+    longint s0 = alb_model_s0();
+    longint m = (alb_model_cycle() + 3000 - s0) / PRED_WINDOW + 1;
+    while (m % 10 != 6) m++;
+    return s0 + PRED_WINDOW * m + d - 4;
+  endfunction
+
   // Table adoptions stamped at S0+400(k+1)+d for d = 190 to 193. A restart at a chosen phase puts
   // the next tick B so that B + 4, the stamp of an adoption committed at B while idle, falls there.
-  // The window that enters the activity at that window end holds a load step, so the table formed
-  // there differs from the one in use. CAP_STATE is read in the cycle before the stamp, or in the stamp cycle, and PRED after it.
+  // A group enters at that window end, and its windows run at another load, so the table formed
+  // there differs from the one in use. CAP_STATE is read in the cycle before the stamp, or in the
+  // stamp cycle, and PRED after it.
   task automatic test_pred_adopt_move();
     pred_sample_t s;
     int offsets[4] = '{190, 191, 192, 193};
     int table_before[16], table_after[16];
     logic [31:0] data;
-    longint s0, restart, b, w, stamp;
+    longint restart, b, w, stamp;
     int d, q, differ;
     logic in_stamp;
     pred_start(12);
@@ -952,20 +1004,24 @@
       d = offsets[rep%4];
       in_stamp = rep >= 4;
       phase = $sformatf("restart for an adoption at S0+400(k+1)+%0d", d);
-      s0 = alb_model_s0();
-      restart = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 - s0) / PRED_WINDOW + 1) + d - 4;
-      while ((restart - alb_model_last_boundary()) % PRED_TICK < 40) restart += PRED_WINDOW;
-      pred_tick_at(restart, 1'b1, s);
+      // A restart in the schedule of a tick of the running grid would abandon it, so the grid is
+      // moved by half a tick first
+      restart = pred_group_restart(d);
+      if ((restart - alb_model_last_boundary()) % PRED_TICK < 40) begin
+        pred_tick_at(alb_model_last_boundary() + PRED_TICK / 2, 1'b1, s);
+        restart = pred_group_restart(d);
+      end
       b = restart + PRED_TICK;
       stamp = b + 4;
       w = stamp - d;
+      wait_model_cycle(w - 16 * PRED_WINDOW + 1);
+      pred_load = pred_load == 12 ? 14 : 12;
+      pred_tick_at(restart, 1'b1, s);
 
       phase = $sformatf("adoption stamped at S0+400(k+1)+%0d, reads %s", d,
                         in_stamp ? "in the stamp cycle" : "before the stamp");
       write_entry(15, 180, rep % 2 ? 800 : 790);
       commit();
-      wait_model_cycle(w - 650 - PRED_STEP_LEAD);
-      pred_load = pred_load == 12 ? 14 : 12;
       wait_model_cycle(w - 200);
       pred_read_table(table_before);
       require(pred_model_valid() && alb_model_seq_busy() == 0, $sformatf(
@@ -1327,12 +1383,16 @@
   // Work from the next cycle. From no table, the window of the launch enters D windows after its
   // end, and its table moves PRED_VISIBLE cycles later.
   task automatic pred_launch_ticks(input int count, input logic no_table);
-    longint launch, first_table = 0;
+    longint launch, first, group, first_table = 0;
     pred_launch_now(launch);
     pred_since_step = 0;
-    if (no_table)
-      first_table = alb_model_s0() + PRED_WINDOW * ((launch - alb_model_s0()) / PRED_WINDOW +
-          PRED_HOLD + 1) + PRED_VISIBLE;
+    // The window of the launch follows an idle one and is left out. The first group that holds
+    // eight used windows enters one window after its last could.
+    if (no_table) begin
+      first = (launch - alb_model_s0()) / PRED_WINDOW + 1;
+      group = first / 10 + (first % 10 > 2 ? 1 : 0);
+      first_table = alb_model_s0() + PRED_WINDOW * (10 * group + 16) + PRED_VISIBLE;
+    end
     pred_table_ticks(count, first_table);
   endtask
 
