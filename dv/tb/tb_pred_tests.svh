@@ -3,6 +3,7 @@
   localparam logic [11:0] ALB_UTIL_EDGE0 = 12'h200;
   localparam logic [31:0] PRED_CAP_CFG = 32'h0000_0081;  // EN, ESHIFT 8
   localparam logic [31:0] PRED_CAP_GAIN = 32'h6666_2000;  // KP 8192, KI 26214
+  localparam int PRED_KP = 8192;  // CAP_GAIN.KP reset
   localparam int PRED_KI = 26214;  // CAP_GAIN.KI reset
   localparam logic [31:0] PRED_EST_K = 32'h0001_3963;
   localparam int PRED_TICK = 4000;
@@ -11,7 +12,7 @@
   localparam int PRED_SETTLE_TICKS = 30;  // 300 us
   localparam int PRED_LOW_BUDGET = 250;  // between PP[0] and PP[1] at 800 from the sensor
   localparam int PRED_HOLD = 5;  // D, windows that a used window waits for
-  localparam int PRED_FRESH = 12;  // ticks
+  localparam int PRED_FRESH = 20;  // ticks
   localparam int PRED_ACT_INIT_RESET = 48000;
   // A window enters D windows after its end, so a load step meant for the window that enters at
   // a window end comes this much earlier than the one window of the released law
@@ -135,7 +136,12 @@
 
   // CHECK STATE
   logic pred_enabled = 1'b1;  // CAP_CFG.EN as committed
-  logic pred_law_on = 1'b1;  // lo and n recomputed from PRED; off while KP is not 0
+  logic pred_law_on = 1'b1;  // lo and n recomputed from PRED; off while a test sets KP
+  int pred_kp = PRED_KP;  // gains as committed
+  int pred_ki = PRED_KI;
+  longint pred_prev_b = -1;  // the tick read before, and its I
+  int pred_prev_corr = 0;
+  int pred_law_skips = 0;
   logic pred_adopting = 1'b0;  // an adoption may clear the valid bit between B and the read
   logic pred_settle = 1'b0;  // P100B within 3% of E from 300 us after a step
   int pred_since_step = 0;
@@ -237,9 +243,30 @@
     s.box = int'(data[19:0]);
   endtask
 
+  // The block error is not visible at the ports, so with KP set the proportional term of a tick
+  // is formed from the error that moved I since the tick before, floor(KI x e / 2^8), which fixes
+  // e for KI of 256 and more. Returns 1 with the term, 0 where the step is unknown (the tick before
+  // was not read, or I sits at its clamp), and 2 where no error gives the step.
+  function automatic int pred_pterm(input pred_sample_t s, output int pterm);
+    longint limit = longint'(s.budget / 8) * 256;
+    longint step = longint'(s.corr) - longint'(pred_prev_corr);
+    longint guess;
+    pterm = 0;
+    if (pred_kp == 0) return 1;
+    if (pred_ki < 256 || pred_prev_b != s.b - PRED_TICK) return 0;
+    if (longint'(s.corr) == limit || longint'(s.corr) == -limit) return 0;
+    guess = step * 256 / pred_ki;
+    for (longint e = guess - 2; e <= guess + 2; e++)
+      if (e >= -32768 && e <= 32767 && ((longint'(pred_ki) * e) >>> 8) == step) begin
+        pterm = int'((longint'(pred_kp) * e) >>> 8);
+        return 1;
+      end
+    return 2;
+  endfunction
+
   // CHECKS FROM THE SPECIFICATION
   task automatic pred_check(input pred_sample_t s, input logic have_table, input int pp[16]);
-    int lo, n;
+    int lo, n, found, pterm;
     longint limit = longint'(s.budget / 8) * 256;
     real err;
     require(s.n <= 10 && s.j <= 9, $sformatf("CAP_STATE out of range: %s", pred_text(s)));
@@ -265,10 +292,16 @@
 
     // lo and n from the table that B read
     if (have_table && pred_enabled && s.valid && pred_law_on && !pred_adopting) begin
-      pred_law(s.budget, s.corr, pp, lo, n);
-      require(s.lo == lo && s.n == n, $sformatf(
-              "lo %0d n %0d from the table, E and I, CAP_STATE shows %s", lo, n, pred_text(s)));
-      pred_law_checks++;
+      found = pred_pterm(s, pterm);
+      require(found != 2, $sformatf("I moved by %0d/256, which no error gives at KI %0d: %s",
+                                    s.corr - pred_prev_corr, pred_ki, pred_text(s)));
+      if (found == 1) begin
+        pred_law(s.budget, s.corr + pterm, pp, lo, n);
+        require(s.lo == lo && s.n == n, $sformatf(
+                "lo %0d n %0d from the table, E, I and a proportional term of %0d/256: %s", lo, n,
+                pterm, pred_text(s)));
+        pred_law_checks++;
+      end else pred_law_skips++;
     end
 
     // Target after a step
@@ -312,6 +345,8 @@
     pred_since_step++;
     pred_ticks++;
     pred_check(s, have_table, pp);
+    pred_prev_b = s.b;
+    pred_prev_corr = s.corr;
   endtask
 
   task automatic pred_tick(output pred_sample_t s);
@@ -337,6 +372,8 @@
   task automatic pred_gains(input int kp, input int ki);
     apb_write(ALB_CAP_GAIN, (32'(ki) << 16) | 32'(kp & 16'hFFFF));
     commit();
+    pred_kp = kp;
+    pred_ki = ki;
     pred_law_on = kp == 0;
   endtask
 
@@ -358,10 +395,13 @@
     pred_tick(s);
   endtask
 
-  // With pred_exact_start set, CAP_CFG.EN stays clear from the tick at S0+4000 until the windows
-  // predicted from ACT_INIT have left the boxcar (the block of window 8 leaves at window 108), so
-  // that I starts from 0 with an exact prediction.
+  // With pred_exact_start set, CAP_CFG.EN stays clear from the tick at S0+4000 to the one at
+  // S0+16000, so that I starts from 0 with an exact prediction. The first group that enters closes
+  // at window 16 or 26 (the boot transition can leave group 0 short), so window 29 is the last that
+  // can be predicted from a table of ACT_INIT, and the block error of its block is taken at
+  // S0+16000.
   logic pred_exact_start = 1'b0;
+  localparam int PRED_EXACT_TICKS = 5;  // first tick with EN set, in ticks from S0
 
   task automatic pred_start(input int load);
     pred_sample_t s;
@@ -375,7 +415,8 @@
       require(alb_model_cycle() < alb_model_s0() + PRED_TICK - 10,
               "EN not cleared before the tick at S0+4000");
       pred_enabled = 1'b0;
-      while (alb_model_last_boundary() + PRED_TICK < alb_model_s0() + 11 * PRED_TICK) pred_tick(s);
+      while (alb_model_last_boundary() + PRED_TICK < alb_model_s0() + PRED_EXACT_TICKS * PRED_TICK)
+        pred_tick(s);
       apb_write(ALB_CAP_CFG, PRED_CAP_CFG);
       commit();
       pred_enabled = 1'b1;
@@ -601,6 +642,13 @@
     end
   endtask
 
+  // Trims in force at both states of the pair, three steps in all
+  function automatic logic pred_trims_up();
+    int low = alb_model_trim_force(3), high = alb_model_trim_force(4);
+    int upper = alb_model_trim_force(5);
+    return (low > 0 && high > 0 && low + high >= 3) || (high > 0 && upper > 0 && high + upper >= 3);
+  endfunction
+
   // Trims rising at P3 and P4 under a binding cap, then cleared at once: the table takes the
   // corrected factors of each window's latch
   task automatic test_pred_trim();
@@ -610,12 +658,13 @@
     pred_ticks_run(10);
     phase = "trims rise under the cap";
     trim_commit(trim_cfg_word(2), trim_cfg2_word(1, 4));
-    // A trim lowers the power of its state, so the pair can move up and leave P3 untrimmed
-    for (int t = 0; t < 30 && alb_model_trim_force(3) + alb_model_trim_force(4) < 4; t++)
-      pred_tick(s);
-    require(alb_model_trim_force(3) + alb_model_trim_force(4) >= 4, $sformatf(
-            "trims in force under the cap: P3 %0d, P4 %0d", alb_model_trim_force(3),
-            alb_model_trim_force(4)));
+    // A rise under CAP never leaves a trim more than one above the next state's, so with P5 at
+    // 0 the pair can reach 2 at P3 and 1 at P4. A trim lowers the power of its state, so the pair
+    // can also move up and leave P3 untrimmed.
+    for (int t = 0; t < 30 && !pred_trims_up(); t++) pred_tick(s);
+    require(pred_trims_up(), $sformatf("trims in force under the cap: P3 %0d, P4 %0d, P5 %0d",
+                                       alb_model_trim_force(3), alb_model_trim_force(4),
+                                       alb_model_trim_force(5)));
     pred_ticks_run(8);
     $display("[%s] trims in force: P3 %0d, P4 %0d, P5 %0d, pair P%0d/P%0d", test_name,
              alb_model_trim_force(3), alb_model_trim_force(4), alb_model_trim_force(5), s.lo,
@@ -627,13 +676,45 @@
     read_trim_all();
   endtask
 
+  // Until the valid bit falls, with PRED(5) read after every move. The table in use moves at
+  // every window end, so the value that the adoption must leave readable is that of the last read
+  // with no move between it and the adoption, which takes place in the cycle before the stamp.
+  task automatic pred_adopt_watch(output longint stamp, output int old_pred,
+                                  output longint old_read);
+    logic adopted = 1'b0;
+    logic [31:0] data;
+    longint target;
+    stamp = -1;
+    old_pred = 0;
+    old_read = -1;
+    fork
+      begin
+        for (int k = 0; k < 12000 && pred_model_valid(); k++) @(negedge clk);
+        stamp = alb_model_cycle() - 1;
+        adopted = 1'b1;
+      end
+      while (!adopted) begin
+        target = pred_next_move(alb_model_cycle()) + 4;
+        while (!adopted && alb_model_cycle() < target - 2) @(negedge clk);
+        if (!adopted) begin
+          pred_read_at(ALB_PRED0 + 12'(4 * 5), target, data);
+          if (!adopted || target < stamp) begin
+            old_pred = int'(data[19:0]);
+            old_read = target;
+          end
+        end
+      end
+    join
+    if (old_read >= 0 && pred_move_in(old_read + 1, stamp - 1)) old_read = -1;
+  endtask
+
   // Table adoptions under a binding cap: one stamped inside the forming of a table, one outside
   // it after a resync, and one followed by a restarting sync whose tick finds the valid bit 0
   task automatic test_pred_adopt();
     pred_sample_t s, held;
-    int pp[16], ratio;
+    int ratio, old_pred;
     logic [31:0] data;
-    longint stamp, s0, w;
+    longint stamp, s0, w, old_read;
     int in_forming = 0, out_forming = 0;
     pred_start(12);
     tel_ready_pct = 80;
@@ -650,14 +731,12 @@
         pred_ticks_run(3);
       end
       pred_tick(held);
-      pred_read_table(pp);
       ratio = rep % 2 ? 300 : 290;
       write_entry(5, 125, ratio);
       commit();
       pred_adopting = 1'b1;
-      for (int k = 0; k < 12000 && pred_model_valid(); k++) @(negedge clk);
+      pred_adopt_watch(stamp, old_pred, old_read);
       require(!pred_model_valid(), "no table adoption after the commit");
-      stamp = alb_model_cycle() - 1;
       apb_read(ALB_CAP_STATE, data);
       require(!data[12], $sformatf("CAP_STATE 0x%08h after TABLE_ADOPT", data));
       held.lo = int'(data[3:0]);
@@ -665,8 +744,10 @@
       apb_read(ALB_CAP_CORR, data);
       held.corr = int'(data);
       apb_read(ALB_PRED0 + 12'(4 * 5), data);
-      require(int'(data) == pp[5], $sformatf(
-              "PRED(5) %0d right after the adoption, %0d before", data, pp[5]));
+      require(old_read >= 0, "no PRED(5) read after the last move before the adoption");
+      require(int'(data) == old_pred, $sformatf(
+              "PRED(5) %0d right after the adoption, %0d in cycle %0d before it", data, old_pred,
+              old_read));
       if ((stamp - alb_model_s0()) % PRED_WINDOW <= PRED_VISIBLE) in_forming++;
       else out_forming++;
       $display("[%s] adoption %0d stamped %0d cycles after a window end", test_name, rep,
@@ -746,6 +827,8 @@
     apb_write(ALB_POLICY_CFG, 32'h02F);
     apb_write(ALB_CAP_GAIN, 32'h0);  // I stays 0 from reset, so E' = E
     commit();
+    pred_kp = 0;
+    pred_ki = 0;
     pred_wait_valid(10);
 
     // Budgets on the compares: E = PP[lo] + step / 4 puts 20 (E' - PP[lo]) on 5 step (k = 3)
@@ -816,6 +899,22 @@
     pred_ticks_run(8);
   endtask
 
+  // Ticks in which I must reach one clamp. The peak limit holds the cluster below P15 while the
+  // power is high, and P15 stays fresh with the activity it had before, so once the limit lets go
+  // the error can turn and take I away from the clamp again.
+  task automatic pred_clamp_ticks(input int count, input logic upper);
+    pred_sample_t s;
+    int reached = 0;
+    repeat (count) begin
+      pred_tick(s);
+      reached += int'(s.corr == (upper ? 1 : -1) * (s.budget / 8 * 256));
+    end
+    require(reached > 0, $sformatf("I never at its %s clamp in %0d ticks: %s",
+                                   upper ? "upper" : "lower", count, pred_text(s)));
+    $display("[%s] ticks at the %s clamp: %0d of %0d", test_name, upper ? "upper" : "lower",
+             reached, count);
+  endtask
+
   // Prediction errors beyond the 16-bit error range in both directions, with the activity frozen
   // by k_act 15 while the load moves: I runs into both clamps, and a full proportional term at
   // ESHIFT 0 takes E' below zero
@@ -836,10 +935,7 @@
     commit();
     pred_ticks_run(1);
     pred_load = 1;
-    pred_ticks_run(14);
-    pred_tick(s);
-    require(s.corr == s.budget / 8 * 256, $sformatf("I not at its upper clamp: %s",
-                                                   pred_text(s)));
+    pred_clamp_ticks(15, 1'b1);
 
     phase = "load raised under a frozen activity";
     apb_write(ALB_EST_K, PRED_EST_K);
@@ -849,10 +945,7 @@
     commit();
     pred_ticks_run(1);
     pred_load = 14;
-    pred_ticks_run(14);
-    pred_tick(s);
-    require(s.corr == -(s.budget / 8 * 256), $sformatf("I not at its lower clamp: %s",
-                                                      pred_text(s)));
+    pred_clamp_ticks(15, 1'b0);
 
     phase = "full proportional term at ESHIFT 0";
     apb_write(ALB_CAP_CFG, 32'h01);
@@ -881,16 +974,26 @@
     apb_read_in(addr, data, target);
   endtask
 
+  // Restart whose next tick B stamps an adoption committed at B in B+4 = S0+400(10g+16)+d, d cycles
+  // after the window end at which group g enters
+  function automatic longint pred_group_restart(input int d);
+    longint s0 = alb_model_s0();
+    longint m = (alb_model_cycle() + 3000 - s0) / PRED_WINDOW + 1;
+    while (m % 10 != 6) m++;
+    return s0 + PRED_WINDOW * m + d - 4;
+  endfunction
+
   // Table adoptions stamped at S0+400(k+1)+d for d = 190 to 193. A restart at a chosen phase puts
   // the next tick B so that B + 4, the stamp of an adoption committed at B while idle, falls there.
-  // The window that enters the activity at that window end holds a load step, so the table formed
-  // there differs from the one in use. CAP_STATE is read in the cycle before the stamp, or in the stamp cycle, and PRED after it.
+  // A group enters at that window end, and its windows run at another load, so the table formed
+  // there differs from the one in use. CAP_STATE is read in the cycle before the stamp, or in the
+  // stamp cycle, and PRED after it.
   task automatic test_pred_adopt_move();
     pred_sample_t s;
     int offsets[4] = '{190, 191, 192, 193};
     int table_before[16], table_after[16];
     logic [31:0] data;
-    longint s0, restart, b, w, stamp;
+    longint restart, b, w, stamp;
     int d, q, differ;
     logic in_stamp;
     pred_start(12);
@@ -901,20 +1004,24 @@
       d = offsets[rep%4];
       in_stamp = rep >= 4;
       phase = $sformatf("restart for an adoption at S0+400(k+1)+%0d", d);
-      s0 = alb_model_s0();
-      restart = s0 + PRED_WINDOW * ((alb_model_cycle() + 1500 - s0) / PRED_WINDOW + 1) + d - 4;
-      while ((restart - alb_model_last_boundary()) % PRED_TICK < 40) restart += PRED_WINDOW;
-      pred_tick_at(restart, 1'b1, s);
+      // A restart in the schedule of a tick of the running grid would abandon it, so the grid is
+      // moved by half a tick first
+      restart = pred_group_restart(d);
+      if ((restart - alb_model_last_boundary()) % PRED_TICK < 40) begin
+        pred_tick_at(alb_model_last_boundary() + PRED_TICK / 2, 1'b1, s);
+        restart = pred_group_restart(d);
+      end
       b = restart + PRED_TICK;
       stamp = b + 4;
       w = stamp - d;
+      wait_model_cycle(w - 16 * PRED_WINDOW + 1);
+      pred_load = pred_load == 12 ? 14 : 12;
+      pred_tick_at(restart, 1'b1, s);
 
       phase = $sformatf("adoption stamped at S0+400(k+1)+%0d, reads %s", d,
                         in_stamp ? "in the stamp cycle" : "before the stamp");
       write_entry(15, 180, rep % 2 ? 800 : 790);
       commit();
-      wait_model_cycle(w - 650 - PRED_STEP_LEAD);
-      pred_load = pred_load == 12 ? 14 : 12;
       wait_model_cycle(w - 200);
       pred_read_table(table_before);
       require(pred_model_valid() && alb_model_seq_busy() == 0, $sformatf(
@@ -1276,12 +1383,16 @@
   // Work from the next cycle. From no table, the window of the launch enters D windows after its
   // end, and its table moves PRED_VISIBLE cycles later.
   task automatic pred_launch_ticks(input int count, input logic no_table);
-    longint launch, first_table = 0;
+    longint launch, first, group, first_table = 0;
     pred_launch_now(launch);
     pred_since_step = 0;
-    if (no_table)
-      first_table = alb_model_s0() + PRED_WINDOW * ((launch - alb_model_s0()) / PRED_WINDOW +
-          PRED_HOLD + 1) + PRED_VISIBLE;
+    // The window of the launch follows an idle one and is left out. The first group that holds
+    // eight used windows enters one window after its last could.
+    if (no_table) begin
+      first = (launch - alb_model_s0()) / PRED_WINDOW + 1;
+      group = first / 10 + (first % 10 > 2 ? 1 : 0);
+      first_table = alb_model_s0() + PRED_WINDOW * (10 * group + 16) + PRED_VISIBLE;
+    end
     pred_table_ticks(count, first_table);
   endtask
 
@@ -1351,7 +1462,7 @@
     pred_launch_ticks(8, 1'b1);
   endtask
 
-  // I-4: gaps with no entering window of FRESH + 1, 16, 18 and FRESH ticks, or with +LONG of 300.
+  // I-4: gaps with no entering window of FRESH + 1, 32, 34 and FRESH ticks, or with +LONG of 300.
   // A share of the events does not follow the clock, so the activity per core cycle falls from
   // P3 upwards. P3 and P4 are learned, then a pair above them, and the gap follows. Through the
   // gap P3 goes stale, so at the launch PP[3] must take the lower activity of a state above it.
@@ -1362,7 +1473,7 @@
     int lo;
     real a3, a_lo, limit;
     if ($test$plusargs("LONG")) gaps = '{300};
-    else gaps = '{PRED_FRESH + 1, 16, 18, PRED_FRESH};
+    else gaps = '{PRED_FRESH + 1, 32, 34, PRED_FRESH};
     max_cycles = 1_000_000 + 4000 * (gaps.sum() + 40 * gaps.size());
     pred_start(8);
     tel_ready_pct = 80;
@@ -1505,6 +1616,9 @@
       "pred_m2_idle_launch": test_pred_m2();
       "pred_busy_share": test_pred_busy_share();
       "pred_busy_tick_table": test_pred_busy_tick_table();
+      "pred_alt_phase": test_load_alt_phase();
+      "pred_load_step_floor": test_load_step_floor();
+      "pred_gap_every_window": test_load_gap_every_window();
       default: begin
         $error("unknown test %s", name);
         errors++;
@@ -1513,9 +1627,9 @@
     pred_work = PRED_WORK_LOAD;
     pred_load = 0;
     $display(
-        "[%s] cap ticks %0d, law checks %0d, target checks %0d (worst %.2f%%), largest |I| %.1f mW",
-        name, pred_ticks, pred_law_checks, pred_settle_checks, 100.0 * pred_worst,
-        pred_corr_peak);
+        "[%s] cap ticks %0d, law checks %0d (%0d skipped), target checks %0d (worst %.2f%%), largest |I| %.1f mW",
+        name, pred_ticks, pred_law_checks, pred_law_skips, pred_settle_checks,
+        100.0 * pred_worst, pred_corr_peak);
     if (pred_dips + pred_bubbles + pred_gaps > 0)
       $display("[%s] windows with a dip %0d, idle bubble windows %0d, gaps %0d, band ends %0d",
                name, pred_dips, pred_bubbles, pred_gaps, pred_band_ends);
