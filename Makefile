@@ -12,7 +12,7 @@ UNINSTRUMENTED := harness
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal coverage mutants synth pnr release sweep capcases check-tools clean
+.PHONY: all lint test elab formal coverage mutants synth pnr release sweep capcases capcases-suite check-tools clean
 
 all: lint test elab
 
@@ -68,7 +68,8 @@ sweep: build/sweep/sweep
 	build/sweep/sweep --jobs=$(SWEEP_JOBS) --log=build/sweep/sweep.log $(SWEEP_ARGS)
 
 # Closed-loop cap cases of the C++ model on a counter stimulus (gaps in every window, loads that
-# alternate within 10 us, load steps), outside CI (dv/harness/capcases.cpp). CAPCASE_ARGS passes options.
+# alternate within 10 us, load steps), outside CI (dv/harness/capcases.cpp). CAPCASE_ARGS passes options,
+# and capcases-suite runs every family of scripts/capcases_suite.sh with them.
 CAPCASE_SRCS := dv/harness/capcases.cpp dv/harness/regulator.cpp dv/harness/fll.cpp \
                 dv/model/alb_model.cpp dv/model/alb_model_hint.cpp dv/model/alb_model_trim.cpp \
                 dv/model/alb_model_visit.cpp dv/model/alb_model_pred.cpp dv/model/alb_model_auth.cpp
@@ -79,6 +80,9 @@ build/capcases/capcases: $(CAPCASE_SRCS) $(wildcard dv/harness/*.h dv/model/*.h 
 
 capcases: build/capcases/capcases
 	build/capcases/capcases $(CAPCASE_ARGS)
+
+capcases-suite: build/capcases/capcases
+	bash scripts/capcases_suite.sh $(CAPCASE_ARGS)
 
 check-tools:
 	$(tool_check)
