@@ -151,13 +151,17 @@ bool is_msg(const alb::LinkMsg &m, bool grant, unsigned tag, unsigned amount) {
 }
 
 // Capped borrower. Flat out at P2 with the reset weights and no temperature, every window has
-// s = 48000 and a = 327679. From S0+592 the table is formed from ACT_INIT (PP[2] = 2854 mW), and
-// from S0+2592, once window 0 has entered, it holds PP[1] = 171, PP[2] = 18157 and
-// PP[3] = 26379 mW, while the window power is 18153 mW. The prediction and the estimate differ by
-// rounding only, so I stays under 1 mW and E' = E. The tick at S0 has no table yet, and from the
-// tick at S0+4000 on U10 is above the top edge and the proposal is P4. The first exchange with a
-// capped borrower therefore ends at S0+8000 with tag 2. E' of 1000 to 4000 gives lo = 1 and n = 0
-// to 2, and E' = 20000 gives lo = 2 and n = 2.
+// s = 48000 and a = 327679. From S0+592 the table is formed from ACT_INIT (PP[2] = 2854 mW). Group 0
+// (windows 0 to 9) enters at S0+6400, and from S0+6592 the table holds PP[1] = 171, PP[2] = 18157
+// and PP[3] = 26379 mW, while the window power is 18153 mW. The tick at S0 has no table yet, the
+// tick at S0+4000 copies the ACT_INIT table and the tick at S0+8000 the first measured one. From
+// the tick at S0+4000 on U10 is above the top edge and the proposal is P4.
+// A budget of 1000 mW is capped from the tick at S0+4000, so the first exchange with a capped
+// borrower ends at S0+8000 with tag 2. Its windows at P2 enter 2854 mW against 18153 mW in PPB, so
+// I reaches -E/8 at the tick at S0+8000. A budget of 20000 mW is capped only from the tick at
+// S0+8000, and there the prediction and the estimate differ by rounding only, so I moves by less
+// than 1 mW a tick. E' of 1000 to 4000 gives lo = 1 and n = 0 to 2 on the measured table, and
+// E' = 20000 gives lo = 2 and n = 2.
 // A budget near 0xFFFFF needs every weight at 0xFFFF. Then a saturates at 2^24-1, PP[2] = 918243
 // and PP[3] to PP[15] saturate, so lo = 2, n = 10 and the ceiling is 3.
 // No temperature is ever acknowledged, so the stale-sensor limit (ceiling 4) is active from the
@@ -462,19 +466,25 @@ int borrow_selftest() {
     check(failures, chain.count(0, ALB_EVT_LEASE) == 0);
   }
 
-  // E clamps at 0 when A falls below G_out inside a lease, and at 0xFFFFF
+  // E clamps at 0 when A falls below G_out inside a lease, and at 0xFFFFF. PERIOD 2 puts a
+  // decision boundary inside the lease and keeps the borrower at P2 for windows 0 to 4, so group 0
+  // enters and the borrower is capped from the tick at S0+8000.
   {
     Chain chain(2);
     chain.run_flat_out(0);
-    uint64_t s = chain.start({with(heaviest_weights(), {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}, {ALB_PERIOD, 1}}),
-                              {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}, {ALB_PERIOD, 1}}},
+    uint64_t s = chain.start({with(heaviest_weights(), {{ALB_BORROW_CFG, kBorrowAll}, {ALB_BORROW_REQ, 2000}, {ALB_PERIOD, 2}}),
+                              {{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}, {ALB_PERIOD, 2}}},
                              {0xFFFFF - 500, 2000});
-    uint64_t t = s + 8000;
+    uint64_t t = s + 12000;
+    chain.run_to(t - 48);
+    check(failures, is_msg(chain.out(1, alb::kSideWest), true, 3, 1500));
     chain.run_to(t + 1);
     check(failures, chain.read(1, ALB_BUDGET_EFF) == 500 && chain.read(0, ALB_BUDGET_EFF) == 0xFFFFF);
     chain.nodes[1].in.budget_valid = true;
     chain.nodes[1].in.budget = 1000;
-    chain.run_to(t + 1001);
+    chain.run_to(t + 2000);
+    check(failures, chain.read(1, ALB_BUDGET_ACT) == 2000 && chain.read(1, ALB_BUDGET_EFF) == 500);
+    chain.step();
     check(failures, chain.read(1, ALB_BUDGET_ACT) == 1000 && chain.read(1, ALB_BUDGET_EFF) == 0);
     check(failures, chain.read(1, ALB_LEASE_W) == 1500u << 16);
   }
@@ -492,18 +502,21 @@ int borrow_selftest() {
     check(failures, chain.read(1, ALB_LEASE_W) == 0 && chain.read(0, ALB_BUDGET_EFF) == 1000);
     check(failures, chain.count(1, ALB_EVT_LEASE) == 0);
   }
-  // A lender whose command's reason is CAP has no surplus. Its own power stays at or below 18153 mW,
-  // so without the reason term it would lend min(20000 - 18153, 1500).
+  // A lender whose command's reason is CAP has no surplus. It is capped from the tick at S0+8000,
+  // the first with group 0 in the table, and its own power stays at or below 18153 mW, so without
+  // the reason term it would lend min(20000 - 18153, 1500).
   {
     Chain chain(1);
     chain.run_flat_out(0);
     uint64_t s = chain.start({{{ALB_BORROW_CFG, kLendAll}, {ALB_LEND_CFG, 1500u << 16}}}, {20000});
     chain.run_to(s + 8000 - 64);
+    check(failures, ((chain.read(0, ALB_LIVE) >> ALB_LIVE_REASON_SHIFT) & 15) != ALB_RSN_CAP);
+    chain.run_to(s + 12000 - 64);
     check(failures, ((chain.read(0, ALB_LIVE) >> ALB_LIVE_REASON_SHIFT) & 15) == ALB_RSN_CAP);
     check(failures, std::max(chain.read(0, ALB_POWER_10US), chain.read(0, ALB_POWER_100US)) <= 18153);
-    chain.inject[0][alb::kSideEast] = req_bits(2, 900);
-    chain.run_to(s + 8000 - 48);
-    check(failures, is_msg(chain.out(0, alb::kSideEast), true, 2, 0));
+    chain.inject[0][alb::kSideEast] = req_bits(3, 900);
+    chain.run_to(s + 12000 - 48);
+    check(failures, is_msg(chain.out(0, alb::kSideEast), true, 3, 0));
   }
   {
     Chain chain(1);

@@ -578,7 +578,7 @@ int pred_selftest() {
     }
     PRED_CHECK(b.pred.table().valid && b.pred.table().pp[9] == 500);
     const PredTrace &u = b.run(4, 3000);
-    PRED_CHECK(u.window_used && !u.from_act_init && u.a == 6000 && u.age[4] == 0 && u.age[5] == 13);
+    PRED_CHECK(u.window_used && !u.from_act_init && u.a == 6000 && u.age[4] == 0 && u.age[5] == 21);
     PRED_CHECK(all_pp(u, 2, 15, 3000) && all_source(u, 2, 15, 4));
   }
 
@@ -598,7 +598,7 @@ int pred_selftest() {
     for (unsigned k = 16; k < 18; k++) b.run(6, 4000);
     // End of window 18 ends a block: the ages rise after the entry
     const PredTrace &t18 = b.run(6, 4000);
-    PRED_CHECK(t18.block_end && t18.age[4] == 1 && t18.age[6] == 1 && t18.age[5] == 13);
+    PRED_CHECK(t18.block_end && t18.age[4] == 1 && t18.age[6] == 1 && t18.age[5] == 21);
     b.run(6, 4000);
     for (unsigned k = 20; k < 25; k++) b.run(6, 5000);
     // End of window 25: A[6] moves from 2,048,000 to 2,304,000, exactly 32/256 of it, so P4 stays
@@ -614,7 +614,7 @@ int pred_selftest() {
     const PredTrace &t35 = b.run(6, 10000);
     PRED_CHECK(t35.entered_index == 30 && t35.state_was_fresh && t35.changed == (1u << 4));
     PRED_CHECK(b.pred.state_activity_raw(6) == 3839750 && t35.a_state == 14999);
-    PRED_CHECK(t35.age[4] == 13 && t35.age[6] == 0 && all_source(t35, 2, 15, 6) && all_pp(t35, 2, 15, 7499));
+    PRED_CHECK(t35.age[4] == 21 && t35.age[6] == 0 && all_source(t35, 2, 15, 6) && all_pp(t35, 2, 15, 7499));
   }
 
   // Ages across gaps. P9 at 10000 (windows 0 to 4), P5 at 4000 (5 to 14), then idle windows at P5.
@@ -628,23 +628,28 @@ int pred_selftest() {
     const PredTrace &t15 = b.run(5, 2000, true);
     PRED_CHECK(t15.idle && !t15.used && t15.dropped && t15.dropped_count == 5 && t15.held == 0);
     PRED_CHECK(!t15.window_used && t15.age[5] == 0 && t15.age[9] == 0);
-    PredTrace at12, at13, at16, at18, at500;
+    PredTrace at12, at20, at21, at32, at34, at500;
     for (uint64_t k = 16; k <= 5008; k++) {
       const PredTrace &t = b.run(5, 2000, true);
       if (t.window_used) failures++;
       if (k == 128) at12 = t;
-      if (k == 138) at13 = t;
-      if (k == 168) at16 = t;
-      if (k == 188) at18 = t;
+      if (k == 208) at20 = t;
+      if (k == 218) at21 = t;
+      if (k == 328) at32 = t;
+      if (k == 348) at34 = t;
       if (k == 5008) at500 = t;
     }
-    // 12 block ends after the stamps: both fresh, P7 between them takes the lower
-    PRED_CHECK(at12.age[5] == 12 && at12.age[9] == 12);
-    PRED_CHECK(all_source(at12, 2, 7, 5) && all_source(at12, 8, 15, 9));
-    PRED_CHECK(all_pp(at12, 2, 7, 2000) && all_pp(at12, 8, 15, 5000));
-    // FRESH + 1, 16, 18 and 500 block ends: no state fresh, every state takes the single activity
-    for (const PredTrace *t : {&at13, &at16, &at18, &at500}) {
-      PRED_CHECK(t->age[5] == 13 && t->age[9] == 13 && t->a == 4187);
+    // 12 and 20 (FRESH) block ends after the stamps: both fresh, P7 between them takes the lower
+    for (const PredTrace *t : {&at12, &at20}) {
+      const unsigned age = t == &at12 ? 12 : 20;
+      PRED_CHECK(t->age[5] == age && t->age[9] == age);
+      PRED_CHECK(all_source(*t, 2, 7, 5) && all_source(*t, 8, 15, 9));
+      PRED_CHECK(all_pp(*t, 2, 7, 2000) && all_pp(*t, 8, 15, 5000));
+    }
+    // 21 (FRESH + 1) block ends, 32 and 34, where a five-bit stamp would wrap, and 500: no state
+    // fresh, every state takes the single activity
+    for (const PredTrace *t : {&at21, &at32, &at34, &at500}) {
+      PRED_CHECK(t->age[5] == 21 && t->age[9] == 21 && t->a == 4187);
       PRED_CHECK(all_source(*t, 2, 15, kPredSourceSingle) && all_pp(*t, 2, 15, 2093));
     }
     // Work again at P5, 6000: window 5009 follows an idle one and is left out, and window 5010
@@ -653,7 +658,7 @@ int pred_selftest() {
     for (unsigned k = 5010; k < 5015; k++) b.run(5, 3000);
     const PredTrace &t = b.run(5, 3000);
     PRED_CHECK(t.window_used && t.entered_index == 5010 && !t.state_was_fresh && !t.state_loaded);
-    PRED_CHECK(t.a_state == 5000 && t.changed == 0 && t.age[5] == 0 && t.age[9] == 13);
+    PRED_CHECK(t.a_state == 5000 && t.changed == 0 && t.age[5] == 0 && t.age[9] == 21);
     PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
   }
 
@@ -845,7 +850,7 @@ int pred_selftest() {
     b.pred.reset();
     b.pred.start_recip(b.cycle, b.w.ratio);
     b.w.index = 0;
-    PRED_CHECK(b.pred.held() == 0 && !b.pred.entered() && b.pred.age(4) == 13 && b.pred.activity_raw() == 0);
+    PRED_CHECK(b.pred.held() == 0 && !b.pred.entered() && b.pred.age(4) == 21 && b.pred.activity_raw() == 0);
     for (unsigned k = 0; k < 5; k++) {
       const PredTrace &t = b.run(7, 1000);
       PRED_CHECK(!t.window_used && !t.formed);
@@ -892,56 +897,68 @@ int pred_selftest() {
   {
     PredBench b(built, 0);
     for (unsigned k = 0; k < 15; k++) {
-      const PredTrace &t = b.run(4, 1500, false, -1, k == 3 ? 200 : -1);
+      const PredTrace &t = b.run(k < 12 ? 4 : 1, 1500, false, -1, k == 3 ? 200 : -1);
       PRED_CHECK(!t.window_used && !t.group_entered && !t.formed);
       if (k >= 5) PRED_CHECK(t.accumulated && t.acc_index == k - 5 && t.acc_count == k - 4 && !t.group_restarted);
       if (k >= 5) PRED_CHECK(t.acc_a == 3000 && t.acc_busy == (k == 8 ? 200u : 400u) && t.acc_state == 4);
     }
-    const PredTrace &t15 = b.run(4, 1500);
+    const PredTrace &t15 = b.run(1, 1500);
     PRED_CHECK(t15.group_entered && t15.window_used && t15.entered_index == 0 && t15.group_count == 10);
     PRED_CHECK(t15.a_window == 30000 && t15.busy_window == 3800 && t15.a_busy == 3157 && t15.first);
     PRED_CHECK(t15.state == 4 && t15.state_loaded && t15.a == 3157 && all_pp(t15, 2, 15, 1578));
     PRED_CHECK(t15.accumulated && t15.acc_index == 10 && t15.acc_count == 1 && !t15.group_restarted);
 
-    // Group 1 has seven windows at P4 (10 to 16) and three at P1 that are not steady, so it does
-    // not enter at the end of window 25
+    // Group 1 has two windows at P4 (10 and 11) and eight at P1 that are not steady, so it does not
+    // enter at the end of window 25
     for (unsigned k = 16; k < 25; k++) {
-      const PredTrace &t = k < 17 || k >= 20 ? b.run(4, k < 20 ? 1500 : 2000) : b.run(1, 1500);
-      PRED_CHECK(!t.window_used);
-      if (k == 21) PRED_CHECK(t.accumulated && t.acc_index == 16 && t.acc_count == 7);
-      if (k >= 22) PRED_CHECK(!t.accumulated);
+      const bool upper = k >= 20 && k < 23;
+      const PredTrace &t = b.run(upper ? 4 : 1, k < 20 ? 1500 : 2000, false, -1, k == 21 ? 100 : -1);
+      PRED_CHECK(!t.window_used && !t.group_entered);
+      if (k == 16) PRED_CHECK(t.accumulated && t.acc_index == 11 && t.acc_count == 2 && !t.group_restarted);
+      if (k > 16) PRED_CHECK(!t.accumulated);
     }
-    const PredTrace &t25 = b.run(4, 2000);
+    const PredTrace &t25 = b.run(1, 2000);
     PRED_CHECK(!t25.group_entered && !t25.window_used && b.pred.activity_raw() == 3157u * 256);
     PRED_CHECK(t25.accumulated && t25.acc_index == 20 && t25.acc_count == 1 && !t25.group_restarted);
 
-    // Group 2 has eight windows at P4 with a = 4000 (20 to 27) and enters at the end of window 35:
-    // A = 808192 + (1024000 - 808192) / 2 = 916096, and A[4] the same, fresh and moved by more than
-    // the band
+    // Group 2 has three windows at P4 with a = 4000 (20 to 22), window 21 with 300 busy cycles, and
+    // enters at the end of window 35 with 12000 x 400 / 1100 = 4363: A = 808192 + (1116928 -
+    // 808192) / 2 = 962560, and A[4] the same, fresh and moved by more than the band. The block of
+    // windows 19 to 28 has BS = 3900, so v = 31950 and U = 32768 - 103 = 32665, FU[4] = 16332 and
+    // PP = 3760 x 16332 / 2^15 = 1874.
     for (unsigned k = 26; k < 35; k++) {
-      const unsigned p = k == 28 || k == 29 ? 1 : k == 34 ? 5 : 4;
+      const unsigned p = k < 30 ? 1 : k == 34 ? 5 : 4;
       const PredTrace &t = b.run(p, p == 5 ? 1000 : 2000);
       PRED_CHECK(!t.window_used);
+      if (k == 26) PRED_CHECK(t.accumulated && t.acc_index == 21 && t.acc_busy == 300 && t.acc_count == 2);
+      if (k == 27) PRED_CHECK(t.accumulated && t.acc_index == 22 && t.acc_count == 3);
+      if (k > 27) PRED_CHECK(!t.accumulated);
     }
     const PredTrace &t35 = b.run(4, 2000);
-    PRED_CHECK(t35.group_entered && t35.entered_index == 20 && t35.group_count == 8 && !t35.first);
-    PRED_CHECK(t35.a_window == 32000 && t35.busy_window == 3200 && t35.a_busy == 4000);
+    PRED_CHECK(t35.group_entered && t35.entered_index == 20 && t35.group_count == 3 && !t35.first);
+    PRED_CHECK(t35.a_window == 12000 && t35.busy_window == 1100 && t35.a_busy == 4363);
     PRED_CHECK(t35.state == 4 && !t35.state_loaded && t35.state_was_fresh && t35.changed == 0);
-    PRED_CHECK(b.pred.activity_raw() == 916096 && b.pred.state_activity_raw(4) == 916096);
-    PRED_CHECK(t35.a == 3578 && t35.a_state == 3578 && all_pp(t35, 2, 15, 1789));
+    PRED_CHECK(b.pred.activity_raw() == 962560 && b.pred.state_activity_raw(4) == 962560);
+    PRED_CHECK(t35.busy_share == 32665 && t35.fu[4] == 16332);
+    PRED_CHECK(t35.a == 3760 && t35.a_state == 3760 && all_pp(t35, 2, 15, 1874));
+    PRED_CHECK(t35.accumulated && t35.acc_index == 30 && t35.acc_count == 1 && !t35.group_restarted);
 
-    // Group 3: window 34 at P5 empties the sums of windows 30 to 33, and window 35 at P4 empties
-    // them again, so five windows remain and nothing enters at the end of window 45
+    // Group 3: window 34 at P5 empties the sums of windows 30 to 33, window 35 at P4 empties them
+    // again, and window 38 at P6 once more, so two windows remain and nothing enters at the end of
+    // window 45
     for (unsigned k = 36; k < 45; k++) {
-      const PredTrace &t = b.run(4, 2000);
+      const PredTrace &t = b.run(k == 38 || k == 39 ? 6 : 4, 2000);
       PRED_CHECK(!t.window_used && t.accumulated);
-      if (k == 38) PRED_CHECK(t.acc_count == 4 && !t.group_restarted);
+      if (k == 38) PRED_CHECK(t.acc_index == 33 && t.acc_count == 4 && !t.group_restarted);
       if (k == 39) PRED_CHECK(t.acc_index == 34 && t.acc_state == 5 && t.acc_count == 1 && t.group_restarted);
       if (k == 40) PRED_CHECK(t.acc_index == 35 && t.acc_state == 4 && t.acc_count == 1 && t.group_restarted);
-      if (k == 44) PRED_CHECK(t.acc_count == 5 && !t.group_restarted);
+      if (k == 42) PRED_CHECK(t.acc_index == 37 && t.acc_count == 3 && !t.group_restarted);
+      if (k == 43) PRED_CHECK(t.acc_index == 38 && t.acc_state == 6 && t.acc_count == 1 && t.group_restarted);
+      if (k == 44) PRED_CHECK(t.acc_state == 6 && t.acc_count == 2 && !t.group_restarted);
     }
     const PredTrace &t45 = b.run(4, 2000);
-    PRED_CHECK(!t45.group_entered && !t45.window_used && b.pred.activity_raw() == 916096);
+    PRED_CHECK(!t45.group_entered && !t45.window_used && b.pred.activity_raw() == 962560);
+    PRED_CHECK(t45.accumulated && t45.acc_index == 40 && t45.acc_count == 1 && !t45.group_restarted);
   }
 
   // Block error. Idle windows at P4 with a table of 500 mW from ACT_INIT and a cap tick at every
@@ -970,16 +987,21 @@ int pred_selftest() {
     PRED_CHECK(b.pred.block_error() == -64);
   }
 
-  // The cap tick with e = EB at KI 26214 and ESHIFT 8: EB -64 moves I by floor(-1677696 / 256) =
-  // -6554 and E' to 4200 + floor(-6554 / 256) = 4174; EB 40000 saturates to 32767 and I to E / 8
+  // The cap tick with e = EB at the reset gains KP 8192, KI 26214 and ESHIFT 8. EB -64 moves I by
+  // floor(-1677696 / 256) = -6554, pterm is -524288 / 256 = -2048, and E' becomes 4200 +
+  // floor(-8602 / 256) = 4166. EB 40000 saturates to 32767, I clamps to E / 8 = 134400 and pterm
+  // is 32 x 32767 = 1048544, so E' = 4200 + floor(1182944 / 256) = 8820. With KP 0 the second
+  // tick leaves E' at 4725.
   {
-    const PredCapConfig config{true, 0, 26214, 8};
+    const PredCapConfig config{true, 8192, 26214, 8};
     PredTable table;
     table.valid = true;
     const PredCapState small = pred_cap_step_error(PredCapState(), config, 4200, table, -64);
-    PRED_CHECK(small.error == -64 && small.corr == -6554 && small.e_eff == 4174);
+    PRED_CHECK(small.error == -64 && small.corr == -6554 && small.e_eff == 4166);
     const PredCapState large = pred_cap_step_error(PredCapState(), config, 4200, table, 40000);
-    PRED_CHECK(large.error == 32767 && large.corr == 134400 && large.e_eff == 4725);
+    PRED_CHECK(large.error == 32767 && large.corr == 134400 && large.e_eff == 8820);
+    const PredCapState integral = pred_cap_step_error(PredCapState(), {true, 0, 26214, 8}, 4200, table, 40000);
+    PRED_CHECK(integral.corr == 134400 && integral.e_eff == 4725);
   }
 
   // U jumps beyond a quarter: from 32768, v = 27000 is 5768 away, beyond an eighth and within a
