@@ -794,7 +794,14 @@ module tb_est;
   // fill of the first tables after the launch.
   localparam int N_AGE_GAP = 6;
   localparam int TICK_WINDOWS = 10;
-  int age_gaps[N_AGE_GAP] = '{PRED_FRESH - 1, PRED_FRESH + 1, 16, 18, 300, PRED_FRESH + 1};
+  int age_gaps[N_AGE_GAP] = '{
+      PRED_FRESH - 1,
+      PRED_FRESH + 1,
+      2 ** PRED_AGE_W,
+      2 ** PRED_AGE_W + 2,
+      300,
+      PRED_FRESH + 1
+  };
   int age_gap_fresh[N_AGE_GAP];
 
   task automatic age_tick(bit reset, bit start, int level, bit pend, int state);
@@ -978,14 +985,14 @@ module tb_est;
     partial_before = est_pred_cover(17);
     saturated_before = est_pred_cover(18);
     repeat (3) group_tick(1'b1, -1, 7, 0, 0, 1'b0);
-    // seven windows of the group are used and do not enter, then eight that do
+    // GROUP_MIN - 1 windows of the group are used and do not enter, then GROUP_MIN that do
     group_windows(TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, TICK_WINDOWS - GROUP_MIN + 1);
     group_windows(TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, TICK_WINDOWS - GROUP_MIN);
     // full activity with work pending in few cycles, which enters with ab saturated
     group_windows(TICK_WINDOWS, 7, GROUP_FULL, GROUP_FEW_BUSY, 0);
-    // five windows at P6, then five at P7, whose first add empties the sums
-    group_windows(TICK_WINDOWS / 2, 6, GROUP_LOW, WINDOW_CYCLES, 0);
-    group_windows(TICK_WINDOWS / 2, 7, GROUP_LOW, WINDOW_CYCLES, 0);
+    // windows at P6, then GROUP_MIN - 1 at P7, whose first add empties the sums, so nothing enters
+    group_windows(TICK_WINDOWS - GROUP_MIN + 1, 6, GROUP_LOW, WINDOW_CYCLES, 0);
+    group_windows(GROUP_MIN - 1, 7, GROUP_LOW, WINDOW_CYCLES, 0);
     group_windows(2 * TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, 0);
     entered   = est_pred_cover(0) - entered_before;
     partial   = est_pred_cover(17) - partial_before;
