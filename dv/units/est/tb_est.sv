@@ -934,7 +934,8 @@ module tb_est;
   localparam int GROUP_LOW = 4;  // events per cycle on every counter
   localparam int GROUP_FULL = 15;
   localparam int GROUP_FEW_BUSY = 50;  // cycles with work pending, so that ab saturates
-  localparam int GROUP_ENTRIES = 3;
+  // The five windows at P7 after a change of state enter on their own when GROUP_MIN allows it.
+  localparam int GROUP_ENTRIES = (TICK_WINDOWS / 2 >= GROUP_MIN) ? 4 : 3;
 
   task automatic group_tick(bit reset, int pos, int state, int level, int pend_cycles, bit moving);
     @(negedge clk);
@@ -978,7 +979,7 @@ module tb_est;
     partial_before = est_pred_cover(17);
     saturated_before = est_pred_cover(18);
     repeat (3) group_tick(1'b1, -1, 7, 0, 0, 1'b0);
-    // seven windows of the group are used and do not enter, then eight that do
+    // GROUP_MIN - 1 windows of the group are used and do not enter, then GROUP_MIN that do
     group_windows(TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, TICK_WINDOWS - GROUP_MIN + 1);
     group_windows(TICK_WINDOWS, 7, GROUP_LOW, WINDOW_CYCLES, TICK_WINDOWS - GROUP_MIN);
     // full activity with work pending in few cycles, which enters with ab saturated
