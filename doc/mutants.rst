@@ -458,6 +458,101 @@ in 18 s. The proof of M73 was run alone with eqy on a copy of the changed
 RTL with the row applied and passed in 209 s. Its test, ``cap_floor``, is a
 top-level line and was not run with this change.
 
+With the groups, the cap law also set GROUP_MIN to 3, gave the cap the
+block error EB as its error and changed the reset gains in CAP_GAIN. Every
+row was then looked up in this tree as ``run`` does. Each one stands on its
+recorded line, so no number changed and no row left the table.
+
+M104 to M111 were added for the new logic, and the table was committed with
+them before their first run. Like every row, each is a deliberate test bug
+that ``run`` applies to a copy of the RTL. Six were drawn with the script's
+seed, shuffle and operator rule from the logic lines that ``git diff -w -U0
+8e408a3`` marks as added, as ``draw --file FILE`` would draw them from that
+narrower pool: three from alb_est_pred (``--count 3``), two from
+alb_est_busy_div (``--count 2``) and one control row from alb_cap (``--count
+1 --kind control``). The scan of the script cannot reach the block error or
+the reset gains, because it leaves out lines with a system function (the
+``$signed`` casts of the block difference in alb_est) and the localparam
+that holds the reset values of alb_regs_cfg. M110 and M111 were therefore
+placed on these two lines by hand, and their faults follow the same rule
+(the operator at the row number modulo the operators that apply).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 42 24
+
+   * - ID
+     - Line
+     - Fault
+     - Test
+   * - M104
+     - alb_est_pred.sv:305
+     - entry 0 of the hold is written at every product of the list except
+       the one of a_k
+     - est_seed1
+   * - M105
+     - alb_est_pred.sv:314
+     - an add empties the sums whenever they hold a window, so a group never
+       holds more than one
+     - est_pred_groups
+   * - M106
+     - alb_est_pred.sv:299
+     - the hold's shift takes one entry too few, so the oldest held a_k
+       reads 0
+     - est_seed1
+   * - M107
+     - alb_est_busy_div.sv:91
+     - the divider's remainder moves while it is idle instead of in the
+       divide steps
+     - est_pred_groups
+   * - M108
+     - alb_est_busy_div.sv:82
+     - the dividend is formed as 23 GA instead of 25 GA
+     - est_pred_groups
+   * - M109
+     - alb_cap.sv:174
+     - the upper saturation of EB into e is inverted
+     - cap_floor
+   * - M110
+     - alb_est.sv:216
+     - the two block sums are added, so EB loses its sign
+     - est_seed1
+   * - M111
+     - alb_regs_cfg.sv:90
+     - KP resets to 8191 instead of 8192
+     - reg_reset
+
+No row stands on the entry condition of a group (GROUP_MIN and GB of at
+least 1), the quotient saturation of the divider, where no operator of the
+list applies, or the shift and load enable of EB. ``est_pred_groups``
+places groups at GROUP_MIN - 1 and GROUP_MIN windows and one with a
+saturated quotient, and every estimator test compares EB with the model in
+each cycle.
+
+The new rows and the rows of the changed files (M30, M70, M71, M73, M85,
+M102 and M103) were run under the team simulator with ``python3
+scripts/mutants.py run --ids '^M(30|70|71|73|85|102|103|10[4-9]|11[01])$'
+--jobs 4 --keep`` in 446 s. ``est_pred_groups`` failed on the snapshot,
+because its group case still expected the number of entering groups of
+GROUP_MIN 8. With GROUP_MIN 3 the five windows at P7 after the change of
+state enter on their own, as they do in the fixed-point model, and the case
+now takes its expected count from GROUP_MIN. The fixed case passes under
+the team simulator and Verilator. The other five tests passed on the
+snapshot. Ten rows were killed (M30, M71, M85, M102 to M104, M106 and
+M109 to M111), M70 and M73 were proved equivalent, and M105, M107 and M108
+were not run. After the fix of the case, ``--ids '^M(105|107|108)$' --jobs
+3 --keep`` killed all three in 28 s. Every kill was read in the logs:
+
+- the compare of the predicted table with the fixed-point model stopped
+  M104 to M108, and the compare of EB stopped M110, each in its unit test.
+  The unit's own assertions fired first on M105 (a window added to the sums
+  of another group) and on M107 and M108 (the divider's quotient);
+- ``cap_floor`` stopped M109 at the cap's assertion that e is the saturated
+  EB and then at its read of CAP_CORR, M71 at CAP_STATE and M85 at the
+  cap's ceiling assertion and the command compare;
+- ``reg_reset`` stopped M111 at the reset value of CAP_GAIN, and ``e2e``
+  stopped M30 at its read of EVT_COUNT.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 34 10 22 26
@@ -907,8 +1002,48 @@ top-level line and was not run with this change.
      - data
      - est_seed1
      - killed
+   * - M104
+     - alb_est_pred.sv:305
+     - control
+     - est_seed1
+     - killed
+   * - M105
+     - alb_est_pred.sv:314
+     - control
+     - est_pred_groups
+     - killed
+   * - M106
+     - alb_est_pred.sv:299
+     - data
+     - est_seed1
+     - killed
+   * - M107
+     - alb_est_busy_div.sv:91
+     - control
+     - est_pred_groups
+     - killed
+   * - M108
+     - alb_est_busy_div.sv:82
+     - data
+     - est_pred_groups
+     - killed
+   * - M109
+     - alb_cap.sv:174
+     - control
+     - cap_floor
+     - killed
+   * - M110
+     - alb_est.sv:216
+     - data
+     - est_seed1
+     - killed
+   * - M111
+     - alb_regs_cfg.sv:90
+     - data
+     - reg_reset
+     - killed
 
-In numbers: 88 rows, 76 killed, 10 proved equivalent (M17, M24, M26, M64,
+In numbers: 96 rows, 84 killed, 10 proved equivalent (M17, M24, M26, M64,
 M66, M70, M73, M83, M84, M91) and two waived (M56, M82), which is the
 limit.
 
