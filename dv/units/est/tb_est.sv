@@ -941,8 +941,7 @@ module tb_est;
   localparam int GROUP_LOW = 4;  // events per cycle on every counter
   localparam int GROUP_FULL = 15;
   localparam int GROUP_FEW_BUSY = 50;  // cycles with work pending, so that ab saturates
-  // The five windows at P7 after a change of state enter on their own when GROUP_MIN allows it.
-  localparam int GROUP_ENTRIES = (TICK_WINDOWS / 2 >= GROUP_MIN) ? 4 : 3;
+  localparam int GROUP_ENTRIES = 3;
 
   task automatic group_tick(bit reset, int pos, int state, int level, int pend_cycles, bit moving);
     @(negedge clk);
