@@ -885,13 +885,12 @@ first table forms about a microsecond after reset and a cluster that boots
 idle does not launch at P15.
 
 Ages. Every active state q has an age g[q] of 0 to FRESH + 1 cap ticks,
-with FRESH = 20. A state is fresh while g[q] <= FRESH. Twenty ticks keep
-the upper state of a pattern with one upper tick fresh through a stretch in
-which n drops to 0 for a while, so its entry does not jump to the activity
-of its neighbour and back. Every age is
-FRESH + 1 after reset, so no state is fresh, and an age never wraps, so a
-gap of any length leaves every state stale. At a window end S0+400(k+1)
-the ages change in this order:
+with FRESH = 20. A state is fresh while g[q] <= FRESH. The upper state of
+a pattern with one upper tick then stays fresh while n drops to 0 for a
+stretch, and its entry does not jump to its neighbour's activity and back.
+Every age is FRESH + 1 after reset, so no state is fresh. An age never
+wraps, and a gap of any length leaves every state stale. At a window end
+S0+400(k+1) the ages change in this order:
 
 1. If a group enters at state p and p was fresh before this window end,
    and A[p] after the entry differs from A[p] before it by more than
@@ -918,7 +917,7 @@ counts. At the end of a block that counts, at the window end at which the
 block's PPB sum is formed and before that window end's table:
 
 * v = min(floor(BS x 8389 / 2^10), 32768), so BS = 4,000 gives 32,768
-* if no block has counted since reset, or |v - U| > floor(U / 2^PRED_BUSY_JUMP),
+* if no block has counted since reset, or \|v - U\| > floor(U / 2^PRED_BUSY_JUMP),
   U becomes v
 * otherwise U becomes U + floor((v - U) / 2^PRED_BUSY_SHIFT), in signed
   arithmetic with the division rounded toward minus infinity
@@ -940,8 +939,9 @@ fixed in the design and have no register field.
      - 2
      - U loads v when they differ by more than U / 4
    * - GROUP_MIN
-     - 8
-     - windows of one state that a group needs to enter
+     - 3
+     - windows of one state that a group needs to enter. A held load with
+       one idle window in every tick period leaves three per group.
 
 Activity of a state. The table formed at S0+400(k+1) takes, with the
 activities and ages after that window end's updates:

@@ -1087,7 +1087,7 @@ An entry that passes its hold is added to the group sums: GA
 bits), the state GP and the group number. The sums are
 cleared first when they hold another group or another state. At the window
 ends with k mod 10 = 5 the group closes before the add of that window end:
-it enters if GN >= GROUP_MIN (8) and GB >= 1, and the sums clear either
+it enters if GN >= GROUP_MIN (3) and GB >= 1, and the sums clear either
 way.
 
 ``alb_est_busy_div`` forms ab_G = min(GA x 400 / GB, 2^24 - 1). It starts
@@ -1167,7 +1167,7 @@ an idle window marks the block. At the window end of a block end the sum
 and whether the block counts are latched: it counts if it holds ten
 windows (the first block after reset holds nine) and none was idle. Steps
 2 to 8 above then set U, loading v at the first counting block after reset
-or when |v - U| > U / 4 (PRED_BUSY_JUMP = 2), and otherwise adding
+or when \|v - U\| > U / 4 (PRED_BUSY_JUMP = 2), and otherwise adding
 (v - U) / 2^3 with an arithmetic shift (PRED_BUSY_SHIFT = 3). Each step
 holds one add or compare of at most 17 bits. U is written in step 8, before
 the first F x U in step 14, so the table of a block end takes the new U.
@@ -1175,7 +1175,8 @@ With work pending in every cycle, GB = 400 GN, ab_G is the group's mean
 a_k, v = 2^15 and FU = F.
 
 ``alb_est_pred_act`` keeps the activity A[q] (24.8) and the age of every
-active state and picks the activity of each state for the table. Its
+active state (PRED_AGE_W = 5 bits, 0 to FRESH + 1 = 21) and picks the
+activity of each state for the table. Its
 update steps start with the list and run once per window end:
 
 .. list-table::
@@ -1189,9 +1190,9 @@ update steps start with the list and run once per window end:
    * - 1
      - EWMA difference with its arithmetic shift by k_act
    * - 2
-     - A[p] written (loaded for the first group at p), and |change|
+     - A[p] written (loaded for the first group at p), and \|change\|
    * - 3
-     - |change| compared with A[p] / 8 of the value before
+     - \|change\| compared with A[p] / 8 of the value before
    * - 4
      - every other fresh state gets age FRESH + 1, if p was fresh and the
        change is over the band
@@ -1227,8 +1228,8 @@ with 4 ps of setup slack, against 7,092 registers, 4,140 um2 and 13 ps
 without the per-state activity. The worst path is the add of the single
 activity A, which synthesis builds as a ripple adder because it has the
 time. These figures predate the busy share, its divider and the FU
-products, which add about 260 flops, and the group sums, and have not been
-taken again.
+products, which add about 260 flops, the group sums and the fifth bit of
+every age, and have not been taken again.
 
 .. list-table::
    :header-rows: 1
