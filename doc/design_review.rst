@@ -22,9 +22,11 @@ M-1 to M-3 from the review of a per-state activity for work that
 does not follow the core clock, and I-1 to I-4 from the review of idle
 windows, the first activity and the per-state activity in the design.
 S-1 to S-6 come from a review of the release 1.5 tree against the
-requirements' targets, invariants and sign-off rules, and G-1 to G-3 from
-the closed-loop cap cases of the model (``make capcases``) with loads that
-alternate within 10 us, load steps and gaps in every window.
+requirements' targets, invariants and sign-off rules, and G-1 to G-6 from
+the closed-loop cap cases of the model (``make capcases`` and ``make
+capcases-suite``) with loads that alternate within 10 us, load steps and
+gaps in every window, and from ``make sweep`` with a held load that idles
+one window in every ten.
 Rows M-1 to M-3 were first covered by sweep runs of the model
 (``doc/verification.rst``, "Sweep results with memory-bound activity");
 with the law built, tb_top lines cover M-1, M-2 and I-1 to I-4.
@@ -425,7 +427,8 @@ the manifest line says so, unless another target is named.
        prediction PP[p] - I for the state each window ran at, over the same
        windows and blocks as P100B. A step of E, lo or n moves both alike.
        I is signed with 8 fraction bits, and the reset gain is KI 6553 at
-       ESHIFT 8 (0.1 a tick) with KP 0.
+       ESHIFT 8 (0.1 a tick) with KP 0 (since rows G-2 and G-4, KI 26214
+       and KP 8192).
      - tb_top pred_c1_cut_raise: from the reset budget, a cut into P3/P4
        and a raise into P6/P7, 33 ticks each. At every tick CAP_STATE,
        CAP_CORR, BUDGET_EFF, POWER_BOX and all sixteen PRED are read and
@@ -1014,12 +1017,12 @@ the manifest line says so, unless another target is named.
      - High
      - The activity enters per group of ten windows (one cap tick period),
        with ab_G = GA x 400 / GB over the windows of one state that passed
-       their hold, and only with GROUP_MIN = 8 of them.
-     - harness cap_alt_a, cap_alt_b, cap_alt_c (harness figure pending);
-       tb_top pred_alt_phase; ``make capcases`` alt lines: 0.87% and 0.46%
-       (17.74% and 8.13% before), 0 of 12 over 3% at random phase offsets
-       (12 of 12 before). The line of cap_alt_c misses by 0.13 points in
-       the model (``doc/known_issues.rst``).
+       their hold, and only with at least GROUP_MIN of them.
+     - harness cap_step_p4_altload_p11, _p4 (harness figure pending);
+       tb_top pred_alt_phase; ``make capcases-suite`` lines alt_a and
+       alt_b: 0.88% and 0.49% (17.74% and 8.13% on the per-window law),
+       alt_h5 at random offsets 0 of 12 over 3% (12 of 12 on the per-window
+       law).
    * - G-2
      - A load step under the group entry: with e = PPB - P100B the error of
        the windows after the step stays in the boxcar for ten ticks, I
@@ -1030,10 +1033,9 @@ the manifest line says so, unless another target is named.
      - The cap takes e = EB, the error of the latest block alone, so a
        transient enters I once. KI is 26214 at reset, so I takes a quarter
        of the block's mean error per window at each tick.
-     - harness cap_loadstep_floor2, cap_fixed_half (harness figure pending);
-       tb_top pred_load_step_floor; ``make capcases`` step lines: 1.42%
-       (step3a), 1.65% (step_up), and 2 of 6 over 3% at a fixed share of
-       0.5 (3.62%), a known failure
+     - harness cap_step_p4_stepload (harness figure pending); tb_top
+       pred_load_step_floor; ``make capcases-suite`` lines step_floor2
+       (1.42%) and step_down (1.04%).
    * - G-3
      - A gap of 200 to 360 cycles without work pending in every window: the
        busy count of a block varies by about 8% from block to block, U
@@ -1041,9 +1043,42 @@ the manifest line says so, unless another target is named.
        follows the noise of the gaps.
      - Medium
      - PRED_BUSY_JUMP = 2: U loads v only when they differ by more than a
-       quarter of U, and otherwise takes an eighth of the difference.
-     - harness cap_gapload_long (harness figure pending); tb_top
-       pred_gap_every_window; ``make capcases`` gap lines: 5 of 12 over 3%
-       with gaps of 200 to 260 cycles (worst 4.25%) and 11 of 12 with 300
-       to 360 (worst 5.83%), against 6 of 12 (5.79%) and 12 of 12 (8.82%)
-       with the jump at an eighth. Both remain known failures.
+       quarter of U, and otherwise takes an eighth of the difference. The
+       target is still missed, and ``doc/known_issues.rst``, "Cap target",
+       gives the figures and the limit set by the load.
+     - harness cap_step_p4_gapload lines, cap_step_p4_gapload_long and
+       _s111; tb_top pred_gap_every_window; ``make capcases-suite`` lines
+       gap200 and gap300.
+   * - G-4
+     - A level that alternates with 0.43 of itself every two windows,
+       after a step from 15 to 5.25 events a cycle, with the budget in
+       P12/P13 at QoS floor 2: with KP 0 the cap settled on the integral of
+       EB alone, and both seeds missed by 0.13 points (3.13%).
+     - Low
+     - CAP_GAIN resets to KP 8192, so the proportional term adds 0.125 EB
+       to E' of each tick beside the integral.
+     - harness cap_step_p4_altload_p12 (harness figure pending); ``make
+       capcases-suite`` line alt_c: 0 of 2 over 3%, worst 0.89%.
+   * - G-5
+     - Load step from 5 to 10 events a cycle with half the events at a
+       fixed rate, QoS floor 2, the budget in P7/P8: the upper state of the
+       pattern, visited on one tick in ten, went stale at FRESH 12 while n
+       dropped to 0, its entry jumped to its neighbour's activity, and 2
+       of 6 seeds missed (worst 3.62%).
+     - Medium
+     - FRESH = 20 (ages of 0 to 21, five bits), so the upper state stays
+       fresh through such a stretch.
+     - harness cap_step_p4_stepload_share (harness figure pending); ``make
+       capcases-suite`` line step_share: 0 of 6 over 3%, worst 0.83%.
+   * - G-6
+     - A held load with a 1 us gap every 10 us from the start: a group
+       keeps exactly three windows of one state (the idle window, the
+       window after it and the five windows before the next idle one are
+       left out), so with GROUP_MIN 8 no group ever entered and A stayed
+       at ACT_INIT. ``make sweep SWEEP_ARGS='--cases=bubble'`` put 36 of
+       96 runs over 3% (worst 53%).
+     - High
+     - GROUP_MIN = 3. A load without idle windows fills whole groups, so
+       nothing else changes.
+     - ``make sweep`` with ``--cases=bubble``: none over 3%, worst 2.66%
+       (2.92% with ``--gap-shift=6``); harness cap_step_p4_bubble.
