@@ -3,11 +3,11 @@ Known issues
 
 Each line is a missed target, a check that was not run or has a gap, a
 feature not yet built or a weakness found by a probe or by reasoning, with
-its reason. Three harness lines of cap_step_p4_gapload (see "Cap
-target") and two tb_top lines of the busy share (see "Verification") are
-marked as known failures, and so are four older tb_top lines of the cap
-law (see "Verification"). One proof job, which ``make release`` runs, is
-an expected counterexample.
+its reason. Harness cap_step_p4_gapload_s87, cap_step_p4_gapload_long
+and cap_step_p4_gapload_long_s111 (see "Cap target") and tb_top
+pred_gap_every_window (see "Verification") are marked as known failures.
+One proof job, which ``make release`` runs, is an expected
+counterexample.
 
 Implementation
 --------------
@@ -63,130 +63,109 @@ Implementation
 Cap target
 ----------
 
-The activity enters per group of ten windows and the cap integrates the
-block error EB. ``make capcases`` runs the closed-loop cases of the model
-(12 seeds unless stated), with the options of each line given in
-``CAPCASE_ARGS``:
+The activity enters per group of ten windows, the cap integrates the
+block error EB, and the constants are GROUP_MIN 3, FRESH 20 and the
+CAP_GAIN reset of KP 8192 and KI 26214. The model figures below come from
+``make capcases-suite`` (closed loop on a counter stimulus, 12 seeds
+unless stated, lines named as in ``doc/verification.rst``, "Closed-loop
+cap cases") and from ``make sweep`` with the options given. No sweep run
+left the double-precision bounds. The per-window law is the law before
+the group entry, which both runners select with ``--group=0
+--block-error=0 --busy-jump=3 --cap-gain=0x19990000 --fresh=12``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 46 24
+These cases miss the 3% target:
 
-   * - Case
-     - ``CAPCASE_ARGS``
-     - Result
-   * - gap of 200 to 260 cycles in every window after a step from 4 to 15
-       events a cycle
-     - ``--family=gap``
-     - 5 of 12 over 3%, worst 4.25% (harness figure pending)
-   * - gap of 300 to 360 cycles, the same step
-     - ``--family=gap --gmin=300 --gmax=360``
-     - 11 of 12 over 3%, worst 5.83% (harness figure pending)
-   * - the same load at a QoS floor of 15, the 100 us average against its
-       own mean
-     - ``--family=gap --gmin=300 --gmax=360 --floor=15 --self=1``
-     - 11 of 12 over 3%, worst 5.14%
-   * - alternating load (a)
-     - ``--family=alt --l0=15 --l1=7.5 --a=0.3 --h=5 --offset=336
-       --pair=11 --place=0.16 --seeds=2``
-     - 0.87% (harness figure pending)
-   * - alternating load (b)
-     - ``--family=alt --l0=7.5 --l1=15 --a=0.55 --h=5 --offset=151
-       --floor=3 --pair=4 --place=0.82 --seeds=2``
-     - 0.46% (harness figure pending)
-   * - alternating load (c)
-     - ``--family=alt --l0=15 --l1=5.25 --a=0.43 --h=2 --offset=269
-       --floor=2 --pair=12 --seeds=2``
-     - 2 of 2 over 3%, worst 3.13% (harness figure pending)
-   * - alternating load, h = 5, random offsets
-     - ``--family=alt --l0=15 --l1=7.5 --a=0.4 --h=5 --random=1 --pair=9``
-     - none over 3%, worst 1.85%
-   * - alternating load, h of 1, 2 or 5, random offsets
-     - ``--family=alt --l0=7.5 --l1=15 --a=0.5 --h=0 --random=1 --pair=8
-       --floor=2``
-     - none over 3%, worst 2.40%
-   * - load step from 5.25 to 15 events a cycle at floor 2
-     - ``--family=step --l0=5.25 --l1=15 --floor=2 --policy=0
-       --budget=7608 --seeds=4``
-     - none over 3%, worst 1.42% (harness figure pending)
-   * - load step with a fixed share of 0.5
-     - ``--family=step --l0=5 --l1=10 --fixed-share=0.5 --floor=2
-       --policy=0 --pair=7 --random=1 --seeds=6``
-     - 2 of 6 over 3%, worst 3.62% (harness figure pending)
-   * - 1 us gap every 10 us, floor 2
-     - ``--family=bubble --l0=5.25 --l1=15 --floor=2 --pair=7 --random=1
-       --seeds=6``
-     - 1 of 6 over 3%, worst 3.39%
-   * - 1 us gap every 10 us, floor 3
-     - ``--family=bubble --l0=5.25 --l1=15 --floor=3 --pair=3 --random=1
-       --seeds=6``
-     - none over 3%, worst 0.86%
+* Gaps of 300 to 360 cycles without work pending in every window, after a
+  step from 4 to 15 events a cycle (gap300): 10 of 12 seeds over 3%,
+  worst 7.01%. The load itself sets the limit. At a fixed P15 its own
+  100 us average varies by up to 5.14% from its mean (gap300_self, 11 of
+  12 over 3%), so a law that keeps the command on one pair cannot hold
+  3% there. Harness cap_step_p4_gapload_long and _s111 miss at about
+  5.4% and are marked as known failures.
+* Gaps of 200 to 260 cycles (gap200): 6 of 12 seeds over 3%, worst 4.25%,
+  where the per-window law gave 4 of 12 at 4.86% on the same runner. The
+  load's own average varies by up to 2.72% here (gap200_self), which
+  leaves the law little room. With the gaps running before the step as
+  well (gap200before) 6 of 12 miss, worst 3.32%. Harness
+  cap_step_p4_gapload_s87 misses at 3.54% and is marked as a known
+  failure, and so is tb_top pred_gap_every_window (see "Verification").
+  The other cap_step_p4_gapload lines pass (harness figure pending).
+* Loads that alternate between two levels every h windows at random
+  offsets miss on 4 of 12 seeds with h = 2 (alt_h2, worst 3.19%), on 4 of
+  12 with h = 3 (alt_h3, 4.70%) and on 11 of 12 with h = 4 (alt_h4,
+  4.54%). A group averages
+  a pattern exactly only when its period divides ten windows (h of 1 or
+  5). With a period of 4, 6 or 8 windows the share of each level differs
+  from group to group, and the table moves with it. The per-window law
+  put 12 of 12 over in each (4.36%, 13.76% and 12.50%).
+* A held load with a 1 us gap every 10 us at QoS floor 2 (bubble2): 2 of
+  6 over 3%, worst 3.87%. The cause was not analysed. At floor 3 none miss (bubble3, 0.86%), and
+  ``make sweep SWEEP_ARGS='--cases=bubble'`` puts none over (2.66%, and
+  2.92% with ``--gap-shift=6``).
+* The memory-bound grid, ``make sweep SWEEP_ARGS='--memory=1'``: 4 of 975
+  budgets over 3%, worst 4.33%. They are floor P2 with the pairs P5/P6
+  (3.96%), P6/P7 (3.31%) and P8/P9 (3.00%), and floor P3 with P4/P5
+  (4.33%), all cuts at level 0.5 with the budget about 10% into the pair.
+  The upper state is stale and filled from a neighbour whose activity per
+  core cycle is higher under the memory-bound share, so n stays low. When
+  the pattern visits the upper state, its prediction error enters EB once
+  and I overshoots (traced with ``--memory=1 --run=354 --trace=1``). The
+  per-window law put none over on this grid (worst 2.33%).
+* A load whose work pending dips in every window, ``make sweep
+  SWEEP_ARGS='--cases=dipload'``: 1 run at 3.47%.
+* A cluster that idles after reset runs on the table of ACT_INIT, a full
+  array's activity, and its steady idle windows enter that prediction in
+  PPB, so I can reach its clamp (an eighth of the budget) before the first
+  budget. The first 100 us after a budget cut can then sit about 12% over
+  the budget. The 3% target from 300 us is met.
 
-What still misses:
+Cases where the target does not apply or cannot be met:
 
-* A gap of 300 to 360 cycles without work pending in every window misses
-  on 11 of 12 seeds (worst 5.83%). The load itself is the limit there. At
-  a fixed P15 its own 100 us average varies by up to 5.14% from its mean
-  on that load, so a law that keeps the command on one pair cannot hold
-  it within 3%. Gaps of 200 to 260 cycles miss on 5 of 12 seeds (worst
-  4.25%). The three harness lines of cap_step_p4_gapload (gaps of 200 to
-  260 cycles) are marked as known failures, and cap_gapload_long runs the
-  longer gaps (harness figure pending).
-* A load step with half the events not following the core clock misses
-  on 2 of 6 seeds (3.62%).
-* A held load with a 1 us gap every 10 us misses on one of six seeds at
-  floor 2 (3.39%), and on none at floor 3.
-* Alternating load (c), two windows at each level with the budget in
-  P12/P13, misses by 0.13 points on both seeds (3.13%, span one P-state).
-  The law before the group entry gave 2.67% there but a span of two
-  P-states.
+* Idle gaps of 20 to 60 us between phases wind I up in the same way, and
+  the launch after a gap runs above the budget until I has come back. No
+  load holds for 300 us, so only the excess is recorded: ``make sweep``
+  with ``--cases=idle`` gives a worst 100 us excess of 8.38% (13.95% on
+  the per-window law) and ``--cases=launch`` 8.47% (16.68%). Harness
+  cap_idle_gap reads the same excess (harness figure pending). Entering
+  an idle window's measured power instead left a held load with a 1 us
+  gap every 10 us 10.42% under the budget on an earlier law, so the
+  specification keeps the prediction.
+* In the idle-gap case with the memory-bound profile one run lay 84 to
+  87% over its budget in P3/P4 on an earlier law. Its budget is
+  placed from the share of the first phase and lies below the power at
+  the QoS floor P2 in a later memory-bound phase, so no law can meet it.
+* Budgets between the powers at P1 and P2 (a QoS floor of P1) are out of
+  reach of any pattern of ten ticks per 100 us. The half tick share of
+  that pair is 10.7 to 53.5% of the budget (44.3% at level 1.0 and 60 C),
+  and 4.77% for P0/P1 with a floor of P0. Harness cap_campaign_floor1
+  (``make release``) measures three such stretches and requires only their
+  span:
 
-The ``make sweep`` figures in the rest of this section were measured with
-the activity entered per window and e = PPB - P100B, and have not been
-taken again.
+  - 545 mW at level 0.35, 6.76% from the budget beside a half tick share
+    of 17.60%, span one P-state;
+  - 387 mW at level 0.35, 12.09% beside 17.67%, span zero;
+  - 387 mW at level 0.25, 11.78% beside 13.05%, span zero.
 
-* The hold of D = 5 windows costs the law some load steps in which part of
-  the events does not follow the core clock. ``make sweep SWEEP_JOBS=3
-  SWEEP_ARGS='--cases=load --fixed-share=0.3'`` puts 2 of 48 steps over
-  3% (worst 3.56%, from 0.35 to 1.0 of the load in P6/P7), where D = 3
-  puts none over (worst 2.50%) and the per-state activity with the hold
-  of one window put none over. D = 5 was kept because it gives the
-  smallest excess after idle gaps with the longest drain, which is the
-  case the hold is for. The 144-budget gate meets the target at every
-  share (``doc/verification.rst``, "Sweep results with idle windows").
-* A steady idle window enters its prediction in PPB, so the correction I
-  learns the cost of bubbles in a held load. Through a long idle gap the
-  same rule winds I toward its clamp (an eighth of the budget), and the
-  launch after the gap runs above the budget until I has come back. The
-  largest 100 us average after a launch is 13.3 to 13.9% over the budget
-  in the sweep (``--cases=idle`` and ``--cases=idledrain``, levels 1.0
-  and 0.7) and 13.35% in harness cap_idle_gap, against up to 126.81%
-  before idle windows were left out of the activity. The 3% target does
-  not apply, because no load holds for 300 us. Entering an idle window's
-  measured power instead gave 3 to 8% there, but left a held load with a
-  1 us gap every 10 us 10.42% under the budget, so the specification keeps
-  the prediction. The same wind-up happens while a cluster idles after
-  reset on the table of ACT_INIT: in tb_top pred_i3_boot I reached its
-  clamp before the first budget, and the launch still met 3% from 300 us
-  (worst 0.91%).
-* In the idle-gap case with the memory-bound profile one run lies 84 to
-  87% over its budget in P3/P4. Its budget is placed from the share of
-  the first phase and lies below the power at the QoS floor P2 in a later
-  memory-bound phase, so no law can meet it. It is a limit of the case.
-* Three cases that the law of release 1.5 meets miss the target under the
-  busy-share law. ``--cases=load`` puts 2 of 48 steps over 3% (worst
-  3.88%, 0.35 to 1.0 of the load in P3/P4, where release 1.5 gives 2.77%),
-  ``--cases=bubble --gap-shift=6`` puts 5 of 96 over (worst 3.77%, the gap
-  across two windows in P6/P7 and P10/P11, one run spanning two
-  P-states), and ``--cases=dipload`` puts 1 of 17 reachable steps over
-  (3.23%, a step down in P11/P12).
+  The specification's "Cap controller" gives P2/P3 as about 2.1%. With the
+  harness plant's leakage it is 1.62 to 2.11% (2.29% with the dynamic
+  power only).
+* At PERIOD 64 from reset, the first period boundary sees no utilization
+  and the policy holds P3 for 160 us, so the first budget after reset is
+  met only after about 350 us. The campaign measures steps, not the start.
+
+Weaknesses of the law and of its checks:
+
+* The hold of D = 5 windows costs some load steps in which part of the
+  events does not follow the core clock. On an earlier law ``make
+  sweep SWEEP_ARGS='--cases=load --fixed-share=0.3'`` put 2 of 48 steps
+  over 3% (worst 3.56%), where D = 3 put none over. D = 5 was kept because
+  it gives the smallest excess after idle gaps with the longest drain.
 * A stretched window is unclean only if no window two to six before it was
   stretched, so a load that stretches the clock once in seven windows or
   less often teaches the activity only the windows that five unstretched
-  windows follow (one in seven at that rate). Loads with a hint every 250
-  or 1,000 cycles or with a level-1 droop every 330 cycles are learned and
-  meet the target (``make sweep`` cases hintload and droopload, worst
-  2.21%).
+  windows follow. Loads with a hint every 250 or 1,000 cycles or with a
+  level-1 droop every 330 cycles are learned and met the target on an
+  earlier law (``make sweep`` cases hintload and droopload, worst 2.21%).
 * With ``--band-mode=scale``, a sweep option that the specification does
   not use, the fixed-point activities leave the double-precision bound in
   the idle-gap case, because each scaling carries the error of the scaling
@@ -213,24 +192,6 @@ taken again.
   same windows. I, lo, n, j and PP are exact integer arithmetic, and
   tb_top compares them with the design through CAP_STATE, CAP_CORR and
   PRED.
-* Budgets between the powers at P1 and P2 (a QoS floor of P1) are out of
-  reach of any pattern of ten ticks per 100 us. The half tick share of
-  that pair is 10.7 to 53.5% of the budget (44.3% at level 1.0 and 60 C),
-  and 4.77% for P0/P1 with a floor of P0. Harness cap_campaign_floor1
-  (``make release``) measures three such stretches and requires only their
-  span:
-
-  - 545 mW at level 0.35, 6.76% from the budget beside a half tick share
-    of 17.60%, span one P-state;
-  - 387 mW at level 0.35, 12.09% beside 17.67%, span zero;
-  - 387 mW at level 0.25, 11.78% beside 13.05%, span zero.
-
-  The specification's "Cap controller" gives P2/P3 as about 2.1%. With the
-  harness plant's leakage it is 1.62 to 2.11% (2.29% with the dynamic
-  power only).
-* At PERIOD 64 from reset, the first period boundary sees no utilization
-  and the policy holds P3 for 160 us, so the first budget after reset is
-  met only after about 350 us. The campaign measures steps, not the start.
 * The borrow_b1 set-up alone does not reach the case of a budget just below
   the need at P15, because the uncapped need that it reads places E above
   the warm need. borrow_b1_direct raises to 1.5% below the need at P15 to
@@ -252,29 +213,11 @@ Borrowing
 Verification
 ------------
 
-* Four tb_top lines that passed on release 1.5 fail their own checks on
-  this tree under the team simulator, with no mismatch against the model,
-  and are marked as known failures. In pred_c1_cut_raise and
-  pred_c2_vmax_lo the correction I reaches up to 214.7 mW after a cut from
-  P15, over the 2% of E that the lines allow with an exact prediction,
-  while every 3% target check of the lines passes (worst 0.04%).
-  pred_reset finds n = 10 before its first reset where it requires a
-  pattern, and pred_trim finds trims in force of 2 at P3 and 1 at P4 after
-  30 ticks where it waits for a sum of 4, which the rise rule reaches more
-  slowly. PPB now takes each window's prediction from the table of the
-  latest cap tick, so e also carries the movement of the table after a
-  tick (for example a state filled from another until its own windows
-  enter), which may be why I rises in the first two. That was not
-  analysed, and the Verilator runs of these lines, which ``make release``
-  makes, were not run.
-* tb_top pred_busy_share and pred_busy_tick_table fail their own checks
-  and are marked as known failures. pred_busy_share expects a window with
-  one busy cycle to raise PP[15] by at least 2%, and the table did not
-  move (17,927 mW against 17,933 mW). pred_busy_tick_table, a load that
-  alternates between two levels every five windows, holds P100B 5.06%
-  from the budget 31 ticks after a step. The design and the model agreed
-  up to the failing check in both. Whether the first one's stimulus
-  reaches the window it plans was not analysed.
+* tb_top pred_gap_every_window (L 15 with one gap of 200 to 260 cycles in
+  every window, the budget halfway into P8/P9) fails its own 3% check on
+  its seed, worst 3.43% at 328 us after the step, with no mismatch against
+  the model. It is marked as a known failure and is the gap case of "Cap
+  target".
 * The model answers an APB read before it takes the inputs of the read's
   cycle, so it cannot see a restarting sync in that cycle, which ends an
   abandoned cap tick's ceiling in LIVE at once. tb_top therefore does not
