@@ -1182,7 +1182,7 @@ background.
        12 ticks. Then resets of 2, 3 and 1 cycles with a read of CAP_STATE,
        POWER_BOX or CAP_CFG in the first cycle after reset.
 
-reg_reset checks the reset values 0x081 of CAP_CFG, 0x19990000 of CAP_GAIN,
+reg_reset checks the reset values 0x081 of CAP_CFG, 0x66662000 of CAP_GAIN,
 0x13963 of EST_K, 0xA306C2E5 of EST_EWMA0, 0xC2E58302 of EST_EWMA1, 0 of
 POWER_BOX and 0x00F of CAP_STATE.
 
@@ -1350,9 +1350,19 @@ The profiles are:
   linearly to the idle load, an idle span, and a launch at a given load.
 
 The cap's error e is the block error EB, the error of the latest block
-alone, so a transient error enters I at one tick. The lines of review rows
-G-1 to G-3 check the group entry, the block error and the busy-share
-jump, compared with the model at every tick.
+alone, so a transient error enters I at one tick. The activity enters per
+group of ten windows, a group needs GROUP_MIN = 3 windows of one state,
+and the reset gains are KP 8192 and KI 26214. The lines of review rows
+G-1 to G-3 (``dv/tb/tb_load_tests.svh``) give every event counter L x
+ratio / 800 events a cycle on average, with the ratio of the model's
+settled P-state, so L 15 fills the counters at a ratio of 800. A gap holds work pending low with no events, and starts 20 cycles
+or more into its window. Budgets are placed at a share of PRED(lo) to
+PRED(lo + 1) as the design shows them. From 300 us after the last step to
+450 us, these lines require the mean of POWER_1US over the latest 100
+windows within 3% of the budget at every window end, and a command span
+of at most one P-state in every 100 us block, beside the checks of the
+cap ticks below. Their phases before the step are 300 us, where the
+harness lines of the same loads hold them for 500 us.
 
 The tests read the model's age of every state at mid-window to count the
 window ends at which a state below FRESH went to FRESH + 1, which only the
@@ -1368,9 +1378,13 @@ alone:
   0, and 15 with n = 0 when lo is 15. Otherwise it is lo + 1 exactly when
   the position before the tick, (j - 1) mod 10, is below n;
 - I lies within plus or minus floor(E / 8) x 2^8;
-- with KP 0, lo and n formed from the PRED values, BUDGET_EFF and the new
-  I (E' = E + floor(I / 2^8), the highest q with PP[q] <= E', then the ten
-  compares) equal CAP_STATE;
+- lo and n formed from the PRED values, BUDGET_EFF, the new I and the
+  proportional term (E' = E + floor((I + pterm) / 2^8), the highest q with
+  PP[q] <= E', then the ten compares) equal CAP_STATE. EB is not visible
+  at the ports, so with KP set the test recovers e from the step of I
+  since the tick before, which fixes it for KI of 256 and more. A step
+  that no error gives fails, and the check is skipped where the step is
+  unknown (the tick before was not read, or I sits at its clamp);
 - where a test asks for it, POWER_BOX lies within 3% of E at every tick
   from the 31st after a budget step (300 us), and I within 2% of E. With an
   exact prediction I has nothing to remove, so a larger I would show an
@@ -1588,17 +1602,21 @@ alone:
        compared with the model, which forms PPB from the table of the
        latest cap tick.
    * - pred_alt_phase
-     - Review row G-1. A load that alternates between two levels within a
-       cap tick period, at phases that put the tick in each part of the
-       pattern. The table must follow the mean of the group and the 100 us
-       average must meet the 3% check.
+     - Review row G-1. POLICY_CFG 0x02F, L 7.5 alternating with 0.3 L in
+       turns of five windows, the level changing 336 cycles into a window.
+       After 300 us the budget is placed 16% into P11/P12, the load moves
+       to L 15 in the same pattern, and 300 us later back to L 7.5, the
+       step that the target check follows.
    * - pred_load_step_floor
-     - Review row G-2. A load step at a QoS floor of 2 with the budget in
-       a pair above it, with the 3% check from 300 us, and I compared
-       with the model at every tick through CAP_CORR.
+     - Review row G-2. QOS_FLOOR 2 with the reset policy, L 15 for 300 us,
+       then the budget placed 15% into P4/P5 (7,608 mW at 60 degC) with
+       the load falling to L 5.25, and L 15 again 300 us later.
    * - pred_gap_every_window
-     - Review row G-3. A gap without work pending in every window, with
-       the busy share and PRED compared with the model at every block end.
+     - Review row G-3. POLICY_CFG 0x02F, L 4 for 300 us, the budget
+       halfway into P8/P9, and 300 us later L 15 with one gap of 200 to
+       260 cycles in every window. It misses the 3% check on its seed
+       (3.43% at 328 us after the step) with no mismatch against the model
+       and is marked as a known failure.
 
 Results
 ~~~~~~~
@@ -3973,7 +3991,6 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        and 2 and spans two at instances 1 and 3, and starts 400 or 600
        cycles after a cap tick, so that every decision boundary sees work
        pending. The 3% target and the span apply as in cap_step_p4.
-       Marked as a known failure (see below).
    * - cap_idle_gap
      - Inference phases of 100 to 300 us between idle gaps of 20 to 60 us
        at level 1.0 or 0.7, QoS floor 2, utilization edges 100 to 700,
@@ -4011,16 +4028,41 @@ The tests are listed in ``dv/harness/tests.list``, one seed each.
        pending low and no events. Every 100 us average from 300 us to
        600 us after the step must lie within 3% of the budget, with the
        span and budget checks of the lines above and the model
-       comparison.
-   * - cap_alt_a, cap_alt_b, cap_alt_c
-     - Review row G-1. The alternating loads (a), (b) and (c) of ``make
-       capcases`` on the harness plant, with the 3% and span checks from
-       300 us after the step.
-   * - cap_loadstep_floor2, cap_fixed_half
-     - Review row G-2. A load step at QoS floor 2, and one with half the
-       events not following the core clock, with the same checks.
-   * - cap_gapload_long
-     - Review row G-3. cap_step_p4_gapload with gaps of 300 to 360 cycles.
+       comparison. Seed 87 misses the target (3.54%) and is marked as a
+       known failure.
+   * - cap_step_p4_gapload_long (CI), _s111
+     - Review row G-3. This line and the next five (``+test=cap_count_load``)
+       drive the event counters straight, with the sensor held at 60 degC
+       and PERIOD 4. While the clock runs and work is pending each counter
+       takes L x ratio / 800 events a cycle on average, or L x ((1 - f) x
+       ratio / 800 + f) with a share f at a fixed rate. The mean of
+       POWER_1US over the latest 100 windows must lie within 3% of the
+       budget at every window from 300 to 600 us after the step, with a
+       span of one P-state in every 100 us block. Here POLICY_CFG is
+       0x02F, L is 4 for 500 us after the first sync, the budget is placed
+       halfway between PRED(8) and PRED(9), and 400 us later L 15 starts
+       with one gap of 300 to 360 cycles in every window. Both seeds miss
+       the target (about 5.4%) and are marked as known failures.
+   * - cap_step_p4_altload_p11 (CI), _s113
+     - Review row G-1, load (a). POLICY_CFG 0x02F and a level alternating
+       with 0.3 of itself every five windows, the change 336 cycles into a
+       window. 500 us at L 7.5, the budget placed 16% into P11/P12, 500 us
+       at L 15, then the step to L 7.5.
+   * - cap_step_p4_altload_p4 (CI), _s115
+     - Review row G-1, load (b). As _p11 with L 7.5 stepping to 15, a
+       factor of 0.55, the change 151 cycles into a window, QOS_FLOOR 3
+       and the budget 82% into P4/P5.
+   * - cap_step_p4_altload_p12 (CI), _s117
+     - Review row G-4, load (c). As _p11 with L 15 stepping to 5.25, a
+       factor of 0.43 every two windows, the change 269 cycles into a
+       window, QOS_FLOOR 2 and the budget halfway into P12/P13.
+   * - cap_step_p4_stepload (CI), _s119
+     - Review row G-2. The reset policy with QOS_FLOOR 2, 500 us at L 15,
+       a budget of 7,608 mW, 500 us at L 5.25, then the step to L 15.
+   * - cap_step_p4_stepload_share (CI), _s121
+     - Review row G-5. As stepload with L 5 stepping to 10, half of the
+       events at a fixed rate (``+share=0.5``) and the budget 12% into
+       P7/P8.
    * - cap_trim_clean50 (CI), cap_trim_clean50_s91, _s92, _s93, _s97,
        _s101, cap_trim_clean2, cap_trim_clean2_s91, _s92, _s93
      - Vmin trim under a binding cap with margins that never limit the
@@ -4290,21 +4332,113 @@ tolerance.
 Closed-loop cap cases
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make capcases`` (outside CI, under a minute for the cases of
-``doc/known_issues.rst``, "Cap target") builds ``dv/harness/capcases.cpp``
-and runs the model of one instance with the harness regulator and FLL, at
-60 degC, on a counter stimulus. In every cycle with the clock running and
-work pending each counter gets a random count with mean L x ratio / 800,
-or with a fixed share f of the events not following the clock, L x ((1 -
-f) x ratio / 800 + f). The families are gaps of drawn length in every
-window after a step (gap), a load that alternates between L and a x L
-every h windows (alt), a load step (step), and a 1 us gap every 10 us
-(bubble). The runner checks the mean of POWER_1US over the latest 100
-windows at every window end from 300 to 600 us after the step, and the
-command span per 100 us block. ``--group=0``, ``--block-error=0``,
-``--busy-jump=3`` and ``--cap-gain`` select the law before the group entry
-piece by piece, and ``--self=1`` measures the average against its own mean
-instead of the budget.
+``make capcases`` (outside CI) builds ``dv/harness/capcases.cpp`` and runs
+the model of one instance with the harness regulator and FLL, at 60 degC,
+on a counter stimulus. In every cycle with the clock running and work
+pending each counter gets a random count with mean L x ratio / 800, or with
+a fixed share f of the events not following the clock, L x ((1 - f) x
+ratio / 800 + f). The families are gaps of drawn length in every window
+after a step (gap), a load that alternates between L and a x L every h
+windows (alt), a load step (step), and a 1 us gap every 10 us (bubble).
+The runner checks the mean of POWER_1US over the latest 100 windows at
+every window end from 300 to 600 us after the step, and the command span
+per 100 us block, and counts the seeds over 3%. ``--self=1`` measures the
+average against its own mean instead of the budget, with the cap not
+binding. ``CAPCASE_ARGS`` passes the options.
+
+``make capcases-suite`` runs every line of ``scripts/capcases_suite.sh``
+with ``CAPCASE_ARGS`` added to each, so ``CAPCASE_ARGS='--group=0
+--block-error=0 --busy-jump=3 --cap-gain=0x19990000 --fresh=12'`` runs the
+per-window law, the law before the group entry. Each seed counts once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 16 16
+
+   * - Line
+     - Case
+     - Over 3%, worst
+     - Per-window law
+   * - gap200
+     - gaps of 200 to 260 cycles after a step from L 4 to 15
+     - 6 of 12, 4.25%
+     - 4 of 12, 4.86%
+   * - gap300
+     - gaps of 300 to 360 cycles, the same step
+     - 10 of 12, 7.01%
+     - 12 of 12, 11.51%
+   * - gap200before
+     - gap200 with the gaps running before the step
+     - 6 of 12, 3.32%
+     - 2 of 12, 3.28%
+   * - gap300before
+     - gap300 with the gaps running before the step
+     - 10 of 12, 6.78%
+     - 12 of 12, 6.96%
+   * - alt_a
+     - load (a): L 15 to 7.5, a = 0.3, h = 5, 2 seeds
+     - 0 of 2, 0.88%
+     - 2 of 2, 17.74%
+   * - alt_b
+     - load (b): L 7.5 to 15, a = 0.55, h = 5, floor 3, 2 seeds
+     - 0 of 2, 0.49%
+     - 2 of 2, 8.13%
+   * - alt_c
+     - load (c): L 15 to 5.25, a = 0.43, h = 2, floor 2, 2 seeds
+     - 0 of 2, 0.89%
+     - 2 of 2, 2.67%
+   * - alt_h5
+     - h = 5 at random offsets
+     - 0 of 12, 0.92%
+     - 12 of 12, 15.76%
+   * - alt_h125
+     - h of 1, 2 or 5 at random offsets, floor 2
+     - 0 of 12, 2.58%
+     - 9 of 12, 10.96%
+   * - alt_h2
+     - h = 2 at random offsets, floor 2
+     - 4 of 12, 3.19%
+     - 12 of 12, 4.36%
+   * - alt_h3
+     - h = 3 at random offsets, floor 2
+     - 4 of 12, 4.70%
+     - 12 of 12, 13.76%
+   * - alt_h4
+     - h = 4 at random offsets, floor 2
+     - 11 of 12, 4.54%
+     - 12 of 12, 12.50%
+   * - step_floor2
+     - L 5.25 to 15 at floor 2, budget 7,608 mW, 4 seeds
+     - 0 of 4, 1.42%
+     - 0 of 4, 1.41%
+   * - step_down
+     - L 15 to 7 at floor 2, 6 seeds
+     - 0 of 6, 1.04%
+     -
+   * - step_share
+     - L 5 to 10 with a fixed share of 0.5, floor 2, 6 seeds
+     - 0 of 6, 0.83%
+     -
+   * - bubble2
+     - a 1 us gap every 10 us at floor 2, 6 seeds
+     - 2 of 6, 3.87%
+     - 2 of 6, 6.75%
+   * - bubble3
+     - the same at floor 3, 6 seeds
+     - 0 of 6, 0.86%
+     - 2 of 6, 5.77%
+   * - gap200_self
+     - gap200 at P15, against its own mean
+     - 0 of 12, 2.72%
+     -
+   * - gap300_self
+     - gap300 at P15, against its own mean
+     - 11 of 12, 5.14%
+     -
+
+The per-window column was run from an earlier list of the suite, whose
+other step lines differ from these. The _self lines do not depend on the
+law.
 
 Closed-loop cap sweep
 ~~~~~~~~~~~~~~~~~~~~~
@@ -4392,7 +4526,7 @@ budget grid:
   left stale can pin it at 0 or 10.
 * ``--law=state`` runs the per-state activity of the specification and
   ``--law=single`` predicts every state from the single activity, with
-  ``--fresh=`` (FRESH in ticks of ten windows, 12 by default),
+  ``--fresh=`` (FRESH in ticks of ten windows, 20 by default),
   ``--band=`` (the band in 1/256 of the state's activity, 32 by default),
   ``--band-mode=end`` or ``scale`` and ``--stale=keep`` or ``load`` (a
   window at a stale state averages into its old activity or loads it).
@@ -4442,8 +4576,16 @@ budget grid:
   enters PPB as predicted or as measured. ``--act-init=N`` writes
   PRED_CFG.ACT_INIT over its reset value of 48,000.
 
+* ``--group=0`` enters the activity per window instead of per group,
+  ``--group-min=`` sets GROUP_MIN (3), ``--block-error=0`` takes e =
+  PPB - P100B instead of EB, ``--busy-jump=`` sets PRED_BUSY_JUMP (2) and
+  ``--cap-gain=`` writes CAP_GAIN. ``--group=0 --block-error=0
+  --busy-jump=3 --cap-gain=0x19990000 --fresh=12`` is the per-window law,
+  the law before the group entry.
+
 Without these options the sweep runs the law of the specification (the
-per-state activity, D = 5, the rule, idle windows as predicted).
+per-state activity, D = 5, the rule, idle windows as predicted, the group
+entry and the block error).
 ``--law=single --hold=1 --idle-rule=0 --act-init=0`` is the law of
 release 1.4, and ``--budgets=20`` with those options gave the same log,
 run for run, as the tree before the idle rule.
@@ -5760,9 +5902,66 @@ to 4.15%, but does not meet the target on every step. With gaps of 300 to
 four P-states in one 100 us block (lo from 8 to 15). The
 bubble case with the gap across two windows at a shift of 6 windows and
 the load steps into P3/P4 at level 1.0 are over 3% under this law and not
-under the law of release 1.5. These misses are listed in the known issues.
+under the law of release 1.5.
 
+Sweep results with the group entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+These are the sweeps of the law of the specification, with the activity
+entered per group, the block error and the constants GROUP_MIN 3, FRESH 20
+and KP 8192, beside the per-window law on the same
+runner. Each row is ``make sweep`` with the options given in
+``SWEEP_ARGS``. idle and launch read only the excess over the budget,
+where the 3% target does not apply. No run left a double-precision bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - ``SWEEP_ARGS``
+     - Over 3%, worst
+     - Per-window law
+   * - (none, the grid)
+     - 0, 1.90%
+     - 0, 1.88%
+   * - ``--memory=1``
+     - 4, 4.33%
+     - 0, 2.33%
+   * - ``--cases=load``
+     - 0, 2.51%
+     - 2, 3.88%
+   * - ``--cases=bubble``
+     - 0, 2.66%
+     - 0, 1.97%
+   * - ``--cases=bubble --gap-shift=6``
+     - 0, 2.92%
+     - 5, 3.77%
+   * - ``--cases=dipload``
+     - 1, 3.47%
+     - 1, 3.23%
+   * - ``--cases=gapload``
+     - 0, 2.18%
+     - 0, 2.37%
+   * - ``--cases=holds``
+     - 0, 1.03%
+     -
+   * - ``--cases=load --trim-cfg=0x32642FF1 --trim-cfg2=0x000A0021
+       --margins=clean``
+     - 0, 2.50%
+     - 0, 2.77%
+   * - ``--floors=3 --budgets=48 --levels=0.6 --trim-cfg=0x32642FF1
+       --trim-cfg2=0x000A0021 --margins=clean``
+     - 0, 2.62%
+     -
+   * - ``--cases=idle`` (excess)
+     - 24, 8.38%
+     - 24, 13.95%
+   * - ``--cases=launch`` (excess)
+     - 46, 8.47%
+     - 68 of 96, 16.68%
+
+The four misses of the memory-bound grid and their cause are in
+``doc/known_issues.rst``, "Cap target".
 
 Results
 ~~~~~~~
@@ -6302,19 +6501,11 @@ passed again on the harness with these changes.
 Known failures
 ~~~~~~~~~~~~~~
 
-cap_step_p4_bubble is marked as a known failure. With the design and
-model of the rule for idle windows (commit 1c512e8 with this harness,
-``python3 tools/run_tests.py --set all --sims verilator --filter
-'^(cap_step_p4_bubble|cap_idle_gap|cap_step_p4)$'``) instances 1 and 3, whose gap lies across two
-estimator windows, ran 14.08 to 14.34% above the budget, and instances 0
-and 2 within 2.32%, with no mismatch against the model (see "Sweep
-results with idle windows"). Under the law of release 1.4 every instance
-lay up to 10.55% below the budget (design review I-1). In the same run
-cap_idle_gap passed with a largest excess of 17.01% (P10/P11 at level
-0.7) and cap_step_p4 gave 0.79%. Every other harness line
-passed in the run of ``make test TEST_SET=all TEST_SIMS=verilator`` on
-commit 214ec03 (68 runs with the tb_top cap and borrowing lines). Four
-campaign lines were marked as known failures under the cap law of release
+Harness cap_step_p4_gapload_s87, cap_step_p4_gapload_long and _s111 and
+tb_top pred_gap_every_window are marked as known failures of the cap
+target (``doc/known_issues.rst``). cap_step_p4_bubble was marked under
+an earlier rule for idle windows and has passed since the window after an
+idle one was left out of the activity. Four campaign lines were marked as known failures under the cap law of release
 1.3. Their marks were removed, and the stretches that missed then end as
 follows:
 
