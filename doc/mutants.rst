@@ -533,11 +533,10 @@ The new rows and the rows of the changed files (M30, M70, M71, M73, M85,
 M102 and M103) were run under the team simulator with ``python3
 scripts/mutants.py run --ids '^M(30|70|71|73|85|102|103|10[4-9]|11[01])$'
 --jobs 4 --keep`` in 446 s. ``est_pred_groups`` failed on the snapshot,
-because its group case still expected the number of entering groups of
-GROUP_MIN 8. With GROUP_MIN 3 the five windows at P7 after the change of
-state enter on their own, as they do in the fixed-point model, and the case
-now takes its expected count from GROUP_MIN. The fixed case passes under
-the team simulator and Verilator. The other five tests passed on the
+because its group case still held the windows of GROUP_MIN 8. The case
+now builds its groups from GROUP_MIN, with GROUP_MIN - 1 windows at P7
+after the change of state, so three groups enter as before. The fixed case
+passes under the team simulator and Verilator. The other five tests passed on the
 snapshot. Ten rows were killed (M30, M71, M85, M102 to M104, M106 and
 M109 to M111), M70 and M73 were proved equivalent, and M105, M107 and M108
 were not run. After the fix of the case, ``--ids '^M(105|107|108)$' --jobs
