@@ -12,6 +12,7 @@
   localparam int PRED_SETTLE_TICKS = 30;  // 300 us
   localparam int PRED_LOW_BUDGET = 250;  // between PP[0] and PP[1] at 800 from the sensor
   localparam int PRED_HOLD = 5;  // D, windows that a used window waits for
+  localparam int PRED_GROUP_MIN = 3;  // windows of one state that a group needs to enter
   localparam int PRED_FRESH = 20;  // ticks
   localparam int PRED_ACT_INIT_RESET = 48000;
   // A window enters D windows after its end, so a load step meant for the window that enters at
@@ -1380,20 +1381,30 @@
     end
   endtask
 
-  // Work from the next cycle. From no table, the window of the launch enters D windows after its
-  // end, and its table moves PRED_VISIBLE cycles later.
+  // Work from the next cycle. From no table, the first table moves PRED_VISIBLE cycles after the
+  // close of the first group that enters.
   task automatic pred_launch_ticks(input int count, input logic no_table);
     longint launch, first, group, first_table = 0;
     pred_launch_now(launch);
     pred_since_step = 0;
     // The window of the launch follows an idle one and is left out. The first group that holds
-    // eight used windows enters one window after its last could.
+    // GROUP_MIN used windows enters one window after its last could.
     if (no_table) begin
       first = (launch - alb_model_s0()) / PRED_WINDOW + 1;
-      group = first / 10 + (first % 10 > 2 ? 1 : 0);
+      group = first / 10 + (first % 10 > 10 - PRED_GROUP_MIN ? 1 : 0);
       first_table = alb_model_s0() + PRED_WINDOW * (10 * group + 16) + PRED_VISIBLE;
     end
     pred_table_ticks(count, first_table);
+  endtask
+
+  // Launch in the middle of a window, placed so that the first group after the launch keeps the
+  // given number of used windows
+  task automatic pred_launch_in_group(input int windows, input int count);
+    longint s0 = alb_model_s0();
+    longint w = (alb_model_cycle() - s0) / PRED_WINDOW + 1;
+    while ((w + 1) % 10 != (10 - windows) % 10) w++;
+    wait_model_cycle(s0 + PRED_WINDOW * w + PRED_WINDOW / 2);
+    pred_launch_ticks(count, 1'b1);
   endtask
 
   // I-3: reset, idle and a launch, with the first table from ACT_INIT at its reset value, at 0
@@ -1456,10 +1467,16 @@
              t24[15], t48[15], t96[15]);
     pred_launch_ticks(6, 1'b0);
 
-    phase = "I-3 reset with ACT_INIT 0, launch with no table";
+    // No table until a group enters, first with exactly GROUP_MIN windows left in the group of the
+    // launch and then with one fewer
+    phase = "I-3 reset with ACT_INIT 0, launch with GROUP_MIN windows left in its group";
     pred_boot(1'b0, 0, boot_budget, s);
     pred_idle_ticks(2, 1'b0, pp);
-    pred_launch_ticks(8, 1'b1);
+    pred_launch_in_group(PRED_GROUP_MIN, 8);
+    phase = "I-3 reset with ACT_INIT 0, launch with GROUP_MIN - 1 windows left in its group";
+    pred_boot(1'b0, 0, boot_budget, s);
+    pred_idle_ticks(2, 1'b0, pp);
+    pred_launch_in_group(PRED_GROUP_MIN - 1, 8);
   endtask
 
   // I-4: gaps with no entering window of FRESH + 1, 32, 34 and FRESH ticks, or with +LONG of 300.
