@@ -874,9 +874,16 @@ window end S0+400(10g+16):
   later one gives A + floor((ab_G x 2^8 - A) / 2^K), in signed arithmetic
   with the division rounded toward minus infinity, where K is EST_K.k_act
   as visible in S0+400(10g+16)
-* A[p] is updated from ab_G in the same way: the first group to enter at p
-  after reset loads it, and every later one takes the same step with the
-  same K
+* A[p] is updated from ab_G in the same way, except that it is loaded,
+  A[p] = ab_G x 2^8, by the first group to enter at p after reset and by
+  a group that enters at p while p is not fresh (under "Ages", before this
+  window end's changes). Every other group takes the same step with the
+  same K.
+
+A state that went stale holds the activity of an earlier load. One group
+is all that a visit of one tick brings, so a step toward that old value
+would leave the entry wrong for several visits, and the error would enter
+the correction I as well.
 
 A and every A[q] are 32 bits with 8 fraction bits. They are 0 after reset
 and keep their values across a resync and a table adoption. Until a group
@@ -906,7 +913,8 @@ end never fall on one window end.
 
 A cap pattern visits both states of its pair within ten ticks, so both stay
 fresh. Through an idle gap no group enters, and every state keeps the
-activity of the last group that entered at it.
+activity of the last group that entered at it until a group enters there
+again and loads it.
 
 Busy share. U (16 bits, 1.0 = 32,768) is the share of busy cycles of the
 load. It is formed over the blocks of P100B, and BS is the sum of busy_k

@@ -328,6 +328,7 @@ int main(int argc, char **argv) {
   law.busy_jump = static_cast<unsigned>(std::atoi(arg(argc, argv, "--busy-jump", std::to_string(law.busy_jump).c_str())));
   law.group_min = static_cast<unsigned>(std::atoi(arg(argc, argv, "--group-min", std::to_string(law.group_min).c_str())));
   law.fresh = static_cast<unsigned>(std::atoi(arg(argc, argv, "--fresh", std::to_string(law.fresh).c_str())));
+  law.reload = std::string(arg(argc, argv, "--stale", law.reload ? "load" : "keep")) == "load";
   law.band = static_cast<unsigned>(std::atoi(arg(argc, argv, "--band", std::to_string(law.band).c_str())));
   alb::pred_set_law(law);
 

@@ -106,13 +106,14 @@ struct PredWindow {
 // latest cap tick. Windows that enter are summed per group (windows 10g to 10g + 9 of one state),
 // and a group of at least kGroupMin windows enters A and A[p] one window end after its last window
 // could have entered, with ab = (sum of a) x 400 / (sum of busy). The cap's e is the newest block's
-// error EB, (sum of x - sum of P1us) / 16, and U loads v when they differ by more than U / 4.
+// error EB, (sum of x - sum of P1us) / 16, and U loads v when they differ by more than U / 4. A
+// group that enters at a stale p loads A[p], as the first group at p does.
 // Sweep options: group clear enters every window on its own and block_error clear takes e = PPB -
 // P100B, with busy_jump 3 the law before groups; busy clear is the law of release 1.5 (idle_low 200, the activity per window, U
 // held at 1.0, PPB from the live table); per_state clear predicts every state from the single
 // activity; idle_rule clear with hold 1 is the law of release 1.4; idle_box_measured enters a steady
 // idle window's P1us in PPB; scale multiplies the other fresh states' A by the present state's
-// change instead of ending their freshness; reload loads A[p] of a stale p as a first window does.
+// change instead of ending their freshness; reload clear averages a stale p's old A[p] with the entry.
 // skip_after_idle keeps the window that follows an idle one out of the used windows, without
 // dropping held ones. stretch_max is the number of stretched cycles that a window may hold and still
 // be clean whatever came before it. clamp_shift bounds I to E / 2^clamp_shift.
@@ -127,7 +128,7 @@ struct PredLaw {
   bool skip_after_idle = true;
   bool idle_box_measured = false;
   bool scale = false;
-  bool reload = false;
+  bool reload = true;
   unsigned stretch_max = 0;
   unsigned stretch_quiet = 5;
   unsigned clamp_shift = kCorrClampShift;

@@ -51,7 +51,7 @@ module alb_est_pred_act
   logic [N_UPDATE-1:0] upd;
   logic [A_W-1:0] before_r;  // A[p] before the entry
   logic was_fresh_r;
-  logic load_r;  // the first window at p loads A[p]
+  logic load_r;  // the first entry at p, or one at a stale p, loads A[p]
   logic signed [A_W:0] act_diff;
   logic signed [A_W:0] diff_r;
   logic [A_W:0] change_r;  // |A[p] after - A[p] before|
@@ -117,7 +117,7 @@ module alb_est_pred_act
     if (upd[UP_READ]) begin
       before_r    <= act_of(act_r, i_state);
       was_fresh_r <= fresh[i_state];
-      load_r      <= !seen_of(seen_r, i_state);
+      load_r      <= !seen_of(seen_r, i_state) || !fresh[i_state];
     end
     if (upd[UP_DIFF]) diff_r <= act_diff >>> i_k_act;
     if (upd[UP_EWMA]) begin
