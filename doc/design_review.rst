@@ -22,11 +22,11 @@ M-1 to M-3 from the review of a per-state activity for work that
 does not follow the core clock, and I-1 to I-4 from the review of idle
 windows, the first activity and the per-state activity in the design.
 S-1 to S-6 come from a review of the release 1.5 tree against the
-requirements' targets, invariants and sign-off rules, and G-1 to G-6 from
+requirements' targets, invariants and sign-off rules, and G-1 to G-7 from
 the closed-loop cap cases of the model (``make capcases`` and ``make
 capcases-suite``) with loads that alternate within 10 us, load steps and
-gaps in every window, and from ``make sweep`` with a held load that idles
-one window in every ten.
+gaps in every window, from ``make sweep`` with a held load that idles
+one window in every ten, and from the harness cap campaign.
 Rows M-1 to M-3 were first covered by sweep runs of the model
 (``doc/verification.rst``, "Sweep results with memory-bound activity");
 with the law built, tb_top lines cover M-1, M-2 and I-1 to I-4.
@@ -1082,3 +1082,17 @@ the manifest line says so, unless another target is named.
        nothing else changes.
      - ``make sweep`` with ``--cases=bubble``: none over 3%, worst 2.66%
        (2.92% with ``--gap-shift=6``); harness cap_step_p4_bubble.
+   * - G-7
+     - A load step under a held budget near the QoS floor: the band rule
+       leaves the other states stale, and the first group at such a state
+       took only half a step from the activity of the old load. One group
+       is all that a visit of one tick brings, so the entry stayed wrong
+       for several visits, and each visit's error entered I as well. The
+       harness cap_campaign_floor2 lines (seeds 61 to 65) missed 3% by up
+       to 6.76%, where the law with one window entering at a time met it.
+     - High
+     - A group that enters at a state that is not fresh loads A[p], as the
+       first group after reset does.
+     - Harness cap_campaign_floor2, _s62, _s63, _p1 and _p64 (``make
+       release``) within 3%; ``make sweep`` and ``make capcases-suite``
+       as in ``doc/known_issues.rst``.
