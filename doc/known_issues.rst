@@ -63,9 +63,10 @@ Implementation
 Cap target
 ----------
 
-The activity enters per group of ten windows, the cap integrates the
-block error EB, and the constants are GROUP_MIN 3, FRESH 20 and the
-CAP_GAIN reset of KP 8192 and KI 26214. The model figures below come from
+The activity enters per group of ten windows, a group at a stale state
+loads its activity, the cap integrates the block error EB, and the
+constants are GROUP_MIN 3, FRESH 20 and the CAP_GAIN reset of KP 8192 and
+KI 26214. The model figures below come from
 ``make capcases-suite`` (closed loop on a counter stimulus, 12 seeds
 unless stated, lines named as in ``doc/verification.rst``, "Closed-loop
 cap cases") and from ``make sweep`` with the options given. No sweep run
@@ -80,19 +81,20 @@ These cases miss the 3% target:
   worst 7.01%. The load itself sets the limit. At a fixed P15 its own
   100 us average varies by up to 5.14% from its mean (gap300_self, 11 of
   12 over 3%), so a law that keeps the command on one pair cannot hold
-  3% there. Harness cap_step_p4_gapload_long and _s111 miss at about
-  5.4% and are marked as known failures.
+  3% there. Harness cap_step_p4_gapload_long and _s111 miss at 5.41% and
+  6.51% and are marked as known failures.
 * Gaps of 200 to 260 cycles (gap200): 6 of 12 seeds over 3%, worst 4.25%,
   where the per-window law gave 4 of 12 at 4.86% on the same runner. The
   load's own average varies by up to 2.72% here (gap200_self), which
   leaves the law little room. With the gaps running before the step as
-  well (gap200before) 6 of 12 miss, worst 3.32%. Harness
-  cap_step_p4_gapload_s87 misses at 3.54% and is marked as a known
-  failure, and so is tb_top pred_gap_every_window (see "Verification").
-  The other cap_step_p4_gapload lines pass (harness figure pending).
+  well (gap200before) 5 of 12 miss, worst 3.32%. On the harness plant
+  cap_step_p4_gapload misses at 4.30% and _s86 at 3.69%, and both are
+  marked as known failures, while _s87 meets it at 2.92% and the
+  _short lines (gaps of 100 to 150 cycles) at 2.55% and 2.75%. tb_top
+  pred_gap_every_window is a known failure too (see "Verification").
 * Loads that alternate between two levels every h windows at random
-  offsets miss on 4 of 12 seeds with h = 2 (alt_h2, worst 3.19%), on 4 of
-  12 with h = 3 (alt_h3, 4.70%) and on 11 of 12 with h = 4 (alt_h4,
+  offsets miss on 4 of 12 seeds with h = 2 (alt_h2, worst 3.19%), on 6 of
+  12 with h = 3 (alt_h3, 4.72%) and on 11 of 12 with h = 4 (alt_h4,
   4.54%). A group averages
   a pattern exactly only when its period divides ten windows (h of 1 or
   5). With a period of 4, 6 or 8 windows the share of each level differs
@@ -110,9 +112,12 @@ These cases miss the 3% target:
   core cycle is higher under the memory-bound share, so n stays low. When
   the pattern visits the upper state, its prediction error enters EB once
   and I overshoots (traced with ``--memory=1 --run=354 --trace=1``). The
-  per-window law put none over on this grid (worst 2.33%).
-* A load whose work pending dips in every window, ``make sweep
-  SWEEP_ARGS='--cases=dipload'``: 1 run at 3.47%.
+  per-window law put none over on this grid (worst 2.33%). Loading a
+  stale state's activity changes none of the four. Entering the windows
+  of a stale state in PPB as measured put none of them over in the model,
+  but put one load step of ``--cases=load``, ``--cases=gapload`` and the
+  trimmed ``--cases=load`` each over 3% at exactly 300 us, so the
+  specification does not take it.
 * A cluster that idles after reset runs on the table of ACT_INIT, a full
   array's activity, and its steady idle windows enter that prediction in
   PPB, so I can reach its clamp (an eighth of the budget) before the first
@@ -126,7 +131,7 @@ Cases where the target does not apply or cannot be met:
   load holds for 300 us, so only the excess is recorded: ``make sweep``
   with ``--cases=idle`` gives a worst 100 us excess of 8.38% (13.95% on
   the per-window law) and ``--cases=launch`` 8.47% (16.68%). Harness
-  cap_idle_gap reads the same excess (harness figure pending). Entering
+  cap_idle_gap reads 8.55%. Entering
   an idle window's measured power instead left a held load with a 1 us
   gap every 10 us 10.42% under the budget on an earlier law, so the
   specification keeps the prediction.
