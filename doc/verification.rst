@@ -4369,7 +4369,7 @@ per-window law, the law before the group entry. Each seed counts once.
      - 12 of 12, 11.51%
    * - gap200before
      - gap200 with the gaps running before the step
-     - 6 of 12, 3.32%
+     - 5 of 12, 3.32%
      - 2 of 12, 3.28%
    * - gap300before
      - gap300 with the gaps running before the step
@@ -4401,7 +4401,7 @@ per-window law, the law before the group entry. Each seed counts once.
      - 12 of 12, 4.36%
    * - alt_h3
      - h = 3 at random offsets, floor 2
-     - 4 of 12, 4.70%
+     - 6 of 12, 4.72%
      - 12 of 12, 13.76%
    * - alt_h4
      - h = 4 at random offsets, floor 2
@@ -4409,7 +4409,7 @@ per-window law, the law before the group entry. Each seed counts once.
      - 12 of 12, 12.50%
    * - step_floor2
      - L 5.25 to 15 at floor 2, budget 7,608 mW, 4 seeds
-     - 0 of 4, 1.42%
+     - 0 of 4, 1.43%
      - 0 of 4, 1.41%
    * - step_down
      - L 15 to 7 at floor 2, 6 seeds
@@ -5908,8 +5908,9 @@ Sweep results with the group entry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These are the sweeps of the law of the specification, with the activity
-entered per group, the block error and the constants GROUP_MIN 3, FRESH 20
-and KP 8192, beside the per-window law on the same
+entered per group, the load of a stale state's activity, the block error
+and the constants GROUP_MIN 3, FRESH 20 and KP 8192, beside the per-window
+law on the same
 runner. Each row is ``make sweep`` with the options given in
 ``SWEEP_ARGS``. idle and launch read only the excess over the budget,
 where the 3% target does not apply. No run left a double-precision bound.
@@ -5928,7 +5929,7 @@ where the 3% target does not apply. No run left a double-precision bound.
      - 4, 4.33%
      - 0, 2.33%
    * - ``--cases=load``
-     - 0, 2.51%
+     - 0, 1.47%
      - 2, 3.88%
    * - ``--cases=bubble``
      - 0, 2.66%
@@ -5937,10 +5938,10 @@ where the 3% target does not apply. No run left a double-precision bound.
      - 0, 2.92%
      - 5, 3.77%
    * - ``--cases=dipload``
-     - 1, 3.47%
+     - 0, 1.96%
      - 1, 3.23%
    * - ``--cases=gapload``
-     - 0, 2.18%
+     - 0, 2.09%
      - 0, 2.37%
    * - ``--cases=holds``
      - 0, 1.03%
