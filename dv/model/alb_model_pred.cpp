@@ -653,13 +653,15 @@ int pred_selftest() {
       PRED_CHECK(all_source(*t, 2, 15, kPredSourceSingle) && all_pp(*t, 2, 15, 2093));
     }
     // Work again at P5, 6000: window 5009 follows an idle one and is left out, and window 5010
-    // enters at the end of window 5015 into the stale A[5]
+    // enters at the end of window 5015. A[5] is stale and loads 1,536,000, while the single
+    // activity steps from 1,072,000 to 1,304,000.
     PRED_CHECK(!b.run(5, 3000).used);
     for (unsigned k = 5010; k < 5015; k++) b.run(5, 3000);
     const PredTrace &t = b.run(5, 3000);
-    PRED_CHECK(t.window_used && t.entered_index == 5010 && !t.state_was_fresh && !t.state_loaded);
-    PRED_CHECK(t.a_state == 5000 && t.changed == 0 && t.age[5] == 0 && t.age[9] == 21);
-    PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 2500) && b.pred.activity_raw() == 1304000);
+    PRED_CHECK(t.window_used && t.entered_index == 5010 && !t.state_was_fresh && t.state_loaded);
+    PRED_CHECK(t.a_state == 6000 && b.pred.state_activity_raw(5) == 1536000);
+    PRED_CHECK(t.changed == 0 && t.age[5] == 0 && t.age[9] == 21);
+    PRED_CHECK(all_source(t, 2, 15, 5) && all_pp(t, 2, 15, 3000) && b.pred.activity_raw() == 1304000);
   }
 
   // The first stretch after reset drops the held windows. Work pending low in 199 cycles is not
@@ -959,6 +961,31 @@ int pred_selftest() {
     const PredTrace &t45 = b.run(4, 2000);
     PRED_CHECK(!t45.group_entered && !t45.window_used && b.pred.activity_raw() == 962560);
     PRED_CHECK(t45.accumulated && t45.acc_index == 40 && t45.acc_count == 1 && !t45.group_restarted);
+  }
+
+  // Stale state under groups. Group 0 at P4 with a = 3000 enters at the end of window 15, windows
+  // 15 to 10G - 1 are idle, and window 10G follows an idle one, so group G holds windows 10G + 1 to
+  // 10G + 9 at a = 5000 and enters at the end of window 10G + 15. P4 has aged by the G block ends
+  // of windows 18 to 10G + 8. At G = 20 it is fresh and steps to 768000 + 512000 / 2 = 1,024,000,
+  // beyond the band of 96,000, and at G = 21 it is stale and loads 1,280,000. The single activity
+  // steps to 1,024,000 in both.
+  for (const unsigned groups : {20u, 21u}) {
+    PredBench b(built, 0);
+    for (unsigned k = 0; k < 15; k++) b.run(4, 1500);
+    const PredTrace &t15 = b.run(4, 1500, true);
+    PRED_CHECK(t15.group_entered && t15.state == 4 && t15.state_loaded && t15.a_state == 3000);
+    for (unsigned k = 16; k < 10 * groups; k++) b.run(4, 1500, true);
+    for (unsigned k = 10 * groups; k < 10 * groups + 15; k++) {
+      const PredTrace &t = b.run(4, 2500);
+      PRED_CHECK(!t.group_entered);
+    }
+    PRED_CHECK(b.pred.age(4) == groups);
+    const PredTrace &t = b.run(4, 2500);
+    const bool stale = groups > built.fresh;
+    PRED_CHECK(t.group_entered && t.entered_index == 10 * groups && t.group_count == 9 && t.a_busy == 5000);
+    PRED_CHECK(t.state == 4 && t.state_loaded == stale && t.state_was_fresh == !stale && t.changed == 0);
+    PRED_CHECK(b.pred.state_activity_raw(4) == (stale ? 1280000u : 1024000u) && b.pred.activity_raw() == 1024000);
+    PRED_CHECK(t.age[4] == 0 && all_source(t, 2, 15, 4) && all_pp(t, 2, 15, stale ? 2500 : 2000));
   }
 
   // Block error. Idle windows at P4 with a table of 500 mW from ACT_INIT and a cap tick at every

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <cstdio>
 
 #include "alb_model_pred.h"
 #include "est_ref.h"
@@ -30,8 +31,12 @@ uint64_t pred_idle = 0, pred_idle_dropped = 0, pred_from_init = 0;
 uint64_t pred_band = 0, pred_filled = 0, pred_none_fresh = 0, pred_tie = 0;
 uint64_t pred_partial = 0;  // used windows with work pending in only part of their cycles
 
-// The model supplies the entering windows, activities, ages and sources of every table. The busy
-// share, the table built from it and PPB from the cap tick's copy are formed here.
+// The model supplies the groups that enter, with their state and activity per busy cycle. The
+// activities, ages and sources of every table, the busy share, the table built from them and PPB
+// from the cap tick's copy are formed here, and the activities and ages are compared with the
+// model's at every window end.
+est_ref::Activity activity;
+uint64_t activity_mismatches = 0;
 est_ref::BusyShare share;
 est_ref::Boxcar pred_box;
 alb::PredTable expect_table, expect_work, tick_table, tick_next;
@@ -41,6 +46,34 @@ uint32_t expect_ppb = 0, ppb_next = 0;
 int32_t expect_block_error = 0, block_error_next = 0;
 uint64_t block_errors = 0, block_errors_negative = 0;  // block ends with EB not 0, below 0
 uint64_t group_restarts = 0, group_partial = 0, group_saturated = 0;
+
+void activity_mismatch(uint64_t index, const char *what, unsigned q, uint64_t reference, uint64_t model) {
+  if (activity_mismatches++ < 10) {
+    std::printf("est_dpi: window %llu: %s[%u] is %llu in the reference, %llu in the model\n",
+                static_cast<unsigned long long>(index), what, q, static_cast<unsigned long long>(reference),
+                static_cast<unsigned long long>(model));
+    std::fflush(stdout);
+  }
+}
+
+void compare_activity(const alb::PredTrace &t, uint64_t index) {
+  if (activity.entered() != predictor.entered()) {
+    activity_mismatch(index, "entered", 0, activity.entered(), predictor.entered());
+  }
+  if (activity.single() != predictor.activity_raw()) {
+    activity_mismatch(index, "A", 0, activity.single(), predictor.activity_raw());
+  }
+  for (unsigned q = est_ref::kActiveMin; q < alb::kPredStates; q++) {
+    if (activity.state(q) != predictor.state_activity_raw(q)) {
+      activity_mismatch(index, "A", q, activity.state(q), predictor.state_activity_raw(q));
+    }
+    if (activity.age(q) != predictor.age(q)) activity_mismatch(index, "age", q, activity.age(q), predictor.age(q));
+    if (!t.formed) continue;
+    const int r = activity.source(q);
+    const unsigned source = r == est_ref::kNoSource ? alb::kPredSourceSingle : static_cast<unsigned>(r);
+    if (source != t.source[q]) activity_mismatch(index, "source", q, source, t.source[q]);
+  }
+}
 
 }  // namespace
 
@@ -198,6 +231,7 @@ double est_dpi_real(int which) {
 void est_pred_reset() {
   alb::pred_set_law(alb::PredLaw());
   predictor.reset();
+  activity.reset();
   share.reset();
   pred_box.reset();
   expect_table = expect_work = tick_table = tick_next = alb::PredTable();
@@ -244,6 +278,11 @@ void est_pred_window(int k_act, int pstate) {
   if (predictor.trace().window_used) pred_used++;
   const alb::PredTrace &t = predictor.trace();
 
+  // Activity and ages of the reference, checked against the model
+  if (t.window_used) activity.enter(t.state, t.a_busy, w.k_act);
+  if (t.block_end) activity.block_end();
+  compare_activity(t, w.index);
+
   const unsigned busy = t.low >= 400 ? 0 : 400 - t.low;
   if (t.used && busy != 400) pred_partial++;
   share.window(busy);
@@ -262,8 +301,7 @@ void est_pred_window(int k_act, int pstate) {
 
   if (t.formed) {
     for (unsigned q = 0; q < alb::kPredStates; q++) {
-      const uint32_t a_q =
-          t.source[q] < alb::kPredStates ? predictor.state_activity(t.source[q]) : t.a;
+      const uint32_t a_q = activity.table_activity(q, w.act_init);
       const uint32_t fu = est_ref::share_factor(t.f[q], share.u());
       expect_work.pp[q] = alb::pred_power(a_q, fu, t.lt, t.vleak[q], q >= 2);
     }
@@ -341,6 +379,8 @@ int est_pred_activity() { return static_cast<int>(predictor.activity()); }
 int est_pred_state_activity(int q) { return static_cast<int>(predictor.state_activity(static_cast<unsigned>(q) & 15)); }
 int est_pred_age(int q) { return static_cast<int>(predictor.age(static_cast<unsigned>(q) & 15)); }
 int est_pred_held() { return static_cast<int>(predictor.held()); }
+int est_pred_ref_state_activity(int q) { return static_cast<int>(activity.state(static_cast<unsigned>(q) & 15)); }
+int est_pred_ref_mismatches() { return static_cast<int>(activity_mismatches); }
 // item: 0 groups entered into the activity, 1 table moves that changed it, 2 window ends at which
 // a stretched window dropped held-back windows, 3 stretched windows entered into PPB as predicted,
 // 4 idle windows, 5 window ends at which an idle window dropped held-back windows, 6 tables formed
@@ -349,7 +389,8 @@ int est_pred_held() { return static_cast<int>(predictor.held()); }
 // decided by a tie, 11 used windows with work pending in part of their cycles, 12 and 13 busy share
 // updates and jumps, 14 block ends with EB not 0, 15 with EB below 0, 16 adds that emptied the
 // sums of another state, 17 groups that entered with fewer than ten windows, 18 groups that
-// entered with their activity per busy cycle saturated
+// entered with their activity per busy cycle saturated, 19 groups that loaded a stale state, 20
+// groups that stepped a state aged exactly FRESH
 int est_pred_cover(int item) {
   switch (item) {
     case 0: return static_cast<int>(pred_used);
@@ -370,6 +411,8 @@ int est_pred_cover(int item) {
     case 16: return static_cast<int>(group_restarts);
     case 17: return static_cast<int>(group_partial);
     case 18: return static_cast<int>(group_saturated);
+    case 19: return static_cast<int>(activity.loads_stale());
+    case 20: return static_cast<int>(activity.steps_at_fresh_limit());
     default: return static_cast<int>(pred_tie);
   }
 }

@@ -204,6 +204,74 @@ uint32_t share_factor(uint32_t f, uint32_t u) {
   return static_cast<uint32_t>((uint64_t{f & 0xFFFF} * (u & 0x1FFFF)) >> 15);
 }
 
+// ACTIVITY
+
+void Activity::reset() {
+  single_ = 0;
+  entered_ = false;
+  for (unsigned q = 0; q < kPStates; q++) {
+    act_[q] = 0;
+    seen_[q] = false;
+    age_[q] = kFresh + 1;
+  }
+}
+
+void Activity::enter(unsigned p, uint32_t ab, unsigned k) {
+  p &= 15;
+  if (p < kActiveMin) return;
+  const int64_t target = int64_t{ab & 0xFFFFFF} << kActFrac;
+  const auto step = [&](uint32_t value) {
+    return static_cast<uint32_t>(int64_t{value} + floor_div_pow2(target - int64_t{value}, k & 15));
+  };
+
+  single_ = entered_ ? step(single_) : static_cast<uint32_t>(target);
+  entered_ = true;
+
+  const bool was_fresh = fresh(p);
+  const uint32_t before = act_[p];
+  if (!seen_[p] || !was_fresh) {
+    if (seen_[p]) loads_stale_++;
+    act_[p] = static_cast<uint32_t>(target);
+  } else {
+    if (age_[p] == kFresh) steps_at_limit_++;
+    act_[p] = step(before);
+  }
+  seen_[p] = true;
+
+  // Rule 1: a load change ends the freshness of the other fresh states
+  const uint32_t moved = act_[p] > before ? act_[p] - before : before - act_[p];
+  if (was_fresh && uint64_t{moved} > (uint64_t{before} * kBandNum) >> 8) {
+    for (unsigned q = kActiveMin; q < kPStates; q++) {
+      if (q != p && fresh(q)) age_[q] = kFresh + 1;
+    }
+  }
+
+  // Rule 2
+  age_[p] = 0;
+}
+
+void Activity::block_end() {
+  for (unsigned q = kActiveMin; q < kPStates; q++) {
+    if (age_[q] < kFresh + 1) age_[q]++;
+  }
+}
+
+int Activity::source(unsigned q) const {
+  q &= 15;
+  if (q < kActiveMin) return kNoSource;
+  for (unsigned d = 0; d < kPStates; d++) {
+    if (q >= kActiveMin + d && fresh(q - d)) return static_cast<int>(q - d);
+    if (q + d < kPStates && fresh(q + d)) return static_cast<int>(q + d);
+  }
+  return kNoSource;
+}
+
+uint32_t Activity::table_activity(unsigned q, uint32_t act_init) const {
+  const int r = source(q);
+  if (r != kNoSource) return act_[r] >> kActFrac;
+  return entered_ ? single_ >> kActFrac : act_init & 0xFFFFFF;
+}
+
 // DOUBLE PRECISION
 
 void Real::reset() {

@@ -177,6 +177,49 @@ class BusyShare {
 // FU = floor(F x U / 2^15)
 uint32_t share_factor(uint32_t f, uint32_t u);
 
+// Activity of the power prediction. The single activity A and an activity A[q] for every active
+// state q (P2 to P15) carry 8 fraction bits, and every active state has an age of 0 to FRESH + 1
+// cap ticks. A group that enters at p with ab steps A by floor((ab x 2^8 - A) / 2^K) and loads it
+// at the first group after reset. A[p] takes the same step, and is loaded by the first group at p
+// after reset and by a group that finds p stale. A table takes a_q from the fresh state nearest to
+// q, the lower one on a tie, or from A when no state is fresh.
+constexpr unsigned kActiveMin = 2;
+constexpr unsigned kFresh = 20;
+constexpr unsigned kBandNum = 32;  // band of floor(A[p] x 32 / 2^8)
+constexpr unsigned kActFrac = 8;
+constexpr int kNoSource = -1;
+
+class Activity {
+ public:
+  Activity() { reset(); }
+  void reset();
+  // A group enters at p; ages before this window end decide the load and the band.
+  void enter(unsigned p, uint32_t ab, unsigned k);
+  // Ages rise after the entry of the same window end
+  void block_end();
+
+  bool entered() const { return entered_; }
+  bool fresh(unsigned q) const { return age_[q & 15] <= kFresh; }
+  unsigned age(unsigned q) const { return age_[q & 15]; }
+  uint32_t single() const { return single_; }
+  uint32_t state(unsigned q) const { return act_[q & 15]; }
+  int source(unsigned q) const;
+  // a_q of the table, or a when source() is kNoSource
+  uint32_t table_activity(unsigned q, uint32_t act_init) const;
+
+  uint32_t loads_stale() const { return loads_stale_; }
+  uint32_t steps_at_fresh_limit() const { return steps_at_limit_; }
+
+ private:
+  uint32_t single_;
+  bool entered_;
+  uint32_t act_[kPStates];
+  bool seen_[kPStates];
+  unsigned age_[kPStates];
+  uint32_t loads_stale_ = 0;  // kept across resets, like the coverage
+  uint32_t steps_at_limit_ = 0;  // entries at a state aged exactly FRESH
+};
+
 // The same estimate in double precision, without truncation.
 class Real {
  public:

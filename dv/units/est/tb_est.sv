@@ -79,6 +79,8 @@ module tb_est;
   import "DPI-C" function int est_pred_age(input int q);
   import "DPI-C" function void est_pred_tick();
   import "DPI-C" function int est_pred_share();
+  import "DPI-C" function int est_pred_ref_state_activity(input int q);
+  import "DPI-C" function int est_pred_ref_mismatches();
 
   localparam int N_OUT = 5;  // P1us, P10, P100, P1ms, U10
   localparam int OUT_P1US = 0;
@@ -549,6 +551,7 @@ module tb_est;
   // cycle. No transition or gating reaches this bench, so a window is used when its P-state held
   // in all its cycles.
   int pred_checks = 0;
+  int ref_mismatches = 0;
 
   task automatic check_pred();
     pred_checks++;
@@ -620,6 +623,10 @@ module tb_est;
         finish_window();
         est_pred_set_act_init(int'(cfg.act_init));
         est_pred_window(int'(cfg.k_act), last_settled);
+        if (est_pred_ref_mismatches() != ref_mismatches) begin
+          ref_mismatches = est_pred_ref_mismatches();
+          fail("activity or age of the reference differs from the fixed-point model");
+        end
       end
       aligned = 1'b1;
       for (int i = 0; i < N_EVENT; i++) window_count[i] = int'(event_inc[i]);
@@ -1006,6 +1013,55 @@ module tb_est;
     end
   endtask
 
+  // STALE STATE CASES
+  // Counter 0 alone as in the band cases, with V2 65535 and no leakage at P6 and P7, so F and FU
+  // are 32,768 and PP[7] = floor(A[7] / 2^8) while P7 is fresh. P7 learns 1,600, P6 holds 800 for
+  // the rest of the gap, and P7 returns at 2,200 with k_act 1. After 20 block ends P7 is still
+  // fresh and steps to 1,900, and after 21 it is stale and loads 2,200.
+  localparam int STALE_OLD = 800;  // count of a window at P7, a_k = 1,600
+  localparam int STALE_NEW = 1100;
+  localparam int STALE_OTHER = 400;
+
+  task automatic run_stale();
+    int expected;
+    int loads;
+    int steps;
+    ptable = default_pstate_table();
+    for (int q = 6; q <= 7; q++) begin
+      ptable[q].ratio = ratio_t'(BAND_RATIO);
+      ptable[q].v2    = '1;
+      ptable[q].vleak = '0;
+    end
+    temp = temp_t'(900);
+    for (int i = 0; i < N_EVENT; i++) cfg.weight[i] = '0;
+    cfg.weight[0] = 16'd4096;
+    cfg.k_act     = EWMA_SHIFT_W'(1);
+
+    // group 0 at P7, groups 1 to gap - 1 at P6, group gap at P7
+    for (int gap = PRED_FRESH; gap <= PRED_FRESH + 1; gap++) begin
+      loads = est_pred_cover(19);
+      steps = est_pred_cover(20);
+      repeat (3) band_tick(1'b1, 1'b0, 0, 0, 6);
+      band_windows(TICK_WINDOWS, 7, STALE_OLD);
+      band_windows((gap - 1) * TICK_WINDOWS, 6, STALE_OTHER);
+      band_windows(TICK_WINDOWS, 7, STALE_NEW);
+      band_windows(2 * TICK_WINDOWS, 6, STALE_OTHER);
+
+      expected = (gap > PRED_FRESH) ? 2 * STALE_NEW : STALE_OLD + STALE_NEW;
+      $display("tb_est: P7 back after %0d block ends, PP[7] %0d, expected %0d", gap, pp[7],
+               expected);
+      if (pp[7] !== power_t'(expected)) begin
+        fail($sformatf("PP[7] is %0d after %0d block ends, expected %0d", pp[7], gap, expected));
+      end
+      if (est_pred_ref_state_activity(7) != expected << ACT_FRAC_W) begin
+        fail($sformatf("reference A[7] is %0d, expected %0d", est_pred_ref_state_activity(7),
+                       expected << ACT_FRAC_W));
+      end
+      if (gap > PRED_FRESH && est_pred_cover(19) != loads + 1) fail("P7 was not loaded stale");
+      if (gap == PRED_FRESH && est_pred_cover(20) != steps + 1) fail("P7 did not step at FRESH");
+    end
+  endtask
+
   // STIMULUS COVERAGE
   // Counted in the fixed-point model over every window of the run
   task automatic report_coverage();
@@ -1126,6 +1182,7 @@ module tb_est;
     else if ($test$plusargs("ages")) run_ages();
     else if ($test$plusargs("band")) run_band();
     else if ($test$plusargs("groups")) run_groups();
+    else if ($test$plusargs("stale")) run_stale();
     else begin
       windows_run = 1'b1;
       for (int segment = 0; segment < N_SEGMENT; segment++) begin
@@ -1179,6 +1236,8 @@ module tb_est;
     $display(
         "tb_est: block error not 0 at %0d block ends (%0d below 0); %0d adds emptied the sums of another state, %0d groups entered with fewer than ten windows",
         est_pred_cover(14), est_pred_cover(15), est_pred_cover(16), est_pred_cover(17));
+    $display("tb_est: %0d groups loaded a stale state, %0d stepped a state aged FRESH",
+             est_pred_cover(19), est_pred_cover(20));
     if (!$test$plusargs("carry") && box_checks == 0) fail("no P100B result was checked");
     if (windows_run && (est_pred_cover(11) == 0 || est_pred_cover(12) == 0)) begin
       fail("no partly busy window entered or no block set the busy share");
