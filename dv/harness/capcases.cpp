@@ -33,6 +33,7 @@
 
 #include "../model/alb_model.h"
 #include "fll.h"
+#include "sequencer_ports.h"
 #include "regulator.h"
 
 namespace {
@@ -171,19 +172,7 @@ class Runner {
       in.work_pend = pend;
       for (int s = 0; s < 4; s++) in.margin_code[s] = (1u << 31) - 1u;  // 31 ones: no droop
       in.tel_ready = true;
-      in.settled_pstate = ports.settled;
-      in.reg_req = ports.reg_req;
-      in.reg_vid = ports.reg_vid;
-      in.reg_tag = ports.reg_tag;
-      in.reg_ack = regulator_.ack();
-      in.reg_ack_tag = static_cast<unsigned>(regulator_.ack_tag()) & 15;
-      in.fll_req = ports.fll_req;
-      in.fll_tag = ports.fll_tag;
-      in.fll_lock = fll_.lock();
-      in.fll_lock_tag = static_cast<unsigned>(fll_.lock_tag()) & 15;
-      in.fll_ratio = ports.fll_ratio;
-      in.clk_gate = ports.clk_gate;
-      in.retain = ports.retain;
+      harness::drive_sequencer(in, ports, regulator_, fll_);
 
       // Budget: placed from PRED as read in this cycle
       if (cycle == budget_at) {

@@ -33,6 +33,7 @@
 #include "../model/alb_model.h"
 #include "activity.h"
 #include "fll.h"
+#include "sequencer_ports.h"
 #include "margin.h"
 #include "reference.h"
 #include "regulator.h"
@@ -289,19 +290,7 @@ class ClosedLoop {
       in.tel_ready = true;
 
       // Sequencer ports as the design would drive them, and the plants' answers
-      in.settled_pstate = ports.settled;
-      in.reg_req = ports.reg_req;
-      in.reg_vid = ports.reg_vid;
-      in.reg_tag = ports.reg_tag;
-      in.reg_ack = regulator_.ack();
-      in.reg_ack_tag = static_cast<unsigned>(regulator_.ack_tag()) & 15;
-      in.fll_req = ports.fll_req;
-      in.fll_tag = ports.fll_tag;
-      in.fll_lock = fll_.lock();
-      in.fll_lock_tag = static_cast<unsigned>(fll_.lock_tag()) & 15;
-      in.fll_ratio = ports.fll_ratio;
-      in.clk_gate = ports.clk_gate;
-      in.retain = ports.retain;
+      drive_sequencer(in, ports, regulator_, fll_);
 
       // Stimulus: level and budgets
       if (cycle == start) {
