@@ -150,8 +150,8 @@ Full-size synthesis
 ``make synth`` synthesizes alb_pcu at the slow corner (RVT cells, SS
 libraries), writes the timing report to ``build/synth/synth.log`` and
 proves the netlist equal to the RTL. Synthesis builds the netlist against a
-setup uncertainty of 250 ps, the 50 ps of the SDC and a guard band of
-200 ps, and then reads the SDC again, so that the report times the netlist
+setup uncertainty of 300 ps, the 50 ps of the SDC and a guard band of
+250 ps, and then reads the SDC again, so that the report times the netlist
 against the constraints alone. The guard band is needed because area
 recovery leaves many paths within a few picoseconds of the period by the
 build's own layout estimate, and adder paths came out up to 180 ps later in
@@ -161,14 +161,16 @@ report does not time hold, which is repaired and timed in the layout of
 each unit. ``make synth`` fails when the worst setup slack of the report is
 negative or cannot be read (``tools/synth_slack.sh``).
 
-On this tree, with the busy-share law (busy count, busy-count divider,
-busy share U and the cap tick's table copy into PPB) and the trim rise
-rule (stay count, adjacency and a second trim correction for the
-requested trims), ``make synth`` gave 116,313 cells (26,537 registers), a
-cell area of 33,489.7 um\ :sup:`2`, a worst setup slack of +74.0 ps in
-the timing report (the product into the busy-count divider of
-alb_est_pred) with no negative slack, +36 ps by the synthesis layout
-estimate, and a netlist proved equal to the RTL. The second trim
+On this tree, with the group sums, the widened group divider and the
+block error of the cap law, and with the build aimed at a setup
+uncertainty of 300 ps (a guard band of 250 ps above the constraints' 50
+ps), ``make synth`` gave 115,573 cells (26,250 registers), a cell area of
+33,339.6 um\ :sup:`2`, a worst setup slack of +111.9 ps in the timing
+report with no negative slack, +17 ps by the synthesis layout estimate,
+and a netlist proved equal to the RTL. At the former aim of 250 ps the
+same RTL gave 115,913 cells and a worst setup slack of -71.8 ps, on the
+hash round of the authentication engine, whose adders came out as a
+ripple chain; that unit is unchanged. The second trim
 correction alone synthesizes to about 6,800 cells and 1,777 registers.
 
 The figures below are from ``make synth`` on the RTL of release 1.5 and on
@@ -336,7 +338,8 @@ while the build's layout estimate gave +12 ps. The same RTL built with a
 the area unchanged. The misses moved between unrelated units from build to
 build, as described above, so we took the 200 ps guard band rather than
 restructure each path that one build happened to leave short. The figures
-in the table are from that build.
+in the table are from that build. The RTL of the group law left the hash
+round 71.8 ps short at 200 ps, so the guard band is now 250 ps.
 
 The netlist is proved equal to the RTL. The layout figures below are
 from the RTL of release 1.5.
@@ -359,17 +362,17 @@ negative at WC or BC, and every routed netlist is proved equal to its RTL.
 The gate-level tests of the same run passed (see "Gate-level
 simulation").
 
-``make pnr`` on the RTL of this tree (run on commit 1ed9d1c, whose RTL
-is that of this tree) laid out the same fifteen units in one run of about
-41 minutes beside a ``.ci/run`` and other simulations. Every unit passes
-as above. The worst setup slack is +29.0 ps at WC and +504.6 ps at BC
-(both alb_trim), and the worst hold slack +52.2 ps at WC (alb_cap) and
-+16.4 ps at BC (alb_auth). alb_est, with the busy share and the second
-trim correction, has 88,523 nets, +272.9 ps of setup and +87.5 ps of hold
-slack at WC and +1,040.9 ps and +18.5 ps at BC, and its layout took
-284 s. The gate-level tests of the same run passed (e2e in 29 s, the
-reset check in 7 s). The table below gives the units of the release 1.5
-run.
+``make pnr`` on the RTL of this tree (run on commit f21b06b, whose RTL,
+constraints and tool scripts are those of this tree) laid out the same
+fifteen units in one run of 33 minutes beside other simulations. Every
+unit passes as above, and the table below gives its figures. The worst
+setup slack is +60.3 ps at WC and +517.0 ps at BC (both alb_trim, against
+its port budget), and the worst hold slack +43.3 ps at WC (alb_regs) and
++12.8 ps at BC (alb_est). alb_est, with the group sums, the widened
+divider and the block error, has 85,466 nets and took 531 s. The
+gate-level tests of the same run passed (e2e in 26 s, the reset check in
+6 s). No ECO or metal change was made on this layout, and none from an
+earlier layout is kept in the tree.
 
 .. list-table::
    :header-rows: 1
@@ -384,132 +387,126 @@ run.
      - Router DRC
      - Equal to RTL
    * - alb_est
-     - 72,359
-     - +221.1
-     - +85.2
-     - +1,016.0
-     - +15.4
+     - 85,466
+     - +430.9
+     - +78.0
+     - +1,101.8
+     - +12.8
      - 0
      - yes
    * - alb_regs
-     - 77,725
-     - +164.6
-     - +52.2
-     - +573.5
-     - +17.1
+     - 81,249
+     - +139.0
+     - +43.3
+     - +562.4
+     - +18.5
      - 0
      - yes
    * - alb_cap
-     - 16,268
-     - +513.5
-     - +54.7
-     - +794.5
-     - +19.3
+     - 16,092
+     - +578.6
+     - +51.6
+     - +809.7
+     - +17.4
      - 0
      - yes
    * - alb_dvfs
-     - 8,546
-     - +86.5
-     - +94.9
-     - +538.4
-     - +19.0
-     - 0
-     - yes
-   * - alb_arb
-     - 1,998
-     - +408.2
-     - +79.5
-     - +687.6
-     - +20.8
-     - 0
-     - yes
-   * - alb_sched
-     - 494
-     - +535.1
-     - +97.9
-     - +753.9
-     - +20.0
-     - 0
-     - yes
-   * - alb_droop
-     - 2,658
-     - +735.9
-     - +92.9
-     - +1,240.2
-     - +19.8
-     - 0
-     - yes
-   * - alb_quant
-     - 3,208
-     - +553.7
-     - +85.0
-     - +1,139.1
-     - +19.9
-     - 0
-     - yes
-   * - alb_policy
-     - 22,013
-     - +76.5
-     - +82.3
-     - +687.7
-     - +18.0
-     - 0
-     - yes
-   * - alb_auth
-     - 13,306
-     - +308.6
-     - +93.1
-     - +855.2
-     - +16.4
-     - 0
-     - yes
-   * - alb_btport
-     - 3,021
-     - +722.8
-     - +91.6
-     - +1,231.0
-     - +21.8
-     - 0
-     - yes
-   * - alb_borrow
-     - 4,587
-     - +346.2
+     - 8,787
+     - +87.1
      - +92.8
-     - +1,044.9
+     - +534.1
      - +19.4
      - 0
      - yes
-   * - alb_hint
-     - 5,853
-     - +214.9
-     - +87.6
-     - +602.9
-     - +17.5
+   * - alb_arb
+     - 1,999
+     - +462.6
+     - +78.8
+     - +712.1
+     - +20.5
      - 0
      - yes
-   * - alb_trim
-     - 9,341
-     - +34.9
-     - +93.7
-     - +509.1
-     - +19.7
+   * - alb_sched
+     - 482
+     - +635.7
+     - +87.9
+     - +798.6
+     - +19.9
      - 0
      - yes
-   * - alb_visit
-     - 9,188
-     - +155.5
-     - +92.9
-     - +725.3
+   * - alb_droop
+     - 2,681
+     - +803.1
+     - +90.8
+     - +1,269.0
      - +20.3
      - 0
      - yes
+   * - alb_quant
+     - 3,183
+     - +548.5
+     - +80.4
+     - +1,139.3
+     - +19.7
+     - 0
+     - yes
+   * - alb_policy
+     - 19,816
+     - +214.6
+     - +90.0
+     - +834.4
+     - +14.1
+     - 0
+     - yes
+   * - alb_auth
+     - 13,397
+     - +293.3
+     - +89.4
+     - +843.9
+     - +15.0
+     - 0
+     - yes
+   * - alb_btport
+     - 2,977
+     - +728.5
+     - +90.2
+     - +1,233.8
+     - +21.0
+     - 0
+     - yes
+   * - alb_borrow
+     - 4,570
+     - +344.8
+     - +92.8
+     - +1,046.5
+     - +19.2
+     - 0
+     - yes
+   * - alb_hint
+     - 5,809
+     - +193.3
+     - +85.6
+     - +595.9
+     - +19.5
+     - 0
+     - yes
+   * - alb_trim
+     - 8,944
+     - +60.3
+     - +97.7
+     - +517.0
+     - +19.8
+     - 0
+     - yes
+   * - alb_visit
+     - 9,331
+     - +156.3
+     - +84.2
+     - +731.5
+     - +17.4
+     - 0
+     - yes
 
-The worst slacks are +34.9 ps for setup at WC (alb_trim, against its port
-budget), +52.2 ps for hold at WC (alb_regs), +509.1 ps for setup at BC
-(alb_trim) and +15.4 ps for hold at BC (alb_est). alb_policy, which now
-holds the authentication engine and the strap and fuse registers, has
-+76.5 ps of setup slack at WC. The layout of each unit took 40 s to 162 s
-(alb_regs) and its equivalence check 0 s to 16 s.
 
 The full run before, on commit 214ec03, without the three timing
 restructurings of "Full-size synthesis", routed every unit with no router

@@ -17,8 +17,11 @@ synthesis step that fails on negative setup slack. On top of these, the
 cap law learns the activity per busy cycle and scales the table by the
 busy share of the load, and a Vmin trim rises when the cap leaves its
 state (or after ten cap ticks at it), so a trim never changes during a
-visit and the table takes the requested trims. `make release` has not
-run on this tree as one target (`doc/known_issues.rst`). The estimator keeps a table of the power that the
+visit and the table takes the requested trims. The activity now enters
+once per group of ten windows (one cap tick period), a group at a state
+that went stale loads that state's activity, and the cap integrates the
+newest 10 us block's error of the prediction (EB) instead of the 100 us
+boxcar difference. The estimator keeps a table of the power that the
 cluster would draw at every P-state, and the cap controller sets its
 P-state ceiling from that table, with a correction that integrates the
 error of the prediction. The activity behind the table is kept per
@@ -105,11 +108,17 @@ POWER_BOX. What is open is listed in `doc/known_issues.rst`.
   windows after they end and only if none of those is idle or holds the
   stretch of a launch (a stretched window with no stretch in the five
   windows before the one just ahead of it), and never from the window
-  after an idle one. A state that has not been visited for 12
-  cap ticks takes the activity of the nearest state that has. A correction integrates the error of
-  the prediction against the measured power over the same 100 us boxcar
-  windows (PPB, formed from the table of the latest cap tick, against
-  P100B, which POWER_BOX shows), so it needs no hold
+  after an idle one. Such windows are summed per group of ten, one cap
+  tick period, and a group of three or more windows of one state enters
+  as one activity (sum of a times 400 over the sum of busy cycles, from a
+  sequential divider), so a load that changes within 10 us is averaged
+  over whole periods. A state that has not been visited for 20 cap ticks
+  takes the activity of the nearest state that has, and the next group
+  there loads its own. A correction integrates the block error EB, the
+  newest 10 us block's sum of the corrected predictions (the terms of PPB,
+  taken from the table of the latest cap tick) less its sum of measured
+  power (the terms of P100B, which POWER_BOX shows), so a transient enters
+  it once, and it needs no hold
   when a limit, the QoS floor or the policy sets the command. Until the
   first table after reset (formed from ACT_INIT in PRED_CFG) or a table
   adoption the ceiling is P15.
@@ -220,9 +229,11 @@ says which of its runs wait for the release. The list, the marks and the
 date each set was last run are in `doc/verification.rst`, "CI and release
 runs". `make release`, `make synth`, `make pnr` and `make sweep` (a
 closed-loop run of the C++ model against the harness plants over about
-325 budgets at each of the QoS floors P2, P3 and P4) run outside CI,
-before a release. Only the sweep runs the double-precision model of the
-cap law.
+325 budgets at each of the QoS floors P2, P3 and P4) and `make
+capcases-suite` (the C++ model in closed loop on a counter stimulus: gaps
+in every window, loads that alternate within 10 us, load steps) run
+outside CI, before a release. Only the sweep runs the double-precision
+model of the cap law.
 
 ## Measured results
 
