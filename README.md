@@ -238,23 +238,20 @@ model of the cap law.
 ## Measured results
 
 The targets are the customer's figures. Each result names the test and the
-make target that runs it. The cap figures of release 1.5 are from its
-harness lines under Verilator. On this tree the CI lines ran in its
-`.ci/run`, and the gap-load, dipload, bubble and cap_trim_clean lines
-(release seeds included) were run on its RTL with the figures shown. The
-other release lines with hints, trims, the memory-bound profile and the
-campaign, and the figures of the stretched loads, were not run again on
-this tree and are those of release 1.5.
-The droop, schedule and borrowing figures are from release 1.4. A line
+make target that runs it. The cap, estimator and campaign figures are from
+the harness lines under Verilator on the RTL of this tree (CI lines in its
+`.ci/run`, the others in one run of every cap line), and the model
+figures from `make sweep` and `make capcases-suite` on this tree. The
+droop, schedule and borrowing figures are from release 1.4. A line
 marked `make release` runs outside CI.
 
 | Target | Result | Measured by |
 |---|---|---|
 | Level-1 and level-2 droop response exactly 2 and 3 cycles after every crossing, under any other traffic | 14,400 crossings on four instances, every one at 2 and 3 cycles; with hints on, 14,320, 38 of them inside a pre-stretch; with trims on and in force, 5,789 (245 trim rises) | harness droop_latency, `make test`; droop_latency_hints, droop_latency_trim, `make release` |
 | Every command exactly 16 cycles after its boundary over 2,000 consecutive shortest periods with APB, patch and budget traffic | 8,004 commands on four instances at PERIOD 1, all at B+16 and all equal to the reference model's, with 2,664 patch switches and 33,455 budget updates running; the same with hints on, with trims on (258 rises, 161 trim moves), with the memory-bound profile, and with authentication required on all four instances and 1,032 authenticated loads (764 switched in, 159 refused for their tag, 109 for their version) | harness b16_shortest, `make test`; b16_shortest_hints, b16_shortest_trim, b16_shortest_mem, b16_shortest_auth, `make release` |
-| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 0.79% (PERIOD 4) and 0.84% (PERIOD 64) from the budget, span one P-state; 1.41% with hints on and 0.80% with trims on; 1.00% with a 1 us gap in the load every 10 us. Sixteen campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing: every measured stretch within 3% (worst 2.15%), span one P-state. Budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`). With the memory-bound profile, in which a drawn share of the events of each compute phase keeps its rate at any core clock, 0.54% (PERIOD 4) and 0.94% (PERIOD 64), and three campaign lines at floors P2 to P4 within 1.90%, span one P-state. With a load that stretches or briefly idles every window after a load step (issue hints about every 250 cycles, level-1 droops about every 330 cycles, or a 70 to 90 cycle gap without work pending in every window), 1.06%, 1.13% and 2.11%, span one P-state. With a gap of 100 to 150 cycles in every window after a step from 4 to 15 events a cycle, 1.07% and 1.26%; with a gap of 200 to 260 cycles the target is missed (cap_step_p4_gapload, 5.85%, 4.62% and 3.53% on three seeds against about 30% on release 1.5, listed in `doc/known_issues.rst`). With Vmin trims rising as fast as clean margins let them under a binding cap, every cap_trim_clean line at TRIM_CLEAN 2 and 50 meets the target (worst 2.59%, up to 7.65% on release 1.5). After idle gaps of 20 to 60 us, where no load holds for 300 us and the target does not apply, the largest 100 us average after a launch is 13.35% over the budget | harness cap_step_p4, cap_step_p64, cap_step_p4_mem, cap_step_p4_bubble, cap_step_p4_hintload, cap_step_p4_droopload, cap_step_p4_dipload, cap_step_p4_gapload_short, cap_step_p4_gapload (known failure), cap_trim_clean50, cap_trim_clean2_b3627 and cap_idle_gap, `make test`; cap_trim_clean2 and the other seeds, cap_step_p4_hints, cap_step_p4_trim, cap_step_p64_mem and the cap_campaign lines, `make release` |
-| The same, with the C++ model in closed loop with the harness plants | On 144 budgets at floors P2, P3 and P4, none over 3% and no span over one P-state with no share of events outside the core clock (worst 2.01%), with a tenth, three tenths or half of them (worst 1.99%, 1.36% and 1.97%) and with the harness's memory-bound profile (worst 2.39%); held loads with a 1 us gap every 10 us at eight gap positions within 1.91%; 48 load steps within 2.74%, and with three tenths of the events outside the core clock 2 of 48 over 3% (worst 3.56%, see `doc/known_issues.rst`). The 979-budget grid and the hint-plant runs were made on the law of release 1.4 and not again | `make sweep`, with `--budgets=48`, `--fixed-share=0.1`, `0.3` or `0.5`, `--memory=1`, `--cases=bubble --gap-shift=0..7` and `--cases=load` |
-| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.190% against the exact EWMA of the specified coefficients (est_accuracy on this tree); 0.173% with hints on, 0.232% with trims on (5,143 windows with corrected factors) and 0.18% with the memory-bound profile were measured on the EWMAs of release 1.5 and not again. In tb_top ewma_tau and ewma_tau_1ms the step responses of P10, P100, U10 and P1ms reach 1 - 1/e after 11, 100, 10 and 1,001 windows | harness est_accuracy, tb_top ewma_tau and ewma_tau_1ms, `make test`; est_accuracy_hints, est_accuracy_trim, est_accuracy_mem, `make release` |
+| 100 us average power within 3% of budget from 300 us after a load or budget step, no oscillation wider than one P-state | Worst 100 us average 1.05% (PERIOD 4) and 1.07% (PERIOD 64) from the budget, span one P-state; 2.36% with hints on and 1.33% with trims on; 0.68% with a 1 us gap in the load every 10 us. Twenty-one campaign lines at QoS floors P1 to P4, PERIOD 1, 4 and 64, with and without borrowing and with the memory-bound profile: every measured stretch within 3% (worst 1.44%), span one P-state; budgets between the powers at P1 and P2 are out of reach of any pattern of ten ticks, and only their span is required (see `doc/known_issues.rst`). With the memory-bound profile 0.49% (PERIOD 4) and 0.58% (PERIOD 64). With a load that stretches or briefly idles every window after a load step (issue hints about every 250 cycles, level-1 droops about every 330 cycles, or a 70 to 90 cycle gap without work pending in every window), 0.98%, 0.98% and 2.03%. On a counter load with POWER_1US as the measure: loads that alternate between two levels every five or two windows 0.50% to 0.90% (17.8%, 8.2% and a span of two P-states on the law before this tree), a load step at QoS floor P2 1.42% (4.11% before), the same with half of the events at a fixed rate 0.36%. With a gap of 100 to 150 cycles in every window after a step from 4 to 15 events a cycle, 2.75% and 2.55%. The target is missed with a gap of 200 to 260 cycles on two of three seeds (cap_step_p4_gapload, 4.30%, 3.69% and 2.92%, against 5.85%, 4.62% and 3.53% before) and with a gap of 300 to 360 cycles (cap_step_p4_gapload_long, 5.41% and 6.51%, span two P-states), listed in `doc/known_issues.rst`. With Vmin trims rising as fast as clean margins let them under a binding cap, every cap_trim_clean line at TRIM_CLEAN 2 and 50 meets the target (worst 2.78%). After idle gaps of 20 to 60 us, where no load holds for 300 us and the target does not apply, the largest 100 us average after a launch is 8.55% over the budget | harness cap_step_p4, cap_step_p64, cap_step_p4_mem, cap_step_p4_bubble, cap_step_p4_hintload, cap_step_p4_droopload, cap_step_p4_dipload, cap_step_p4_gapload_short, cap_step_p4_gapload (known failure), cap_step_p4_gapload_long (known failure), cap_step_p4_altload_p11, _p4 and _p12, cap_step_p4_stepload, cap_step_p4_stepload_share, cap_trim_clean50, cap_trim_clean2_b3627 and cap_idle_gap, `make test`; the other seeds, cap_step_p4_hints, cap_step_p4_trim, cap_step_p64_mem and the cap_campaign lines, `make release` |
+| The same, with the C++ model in closed loop with the harness plants | On the 979-budget grid at floors P2, P3 and P4 none over 3% and no span over one P-state (worst 1.90%); with the harness's memory-bound profile 4 of 975 over 3% (worst 4.33%, see `doc/known_issues.rst`); 48 load steps within 1.47%, and within 2.50% with trims rising under clean margins; held loads with a 1 us gap every 10 us within 2.66% (2.92% with the gap across two windows); dip and gap loads within 1.96% and 2.09%. On a counter stimulus, loads that alternate every five windows or every one, two or five at random offsets meet 3% on every seed (worst 2.58%), with two-, three- and four-window periods at random offsets 4, 6 and 11 of 12 seeds miss (worst 4.72%), and gaps of 200 to 260 and 300 to 360 cycles in every window miss on 6 and 10 of 12 seeds (worst 4.25% and 7.01%; the second load's own 100 us average varies by up to 5.14% at a fixed P15) | `make sweep` with `--memory=1`, `--cases=load`, `--cases=bubble`, `--cases=dipload`, `--cases=gapload` and the trim options of `doc/verification.rst`; `make capcases-suite` |
+| Estimator bit-exact to the fixed-point model and within 0.5% of the double-precision one | 27,960 reads bit-exact, worst 0.190% against the exact EWMA of the specified coefficients; 0.174% with hints on, 0.190% with trims on and 0.186% with the memory-bound profile. In tb_top ewma_tau and ewma_tau_1ms the step responses of P10, P100, U10 and P1ms reach 1 - 1/e after 11, 100, 10 and 1,001 windows | harness est_accuracy, tb_top ewma_tau and ewma_tau_1ms, `make test`; est_accuracy_hints, est_accuracy_trim, est_accuracy_mem, `make release` |
 | With borrowing: 100 us average within 3% of the effective budget from 300 us, no oscillation wider than one P-state | Worst 0.38% with the need above A + R and 1.25% in the B-1 case (need between A and A + R), 0.42% and 0.10% after a cut and a raise, 0.49% over long links, span one P-state or less | harness borrow_cap_target, borrow_b1_settled, `make test`; borrow_b1, borrow_b1_direct, borrow_latency4, borrow_latency2, `make release` |
 | With borrowing: sum of effective budgets at most the sum handed out, outside the two bounded cases | 16,244 decision boundaries checked over the 50 harness lines of that run, with the chain joined, and no excess outside the bounded cases | harness conservation check in every harness test, `make test` and `make release` |
 
@@ -299,14 +296,14 @@ Other checks:
 
 | Check | Result | Make target |
 |---|---|---|
-| Unit, top-level and harness tests of the CI set | 311 runs passed in `.ci/run` on a fresh clone of this tree; the nine runs of known-failure lines (four older tb_top lines of the cap law, two busy-share tb_top lines under both simulators, cap_step_p4_gapload) failed as listed in `doc/known_issues.rst` | `make test` |
+| Unit, top-level and harness tests of the CI set | 330 runs passed in `.ci/run` on a fresh clone of this tree; the three runs of known-failure lines (cap_step_p4_gapload, cap_step_p4_gapload_long and tb_top pred_gap_every_window) failed as listed in `doc/known_issues.rst` | `make test` |
 | Lint (Verilator -Wall, slang) | no warning | `make lint` |
 | Elaboration rules (no latch, loop, undriven or multiply driven net, no warning outside the waiver list) | pass, no warning | `make elab` |
 | Formal proofs of arbiter, event log, sequencer with trims, scheduler, droop responder, two borrowing units back to back, the hint unit at a reduced size, the Vmin trim unit, the visit counters at 16 entries and the patch unit's authentication rules with the engine's result free | 22 jobs pass; the patch proof closes by k-induction at depth 4 and its cover task reaches a tag-checked switch at step 269 on a fixed schedule; the trim unit proof is unbounded, the sequencer proof with free trims closes by k-induction at depth 3 and the visit proof at depth 24 (depths in `doc/formal.rst`). The expected counterexample of linked instances with different PERIODs is a job of `make release` | `make formal` |
-| Line and branch coverage of the RTL | 98.2% of lines (860 of 876 points), 98.8% of branches (1,120 of 1,134) against a target of 90%, from tb_top and the unit tests alone; alb_auth_sha's round constant table is excluded (its entries are `return` statements, which the simulator does not count). All 107 cover points hit | `make coverage` |
-| Mutation check, 88 one-line faults | 76 killed and 2 waived in `.ci/run` on this tree, 10 proved equivalent at the last `make release` (reasons in `doc/mutants.rst`); the rows without a proof run in `.ci/run`, the ten rows with an equivalence proof in `make release`, and the rows of alb_cap, alb_est_pred and alb_trim follow their moved lines; no row was drawn for the new lines | `make mutants`, `make release` |
-| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 200 ps setup guard band | 116,313 cells (26,537 registers); no negative setup slack in the timing report (worst +74.0 ps) and +36 ps by the synthesis layout estimate; netlist equal to the RTL. This report alone times the paths through several units that start at `i_gsync`, and the target fails on a negative worst setup slack | `make synth` |
-| Layout of the fourteen units and the authentication engine on its own, WC and BC | One run on the RTL of this tree (commit 1ed9d1c, whose RTL is that of this tree), beside its `.ci/run`: every net routed, no router DRC violation, no negative setup or hold slack (worst setup +29.0 ps at WC and +504.6 ps at BC, both alb_trim; worst hold +52.2 ps at WC, alb_cap, and +16.4 ps at BC, alb_auth), every routed netlist equal to its RTL. The paths through several units that start at `i_gsync` are not timed after layout | `make pnr` |
+| Line and branch coverage of the RTL | 98.1% of lines (871 of 888 points), 98.8% of branches (1,146 of 1,160) against a target of 90%, from tb_top and the unit tests alone; alb_auth_sha's round constant table is excluded (its entries are `return` statements, which the simulator does not count). All 107 cover points hit | `make coverage` |
+| Mutation check, 96 one-line faults | 84 killed and 2 waived in `.ci/run` on this tree, 10 rows with an equivalence proof in `make release` (reasons in `doc/mutants.rst`); rows M104 to M111 stand on the group sums, the group divider, the block error, the cap's saturation of EB and the CAP_GAIN reset | `make mutants`, `make release` |
+| Full-size synthesis at the ASAP7 slow corner, 2.5 ns, built with a 250 ps setup guard band | 115,573 cells (26,250 registers); no negative setup slack in the timing report (worst +111.9 ps) and +17 ps by the synthesis layout estimate; netlist equal to the RTL. This report alone times the paths through several units that start at `i_gsync`, and the target fails on a negative worst setup slack | `make synth` |
+| Layout of the fourteen units and the authentication engine on its own, WC and BC | One run on the RTL of this tree (commit f21b06b, whose RTL, constraints and tool scripts are those of this tree): every net routed, no router DRC violation, no negative setup or hold slack (worst setup +60.3 ps at WC and +517.0 ps at BC, both alb_trim; worst hold +43.3 ps at WC, alb_regs, and +12.8 ps at BC, alb_est), every routed netlist equal to its RTL; no ECO or metal change. The paths through several units that start at `i_gsync` are not timed after layout | `make pnr` |
 | Gate-level simulation of the synthesized netlist | e2e and the start-from-X reset check pass, in the same run | `make pnr` (gate-level step) |
 
 alb_pcu synthesizes to about 116,000 cells, which is over the 40,000 cells up
@@ -315,9 +312,10 @@ fourteen units, and the authentication engine on its own, from one configuration
 (`syn/constraints.sdc`). Results are in `doc/implementation.rst` and the
 tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
 `make sweep` run outside CI. `.ci/run` on a fresh clone of this tree
-(all but the last document changes) passed in 1,692 s and 9,343 processor seconds on eight cores
-(CI=true, empty HOME), with 311 runs passed and the nine known-failure
-runs failing as listed. No run on two cores was made. The figures of earlier trees are
+(commit 24db346, all but the last document changes) passed in 1,785 s and
+9,798 processor seconds on eight cores (CI=true, empty HOME), with 330 runs
+passed and the three known-failure runs failing as listed. No run on two
+cores was made. The figures of earlier trees are
 in `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
