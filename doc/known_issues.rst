@@ -273,15 +273,12 @@ Verification
   and unit line of the release set passed under the team simulator, each
   run on its own. The Verilator runs of the tb_top lines that CI leaves to
   the release did not run on this tree.
-* ``.ci/run`` is not shown to meet 30 minutes on eight cores or 100 on
-  two. The one run on a fresh clone of this tree passed in 2,343 s and
-  8,523 processor seconds, but beside a ``make release`` for its first 28
-  minutes and a release run under the team simulator for its last 14
-  (``doc/verification.rst``, "CI time"). No run was made on an idle
-  machine or on two cores, where the processor seconds alone come to about
-  71 minutes. The largest part is the instrumented tb_top build and its
-  runs. On release 1.4 two runs on an idle machine took 6,713 and 7,108
-  processor seconds.
+* ``.ci/run`` is not shown to meet 30 minutes on two cores. The run on a
+  fresh clone of this tree passed in 1,785 s and 9,798 processor seconds
+  on eight cores, part of it beside the layout run. No run was made on two
+  cores, where the processor seconds alone come to about 82 minutes, inside
+  the 120-minute limit but well above the aim of 30. The largest part is
+  the instrumented tb_top build and its runs.
 * The team simulator compiles every testbench with every run, because its
   cache folder keeps no design that loads DPI C code, and every testbench
   with the C++ model is one. A tb_top run takes 6 to 9 processor seconds,
