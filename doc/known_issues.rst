@@ -264,15 +264,24 @@ Verification
   test`` come from the instrumented builds of ``make coverage``, and the
   harness runs from a plain build. The uninstrumented builds of tb_top and
   the unit testbenches run only when ``make test`` is run alone.
-* ``make release`` ran once as one target, on release 1.4
-  (``doc/verification.rst``, "CI and release runs"), and not yet on this
-  tree. A run on a fresh clone of this tree was started beside the
-  ``.ci/run`` of the same tree and stopped after about 30 minutes, so that
-  the CI run could finish. Before it, every harness line of the release set
-  (53 lines) passed under Verilator on the built cap law, and every tb_top
-  and unit line of the release set passed under the team simulator, each
-  run on its own. The Verilator runs of the tb_top lines that CI leaves to
-  the release did not run on this tree.
+* ``make release`` ran as one target on a fresh clone of this tree
+  (commit c6ca030, whose RTL is the laid-out one) in 67 minutes on eight
+  cores: the proof job of linked instances with different PERIODs showed
+  its expected counterexample, the ten mutant rows with an equivalence
+  proof were proved, and 298 of the 312 test runs passed, with the three
+  known failures as listed. Eleven runs did not pass. Nine tb_top runs
+  under Verilator with the formal checks bound in lost their build to the
+  memory limit while another tb_top build ran, and all nine passed when
+  run again alone after the target. The Verilator build of auth_pin_reset
+  ran past the runner's hour beside the other builds, and a second build
+  alone was still in the Verilator front end after 24 minutes when this
+  tree was submitted, so that run is not shown on this tree. Its run
+  under the team simulator passes in ``.ci/run``. formal_chk_trim_s2 fails under Verilator: on seed 2 the
+  trim unit's own property testbench never lowers a trim at its first
+  size, so one case of its properties is never reached. It passes under
+  the team simulator, and seed 1 passes under both. The trim unit is
+  unchanged by the cap-law work, and its stimulus was not changed to reach
+  the case.
 * ``.ci/run`` is not shown to meet 30 minutes on two cores. The run on a
   fresh clone of this tree passed in 1,785 s and 9,798 processor seconds
   on eight cores, part of it beside the layout run. No run was made on two

@@ -6743,6 +6743,12 @@ reaches the same lines and branches without them was not measured.
        whose testbenches and seeds CI already runs without the checks
        bound in
 
+``make release`` last ran as one target on a fresh clone of this tree
+(commit c6ca030), in 67 minutes on eight cores beside other jobs. Its
+results and the runs made again alone are in ``doc/known_issues.rst``,
+"Verification". The figures below are of the earlier run on a fresh
+clone of release 1.4.
+
 ``make release`` ran as one target on a fresh clone of release 1.4
 (commit 2c9a9a0, with the back-to-back bus traffic of the testbenches and
 before the authenticated patch tables), with ``CI=true``, beside other

@@ -315,7 +315,9 @@ tools in `tools/README.rst`. `make release`, `make synth`, `make pnr` and
 (commit 24db346, all but the last document changes) passed in 1,785 s and
 9,798 processor seconds on eight cores (CI=true, empty HOME), with 330 runs
 passed and the three known-failure runs failing as listed. No run on two
-cores was made. The figures of earlier trees are
+cores was made. `make release` ran as one target on a fresh clone of this
+tree (commit c6ca030) in 67 minutes; what it showed and the runs made again
+alone are in `doc/known_issues.rst`, "Verification". The figures of earlier trees are
 in `doc/verification.rst`, "CI time".
 
 Known issues are listed in `doc/known_issues.rst`.
